@@ -1,0 +1,49 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of dillard-demod
+# ============================================================================
+
+SHELL   := /bin/bash
+BUILD   ?= build
+PYTHON  ?= python3
+BUILDS  := large small
+LARGE_F := rtl/dld_large.f
+SMALL_F := rtl/dld_small.f
+
+include tools/flow.mk
+
+SUITES :=
+include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint: Verilator and slang on each build, waivers in rtl/lint.vlt
+# ============================================================================
+lint:
+	verilator --lint-only -Wall --top-module dld_top rtl/lint.vlt -f $(LARGE_F)
+	verilator --lint-only -Wall --top-module dld_top rtl/lint.vlt -DDLD_SMALL -f $(SMALL_F)
+	slang --quiet --top dld_top -f $(LARGE_F)
+	slang --quiet --top dld_top -DDLD_SMALL -f $(SMALL_F)
+
+# ============================================================================
+# Test: every cocotb suite, then one summary over all results
+# ============================================================================
+$(foreach s,$(SUITES),$(eval $(call sim_suite,$(s))))
+
+test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SUITES)
+
+test-%: $(BUILD)/sim/%/results.xml
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
+
+# ============================================================================
+# Elaboration: synthesis reads each whole build
+# ============================================================================
+elab:
+	$(call elab_build,$(LARGE_F),)
+	$(call elab_build,$(SMALL_F),-DDLD_SMALL)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : summary of cocotb results over all suites
+# ============================================================================
+"""Reads each suite's results.xml and prints one line per failure and a
+closing 'N passed, N failed' line. A suite without results is a failure.
+Tests listed in the known-failures file are reported but do not fail the run;
+a listed test that passes is reported so that its entry can be removed."""
+
+import argparse
+import pathlib
+import sys
+import xml.etree.ElementTree as ET
+
+
+def load_known(path):
+    known = {}
+    p = pathlib.Path(path)
+    if not p.exists():
+        return known
+    for line in p.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", required=True)
+    ap.add_argument("--known", required=True)
+    ap.add_argument("suites", nargs="+")
+    args = ap.parse_args()
+
+    known = load_known(args.known)
+    passed = failed = known_failed = 0
+    problems = []
+
+    for suite in args.suites:
+        res = pathlib.Path(args.build) / suite / "results.xml"
+        if not res.exists():
+            failed += 1
+            problems.append(f"FAIL {suite}: no results (simulator did not run to the end)")
+            continue
+        cases = list(ET.parse(res).getroot().iter("testcase"))
+        if not cases:
+            failed += 1
+            problems.append(f"FAIL {suite}: results hold no test")
+            continue
+        for case in cases:
+            name = f"{suite}.{case.get('name')}"
+            bad = case.find("failure") is not None or case.find("error") is not None
+            skipped = case.find("skipped") is not None
+            if skipped:
+                failed += 1
+                problems.append(f"FAIL {name}: skipped")
+            elif bad and name in known:
+                known_failed += 1
+                problems.append(f"KNOWN {name}: {known[name]}")
+            elif bad:
+                failed += 1
+                problems.append(f"FAIL {name}")
+            else:
+                passed += 1
+                if name in known:
+                    problems.append(f"NOTE {name} passes but is listed as a known failure")
+
+    for line in problems:
+        print(line)
+    if known_failed:
+        print(f"{known_failed} known failures, listed in {args.known}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,34 @@
+// ============================================================================
+// dld_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+module dld_ram_1r1w #(
+  parameter int unsigned WORDS = 128,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+  input  logic              clk,
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic [WIDTH-1:0]  wr_data,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+  output logic [WIDTH-1:0]  rd_data
+);
+
+  // A read of the address written in the same cycle returns the old word.
+  logic [WIDTH-1:0] mem [WORDS];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+endmodule
