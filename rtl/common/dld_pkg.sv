@@ -44,7 +44,7 @@ package dld_pkg;
   localparam int unsigned CW_BEATS      = CW_BITS / LLR_PER_BEAT;
   localparam int unsigned INFO_BEAT_W   = 32;
   localparam int unsigned ITER_W        = 6;
-  localparam int unsigned TS_FIFO_PKTS  = 8;
+  localparam int unsigned TS_FIFO_PKTS  = 24;
 
   // APB and table bus
   localparam int unsigned APB_ADDR_W    = 16;
