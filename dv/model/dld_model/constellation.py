@@ -1,0 +1,68 @@
+# ============================================================================
+# constellation.py : QAM points and bit labels
+# ============================================================================
+"""Points sit on the odd-integer grid. Bit 0 of a label is the first bit of
+the symbol in the codeword stream. For square QAM the first half of the bits
+Gray-code I and the second half Q. The labels follow the demapper's
+specification once it is written and change here only."""
+
+import numpy as np
+
+from .tables import QAM_4, QAM_4NR, QAM_16, QAM_32, QAM_64
+
+BITS = {QAM_4NR: 1, QAM_4: 2, QAM_16: 4, QAM_32: 5, QAM_64: 6}
+
+
+def _gray_levels(bits):
+    """Odd levels indexed by their Gray label, MSB first in the stream."""
+    count = 1 << bits
+    levels = np.zeros(count, dtype=float)
+    for position in range(count):
+        gray = position ^ (position >> 1)
+        levels[gray] = 2 * position - count + 1
+    return levels
+
+
+def _square(bits_per_axis):
+    levels = _gray_levels(bits_per_axis)
+    points = np.zeros(1 << (2 * bits_per_axis), dtype=complex)
+    for label in range(points.size):
+        stream = [(label >> i) & 1 for i in range(2 * bits_per_axis)]
+        i_code = sum(b << (bits_per_axis - 1 - k) for k, b in enumerate(stream[:bits_per_axis]))
+        q_code = sum(b << (bits_per_axis - 1 - k) for k, b in enumerate(stream[bits_per_axis:]))
+        points[label] = levels[i_code] + 1j * levels[q_code]
+    return points
+
+
+def _cross32():
+    """6 x 6 grid less its corners, labelled in raster order."""
+    grid = [complex(i, q) for q in (5, 3, 1, -1, -3, -5) for i in (-5, -3, -1, 1, 3, 5)
+            if not (abs(i) == 5 and abs(q) == 5)]
+    points = np.zeros(32, dtype=complex)
+    for raster, point in enumerate(grid):
+        label = sum(((raster >> (4 - k)) & 1) << k for k in range(5))
+        points[label] = point
+    return points
+
+
+def points(qam):
+    if qam in (QAM_4, QAM_4NR):
+        return _square(1)
+    if qam == QAM_16:
+        return _square(2)
+    if qam == QAM_64:
+        return _square(3)
+    return _cross32()
+
+
+def unit_points(qam):
+    pts = points(qam)
+    return pts / np.sqrt(np.mean(np.abs(pts) ** 2))
+
+
+def map_bits(bits, qam):
+    """Symbols of a bit stream, bit 0 of each label first."""
+    per = 2 if qam == QAM_4NR else BITS[qam]
+    bits = np.asarray(bits, dtype=np.int64).reshape(-1, per)
+    labels = bits @ (1 << np.arange(per))
+    return unit_points(qam)[labels]

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_chain.py : transmitter, channel and floating-point chain
+# ============================================================================
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from dld_model import channel, rx_float, tables, tx  # noqa: E402
+
+
+def test_interleaver_delay():
+    m = 2
+    interleaver = tx.TimeInterleaver(m)
+    data = np.arange(1, 52 * 51 * m * 3 + 1).astype(complex)
+    out = interleaver.push(data)
+    # Branch i delays by i x M visits, 52 i M symbols
+    for n in range(52 * 51 * m, data.size):
+        branch = n % 52
+        assert out[n] == data[n - 52 * branch * m]
+
+
+def test_frame_layout():
+    mode = tx.TxMode(tdi_m=1, hdr_mode=1)
+    sender = tx.Transmitter(mode)
+    symbols = sender.symbols(2)
+    assert symbols.size == 2 * (595 + 3780) + 595
+    header = tables.header_symbols(1) / np.sqrt(2)
+    assert np.allclose(symbols[4375:4375 + 595], header)
+    carriers = np.fft.fft(sender.bodies[0]) / np.sqrt(3780)
+    si = carriers[tables.permutation()][:36] * np.sqrt(2)
+    assert np.allclose(si, tables.si_symbols(mode.si_pattern))
+
+
+def test_bch_codeword():
+    rng = np.random.default_rng(4)
+    for t in (1, 2):
+        message = rng.integers(0, 2, tables.bch_k(t))
+        word = tx.bch_encode(message, t)
+        value = int("".join(str(b) for b in word), 2)
+        assert tables.gf2.poly_mod(value, tables.bch_generator(t)) == 0
+
+
+def test_quantize():
+    sender = tx.Transmitter(tx.TxMode(tdi_m=1))
+    i, q = tx.quantize(sender.samples(1))
+    assert i.dtype == np.int16 and abs(i).max() < 2048
+    assert abs(np.std(i) - tx.ADC_RMS) < 0.2 * tx.ADC_RMS
+
+
+def test_float_chain_awgn():
+    mode = tx.TxMode(tdi_m=1)
+    sender = tx.Transmitter(mode)
+    symbols = sender.symbols(3)
+    rng = np.random.default_rng(3)
+    received = channel.awgn(symbols, 25.0, rng, sps=1)
+    noise_var = 10 ** -2.5
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(3)]
+    _, mer = rx_float.FloatReceiver(mode).run(received, 3, noise_var, sent=sent)
+    assert min(mer) > 24.0, mer
+
+
+def test_matched_filter():
+    mode = tx.TxMode(tdi_m=1)
+    sender = tx.Transmitter(mode)
+    sent = sender.symbols(1)
+    symbols = rx_float.matched_filter(tx.shape(sent))
+    error = symbols[1000:4000] - sent[1000:4000]
+    assert 10 * np.log10(np.mean(np.abs(error) ** 2)) < -30
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"PASS {name}")
+            except AssertionError as error:
+                failed += 1
+                print(f"FAIL {name} {error!r}")
+    sys.exit(1 if failed else 0)
