@@ -1,0 +1,395 @@
+// ============================================================================
+// dld_tb.sv : top-level harness with sample player and TS capture
+// ============================================================================
+module dld_tb
+  import dld_pkg::*;
+#(
+    parameter int unsigned AXI_ID_W = 4
+) (
+    // Resets, driven by the test
+    input logic rst_n,
+    input logic adc_rst_n,
+
+    // Sample player control
+    input  logic        player_open,
+    input  logic [15:0] player_file,
+    input  logic        player_run,
+    output logic [31:0] player_count,
+    output logic        player_done,
+
+    // TS consumer control, stall probability in 1/256
+    input logic [7:0] ts_stall_level,
+
+    // Per-test cycle budget, restarted on every edge of watchdog_kick
+    input logic [31:0] watchdog_limit,
+    input logic        watchdog_kick,
+
+    // APB4, driven by the bus model
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
+
+    // AXI4 toward the DRAM model
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // Captured TS packets
+    output logic             ts_pkt_done,
+    output logic [188*8-1:0] ts_pkt_data,
+    output logic             ts_pkt_error,
+    output logic [     31:0] ts_pkt_count,
+    output logic [     31:0] ts_byte_count,
+
+    // Status and watchdog
+    output logic        irq,
+    output logic        lock,
+    output logic        clk,
+    output logic        adc_clk,
+    output logic [63:0] core_cycles,
+    output logic        watchdog_expired
+);
+
+  // ==========================================================================
+  // Clocks
+  // ==========================================================================
+  localparam real ADC_NOMINAL_NS = 1.0e3 / 30.24;
+
+  real    adc_ppm;
+  real    adc_period_ns;
+  longint max_cycles;
+  string  sample_dir;
+
+  initial begin
+    if (!$value$plusargs("adc_ppm=%f", adc_ppm)) adc_ppm = 0.0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if (!$value$plusargs("sample_dir=%s", sample_dir)) sample_dir = ".";
+
+    // A fast tuner has a shorter period
+    adc_period_ns = ADC_NOMINAL_NS / (1.0 + adc_ppm * 1.0e-6);
+  end
+
+  // The core period of 1,653 ps is split into halves of 826 and 827 ps
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #826ps clk = 1'b1;
+      #827ps clk = 1'b0;
+    end
+  end
+
+  // Edges are placed on absolute times so that rounding never accumulates
+  initial begin
+    longint  edge_count;
+    realtime next_edge;
+    adc_clk    = 1'b0;
+    edge_count = 0;
+    #0.5ns;
+    forever begin
+      edge_count++;
+      next_edge = 0.5ns + edge_count * adc_period_ns * 1ns / 2.0;
+      #(next_edge - $realtime);
+      adc_clk = ~adc_clk;
+    end
+  end
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  initial begin
+    core_cycles      = '0;
+    watchdog_expired = 1'b0;
+  end
+
+  logic [31:0] watchdog_count;
+  logic        watchdog_kick_q;
+
+  initial begin
+    watchdog_count  = '0;
+    watchdog_kick_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    core_cycles     <= core_cycles + 1;
+    watchdog_kick_q <= watchdog_kick;
+
+    if (watchdog_kick !== watchdog_kick_q) begin
+      watchdog_count   <= '0;
+      watchdog_expired <= 1'b0;
+    end else if (watchdog_limit != 0 && !watchdog_expired) begin
+      watchdog_count <= watchdog_count + 1;
+      if (watchdog_count >= watchdog_limit) begin
+        watchdog_expired <= 1'b1;
+        $error("watchdog: test budget of %0d core cycles spent", watchdog_limit);
+      end
+    end
+
+    // Backstop for a test that hangs without arming its own budget
+    if (max_cycles > 0 && core_cycles == 64'(max_cycles))
+      $fatal(1, "watchdog: %0d core cycles in one run", core_cycles);
+  end
+
+  // ==========================================================================
+  // Sample player
+  // ==========================================================================
+  logic               adc_valid;
+  logic   [ADC_W-1:0] adc_i;
+  logic   [ADC_W-1:0] adc_q;
+  logic               player_open_q;
+  integer             sample_fd;
+  logic   [     23:0] sample_word;
+  integer             sample_got;
+
+  initial begin
+    sample_fd     = 0;
+    player_open_q = 1'b0;
+    player_count  = '0;
+    player_done   = 1'b0;
+    adc_valid     = 1'b0;
+    adc_i         = '0;
+    adc_q         = '0;
+  end
+
+  // A file opens on a rising player_open and plays while player_run is high
+  always @(posedge adc_clk) begin
+    player_open_q <= player_open;
+    adc_valid     <= 1'b0;
+
+    if (player_open && !player_open_q) begin
+      if (sample_fd != 0) $fclose(sample_fd);
+      sample_fd = $fopen($sformatf("%s/samples_%0d.hex", sample_dir, player_file), "r");
+      if (sample_fd == 0) $fatal(1, "sample file %0d not found in %s", player_file, sample_dir);
+      player_count <= '0;
+      player_done  <= 1'b0;
+    end else if (player_run && sample_fd != 0 && !player_done) begin
+      sample_got = $fscanf(sample_fd, "%h\n", sample_word);
+      if (sample_got == 1) begin
+        adc_valid    <= 1'b1;
+        adc_i        <= sample_word[23:12];
+        adc_q        <= sample_word[11:0];
+        player_count <= player_count + 1;
+      end else begin
+        player_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // TS consumer with random stalls
+  // ==========================================================================
+  logic       ts_valid;
+  logic       ts_ready;
+  logic       ts_start;
+  logic       ts_error;
+  logic [7:0] ts_data;
+  logic [7:0] stall_draw;
+  logic [7:0] ts_index;
+  logic       ts_in_packet;
+
+  initial begin
+    ts_pkt_done   = 1'b0;
+    ts_pkt_data   = '0;
+    ts_pkt_error  = 1'b0;
+    ts_pkt_count  = '0;
+    ts_byte_count = '0;
+    ts_index      = '0;
+    ts_in_packet  = 1'b0;
+    stall_draw    = '0;
+  end
+
+  always @(posedge clk) stall_draw <= 8'($urandom);
+
+  assign ts_ready = rst_n && (stall_draw >= ts_stall_level);
+
+  // Bytes are gathered per packet so that the test wakes once per packet
+  always @(posedge clk) begin
+    ts_pkt_done <= 1'b0;
+    if (ts_valid && ts_ready) begin
+      ts_byte_count <= ts_byte_count + 1;
+      if (ts_start) begin
+        ts_index                <= 8'd1;
+        ts_in_packet            <= 1'b1;
+        ts_pkt_data[188*8-1-:8] <= ts_data;
+        ts_pkt_error            <= ts_error;
+      end else if (ts_in_packet) begin
+        ts_pkt_data[188*8-1-8*ts_index-:8] <= ts_data;
+        ts_index                           <= ts_index + 1;
+        if (ts_index == 8'd187) begin
+          ts_in_packet <= 1'b0;
+          ts_pkt_done  <= 1'b1;
+          ts_pkt_count <= ts_pkt_count + 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  dld_top #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_clk      (adc_clk),
+      .adc_rst_n    (adc_rst_n),
+      .adc_valid    (adc_valid),
+      .adc_i        (adc_i),
+      .adc_q        (adc_q),
+      .psel         (apb_psel),
+      .penable      (apb_penable),
+      .pwrite       (apb_pwrite),
+      .paddr        (apb_paddr),
+      .pwdata       (apb_pwdata),
+      .pstrb        (apb_pstrb),
+      .pprot        (apb_pprot),
+      .pready       (apb_pready),
+      .prdata       (apb_prdata),
+      .pslverr      (apb_pslverr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .ts_data      (ts_data),
+      .ts_valid     (ts_valid),
+      .ts_start     (ts_start),
+      .ts_error     (ts_error),
+      .ts_ready     (ts_ready),
+      .irq          (irq),
+      .lock         (lock)
+  );
+
+  // ==========================================================================
+  // Port checks
+  // ==========================================================================
+  // Stream rules of the TS port
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ts_valid && !ts_ready |=> ts_valid && $stable(
+      {ts_data, ts_start, ts_error}
+  ))
+  else $error("TS byte changed or withdrawn while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ts_valid && ts_start |-> ts_data == 8'h47)
+  else $error("TS packet does not start with 0x47");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ts_valid && ts_start |-> !ts_in_packet)
+  else $error("TS packet started before the previous one had 188 bytes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ts_valid && ts_in_packet && !ts_start |-> ts_error == ts_pkt_error)
+  else $error("ts_error changed inside a packet");
+
+  // Outputs quiet in reset
+  assert property (@(posedge clk)
+    !rst_n |-> !apb_pready && !ts_valid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
+               && !m_axi_bready && !m_axi_rready && !irq && !lock)
+  else $error("an output is active while rst_n is low");
+
+  // AXI write address and read address held while stalled
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awaddr, m_axi_awlen, m_axi_awid}
+  ))
+  else $error("AXI write address changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_araddr, m_axi_arlen, m_axi_arid}
+  ))
+  else $error("AXI read address changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wlast, m_axi_wstrb}
+  ))
+  else $error("AXI write data changed while stalled");
+
+  // Bursts of four aligned 16-byte beats, every strobe set
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
+                      && m_axi_awaddr[5:0] == '0)
+  else $error("AXI write burst is not four aligned 16-byte beats");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
+                      && m_axi_araddr[5:0] == '0)
+  else $error("AXI read burst is not four aligned 16-byte beats");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> &m_axi_wstrb)
+  else $error("AXI write strobes not all set");
+
+endmodule

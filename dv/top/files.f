@@ -1,0 +1,2 @@
+-f rtl/dld_large.f
+dv/tb/dld_tb.sv

@@ -1,0 +1,232 @@
+# ============================================================================
+# harness.py : bus models, sample files and TS monitor of the top tests
+# ============================================================================
+
+import os
+import pathlib
+import random
+import re
+import sys
+import time
+
+import numpy as np
+from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus, AxiRam
+
+ROOT = pathlib.Path(os.environ.get("DLD_ROOT", pathlib.Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from dld_model import channel, ldpc_code, tables, tx  # noqa: E402
+
+TS_LEN = 188
+
+# Table regions, APB paddr[15:12]
+TBL_HDR, TBL_RRC, TBL_SI = 1, 2, 3
+TBL_PERM0, TBL_NR, TBL_LDPC0, TBL_OUTER = 4, 8, 9, 11
+UNMAPPED_REGION = 12
+
+
+def build_dir():
+    path = pathlib.Path(os.environ.get("DLD_BUILD", "."))
+    if not path.is_absolute():
+        path = ROOT / path
+    path.mkdir(parents=True, exist_ok=True)
+    return path
+
+
+# ============================================================================
+# Register header
+# ============================================================================
+class Registers:
+    """Register offsets and fields from the software header."""
+
+    def __init__(self, header=ROOT / "sw" / "dld_regs.h"):
+        if not header.exists():
+            raise FileNotFoundError(f"register header {header.relative_to(ROOT)} is missing")
+        self.values = {}
+        for match in re.finditer(r"#define\s+(\w+)\s+\(?\s*(0x[0-9a-fA-F]+|\d+)[uU]?\s*\)?",
+                                 header.read_text()):
+            self.values[match.group(1)] = int(match.group(2), 0)
+
+    def __getitem__(self, name):
+        if name not in self.values:
+            raise KeyError(f"{name} is not defined in the register header")
+        return self.values[name]
+
+
+# ============================================================================
+# Sample files
+# ============================================================================
+def write_samples(index, i_samples, q_samples):
+    words = ((np.asarray(i_samples, dtype=np.int64) & 0xFFF) << 12) | (
+        np.asarray(q_samples, dtype=np.int64) & 0xFFF)
+    path = build_dir() / f"samples_{index}.hex"
+    path.write_text("\n".join(f"{int(w):06x}" for w in words) + "\n")
+    return path
+
+
+def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, ppm=0.0):
+    """Transmitter and 12-bit samples of `frames` frames through the channel."""
+    sender = tx.Transmitter(mode, seed=seed)
+    samples = sender.samples(frames)
+    rng = np.random.default_rng(seed + 1000)
+    received = channel.apply(samples, rng, snr_db=snr_db, profile=profile,
+                             offset_hz=offset_hz, ppm=ppm)
+    i_samples, q_samples = tx.quantize(received)
+    return sender, i_samples, q_samples
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class Bench:
+
+    def __init__(self, dut, axi_stall=0.2, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.return_int = True
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=1 << 24)
+        if axi_stall:
+            self.set_axi_stalls(axi_stall)
+        self.started = time.monotonic()
+        self.start_cycles = 0
+
+        dut.rst_n.value = 0
+        dut.adc_rst_n.value = 0
+        dut.player_open.value = 0
+        dut.player_file.value = 0
+        dut.player_run.value = 0
+        dut.ts_stall_level.value = 0
+        dut.watchdog_limit.value = 0
+        dut.watchdog_kick.value = 0
+
+    def set_axi_stalls(self, probability):
+        rng = self.rng
+
+        def pauses():
+            while True:
+                yield rng.random() < probability
+
+        for ch in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
+                   self.ram.write_if.b_channel, self.ram.read_if.ar_channel,
+                   self.ram.read_if.r_channel):
+            ch.set_pause_generator(pauses())
+
+    def arm_watchdog(self, cycles):
+        self.dut.watchdog_limit.value = cycles
+        self.dut.watchdog_kick.value = 1 - int(self.dut.watchdog_kick.value)
+
+    async def reset(self, cycles=20):
+        self.dut.rst_n.value = 0
+        self.dut.adc_rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.adc_rst_n.value = 1
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+        self.started = time.monotonic()
+        self.start_cycles = int(self.dut.core_cycles.value)
+
+    # ------------------------------------------------------------------------
+    async def table_write(self, region, words):
+        for address, word in enumerate(words):
+            await self.apb.write((region << 12) | (address << 2), int(word))
+
+    async def table_read(self, region, count):
+        return [await self.apb.read((region << 12) | (address << 2)) for address in range(count)]
+
+    async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2)):
+        """Every table the large build holds, as the transmitter uses them."""
+        await self.table_write(TBL_HDR, tables.header_table())
+        await self.table_write(TBL_RRC, tx.rrc_table())
+        await self.table_write(TBL_SI, tables.si_table(test_m))
+        perm = tables.permutation_table()
+        for region in range(4):
+            count = 1024 if region < 3 else tables.BODY_LEN - 3072
+            await self.table_write(TBL_PERM0 + region, perm[region][:count])
+        await self.table_write(TBL_NR, tables.nr_codebook())
+        image = ldpc_code.table_image(ldpc_code.standard_codes(dense_08))
+        await self.table_write(TBL_LDPC0, image[:1024])
+        await self.table_write(TBL_LDPC0 + 1, image[1024:])
+        await self.table_write(TBL_OUTER, tables.outer_table(bch_t))
+
+    # ------------------------------------------------------------------------
+    async def play(self, index):
+        self.dut.player_file.value = index
+        self.dut.player_open.value = 1
+        await ClockCycles(self.dut.adc_clk, 2)
+        self.dut.player_open.value = 0
+        self.dut.player_run.value = 1
+
+    async def wait_played(self):
+        await First(RisingEdge(self.dut.player_done), RisingEdge(self.dut.watchdog_expired))
+        assert not int(self.dut.watchdog_expired.value), "watchdog expired while playing"
+
+    def throughput(self):
+        cycles = int(self.dut.core_cycles.value) - self.start_cycles
+        seconds = max(time.monotonic() - self.started, 1e-9)
+        return cycles, cycles / seconds
+
+
+# ============================================================================
+# TS monitor
+# ============================================================================
+class TsMonitor:
+    """Checks each packet against the transmitted stream. The first packet
+    that matches fixes the alignment. From then on every packet must be the
+    next one sent and its error flag must equal the expected flag. With
+    allow_gaps, whole packets may be missing after a loss, but an unflagged
+    packet must still be a later sent packet. An unflagged packet that was
+    never sent is an error at any time."""
+
+    def __init__(self, dut, packets, expected_error=None, allow_gaps=False):
+        self.dut = dut
+        self.allow_gaps = allow_gaps
+        self.packets = np.asarray(packets)
+        self.lookup = {bytes(p): n for n, p in enumerate(self.packets)}
+        self.expected_error = expected_error
+        self.next_index = None
+        self.received = 0
+        self.good = 0
+        self.flagged = 0
+        self.before_lock = 0
+        self.errors = []
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.ts_pkt_done)
+            value = int(self.dut.ts_pkt_data.value)
+            data = value.to_bytes(TS_LEN, "big")
+            self.check(data, int(self.dut.ts_pkt_error.value))
+
+    def check(self, data, error):
+        self.received += 1
+        if error:
+            self.flagged += 1
+        if self.next_index is None:
+            if error:
+                self.before_lock += 1
+            elif data in self.lookup:
+                self.next_index = self.lookup[data] + 1
+                self.good += 1
+            else:
+                self.errors.append(f"packet {self.received}: unflagged and never sent")
+            return
+
+        index = self.next_index
+        if self.allow_gaps and not error and data in self.lookup and self.lookup[data] >= index:
+            index = self.lookup[data]
+        self.next_index = index + 1
+        if index >= len(self.packets):
+            self.errors.append(f"packet {self.received} beyond the transmitted stream")
+            return
+        expected_error = 0 if self.expected_error is None else int(self.expected_error[index])
+        if not self.allow_gaps and error != expected_error:
+            self.errors.append(f"packet {index}: error flag {error}, expected {expected_error}")
+        if not error:
+            if data == bytes(self.packets[index]):
+                self.good += 1
+            else:
+                self.errors.append(f"packet {index}: unflagged packet differs from the sent one")

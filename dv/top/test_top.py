@@ -1,0 +1,163 @@
+# ============================================================================
+# test_top.py : top-level tests from samples to transport stream
+# ============================================================================
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+import harness
+from harness import Bench, Registers, TsMonitor, tables, tx
+
+FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
+
+
+# ============================================================================
+# Reset and APB
+# ============================================================================
+@cocotb.test()
+async def outputs_quiet_in_reset(dut):
+    """While rst_n is low an APB transfer is never completed and every output
+    that starts a transfer stays low."""
+    bench = Bench(dut)
+    await ClockCycles(dut.clk, 5)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_paddr.value = 0
+    dut.apb_pwrite.value = 0
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("apb_pready", "ts_valid", "m_axi_awvalid", "m_axi_wvalid",
+                     "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq", "lock"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    await bench.reset()
+
+
+@cocotb.test()
+async def apb_unmapped_first_cycle(dut):
+    """An access in the first cycle after reset ends completes, and an unmapped
+    region gives PSLVERR with read data zero."""
+    bench = Bench(dut)
+    await ClockCycles(dut.clk, 10)
+    dut.rst_n.value = 1
+    dut.adc_rst_n.value = 1
+    await RisingEdge(dut.clk)
+    data = await bench.apb.read(harness.UNMAPPED_REGION << 12, error_expected=True)
+    assert data == 0, f"unmapped read returned {data:#x}"
+    await bench.apb.write((harness.UNMAPPED_REGION << 12) | 4, 0xA5A5A5A5, error_expected=True)
+    data = await bench.apb.read((harness.UNMAPPED_REGION << 12) | 4, error_expected=True)
+    assert data == 0
+
+
+@cocotb.test()
+async def table_readback(dut):
+    """Every table region of the large build reads back what was written
+    while the receiver is stopped."""
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.load_tables(bch_t=2)
+    checks = [
+        (harness.TBL_HDR, tables.header_table()),
+        (harness.TBL_RRC, tx.rrc_table()),
+        (harness.TBL_SI, tables.si_table()[:256 + 64]),
+        (harness.TBL_NR, tables.nr_codebook()),
+        (harness.TBL_OUTER, tables.outer_table(2)),
+    ]
+    perm = tables.permutation_table()
+    checks += [(harness.TBL_PERM0 + r, perm[r][:1024 if r < 3 else 3780 - 3072]) for r in range(4)]
+    image = harness.ldpc_code.table_image(harness.ldpc_code.standard_codes())
+    checks += [(harness.TBL_LDPC0, image[:1024]), (harness.TBL_LDPC0 + 1, image[1024:])]
+    mismatches = []
+    for region, words in checks:
+        back = await bench.table_read(region, len(words))
+        bad = [a for a, (w, b) in enumerate(zip(words, back)) if int(w) != b]
+        if bad:
+            mismatches.append(f"region {region}: {len(bad)} words differ, first at {bad[0]}")
+    assert not mismatches, "; ".join(mismatches)
+
+
+# ============================================================================
+# Stream tests
+# ============================================================================
+async def configure(bench, regs, mode):
+    """Manual data mode, forced header mode, then enable."""
+    apb = bench.apb
+    await apb.write(regs["DLD_RX_MODE"],
+                    mode.qam << regs["DLD_RX_MODE_QAM_SHIFT"]
+                    | mode.rate << regs["DLD_RX_MODE_RATE_SHIFT"]
+                    | mode.tdi_m << regs["DLD_RX_MODE_TDI_M_SHIFT"]
+                    | mode.carrier << regs["DLD_RX_MODE_CARRIER_SHIFT"])
+    await apb.write(regs["DLD_TDI_BASE"], 0x0010_0000)
+    await apb.write(regs["DLD_OUTER_CFG"], mode.bch_t << regs["DLD_OUTER_CFG_BCH_T_SHIFT"])
+    await apb.write(regs["DLD_RX_CTRL"], regs["DLD_RX_CTRL_ENABLE"]
+                    | regs["DLD_RX_CTRL_AUTO_MODE"] | regs["DLD_RX_CTRL_HDR_AUTO"]
+                    | regs["DLD_RX_CTRL_TWO_ITER"])
+
+
+async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
+                     offset_hz=0.0, ppm=0.0, axi_stall=0.2, ts_stall=32, disturb=None):
+    regs = Registers()
+    bench = Bench(dut, axi_stall=axi_stall, seed=seed)
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, snr_db, profile,
+                                                       offset_hz, ppm)
+    harness.write_samples(seed, i_samples, q_samples)
+    monitor = TsMonitor(dut, sender.packets, allow_gaps=disturb is not None)
+
+    await bench.reset()
+    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    await configure(bench, regs, mode)
+    dut.ts_stall_level.value = ts_stall
+    cocotb.start_soon(monitor.run())
+    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[mode.hdr_mode]) + 200_000)
+    await bench.play(seed)
+    if disturb:
+        await disturb(bench)
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[mode.hdr_mode])
+
+    cycles, rate = bench.throughput()
+    dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
+    with (harness.build_dir() / "throughput.txt").open("a") as log:
+        log.write(f"{name} {cycles} {rate:.0f}\n")
+    assert not monitor.errors, monitor.errors[:10]
+    assert monitor.good >= min_good, (
+        f"{monitor.good} good packets of {monitor.received}, at least {min_good} expected")
+    return bench, monitor
+
+
+@cocotb.test()
+async def decode_mc_16qam_pn420(dut):
+    """Multi-carrier 16QAM rate 0.6 PN420 at 25 dB: every packet after the
+    first correct one is the next one sent, unflagged."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "decode_mc_16qam_pn420", mode, frames=10, seed=11, min_good=12)
+
+
+@cocotb.test()
+async def tuner_reset_mid_traffic(dut):
+    """A tuner reset alone in mid-stream: samples are taken in the first cycle
+    after it, the receiver reacquires and packets stay in order."""
+
+    async def disturb(bench):
+        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await FallingEdge(dut.adc_clk)
+        dut.adc_rst_n.value = 0
+        await ClockCycles(dut.adc_clk, 8)
+        dut.adc_rst_n.value = 1
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    bench, monitor = await run_stream(dut, "tuner_reset_mid_traffic", mode, frames=14, seed=12, min_good=6,
+                                      disturb=disturb)
+
+
+@cocotb.test()
+async def echo_0db_40us(dut):
+    """A 0 dB echo at 40 us (302 symbols), PN945, 16QAM rate 0.6."""
+    mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "echo_0db_40us", mode, frames=12, seed=13, min_good=6, profile="echo_40us")
