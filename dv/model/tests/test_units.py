@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_units.py : self-checks of the unit models
+# ============================================================================
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from dld_model import outer, tables, tdi, tx, xform  # noqa: E402
+
+
+def test_xform_order():
+    rng = np.random.default_rng(1)
+    x = rng.standard_normal(3780) + 1j * rng.standard_normal(3780)
+    assert xform.sqnr_db(xform.forward_order(x), xform.forward_passes(x)) > 200
+    assert np.allclose(xform.inverse_from_order(xform.forward_order(x)) / 3780, x)
+
+
+def test_tdi_round_trip():
+    m = 2
+    data = np.arange(1, 52 * 51 * m * 3 + 1).astype(complex)
+    interleaved = tx.TimeInterleaver(m).push(data)
+    out, valid = tdi.TimeDeinterleaver(m).push(interleaved)
+    delay = tdi.delay(m)
+    assert np.array_equal(out[delay:], data[:data.size - delay])
+    assert valid[delay:].all()
+
+
+def test_bch_corrects():
+    rng = np.random.default_rng(2)
+    for t in (1, 2):
+        message = rng.integers(0, 2, tables.bch_k(t))
+        word = tx.bch_encode(message, t)
+        for errors in range(t + 2):
+            received = word.copy()
+            received[rng.choice(762, errors, replace=False)] ^= 1
+            decoded, failed = outer.bch_decode(received, t)
+            if errors <= t:
+                assert not failed and np.array_equal(decoded, word), (t, errors)
+            elif not failed:
+                # A miscorrection must still land on a codeword within t bits
+                value = int("".join(str(b) for b in decoded), 2)
+                assert tables.gf2.poly_mod(value, tables.bch_generator(t)) == 0
+                assert np.count_nonzero(decoded != received) <= t
+
+
+def test_outer_round_trip():
+    mode = tx.TxMode(bch_t=2, rate=tables.RATE_04)
+    rng = np.random.default_rng(3)
+    bits = rng.integers(0, 2, tx.ts_bits_per_codeword(mode.rate, mode.bch_t)).astype(np.uint8)
+    code = tx.ldpc_code.LdpcCode(mode.rate)
+    coded = tx.encode_codeword(bits, mode, code)
+    info = code.depuncture(coded)[:code.info_bits]
+    info[[5, 900]] ^= 1
+    ts_bits, failures = outer.decode_codeword(info, mode.rate, mode.bch_t)
+    assert not any(failures)
+    assert np.array_equal(ts_bits, bits)
+
+
+def test_packet_flags():
+    flags = outer.packet_errors(tables.RATE_08, 1, [False, True, False],
+                                [[False] * 8, [False] * 8, [False, True] + [False] * 6])
+    # At t = 1 four packets fill one codeword
+    assert list(flags[:12]) == [False] * 4 + [True] * 4 + [True, False, False, False]
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, func in sorted(globals().items()):
+        if name.startswith("test_") and callable(func):
+            try:
+                func()
+                print(f"PASS {name}")
+            except AssertionError as error:
+                failed += 1
+                print(f"FAIL {name} {error!r}")
+    sys.exit(1 if failed else 0)
