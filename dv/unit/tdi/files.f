@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/tdi/tdi.f
+dv/unit/tdi/dld_tdi_tb_delay.sv
+dv/unit/tdi/dld_tdi_tb.sv
