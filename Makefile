@@ -23,9 +23,9 @@ all: lint test elab
 # ============================================================================
 lint:
 	verilator --lint-only -Wall --top-module dld_top rtl/lint.vlt -f $(LARGE_F)
-	verilator --lint-only -Wall --top-module dld_top rtl/lint.vlt -DDLD_SMALL -f $(SMALL_F)
+	verilator --lint-only -Wall --top-module dld_top rtl/lint.vlt -f $(SMALL_F)
 	slang --quiet --top dld_top -f $(LARGE_F)
-	slang --quiet --top dld_top -DDLD_SMALL -f $(SMALL_F)
+	slang --quiet --top dld_top -f $(SMALL_F)
 
 # ============================================================================
 # Test: every cocotb suite, then one summary over all results
@@ -43,7 +43,7 @@ test-%: $(BUILD)/sim/%/results.xml
 # ============================================================================
 elab:
 	$(call elab_build,$(LARGE_F),)
-	$(call elab_build,$(SMALL_F),-DDLD_SMALL)
+	$(call elab_build,$(SMALL_F),)
 
 clean:
 	rm -rf $(BUILD)
