@@ -68,6 +68,28 @@ def test_packet_flags():
     assert list(flags[:12]) == [False] * 4 + [True] * 4 + [True, False, False, False]
 
 
+def test_tdi_fill_model():
+    m = 1
+    offset = 3 * 3744
+    data = np.arange(1, offset + 4 * 3744 + 1)
+    interleaved = tx.TimeInterleaver(m).push(data.astype(complex)).real.astype(np.int64)
+    mode_a = {"tdi_m": m, "qam": 2}
+    mode_b = {"tdi_m": m, "qam": 4}
+    model = tdi.TdiModel(mode_a)
+    outputs = []
+    for n, word in enumerate(interleaved[offset:]):
+        frame = n // 3744
+        out = model.push(int(word), mode_a if frame < 2 else mode_b)
+        if out is not None:
+            outputs.append(out)
+    words = [o[0] for o in outputs]
+    assert words == list(data[offset:offset + len(words)])
+    assert len(words) == 4 * 3744 - tdi.delay(m)
+    assert outputs[0][3] and not any(o[3] for o in outputs[1:])
+    assert [j for j, o in enumerate(outputs) if o[1]] == list(range(0, len(outputs), 3744))
+    assert outputs[3744][2] == mode_a and outputs[2 * 3744][2] == mode_b
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):

@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+# ============================================================================
+# bounds.py : floating-point MER bounds over the channel set
+# ============================================================================
+"""Prints the equalized MER of the floating-point chain at 25 dB for each
+channel profile, as the bound that the fixed-point chain must meet within
+0.5 dB."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from dld_model import channel, rx_float, tables, tx  # noqa: E402
+
+CASES = [
+    ("awgn", 0), ("two_path", 0), ("dense", 0), ("long", 2), ("echo_40us", 0), ("echo_40us", 2),
+]
+
+
+def measure(profile, hdr_mode, snr_db, frames, seed):
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    sender = tx.Transmitter(mode, seed=seed)
+    symbols = sender.symbols(frames)
+    rng = np.random.default_rng(seed)
+    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1)
+    noise_var = np.mean(np.abs(symbols) ** 2) * 10 ** (-snr_db / 10)
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
+    _, mer = rx_float.FloatReceiver(mode).run(received, frames, noise_var, sent=sent)
+    return float(np.mean(mer))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--snr", type=float, default=25.0)
+    parser.add_argument("--frames", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=3)
+    args = parser.parse_args()
+    print(f"{'profile':<12} {'header':<7} {'MER dB':>7}")
+    for profile, hdr_mode in CASES:
+        mer = measure(profile, hdr_mode, args.snr, args.frames, args.seed)
+        print(f"{profile:<12} {['PN420', 'PN595', 'PN945'][hdr_mode]:<7} {mer:7.2f}")
+
+
+if __name__ == "__main__":
+    main()
