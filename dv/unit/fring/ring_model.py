@@ -1,0 +1,113 @@
+# ============================================================================
+# ring_model.py : frame ring reference model
+# ============================================================================
+
+RING_WORDS = 12288
+CIR_SPAN = 945
+RECORDS = 4
+
+
+class Record:
+    def __init__(self, base, mode, num, lost):
+        self.base = base
+        self.next_base = 0
+        self.mode = mode
+        self.num = num
+        self.lost = lost
+        self.done = False
+
+    def announcement(self):
+        return (self.base, self.next_base, self.mode, self.num, int(self.lost))
+
+
+class RingModel:
+    """Cycle-ordered model: call write() for the cycle's sample, then
+    announce_taken() and release() for the same cycle."""
+
+    def __init__(self):
+        self.mem = {}
+        self.clear()
+
+    def clear(self):
+        self.records = []          # unreleased, oldest first
+        self.announced = 0         # records at the front already announced
+        self.wr = 0
+        self.cur = None            # record being written, or None
+        self.stopped = False
+        self.count = 0
+
+    def _prev(self):
+        if self.cur is None or len(self.records) < 2:
+            return None
+        prev = self.records[-2]
+        return None if prev.done else prev
+
+    def ring_full(self):
+        return bool(self.records) and self.wr == self.records[0].base
+
+    def write(self, sample, hdr_start, mode, num, lost):
+        """Returns (written, overrun)."""
+        full = self.ring_full()
+        prev = self._prev()
+        if hdr_start:
+            refused = full or len(self.records) == RECORDS
+            if self.cur is not None:
+                contiguous = num == (self.cur.num + 1) & 0xFFFF
+                if not contiguous or refused:
+                    self.cur.done = True
+                    self.cur.lost = True
+                    self.cur.next_base = self.wr
+                if prev is not None and self.count < CIR_SPAN:
+                    prev.done = True
+                    prev.lost = True
+                    prev.next_base = self.cur.base
+            if refused:
+                self.cur = None
+                return False, True
+            rec = Record(self.wr, mode, num, lost)
+            self.records.append(rec)
+            self.cur = rec
+            self.stopped = False
+            self.count = 1
+            self._store(sample)
+            return True, False
+        if self.cur is None or self.stopped:
+            return False, False
+        if full:
+            self.cur.lost = True
+            self.stopped = True
+            if prev is not None and self.count < CIR_SPAN:
+                prev.done = True
+                prev.lost = True
+                prev.next_base = self.cur.base
+            return False, True
+        self.cur.lost = self.cur.lost or bool(lost)
+        if prev is not None and self.count == CIR_SPAN - 1:
+            prev.done = True
+            prev.next_base = self.cur.base
+        self.count = min(self.count + 1, CIR_SPAN)
+        self._store(sample)
+        return True, False
+
+    def _store(self, sample):
+        self.mem[self.wr] = sample
+        self.wr = 0 if self.wr == RING_WORDS - 1 else self.wr + 1
+
+    def pending(self):
+        """The announcement the ring must offer now, or None."""
+        if self.announced < len(self.records) and self.records[self.announced].done:
+            return self.records[self.announced].announcement()
+        return None
+
+    def announce_taken(self):
+        self.announced += 1
+
+    def release(self):
+        if self.announced > 0:
+            self.records.pop(0)
+            self.announced -= 1
+
+    def read(self, addr):
+        if addr >= 3 * 4096:
+            addr -= 3 * 4096
+        return self.mem.get(addr)

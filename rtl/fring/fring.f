@@ -1,0 +1,1 @@
+rtl/fring/dld_fring.sv
