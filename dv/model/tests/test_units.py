@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import fring, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -88,6 +88,37 @@ def test_tdi_fill_model():
     assert outputs[0][3] and not any(o[3] for o in outputs[1:])
     assert [j for j, o in enumerate(outputs) if o[1]] == list(range(0, len(outputs), 3744))
     assert outputs[3744][2] == mode_a and outputs[2 * 3744][2] == mode_b
+
+
+def _frame_writes(ring, frame_num, length, lost_at=None, hdr_mode=0):
+    for n in range(length):
+        tag = {"hdr_start": n == 0, "hdr_mode": hdr_mode, "frame_num": frame_num,
+               "lost": n == lost_at}
+        ring.write((frame_num << 16) | n, tag)
+
+
+def test_fring_records():
+    ring = fring.FrameRing()
+    frame = 4200
+    for k in range(3):
+        _frame_writes(ring, k, frame)
+    # Frames 0 and 1 are announced once frame k+1 holds 945 samples
+    assert ring.announcements == [(0, 4200, 0, 0, False), (4200, 8400, 0, 1, False)]
+    assert ring.read(4200) == 1 << 16 and ring.read(12288 + 5) == 5
+
+    # Without releases frame 2 is stopped where the ring wraps onto frame 0,
+    # and the header of frame 3 is refused
+    _frame_writes(ring, 3, frame)
+    assert ring.overruns == [12288, 12600]
+    assert len(ring.announcements) == 2
+    assert ring.release() and ring.release() and not ring.release()
+
+    # The next header is not frame 3, so frame 2 leaves as lost, and a gap
+    # after frame 7 announces frame 7 as lost
+    _frame_writes(ring, 7, 1000)
+    assert ring.announcements[-1] == (8400, 0, 0, 2, True)
+    _frame_writes(ring, 9, 1000)
+    assert ring.announcements[-1] == (0, 1000, 0, 7, True)
 
 
 if __name__ == "__main__":
