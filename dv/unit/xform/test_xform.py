@@ -1,0 +1,321 @@
+# ============================================================================
+# test_xform.py : transform engine against numpy.fft and the fixed-point model
+# ============================================================================
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+import xf_model
+
+N = xf_model.N_POINTS
+OP_FWD, OP_INV, OP_RMW, OP_LOAD = 0, 1, 2, 3
+CYCLE_TARGET = 25000
+SQNR_TARGET = 50.0
+RD_LAT = 3
+
+
+# ============================================================================
+# Field packing
+# ============================================================================
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def s6(value):
+    value &= 0x3F
+    return value - 0x40 if value & 0x20 else value
+
+
+def pack_cplx(re, im):
+    return ((re & 0xFFFF) << 16) | (im & 0xFFFF)
+
+
+def unpack_cplx(word):
+    return s16(word >> 16), s16(word)
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self._count())
+        await self.reset()
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("job_valid", "load_valid", "rd_en", "rmw_out_ready", "rmw_in_valid"):
+            getattr(dut, name).value = 0
+        dut.job_op.value = 0
+        dut.job_load.value = 0
+        dut.load_data.value = 0
+        dut.load_exp.value = 0
+        dut.rd_addr.value = 0
+        dut.rmw_in_data.value = 0
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def start_job(self, op, load, exp=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        assert int(dut.engine_idle.value) == 1
+        dut.job_op.value = op
+        dut.job_load.value = int(load)
+        dut.job_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.job_valid.value = 0
+
+    async def load(self, words, exp=0, gaps=0.0):
+        """Stream 3,780 words; return the cycle of the last transfer."""
+        dut = self.dut
+        index = 0
+        while index < len(words):
+            await FallingEdge(dut.clk)
+            valid = self.rng.random() >= gaps
+            dut.load_valid.value = int(valid)
+            re, im = words[index]
+            dut.load_data.value = pack_cplx(re, im)
+            dut.load_exp.value = exp & 0x3F
+            await ReadOnly()
+            if valid and int(dut.load_ready.value):
+                index += 1
+        last = self.cycle
+        await FallingEdge(dut.clk)
+        dut.load_valid.value = 0
+        return last
+
+    async def wait_done(self, limit=60000):
+        dut = self.dut
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.job_done.value):
+                return self.cycle
+        raise AssertionError("job did not finish within the cycle watchdog")
+
+    async def readout(self):
+        """Read all locations through the read port; return words and cycles."""
+        dut = self.dut
+        result = [None] * N
+        issued = []
+        first = self.cycle
+        addr = 0
+        while len(issued) < N or any(t is not None for t in issued[-RD_LAT:]):
+            await FallingEdge(dut.clk)
+            if addr < N:
+                dut.rd_en.value = 1
+                dut.rd_addr.value = addr
+                issued.append(addr)
+                addr += 1
+            else:
+                dut.rd_en.value = 0
+                issued.append(None)
+            await ReadOnly()
+            if len(issued) > RD_LAT and issued[-RD_LAT - 1] is not None:
+                result[issued[-RD_LAT - 1]] = unpack_cplx(int(dut.rd_data.value))
+        await FallingEdge(dut.clk)
+        dut.rd_en.value = 0
+        return result, self.cycle - first
+
+    async def transform(self, words, op, exp=0, gaps=0.0):
+        await self.start_job(op, True, exp)
+        loaded = await self.load(words, exp, gaps)
+        done = await self.wait_done()
+        data, read_cycles = await self.readout()
+        result_exp = s6(int(self.dut.result_exp.value))
+        return data, result_exp, done - loaded, read_cycles
+
+
+def full_scale(rng):
+    return [(rng.randrange(-32768, 32768), rng.randrange(-32768, 32768)) for _ in range(N)]
+
+
+def as_complex(words):
+    return np.array([complex(re, im) for re, im in words])
+
+
+def check_forward(words, data, exp, in_exp=0):
+    ref_words, ref_exp = xf_model.forward(words, in_exp)
+    assert exp == ref_exp, f"block exponent {exp}, model {ref_exp}"
+    mismatches = sum(1 for a, b in zip(data, ref_words) if a != b)
+    assert mismatches == 0, f"{mismatches} words differ from the fixed-point model"
+    spectrum = xf_model.to_complex(data, exp)[xf_model.output_index()]
+    return xf_model.sqnr_db(np.fft.fft(as_complex(words)) * 2.0 ** in_exp, spectrum)
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def forward_full_scale(dut):
+    """Full-scale random input: bit-exact, SQNR and cycle target."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    words = full_scale(bench.rng)
+    data, exp, cycles, read_cycles = await bench.transform(words, OP_FWD, exp=0)
+    sqnr = check_forward(words, data, exp)
+    dut._log.info("forward: exponent %d, SQNR %.2f dB, %d cycles loaded to readable, "
+                  "%d readout", exp, sqnr, cycles, read_cycles)
+    dut._log.info("forward whole job: %d cycles", N + cycles + read_cycles)
+    assert sqnr >= SQNR_TARGET
+    assert cycles <= CYCLE_TARGET
+
+
+@cocotb.test()
+async def forward_directed(dut):
+    """Impulses and single tones, with load gaps and a nonzero load exponent."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    n = np.arange(N)
+    vectors = []
+    impulse = [(0, 0)] * N
+    impulse[0] = (32767, 0)
+    vectors.append(("impulse at 0", impulse))
+    shifted = [(0, 0)] * N
+    shifted[1234] = (-20000, 15000)
+    vectors.append(("impulse at 1234", shifted))
+    taps = [(0, 0)] * N
+    for position, amplitude in ((0, 20000), (100, -9000), (945, 5000), (2000, 3000)):
+        taps[position] = (amplitude, amplitude // 2)
+    vectors.append(("four taps", taps))
+    for bin_index in (1, 63, 1890, 3779):
+        tone = 30000 * np.exp(2j * np.pi * bin_index * n / N)
+        vectors.append((f"tone {bin_index}",
+                        [(int(round(v.real)), int(round(v.imag))) for v in tone]))
+    low = []
+    for name, words in vectors:
+        data, exp, cycles, _ = await bench.transform(words, OP_FWD, exp=-3, gaps=0.2)
+        sqnr = check_forward(words, data, exp, in_exp=-3)
+        dut._log.info("%s: exponent %d, SQNR %.2f dB, %d cycles", name, exp, sqnr, cycles)
+        assert cycles <= CYCLE_TARGET
+        if sqnr < SQNR_TARGET:
+            low.append(f"{name} {sqnr:.2f} dB")
+    assert not low, "SQNR below target: " + ", ".join(low)
+
+
+@cocotb.test()
+async def inverse_and_round_trip(dut):
+    """Inverse alone against numpy.fft.ifft, then forward followed by inverse."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    order = xf_model.output_index()
+
+    # Inverse of a full-scale spectrum given in forward output order
+    spectrum = full_scale(bench.rng)
+    data, exp, cycles, _ = await bench.transform(spectrum, OP_INV)
+    ref_words, ref_exp = xf_model.inverse(spectrum, 0)
+    assert exp == ref_exp
+    assert data == ref_words, "inverse differs from the fixed-point model"
+    bins = np.empty(N, dtype=complex)
+    bins[np.arange(N)] = as_complex(spectrum)[order]
+    sqnr = xf_model.sqnr_db(np.fft.ifft(bins) * N, xf_model.to_complex(data, exp))
+    dut._log.info("inverse: exponent %d, SQNR %.2f dB, %d cycles", exp, sqnr, cycles)
+    assert sqnr >= SQNR_TARGET
+    assert cycles <= CYCLE_TARGET
+
+    # Forward then inverse without reloading returns N times the input
+    words = full_scale(bench.rng)
+    await bench.start_job(OP_FWD, True)
+    await bench.load(words)
+    await bench.wait_done()
+    await bench.start_job(OP_INV, False)
+    start = bench.cycle
+    await bench.wait_done()
+    cycles = bench.cycle - start
+    data, _ = await bench.readout()
+    exp = s6(int(dut.result_exp.value))
+    sqnr = xf_model.sqnr_db(as_complex(words) * N, xf_model.to_complex(data, exp))
+    dut._log.info("round trip: exponent %d, SQNR %.2f dB, inverse %d cycles", exp, sqnr, cycles)
+    assert sqnr >= SQNR_TARGET
+    assert cycles <= CYCLE_TARGET
+
+
+@cocotb.test()
+async def rmw_with_backpressure(dut):
+    """Read-modify-write pass: every word out in order, results written in place."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    words = full_scale(bench.rng)
+    await bench.start_job(OP_LOAD, True, exp=4)
+    await bench.load(words, exp=4)
+    await bench.wait_done()
+    assert s6(int(dut.result_exp.value)) == 4
+
+    def modify(re, im):
+        return (s16(im // 2 - 7), s16(re // 3 + 5))
+
+    await bench.start_job(OP_RMW, False)
+    start = bench.cycle
+    pending = []
+    received = 0
+    returned = 0
+    while returned < N:
+        await FallingEdge(dut.clk)
+        dut.rmw_out_ready.value = int(bench.rng.random() < 0.6)
+        send = bool(pending) and bench.rng.random() < 0.7
+        dut.rmw_in_valid.value = int(send)
+        if send:
+            dut.rmw_in_data.value = pack_cplx(*pending[0])
+        await ReadOnly()
+        if int(dut.rmw_out_valid.value) and int(dut.rmw_out_ready.value):
+            word = int(dut.rmw_out_data.value)
+            addr = word >> 33
+            last = word & 1
+            re, im = unpack_cplx(word >> 1)
+            assert addr == received, f"address {addr}, expected {received}"
+            assert (re, im) == words[addr]
+            assert last == int(addr == N - 1)
+            pending.append(modify(re, im))
+            received += 1
+        if send and int(dut.rmw_in_ready.value):
+            pending.pop(0)
+            returned += 1
+    await FallingEdge(dut.clk)
+    dut.rmw_in_valid.value = 0
+    dut.rmw_out_ready.value = 0
+    await bench.wait_done(limit=100)
+    dut._log.info("read-modify-write pass with backpressure: %d cycles", bench.cycle - start)
+    assert s6(int(dut.result_exp.value)) == 4
+    data, _ = await bench.readout()
+    assert data == [modify(re, im) for re, im in words]
+
+
+@cocotb.test()
+async def reset_mid_job(dut):
+    """Reset in the middle of a transform, then a correct transform."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    words = full_scale(bench.rng)
+    await bench.start_job(OP_FWD, True)
+    await bench.load(words)
+    await ClockCycles(dut.clk, 9000)
+    assert int(dut.engine_idle.value) == 0
+    await bench.reset()
+    await ReadOnly()
+    assert int(dut.engine_idle.value) == 1
+    assert int(dut.load_ready.value) == 0
+    assert int(dut.rmw_out_valid.value) == 0
+    assert int(dut.rmw_in_ready.value) == 0
+    words = full_scale(bench.rng)
+    data, exp, cycles, _ = await bench.transform(words, OP_FWD)
+    sqnr = check_forward(words, data, exp)
+    assert sqnr >= SQNR_TARGET

@@ -1,0 +1,185 @@
+# ============================================================================
+# xf_model.py : fixed-point model of the transform engine
+# ============================================================================
+
+import numpy as np
+
+N_POINTS = 3780
+COEF_FRAC = 14
+TWIDDLE_QUARTER = N_POINTS // 4
+PEAK_MARGIN = 8
+DRY_MARGIN = 14
+
+
+def quantize(value):
+    return int(np.floor(value * (1 << COEF_FRAC) + 0.5))
+
+
+# Kernel and twiddle constants
+KERNEL_COS = {n: [quantize(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
+KERNEL_SIN = {n: [quantize(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
+TWIDDLE_TABLE = [quantize(np.cos(2 * np.pi * i / N_POINTS)) for i in range(TWIDDLE_QUARTER + 1)]
+
+
+def round_coef(product):
+    return (product + (1 << (COEF_FRAC - 1))) >> COEF_FRAC
+
+
+# Kernels on lists of (re, im) integer pairs
+def dft_odd(x):
+    n = len(x)
+    half = (n - 1) // 2
+    sums = [(x[i][0] + x[n - i][0], x[i][1] + x[n - i][1]) for i in range(1, half + 1)]
+    diffs = [(x[i][0] - x[n - i][0], x[i][1] - x[n - i][1]) for i in range(1, half + 1)]
+    out = [None] * n
+    out[0] = (x[0][0] + sum(s[0] for s in sums), x[0][1] + sum(s[1] for s in sums))
+    for k in range(1, half + 1):
+        u_re, u_im = x[0]
+        v_re = v_im = 0
+        for i in range(1, half + 1):
+            c = KERNEL_COS[n][(i * k) % n]
+            s = KERNEL_SIN[n][(i * k) % n]
+            u_re += round_coef(sums[i - 1][0] * c)
+            u_im += round_coef(sums[i - 1][1] * c)
+            v_re += round_coef(diffs[i - 1][0] * s)
+            v_im += round_coef(diffs[i - 1][1] * s)
+        out[k] = (u_re + v_im, u_im - v_re)
+        out[n - k] = (u_re - v_im, u_im + v_re)
+    return out
+
+
+def dft4(x):
+    s02 = (x[0][0] + x[2][0], x[0][1] + x[2][1])
+    d02 = (x[0][0] - x[2][0], x[0][1] - x[2][1])
+    s13 = (x[1][0] + x[3][0], x[1][1] + x[3][1])
+    d13 = (x[1][0] - x[3][0], x[1][1] - x[3][1])
+    return [
+        (s02[0] + s13[0], s02[1] + s13[1]),
+        (d02[0] + d13[1], d02[1] - d13[0]),
+        (s02[0] - s13[0], s02[1] - s13[1]),
+        (d02[0] - d13[1], d02[1] + d13[0]),
+    ]
+
+
+def dft15(x):
+    inner = [[None] * 5 for _ in range(3)]
+    for d in range(5):
+        column = dft_odd([x[(5 * c + 3 * d) % 15] for c in range(3)])
+        for kc in range(3):
+            inner[kc][d] = column[kc]
+    out = [None] * 15
+    for kc in range(3):
+        row = dft_odd(inner[kc])
+        for kd in range(5):
+            out[(10 * kc + 6 * kd) % 15] = row[kd]
+    return out
+
+
+# Pass geometry: (P, Q, first kernel, second kernel, alpha, beta)
+PASS_A = (7, 9, dft_odd, dft_odd, 36, 28)
+PASS_B = (4, 15, dft4, dft15, 45, 16)
+
+
+def swap(v):
+    return (v[1], v[0])
+
+
+def peak_shift(words):
+    acc = 0
+    for re, im in words:
+        acc |= (re ^ (re >> 15)) | (im ^ (im >> 15))
+    return max(0, acc.bit_length() - PEAK_MARGIN)
+
+
+def twiddle(e, inverse):
+    q = TWIDDLE_QUARTER
+    if e <= q:
+        c, s = TWIDDLE_TABLE[e], TWIDDLE_TABLE[q - e]
+    elif e <= 2 * q:
+        c, s = -TWIDDLE_TABLE[2 * q - e], TWIDDLE_TABLE[e - q]
+    elif e <= 3 * q:
+        c, s = -TWIDDLE_TABLE[e - 2 * q], -TWIDDLE_TABLE[3 * q - e]
+    else:
+        c, s = TWIDDLE_TABLE[4 * q - e], -TWIDDLE_TABLE[e - 3 * q]
+    return c, (-s if inverse else s)
+
+
+def group(values, geometry, inverse):
+    p, q, first, second, alpha, beta = geometry
+    size = p * q
+    if inverse:
+        values = [swap(v) for v in values]
+    middle = [[None] * q for _ in range(p)]
+    for b in range(q):
+        column = first([values[(q * a + p * b) % size] for a in range(p)])
+        for ka in range(p):
+            middle[ka][b] = column[ka]
+    out = [None] * size
+    for ka in range(p):
+        row = second(middle[ka])
+        for kb in range(q):
+            out[(alpha * ka + beta * kb) % size] = swap(row[kb]) if inverse else row[kb]
+    return out
+
+
+def fold(value):
+    return value if value >= 0 else -value - 1
+
+
+def run_pass(buf, pass_a, inverse, with_twiddle):
+    """The first pass of a job measures its own output peak in a dry run."""
+    geometry = PASS_A if pass_a else PASS_B
+    groups, size = (60, 63) if pass_a else (63, 60)
+    outputs = []
+    for g in range(groups):
+        addr = [(60 * m + g) if pass_a else (60 * g + m) for m in range(size)]
+        outputs.append((addr, group([buf[a] for a in addr], geometry, inverse)))
+    if with_twiddle:
+        acc = 0
+        for _, out in outputs:
+            for re, im in out:
+                acc |= fold(re) | fold(im)
+        shift = max(0, acc.bit_length() - DRY_MARGIN)
+    else:
+        shift = peak_shift(buf)
+    half = (1 << (shift - 1)) if shift else 0
+    new = list(buf)
+    for g, (addr, out) in enumerate(outputs):
+        for k in range(size):
+            re = (out[k][0] + half) >> shift
+            im = (out[k][1] + half) >> shift
+            c, s = twiddle(g * k, inverse) if with_twiddle else (1 << COEF_FRAC, 0)
+            t_re = round_coef(re * c + im * s)
+            t_im = round_coef(im * c - re * s)
+            assert -32768 <= t_re < 32768 and -32768 <= t_im < 32768, "overflow"
+            new[addr[k]] = (t_re, t_im)
+    return new, shift
+
+
+def forward(buf, exp=0):
+    """Natural order in, X[k1 + 63 k2] at 60 k1 + k2 out, value = word * 2^exp."""
+    buf, s1 = run_pass(buf, True, False, True)
+    buf, s2 = run_pass(buf, False, False, False)
+    return buf, exp + s1 + s2
+
+
+def inverse(buf, exp=0):
+    """Forward output order in, unnormalized inverse in natural order out."""
+    buf, s1 = run_pass(buf, False, True, True)
+    buf, s2 = run_pass(buf, True, True, False)
+    return buf, exp + s1 + s2
+
+
+def output_index():
+    """Location of transform bin k."""
+    k = np.arange(N_POINTS)
+    return 60 * (k % 63) + k // 63
+
+
+def to_complex(buf, exp):
+    return np.array([complex(r, i) for r, i in buf]) * (2.0 ** exp)
+
+
+def sqnr_db(reference, measured):
+    err = np.sum(np.abs(reference - measured) ** 2)
+    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / max(err, 1e-30))
