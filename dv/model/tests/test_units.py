@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import fring, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import fring, frontend, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -119,6 +119,29 @@ def test_fring_records():
     assert ring.announcements[-1] == (8400, 0, 0, 2, True)
     _frame_writes(ring, 9, 1000)
     assert ring.announcements[-1] == (0, 1000, 0, 7, True)
+
+
+def test_frontend_against_symbols():
+    sender = tx.Transmitter(tx.TxMode(tdi_m=1))
+    symbols = sender.symbols(1)[:3000]
+    i, q = tx.quantize(tx.shape(symbols))
+    out = frontend.run(list(zip(i, q)), tx.rrc_table(), agc_target=800, agc_shift=12,
+                       agc_freeze=True)
+    assert len(out) == len(i) // 2
+    # Every second output is at the symbol instant, 32 symbols late
+    y = np.array([a + 1j * b for a, b, _ in out])[1::2][532:2532]
+    s = symbols[500:2500]
+    gain = np.vdot(s, y) / np.vdot(s, s)
+    error = np.mean(np.abs(y - gain * s) ** 2) / np.mean(np.abs(gain * s) ** 2)
+    assert 10 * np.log10(error) < -40
+
+
+def test_frontend_nco():
+    # A quarter turn per sample: the table's half-step offset leaves a small
+    # residue, worked by hand from the specification
+    derotator = frontend.Derotator()
+    outputs = [derotator.step(1000, 0, 1 << 22) for _ in range(4)]
+    assert outputs == [(1000, -3), (-3, -1000), (-1000, 3), (3, 1000)]
 
 
 if __name__ == "__main__":

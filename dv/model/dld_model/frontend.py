@@ -1,0 +1,153 @@
+# ============================================================================
+# frontend.py : AGC, Farrow resampler, derotator and matched filter
+# ============================================================================
+"""Bit-exact to the front end specification, section 4. The FIFO is not
+modelled: its output is the input sample sequence. Loop steering from
+acquisition is given per sample, or held constant."""
+
+import math
+
+
+def sat12(value):
+    return max(-2048, min(2047, value))
+
+
+def floor_div(value, power_of_two):
+    return value >> power_of_two if power_of_two >= 0 else value << -power_of_two
+
+
+# ============================================================================
+# AGC
+# ============================================================================
+class Agc:
+
+    def __init__(self, target, shift):
+        self.accumulator = 65536
+        self.target = target
+        self.shift = shift
+
+    @property
+    def gain(self):
+        return self.accumulator >> 8
+
+    def step(self, i, q, freeze=False):
+        g = self.gain
+        y_i = sat12((i * g + 128) >> 8)
+        y_q = sat12((q * g + 128) >> 8)
+        big = max(abs(y_i), abs(y_q))
+        small = min(abs(y_i), abs(y_q))
+        magnitude = big + (small >> 1)
+        error = self.target - magnitude
+        step = (error * 256) >> self.shift
+        if not freeze:
+            self.accumulator = max(0, min((1 << 20) - 1, self.accumulator + step))
+        return y_i, y_q
+
+
+# ============================================================================
+# Farrow resampler
+# ============================================================================
+class Farrow:
+
+    def __init__(self):
+        self.history = [(0, 0)] * 4          # a, b, c, d with d the newest
+        self.offset = 1 << 24
+        self.on_time = 1
+
+    @staticmethod
+    def _rail(a, b, c, d, mu):
+        t1 = -2 * a - 3 * b + 6 * c - d
+        t2 = 3 * a - 6 * b + 3 * c
+        t3 = -a + 3 * b - 3 * c + d
+        p3 = (t3 * mu) >> 12
+        p2 = ((t2 + p3) * mu) >> 12
+        p1 = ((t1 + p2) * mu) >> 12
+        return sat12(b + ((p1 * 2731) >> 14))
+
+    def step(self, sample, timing_step=0):
+        """Zero or one output (I, Q, on_time) for one input sample."""
+        self.history = self.history[1:] + [sample]
+        self.offset -= 1 << 24
+        if self.offset >= 1 << 24:
+            return None
+        mu = self.offset >> 12
+        self.offset += (1 << 25) + timing_step
+        a, b, c, d = self.history
+        out = (self._rail(a[0], b[0], c[0], d[0], mu),
+               self._rail(a[1], b[1], c[1], d[1], mu), self.on_time)
+        self.on_time ^= 1
+        return out
+
+
+# ============================================================================
+# Derotator
+# ============================================================================
+SINE = [round(2047 * math.sin(2 * math.pi * (i + 0.5) / 1024)) for i in range(256)]
+
+
+def sin_cos(phase):
+    quadrant = (phase >> 22) & 3
+    index = (phase >> 14) & 0xFF
+    direct, mirror = SINE[index], SINE[255 - index]
+    return [(direct, mirror), (mirror, -direct), (-direct, -mirror), (-mirror, direct)][quadrant]
+
+
+class Derotator:
+
+    def __init__(self):
+        self.phase = 0
+
+    def step(self, i, q, freq, phase_pulse=0):
+        """Rotate by minus the phase held before this sample's update."""
+        sin, cos = sin_cos(self.phase)
+        y_i = sat12((i * cos + q * sin + 1024) >> 11)
+        y_q = sat12((q * cos - i * sin + 1024) >> 11)
+        self.phase = (self.phase + freq + phase_pulse) & 0xFFFFFF
+        return y_i, y_q
+
+
+# ============================================================================
+# Matched filter
+# ============================================================================
+class MatchedFilter:
+
+    def __init__(self, coefficients, taps):
+        self.coefficients = [c - 65536 if c & 0x8000 else c for c in
+                             (int(w) & 0xFFFF for w in coefficients)]
+        self.half = min(64, taps // 2)
+        self.line = [(0, 0)] * 129             # line[-1] newest
+
+    def step(self, i, q):
+        self.line = self.line[1:] + [(i, q)]
+        centre = 128 - 64
+        out = []
+        for rail in (0, 1):
+            acc = self.coefficients[0] * self.line[centre][rail]
+            for n in range(1, self.half + 1):
+                acc += self.coefficients[n] * (self.line[centre - n][rail]
+                                               + self.line[centre + n][rail])
+            out.append(sat12((acc + (1 << 14)) >> 15))
+        return tuple(out)
+
+
+# ============================================================================
+# Chain
+# ============================================================================
+def run(samples, coefficients, agc_target, agc_shift, taps=129, timing_step=0,
+        nco_freq=0, agc_freeze=False):
+    """Output samples (I, Q, on_time) at 2 per symbol for input (I, Q) pairs."""
+    agc = Agc(agc_target, agc_shift)
+    farrow = Farrow()
+    derotator = Derotator()
+    mf = MatchedFilter(coefficients, taps)
+    out = []
+    for i, q in samples:
+        sample = agc.step(int(i), int(q), agc_freeze)
+        resampled = farrow.step(sample, timing_step)
+        if resampled is None:
+            continue
+        r_i, r_q, on_time = resampled
+        d_i, d_q = derotator.step(r_i, r_q, nco_freq)
+        f_i, f_q = mf.step(d_i, d_q)
+        out.append((f_i, f_q, on_time))
+    return out
