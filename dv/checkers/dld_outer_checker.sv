@@ -1,0 +1,57 @@
+// ============================================================================
+// dld_outer_checker.sv : outer decoder stream and FIFO assertions
+// ============================================================================
+
+module dld_outer_checker
+  import dld_pkg::*;
+  import dld_outer_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ldpc_outer_valid,
+    input logic                           outer_ldpc_ready,
+    input dld_ldpc_outer_t                ldpc_outer_data,
+    input logic            [         7:0] ts_data,
+    input logic                           ts_valid,
+    input logic                           ts_start,
+    input logic                           ts_error,
+    input logic                           ts_ready,
+    input logic            [TS_CNT_W-1:0] alloc_q,
+    input logic            [TS_CNT_W-1:0] visible_q
+);
+
+  // ==========================================================================
+  // Input stream
+  // ==========================================================================
+  ldpc_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
+      ldpc_outer_data
+  ));
+
+  ldpc_nbits_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0) && (ldpc_outer_data.nbits <= 6'd32));
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !outer_ldpc_ready && !ts_valid);
+
+  // ==========================================================================
+  // TS port
+  // ==========================================================================
+  ts_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ts_valid && !ts_ready |=> ts_valid && $stable(
+      {ts_data, ts_start, ts_error}
+  ));
+
+  // ==========================================================================
+  // Packet FIFO
+  // ==========================================================================
+  fifo_alloc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q <= TS_CNT_W'(TS_SLOTS));
+
+  fifo_visible_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) visible_q <= alloc_q);
+
+endmodule

@@ -1,0 +1,346 @@
+# ============================================================================
+# test_outer.py : outer decoder against the Python reference
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import outer_model as m
+
+SCR_POLY = (1 << 14) | (1 << 13)          # x^15 + x^14 + 1
+SCR_SEED = 0x4A80
+ALT_POLY = (1 << 22) | (1 << 17)          # x^23 + x^18 + 1
+ALT_SEED = 0x5A5A5A
+TBL_OUTER = 0xB
+
+EVT_BITS = {"bch_fail": 6, "bch_corrected": 5, "pkt_out": 4, "pkt_error": 3,
+            "pkt_discard": 2, "ts_drop": 1, "ts_sync_lost": 0}
+
+
+def beat_value(bits, nbits, cw_start, cw_last, rate, converged, disc):
+    v = 0
+    for i, b in enumerate(bits):
+        v |= b << i
+    return ((v << 18) | ((nbits & 0x3F) << 12) | (cw_start << 11) | (cw_last << 10)
+            | (rate << 8) | (converged << 7) | (disc & 1))
+
+
+class Harness:
+    def __init__(self, dut, t=2, flywheel=3, poly=SCR_POLY, seed=SCR_SEED):
+        self.dut = dut
+        self.t = t
+        self.flywheel = flywheel
+        self.poly = poly
+        self.seed = seed
+        self.field = m.Field(m.FIELD_POLY)
+        self.g = m.generator(self.field, t)
+        self.received = []
+        self.events = {k: 0 for k in EVT_BITS}
+        self.ready_mode = "always"
+        self.rng = random.Random(11)
+        self.rx_enable = 1
+
+    def cfg(self):
+        self.dut.cfg_rx.value = self.rx_enable << 21
+        self.dut.cfg_outer.value = ((self.t & 3) << 3) | (self.flywheel & 7)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.ldpc_outer_valid.value = 0
+        dut.ldpc_outer_data.value = 0
+        dut.tbl_req.value = 0
+        dut.ts_ready.value = 0
+        self.cfg()
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        await self.load_tables()
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.consumer())
+
+    async def tbl(self, write, addr, data=0):
+        self.dut.tbl_req.value = (1 << 47) | (write << 46) | (TBL_OUTER << 42) | (addr << 32) | data
+        await RisingEdge(self.dut.clk)
+        self.dut.tbl_req.value = 0
+        if write:
+            return None
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        value = int(self.dut.outer_ctrl_tbl_rdata.value)
+        await RisingEdge(self.dut.clk)
+        return value
+
+    async def load_tables(self):
+        for addr, data in enumerate([self.g, m.FIELD_POLY, self.poly, self.seed]):
+            await self.tbl(1, addr, data)
+
+    async def consumer(self):
+        dut = self.dut
+        while True:
+            if self.ready_mode == "always":
+                dut.ts_ready.value = 1
+                await RisingEdge(dut.clk)
+            elif self.ready_mode == "random":
+                dut.ts_ready.value = int(self.rng.random() < 0.4)
+                await RisingEdge(dut.clk)
+            else:
+                dut.ts_ready.value = 1
+                await RisingEdge(dut.clk)
+                dut.ts_ready.value = 0
+                await ClockCycles(dut.clk, 119)
+
+    async def monitor(self):
+        dut = self.dut
+        cur = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                assert not int(dut.ts_valid.value), "ts_valid in reset"
+                cur = None
+                continue
+            evt = int(dut.outer_ctrl_evt.value)
+            for name, bit in EVT_BITS.items():
+                if (evt >> bit) & 1:
+                    self.events[name] += 1
+            if int(dut.ts_valid.value) and int(dut.ts_ready.value):
+                data = int(dut.ts_data.value)
+                start = int(dut.ts_start.value)
+                err = int(dut.ts_error.value)
+                if start:
+                    assert cur is None or len(cur[0]) == 0, "ts_start inside a packet"
+                    cur = ([], err)
+                assert cur is not None, "byte outside a packet"
+                assert err == cur[1], "ts_error changed inside a packet"
+                cur[0].append(data)
+                if len(cur[0]) == m.PKT:
+                    self.received.append((bytes(cur[0]), bool(cur[1])))
+                    cur = None
+
+    async def send_codeword(self, words, rate, converged=True, disc=False):
+        dut = self.dut
+        bits = [b for w in words for b in w]
+        beats = [bits[i:i + 32] for i in range(0, len(bits), 32)]
+        for n, chunk in enumerate(beats):
+            first = n == 0
+            last = n == len(beats) - 1
+            dut.ldpc_outer_data.value = beat_value(chunk, len(chunk), int(first), int(last),
+                                                   rate, int(converged), int(disc and first))
+            dut.ldpc_outer_valid.value = 1
+            while True:
+                await ReadOnly()
+                accepted = int(dut.outer_ldpc_ready.value)
+                await RisingEdge(dut.clk)
+                if accepted:
+                    break
+        dut.ldpc_outer_valid.value = 0
+
+    async def drain(self, expected, limit=200000):
+        for _ in range(limit // 100):
+            if len(self.received) >= expected:
+                break
+            await ClockCycles(self.dut.clk, 100)
+        await ClockCycles(self.dut.clk, 400)
+
+    def model(self):
+        return m.RxModel(self.field, self.g, self.t, self.poly, self.seed, self.flywheel)
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+def compare(h, model, label):
+    exp = model.packets
+    got = h.received
+    assert len(got) == len(exp), f"{label}: {len(got)} packets, model {len(exp)}"
+    for i, ((gd, ge), (ed, ee)) in enumerate(zip(got, exp)):
+        assert ge == ee, f"{label}: packet {i} error flag {ge}, model {ee}"
+        assert gd == ed, f"{label}: packet {i} data differs"
+    assert h.events["pkt_out"] == len(exp)
+    assert h.events["pkt_error"] == sum(1 for _, e in exp if e)
+
+
+async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5):
+    """Send n_cw codewords of a continuous TS stream; errors[c][w] bit flips."""
+    rng = random.Random(seed)
+    k = m.k_of(h.t)
+    info = k * m.WORDS_PER_CW[rate] * n_cw
+    pkts = m.make_packets(rng, info // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if errors:
+            words = [m.inject_errors(rng, w, errors[c][i]) for i, w in enumerate(words)]
+        conv = True if converged is None else converged[c]
+        model.codeword(words, conv)
+        await h.send_codeword(words, rate, conv)
+    return model
+
+
+async def bch_case(dut, t):
+    h = Harness(dut, t=t, poly=ALT_POLY if t == 1 else SCR_POLY,
+                seed=ALT_SEED if t == 1 else SCR_SEED)
+    await h.start()
+    rng = random.Random(20 + t)
+    # Word 0 of every codeword stays clean so that sync holds
+    errors = [[0] + [rng.choice([0, 1, 2, 3]) for _ in range(7)] for _ in range(4)]
+    errors[0][1:5] = [0, 1, 2, 3]
+    model = await run_stream(h, 2, 4, errors=errors)
+    await h.drain(len(model.packets))
+    compare(h, model, f"t={t}")
+    assert h.events["bch_fail"] == model.bch_fail
+    assert h.events["bch_corrected"] == model.bch_corrected
+    assert model.bch_fail > 0 and model.bch_corrected > 0
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def bch_t2_errors(dut):
+    """t = 2: words with 0 to 3 errors; data, flags and BCH events match."""
+    await bch_case(dut, 2)
+
+
+@cocotb.test()
+async def bch_t1_errors(dut):
+    """t = 1 with another descrambler polynomial: 0 to 3 errors per word."""
+    await bch_case(dut, 1)
+
+
+@cocotb.test()
+async def table_readback(dut):
+    """The four polynomial words read back two cycles after the request."""
+    h = Harness(dut)
+    await h.start()
+    values = [0x1ABCDE, 0x409, 0xC00001, 0x123456]
+    for a, v in enumerate(values):
+        await h.tbl(1, a, v)
+    masks = [(1 << 21) - 1, (1 << 11) - 1, (1 << 24) - 1, (1 << 24) - 1]
+    for a, v in enumerate(values):
+        assert await h.tbl(0, a, 0) == v & masks[a]
+    assert await h.tbl(0, 7, 0) == 0
+    await ReadOnly()
+    assert int(dut.outer_ctrl_tbl_rdata.value) == 0
+
+
+@cocotb.test()
+async def backpressure_rate06(dut):
+    """Rate 0.6 at t = 2 (packets straddle codewords) under random ts_ready."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "random"
+    model = await run_stream(h, 1, 5, seed=9)
+    await h.drain(len(model.packets), limit=400000)
+    compare(h, model, "backpressure")
+    assert h.events["ts_drop"] == 0
+
+
+@cocotb.test()
+async def slow_consumer_two_frames(dut):
+    """Six rate-0.8 codewords back to back, a byte taken every 120 cycles."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "slow"
+    model = await run_stream(h, 2, 6, seed=13)
+    assert len(model.packets) == 23
+    await h.drain(len(model.packets), limit=600000)
+    assert h.events["ts_drop"] == 0, "packets dropped at 40 Mbit/s"
+    compare(h, model, "slow consumer")
+
+
+@cocotb.test()
+async def disc_discards_open_packet(dut):
+    """A dropped codeword at t = 2: the open packet is discarded, none is spliced."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(31)
+    rate = 1
+    k = m.k_of(h.t)
+    pkts = m.make_packets(rng, 40)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, 5)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 2:
+            continue
+        disc = c == 3
+        model.codeword(words, True, disc)
+        await h.send_codeword(words, rate, True, disc)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "disc")
+    assert model.discards == 1
+    assert h.events["pkt_discard"] == 1
+    sent = set(pkts)
+    for data, err in h.received:
+        assert data in sent, "a packet mixes bytes across the dropped codeword"
+    assert k > 0
+
+
+@cocotb.test()
+async def failed_codeword_flagged(dut):
+    """Packets carrying bytes of a non-converged codeword are flagged exactly."""
+    h = Harness(dut)
+    await h.start()
+    model = await run_stream(h, 1, 4, converged=[True, False, True, True], seed=17)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "failed codeword")
+    flagged = [e for _, e in model.packets]
+    assert any(flagged) and not all(flagged)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset during a codeword, then a clean stream from the first cycle after."""
+    h = Harness(dut)
+    await h.start()
+    task = cocotb.start_soon(run_stream(h, 2, 2, seed=3))
+    await ClockCycles(dut.clk, 3000)
+    task.cancel()
+    dut.rst_n.value = 0
+    dut.ldpc_outer_valid.value = 0
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert not int(dut.ts_valid.value)
+    assert not int(dut.outer_ldpc_ready.value)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    h.received.clear()
+    for key in h.events:
+        h.events[key] = 0
+    await h.load_tables()
+    model = await run_stream(h, 2, 2, seed=4)
+    await h.drain(len(model.packets))
+    compare(h, model, "after reset")
+
+
+@cocotb.test()
+async def stop_discards_and_idles(dut):
+    """Enable cleared mid-stream: the codeword completes, the open packet is
+    discarded and the unit reports idle; packets already committed still leave."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(41)
+    pkts = m.make_packets(rng, 20)
+    cws = m.build_codewords(m.ts_bitstream(pkts), 1, h.t, h.g, h.poly, h.seed, 2)
+    model = h.model()
+    model.codeword(cws[0])
+    await h.send_codeword(cws[0], 1)
+    h.rx_enable = 0
+    h.cfg()
+    await ReadOnly()
+    assert not int(dut.outer_ldpc_ready.value)
+    await RisingEdge(dut.clk)
+    model.stop()
+    for _ in range(100):
+        await ClockCycles(dut.clk, 100)
+        if int(dut.outer_ctrl_idle.value):
+            break
+    assert int(dut.outer_ctrl_idle.value)
+    await h.drain(len(model.packets))
+    compare(h, model, "stop")
+    assert h.events["pkt_discard"] == model.discards == 1

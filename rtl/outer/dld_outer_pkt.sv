@@ -1,0 +1,380 @@
+// ============================================================================
+// dld_outer_pkt.sv : descrambler, TS sync and packet slot writer
+// ============================================================================
+
+module dld_outer_pkt
+  import dld_pkg::*;
+  import dld_outer_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             rx_enable,
+    input logic [      2:0] sync_flywheel,
+    input logic [GEN_W-1:0] gen_poly,
+    input logic [SCR_W-1:0] scr_poly,
+    input logic [SCR_W-1:0] scr_seed,
+    input logic             upstream_idle,
+
+    // Corrected bits from the Chien stage
+    input logic           chien_pkt_valid,
+    input dld_outer_bit_t chien_pkt_bit,
+
+    // Slot writes and bookkeeping toward the TS output
+    output logic                 pkt_out_wr_en,
+    output logic [TS_ADDR_W-1:0] pkt_out_wr_addr,
+    output logic [         31:0] pkt_out_wr_data,
+    output logic [ TS_CNT_W-1:0] pkt_out_visible_add,
+    output logic [ TS_SLOTS-1:0] pkt_out_error,
+    input  logic                 out_pkt_slot_free,
+
+    // Events
+    output logic pkt_bch_fail,
+    output logic pkt_bch_corrected,
+    output logic pkt_discard,
+    output logic pkt_ts_drop,
+    output logic pkt_ts_sync_lost,
+
+    output logic pkt_idle
+);
+
+  typedef enum logic [1:0] {
+    SYNC_HUNT,
+    SYNC_PACKET,
+    SYNC_BYTE
+  } sync_state_e;
+
+  dld_outer_bit_t b;
+  logic           v;
+
+  assign b = chien_pkt_bit;
+  assign v = chien_pkt_valid;
+
+  // ==========================================================================
+  // Generator check and descrambler
+  // ==========================================================================
+  logic [GEN_W-2:0] rem_q;
+  logic [GEN_W-2:0] rem_base;
+  logic [GEN_W-1:0] rem_shift;
+  logic [GEN_W-1:0] rem_reduced;
+  logic             rem_top;
+  logic [SCR_W-1:0] scr_q;
+  logic [SCR_W-1:0] scr_base;
+  logic             scr_bit;
+  logic             data_bit;
+  logic             word_fail;
+
+  assign rem_base    = b.word_start ? '0 : rem_q;
+  assign rem_shift   = {rem_base, b.bit_value};
+  assign rem_top     = b.t2 ? rem_shift[2*GF_M] : rem_shift[GF_M];
+  assign rem_reduced = rem_top ? (rem_shift ^ gen_poly) : rem_shift;
+  logic unused_rem_top;
+
+  // The reduced top bit is zero for a generator of the right degree
+  assign unused_rem_top = rem_reduced[GEN_W-1];
+  assign word_fail = b.word_fail || (rem_reduced[GEN_W-2:0] != '0);
+
+  assign scr_base = (b.cw_first && b.word_start) ? scr_seed : scr_q;
+  assign scr_bit = ^(scr_base & scr_poly);
+  assign data_bit = b.bit_value ^ scr_bit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rem_q <= '0;
+      scr_q <= '0;
+    end else if (v) begin
+      rem_q <= rem_reduced[GEN_W-2:0];
+      if (b.info) begin
+        scr_q <= {scr_base[SCR_W-2:0], scr_bit};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sync and slot state
+  // ==========================================================================
+  sync_state_e                 state_q;
+  sync_state_e                 state_d;
+  logic                        locked_q;
+  logic                        locked_d;
+  logic                        stored_q;
+  logic                        stored_d;
+  logic        [          7:0] shift_q;
+  logic        [          7:0] shift_d;
+  logic        [          3:0] fill_q;
+  logic        [          3:0] fill_d;
+  logic        [          2:0] bit_cnt_q;
+  logic        [          2:0] bit_cnt_d;
+  logic        [          7:0] byte_idx_q;
+  logic        [          7:0] byte_idx_d;
+  logic        [         23:0] wbuf_q;
+  logic        [         23:0] wbuf_d;
+  logic        [          2:0] misses_q;
+  logic        [          2:0] misses_d;
+  logic        [TS_SLOT_W-1:0] wr_slot_q;
+  logic        [TS_SLOT_W-1:0] wr_slot_d;
+  logic        [ TS_CNT_W-1:0] alloc_q;
+  logic        [ TS_CNT_W-1:0] alloc_d;
+  logic        [ TS_CNT_W-1:0] pend_q;
+  logic        [ TS_CNT_W-1:0] pend_d;
+  logic        [ TS_SLOTS-1:0] err_q;
+  logic        [ TS_SLOTS-1:0] err_d;
+  logic        [ TS_SLOTS-1:0] word_mask_q;
+  logic        [ TS_SLOTS-1:0] word_mask_d;
+  logic        [ TS_SLOTS-1:0] cw_mask_q;
+  logic        [ TS_SLOTS-1:0] cw_mask_d;
+  logic                        prev_word_bad_q;
+  logic                        prev_word_bad_d;
+  logic                        prev_cw_bad_q;
+  logic                        prev_cw_bad_d;
+  logic                        wr_en_d;
+  logic        [TS_ADDR_W-1:0] wr_addr_d;
+  logic        [         31:0] wr_data_d;
+
+  function automatic logic [TS_SLOT_W-1:0] slot_inc(input logic [TS_SLOT_W-1:0] slot);
+    return (slot == TS_SLOT_W'(TS_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [TS_ADDR_W-1:0] slot_base(input logic [TS_SLOT_W-1:0] slot);
+    return (TS_ADDR_W'(slot) << 5) + (TS_ADDR_W'(slot) << 4) - TS_ADDR_W'(slot);
+  endfunction
+
+  always_comb begin
+    logic                 open_packet;
+    logic                 byte_done;
+    logic                 start_packet;
+    logic                 keep_byte;
+    logic                 spans_bad;
+    logic [          7:0] byte_value;
+    logic [TS_SLOT_W-1:0] slot;
+    logic [ TS_SLOTS-1:0] slot_bit;
+    logic [          2:0] flywheel;
+
+    state_d             = state_q;
+    locked_d            = locked_q;
+    stored_d            = stored_q;
+    shift_d             = shift_q;
+    fill_d              = fill_q;
+    bit_cnt_d           = bit_cnt_q;
+    byte_idx_d          = byte_idx_q;
+    wbuf_d              = wbuf_q;
+    misses_d            = misses_q;
+    wr_slot_d           = wr_slot_q;
+    alloc_d             = alloc_q - TS_CNT_W'(out_pkt_slot_free);
+    pend_d              = pend_q;
+    err_d               = err_q;
+    word_mask_d         = word_mask_q;
+    cw_mask_d           = cw_mask_q;
+    prev_word_bad_d     = prev_word_bad_q;
+    prev_cw_bad_d       = prev_cw_bad_q;
+    wr_en_d             = 1'b0;
+    wr_addr_d           = '0;
+    wr_data_d           = '0;
+
+    pkt_out_visible_add = '0;
+    pkt_bch_fail        = 1'b0;
+    pkt_bch_corrected   = 1'b0;
+    pkt_discard         = 1'b0;
+    pkt_ts_drop         = 1'b0;
+    pkt_ts_sync_lost    = 1'b0;
+
+    open_packet         = (state_q == SYNC_PACKET) || ((state_q == SYNC_BYTE) && !locked_q);
+    byte_done           = 1'b0;
+    start_packet        = 1'b0;
+    keep_byte           = 1'b0;
+    byte_value          = '0;
+    slot                = wr_slot_q;
+    slot_bit            = '0;
+    flywheel            = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
+    spans_bad           = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
+
+    // Discontinuity or stop: the open packet is discarded, sync restarts
+    if ((v && b.disc) || (!v && !rx_enable && upstream_idle && (state_q != SYNC_HUNT))) begin
+      if (open_packet) begin
+        pkt_discard = 1'b1;
+        if (stored_q) begin
+          alloc_d = alloc_d - 1'b1;
+        end
+      end
+      state_d   = SYNC_HUNT;
+      locked_d  = 1'b0;
+      misses_d  = '0;
+      fill_d    = '0;
+      shift_d   = '0;
+      bit_cnt_d = '0;
+    end
+
+    // Information bits
+    if (v && b.info) begin
+      shift_d   = {shift_d[6:0], data_bit};
+      fill_d    = (fill_d == 4'd8) ? 4'd8 : fill_d + 4'd1;
+      bit_cnt_d = bit_cnt_d + 3'd1;
+      byte_done = (bit_cnt_d == '0);
+
+      case (state_d)
+        SYNC_HUNT: begin
+          if ((fill_d == 4'd8) && (shift_d == TS_SYNC)) begin
+            start_packet = 1'b1;
+            locked_d     = 1'b0;
+            bit_cnt_d    = '0;
+          end
+        end
+
+        SYNC_PACKET: begin
+          if (byte_done) begin
+            keep_byte = stored_q;
+            if (byte_idx_q == 8'(TS_PKT_BYTES - 1)) begin
+              state_d = SYNC_BYTE;
+              if (locked_q) begin
+                if (stored_q) begin
+                  wr_slot_d = slot_inc(wr_slot_q);
+                  pend_d    = pend_d + 1'b1;
+                end else begin
+                  pkt_ts_drop = 1'b1;
+                end
+              end
+            end
+          end
+        end
+
+        default: begin
+          if (byte_done && !locked_q) begin
+            if (shift_d == TS_SYNC) begin
+              if (stored_q) begin
+                wr_slot_d = slot_inc(wr_slot_q);
+                pend_d    = pend_d + 1'b1;
+              end else begin
+                pkt_ts_drop = 1'b1;
+              end
+              locked_d     = 1'b1;
+              misses_d     = '0;
+              start_packet = 1'b1;
+            end else begin
+              if (stored_q) begin
+                alloc_d = alloc_d - 1'b1;
+              end
+              state_d = SYNC_HUNT;
+            end
+          end else if (byte_done) begin
+            if (shift_d == TS_SYNC) begin
+              misses_d     = '0;
+              start_packet = 1'b1;
+            end else if (misses_q + 3'd1 >= flywheel) begin
+              pkt_ts_sync_lost = 1'b1;
+              misses_d         = '0;
+              locked_d         = 1'b0;
+              state_d          = SYNC_HUNT;
+            end else begin
+              misses_d     = misses_q + 3'd1;
+              start_packet = 1'b1;
+            end
+          end
+        end
+      endcase
+
+      // A new packet takes the next slot if one is free, or is dropped whole
+      if (start_packet) begin
+        state_d    = SYNC_PACKET;
+        byte_idx_d = '0;
+        slot       = wr_slot_d;
+        stored_d   = (alloc_q < TS_CNT_W'(TS_SLOTS));
+        keep_byte  = stored_d;
+        if (stored_d) begin
+          alloc_d = alloc_d + 1'b1;
+          err_d   = err_d & ~(TS_SLOTS'(1) << slot);
+        end
+      end
+
+      if (keep_byte) begin
+        slot_bit    = TS_SLOTS'(1) << slot;
+        byte_value  = shift_d;
+        err_d       = err_d | (spans_bad ? slot_bit : '0);
+        word_mask_d = word_mask_d | slot_bit;
+        cw_mask_d   = cw_mask_d | slot_bit;
+        case (byte_idx_d[1:0])
+          2'd0: wbuf_d[7:0] = byte_value;
+          2'd1: wbuf_d[15:8] = byte_value;
+          2'd2: wbuf_d[23:16] = byte_value;
+          default: begin
+            wr_en_d   = 1'b1;
+            wr_addr_d = slot_base(slot) + TS_ADDR_W'(byte_idx_d[7:2]);
+            wr_data_d = {byte_value, wbuf_q[23:0]};
+          end
+        endcase
+      end
+
+      if (start_packet || (byte_done && (state_q == SYNC_PACKET))) begin
+        byte_idx_d = byte_idx_d + 8'd1;
+      end
+    end
+
+    // Status of a finished BCH word and LDPC codeword
+    if (v && b.word_end) begin
+      pkt_bch_fail      = word_fail;
+      pkt_bch_corrected = !word_fail && b.corrected;
+      if (word_fail) begin
+        err_d = err_d | word_mask_d;
+      end
+      word_mask_d     = '0;
+      prev_word_bad_d = word_fail;
+      if (b.cw_last) begin
+        if (b.cw_bad) begin
+          err_d = err_d | cw_mask_d;
+        end
+        cw_mask_d           = '0;
+        prev_cw_bad_d       = b.cw_bad;
+        pkt_out_visible_add = pend_d;
+        pend_d              = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= SYNC_HUNT;
+      locked_q        <= 1'b0;
+      stored_q        <= 1'b0;
+      shift_q         <= '0;
+      fill_q          <= '0;
+      bit_cnt_q       <= '0;
+      byte_idx_q      <= '0;
+      wbuf_q          <= '0;
+      misses_q        <= '0;
+      wr_slot_q       <= '0;
+      alloc_q         <= '0;
+      pend_q          <= '0;
+      err_q           <= '0;
+      word_mask_q     <= '0;
+      cw_mask_q       <= '0;
+      prev_word_bad_q <= 1'b0;
+      prev_cw_bad_q   <= 1'b0;
+      pkt_out_wr_en   <= 1'b0;
+      pkt_out_wr_addr <= '0;
+      pkt_out_wr_data <= '0;
+    end else begin
+      state_q         <= state_d;
+      locked_q        <= locked_d;
+      stored_q        <= stored_d;
+      shift_q         <= shift_d;
+      fill_q          <= fill_d;
+      bit_cnt_q       <= bit_cnt_d;
+      byte_idx_q      <= byte_idx_d;
+      wbuf_q          <= wbuf_d;
+      misses_q        <= misses_d;
+      wr_slot_q       <= wr_slot_d;
+      alloc_q         <= alloc_d;
+      pend_q          <= pend_d;
+      err_q           <= err_d;
+      word_mask_q     <= word_mask_d;
+      cw_mask_q       <= cw_mask_d;
+      prev_word_bad_q <= prev_word_bad_d;
+      prev_cw_bad_q   <= prev_cw_bad_d;
+      pkt_out_wr_en   <= wr_en_d;
+      pkt_out_wr_addr <= wr_addr_d;
+      pkt_out_wr_data <= wr_data_d;
+    end
+  end
+
+  assign pkt_out_error = err_q;
+  assign pkt_idle      = (state_q == SYNC_HUNT) && !v && !pkt_out_wr_en;
+
+endmodule
