@@ -1,2 +1,4 @@
 -f rtl/dld_large.f
+dv/tb/dld_stream_recorder.sv
 dv/tb/dld_tb.sv
+dv/tb/dld_tb_bind.sv

@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import harness
+import replay
 from harness import Bench, Registers, TsMonitor, tables, tx
 
 FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
@@ -128,6 +129,12 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     assert not monitor.errors, monitor.errors[:10]
     assert monitor.good >= min_good, (
         f"{monitor.good} good packets of {monitor.received}, at least {min_good} expected")
+
+    # Replay of the deinterleaver holds for one fill, so not across a disturbance
+    if disturb is None:
+        compared, errors = replay.check_tdi(bench.start_cycles, int(dut.core_cycles.value))
+        assert not errors, errors
+        assert compared > 0, "the deinterleaver gave no output"
     return bench, monitor
 
 
