@@ -1,0 +1,472 @@
+# ============================================================================
+# test_eq.py : equalizer and frequency deinterleaver against the reference
+# ============================================================================
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import eq_model as model
+
+BODY_LEN = model.BODY_LEN
+SI_LEN = model.SI_LEN
+DATA_LEN = BODY_LEN - SI_LEN
+
+STEP_H_READ = 0
+STEP_MUL_H = 2
+STEP_OUTPUT = 4
+TBL_SI = 3
+TBL_PERM0 = 4
+QAM_16, QAM_64 = 2, 4
+RATE_06, RATE_08 = 1, 2
+CHANNEL_GAIN = 64.0
+STEP_WATCHDOG = 40000
+
+
+# ----------------------------------------------------------------------------
+# Field packing
+# ----------------------------------------------------------------------------
+def pack_mode(carrier, qam, rate, tdi_m):
+    return (carrier << 15) | (qam << 12) | (rate << 10) | tdi_m
+
+
+def pack_cfg_rx(enable=1, auto=1, mode=0):
+    return (enable << 21) | (auto << 20) | mode
+
+
+def pack_tbl(valid, write, sel, addr, wdata):
+    return (valid << 47) | (write << 46) | (sel << 42) | (addr << 32) | (wdata & 0xFFFFFFFF)
+
+
+def pack_cplx(re, im):
+    return ((re & 0xFFFF) << 16) | (im & 0xFFFF)
+
+
+def signed(v, bits):
+    return v - (1 << bits) if v >> (bits - 1) else v
+
+
+def unpack_tdi(v):
+    return {
+        "re": signed((v >> 52) & 0x3FFF, 14),
+        "im": signed((v >> 38) & 0x3FFF, 14),
+        "csi": (v >> 34) & 0xF,
+        "frame_start": (v >> 33) & 1,
+        "frame_num": (v >> 17) & 0xFFFF,
+        "mode": (v >> 1) & 0xFFFF,
+        "disc": v & 1,
+    }
+
+
+def map_word(entry):
+    return (entry["valid"] << 31) | (entry["tdi_m"] << 16) | (entry["rate"] << 4) | entry["qam"]
+
+
+# ----------------------------------------------------------------------------
+# Scenario
+# ----------------------------------------------------------------------------
+class Scenario:
+    """Tables, channel and transmitted frames made by the testbench."""
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        rng = self.rng
+        self.perm = [int(x) for x in rng.permutation(BODY_LEN)]
+        self.patterns = [int.from_bytes(rng.bytes(9), "little") for _ in range(64)]
+        self.mapping = []
+        for p in range(64):
+            self.mapping.append({
+                "valid": int(p % 7 != 3),
+                "qam": int(rng.integers(1, 5)),
+                "rate": int(rng.integers(0, 3)),
+                "tdi_m": int(rng.integers(1, 721)),
+            })
+        taps = {0: 1.0, 17: 0.5 * np.exp(1j), 140: 0.3j}
+        k = np.arange(BODY_LEN)
+        self.h_true = sum(a * np.exp(-2j * np.pi * k * n / BODY_LEN) for n, a in taps.items())
+
+    def transmit(self, pattern, snr_db):
+        rng = self.rng
+        bits = self.patterns[pattern]
+        body = np.zeros(BODY_LEN, complex)
+        for s in range(SI_LEN):
+            re = -1 if (bits >> (2 * s)) & 1 else 1
+            im = -1 if (bits >> (2 * s + 1)) & 1 else 1
+            body[s] = (re + 1j * im) / np.sqrt(2)
+        levels = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+        body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+        x = np.zeros(BODY_LEN, complex)
+        x[self.perm] = body
+        sigma2 = 10 ** (-snr_db / 10)
+        noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(BODY_LEN)
+                                       + 1j * rng.standard_normal(BODY_LEN))
+        h_real = CHANNEL_GAIN * self.h_true
+        y_real = h_real * x + CHANNEL_GAIN * noise
+        noise_var = int(round(CHANNEL_GAIN ** 2 * sigma2 * 256))
+        return body, y_real, noise_var
+
+
+# ----------------------------------------------------------------------------
+# Bus helpers
+# ----------------------------------------------------------------------------
+async def start(dut, cfg_rx, thresh=0):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.cfg_rx.value = cfg_rx
+    dut.cfg_eq.value = thresh
+    dut.tbl_req.value = 0
+    dut.load_en.value = 0
+    dut.load_addr.value = 0
+    dut.load_data.value = 0
+    dut.result_exp.value = 0
+    dut.step_valid.value = 0
+    dut.step.value = 0
+    dut.frame.value = 0
+    dut.noise_var.value = 0
+    dut.xf_eq_rmw_valid.value = 0
+    dut.xf_eq_rmw_data.value = 0
+    dut.xf_eq_rmw_ready.value = 0
+    dut.tdi_fdi_ready.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def write_tables(dut, sc):
+    writes = []
+    for p, bits in enumerate(sc.patterns):
+        for w in range(3):
+            writes.append((TBL_SI, 4 * p + w, (bits >> (32 * w)) & 0xFFFFFFFF))
+        writes.append((TBL_SI, 256 + p, map_word(sc.mapping[p])))
+    for j, k in enumerate(sc.perm):
+        writes.append((TBL_PERM0 + j // 1024, j % 1024, k))
+    for sel, addr, data in writes:
+        dut.tbl_req.value = pack_tbl(1, 1, sel, addr, data)
+        await RisingEdge(dut.clk)
+    dut.tbl_req.value = 0
+    await RisingEdge(dut.clk)
+
+
+async def read_table(dut, requests):
+    """Issue reads back to back; returns the words seen two cycles later."""
+    results = []
+    pending = list(requests) + [None, None]
+    history = []
+    for req in pending:
+        dut.tbl_req.value = pack_tbl(1, 0, req[0], req[1], 0) if req else 0
+        await ReadOnly()
+        history.append((int(dut.eq_ctrl_tbl_rdata.value), int(dut.fdi_ctrl_tbl_rdata.value)))
+        await RisingEdge(dut.clk)
+    for i in range(len(requests)):
+        results.append(history[i + 2])
+    return results
+
+
+async def load_engine(dut, values_by_carrier, exp):
+    """Place carrier k at its forward-output location."""
+    by_addr = [None] * BODY_LEN
+    for k, v in enumerate(values_by_carrier):
+        by_addr[model.phys_addr(k)] = v
+    for a, (re, im) in enumerate(by_addr):
+        dut.load_en.value = 1
+        dut.load_addr.value = a
+        dut.load_data.value = pack_cplx(re, im)
+        await RisingEdge(dut.clk)
+    dut.load_en.value = 0
+    dut.result_exp.value = exp & 0x3F
+    await RisingEdge(dut.clk)
+
+
+async def run_step(dut, step, frame_num=0, lost=False, ready_prob=1.0, rng=None,
+                   reads=None, abort_after=None):
+    """Pulse one step and run until done. Returns outputs and event pulses."""
+    rng = rng or random.Random(1)
+    dut.frame.value = ((frame_num & 0xFFFF) << 1) | int(lost)
+    dut.step.value = step
+    dut.step_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.step_valid.value = 0
+    out = []
+    events = {"si_ok": 0, "si_fail": 0, "frame_done": 0}
+    cycles = 0
+    while True:
+        ready = int(rng.random() < ready_prob)
+        dut.tdi_fdi_ready.value = ready
+        await ReadOnly()
+        if int(dut.fdi_tdi_valid.value) and ready:
+            out.append(unpack_tdi(int(dut.fdi_tdi_data.value)))
+        if reads is not None and int(dut.fdi_xf_rd_en.value):
+            reads.append(int(dut.fdi_xf_rd_addr.value))
+        evt = int(dut.eq_ctrl_evt.value)
+        events["si_fail"] += (evt >> 2) & 1
+        events["si_ok"] += (evt >> 1) & 1
+        events["frame_done"] += evt & 1
+        done = int(dut.eq_fseq_done.value)
+        await RisingEdge(dut.clk)
+        cycles += 1
+        if done or (abort_after is not None and cycles >= abort_after):
+            break
+        assert cycles < STEP_WATCHDOG, f"step {step} did not finish"
+    # drain the two-entry output buffer and collect the trailing event
+    for _ in range(6):
+        dut.tdi_fdi_ready.value = 1
+        await ReadOnly()
+        if int(dut.fdi_tdi_valid.value):
+            out.append(unpack_tdi(int(dut.fdi_tdi_data.value)))
+        events["frame_done"] += int(dut.eq_ctrl_evt.value) & 1
+        await RisingEdge(dut.clk)
+    dut.tdi_fdi_ready.value = 0
+    return out, events, cycles
+
+
+async def load_channel(dut, sc, exp_offset=0):
+    cfr = CHANNEL_GAIN * sc.h_true
+    e_cfr = model.block_exp(cfr) + exp_offset
+    cfr_int = model.to_int16(cfr, e_cfr)
+    await load_engine(dut, cfr_int, e_cfr)
+    _, _, cycles = await run_step(dut, STEP_H_READ)
+    return model.store_h(cfr_int), e_cfr + model.H_ROUND, cycles
+
+
+def check_frame(out, expected, frame_num, mode, disc):
+    assert len(out) == DATA_LEN, f"{len(out)} data symbols, expected {DATA_LEN}"
+    for j, o in enumerate(out):
+        re, im, csi = expected.syms[SI_LEN + j]
+        assert (o["re"], o["im"], o["csi"]) == (re, im, csi), \
+            f"data symbol {j}: got {o['re']},{o['im']},{o['csi']} expected {re},{im},{csi}"
+        assert o["frame_start"] == int(j == 0), f"frame_start on symbol {j}"
+        assert o["frame_num"] == frame_num
+        assert o["mode"] == mode, f"mode {o['mode']:#x} expected {mode:#x}"
+        assert o["disc"] == int(j == 0 and disc), f"disc on symbol {j}"
+
+
+def assertion_failures(dut):
+    return (int(dut.u_eq.u_eq_checker.failures.value)
+            + int(dut.u_fdi.u_fdi_checker.failures.value))
+
+
+def mer_db(out, body):
+    z = np.array([o["re"] + 1j * o["im"] for o in out]) / 4096
+    err = z - body[SI_LEN:]
+    return 10 * np.log10(np.mean(np.abs(body[SI_LEN:]) ** 2) / np.mean(np.abs(err) ** 2))
+
+
+MANUAL_MODE = pack_mode(0, QAM_64, RATE_08, 720)
+
+
+def mode_of(sc, pattern, carrier=0):
+    e = sc.mapping[pattern]
+    return pack_mode(carrier, e["qam"], e["rate"], e["tdi_m"])
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+def checked(test):
+    """Fails the test when a bound checker saw a failed assertion."""
+    async def wrapper(dut):
+        await test(dut)
+        assert assertion_failures(dut) == 0, "bound checker assertions failed"
+    wrapper.__name__ = test.__name__
+    wrapper.__qualname__ = test.__qualname__
+    wrapper.__doc__ = test.__doc__
+    return wrapper
+
+
+@cocotb.test()
+@checked
+async def table_readback(dut):
+    """SI patterns, SI mode map and permutation read back; holes read zero."""
+    await start(dut, pack_cfg_rx(enable=0, mode=MANUAL_MODE))
+    sc = Scenario(1)
+    await write_tables(dut, sc)
+    reqs = []
+    expect = []
+    for p in range(64):
+        for w in range(4):
+            reqs.append((TBL_SI, 4 * p + w))
+            expect.append(((sc.patterns[p] >> (32 * w)) & 0xFFFFFFFF if w < 3 else 0, 0))
+        reqs.append((TBL_SI, 256 + p))
+        expect.append((map_word(sc.mapping[p]), 0))
+    reqs.append((TBL_SI, 320))
+    expect.append((0, 0))
+    for j in list(range(0, BODY_LEN, 7)) + [BODY_LEN - 1]:
+        reqs.append((TBL_PERM0 + j // 1024, j % 1024))
+        expect.append((0, sc.perm[j]))
+    reqs.append((TBL_PERM0 + 3, 1023))
+    expect.append((0, 0))
+    got = await read_table(dut, reqs)
+    for r, g, e in zip(reqs, got, expect):
+        assert g == e, f"table {r}: got {g} expected {e}"
+
+
+@cocotb.test()
+@checked
+async def frames_auto_mode(dut):
+    """MMSE output, CSI, deinterleaving and SI mode against the reference, with
+    tdi backpressure, and a second frame whose body exponent differs (DR-05)."""
+    sc = Scenario(2)
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    rng = random.Random(5)
+    tx_pattern = 37
+    first_out = None
+    for frame, (exp_shift, ready_prob) in enumerate([(0, 0.5), (2, 0.3)]):
+        body, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
+        if frame == 1:
+            body, y_real = first_body, first_y
+        ey = model.block_exp(y_real) + exp_shift
+        y_int = model.to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+        reads = []
+        out, events, cycles = await run_step(dut, STEP_OUTPUT, frame_num=10 + frame,
+                                             ready_prob=ready_prob, rng=rng, reads=reads)
+        assert reads == [model.phys_addr(k) for k in sc.perm], "engine read addresses"
+        si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
+        found, best = model.si_decide(si_syms, sc.patterns, sc.mapping, 20000)
+        assert found and best == tx_pattern
+        assert events == {"si_ok": 1, "si_fail": 0, "frame_done": 1}, events
+        check_frame(out, expected, 10 + frame, mode_of(sc, tx_pattern), disc=(frame == 0))
+        status = int(dut.eq_ctrl_status.value)
+        assert (status >> 16) & 1 == 1, "si_lock"
+        assert status & 0xFFFF == mode_of(sc, tx_pattern)
+        mer = mer_db(out, body)
+        dut._log.info(f"frame {frame}: body exponent {ey}, {cycles} cycles, MER {mer:.2f} dB")
+        assert mer > 22.0, f"MER {mer:.2f} dB"
+        if frame == 0:
+            first_body, first_y, first_out = body, y_real, out
+        else:
+            # same received frame at a body exponent larger by two
+            diff = [abs(a["re"] - b["re"]) + abs(a["im"] - b["im"])
+                    for a, b in zip(out, first_out)]
+            assert max(diff) <= 16, f"exponent change moved symbols by {max(diff)} LSB"
+    assert int(dut.eq_ctrl_idle.value) == 1
+
+
+@cocotb.test()
+@checked
+async def float_reference(dut):
+    """Equalized symbols within the stated quantization of a floating-point MMSE."""
+    sc = Scenario(3)
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE))
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    body, y_real, noise_var = sc.transmit(5, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1)
+    h = np.array([complex(*v) for v in h_store]) * 2.0 ** h_exp
+    y = np.array([complex(*v) for v in y_int]) * 2.0 ** ey
+    z = y * np.conj(h) / (np.abs(h) ** 2 + noise_var / 256)
+    z_data = z[sc.perm][SI_LEN:]
+    got = np.array([o["re"] + 1j * o["im"] for o in out]) / 4096
+    inside = np.maximum(np.abs(z_data.real), np.abs(z_data.imag)) < 1.99
+    err = np.abs(got - z_data)[inside]
+    rel = err / np.maximum(np.abs(z_data[inside]), 0.25)
+    dut._log.info(f"max error {err.max():.5f}, max relative {rel.max():.5f}")
+    assert rel.max() < 2 ** -7, "equalizer error above the quantization bound"
+    sat = ~inside
+    assert np.all(np.maximum(np.abs(got[sat].real), np.abs(got[sat].imag)) > 1.9)
+
+
+@cocotb.test()
+@checked
+async def si_fail_and_manual(dut):
+    """Below threshold: si_fail and previous mode kept. Manual mode ignores SI."""
+    sc = Scenario(4)
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    plan = [
+        # (threshold, auto, pattern, expect found, expected mode)
+        (0xFFFF, 1, 12, False, MANUAL_MODE),
+        (20000, 1, 12, True, mode_of(sc, 12)),
+        (0xFFFF, 1, 20, False, mode_of(sc, 12)),
+        (20000, 0, 20, True, MANUAL_MODE),
+    ]
+    for n, (thresh, auto, pattern, found, mode) in enumerate(plan):
+        dut.cfg_eq.value = thresh
+        dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=MANUAL_MODE)
+        _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
+        ey = model.block_exp(y_real)
+        y_int = model.to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+        out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=100 + n)
+        si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
+        m_found, m_best = model.si_decide(si_syms, sc.patterns, sc.mapping, thresh)
+        assert m_found == found and (not found or m_best == pattern)
+        assert events["si_ok"] == int(found) and events["si_fail"] == int(not found), events
+        check_frame(out, expected, 100 + n, mode, disc=(n == 0))
+        status = int(dut.eq_ctrl_status.value)
+        assert (status >> 16) & 1 == int(found)
+
+
+@cocotb.test()
+@checked
+async def lost_frame(dut):
+    """A lost frame leaves as erasures (zero symbol, CSI 0) with the previous mode."""
+    sc = Scenario(6)
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(30, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    await run_step(dut, STEP_OUTPUT, frame_num=7)
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=8, lost=True, ready_prob=0.7)
+    assert events == {"si_ok": 0, "si_fail": 0, "frame_done": 1}, events
+    assert len(out) == DATA_LEN
+    assert all((o["re"], o["im"], o["csi"]) == (0, 0, 0) for o in out)
+    assert all(o["mode"] == mode_of(sc, 30) for o in out)
+    assert out[0]["frame_start"] == 1 and out[0]["disc"] == 0
+
+
+@cocotb.test()
+@checked
+async def reset_mid_frame(dut):
+    """Reset during an output step, then H_READ in the first cycle after reset and
+    a clean frame."""
+    sc = Scenario(7)
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(44, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    await run_step(dut, STEP_OUTPUT, frame_num=3, ready_prob=0.5, abort_after=1500)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.u_fdi.fdi_eq_ready.value) == 0
+    await RisingEdge(dut.clk)
+    assert int(dut.fdi_tdi_valid.value) == 0
+    # the H exponent is reset with the unit, so H_READ runs again; the CFR is
+    # placed in the engine model while eq and fdi are held in reset
+    cfr = CHANNEL_GAIN * sc.h_true
+    e_cfr = model.block_exp(cfr) - 1
+    cfr_int = model.to_int16(cfr, e_cfr)
+    await load_engine(dut, cfr_int, e_cfr)
+    assert int(dut.u_fdi.fdi_eq_ready.value) == 0
+    dut.rst_n.value = 1
+    _, _, cycles = await run_step(dut, STEP_H_READ)
+    assert cycles <= BODY_LEN + 8, f"H_READ took {cycles} cycles"
+    h_store = model.store_h(cfr_int)
+    h_exp = e_cfr + model.H_ROUND
+    await load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=4, ready_prob=0.5)
+    assert events["si_ok"] == 1
+    check_frame(out, expected, 4, mode_of(sc, 44), disc=True)

@@ -1,0 +1,508 @@
+// ============================================================================
+// dld_eq.sv : MMSE equalizer, SI decoder and frame mode
+// ============================================================================
+
+module dld_eq
+  import dld_pkg::*;
+#(
+    parameter bit SMALL = 1'b0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input dld_cfg_rx_t cfg_rx,
+    input dld_cfg_eq_t cfg_eq,
+
+    // Table bus
+    input  dld_tbl_req_t                  tbl_req,
+    output logic         [TBL_DATA_W-1:0] eq_ctrl_tbl_rdata,
+
+    // Frame sequencer
+    input  logic            fseq_eq_step_valid,
+    input  dld_eq_step_e    fseq_eq_step,
+    input  dld_ring_frame_t fseq_eq_frame,
+    output logic            eq_fseq_done,
+
+    // Engine read port
+    output logic           eq_xf_rd_en,
+    output dld_body_addr_t eq_xf_rd_addr,
+    input  dld_cplx16_t    xf_eq_rd_data,
+    input  dld_exp_t       xf_eq_result_exp,
+
+    // Engine read-modify-write port
+    input  logic        xf_eq_rmw_valid,
+    output logic        eq_xf_rmw_ready,
+    input  dld_xf_rmw_t xf_eq_rmw_data,
+    output logic        eq_xf_rmw_valid,
+    input  logic        xf_eq_rmw_ready,
+    output dld_cplx16_t eq_xf_rmw_data,
+
+    // Channel estimator
+    input logic [15:0] chest_eq_noise_var,
+
+    // Frequency deinterleaver
+    input  logic           fdi_eq_valid,
+    input  dld_body_addr_t fdi_eq_carrier,
+    input  logic           fdi_eq_last,
+    output logic           eq_fdi_valid,
+    input  logic           fdi_eq_ready,
+    output dld_sym_t       eq_fdi_sym,
+    output dld_data_mode_t eq_fdi_mode,
+    output logic           eq_fdi_disc,
+
+    // Control
+    output dld_eq_evt_t    eq_ctrl_evt,
+    output dld_eq_status_t eq_ctrl_status,
+    output logic           eq_ctrl_idle
+);
+
+  localparam int unsigned H_W = 12;
+  localparam int unsigned H_ROUND = XF_W - H_W;
+  localparam int unsigned POW_W = 2 * H_W;
+  localparam int unsigned LEAD_W = $clog2(POW_W + 1);
+  localparam int unsigned HEXP_W = EXP_W + 1;
+  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned NOISE_W = 16;
+  localparam int unsigned NOISE_FRAC = 8;
+  localparam int unsigned EXP_BIAS = 15;
+  localparam int unsigned OUT_DEPTH = 32;
+  localparam int unsigned MMSE_LAT = 13;
+  localparam int unsigned K1_MAX = 63;
+  localparam int unsigned K2_MAX = 60;
+  localparam int unsigned SYM_IDX_W = $clog2(SI_LEN);
+
+  typedef struct packed {
+    logic     si;
+    logic     first_data;
+    logic     last;
+    dld_sym_t sym;
+  } out_entry_t;
+
+  // ==========================================================================
+  // Step control
+  // ==========================================================================
+  logic h_read_active;
+  logic output_active;
+  logic rmw_active;
+  logic h_read_start;
+  logic output_start;
+  logic rmw_start;
+  logic h_read_done;
+  logic output_done;
+  logic rmw_done;
+
+  assign h_read_start = fseq_eq_step_valid && (fseq_eq_step == EQ_STEP_H_READ);
+  assign output_start = fseq_eq_step_valid && (fseq_eq_step == EQ_STEP_OUTPUT);
+  assign rmw_start    = fseq_eq_step_valid && (fseq_eq_step inside {EQ_STEP_SLICE, EQ_STEP_MUL_H,
+                                                                  EQ_STEP_MUL_W});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_fseq_done <= 1'b0;
+    end else begin
+      eq_fseq_done <= h_read_done || output_done || rmw_done;
+    end
+  end
+
+  // ==========================================================================
+  // H_READ: engine output order into the carrier-indexed H store
+  // ==========================================================================
+  // Physical address 60 k1 + k2 holds carrier k1 + 63 k2, so the carrier
+  // index follows from two counters.
+  logic           [          5:0] read_k1;
+  logic           [          5:0] read_k2;
+  dld_body_addr_t                 read_addr;
+  dld_body_addr_t                 read_carrier;
+  logic                           read_last;
+  logic           [XF_RD_LAT-1:0] h_wr_valid_pipe;
+  logic           [XF_RD_LAT-1:0] h_wr_last_pipe;
+  dld_body_addr_t                 h_wr_carrier_pipe[XF_RD_LAT];
+  logic signed    [   HEXP_W-1:0] h_exp;
+
+  assign read_last = (read_k1 == 6'(K1_MAX - 1)) && (read_k2 == 6'(K2_MAX - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_read_active <= 1'b0;
+      read_k1       <= '0;
+      read_k2       <= '0;
+      read_addr     <= '0;
+      read_carrier  <= '0;
+      h_exp         <= '0;
+    end else if (h_read_start && !h_read_active) begin
+      h_read_active <= 1'b1;
+      read_k1       <= '0;
+      read_k2       <= '0;
+      read_addr     <= '0;
+      read_carrier  <= '0;
+      h_exp         <= HEXP_W'(xf_eq_result_exp) + HEXP_W'(H_ROUND);
+    end else if (h_read_active) begin
+      read_addr <= read_addr + 1'b1;
+      if (read_last) begin
+        h_read_active <= 1'b0;
+      end else if (read_k2 == 6'(K2_MAX - 1)) begin
+        read_k2      <= '0;
+        read_k1      <= read_k1 + 1'b1;
+        read_carrier <= BODY_ADDR_W'(read_k1) + 1'b1;
+      end else begin
+        read_k2      <= read_k2 + 1'b1;
+        read_carrier <= read_carrier + BODY_ADDR_W'(K1_MAX);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_wr_valid_pipe <= '0;
+      h_wr_last_pipe  <= '0;
+    end else begin
+      h_wr_valid_pipe <= {h_wr_valid_pipe[XF_RD_LAT-2:0], h_read_active};
+      h_wr_last_pipe  <= {h_wr_last_pipe[XF_RD_LAT-2:0], h_read_active && read_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    h_wr_carrier_pipe[0] <= read_carrier;
+    for (int s = 1; s < XF_RD_LAT; s++) begin
+      h_wr_carrier_pipe[s] <= h_wr_carrier_pipe[s-1];
+    end
+  end
+
+  assign h_read_done = h_wr_last_pipe[XF_RD_LAT-1];
+
+  function automatic logic signed [H_W-1:0] round_h(input logic signed [XF_W-1:0] value);
+    logic signed [XF_W:0] sum;
+    sum = ((XF_W + 1)'(value) + (XF_W + 1)'(2 ** (H_ROUND - 1))) >>> H_ROUND;
+    if (sum > (XF_W + 1)'(2 ** (H_W - 1) - 1)) begin
+      round_h = H_W'(2 ** (H_W - 1) - 1);
+    end else begin
+      round_h = H_W'(sum);
+    end
+  endfunction
+
+  // ==========================================================================
+  // H store
+  // ==========================================================================
+  logic                       h_ram_en;
+  logic                       h_ram_we;
+  dld_body_addr_t             h_ram_addr;
+  logic           [2*H_W-1:0] h_ram_wdata;
+  logic           [2*H_W-1:0] h_ram_rdata;
+
+  assign h_ram_we    = h_wr_valid_pipe[XF_RD_LAT-1];
+  assign h_ram_en    = h_ram_we || fdi_eq_valid;
+  assign h_ram_addr  = h_ram_we ? h_wr_carrier_pipe[XF_RD_LAT-1] : fdi_eq_carrier;
+  assign h_ram_wdata = {round_h(xf_eq_rd_data.re), round_h(xf_eq_rd_data.im)};
+
+  dld_ram_sp #(
+      .WORDS(BODY_LEN),
+      .WIDTH(2 * H_W)
+  ) u_h_ram (
+      .clk  (clk),
+      .en   (h_ram_en),
+      .we   (h_ram_we),
+      .addr (h_ram_addr),
+      .wdata(h_ram_wdata),
+      .rdata(h_ram_rdata)
+  );
+
+  always_comb begin
+    eq_xf_rd_en   = h_read_active;
+    eq_xf_rd_addr = read_addr;
+  end
+
+  // ==========================================================================
+  // OUTPUT: frame constants
+  // ==========================================================================
+  logic           [NOISE_W-1:0] noise_var;
+  logic signed    [   HEXP_W:0] noise_shift;
+  logic           [  POW_W-1:0] noise_mant;
+  logic           [ LEAD_W-1:0] noise_lead;
+  logic                         noise_zero;
+  logic signed    [SHIFT_W-1:0] exp_offset;
+  logic                         frame_lost;
+  logic                         frame_disc;
+  logic                         auto_mode;
+  dld_data_mode_t               manual_mode;
+  dld_frame_num_t               last_frame_num;
+  logic                         have_frame;
+
+  function automatic logic [POW_W-1:0] shift_noise(input logic [NOISE_W-1:0] value,
+                                                   input logic signed [HEXP_W:0] shift);
+    logic [NOISE_W+POW_W-1:0] wide;
+    if (shift >= 0) begin
+      if (shift >= (HEXP_W + 1)'(POW_W)) begin
+        wide = (value == '0) ? '0 : '1;
+      end else begin
+        wide = (NOISE_W + POW_W)'(value) << shift;
+      end
+    end else begin
+      wide = (NOISE_W + POW_W)'(value) >> (-shift);
+    end
+    if (wide > (NOISE_W + POW_W)'(2 ** POW_W - 1)) begin
+      shift_noise = '1;
+    end else begin
+      shift_noise = POW_W'(wide);
+    end
+  endfunction
+
+  function automatic logic [LEAD_W-1:0] lead_one(input logic [POW_W-1:0] value);
+    lead_one = '0;
+    for (int i = 0; i < POW_W; i++) begin
+      if (value[i]) begin
+        lead_one = LEAD_W'(i);
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_var      <= '0;
+      noise_shift    <= '0;
+      exp_offset     <= '0;
+      frame_lost     <= 1'b0;
+      frame_disc     <= 1'b0;
+      auto_mode      <= 1'b0;
+      manual_mode    <= '0;
+      last_frame_num <= '0;
+      have_frame     <= 1'b0;
+    end else begin
+      if (!cfg_rx.rx_enable) begin
+        have_frame <= 1'b0;
+      end
+      if (output_start && !output_active) begin
+        noise_var      <= chest_eq_noise_var;
+        noise_shift    <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
+        exp_offset     <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
+        frame_lost     <= fseq_eq_frame.lost;
+        frame_disc     <= !have_frame || (fseq_eq_frame.frame_num != last_frame_num + 1'b1);
+        auto_mode      <= cfg_rx.auto_mode;
+        manual_mode    <= cfg_rx.mode;
+        last_frame_num <= fseq_eq_frame.frame_num;
+        have_frame     <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    noise_mant <= shift_noise(noise_var, noise_shift);
+    noise_lead <= lead_one(noise_mant);
+    noise_zero <= (noise_mant == '0);
+  end
+
+  // ==========================================================================
+  // OUTPUT: carrier pipeline
+  // ==========================================================================
+  logic                     carrier_valid_r1;
+  dld_cplx16_t              body_r1;
+  logic                     mmse_valid;
+  dld_sym_t                 mmse_sym;
+  logic        [MMSE_LAT:0] last_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_valid_r1 <= 1'b0;
+      last_pipe        <= '0;
+    end else begin
+      carrier_valid_r1 <= fdi_eq_valid && output_active;
+      last_pipe        <= {last_pipe[MMSE_LAT-1:0], fdi_eq_valid && output_active && fdi_eq_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fdi_eq_valid) begin
+      body_r1 <= xf_eq_rd_data;
+    end
+  end
+
+  dld_eq_mmse u_mmse (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .noise_mant(noise_mant),
+      .noise_lead(noise_lead),
+      .noise_zero(noise_zero),
+      .exp_offset(exp_offset),
+      .in_valid  (carrier_valid_r1),
+      .in_body   (body_r1),
+      .in_h_re   (h_ram_rdata[2*H_W-1:H_W]),
+      .in_h_im   (h_ram_rdata[H_W-1:0]),
+      .out_valid (mmse_valid),
+      .out_sym   (mmse_sym)
+  );
+
+  // Symbol index at the pipeline output
+  logic       [BODY_ADDR_W-1:0] out_index;
+  out_entry_t                   push_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_index <= '0;
+    end else if (output_start && !output_active) begin
+      out_index <= '0;
+    end else if (mmse_valid) begin
+      out_index <= out_index + 1'b1;
+    end
+  end
+
+  always_comb begin
+    push_entry.si         = (out_index < BODY_ADDR_W'(SI_LEN));
+    push_entry.first_data = (out_index == BODY_ADDR_W'(SI_LEN));
+    push_entry.last       = last_pipe[MMSE_LAT];
+    push_entry.sym        = frame_lost ? '0 : mmse_sym;
+  end
+
+  // ==========================================================================
+  // SI decoder and frame mode
+  // ==========================================================================
+  logic                          si_busy;
+  logic                          si_done;
+  logic                          si_found;
+  logic           [         5:0] si_pattern;
+  logic signed    [SYM_IQ_W+7:0] si_metric;
+  dld_data_mode_t                si_mode;
+  dld_data_mode_t                frame_mode;
+  dld_data_mode_t                active_mode;
+  logic                          active_valid;
+  logic                          mode_ready;
+  logic                          si_lock;
+
+  dld_eq_si u_si (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tbl_req     (tbl_req),
+      .tbl_rdata   (eq_ctrl_tbl_rdata),
+      .sym_valid   (mmse_valid && push_entry.si && !frame_lost),
+      .sym_index   (out_index[SYM_IDX_W-1:0]),
+      .sym_re      (mmse_sym.re),
+      .sym_im      (mmse_sym.im),
+      .thresh      (cfg_eq.si_thresh),
+      .busy        (si_busy),
+      .done        (si_done),
+      .found       (si_found),
+      .best_pattern(si_pattern),
+      .best_metric (si_metric),
+      .best_mode   (si_mode)
+  );
+
+  always_comb begin
+    frame_mode = manual_mode;
+    if (auto_mode) begin
+      if (si_found) begin
+        frame_mode.qam   = si_mode.qam;
+        frame_mode.rate  = si_mode.rate;
+        frame_mode.tdi_m = si_mode.tdi_m;
+      end else if (active_valid) begin
+        frame_mode = active_mode;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_ready   <= 1'b0;
+      active_mode  <= '0;
+      active_valid <= 1'b0;
+      si_lock      <= 1'b0;
+      eq_ctrl_evt  <= '0;
+    end else begin
+      eq_ctrl_evt <= '0;
+      if (output_start && !output_active) begin
+        mode_ready <= fseq_eq_frame.lost;
+      end else if (si_done) begin
+        mode_ready          <= 1'b1;
+        active_mode         <= frame_mode;
+        active_valid        <= 1'b1;
+        si_lock             <= si_found;
+        eq_ctrl_evt.si_ok   <= si_found;
+        eq_ctrl_evt.si_fail <= !si_found;
+      end
+      eq_ctrl_evt.frame_done <= output_done;
+    end
+  end
+
+  // ==========================================================================
+  // Output buffer
+  // ==========================================================================
+  // The carrier pipeline never stalls. fdi keeps at most OUT_DEPTH carriers
+  // between its read request and the transfer here, so the buffer cannot
+  // overflow while data symbols wait for the SI decision.
+  localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  logic                     fifo_in_ready;
+  logic                     fifo_out_valid;
+  out_entry_t               fifo_out;
+  logic       [COUNT_W-1:0] fifo_count;
+  logic                     pop;
+
+  dld_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (mmse_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_entry),
+      .out_valid(fifo_out_valid),
+      .out_ready(pop),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  assign eq_fdi_valid = fifo_out_valid && (fifo_out.si || mode_ready);
+  assign eq_fdi_sym   = fifo_out.sym;
+  assign eq_fdi_mode  = active_mode;
+  assign eq_fdi_disc  = fifo_out.first_data && frame_disc;
+  assign pop          = eq_fdi_valid && fdi_eq_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_active <= 1'b0;
+    end else if (output_start && !output_active) begin
+      output_active <= 1'b1;
+    end else if (pop && fifo_out.last) begin
+      output_active <= 1'b0;
+    end
+  end
+
+  assign output_done = pop && fifo_out.last;
+
+  // ==========================================================================
+  // Read-modify-write steps
+  // ==========================================================================
+  // Slicing and the multiply passes are not built yet: words are returned
+  // unchanged so that the engine completes the pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_active <= 1'b0;
+    end else if (rmw_start && !rmw_active) begin
+      rmw_active <= 1'b1;
+    end else if (rmw_done) begin
+      rmw_active <= 1'b0;
+    end
+  end
+
+  assign eq_xf_rmw_valid = rmw_active && xf_eq_rmw_valid;
+  assign eq_xf_rmw_ready = rmw_active && xf_eq_rmw_ready;
+  assign eq_xf_rmw_data  = xf_eq_rmw_data.data;
+  assign rmw_done        = eq_xf_rmw_valid && xf_eq_rmw_ready && xf_eq_rmw_data.last;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  always_comb begin
+    eq_ctrl_status.mer_db_q8   = '0;
+    eq_ctrl_status.si_lock     = si_lock;
+    eq_ctrl_status.active_mode = active_mode;
+  end
+
+  assign eq_ctrl_idle = !h_read_active && !output_active && !rmw_active && !si_busy
+                     && (h_wr_valid_pipe == '0) && !fifo_out_valid;
+
+  logic unused_ok;
+  assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
+                       cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
+                       fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
+                       xf_eq_rmw_data.addr};
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/eq/dld_eq_mul.sv
+rtl/eq/dld_eq_recip.sv
+rtl/eq/dld_eq_mmse.sv
+rtl/eq/dld_eq_si.sv
+rtl/eq/dld_eq.sv

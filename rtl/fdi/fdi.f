@@ -1,0 +1,1 @@
+rtl/fdi/dld_fdi.sv
