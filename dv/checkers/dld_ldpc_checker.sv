@@ -1,0 +1,138 @@
+// ============================================================================
+// dld_ldpc_checker.sv : LDPC decoder stream and termination assertions
+// ============================================================================
+
+module dld_ldpc_checker
+  import dld_pkg::*;
+  import dld_ldpc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             demap_ldpc_valid,
+    input logic                             ldpc_demap_ready,
+    input logic                             ldpc_outer_valid,
+    input logic                             outer_ldpc_ready,
+    input dld_ldpc_outer_t                  ldpc_outer_data,
+    input logic                             ldpc_demap_cw_done,
+    input logic                             ldpc_demap_cw_fail,
+    input dld_ldpc_evt_t                    ldpc_ctrl_evt,
+    input logic            [TBL_DATA_W-1:0] ldpc_ctrl_tbl_rdata,
+    input dld_tbl_req_t                     tbl_req,
+
+    input logic                  app_wr_en,
+    input logic [     COL_W-1:0] app_wr_col,
+    input logic [APP_WORD_W-1:0] app_wr_data,
+    input logic                  load_wr_en,
+    input logic                  iter_end,
+    input logic                  iter_fail
+);
+
+  // ==========================================================================
+  // Streams
+  // ==========================================================================
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ldpc_demap_ready);
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ldpc_outer_valid);
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
+      ldpc_outer_data
+  ));
+
+  a_out_nbits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0)
+                         && (ldpc_outer_data.nbits <= 6'(INFO_BEAT_W))
+                         && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W))));
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  a_fail_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ldpc_demap_cw_fail |-> ldpc_demap_cw_done);
+
+  a_evt_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done) && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail));
+
+  a_rt_abort_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_ctrl_evt.rt_abort |-> ldpc_ctrl_evt.cw_fail);
+
+  a_iters_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_ctrl_evt.cw_done |-> (ldpc_ctrl_evt.iters != '0));
+
+  // ==========================================================================
+  // Table bus returns zero unless a read was made two cycles earlier
+  // ==========================================================================
+  logic tbl_rd_d1;
+  logic tbl_rd_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rd_d1 <= 1'b0;
+      tbl_rd_d2 <= 1'b0;
+    end else begin
+      tbl_rd_d1 <= tbl_req.valid && !tbl_req.write
+                   && ((tbl_req.sel == TBL_LDPC0) || (tbl_req.sel == TBL_LDPC1));
+      tbl_rd_d2 <= tbl_rd_d1;
+    end
+  end
+
+  a_tbl_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !tbl_rd_d2 |-> (ldpc_ctrl_tbl_rdata == '0));
+
+  // ==========================================================================
+  // Termination rule against a shadow of the hard decisions
+  // ==========================================================================
+  // The shadow follows every APP write. An iteration that ends without the
+  // fail flag must have written no zero and flipped no hard decision.
+  logic [BLOCK_COLS-1:0][CIRC-1:0] shadow_hd;
+  logic                            iter_flip;
+  logic                            iter_zero;
+  logic                            write_flip;
+  logic                            write_zero;
+
+  always_comb begin
+    write_flip = 1'b0;
+    write_zero = 1'b0;
+    for (int p = 0; p < CIRC; p++) begin
+      if (app_wr_data[p*APP_W+APP_W-1] != shadow_hd[app_wr_col][p]) begin
+        write_flip = 1'b1;
+      end
+      if (app_wr_data[p*APP_W+:APP_W] == '0) begin
+        write_zero = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_hd <= '0;
+      iter_flip <= 1'b0;
+      iter_zero <= 1'b0;
+    end else begin
+      if (app_wr_en && (app_wr_col < COL_W'(BLOCK_COLS))) begin
+        for (int p = 0; p < CIRC; p++) begin
+          shadow_hd[app_wr_col][p] <= app_wr_data[p*APP_W+APP_W-1];
+        end
+      end
+      if (load_wr_en || iter_end) begin
+        iter_flip <= 1'b0;
+        iter_zero <= 1'b0;
+      end else if (app_wr_en) begin
+        iter_flip <= iter_flip | write_flip;
+        iter_zero <= iter_zero | write_zero;
+      end
+    end
+  end
+
+  a_converged_no_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iter_end && !iter_fail |-> !iter_flip && !iter_zero);
+
+endmodule

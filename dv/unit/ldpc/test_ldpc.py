@@ -1,0 +1,454 @@
+# ============================================================================
+# test_ldpc.py : LDPC decoder unit tests
+# ============================================================================
+
+import os
+import random
+import sys
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+# The team model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model.ldpc_code import LdpcCode  # noqa: E402
+from ldpc_fixed import channel, decode  # noqa: E402
+
+CW_BEATS = 936
+TBL_LDPC0 = 9
+RATE_STRIDE = 512
+FRAME_CYCLES = 336_000
+CODES = {rate: LdpcCode(rate) for rate in (0, 1, 2)}
+SNR = {0: -2.0, 1: 0.0, 2: 3.0}
+
+
+# ============================================================================
+# Packing of the port structs
+# ============================================================================
+def pack_beat(llrs, start, rate, disc):
+    word = 0
+    for index, value in enumerate(llrs):
+        word |= (int(value) & 0x3F) << (6 * index)
+    return word << 4 | int(start) << 3 | rate << 1 | int(disc)
+
+
+def pack_tbl(valid, write, sel, addr, wdata):
+    return (int(valid) << 47 | int(write) << 46 | sel << 42 | addr << 32
+            | (wdata & 0xFFFF_FFFF))
+
+
+def pack_cfg(max_iters, offset, rt_abort):
+    return max_iters << 3 | offset << 1 | int(rt_abort)
+
+
+def unpack_out(word):
+    return {
+        "bits": word >> 18 & 0xFFFF_FFFF,
+        "nbits": word >> 12 & 0x3F,
+        "cw_start": word >> 11 & 1,
+        "cw_last": word >> 10 & 1,
+        "rate": word >> 8 & 3,
+        "converged": word >> 7 & 1,
+        "iters": word >> 1 & 0x3F,
+        "disc": word & 1,
+    }
+
+
+# ============================================================================
+# Testbench
+# ============================================================================
+class Tb:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.out_stall = 0.0
+        self.words = []
+        self.current = None
+        self.done = []
+        self.rt_events = 0
+        self.inputs_done = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self.dut.demap_ldpc_valid.value = 0
+        self.dut.demap_ldpc_data.value = 0
+        self.dut.outer_ldpc_ready.value = 0
+        self.dut.tbl_req.value = 0
+        self.dut.cfg_ldpc.value = pack_cfg(30, 1, 0)
+        await ClockCycles(self.dut.clk, 3)
+        await ReadOnly()
+        assert int(self.dut.ldpc_demap_ready.value) == 0, "ready during reset"
+        assert int(self.dut.ldpc_outer_valid.value) == 0, "valid during reset"
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            dut.outer_ldpc_ready.value = int(self.rng.random() >= self.out_stall)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst_n.value) == 0:
+                self.current = None
+            else:
+                if int(dut.ldpc_outer_valid.value) and int(dut.outer_ldpc_ready.value):
+                    self.take_beat(unpack_out(int(dut.ldpc_outer_data.value)))
+                done = int(dut.ldpc_demap_cw_done.value)
+                evt = int(dut.ldpc_ctrl_evt.value)
+                assert (evt >> 8 & 1) == done
+                if done:
+                    self.done.append({"cycle": self.cycle,
+                                      "fail": int(dut.ldpc_demap_cw_fail.value),
+                                      "iters": evt & 0x3F,
+                                      "rt_abort": evt >> 6 & 1})
+                    self.rt_events += evt >> 6 & 1
+            await RisingEdge(dut.clk)
+
+    def take_beat(self, beat):
+        if beat["cw_start"]:
+            assert self.current is None, "cw_start inside a codeword"
+            self.current = {"bits": [], "rate": beat["rate"], "disc": beat["disc"]}
+        assert self.current is not None, "beat outside a codeword"
+        assert beat["rate"] == self.current["rate"]
+        word = beat["bits"]
+        self.current["bits"].extend((word >> i) & 1 for i in range(beat["nbits"]))
+        if beat["cw_last"]:
+            self.current["converged"] = beat["converged"]
+            self.current["iters"] = beat["iters"]
+            self.current["cycle"] = self.cycle
+            self.words.append(self.current)
+            self.current = None
+
+    # ------------------------------------------------------------------------
+    async def tbl_cycle(self, write, linear, wdata=0):
+        self.dut.tbl_req.value = pack_tbl(1, write, TBL_LDPC0 + (linear >> 10),
+                                          linear & 0x3FF, wdata)
+        await RisingEdge(self.dut.clk)
+        self.dut.tbl_req.value = 0
+
+    async def load_code(self, code):
+        for index, word in enumerate(code.table_entries()):
+            await self.tbl_cycle(1, code.rate * RATE_STRIDE + index, word)
+
+    def config(self, max_iters, offset=1, rt_abort=False):
+        self.dut.cfg_ldpc.value = pack_cfg(max_iters, offset, rt_abort)
+
+    async def send(self, llr, rate, disc=0, gap=0.0, start=True):
+        dut = self.dut
+        llr = np.asarray(llr)
+        beat = 0
+        while beat < CW_BEATS:
+            valid = self.rng.random() >= gap
+            dut.demap_ldpc_valid.value = int(valid)
+            dut.demap_ldpc_data.value = pack_beat(llr[8 * beat:8 * beat + 8],
+                                                  start and beat == 0, rate, disc)
+            await ReadOnly()
+            fire = valid and int(dut.ldpc_demap_ready.value)
+            await RisingEdge(dut.clk)
+            if fire:
+                beat += 1
+        dut.demap_ldpc_valid.value = 0
+        self.inputs_done.append(self.cycle)
+
+    async def wait_words(self, count, limit):
+        for _ in range(limit):
+            if len(self.words) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{len(self.words)} of {count} codewords after {limit} cycles")
+
+
+def make_word(rate, rng, snr=None, code=None):
+    code = code or CODES[rate]
+    info = rng.integers(0, 2, code.info_bits).astype(np.uint8)
+    bits = code.encode(info)
+    if snr is None:
+        llr = np.where(bits == 0, 20, -20).astype(np.int64)
+    else:
+        llr = channel(bits, snr, rng)
+    return info, llr
+
+
+def check_word(got, code, info, llr, max_iters, offset, disc=0, expect_converged=None):
+    model = decode(code, llr, max_iters, offset)
+    assert got["rate"] == code.rate
+    assert got["disc"] == disc
+    assert len(got["bits"]) == code.info_bits, len(got["bits"])
+    bits = np.array(got["bits"], dtype=np.uint8)
+    assert got["iters"] == model.iters, (got["iters"], model.iters)
+    assert got["converged"] == int(model.converged), (got["converged"], model.converged)
+    mismatch = int((bits != model.bits).sum())
+    assert mismatch == 0, f"{mismatch} bits differ from the model"
+    if expect_converged is not None:
+        assert model.converged == expect_converged
+    if model.converged:
+        assert int((bits != info).sum()) == 0, "converged word differs from the encoder"
+    return model
+
+
+async def setup(dut, seed=1, codes=None):
+    tb = Tb(dut, seed)
+    await tb.start()
+    await ClockCycles(dut.clk, 2)
+    for code in codes or CODES.values():
+        await tb.load_code(code)
+    return tb
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def table_readback(dut):
+    """Table words read back in entry format two cycles after the request."""
+    tb = Tb(dut, 3)
+    await tb.start()
+    rng = random.Random(5)
+    written = {}
+    for linear in rng.sample(range(2048), 64):
+        value = rng.getrandbits(32)
+        written[linear] = value
+        await tb.tbl_cycle(1, linear, value)
+    for linear, value in written.items():
+        dut.tbl_req.value = pack_tbl(1, 0, TBL_LDPC0 + (linear >> 10), linear & 0x3FF, 0)
+        await RisingEdge(dut.clk)
+        dut.tbl_req.value = 0
+        await ReadOnly()
+        assert int(dut.ldpc_ctrl_tbl_rdata.value) == 0
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        expect = value & 0x3_3F7F if linear < 1536 else 0
+        assert int(dut.ldpc_ctrl_tbl_rdata.value) == expect, (linear, hex(value))
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.ldpc_ctrl_tbl_rdata.value) == 0
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def noise_free(dut):
+    """Noise-free words of every rate decode to the encoder's bits."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(11)
+    tb.config(30)
+    for rate in (0, 1, 2):
+        info, llr = make_word(rate, rng)
+        await tb.send(llr, rate)
+        await tb.wait_words(len(tb.words) + 1, 100_000)
+        model = check_word(tb.words[-1], CODES[rate], info, llr, 30, 1, expect_converged=True)
+        assert model.iters <= 2
+        dut._log.info("rate %d noise-free: %d iterations", rate, model.iters)
+
+
+@cocotb.test()
+async def noisy_all_rates(dut):
+    """Noisy words at three SNRs per rate match the model and the encoder."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(12)
+    tb.config(20, 1)
+    for rate in (0, 1, 2):
+        for step in (0.0, 1.0, 2.0):
+            info, llr = make_word(rate, rng, SNR[rate] + step)
+            await tb.send(llr, rate)
+            await tb.wait_words(len(tb.words) + 1, 400_000)
+            model = check_word(tb.words[-1], CODES[rate], info, llr, 20, 1,
+                               expect_converged=True)
+            dut._log.info("rate %d at %.1f dB: %d iterations", rate, SNR[rate] + step,
+                          model.iters)
+
+
+@cocotb.test()
+async def offsets(dut):
+    """Offsets 0, 2 and 3 follow the model bit for bit."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(13)
+    for offset in (0, 2, 3):
+        tb.config(12, offset)
+        info, llr = make_word(2, rng, 2.5)
+        await tb.send(llr, 2)
+        await tb.wait_words(len(tb.words) + 1, 200_000)
+        check_word(tb.words[-1], CODES[2], info, llr, 12, offset)
+
+
+@cocotb.test()
+async def not_converged(dut):
+    """A word far below threshold runs to the limit and is flagged failed."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(14)
+    tb.config(6)
+    info, llr = make_word(2, rng, -1.0)
+    await tb.send(llr, 2)
+    await tb.wait_words(1, 200_000)
+    check_word(tb.words[-1], CODES[2], info, llr, 6, 1, expect_converged=False)
+    got = tb.words[-1]
+    assert got["converged"] == 0 and got["iters"] == 6
+    assert tb.done[-1]["fail"] == 1 and tb.done[-1]["iters"] == 6
+
+
+@cocotb.test()
+async def erased(dut):
+    """An all-zero LLR word is never reported converged."""
+    tb = await setup(dut)
+    tb.config(4)
+    for rate in (0, 2):
+        await tb.send(np.zeros(7488, dtype=np.int64), rate)
+        await tb.wait_words(len(tb.words) + 1, 200_000)
+        got = tb.words[-1]
+        assert got["converged"] == 0 and got["iters"] == 4
+        assert tb.done[-1]["fail"] == 1
+
+
+async def run_crafted(dut, seed, snr, max_iters, flags):
+    """Decode a word found by a model search whose layers all check when read
+    in some iteration that still must not count as converged."""
+    tb = await setup(dut)
+    code = CODES[0]
+    rng = np.random.default_rng(seed)
+    info = rng.integers(0, 2, code.info_bits).astype(np.uint8)
+    llr = channel(code.encode(info), snr, rng)
+    model = decode(code, llr, max_iters, 1)
+    assert model.naive_iter is not None and model.naive_iter < model.iters
+    assert model.trace[model.naive_iter - 1] == flags
+    tb.config(max_iters, 1)
+    await tb.send(llr, 0)
+    await tb.wait_words(1, 400_000)
+    got = tb.words[-1]
+    check_word(got, code, info, llr, max_iters, 1)
+    assert got["iters"] > model.naive_iter
+    dut._log.info("crafted word: layers clean at iteration %d, reported %d (%s)",
+                  model.naive_iter, got["iters"],
+                  "converged" if got["converged"] else "failed")
+
+
+@cocotb.test()
+async def later_layer_flip(dut):
+    """Every layer checks when read, yet a later layer flips a hard decision:
+    that iteration is not reported converged."""
+    await run_crafted(dut, [78, 0, 140], -2.5, 20, (False, True, False))
+
+
+@cocotb.test()
+async def zero_app_not_converged(dut):
+    """Every layer checks when read, yet an APP value is zero: that iteration
+    is not reported converged."""
+    await run_crafted(dut, [77, 0, 25], -2.5, 30, (False, False, True))
+
+
+@cocotb.test()
+async def realtime_at_limits(dut):
+    """Three rate-0.8 words of 15 iterations on an 11 x 40 table fit a PN420 frame."""
+    dense = LdpcCode(2, dense=True)
+    assert dense.circulants == 440 and max(len(r) for r in dense.layers) == 40
+    tb = await setup(dut, codes=[dense])
+    tb.config(15)
+    rng = np.random.default_rng(15)
+    first = tb.cycle
+    for _ in range(3):
+        await tb.send(rng.integers(-31, 32, 7488), 2)
+    await tb.wait_words(3, 400_000)
+    total = tb.done[2]["cycle"] - first
+    per_word = [tb.done[i]["cycle"] - tb.done[i - 1]["cycle"] for i in (1, 2)]
+    for item in tb.done[:3]:
+        assert item["iters"] == 15 and item["fail"] == 1
+    dut._log.info("realtime: %d cycles for three words, %s per word, %.0f per iteration",
+                  total, per_word, per_word[-1] / 15)
+    assert total <= FRAME_CYCLES, total
+
+
+@cocotb.test()
+async def back_to_back_backpressure(dut):
+    """Mixed-rate words with input gaps and output stalls, in order."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(16)
+    tb.config(20, 1)
+    tb.out_stall = 0.6
+    sent = []
+    for index in range(6):
+        rate = index % 3
+        info, llr = make_word(rate, rng, SNR[rate] + 1.5)
+        sent.append((rate, info, llr, index & 1))
+    for rate, info, llr, disc in sent:
+        await tb.send(llr, rate, disc=disc, gap=0.3)
+    await tb.wait_words(6, 600_000)
+    for got, (rate, info, llr, disc) in zip(tb.words, sent):
+        check_word(got, CODES[rate], info, llr, 20, 1, disc=disc, expect_converged=True)
+
+
+@cocotb.test()
+async def rt_abort(dut):
+    """With the real-time abort on, a failing word stops once the next is complete."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(17)
+    tb.config(40, 1, rt_abort=True)
+    info0, llr0 = make_word(2, rng, -1.0)
+    info1, llr1 = make_word(2, rng, 4.0)
+    await tb.send(llr0, 2)
+    await tb.send(llr1, 2)
+    await tb.wait_words(2, 600_000)
+    first, second = tb.words[0], tb.words[1]
+    assert first["converged"] == 0 and first["iters"] < 40
+    assert tb.done[0]["rt_abort"] == 1 and tb.rt_events == 1
+    # The abort comes at the first iteration end after the second word is in.
+    model = decode(CODES[2], llr0, first["iters"], 1)
+    assert np.array_equal(np.array(first["bits"], dtype=np.uint8), model.bits)
+    per_iter = (tb.done[0]["cycle"] - tb.inputs_done[0]) / first["iters"]
+    assert tb.done[0]["cycle"] >= tb.inputs_done[1]
+    assert tb.done[0]["cycle"] - tb.inputs_done[1] <= 2 * per_iter
+    check_word(second, CODES[2], info1, llr1, 40, 1, expect_converged=True)
+
+
+@cocotb.test()
+async def partial_dropped(dut):
+    """A new cw_start drops a partial word, and beats outside a word are ignored."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(18)
+    tb.config(20)
+    _, junk = make_word(1, rng, 3.0)
+    dut.demap_ldpc_valid.value = 1
+    for beat in range(5):
+        dut.demap_ldpc_data.value = pack_beat(junk[8 * beat:8 * beat + 8], 0, 1, 0)
+        await RisingEdge(dut.clk)
+    truncated = junk.copy()
+    truncated[400:] = 0
+    for beat in range(50):
+        dut.demap_ldpc_data.value = pack_beat(truncated[8 * beat:8 * beat + 8], beat == 0, 1, 0)
+        await RisingEdge(dut.clk)
+    dut.demap_ldpc_valid.value = 0
+    info, llr = make_word(1, rng, 1.0)
+    await tb.send(llr, 1, disc=1)
+    await tb.wait_words(1, 200_000)
+    assert len(tb.words) == 1
+    check_word(tb.words[0], CODES[1], info, llr, 20, 1, disc=1, expect_converged=True)
+
+
+@cocotb.test()
+async def reset_mid_decode(dut):
+    """Reset during a decode and output; the first cycle after reset takes a beat."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(19)
+    tb.config(30)
+    _, llr = make_word(2, rng, 2.0)
+    await tb.send(llr, 2)
+    _, llr2 = make_word(0, rng, 0.0)
+    cocotb.start_soon(tb.send(llr2, 0, gap=0.5))
+    await ClockCycles(dut.clk, 3000)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert int(dut.ldpc_demap_ready.value) == 0
+    assert int(dut.ldpc_outer_valid.value) == 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    words_before = len(tb.words)
+    info, llr3 = make_word(1, rng, 1.0)
+    await tb.send(llr3, 1)
+    await tb.wait_words(words_before + 1, 200_000)
+    assert len(tb.words) == words_before + 1
+    check_word(tb.words[-1], CODES[1], info, llr3, 30, 1, expect_converged=True)

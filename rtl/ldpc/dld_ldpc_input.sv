@@ -1,0 +1,198 @@
+// ============================================================================
+// dld_ldpc_input.sv : channel LLR aligner and double buffer
+// ============================================================================
+
+module dld_ldpc_input
+  import dld_pkg::*;
+  import dld_ldpc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Demapper stream
+    input  logic            demap_ldpc_valid,
+    output logic            ldpc_demap_ready,
+    input  dld_demap_ldpc_t demap_ldpc_data,
+
+    // Complete codeword toward the decoder
+    output logic                        cw_ready,
+    output dld_rate_e                   cw_rate,
+    output logic                        cw_disc,
+    input  logic                        cw_take,
+    input  logic                        chan_rd_en,
+    input  logic      [      COL_W-1:0] chan_rd_col,
+    output logic      [CHAN_WORD_W-1:0] chan_rd_data
+);
+
+  localparam int unsigned SLOTS = CIRC + LLR_PER_BEAT - 1;
+  localparam int unsigned FILL_W = $clog2(SLOTS + 1);
+  localparam int unsigned CHAN_WORDS = 2 * BLOCK_COLS;
+  localparam int unsigned CHAN_ADDR_W = $clog2(CHAN_WORDS);
+
+  logic                                   running;
+  logic                                   open_cw;
+  logic      [      SLOTS-1:0][LLR_W-1:0] slot;
+  logic      [     FILL_W-1:0]            fill;
+  logic      [      COL_W-1:0]            col;
+  logic                                   wr_bank;
+  logic                                   rd_bank;
+  logic      [            1:0]            bank_full;
+  dld_rate_e [            1:0]            bank_rate;
+  logic      [            1:0]            bank_disc;
+  dld_rate_e                              open_rate;
+  dld_rate_e                              beat_rate;
+
+  logic                                   beat;
+  logic                                   beat_used;
+  logic      [      SLOTS-1:0][LLR_W-1:0] base_slot;
+  logic      [     FILL_W-1:0]            base_fill;
+  logic      [      COL_W-1:0]            base_col;
+  logic      [      SLOTS-1:0][LLR_W-1:0] merged;
+  logic      [     FILL_W-1:0]            merged_fill;
+  logic                                   word_done;
+  logic                                   cw_done;
+  logic      [     FILL_W-1:0]            carry_at;
+  logic      [      SLOTS-1:0][LLR_W-1:0] carried;
+
+  logic                                   chan_we;
+  logic      [CHAN_ADDR_W-1:0]            chan_wr_addr;
+  logic      [CHAN_ADDR_W-1:0]            chan_rd_addr;
+  logic      [CHAN_WORD_W-1:0]            chan_wr_data;
+
+  assign ldpc_demap_ready = running && !bank_full[wr_bank];
+  assign beat             = demap_ldpc_valid && ldpc_demap_ready;
+  assign beat_used        = beat && (demap_ldpc_data.cw_start || open_cw);
+
+  // ==========================================================================
+  // Place eight LLRs at the fill point
+  // ==========================================================================
+  // A beat with cw_start drops any partial codeword and starts from slot 0.
+  always_comb begin
+    base_slot = demap_ldpc_data.cw_start ? '0 : slot;
+    base_fill = demap_ldpc_data.cw_start ? '0 : fill;
+    base_col  = demap_ldpc_data.cw_start ? '0 : col;
+    merged    = base_slot;
+    for (int p = 0; p < SLOTS; p++) begin
+      for (int j = 0; j < LLR_PER_BEAT; j++) begin
+        if (FILL_W'(p) == base_fill + FILL_W'(j)) begin
+          merged[p] = demap_ldpc_data.llr[j];
+        end
+      end
+    end
+    merged_fill = base_fill + FILL_W'(LLR_PER_BEAT);
+  end
+
+  // The five punctured positions open the first parity column, so the carry
+  // into that column starts at slot 5 behind zero LLRs.
+  assign word_done = (merged_fill >= FILL_W'(CIRC));
+  assign cw_done   = word_done && (base_col == COL_W'(BLOCK_COLS - 1));
+  assign beat_rate = demap_ldpc_data.cw_start ? demap_ldpc_data.rate : open_rate;
+  assign carry_at  = (base_col == info_cols(beat_rate) - 1'b1) ? FILL_W'(PUNCTURED) : '0;
+
+  always_comb begin
+    carried = '0;
+    for (int p = 0; p < SLOTS; p++) begin
+      for (int j = 0; j < LLR_PER_BEAT - 1; j++) begin
+        if (FILL_W'(p) == carry_at + FILL_W'(j)) begin
+          carried[p] = merged[CIRC+j];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Aligner state
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running   <= 1'b0;
+      open_cw   <= 1'b0;
+      slot      <= '0;
+      fill      <= '0;
+      col       <= '0;
+      open_rate <= RATE_04;
+      wr_bank   <= 1'b0;
+    end else begin
+      running <= 1'b1;
+      if (beat_used) begin
+        if (demap_ldpc_data.cw_start) begin
+          open_rate <= demap_ldpc_data.rate;
+        end
+        if (cw_done) begin
+          open_cw <= 1'b0;
+          slot    <= '0;
+          fill    <= '0;
+          col     <= '0;
+          wr_bank <= !wr_bank;
+        end else if (word_done) begin
+          open_cw <= 1'b1;
+          slot    <= carried;
+          fill    <= merged_fill - FILL_W'(CIRC) + carry_at;
+          col     <= base_col + 1'b1;
+        end else begin
+          open_cw <= 1'b1;
+          slot    <= merged;
+          fill    <= merged_fill;
+          col     <= base_col;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank flags
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_full <= '0;
+      bank_rate <= '{default: RATE_04};
+      bank_disc <= '0;
+      rd_bank   <= 1'b0;
+    end else begin
+      if (beat_used && demap_ldpc_data.cw_start) begin
+        bank_rate[wr_bank] <= demap_ldpc_data.rate;
+        bank_disc[wr_bank] <= demap_ldpc_data.disc;
+      end
+      if (beat_used && cw_done) begin
+        bank_full[wr_bank] <= 1'b1;
+      end
+      if (cw_take) begin
+        bank_full[rd_bank] <= 1'b0;
+        rd_bank            <= !rd_bank;
+      end
+    end
+  end
+
+  assign cw_ready = bank_full[rd_bank];
+  assign cw_rate = bank_rate[rd_bank];
+  assign cw_disc = bank_disc[rd_bank];
+
+  // ==========================================================================
+  // Channel buffer
+  // ==========================================================================
+  assign chan_we = beat_used && word_done;
+  assign chan_wr_addr = wr_bank ? CHAN_ADDR_W'(base_col) + CHAN_ADDR_W'(BLOCK_COLS)
+                                : CHAN_ADDR_W'(base_col);
+  assign chan_rd_addr = rd_bank ? CHAN_ADDR_W'(chan_rd_col) + CHAN_ADDR_W'(BLOCK_COLS)
+                                : CHAN_ADDR_W'(chan_rd_col);
+
+  always_comb begin
+    for (int p = 0; p < CIRC; p++) begin
+      chan_wr_data[p*LLR_W+:LLR_W] = merged[p];
+    end
+  end
+
+  dld_ram_1r1w #(
+      .WORDS(CHAN_WORDS),
+      .WIDTH(CHAN_WORD_W)
+  ) u_chan (
+      .clk    (clk),
+      .wr_en  (chan_we),
+      .wr_addr(chan_wr_addr),
+      .wr_data(chan_wr_data),
+      .rd_en  (chan_rd_en),
+      .rd_addr(chan_rd_addr),
+      .rd_data(chan_rd_data)
+  );
+
+endmodule

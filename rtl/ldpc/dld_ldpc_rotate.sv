@@ -1,0 +1,28 @@
+// ============================================================================
+// dld_ldpc_rotate.sv : cyclic rotator over one circulant word
+// ============================================================================
+
+module dld_ldpc_rotate
+  import dld_ldpc_pkg::*;
+#(
+    parameter int unsigned WIDTH = APP_W
+) (
+    input  logic [   CIRC-1:0][WIDTH-1:0] in_word,
+    input  logic [SHIFT_W-1:0]            shift,
+    output logic [   CIRC-1:0][WIDTH-1:0] out_word
+);
+
+  // out_word[r] = in_word[(r + shift) mod 127]. A shift of 127 is identity.
+  logic [SHIFT_W:0][CIRC-1:0][WIDTH-1:0] stage;
+
+  assign stage[0] = in_word;
+
+  for (genvar b = 0; b < SHIFT_W; b++) begin : g_stage
+    for (genvar r = 0; r < CIRC; r++) begin : g_lane
+      assign stage[b+1][r] = shift[b] ? stage[b][(r+(1<<b))%CIRC] : stage[b][r];
+    end
+  end
+
+  assign out_word = stage[SHIFT_W];
+
+endmodule

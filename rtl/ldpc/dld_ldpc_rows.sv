@@ -1,0 +1,111 @@
+// ============================================================================
+// dld_ldpc_rows.sv : per-row check node state, two layer banks
+// ============================================================================
+
+module dld_ldpc_rows
+  import dld_ldpc_pkg::*;
+#(
+    parameter int unsigned LANES = 32,
+    localparam int unsigned CHUNKS = (CIRC + LANES - 1) / LANES,
+    localparam int unsigned ROWS = CHUNKS * LANES,
+    localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Update from the read phase
+    input logic                          upd_en,
+    input logic                          upd_bank,
+    input logic [CHUNK_W-1:0]            upd_chunk,
+    input logic                          upd_first,
+    input logic [ EDGE_W-1:0]            upd_edge,
+    input logic [  LANES-1:0][APP_W-1:0] upd_q,
+    input logic [  LANES-1:0]            upd_hd,
+
+    // Chunk read by the write phase
+    input  logic                        rd_bank,
+    input  logic          [CHUNK_W-1:0] rd_chunk,
+    output dld_ldpc_cmp_t [  LANES-1:0] rd_cmp,
+    output logic          [  LANES-1:0] rd_sign,
+
+    // Any row of a bank with odd parity
+    output logic [1:0] parity_fail
+);
+
+  typedef struct packed {
+    dld_ldpc_cmp_t cmp;
+    logic          sign;
+    logic          parity;
+  } row_state_t;
+
+  row_state_t [1:0][ROWS-1:0] rows;
+
+  // ==========================================================================
+  // Min, second min and sign update
+  // ==========================================================================
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      localparam int unsigned CHUNK = row / LANES;
+      localparam int unsigned LANE = row % LANES;
+
+      logic                   row_en;
+      logic       [MAG_W-1:0] mag;
+      logic       [APP_W-1:0] q_abs;
+      row_state_t             row_next;
+
+      assign row_en = upd_en && (upd_bank == 1'(bank)) && (upd_chunk == CHUNK_W'(CHUNK))
+                      && (row < CIRC);
+      assign q_abs = upd_q[LANE][APP_W-1] ? -upd_q[LANE] : upd_q[LANE];
+      assign mag = (q_abs > APP_W'(MAG_MAX)) ? MAG_MAX : q_abs[MAG_W-1:0];
+
+      always_comb begin
+        row_next = rows[bank][row];
+        if (upd_first) begin
+          row_next.cmp.min1 = mag;
+          row_next.cmp.min2 = MAG_MAX;
+          row_next.cmp.idx  = upd_edge;
+          row_next.sign     = upd_q[LANE][APP_W-1];
+          row_next.parity   = upd_hd[LANE];
+        end else begin
+          if (mag < rows[bank][row].cmp.min1) begin
+            row_next.cmp.min1 = mag;
+            row_next.cmp.min2 = rows[bank][row].cmp.min1;
+            row_next.cmp.idx  = upd_edge;
+          end else if (mag < rows[bank][row].cmp.min2) begin
+            row_next.cmp.min2 = mag;
+          end
+          row_next.sign   = rows[bank][row].sign ^ upd_q[LANE][APP_W-1];
+          row_next.parity = rows[bank][row].parity ^ upd_hd[LANE];
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rows[bank][row] <= '0;
+        end else if (row_en) begin
+          rows[bank][row] <= row_next;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read port and parity
+  // ==========================================================================
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_cmp[lane]  = rows[rd_bank][int'(rd_chunk)*LANES+lane].cmp;
+      rd_sign[lane] = rows[rd_bank][int'(rd_chunk)*LANES+lane].sign;
+    end
+  end
+
+  always_comb begin
+    parity_fail = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < CIRC; row++) begin
+        parity_fail[bank] = parity_fail[bank] | rows[bank][row].parity;
+      end
+    end
+  end
+
+endmodule
