@@ -1,0 +1,14 @@
+// ============================================================================
+// dld_demap_bind.sv : checker bind for the demapper
+// ============================================================================
+
+bind dld_demap dld_demap_checker u_demap_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .demap_tdi_ready (demap_tdi_ready),
+    .demap_ldpc_valid(demap_ldpc_valid),
+    .ldpc_demap_ready(ldpc_demap_ready),
+    .demap_ldpc_data (demap_ldpc_data),
+    .slot_count      (slot_count),
+    .demap_ctrl_idle (demap_ctrl_idle)
+);

@@ -1,0 +1,102 @@
+# ============================================================================
+# demap_model.py : demapper LLRs and codeword framing reference
+# ============================================================================
+
+import math
+
+CW_BITS = 7488
+QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = range(5)
+BITS = {QAM_4: 2, QAM_16: 4, QAM_64: 6}
+SHIFT = {QAM_4: 10, QAM_16: 9, QAM_64: 8}
+T16_INNER = 2590
+T64_OUTER = 2528
+T64_INNER = 1264
+LLR_MAX = 31
+
+
+def axis_levels(qam):
+    """Gray-labelled levels of one axis in the symbol format, as
+    {label bits (first bit first): level}."""
+    if qam == QAM_4:
+        a = 4096 / math.sqrt(2)
+        return {(0,): a, (1,): -a}
+    if qam == QAM_16:
+        a = 4096 / math.sqrt(10)
+        return {(0, 0): 3 * a, (0, 1): a, (1, 1): -a, (1, 0): -3 * a}
+    a = 4096 / math.sqrt(42)
+    labels = [(0, 0, 0), (0, 0, 1), (0, 1, 1), (0, 1, 0),
+              (1, 1, 0), (1, 1, 1), (1, 0, 1), (1, 0, 0)]
+    return {lab: (7 - 2 * i) * a for i, lab in enumerate(labels)}
+
+
+def modulate(bits, qam):
+    """bits: 2, 4 or 6 bits, I first then Q. Returns (re, im) in the symbol format."""
+    n = BITS[qam] // 2
+    levels = axis_levels(qam)
+    return levels[tuple(bits[:n])], levels[tuple(bits[n:])]
+
+
+def metrics(re, im, qam):
+    out = []
+    for x in (re, im):
+        if qam == QAM_4:
+            out += [x]
+        elif qam == QAM_16:
+            out += [x, abs(x) - T16_INNER]
+        else:
+            mid = abs(x) - T64_OUTER
+            out += [x, mid, abs(mid) - T64_INNER]
+    return out
+
+
+def llrs(re, im, csi, qam):
+    s = SHIFT[qam]
+    res = []
+    for m in metrics(re, im, qam):
+        v = (m * csi + (1 << (s - 1))) >> s
+        res.append(max(-LLR_MAX, min(LLR_MAX, v)))
+    return res
+
+
+class Framer:
+    """Codeword alignment over a symbol stream."""
+
+    def __init__(self):
+        self.in_cw = False
+        self.count = 0
+        self.qam = None
+        self.rate = None
+        self.disc_pending = True
+        self.current = None
+        self.complete = []
+        self.partial = []
+        self.dropped = 0
+
+    def push(self, re, im, csi, qam, rate, frame_start=False, disc=False):
+        supported = qam in BITS
+        realign = self.in_cw and (disc or frame_start or not supported
+                                  or qam != self.qam or rate != self.rate)
+        start = supported and (not self.in_cw or realign)
+        if realign:
+            self.dropped += 1
+            self.partial.append(self.current)
+        if start:
+            self.current = {"rate": rate, "disc": self.disc_pending or realign or disc,
+                            "llr": []}
+            self.qam, self.rate = qam, rate
+            self.disc_pending = False
+            self.count = 0
+        elif realign or (not supported and disc):
+            self.disc_pending = True
+        if not supported:
+            self.in_cw = False
+            self.count = 0
+            return
+        self.current["llr"] += llrs(re, im, csi, qam)
+        self.count += BITS[qam]
+        if self.count == CW_BITS:
+            self.complete.append(self.current)
+            self.in_cw = False
+            self.count = 0
+        else:
+            self.in_cw = True

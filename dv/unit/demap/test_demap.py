@@ -1,0 +1,213 @@
+# ============================================================================
+# test_demap.py : soft demapper against the LLR and framing reference
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import demap_model as model
+
+QAM_4, QAM_16, QAM_32, QAM_64 = model.QAM_4, model.QAM_16, model.QAM_32, model.QAM_64
+RATE_04, RATE_06, RATE_08 = 0, 1, 2
+CW_BEATS = model.CW_BITS // 8
+WATCHDOG = 200000
+
+
+def pack_symbol(sym):
+    mode = (sym["qam"] << 12) | (sym["rate"] << 10) | 240
+    return (((sym["re"] & 0x3FFF) << 36) | ((sym["im"] & 0x3FFF) << 22) | (sym["csi"] << 18)
+            | (int(sym["frame_start"]) << 17) | (mode << 1) | int(sym["disc"]))
+
+
+def unpack_beat(v):
+    llr = []
+    for i in range(8):
+        x = (v >> (4 + 6 * i)) & 0x3F
+        llr.append(x - 64 if x >> 5 else x)
+    return {"llr": llr, "cw_start": (v >> 3) & 1, "rate": (v >> 1) & 3, "disc": v & 1}
+
+
+def make_symbols(rng, count, qam, rate, frame_start_every=None, noise=300):
+    syms = []
+    for n in range(count):
+        if qam in model.BITS:
+            bits = [rng.randint(0, 1) for _ in range(model.BITS[qam])]
+            re, im = model.modulate(bits, qam)
+        else:
+            re, im = rng.uniform(-4000, 4000), rng.uniform(-4000, 4000)
+        re = max(-8192, min(8191, int(round(re + rng.gauss(0, noise)))))
+        im = max(-8192, min(8191, int(round(im + rng.gauss(0, noise)))))
+        syms.append({"re": re, "im": im, "csi": rng.randint(0, 15), "qam": qam, "rate": rate,
+                     "frame_start": bool(frame_start_every and n % frame_start_every == 0),
+                     "disc": False})
+    return syms
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.cfg_rx.value = 0
+    dut.cfg_demap.value = 0
+    dut.tbl_req.value = 0
+    dut.tdi_demap_valid.value = 0
+    dut.tdi_demap_data.value = 0
+    dut.ldpc_demap_ready.value = 0
+    dut.ldpc_demap_cw_done.value = 0
+    dut.ldpc_demap_cw_fail.value = 0
+    await ClockCycles(dut.clk, 3)
+    await ReadOnly()
+    assert int(dut.demap_tdi_ready.value) == 0, "ready in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def stream(dut, syms, rng, valid_prob=0.7, ready_prob=0.6, first_cycle=False):
+    """Send symbols and collect beats until the demapper is idle."""
+    beats = []
+    dropped = 0
+    idx = 0
+    cycles = 0
+    idle_run = 0
+    valid = False
+    while True:
+        if not valid and idx < len(syms) and (first_cycle or rng.random() < valid_prob):
+            valid = True
+            dut.tdi_demap_data.value = pack_symbol(syms[idx])
+        first_cycle = False
+        dut.tdi_demap_valid.value = int(valid)
+        ready = int(rng.random() < ready_prob)
+        dut.ldpc_demap_ready.value = ready
+        await ReadOnly()
+        if valid and int(dut.demap_tdi_ready.value):
+            valid = False
+            idx += 1
+        if int(dut.demap_ldpc_valid.value) and ready:
+            beats.append(unpack_beat(int(dut.demap_ldpc_data.value)))
+        dropped += (int(dut.demap_ctrl_evt.value) >> 1) & 1
+        idle = int(dut.demap_ctrl_idle.value)
+        await RisingEdge(dut.clk)
+        cycles += 1
+        assert cycles < WATCHDOG, "demapper did not drain"
+        idle_run = idle_run + 1 if (idle and idx == len(syms) and not valid) else 0
+        if idle_run > 3:
+            break
+    dut.tdi_demap_valid.value = 0
+    dut.ldpc_demap_ready.value = 0
+    return beats, dropped
+
+
+def split_codewords(beats):
+    """Segments of the beat stream, each starting at a cw_start beat."""
+    segments = []
+    for b in beats:
+        assert b["cw_start"] or segments, "beat before the first cw_start"
+        if b["cw_start"]:
+            segments.append([])
+        segments[-1].append(b)
+    return segments
+
+
+def check_stream(beats, framer):
+    segments = split_codewords(beats)
+    complete = [s for s in segments if len(s) == CW_BEATS]
+    partial = [s for s in segments if len(s) != CW_BEATS]
+    assert len(complete) == len(framer.complete), \
+        f"{len(complete)} complete codewords, expected {len(framer.complete)}"
+    for n, (seg, exp) in enumerate(zip(complete, framer.complete)):
+        got = [x for b in seg for x in b["llr"]]
+        assert got == exp["llr"], f"codeword {n}: LLRs differ at " \
+            f"{next(i for i, (a, b) in enumerate(zip(got, exp['llr'])) if a != b)}"
+        assert all(b["rate"] == exp["rate"] for b in seg), f"codeword {n}: rate"
+        assert seg[0]["disc"] == int(exp["disc"]), f"codeword {n}: disc"
+        assert not any(b["disc"] for b in seg[1:])
+    # a dropped codeword may leave some of its whole beats, never more
+    assert len(partial) <= len(framer.partial)
+    for seg in partial:
+        assert len(seg) < CW_BEATS
+    return len(complete)
+
+
+def assertion_failures(dut):
+    return int(dut.u_demap_checker.failures.value)
+
+
+@cocotb.test()
+async def llr_codewords(dut):
+    """16QAM, 64QAM and 4QAM codewords with CSI weighting, random gaps and
+    backpressure, bit-exact with the reference."""
+    await start(dut)
+    rng = random.Random(3)
+    syms = (make_symbols(rng, 3744, QAM_16, RATE_06, frame_start_every=3744)
+            + make_symbols(rng, 3744, QAM_64, RATE_08, frame_start_every=3744)
+            + make_symbols(rng, 3744, QAM_4, RATE_04, frame_start_every=3744))
+    framer = model.Framer()
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    assert len(framer.complete) == 6
+    beats, dropped = await stream(dut, syms, rng, first_cycle=True)
+    assert check_stream(beats, framer) == 6
+    assert dropped == 0
+    assert beats[0]["disc"] == 1, "first codeword after reset carries disc"
+    assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def mode_change_mid_codeword(dut):
+    """Constellation and rate changes, a tdi discontinuity and an unbuilt
+    constellation inside codewords: partials dropped, counted and flagged."""
+    await start(dut)
+    rng = random.Random(4)
+    syms = (make_symbols(rng, 1000, QAM_4, RATE_04, frame_start_every=3744)
+            + make_symbols(rng, 1872, QAM_16, RATE_06, frame_start_every=3744)
+            + make_symbols(rng, 500, QAM_16, RATE_08)
+            + make_symbols(rng, 1248, QAM_64, RATE_08))
+    cut = len(syms) - 600
+    syms[cut]["disc"] = True
+    syms += make_symbols(rng, 1248, QAM_64, RATE_08)
+    syms += make_symbols(rng, 40, QAM_32, RATE_08)
+    syms += make_symbols(rng, 1248, QAM_64, RATE_08)
+    framer = model.Framer()
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms, rng, valid_prob=0.9, ready_prob=0.4)
+    assert dropped == framer.dropped, f"{dropped} drops counted, expected {framer.dropped}"
+    assert framer.dropped >= 4
+    check_stream(beats, framer)
+    assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-codeword, then symbols from the first cycle after reset."""
+    await start(dut)
+    rng = random.Random(5)
+    syms = make_symbols(rng, 600, QAM_64, RATE_06)
+    idx = 0
+    for _ in range(400):
+        dut.tdi_demap_valid.value = 1
+        dut.tdi_demap_data.value = pack_symbol(syms[idx])
+        dut.ldpc_demap_ready.value = 1
+        await ReadOnly()
+        if int(dut.demap_tdi_ready.value):
+            idx += 1
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.tdi_demap_valid.value = 0
+    await ReadOnly()
+    assert int(dut.demap_tdi_ready.value) == 0
+    assert int(dut.demap_ldpc_valid.value) == 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    syms = make_symbols(rng, 1248 * 2, QAM_64, RATE_06)
+    framer = model.Framer()
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    await RisingEdge(dut.clk)
+    beats, dropped = await stream(dut, syms, rng, first_cycle=True)
+    assert check_stream(beats, framer) == 2
+    assert dropped == 0
+    assert assertion_failures(dut) == 0

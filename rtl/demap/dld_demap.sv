@@ -1,0 +1,280 @@
+// ============================================================================
+// dld_demap.sv : soft demapper and codeword framing
+// ============================================================================
+
+module dld_demap
+  import dld_pkg::*;
+#(
+    parameter bit SMALL = 1'b0
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input dld_cfg_rx_t    cfg_rx,
+    input dld_cfg_demap_t cfg_demap,
+
+    // Table bus
+    input  dld_tbl_req_t                  tbl_req,
+    output logic         [TBL_DATA_W-1:0] demap_ctrl_tbl_rdata,
+
+    // Symbols from tdi
+    input  logic           tdi_demap_valid,
+    output logic           demap_tdi_ready,
+    input  dld_tdi_demap_t tdi_demap_data,
+
+    // LLR beats to ldpc
+    output logic            demap_ldpc_valid,
+    input  logic            ldpc_demap_ready,
+    output dld_demap_ldpc_t demap_ldpc_data,
+    input  logic            ldpc_demap_cw_done,
+    input  logic            ldpc_demap_cw_fail,
+
+    // Control
+    output dld_demap_evt_t demap_ctrl_evt,
+    output logic           demap_ctrl_idle
+);
+
+  localparam int unsigned MAX_BITS = 6;
+  localparam int unsigned SLOTS = LLR_PER_BEAT + MAX_BITS;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS + 1);
+  localparam int unsigned CW_CNT_W = $clog2(CW_BITS + 1);
+  localparam int unsigned LLR_LAT = 5;
+
+  typedef struct packed {
+    logic       flush;
+    logic       first;
+    logic       disc;
+    dld_rate_e  rate;
+    logic [2:0] bits;
+  } tag_t;
+
+  // ==========================================================================
+  // Input and pipeline advance
+  // ==========================================================================
+  logic                             out_of_reset;
+  logic                             advance;
+  logic                             accept;
+  logic                             llr_valid;
+  logic                             llr_busy;
+  logic [  MAX_BITS-1:0][LLR_W-1:0] llr_value;
+  logic [SLOT_IDX_W-1:0]            slot_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign advance = out_of_reset && (!llr_valid || (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT)));
+  assign demap_tdi_ready = advance;
+  assign accept = tdi_demap_valid && advance;
+
+  // ==========================================================================
+  // Codeword alignment
+  // ==========================================================================
+  logic                     in_codeword;
+  logic      [CW_CNT_W-1:0] cw_count;
+  dld_qam_e                 cw_qam;
+  dld_rate_e                cw_rate;
+  logic                     disc_pending;
+  logic                     supported;
+  logic      [         2:0] symbol_bits;
+  logic                     realign;
+  logic                     start_codeword;
+  logic      [CW_CNT_W-1:0] cw_count_next;
+  tag_t                     in_tag;
+
+  always_comb begin
+    supported   = 1'b1;
+    symbol_bits = 3'd0;
+    case (tdi_demap_data.mode.qam)
+      QAM_4:   symbol_bits = 3'd2;
+      QAM_16:  symbol_bits = 3'd4;
+      QAM_64:  symbol_bits = 3'd6;
+      default: supported = 1'b0;
+    endcase
+  end
+
+  assign realign = in_codeword && (tdi_demap_data.disc || tdi_demap_data.frame_start
+                || !supported || (tdi_demap_data.mode.qam != cw_qam)
+                || (tdi_demap_data.mode.rate != cw_rate));
+  assign start_codeword = supported && (!in_codeword || realign);
+  assign cw_count_next = (start_codeword ? '0 : cw_count) + CW_CNT_W'(symbol_bits);
+
+  always_comb begin
+    in_tag.flush = realign;
+    in_tag.first = start_codeword;
+    in_tag.disc  = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
+    in_tag.rate  = tdi_demap_data.mode.rate;
+    in_tag.bits  = symbol_bits;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_codeword    <= 1'b0;
+      cw_count       <= '0;
+      cw_qam         <= QAM_4;
+      cw_rate        <= RATE_04;
+      disc_pending   <= 1'b1;
+      demap_ctrl_evt <= '0;
+    end else begin
+      demap_ctrl_evt <= '0;
+      if (accept) begin
+        demap_ctrl_evt.cw_dropped <= realign;
+        if (start_codeword) begin
+          cw_qam       <= tdi_demap_data.mode.qam;
+          cw_rate      <= tdi_demap_data.mode.rate;
+          disc_pending <= 1'b0;
+        end else if (realign || (!supported && tdi_demap_data.disc)) begin
+          disc_pending <= 1'b1;
+        end
+        if (!supported) begin
+          in_codeword <= 1'b0;
+          cw_count    <= '0;
+        end else if (cw_count_next == CW_CNT_W'(CW_BITS)) begin
+          in_codeword <= 1'b0;
+          cw_count    <= '0;
+        end else begin
+          in_codeword <= 1'b1;
+          cw_count    <= cw_count_next;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LLR pipeline and tag delay
+  // ==========================================================================
+  tag_t tag_pipe[LLR_LAT];
+
+  dld_demap_llr u_llr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .busy     (llr_busy),
+      .in_valid (accept),
+      .in_sym   (tdi_demap_data.sym),
+      .in_qam   (tdi_demap_data.mode.qam),
+      .out_valid(llr_valid),
+      .out_llr  (llr_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < LLR_LAT; s++) begin
+        tag_pipe[s] <= '0;
+      end
+    end else if (advance) begin
+      tag_pipe[0] <= accept ? in_tag : '0;
+      for (int s = 1; s < LLR_LAT; s++) begin
+        tag_pipe[s] <= tag_pipe[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gearbox: 2, 4 or 6 LLRs in, 8 out
+  // ==========================================================================
+  // A codeword holds a multiple of eight LLRs, so every codeword starts in
+  // slot 0 or slot 8 and its first beat carries cw_start.
+  logic      [     SLOTS-1:0][LLR_W-1:0] slot_llr;
+  logic      [     SLOTS-1:0]            slot_first;
+  logic      [     SLOTS-1:0]            slot_disc;
+  dld_rate_e                             slot_rate   [SLOTS];
+  logic                                  emit;
+  logic                                  append;
+  tag_t                                  out_tag;
+  logic      [SLOT_IDX_W-1:0]            base_count;
+  logic      [SLOT_IDX_W-1:0]            append_base;
+
+  assign out_tag = tag_pipe[LLR_LAT-1];
+  assign append = llr_valid && advance;
+  assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
+                    && (!demap_ldpc_valid || ldpc_demap_ready) && !(append && out_tag.flush);
+  assign base_count = emit ? slot_count - SLOT_IDX_W'(LLR_PER_BEAT) : slot_count;
+  assign append_base = out_tag.flush ? '0 : base_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count <= '0;
+      slot_first <= '0;
+      slot_disc  <= '0;
+    end else begin
+      if (append) begin
+        slot_count <= append_base + SLOT_IDX_W'(out_tag.bits);
+      end else begin
+        slot_count <= base_count;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        logic [SLOT_IDX_W-1:0] shifted;
+        shifted = SLOT_IDX_W'(s) + SLOT_IDX_W'(LLR_PER_BEAT);
+        if (append && (SLOT_IDX_W'(s) == append_base)) begin
+          slot_first[s] <= out_tag.first;
+          slot_disc[s]  <= out_tag.disc;
+        end else if (emit && (shifted < SLOT_IDX_W'(SLOTS))) begin
+          slot_first[s] <= slot_first[shifted];
+          slot_disc[s]  <= slot_disc[shifted];
+        end else if (emit || (append && (SLOT_IDX_W'(s) > append_base))) begin
+          slot_first[s] <= 1'b0;
+          slot_disc[s]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOT_IDX_W-1:0] shifted;
+      shifted = SLOT_IDX_W'(s) + SLOT_IDX_W'(LLR_PER_BEAT);
+      if (emit && (shifted < SLOT_IDX_W'(SLOTS))) begin
+        slot_llr[s]  <= slot_llr[shifted];
+        slot_rate[s] <= slot_rate[shifted];
+      end
+      for (int b = 0; b < MAX_BITS; b++) begin
+        if (append && (b < int'(out_tag.bits)) && (SLOT_IDX_W'(s) == append_base + SLOT_IDX_W'(b)))
+        begin
+          slot_llr[s]  <= llr_value[b];
+          slot_rate[s] <= out_tag.rate;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat register
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_ldpc_valid <= 1'b0;
+    end else if (emit) begin
+      demap_ldpc_valid <= 1'b1;
+    end else if (ldpc_demap_ready) begin
+      demap_ldpc_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      demap_ldpc_data.llr      <= slot_llr[LLR_PER_BEAT-1:0];
+      demap_ldpc_data.cw_start <= slot_first[0];
+      demap_ldpc_data.disc     <= slot_disc[0];
+      demap_ldpc_data.rate     <= slot_rate[0];
+    end
+  end
+
+  // ==========================================================================
+  // Status and tables
+  // ==========================================================================
+  // NR codebook and the codeword phase search are not built, so the NR
+  // region reads as zero.
+  assign demap_ctrl_tbl_rdata = '0;
+
+  assign demap_ctrl_idle = out_of_reset && !demap_ldpc_valid && (slot_count == '0) && !llr_busy;
+
+  logic unused_ok;
+  assign unused_ok = ^{SMALL, cfg_rx, cfg_demap, tbl_req, ldpc_demap_cw_done,
+                       ldpc_demap_cw_fail, tdi_demap_data.mode.carrier,
+                       tdi_demap_data.mode.tdi_m};
+
+endmodule
