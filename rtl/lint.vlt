@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tdi/dld_tdi_*.sv" -match "*m_axi_?resp'\
 // tdi: only the enable of cfg_rx and no frame number of the input are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tdi/dld_tdi.sv" -match "*'cfg_rx'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tdi/dld_tdi.sv" -match "*'fdi_tdi_data'*"
+// The reset synchronizer's last stage is a data flop and also the reset it releases.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dld_rst_sync.sv" -match "*chain*"

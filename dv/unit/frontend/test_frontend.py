@@ -1,0 +1,371 @@
+# ============================================================================
+# test_frontend.py : front end against its reference model
+# ============================================================================
+
+import math
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer, ValueChange
+
+import fe_model
+
+CLK_PS = 1654
+TBL_RRC = 2
+TARGET = 1200
+AGC_SHIFT = 6
+RRC_TAPS = 65
+
+
+def rrc_coefs(taps, scale=0.45):
+    """Root-raised-cosine at 2 samples per symbol, roll-off 0.05, c[0] first."""
+    beta = 0.05
+    out = []
+    for n in range(taps // 2 + 1):
+        t = n / 2.0
+        if n == 0:
+            h = 1 - beta + 4 * beta / math.pi
+        elif abs(abs(4 * beta * t) - 1) < 1e-9:
+            h = beta / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * beta))
+                                       + (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+        else:
+            h = (math.sin(math.pi * t * (1 - beta)) + 4 * beta * t * math.cos(math.pi * t * (1 + beta))) / (
+                math.pi * t * (1 - (4 * beta * t) ** 2))
+        out.append(round(scale * h * 32767))
+    return out + [0] * (65 - len(out))
+
+
+def qpsk_stream(rng, count, amplitude):
+    """Random 4QAM at 4 samples per symbol through a short smoothing filter,
+    with a little noise, as 12-bit I and Q."""
+    out = []
+    prev = (0.0, 0.0)
+    sym = (1.0, 1.0)
+    for k in range(count):
+        if k % 4 == 0:
+            sym = (rng.choice((-1.0, 1.0)), rng.choice((-1.0, 1.0)))
+        cur = (0.6 * sym[0] + 0.4 * prev[0], 0.6 * sym[1] + 0.4 * prev[1])
+        prev = cur
+        i = int(round(amplitude * cur[0] + rng.gauss(0, amplitude * 0.05)))
+        q = int(round(amplitude * cur[1] + rng.gauss(0, amplitude * 0.05)))
+        out.append((max(-2048, min(2047, i)), max(-2048, min(2047, q))))
+    return out
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+class Bench:
+    def __init__(self, dut, adc_ps):
+        self.dut = dut
+        self.adc_ps = adc_ps
+        self.outputs = []
+        self.overflows = 0
+        self.gaps = 0
+        self.sent = []          # (sample, written) for every sample presented
+        self.stop_driver = False
+
+    async def start(self, target=TARGET, shift=AGC_SHIFT, taps=RRC_TAPS, step=0, freq=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.adc_clk, self.adc_ps, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.adc_rst_n.value = 0
+        dut.adc_valid.value = 0
+        dut.adc_i.value = 0
+        dut.adc_q.value = 0
+        dut.cfg_rx.value = 0
+        dut.cfg_fe.value = (target << 12) | (shift << 8) | taps
+        dut.tbl_req.value = 0
+        self.set_control(step=step, freq=freq)
+        await ClockCycles(dut.adc_clk, 3)
+        dut.rst_n.value = 1
+        dut.adc_rst_n.value = 1
+        await ClockCycles(dut.clk, 10)
+        cocotb.start_soon(self.output_monitor())
+        cocotb.start_soon(self.event_monitor())
+
+    def set_control(self, step=0, freq=0, freeze=0):
+        value = ((freq & 0xFFFFFF) << 50) | ((step & 0xFFFFFF) << 1) | freeze
+        self.dut.acq_fe_ctl.value = value
+
+    def set_enable(self, enable):
+        self.dut.cfg_rx.value = enable << (len(self.dut.cfg_rx) - 1)
+
+    async def table(self, write, addr, data=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = (1 << 47) | (write << 46) | (TBL_RRC << 42) | (addr << 32) | data
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = 0
+        rdata = []
+        for _ in range(3):
+            rdata.append(int(dut.fe_ctrl_tbl_rdata.value))
+            await FallingEdge(dut.clk)
+        return rdata
+
+    async def load_coefs(self, coefs):
+        for n, c in enumerate(coefs):
+            await self.table(1, n, c & 0xFFFF)
+
+    async def output_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.fe_acq_valid)
+            await FallingEdge(dut.clk)
+            value = int(dut.fe_acq_data.value)
+            self.outputs.append(((signed(value >> 13, 12), signed((value >> 1) & 0xFFF, 12)), value & 1))
+
+    async def event_monitor(self):
+        dut = self.dut
+        while True:
+            await ValueChange(dut.fe_ctrl_evt)
+            await FallingEdge(dut.clk)
+            value = int(dut.fe_ctrl_evt.value)
+            self.overflows += (value >> 1) & 1
+            self.gaps += value & 1
+            await RisingEdge(dut.clk)
+
+    async def drive(self, samples):
+        """One sample per tuner clock. A sample is recorded as written when
+        the write side is out of reset and the FIFO is not full before the
+        edge that takes it."""
+        dut = self.dut
+        for s in samples:
+            await FallingEdge(dut.adc_clk)
+            dut.adc_valid.value = 1
+            dut.adc_i.value = s[0] & 0xFFF
+            dut.adc_q.value = s[1] & 0xFFF
+            in_reset = int(dut.u_cdc.wr_rst_n.value) == 0
+            self.sent.append((s, not in_reset))
+        await FallingEdge(dut.adc_clk)
+        dut.adc_valid.value = 0
+
+
+def checker_clean(dut):
+    failures = int(dut.u_frontend_checker.failures.value) + int(dut.u_cdc.u_cdc_checker.failures.value)
+    assert failures == 0, f"{failures} bound assertion failures"
+
+
+def compare(outputs, expected, label):
+    assert len(outputs) > 50, f"{label}: only {len(outputs)} outputs"
+    n = min(len(outputs), len(expected))
+    assert len(expected) - n <= 2, f"{label}: {len(outputs)} outputs, model {len(expected)}"
+    for k in range(n):
+        assert outputs[k] == expected[k], f"{label}: output {k} is {outputs[k]}, model {expected[k]}"
+
+
+@cocotb.test()
+async def table_readback(dut):
+    """Coefficient writes and reads: data exactly two cycles after the
+    request, zero in the other cycles and for words past 64."""
+    bench = Bench(dut, 20 * CLK_PS)
+    await bench.start()
+    rng = random.Random(3)
+    coefs = [rng.randrange(-32768, 32768) for _ in range(65)]
+    await bench.load_coefs(coefs)
+    for n in rng.sample(range(65), 20) + [0, 64]:
+        rdata = await bench.table(0, n)
+        assert rdata == [0, coefs[n] & 0xFFFF, 0], f"word {n}: {rdata}"
+    for n in (65, 100, 1023):
+        await bench.table(1, n, 0x1234)
+        rdata = await bench.table(0, n)
+        assert rdata == [0, 0, 0], f"word {n}: {rdata}"
+    checker_clean(dut)
+
+
+async def run_datapath(dut, seed, step, freq, taps, count, adc_ps=20 * CLK_PS):
+    bench = Bench(dut, adc_ps)
+    await bench.start(taps=taps, step=step, freq=freq)
+    coefs = rrc_coefs(taps)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    await ClockCycles(dut.clk, 4)
+    samples = qpsk_stream(random.Random(seed), count, 700)
+    await bench.drive(samples)
+    await ClockCycles(dut.clk, 400)
+    expected = fe_model.frontend(samples, TARGET, AGC_SHIFT, step, freq, coefs, taps)
+    return bench, expected
+
+
+@cocotb.test()
+async def datapath_bit_exact(dut):
+    """Shaped 4QAM through AGC, resampler, derotator and a 65-tap filter,
+    with a timing step and carrier offset, bit-exact with the model."""
+    bench, expected = await run_datapath(dut, 1, step=1234567, freq=-345678, taps=65, count=1500)
+    compare(bench.outputs, expected, "65 taps")
+    assert bench.overflows == 0 and bench.gaps == 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def datapath_129_taps_slow_step(dut):
+    """Full 129-tap filter, the slowest resampler step (2.5) and a large
+    negative offset."""
+    bench, expected = await run_datapath(dut, 2, step=(1 << 23) - 1, freq=5000000, taps=129, count=1200)
+    compare(bench.outputs, expected, "129 taps")
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def sustained_rate_16_cycles(dut):
+    """One input every 16 core cycles with the fastest resampler step (1.5),
+    the most outputs per input: no overflow and bit-exact output."""
+    bench, expected = await run_datapath(dut, 4, step=-(1 << 23), freq=0, taps=129, count=2500,
+                                         adc_ps=16 * CLK_PS)
+    assert bench.overflows == 0, f"{bench.overflows} overflows at 16 cycles per sample"
+    compare(bench.outputs, expected, "16 cycles")
+    checker_clean(dut)
+
+
+async def run_ppm(dut, ppm, seed):
+    period = 2 * int(round(10 * CLK_PS * (1 - ppm * 1e-6)))
+    bench, expected = await run_datapath(dut, seed, step=0, freq=0, taps=65, count=1000, adc_ps=period)
+    assert bench.overflows == 0
+    compare(bench.outputs, expected, f"{ppm} ppm")
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def tuner_100ppm_fast(dut):
+    """Tuner clock 100 ppm fast against 20 core cycles per sample: no
+    overflow, bit-exact output."""
+    await run_ppm(dut, 100, 5)
+
+
+@cocotb.test()
+async def tuner_100ppm_slow(dut):
+    """Tuner clock 100 ppm slow: no overflow, bit-exact output."""
+    await run_ppm(dut, -100, 6)
+
+
+@cocotb.test()
+async def overflow_flagged(dut):
+    """A tuner at 8 core cycles per sample overruns the FIFO: every dropped
+    sample gives one overflow pulse and the rest leave in order."""
+    bench = Bench(dut, 8 * CLK_PS)
+    await bench.start(step=-(1 << 23), taps=129)
+    await bench.load_coefs(rrc_coefs(129))
+    bench.set_enable(1)
+    popped = []
+
+    async def pop_monitor():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_cdc.out_valid.value) and int(dut.u_cdc.out_ready.value):
+                popped.append((signed(int(dut.u_cdc.out_sample.value) >> 12, 12),
+                               signed(int(dut.u_cdc.out_sample.value) & 0xFFF, 12)))
+
+    cocotb.start_soon(pop_monitor())
+    samples = [((k * 7) % 4096 - 2048, (k * 13) % 4096 - 2048) for k in range(1500)]
+    await bench.drive(samples)
+    await ClockCycles(dut.clk, 600)
+    assert bench.overflows > 0, "no overflow at 8 cycles per sample"
+    assert len(popped) + bench.overflows == len(samples), (len(popped), bench.overflows)
+    it = iter(samples)
+    assert all(p in it for p in popped), "popped samples out of order"
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def tuner_reset_alone(dut):
+    """adc_rst_n alone in mid-traffic: one sample gap, no overflow, and the
+    datapath restarts bit-exact from the first sample after the reset."""
+    bench = Bench(dut, 20 * CLK_PS)
+    coefs = rrc_coefs(65)
+    await bench.start(step=777777, freq=123456)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    rng = random.Random(7)
+    first = qpsk_stream(rng, 600, 700)
+    await bench.drive(first)
+
+    await RisingEdge(dut.adc_clk)
+    await Timer(1, "ns")
+    dut.adc_rst_n.value = 0
+    await ClockCycles(dut.adc_clk, 2)
+    await Timer(1, "ns")
+    dut.adc_rst_n.value = 1
+    await ClockCycles(dut.clk, 60)
+    assert bench.gaps == 1, f"{bench.gaps} sample gaps"
+    bench.outputs = []
+    bench.sent = []
+
+    second = qpsk_stream(rng, 1200, 700)
+    await bench.drive(second)
+    await ClockCycles(dut.clk, 400)
+    written = [s for s, ok in bench.sent if ok]
+    assert written[0] == second[0], "first sample after the tuner reset not taken"
+    expected = fe_model.frontend(written, TARGET, AGC_SHIFT, 777777, 123456, coefs, 65)
+    compare(bench.outputs, expected, "after tuner reset")
+    assert bench.overflows == 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def core_reset_alone(dut):
+    """rst_n alone in mid-traffic: samples during the reset are discarded at
+    the write side, no sample gap or overflow, and the FIFO delivers every
+    sample from the first one after the reset, in order."""
+    bench = Bench(dut, 20 * CLK_PS)
+    await bench.start()
+    await bench.load_coefs(rrc_coefs(65))
+    bench.set_enable(1)
+    popped = []
+
+    async def pop_monitor():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_cdc.out_valid.value) and int(dut.u_cdc.out_ready.value):
+                popped.append((signed(int(dut.u_cdc.out_sample.value) >> 12, 12),
+                               signed(int(dut.u_cdc.out_sample.value) & 0xFFF, 12)))
+
+    samples = [((k * 5) % 4096 - 2048, (k * 11) % 4096 - 2048) for k in range(900)]
+    driver = cocotb.start_soon(bench.drive(samples))
+    await ClockCycles(dut.adc_clk, 300)
+    await RisingEdge(dut.adc_clk)
+    await Timer(1, "ns")
+    reset_index = len(bench.sent)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 50)
+    cocotb.start_soon(pop_monitor())
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await driver
+    await ClockCycles(dut.clk, 400)
+
+    after = [s for s, ok in bench.sent[reset_index:] if ok]
+    skipped = [s for s, ok in bench.sent[reset_index:] if not ok]
+    assert skipped, "no sample was discarded during the core reset"
+    assert popped == after, f"{len(popped)} popped, {len(after)} written after the reset"
+    assert bench.gaps == 0 and bench.overflows == 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def stop_drains_and_idles(dut):
+    """rx_enable cleared in mid-traffic: idle follows, no output, no
+    overflow while samples keep coming, and output resumes after enable."""
+    bench = Bench(dut, 20 * CLK_PS)
+    await bench.start()
+    await bench.load_coefs(rrc_coefs(65))
+    bench.set_enable(1)
+    samples = qpsk_stream(random.Random(9), 1500, 700)
+    driver = cocotb.start_soon(bench.drive(samples))
+    await ClockCycles(dut.adc_clk, 400)
+    bench.set_enable(0)
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    busy = [int(getattr(dut, f"{n}_busy").value) for n in ("agc", "farrow", "nco", "rrc")]
+    assert int(dut.fe_ctrl_idle.value) == 1, f"not idle after a stop, busy {busy}"
+    count = len(bench.outputs)
+    await ClockCycles(dut.adc_clk, 300)
+    assert len(bench.outputs) == count, "output while stopped"
+    bench.set_enable(1)
+    await driver
+    await ClockCycles(dut.clk, 400)
+    assert len(bench.outputs) > count + 100
+    assert bench.overflows == 0
+    checker_clean(dut)

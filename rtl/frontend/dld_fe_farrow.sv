@@ -1,0 +1,221 @@
+// ============================================================================
+// dld_fe_farrow.sv : cubic Farrow resampler, 4 to 2 samples per symbol
+// ============================================================================
+
+module dld_fe_farrow
+  import dld_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               enable,
+    input logic signed [23:0] timing_step,
+
+    input  logic        in_valid,
+    output logic        in_ready,
+    input  dld_cplx12_t in_sample,
+
+    output logic        out_valid,
+    input  logic        out_ready,
+    output dld_cplx12_t out_sample,
+    output logic        out_on_time,
+
+    output logic busy
+);
+
+  localparam int unsigned OFFSET_W = 27;
+  localparam int unsigned MU_W = 12;
+  localparam int unsigned TERM_W = 18;
+  localparam int unsigned PROD_W = TERM_W + MU_W + 1;
+
+  localparam logic signed [OFFSET_W-1:0] ONE_SAMPLE = OFFSET_W'(1 << 24);
+  localparam logic signed [OFFSET_W-1:0] TWO_SAMPLES = OFFSET_W'(1 << 25);
+  localparam logic [MU_W-1:0] SIXTH = MU_W'(2731);
+
+  typedef enum logic [3:0] {
+    FR_IDLE,
+    FR_TERMS,
+    FR_MUL3,
+    FR_ADD2,
+    FR_MUL2,
+    FR_ADD1,
+    FR_MUL1,
+    FR_SCALE,
+    FR_MUL6,
+    FR_SUM
+  } farrow_state_e;
+
+  typedef struct packed {
+    logic signed [TERM_W-1:0] t1;
+    logic signed [TERM_W-1:0] t2;
+    logic signed [TERM_W-1:0] t3;
+  } terms_t;
+
+  function automatic logic signed [TERM_W-1:0] ext(logic signed [SAMPLE_W-1:0] value);
+    return TERM_W'(value);
+  endfunction
+
+  // Lagrange terms times six: a = x[-1], b = x[0], c = x[1], d = x[2]
+  function automatic terms_t lagrange(logic signed [SAMPLE_W-1:0] a, logic signed [SAMPLE_W-1:0] b,
+                                      logic signed [SAMPLE_W-1:0] c, logic signed [SAMPLE_W-1:0] d);
+    terms_t terms;
+    terms.t1 = -(ext(a) <<< 1) - ext(b) - (ext(b) <<< 1) + (ext(c) <<< 2) + (ext(c) <<< 1) - ext(d);
+    terms.t2 = ext(a) + (ext(a) <<< 1) - (ext(b) <<< 2) - (ext(b) <<< 1) + ext(c) + (ext(c) <<< 1);
+    terms.t3 = -ext(a) + ext(b) + (ext(b) <<< 1) - ext(c) - (ext(c) <<< 1) + ext(d);
+    return terms;
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat12(logic signed [TERM_W:0] value);
+    if (value > (TERM_W + 1)'(2047)) begin
+      return SAMPLE_W'(2047);
+    end else if (value < -(TERM_W + 1)'(2048)) begin
+      return SAMPLE_W'(-2048);
+    end
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  // ==========================================================================
+  // Delay line and output timing
+  // ==========================================================================
+  farrow_state_e                state;
+  dld_cplx12_t                  taps         [4];
+  logic signed   [OFFSET_W-1:0] offset;
+  logic signed   [OFFSET_W-1:0] offset_dec;
+  logic          [    MU_W-1:0] mu;
+  logic                         on_time_next;
+  logic                         accept;
+  logic                         emit;
+
+  assign in_ready   = (state == FR_IDLE) && !out_valid && enable;
+  assign busy       = (state != FR_IDLE) || out_valid;
+  assign accept     = in_valid && in_ready;
+  assign offset_dec = offset - ONE_SAMPLE;
+  assign emit       = (offset_dec < ONE_SAMPLE);
+
+  // ==========================================================================
+  // Datapath, one multiplier per rail
+  // ==========================================================================
+  terms_t                     terms_re;
+  terms_t                     terms_im;
+  logic signed [  TERM_W-1:0] horner_re;
+  logic signed [  TERM_W-1:0] horner_im;
+  logic signed [  PROD_W-1:0] prod_re;
+  logic signed [  PROD_W-1:0] prod_im;
+  logic        [    MU_W-1:0] mul_factor;
+  logic signed [SAMPLE_W-1:0] center_re;
+  logic signed [SAMPLE_W-1:0] center_im;
+
+  assign mul_factor = (state == FR_MUL6) ? SIXTH : mu;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= FR_IDLE;
+      taps         <= '{default: '0};
+      offset       <= ONE_SAMPLE;
+      mu           <= '0;
+      on_time_next <= 1'b1;
+      terms_re     <= '0;
+      terms_im     <= '0;
+      horner_re    <= '0;
+      horner_im    <= '0;
+      prod_re      <= '0;
+      prod_im      <= '0;
+      center_re    <= '0;
+      center_im    <= '0;
+      out_sample   <= '0;
+      out_on_time  <= 1'b0;
+      out_valid    <= 1'b0;
+    end else if (!enable) begin
+      state        <= FR_IDLE;
+      taps         <= '{default: '0};
+      offset       <= ONE_SAMPLE;
+      on_time_next <= 1'b1;
+      out_valid    <= 1'b0;
+    end else begin
+      if (out_valid && out_ready) begin
+        out_valid <= 1'b0;
+      end
+
+      unique case (state)
+        // Shift in a sample and decide whether an output falls before it
+        FR_IDLE: begin
+          if (accept) begin
+            taps[0] <= in_sample;
+            taps[1] <= taps[0];
+            taps[2] <= taps[1];
+            taps[3] <= taps[2];
+            if (emit) begin
+              mu     <= offset_dec[23-:MU_W];
+              offset <= offset_dec + TWO_SAMPLES + OFFSET_W'(timing_step);
+              state  <= FR_TERMS;
+            end else begin
+              offset <= offset_dec;
+            end
+          end
+        end
+
+        FR_TERMS: begin
+          terms_re  <= lagrange(taps[3].re, taps[2].re, taps[1].re, taps[0].re);
+          terms_im  <= lagrange(taps[3].im, taps[2].im, taps[1].im, taps[0].im);
+          center_re <= taps[2].re;
+          center_im <= taps[2].im;
+          state     <= FR_MUL3;
+        end
+
+        FR_MUL3: begin
+          prod_re <= terms_re.t3 * $signed({1'b0, mul_factor});
+          prod_im <= terms_im.t3 * $signed({1'b0, mul_factor});
+          state   <= FR_ADD2;
+        end
+
+        FR_ADD2: begin
+          horner_re <= terms_re.t2 + TERM_W'(prod_re >>> MU_W);
+          horner_im <= terms_im.t2 + TERM_W'(prod_im >>> MU_W);
+          state     <= FR_MUL2;
+        end
+
+        FR_MUL2: begin
+          prod_re <= horner_re * $signed({1'b0, mul_factor});
+          prod_im <= horner_im * $signed({1'b0, mul_factor});
+          state   <= FR_ADD1;
+        end
+
+        FR_ADD1: begin
+          horner_re <= terms_re.t1 + TERM_W'(prod_re >>> MU_W);
+          horner_im <= terms_im.t1 + TERM_W'(prod_im >>> MU_W);
+          state     <= FR_MUL1;
+        end
+
+        FR_MUL1: begin
+          prod_re <= horner_re * $signed({1'b0, mul_factor});
+          prod_im <= horner_im * $signed({1'b0, mul_factor});
+          state   <= FR_SCALE;
+        end
+
+        FR_SCALE: begin
+          horner_re <= TERM_W'(prod_re >>> MU_W);
+          horner_im <= TERM_W'(prod_im >>> MU_W);
+          state     <= FR_MUL6;
+        end
+
+        // Divide by six as a multiply by 2731 / 2^14
+        FR_MUL6: begin
+          prod_re <= horner_re * $signed({1'b0, mul_factor});
+          prod_im <= horner_im * $signed({1'b0, mul_factor});
+          state   <= FR_SUM;
+        end
+
+        FR_SUM: begin
+          out_sample.re <= sat12((TERM_W + 1)'(center_re) + (TERM_W + 1)'(prod_re >>> 14));
+          out_sample.im <= sat12((TERM_W + 1)'(center_im) + (TERM_W + 1)'(prod_im >>> 14));
+          out_on_time   <= on_time_next;
+          on_time_next  <= !on_time_next;
+          out_valid     <= 1'b1;
+          state         <= FR_IDLE;
+        end
+
+        default: state <= FR_IDLE;
+      endcase
+    end
+  end
+
+endmodule
