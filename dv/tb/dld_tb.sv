@@ -17,6 +17,9 @@ module dld_tb
     output logic [31:0] player_count,
     output logic        player_done,
 
+    // Tuner clock offset from nominal in units of 0.001 ppm, positive is fast
+    input logic signed [31:0] adc_ppm_milli,
+
     // TS consumer control, stall probability in 1/256
     input logic [7:0] ts_stall_level,
 
@@ -96,18 +99,12 @@ module dld_tb
   // ==========================================================================
   localparam real ADC_NOMINAL_NS = 1.0e3 / 30.24;
 
-  real    adc_ppm;
-  real    adc_period_ns;
   longint max_cycles;
   string  sample_dir;
 
   initial begin
-    if (!$value$plusargs("adc_ppm=%f", adc_ppm)) adc_ppm = 0.0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
     if (!$value$plusargs("sample_dir=%s", sample_dir)) sample_dir = ".";
-
-    // A fast tuner has a shorter period
-    adc_period_ns = ADC_NOMINAL_NS / (1.0 + adc_ppm * 1.0e-6);
   end
 
   // The core period of 1,653 ps is split into halves of 826 and 827 ps
@@ -119,17 +116,19 @@ module dld_tb
     end
   end
 
-  // Edges are placed on absolute times so that rounding never accumulates
+  // Edges are placed on absolute times so that rounding never drifts. The
+  // period follows adc_ppm_milli at every edge, and a fast tuner has a
+  // shorter period.
   initial begin
-    longint  edge_count;
-    realtime next_edge;
-    adc_clk    = 1'b0;
-    edge_count = 0;
+    realtime last_edge;
+    real     ppm;
+    adc_clk   = 1'b0;
+    last_edge = 0.5ns;
     #0.5ns;
     forever begin
-      edge_count++;
-      next_edge = 0.5ns + edge_count * adc_period_ns * 1ns / 2.0;
-      #(next_edge - $realtime);
+      ppm = $isunknown(adc_ppm_milli) ? 0.0 : real'(adc_ppm_milli) * 1.0e-3;
+      last_edge = last_edge + ADC_NOMINAL_NS / (1.0 + ppm * 1.0e-6) * 1ns / 2.0;
+      #(last_edge - $realtime);
       adc_clk = ~adc_clk;
     end
   end

@@ -2,6 +2,7 @@
 # harness.py : bus models, sample files and TS monitor of the top tests
 # ============================================================================
 
+import dataclasses
 import os
 import pathlib
 import random
@@ -13,6 +14,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.memory import Memory
 
 ROOT = pathlib.Path(os.environ.get("DLD_ROOT", pathlib.Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -66,15 +69,62 @@ def write_samples(index, i_samples, q_samples):
     return path
 
 
-def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, ppm=0.0):
-    """Transmitter and 12-bit samples of `frames` frames through the channel."""
+def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, ppm=0.0,
+                changes=None, burst=None, doppler_hz=0.0):
+    """Transmitter and 12-bit samples of `frames` frames through the channel.
+    burst = (first sample, count, noise power relative to the signal) adds a
+    noise burst on top of the channel."""
     sender = tx.Transmitter(mode, seed=seed)
-    samples = sender.samples(frames)
+    samples = sender.samples(frames, changes)
     rng = np.random.default_rng(seed + 1000)
     received = channel.apply(samples, rng, snr_db=snr_db, profile=profile,
-                             offset_hz=offset_hz, ppm=ppm)
+                             offset_hz=offset_hz, ppm=ppm, doppler_hz=doppler_hz)
+    if burst is not None:
+        first, count, power = burst
+        scale = np.sqrt(power * np.mean(np.abs(samples) ** 2) / 2)
+        received[first:first + count] += scale * (rng.standard_normal(count)
+                                                  + 1j * rng.standard_normal(count))
     i_samples, q_samples = tx.quantize(received)
     return sender, i_samples, q_samples
+
+
+# ============================================================================
+# DRAM models
+# ============================================================================
+DRAM_BYTES = 1 << 24
+
+
+class _ErrorWrite(AxiRamWrite):
+    """A write that raises is answered with SLVERR by the slave model."""
+
+    def __init__(self, *args, every=0, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.every = every
+        self.calls = 0
+        self.errors = 0
+
+    async def _write(self, address, data):
+        self.calls += 1
+        if self.every and self.calls % self.every == 0:
+            self.errors += 1
+            raise IOError("SLVERR on purpose")
+        await super()._write(address, data)
+
+
+class ErrorRam(Memory):
+    """AxiRam whose every Nth write operation returns SLVERR and stores nothing."""
+
+    def __init__(self, dut, write_error_every):
+        super().__init__(DRAM_BYTES)
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        self.write_if = _ErrorWrite(bus.write, dut.clk, dut.rst_n, reset_active_level=False,
+                                    mem=self.mem, every=write_error_every)
+        self.read_if = AxiRamRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False,
+                                  mem=self.mem)
+
+    @property
+    def errors_sent(self):
+        return self.write_if.errors
 
 
 # ============================================================================
@@ -82,13 +132,13 @@ def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, 
 # ============================================================================
 class Bench:
 
-    def __init__(self, dut, axi_stall=0.2, seed=1):
+    def __init__(self, dut, axi_stall=0.2, seed=1, ram=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
-        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                          reset_active_level=False, size=1 << 24)
+        self.ram = ram or AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                                 reset_active_level=False, size=DRAM_BYTES)
         if axi_stall:
             self.set_axi_stalls(axi_stall)
         self.started = time.monotonic()
@@ -102,6 +152,7 @@ class Bench:
         dut.ts_stall_level.value = 0
         dut.watchdog_limit.value = 0
         dut.watchdog_kick.value = 0
+        dut.adc_ppm_milli.value = 0
 
     def set_axi_stalls(self, probability):
         rng = self.rng

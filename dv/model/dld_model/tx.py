@@ -181,9 +181,10 @@ class Transmitter:
             self.codes[rate] = ldpc_code.LdpcCode(rate)
         return self.codes[rate]
 
-    def data_symbols(self, frames):
-        """Data symbols in codeword order before the time interleaver."""
-        mode = self.mode
+    def data_symbols(self, frames, mode=None):
+        """Data symbols in codeword order before the time interleaver. The
+        first codeword starts at the first symbol."""
+        mode = mode or self.mode
         per_cw = ts_bits_per_codeword(mode.rate, mode.bch_t)
         bits_per_sym = 1 if mode.qam == tables.QAM_4NR else constellation.BITS[mode.qam]
         needed = frames * tables.DATA_LEN * bits_per_sym
@@ -210,27 +211,41 @@ class Transmitter:
         carriers[self.perm] = symbols
         return np.fft.ifft(carriers) * np.sqrt(tables.BODY_LEN)
 
-    def symbols(self, frames):
-        """Whole frames at one sample per symbol, unit body power."""
-        mode = self.mode
-        data = self.data_symbols(frames)
-        points = constellation.unit_points(mode.qam)
-        interleaver = TimeInterleaver(mode.tdi_m, fill=lambda n: self.rng.choice(points, n))
+    def symbols(self, frames, changes=None):
+        """Whole frames at one sample per symbol, unit body power. changes maps
+        a frame number to the data mode that starts there. Codewords restart
+        at each change and the last partial codeword before it is cut."""
+        changes = dict(changes or {})
+        changes[0] = self.mode
+        starts = sorted(f for f in changes if f < frames)
+        data = []
+        packets = []
+        self.frame_modes = []
+        for n, first in enumerate(starts):
+            last = starts[n + 1] if n + 1 < len(starts) else frames
+            data.append(self.data_symbols(last - first, changes[first]))
+            packets.append(self.packets)
+            self.frame_modes += [changes[first]] * (last - first)
+        self.packets = np.concatenate(packets)
+        data = np.concatenate(data)
+
+        points = constellation.unit_points(self.mode.qam)
+        interleaver = TimeInterleaver(self.mode.tdi_m, fill=lambda n: self.rng.choice(points, n))
         self.interleaved = interleaver.push(data)
-        header = tables.header_symbols(mode.hdr_mode) / np.sqrt(2)
+        header = tables.header_symbols(self.mode.hdr_mode) / np.sqrt(2)
         out = []
         self.bodies = []
         for frame in range(frames):
             chunk = self.interleaved[frame * tables.DATA_LEN:(frame + 1) * tables.DATA_LEN]
-            body = self.body(chunk, mode.si_pattern)
+            body = self.body(chunk, self.frame_modes[frame].si_pattern)
             self.bodies.append(body)
             out.extend([header, body])
         out.append(header)
         return np.concatenate(out)
 
-    def samples(self, frames):
+    def samples(self, frames, changes=None):
         """Shaped samples at 4 per symbol, float, unit symbol power."""
-        return shape(self.symbols(frames))
+        return shape(self.symbols(frames, changes))
 
 
 def shape(symbols):
