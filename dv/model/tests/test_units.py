@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import fring, frontend, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -142,6 +142,20 @@ def test_frontend_nco():
     derotator = frontend.Derotator()
     outputs = [derotator.step(1000, 0, 1 << 22) for _ in range(4)]
     assert outputs == [(1000, -3), (-3, -1000), (-1000, 3), (3, 1000)]
+
+
+def test_ldpc_fixed_decodes():
+    code = ldpc_code.LdpcCode(2)
+    rng = np.random.default_rng(4)
+    for _ in range(2):
+        info = rng.integers(0, 2, code.info_bits)
+        word = code.encode(info)
+        llr = ldpc.channel_llr(word, 6.0, rng, scale=8)
+        assert ((llr < 0) != (word == 1)).sum() > 50
+        hard, converged, iterations = ldpc.decode(code, llr, 30, 1)
+        assert converged and iterations < 10
+        assert np.array_equal(hard[:code.info_bits], info)
+        assert not code.syndrome(hard).any()
 
 
 if __name__ == "__main__":
