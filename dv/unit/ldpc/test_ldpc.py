@@ -237,9 +237,14 @@ async def noise_free(dut):
     """Noise-free words of every rate decode to the encoder's bits."""
     tb = await setup(dut)
     rng = np.random.default_rng(11)
-    tb.config(30)
     for rate in (0, 1, 2):
         info, llr = make_word(rate, rng)
+        tb.config(1)
+        await tb.send(llr, rate)
+        await tb.wait_words(len(tb.words) + 1, 100_000)
+        check_word(tb.words[-1], CODES[rate], info, llr, 1, 1)
+        assert np.array_equal(np.array(tb.words[-1]["bits"], dtype=np.uint8), info)
+        tb.config(30)
         await tb.send(llr, rate)
         await tb.wait_words(len(tb.words) + 1, 100_000)
         model = check_word(tb.words[-1], CODES[rate], info, llr, 30, 1, expect_converged=True)

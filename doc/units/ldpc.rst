@@ -1,0 +1,396 @@
+====================================
+QC-LDPC decoder (dld_ldpc)
+====================================
+
+1. Design
+=========
+
+dld_ldpc decodes the QC-LDPC codewords of the receiver with a layered offset
+min-sum algorithm. The code has a circulant size of 127 and 59 block columns,
+that is 7,493 positions, of which 7,488 are transmitted. The parity check
+matrix is described by a loaded shift table, one list per rate, and has 35, 23
+or 11 layers of 127 check rows for rates 0.4, 0.6 and 0.8.
+
+The decoder keeps one word of 127 APP values (8 bits each) per block column.
+A layer is processed in two phases. The read phase reads the APP word of each
+circulant of the layer in table order, rotates it by the circulant shift and
+passes it through P check-node lanes in chunks of P consecutive check rows.
+It forms the variable-to-check messages Q, keeps them in the Q buffer and
+updates the minimum, second minimum, minimum index, sign product and parity of
+every row. The write phase then forms the new check messages, adds them to Q,
+rotates each word back and writes it whole. The read phase of the next layer
+runs while the write phase of the current one writes, and a read of a block
+column whose write is still due stalls until that write is made.
+
+Check messages are stored compressed: min1, min2 and index per row and layer,
+and one sign per edge. The channel buffer holds two codewords, so the
+demapper fills one while the other is copied into the APP store and decoded.
+Decoded information bits leave on a 32-bit stream.
+
+The parameter of the unit is listed in the table below.
+
+=========  =======  ==========================================================
+Parameter  Default  Meaning
+=========  =======  ==========================================================
+LANES      32       Check-node lanes P, at least 32. A circulant takes
+                    ceil(127 / P) cycles in each phase (4 at the default).
+=========  =======  ==========================================================
+
+2. Ports
+========
+
+The ports are listed in the table below. Payload types are those of the
+shared package.
+
+===================  ===  ==================  ================================================
+Port                 Dir  Type                Meaning
+===================  ===  ==================  ================================================
+clk                  in   logic               Core clock.
+rst_n                in   logic               Core reset, active low, already synchronized.
+cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset and real-time abort,
+                                              sampled when a codeword is taken (section 6).
+tbl_req              in   dld_tbl_req_t       Table bus, regions TBL_LDPC0 and TBL_LDPC1.
+ldpc_ctrl_tbl_rdata  out  logic [31:0]        Table read data, zero when not returning.
+demap_ldpc_valid     in   logic               Input beat valid.
+ldpc_demap_ready     out  logic               Input beat accepted.
+demap_ldpc_data      in   dld_demap_ldpc_t    Eight LLRs, cw_start, rate and disc.
+ldpc_demap_cw_done   out  logic               One-cycle pulse per decoded codeword.
+ldpc_demap_cw_fail   out  logic               With cw_done when the word did not converge.
+ldpc_outer_valid     out  logic               Output beat valid.
+outer_ldpc_ready     in   logic               Output beat accepted.
+ldpc_outer_data      out  dld_ldpc_outer_t    Information bits and codeword status.
+ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.3).
+ldpc_ctrl_idle       out  logic               Idle (section 9).
+===================  ===  ==================  ================================================
+
+The unit has no receiver enable input. It decodes and delivers every
+codeword that it has accepted, and reports idle once it holds none.
+
+3. Codeword format
+==================
+
+3.1 Positions
+-------------
+
+Position n of the code (0 to 7,492) is entry n mod 127 of block column
+floor(n / 127). The information bits are the first K positions, where K is
+given in the table below together with the other sizes of each rate.
+
+=====  ======  ==================  ===========  ====================  ===================
+Rate   Layers  Information columns  K (bits)   Punctured positions   Output beats (last)
+=====  ======  ==================  ===========  ====================  ===================
+0.4    35      0 to 23             3,048        3,048 to 3,052        96 (8 bits)
+0.6    23      0 to 35             4,572        4,572 to 4,576        143 (28 bits)
+0.8    11      0 to 47             6,096        6,096 to 6,100        191 (16 bits)
+=====  ======  ==================  ===========  ====================  ===================
+
+The five punctured positions are the first five parity positions, entries 0
+to 4 of block column K / 127. They are not transmitted and start with an LLR
+of 0.
+
+3.2 Input
+---------
+
+A codeword arrives as 936 beats of eight 6-bit signed LLRs. LLR i of the
+codeword is llr[i mod 8] of beat floor(i / 8). LLR i goes to position i for
+i < K and to position i + 5 otherwise. A positive LLR favours bit 0. The rate
+and disc fields are taken from the beat with cw_start.
+
+The following input cases are defined:
+
+- A beat with cw_start always starts a new codeword. A partial codeword
+  already in the buffer is dropped without an event.
+- A beat without cw_start while no codeword is open is accepted and dropped.
+- The beat that completes the 7,493 positions completes the codeword. It is
+  then held until the decoder takes it.
+
+ldpc_demap_ready is low during reset and while the buffer half being filled
+still holds a complete codeword that the decoder has not taken.
+
+3.3 Output
+----------
+
+The information bits are sent in position order, 32 per beat, bits[0] first.
+Every beat but the last carries 32 valid bits, and the last carries the rest
+(nbits as in the table of section 3.1), with the unused bits zero. A bit is 1
+when the final APP value of its position is negative. The fields of each beat
+are listed in the table below.
+
+=========  ==================================================================
+Field      Value
+=========  ==================================================================
+bits       Information bits, bits[0] first.
+nbits      32, or the remainder on the last beat.
+cw_start   1 on the first beat of a codeword.
+cw_last    1 on the last beat of a codeword.
+rate       Rate of the codeword, on every beat.
+converged  On the last beat, 1 when the codeword converged. 0 elsewhere.
+iters      On the last beat, the number of iterations run (1 to 63).
+           0 elsewhere.
+disc       On the first beat, disc of the input codeword. 0 elsewhere.
+=========  ==================================================================
+
+4. Shift table
+==============
+
+The table holds a list of circulants for each rate, in layer order. Entry i
+of rate r (0 = 0.4, 1 = 0.6, 2 = 0.8) is linear word r x 512 + i. Region
+TBL_LDPC0 holds linear words 0 to 1,023 at word address 0 to 1,023, and
+region TBL_LDPC1 holds linear words 1,024 to 2,047. The entry format is given
+in the table below.
+
+=======  ===========  ========================================================
+Bits     Field        Meaning
+=======  ===========  ========================================================
+[6:0]    shift        Circulant shift s. A value of 127 acts as 0.
+[13:8]   col          Block column, 0 to 58.
+[16]     last_layer   Last circulant of its layer.
+[17]     last_rate    Last circulant of the rate. It also ends its layer.
+=======  ===========  ========================================================
+
+Check row j of a circulant with shift s connects to entry (j + s) mod 127 of
+its block column. Other bits of a written word are dropped, and a read
+returns them as 0. Read data appears on ldpc_ctrl_tbl_rdata exactly 2 cycles
+after the read request and is zero in every other cycle. Linear words 1,536
+to 2,047 have no storage: writes to them are dropped and reads return 0.
+
+Entry 511 of a rate ends the rate even when last_rate is clear, so a table
+without the flag still ends every iteration. A table must keep to the limits
+below. Outside them the decoded bits are undefined, but decoding still ends.
+
+- At most 40 circulants per layer and 440 per rate.
+- At most 35 layers.
+- Block columns 0 to 58, each at most once per layer.
+
+A table access from the bus takes the table RAM in its cycle, and a decoder
+fetch in the same cycle waits one cycle. Control writes tables only while the
+receiver is stopped.
+
+5. Decoding arithmetic
+======================
+
+5.1 Initial values
+------------------
+
+When a codeword is taken, every APP value is set to its LLR, sign-extended to
+8 bits, and the punctured positions to 0. Iteration 1 uses old check messages
+of 0.
+
+5.2 One layer
+-------------
+
+A layer has circulants c = 0 to n - 1 in table order, with block column j(c)
+and shift s(c). sat(x) limits x to the range -127 to +127, and hd(x) is 1
+when x < 0. For every check row r from 0 to 126 the steps below are made.
+
+1. Read: a(c) = APP[j(c)][(r + s(c)) mod 127], using the APP values left by
+   the previous layer.
+2. Old message: R(c) = 0 in iteration 1. Otherwise m = min2 if idx = c, else
+   min1, from the values stored for this row and layer in the previous
+   iteration, m' = max(m - offset, 0), and R(c) = -m' when the stored sign of
+   the edge is 1, else +m'.
+3. Q(c) = sat(a(c) - R(c)).
+4. Magnitude: u(c) = min(abs(Q(c)), 31).
+5. Row minima, in order of c. For c = 0: min1 = u(0), min2 = 31, idx = 0.
+   For c > 0: if u(c) < min1, then min2 = min1, min1 = u(c) and idx = c;
+   else if u(c) < min2, then min2 = u(c). Ties keep the earlier index.
+6. Sign product: S = XOR of hd(Q(c)) over all c. Edge sign:
+   t(c) = hd(Q(c)) XOR S.
+7. New message: m = min2 if idx = c, else min1, m' = max(m - offset, 0), and
+   R'(c) = -m' when t(c) = 1, else +m'.
+8. Write: APP[j(c)][(r + s(c)) mod 127] = sat(Q(c) + R'(c)).
+9. Store min1, min2, idx and t(c) for the next iteration of this layer.
+
+The offset is cfg_ldpc.offset (0 to 3). Every write of a layer follows every
+read of the same layer, and the next layer reads the written values.
+
+5.3 Iteration flags
+-------------------
+
+An iteration is one pass over all layers of the rate. Its fail flag is set
+when any of the following holds for any layer and row:
+
+- parity: the XOR of hd(a(c)) over the row is 1, with a(c) the values read in
+  step 1;
+- change: hd of a value written in step 8 differs from hd(a(c)) of the value
+  read for the same position in step 1;
+- zero: a value written in step 8 is 0.
+
+6. Termination and events
+=========================
+
+6.1 Stop rule
+-------------
+
+At the end of iteration k (k = 1, 2 ...) the codeword converged when the fail
+flag of iteration k is clear. Decoding stops when any of the following holds,
+and the word is then reported with iters = k:
+
+1. it converged;
+2. k has reached the iteration limit, cfg_ldpc.max_iters, where 0 is read as 1;
+3. cfg_ldpc.rt_abort was set when the codeword was taken, k is below the
+   limit, and the next codeword is complete in the channel buffer in the
+   cycle of the decision (its last beat accepted at least one cycle earlier).
+
+A word that stops without converging is reported failed. Because of the
+change and zero flags, an iteration in which every layer checked clean when
+read but a later layer then flipped a decision does not count as converged,
+and a word that holds a zero APP value (an erased word, for example) is never
+reported converged.
+
+The hard decisions of a noise-free word are right after iteration 1. It is
+reported converged at iteration 1 only when its five punctured bits are all 0,
+because iteration 1 reads the punctured zeros as bit 0, and otherwise at
+iteration 2.
+
+6.2 Configuration
+-----------------
+
+cfg_ldpc is sampled when the decoder takes a codeword from the channel buffer,
+and the sampled values hold for that codeword.
+
+6.3 Events
+----------
+
+The events are given in the table below. All are one-cycle pulses in the
+cycle after the decision, before the output beats of the same codeword.
+
+======================  =======================================================
+Signal                  Meaning
+======================  =======================================================
+ldpc_demap_cw_done      A codeword finished decoding.
+ldpc_demap_cw_fail      With cw_done, the codeword did not converge.
+ldpc_ctrl_evt.cw_done   Same as ldpc_demap_cw_done.
+ldpc_ctrl_evt.cw_fail   Same as ldpc_demap_cw_fail.
+ldpc_ctrl_evt.rt_abort  Decoding stopped by rule 3 of section 6.1.
+ldpc_ctrl_evt.iters     Iterations run, with cw_done. 0 otherwise.
+======================  =======================================================
+
+7. Schedule and throughput
+==========================
+
+The decoder works on one codeword at a time in the steps below.
+
+1. Load: the 59 channel words are copied into the APP store, one per cycle,
+   and the channel buffer half is released.
+2. Decode: the read and write phases run as in section 1 until the stop rule
+   ends decoding at an iteration end.
+3. Dump: once the output stage has sent the previous codeword, the hard
+   decisions of the information columns are copied into the output buffer,
+   one column per cycle. The next codeword can be loaded from then on.
+
+A circulant takes ceil(127 / P) cycles in each phase. The read phase may run
+one layer ahead of the write phase. It stalls at the first circulant of a
+layer until the row state bank of the layer two back is free, and at any
+circulant whose block column still waits for a write. The write phase starts
+a layer only after the writes of the previous layer have left its pipeline,
+and at an iteration end it waits for the stop decision.
+
+The throughput measured by make test-ldpc (test realtime_at_limits) on a
+rate-0.8 table at the limits (11 layers of 40 circulants, P = 32) is given in
+the table below. The target is the specification's: three rate-0.8 codewords
+of 15 iterations within the 336,000 cycles of a PN420 frame.
+
+=======================================================  ============
+Quantity                                                 Cycles
+=======================================================  ============
+One codeword of 15 iterations, decision to decision      30,130
+The same per iteration, load and dump included           2,009
+Three codewords, first input beat to third decision      91,277
+=======================================================  ============
+
+8. Memories
+===========
+
+Every memory is behind a shared RAM wrapper, and the row state is held in
+flops. The sizes at P = 32 are listed in the table below.
+
+====================  ==============  ===========  ==========
+Memory                Wrapper         Words x bits  kbit
+====================  ==============  ===========  ==========
+Channel LLRs          dld_ram_1r1w    118 x 762     89.9
+APP values            dld_ram_1r1w    59 x 1,016    59.9
+Compressed messages   dld_ram_1r1w    140 x 512     71.7
+Edge signs            dld_ram_1r1w    1,760 x 32    56.3
+Q buffer              dld_ram_1r1w    320 x 288     92.2
+Shift tables          dld_ram_sp      1,536 x 15    23.0
+Hard decisions        dld_ram_1r1w    48 x 127      6.1
+Total                                               399.2
+====================  ==============  ===========  ==========
+
+The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
+of the two layers in flight take 2 x 40 x 13 bits.
+
+9. Reset and idle
+=================
+
+rst_n clears all control state: the open partial codeword, both channel
+buffer halves, the decoding in progress and the output stream. Memory
+contents are not cleared, and no stored value is used before it is written. During
+reset ldpc_demap_ready and ldpc_outer_valid are low, and a beat is accepted
+from the first cycle after reset.
+
+ldpc_ctrl_idle is high when no codeword is complete in the channel buffer,
+being loaded, decoded or dumped, and the output stage has sent its last beat.
+A partially received codeword does not clear idle. It stays in the buffer
+until it is completed or dropped by the next cw_start.
+
+10. Verification
+================
+
+The unit testbench is dv/unit/ldpc, run by make test-ldpc. Tables and
+transmitted bits come from the team's code model and encoder. Iterations,
+flags and the decoded bits of every word are compared with a fixed-point
+model of sections 5 and 6 that sits beside the tests, and the decoded bits of
+every converged word with the transmitted bits. The tests are listed in the
+table below.
+
+=========================  ====================================================
+Test                       What it checks
+=========================  ====================================================
+table_readback             Entry format, 2-cycle read latency, zero return
+                           otherwise, words without storage.
+noise_free                 One noise-free word per rate has the encoder's bits
+                           after iteration 1 and converges within 2.
+noisy_all_rates            Three SNRs per rate, converged and bit-exact.
+offsets                    Offsets 0, 2 and 3 against the model.
+not_converged              A word far below threshold runs to the limit and
+                           is reported failed.
+erased                     All-zero LLRs are never reported converged.
+later_layer_flip           A word with an iteration whose layers all checked
+                           clean when read, but in which a later layer flipped
+                           a decision, is not reported converged there.
+zero_app_not_converged     The same with a zero APP value instead of a flip.
+realtime_at_limits         Section 7 figures and the 336,000-cycle target.
+back_to_back_backpressure  Six mixed-rate words with input gaps, 60% output
+                           stalls and disc, in order.
+rt_abort                   A failing word stops at the first iteration end
+                           after the next word is complete.
+partial_dropped            Stray beats and a partial word are dropped.
+reset_mid_decode           Reset during decoding and input, outputs quiet in
+                           reset, a beat in the first cycle after it.
+=========================  ====================================================
+
+The bound checkers hold the stream rules, the event relations, the quiet
+table return, and the termination rule against a shadow copy of the hard
+decisions that follows every APP write. The scheduler checker counts the
+reads and writes of every block column and asserts that no read is granted
+while a write of an earlier layer is due.
+
+formal/ldpc proves the same hazard property on the scheduler alone with an
+unbounded proof (abc pdr), with free read and write requests constrained only
+to write columns that a finished layer read. Its cover task reaches a stall
+and the grant that ends it. The proof is run from formal/ldpc with the
+SymbiYosys file there (tasks prove and cover).
+
+11. Known limitations
+=====================
+
+- The fixed-point model beside the tests was written with the RTL, from this
+  specification, so it is not an independent model.
+- The memory total of section 8 is above the 345 kbit that the plan gives the
+  decoder.
+- Tables outside the limits of section 4 are not detected and give undefined
+  bits without an event.
+- Throughput was measured at P = 32 only in the suite. Timing at the core
+  clock has not been checked by synthesis for this unit.
