@@ -150,12 +150,38 @@ def test_ldpc_fixed_decodes():
     for _ in range(2):
         info = rng.integers(0, 2, code.info_bits)
         word = code.encode(info)
-        llr = ldpc.channel_llr(word, 6.0, rng, scale=8)
+        llr = ldpc.channel_llr(word, 6.0, rng)
         assert ((llr < 0) != (word == 1)).sum() > 50
         hard, converged, iterations = ldpc.decode(code, llr, 30, 1)
         assert converged and iterations < 10
         assert np.array_equal(hard[:code.info_bits], info)
         assert not code.syndrome(hard).any()
+
+
+def test_ldpc_specified_corners():
+    code = ldpc_code.LdpcCode(1)
+    rng = np.random.default_rng(6)
+
+    # Noise-free: converged at iteration 1 only with five zero punctured bits
+    for attempt in range(20):
+        info = rng.integers(0, 2, code.info_bits)
+        full = code.encode_full(info)
+        llr = 31 - 63 * code.encode(info).astype(np.int64)
+        _, converged, iterations = ldpc.decode(code, llr, 10, 0)
+        punctured_zero = not full[code.punctured].any()
+        assert converged and iterations == (1 if punctured_zero else 2)
+
+    # All-zero LLRs are never reported converged
+    hard, converged, iterations = ldpc.decode(code, np.zeros(7488, dtype=int), 5, 0)
+    assert not converged and iterations == 5
+
+    # A limit of 0 is read as 1
+    llr = ldpc.channel_llr(code.encode(info), 0.0, rng)
+    _, converged, iterations = ldpc.decode(code, llr, 0, 1)
+    assert iterations == 1 and not converged
+
+    beats = ldpc.output_beats(code, hard)
+    assert len(beats) == 143 and beats[-1][1] == 28
 
 
 if __name__ == "__main__":
