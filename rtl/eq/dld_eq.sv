@@ -468,6 +468,23 @@ module dld_eq
   assign output_done = pop && fifo_out.last;
 
   // ==========================================================================
+  // MER of the data symbols
+  // ==========================================================================
+  logic        mer_busy;
+  logic [15:0] mer_db_q8;
+
+  dld_eq_mer u_mer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sym_valid(pop && !fifo_out.si && !frame_lost),
+      .sym      (fifo_out.sym),
+      .qam      (active_mode.qam),
+      .frame_end(output_done && !frame_lost),
+      .busy     (mer_busy),
+      .mer_db_q8(mer_db_q8)
+  );
+
+  // ==========================================================================
   // Read-modify-write steps
   // ==========================================================================
   // Slicing and the multiply passes are not built yet: words are returned
@@ -491,13 +508,13 @@ module dld_eq
   // Status
   // ==========================================================================
   always_comb begin
-    eq_ctrl_status.mer_db_q8   = '0;
+    eq_ctrl_status.mer_db_q8   = mer_db_q8;
     eq_ctrl_status.si_lock     = si_lock;
     eq_ctrl_status.active_mode = active_mode;
   end
 
   assign eq_ctrl_idle = !h_read_active && !output_active && !rmw_active && !si_busy
-                     && (h_wr_valid_pipe == '0) && !fifo_out_valid;
+                     && (h_wr_valid_pipe == '0) && !fifo_out_valid && !mer_busy;
 
   logic unused_ok;
   assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,

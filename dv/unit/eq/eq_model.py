@@ -139,3 +139,36 @@ def block_exp(z, bits=15):
     peak = max(np.max(np.abs(z.real)), np.max(np.abs(z.imag)))
     exp = int(np.ceil(np.log2(peak / (2 ** bits - 1))))
     return exp
+
+
+QAM4_LEVEL = 2896
+QAM16_STEP = 1295
+QAM64_STEP = 632
+REF_LOG_Q8 = 9183
+DB_PER_OCTAVE = 12330
+
+
+def log_frac(i):
+    return round(256 * np.log2(1 + i / 32))
+
+
+def axis_error(x, qam):
+    m = abs(x)
+    if qam == 2:
+        level = 3 * QAM16_STEP if m >= 2 * QAM16_STEP else QAM16_STEP
+    elif qam == 4:
+        level = QAM64_STEP * (7 if m >= 6 * QAM64_STEP else 5 if m >= 4 * QAM64_STEP
+                              else 3 if m >= 2 * QAM64_STEP else 1)
+    else:
+        level = QAM4_LEVEL
+    return m - level
+
+
+def mer_q8(data_syms, qam):
+    """data_syms: (re, im) of one frame's data symbols. Returns mer_db_q8."""
+    energy = sum(axis_error(re, qam) ** 2 + axis_error(im, qam) ** 2 for re, im in data_syms)
+    p = lead(energy)
+    norm = (energy << (39 - p)) & ((1 << 40) - 1)
+    log_q8 = 256 * p + log_frac((norm >> 34) & 31)
+    v = ((REF_LOG_Q8 - log_q8) * DB_PER_OCTAVE) >> 12
+    return max(0, min(0xFFFF, v))

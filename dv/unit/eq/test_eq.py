@@ -309,11 +309,12 @@ async def frames_auto_mode(dut):
     """MMSE output, CSI, deinterleaving and SI mode against the reference, with
     tdi backpressure, and a second frame whose body exponent differs (DR-05)."""
     sc = Scenario(2)
+    tx_pattern = 37
+    sc.mapping[tx_pattern] = {"valid": 1, "qam": QAM_16, "rate": RATE_06, "tdi_m": 240}
     await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     rng = random.Random(5)
-    tx_pattern = 37
     first_out = None
     for frame, (exp_shift, ready_prob) in enumerate([(0, 0.5), (2, 0.3)]):
         body, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
@@ -337,7 +338,14 @@ async def frames_auto_mode(dut):
         assert (status >> 16) & 1 == 1, "si_lock"
         assert status & 0xFFFF == mode_of(sc, tx_pattern)
         mer = mer_db(out, body)
-        dut._log.info(f"frame {frame}: body exponent {ey}, {cycles} cycles, MER {mer:.2f} dB")
+        await ClockCycles(dut.clk, 12)
+        status = int(dut.eq_ctrl_status.value)
+        mer_rtl = (status >> 17) & 0xFFFF
+        data = [(o["re"], o["im"]) for o in out]
+        assert mer_rtl == model.mer_q8(data, QAM_16), \
+            f"MER register {mer_rtl} expected {model.mer_q8(data, QAM_16)}"
+        dut._log.info(f"frame {frame}: body exponent {ey}, {cycles} cycles, MER {mer:.2f} dB "
+                      f"against the sent symbols, MER register {mer_rtl / 256:.2f} dB")
         assert mer > 22.0, f"MER {mer:.2f} dB"
         if frame == 0:
             first_body, first_y, first_out = body, y_real, out
