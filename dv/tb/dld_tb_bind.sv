@@ -34,3 +34,58 @@ bind dld_top dld_stream_recorder #(
     .ready(demap_tdi_ready),
     .data (tdi_demap_data)
 );
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_acq_ring_t)),
+    .NAME ("acq_ring")
+) u_record_acq_ring (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(acq_ring_valid),
+    .ready(1'b1),
+    .data (acq_ring_data)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_ring_frame_t)),
+    .NAME ("fring_fseq")
+) u_record_fring_fseq (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(fring_fseq_frame_valid),
+    .ready(fseq_fring_frame_ready),
+    .data (fring_fseq_frame)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH(1),
+    .NAME ("fseq_fring_release")
+) u_record_release (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(fseq_fring_release),
+    .ready(1'b1),
+    .data (1'b1)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_demap_ldpc_t)),
+    .NAME ("demap_ldpc")
+) u_record_demap_ldpc (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(demap_ldpc_valid),
+    .ready(ldpc_demap_ready),
+    .data (demap_ldpc_data)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_ldpc_outer_t)),
+    .NAME ("ldpc_outer")
+) u_record_ldpc_outer (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(ldpc_outer_valid),
+    .ready(outer_ldpc_ready),
+    .data (ldpc_outer_data)
+);

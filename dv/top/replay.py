@@ -4,8 +4,10 @@
 
 import pathlib
 
+import numpy as np
+
 from harness import build_dir
-from dld_model import tdi
+from dld_model import fring, ldpc, ldpc_code, tdi
 
 
 def fields(value, layout):
@@ -65,3 +67,105 @@ def check_tdi(first_cycle, last_cycle):
     if len(outputs) > len(expected):
         errors.append(f"{len(outputs) - len(expected)} outputs more than the model gives")
     return min(len(outputs), len(expected)), errors
+
+
+# ============================================================================
+# LDPC decoder
+# ============================================================================
+DEMAP_LDPC = [("llr", 48), ("cw_start", 1), ("rate", 2), ("disc", 1)]
+LDPC_OUTER = [("bits", 32), ("nbits", 6), ("cw_start", 1), ("cw_last", 1), ("rate", 2),
+              ("converged", 1), ("iters", 6), ("disc", 1)]
+
+
+def _signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) & 1 else value
+
+
+def ldpc_inputs(first_cycle, last_cycle):
+    """Complete input codewords as (rate, disc, 7,488 LLRs)."""
+    words = []
+    current = None
+    for _, value in read_record("demap_ldpc", first_cycle, last_cycle):
+        beat = fields(value, DEMAP_LDPC)
+        if beat["cw_start"]:
+            current = (beat["rate"], beat["disc"], [])
+        if current is None:
+            continue
+        current[2].extend(_signed((beat["llr"] >> (6 * lane)) & 0x3F, 6) for lane in range(8))
+        if len(current[2]) == ldpc_code.CODE_LEN:
+            words.append(current)
+            current = None
+    return words
+
+
+def ldpc_outputs(first_cycle, last_cycle):
+    """Output codewords as dicts of rate, disc, converged, iters and bits."""
+    words = []
+    current = None
+    for _, value in read_record("ldpc_outer", first_cycle, last_cycle):
+        beat = fields(value, LDPC_OUTER)
+        if beat["cw_start"]:
+            current = {"rate": beat["rate"], "disc": beat["disc"], "bits": []}
+        if current is None:
+            continue
+        current["bits"].extend((beat["bits"] >> i) & 1 for i in range(beat["nbits"]))
+        if beat["cw_last"]:
+            current["converged"] = beat["converged"]
+            current["iters"] = beat["iters"]
+            words.append(current)
+            current = None
+    return words
+
+
+def check_ldpc(first_cycle, last_cycle, max_iters, offset, dense_08=False):
+    """Every decoded codeword against the decoder model, with the real-time
+    abort off. Returns the number compared and a list of mismatches."""
+    codes = {code.rate: code for code in ldpc_code.standard_codes(dense_08)}
+    inputs = ldpc_inputs(first_cycle, last_cycle)
+    outputs = ldpc_outputs(first_cycle, last_cycle)
+    errors = []
+    for n, ((rate, disc, llr), got) in enumerate(zip(inputs, outputs)):
+        code = codes[rate]
+        hard, converged, iters = ldpc.decode(code, np.array(llr), max_iters, offset)
+        want = {"rate": rate, "disc": disc, "converged": int(converged), "iters": iters,
+                "bits": hard[:code.info_bits].tolist()}
+        for key, value in want.items():
+            if got.get(key) != value:
+                errors.append(f"codeword {n}: {key} differs from the model")
+        if len(errors) > 10:
+            break
+    if len(outputs) > len(inputs):
+        errors.append(f"{len(outputs) - len(inputs)} codewords out without a complete input")
+    return min(len(inputs), len(outputs)), errors
+
+
+# ============================================================================
+# Frame ring
+# ============================================================================
+ACQ_RING = [("re", 12), ("im", 12), ("hdr_start", 1), ("hdr_mode", 2), ("frame_num", 16),
+            ("lost", 1)]
+RING_FRAME = [("hdr_base", 14), ("next_base", 14), ("hdr_mode", 2), ("frame_num", 16),
+              ("lost", 1)]
+
+
+def check_fring(first_cycle, last_cycle):
+    """Announcements against the frame ring model. A write and a release in
+    one cycle are taken write first."""
+    events = [(cycle, 0, value) for cycle, value in read_record("acq_ring", first_cycle, last_cycle)]
+    events += [(cycle, 1, None) for cycle, _ in
+               read_record("fseq_fring_release", first_cycle, last_cycle)]
+    ring = fring.FrameRing()
+    for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
+        if kind:
+            ring.release()
+        else:
+            item = fields(value, ACQ_RING)
+            ring.write((item["re"], item["im"]), item)
+    got = [tuple(fields(v, RING_FRAME).values())
+           for _, v in read_record("fring_fseq", first_cycle, last_cycle)]
+    want = [(base, nxt, mode, num, int(lost)) for base, nxt, mode, num, lost in ring.announcements]
+    errors = [f"announcement {n}: got {g}, expected {w}"
+              for n, (g, w) in enumerate(zip(got, want)) if g != w][:10]
+    if len(got) > len(want):
+        errors.append(f"{len(got) - len(want)} announcements more than the model gives")
+    return min(len(got), len(want)), errors

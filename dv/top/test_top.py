@@ -10,6 +10,8 @@ import replay
 from harness import Bench, Registers, TsMonitor, tables, tx
 
 FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
+LDPC_MAX_ITERS = 15
+LDPC_OFFSET = 1
 
 
 # ============================================================================
@@ -95,6 +97,9 @@ async def configure(bench, regs, mode):
                     | mode.carrier << regs["DLD_RX_MODE_CARRIER_SHIFT"])
     await apb.write(regs["DLD_TDI_BASE"], 0x0010_0000)
     await apb.write(regs["DLD_OUTER_CFG"], mode.bch_t << regs["DLD_OUTER_CFG_BCH_T_SHIFT"])
+    await apb.write(regs["DLD_LDPC_CFG"],
+                    LDPC_MAX_ITERS << regs["DLD_LDPC_CFG_MAX_ITERS_SHIFT"]
+                    | LDPC_OFFSET << regs["DLD_LDPC_CFG_OFFSET_SHIFT"])
     await apb.write(regs["DLD_RX_CTRL"], regs["DLD_RX_CTRL_ENABLE"]
                     | regs["DLD_RX_CTRL_AUTO_MODE"] | regs["DLD_RX_CTRL_HDR_AUTO"]
                     | regs["DLD_RX_CTRL_TWO_ITER"])
@@ -102,7 +107,8 @@ async def configure(bench, regs, mode):
 
 async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
                      offset_hz=0.0, ppm=0.0, adc_ppm=0.0, axi_stall=0.2, ts_stall=32,
-                     disturb=None, changes=None, burst=None, min_flagged=0, ram=None):
+                     disturb=None, changes=None, burst=None, min_flagged=0, ram=None,
+                     core_restart=False):
     regs = Registers()
     bench = Bench(dut, axi_stall=axi_stall, seed=seed, ram=ram)
     sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, snr_db, profile,
@@ -136,9 +142,20 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     assert monitor.flagged >= min_flagged, (
         f"{monitor.flagged} flagged packets, at least {min_flagged} expected")
 
-    # Replay of the deinterleaver holds for one fill, so not across a disturbance
+    # Unit replays. The models start from reset, so a run with a core reset or
+    # a stop in it is not replayed. The deinterleaver replay holds for one
+    # fill, so not across any disturbance either.
+    end = int(dut.core_cycles.value)
+    if not core_restart:
+        compared, errors = replay.check_ldpc(bench.start_cycles, end, LDPC_MAX_ITERS,
+                                             LDPC_OFFSET)
+        assert not errors, errors
+        assert compared > 0, "the LDPC decoder gave no codeword"
+        compared, errors = replay.check_fring(bench.start_cycles, end)
+        assert not errors, errors
+        assert compared > 0, "the frame ring announced no frame"
     if disturb is None and changes is None:
-        compared, errors = replay.check_tdi(bench.start_cycles, int(dut.core_cycles.value))
+        compared, errors = replay.check_tdi(bench.start_cycles, end)
         assert not errors, errors
         assert compared > 0, "the deinterleaver gave no output"
     return bench, monitor
@@ -197,7 +214,7 @@ async def core_reset_mid_traffic(dut):
 
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "core_reset_mid_traffic", mode, frames=16, seed=14, min_good=6,
-                     disturb=disturb)
+                     disturb=disturb, core_restart=True)
 
 
 @cocotb.test()
@@ -224,7 +241,7 @@ async def enable_cleared_mid_traffic(dut):
 
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "enable_cleared_mid_traffic", mode, frames=16, seed=15, min_good=6,
-                     disturb=disturb)
+                     disturb=disturb, core_restart=True)
 
 
 @cocotb.test()
