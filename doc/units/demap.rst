@@ -1,0 +1,187 @@
+=========================
+Soft demapper (dld_demap)
+=========================
+
+1. Design
+=========
+
+dld_demap turns each equalized symbol from the time deinterleaver into 2, 4 or
+6 log-likelihood ratios (LLRs), weighted by the symbol's channel-state value
+(CSI), and packs them eight to a beat in codeword order toward the LDPC
+decoder. A codeword holds 7,488 LLRs (936 beats). The unit tracks codeword
+alignment and restarts it where the constellation or the rate changes, where
+a frame starts inside a codeword or where tdi marks a discontinuity. A
+partial codeword left at such a point is dropped and counted, and the next
+codeword carries disc.
+
+4, 16 and 64QAM are built. 32QAM, 4QAM-NR with its codebook (TBL_NR) and the
+codeword phase search are not built (section 8).
+
+2. Ports
+========
+
+The ports are those of the instance in dld_top. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - tdi_demap_valid, demap_tdi_ready, tdi_demap_data
+     - in, out, in
+     - 1, 1, dld_tdi_demap_t
+     - symbols with CSI, frame_start, mode and disc
+   * - demap_ldpc_valid, ldpc_demap_ready, demap_ldpc_data
+     - out, in, out
+     - 1, 1, dld_demap_ldpc_t
+     - LLR beats, llr[0] first
+   * - ldpc_demap_cw_done, ldpc_demap_cw_fail
+     - in
+     - 1, 1
+     - not used (phase search)
+   * - tbl_req, demap_ctrl_tbl_rdata
+     - in, out
+     - dld_tbl_req_t, 32 bits
+     - TBL_NR is not built, rdata is always 0
+   * - cfg_rx, cfg_demap
+     - in
+     - dld_cfg_rx_t, dld_cfg_demap_t
+     - not used
+   * - demap_ctrl_evt, demap_ctrl_idle
+     - out
+     - dld_demap_evt_t, 1
+     - cw_dropped pulse, idle level
+
+3. Constellations and bit labelling
+===================================
+
+Every constellation is square, has unit average power and is Gray labelled on
+each axis. A symbol's bits are b0 b1 ... in codeword order. The first half
+is carried on I and the second half on Q with the same axis labelling. In the
+symbol format (1.0 = 4,096) the axis levels and their labels are given below,
+the first label bit being the sign (0 positive).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constellation
+     - Axis unit a
+     - Levels and labels, from the most positive
+   * - 4QAM (2 bits)
+     - 1/sqrt(2)
+     - +a 0, -a 1
+   * - 16QAM (4 bits)
+     - 1/sqrt(10)
+     - +3a 00, +a 01, -a 11, -3a 10
+   * - 64QAM (6 bits)
+     - 1/sqrt(42)
+     - +7a 000, +5a 001, +3a 011, +a 010, -a 110, -3a 111, -5a 101, -7a 100
+
+4. LLRs
+=======
+
+An LLR is positive when bit 0 is the more likely value. For each axis value x
+(re or im of dld_sym_t, signed 14 bits) the unit forms the metrics below.
+They are the max-log LLRs in their piecewise-linear form around the nearest
+decision boundary, up to the scale set in the next step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constellation
+     - Metrics per axis, in bit order
+   * - 4QAM
+     - x
+   * - 16QAM
+     - x, \|x\| - 2,590
+   * - 64QAM
+     - x, u = \|x\| - 2,528, \|u\| - 1,264
+
+Each metric m (signed 16 bits) is weighted by the CSI c (0 to 15) and scaled:
+
+   LLR = clamp((m c + 2^(S-1)) >> S, -31, 31),
+
+with >> an arithmetic shift and S = 10 for 4QAM, 9 for 16QAM and 8 for 64QAM.
+The value -32 is never produced. The LLRs of a symbol are ordered I metrics
+then Q metrics, as b0 b1 ... A symbol with CSI 0 gives LLRs of 0.
+
+5. Codeword framing
+===================
+
+Alignment is decided per symbol as it is accepted, with the symbol's qam and
+rate from its mode. A codeword is in progress when it has received some but
+not all of its 7,488 LLRs. Realignment happens at a symbol when a codeword is
+in progress and any of the following holds:
+
+- the symbol has disc set,
+- the symbol has frame_start set,
+- its qam or rate differs from the codeword's,
+- its qam is not built (4QAM-NR, 32QAM or an undefined code).
+
+At a realignment demap_ctrl_evt.cw_dropped pulses once, the LLRs of the open
+codeword still inside the unit are discarded and, when the symbol's
+constellation is built, the symbol starts a new codeword. A symbol of a
+constellation that is not built is consumed and produces no LLR.
+
+The first beat of every codeword has cw_start set. Every beat carries the
+codeword's rate. disc is set on the first beat of the first codeword after
+reset, of a codeword that starts at a realignment or at a symbol with disc
+set, and of the first codeword after a disc symbol of a constellation that is
+not built. Beats of a dropped codeword that were complete before the
+realignment may still be delivered. The decoder discards a codeword whose
+next cw_start arrives before its 936th beat.
+
+6. Timing and throughput
+========================
+
+The LLR pipeline has five stages and stalls as a whole. A gearbox of 14 LLR
+slots packs the LLRs into beats. A symbol is taken from tdi when the
+pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
+demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. One
+beat can leave per cycle. The throughput was not measured.
+
+7. Reset and enable
+===================
+
+All control state is reset, and demap_tdi_ready is low while rst_n is low
+and in the first cycle after it. The unit processes every symbol it is given
+whatever rx_enable says, since tdi marks any restart with disc. demap_ctrl_idle
+is high when no symbol is in the pipeline or the gearbox and no beat is
+offered.
+
+8. Not built
+============
+
+The following parts are not built and are listed as known issues: 32QAM
+demapping, 4QAM-NR soft decoding over the loaded codebook (TBL_NR reads 0 and
+writes are ignored), the codeword phase search (cfg_demap.phase_fail_count,
+ldpc_demap_cw_done and ldpc_demap_cw_fail are unused, demap_ctrl_evt.
+phase_switch stays 0) and the SMALL parameter's removal of them. Symbols of
+those constellations are consumed without output as section 5 describes.
+
+9. Verification
+===============
+
+make test-demap runs the tests below against a Python model written from this
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - llr_codewords
+     - LLRs of six codewords in 16, 64 and 4QAM with random CSI, random
+       input gaps and LDPC backpressure, bit-exact, with cw_start, rate and
+       disc
+   * - mode_change_mid_codeword
+     - constellation and rate changes, a tdi disc and 32QAM symbols inside
+       codewords. Drops counted, complete codewords bit-exact, disc flags
+   * - reset_under_traffic
+     - reset in mid-codeword, ready low in reset, symbols from the first
+       cycle after reset
+
+The bound checker asserts the hold rule toward ldpc, ready low in reset, the
+gearbox bound, that no LLR is -32 on lane 0, and no beat while idle.

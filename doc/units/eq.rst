@@ -1,0 +1,365 @@
+==================
+Equalizer (dld_eq)
+==================
+
+1. Design
+=========
+
+dld_eq keeps the channel frequency response H[k] of the current frame for all
+3,780 carriers and equalizes the body carriers that the frequency
+deinterleaver (dld_fdi) presents in deinterleaved order. Each carrier is
+equalized with a per-carrier MMSE weight W[k] = H*[k] / (\|H[k]\|^2 + N)
+computed on the fly, with a pipelined reciprocal in place of a divider. The
+block exponents of H and of the body are folded into the result, so the
+equalized symbol has one fixed format whatever the engine's scaling. The first
+36 equalized symbols of a frame are the system information (SI). They are
+correlated against 64 loaded patterns, and the best pattern selects the data
+mode of the frame through the loaded SI mode map. The data symbols carry
+their equalized value, a 4-bit channel-state value (CSI) and the frame mode to
+dld_fdi. A slicer measures the MER of every frame.
+
+The unit answers the frame sequencer's steps. EQ_STEP_H_READ and
+EQ_STEP_OUTPUT are built. The read-modify-write steps are described in
+section 9.
+
+2. Ports
+========
+
+The ports are those of the instance in dld_top and are listed below. Every
+stream follows the project's valid/ready rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - cfg_rx
+     - in
+     - dld_cfg_rx_t
+     - rx_enable, auto_mode and the manual mode are used
+   * - cfg_eq
+     - in
+     - dld_cfg_eq_t
+     - si_thresh
+   * - tbl_req, eq_ctrl_tbl_rdata
+     - in, out
+     - dld_tbl_req_t, 32 bits
+     - table region TBL_SI (section 8)
+   * - fseq_eq_step_valid, fseq_eq_step
+     - in
+     - 1, dld_eq_step_e
+     - one-cycle step pulse
+   * - fseq_eq_frame
+     - in
+     - dld_ring_frame_t
+     - frame_num and lost are used, sampled with the step pulse
+   * - eq_fseq_done
+     - out
+     - 1
+     - one-cycle pulse when the step is complete
+   * - eq_xf_rd_en, eq_xf_rd_addr
+     - out
+     - 1, 12 bits
+     - engine reads during EQ_STEP_H_READ
+   * - xf_eq_rd_data
+     - in
+     - dld_cplx16_t
+     - engine data XF_RD_LAT (3) cycles after a read
+   * - xf_eq_result_exp
+     - in
+     - dld_exp_t
+     - block exponent of the engine's last finished job
+   * - xf_eq_rmw_*, eq_xf_rmw_*
+     - in, out
+     - dld_xf_rmw_t, dld_cplx16_t
+     - read-modify-write streams (section 9)
+   * - chest_eq_noise_var
+     - in
+     - 16 bits
+     - noise term N (section 3), sampled with the EQ_STEP_OUTPUT pulse
+   * - fdi_eq_valid, fdi_eq_carrier, fdi_eq_last
+     - in
+     - 1, 12 bits, 1
+     - natural carrier index, aligned with xf_eq_rd_data
+   * - eq_fdi_valid, fdi_eq_ready
+     - out, in
+     - 1, 1
+     - equalized symbol stream
+   * - eq_fdi_sym, eq_fdi_mode, eq_fdi_disc
+     - out
+     - dld_sym_t, dld_data_mode_t, 1
+     - symbol, frame mode, discontinuity
+   * - eq_ctrl_evt, eq_ctrl_status, eq_ctrl_idle
+     - out
+     - dld_eq_evt_t, dld_eq_status_t, 1
+     - events, status and idle (section 10)
+
+3. Number formats
+=================
+
+A block-floating value from the engine stands for mantissa x 2^exp, where the
+mantissa is the 16-bit two's complement word and exp is the job's block
+exponent. The formats used by the unit are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - H store word
+     - 24 bits, [23:12] Hre and [11:0] Him, signed 12-bit mantissas
+   * - H exponent eH
+     - signed, eH = exponent of the CFR job + 4
+   * - body exponent eY
+     - signed, xf_eq_result_exp sampled with the EQ_STEP_OUTPUT pulse
+   * - chest_eq_noise_var
+     - unsigned, N = noise_var / 256 in the units of \|H\|^2, where H is
+       taken at its real value Hm x 2^eH
+   * - equalized symbol
+     - dld_sym_t, re and im signed 14 bits with 1.0 = 4,096, range [-2, 2)
+   * - CSI
+     - unsigned 4 bits, about one step per 3 dB of \|H\|^2 / N
+
+The constellation scale is the one of the demapper specification. Every
+constellation has unit average power, so a transmitted symbol that reached
+the receiver without noise leaves as its constellation point times 4,096.
+This holds when the CFR is scaled as the gain from the transmitted symbol to
+the body transform, which is the contract with the channel estimator.
+
+4. EQ_STEP_H_READ
+=================
+
+On the step pulse the unit samples xf_eq_result_exp as the CFR exponent and
+issues 3,780 engine reads, one per cycle, at physical addresses 0 to 3,779 in
+order. Physical address 60 k1 + k2 holds carrier k = k1 + 63 k2. Each word is
+rounded to 12 bits and written to the H store at its carrier index:
+
+   Hm = min((H16 + 8) >> 4, 2047), for the real and imaginary part alike,
+
+where >> is an arithmetic shift (floor). eq_fseq_done pulses two cycles after
+the last word is written, about 3,784 cycles after the step pulse.
+The H store is RAM and is not cleared by reset, but eH is, so H_READ must run
+after a reset before the next EQ_STEP_OUTPUT.
+
+5. EQ_STEP_OUTPUT
+=================
+
+5.1 Frame constants
+-------------------
+
+On the step pulse the unit samples eY, noise_var, fseq_eq_frame (frame_num and
+lost), cfg_rx.auto_mode and cfg_rx.mode. Two cycles later it holds the noise
+mantissa
+
+   Nm = min(noise_var x 2^(-8 - 2 eH), 2^24 - 1),
+
+where a negative power is a right shift with the fraction dropped and a
+shift left of 24 or more gives 2^24 - 1 for a nonzero noise_var. The
+constants are ready for any carrier presented after the pulse. dld_fdi
+presents the first carrier eight cycles after it.
+
+5.2 Per-carrier arithmetic
+--------------------------
+
+For every carrier presented on fdi_eq_valid, with Y the body word on
+xf_eq_rd_data and (Hre, Him) read from the H store at fdi_eq_carrier, the
+steps below are exact integer operations in this order.
+
+#. P = \|H\|^2 = Hre^2 + Him^2 and D = P + Nm (25 bits, never saturates).
+#. Cre = Yre Hre + Yim Him and Cim = Yim Hre - Yre Him (29 bits, exact).
+#. p = floor(log2 D), the position of the leading one (0 when D = 0).
+#. CSI = 0 when P = 0. Otherwise, with lp = floor(log2 P) and
+   ln = floor(log2 Nm), CSI = 15 when Nm = 0 or lp - ln > 15, 0 when
+   lp - ln < 0, else lp - ln.
+#. Reciprocal. M = D x 2^(24 - p) (25 bits, leading one at bit 24),
+   m = M >> 13 (12 bits), i = bits [23:18] of M, r0 = SEED[i] with
+   SEED[i] = floor((floor(2^19 / (129 + 2 i)) + 1) / 2). Then
+   e = ((2^23 - m r0) mod 2^24) >> 11 taken to 12 bits, and
+   R = ((r0 e + 1,024) mod 2^24) >> 11 taken to 12 bits. R is 2^11 / (D / 2^p)
+   to about 11 bits.
+#. Exponent fold. s = eY - eH + 15 - p, clamped to [-31, 18]. Each of Cre and
+   Cim is shifted left by s (or right by -s with floor) and saturated to
+   signed 18 bits, giving Sre and Sim.
+#. Output. re = sat14((Sre R + 2^13) >> 14) and im likewise, where sat14
+   saturates to [-8,192, 8,191]. When D = 0 the symbol is 0.
+
+The result equals round(4,096 Y H* / (\|H\|^2 + N)) to within the reciprocal's
+error (relative error below 2^-7, measured by float_reference). A carrier of
+a frame with lost set leaves as re = im = 0 and CSI = 0.
+
+5.3 Pipeline and output buffer
+------------------------------
+
+The carrier pipeline takes one carrier per cycle, never stalls and has a
+latency of 14 cycles from fdi_eq_valid to the output buffer. The output
+buffer holds 32 symbols. dld_fdi must keep no more than 32 carriers between
+its permutation read and their transfer on eq_fdi, which the buffer relies on
+because it cannot refuse a carrier. Data symbols (index 36 and up) are held in
+the buffer until the SI decision of the frame is known. SI symbols leave
+without waiting. eq_fseq_done pulses the cycle after the last symbol is
+transferred, together with eq_ctrl_evt.frame_done.
+
+5.4 Mode and discontinuity
+--------------------------
+
+eq_fdi_mode carries the active mode, which is updated when the SI decision is
+made, before the first data symbol leaves. It is valid with every data symbol
+of the frame and carries the previous frame's mode on SI symbols. eq_fdi_disc
+is set on the first data symbol of a frame when it is the first frame since
+reset or since rx_enable was low, or when frame_num is not the previous frame
+number plus one (modulo 2^16).
+
+6. SI decoding
+==============
+
+SI symbol s (0 to 35) is the equalized symbol of body index s. Pattern p holds
+72 bits, and bit 2s and bit 2s+1 give the signs of the I and Q of symbol s
+(0 positive). The metric of pattern p is
+
+   C_p = sum over s of (+/-) re_s + (+/-) im_s,
+
+with the minus sign where the pattern bit is 1. Only patterns whose mode map
+entry has its valid bit set take part. The best pattern is the one with the
+largest C_p, the lowest p on a tie. The frame's SI is found when a valid
+pattern exists and C_best >= 4 x si_thresh.
+
+The correlator starts when SI symbol 35 leaves the carrier pipeline, handles
+one pattern every four cycles and decides about 260 cycles after the start. The
+frame mode is then chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - auto_mode
+     - SI found
+     - Frame mode
+     - Event
+   * - 1
+     - yes
+     - qam, rate and tdi_m of the best pattern's map entry, carrier from
+       cfg_rx.mode
+     - si_ok
+   * - 1
+     - no
+     - the previous frame's mode, or cfg_rx.mode when there is none since reset
+     - si_fail
+   * - 0
+     - yes or no
+     - cfg_rx.mode
+     - si_ok or si_fail
+
+A lost frame skips SI decoding, raises neither event and keeps the previous
+mode.
+
+7. MER
+======
+
+Each data symbol of a frame that is not lost, in 4, 16 or 64QAM of the active
+mode, is sliced on each axis to the nearest level magnitude. The level
+magnitudes are 2,896 (4QAM), 1,295 and 3,885 (16QAM, decision at 2,590) and
+632, 1,896, 3,160 and 4,424 (64QAM, decisions at 1,264, 2,528 and 3,792), with
+a magnitude equal to a decision value taken as the outer level. The squared
+errors of both axes are summed over the frame into E (40 bits). Within ten
+cycles after the frame's last symbol, mer_db_q8 is updated to
+
+   mer_db_q8 = clamp(((9,183 - L) x 12,330) >> 12, 0, 65,535),
+
+where L = 256 q + F[f], q = floor(log2 E), f the five bits below the leading
+one of E, and F[f] = round(256 log2(1 + f/32)). The reference 9,183 is
+256 log2(3,744 x 2^24), so the figure assumes a frame of 3,744 data symbols of
+unit power. Frames in other constellations leave mer_db_q8 unchanged.
+
+8. Table region
+===============
+
+The unit owns region TBL_SI. Words are decoded as shown below. Writes to
+other words are ignored and reads of them return 0. Read data appears on
+eq_ctrl_tbl_rdata exactly two cycles after the request and is 0 otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 4p, 4p+1, 4p+2 (p = 0..63)
+     - pattern p bits [31:0], [63:32] and [71:64] (bits [7:0] of the word)
+   * - 4p+3
+     - none, reads 0
+   * - 256 + p
+     - mode map entry p: [2:0] qam, [5:4] rate, [25:16] tdi_m, [31] valid
+
+A table access while the receiver runs is not arbitrated against the SI
+correlator and gives undefined SI results for that frame. Control never does
+this.
+
+9. Read-modify-write steps
+==========================
+
+EQ_STEP_SLICE, EQ_STEP_MUL_H and EQ_STEP_MUL_W are not built. On these steps
+the unit returns every word of the engine's read-modify-write stream
+unchanged, in order, and pulses eq_fseq_done after the word with last set, so
+the engine's pass completes without changing the buffer. Iteration 2 and the
+single-carrier path therefore do not work yet. Slicing with the mode of the
+frame each symbol was mapped in (design review DR-09) is part of that work.
+
+10. Events, status, reset and enable
+====================================
+
+The events are one-cycle pulses and the status fields are levels, as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - evt.si_ok, evt.si_fail
+     - SI decision of a frame (section 6)
+   * - evt.frame_done
+     - last symbol of an EQ_STEP_OUTPUT transferred
+   * - status.si_lock
+     - the last SI decision found a pattern
+   * - status.active_mode
+     - mode of the last decided frame
+   * - status.mer_db_q8
+     - MER of the last measured frame, unsigned 8.8 dB
+
+All control state is reset by rst_n. The H store, the SI tables and the
+output buffer's storage are not cleared, but the buffer's pointers are.
+While rst_n is low no step is accepted and no symbol is offered. The unit
+does not stop a step when rx_enable goes low. It relies on the sequencer to
+issue no new step, finishes the step in progress and reports eq_ctrl_idle
+when no step, SI decision, MER conversion or buffered symbol is left.
+
+11. Verification
+================
+
+The unit is tested together with dld_fdi by make test-eq against a bit-exact
+Python model written from this specification. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - table_readback
+     - SI patterns, mode map and permutation read back, holes read 0
+   * - frames_auto_mode
+     - symbols, CSI, frame tags, SI mode and MER register bit-exact with
+       tdi backpressure, and a second frame at a body exponent larger by two
+       (DR-05)
+   * - float_reference
+     - equalized symbols within a relative error of 2^-7 of a floating-point
+       MMSE
+   * - si_fail_and_manual
+     - si_fail keeps the previous mode, manual mode ignores SI
+   * - lost_frame
+     - erasures with CSI 0 and the previous mode
+   * - reset_mid_frame
+     - reset during an output step, H_READ in the first cycle after it
+
+Assertions in the bound checker cover the output buffer (no overflow), the
+stream rules toward fdi and the engine, the step rules and the table return.
+A failed assertion fails the test.

@@ -1,0 +1,131 @@
+=====================================
+Frequency deinterleaver (dld_fdi)
+=====================================
+
+1. Design
+=========
+
+dld_fdi folds the frequency deinterleaver into the transform engine's read
+addressing. For body symbol j = 0 to 3,779 it looks up the carrier k = perm[j]
+in the loaded permutation table, converts k to the engine's physical location
+and reads that word, so the equalizer receives the carriers in deinterleaved
+order. The equalized symbols come back from dld_eq in the same order. The 36
+SI symbols are dropped and the 3,744 data symbols are packed, with the frame
+number and mode, into dld_eq_tdi_t toward the time deinterleaver. A credit
+counter limits the carriers in flight, so a stall of tdi of any length stops
+the reads and loses nothing.
+
+2. Ports
+========
+
+The ports are those of the instance in dld_top. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - cfg_rx
+     - in
+     - dld_cfg_rx_t
+     - not used
+   * - tbl_req, fdi_ctrl_tbl_rdata
+     - in, out
+     - dld_tbl_req_t, 32 bits
+     - table regions TBL_PERM0 to TBL_PERM3
+   * - fseq_fdi_step_valid, fseq_fdi_step, fseq_fdi_frame
+     - in
+     - 1, dld_eq_step_e, dld_ring_frame_t
+     - the equalizer's step pulses. Only EQ_STEP_OUTPUT is acted on, and
+       frame_num is sampled with it
+   * - fdi_xf_rd_en, fdi_xf_rd_addr
+     - out
+     - 1, 12 bits
+     - engine reads
+   * - fdi_eq_valid, fdi_eq_carrier, fdi_eq_last
+     - out
+     - 1, 12 bits, 1
+     - carrier index k, XF_RD_LAT (3) cycles after its read, last on j = 3,779
+   * - eq_fdi_valid, fdi_eq_ready, eq_fdi_sym, eq_fdi_mode, eq_fdi_disc
+     - in, out, in, in, in
+     - 1, 1, dld_sym_t, dld_data_mode_t, 1
+     - equalized symbol stream from dld_eq
+   * - fdi_tdi_valid, tdi_fdi_ready, fdi_tdi_data
+     - out, in, out
+     - 1, 1, dld_eq_tdi_t
+     - data symbols toward tdi
+
+3. Permutation table
+====================
+
+Entry j (0 to 3,779) sits in region TBL_PERM0 + floor(j / 1,024) at word
+j mod 1,024, bits [11:0], and gives the carrier perm[j] of body symbol j. The
+table is one RAM of 3,780 words. Writes beyond entry 3,779 (region TBL_PERM3,
+words 708 and up) are ignored and their reads return 0. Read data appears on
+fdi_ctrl_tbl_rdata two cycles after the request and is 0 otherwise. Entries
+must be below 3,780 and form a permutation. The unit does not check this.
+
+4. Read addressing
+==================
+
+Carrier k lies at physical location
+
+   a = 60 (k mod 63) + floor(k / 63).
+
+The quotient is found without a divider as q = (k x 4,162) >> 18, which
+equals floor(k / 63) for every k below 3,780, then a = 60 (k - 63 q) + q. The
+read for symbol j is issued four cycles after its permutation lookup. Reads
+follow j in increasing order, one per cycle while credits remain.
+
+5. Credits
+==========
+
+A credit is taken when the permutation lookup of a symbol is issued and
+returned when that symbol is transferred from dld_eq on eq_fdi. At most 32
+symbols hold a credit, which is the depth of the equalizer's output buffer.
+When tdi stops taking symbols the two-entry output buffer of dld_fdi fills,
+eq_fdi stops, and no new read is issued once 32 credits are out. Reads
+resume when symbols leave. With tdi always ready the frame is read in about
+3,790 cycles plus the SI decision time of the equalizer.
+
+6. Packing
+==========
+
+Transfers from dld_eq are counted from 0 at each EQ_STEP_OUTPUT pulse.
+Transfers 0 to 35 are SI symbols and are accepted and dropped. Transfers 36 to
+3,779 are pushed into a two-entry buffer toward tdi with the fields below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dld_eq_tdi_t field
+     - Value
+   * - sym
+     - eq_fdi_sym
+   * - frame_start
+     - 1 on transfer 36, 0 otherwise
+   * - frame_num
+     - frame_num sampled with the step pulse
+   * - mode
+     - eq_fdi_mode
+   * - disc
+     - eq_fdi_disc
+
+7. Reset
+========
+
+All control state is reset. fdi_eq_ready is low while rst_n is low and in the
+first cycle after it. The permutation RAM is not cleared. A step pulse while a
+frame is still being read is ignored.
+
+8. Verification
+===============
+
+The unit is tested with dld_eq by make test-eq. frames_auto_mode checks
+every engine read address against the permutation composed with the output
+map and every data symbol, in order, with tdi ready on a random 50% and 30% of
+cycles. table_readback reads back the permutation entries. The bound checker
+asserts the credit limit, read addresses below 3,780, the hold rule toward
+tdi and the table return rule.
