@@ -1,0 +1,363 @@
+# ============================================================================
+# test_fseq.py : frame sequencer with the three engine clients in Python
+# ============================================================================
+
+import os
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "unit", "xform"))
+import xf_model  # noqa: E402
+
+N = xf_model.N_POINTS
+RD_LAT = 3
+READS_PER_STEP = 48
+
+# Step codes of the shared package
+CH_CORR, CH_CFR_LOAD, CH_WIN_CORR = 0, 1, 2
+HR_BODY_LOAD, HR_WIN_LOAD, HR_DEC_READ, HR_ECHO_READ = 0, 1, 2, 3
+EQ_H_READ, EQ_SLICE, EQ_MUL_H, EQ_MUL_W, EQ_OUTPUT = 0, 1, 2, 3, 4
+OP_FWD, OP_INV, OP_RMW = 0, 1, 2
+
+# Job lists of the unit specification: (client, step, engine job)
+CORR = ("chest", CH_CORR, None)
+CFR = ("chest", CH_CFR_LOAD, OP_FWD)
+WIN_CORR = ("chest", CH_WIN_CORR, None)
+H_READ = ("eq", EQ_H_READ, None)
+BODY = ("hdrrm", HR_BODY_LOAD, OP_FWD)
+WINDOW = ("hdrrm", HR_WIN_LOAD, OP_FWD)
+DEC_READ = ("hdrrm", HR_DEC_READ, None)
+ECHO_READ = ("hdrrm", HR_ECHO_READ, None)
+SLICE = ("eq", EQ_SLICE, OP_RMW)
+MUL_H = ("eq", EQ_MUL_H, OP_RMW)
+MUL_W = ("eq", EQ_MUL_W, OP_RMW)
+INVERSE = (None, None, OP_INV)
+OUTPUT = ("eq", EQ_OUTPUT, None)
+
+LISTS = {
+    ("multi", 1): [CORR, CFR, H_READ, BODY, OUTPUT],
+    ("multi", 2): [CORR, BODY, SLICE, INVERSE, DEC_READ, WINDOW, MUL_H, INVERSE, ECHO_READ,
+                   WIN_CORR, CFR, H_READ, BODY, OUTPUT],
+    ("single", 1): [CORR, CFR, H_READ, BODY, MUL_W, INVERSE, OUTPUT],
+    ("single", 2): [CORR, BODY, MUL_W, INVERSE, DEC_READ, WINDOW, MUL_H, INVERSE, ECHO_READ,
+                    WIN_CORR, CFR, H_READ, BODY, MUL_W, INVERSE, OUTPUT],
+}
+
+READ_STEPS = {("eq", EQ_H_READ): "eq", ("hdrrm", HR_DEC_READ): "hdrrm",
+              ("hdrrm", HR_ECHO_READ): "hdrrm", ("eq", EQ_OUTPUT): "fdi"}
+
+
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def pack_cplx(re, im):
+    return ((re & 0xFFFF) << 16) | (im & 0xFFFF)
+
+
+def unpack_cplx(word):
+    return s16(word >> 16), s16(word)
+
+
+def cfg_rx(enable, single, two_iter):
+    return (int(enable) << 21) | (int(two_iter) << 16) | (int(single) << 15)
+
+
+def modify(word):
+    re, im = word
+    return (s16(re // 2 + 3), s16(-(im // 2)))
+
+
+# ============================================================================
+# Bench: three clients, an engine buffer model and a step log
+# ============================================================================
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.buffer = [(0, 0)] * N
+        self.exp = 0
+        self.log = []
+        self.errors = []
+        self.releases = 0
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.cfg_rx.value = 0
+        for name in ("fring_fseq_frame_valid", "chest_fseq_done", "hdrrm_fseq_done",
+                     "eq_fseq_done", "chest_xf_load_valid", "hdrrm_xf_load_valid",
+                     "hdrrm_xf_rd_en", "eq_xf_rd_en", "fdi_xf_rd_en", "eq_xf_rmw_ready",
+                     "eq_xf_rmw_valid"):
+            getattr(dut, name).value = 0
+        for name in ("fring_fseq_frame", "chest_xf_load_data", "chest_xf_load_exp",
+                     "hdrrm_xf_load_data", "hdrrm_xf_load_exp", "hdrrm_xf_rd_addr",
+                     "eq_xf_rd_addr", "fdi_xf_rd_addr", "eq_xf_rmw_data"):
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.client("chest", dut.fseq_chest_step_valid, dut.fseq_chest_step,
+                                      dut.chest_fseq_done))
+        cocotb.start_soon(self.client("hdrrm", dut.fseq_hdrrm_step_valid, dut.fseq_hdrrm_step,
+                                      dut.hdrrm_fseq_done))
+        cocotb.start_soon(self.client("eq", dut.fseq_eq_step_valid, dut.fseq_eq_step,
+                                      dut.eq_fseq_done))
+        cocotb.start_soon(self.count())
+        cocotb.start_soon(self.watch_jobs())
+        cocotb.start_soon(self.watch_release())
+
+    async def count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    def record(self, name, code):
+        self.log.append((self.cycle, name != "job", name, code))
+
+    def ordered(self):
+        """Steps and jobs in issue order; a load or read-modify-write step and
+        its job share one cycle and are listed client first."""
+        return [(name, code) for _, _, name, code in sorted(self.log, key=lambda e: (e[0], not e[1]))]
+
+    def pairs(self):
+        """Number of engine jobs that started in the same cycle as a client step."""
+        steps = {c for c, is_client, _, _ in self.log if is_client}
+        return sum(1 for c, is_client, _, _ in self.log if not is_client and c in steps)
+
+    async def watch_jobs(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.u_fseq.job_valid.value):
+                op = int(dut.u_fseq.job_op.value)
+                self.record("job", op)
+                if op == OP_INV:
+                    cocotb.start_soon(self.model_inverse())
+
+    async def model_inverse(self):
+        self.buffer, self.exp = xf_model.inverse(self.buffer, self.exp)
+
+    async def watch_release(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.fseq_fring_release.value):
+                self.releases += 1
+
+    async def client(self, name, step_valid, step, done):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(step_valid.value):
+                continue
+            code = int(step.value)
+            self.record(name, code)
+            await FallingEdge(dut.clk)
+            await ClockCycles(dut.clk, self.rng.randrange(1, 40), rising=False)
+            if (name, code) in (("chest", CH_CFR_LOAD), ("hdrrm", HR_BODY_LOAD),
+                                ("hdrrm", HR_WIN_LOAD)):
+                await self.load(name)
+            elif (name, code) in READ_STEPS:
+                await self.read(READ_STEPS[(name, code)])
+            elif (name, code) in (("eq", EQ_SLICE), ("eq", EQ_MUL_H), ("eq", EQ_MUL_W)):
+                await self.rmw()
+            await FallingEdge(dut.clk)
+            done.value = 1
+            await FallingEdge(dut.clk)
+            done.value = 0
+
+    async def load(self, name):
+        dut = self.dut
+        valid = getattr(dut, f"{name}_xf_load_valid")
+        ready = getattr(dut, f"xf_{name}_load_ready")
+        data = getattr(dut, f"{name}_xf_load_data")
+        exp = getattr(dut, f"{name}_xf_load_exp")
+        words = [(self.rng.randrange(-30000, 30000), self.rng.randrange(-30000, 30000))
+                 for _ in range(N)]
+        load_exp = self.rng.randrange(-4, 5)
+        index = 0
+        while index < N:
+            send = self.rng.random() < 0.8
+            valid.value = int(send)
+            data.value = (pack_cplx(*words[index]) << 1) | int(index == N - 1)
+            exp.value = load_exp & 0x3F
+            await ReadOnly()
+            if send and int(ready.value):
+                index += 1
+            await FallingEdge(dut.clk)
+        valid.value = 0
+        self.buffer, self.exp = xf_model.forward(words, load_exp)
+
+    async def wait_engine_idle(self):
+        dut = self.dut
+        while not int(dut.u_engine.engine_idle.value):
+            await FallingEdge(dut.clk)
+
+    async def read(self, reader):
+        """Read through the granted port while the other two drive other addresses."""
+        dut = self.dut
+        await self.wait_engine_idle()
+        ports = {"hdrrm": (dut.hdrrm_xf_rd_en, dut.hdrrm_xf_rd_addr),
+                 "eq": (dut.eq_xf_rd_en, dut.eq_xf_rd_addr),
+                 "fdi": (dut.fdi_xf_rd_en, dut.fdi_xf_rd_addr)}
+        pending = []
+        for cycle in range(READS_PER_STEP + RD_LAT):
+            for port, (en, addr) in ports.items():
+                en.value = int(cycle < READS_PER_STEP)
+                addr.value = self.rng.randrange(N)
+            en, addr = ports[reader]
+            want = self.rng.randrange(N)
+            addr.value = want
+            pending.append(want if cycle < READS_PER_STEP else None)
+            await ReadOnly()
+            if len(pending) > RD_LAT and pending[-RD_LAT - 1] is not None:
+                got = unpack_cplx(int(dut.xf_all_rd_data.value))
+                expect = self.buffer[pending[-RD_LAT - 1]]
+                if got != expect:
+                    self.errors.append(f"{reader} read {pending[-RD_LAT - 1]}: {got} != {expect}")
+                if int(dut.xf_all_result_exp.value.to_signed()) != self.exp:
+                    self.errors.append(f"{reader} exponent differs from the model")
+            await FallingEdge(dut.clk)
+        for en, _ in ports.values():
+            en.value = 0
+
+    async def rmw(self):
+        """Act as eq: take every word in order, return it modified, with stalls."""
+        dut = self.dut
+        pending = []
+        expect_addr = 0
+        returned = 0
+        while returned < N:
+            dut.eq_xf_rmw_ready.value = int(self.rng.random() < 0.7)
+            send = bool(pending) and self.rng.random() < 0.7
+            dut.eq_xf_rmw_valid.value = int(send)
+            if send:
+                dut.eq_xf_rmw_data.value = pack_cplx(*pending[0])
+            await ReadOnly()
+            if int(dut.xf_eq_rmw_valid.value) and int(dut.eq_xf_rmw_ready.value):
+                word = int(dut.xf_eq_rmw_data.value)
+                addr = word >> 33
+                if addr != expect_addr:
+                    self.errors.append(f"read-modify-write address {addr}, expected {expect_addr}")
+                pending.append(modify(unpack_cplx(word >> 1)))
+                expect_addr += 1
+            if send and int(dut.xf_eq_rmw_ready.value):
+                pending.pop(0)
+                returned += 1
+            await FallingEdge(dut.clk)
+        dut.eq_xf_rmw_valid.value = 0
+        dut.eq_xf_rmw_ready.value = 0
+        self.buffer = [modify(w) for w in self.buffer]
+
+    async def frame(self, single, two_iter, limit=400000):
+        """Announce one frame and run it to its release."""
+        dut = self.dut
+        frame = self.rng.getrandbits(47)
+        self.log = []
+        releases = self.releases
+        await FallingEdge(dut.clk)
+        dut.cfg_rx.value = cfg_rx(True, single, two_iter)
+        dut.fring_fseq_frame.value = frame
+        dut.fring_fseq_frame_valid.value = 1
+        while True:
+            await ReadOnly()
+            accepted = int(dut.fseq_fring_frame_ready.value)
+            await FallingEdge(dut.clk)
+            if accepted:
+                break
+        dut.fring_fseq_frame_valid.value = 0
+        start = self.cycle
+        await ReadOnly()
+        assert int(dut.fseq_all_frame.value) == frame
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if self.releases > releases:
+                break
+        else:
+            raise AssertionError("frame not released within the cycle watchdog")
+        self.frame_cycles = self.cycle - start
+        await ClockCycles(dut.clk, 4, rising=False)
+        assert self.releases == releases + 1
+        await ReadOnly()
+        assert int(dut.xform_ctrl_idle.value) == 1
+        return self.ordered()
+
+
+def expected_log(entries):
+    log = []
+    for client, step, job in entries:
+        if client is not None:
+            log.append((client, step))
+        if job is not None:
+            log.append(("job", job))
+    return log
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def job_lists(dut):
+    """Every carrier mode and iteration count runs its list in order."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    for (carrier, iterations), entries in LISTS.items():
+        log = await bench.frame(carrier == "single", iterations == 2)
+        dut._log.info("%s carrier, %d iteration(s): %d steps and jobs, %d cycles from "
+                      "announcement to release", carrier, iterations, len(log),
+                      bench.frame_cycles)
+        assert log == expected_log(entries), f"{carrier} {iterations}: {log}"
+        paired = sum(1 for client, _, job in entries if client is not None and job is not None)
+        assert bench.pairs() == paired, "a load or read-modify-write job did not start with its step"
+        assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def enable_cleared(dut):
+    """A cleared enable lets the open step finish, runs no new one and goes idle."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    dut.cfg_rx.value = cfg_rx(True, False, True)
+    await FallingEdge(dut.clk)
+    dut.fring_fseq_frame.value = 5
+    dut.fring_fseq_frame_valid.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.fring_fseq_frame_valid.value = 0
+
+    # Clear the enable during the first body load
+    while ("hdrrm", HR_BODY_LOAD) not in bench.ordered():
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 500, rising=False)
+    dut.cfg_rx.value = cfg_rx(False, False, True)
+    for _ in range(60000):
+        await FallingEdge(dut.clk)
+        if int(dut.xform_ctrl_idle.value):
+            break
+    else:
+        raise AssertionError("no idle within the cycle watchdog after enable cleared")
+    assert bench.ordered() == [("chest", CH_CORR), ("hdrrm", HR_BODY_LOAD), ("job", OP_FWD)]
+    assert bench.releases == 1
+    await ReadOnly()
+    assert int(dut.fseq_fring_frame_ready.value) == 0
+
+    # No new frame is taken while disabled, and one runs after enable returns
+    await FallingEdge(dut.clk)
+    dut.fring_fseq_frame_valid.value = 1
+    await ClockCycles(dut.clk, 50, rising=False)
+    assert int(dut.xform_ctrl_idle.value) == 1
+    dut.fring_fseq_frame_valid.value = 0
+    log = await bench.frame(False, False)
+    assert log == expected_log(LISTS[("multi", 1)])
+    assert not bench.errors, bench.errors[:5]
