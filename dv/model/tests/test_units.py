@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -182,6 +182,38 @@ def test_ldpc_specified_corners():
 
     beats = ldpc.output_beats(code, hard)
     assert len(beats) == 143 and beats[-1][1] == 28
+
+
+def test_eq_against_float():
+    rng = np.random.default_rng(1)
+    worst = 0.0
+    for _ in range(5000):
+        h = (int(rng.integers(-2048, 2048)), int(rng.integers(-2048, 2048)))
+        x = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
+        e_h = int(rng.integers(-2, 6))
+        e_y = e_h + int(rng.integers(-3, 3))
+        h_value = (h[0] + 1j * h[1]) * 2.0 ** e_h
+        y_value = h_value * x * 2.0 ** -e_y
+        y = (int(np.clip(round(y_value.real), -32768, 32767)),
+             int(np.clip(round(y_value.imag), -32768, 32767)))
+        n_m = int(rng.integers(0, 2000))
+        re, im, _ = eq.equalize(y, h, n_m, e_y, e_h)
+        ref = 4096 * (y[0] + 1j * y[1]) * 2.0 ** e_y * np.conj(h_value) / (
+            abs(h_value) ** 2 + n_m * 2.0 ** (2 * e_h))
+        if 64 < abs(ref) < 8000:
+            worst = max(worst, abs(re + 1j * im - ref) / abs(ref))
+    assert worst < 2 ** -7, worst
+
+
+def test_eq_csi_and_mer():
+    assert eq.equalize((100, 0), (0, 0), 0, 0, 0) == (0, 0, 0)
+    assert eq.equalize((100, 0), (1000, 0), 0, 0, 0)[2] == 15
+    assert eq.equalize((100, 0), (16, 0), 1 << 12, 0, 0)[2] == 0
+    # An error of 1/32 of the 4QAM level on every axis gives 30.1 dB
+    symbols = [(2896 + 91, -2896 - 91)] * 3744
+    assert abs(eq.mer_db_q8(symbols, 1) / 256 - 30.07) < 0.1
+    assert eq.mer_db_q8(symbols, 3) is None
+    assert xform.location_carrier(60 * 5 + 7) == 5 + 63 * 7
 
 
 if __name__ == "__main__":
