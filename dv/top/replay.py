@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import fring, ldpc, ldpc_code, tdi
+from dld_model import demap, fring, ldpc, ldpc_code, tdi
 
 
 def fields(value, layout):
@@ -169,3 +169,31 @@ def check_fring(first_cycle, last_cycle):
     if len(got) > len(want):
         errors.append(f"{len(got) - len(want)} announcements more than the model gives")
     return min(len(got), len(want)), errors
+
+
+# ============================================================================
+# Demapper
+# ============================================================================
+SYM = [("re", 14), ("im", 14), ("csi", 4)]
+
+
+def check_demap(first_cycle, last_cycle):
+    """Complete codewords out of the demapper against the model fed with the
+    recorded deinterleaver output."""
+    model = demap.Demapper()
+    for _, value in read_record("tdi_demap", first_cycle, last_cycle):
+        item = fields(value, TDI_DEMAP)
+        sym = fields(item["sym"], SYM)
+        mode = fields(item["mode"], MODE)
+        model.push(_signed(sym["re"], 14), _signed(sym["im"], 14), sym["csi"],
+                   item["frame_start"], mode["qam"], mode["rate"], item["disc"])
+    got = ldpc_inputs(first_cycle, last_cycle)
+    errors = []
+    for n, (g, w) in enumerate(zip(got, model.codewords)):
+        if (g[0], g[1], list(g[2])) != (w[0], w[1], list(w[2])):
+            errors.append(f"codeword {n}: rate, disc or LLRs differ from the model")
+        if len(errors) > 10:
+            break
+    if len(got) != len(model.codewords):
+        errors.append(f"{len(got)} complete codewords, the model gives {len(model.codewords)}")
+    return min(len(got), len(model.codewords)), errors

@@ -154,6 +154,9 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         compared, errors = replay.check_fring(bench.start_cycles, end)
         assert not errors, errors
         assert compared > 0, "the frame ring announced no frame"
+        compared, errors = replay.check_demap(bench.start_cycles, end)
+        assert not errors, errors
+        assert compared > 0, "the demapper gave no codeword"
     if disturb is None and changes is None:
         compared, errors = replay.check_tdi(bench.start_cycles, end)
         assert not errors, errors

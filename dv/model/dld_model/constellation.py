@@ -3,8 +3,9 @@
 # ============================================================================
 """Points sit on the odd-integer grid. Bit 0 of a label is the first bit of
 the symbol in the codeword stream. For square QAM the first half of the bits
-Gray-code I and the second half Q. The labels follow the demapper's
-specification once it is written and change here only."""
+Gray-code I and the second half Q, the first bit of each half being the sign
+(0 positive), as the demapper specification labels them. 32QAM has no
+labelling in the specifications, and its raster labels are the model's own."""
 
 import numpy as np
 
@@ -14,12 +15,13 @@ BITS = {QAM_4NR: 1, QAM_4: 2, QAM_16: 4, QAM_32: 5, QAM_64: 6}
 
 
 def _gray_levels(bits):
-    """Odd levels indexed by their Gray label, MSB first in the stream."""
+    """Odd levels indexed by their Gray label, MSB first in the stream, from
+    the most positive level down."""
     count = 1 << bits
     levels = np.zeros(count, dtype=float)
     for position in range(count):
         gray = position ^ (position >> 1)
-        levels[gray] = 2 * position - count + 1
+        levels[gray] = count - 1 - 2 * position
     return levels
 
 

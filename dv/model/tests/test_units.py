@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -214,6 +214,40 @@ def test_eq_csi_and_mer():
     assert abs(eq.mer_db_q8(symbols, 1) / 256 - 30.07) < 0.1
     assert eq.mer_db_q8(symbols, 3) is None
     assert xform.location_carrier(60 * 5 + 7) == 5 + 63 * 7
+
+
+def test_demap_round_trip():
+    for qam in (tables.QAM_4, tables.QAM_16, tables.QAM_64):
+        mode = tx.TxMode(qam=qam, rate=tables.RATE_08, tdi_m=1)
+        sender = tx.Transmitter(mode, seed=qam)
+        symbols = sender.data_symbols(1)
+        coded = np.concatenate([tx.encode_codeword(
+            tx.bytes_to_bits(sender.packets.reshape(-1))[i * 6016:(i + 1) * 6016], mode,
+            sender.code(mode.rate)) for i in range(sender.codewords)])
+        demapper = demap.Demapper()
+        for n, symbol in enumerate(symbols):
+            demapper.push(int(round(symbol.real * 4096)), int(round(symbol.imag * 4096)), 15,
+                          n == 0, qam, mode.rate, 0)
+        assert len(demapper.codewords) == {1: 1, 2: 2, 4: 3}[qam]
+        rate, disc, llr = demapper.codewords[0]
+        assert rate == mode.rate and disc == 1
+        assert all(word[1] == 0 for word in demapper.codewords[1:])
+        assert np.array_equal(np.array(llr) < 0, coded[:7488] == 1)
+        assert min(abs(v) for v in llr) > 0
+
+
+def test_demap_framing():
+    demapper = demap.Demapper()
+    for n in range(100):
+        demapper.push(3000, -3000, 8, n == 0, tables.QAM_16, 1, 0)
+    demapper.push(3000, -3000, 8, 0, tables.QAM_64, 1, 0)
+    assert demapper.dropped == 1 and demapper.open[2]
+    assert demap.llrs(-2896, 2896, 0, tables.QAM_4) == [0, 0]
+    assert demap.llrs(8191, -8192, 15, tables.QAM_4) == [31, -31]
+    # 1,295 x 15 / 512 rounds to 38 and saturates
+    assert demap.llrs(1295, 0, 15, tables.QAM_16) == [31, -31, 0, -31]
+    assert demap.llrs(100, 0, 15, tables.QAM_16) == [3, -31, 0, -31]
+    assert demap.llrs(-3000, 200, 4, tables.QAM_64) == [-31, 7, -12, 3, -31, 17]
 
 
 if __name__ == "__main__":
