@@ -244,6 +244,7 @@ class TsMonitor:
         self.flagged = 0
         self.before_lock = 0
         self.errors = []
+        self.seen = []
 
     async def run(self):
         while True:
@@ -254,6 +255,7 @@ class TsMonitor:
 
     def check(self, data, error):
         self.received += 1
+        self.seen.append((data, error))
         if error:
             self.flagged += 1
         if self.next_index is None:

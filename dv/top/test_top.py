@@ -157,6 +157,11 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         compared, errors = replay.check_demap(bench.start_cycles, end)
         assert not errors, errors
         assert compared > 0, "the demapper gave no codeword"
+        if disturb is None:
+            compared, errors = replay.check_ts(monitor.seen, bench.start_cycles, end,
+                                               mode.bch_t)
+            assert not errors, errors
+            assert compared > 0, "no TS packet compared with the outer model"
     if disturb is None and changes is None:
         compared, errors = replay.check_tdi(bench.start_cycles, end)
         assert not errors, errors
