@@ -1,0 +1,275 @@
+====================================
+Channel estimator (dld_chest)
+====================================
+
+1. Design
+=========
+
+dld_chest estimates the channel impulse response (CIR) of each frame from its
+header. On a CH_STEP_CORR step it correlates the received header k, as held in
+the frame ring, with the known header on 16 add/subtract lanes. Header symbols
+are +1+j or -1-j, so the correlation needs no multiplier. The header's cyclic
+extensions make its aperiodic autocorrelation large at the PN period (165/420
+at lag 255 for PN420, 434/945 at lag 511 for PN945), so every path also shows
+ghosts there. The unit removes them by successive cancellation of the
+strongest candidates against an autocorrelation table that it computes from
+the loaded header. The surviving taps, at most 128, are tracked across frames
+by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
+The same step estimates the noise variance from the header's cyclic
+extensions.
+
+On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
+transform engine as a 3,780-word CIR for the CFR transform.
+
+The correlation span is the header length L (420, 595 or 945 lags). The header
+constants used throughout are listed in the table below.
+
+========  =====  ===========  =========  ============  ====  ====  ====  ====
+Mode      L      Pre (P)      Core (N)   Post          RM    RT    RN    G
+========  =====  ===========  =========  ============  ====  ====  ====  ====
+PN420     420    82           255        83            2497  1248  395   27
+PN595     595    0            595        0             1762  881   0     38
+PN945     945    217          511        217           1110  555   151   60
+========  =====  ===========  =========  ============  ====  ====  ====  ====
+
+RM is round(2^20 / L), RT is round(2^19 / L), RN is round(2^16 / (2 Post)) and
+G = ceil(L / 16) is the number of lane groups.
+
+2. Ports
+========
+
+The ports are listed in the table below. Payload types are those of the
+shared package.
+
+=========================  ===  ==================  ==============================================
+Port                       Dir  Type                Meaning
+=========================  ===  ==================  ==============================================
+clk                        in   logic               Core clock.
+rst_n                      in   logic               Core reset, active low, already synchronized.
+cfg_rx                     in   dld_cfg_rx_t        Only rx_enable is used.
+cfg_chest                  in   dld_cfg_chest_t     thresh_factor, iir_shift, track_enable.
+tbl_req                    in   dld_tbl_req_t       Table bus; TBL_HDR writes are captured.
+fseq_chest_step_valid      in   logic               One-cycle step request.
+fseq_chest_step            in   dld_ch_step_e       Step code.
+fseq_chest_frame           in   dld_ring_frame_t    Frame k: hdr_base, hdr_mode, frame_num.
+chest_fseq_done            out  logic               One-cycle pulse when a step is complete.
+chest_fring_rd_valid       out  logic               Ring read request.
+fring_chest_rd_ready       in   logic               Ring read request taken.
+chest_fring_rd_addr        out  dld_ring_addr_t     Ring address, modulo 12,288.
+fring_chest_rd_data_valid  in   logic               Read data, in request order.
+fring_chest_rd_data        in   dld_cplx12_t        Received sample.
+chest_hdrrm_tap_valid      out  logic               Tap valid.
+hdrrm_chest_tap_ready      in   logic               Tap taken.
+chest_hdrrm_tap            out  dld_tap_t           Tap lag, value and last flag.
+hdrrm_chest_win_valid      in   logic               Iteration-2 window (not yet used).
+chest_hdrrm_win_ready      out  logic               Held low.
+hdrrm_chest_win_data       in   dld_cplx16_t        Iteration-2 window sample (not yet used).
+chest_xf_load_valid        out  logic               Engine load word valid.
+xf_chest_load_ready        in   logic               Engine load word taken.
+chest_xf_load_data         out  dld_xf_load_t       CIR word, last on word 3,779.
+chest_xf_load_exp          out  dld_exp_t           Constant -3.
+chest_eq_noise_var         out  logic [15:0]        Noise variance (section 3.3).
+chest_ctrl_evt             out  dld_chest_evt_t     tap_overflow pulse.
+chest_ctrl_status          out  dld_chest_status_t  noise_var, snr_db_q8, taps.
+chest_ctrl_idle            out  logic               No step running and no ring read open.
+=========================  ===  ==================  ==============================================
+
+3. Correlation step
+===================
+
+A CH_STEP_CORR step runs the passes of this section in order. In the formulas
+b[n] is +1 when header bit n of the current mode is 0 and -1 when it is 1, and
+r[m] is the ring sample at address (hdr_base + m) mod 12,288. Sums and
+products of complex values are taken per component.
+
+3.1 Autocorrelation table
+-------------------------
+
+The table holds, for d = 0 .. L-1,
+
+    A[d] = sum over n = 0 .. L-1-d of b[n] b[n+d]
+
+as a 12-bit signed integer. It is built by the correlator with b[m] (and zero
+for m >= L) in place of the received samples, which takes G (L + 15) cycles.
+The table is rebuilt at the first correlation step after any TBL_HDR write and
+whenever the header mode differs from the mode of the table. It then stays
+valid across steps and survives a cleared enable. Reset invalidates it.
+
+3.2 Correlation
+---------------
+
+The correlation for lag l = 0 .. L-1 is
+
+    q[l] = sum over n = 0 .. L-1 of r[n + l] b[n]
+
+and is exact in 22 bits per component. Lags are computed 16 at a time. Group
+g (g = 0 .. G-1) reads offsets m = 16 g + t for t = 0 .. L+14 in that order,
+so the ring must hold offsets 0 to 16 (G-1) + L + 14 of the frame (1,903 at
+PN945). Reads for lags at or past L are made and their results dropped. The
+sum of magnitudes S = sum over l of mag(q[l]) is formed as the results are
+written, where mag(x) = abs(Re x) + abs(Im x).
+
+3.3 Noise variance
+------------------
+
+At PN420 and PN945 the unit then reads Post pairs of samples. Pair i
+(i = 0 .. Post-1) reads offset P + i and then offset P + N + i. The first is
+subtracted from the second and each component of the difference is clamped to
+plus or minus 2,047. With E the sum over all pairs of the squared components,
+
+    noise_var = min(65535, floor(E RN / 2^16))
+
+which is the complex noise variance of one received sample in LSB^2 (the sum
+of the I and Q variances). The value is driven on chest_eq_noise_var and in
+the status until the next correlation step at PN420 or PN945. At PN595 the
+header has no extension, no pairs are read and noise_var keeps its value
+(zero after reset).
+
+3.4 Threshold and candidates
+----------------------------
+
+The threshold is
+
+    M = floor(S RM / 2^20)
+    T = max(1, floor(M thresh_factor / 16))
+
+with thresh_factor unsigned in 4.4 format. The candidate scan reads q[l] for
+l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the candidate list,
+in lag order, with its value widened to 24 bits. The list holds at most 128
+entries. When a 129th candidate is found, tap_overflow is pulsed, T is
+doubled (it stays as it is once bit 27 is set), the list is emptied and the
+scan restarts from lag 0. This repeats until the scan completes.
+
+3.5 Ghost cancellation
+----------------------
+
+Each candidate i has a residual rho_i, initially its q value, and a picked
+flag, initially clear. The unit makes sweeps over the list in index order
+until a sweep picks nothing. In each sweep, for every candidate i:
+
+1. If a candidate p was picked by the previous sweep and i is not p,
+   rho_i = sat24(rho_i - ((c_p A[abs(lag_i - lag_p)] + 4) >> 3)), where >> is
+   an arithmetic shift and sat24 clamps to plus or minus (2^23 - 1).
+2. If candidate i is not picked and mag(rho_i) >= T and mag(rho_i) is greater
+   than that of every earlier candidate so far in this sweep, it becomes the
+   sweep's best. Ties go to the lower index.
+
+At the end of the sweep the best candidate, if any, is picked, and its
+coefficient c_p = norm(rho_p) is formed from its residual as updated in this
+sweep. Here
+
+    norm(x) = clamp(floor((x RT + 2^15) / 2^16), 65535)
+
+per component, and clamp(x, k) limits x to plus or minus k. A picked
+candidate keeps receiving the cancellation of later picks, so its final
+residual includes the ghosts of every later pick. Candidates never picked are
+dropped. A list of K candidates takes at most K + 1 sweeps of K + 4 cycles.
+
+3.6 Tap values and tracking
+---------------------------
+
+Each picked candidate, in lag order, gives a new tap value from its final
+residual. With a = norm(rho),
+
+    new_re = clamp(floor((a_re + a_im) / 2), 32767)
+    new_im = clamp(floor((a_im - a_re) / 2), 32767)
+
+so the tap is the channel gain in units of 1/8 sample LSB per unit header
+symbol component. The tracked CIR holds one value, a frame number and a valid
+bit per lag. The tap is continued when track_enable is set, the lag's valid
+bit is set and its stored frame number equals frame_num - 1 (modulo 2^16). A
+continued tap is
+
+    out = old + ((new - old) >>> iir_shift)
+
+per component, with the difference taken in 17 bits and the arithmetic shift
+rounding toward minus infinity. Otherwise out = new. The value out is stored
+with frame_num, the lag's valid bit is set, and out is sent as the tap. Lags
+that are not picked in a frame keep their stored values, which are continued
+only if picked again in the very next frame. All valid bits are cleared at
+reset and while rx_enable is low.
+
+3.7 Tap stream
+--------------
+
+Taps leave in ascending lag order on chest_hdrrm_tap with last set on the
+final one. When no candidate is picked the list is a single tap at lag 0 with
+value zero and last set, and status.taps reads 0. Otherwise status.taps is the
+number of taps. The step completes, with chest_fseq_done, when the last tap is
+taken.
+
+4. CIR load step
+================
+
+A CH_STEP_CFR_LOAD step streams 3,780 words to the engine load port. Word n
+holds the tap at lag n of the most recent tap list, or zero where the list
+has no tap at n. Last is set on word 3,779, and chest_xf_load_exp is -3, so a
+word's value in sample LSB is the word times 2^-3. The load port honours
+backpressure at every word. The step completes when the last word is taken.
+
+5. Events and status
+====================
+
+The outputs toward control are listed in the table below.
+
+==================  =========================================================
+Field               Meaning
+==================  =========================================================
+evt.tap_overflow    One pulse for every doubling of the threshold (3.4).
+status.noise_var    The same value as chest_eq_noise_var.
+status.taps         Number of taps in the last list, 0 to 128.
+status.snr_db_q8    Not built, reads zero.
+==================  =========================================================
+
+6. Steps, reset and enable
+==========================
+
+A step is accepted only when the unit is idle and rx_enable is set. A step
+request at any other time is ignored, and the frame sequencer must not issue
+one. CH_STEP_WIN_CORR is not built yet and is ignored. Reset returns the unit
+to idle at once and clears the autocorrelation table's valid flag and every
+tracked valid bit. Memory contents and the captured header are not reset.
+
+When rx_enable falls during a step the step is abandoned without a done pulse.
+Ring reads that were already taken are awaited and their data is dropped. A
+tap or load word on offer is withdrawn, which is the one case where valid
+falls without a transfer. chest_ctrl_idle rises once no ring read is open.
+
+7. Memories
+===========
+
+The memories of the unit are listed in the table below. All sit behind the
+RAM wrappers except the captured header, which is 2,880 bits of flops.
+
+=================  =========  ============  ====================================
+Memory             Words      Bits          Contents
+=================  =========  ============  ====================================
+Correlation        945        44            q[l], 22-bit I and Q.
+Autocorrelation    945        12            A[d].
+Candidate list     128        58            Lag and 24-bit residuals (1R1W).
+Tracked CIR        945        48            Tap value and frame number.
+Tap list           128        42            Last tap list for the CIR load.
+=================  =========  ============  ====================================
+
+8. Cycle budget
+===============
+
+A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
+the autocorrelation table is rebuilt and half of that otherwise, plus ring
+stalls, the noise pass (434 reads), one scan per threshold and the sweeps.
+This is more than the plan's 56,000 cycles, which counted the correlation
+only.
+
+9. Limitations
+==============
+
+The limitations known at this stage are listed below.
+
+- The correlation window extends L-1 samples into body k, so lags past zero
+  see body data as well as noise. The threshold follows that level, and weak
+  late paths can go undetected at high SNR.
+- The noise estimate assumes every path lies within the pre-extension. Paths
+  later than P symbols raise it.
+- The noise variance is not estimated at PN595.
+- snr_db_q8 and the iteration-2 window correlation (CH_STEP_WIN_CORR) are not
+  built.

@@ -1,0 +1,6 @@
+rtl/chest/dld_chest_pkg.sv
+rtl/chest/dld_chest_hdr.sv
+rtl/chest/dld_chest_corr.sv
+rtl/chest/dld_chest_cancel.sv
+rtl/chest/dld_chest_track.sv
+rtl/chest/dld_chest.sv

@@ -1,0 +1,564 @@
+// ============================================================================
+// dld_chest.sv : channel estimator unit top
+// ============================================================================
+
+module dld_chest
+  import dld_pkg::*;
+  import dld_chest_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  dld_cfg_rx_t              cfg_rx,
+    input  dld_cfg_chest_t           cfg_chest,
+    input  dld_tbl_req_t             tbl_req,
+    input  logic                     fseq_chest_step_valid,
+    input  dld_ch_step_e             fseq_chest_step,
+    input  dld_ring_frame_t          fseq_chest_frame,
+    output logic                     chest_fseq_done,
+    output logic                     chest_fring_rd_valid,
+    input  logic                     fring_chest_rd_ready,
+    output dld_ring_addr_t           chest_fring_rd_addr,
+    input  logic                     fring_chest_rd_data_valid,
+    input  dld_cplx12_t              fring_chest_rd_data,
+    output logic                     chest_hdrrm_tap_valid,
+    input  logic                     hdrrm_chest_tap_ready,
+    output dld_tap_t                 chest_hdrrm_tap,
+    input  logic                     hdrrm_chest_win_valid,
+    output logic                     chest_hdrrm_win_ready,
+    input  dld_cplx16_t              hdrrm_chest_win_data,
+    output logic                     chest_xf_load_valid,
+    input  logic                     xf_chest_load_ready,
+    output dld_xf_load_t             chest_xf_load_data,
+    output dld_exp_t                 chest_xf_load_exp,
+    output logic              [15:0] chest_eq_noise_var,
+    output dld_chest_evt_t           chest_ctrl_evt,
+    output dld_chest_status_t        chest_ctrl_status,
+    output logic                     chest_ctrl_idle
+);
+
+  typedef enum logic [3:0] {
+    CH_IDLE,
+    CH_AUTO,
+    CH_AUTO_WAIT,
+    CH_CORR,
+    CH_CORR_WAIT,
+    CH_NOISE,
+    CH_NOISE_WAIT,
+    CH_NOISE_SCALE,
+    CH_CANCEL,
+    CH_TRACK,
+    CH_CFR,
+    CH_FLUSH
+  } chest_state_e;
+
+  typedef logic [STEP_W:0] step_t;
+
+  localparam int unsigned OUTSTANDING_W = 6;
+  localparam int unsigned NOISE_PAIR_W = 9;
+  localparam dld_exp_t CIR_EXP = dld_exp_t'(-3);
+  localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
+
+  chest_state_e                        state;
+  dld_ring_frame_t                     frame;
+  lag_t                                length;
+  logic                                acorr_ready;
+  dld_hdr_mode_e                       acorr_mode;
+  logic                                flush;
+  logic                                step_accept;
+
+  // Feed sequence shared by the header and ring passes
+  logic            [      GROUP_W-1:0] feed_group;
+  step_t                               feed_step;
+  logic                                feed_active;
+  logic                                feed_take;
+  logic            [         STEP_W:0] feed_offset;
+  logic            [      GROUP_W-1:0] feed_group_last;
+  logic            [   NOISE_PAIR_W:0] noise_req;
+  logic            [   NOISE_PAIR_W:0] noise_total;
+  logic            [         STEP_W:0] noise_offset;
+  logic                                req_pending;
+  logic            [    RING_ADDR_W:0] req_sum;
+  logic            [OUTSTANDING_W-1:0] outstanding;
+
+  // Correlator
+  logic                                corr_start;
+  logic                                corr_sample_valid;
+  dld_cplx12_t                         corr_sample;
+  lag_t                                corr_hdr_idx;
+  logic                                corr_hdr_bit;
+  logic                                corr_res_valid;
+  lag_t                                corr_res_lag;
+  corr_t                               corr_res_data;
+  logic                                corr_busy;
+  logic                                feed_bit;
+  logic                                hdr_written;
+  logic            [        SUM_W-1:0] mag_sum;
+
+  // Noise from the cyclic extensions
+  logic                                noise_first_seen;
+  dld_cplx12_t                         noise_first;
+  logic                                noise_diff_valid;
+  logic signed     [       DIFF_W-1:0] noise_diff_re;
+  logic signed     [       DIFF_W-1:0] noise_diff_im;
+  logic                                noise_sq_valid;
+  logic            [       2*DIFF_W:0] noise_sq;
+  logic            [  NOISE_SUM_W-1:0] noise_sum;
+  logic            [   NOISE_PAIR_W:0] noise_returned;
+  logic            [             15:0] noise_var;
+
+  // RAM ports
+  logic                                corr_ram_en;
+  logic                                corr_ram_we;
+  lag_t                                corr_ram_addr;
+  corr_t                               corr_ram_rdata;
+  logic                                acorr_ram_en;
+  logic                                acorr_ram_we;
+  lag_t                                acorr_ram_addr;
+  logic signed     [      ACORR_W-1:0] acorr_ram_rdata;
+
+  // Cancellation and tracking
+  logic                                cancel_start;
+  logic                                cancel_corr_rd_en;
+  lag_t                                cancel_corr_rd_addr;
+  logic                                cancel_acorr_rd_en;
+  lag_t                                cancel_acorr_rd_addr;
+  logic                                cand_ext_rd_en;
+  logic            [   CAND_IDX_W-1:0] cand_ext_rd_addr;
+  cand_t                               cand_rd_data;
+  logic            [   CAND_CNT_W-1:0] cand_count;
+  logic            [   CAND_CNT_W-1:0] pick_count;
+  logic            [     CAND_MAX-1:0] cand_picked;
+  logic                                cancel_overflow;
+  logic                                cancel_done;
+  logic                                cancel_busy;
+  logic                                track_start;
+  logic                                cfr_start;
+  logic                                track_done;
+  logic                                track_busy;
+  logic            [   CAND_CNT_W-1:0] tap_count;
+
+  function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
+                                                        input logic signed [SAMPLE_W-1:0] b);
+    logic signed [SAMPLE_W:0] diff;
+    diff = (SAMPLE_W + 1)'(a) - (SAMPLE_W + 1)'(b);
+    if (diff > (SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end else if (diff < -(SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return -DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end
+    return diff[DIFF_W-1:0];
+  endfunction
+
+  function automatic logic [CORR_W-1:0] abs_corr(input logic signed [CORR_W-1:0] value);
+    return value[CORR_W-1] ? CORR_W'(-value) : CORR_W'(value);
+  endfunction
+
+  assign flush       = !cfg_rx.rx_enable && (state != CH_IDLE) && (state != CH_FLUSH);
+  assign step_accept = fseq_chest_step_valid && cfg_rx.rx_enable && (state == CH_IDLE);
+  assign length      = hdr_len(frame.hdr_mode);
+
+  // ==========================================================================
+  // Step sequencing
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= CH_IDLE;
+      frame           <= '0;
+      acorr_ready     <= 1'b0;
+      acorr_mode      <= HDR_PN420;
+      chest_fseq_done <= 1'b0;
+    end else begin
+      chest_fseq_done <= 1'b0;
+      if (hdr_written) begin
+        acorr_ready <= 1'b0;
+      end
+      if (flush) begin
+        state <= CH_FLUSH;
+      end else begin
+        case (state)
+          CH_IDLE: begin
+            if (step_accept) begin
+              frame <= fseq_chest_frame;
+              case (fseq_chest_step)
+                CH_STEP_CORR: begin
+                  if (acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode)) begin
+                    state <= CH_CORR;
+                  end else begin
+                    state <= CH_AUTO;
+                  end
+                end
+                CH_STEP_CFR_LOAD: state <= CH_CFR;
+                default:          state <= CH_IDLE;
+              endcase
+            end
+          end
+
+          // Header autocorrelation table through the correlator
+          CH_AUTO: begin
+            state <= CH_AUTO_WAIT;
+          end
+
+          CH_AUTO_WAIT: begin
+            if (!corr_busy && !corr_res_valid) begin
+              acorr_ready <= 1'b1;
+              acorr_mode  <= frame.hdr_mode;
+              state       <= CH_CORR;
+            end
+          end
+
+          CH_CORR: begin
+            state <= CH_CORR_WAIT;
+          end
+
+          CH_CORR_WAIT: begin
+            if (!corr_busy && !corr_res_valid) begin
+              state <= (hdr_post(frame.hdr_mode) == '0) ? CH_CANCEL : CH_NOISE;
+            end
+          end
+
+          CH_NOISE: begin
+            state <= CH_NOISE_WAIT;
+          end
+
+          CH_NOISE_WAIT: begin
+            if ((noise_returned == noise_total) && !noise_diff_valid && !noise_sq_valid) begin
+              state <= CH_NOISE_SCALE;
+            end
+          end
+
+          CH_NOISE_SCALE: begin
+            state <= CH_CANCEL;
+          end
+
+          CH_CANCEL: begin
+            if (cancel_done) begin
+              state <= CH_TRACK;
+            end
+          end
+
+          CH_TRACK: begin
+            if (track_done) begin
+              state           <= CH_IDLE;
+              chest_fseq_done <= 1'b1;
+            end
+          end
+
+          CH_CFR: begin
+            if (track_done) begin
+              state           <= CH_IDLE;
+              chest_fseq_done <= 1'b1;
+            end
+          end
+
+          // Enable cleared: wait for ring reads already issued
+          CH_FLUSH: begin
+            if ((outstanding == '0) && !chest_fring_rd_valid) begin
+              state <= CH_IDLE;
+            end
+          end
+
+          default: state <= CH_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Feed sequence: group g, step t reads header offset 16 g + t
+  // ==========================================================================
+  assign feed_group_last = GROUP_W'((32'(length) + LANES - 1) / LANES - 1);
+  assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
+  assign noise_offset = (STEP_W + 1)'(hdr_pre(
+      frame.hdr_mode
+  )) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) + (noise_req[0] ? (STEP_W + 1)'(hdr_core(
+      frame.hdr_mode
+  )) : '0);
+  assign noise_total = (NOISE_PAIR_W + 1)'({hdr_post(frame.hdr_mode), 1'b0});
+
+  assign feed_take = feed_active &&
+                     ((state == CH_AUTO_WAIT) ||
+                      ((state == CH_CORR_WAIT) && (!chest_fring_rd_valid || fring_chest_rd_ready)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_active <= 1'b0;
+      feed_group  <= '0;
+      feed_step   <= '0;
+    end else if (flush) begin
+      feed_active <= 1'b0;
+    end else if ((state == CH_AUTO) || (state == CH_CORR)) begin
+      feed_active <= 1'b1;
+      feed_group  <= '0;
+      feed_step   <= '0;
+    end else if (feed_take) begin
+      if (feed_step == step_t'(length) + step_t'(LANES - 2)) begin
+        feed_step  <= '0;
+        feed_group <= feed_group + 1'b1;
+        if (feed_group == feed_group_last) begin
+          feed_active <= 1'b0;
+        end
+      end else begin
+        feed_step <= feed_step + 1'b1;
+      end
+    end
+  end
+
+  // Ring requests for the correlation and noise passes
+  assign req_pending = ((state == CH_CORR_WAIT) && feed_active) ||
+                       ((state == CH_NOISE_WAIT) && (noise_req != noise_total));
+  assign req_sum = (RING_ADDR_W + 1)'(frame.hdr_base) +
+                   (RING_ADDR_W + 1)'((state == CH_NOISE_WAIT) ? noise_offset : feed_offset);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_fring_rd_valid <= 1'b0;
+      chest_fring_rd_addr  <= '0;
+      noise_req            <= '0;
+    end else begin
+      if (state == CH_NOISE) begin
+        noise_req <= '0;
+      end
+      if (!chest_fring_rd_valid || fring_chest_rd_ready) begin
+        chest_fring_rd_valid <= req_pending && !flush;
+        chest_fring_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
+                                                         RING_ADDR_W'(req_sum);
+        if (req_pending && !flush && (state == CH_NOISE_WAIT)) begin
+          noise_req <= noise_req + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(chest_fring_rd_valid && fring_chest_rd_ready) -
+                     OUTSTANDING_W'(fring_chest_rd_data_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Correlator
+  // ==========================================================================
+  assign corr_start = (state == CH_AUTO) || (state == CH_CORR);
+  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? feed_take :
+                             (state == CH_CORR_WAIT) && fring_chest_rd_data_valid;
+  assign corr_sample.re    = (state == CH_AUTO_WAIT) ?
+                             ((feed_offset < (STEP_W + 1)'(length)) ?
+                              (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0) :
+                             fring_chest_rd_data.re;
+  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : fring_chest_rd_data.im;
+
+  dld_chest_hdr u_hdr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tbl_req    (tbl_req),
+      .mode       (frame.hdr_mode),
+      .idx_a      (corr_hdr_idx),
+      .bit_a      (corr_hdr_bit),
+      .idx_b      (feed_offset[LAG_W-1:0]),
+      .bit_b      (feed_bit),
+      .hdr_written(hdr_written)
+  );
+
+  dld_chest_corr u_corr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (corr_start),
+      .flush       (flush),
+      .hdr_length  (length),
+      .sample_valid(corr_sample_valid),
+      .sample      (corr_sample),
+      .hdr_idx     (corr_hdr_idx),
+      .hdr_bit     (corr_hdr_bit),
+      .res_valid   (corr_res_valid),
+      .res_lag     (corr_res_lag),
+      .res_data    (corr_res_data),
+      .busy        (corr_busy)
+  );
+
+  // Magnitude sum of the correlation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_sum <= '0;
+    end else if (state == CH_CORR) begin
+      mag_sum <= '0;
+    end else if ((state == CH_CORR_WAIT) && corr_res_valid) begin
+      mag_sum <= mag_sum + SUM_W'(abs_corr(corr_res_data.re)) + SUM_W'(abs_corr(corr_res_data.im));
+    end
+  end
+
+  // ==========================================================================
+  // Noise from the pre and post extensions
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_first_seen <= 1'b0;
+      noise_first      <= '0;
+      noise_diff_valid <= 1'b0;
+      noise_diff_re    <= '0;
+      noise_diff_im    <= '0;
+      noise_sq_valid   <= 1'b0;
+      noise_sq         <= '0;
+      noise_sum        <= '0;
+      noise_returned   <= '0;
+      noise_var        <= '0;
+    end else if (state == CH_NOISE) begin
+      noise_first_seen <= 1'b0;
+      noise_diff_valid <= 1'b0;
+      noise_sq_valid   <= 1'b0;
+      noise_sum        <= '0;
+      noise_returned   <= '0;
+    end else begin
+      noise_diff_valid <= 1'b0;
+      if ((state == CH_NOISE_WAIT) && fring_chest_rd_data_valid) begin
+        noise_returned   <= noise_returned + 1'b1;
+        noise_first_seen <= !noise_first_seen;
+        if (!noise_first_seen) begin
+          noise_first <= fring_chest_rd_data;
+        end else begin
+          noise_diff_valid <= 1'b1;
+          noise_diff_re    <= sat_diff(fring_chest_rd_data.re, noise_first.re);
+          noise_diff_im    <= sat_diff(fring_chest_rd_data.im, noise_first.im);
+        end
+      end
+      noise_sq_valid <= noise_diff_valid;
+      if (noise_diff_valid) begin
+        noise_sq <= (2 * DIFF_W + 1)'(noise_diff_re * noise_diff_re) +
+                    (2 * DIFF_W + 1)'(noise_diff_im * noise_diff_im);
+      end
+      if (noise_sq_valid) begin
+        noise_sum <= noise_sum + NOISE_SUM_W'(noise_sq);
+      end
+      if (state == CH_NOISE_SCALE) begin
+        noise_var <= sat_noise((NOISE_SUM_W + 9)'(noise_sum) *
+                               (NOISE_SUM_W + 9)'(recip_noise(frame.hdr_mode)));
+      end
+    end
+  end
+
+  function automatic logic [15:0] sat_noise(input logic [NOISE_SUM_W+8:0] product);
+    logic [NOISE_SUM_W+8:0] scaled;
+    scaled = product >> 16;
+    return (scaled > (NOISE_SUM_W + 9)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  endfunction
+
+  // ==========================================================================
+  // Correlation and autocorrelation RAMs
+  // ==========================================================================
+  assign corr_ram_we   = (state == CH_CORR_WAIT) && corr_res_valid;
+  assign corr_ram_en   = corr_ram_we || cancel_corr_rd_en;
+  assign corr_ram_addr = corr_ram_we ? corr_res_lag : cancel_corr_rd_addr;
+
+  dld_ram_sp #(
+      .WORDS(HDR_MAX_LEN),
+      .WIDTH($bits(corr_t))
+  ) u_corr_ram (
+      .clk  (clk),
+      .en   (corr_ram_en),
+      .we   (corr_ram_we),
+      .addr (corr_ram_addr),
+      .wdata(corr_res_data),
+      .rdata(corr_ram_rdata)
+  );
+
+  assign acorr_ram_we   = (state == CH_AUTO_WAIT) && corr_res_valid;
+  assign acorr_ram_en   = acorr_ram_we || cancel_acorr_rd_en;
+  assign acorr_ram_addr = acorr_ram_we ? corr_res_lag : cancel_acorr_rd_addr;
+
+  dld_ram_sp #(
+      .WORDS(HDR_MAX_LEN),
+      .WIDTH(ACORR_W)
+  ) u_acorr_ram (
+      .clk  (clk),
+      .en   (acorr_ram_en),
+      .we   (acorr_ram_we),
+      .addr (acorr_ram_addr),
+      .wdata(corr_res_data.re[ACORR_W-1:0]),
+      .rdata(acorr_ram_rdata)
+  );
+
+  // ==========================================================================
+  // Ghost cancellation and tracking
+  // ==========================================================================
+  assign cancel_start = (state == CH_NOISE_SCALE) ||
+                        ((state == CH_CORR_WAIT) && !corr_busy && !corr_res_valid &&
+                         (hdr_post(
+      frame.hdr_mode
+  ) == '0));
+
+  dld_chest_cancel u_cancel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (cancel_start),
+      .flush        (flush),
+      .hdr_mode     (frame.hdr_mode),
+      .mag_sum      (mag_sum),
+      .thresh_factor(cfg_chest.thresh_factor),
+      .corr_rd_en   (cancel_corr_rd_en),
+      .corr_rd_addr (cancel_corr_rd_addr),
+      .corr_rd_data (corr_ram_rdata),
+      .acorr_rd_en  (cancel_acorr_rd_en),
+      .acorr_rd_addr(cancel_acorr_rd_addr),
+      .acorr_rd_data(acorr_ram_rdata),
+      .ext_rd_en    (cand_ext_rd_en),
+      .ext_rd_addr  (cand_ext_rd_addr),
+      .cand_rd_data (cand_rd_data),
+      .cand_count   (cand_count),
+      .pick_count   (pick_count),
+      .cand_picked  (cand_picked),
+      .overflow     (cancel_overflow),
+      .done         (cancel_done),
+      .busy         (cancel_busy)
+  );
+
+  assign track_start = (state == CH_CANCEL) && cancel_done;
+  assign cfr_start   = step_accept && (fseq_chest_step == CH_STEP_CFR_LOAD);
+
+  dld_chest_track u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .track_start  (track_start),
+      .cfr_start    (cfr_start),
+      .flush        (flush),
+      .history_clear(!cfg_rx.rx_enable),
+      .hdr_mode     (frame.hdr_mode),
+      .frame_num    (frame.frame_num),
+      .cfg_chest    (cfg_chest),
+      .cand_count   (cand_count),
+      .pick_count   (pick_count),
+      .cand_picked  (cand_picked),
+      .cand_rd_en   (cand_ext_rd_en),
+      .cand_rd_addr (cand_ext_rd_addr),
+      .cand_rd_data (cand_rd_data),
+      .tap_valid    (chest_hdrrm_tap_valid),
+      .tap_ready    (hdrrm_chest_tap_ready),
+      .tap_data     (chest_hdrrm_tap),
+      .load_valid   (chest_xf_load_valid),
+      .load_ready   (xf_chest_load_ready),
+      .load_data    (chest_xf_load_data),
+      .tap_count    (tap_count),
+      .done         (track_done),
+      .busy         (track_busy)
+  );
+
+  // ==========================================================================
+  // Outputs toward control and eq
+  // ==========================================================================
+  assign chest_xf_load_exp = CIR_EXP;
+  assign chest_eq_noise_var = noise_var;
+  assign chest_ctrl_evt.tap_overflow = cancel_overflow;
+  assign chest_ctrl_status.noise_var = noise_var;
+  assign chest_ctrl_status.snr_db_q8 = '0;
+  assign chest_ctrl_status.taps = tap_count;
+  assign chest_ctrl_idle                = (state == CH_IDLE) && (outstanding == '0) &&
+                                          !chest_fring_rd_valid && !track_busy && !cancel_busy;
+
+  // The iteration-2 window input is not built yet and is never taken
+  assign chest_hdrrm_win_ready = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_rx, hdrrm_chest_win_valid, hdrrm_chest_win_data, frame};
+
+endmodule

@@ -1,0 +1,317 @@
+// ============================================================================
+// dld_chest_track.sv : tap tracking, tap stream and CIR load
+// ============================================================================
+
+module dld_chest_track
+  import dld_pkg::*;
+  import dld_chest_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            track_start,
+    input  logic                            cfr_start,
+    input  logic                            flush,
+    input  logic                            history_clear,
+    input  dld_hdr_mode_e                   hdr_mode,
+    input  dld_frame_num_t                  frame_num,
+    input  dld_cfg_chest_t                  cfg_chest,
+    input  logic           [CAND_CNT_W-1:0] cand_count,
+    input  logic           [CAND_CNT_W-1:0] pick_count,
+    input  logic           [  CAND_MAX-1:0] cand_picked,
+    output logic                            cand_rd_en,
+    output logic           [CAND_IDX_W-1:0] cand_rd_addr,
+    input  cand_t                           cand_rd_data,
+    output logic                            tap_valid,
+    input  logic                            tap_ready,
+    output dld_tap_t                        tap_data,
+    output logic                            load_valid,
+    input  logic                            load_ready,
+    output dld_xf_load_t                    load_data,
+    output logic           [CAND_CNT_W-1:0] tap_count,
+    output logic                            done,
+    output logic                            busy
+);
+
+  typedef enum logic [3:0] {
+    TR_IDLE,
+    TR_FIND,
+    TR_READ,
+    TR_NORM,
+    TR_TAP,
+    TR_UPDATE,
+    TR_SEND,
+    TR_NULL,
+    TR_CFR_PREFETCH,
+    TR_CFR
+  } track_state_e;
+
+  localparam dld_body_addr_t BODY_LAST = dld_body_addr_t'(BODY_LEN - 1);
+
+  track_state_e                      state;
+  logic           [  CAND_CNT_W-1:0] find_idx;
+  logic           [  CAND_CNT_W-1:0] sent;
+  lag_t                              tap_lag;
+  coef_t                             tap_coef;
+  logic signed    [       TAP_W-1:0] tap_re;
+  logic signed    [       TAP_W-1:0] tap_im;
+  logic signed    [       TAP_W-1:0] out_re;
+  logic signed    [       TAP_W-1:0] out_im;
+  logic                              continuous;
+  logic           [(1 << LAG_W)-1:0] history_valid;
+  dld_frame_num_t                    frame_prev;
+
+  // Tracked CIR RAM
+  logic                              trk_en;
+  logic                              trk_we;
+  track_t                            trk_wdata;
+  track_t                            trk_rdata;
+
+  // Tap list RAM
+  logic                              list_en;
+  logic                              list_we;
+  logic           [  CAND_IDX_W-1:0] list_addr;
+  logic           [  CAND_CNT_W-1:0] list_rd_ptr;
+  tap_entry_t                        list_wdata;
+  tap_entry_t                        list_rdata;
+  logic                              head_valid;
+  dld_body_addr_t                    cfr_word;
+  logic                              cfr_advance;
+  logic                              cfr_hit;
+
+  function automatic logic signed [TAP_W-1:0] sat_tap(input logic signed [COEF_W:0] value);
+    if (value > (COEF_W + 1)'((1 << (TAP_W - 1)) - 1)) begin
+      return TAP_W'((1 << (TAP_W - 1)) - 1);
+    end else if (value < -(COEF_W + 1)'((1 << (TAP_W - 1)) - 1)) begin
+      return -TAP_W'((1 << (TAP_W - 1)) - 1);
+    end
+    return value[TAP_W-1:0];
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] normalize(input logic signed [RES_W-1:0] res,
+                                                         input logic [10:0] recip);
+    logic signed [RES_W+12:0] product;
+    logic signed [RES_W+12:0] scaled;
+    product = RES_W'(res) * $signed({1'b0, recip}) + (RES_W + 13)'(32768);
+    scaled  = product >>> 16;
+    if (scaled > (RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
+      return COEF_W'((1 << (COEF_W - 1)) - 1);
+    end else if (scaled < -(RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
+      return -COEF_W'((1 << (COEF_W - 1)) - 1);
+    end
+    return scaled[COEF_W-1:0];
+  endfunction
+
+  function automatic logic signed [TAP_W-1:0] iir(input logic signed [TAP_W-1:0] old_value,
+                                                  input logic signed [TAP_W-1:0] new_value,
+                                                  input logic [3:0] shift);
+    logic signed [TAP_W:0] step;
+    step = ((TAP_W + 1)'(new_value) - (TAP_W + 1)'(old_value)) >>> shift;
+    return TAP_W'((TAP_W + 1)'(old_value) + step);
+  endfunction
+
+  assign busy = (state != TR_IDLE);
+  assign frame_prev = frame_num - 1'b1;
+  assign continuous = cfg_chest.track_enable && history_valid[tap_lag] &&
+                      (trk_rdata.frame == frame_prev);
+
+  // Tap from the residual: (1 - j) * coef / 2
+  assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
+  assign tap_im = sat_tap(((COEF_W + 1)'(tap_coef.im) - (COEF_W + 1)'(tap_coef.re)) >>> 1);
+  assign out_re = continuous ? iir(trk_rdata.re, tap_re, cfg_chest.iir_shift) : tap_re;
+  assign out_im = continuous ? iir(trk_rdata.im, tap_im, cfg_chest.iir_shift) : tap_im;
+
+  // ==========================================================================
+  // Tracking and tap stream
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= TR_IDLE;
+      find_idx      <= '0;
+      sent          <= '0;
+      tap_lag       <= '0;
+      tap_coef      <= '0;
+      tap_valid     <= 1'b0;
+      tap_data      <= '0;
+      tap_count     <= '0;
+      history_valid <= '0;
+      done          <= 1'b0;
+    end else begin
+      done <= load_valid && load_ready && load_data.last && !flush;
+      if (history_clear) begin
+        history_valid <= '0;
+      end
+      if (flush) begin
+        state     <= TR_IDLE;
+        tap_valid <= 1'b0;
+      end else begin
+        case (state)
+          TR_IDLE: begin
+            if (track_start) begin
+              find_idx <= '0;
+              sent     <= '0;
+              state    <= (pick_count == '0) ? TR_NULL : TR_FIND;
+            end else if (cfr_start) begin
+              state <= TR_CFR_PREFETCH;
+            end
+          end
+
+          TR_FIND: begin
+            if (find_idx == cand_count) begin
+              state <= TR_IDLE;
+              done  <= 1'b1;
+            end else if (cand_picked[find_idx[CAND_IDX_W-1:0]]) begin
+              state <= TR_READ;
+            end else begin
+              find_idx <= find_idx + 1'b1;
+            end
+          end
+
+          TR_READ: begin
+            state <= TR_NORM;
+          end
+
+          TR_NORM: begin
+            tap_lag <= cand_rd_data.lag;
+            tap_coef <= '{
+                re: normalize(cand_rd_data.res.re, recip_tap(hdr_mode)),
+                im: normalize(cand_rd_data.res.im, recip_tap(hdr_mode))
+            };
+            state <= TR_TAP;
+          end
+
+          TR_TAP: begin
+            state <= TR_UPDATE;
+          end
+
+          TR_UPDATE: begin
+            history_valid[tap_lag] <= 1'b1;
+            tap_valid              <= 1'b1;
+            tap_data.pos           <= tap_lag;
+            tap_data.re            <= out_re;
+            tap_data.im            <= out_im;
+            tap_data.last          <= (sent == pick_count - 1'b1);
+            state                  <= TR_SEND;
+          end
+
+          TR_SEND: begin
+            if (tap_ready) begin
+              tap_valid <= 1'b0;
+              sent      <= sent + 1'b1;
+              find_idx  <= find_idx + 1'b1;
+              if (tap_data.last) begin
+                tap_count <= sent + 1'b1;
+                state     <= TR_IDLE;
+                done      <= 1'b1;
+              end else begin
+                state <= TR_FIND;
+              end
+            end
+          end
+
+          // No tap found: one zero tap at lag 0 closes the list
+          TR_NULL: begin
+            if (!tap_valid) begin
+              tap_valid <= 1'b1;
+              tap_data  <= '{pos: '0, re: '0, im: '0, last: 1'b1};
+            end else if (tap_ready) begin
+              tap_valid <= 1'b0;
+              tap_count <= '0;
+              state     <= TR_IDLE;
+              done      <= 1'b1;
+            end
+          end
+
+          TR_CFR_PREFETCH: begin
+            state <= TR_CFR;
+          end
+
+          TR_CFR: begin
+            if (cfr_advance && (cfr_word == BODY_LAST)) begin
+              state <= TR_IDLE;
+            end
+          end
+
+          default: state <= TR_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign cand_rd_en   = (state == TR_FIND) && (find_idx != cand_count) &&
+                        cand_picked[find_idx[CAND_IDX_W-1:0]];
+  assign cand_rd_addr = find_idx[CAND_IDX_W-1:0];
+
+  // ==========================================================================
+  // Tracked CIR and tap list RAMs
+  // ==========================================================================
+  assign trk_en = (state == TR_TAP) || (state == TR_UPDATE);
+  assign trk_we = (state == TR_UPDATE);
+  assign trk_wdata = '{re: out_re, im: out_im, frame: frame_num};
+
+  dld_ram_sp #(
+      .WORDS(CIR_MAX_LEN),
+      .WIDTH($bits(track_t))
+  ) u_track_ram (
+      .clk  (clk),
+      .en   (trk_en),
+      .we   (trk_we),
+      .addr (tap_lag),
+      .wdata(trk_wdata),
+      .rdata(trk_rdata)
+  );
+
+  assign list_we = (state == TR_UPDATE);
+  assign list_en = list_we || (state == TR_CFR_PREFETCH) || (cfr_advance && cfr_hit);
+  assign list_addr  = list_we ? sent[CAND_IDX_W-1:0] :
+                      (state == TR_CFR_PREFETCH) ? '0 : CAND_IDX_W'(list_rd_ptr + 1'b1);
+  assign list_wdata = '{pos: tap_lag, re: out_re, im: out_im};
+
+  dld_ram_sp #(
+      .WORDS(CAND_MAX),
+      .WIDTH($bits(tap_entry_t))
+  ) u_list_ram (
+      .clk  (clk),
+      .en   (list_en),
+      .we   (list_we),
+      .addr (list_addr),
+      .wdata(list_wdata),
+      .rdata(list_rdata)
+  );
+
+  // ==========================================================================
+  // CIR load: taps at their lags, zeros elsewhere
+  // ==========================================================================
+  assign head_valid  = (list_rd_ptr < tap_count);
+  assign cfr_hit     = head_valid && (dld_body_addr_t'(list_rdata.pos) == cfr_word);
+  assign cfr_advance = (state == TR_CFR) && (!load_valid || load_ready) && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfr_word    <= '0;
+      list_rd_ptr <= '0;
+      load_valid  <= 1'b0;
+      load_data   <= '0;
+    end else if (flush) begin
+      load_valid <= 1'b0;
+    end else if (state == TR_CFR_PREFETCH) begin
+      cfr_word    <= '0;
+      list_rd_ptr <= '0;
+    end else if (state == TR_CFR || load_valid) begin
+      if (cfr_advance) begin
+        load_valid     <= 1'b1;
+        load_data.data <= cfr_hit ? '{re: list_rdata.re, im: list_rdata.im} : '0;
+        load_data.last <= (cfr_word == BODY_LAST);
+        cfr_word       <= cfr_word + 1'b1;
+        if (cfr_hit) begin
+          list_rd_ptr <= list_rd_ptr + 1'b1;
+        end
+      end else if (load_valid && load_ready) begin
+        load_valid <= 1'b0;
+      end
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_chest;
+
+endmodule

@@ -1,0 +1,417 @@
+// ============================================================================
+// dld_hdrrm.sv : header removal and cyclic reconstruction unit top
+// ============================================================================
+
+module dld_hdrrm
+  import dld_pkg::*;
+  import dld_hdrrm_pkg::*;
+(
+    input  logic            clk,
+    input  logic            rst_n,
+    input  dld_cfg_rx_t     cfg_rx,
+    input  dld_tbl_req_t    tbl_req,
+    input  logic            fseq_hdrrm_step_valid,
+    input  dld_hr_step_e    fseq_hdrrm_step,
+    input  dld_ring_frame_t fseq_hdrrm_frame,
+    output logic            hdrrm_fseq_done,
+    output logic            hdrrm_fring_rd_valid,
+    input  logic            fring_hdrrm_rd_ready,
+    output dld_ring_addr_t  hdrrm_fring_rd_addr,
+    input  logic            fring_hdrrm_rd_data_valid,
+    input  dld_cplx12_t     fring_hdrrm_rd_data,
+    input  logic            chest_hdrrm_tap_valid,
+    output logic            hdrrm_chest_tap_ready,
+    input  dld_tap_t        chest_hdrrm_tap,
+    output logic            hdrrm_chest_win_valid,
+    input  logic            chest_hdrrm_win_ready,
+    output dld_cplx16_t     hdrrm_chest_win_data,
+    output logic            hdrrm_xf_load_valid,
+    input  logic            xf_hdrrm_load_ready,
+    output dld_xf_load_t    hdrrm_xf_load_data,
+    output dld_exp_t        hdrrm_xf_load_exp,
+    output logic            hdrrm_xf_rd_en,
+    output dld_body_addr_t  hdrrm_xf_rd_addr,
+    input  dld_cplx16_t     xf_hdrrm_rd_data,
+    input  dld_exp_t        xf_hdrrm_result_exp,
+    output logic            hdrrm_ctrl_idle
+);
+
+  typedef enum logic [2:0] {
+    HR_IDLE,
+    HR_WAIT_TAPS,
+    HR_ECHO,
+    HR_STREAM,
+    HR_FLUSH
+  } hdrrm_state_e;
+
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned FIFO_CNT_W = 4;
+  localparam int unsigned OUTSTANDING_W = 4;
+  localparam dld_exp_t BODY_EXP = dld_exp_t'(-2);
+  localparam dld_body_addr_t BODY_LAST = dld_body_addr_t'(BODY_LEN - 1);
+  localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
+
+  hdrrm_state_e                        state;
+  dld_ring_frame_t                     frame;
+  pos_t                                length;
+  logic                                flush;
+
+  // Tap list mailbox
+  logic                                list_full;
+  logic            [    TAP_CNT_W-1:0] tap_wr_idx;
+  logic            [    TAP_CNT_W-1:0] tap_total;
+  logic                                tap_take;
+  tap_entry_t                          tap_wr_data;
+  logic                                tap_rd_en;
+  logic            [    TAP_IDX_W-1:0] tap_rd_addr;
+  tap_entry_t                          tap_rd_data;
+
+  // Echo synthesis
+  logic                                echo_start;
+  logic                                echo_done;
+  logic                                echo_busy;
+  logic                                echo_wr_en;
+  logic            [      GROUP_W-1:0] echo_wr_addr;
+  echo_word_t                          echo_wr_data;
+  logic                                echo_rd_en;
+  logic            [      GROUP_W-1:0] echo_rd_addr;
+  echo_word_t                          echo_rd_data;
+  logic            [      GROUP_W-1:0] echo_loaded_group;
+  logic                                echo_loaded;
+  logic                                echo_rd_pending;
+
+  // Ring requests: body word n, then header k+1 word n while n < L
+  dld_body_addr_t                      req_word;
+  logic                                req_second;
+  logic                                req_active;
+  logic                                req_load;
+  logic            [    RING_ADDR_W:0] req_sum;
+  logic            [OUTSTANDING_W-1:0] outstanding;
+  logic            [   FIFO_CNT_W-1:0] fifo_count;
+  logic                                fifo_in_ready;
+  logic                                fifo_out_valid;
+  logic                                fifo_pop;
+  dld_cplx12_t                         fifo_out_data;
+
+  // Body words
+  dld_body_addr_t                      out_word;
+  logic                                in_head;
+  logic                                have_body;
+  dld_cplx12_t                         body_sample;
+  logic                                echo_ready;
+  logic                                word_ready;
+  logic                                word_fire;
+  logic                                out_free;
+  echo_t                               echo_lane;
+  logic signed     [          Z_W-1:0] z_re;
+  logic signed     [          Z_W-1:0] z_im;
+
+  function automatic logic signed [XF_W-1:0] to_word(input logic signed [Z_W-1:0] value);
+    logic signed [Z_W-1:0] rounded;
+    rounded = (value + Z_W'(1)) >>> 1;
+    if (rounded > Z_W'((1 << (XF_W - 1)) - 1)) begin
+      return XF_W'((1 << (XF_W - 1)) - 1);
+    end else if (rounded < -Z_W'((1 << (XF_W - 1)) - 1)) begin
+      return -XF_W'((1 << (XF_W - 1)) - 1);
+    end
+    return rounded[XF_W-1:0];
+  endfunction
+
+  assign flush  = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
+  assign length = hdr_len(frame.hdr_mode);
+
+  // ==========================================================================
+  // Step sequencing
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= HR_IDLE;
+      frame           <= '0;
+      hdrrm_fseq_done <= 1'b0;
+    end else begin
+      hdrrm_fseq_done <= 1'b0;
+      if (flush) begin
+        state <= HR_FLUSH;
+      end else begin
+        case (state)
+          HR_IDLE: begin
+            if (fseq_hdrrm_step_valid && cfg_rx.rx_enable &&
+                (fseq_hdrrm_step == HR_STEP_BODY_LOAD)) begin
+              frame <= fseq_hdrrm_frame;
+              state <= HR_WAIT_TAPS;
+            end
+          end
+
+          HR_WAIT_TAPS: begin
+            if (list_full) begin
+              state <= HR_ECHO;
+            end
+          end
+
+          HR_ECHO: begin
+            if (echo_done) begin
+              state <= HR_STREAM;
+            end
+          end
+
+          HR_STREAM: begin
+            if (hdrrm_xf_load_valid && xf_hdrrm_load_ready && hdrrm_xf_load_data.last) begin
+              state           <= HR_IDLE;
+              hdrrm_fseq_done <= 1'b1;
+            end
+          end
+
+          // Enable cleared: wait for ring reads already issued
+          HR_FLUSH: begin
+            if ((outstanding == '0) && !hdrrm_fring_rd_valid) begin
+              state <= HR_IDLE;
+            end
+          end
+
+          default: state <= HR_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tap list mailbox: one list, taken whole before the next
+  // ==========================================================================
+  assign hdrrm_chest_tap_ready = cfg_rx.rx_enable && !list_full && (state != HR_ECHO) &&
+                                 (state != HR_FLUSH);
+  assign tap_take = chest_hdrrm_tap_valid && hdrrm_chest_tap_ready;
+  assign tap_wr_data.pos = chest_hdrrm_tap.pos;
+  assign tap_wr_data.re = chest_hdrrm_tap.re;
+  assign tap_wr_data.im = chest_hdrrm_tap.im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_full  <= 1'b0;
+      tap_wr_idx <= '0;
+      tap_total  <= '0;
+    end else if (!cfg_rx.rx_enable) begin
+      list_full  <= 1'b0;
+      tap_wr_idx <= '0;
+    end else if (echo_done) begin
+      list_full  <= 1'b0;
+      tap_wr_idx <= '0;
+    end else if (tap_take) begin
+      if (chest_hdrrm_tap.last) begin
+        list_full  <= 1'b1;
+        tap_total  <= tap_wr_idx + 1'b1;
+        tap_wr_idx <= '0;
+      end else begin
+        tap_wr_idx <= tap_wr_idx + 1'b1;
+      end
+    end
+  end
+
+  dld_ram_1r1w #(
+      .WORDS(MAX_TAPS),
+      .WIDTH($bits(tap_entry_t))
+  ) u_tap_ram (
+      .clk    (clk),
+      .wr_en  (tap_take),
+      .wr_addr(tap_wr_idx[TAP_IDX_W-1:0]),
+      .wr_data(tap_wr_data),
+      .rd_en  (tap_rd_en),
+      .rd_addr(tap_rd_addr),
+      .rd_data(tap_rd_data)
+  );
+
+  // ==========================================================================
+  // Echo synthesis and echo RAM
+  // ==========================================================================
+  assign echo_start = (state == HR_WAIT_TAPS) && list_full && !flush;
+
+  dld_hdrrm_echo u_echo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (echo_start),
+      .flush       (flush),
+      .hdr_mode    (frame.hdr_mode),
+      .tap_total   (tap_total),
+      .tap_rd_en   (tap_rd_en),
+      .tap_rd_addr (tap_rd_addr),
+      .tap_rd_data (tap_rd_data),
+      .tbl_req     (tbl_req),
+      .echo_wr_en  (echo_wr_en),
+      .echo_wr_addr(echo_wr_addr),
+      .echo_wr_data(echo_wr_data),
+      .done        (echo_done),
+      .busy        (echo_busy)
+  );
+
+  dld_ram_1r1w #(
+      .WORDS(ECHO_GROUPS),
+      .WIDTH($bits(echo_word_t))
+  ) u_echo_ram (
+      .clk    (clk),
+      .wr_en  (echo_wr_en),
+      .wr_addr(echo_wr_addr),
+      .wr_data(echo_wr_data),
+      .rd_en  (echo_rd_en),
+      .rd_addr(echo_rd_addr),
+      .rd_data(echo_rd_data)
+  );
+
+  // ==========================================================================
+  // Ring requests with credit for the sample FIFO
+  // ==========================================================================
+  assign req_load = (!hdrrm_fring_rd_valid || fring_hdrrm_rd_ready) && !flush;
+  assign req_sum  = req_second ?
+                    (RING_ADDR_W + 1)'(frame.next_base) + (RING_ADDR_W + 1)'(req_word) :
+                    (RING_ADDR_W + 1)'(frame.hdr_base) + (RING_ADDR_W + 1)'(length) +
+                    (RING_ADDR_W + 1)'(req_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdrrm_fring_rd_valid <= 1'b0;
+      hdrrm_fring_rd_addr  <= '0;
+      req_word             <= '0;
+      req_second           <= 1'b0;
+      req_active           <= 1'b0;
+    end else if (flush) begin
+      hdrrm_fring_rd_valid <= hdrrm_fring_rd_valid && !fring_hdrrm_rd_ready;
+      req_active           <= 1'b0;
+    end else begin
+      if (echo_done) begin
+        req_active <= 1'b1;
+        req_word   <= '0;
+        req_second <= 1'b0;
+      end
+      if (req_load) begin
+        if (req_active && ((32'(outstanding) + 32'(fifo_count) +
+                            32'(hdrrm_fring_rd_valid)) < FIFO_DEPTH - 1)) begin
+          hdrrm_fring_rd_valid <= 1'b1;
+          hdrrm_fring_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
+                                                           RING_ADDR_W'(req_sum);
+          if (!req_second && (req_word < dld_body_addr_t'(length))) begin
+            req_second <= 1'b1;
+          end else begin
+            req_second <= 1'b0;
+            req_word   <= req_word + 1'b1;
+            if (req_word == BODY_LAST) begin
+              req_active <= 1'b0;
+            end
+          end
+        end else begin
+          hdrrm_fring_rd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(hdrrm_fring_rd_valid && fring_hdrrm_rd_ready) -
+                     OUTSTANDING_W'(fring_hdrrm_rd_data_valid);
+    end
+  end
+
+  dld_fifo #(
+      .WIDTH($bits(dld_cplx12_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_sample_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state == HR_FLUSH),
+      .in_valid (fring_hdrrm_rd_data_valid && (state == HR_STREAM)),
+      .in_ready (fifo_in_ready),
+      .in_data  (fring_hdrrm_rd_data),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_out_data),
+      .count    (fifo_count)
+  );
+
+  // ==========================================================================
+  // Body words: received body plus header k+1 region less the echo
+  // ==========================================================================
+  assign in_head = (out_word < dld_body_addr_t'(length));
+  assign echo_ready = echo_loaded && (echo_loaded_group == GROUP_W'(out_word >> 3));
+  assign echo_rd_en = (state == HR_STREAM) && in_head && !echo_ready && !echo_rd_pending;
+  assign echo_rd_addr = GROUP_W'(out_word >> 3);
+  assign echo_lane = echo_rd_data[out_word[LANE_IDX_W-1:0]];
+  assign out_free = !hdrrm_xf_load_valid || xf_hdrrm_load_ready;
+  assign word_ready = (state == HR_STREAM) && fifo_out_valid && out_free &&
+                      (!in_head || (have_body && echo_ready));
+  assign word_fire = word_ready;
+  assign fifo_pop   = (state == HR_STREAM) && fifo_out_valid &&
+                      ((in_head && !have_body) || word_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      echo_loaded       <= 1'b0;
+      echo_loaded_group <= '0;
+      echo_rd_pending   <= 1'b0;
+    end else if (state != HR_STREAM) begin
+      echo_loaded     <= 1'b0;
+      echo_rd_pending <= 1'b0;
+    end else begin
+      echo_rd_pending <= echo_rd_en;
+      if (echo_rd_pending) begin
+        echo_loaded       <= 1'b1;
+        echo_loaded_group <= GROUP_W'(out_word >> 3);
+      end
+    end
+  end
+
+  always_comb begin
+    if (in_head) begin
+      z_re = (Z_W'(body_sample.re) <<< 3) + (Z_W'(fifo_out_data.re) <<< 3) - Z_W'(echo_lane.re);
+      z_im = (Z_W'(body_sample.im) <<< 3) + (Z_W'(fifo_out_data.im) <<< 3) - Z_W'(echo_lane.im);
+    end else begin
+      z_re = Z_W'(fifo_out_data.re) <<< 3;
+      z_im = Z_W'(fifo_out_data.im) <<< 3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_word            <= '0;
+      have_body           <= 1'b0;
+      body_sample         <= '0;
+      hdrrm_xf_load_valid <= 1'b0;
+      hdrrm_xf_load_data  <= '0;
+    end else if (flush || (state != HR_STREAM)) begin
+      out_word            <= '0;
+      have_body           <= 1'b0;
+      hdrrm_xf_load_valid <= 1'b0;
+    end else begin
+      if (fifo_pop && in_head && !have_body) begin
+        have_body   <= 1'b1;
+        body_sample <= fifo_out_data;
+      end
+      if (word_fire) begin
+        have_body                  <= 1'b0;
+        hdrrm_xf_load_valid        <= 1'b1;
+        hdrrm_xf_load_data.data.re <= to_word(z_re);
+        hdrrm_xf_load_data.data.im <= to_word(z_im);
+        hdrrm_xf_load_data.last    <= (out_word == BODY_LAST);
+        out_word                   <= out_word + 1'b1;
+      end else if (xf_hdrrm_load_ready) begin
+        hdrrm_xf_load_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign hdrrm_xf_load_exp = BODY_EXP;
+  assign hdrrm_ctrl_idle   = (state == HR_IDLE) && (outstanding == '0) && !hdrrm_fring_rd_valid &&
+                             !echo_busy;
+
+  // Iteration-2 steps are not built: no window, no engine reads
+  assign hdrrm_chest_win_valid = 1'b0;
+  assign hdrrm_chest_win_data = '0;
+  assign hdrrm_xf_rd_en = 1'b0;
+  assign hdrrm_xf_rd_addr = '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_rx, fifo_in_ready, chest_hdrrm_win_ready, xf_hdrrm_rd_data, xf_hdrrm_result_exp, frame};
+
+endmodule

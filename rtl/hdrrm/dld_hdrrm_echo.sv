@@ -1,0 +1,169 @@
+// ============================================================================
+// dld_hdrrm_echo.sv : 8-lane header echo synthesis into the echo RAM
+// ============================================================================
+
+module dld_hdrrm_echo
+  import dld_pkg::*;
+  import dld_hdrrm_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          start,
+    input  logic                          flush,
+    input  dld_hdr_mode_e                 hdr_mode,
+    input  logic          [TAP_CNT_W-1:0] tap_total,
+    output logic                          tap_rd_en,
+    output logic          [TAP_IDX_W-1:0] tap_rd_addr,
+    input  tap_entry_t                    tap_rd_data,
+    input  dld_tbl_req_t                  tbl_req,
+    output logic                          echo_wr_en,
+    output logic          [  GROUP_W-1:0] echo_wr_addr,
+    output echo_word_t                    echo_wr_data,
+    output logic                          done,
+    output logic                          busy
+);
+
+  pos_t                         length;
+  logic        [   GROUP_W-1:0] group;
+  logic        [   GROUP_W-1:0] group_last;
+  logic        [ TAP_CNT_W-1:0] tap_idx;
+  logic                         issue;
+
+  // Pipeline: s1 tap read, s2 pair and index, s3 accumulate
+  logic                         valid_s1;
+  logic                         first_s1;
+  logic                         last_s1;
+  logic        [   GROUP_W-1:0] group_s1;
+  logic                         valid_s2;
+  logic                         first_s2;
+  logic                         last_s2;
+  logic        [   GROUP_W-1:0] group_s2;
+  logic signed [    PAIR_W-1:0] pair_re_s2;
+  logic signed [    PAIR_W-1:0] pair_im_s2;
+  pos_t                         start_s2;
+  logic        [ECHO_LANES-1:0] bits_s2;
+  logic                         write_s3;
+  logic        [   GROUP_W-1:0] group_s3;
+  logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
+  logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
+  logic signed [     POS_W+1:0] start_raw;
+
+  function automatic logic signed [ECHO_W-1:0] sat_echo(input logic signed [ACC_W-1:0] value);
+    if (value > ACC_W'((1 << (ECHO_W - 1)) - 1)) begin
+      return ECHO_W'((1 << (ECHO_W - 1)) - 1);
+    end else if (value < -ACC_W'((1 << (ECHO_W - 1)) - 1)) begin
+      return -ECHO_W'((1 << (ECHO_W - 1)) - 1);
+    end
+    return value[ECHO_W-1:0];
+  endfunction
+
+  assign group_last  = GROUP_W'((32'(length) + ECHO_LANES - 1) / ECHO_LANES - 1);
+  assign issue       = busy && !flush && (tap_total != '0);
+  assign tap_rd_en   = issue;
+  assign tap_rd_addr = tap_idx[TAP_IDX_W-1:0];
+
+  // ==========================================================================
+  // Group and tap sequence
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy    <= 1'b0;
+      length  <= '0;
+      group   <= '0;
+      tap_idx <= '0;
+    end else if (flush) begin
+      busy <= 1'b0;
+    end else if (start) begin
+      busy    <= 1'b1;
+      length  <= hdr_len(hdr_mode);
+      group   <= '0;
+      tap_idx <= '0;
+    end else if (issue) begin
+      if (tap_idx == tap_total - 1'b1) begin
+        tap_idx <= '0;
+        group   <= group + 1'b1;
+        if (group == group_last) begin
+          busy <= 1'b0;
+        end
+      end else begin
+        tap_idx <= tap_idx + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      write_s3 <= 1'b0;
+      done     <= 1'b0;
+    end else begin
+      valid_s1 <= issue;
+      valid_s2 <= valid_s1 && !flush;
+      write_s3 <= valid_s2 && last_s2 && !flush;
+      done     <= write_s3 && (group_s3 == group_last) && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_s1 <= (tap_idx == '0);
+    last_s1  <= (tap_idx == tap_total - 1'b1);
+    group_s1 <= group;
+  end
+
+  // ==========================================================================
+  // Stage 2: symbol pair h (1 + j) and window start (8 g - pos) mod L
+  // ==========================================================================
+  assign start_raw = (POS_W + 2)'({group_s1, 3'b000}) - (POS_W + 2)'(tap_rd_data.pos);
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      first_s2 <= first_s1;
+      last_s2 <= last_s1;
+      group_s2 <= group_s1;
+      pair_re_s2 <= PAIR_W'(tap_rd_data.re) - PAIR_W'(tap_rd_data.im);
+      pair_im_s2 <= PAIR_W'(tap_rd_data.re) + PAIR_W'(tap_rd_data.im);
+      start_s2 <= start_raw[POS_W+1] ? pos_t'(start_raw + (POS_W + 2)'(length)) : pos_t'(start_raw);
+    end
+  end
+
+  dld_hdrrm_hdr u_hdr (
+      .clk    (clk),
+      .tbl_req(tbl_req),
+      .mode   (hdr_mode),
+      .length (length),
+      .start  (start_s2),
+      .bits   (bits_s2)
+  );
+
+  // ==========================================================================
+  // Stage 3: lane accumulators, loaded on the first tap of a group
+  // ==========================================================================
+  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
+    logic signed [ACC_W-1:0] term_re;
+    logic signed [ACC_W-1:0] term_im;
+
+    assign term_re = bits_s2[lane] ? -ACC_W'(pair_re_s2) : ACC_W'(pair_re_s2);
+    assign term_im = bits_s2[lane] ? -ACC_W'(pair_im_s2) : ACC_W'(pair_im_s2);
+
+    always_ff @(posedge clk) begin
+      if (valid_s2) begin
+        acc_re[lane] <= first_s2 ? term_re : acc_re[lane] + term_re;
+        acc_im[lane] <= first_s2 ? term_im : acc_im[lane] + term_im;
+      end
+    end
+
+    assign echo_wr_data[lane].re = sat_echo(acc_re[lane]);
+    assign echo_wr_data[lane].im = sat_echo(acc_im[lane]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      group_s3 <= group_s2;
+    end
+  end
+
+  assign echo_wr_en   = write_s3;
+  assign echo_wr_addr = group_s3;
+
+endmodule

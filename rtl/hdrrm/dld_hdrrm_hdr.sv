@@ -1,0 +1,51 @@
+// ============================================================================
+// dld_hdrrm_hdr.sv : captured header table with a wrapped 8-symbol window
+// ============================================================================
+
+module dld_hdrrm_hdr
+  import dld_pkg::*;
+  import dld_hdrrm_pkg::*;
+(
+    input  logic                           clk,
+    input  dld_tbl_req_t                   tbl_req,
+    input  dld_hdr_mode_e                  mode,
+    input  pos_t                           length,
+    input  pos_t                           start,
+    output logic          [ECHO_LANES-1:0] bits
+);
+
+  logic [TBL_DATA_W-1:0] words   [HDR_MODES][32];
+  logic                  wr_hit;
+  logic [           1:0] wr_mode;
+  logic [           5:0] wr_word;
+  logic [           1:0] rd_mode;
+
+  assign wr_mode = tbl_req.addr[7:6];
+  assign wr_word = tbl_req.addr[5:0];
+  assign wr_hit  = tbl_req.valid && tbl_req.write && (tbl_req.sel == TBL_HDR) &&
+                   (tbl_req.addr[9:8] == 2'd0) && (wr_mode < 2'(HDR_MODES)) &&
+                   (wr_word < 6'(HDR_WORDS));
+  assign rd_mode = (mode == HDR_PN945) ? 2'd2 : (mode == HDR_PN595) ? 2'd1 : 2'd0;
+
+  // Table copy
+  always_ff @(posedge clk) begin
+    if (wr_hit) begin
+      words[wr_mode][wr_word[4:0]] <= tbl_req.wdata;
+    end
+  end
+
+
+  // Window of symbols start .. start + 7, modulo the header length
+  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
+    logic [POS_W:0] index_raw;
+    pos_t           index;
+
+    assign index_raw = (POS_W + 1)'(start) + (POS_W + 1)'(lane);
+    assign index      = (index_raw >= (POS_W + 1)'(length)) ? pos_t'(index_raw - (POS_W + 1)'(length)) :
+                                                              pos_t'(index_raw);
+    assign bits[lane] = (rd_mode == 2'd2) ? words[2][index[9:5]][index[4:0]] :
+                       (rd_mode == 2'd1) ? words[1][index[9:5]][index[4:0]] :
+                       words[0][index[9:5]][index[4:0]];
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/hdrrm/dld_hdrrm_pkg.sv
+rtl/hdrrm/dld_hdrrm_hdr.sv
+rtl/hdrrm/dld_hdrrm_echo.sv
+rtl/hdrrm/dld_hdrrm.sv
