@@ -20,6 +20,12 @@ module dld_outer_checker
     input logic            [TS_CNT_W-1:0] visible_q
 );
 
+  // The testbench reads this count, because the simulator reports a failed
+  // assertion only in its log under cocotb
+  int unsigned fail_count;
+
+  initial fail_count = 0;
+
   // ==========================================================================
   // Input stream
   // ==========================================================================
@@ -27,14 +33,26 @@ module dld_outer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
       ldpc_outer_data
-  ));
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
   ldpc_nbits_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0) && (ldpc_outer_data.nbits <= 6'd32));
+    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0) && (ldpc_outer_data.nbits <= 6'd32))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
   no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !outer_ldpc_ready && !ts_valid);
+  assert property (@(posedge clk) !rst_n |-> !outer_ldpc_ready && !ts_valid)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
   // ==========================================================================
   // TS port
@@ -43,15 +61,27 @@ module dld_outer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ts_valid && !ts_ready |=> ts_valid && $stable(
       {ts_data, ts_start, ts_error}
-  ));
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
   // ==========================================================================
   // Packet FIFO
   // ==========================================================================
   fifo_alloc_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_q <= TS_CNT_W'(TS_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q <= TS_CNT_W'(TS_SLOTS))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
   fifo_visible_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) visible_q <= alloc_q);
+  assert property (@(posedge clk) disable iff (!rst_n) visible_q <= alloc_q)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
 
 endmodule

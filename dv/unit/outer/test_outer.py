@@ -2,6 +2,7 @@
 # test_outer.py : outer decoder against the Python reference
 # ============================================================================
 
+import functools
 import random
 
 import cocotb
@@ -198,22 +199,38 @@ async def bch_case(dut, t):
     assert model.bch_fail > 0 and model.bch_corrected > 0
 
 
+def checked(test):
+    """Fails the test when a bound assertion fired during it."""
+
+    @functools.wraps(test)
+    async def run(dut):
+        before = int(dut.u_outer_checker.fail_count.value)
+        await test(dut)
+        await ClockCycles(dut.clk, 2)
+        assert int(dut.u_outer_checker.fail_count.value) == before, "a bound assertion failed"
+
+    return run
+
+
 # ============================================================================
 # Tests
 # ============================================================================
 @cocotb.test()
+@checked
 async def bch_t2_errors(dut):
     """t = 2: words with 0 to 3 errors; data, flags and BCH events match."""
     await bch_case(dut, 2)
 
 
 @cocotb.test()
+@checked
 async def bch_t1_errors(dut):
     """t = 1 with another descrambler polynomial: 0 to 3 errors per word."""
     await bch_case(dut, 1)
 
 
 @cocotb.test()
+@checked
 async def table_readback(dut):
     """The four polynomial words read back two cycles after the request."""
     h = Harness(dut)
@@ -230,6 +247,7 @@ async def table_readback(dut):
 
 
 @cocotb.test()
+@checked
 async def backpressure_rate06(dut):
     """Rate 0.6 at t = 2 (packets straddle codewords) under random ts_ready."""
     h = Harness(dut)
@@ -242,6 +260,7 @@ async def backpressure_rate06(dut):
 
 
 @cocotb.test()
+@checked
 async def slow_consumer_two_frames(dut):
     """Six rate-0.8 codewords back to back, a byte taken every 120 cycles."""
     h = Harness(dut)
@@ -255,6 +274,7 @@ async def slow_consumer_two_frames(dut):
 
 
 @cocotb.test()
+@checked
 async def disc_discards_open_packet(dut):
     """A dropped codeword at t = 2: the open packet is discarded, none is spliced."""
     h = Harness(dut)
@@ -282,6 +302,7 @@ async def disc_discards_open_packet(dut):
 
 
 @cocotb.test()
+@checked
 async def failed_codeword_flagged(dut):
     """Packets carrying bytes of a non-converged codeword are flagged exactly."""
     h = Harness(dut)
@@ -294,6 +315,7 @@ async def failed_codeword_flagged(dut):
 
 
 @cocotb.test()
+@checked
 async def reset_mid_traffic(dut):
     """Reset during a codeword, then a clean stream from the first cycle after."""
     h = Harness(dut)
@@ -319,6 +341,7 @@ async def reset_mid_traffic(dut):
 
 
 @cocotb.test()
+@checked
 async def stop_discards_and_idles(dut):
     """Enable cleared mid-stream: the codeword completes, the open packet is
     discarded and the unit reports idle; packets already committed still leave."""
