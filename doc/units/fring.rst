@@ -106,8 +106,8 @@ Frame k becomes ready for announcement, with lost as accumulated, when the
 cycle after that write at the earliest.
 
 fseq_fring_release frees the oldest frame that has been announced and not
-released. A release with no such frame is ignored. A frame may be released
-in the cycle it is announced only after its announcement has been taken.
+released. A release with no such frame is ignored. A release in the cycle
+in which an announcement is taken applies only to frames announced earlier.
 
 5.2 Lost frames
 ---------------
@@ -146,10 +146,6 @@ stopped a frame or was refused. Discarded samples after that give no further
 pulse. A refused frame opens no record and is never announced, so the
 sequencer sees a gap in frame numbers after the lost announcement of its
 predecessor.
-
-Note that a frame record whose frame was refused or stopped before any
-sample was written has no length. Its base equals the next base, and it
-holds no ring space.
 
 6. Stop and reset
 =================
