@@ -271,36 +271,58 @@ async def overflow_flagged(dut):
 
 @cocotb.test()
 async def tuner_reset_alone(dut):
-    """adc_rst_n alone in mid-traffic: one sample gap, no overflow, and the
-    datapath restarts bit-exact from the first sample after the reset."""
+    """adc_rst_n alone in mid-traffic with samples presented in every tuner
+    cycle: one sample gap, no overflow, and the datapath restarts bit-exact
+    from the sample of the first cycle after the write side leaves reset."""
     bench = Bench(dut, 20 * CLK_PS)
     coefs = rrc_coefs(65)
     await bench.start(step=777777, freq=123456)
     await bench.load_coefs(coefs)
     bench.set_enable(1)
-    rng = random.Random(7)
-    first = qpsk_stream(rng, 600, 700)
-    await bench.drive(first)
+    samples = qpsk_stream(random.Random(7), 1800, 700)
+    driver = cocotb.start_soon(bench.drive(samples))
+    await ClockCycles(dut.adc_clk, 600)
 
     await RisingEdge(dut.adc_clk)
     await Timer(1, "ns")
+    reset_index = len(bench.sent)
     dut.adc_rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    bench.outputs = []
     await ClockCycles(dut.adc_clk, 2)
     await Timer(1, "ns")
     dut.adc_rst_n.value = 1
-    await ClockCycles(dut.clk, 60)
-    assert bench.gaps == 1, f"{bench.gaps} sample gaps"
-    bench.outputs = []
-    bench.sent = []
-
-    second = qpsk_stream(rng, 1200, 700)
-    await bench.drive(second)
+    await driver
     await ClockCycles(dut.clk, 400)
-    written = [s for s, ok in bench.sent if ok]
-    assert written[0] == second[0], "first sample after the tuner reset not taken"
+
+    after = bench.sent[reset_index:]
+    first_ok = next(k for k, (_, ok) in enumerate(after) if ok)
+    assert first_ok >= 1, "no sample was discarded during the tuner reset"
+    assert all(ok for _, ok in after[first_ok:]), "a sample after the reset was not taken"
+    written = [smp for smp, ok in after[first_ok:]]
     expected = fe_model.frontend(written, TARGET, AGC_SHIFT, 777777, 123456, coefs, 65)
     compare(bench.outputs, expected, "after tuner reset")
+    assert bench.gaps == 1, f"{bench.gaps} sample gaps"
     assert bench.overflows == 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def agc_freeze_holds_gain(dut):
+    """agc_freeze high: the gain stays at unity and the output is the model
+    with the AGC left out."""
+    bench = Bench(dut, 20 * CLK_PS)
+    coefs = rrc_coefs(65)
+    await bench.start(step=-300000, freq=2000000)
+    bench.set_control(step=-300000, freq=2000000, freeze=1)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    samples = qpsk_stream(random.Random(11), 800, 400)
+    await bench.drive(samples)
+    await ClockCycles(dut.clk, 400)
+    assert int(dut.fe_ctrl_agc_gain.value) == 256
+    expected = fe_model.rrc(fe_model.nco(fe_model.farrow(samples, -300000), 2000000), coefs, 65)
+    compare(bench.outputs, expected, "frozen AGC")
     checker_clean(dut)
 
 
