@@ -1,0 +1,104 @@
+// ============================================================================
+// dld_hdrrm_checker.sv : header removal handshakes and invariants
+// ============================================================================
+
+module dld_hdrrm_checker
+  import dld_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rx_enable,
+    input logic                 fseq_hdrrm_step_valid,
+    input logic                 hdrrm_fseq_done,
+    input logic                 hdrrm_ctrl_idle,
+    input logic                 hdrrm_fring_rd_valid,
+    input logic                 fring_hdrrm_rd_ready,
+    input dld_ring_addr_t       hdrrm_fring_rd_addr,
+    input logic                 fring_hdrrm_rd_data_valid,
+    input logic           [3:0] outstanding,
+    input logic                 fifo_push,
+    input logic                 fifo_in_ready,
+    input logic                 chest_hdrrm_tap_valid,
+    input logic                 hdrrm_chest_tap_ready,
+    input dld_tap_t             chest_hdrrm_tap,
+    input logic                 list_full,
+    input logic           [7:0] tap_wr_idx,
+    input logic                 hdrrm_xf_load_valid,
+    input logic                 xf_hdrrm_load_ready,
+    input dld_xf_load_t         hdrrm_xf_load_data,
+    input logic                 hdrrm_chest_win_valid,
+    input logic                 hdrrm_xf_rd_en
+);
+
+  logic [12:0] load_words;
+
+  // ==========================================================================
+  // Ring reads and the sample FIFO
+  // ==========================================================================
+  ring_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdrrm_fring_rd_valid && !fring_hdrrm_rd_ready |=>
+      hdrrm_fring_rd_valid && $stable(
+      hdrrm_fring_rd_addr
+  ));
+
+  ring_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdrrm_fring_rd_valid |-> hdrrm_fring_rd_addr < dld_ring_addr_t'(RING_WORDS));
+
+  ring_no_unrequested_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fring_hdrrm_rd_data_valid |-> outstanding != '0);
+
+  fifo_never_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
+
+  // ==========================================================================
+  // Tap intake
+  // ==========================================================================
+  tap_closed_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) list_full |-> !hdrrm_chest_tap_ready);
+
+  tap_list_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && !chest_hdrrm_tap.last |->
+      tap_wr_idx < 8'(MAX_TAPS - 1));
+
+  // ==========================================================================
+  // Engine load stream
+  // ==========================================================================
+  load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+    hdrrm_xf_load_valid && !xf_hdrrm_load_ready |=>
+      hdrrm_xf_load_valid && $stable(
+      hdrrm_xf_load_data
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_words <= '0;
+    end else if (!rx_enable) begin
+      load_words <= '0;
+    end else if (hdrrm_xf_load_valid && xf_hdrrm_load_ready) begin
+      load_words <= hdrrm_xf_load_data.last ? '0 : load_words + 1'b1;
+    end
+  end
+
+  load_last_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdrrm_xf_load_valid |->
+      (hdrrm_xf_load_data.last == (load_words == 13'(BODY_LEN - 1))));
+
+  // ==========================================================================
+  // Steps and unbuilt outputs
+  // ==========================================================================
+  step_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fseq_hdrrm_step_valid |-> hdrrm_ctrl_idle);
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) hdrrm_fseq_done |=> !hdrrm_fseq_done);
+
+  iteration2_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !hdrrm_chest_win_valid && !hdrrm_xf_rd_en);
+
+endmodule

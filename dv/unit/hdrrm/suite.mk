@@ -1,0 +1,7 @@
+SUITES        += hdrrm
+hdrrm_TOP     := dld_hdrrm
+hdrrm_FILES   := dv/unit/hdrrm/files.f
+hdrrm_MODULE  := test_hdrrm
+hdrrm_DIR     := dv/unit/hdrrm
+hdrrm_SEED    := 5
+hdrrm_TIMEOUT := 900
