@@ -136,7 +136,7 @@ next cw_start arrives before its 936th beat.
 6. Timing and throughput
 ========================
 
-The LLR pipeline has five stages and stalls as a whole. A gearbox of 14 LLR
+The LLR pipeline has six stages and stalls as a whole. A gearbox of 14 LLR
 slots packs the LLRs into beats. A symbol is taken from tdi when the
 pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
 demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. One

@@ -193,7 +193,7 @@ a frame with lost set leaves as re = im = 0 and CSI = 0.
 ------------------------------
 
 The carrier pipeline takes one carrier per cycle, never stalls and has a
-latency of 14 cycles from fdi_eq_valid to the output buffer. The output
+latency of 15 cycles from fdi_eq_valid to the output buffer. The output
 buffer holds 32 symbols. dld_fdi must keep no more than 32 carriers between
 its permutation read and their transfer on eq_fdi, which the buffer relies on
 because it cannot refuse a carrier. Data symbols (index 36 and up) are held in
@@ -260,9 +260,10 @@ Each data symbol of a frame that is not lost, in 4, 16 or 64QAM of the active
 mode, is sliced on each axis to the nearest level magnitude. The level
 magnitudes are 2,896 (4QAM), 1,295 and 3,885 (16QAM, decision at 2,590) and
 632, 1,896, 3,160 and 4,424 (64QAM, decisions at 1,264, 2,528 and 3,792), with
-a magnitude equal to a decision value taken as the outer level. The squared
-errors of both axes are summed over the frame into E (40 bits). Within ten
-cycles after the frame's last symbol, mer_db_q8 is updated to
+a magnitude equal to a decision value taken as the outer level. The error of
+each axis is the magnitude less the level, limited to [-4,095, 4,095]. The
+squared errors of both axes are summed over the frame into E (40 bits).
+Within 14 cycles after the frame's last symbol, mer_db_q8 is updated to
 
    mer_db_q8 = clamp(((9,183 - L) x 12,330) >> 12, 0, 65,535),
 

@@ -37,7 +37,7 @@ module dld_demap
   localparam int unsigned SLOTS = LLR_PER_BEAT + MAX_BITS;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS + 1);
   localparam int unsigned CW_CNT_W = $clog2(CW_BITS + 1);
-  localparam int unsigned LLR_LAT = 5;
+  localparam int unsigned LLR_LAT = 6;
 
   typedef struct packed {
     logic       flush;

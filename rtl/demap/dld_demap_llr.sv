@@ -22,7 +22,7 @@ module dld_demap_llr
 
   localparam int unsigned METRIC_W = SYM_IQ_W + 2;
   localparam int unsigned WEIGHT_W = METRIC_W + CSI_W + 1;
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
   localparam int signed LLR_MAX = 2 ** (LLR_W - 1) - 1;
 
   // Decision thresholds in the symbol format (1.0 = 4096)
@@ -38,7 +38,7 @@ module dld_demap_llr
 
   logic     [ STAGES:1] valid_r;
   dld_qam_e             qam_r   [STAGES-1];
-  logic     [CSI_W-1:0] csi_r   [STAGES-2];
+  logic     [CSI_W-1:0] csi_r   [       3];
 
   // ==========================================================================
   // Valid and tag chain
@@ -58,7 +58,7 @@ module dld_demap_llr
       for (int s = 1; s < STAGES - 1; s++) begin
         qam_r[s] <= qam_r[s-1];
       end
-      for (int s = 1; s < STAGES - 2; s++) begin
+      for (int s = 1; s < 3; s++) begin
         csi_r[s] <= csi_r[s-1];
       end
     end
@@ -144,28 +144,42 @@ module dld_demap_llr
   end
 
   // ==========================================================================
-  // Stage 4: CSI weight
+  // Stage 4 and 5: CSI weight as two partial products, rounding added
   // ==========================================================================
-  logic signed [WEIGHT_W-1:0] weighted_s4[MAX_BITS];
+  logic signed [WEIGHT_W-1:0] weight_low_s4 [MAX_BITS];
+  logic signed [WEIGHT_W-1:0] weight_high_s4[MAX_BITS];
+  logic signed [WEIGHT_W-1:0] weighted_s5   [MAX_BITS];
+
+  logic signed [WEIGHT_W-1:0] round_half;
+
+  always_comb begin
+    case (qam_r[3])
+      QAM_4:   round_half = WEIGHT_W'(2 ** (SHIFT_QAM4 - 1));
+      QAM_16:  round_half = WEIGHT_W'(2 ** (SHIFT_QAM16 - 1));
+      default: round_half = WEIGHT_W'(2 ** (SHIFT_QAM64 - 1));
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int b = 0; b < MAX_BITS; b++) begin
-        weighted_s4[b] <= metric_s3[b] * $signed({1'b0, csi_r[2]});
+        weight_low_s4[b]  <= metric_s3[b] * $signed({1'b0, csi_r[2][1:0]});
+        weight_high_s4[b] <= metric_s3[b] * $signed({1'b0, csi_r[2][3:2]});
+        weighted_s5[b]    <= weight_low_s4[b] + (weight_high_s4[b] <<< 2) + round_half;
       end
     end
   end
 
   // ==========================================================================
-  // Stage 5: round and saturate
+  // Stage 6: shift and saturate
   // ==========================================================================
   function automatic logic [LLR_W-1:0] round_llr(input logic signed [WEIGHT_W-1:0] value,
                                                  input dld_qam_e qam);
     logic signed [WEIGHT_W-1:0] shifted;
     case (qam)
-      QAM_4:   shifted = (value + WEIGHT_W'(2 ** (SHIFT_QAM4 - 1))) >>> SHIFT_QAM4;
-      QAM_16:  shifted = (value + WEIGHT_W'(2 ** (SHIFT_QAM16 - 1))) >>> SHIFT_QAM16;
-      default: shifted = (value + WEIGHT_W'(2 ** (SHIFT_QAM64 - 1))) >>> SHIFT_QAM64;
+      QAM_4:   shifted = value >>> SHIFT_QAM4;
+      QAM_16:  shifted = value >>> SHIFT_QAM16;
+      default: shifted = value >>> SHIFT_QAM64;
     endcase
     if (shifted > WEIGHT_W'(LLR_MAX)) begin
       round_llr = LLR_W'(LLR_MAX);
@@ -179,7 +193,7 @@ module dld_demap_llr
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int b = 0; b < MAX_BITS; b++) begin
-        out_llr[b] <= round_llr(weighted_s4[b], qam_r[3]);
+        out_llr[b] <= round_llr(weighted_s5[b], qam_r[4]);
       end
     end
   end

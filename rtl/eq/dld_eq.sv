@@ -292,25 +292,36 @@ module dld_eq
   // ==========================================================================
   // OUTPUT: carrier pipeline
   // ==========================================================================
-  logic                     carrier_valid_r1;
-  dld_cplx16_t              body_r1;
-  logic                     mmse_valid;
-  dld_sym_t                 mmse_sym;
-  logic        [MMSE_LAT:0] last_pipe;
+  logic                       carrier_valid_r1;
+  logic                       carrier_valid_r2;
+  dld_cplx16_t                body_r1;
+  dld_cplx16_t                body_r2;
+  logic        [   2*H_W-1:0] h_r2;
+  logic                       mmse_valid;
+  dld_sym_t                   mmse_sym;
+  logic        [MMSE_LAT+1:0] last_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carrier_valid_r1 <= 1'b0;
+      carrier_valid_r2 <= 1'b0;
       last_pipe        <= '0;
     end else begin
       carrier_valid_r1 <= fdi_eq_valid && output_active;
-      last_pipe        <= {last_pipe[MMSE_LAT-1:0], fdi_eq_valid && output_active && fdi_eq_last};
+      carrier_valid_r2 <= carrier_valid_r1;
+      last_pipe        <= {last_pipe[MMSE_LAT:0], fdi_eq_valid && output_active && fdi_eq_last};
     end
   end
 
+  // The H store output is registered before the multipliers because the
+  // RAM macro's access time leaves no room for a multiply in that cycle.
   always_ff @(posedge clk) begin
     if (fdi_eq_valid) begin
       body_r1 <= xf_eq_rd_data;
+    end
+    if (carrier_valid_r1) begin
+      body_r2 <= body_r1;
+      h_r2    <= h_ram_rdata;
     end
   end
 
@@ -321,10 +332,10 @@ module dld_eq
       .noise_lead(noise_lead),
       .noise_zero(noise_zero),
       .exp_offset(exp_offset),
-      .in_valid  (carrier_valid_r1),
-      .in_body   (body_r1),
-      .in_h_re   (h_ram_rdata[2*H_W-1:H_W]),
-      .in_h_im   (h_ram_rdata[H_W-1:0]),
+      .in_valid  (carrier_valid_r2),
+      .in_body   (body_r2),
+      .in_h_re   (h_r2[2*H_W-1:H_W]),
+      .in_h_im   (h_r2[H_W-1:0]),
       .out_valid (mmse_valid),
       .out_sym   (mmse_sym)
   );
@@ -346,7 +357,7 @@ module dld_eq
   always_comb begin
     push_entry.si         = (out_index < BODY_ADDR_W'(SI_LEN));
     push_entry.first_data = (out_index == BODY_ADDR_W'(SI_LEN));
-    push_entry.last       = last_pipe[MMSE_LAT];
+    push_entry.last       = last_pipe[MMSE_LAT+1];
     push_entry.sym        = frame_lost ? '0 : mmse_sym;
   end
 

@@ -22,7 +22,9 @@ module dld_eq_mer
 );
 
   localparam int unsigned MAG_W = SYM_IQ_W;
-  localparam int unsigned SQ_W = 2 * (MAG_W + 1);
+  localparam int unsigned ERR_W = 13;
+  localparam int unsigned SQ_W = 2 * ERR_W;
+  localparam int signed ERR_MAX = 2 ** (ERR_W - 1) - 1;
   localparam int unsigned LEAD_W = $clog2(ENERGY_W);
   localparam int unsigned FRAC_W = 5;
   localparam int unsigned LOG_W = 16;
@@ -66,84 +68,118 @@ module dld_eq_mer
   localparam log_table_t LOG_FRAC = build_log_table();
 
   // ==========================================================================
-  // Stage 1: slice each axis to the nearest level magnitude
+  // Stages 0 to 2: register, pick the nearest level, take the error
   // ==========================================================================
-  function automatic logic signed [MAG_W:0] axis_error(input logic signed [SYM_IQ_W-1:0] value,
-                                                       input dld_qam_e constellation);
+  typedef struct packed {
     logic [MAG_W:0] magnitude;
     logic [MAG_W:0] level;
-    magnitude = value[SYM_IQ_W-1] ? -(MAG_W + 1)'(value) : (MAG_W + 1)'(value);
+  } slice_t;
+
+  function automatic slice_t slice_axis(input logic signed [SYM_IQ_W-1:0] value,
+                                        input dld_qam_e constellation);
+    slice_t result;
+    result.magnitude = value[SYM_IQ_W-1] ? -(MAG_W + 1)'(value) : (MAG_W + 1)'(value);
     case (constellation)
       QAM_16: begin
-        level = (magnitude >= (MAG_W + 1)'(2 * QAM16_STEP)) ? (MAG_W + 1)'(3 * QAM16_STEP)
-                                                            : (MAG_W + 1)'(QAM16_STEP);
+        result.level = (result.magnitude >= (MAG_W + 1)'(2 * QAM16_STEP)) ?
+            (MAG_W + 1)'(3 * QAM16_STEP) : (MAG_W + 1)'(QAM16_STEP);
       end
       QAM_64: begin
-        if (magnitude >= (MAG_W + 1)'(6 * QAM64_STEP)) begin
-          level = (MAG_W + 1)'(7 * QAM64_STEP);
-        end else if (magnitude >= (MAG_W + 1)'(4 * QAM64_STEP)) begin
-          level = (MAG_W + 1)'(5 * QAM64_STEP);
-        end else if (magnitude >= (MAG_W + 1)'(2 * QAM64_STEP)) begin
-          level = (MAG_W + 1)'(3 * QAM64_STEP);
+        if (result.magnitude >= (MAG_W + 1)'(6 * QAM64_STEP)) begin
+          result.level = (MAG_W + 1)'(7 * QAM64_STEP);
+        end else if (result.magnitude >= (MAG_W + 1)'(4 * QAM64_STEP)) begin
+          result.level = (MAG_W + 1)'(5 * QAM64_STEP);
+        end else if (result.magnitude >= (MAG_W + 1)'(2 * QAM64_STEP)) begin
+          result.level = (MAG_W + 1)'(3 * QAM64_STEP);
         end else begin
-          level = (MAG_W + 1)'(QAM64_STEP);
+          result.level = (MAG_W + 1)'(QAM64_STEP);
         end
       end
-      default: level = (MAG_W + 1)'(QAM4_LEVEL);
+      default: result.level = (MAG_W + 1)'(QAM4_LEVEL);
     endcase
-    axis_error = $signed(magnitude - level);
+    return result;
   endfunction
 
-  logic                  valid_s1;
-  logic signed [MAG_W:0] error_re_s1;
-  logic signed [MAG_W:0] error_im_s1;
-  logic                  supported;
+  function automatic logic signed [ERR_W-1:0] axis_error(input slice_t sliced);
+    logic signed [MAG_W+1:0] difference;
+    difference = $signed({1'b0, sliced.magnitude}) - $signed({1'b0, sliced.level});
+    if (difference > (MAG_W + 2)'(ERR_MAX)) begin
+      axis_error = ERR_W'(ERR_MAX);
+    end else if (difference < -(MAG_W + 2)'(ERR_MAX)) begin
+      axis_error = ERR_W'(-ERR_MAX);
+    end else begin
+      axis_error = ERR_W'(difference);
+    end
+  endfunction
+
+  logic                    valid_s0;
+  dld_sym_t                sym_s0;
+  dld_qam_e                qam_s0;
+  logic                    valid_s1;
+  slice_t                  slice_re_s1;
+  slice_t                  slice_im_s1;
+  logic                    valid_s2;
+  logic signed [ERR_W-1:0] error_re_s2;
+  logic signed [ERR_W-1:0] error_im_s2;
+  logic                    supported;
 
   assign supported = (qam == QAM_4) || (qam == QAM_16) || (qam == QAM_64);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s0 <= 1'b0;
       valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
     end else begin
-      valid_s1 <= sym_valid && supported;
+      valid_s0 <= sym_valid && supported;
+      valid_s1 <= valid_s0;
+      valid_s2 <= valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sym_valid) begin
-      error_re_s1 <= axis_error(sym.re, qam);
-      error_im_s1 <= axis_error(sym.im, qam);
+      sym_s0 <= sym;
+      qam_s0 <= qam;
+    end
+    if (valid_s0) begin
+      slice_re_s1 <= slice_axis(sym_s0.re, qam_s0);
+      slice_im_s1 <= slice_axis(sym_s0.im, qam_s0);
+    end
+    if (valid_s1) begin
+      error_re_s2 <= axis_error(slice_re_s1);
+      error_im_s2 <= axis_error(slice_im_s1);
     end
   end
 
   // ==========================================================================
-  // Stage 2 and 3: squares
+  // Stages 3 and 4: squares
   // ==========================================================================
   logic signed [SQ_W-1:0] square_re;
   logic signed [SQ_W-1:0] square_im;
   logic        [     2:0] valid_sq;
 
   dld_eq_mul #(
-      .A_W(MAG_W + 1),
-      .B_W(MAG_W + 1)
+      .A_W(ERR_W),
+      .B_W(ERR_W)
   ) u_square_re (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_s1),
-      .a       (error_re_s1),
-      .b       (error_re_s1),
+      .in_valid(valid_s2),
+      .a       (error_re_s2),
+      .b       (error_re_s2),
       .product (square_re)
   );
 
   dld_eq_mul #(
-      .A_W(MAG_W + 1),
-      .B_W(MAG_W + 1)
+      .A_W(ERR_W),
+      .B_W(ERR_W)
   ) u_square_im (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_s1),
-      .a       (error_im_s1),
-      .b       (error_im_s1),
+      .in_valid(valid_s2),
+      .a       (error_im_s2),
+      .b       (error_im_s2),
       .product (square_im)
   );
 
@@ -152,10 +188,17 @@ module dld_eq_mer
   // ==========================================================================
   logic [ENERGY_W-1:0] energy;
   logic [ENERGY_W-1:0] energy_next;
-  logic [         3:0] end_pipe;
+  logic [         6:0] end_pipe;
   logic                frame_used;
+  logic [      SQ_W:0] pair_energy;
 
-  assign energy_next = energy + ENERGY_W'(unsigned'(square_re)) + ENERGY_W'(unsigned'(square_im));
+  always_ff @(posedge clk) begin
+    if (valid_sq[1]) begin
+      pair_energy <= (SQ_W + 1)'(unsigned'(square_re)) + (SQ_W + 1)'(unsigned'(square_im));
+    end
+  end
+
+  assign energy_next = energy + ENERGY_W'(pair_energy);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,12 +207,12 @@ module dld_eq_mer
       energy     <= '0;
       frame_used <= 1'b0;
     end else begin
-      valid_sq <= {valid_sq[1:0], valid_s1};
-      end_pipe <= {end_pipe[2:0], frame_end};
-      if (end_pipe[3]) begin
+      valid_sq <= {valid_sq[1:0], valid_s2};
+      end_pipe <= {end_pipe[5:0], frame_end};
+      if (end_pipe[6]) begin
         energy     <= '0;
         frame_used <= 1'b0;
-      end else if (valid_sq[1]) begin
+      end else if (valid_sq[2]) begin
         energy     <= energy_next;
         frame_used <= 1'b1;
       end
@@ -192,9 +235,10 @@ module dld_eq_mer
   logic        [  LEAD_W-1:0] energy_lead_c1;
   logic        [ENERGY_W-1:0] energy_c1;
   logic                       conv_valid_c2;
-  logic signed [     LOG_W:0] log_diff_c2;
+  logic        [   LOG_W-1:0] energy_log_c2;
+  logic                       conv_valid_c3;
+  logic signed [     LOG_W:0] log_diff_c3;
   logic        [ENERGY_W-1:0] energy_norm;
-  logic        [   LOG_W-1:0] energy_log;
   logic signed [  LOG_W+15:0] mer_product;
   logic        [         1:0] conv_valid_mul;
 
@@ -202,27 +246,31 @@ module dld_eq_mer
     if (!rst_n) begin
       conv_valid_c1  <= 1'b0;
       conv_valid_c2  <= 1'b0;
+      conv_valid_c3  <= 1'b0;
       conv_valid_mul <= '0;
     end else begin
-      conv_valid_c1  <= end_pipe[3] && frame_used;
+      conv_valid_c1  <= end_pipe[6] && frame_used;
       conv_valid_c2  <= conv_valid_c1;
-      conv_valid_mul <= {conv_valid_mul[0], conv_valid_c2};
+      conv_valid_c3  <= conv_valid_c2;
+      conv_valid_mul <= {conv_valid_mul[0], conv_valid_c3};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (end_pipe[3]) begin
+    if (end_pipe[6]) begin
       energy_c1      <= energy;
       energy_lead_c1 <= lead_one(energy);
     end
   end
 
   assign energy_norm = energy_c1 << (LEAD_W'(ENERGY_W - 1) - energy_lead_c1);
-  assign energy_log  = {2'b00, energy_lead_c1, LOG_FRAC[energy_norm[ENERGY_W-2-:FRAC_W]]};
 
   always_ff @(posedge clk) begin
     if (conv_valid_c1) begin
-      log_diff_c2 <= (LOG_W + 1)'(REF_LOG_Q8) - $signed({1'b0, energy_log});
+      energy_log_c2 <= {2'b00, energy_lead_c1, LOG_FRAC[energy_norm[ENERGY_W-2-:FRAC_W]]};
+    end
+    if (conv_valid_c2) begin
+      log_diff_c3 <= (LOG_W + 1)'(REF_LOG_Q8) - $signed({1'b0, energy_log_c2});
     end
   end
 
@@ -232,8 +280,8 @@ module dld_eq_mer
   ) u_db_scale (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(conv_valid_c2),
-      .a       (log_diff_c2),
+      .in_valid(conv_valid_c3),
+      .a       (log_diff_c3),
       .b       (15'(DB_PER_OCTAVE)),
       .product (mer_product)
   );
@@ -254,10 +302,11 @@ module dld_eq_mer
     end
   end
 
-  assign busy = valid_s1 || (valid_sq != '0) || (end_pipe != '0) || conv_valid_c1 || conv_valid_c2
+  assign busy = valid_s0 || valid_s1 || valid_s2 || (valid_sq != '0) || (end_pipe != '0)
+             || conv_valid_c1 || conv_valid_c2 || conv_valid_c3
              || (conv_valid_mul != '0);
 
   logic unused_ok;
-  assign unused_ok = ^{sym.csi, energy_norm[ENERGY_W-1], energy_norm[ENERGY_W-FRAC_W-2:0]};
+  assign unused_ok = ^{sym_s0.csi, energy_norm[ENERGY_W-1], energy_norm[ENERGY_W-FRAC_W-2:0]};
 
 endmodule

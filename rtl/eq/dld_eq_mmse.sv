@@ -211,8 +211,11 @@ module dld_eq_mmse
   logic signed [PROD_W-1:0] cross_im_r5;
   logic signed [PROD_W-1:0] cross_re_r6;
   logic signed [PROD_W-1:0] cross_im_r6;
-  logic signed [ SHIFT_W:0] shift_r6;
+  logic                     left_r6;
+  logic        [       1:0] coarse_r6;
+  logic        [       2:0] fine_r6;
   logic signed [ SHIFT_W:0] shift_sum;
+  logic        [       4:0] amount;
 
   always_ff @(posedge clk) begin
     if (valid_r[3]) begin
@@ -223,51 +226,88 @@ module dld_eq_mmse
 
   assign shift_sum = (SHIFT_W + 1)'(exp_offset) - $signed({4'b0000, denom_lead});
 
+  // The clamped shift is kept as a direction, a multiple of eight and a
+  // remainder so that each shift stage is short.
+  always_comb begin
+    if (shift_sum > $signed((SHIFT_W + 1)'(LEFT_LIMIT))) begin
+      amount = 5'(LEFT_LIMIT);
+    end else if (shift_sum >= 0) begin
+      amount = 5'(shift_sum);
+    end else if (shift_sum < -$signed((SHIFT_W + 1)'(RIGHT_LIMIT))) begin
+      amount = 5'(RIGHT_LIMIT);
+    end else begin
+      amount = 5'(-shift_sum);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lead_valid) begin
       cross_re_r6 <= cross_re_r5;
       cross_im_r6 <= cross_im_r5;
-      if (shift_sum > $signed((SHIFT_W + 1)'(LEFT_LIMIT))) begin
-        shift_r6 <= (SHIFT_W + 1)'(LEFT_LIMIT);
-      end else if (shift_sum < -$signed((SHIFT_W + 1)'(RIGHT_LIMIT))) begin
-        shift_r6 <= -$signed((SHIFT_W + 1)'(RIGHT_LIMIT));
+      left_r6     <= (shift_sum >= 0);
+      coarse_r6   <= amount[4:3];
+      fine_r6     <= amount[2:0];
+    end
+  end
+
+  localparam int unsigned WIDE_W = PROD_W + LEFT_LIMIT;
+
+  function automatic logic signed [SCALED_W-1:0] saturate_scaled(
+      input logic signed [WIDE_W-1:0] wide);
+    logic signed [WIDE_W-1:0] limit;
+    limit = WIDE_W'(2 ** (SCALED_W - 1) - 1);
+    if (wide > limit) begin
+      saturate_scaled = SCALED_W'(limit);
+    end else if (wide < -limit - 1) begin
+      saturate_scaled = SCALED_W'(-limit - 1);
+    end else begin
+      saturate_scaled = SCALED_W'(wide);
+    end
+  endfunction
+
+  // Coarse shift, fine shift, then saturation
+  logic signed [WIDE_W-1:0] wide_re_r7;
+  logic signed [WIDE_W-1:0] wide_im_r7;
+  logic signed [WIDE_W-1:0] wide_re_r8;
+  logic signed [WIDE_W-1:0] wide_im_r8;
+  logic                     left_r7;
+  logic        [       2:0] fine_r7;
+
+  always_ff @(posedge clk) begin
+    if (valid_r[5]) begin
+      left_r7 <= left_r6;
+      fine_r7 <= fine_r6;
+      if (left_r6) begin
+        wide_re_r7 <= WIDE_W'(cross_re_r6) <<< {coarse_r6, 3'b000};
+        wide_im_r7 <= WIDE_W'(cross_im_r6) <<< {coarse_r6, 3'b000};
       end else begin
-        shift_r6 <= shift_sum;
+        wide_re_r7 <= WIDE_W'(cross_re_r6) >>> {coarse_r6, 3'b000};
+        wide_im_r7 <= WIDE_W'(cross_im_r6) >>> {coarse_r6, 3'b000};
+      end
+    end
+    if (valid_r[6]) begin
+      if (left_r7) begin
+        wide_re_r8 <= wide_re_r7 <<< fine_r7;
+        wide_im_r8 <= wide_im_r7 <<< fine_r7;
+      end else begin
+        wide_re_r8 <= wide_re_r7 >>> fine_r7;
+        wide_im_r8 <= wide_im_r7 >>> fine_r7;
       end
     end
   end
 
-  function automatic logic signed [SCALED_W-1:0] scale_saturate(
-      input logic signed [PROD_W-1:0] value, input logic signed [SHIFT_W:0] shift);
-    logic signed [PROD_W+LEFT_LIMIT-1:0] wide;
-    logic signed [PROD_W+LEFT_LIMIT-1:0] limit;
-    if (shift >= 0) begin
-      wide = (PROD_W + LEFT_LIMIT)'(value) <<< shift;
-    end else begin
-      wide = (PROD_W + LEFT_LIMIT)'(value) >>> (-shift);
-    end
-    limit = (PROD_W + LEFT_LIMIT)'(2 ** (SCALED_W - 1) - 1);
-    if (wide > limit) begin
-      scale_saturate = SCALED_W'(limit);
-    end else if (wide < -limit - 1) begin
-      scale_saturate = SCALED_W'(-limit - 1);
-    end else begin
-      scale_saturate = SCALED_W'(wide);
-    end
-  endfunction
-
-  localparam int unsigned SCALED_DELAY = 4;
+  localparam int unsigned SCALED_DELAY = 2;
 
   logic signed [SCALED_W-1:0] scaled_re[SCALED_DELAY+1];
   logic signed [SCALED_W-1:0] scaled_im[SCALED_DELAY+1];
 
   always_ff @(posedge clk) begin
-    if (valid_r[5]) begin
-      scaled_re[0] <= scale_saturate(cross_re_r6, shift_r6);
-      scaled_im[0] <= scale_saturate(cross_im_r6, shift_r6);
+    if (valid_r[7]) begin
+      scaled_re[0] <= saturate_scaled(wide_re_r8);
+      scaled_im[0] <= saturate_scaled(wide_im_r8);
     end
     for (int s = 1; s <= SCALED_DELAY; s++) begin
-      if (valid_r[5+s]) begin
+      if (valid_r[7+s]) begin
         scaled_re[s] <= scaled_re[s-1];
         scaled_im[s] <= scaled_im[s-1];
       end

@@ -221,25 +221,30 @@ module dld_eq_si
     end
   end
 
-  // Stage A: signed terms in groups of six
+  // Stage A: pattern signs applied to the nine symbols of a chunk
   logic                               a_valid;
   logic        [                 1:0] a_chunk;
   logic        [       PAT_IDX_W-1:0] a_pattern;
-  logic                               b_valid;
-  logic                               b_last_chunk;
-  logic        [       PAT_IDX_W-1:0] b_pattern;
-  map_entry_t                         b_map;
-  logic signed [         GROUP_W-1:0] group_sum    [GROUPS];
   logic        [           PAT_W-1:0] pattern_bits;
   logic        [2*SYMS_PER_CHUNK-1:0] chunk_bits;
+  logic signed [          TERM_W-1:0] chunk_value   [2*SYMS_PER_CHUNK];
+  logic signed [          TERM_W-1:0] term          [2*SYMS_PER_CHUNK];
+  logic                               t_valid;
+  logic                               b_valid;
+  logic                               t_first_chunk;
+  logic                               t_last_chunk;
+  logic        [       PAT_IDX_W-1:0] t_pattern;
+  map_entry_t                         t_map;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
+      t_valid <= 1'b0;
       b_valid <= 1'b0;
     end else begin
       a_valid <= running;
-      b_valid <= a_valid;
+      t_valid <= a_valid;
+      b_valid <= t_valid;
     end
   end
 
@@ -253,32 +258,49 @@ module dld_eq_si
   assign pattern_bits = {pat_rdata2, pat_rdata1, pat_rdata0};
   assign chunk_bits   = pattern_bits[a_chunk*2*SYMS_PER_CHUNK+:2*SYMS_PER_CHUNK];
 
-  logic signed [TERM_W-1:0] chunk_value[2*SYMS_PER_CHUNK];
-  logic signed [GROUP_W-1:0] group_next[GROUPS];
-
   always_comb begin
     for (int s = 0; s < SYMS_PER_CHUNK; s++) begin
       chunk_value[2*s]   = TERM_W'(si_re[a_chunk*SYMS_PER_CHUNK+s]);
       chunk_value[2*s+1] = TERM_W'(si_im[a_chunk*SYMS_PER_CHUNK+s]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid) begin
+      for (int t = 0; t < 2 * SYMS_PER_CHUNK; t++) begin
+        term[t] <= chunk_bits[t] ? -chunk_value[t] : chunk_value[t];
+      end
+      t_first_chunk <= (a_chunk == 2'd0);
+      t_last_chunk  <= (a_chunk == 2'(CHUNKS - 1));
+      t_pattern     <= a_pattern;
+      t_map         <= map_rdata;
+    end
+  end
+
+  // Stage T: sums of six terms
+  logic                        b_first_chunk;
+  logic                        b_last_chunk;
+  logic        [PAT_IDX_W-1:0] b_pattern;
+  map_entry_t                  b_map;
+  logic signed [  GROUP_W-1:0] group_next    [GROUPS];
+  logic signed [  GROUP_W-1:0] group_sum     [GROUPS];
+
+  always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_next[g] = '0;
       for (int t = g * TERMS_PER_GROUP; t < (g + 1) * TERMS_PER_GROUP; t++) begin
-        if (chunk_bits[t]) begin
-          group_next[g] = group_next[g] - GROUP_W'(chunk_value[t]);
-        end else begin
-          group_next[g] = group_next[g] + GROUP_W'(chunk_value[t]);
-        end
+        group_next[g] = group_next[g] + GROUP_W'(term[t]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_valid) begin
-      group_sum    <= group_next;
-      b_last_chunk <= (a_chunk == 2'(CHUNKS - 1));
-      b_pattern    <= a_pattern;
-      b_map        <= map_rdata;
+    if (t_valid) begin
+      group_sum     <= group_next;
+      b_first_chunk <= t_first_chunk;
+      b_last_chunk  <= t_last_chunk;
+      b_pattern     <= t_pattern;
+      b_map         <= t_map;
     end
   end
 
@@ -288,13 +310,6 @@ module dld_eq_si
   logic                        c_valid;
   logic        [PAT_IDX_W-1:0] c_pattern;
   map_entry_t                  c_map;
-  logic                        b_first_chunk;
-
-  always_ff @(posedge clk) begin
-    if (a_valid) begin
-      b_first_chunk <= (a_chunk == 2'd0);
-    end
-  end
 
   always_comb begin
     accum_next = b_first_chunk ? '0 : accum;
@@ -351,6 +366,6 @@ module dld_eq_si
 
   assign done  = decide;
   assign found = best_valid && (best_metric >= $signed({4'd0, thresh, 2'b00}));
-  assign busy  = running || a_valid || b_valid || c_valid || decide;
+  assign busy  = running || a_valid || t_valid || b_valid || c_valid || decide;
 
 endmodule
