@@ -26,8 +26,9 @@ def measure(profile, hdr_mode, snr_db, frames, seed):
     sender = tx.Transmitter(mode, seed=seed)
     symbols = sender.symbols(frames)
     rng = np.random.default_rng(seed)
-    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1)
-    noise_var = np.mean(np.abs(symbols) ** 2) * 10 ** (-snr_db / 10)
+    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1,
+                            symbol_power=1.0)
+    noise_var = 10 ** (-snr_db / 10)
     sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
     _, mer = rx_float.FloatReceiver(mode).run(received, frames, noise_var, sent=sent)
     return float(np.mean(mer))

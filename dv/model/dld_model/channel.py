@@ -19,21 +19,28 @@ PROFILES = {
 }
 
 
-def noise_variance(signal, snr_db, sps=SPS):
-    """Per-sample complex noise power for an Es/N0 of snr_db."""
-    power = np.mean(np.abs(signal) ** 2)
-    return sps * power * 10 ** (-snr_db / 10)
+def noise_variance(signal, snr_db, sps=SPS, symbol_power=None):
+    """Per-sample complex noise power for an Es/N0 of snr_db. Es is the given
+    symbol power, or the signal's own mean power when none is given. The
+    shaping pulse has unit energy, so the noise per sample is N0 at any
+    oversampling."""
+    if symbol_power is None:
+        symbol_power = sps * np.mean(np.abs(signal) ** 2)
+    return symbol_power * 10 ** (-snr_db / 10)
 
 
-def awgn(signal, snr_db, rng, sps=SPS):
-    var = noise_variance(signal, snr_db, sps)
+def awgn(signal, snr_db, rng, sps=SPS, symbol_power=None):
+    var = noise_variance(signal, snr_db, sps, symbol_power)
     noise = rng.standard_normal(signal.size) + 1j * rng.standard_normal(signal.size)
     return signal + noise * np.sqrt(var / 2)
 
 
 def multipath(signal, profile, sps=SPS, doppler_hz=0.0, rng=None):
-    """Sum of delayed, scaled copies. A path fades when doppler_hz is set."""
+    """Sum of delayed, scaled copies, with the path powers normalized to a
+    total of one. A path fades when doppler_hz is set."""
     paths = PROFILES[profile] if isinstance(profile, str) else profile
+    total = sum(10 ** (power_db / 10) for _, power_db, _ in paths)
+    paths = [(delay, power_db - 10 * np.log10(total), phase) for delay, power_db, phase in paths]
     out = np.zeros(signal.size, dtype=complex)
     time = np.arange(signal.size) / (SYMBOL_RATE * sps)
     for delay, power_db, phase in paths:
@@ -78,12 +85,14 @@ def clock_offset(signal, ppm, taps=16):
 
 
 def apply(signal, rng, snr_db=None, profile="awgn", offset_hz=0.0, ppm=0.0,
-          doppler_hz=0.0):
+          doppler_hz=0.0, symbol_power=1.0):
+    """Channel of a transmitter whose body has the given symbol power, so that
+    snr_db is the Es/N0 of the data symbols."""
     out = multipath(signal, profile, doppler_hz=doppler_hz, rng=rng)
     if ppm:
         out = clock_offset(out, ppm)
     if offset_hz:
         out = carrier_offset(out, offset_hz)
     if snr_db is not None:
-        out = awgn(out, snr_db, rng)
+        out = awgn(out, snr_db, rng, symbol_power=symbol_power)
     return out

@@ -24,7 +24,7 @@ class FloatReceiver:
 
     def __init__(self, mode, cir_len=None):
         self.mode = mode
-        self.header = tables.header_symbols(mode.hdr_mode) / np.sqrt(2)
+        self.header = tx.header_symbols(mode.hdr_mode)
         self.hdr_len = self.header.size
         self.frame_len = self.hdr_len + BODY
         self.cir_len = cir_len or self.hdr_len

@@ -135,6 +135,13 @@ class TimeInterleaver:
 # ============================================================================
 # Pulse shaping
 # ============================================================================
+def header_symbols(hdr_mode):
+    """Header symbols of +-1+-j beside a body of unit power, so the header is
+    3 dB above the body and one header component is one unit of the data
+    constellation's scale, as the channel estimator's taps assume."""
+    return tables.header_symbols(hdr_mode)
+
+
 def rrc_taps(sps, span, rolloff=ROLLOFF):
     """Unit-energy root-raised-cosine, 2 span sps + 1 taps."""
     t = np.arange(-span * sps, span * sps + 1) / sps
@@ -232,7 +239,7 @@ class Transmitter:
         points = constellation.unit_points(self.mode.qam)
         interleaver = TimeInterleaver(self.mode.tdi_m, fill=lambda n: self.rng.choice(points, n))
         self.interleaved = interleaver.push(data)
-        header = tables.header_symbols(self.mode.hdr_mode) / np.sqrt(2)
+        header = header_symbols(self.mode.hdr_mode)
         out = []
         self.bodies = []
         for frame in range(frames):

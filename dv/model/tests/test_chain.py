@@ -29,7 +29,7 @@ def test_frame_layout():
     sender = tx.Transmitter(mode)
     symbols = sender.symbols(2)
     assert symbols.size == 2 * (595 + 3780) + 595
-    header = tables.header_symbols(1) / np.sqrt(2)
+    header = tx.header_symbols(1)
     assert np.allclose(symbols[4375:4375 + 595], header)
     carriers = np.fft.fft(sender.bodies[0]) / np.sqrt(3780)
     si = carriers[tables.permutation()][:36] * np.sqrt(2)
@@ -57,7 +57,7 @@ def test_float_chain_awgn():
     sender = tx.Transmitter(mode)
     symbols = sender.symbols(3)
     rng = np.random.default_rng(3)
-    received = channel.awgn(symbols, 25.0, rng, sps=1)
+    received = channel.awgn(symbols, 25.0, rng, sps=1, symbol_power=1.0)
     noise_var = 10 ** -2.5
     sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(3)]
     _, mer = rx_float.FloatReceiver(mode).run(received, 3, noise_var, sent=sent)
