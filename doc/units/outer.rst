@@ -1,0 +1,348 @@
+==============================
+Outer decoder (dld_outer)
+==============================
+
+1. Design
+=========
+
+dld_outer takes the information bits of each LDPC codeword, corrects each
+shortened BCH word of 762 bits, descrambles the BCH information bits, finds
+the transport packets by their 0x47 sync byte and delivers whole 188-byte
+packets on the TS port. It is a pipeline of four stages, each working on one
+bit per cycle:
+
+1. Syndromes. The input beats are taken apart bit by bit. Each bit is written
+   into a two-bank BCH buffer (one bank per BCH word) and added into the two
+   syndromes.
+2. Locator. The error locator of the finished word is formed in 21 cycles with
+   a bit-serial GF(2^10) multiplier.
+3. Chien search. The word is read back from its bank. One position per cycle
+   is tested against the locator, and the bit is inverted where the locator
+   has a root.
+4. Packetizer. The information bits are checked against the generator,
+   descrambled, aligned on the TS sync byte and written into a 24-packet FIFO,
+   from which the TS port reads.
+
+Each BCH word and each LDPC codeword carries a status into the packetizer, and
+a packet's error flag is the OR of the status of every word and codeword that
+contributed a bit to it.
+
+2. Ports
+========
+
+The ports are listed below. All are in the core clock domain.
+
+======================  ====  ================  ===============================================
+Port                    Dir   Type              Meaning
+======================  ====  ================  ===============================================
+clk                     in    logic             Core clock.
+rst_n                   in    logic             Core reset, active low, synchronized.
+cfg_rx                  in    dld_cfg_rx_t      Only rx_enable is used.
+cfg_outer               in    dld_cfg_outer_t   bch_t and sync_flywheel.
+tbl_req                 in    dld_tbl_req_t     Table bus, region TBL_OUTER.
+outer_ctrl_tbl_rdata    out   logic [31:0]      Table read data.
+ldpc_outer_valid        in    logic             Input beat valid.
+outer_ldpc_ready        out   logic             Input beat taken.
+ldpc_outer_data         in    dld_ldpc_outer_t  Information bits and codeword status.
+ts_data                 out   logic [7:0]       Packet byte.
+ts_valid                out   logic             Byte valid.
+ts_start                out   logic             First byte of a packet.
+ts_error                out   logic             Packet error flag.
+ts_ready                in    logic             Consumer takes the byte.
+outer_ctrl_evt          out   dld_outer_evt_t   One-cycle event pulses.
+outer_ctrl_idle         out   logic             No codeword in decoding, no open packet.
+======================  ====  ================  ===============================================
+
+3. Input stream
+===============
+
+A beat is taken in a cycle where ldpc_outer_valid and outer_ldpc_ready are
+both high. Bits bits[0] to bits[nbits-1] of the beat are used in that order.
+nbits must be 1 to 32.
+
+The bits form a continuous sequence that is cut into BCH words of 762 bits,
+counted from reset. Each LDPC codeword must hold a whole number of BCH words
+(3,048, 4,572 or 6,096 bits give 4, 6 or 8). A BCH word belongs to the first
+word of a codeword when its first bit is bits[0] of a beat with cw_start set,
+and then takes disc from that beat. It is the last word of a codeword when its
+last bit is the last bit of a beat with cw_last set, and then takes converged
+from that beat. rate and iters are not used. The value of cfg_outer.bch_t is
+taken at the first bit of each BCH word.
+
+outer_ldpc_ready is high when the beat register is empty or its last bit is
+used in that cycle. While cfg_rx.rx_enable is low it is high only inside a
+codeword (after a taken cw_start beat and up to the taken cw_last beat), so a
+stop never cuts a codeword. It is low while rst_n is low and in the first
+cycle after the reset is released.
+
+A BCH word waits at its first bit until the bank it will use is free, and at
+its last bit until the locator stage can take it.
+
+4. BCH decoding
+===============
+
+4.1 Word and field
+------------------
+
+Position j (j = 0 to 761) of a BCH word is its j-th bit in arrival order, and
+stands for the coefficient of x^(761-j). Positions 0 to k-1 are information
+bits and positions k to 761 parity, with k = 752 for t = 1 (bch_t = 1) and
+k = 742 for t = 2 (any other value of bch_t).
+
+Field arithmetic is in GF(2^10) modulo GF_POLY (TBL_OUTER word 1), with alpha
+the root x. Multiplication by alpha shifts left and adds GF_POLY when bit 10 is
+set. Multiplication by alpha^-1 adds GF_POLY when bit 0 is set and then shifts
+right. GF_POLY must be primitive.
+
+4.2 Syndromes
+-------------
+
+With r_j the received bit at position j, the syndromes are
+
+* S1 = sum over j of r_j alpha^(-j),
+* S3 = sum over j of r_j alpha^(-3j).
+
+A codeword has S1 = S3 = 0 (S1 = 0 alone for t = 1). An error at position j
+adds alpha^(-j) to S1.
+
+4.3 Locator
+-----------
+
+The locator is Lambda(x) = sigma0 + sigma1 x + sigma2 x^2 with
+
+* sigma0 = S1,
+* sigma1 = S1^2,
+* sigma2 = S3 + S1^3 for t = 2, and 0 for t = 1.
+
+This is the closed form of the two-error locator scaled by S1, so no inverse
+is needed. Its degree is 0 when S1 = 0, 1 when sigma2 = 0, and 2 otherwise. A
+word with t = 2, S1 = 0 and S3 not zero fails at once (early failure).
+
+4.4 Chien search
+----------------
+
+When the degree is not zero and there is no early failure, position j is a
+root when sigma0 + sigma1 alpha^j + sigma2 alpha^(2j) = 0. Every position from
+0 to 761 is tested in order and every root position is inverted, information
+or parity. Roots of the locator outside the 762 positions (in the shortened
+part of the code) are not found.
+
+4.5 Generator check
+-------------------
+
+The corrected word is divided by BCH_GEN (TBL_OUTER word 0). With D = 10t, a
+20-bit remainder R starts at zero, and for each position j in order the 21-bit
+value V = 2R + c_j is formed (c_j the corrected bit), BCH_GEN is added to V
+when bit D of V is set, and R takes V[19:0]. R must be zero after position
+761. With consistent tables this holds for every corrected word, so the check
+catches only a generator that does not match the field polynomial.
+
+4.6 Word status
+---------------
+
+A word fails when there is an early failure, when the number of roots found
+differs from the degree, or when the generator check leaves a remainder. A
+failed word keeps the inversions at the roots that were found. Its information
+bits are delivered as they are and its status marks every packet that holds
+one of them.
+
+The events of a word are given at its position 761. bch_fail is pulsed for a
+failed word, and bch_corrected for a word that did not fail and had at least
+one root. With t errors or fewer in the 762 positions the word is corrected
+exactly. With more errors the word either fails or is corrected to another
+codeword, as with any bounded-distance decoder.
+
+5. Descrambler
+==============
+
+The descrambler is a 24-bit Fibonacci shift register s with taps SCR_POLY
+(TBL_OUTER word 2). At the first information bit of the first BCH word of every
+LDPC codeword, s is loaded with SCR_SEED (TBL_OUTER word 3). For each
+information bit in order:
+
+1. z = parity(s AND SCR_POLY),
+2. the output bit is the corrected bit XOR z,
+3. s = ((s << 1) OR z) mod 2^24.
+
+Parity bits do not advance the register. For example the polynomial
+x^15 + x^14 + 1 is SCR_POLY = 0x006000.
+
+6. Transport stream sync
+========================
+
+6.1 Bytes
+---------
+
+Descrambled bits are read most significant bit first: the first bit of a byte
+is its bit 7. The bits of consecutive BCH words and codewords form one
+continuous stream, so bytes and packets cross word and codeword boundaries.
+Byte alignment is found by the sync search on any bit.
+
+6.2 Sync states
+---------------
+
+The packetizer has three states. It starts in HUNT after reset, a
+discontinuity or a stop.
+
+* HUNT: after each bit, the last eight bits are compared with 0x47, once eight
+  bits have arrived since the state was entered from reset, a discontinuity or
+  a stop. On a match a packet starts with that byte as byte 0, unconfirmed.
+* PACKET: the next 187 bytes complete the packet. A confirmed packet is then
+  committed. An unconfirmed packet waits for the next byte.
+* SYNC BYTE: the byte after a packet is compared with 0x47.
+
+The outcome of the SYNC BYTE comparison is given below. F is
+cfg_outer.sync_flywheel, with 0 taken as 1.
+
+============  ===========  ================================================================
+Packet        Byte         Outcome
+============  ===========  ================================================================
+unconfirmed   0x47         The waiting packet is committed, sync is locked, the miss count
+                           is cleared and a new packet starts with this byte.
+unconfirmed   other        The waiting packet is thrown away without an event and the state
+                           returns to HUNT, with this byte in the comparison window.
+locked        0x47         The miss count is cleared and a new packet starts.
+locked        other        When the miss count plus one reaches F, ts_sync_lost is pulsed,
+                           the miss count is cleared and the state returns to HUNT.
+                           Otherwise the miss count is incremented and a new packet starts
+                           with this byte as byte 0, unchanged.
+============  ===========  ================================================================
+
+6.3 Packet slots
+----------------
+
+The FIFO holds 24 packet slots. A slot is allocated from the start of its
+packet until its last word has been read out of the FIFO RAM towards the port.
+A packet that starts while all 24 slots are allocated (slots freed in that
+cycle do not count) is dropped whole: none of its bytes is stored, and at the
+point where it would be committed ts_drop is pulsed. A partial packet is never
+stored or delivered.
+
+6.4 Error flag
+--------------
+
+Every bit carries the status of its BCH word (failed or not) and of its LDPC
+codeword (converged or not). A packet's ts_error is the OR of that status over
+the bits of all its 188 bytes, the sync byte included. It is therefore set
+exactly when a BCH word that carries any of its bytes failed or an LDPC
+codeword that carries any of its bytes did not converge.
+
+Because a word's status is known only at its end, and a codeword's
+convergence only with its last beat, a committed packet is released to the TS
+port at the end (position 761 of the last BCH word) of the LDPC codeword
+during which it was committed.
+
+7. TS output
+============
+
+Released packets leave in order, one byte per cycle in which ts_valid and
+ts_ready are both high. ts_start is high with byte 0 of each packet, and
+ts_error is constant over the 188 bytes. ts_valid does not depend on ts_ready,
+and the byte and flags are held while ts_valid is high and ts_ready is low.
+pkt_out is pulsed when byte 187 of a packet is taken, together with pkt_error
+if the packet is flagged.
+
+The FIFO RAM is one port of 1,128 words of 32 bits (24 slots of 47 words),
+byte n of a slot in word n / 4, bits [8(n mod 4)+7 : 8(n mod 4)]. The
+packetizer writes one word per four bytes and has priority. The port side
+reads ahead into a two-word queue in cycles without a write, which is enough
+for one byte per cycle because at most one write occurs in 32 cycles.
+
+8. Discontinuity, stop and reset
+================================
+
+A codeword with disc set restarts sync at its first bit. An open packet (in
+PACKET, or an unconfirmed packet waiting in SYNC BYTE) is discarded with one
+pkt_discard pulse, the comparison window and miss count are cleared and the
+state becomes HUNT. Bits from before the discontinuity never join a packet
+with bits from after it. Packets already committed are not affected.
+
+When cfg_rx.rx_enable is cleared, no new codeword is taken (section 3). The
+words already taken are decoded and packetized. When the input, locator and
+Chien stages are empty and the state is not HUNT, an open packet is discarded
+with pkt_discard and the state becomes HUNT. outer_ctrl_idle is high while
+those stages are empty, the state is HUNT and no FIFO write is pending.
+Packets in the FIFO keep leaving on the TS port.
+
+rst_n clears every control register and the FIFO. ts_valid is low while
+rst_n is low. The BCH buffer and FIFO RAM contents are not reset and are never
+read before they are written.
+
+9. Table
+========
+
+TBL_OUTER words 0 to 3 are registers, written on a table write request and
+returned on outer_ctrl_tbl_rdata exactly two cycles after a read request.
+Words 4 to 1023 ignore writes and read as zero. outer_ctrl_tbl_rdata is zero
+in every other cycle. The word formats are given in the table section of the
+interface specification. The registers reset to zero and take effect at once,
+so they must be written only while the receiver is stopped.
+
+10. Events
+==========
+
+The events are listed below. Each is a one-cycle pulse.
+
+==============  =============================================================
+Event           Meaning
+==============  =============================================================
+bch_fail        A BCH word failed (section 4.6).
+bch_corrected   A BCH word was corrected at one or more positions.
+pkt_out         A packet left the TS port.
+pkt_error       The packet of pkt_out carried ts_error.
+pkt_discard     An open packet was discarded at a discontinuity or a stop.
+ts_drop         A packet was dropped because every slot was allocated.
+ts_sync_lost    TS sync was lost after F missed sync bytes.
+==============  =============================================================
+
+11. Timing
+==========
+
+The stages take one position per cycle. A BCH word spends 762 cycles in the
+syndrome stage, 21 in the locator stage and 762 in the Chien stage, and the
+packetizer sees each bit one cycle after the Chien stage. A bank is freed only
+when the Chien stage has finished its word, so with input always available the
+syndrome stage waits a few cycles at the start of every word.
+
+The architecture budget for the outer decoder is 20,000 cycles for the 24 BCH
+words of a PN420 frame at 64QAM rate 0.8. The test slow_consumer_two_frames
+(make test-outer) measured 18,504 cycles from the first to the last input beat
+of three rate-0.8 codewords at t = 2, and about 773 cycles per BCH word over
+the next three, and it fails above 20,000.
+
+12. Verification
+================
+
+The unit testbench (dv/unit/outer, make test-outer) drives the input stream
+from cocotb and checks the TS port against a Python reference written from this
+specification. The reference has a BCH encoder and a bounded-distance decoder
+that work on remainders modulo the generator, independent of the locator and
+Chien search. The locator and Chien search are also coded in the reference to
+give the bits of failed words, and the two decoders are checked to agree on
+every word. Bound assertions check both streams and the FIFO bounds, and every
+test fails when one of them fires.
+
+The tests are listed below.
+
+=================================  ================================================================
+Test                               Checks
+=================================  ================================================================
+bch_t2_errors                      t = 2, 0 to 3 errors per word, packets, flags and BCH events.
+bch_t1_errors                      t = 1 with another descrambler polynomial and seed.
+table_readback                     TBL_OUTER words, and zero on unused words and idle cycles.
+backpressure_rate06                Rate 0.6 (packets across codewords) under random ts_ready.
+slow_consumer_two_frames           Six rate-0.8 codewords back to back, a byte every 120 cycles: no
+                                   drop and every packet. Input time of three codewords.
+disc_discards_open_packet          A dropped codeword at t = 2 and rate 0.6: one discard, no
+                                   spliced packet.
+failed_codeword_flagged            A non-converged codeword flags exactly the packets it carries.
+reset_mid_traffic                  Reset during a codeword, no ready or ts_valid in reset, then a
+                                   clean stream.
+stop_discards_and_idles            Enable cleared after a codeword: discard, idle, FIFO drains.
+full_fifo_drops_whole_packets      Consumer stalled: 24 packets kept, the rest dropped whole.
+flywheel_loses_and_regains_sync    Flywheel of two: one bad sync byte bridged, two in a row lose
+                                   sync.
+=================================  ================================================================
+
+Not covered by these tests: an inconsistent generator (section 4.5), bch_t
+values 0 and 3, and a stop in the middle of a codeword's input.
