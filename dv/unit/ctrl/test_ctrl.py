@@ -3,7 +3,11 @@
 # ============================================================================
 
 import functools
+import os
+import pathlib
 import random
+import re
+import subprocess
 
 import cocotb
 from cocotb.clock import Clock
@@ -475,3 +479,50 @@ async def reset_mid_transfer(dut):
     assert err == 0 and data == cm.RW["FE_RRC"][3]
     data, err = await env.manual(0, 0x2008)
     assert err == 0 and data == 0xCAFE
+
+
+@cocotb.test()
+async def register_header_matches(dut):
+    """The C header compiles with gcc and its offsets, field masks and
+    interrupt bits agree with the register map that the other tests check."""
+    root = pathlib.Path(os.environ["DLD_ROOT"])
+    build = pathlib.Path(os.environ["DLD_BUILD"])
+    header = (root / "sw" / "dld_regs.h").read_text()
+    names = re.findall(r"#define\s+(DLD_\w+)[ \t]+\S", header)
+    assert len(names) > 100
+    source = ['#include <stdio.h>', '#include "dld_regs.h"', "int main(void) {"]
+    for name in names:
+        source.append(f'  printf("%s %lu\\n", "{name}", (unsigned long)({name}));')
+    source += ["  return 0;", "}"]
+    (build / "regs_check.c").write_text("\n".join(source) + "\n")
+    subprocess.run(["gcc", "-O2", "-Wall", "-Werror", "-I", str(root / "sw"),
+                    "-o", str(build / "regs_check"), str(build / "regs_check.c")], check=True)
+    out = subprocess.run([str(build / "regs_check")], check=True, capture_output=True,
+                         text=True).stdout
+    value = {n: int(v) for n, v in (line.split() for line in out.splitlines())}
+
+    for name, (offset, mask, _, _) in cm.RW.items():
+        assert value[f"DLD_REG_{name}"] == offset, name
+        fields = [v for n, v in value.items()
+                  if n.startswith(f"DLD_{name}_") and n.endswith("_MASK")]
+        if name == "CTRL":
+            fields = [value["DLD_CTRL_RX_ENABLE_MASK"], value["DLD_CTRL_AUTO_MODE_MASK"]]
+        if name == "IRQ_ENABLE":
+            fields = [value["DLD_IRQ_ALL_MASK"]]
+        combined = 0
+        for f in fields:
+            combined |= f
+        assert combined == mask, f"{name}: fields {combined:#x}, register map {mask:#x}"
+    for n, name in enumerate(cm.COUNTERS):
+        assert value[f"DLD_REG_CNT_{name}"] == cm.CNT_BASE + 4 * n
+    for n, name in enumerate(cm.IRQ):
+        assert value[f"DLD_IRQ_{name}"] == n
+    for name, offset in [("ID", cm.ID), ("BUILD", cm.BUILD), ("MODE_ACTIVE", cm.MODE_ACTIVE),
+                         ("STATUS", cm.STATUS), ("IRQ_STATUS", cm.IRQ_STATUS),
+                         ("RX_MODE", cm.RX_MODE), ("SNR", cm.SNR), ("NOISE", cm.NOISE),
+                         ("MER", cm.MER), ("AGC_GAIN", cm.AGC_GAIN),
+                         ("CARRIER_FREQ", cm.CARRIER_FREQ), ("LDPC_ITER", cm.LDPC_ITER),
+                         ("LDPC_ITER_ACC", cm.LDPC_ITER_ACC)]:
+        assert value[f"DLD_REG_{name}"] == offset, name
+    assert value["DLD_ID_VALUE"] == cm.ID_VALUE
+    assert value["DLD_CTRL_CNT_CLEAR_MASK"] == 0x100

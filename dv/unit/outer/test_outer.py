@@ -43,6 +43,8 @@ class Harness:
         self.ready_mode = "always"
         self.rng = random.Random(11)
         self.rx_enable = 1
+        self.cycle = 0
+        self.beat_cycles = []
 
     def cfg(self):
         self.dut.cfg_rx.value = self.rx_enable << 21
@@ -63,6 +65,12 @@ class Harness:
         await self.load_tables()
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.consumer())
+        cocotb.start_soon(self.count_cycles())
+
+    async def count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
 
     async def tbl(self, write, addr, data=0):
         self.dut.tbl_req.value = (1 << 47) | (write << 46) | (TBL_OUTER << 42) | (addr << 32) | data
@@ -88,6 +96,9 @@ class Harness:
                 await RisingEdge(dut.clk)
             elif self.ready_mode == "random":
                 dut.ts_ready.value = int(self.rng.random() < 0.4)
+                await RisingEdge(dut.clk)
+            elif self.ready_mode == "stalled":
+                dut.ts_ready.value = 0
                 await RisingEdge(dut.clk)
             else:
                 dut.ts_ready.value = 1
@@ -138,6 +149,7 @@ class Harness:
                 accepted = int(dut.outer_ldpc_ready.value)
                 await RisingEdge(dut.clk)
                 if accepted:
+                    self.beat_cycles.append(self.cycle)
                     break
         dut.ldpc_outer_valid.value = 0
 
@@ -166,12 +178,15 @@ def compare(h, model, label):
     assert h.events["pkt_error"] == sum(1 for _, e in exp if e)
 
 
-async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5):
-    """Send n_cw codewords of a continuous TS stream; errors[c][w] bit flips."""
+async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5, bad_sync=()):
+    """Send n_cw codewords of a continuous TS stream; errors[c][w] bit flips,
+    bad_sync the packets whose sync byte is replaced."""
     rng = random.Random(seed)
     k = m.k_of(h.t)
     info = k * m.WORDS_PER_CW[rate] * n_cw
     pkts = m.make_packets(rng, info // (8 * m.PKT) + 1)
+    for n in bad_sync:
+        pkts[n] = bytes([0xB8]) + pkts[n][1:]
     cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
     model = h.model()
     for c, words in enumerate(cws):
@@ -268,6 +283,13 @@ async def slow_consumer_two_frames(dut):
     h.ready_mode = "slow"
     model = await run_stream(h, 2, 6, seed=13)
     assert len(model.packets) == 23
+    # Input of three codewords (one PN420 frame at 64QAM rate 0.8)
+    per_cw = len(h.beat_cycles) // 6
+    frame_cycles = h.beat_cycles[3 * per_cw - 1] - h.beat_cycles[0]
+    word_period = (h.beat_cycles[6 * per_cw - 1] - h.beat_cycles[3 * per_cw - 1]) / 24
+    dut._log.info(f"three codewords taken in {frame_cycles} cycles, "
+                  f"{word_period:.1f} cycles per BCH word in steady state")
+    assert frame_cycles <= 20000
     await h.drain(len(model.packets), limit=600000)
     assert h.events["ts_drop"] == 0, "packets dropped at 40 Mbit/s"
     compare(h, model, "slow consumer")
@@ -367,3 +389,35 @@ async def stop_discards_and_idles(dut):
     await h.drain(len(model.packets))
     compare(h, model, "stop")
     assert h.events["pkt_discard"] == model.discards == 1
+
+
+@cocotb.test()
+@checked
+async def full_fifo_drops_whole_packets(dut):
+    """Consumer stalled: 24 packets are kept, later ones dropped whole and
+    counted, and the kept ones leave complete and in order."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "stalled"
+    model = await run_stream(h, 2, 7, seed=19)
+    assert len(model.packets) == 27
+    await ClockCycles(dut.clk, 2000)
+    assert h.events["ts_drop"] == len(model.packets) - 24
+    h.ready_mode = "always"
+    await h.drain(24)
+    model.packets = model.packets[:24]
+    compare(h, model, "full fifo")
+
+
+@cocotb.test()
+@checked
+async def flywheel_loses_and_regains_sync(dut):
+    """Flywheel of two: one bad sync byte is bridged, two in a row lose sync,
+    and sync is found again."""
+    h = Harness(dut, flywheel=2)
+    await h.start()
+    model = await run_stream(h, 2, 4, seed=23, bad_sync=(4, 9, 10))
+    await h.drain(len(model.packets))
+    compare(h, model, "flywheel")
+    assert model.sync_lost == 1
+    assert h.events["ts_sync_lost"] == 1
