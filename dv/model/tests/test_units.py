@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -248,6 +248,32 @@ def test_demap_framing():
     assert demap.llrs(1295, 0, 15, tables.QAM_16) == [31, -31, 0, -31]
     assert demap.llrs(100, 0, 15, tables.QAM_16) == [3, -31, 0, -31]
     assert demap.llrs(-3000, 200, 4, tables.QAM_64) == [-31, 7, -12, 3, -31, 17]
+
+
+def test_chest_two_path():
+    for hdr_mode in (0, 2):
+        mode = tx.TxMode(hdr_mode=hdr_mode, tdi_m=1)
+        symbols = tx.Transmitter(mode).symbols(2)
+        rng = np.random.default_rng(1)
+        received = channel.awgn(channel.multipath(symbols, "two_path", sps=1), 25.0, rng,
+                                sps=1, symbol_power=1.0)
+        scale = 300.0
+        samples = np.round(received * scale)
+        frame = tx.header_symbols(hdr_mode).size + 3780
+
+        def ring(m):
+            return int(samples[frame + m].real), int(samples[frame + m].imag)
+
+        step = chest.ChannelEstimator().correlate(ring, hdr_mode, 1, 64, 2, 1)
+        # Taps in 1/8 LSB per unit header component; no ghost at the PN period
+        paths = channel.PROFILES["two_path"]
+        total = sum(10 ** (p / 10) for _, p, _ in paths)
+        assert [lag for lag, _, _ in step.taps] == [0, 23]
+        for (lag, re, im), (_, power, phase) in zip(step.taps, paths):
+            want = 8 * scale * 10 ** ((power - 10 * np.log10(total)) / 20) * np.exp(2j * np.pi * phase)
+            assert abs(re + 1j * im - want) < 0.03 * abs(want)
+        # Complex noise variance per sample is 10^-2.5 scale^2, about 285
+        assert 200 < step.noise_var < 380
 
 
 if __name__ == "__main__":

@@ -1,0 +1,139 @@
+# ============================================================================
+# chest.py : header correlation, ghost cancellation and tap tracking
+# ============================================================================
+"""Bit-exact to the channel estimator specification, section 3, for one
+CH_STEP_CORR step, and section 4 for the CIR load."""
+
+import dataclasses
+
+from . import tables
+
+# Mode: (L, P, N, Post, RM, RT, RN)
+CONSTANTS = {
+    0: (420, 82, 255, 83, 2497, 1248, 395),
+    1: (595, 0, 595, 0, 1762, 881, 0),
+    2: (945, 217, 511, 217, 1110, 555, 151),
+}
+MAX_CANDIDATES = 128
+SAT24 = (1 << 23) - 1
+
+
+def mag(value):
+    return abs(value[0]) + abs(value[1])
+
+
+def clamp(value, limit):
+    return max(-limit, min(limit, value))
+
+
+def norm(value, rt):
+    return tuple(clamp((x * rt + (1 << 15)) >> 16, 65535) for x in value)
+
+
+@dataclasses.dataclass
+class Step:
+    taps: list            # (lag, re, im) in lag order
+    noise_var: int
+    overflows: int
+    threshold: int
+
+
+class ChannelEstimator:
+
+    def __init__(self):
+        self.tracked = {}          # lag: (re, im, frame_num)
+        self.noise_var = 0
+
+    def stop(self):
+        self.tracked = {}
+
+    def correlate(self, ring, hdr_mode, frame_num, thresh_factor, iir_shift,
+                  track_enable, header_bits=None):
+        """ring(m) gives the complex sample (re, im) at offset m of the frame."""
+        length, pre, core, post, rm, rt, rn = CONSTANTS[hdr_mode]
+        bits = header_bits if header_bits is not None else tables.header_bits(hdr_mode)
+        b = [1 - 2 * int(bit) for bit in bits[:length]]
+        auto = [sum(b[n] * b[n + d] for n in range(length - d)) for d in range(length)]
+
+        samples = [ring(m) for m in range(2 * length - 1)]
+        q = []
+        for lag in range(length):
+            re = sum(samples[n + lag][0] * b[n] for n in range(length))
+            im = sum(samples[n + lag][1] * b[n] for n in range(length))
+            q.append((re, im))
+        total = sum(mag(v) for v in q)
+
+        # Noise from the cyclic extensions
+        if post:
+            energy = 0
+            for i in range(post):
+                first = ring(pre + i)
+                second = ring(pre + core + i)
+                for c in (0, 1):
+                    diff = clamp(second[c] - first[c], 2047)
+                    energy += diff * diff
+            self.noise_var = min(65535, (energy * rn) >> 16)
+
+        # Threshold and candidate scan
+        level = (total * rm) >> 20
+        threshold = max(1, (level * thresh_factor) >> 4)
+        overflows = 0
+        while True:
+            candidates = [lag for lag in range(length) if mag(q[lag]) >= threshold]
+            if len(candidates) <= MAX_CANDIDATES:
+                break
+            overflows += 1
+            if not threshold >> 27 & 1:
+                threshold *= 2
+            else:
+                candidates = candidates[:MAX_CANDIDATES]
+                break
+
+        # Successive cancellation
+        residual = [list(q[lag]) for lag in candidates]
+        picked = [False] * len(candidates)
+        coefficient = [None] * len(candidates)
+        previous = None
+        while True:
+            best = None
+            best_mag = -1
+            for i, lag in enumerate(candidates):
+                if previous is not None and i != previous:
+                    a = auto[abs(lag - candidates[previous])]
+                    for c in (0, 1):
+                        residual[i][c] = clamp(
+                            residual[i][c] - ((coefficient[previous][c] * a + 4) >> 3), SAT24)
+                value = mag(residual[i])
+                if not picked[i] and value >= threshold and value > best_mag:
+                    best, best_mag = i, value
+            if best is None:
+                break
+            picked[best] = True
+            coefficient[best] = norm(residual[best], rt)
+            previous = best
+
+        # Tap values and tracking
+        taps = []
+        for i, lag in enumerate(candidates):
+            if not picked[i]:
+                continue
+            a_re, a_im = norm(residual[i], rt)
+            new = (clamp((a_re + a_im) >> 1, 32767), clamp((a_im - a_re) >> 1, 32767))
+            old = self.tracked.get(lag)
+            if track_enable and old is not None and old[2] == (frame_num - 1) & 0xFFFF:
+                out = tuple(old[c] + ((new[c] - old[c]) >> iir_shift) for c in (0, 1))
+            else:
+                out = new
+            self.tracked[lag] = (out[0], out[1], frame_num)
+            taps.append((lag, out[0], out[1]))
+        if not taps:
+            taps = [(0, 0, 0)]
+        self.last_taps = taps
+        return Step(taps, self.noise_var, overflows, threshold)
+
+    def cir_words(self):
+        """3,780 load words of the CIR step, exponent -3."""
+        words = [(0, 0)] * 3780
+        for lag, re, im in self.last_taps:
+            words[lag] = (re, im)
+        return words
