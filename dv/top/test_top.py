@@ -12,6 +12,7 @@ from harness import Bench, Registers, TsMonitor, tables, tx
 FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
 LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
+TDI_BASE = 0x0010_0000
 
 
 # ============================================================================
@@ -43,13 +44,16 @@ async def outputs_quiet_in_reset(dut):
 
 @cocotb.test()
 async def apb_unmapped_first_cycle(dut):
-    """An access in the first cycle after reset ends completes, and an unmapped
-    region gives PSLVERR with read data zero."""
+    """An access in the first cycle after reset ends completes with the reset
+    value, and an unmapped region gives PSLVERR with read data zero."""
+    regs = Registers()
     bench = Bench(dut)
     await ClockCycles(dut.clk, 10)
     dut.rst_n.value = 1
     dut.adc_rst_n.value = 1
     await RisingEdge(dut.clk)
+    data = await bench.apb.read(regs["DLD_REG_ID"])
+    assert data == regs["DLD_ID_VALUE"], f"ID read {data:#x}"
     data = await bench.apb.read(harness.UNMAPPED_REGION << 12, error_expected=True)
     assert data == 0, f"unmapped read returned {data:#x}"
     await bench.apb.write((harness.UNMAPPED_REGION << 12) | 4, 0xA5A5A5A5, error_expected=True)
@@ -87,22 +91,26 @@ async def table_readback(dut):
 # ============================================================================
 # Stream tests
 # ============================================================================
-async def configure(bench, regs, mode):
-    """Manual data mode, forced header mode, then enable."""
+async def configure(bench, regs, mode, two_iter=1):
+    """Mode shadow, unit settings, then enable with the data mode from SI."""
     apb = bench.apb
-    await apb.write(regs["DLD_RX_MODE"],
-                    mode.qam << regs["DLD_RX_MODE_QAM_SHIFT"]
-                    | mode.rate << regs["DLD_RX_MODE_RATE_SHIFT"]
-                    | mode.tdi_m << regs["DLD_RX_MODE_TDI_M_SHIFT"]
-                    | mode.carrier << regs["DLD_RX_MODE_CARRIER_SHIFT"])
-    await apb.write(regs["DLD_TDI_BASE"], 0x0010_0000)
-    await apb.write(regs["DLD_OUTER_CFG"], mode.bch_t << regs["DLD_OUTER_CFG_BCH_T_SHIFT"])
-    await apb.write(regs["DLD_LDPC_CFG"],
-                    LDPC_MAX_ITERS << regs["DLD_LDPC_CFG_MAX_ITERS_SHIFT"]
-                    | LDPC_OFFSET << regs["DLD_LDPC_CFG_OFFSET_SHIFT"])
-    await apb.write(regs["DLD_RX_CTRL"], regs["DLD_RX_CTRL_ENABLE"]
-                    | regs["DLD_RX_CTRL_AUTO_MODE"] | regs["DLD_RX_CTRL_HDR_AUTO"]
-                    | regs["DLD_RX_CTRL_TWO_ITER"])
+    await apb.write(regs["DLD_REG_MODE"],
+                    mode.carrier << regs["DLD_MODE_CARRIER_SHIFT"]
+                    | 1 << regs["DLD_MODE_HDR_AUTO_SHIFT"]
+                    | mode.qam << regs["DLD_MODE_QAM_SHIFT"]
+                    | mode.rate << regs["DLD_MODE_RATE_SHIFT"]
+                    | two_iter << regs["DLD_MODE_TWO_ITER_SHIFT"]
+                    | mode.tdi_m << regs["DLD_MODE_TDI_M_SHIFT"])
+    await apb.write(regs["DLD_REG_FE_RRC"], 129 << regs["DLD_FE_RRC_RRC_TAPS_SHIFT"])
+    await apb.write(regs["DLD_REG_TDI_BASE"], TDI_BASE)
+    await apb.write(regs["DLD_REG_LDPC"],
+                    LDPC_MAX_ITERS << regs["DLD_LDPC_MAX_ITERS_SHIFT"]
+                    | LDPC_OFFSET << regs["DLD_LDPC_OFFSET_SHIFT"])
+    await apb.write(regs["DLD_REG_OUTER"],
+                    (1 if mode.bch_t == 1 else 2) << regs["DLD_OUTER_BCH_T_SHIFT"]
+                    | 3 << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"])
+    await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
+                    | regs["DLD_CTRL_AUTO_MODE_MASK"])
 
 
 async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
@@ -233,10 +241,10 @@ async def enable_cleared_mid_traffic(dut):
     async def disturb(bench):
         regs = bench.regs
         await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
-        await bench.apb.write(regs["DLD_RX_CTRL"], 0)
+        await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
         for _ in range(2000):
-            status = await bench.apb.read(regs["DLD_STATUS"])
-            if status & regs["DLD_STATUS_IDLE"]:
+            status = await bench.apb.read(regs["DLD_REG_STATUS"])
+            if status & regs["DLD_STATUS_IDLE_MASK"]:
                 break
             await ClockCycles(dut.clk, 50)
         else:
