@@ -260,15 +260,14 @@ Each data symbol of a frame that is not lost, in 4, 16 or 64QAM of the active
 mode, is sliced on each axis to the nearest level magnitude. The level
 magnitudes are 2,896 (4QAM), 1,295 and 3,885 (16QAM, decision at 2,590) and
 632, 1,896, 3,160 and 4,424 (64QAM, decisions at 1,264, 2,528 and 3,792), with
-a magnitude equal to a decision value taken as the outer level. The error of
-each axis is the magnitude less the level, limited to [-4,095, 4,095]. The
-squared errors of both axes are summed over the frame into E (40 bits).
+a magnitude equal to a decision value taken as the outer level. The squared
+errors of both axes are summed over the frame into E (40 bits).
 Within 14 cycles after the frame's last symbol, mer_db_q8 is updated to
 
    mer_db_q8 = clamp(((9,183 - L) x 12,330) >> 12, 0, 65,535),
 
 where L = 256 q + F[f], q = floor(log2 E), f the five bits below the leading
-one of E, and F[f] = round(256 log2(1 + f/32)). The reference 9,183 is
+one of E, and F[f] = round(256 log2(1 + f/32)). E = 0 gives L = 0. The reference 9,183 is
 256 log2(3,744 x 2^24), so the figure assumes a frame of 3,744 data symbols of
 unit power. Frames in other constellations leave mer_db_q8 unchanged.
 

@@ -22,9 +22,8 @@ module dld_eq_mer
 );
 
   localparam int unsigned MAG_W = SYM_IQ_W;
-  localparam int unsigned ERR_W = 13;
+  localparam int unsigned ERR_W = MAG_W + 1;
   localparam int unsigned SQ_W = 2 * ERR_W;
-  localparam int signed ERR_MAX = 2 ** (ERR_W - 1) - 1;
   localparam int unsigned LEAD_W = $clog2(ENERGY_W);
   localparam int unsigned FRAC_W = 5;
   localparam int unsigned LOG_W = 16;
@@ -101,15 +100,7 @@ module dld_eq_mer
   endfunction
 
   function automatic logic signed [ERR_W-1:0] axis_error(input slice_t sliced);
-    logic signed [MAG_W+1:0] difference;
-    difference = $signed({1'b0, sliced.magnitude}) - $signed({1'b0, sliced.level});
-    if (difference > (MAG_W + 2)'(ERR_MAX)) begin
-      axis_error = ERR_W'(ERR_MAX);
-    end else if (difference < -(MAG_W + 2)'(ERR_MAX)) begin
-      axis_error = ERR_W'(-ERR_MAX);
-    end else begin
-      axis_error = ERR_W'(difference);
-    end
+    axis_error = $signed(sliced.magnitude - sliced.level);
   endfunction
 
   logic                    valid_s0;

@@ -161,7 +161,7 @@ def axis_error(x, qam):
                               else 3 if m >= 2 * QAM64_STEP else 1)
     else:
         level = QAM4_LEVEL
-    return max(-4095, min(4095, m - level))
+    return m - level
 
 
 def mer_q8(data_syms, qam):
