@@ -16,6 +16,11 @@ module dld_outer_checker
     input logic                           ts_start,
     input logic                           ts_error,
     input logic                           ts_ready,
+    input logic                           syn_step,
+    input logic                           syn_cw_first_bit,
+    input logic                           syn_cw_last_bit,
+    input logic                           syn_word_start,
+    input logic                           syn_word_end,
     input logic            [TS_CNT_W-1:0] alloc_q,
     input logic            [TS_CNT_W-1:0] visible_q
 );
@@ -49,6 +54,22 @@ module dld_outer_checker
 
   no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !outer_ldpc_ready && !ts_valid)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // Codewords hold whole BCH words
+  cw_start_on_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_step && syn_cw_first_bit |-> syn_word_start)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  cw_last_on_word :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_step && syn_cw_last_bit |-> syn_word_end)
   else begin
     fail_count++;
     $error("%m failed");
