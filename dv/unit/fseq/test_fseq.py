@@ -260,10 +260,11 @@ class Bench:
         dut.eq_xf_rmw_ready.value = 0
         self.buffer = [modify(w) for w in self.buffer]
 
-    async def frame(self, single, two_iter, limit=400000):
+    async def frame(self, single, two_iter, frame=None, limit=400000):
         """Announce one frame and run it to its release."""
         dut = self.dut
-        frame = self.rng.getrandbits(47)
+        if frame is None:
+            frame = self.rng.getrandbits(47)
         self.log = []
         releases = self.releases
         await FallingEdge(dut.clk)
@@ -294,6 +295,12 @@ class Bench:
         return self.ordered()
 
 
+def checker_failures(dut):
+    return (int(dut.u_xform_checker.fail_count.value)
+            + int(dut.u_engine.u_engine_checker.fail_count.value)
+            + int(dut.u_engine.u_pass.u_pass_checker.fail_count.value))
+
+
 def expected_log(entries):
     log = []
     for client, step, job in entries:
@@ -321,6 +328,7 @@ async def job_lists(dut):
         paired = sum(1 for client, _, job in entries if client is not None and job is not None)
         assert bench.pairs() == paired, "a load or read-modify-write job did not start with its step"
         assert not bench.errors, bench.errors[:5]
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
 @cocotb.test()
@@ -352,12 +360,16 @@ async def enable_cleared(dut):
     await ReadOnly()
     assert int(dut.fseq_fring_frame_ready.value) == 0
 
-    # No new frame is taken while disabled, and one runs after enable returns
+    # No new frame is taken while disabled, and the held one runs once enabled
     await FallingEdge(dut.clk)
+    dut.fring_fseq_frame.value = 0x1234
     dut.fring_fseq_frame_valid.value = 1
-    await ClockCycles(dut.clk, 50, rising=False)
-    assert int(dut.xform_ctrl_idle.value) == 1
-    dut.fring_fseq_frame_valid.value = 0
-    log = await bench.frame(False, False)
+    for _ in range(50):
+        await ReadOnly()
+        assert int(dut.fseq_fring_frame_ready.value) == 0
+        assert int(dut.xform_ctrl_idle.value) == 1
+        await FallingEdge(dut.clk)
+    log = await bench.frame(False, False, frame=0x1234)
     assert log == expected_log(LISTS[("multi", 1)])
     assert not bench.errors, bench.errors[:5]
+    assert checker_failures(dut) == 0, "bound checker assertion failed"

@@ -145,6 +145,11 @@ class Bench:
         return data, result_exp, done - loaded, read_cycles
 
 
+def checker_failures(dut):
+    return (int(dut.u_engine_checker.fail_count.value)
+            + int(dut.u_pass.u_pass_checker.fail_count.value))
+
+
 def full_scale(rng):
     return [(rng.randrange(-32768, 32768), rng.randrange(-32768, 32768)) for _ in range(N)]
 
@@ -178,6 +183,7 @@ async def forward_full_scale(dut):
     dut._log.info("forward whole job: %d cycles", N + cycles + read_cycles)
     assert sqnr >= SQNR_TARGET
     assert cycles <= CYCLE_TARGET
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
 @cocotb.test()
@@ -210,6 +216,7 @@ async def forward_directed(dut):
         if sqnr < SQNR_TARGET:
             low.append(f"{name} {sqnr:.2f} dB")
     assert not low, "SQNR below target: " + ", ".join(low)
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
 @cocotb.test()
@@ -247,6 +254,7 @@ async def inverse_and_round_trip(dut):
     dut._log.info("round trip: exponent %d, SQNR %.2f dB, inverse %d cycles", exp, sqnr, cycles)
     assert sqnr >= SQNR_TARGET
     assert cycles <= CYCLE_TARGET
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
 @cocotb.test()
@@ -297,6 +305,7 @@ async def rmw_with_backpressure(dut):
     assert s6(int(dut.result_exp.value)) == 4
     data, _ = await bench.readout()
     assert data == [modify(re, im) for re, im in words]
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
 @cocotb.test()
@@ -319,3 +328,4 @@ async def reset_mid_job(dut):
     data, exp, cycles, _ = await bench.transform(words, OP_FWD)
     sqnr = check_forward(words, data, exp)
     assert sqnr >= SQNR_TARGET
+    assert checker_failures(dut) == 0, "bound checker assertion failed"

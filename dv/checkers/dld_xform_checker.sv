@@ -1,0 +1,175 @@
+// ============================================================================
+// dld_xform_checker.sv : sequencer and client port assertions
+// ============================================================================
+
+module dld_xform_checker
+  import dld_pkg::*;
+  import dld_xform_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input dld_cfg_rx_t     cfg_rx,
+    input logic            fring_fseq_frame_valid,
+    input logic            fseq_fring_frame_ready,
+    input dld_ring_frame_t fring_fseq_frame,
+    input logic            fseq_fring_release,
+    input logic            fseq_chest_step_valid,
+    input logic            fseq_hdrrm_step_valid,
+    input logic            fseq_eq_step_valid,
+    input logic            chest_fseq_done,
+    input logic            hdrrm_fseq_done,
+    input logic            eq_fseq_done,
+    input logic            chest_xf_load_valid,
+    input logic            xf_chest_load_ready,
+    input dld_xf_load_t    chest_xf_load_data,
+    input logic            hdrrm_xf_load_valid,
+    input logic            xf_hdrrm_load_ready,
+    input dld_xf_load_t    hdrrm_xf_load_data,
+    input dld_xf_client_e  load_source,
+    input logic            step_open,
+    input dld_xf_client_e  step_client
+);
+
+  int unsigned fail_count;
+  int unsigned chest_words;
+  int unsigned hdrrm_words;
+
+  initial fail_count = 0;
+
+  // Words per load, for the last flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_words <= 0;
+      hdrrm_words <= 0;
+    end else begin
+      if (chest_xf_load_valid && xf_chest_load_ready) begin
+        chest_words <= chest_xf_load_data.last ? 0 : chest_words + 1;
+      end
+      if (hdrrm_xf_load_valid && xf_hdrrm_load_ready) begin
+        hdrrm_words <= hdrrm_xf_load_data.last ? 0 : hdrrm_words + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frame ring handshake
+  // ==========================================================================
+  frame_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fring_fseq_frame_valid && !fseq_fring_frame_ready
+      |=> fring_fseq_frame_valid && $stable(
+      fring_fseq_frame
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  frame_taken_only_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) fseq_fring_frame_ready |-> cfg_rx.rx_enable)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  release_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) fseq_fring_release |=> !fseq_fring_release)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // ==========================================================================
+  // Steps
+  // ==========================================================================
+  one_step_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fseq_chest_step_valid, fseq_hdrrm_step_valid, fseq_eq_step_valid}
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  no_step_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fseq_chest_step_valid || fseq_hdrrm_step_valid || fseq_eq_step_valid
+      |-> $past(
+      cfg_rx.rx_enable
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  step_pulse_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fseq_chest_step_valid || fseq_hdrrm_step_valid || fseq_eq_step_valid
+      |=> !(fseq_chest_step_valid || fseq_hdrrm_step_valid || fseq_eq_step_valid))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  chest_done_for_open_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chest_fseq_done |-> step_open && step_client == CLIENT_CHEST)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  hdrrm_done_for_open_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdrrm_fseq_done |-> step_open && step_client == CLIENT_HDRRM)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  eq_done_for_open_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_fseq_done |-> step_open && step_client == CLIENT_EQ)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // ==========================================================================
+  // Load ports
+  // ==========================================================================
+  chest_ready_when_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xf_chest_load_ready |-> load_source == CLIENT_CHEST)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  hdrrm_ready_when_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xf_hdrrm_load_ready |-> load_source == CLIENT_HDRRM)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  chest_last_on_final_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chest_xf_load_valid && xf_chest_load_ready
+      |-> chest_xf_load_data.last == (chest_words == BODY_LEN - 1))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  hdrrm_last_on_final_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdrrm_xf_load_valid && xf_hdrrm_load_ready
+      |-> hdrrm_xf_load_data.last == (hdrrm_words == BODY_LEN - 1))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+// ============================================================================
+// dld_xform_pass_checker.sv : engine pass datapath assertions
+// ============================================================================
+
+module dld_xform_pass_checker
+  import dld_pkg::*;
+  import dld_xform_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rd_issue,
+    input logic                       wr_fire,
+    input logic                       first_block,
+    input logic                       first_busy,
+    input logic                       first_last,
+    input logic                       second_block,
+    input logic                       second_busy,
+    input logic                       second_last,
+    input logic                       dry,
+    input logic                       scale_valid,
+    input dld_xf_wide_t               scale_in,
+    input logic         [SHIFT_W-1:0] shift,
+    input logic                       sum_valid,
+    input logic signed  [       31:0] sum_re,
+    input logic signed  [       31:0] sum_im
+);
+
+  int unsigned fail_count;
+
+  initial fail_count = 0;
+
+  function automatic logic fits16(logic signed [WIDE_W-1:0] value, logic [SHIFT_W-1:0] amount);
+    logic signed [WIDE_W:0] scaled;
+    scaled = {value[WIDE_W-1], value};
+    if (amount != '0) begin
+      scaled = scaled + ((WIDE_W + 1)'(1) << (amount - 1'b1));
+    end
+    scaled = scaled >>> amount;
+    return (scaled >= -(WIDE_W + 1)'(32768)) && (scaled <= (WIDE_W + 1)'(32767));
+  endfunction
+
+  // ==========================================================================
+  // Port and kernel spacing
+  // ==========================================================================
+  one_port_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_issue && wr_fire))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  first_kernel_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) first_block && first_busy |-> first_last)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  second_kernel_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) second_block && second_busy |-> second_last)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // ==========================================================================
+  // Scaling bound: no word overflows 16 bits
+  // ==========================================================================
+  scaled_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_valid && !dry |-> fits16(
+      scale_in.re, shift
+  ) && fits16(
+      scale_in.im, shift
+  ))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  twiddled_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_valid && !dry |-> (sum_re[31:29] == {3{sum_re[29]}}) && (sum_im[31:29] == {3{sum_im[29]}}))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+endmodule
