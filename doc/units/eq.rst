@@ -115,18 +115,24 @@ exponent. The formats used by the unit are given below.
    * - body exponent eY
      - signed, xf_eq_result_exp sampled with the EQ_STEP_OUTPUT pulse
    * - chest_eq_noise_var
-     - unsigned, N = noise_var / 256 in the units of \|H\|^2, where H is
-       taken at its real value Hm x 2^eH
+     - unsigned, N = noise_var, the complex noise variance of one received
+       sample in sample LSB^2, as the channel estimator gives it
    * - equalized symbol
      - dld_sym_t, re and im signed 14 bits with 1.0 = 4,096, range [-2, 2)
    * - CSI
      - unsigned 4 bits, about one step per 3 dB of \|H\|^2 / N
 
 The constellation scale is the one of the demapper specification. Every
-constellation has unit average power, so a transmitted symbol that reached
-the receiver without noise leaves as its constellation point times 4,096.
-This holds when the CFR is scaled as the gain from the transmitted symbol to
-the body transform, which is the contract with the channel estimator.
+constellation has unit average power, and the body's time samples have unit
+power. The CFR is the transform of the channel estimator's taps, so H is in
+sample LSB per unit symbol component. The forward transform has no 1/N
+factor, so the body transform is Y = sqrt(3,780) (H X + W), where W has the
+variance N. The unit computes
+
+   X = Y H* / (sqrt(3,780) (\|H\|^2 + N)),
+
+and a transmitted symbol that reached the receiver without noise leaves as
+its constellation point times 4,096.
 
 4. EQ_STEP_H_READ
 =================
@@ -153,7 +159,7 @@ On the step pulse the unit samples eY, noise_var, fseq_eq_frame (frame_num and
 lost), cfg_rx.auto_mode and cfg_rx.mode. Two cycles later it holds the noise
 mantissa
 
-   Nm = min(noise_var x 2^(-8 - 2 eH), 2^24 - 1),
+   Nm = min(noise_var x 2^(-2 eH), 2^24 - 1),
 
 where a negative power is a right shift with the fraction dropped and a
 shift left of 24 or more gives 2^24 - 1 for a nonzero noise_var. The
@@ -179,21 +185,23 @@ steps below are exact integer operations in this order.
    e = ((2^23 - m r0) mod 2^24) >> 11 taken to 12 bits, and
    R = ((r0 e + 1,024) mod 2^24) >> 11 taken to 12 bits. R is 2^11 / (D / 2^p)
    to about 11 bits.
-#. Exponent fold. s = eY - eH + 15 - p, clamped to [-31, 18]. Each of Cre and
+#. Transform gain. G = (R x 1,066) >> 10. The factor 1,066 / 1,024 is
+   2^6 / sqrt(3,780) to 0.01%.
+#. Exponent fold. s = eY - eH + 9 - p, clamped to [-31, 18]. Each of Cre and
    Cim is shifted left by s (or right by -s with floor) and saturated to
    signed 18 bits, giving Sre and Sim.
-#. Output. re = sat14((Sre R + 2^13) >> 14) and im likewise, where sat14
+#. Output. re = sat14((Sre G + 2^13) >> 14) and im likewise, where sat14
    saturates to [-8,192, 8,191]. When D = 0 the symbol is 0.
 
-The result equals round(4,096 Y H* / (\|H\|^2 + N)) to within the reciprocal's
-error (relative error below 2^-7, measured by float_reference). A carrier of
+The result equals round(4,096 Y H* / (sqrt(3,780) (\|H\|^2 + N))) to within
+the reciprocal's error (relative error below 2^-7, checked by float_reference). A carrier of
 a frame with lost set leaves as re = im = 0 and CSI = 0.
 
 5.3 Pipeline and output buffer
 ------------------------------
 
 The carrier pipeline takes one carrier per cycle, never stalls and has a
-latency of 15 cycles from fdi_eq_valid to the output buffer. The output
+latency of 16 cycles from fdi_eq_valid to the output buffer. The output
 buffer holds 32 symbols. dld_fdi must keep no more than 32 carriers between
 its permutation read and their transfer on eq_fdi, which the buffer relies on
 because it cannot refuse a carrier. Data symbols (index 36 and up) are held in

@@ -62,10 +62,10 @@ module dld_eq
   localparam int unsigned HEXP_W = EXP_W + 1;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned NOISE_W = 16;
-  localparam int unsigned NOISE_FRAC = 8;
-  localparam int unsigned EXP_BIAS = 15;
+  localparam int unsigned NOISE_FRAC = 0;
+  localparam int unsigned EXP_BIAS = 9;
   localparam int unsigned OUT_DEPTH = 32;
-  localparam int unsigned MMSE_LAT = 13;
+  localparam int unsigned MMSE_LAT = 14;
   localparam int unsigned K1_MAX = 63;
   localparam int unsigned K2_MAX = 60;
   localparam int unsigned SYM_IDX_W = $clog2(SI_LEN);

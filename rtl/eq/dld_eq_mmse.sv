@@ -34,7 +34,7 @@ module dld_eq_mmse
     output dld_sym_t out_sym
 );
 
-  localparam int unsigned LATENCY = 13;
+  localparam int unsigned LATENCY = 14;
   localparam int signed LEFT_LIMIT = SCALED_W;
   localparam int signed RIGHT_LIMIT = PROD_W + 2;
   localparam int unsigned ROUND_BITS = 14;
@@ -296,7 +296,7 @@ module dld_eq_mmse
     end
   end
 
-  localparam int unsigned SCALED_DELAY = 2;
+  localparam int unsigned SCALED_DELAY = 3;
 
   logic signed [SCALED_W-1:0] scaled_re[SCALED_DELAY+1];
   logic signed [SCALED_W-1:0] scaled_im[SCALED_DELAY+1];
@@ -315,6 +315,38 @@ module dld_eq_mmse
   end
 
   // ==========================================================================
+  // DFT gain
+  // ==========================================================================
+  // The body transform carries sqrt(3,780) = 2^6 / 1.040926 more gain than
+  // the CFR. The power of two is in the exponent bias, and the reciprocal
+  // takes the rest as 1,066 / 1,024.
+  localparam int unsigned GAIN_NUM = 1066;
+  localparam int unsigned GAIN_SHIFT = 10;
+
+  logic                        gain_valid;
+  logic [         RECIP_W-1:0] recip_gain;
+  logic [RECIP_W+GAIN_SHIFT:0] recip_product;
+
+  assign recip_product = (RECIP_W + GAIN_SHIFT + 1)'(recip) * (RECIP_W + GAIN_SHIFT + 1)'(GAIN_NUM);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_valid <= 1'b0;
+    end else begin
+      gain_valid <= recip_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      recip_gain <= recip_product[GAIN_SHIFT+:RECIP_W];
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{recip_product[GAIN_SHIFT-1:0], recip_product[RECIP_W+GAIN_SHIFT]};
+
+  // ==========================================================================
   // Scaled product times reciprocal
   // ==========================================================================
   logic signed [OUT_P_W-1:0] out_re_prod;
@@ -326,9 +358,9 @@ module dld_eq_mmse
   ) u_mul_out_re (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(recip_valid),
+      .in_valid(gain_valid),
       .a       (scaled_re[SCALED_DELAY]),
-      .b       ($signed({1'b0, recip})),
+      .b       ($signed({1'b0, recip_gain})),
       .product (out_re_prod)
   );
 
@@ -338,19 +370,19 @@ module dld_eq_mmse
   ) u_mul_out_im (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(recip_valid),
+      .in_valid(gain_valid),
       .a       (scaled_im[SCALED_DELAY]),
-      .b       ($signed({1'b0, recip})),
+      .b       ($signed({1'b0, recip_gain})),
       .product (out_im_prod)
   );
 
   // ==========================================================================
   // Round, saturate and align flags
   // ==========================================================================
-  localparam int unsigned CSI_DELAY = 8;
+  localparam int unsigned CSI_DELAY = 9;
 
   logic [CSI_W-1:0] csi_pipe [1:CSI_DELAY];
-  logic             zero_pipe[          2];
+  logic             zero_pipe[          3];
 
   always_ff @(posedge clk) begin
     if (valid_r[4]) begin
@@ -370,6 +402,9 @@ module dld_eq_mmse
     if (valid_r[11]) begin
       zero_pipe[1] <= zero_pipe[0];
     end
+    if (valid_r[12]) begin
+      zero_pipe[2] <= zero_pipe[1];
+    end
   end
 
   function automatic logic signed [SYM_IQ_W-1:0] round_saturate(
@@ -388,9 +423,9 @@ module dld_eq_mmse
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_r[12]) begin
-      out_sym.re  <= zero_pipe[1] ? '0 : round_saturate(out_re_prod);
-      out_sym.im  <= zero_pipe[1] ? '0 : round_saturate(out_im_prod);
+    if (valid_r[13]) begin
+      out_sym.re  <= zero_pipe[2] ? '0 : round_saturate(out_re_prod);
+      out_sym.im  <= zero_pipe[2] ? '0 : round_saturate(out_im_prod);
       out_sym.csi <= csi_pipe[CSI_DELAY];
     end
   end

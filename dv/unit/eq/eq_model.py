@@ -7,7 +7,9 @@ import numpy as np
 BODY_LEN = 3780
 SI_LEN = 36
 H_ROUND = 4
-NOISE_FRAC = 8
+NOISE_FRAC = 0
+EXP_BIAS = 9
+GAIN_NUM = 1066
 POW_MAX = (1 << 24) - 1
 
 
@@ -76,7 +78,8 @@ def equalize(y, h, ey, h_exp, nm):
     if d == 0:
         return 0, 0, csi
     r, p = recip(d)
-    shift = (ey - h_exp + 15) - p
+    r = (r * GAIN_NUM) >> 10
+    shift = (ey - h_exp + EXP_BIAS) - p
     outs = []
     for c in (cross_re, cross_im):
         scaled = shift_sat(c, shift)

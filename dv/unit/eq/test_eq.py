@@ -22,7 +22,8 @@ TBL_SI = 3
 TBL_PERM0 = 4
 QAM_16, QAM_64 = 2, 4
 RATE_06, RATE_08 = 1, 2
-CHANNEL_GAIN = 64.0
+CHANNEL_GAIN = 400.0
+DFT_GAIN = np.sqrt(BODY_LEN)
 STEP_WATCHDOG = 40000
 
 
@@ -103,9 +104,11 @@ class Scenario:
         sigma2 = 10 ** (-snr_db / 10)
         noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(BODY_LEN)
                                        + 1j * rng.standard_normal(BODY_LEN))
+        # taps in sample LSB per unit symbol component, a body of unit
+        # sample power, and an unnormalized forward transform
         h_real = CHANNEL_GAIN * self.h_true
-        y_real = h_real * x + CHANNEL_GAIN * noise
-        noise_var = int(round(CHANNEL_GAIN ** 2 * sigma2 * 256))
+        y_real = DFT_GAIN * (h_real * x + CHANNEL_GAIN * noise)
+        noise_var = int(round(CHANNEL_GAIN ** 2 * sigma2))
         return body, y_real, noise_var
 
 
@@ -373,7 +376,7 @@ async def float_reference(dut):
     out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1)
     h = np.array([complex(*v) for v in h_store]) * 2.0 ** h_exp
     y = np.array([complex(*v) for v in y_int]) * 2.0 ** ey
-    z = y * np.conj(h) / (np.abs(h) ** 2 + noise_var / 256)
+    z = y * np.conj(h) / (DFT_GAIN * (np.abs(h) ** 2 + noise_var))
     z_data = z[sc.perm][SI_LEN:]
     got = np.array([o["re"] + 1j * o["im"] for o in out]) / 4096
     inside = np.maximum(np.abs(z_data.real), np.abs(z_data.imag)) < 1.99
