@@ -14,7 +14,6 @@ package dld_outer_pkg;
   localparam int unsigned BCH_K_T1 = 752;
   localparam int unsigned BCH_K_T2 = 742;
   localparam int unsigned BCH_POS_W = 10;
-  localparam int unsigned BCH_WORDS = 24;  // RAM words per BCH word
   localparam int unsigned BANK_WORDS = 32;
   localparam int unsigned GEN_W = 21;
   localparam int unsigned SCR_W = 24;
