@@ -481,3 +481,86 @@ async def reset_mid_frame(dut):
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=4, ready_prob=0.5)
     assert events["si_ok"] == 1
     check_frame(out, expected, 4, mode_of(sc, 44), disc=True)
+
+
+@cocotb.test()
+@checked
+async def long_tdi_stall(dut):
+    """tdi stalls for 20,000 cycles mid-frame: reads stop within the credit
+    limit and every symbol arrives, in order and bit-exact."""
+    sc = Scenario(8)
+    tx_pattern = 9
+    sc.mapping[tx_pattern]["valid"] = 1
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+
+    dut.frame.value = 50 << 1
+    dut.step.value = STEP_OUTPUT
+    dut.step_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.step_valid.value = 0
+    out = []
+    reads_in_stall = 0
+    cycles = 0
+    stall = range(1000, 21000)
+    while True:
+        ready = int(cycles not in stall)
+        dut.tdi_fdi_ready.value = ready
+        await ReadOnly()
+        if int(dut.fdi_tdi_valid.value) and ready:
+            out.append(unpack_tdi(int(dut.fdi_tdi_data.value)))
+        if cycles in stall and cycles > stall.start + 100 and int(dut.fdi_xf_rd_en.value):
+            reads_in_stall += 1
+        done = int(dut.eq_fseq_done.value)
+        await RisingEdge(dut.clk)
+        cycles += 1
+        if done:
+            break
+        assert cycles < 60000, "output step did not finish"
+    for _ in range(4):
+        dut.tdi_fdi_ready.value = 1
+        await ReadOnly()
+        if int(dut.fdi_tdi_valid.value):
+            out.append(unpack_tdi(int(dut.fdi_tdi_data.value)))
+        await RisingEdge(dut.clk)
+    assert reads_in_stall == 0, f"{reads_in_stall} engine reads while tdi was stalled"
+    check_frame(out, expected, 50, mode_of(sc, tx_pattern), disc=True)
+
+
+@cocotb.test()
+@checked
+async def si_invalid_entry_and_gap(dut):
+    """A pattern whose map entry is invalid is never chosen, and a gap in the
+    frame number sets disc on the next frame."""
+    sc = Scenario(9)
+    sc.mapping[40]["valid"] = 0
+    sc.mapping[41]["valid"] = 1
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    for n, (pattern, frame_num) in enumerate([(41, 200), (40, 201), (41, 205)]):
+        _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
+        ey = model.block_exp(y_real)
+        y_int = model.to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+        out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, ready_prob=0.8)
+        si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
+        found, best = model.si_decide(si_syms, sc.patterns, sc.mapping, 20000)
+        if pattern == 40:
+            assert not found and best != 40
+            assert events["si_fail"] == 1
+            mode = mode_of(sc, 41)
+        else:
+            assert found and best == pattern
+            assert events["si_ok"] == 1
+            mode = mode_of(sc, pattern)
+        check_frame(out, expected, frame_num, mode, disc=(n != 1))
