@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import demap, fring, ldpc, ldpc_code, outer, tables, tdi
+from dld_model import demap, fring, ldpc, ldpc_code, outer, tdi
 
 
 def fields(value, layout):
@@ -202,47 +202,29 @@ def check_demap(first_cycle, last_cycle):
 # ============================================================================
 # Outer decoder and TS
 # ============================================================================
-def expected_packets(first_cycle, last_cycle, bch_t):
+def expected_packets(first_cycle, last_cycle, bch_t, flywheel):
     """Packets and error flags that the outer decoder must give for the
-    recorded LDPC output, for packets aligned to codewords (t = 1)."""
-    if bch_t != 1:
-        raise NotImplementedError("packet prediction at t = 2 waits for the outer specification")
-    packets = []
-    for word in ldpc_outputs(first_cycle, last_cycle):
-        bits = np.array(word["bits"], dtype=np.uint8)
-        ts_bits, bch_failed = outer.decode_codeword(bits, word["rate"], bch_t)
-        per_packet = 2 * tables.bch_k(bch_t)
-        for index in range(ts_bits.size // per_packet):
-            chunk = ts_bits[index * per_packet:(index + 1) * per_packet]
-            flag = (not word["converged"]) or bch_failed[2 * index] or bch_failed[2 * index + 1]
-            packets.append((bytes(np.packbits(chunk)), int(flag)))
-    return packets
+    recorded LDPC output."""
+    words = ldpc_outputs(first_cycle, last_cycle)
+    return outer.outer_stream(words, bch_t, flywheel).packets
 
 
-def check_ts(seen, first_cycle, last_cycle, bch_t):
-    """The TS packets seen, with their flags, against the prediction from the
-    recorded LDPC output. The seen packets must be a contiguous run of the
-    predicted ones."""
-    predicted = expected_packets(first_cycle, last_cycle, bch_t)
-    lookup = {}
-    for index, (data, flag) in enumerate(predicted):
-        if not flag:
-            lookup.setdefault(data, index)
-    start = next((n for n, (data, flag) in enumerate(seen) if not flag and data in lookup), None)
-    if start is None:
-        return 0, ["no seen packet matches a predicted one"]
+def check_ts(seen, first_cycle, last_cycle, bch_t, flywheel):
+    """The TS packets seen, data and flags, against the outer decoder model
+    fed with the recorded LDPC output. The consumer must never have let the
+    output FIFO fill. At most the packets of the last codeword may be missing
+    at the end."""
+    predicted = expected_packets(first_cycle, last_cycle, bch_t, flywheel)
     errors = []
-    offset = lookup[seen[start][0]] - start
-    for n, (data, flag) in enumerate(seen[start:], start):
-        index = n + offset
-        if index >= len(predicted):
-            errors.append(f"packet {n} beyond the predicted stream")
-            break
-        want_data, want_flag = predicted[index]
-        if flag != want_flag:
-            errors.append(f"packet {n}: error flag {flag}, model {want_flag}")
-        elif not flag and data != want_data:
+    for n, (got, want) in enumerate(zip(seen, predicted)):
+        if got[1] != want[1]:
+            errors.append(f"packet {n}: error flag {got[1]}, model {want[1]}")
+        elif got[0] != want[0]:
             errors.append(f"packet {n}: data differ from the model")
         if len(errors) > 10:
             break
-    return len(seen) - start, errors
+    if len(seen) > len(predicted):
+        errors.append(f"{len(seen) - len(predicted)} packets more than the model gives")
+    elif len(predicted) - len(seen) > 8:
+        errors.append(f"{len(predicted) - len(seen)} predicted packets never seen")
+    return min(len(seen), len(predicted)), errors

@@ -13,6 +13,7 @@ FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
 LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
+TS_FLYWHEEL = 3
 
 
 # ============================================================================
@@ -108,7 +109,7 @@ async def configure(bench, regs, mode, two_iter=1):
                     | LDPC_OFFSET << regs["DLD_LDPC_OFFSET_SHIFT"])
     await apb.write(regs["DLD_REG_OUTER"],
                     (1 if mode.bch_t == 1 else 2) << regs["DLD_OUTER_BCH_T_SHIFT"]
-                    | 3 << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"])
+                    | TS_FLYWHEEL << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"])
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
                     | regs["DLD_CTRL_AUTO_MODE_MASK"])
 
@@ -165,11 +166,10 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         compared, errors = replay.check_demap(bench.start_cycles, end)
         assert not errors, errors
         assert compared > 0, "the demapper gave no codeword"
-        if disturb is None:
-            compared, errors = replay.check_ts(monitor.seen, bench.start_cycles, end,
-                                               mode.bch_t)
-            assert not errors, errors
-            assert compared > 0, "no TS packet compared with the outer model"
+        compared, errors = replay.check_ts(monitor.seen, bench.start_cycles, end,
+                                           mode.bch_t, TS_FLYWHEEL)
+        assert not errors, errors
+        assert compared > 0, "no TS packet compared with the outer model"
     if disturb is None and changes is None:
         compared, errors = replay.check_tdi(bench.start_cycles, end)
         assert not errors, errors

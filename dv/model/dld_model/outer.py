@@ -63,7 +63,9 @@ def syndrome(bits, power):
 
 
 def bch_decode(bits, t):
-    """(corrected bits, failed). At most t errors are corrected."""
+    """(corrected bits, failed). At most t errors are corrected. A failed
+    word keeps the inversions at the locator roots found in its 762
+    positions."""
     gf = field()
     bits = np.asarray(bits, dtype=np.uint8).copy()
     s1 = syndrome(bits, 1)
@@ -95,11 +97,10 @@ def bch_decode(bits, t):
         x = int(gf.exp[(ORDER - e) % ORDER])
         if 1 ^ gf.mul(s1, x) ^ gf.mul(sigma2, gf.mul(x, x)) == 0:
             roots.append(e)
-    if len(roots) != 2:
-        return bits, True
+    # A failed word keeps the inversions at the roots that were found
     for e in roots:
         bits[N - 1 - e] ^= 1
-    return bits, False
+    return bits, len(roots) != 2
 
 
 def decode_codeword(info_bits, rate, t):
@@ -137,3 +138,115 @@ def packet_errors(rate, t, codeword_failed, bch_failed):
 
 def info_bits_per_codeword(rate):
     return ldpc_code.INFO_BITS[rate]
+
+
+# ============================================================================
+# Packetizer
+# ============================================================================
+SYNC = 0x47
+PACKET_BITS = 8 * tx.TS_LEN
+
+
+class Packetizer:
+    """TS sync search, flywheel and packet flags of the outer decoder
+    specification, section 6, with a consumer that never lets the FIFO fill.
+    Bits are pushed with the status of their words (True when failed)."""
+
+    def __init__(self, flywheel):
+        self.flywheel = max(1, flywheel)
+        self.packets = []            # (bytes, flag) in commit order
+        self.discarded = 0
+        self.sync_lost = 0
+        self._hunt()
+
+    def _hunt(self, window=0, count=0):
+        self.state = "hunt"
+        self.window = window
+        self.count = count
+        self.locked = False
+        self.miss = 0
+        self.current = None          # list of bits of the open packet
+        self.flag = False
+        self.waiting = None          # unconfirmed packet waiting for its sync byte
+
+    def restart(self):
+        """A discontinuity or a stop: the open packet is discarded."""
+        if self.current is not None or self.waiting is not None:
+            self.discarded += 1
+        self._hunt()
+
+    def _start(self, bits, flag):
+        self.state = "packet"
+        self.current = list(bits)
+        self.flag = flag
+
+    def _commit(self, bits, flag):
+        self.packets.append((bytes(np.packbits(np.array(bits, dtype=np.uint8))), int(flag)))
+
+    def push(self, bit, failed):
+        if self.state == "hunt":
+            self.window = ((self.window << 1) | bit) & 0xFF
+            self.count += 1
+            self.hunt_flags = (getattr(self, "hunt_flags", []) + [failed])[-8:]
+            if self.count >= 8 and self.window == SYNC:
+                self._start([(SYNC >> (7 - i)) & 1 for i in range(8)], any(self.hunt_flags))
+            return
+
+        if self.state == "packet":
+            self.current.append(bit)
+            self.flag |= failed
+            if len(self.current) == PACKET_BITS:
+                if self.locked:
+                    self._commit(self.current, self.flag)
+                else:
+                    self.waiting = (self.current, self.flag)
+                self.state = "sync"
+                self.current = None
+                self.sync_bits = []
+                self.sync_flags = False
+            return
+
+        # Sync byte
+        self.sync_bits.append(bit)
+        self.sync_flags |= failed
+        if len(self.sync_bits) < 8:
+            return
+        byte = int("".join(str(b) for b in self.sync_bits), 2)
+        bits, flags = self.sync_bits, self.sync_flags
+        if not self.locked:
+            if byte == SYNC:
+                self._commit(*self.waiting)
+                self.waiting = None
+                self.locked = True
+                self.miss = 0
+                self._start(bits, flags)
+            else:
+                self.waiting = None
+                self._hunt(window=byte, count=8)
+                self.hunt_flags = [flags] * 8
+        elif byte == SYNC:
+            self.miss = 0
+            self._start(bits, flags)
+        elif self.miss + 1 >= self.flywheel:
+            self.sync_lost += 1
+            self._hunt(window=byte, count=8)
+            self.hunt_flags = [flags] * 8
+        else:
+            self.miss += 1
+            self._start(bits, flags)
+            self.locked = True
+
+
+def outer_stream(codewords, t, flywheel=3):
+    """Packets and flags for LDPC output codewords given as dicts of bits,
+    converged and disc, in order."""
+    packetizer = Packetizer(flywheel)
+    for word in codewords:
+        if word["disc"]:
+            packetizer.restart()
+        k = tables.bch_k(t)
+        bits = np.array(word["bits"], dtype=np.uint8)
+        ts_bits, failures = decode_codeword(bits, word["rate"], t)
+        for n, bit in enumerate(ts_bits):
+            packetizer.push(int(bit), failures[n // k] or not word["converged"])
+    return packetizer

@@ -222,7 +222,8 @@ SCRAMBLER_DEGREE = 15
 
 
 def scrambler():
-    """(polynomial, seed) of the 15-bit descrambler LFSR."""
+    """(polynomial, seed) of the 15-bit descrambler LFSR, the polynomial with
+    bit i the coefficient of x^i."""
     rng = _rng("scrambler")
     poly = gf2.pick_primitive(SCRAMBLER_DEGREE, rng)
     seed = int(rng.integers(1, 1 << SCRAMBLER_DEGREE))
@@ -230,10 +231,12 @@ def scrambler():
 
 
 def outer_table(t):
+    """TBL_OUTER words. SCR_POLY has bit i for x^(i+1), so the constant term
+    of the polynomial drops out."""
     poly, seed = scrambler()
     words = np.zeros(4, dtype=np.uint32)
     words[0] = bch_generator(t)
     words[1] = field_polynomial()
-    words[2] = poly
+    words[2] = poly >> 1
     words[3] = seed
     return words

@@ -36,18 +36,15 @@ class TxMode:
 # Outer code
 # ============================================================================
 def scramble_sequence(length):
-    """Descrambler output bits, restarted at every LDPC codeword."""
-    poly, seed = tables.scrambler()
-    degree = gf2.poly_degree(poly)
-    state = seed
+    """Descrambler output bits from SCR_SEED, restarted at every LDPC
+    codeword: z = parity(s AND SCR_POLY), then s = (s << 1 | z) mod 2^24."""
+    words = tables.outer_table(1)
+    taps, state = int(words[2]), int(words[3])
     out = np.zeros(length, dtype=np.uint8)
     for n in range(length):
-        bit = 0
-        for i in range(degree):
-            if poly >> i & 1:
-                bit ^= (state >> i) & 1
-        out[n] = state & 1
-        state = (state >> 1) | (bit << (degree - 1))
+        z = bin(state & taps).count("1") & 1
+        out[n] = z
+        state = ((state << 1) | z) & 0xFFFFFF
     return out
 
 
