@@ -498,7 +498,7 @@ module dld_eq
   // ==========================================================================
   // Read-modify-write steps
   // ==========================================================================
-  // Slicing and the multiply passes are not built yet: words are returned
+  // Slicing and the multiply passes are not built. Words are returned
   // unchanged so that the engine completes the pass.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
