@@ -94,7 +94,8 @@ of 0.
 A codeword arrives as 936 beats of eight 6-bit signed LLRs. LLR i of the
 codeword is llr[i mod 8] of beat floor(i / 8). LLR i goes to position i for
 i < K and to position i + 5 otherwise. A positive LLR favours bit 0. The rate
-and disc fields are taken from the beat with cw_start.
+and disc fields are taken from the beat with cw_start. The reserved rate code
+3 is decoded and reported as rate 0.8.
 
 The following input cases are defined:
 
@@ -339,11 +340,13 @@ until it is completed or dropped by the next cw_start.
 ================
 
 The unit testbench is dv/unit/ldpc, run by make test-ldpc. Tables and
-transmitted bits come from the team's code model and encoder. Iterations,
-flags and the decoded bits of every word are compared with a fixed-point
-model of sections 5 and 6 that sits beside the tests, and the decoded bits of
-every converged word with the transmitted bits. The tests are listed in the
-table below.
+transmitted bits come from the team's code model and encoder. The iterations,
+converged flag and decoded bits of every word are compared with the team's
+fixed-point decoder model, and the decoded bits of every converged word with
+the transmitted bits. A second copy of sections 5 and 6 beside the tests
+records the flags of every iteration. It found the two crafted words below by
+a seeded search, which it repeats when run as a script. The tests are listed
+in the table below.
 
 =========================  ====================================================
 Test                       What it checks
@@ -361,7 +364,12 @@ later_layer_flip           A word with an iteration whose layers all checked
                            clean when read, but in which a later layer flipped
                            a decision, is not reported converged there.
 zero_app_not_converged     The same with a zero APP value instead of a flip.
-realtime_at_limits         Section 7 figures and the 336,000-cycle target.
+realtime_at_limits         Section 7 figures and the 336,000-cycle target. The
+                           three words match the model, and a noisy codeword
+                           of the same table converges.
+table_reads_during_decode  Table reads that meet decoder fetches return the
+                           entries, and the decoding matches the model.
+reserved_rate              Rate code 3 decodes as rate 0.8.
 back_to_back_backpressure  Six mixed-rate words with input gaps, 60% output
                            stalls and disc, in order.
 rt_abort                   A failing word stops at the first iteration end
@@ -371,7 +379,9 @@ reset_mid_decode           Reset during decoding and input, outputs quiet in
                            reset, a beat in the first cycle after it.
 =========================  ====================================================
 
-The bound checkers hold the stream rules, the event relations, the quiet
+Every test also fails when a bound checker counts an assertion failure,
+because a failed concurrent assertion does not reach the cocotb results on
+its own. The bound checkers hold the stream rules, the event relations, the quiet
 table return, and the termination rule against a shadow copy of the hard
 decisions that follows every APP write. The scheduler checker counts the
 reads and writes of every block column and asserts that no read is granted
@@ -386,8 +396,11 @@ SymbiYosys file there (tasks prove and cover).
 11. Known limitations
 =====================
 
-- The fixed-point model beside the tests was written with the RTL, from this
-  specification, so it is not an independent model.
+- The copy of the algorithm beside the tests was written with the RTL. The
+  expected values come from the team model, but the crafted words were found
+  with this copy.
+- The rate-0.8 table at the limits (440 circulants) has three 4-cycles, as
+  made by the team's code model.
 - The memory total of section 8 is above the 345 kbit that the plan gives the
   decoder.
 - Tables outside the limits of section 4 are not detected and give undefined

@@ -5,7 +5,6 @@
 bind dld_ldpc dld_ldpc_checker u_ldpc_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .demap_ldpc_valid   (demap_ldpc_valid),
     .ldpc_demap_ready   (ldpc_demap_ready),
     .ldpc_outer_valid   (ldpc_outer_valid),
     .outer_ldpc_ready   (outer_ldpc_ready),

@@ -9,7 +9,6 @@ module dld_ldpc_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                             demap_ldpc_valid,
     input logic                             ldpc_demap_ready,
     input logic                             ldpc_outer_valid,
     input logic                             outer_ldpc_ready,
@@ -28,43 +27,89 @@ module dld_ldpc_checker
     input logic                  iter_fail
 );
 
+  // Failures are counted as well as reported, because the simulator's cocotb
+  // results do not see a failed concurrent assertion. The tests read it.
+  int unsigned fail_count;
+
+  initial fail_count = 0;
+
   // ==========================================================================
   // Streams
   // ==========================================================================
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ldpc_demap_ready);
+  assert property (@(posedge clk) !rst_n |-> !ldpc_demap_ready)
+  else begin
+    fail_count++;
+    $error("a_no_ready_in_reset");
+  end
+
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ldpc_outer_valid);
+  assert property (@(posedge clk) !rst_n |-> !ldpc_outer_valid)
+  else begin
+    fail_count++;
+    $error("a_no_valid_in_reset");
+  end
+
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
       ldpc_outer_data
-  ));
+  ))
+  else begin
+    fail_count++;
+    $error("a_out_hold");
+  end
+
 
   a_out_nbits :
   assert property (@(posedge clk) disable iff (!rst_n)
     ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0)
                          && (ldpc_outer_data.nbits <= 6'(INFO_BEAT_W))
-                         && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W))));
+                         && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W))))
+  else begin
+    fail_count++;
+    $error("a_out_nbits");
+  end
+
 
   // ==========================================================================
   // Events
   // ==========================================================================
   a_fail_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) ldpc_demap_cw_fail |-> ldpc_demap_cw_done);
+  assert property (@(posedge clk) disable iff (!rst_n) ldpc_demap_cw_fail |-> ldpc_demap_cw_done)
+  else begin
+    fail_count++;
+    $error("a_fail_with_done");
+  end
+
 
   a_evt_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done) && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail));
+    (ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done) && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail))
+  else begin
+    fail_count++;
+    $error("a_evt_match");
+  end
+
 
   a_rt_abort_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_ctrl_evt.rt_abort |-> ldpc_ctrl_evt.cw_fail);
+    ldpc_ctrl_evt.rt_abort |-> ldpc_ctrl_evt.cw_fail)
+  else begin
+    fail_count++;
+    $error("a_rt_abort_fails");
+  end
+
 
   a_iters_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_ctrl_evt.cw_done |-> (ldpc_ctrl_evt.iters != '0));
+    ldpc_ctrl_evt.cw_done |-> (ldpc_ctrl_evt.iters != '0))
+  else begin
+    fail_count++;
+    $error("a_iters_nonzero");
+  end
+
 
   // ==========================================================================
   // Table bus returns zero unless a read was made two cycles earlier
@@ -84,7 +129,12 @@ module dld_ldpc_checker
   end
 
   a_tbl_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !tbl_rd_d2 |-> (ldpc_ctrl_tbl_rdata == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !tbl_rd_d2 |-> (ldpc_ctrl_tbl_rdata == '0))
+  else begin
+    fail_count++;
+    $error("a_tbl_quiet");
+  end
+
 
   // ==========================================================================
   // Termination rule against a shadow of the hard decisions
@@ -133,6 +183,11 @@ module dld_ldpc_checker
 
   a_converged_no_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
-    iter_end && !iter_fail |-> !iter_flip && !iter_zero);
+    iter_end && !iter_fail |-> !iter_flip && !iter_zero)
+  else begin
+    fail_count++;
+    $error("a_converged_no_flip");
+  end
+
 
 endmodule

@@ -15,6 +15,12 @@ module dld_ldpc_sched_checker
     input logic [COL_W-1:0] wr_col
 );
 
+  // Failures are counted as well as reported, because the simulator's cocotb
+  // results do not see a failed concurrent assertion. The tests read it.
+  int unsigned fail_count;
+
+  initial fail_count = 0;
+
   localparam int unsigned COLS = 1 << COL_W;
   localparam int unsigned CNT_W = 3;
 
@@ -50,14 +56,29 @@ module dld_ldpc_sched_checker
 
   a_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    rd_grant |-> (due_writes[rd_col] == '0));
+    rd_grant |-> (due_writes[rd_col] == '0))
+  else begin
+    fail_count++;
+    $error("a_no_stale_read");
+  end
+
 
   a_write_was_due :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    wr_en |-> (due_writes[wr_col] != '0));
+    wr_en |-> (due_writes[wr_col] != '0))
+  else begin
+    fail_count++;
+    $error("a_write_was_due");
+  end
+
 
   a_one_layer_due :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    wr_en |-> (due_writes[wr_col] == CNT_W'(1)));
+    wr_en |-> (due_writes[wr_col] == CNT_W'(1)))
+  else begin
+    fail_count++;
+    $error("a_one_layer_due");
+  end
+
 
 endmodule

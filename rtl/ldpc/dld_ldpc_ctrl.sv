@@ -114,7 +114,8 @@ module dld_ldpc_ctrl
           col <= '0;
           if (cw_ready) begin
             state      <= ST_LOAD;
-            rate       <= cw_rate;
+            // The reserved rate code is decoded as rate 0.8.
+            rate       <= (cw_rate == RATE_04 || cw_rate == RATE_06) ? cw_rate : RATE_08;
             disc       <= cw_disc;
             rt_abort   <= cfg_ldpc.rt_abort;
             offset     <= cfg_ldpc.offset;

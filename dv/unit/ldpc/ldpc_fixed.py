@@ -1,14 +1,21 @@
 # ============================================================================
 # ldpc_fixed.py : fixed-point layered decoder written from the unit spec
 # ============================================================================
-"""Bit-exact model of the decoder's arithmetic and termination rule, written
-from the LDPC decoder specification. Expected values in the tests come from
-the team encoder (transmitted bits) and from this model (iterations, flags,
-bits of words that do not converge)."""
+"""Layered decoder of the LDPC decoder specification, sections 5 and 6,
+that also records the flags of every iteration. The tests compare decoded
+words with the team model; this copy finds and confirms the crafted words
+whose layers all check clean in an iteration that must not count as
+converged. Run it as a script to repeat the search that found their seeds."""
+
+import os
+import sys
 
 import numpy as np
 
-from dld_model.ldpc_code import BLOCK_COLS, CIRC
+# The team model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from dld_model.ldpc_code import BLOCK_COLS, CIRC  # noqa: E402
 
 APP_MAX = 127
 MAG_MAX = 31
@@ -90,3 +97,25 @@ def channel(code_bits, snr_db, rng, scale=10.0):
     sigma = np.sqrt(0.5 / 10 ** (snr_db / 10))
     y = 1.0 - 2.0 * code_bits + sigma * rng.standard_normal(code_bits.size)
     return np.clip(np.round(y * scale), -31, 31).astype(np.int64)
+
+
+def search(seeds, rate=0, offsets=(0, 1, 2), max_iters=20, base=78):
+    """Yields words whose first clean-layer iteration is not their last."""
+    from dld_model.ldpc_code import LdpcCode
+
+    code = LdpcCode(rate)
+    snrs = {0: (-3.5, -3.0, -2.5), 1: (-1.5, -1.0, -0.5), 2: (1.5, 2.0, 2.5)}[rate]
+    for seed in seeds:
+        for offset in offsets:
+            rng = np.random.default_rng([base, rate, seed])
+            info = rng.integers(0, 2, code.info_bits).astype(np.uint8)
+            snr = snrs[seed % 3]
+            result = decode(code, channel(code.encode(info), snr, rng), max_iters, offset)
+            if result.naive_iter is not None and result.naive_iter != result.iters:
+                yield (rate, seed, snr, offset, result.naive_iter, result.iters,
+                       result.trace[result.naive_iter - 1])
+
+
+if __name__ == "__main__":
+    for found in search(range(150)):
+        print(found, flush=True)

@@ -2,6 +2,7 @@
 # test_ldpc.py : LDPC decoder unit tests
 # ============================================================================
 
+import functools
 import os
 import random
 import sys
@@ -15,6 +16,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 # The team model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
 
+from dld_model import ldpc as team_model  # noqa: E402
 from dld_model.ldpc_code import LdpcCode  # noqa: E402
 from ldpc_fixed import channel, decode  # noqa: E402
 
@@ -177,20 +179,23 @@ def make_word(rate, rng, snr=None, code=None):
 
 
 def check_word(got, code, info, llr, max_iters, offset, disc=0, expect_converged=None):
-    model = decode(code, llr, max_iters, offset)
+    """Compares a decoded word with the team model, and a converged word with
+    the encoder's information bits."""
+    hard, converged, iters = team_model.decode(code, llr, max_iters, offset)
+    expect_bits = hard[:code.info_bits]
     assert got["rate"] == code.rate
     assert got["disc"] == disc
     assert len(got["bits"]) == code.info_bits, len(got["bits"])
     bits = np.array(got["bits"], dtype=np.uint8)
-    assert got["iters"] == model.iters, (got["iters"], model.iters)
-    assert got["converged"] == int(model.converged), (got["converged"], model.converged)
-    mismatch = int((bits != model.bits).sum())
+    assert got["iters"] == iters, (got["iters"], iters)
+    assert got["converged"] == int(converged), (got["converged"], converged)
+    mismatch = int((bits != expect_bits).sum())
     assert mismatch == 0, f"{mismatch} bits differ from the model"
     if expect_converged is not None:
-        assert model.converged == expect_converged
-    if model.converged:
+        assert converged == expect_converged
+    if converged:
         assert int((bits != info).sum()) == 0, "converged word differs from the encoder"
-    return model
+    return iters
 
 
 async def setup(dut, seed=1, codes=None):
@@ -202,10 +207,28 @@ async def setup(dut, seed=1, codes=None):
     return tb
 
 
+def checker_failures(dut):
+    return (int(dut.u_ldpc_checker.fail_count.value)
+            + int(dut.u_sched.u_sched_checker.fail_count.value))
+
+
+def checked(body):
+    """Fails the test when a bound checker counted an assertion failure."""
+    @functools.wraps(body)
+    async def run(dut):
+        before = checker_failures(dut)
+        await body(dut)
+        await RisingEdge(dut.clk)
+        failures = checker_failures(dut) - before
+        assert failures == 0, f"{failures} checker assertion failures"
+    return run
+
+
 # ============================================================================
 # Tests
 # ============================================================================
 @cocotb.test()
+@checked
 async def table_readback(dut):
     """Table words read back in entry format two cycles after the request."""
     tb = Tb(dut, 3)
@@ -233,6 +256,7 @@ async def table_readback(dut):
 
 
 @cocotb.test()
+@checked
 async def noise_free(dut):
     """Noise-free words of every rate decode to the encoder's bits."""
     tb = await setup(dut)
@@ -247,12 +271,13 @@ async def noise_free(dut):
         tb.config(30)
         await tb.send(llr, rate)
         await tb.wait_words(len(tb.words) + 1, 100_000)
-        model = check_word(tb.words[-1], CODES[rate], info, llr, 30, 1, expect_converged=True)
-        assert model.iters <= 2
-        dut._log.info("rate %d noise-free: %d iterations", rate, model.iters)
+        iters = check_word(tb.words[-1], CODES[rate], info, llr, 30, 1, expect_converged=True)
+        assert iters <= 2
+        dut._log.info("rate %d noise-free: %d iterations", rate, iters)
 
 
 @cocotb.test()
+@checked
 async def noisy_all_rates(dut):
     """Noisy words at three SNRs per rate match the model and the encoder."""
     tb = await setup(dut)
@@ -263,13 +288,13 @@ async def noisy_all_rates(dut):
             info, llr = make_word(rate, rng, SNR[rate] + step)
             await tb.send(llr, rate)
             await tb.wait_words(len(tb.words) + 1, 400_000)
-            model = check_word(tb.words[-1], CODES[rate], info, llr, 20, 1,
+            iters = check_word(tb.words[-1], CODES[rate], info, llr, 20, 1,
                                expect_converged=True)
-            dut._log.info("rate %d at %.1f dB: %d iterations", rate, SNR[rate] + step,
-                          model.iters)
+            dut._log.info("rate %d at %.1f dB: %d iterations", rate, SNR[rate] + step, iters)
 
 
 @cocotb.test()
+@checked
 async def offsets(dut):
     """Offsets 0, 2 and 3 follow the model bit for bit."""
     tb = await setup(dut)
@@ -283,6 +308,7 @@ async def offsets(dut):
 
 
 @cocotb.test()
+@checked
 async def not_converged(dut):
     """A word far below threshold runs to the limit and is flagged failed."""
     tb = await setup(dut)
@@ -298,6 +324,7 @@ async def not_converged(dut):
 
 
 @cocotb.test()
+@checked
 async def erased(dut):
     """An all-zero LLR word is never reported converged."""
     tb = await setup(dut)
@@ -333,6 +360,7 @@ async def run_crafted(dut, seed, snr, max_iters, flags):
 
 
 @cocotb.test()
+@checked
 async def later_layer_flip(dut):
     """Every layer checks when read, yet a later layer flips a hard decision:
     that iteration is not reported converged."""
@@ -340,13 +368,15 @@ async def later_layer_flip(dut):
 
 
 @cocotb.test()
+@checked
 async def zero_app_not_converged(dut):
     """Every layer checks when read, yet an APP value is zero: that iteration
     is not reported converged."""
-    await run_crafted(dut, [77, 0, 25], -2.5, 30, (False, False, True))
+    await run_crafted(dut, [78, 0, 23], -2.5, 20, (False, False, True))
 
 
 @cocotb.test()
+@checked
 async def realtime_at_limits(dut):
     """Three rate-0.8 words of 15 iterations on an 11 x 40 table fit a PN420 frame."""
     dense = LdpcCode(2, dense=True)
@@ -355,8 +385,9 @@ async def realtime_at_limits(dut):
     tb.config(15)
     rng = np.random.default_rng(15)
     first = tb.cycle
-    for _ in range(3):
-        await tb.send(rng.integers(-31, 32, 7488), 2)
+    sent = [rng.integers(-31, 32, 7488) for _ in range(3)]
+    for llr in sent:
+        await tb.send(llr, 2)
     await tb.wait_words(3, 400_000)
     total = tb.done[2]["cycle"] - first
     per_word = [tb.done[i]["cycle"] - tb.done[i - 1]["cycle"] for i in (1, 2)]
@@ -366,8 +397,42 @@ async def realtime_at_limits(dut):
                   total, per_word, per_word[-1] / 15)
     assert total <= FRAME_CYCLES, total
 
+    # The same words follow the model, and a noisy codeword of this table decodes.
+    for got, llr in zip(tb.words, sent):
+        check_word(got, dense, None, llr, 15, 1, expect_converged=False)
+    info, llr = make_word(2, rng, 3.5, code=dense)
+    await tb.send(llr, 2)
+    await tb.wait_words(4, 200_000)
+    check_word(tb.words[3], dense, info, llr, 15, 1, expect_converged=True)
+
 
 @cocotb.test()
+@checked
+async def table_reads_during_decode(dut):
+    """Table reads that meet the decoder's fetches return the entries and
+    leave the decoding unchanged."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(20)
+    tb.config(20, 1)
+    info, llr = make_word(1, rng, 0.5)
+    entries = CODES[1].table_entries()
+    cocotb.start_soon(tb.send(llr, 1))
+    await ClockCycles(dut.clk, 1200)
+    for step in range(300):
+        index = (7 * step) % len(entries)
+        dut.tbl_req.value = pack_tbl(1, 0, TBL_LDPC0, RATE_STRIDE + index, 0)
+        await RisingEdge(dut.clk)
+        dut.tbl_req.value = 0
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.ldpc_ctrl_tbl_rdata.value) == entries[index], index
+        await RisingEdge(dut.clk)
+    await tb.wait_words(1, 200_000)
+    check_word(tb.words[0], CODES[1], info, llr, 20, 1, expect_converged=True)
+
+
+@cocotb.test()
+@checked
 async def back_to_back_backpressure(dut):
     """Mixed-rate words with input gaps and output stalls, in order."""
     tb = await setup(dut)
@@ -387,6 +452,7 @@ async def back_to_back_backpressure(dut):
 
 
 @cocotb.test()
+@checked
 async def rt_abort(dut):
     """With the real-time abort on, a failing word stops once the next is complete."""
     tb = await setup(dut)
@@ -401,8 +467,8 @@ async def rt_abort(dut):
     assert first["converged"] == 0 and first["iters"] < 40
     assert tb.done[0]["rt_abort"] == 1 and tb.rt_events == 1
     # The abort comes at the first iteration end after the second word is in.
-    model = decode(CODES[2], llr0, first["iters"], 1)
-    assert np.array_equal(np.array(first["bits"], dtype=np.uint8), model.bits)
+    hard, _, _ = team_model.decode(CODES[2], llr0, first["iters"], 1)
+    assert np.array_equal(np.array(first["bits"], dtype=np.uint8), hard[:CODES[2].info_bits])
     per_iter = (tb.done[0]["cycle"] - tb.inputs_done[0]) / first["iters"]
     assert tb.done[0]["cycle"] >= tb.inputs_done[1]
     assert tb.done[0]["cycle"] - tb.inputs_done[1] <= 2 * per_iter
@@ -410,6 +476,20 @@ async def rt_abort(dut):
 
 
 @cocotb.test()
+@checked
+async def reserved_rate(dut):
+    """The reserved rate code 3 decodes and reports as rate 0.8."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(21)
+    tb.config(20, 1)
+    info, llr = make_word(2, rng, 4.0)
+    await tb.send(llr, 3)
+    await tb.wait_words(1, 200_000)
+    check_word(tb.words[0], CODES[2], info, llr, 20, 1, expect_converged=True)
+
+
+@cocotb.test()
+@checked
 async def partial_dropped(dut):
     """A new cw_start drops a partial word, and beats outside a word are ignored."""
     tb = await setup(dut)
@@ -434,6 +514,7 @@ async def partial_dropped(dut):
 
 
 @cocotb.test()
+@checked
 async def reset_mid_decode(dut):
     """Reset during a decode and output; the first cycle after reset takes a beat."""
     tb = await setup(dut)
