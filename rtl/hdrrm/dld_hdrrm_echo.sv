@@ -29,7 +29,7 @@ module dld_hdrrm_echo
   logic        [ TAP_CNT_W-1:0] tap_idx;
   logic                         issue;
 
-  // Pipeline: s1 tap read, s2 pair and index, s3 accumulate
+  // Pipeline: s1 tap read, s2 pair and index, s3 symbols, s4 accumulate
   logic                         valid_s1;
   logic                         first_s1;
   logic                         last_s1;
@@ -42,8 +42,15 @@ module dld_hdrrm_echo
   logic signed [    PAIR_W-1:0] pair_im_s2;
   pos_t                         start_s2;
   logic        [ECHO_LANES-1:0] bits_s2;
-  logic                         write_s3;
+  logic                         valid_s3;
+  logic                         first_s3;
+  logic                         last_s3;
   logic        [   GROUP_W-1:0] group_s3;
+  logic signed [    PAIR_W-1:0] pair_re_s3;
+  logic signed [    PAIR_W-1:0] pair_im_s3;
+  logic        [ECHO_LANES-1:0] bits_s3;
+  logic                         write_s4;
+  logic        [   GROUP_W-1:0] group_s4;
   logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
   logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
   logic signed [     POS_W+1:0] start_raw;
@@ -95,13 +102,15 @@ module dld_hdrrm_echo
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      write_s3 <= 1'b0;
+      valid_s3 <= 1'b0;
+      write_s4 <= 1'b0;
       done     <= 1'b0;
     end else begin
       valid_s1 <= issue;
       valid_s2 <= valid_s1 && !flush;
-      write_s3 <= valid_s2 && last_s2 && !flush;
-      done     <= write_s3 && (group_s3 == group_last) && !flush;
+      valid_s3 <= valid_s2 && !flush;
+      write_s4 <= valid_s3 && last_s3 && !flush;
+      done     <= write_s4 && (group_s4 == group_last) && !flush;
     end
   end
 
@@ -129,6 +138,7 @@ module dld_hdrrm_echo
 
   dld_hdrrm_hdr u_hdr (
       .clk    (clk),
+      .rst_n  (rst_n),
       .tbl_req(tbl_req),
       .mode   (hdr_mode),
       .length (length),
@@ -137,19 +147,34 @@ module dld_hdrrm_echo
   );
 
   // ==========================================================================
-  // Stage 3: lane accumulators, loaded on the first tap of a group
+  // Stage 3: header symbols of the eight lanes
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      first_s3   <= first_s2;
+      last_s3    <= last_s2;
+      group_s3   <= group_s2;
+      pair_re_s3 <= pair_re_s2;
+      pair_im_s3 <= pair_im_s2;
+      bits_s3    <= bits_s2;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: lane accumulators, loaded on the first tap of a group. A
+  // subtracted pair enters inverted with a carry in, so each lane is one adder.
   // ==========================================================================
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
     logic signed [ACC_W-1:0] term_re;
     logic signed [ACC_W-1:0] term_im;
 
-    assign term_re = bits_s2[lane] ? -ACC_W'(pair_re_s2) : ACC_W'(pair_re_s2);
-    assign term_im = bits_s2[lane] ? -ACC_W'(pair_im_s2) : ACC_W'(pair_im_s2);
+    assign term_re = bits_s3[lane] ? ~ACC_W'(pair_re_s3) : ACC_W'(pair_re_s3);
+    assign term_im = bits_s3[lane] ? ~ACC_W'(pair_im_s3) : ACC_W'(pair_im_s3);
 
     always_ff @(posedge clk) begin
-      if (valid_s2) begin
-        acc_re[lane] <= first_s2 ? term_re : acc_re[lane] + term_re;
-        acc_im[lane] <= first_s2 ? term_im : acc_im[lane] + term_im;
+      if (valid_s3) begin
+        acc_re[lane] <= (first_s3 ? '0 : acc_re[lane]) + term_re + ACC_W'(bits_s3[lane]);
+        acc_im[lane] <= (first_s3 ? '0 : acc_im[lane]) + term_im + ACC_W'(bits_s3[lane]);
       end
     end
 
@@ -158,12 +183,12 @@ module dld_hdrrm_echo
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      group_s3 <= group_s2;
+    if (valid_s3) begin
+      group_s4 <= group_s3;
     end
   end
 
-  assign echo_wr_en   = write_s3;
-  assign echo_wr_addr = group_s3;
+  assign echo_wr_en   = write_s4;
+  assign echo_wr_addr = group_s4;
 
 endmodule
