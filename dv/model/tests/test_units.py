@@ -276,6 +276,27 @@ def test_chest_two_path():
         assert 200 < step.noise_var < 380
 
 
+def test_packetizer_flywheel():
+    rng = np.random.default_rng(8)
+    packets = tx.ts_packets(20, rng)
+    sent = [bytes(p) for p in packets]
+    stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
+    # One bad sync byte is bridged at a flywheel of 2, two in a row lose sync
+    for index in (4, 8, 9):
+        stream[index * 1504] ^= 1
+    packetizer = outer.Packetizer(2)
+    for bit in stream:
+        packetizer.push(int(bit), False)
+    got = [data for data, _ in packetizer.packets]
+    assert got[:4] == sent[:4]
+    assert got[4] == bytes([0xC7]) + sent[4][1:]
+    assert got[5:8] == sent[5:8] and got[8][0] == 0xC7
+    assert packetizer.sync_lost == 1
+    # Sync is found again and the rest leave in order
+    resumed = sent.index(got[9])
+    assert resumed > 9 and got[9:] == sent[resumed:resumed + len(got) - 9]
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
