@@ -297,6 +297,21 @@ def test_packetizer_flywheel():
     assert resumed > 9 and got[9:] == sent[resumed:resumed + len(got) - 9]
 
 
+def test_xform_engine_fixed():
+    rng = np.random.default_rng(1)
+    words = rng.integers(-32768, 32768, (3780, 2))
+    values = words[:, 0] + 1j * words[:, 1]
+    out, exponent = xform.engine_job(words, 0)
+    result = (out[:, 0] + 1j * out[:, 1]) * 2.0 ** exponent
+    assert xform.sqnr_db(xform.forward_order(values), result) >= 50
+    back, exponent_back = xform.engine_job(out, exponent, inverse=True)
+    restored = (back[:, 0] + 1j * back[:, 1]) * 2.0 ** exponent_back
+    assert xform.sqnr_db(3780 * values, restored) >= 50
+    assert np.abs(out).max() < 23200 and np.abs(back).max() < 23200
+    # Twiddle of zero is exactly one
+    assert xform.twiddle(0) == (16384, 0)
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
