@@ -229,8 +229,8 @@ codeword that carries any of its bytes did not converge.
 
 Because a word's status is known only at its end, and a codeword's
 convergence only with its last beat, a committed packet is released to the TS
-port at the end (position 761 of the last BCH word) of the LDPC codeword
-during which it was committed.
+port one cycle after the packetizer has seen position 761 of the last BCH word
+of the LDPC codeword during which the packet was committed.
 
 7. TS output
 ============
@@ -258,9 +258,10 @@ state becomes HUNT. Bits from before the discontinuity never join a packet
 with bits from after it. Packets already committed are not affected.
 
 When cfg_rx.rx_enable is cleared, no new codeword is taken (section 3). The
-words already taken are decoded and packetized. When the input, locator and
-Chien stages are empty and the state is not HUNT, an open packet is discarded
-with pkt_discard and the state becomes HUNT. outer_ctrl_idle is high while
+words already taken are decoded and packetized. One cycle after the input,
+locator and Chien stages are found empty, with no bit entering the packetizer,
+an open packet is discarded with pkt_discard and the state becomes HUNT if it
+was not HUNT already. outer_ctrl_idle is high while
 those stages are empty, the state is HUNT and no FIFO write is pending.
 Packets in the FIFO keep leaving on the TS port.
 

@@ -57,9 +57,12 @@ module dld_outer_pkt
   logic [GEN_W-1:0] rem_shift;
   logic [GEN_W-1:0] rem_reduced;
   logic             rem_top;
-  logic [SCR_W-1:0] scr_q;
-  logic [SCR_W-1:0] scr_base;
+  logic [SCR_W-2:0] scr_q;
+  logic [SCR_W-2:0] scr_base;
   logic             scr_bit;
+  logic [SCR_W-1:0] scr_next;
+  logic             scr_z_q;
+  logic             seed_z_q;
   logic             data_bit;
   logic             word_fail;
 
@@ -73,19 +76,31 @@ module dld_outer_pkt
   assign unused_rem_top = rem_reduced[GEN_W-1];
   assign word_fail = b.word_fail || (rem_reduced[GEN_W-2:0] != '0);
 
-  assign scr_base = (b.cw_first && b.word_start) ? scr_seed : scr_q;
-  assign scr_bit = ^(scr_base & scr_poly);
+  assign scr_base = (b.cw_first && b.word_start) ? scr_seed[SCR_W-2:0] : scr_q;
+  // The output bit of each state is formed one step ahead, off the sync path
+  assign scr_bit = (b.cw_first && b.word_start) ? seed_z_q : scr_z_q;
+  assign scr_next = {scr_base, scr_bit};
   assign data_bit = b.bit_value ^ scr_bit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rem_q <= '0;
-      scr_q <= '0;
+      rem_q   <= '0;
+      scr_q   <= '0;
+      scr_z_q <= 1'b0;
     end else if (v) begin
       rem_q <= rem_reduced[GEN_W-2:0];
       if (b.info) begin
-        scr_q <= {scr_base[SCR_W-2:0], scr_bit};
+        scr_q   <= scr_next[SCR_W-2:0];
+        scr_z_q <= ^(scr_next & scr_poly);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_z_q <= 1'b0;
+    end else begin
+      seed_z_q <= ^(scr_seed & scr_poly);
     end
   end
 
@@ -114,10 +129,23 @@ module dld_outer_pkt
   logic        [TS_SLOT_W-1:0] wr_slot_d;
   logic        [ TS_CNT_W-1:0] alloc_q;
   logic        [ TS_CNT_W-1:0] alloc_d;
+  logic                        alloc_up;
+  logic                        alloc_down;
   logic        [ TS_CNT_W-1:0] pend_q;
   logic        [ TS_CNT_W-1:0] pend_d;
   logic        [ TS_SLOTS-1:0] err_q;
   logic        [ TS_SLOTS-1:0] err_d;
+  logic        [ TS_CNT_W-1:0] visible_add_d;
+  logic                        stop_q;
+  logic                        mark_q;
+  logic                        mark_d;
+  logic                        mark_open_q;
+  logic                        mark_open_d;
+  logic                        mark_bad_q;
+  logic                        mark_bad_d;
+  logic        [TS_SLOT_W-1:0] mark_slot_q;
+  logic        [TS_SLOT_W-1:0] mark_slot_d;
+  logic        [ TS_SLOTS-1:0] mark_onehot;
   logic        [ TS_SLOTS-1:0] word_mask_q;
   logic        [ TS_SLOTS-1:0] word_mask_d;
   logic        [ TS_SLOTS-1:0] cw_mask_q;
@@ -127,7 +155,10 @@ module dld_outer_pkt
   logic                        prev_cw_bad_q;
   logic                        prev_cw_bad_d;
   logic                        wr_en_d;
-  logic        [TS_ADDR_W-1:0] wr_addr_d;
+  logic        [TS_SLOT_W-1:0] wr_word_slot_d;
+  logic        [TS_SLOT_W-1:0] wr_word_slot_q;
+  logic        [          5:0] wr_word_d;
+  logic        [          5:0] wr_word_q;
   logic        [         31:0] wr_data_d;
 
   function automatic logic [TS_SLOT_W-1:0] slot_inc(input logic [TS_SLOT_W-1:0] slot);
@@ -138,6 +169,30 @@ module dld_outer_pkt
     return (TS_ADDR_W'(slot) << 5) + (TS_ADDR_W'(slot) << 4) - TS_ADDR_W'(slot);
   endfunction
 
+  assign mark_onehot = TS_SLOTS'(1) << mark_slot_q;
+
+  // Slot count: the candidates come from the register, the decisions only select
+  always_comb begin
+    case ({
+      alloc_up, alloc_down, out_pkt_slot_free
+    })
+      3'b100: alloc_d = alloc_q + 1'b1;
+      3'b010, 3'b001: alloc_d = alloc_q - 1'b1;
+      3'b011: alloc_d = alloc_q - TS_CNT_W'(2);
+      default: alloc_d = alloc_q;
+    endcase
+  end
+
+  // A stop is seen one cycle late. With the receiver stopped and the upstream
+  // stages empty no codeword can start, so the stages are still empty then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= !rx_enable && upstream_idle && !v;
+    end
+  end
+
   always_comb begin
     logic                 open_packet;
     logic                 byte_done;
@@ -146,53 +201,69 @@ module dld_outer_pkt
     logic                 spans_bad;
     logic [          7:0] byte_value;
     logic [TS_SLOT_W-1:0] slot;
-    logic [ TS_SLOTS-1:0] slot_bit;
     logic [          2:0] flywheel;
 
-    state_d             = state_q;
-    locked_d            = locked_q;
-    stored_d            = stored_q;
-    shift_d             = shift_q;
-    fill_d              = fill_q;
-    bit_cnt_d           = bit_cnt_q;
-    byte_idx_d          = byte_idx_q;
-    wbuf_d              = wbuf_q;
-    misses_d            = misses_q;
-    wr_slot_d           = wr_slot_q;
-    alloc_d             = alloc_q - TS_CNT_W'(out_pkt_slot_free);
-    pend_d              = pend_q;
-    err_d               = err_q;
-    word_mask_d         = word_mask_q;
-    cw_mask_d           = cw_mask_q;
-    prev_word_bad_d     = prev_word_bad_q;
-    prev_cw_bad_d       = prev_cw_bad_q;
-    wr_en_d             = 1'b0;
-    wr_addr_d           = '0;
-    wr_data_d           = '0;
+    state_d     = state_q;
+    locked_d    = locked_q;
+    stored_d    = stored_q;
+    shift_d     = shift_q;
+    fill_d      = fill_q;
+    bit_cnt_d   = bit_cnt_q;
+    byte_idx_d  = byte_idx_q;
+    wbuf_d      = wbuf_q;
+    misses_d    = misses_q;
+    wr_slot_d   = wr_slot_q;
+    alloc_up    = 1'b0;
+    alloc_down  = 1'b0;
+    pend_d      = pend_q;
+    err_d       = err_q;
+    word_mask_d = word_mask_q;
+    cw_mask_d   = cw_mask_q;
+    mark_d      = 1'b0;
+    mark_open_d = 1'b0;
+    mark_slot_d = mark_slot_q;
+    mark_bad_d  = 1'b0;
 
-    pkt_out_visible_add = '0;
-    pkt_bch_fail        = 1'b0;
-    pkt_bch_corrected   = 1'b0;
-    pkt_discard         = 1'b0;
-    pkt_ts_drop         = 1'b0;
-    pkt_ts_sync_lost    = 1'b0;
+    // A stored byte marks its slot one cycle later. A word or codeword end
+    // always lies ten or more cycles after the last information bit, so no
+    // mark is late for the status it must take.
+    if (mark_q) begin
+      if (mark_open_q) begin
+        err_d = err_d & ~mark_onehot;
+      end
+      err_d       = err_d | (mark_bad_q ? mark_onehot : '0);
+      word_mask_d = word_mask_d | mark_onehot;
+      cw_mask_d   = cw_mask_d | mark_onehot;
+    end
+    prev_word_bad_d   = prev_word_bad_q;
+    prev_cw_bad_d     = prev_cw_bad_q;
+    wr_en_d           = 1'b0;
+    wr_word_slot_d    = '0;
+    wr_word_d         = '0;
+    wr_data_d         = '0;
 
-    open_packet         = (state_q == SYNC_PACKET) || ((state_q == SYNC_BYTE) && !locked_q);
-    byte_done           = 1'b0;
-    start_packet        = 1'b0;
-    keep_byte           = 1'b0;
-    byte_value          = '0;
-    slot                = wr_slot_q;
-    slot_bit            = '0;
-    flywheel            = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
-    spans_bad           = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
+    visible_add_d     = '0;
+    pkt_bch_fail      = 1'b0;
+    pkt_bch_corrected = 1'b0;
+    pkt_discard       = 1'b0;
+    pkt_ts_drop       = 1'b0;
+    pkt_ts_sync_lost  = 1'b0;
+
+    open_packet       = (state_q == SYNC_PACKET) || ((state_q == SYNC_BYTE) && !locked_q);
+    byte_done         = 1'b0;
+    start_packet      = 1'b0;
+    keep_byte         = 1'b0;
+    byte_value        = '0;
+    slot              = wr_slot_q;
+    flywheel          = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
+    spans_bad         = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
 
     // Discontinuity or stop: the open packet is discarded, sync restarts
-    if ((v && b.disc) || (!v && !rx_enable && upstream_idle && (state_q != SYNC_HUNT))) begin
+    if ((v && b.disc) || (stop_q && (state_q != SYNC_HUNT))) begin
       if (open_packet) begin
         pkt_discard = 1'b1;
         if (stored_q) begin
-          alloc_d = alloc_d - 1'b1;
+          alloc_down = 1'b1;
         end
       end
       state_d   = SYNC_HUNT;
@@ -250,7 +321,7 @@ module dld_outer_pkt
               start_packet = 1'b1;
             end else begin
               if (stored_q) begin
-                alloc_d = alloc_d - 1'b1;
+                alloc_down = 1'b1;
               end
               state_d = SYNC_HUNT;
             end
@@ -279,25 +350,25 @@ module dld_outer_pkt
         stored_d   = (alloc_q < TS_CNT_W'(TS_SLOTS));
         keep_byte  = stored_d;
         if (stored_d) begin
-          alloc_d = alloc_d + 1'b1;
-          err_d   = err_d & ~(TS_SLOTS'(1) << slot);
+          alloc_up    = 1'b1;
+          mark_open_d = 1'b1;
         end
       end
 
       if (keep_byte) begin
-        slot_bit    = TS_SLOTS'(1) << slot;
         byte_value  = shift_d;
-        err_d       = err_d | (spans_bad ? slot_bit : '0);
-        word_mask_d = word_mask_d | slot_bit;
-        cw_mask_d   = cw_mask_d | slot_bit;
+        mark_d      = 1'b1;
+        mark_slot_d = slot;
+        mark_bad_d  = spans_bad;
         case (byte_idx_d[1:0])
           2'd0: wbuf_d[7:0] = byte_value;
           2'd1: wbuf_d[15:8] = byte_value;
           2'd2: wbuf_d[23:16] = byte_value;
           default: begin
-            wr_en_d   = 1'b1;
-            wr_addr_d = slot_base(slot) + TS_ADDR_W'(byte_idx_d[7:2]);
-            wr_data_d = {byte_value, wbuf_q[23:0]};
+            wr_en_d        = 1'b1;
+            wr_word_slot_d = slot;
+            wr_word_d      = byte_idx_d[7:2];
+            wr_data_d      = {byte_value, wbuf_q[23:0]};
           end
         endcase
       end
@@ -320,61 +391,75 @@ module dld_outer_pkt
         if (b.cw_bad) begin
           err_d = err_d | cw_mask_d;
         end
-        cw_mask_d           = '0;
-        prev_cw_bad_d       = b.cw_bad;
-        pkt_out_visible_add = pend_d;
-        pend_d              = '0;
+        cw_mask_d     = '0;
+        prev_cw_bad_d = b.cw_bad;
+        visible_add_d = pend_d;
+        pend_d        = '0;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= SYNC_HUNT;
-      locked_q        <= 1'b0;
-      stored_q        <= 1'b0;
-      shift_q         <= '0;
-      fill_q          <= '0;
-      bit_cnt_q       <= '0;
-      byte_idx_q      <= '0;
-      wbuf_q          <= '0;
-      misses_q        <= '0;
-      wr_slot_q       <= '0;
-      alloc_q         <= '0;
-      pend_q          <= '0;
-      err_q           <= '0;
-      word_mask_q     <= '0;
-      cw_mask_q       <= '0;
-      prev_word_bad_q <= 1'b0;
-      prev_cw_bad_q   <= 1'b0;
-      pkt_out_wr_en   <= 1'b0;
-      pkt_out_wr_addr <= '0;
-      pkt_out_wr_data <= '0;
+      state_q             <= SYNC_HUNT;
+      locked_q            <= 1'b0;
+      stored_q            <= 1'b0;
+      shift_q             <= '0;
+      fill_q              <= '0;
+      bit_cnt_q           <= '0;
+      byte_idx_q          <= '0;
+      wbuf_q              <= '0;
+      misses_q            <= '0;
+      wr_slot_q           <= '0;
+      alloc_q             <= '0;
+      pend_q              <= '0;
+      err_q               <= '0;
+      pkt_out_visible_add <= '0;
+      mark_q              <= 1'b0;
+      mark_open_q         <= 1'b0;
+      mark_bad_q          <= 1'b0;
+      mark_slot_q         <= '0;
+      word_mask_q         <= '0;
+      cw_mask_q           <= '0;
+      prev_word_bad_q     <= 1'b0;
+      prev_cw_bad_q       <= 1'b0;
+      pkt_out_wr_en       <= 1'b0;
+      wr_word_slot_q      <= '0;
+      wr_word_q           <= '0;
+      pkt_out_wr_data     <= '0;
     end else begin
-      state_q         <= state_d;
-      locked_q        <= locked_d;
-      stored_q        <= stored_d;
-      shift_q         <= shift_d;
-      fill_q          <= fill_d;
-      bit_cnt_q       <= bit_cnt_d;
-      byte_idx_q      <= byte_idx_d;
-      wbuf_q          <= wbuf_d;
-      misses_q        <= misses_d;
-      wr_slot_q       <= wr_slot_d;
-      alloc_q         <= alloc_d;
-      pend_q          <= pend_d;
-      err_q           <= err_d;
-      word_mask_q     <= word_mask_d;
-      cw_mask_q       <= cw_mask_d;
-      prev_word_bad_q <= prev_word_bad_d;
-      prev_cw_bad_q   <= prev_cw_bad_d;
-      pkt_out_wr_en   <= wr_en_d;
-      pkt_out_wr_addr <= wr_addr_d;
-      pkt_out_wr_data <= wr_data_d;
+      state_q             <= state_d;
+      locked_q            <= locked_d;
+      stored_q            <= stored_d;
+      shift_q             <= shift_d;
+      fill_q              <= fill_d;
+      bit_cnt_q           <= bit_cnt_d;
+      byte_idx_q          <= byte_idx_d;
+      wbuf_q              <= wbuf_d;
+      misses_q            <= misses_d;
+      wr_slot_q           <= wr_slot_d;
+      alloc_q             <= alloc_d;
+      pend_q              <= pend_d;
+      err_q               <= err_d;
+      pkt_out_visible_add <= visible_add_d;
+      mark_q              <= mark_d;
+      mark_open_q         <= mark_open_d;
+      mark_bad_q          <= mark_bad_d;
+      mark_slot_q         <= mark_slot_d;
+      word_mask_q         <= word_mask_d;
+      cw_mask_q           <= cw_mask_d;
+      prev_word_bad_q     <= prev_word_bad_d;
+      prev_cw_bad_q       <= prev_cw_bad_d;
+      pkt_out_wr_en       <= wr_en_d;
+      wr_word_slot_q      <= wr_word_slot_d;
+      wr_word_q           <= wr_word_d;
+      pkt_out_wr_data     <= wr_data_d;
     end
   end
 
-  assign pkt_out_error = err_q;
-  assign pkt_idle      = (state_q == SYNC_HUNT) && !v && !pkt_out_wr_en;
+  // The slot multiply is left to the write cycle to keep it off the sync path
+  assign pkt_out_wr_addr = slot_base(wr_word_slot_q) + TS_ADDR_W'(wr_word_q);
+  assign pkt_out_error   = err_q;
+  assign pkt_idle        = (state_q == SYNC_HUNT) && !v && !pkt_out_wr_en;
 
 endmodule

@@ -99,8 +99,12 @@ module dld_outer_syn
   logic [         30:0] pack_q;
   logic [         31:0] pack_next;
 
-  assign word_start = (pos_q == '0);
-  assign word_end = (pos_q == BCH_POS_W'(BCH_N - 1));
+  // Position flags are registered to keep the compares off the step path
+  logic                 word_start_q;
+  logic                 word_end_q;
+
+  assign word_start = word_start_q;
+  assign word_end = word_end_q;
 
   // Position 0 waits for a free bank, the last position for the Chien stage
   assign step = beat_valid_q &&
@@ -109,13 +113,15 @@ module dld_outer_syn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_q       <= '0;
-      bank_q      <= 1'b0;
-      bank_busy_q <= '0;
-      first_q     <= 1'b0;
-      disc_q      <= 1'b0;
-      t2_q        <= 1'b1;
-      pack_q      <= '0;
+      pos_q        <= '0;
+      word_start_q <= 1'b1;
+      word_end_q   <= 1'b0;
+      bank_q       <= 1'b0;
+      bank_busy_q  <= '0;
+      first_q      <= 1'b0;
+      disc_q       <= 1'b0;
+      t2_q         <= 1'b1;
+      pack_q       <= '0;
     end else begin
       bank_busy_q <= (bank_busy_q & ~chien_syn_bank_free) |
                      ((step && word_start) ? (2'b01 << bank_q) : 2'b00);
@@ -126,6 +132,8 @@ module dld_outer_syn
           disc_q  <= beat_q.disc;
           t2_q    <= (bch_t != 2'd1);
         end
+        word_start_q <= word_end;
+        word_end_q   <= (pos_q == BCH_POS_W'(BCH_N - 2));
         if (word_end) begin
           pos_q  <= '0;
           bank_q <= !bank_q;
