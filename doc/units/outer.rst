@@ -62,11 +62,14 @@ nbits must be 1 to 32.
 
 The bits form a continuous sequence that is cut into BCH words of 762 bits,
 counted from reset. Each LDPC codeword must hold a whole number of BCH words
-(3,048, 4,572 or 6,096 bits give 4, 6 or 8). A BCH word belongs to the first
-word of a codeword when its first bit is bits[0] of a beat with cw_start set,
-and then takes disc from that beat. It is the last word of a codeword when its
-last bit is the last bit of a beat with cw_last set, and then takes converged
-from that beat. rate and iters are not used. The value of cfg_outer.bch_t is
+(3,048, 4,572 or 6,096 bits give 4, 6 or 8). The word boundaries are not
+realigned at cw_start, so a codeword that breaks this rule shifts the words of
+every later codeword until reset. The bound checker asserts the rule.
+
+A BCH word is the first word of a codeword when its first bit is bits[0] of a
+beat with cw_start set, and then takes disc from that beat. It is the last word
+of a codeword when its last bit is the last bit of a beat with cw_last set, and
+then takes converged from that beat. rate and iters are not used. The value of cfg_outer.bch_t is
 taken at the first bit of each BCH word.
 
 outer_ldpc_ready is high when the beat register is empty or its last bit is
