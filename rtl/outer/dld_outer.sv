@@ -116,7 +116,7 @@ module dld_outer
   );
 
   // ==========================================================================
-  // BCH buffer, two banks of one word each
+  // BCH buffer, one bank per BCH word
   // ==========================================================================
   logic        chien_buf_rd_en;
   logic [ 5:0] chien_buf_rd_addr;

@@ -52,7 +52,7 @@ module dld_outer_syn
   assign beat_last_bit = ({1'b0, beat_idx_q} == beat_q.nbits - 6'd1);
 
   // A stop takes effect at a codeword boundary, so no codeword is cut.
-  // awake_q keeps ready low while rst_n is asserted.
+  // awake_q holds ready low in reset and in the first cycle after it.
   assign outer_ldpc_ready = awake_q && (!beat_valid_q || (step && beat_last_bit)) &&
                             (rx_enable || in_cw_q);
   assign take_beat = ldpc_outer_valid && outer_ldpc_ready;
