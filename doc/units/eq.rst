@@ -367,6 +367,13 @@ Python model written from this specification. The tests are listed below.
      - erasures with CSI 0 and the previous mode
    * - reset_mid_frame
      - reset during an output step, H_READ in the first cycle after it
+   * - long_tdi_stall
+     - no engine read during a 20,000-cycle tdi stall, every symbol delivered
+   * - si_invalid_entry_and_gap
+     - a pattern with an invalid map entry is never chosen, a frame number
+       gap sets disc
+   * - edge_carriers
+     - zero divisor, CSI limits and output saturation with zero noise
 
 Assertions in the bound checker cover the output buffer (no overflow), the
 stream rules toward fdi and the engine, the step rules and the table return.

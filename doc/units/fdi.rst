@@ -126,6 +126,8 @@ frame is still being read is ignored.
 The unit is tested with dld_eq by make test-eq. frames_auto_mode checks
 every engine read address against the permutation composed with the output
 map and every data symbol, in order, with tdi ready on a random 50% and 30% of
-cycles. table_readback reads back the permutation entries. The bound checker
+cycles. long_tdi_stall holds tdi off for 20,000 cycles in mid-frame and checks that
+no read is issued during the stall and that the frame arrives whole.
+table_readback reads back the permutation entries. The bound checker
 asserts the credit limit, read addresses below 3,780, the hold rule toward
 tdi and the table return rule.

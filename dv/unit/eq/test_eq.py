@@ -564,3 +564,37 @@ async def si_invalid_entry_and_gap(dut):
             assert events["si_ok"] == 1
             mode = mode_of(sc, pattern)
         check_frame(out, expected, frame_num, mode, disc=(n != 1))
+
+
+@cocotb.test()
+@checked
+async def edge_carriers(dut):
+    """Zero and near-zero channel values with zero noise: zero divisor, CSI
+    limits and output saturation, bit-exact."""
+    sc = Scenario(10)
+    await start(dut, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
+    await write_tables(dut, sc)
+    cfr = CHANNEL_GAIN * sc.h_true
+    e_cfr = model.block_exp(cfr)
+    cfr_int = model.to_int16(cfr, e_cfr)
+    data_carriers = sc.perm[SI_LEN:]
+    for k in data_carriers[:40]:
+        cfr_int[k] = (0, 0)
+    for n, k in enumerate(data_carriers[40:80]):
+        cfr_int[k] = (8 + n, -(n % 5) * 4)
+    await load_engine(dut, cfr_int, e_cfr)
+    await run_step(dut, STEP_H_READ)
+    h_store = model.store_h(cfr_int)
+    h_exp = e_cfr + model.H_ROUND
+    _, y_real, _ = sc.transmit(3, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = 0
+    await load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, 0, sc.perm)
+    out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1, ready_prob=0.9)
+    check_frame(out, expected, 1, MANUAL_MODE, disc=True)
+    syms = expected.syms[SI_LEN:]
+    assert all(s == (0, 0, 0) for s in syms[:40]), "zero channel gives a zero symbol"
+    assert any(abs(s[0]) == 8191 or s[0] == -8192 for s in syms[40:80]), "no saturation seen"
+    assert all(s[2] == 15 for s in syms[80:]), "zero noise gives CSI 15"
