@@ -1,0 +1,84 @@
+# ============================================================================
+# chain.py : fixed-point receiver model from frame ring to equalized symbols
+# ============================================================================
+"""Frame processing of the multi-carrier one-iteration job list: channel
+estimator, CIR transform, H read, header removal, body transform and the
+equalizer in the frequency deinterleaver's order. Frame timing is given, so
+the front end and acquisition are not part of it."""
+
+import dataclasses
+
+import numpy as np
+
+from . import chest, eq, hdrrm, tables, xform
+
+
+@dataclasses.dataclass
+class FrameResult:
+    symbols: list          # (re, im, csi) per body symbol, deinterleaved
+    si_pattern: object
+    taps: list
+    noise_var: int
+    cfr_exp: int
+    body_exp: int
+
+
+@dataclasses.dataclass
+class ChainConfig:
+    thresh_factor: int = 64
+    iir_shift: int = 2
+    track_enable: int = 1
+    si_thresh: int = 0x1000
+
+
+class FrameChain:
+
+    def __init__(self, hdr_mode, config=None, test_m=(1, 2)):
+        self.hdr_mode = hdr_mode
+        self.length = tables.HDR_LEN[hdr_mode]
+        self.config = config or ChainConfig()
+        self.estimator = chest.ChannelEstimator()
+        self.perm = tables.permutation()
+        self.patterns = [sum(int(b) << i for i, b in enumerate(p)) for p in tables.si_patterns()]
+        map_words = tables.si_table(test_m)[256:320]
+        self.mode_map = [int(w) for w in map_words]
+
+    def frame(self, samples, hdr_start, frame_num):
+        """samples: integer (re, im) array of the stream at one sample per
+        symbol. Header k starts at hdr_start."""
+        cfg = self.config
+
+        def ring(m):
+            return int(samples[hdr_start + m][0]), int(samples[hdr_start + m][1])
+
+        step = self.estimator.correlate(ring, self.hdr_mode, frame_num, cfg.thresh_factor,
+                                        cfg.iir_shift, cfg.track_enable)
+
+        # CFR and H store
+        cir = self.estimator.cir_words()
+        cfr, cfr_exp = xform.engine_job(cir, -3)
+        carriers = xform.output_location(np.arange(3780))
+        h = eq.h_store([(int(cfr[a][0]), int(cfr[a][1])) for a in carriers])
+        e_h = cfr_exp + 4
+
+        # Body through header removal and the engine
+        body_start = hdr_start + self.length
+        next_start = body_start + 3780
+        body = [(int(samples[body_start + n][0]), int(samples[body_start + n][1]))
+                for n in range(3780)]
+        following = [(int(samples[next_start + n][0]), int(samples[next_start + n][1]))
+                     for n in range(self.length)]
+        words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
+        spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
+
+        # Equalizer in deinterleaved order
+        n_m = eq.noise_mantissa(step.noise_var, e_h)
+        symbols = []
+        for j in range(3780):
+            k = int(self.perm[j])
+            location = int(xform.output_location(k))
+            y = (int(spectrum[location][0]), int(spectrum[location][1]))
+            symbols.append(eq.equalize(y, h[k], n_m, body_exp, e_h))
+        si = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
+                          self.mode_map, cfg.si_thresh)
+        return FrameResult(symbols, si, step.taps, step.noise_var, cfr_exp, body_exp)
