@@ -1,0 +1,350 @@
+===============================================
+Time deinterleaver (dld_tdi)
+===============================================
+
+1 Design
+========
+
+dld_tdi is the convolutional time deinterleaver of the receiver. It has 52
+branches. Branch i is a FIFO of exactly (51 - i) x M symbol words, so every
+symbol leaves 2,652 x M symbols after it entered, in the order it was mapped
+by the transmitter. M is the interleaver depth, from 1 to 720 in the large
+build and fixed at 240 in the small build.
+
+Each branch is a spilling FIFO. Words are written into an on-chip write buffer
+of two bursts, full bursts go to a ring in DRAM through the AXI4 master, and
+they are prefetched into an on-chip read buffer of two bursts before they are
+due. A burst is 4 beats of 128 bits, that is 16 symbol words. A branch whose
+depth is 16 words or less is held in its write buffer alone and never touches
+DRAM.
+
+The unit ports are listed in the table below. Payload types are those of the
+shared package.
+
+===================  ===  ==================  ===========================================
+Port                 Dir  Type                Description
+===================  ===  ==================  ===========================================
+clk                  in   logic               Core clock.
+rst_n                in   logic               Core reset, active low, already synchronized.
+cfg_rx               in   dld_cfg_rx_t        Only rx_enable is used.
+cfg_tdi              in   dld_cfg_tdi_t       DRAM base, timeout and retry counts.
+fdi_tdi_valid/ready  i/o  logic               Input symbol handshake.
+fdi_tdi_data         in   dld_eq_tdi_t        Symbol, frame_start, mode and disc.
+                                              frame_num is not used.
+tdi_demap_valid      out  logic               Output symbol valid.
+demap_tdi_ready      in   logic               Output symbol accepted.
+tdi_demap_data       out  dld_tdi_demap_t     Symbol, frame_start, mode and disc.
+m_axi_*              i/o  AXI4                DRAM master, 128-bit data, 32-bit address.
+tdi_ctrl_evt         out  dld_tdi_evt_t       One-cycle event pulses (section 8).
+tdi_ctrl_status      out  dld_tdi_status_t    Idle and filled (section 8).
+tdi_ctrl_idle        out  logic               Same as tdi_ctrl_status.idle.
+===================  ===  ==================  ===========================================
+
+The parameters are listed in the table below. BRANCH_COUNT, FRAME_LEN and
+BURST_BEATS exist for the reduced formal model and keep their defaults in
+both builds.
+
+=============  =======  ==================================================
+Parameter      Default  Meaning
+=============  =======  ==================================================
+SMALL          0        Small build: M fixed at 240.
+AXI_ID_W       4        Width of the AXI ID ports.
+BRANCH_COUNT   52       Number of branches (B).
+FRAME_LEN      3,744    Data symbols per frame, a multiple of B.
+BURST_BEATS    4        Beats per burst, 2 or 4.
+=============  =======  ==================================================
+
+2 Branch order and delay
+========================
+
+2.1 Fill
+--------
+
+A fill starts at the first input symbol with frame_start that is accepted after
+reset, a restart or an enable. Visits are counted from that symbol: visit n
+(n = 0, 1, 2 ...) is the n-th accepted symbol of the fill, its branch is
+i = n mod 52 and its round is r = floor(n / 52). Every frame therefore starts
+at branch 0.
+
+The depth M of the fill is the tdi_m field of the first symbol's mode. A value
+of 0 is taken as 1 and a value above 720 as 720. The small build uses 240
+whatever the field holds.
+
+2.2 Visits
+----------
+
+At every visit, branch i does the following, in this order:
+
+1. If r >= i x M, the input word is written into the branch.
+2. If r >= 51 x M, the oldest word held by the branch leaves and is removed.
+
+Branch i therefore holds exactly (51 - i) x M words once round 51 x M is
+reached, and branch 51 passes its words straight through. Words that arrive
+at branch i before round i x M are dropped. These are the symbols whose
+transmit-side partners were sent before the fill started, so every symbol
+mapped from the fill's first symbol on leaves exactly once and in order.
+
+2.3 Output
+----------
+
+No symbol leaves during the first 2,652 x M visits. From visit 2,652 x M on,
+every visit gives exactly one output, and the output of visit n is the input
+symbol of visit n - 2,652 x M. The first output is the first symbol of the
+fill. A fill of N visits has given max(0, N - 2,652 x M) outputs.
+
+The output tags are set as follows:
+
+* frame_start is set on output j of the fill when j mod 3,744 = 0.
+* mode is the mode of the input frame that held the symbol (section 6).
+* disc is set on the first output of every fill and clear on all others.
+
+Erased words (section 7.2) leave with all 32 bits of the symbol zero, so their
+CSI is 0.
+
+3 Buffers
+=========
+
+3.1 Local branches
+------------------
+
+A branch is local when its depth D = (51 - i) x M is 16 words or less. At M = 1
+branches 35 to 51 are local, at M = 2 branches 43 to 51, at M = 3 branches 46
+to 51 and from M = 16 only branch 51. A local branch uses its write buffer as a
+32-word circular buffer and the word that leaves is read from it directly.
+Branch 51 (D = 0) passes the input word through without a buffer access.
+
+3.2 DRAM branches
+-----------------
+
+Every other branch sends every burst through DRAM. The rules are:
+
+* Words are written into the write buffer in order. Write slot k mod 2 holds
+  burst k of the branch.
+* A write slot becomes full with its 16th word and is then queued for a write
+  burst.
+* A write slot can be refilled only after its write response has returned
+  OKAY. Until then the visit that would write the next burst into it waits,
+  and the input is backpressured.
+* A read burst is issued for a ring slot only after the write of that slot and
+  of every older slot of the branch has returned OKAY.
+* A read burst is issued only while one of the branch's two read slots is
+  free, and it fills the read slot that follows the one filled last.
+* A word leaves from the read buffer. If its read burst has not yet returned,
+  the visit waits and the input is backpressured.
+* A read slot is free again once its 16th word has left.
+* A ring slot is rewritten only after it has been read. The ring of section 4
+  holds at least two bursts more than the branch depth, so a write never waits
+  for a ring slot.
+
+A word of burst k leaves at the earliest two visits of the branch after the
+burst was filled, so a DRAM branch with a small depth waits for the DRAM round
+trip at every burst. This lowers throughput at small M with a long DRAM
+latency, but it never loses or reorders a word.
+
+3.3 Storage
+-----------
+
+The buffers are listed in the table below. Row r of a buffer is
+branch x 8 + slot x 4 + beat, and word w of a beat lies in bits
+[32w + 31:32w].
+
+============  ===========================  ==========================================
+Buffer        Organization                 Ports
+============  ===========================  ==========================================
+Write buffer  4 lanes of 416 x 32, 1R1W    Write: input visit. Read: local visit or
+                                           write-burst fetch.
+Read buffer   416 x 128, 1R1W              Write: read data beat. Read: DRAM visit.
+============  ===========================  ==========================================
+
+4 DRAM address map
+==================
+
+Branch i owns a ring of R_i bursts. The ring size is fixed by the largest M of
+the build, so a change of M never moves a ring:
+
+* large build: R_i = 45 x (51 - i) + 2;
+* small build: R_i = 15 x (51 - i) + 2.
+
+The ring of branch i starts O_i = R_0 + R_1 + ... + R_(i-1) bursts from the
+base. Burst slot s of branch i (0 <= s < R_i) is at byte address
+
+   cfg_tdi.dram_base x 4,096 + (O_i + s) x 64
+
+and slots are used in order 0, 1, ... R_i - 1, 0, ... . The footprint is
+59,774 bursts (3,825,536 bytes) in the large build and 19,994 bursts
+(1,279,616 bytes) in the small build, for every M. The base must leave this
+much space below 4 GB.
+
+5 AXI transactions
+==================
+
+Every burst is INCR with AxLEN 3 and AxSIZE 4 (four beats of 16 bytes), aligned
+to 64 bytes. Writes have all strobes set. AWID and ARID are 0. AxLOCK is 0,
+AxCACHE 0011, AxPROT 000 and AxQOS 0000.
+
+Up to 16 write bursts are outstanding, counted from the cycle in which the
+address valid is raised to the write response, and up to 16 read bursts,
+counted in the same way to the last read beat.
+A burst that failed and waits for its retry keeps its place in the count.
+Write data follows the order of the write addresses and may lag them.
+
+The order of issue is as follows:
+
+* Write: a pending retry first, then the lowest-numbered branch with a full
+  write slot, its older slot first.
+* Read: a pending retry first, then the lowest-numbered branch with a burst
+  whose write has returned OKAY and a free read slot.
+
+BRESP or RRESP with bit 1 set (SLVERR or DECERR) is an error. EXOKAY counts as
+OKAY. BID and RID are not checked.
+
+6 Mode tags
+===========
+
+The mode of an input frame is the mode field of its first symbol. A change of
+tdi_m (after the limits of section 2.1, large build only) or of carrier restarts
+the deinterleaver (section 7.4). Any other change of mode is put into a queue
+of pending changes with the number of the input frame that carries it. The
+queue holds 8 changes. Output frame f (counted from 0 at the fill's first
+symbol) carries the mode of the last change whose frame number is at most f,
+or the fill's first mode before any change.
+
+7 Errors and restarts
+=====================
+
+7.1 Write error
+---------------
+
+A write burst whose response is an error is sent again with the same address
+and data, up to cfg_tdi.wr_retries times. Every error response pulses
+axi_wr_err. An error on the last allowed attempt restarts the deinterleaver.
+
+7.2 Read error
+--------------
+
+A read burst in which any beat has an error response is read again, up to
+cfg_tdi.rd_retries times. Every failed burst pulses axi_rd_err. If the last
+allowed attempt fails too, the 16 words of that burst leave as erased words
+and the branch goes on.
+
+7.3 Timeout
+-----------
+
+While a write burst is outstanding, a counter runs and is cleared at every
+write response. When it reaches cfg_tdi.timeout x 16 cycles, axi_timeout is
+pulsed and the deinterleaver restarts. Read bursts have their own counter,
+cleared at every last read beat. A timeout of 0 turns the check off.
+
+7.4 Input checks
+----------------
+
+The symbol of visit n must have frame_start set exactly when n mod 3,744 = 0.
+A symbol that breaks this rule, a symbol with disc set (other than the first of
+a fill), a frame start with a new M or carrier and a frame start whose mode
+change finds the queue of section 6 full each restart the deinterleaver. The
+offending symbol is not accepted. If it is a frame start it begins the next
+fill once the restart completes. A full queue also pulses modeq_overflow.
+
+7.5 Restart sequence
+--------------------
+
+A restart pulses the restart event and then runs as follows:
+
+1. No new address is issued and no retry is made. An address whose valid is
+   already high stays high until its handshake.
+2. The write data of every address already issued is sent in full.
+3. BREADY and RREADY are held high, and every outstanding response is taken
+   and discarded. Response errors are ignored.
+4. The input is not accepted. Visits already accepted complete, and words
+   already in the output queue leave normally.
+5. Once no burst is outstanding and no write data is pending, all branch state
+   and the mode queue are cleared and the unit waits for the frame start of
+   the next fill.
+
+The sequence does not end while the DRAM holds back a response, so a DRAM
+that never answers leaves the unit in step 3 until reset.
+
+7.6 Enable cleared
+------------------
+
+When cfg_rx.rx_enable is cleared, the unit runs steps 1 to 5 without the
+restart event and then reports idle. While idle no AXI transaction is open,
+the input is not accepted and the output queue still delivers what it holds.
+When rx_enable is set again, a new fill starts at the next frame start.
+
+7.7 Reset
+---------
+
+rst_n clears every control register, and the unit leaves reset idle. While
+rst_n is low, tdi_fdi_ready, tdi_demap_valid and every AXI valid and ready
+output are low. The AXI interconnect port must be reset with rst_n because
+responses of transactions open at reset are not recognized. The contents of
+the buffers are not reset and are never read before they are written.
+
+8 Events and status
+===================
+
+The events are listed in the table below. Each is a one-cycle pulse, one cycle
+after its cause.
+
+===============  ==============================================================
+Event            Meaning
+===============  ==============================================================
+axi_wr_err       A write response was an error (including retried ones).
+axi_rd_err       A read burst had an error response (including retried ones).
+axi_timeout      A response timeout (section 7.3).
+restart          A restart begins (section 7.5). Not pulsed for enable cleared.
+modeq_overflow   A mode change found the mode queue full.
+===============  ==============================================================
+
+The status bits are listed in the table below.
+
+=======  ======================================================================
+Status   Meaning
+=======  ======================================================================
+idle     Set after reset and after the sequence of section 7.6 has ended.
+filled   Set from visit 2,652 x M of a fill until the fill ends.
+=======  ======================================================================
+
+9 Timing
+========
+
+A visit is accepted in one cycle when its branch can take it. The output word
+enters the output queue 3 cycles after its visit was accepted, and the queue
+holds 4 words. The input is accepted only while the output queue, counting the
+words in the visit pipeline, has room. A write burst is fetched from the write
+buffer in the cycles in which no local visit reads it.
+
+10 Where requests meet
+======================
+
+Requests that meet on one resource have the outcomes listed in the table
+below.
+
+========================================  ====================================
+Case                                      Outcome
+========================================  ====================================
+Local visit read and write-burst fetch    The visit reads, the fetch waits a
+on the write buffer read port             cycle.
+Write response and visit on one branch    Both take effect. They touch
+                                          different write slots.
+Read data and visit on one branch         Both take effect. They touch
+                                          different read slots.
+Write response OKAY for the newer slot    The newer slot is held until the
+while the older one waits for a retry     older one returns OKAY, then both
+                                          are released together.
+Restart and an input symbol in one cycle  The symbol is not accepted.
+Response error during a restart           Ignored, no event.
+========================================  ====================================
+
+11 Verification
+===============
+
+The unit testbench drives the unit through a harness that delays the AXI
+address channels by a fixed latency in front of cocotbext-axi's AxiRam, can
+force SLVERR on chosen responses and can hold the address channels. The input
+stream is the output of a reference convolutional interleaver fed with
+numbered symbols, so the output must be the numbered symbols in order. A
+reference deinterleaver written from section 2 checks the same output. The
+tests and their results are listed in the suite's own files and the project's
+known-issues list.
