@@ -44,7 +44,7 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - tbl_req, demap_ctrl_tbl_rdata
      - in, out
      - dld_tbl_req_t, 32 bits
-     - TBL_NR is not built, rdata is always 0
+     - table region TBL_NR (section 8)
    * - cfg_rx, cfg_demap
      - in
      - dld_cfg_rx_t, dld_cfg_demap_t
@@ -151,15 +151,21 @@ whatever rx_enable says, since tdi marks any restart with disc. demap_ctrl_idle
 is high when no symbol is in the pipeline or the gearbox and no beat is
 offered.
 
-8. Not built
-============
+8. NR codebook and parts not built
+==================================
+
+In the large build the unit owns region TBL_NR. Entry c (0 to 255) is word c,
+and bits [15:0] hold NR codeword c. Writes to words 256 and up are ignored and
+their reads return 0. Read data appears on demap_ctrl_tbl_rdata two cycles
+after the request, with bits [31:16] zero, and is 0 otherwise. In the small
+build (SMALL set) the codebook is removed, writes are ignored and the region
+reads 0.
 
 The following parts are not built and are listed as known issues: 32QAM
-demapping, 4QAM-NR soft decoding over the loaded codebook (TBL_NR reads 0 and
-writes are ignored), the codeword phase search (cfg_demap.phase_fail_count,
-ldpc_demap_cw_done and ldpc_demap_cw_fail are unused, demap_ctrl_evt.
-phase_switch stays 0) and the SMALL parameter's removal of them. Symbols of
-those constellations are consumed without output as section 5 describes.
+demapping, 4QAM-NR soft decoding over the codebook, and the codeword phase
+search (cfg_demap.phase_fail_count, ldpc_demap_cw_done and ldpc_demap_cw_fail
+are unused and demap_ctrl_evt.phase_switch stays 0). Symbols of those
+constellations are consumed without output as section 5 describes.
 
 9. Verification
 ===============
@@ -182,6 +188,10 @@ specification.
    * - reset_under_traffic
      - reset in mid-codeword, ready low in reset, symbols from the first
        cycle after reset
+   * - nr_table
+     - NR codebook readback, and zero in the small build
+
+make test-demap_small runs the same tests with SMALL set.
 
 The bound checker asserts the hold rule toward ldpc, ready low in reset, the
 gearbox bound, that no LLR is -32 on lane 0, and no beat while idle.

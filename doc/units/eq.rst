@@ -311,6 +311,10 @@ unchanged, in order, and pulses eq_fseq_done after the word with last set, so
 the engine's pass completes without changing the buffer. Iteration 2 and the
 single-carrier path therefore do not work yet. Slicing with the mode of the
 frame each symbol was mapped in (design review DR-09) is part of that work.
+The engine keeps the buffer's block exponent across a read-modify-write pass
+and the port carries no exponent back, so sliced decisions and products with
+H or W, whose scale differs from the body's by orders of magnitude, need an
+agreed exponent for the returned words before these steps can be built.
 
 10. Events, status, reset and enable
 ====================================

@@ -264,16 +264,52 @@ module dld_demap
   end
 
   // ==========================================================================
-  // Status and tables
+  // NR codebook
   // ==========================================================================
-  // NR codebook and the codeword phase search are not built, so the NR
-  // region reads as zero.
-  assign demap_ctrl_tbl_rdata = '0;
+  localparam int unsigned NR_WORDS = 256;
+  localparam int unsigned NR_W = 16;
+
+  if (SMALL) begin : g_no_nr
+    assign demap_ctrl_tbl_rdata = '0;
+  end else begin : g_nr
+    logic            nr_hit;
+    logic            nr_read_r1;
+    logic [NR_W-1:0] nr_rdata;
+
+    assign nr_hit = tbl_req.valid && (tbl_req.sel == TBL_NR)
+                 && (tbl_req.addr < TBL_ADDR_W'(NR_WORDS));
+
+    dld_ram_sp #(
+        .WORDS(NR_WORDS),
+        .WIDTH(NR_W)
+    ) u_nr_ram (
+        .clk  (clk),
+        .en   (nr_hit),
+        .we   (tbl_req.write),
+        .addr (tbl_req.addr[$clog2(NR_WORDS)-1:0]),
+        .wdata(tbl_req.wdata[NR_W-1:0]),
+        .rdata(nr_rdata)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nr_read_r1           <= 1'b0;
+        demap_ctrl_tbl_rdata <= '0;
+      end else begin
+        nr_read_r1           <= nr_hit && !tbl_req.write;
+        demap_ctrl_tbl_rdata <= nr_read_r1 ? TBL_DATA_W'(nr_rdata) : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
 
   assign demap_ctrl_idle = out_of_reset && !demap_ldpc_valid && (slot_count == '0) && !llr_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{SMALL, cfg_rx, cfg_demap, tbl_req, ldpc_demap_cw_done,
+  assign unused_ok = ^{cfg_rx, cfg_demap, tbl_req, ldpc_demap_cw_done,
                        ldpc_demap_cw_fail, tdi_demap_data.mode.carrier,
                        tdi_demap_data.mode.tdi_m};
 

@@ -211,3 +211,31 @@ async def reset_under_traffic(dut):
     assert check_stream(beats, framer) == 2
     assert dropped == 0
     assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def nr_table(dut):
+    """NR codebook writes and reads back in the large build and reads zero in
+    the small build; other regions read zero."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    dut._log.info(f"build with SMALL = {small}")
+    rng = random.Random(6)
+    words = [rng.getrandbits(32) for _ in range(256)]
+    for addr, w in enumerate(words):
+        dut.tbl_req.value = (1 << 47) | (1 << 46) | (8 << 42) | (addr << 32) | w
+        await RisingEdge(dut.clk)
+    reqs = [(8, a) for a in range(256)] + [(8, 256), (3, 5)]
+    seen = []
+    for req in reqs + [None, None]:
+        dut.tbl_req.value = ((1 << 47) | (req[0] << 42) | (req[1] << 32)) if req else 0
+        await ReadOnly()
+        seen.append(int(dut.demap_ctrl_tbl_rdata.value))
+        await RisingEdge(dut.clk)
+    for n, req in enumerate(reqs):
+        if small or req[0] != 8 or req[1] >= 256:
+            expect = 0
+        else:
+            expect = words[req[1]] & 0xFFFF
+        assert seen[n + 2] == expect, f"table {req}: got {seen[n + 2]:#x} expected {expect:#x}"
+    assert assertion_failures(dut) == 0
