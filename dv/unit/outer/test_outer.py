@@ -421,3 +421,45 @@ async def flywheel_loses_and_regains_sync(dut):
     compare(h, model, "flywheel")
     assert model.sync_lost == 1
     assert h.events["ts_sync_lost"] == 1
+
+
+@cocotb.test()
+@checked
+async def random_mix(dut):
+    """Random rates, 0 to 3 errors a word, non-converged codewords, dropped
+    codewords with disc and random ts_ready, against the model."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "random"
+    rng = random.Random(77)
+    k = m.k_of(h.t)
+    pkts = m.make_packets(rng, 200)
+    bits = m.ts_bitstream(pkts)
+    model = h.model()
+    pos = 0
+    disc = False
+    sent = 0
+    while sent < 10:
+        rate = rng.choice([0, 1, 2])
+        n_words = m.WORDS_PER_CW[rate]
+        chunk = bits[pos:pos + k * n_words]
+        pos += k * n_words
+        if rng.random() < 0.15 and sent > 0:
+            disc = True                    # this codeword is lost upstream
+            continue
+        z = m.scrambler_bits(h.poly, h.seed, k * n_words)
+        scr = [b ^ s for b, s in zip(chunk, z)]
+        words = [m.encode(scr[w * k:(w + 1) * k], h.g, h.t) for w in range(n_words)]
+        words = [m.inject_errors(rng, w, rng.choice([0, 0, 1, 2, 3])) for w in words]
+        conv = rng.random() > 0.1
+        model.codeword(words, conv, disc)
+        await h.send_codeword(words, rate, conv, disc)
+        disc = False
+        sent += 1
+    await h.drain(len(model.packets), limit=400000)
+    compare(h, model, "random mix")
+    assert h.events["bch_fail"] == model.bch_fail
+    assert h.events["bch_corrected"] == model.bch_corrected
+    assert h.events["pkt_discard"] == model.discards
+    dut._log.info(f"{len(model.packets)} packets, {model.bch_fail} failed words, "
+                  f"{model.discards} discards")
