@@ -345,9 +345,9 @@ reset_mid_traffic                  Reset during a codeword, no ready or ts_valid
 stop_discards_and_idles            Enable cleared after a codeword: discard, idle, FIFO drains.
 full_fifo_drops_whole_packets      Consumer stalled: 24 packets kept, the rest dropped whole.
 flywheel_loses_and_regains_sync    Flywheel of two: one bad sync byte bridged, two in a row lose
+                                   sync.
 random_mix                         Ten codewords of random rate, errors, convergence and drops
                                    (disc), under random ts_ready.
-                                   sync.
 =================================  ================================================================
 
 Not covered by these tests: an inconsistent generator (section 4.5), bch_t
