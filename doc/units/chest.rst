@@ -163,7 +163,7 @@ sweep. Here
 per component, and clamp(x, k) limits x to plus or minus k. A picked
 candidate keeps receiving the cancellation of later picks, so its final
 residual includes the ghosts of every later pick. Candidates never picked are
-dropped. A list of K candidates takes at most K + 1 sweeps of K + 4 cycles.
+dropped. A list of K candidates takes at most K + 1 sweeps of K + 7 cycles.
 
 3.6 Tap values and tracking
 ---------------------------
@@ -254,11 +254,13 @@ Tap list           128        42            Last tap list for the CIR load.
 8. Cycle budget
 ===============
 
-A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
-the autocorrelation table is rebuilt and half of that otherwise, plus ring
-stalls, the noise pass (434 reads), one scan per threshold and the sweeps.
-This is more than the plan's 56,000 cycles, which counted the correlation
-only.
+The figures in this section are computed from the pass lengths and were not
+measured. A correlation step at PN945 takes about 2 x 60 x 960 = 115,200
+cycles when the autocorrelation table is rebuilt and half of that otherwise,
+plus ring stalls, the noise pass (434 reads), one scan of L cycles per
+threshold, at most 129 sweeps of up to 135 cycles and about 12 cycles per
+tap for tracking. This is more than the plan's 56,000 cycles, which counted
+the correlation only.
 
 9. Limitations
 ==============

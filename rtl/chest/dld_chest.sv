@@ -93,6 +93,12 @@ module dld_chest
   logic                                feed_bit;
   logic                                hdr_written;
   logic            [        SUM_W-1:0] mag_sum;
+  logic                                auto_valid;
+  logic                                ring_valid;
+  dld_cplx12_t                         ring_sample;
+  logic signed     [     SAMPLE_W-1:0] auto_sample_re;
+  logic                                mag_valid;
+  logic            [         CORR_W:0] mag_value;
 
   // Noise from the cyclic extensions
   logic                                noise_first_seen;
@@ -101,6 +107,9 @@ module dld_chest
   logic signed     [       DIFF_W-1:0] noise_diff_re;
   logic signed     [       DIFF_W-1:0] noise_diff_im;
   logic                                noise_sq_valid;
+  logic                                noise_pair_valid;
+  logic            [     2*DIFF_W-1:0] noise_sq_re;
+  logic            [     2*DIFF_W-1:0] noise_sq_im;
   logic            [       2*DIFF_W:0] noise_sq;
   logic            [  NOISE_SUM_W-1:0] noise_sum;
   logic            [   NOISE_PAIR_W:0] noise_returned;
@@ -211,7 +220,7 @@ module dld_chest
           end
 
           CH_CORR_WAIT: begin
-            if (!corr_busy && !corr_res_valid) begin
+            if (!corr_busy && !corr_res_valid && !mag_valid && !ring_valid) begin
               state <= (hdr_post(frame.hdr_mode) == '0) ? CH_CANCEL : CH_NOISE;
             end
           end
@@ -221,7 +230,7 @@ module dld_chest
           end
 
           CH_NOISE_WAIT: begin
-            if ((noise_returned == noise_total) && !noise_diff_valid && !noise_sq_valid) begin
+            if ((noise_returned == noise_total) && !noise_diff_valid && !noise_sq_valid && !noise_pair_valid) begin
               state <= CH_NOISE_SCALE;
             end
           end
@@ -342,13 +351,25 @@ module dld_chest
   // Correlator
   // ==========================================================================
   assign corr_start = (state == CH_AUTO) || (state == CH_CORR);
-  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? feed_take :
-                             (state == CH_CORR_WAIT) && fring_chest_rd_data_valid;
-  assign corr_sample.re    = (state == CH_AUTO_WAIT) ?
-                             ((feed_offset < (STEP_W + 1)'(length)) ?
-                              (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0) :
-                             fring_chest_rd_data.re;
-  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : fring_chest_rd_data.im;
+  // Header symbols stand in for ring samples while the table is built
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      auto_valid     <= 1'b0;
+      auto_sample_re <= '0;
+      ring_valid     <= 1'b0;
+      ring_sample    <= '0;
+    end else begin
+      auto_valid <= (state == CH_AUTO_WAIT) && feed_take && !flush;
+      ring_valid <= (state == CH_CORR_WAIT) && fring_chest_rd_data_valid && !flush;
+      ring_sample <= fring_chest_rd_data;
+      auto_sample_re <= (feed_offset < (STEP_W + 1)'(length)) ?
+                        (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0;
+    end
+  end
+
+  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? auto_valid : ring_valid;
+  assign corr_sample.re = (state == CH_AUTO_WAIT) ? auto_sample_re : ring_sample.re;
+  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : ring_sample.im;
 
   dld_chest_hdr u_hdr (
       .clk        (clk),
@@ -381,11 +402,22 @@ module dld_chest
   // Magnitude sum of the correlation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mag_sum <= '0;
+      mag_valid <= 1'b0;
+      mag_value <= '0;
+      mag_sum   <= '0;
     end else if (state == CH_CORR) begin
-      mag_sum <= '0;
-    end else if ((state == CH_CORR_WAIT) && corr_res_valid) begin
-      mag_sum <= mag_sum + SUM_W'(abs_corr(corr_res_data.re)) + SUM_W'(abs_corr(corr_res_data.im));
+      mag_valid <= 1'b0;
+      mag_sum   <= '0;
+    end else begin
+      mag_valid <= (state == CH_CORR_WAIT) && corr_res_valid;
+      mag_value <= (CORR_W + 1)'(abs_corr(
+          corr_res_data.re
+      )) + (CORR_W + 1)'(abs_corr(
+          corr_res_data.im
+      ));
+      if (mag_valid) begin
+        mag_sum <= mag_sum + SUM_W'(mag_value);
+      end
     end
   end
 
@@ -401,15 +433,19 @@ module dld_chest
       noise_diff_im    <= '0;
       noise_sq_valid   <= 1'b0;
       noise_sq         <= '0;
+      noise_sq_re      <= '0;
+      noise_sq_im      <= '0;
+      noise_pair_valid <= 1'b0;
       noise_sum        <= '0;
       noise_returned   <= '0;
       noise_var        <= '0;
     end else if (state == CH_NOISE) begin
       noise_first_seen <= 1'b0;
       noise_diff_valid <= 1'b0;
-      noise_sq_valid   <= 1'b0;
-      noise_sum        <= '0;
-      noise_returned   <= '0;
+      noise_sq_valid <= 1'b0;
+      noise_pair_valid <= 1'b0;
+      noise_sum <= '0;
+      noise_returned <= '0;
     end else begin
       noise_diff_valid <= 1'b0;
       if ((state == CH_NOISE_WAIT) && fring_chest_rd_data_valid) begin
@@ -425,10 +461,14 @@ module dld_chest
       end
       noise_sq_valid <= noise_diff_valid;
       if (noise_diff_valid) begin
-        noise_sq <= (2 * DIFF_W + 1)'(noise_diff_re * noise_diff_re) +
-                    (2 * DIFF_W + 1)'(noise_diff_im * noise_diff_im);
+        noise_sq_re <= (2 * DIFF_W)'(noise_diff_re * noise_diff_re);
+        noise_sq_im <= (2 * DIFF_W)'(noise_diff_im * noise_diff_im);
       end
+      noise_pair_valid <= noise_sq_valid;
       if (noise_sq_valid) begin
+        noise_sq <= (2 * DIFF_W + 1)'(noise_sq_re) + (2 * DIFF_W + 1)'(noise_sq_im);
+      end
+      if (noise_pair_valid) begin
         noise_sum <= noise_sum + NOISE_SUM_W'(noise_sq);
       end
       if (state == CH_NOISE_SCALE) begin
@@ -483,7 +523,7 @@ module dld_chest
   // Ghost cancellation and tracking
   // ==========================================================================
   assign cancel_start = (state == CH_NOISE_SCALE) ||
-                        ((state == CH_CORR_WAIT) && !corr_busy && !corr_res_valid &&
+                        ((state == CH_CORR_WAIT) && !corr_busy && !corr_res_valid && !mag_valid &&
                          (hdr_post(
       frame.hdr_mode
   ) == '0));

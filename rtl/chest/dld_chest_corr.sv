@@ -23,13 +23,15 @@ module dld_chest_corr
 
   typedef logic [STEP_W:0] step_t;
 
-  logic signed [ CORR_W-1:0] acc_re        [LANES];
-  logic signed [ CORR_W-1:0] acc_im        [LANES];
+  logic signed [ CORR_W-1:0] acc_re         [LANES];
+  logic signed [ CORR_W-1:0] acc_im         [LANES];
   logic        [  LANES-2:0] bit_history;
   logic        [  LANES-2:0] valid_history;
   logic        [  LANES-1:0] lane_bit;
   logic        [  LANES-1:0] lane_valid;
   step_t                     step;
+  step_t                     step_next;
+  logic                      hdr_bit_q;
   step_t                     step_last;
   logic        [GROUP_W-1:0] group;
   logic        [GROUP_W-1:0] group_last;
@@ -39,16 +41,34 @@ module dld_chest_corr
   logic                      finish_hit;
   logic        [   STEP_W:0] finish_lag;
   logic                      finish_in_len;
+  logic                      running;
+  logic                      finish_pending;
+  logic        [ LANE_W-1:0] finish_lane_q;
+  lag_t                      finish_lag_q;
 
   // Sequence position
-  assign step_last     = step_t'(hdr_length) + step_t'(LANES - 2);
-  assign group_last    = GROUP_W'((32'(hdr_length) + LANES - 1) / LANES - 1);
-  assign step_in_hdr   = (step < step_t'(hdr_length));
-  assign group_end     = (step == step_last);
-  assign hdr_idx       = step_in_hdr ? step[LAG_W-1:0] : '0;
+  assign step_last   = step_t'(hdr_length) + step_t'(LANES - 2);
+  assign group_last  = GROUP_W'((32'(hdr_length) + LANES - 1) / LANES - 1);
+  assign step_in_hdr = (step < step_t'(hdr_length));
+  assign group_end   = (step == step_last);
+  // Header bit of the next step looked up a cycle ahead
+  always_comb begin
+    step_next = step;
+    if (start) begin
+      step_next = '0;
+    end else if (running && sample_valid) begin
+      step_next = group_end ? '0 : step + 1'b1;
+    end
+  end
+
+  assign hdr_idx = (step_next < step_t'(hdr_length)) ? step_next[LAG_W-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    hdr_bit_q <= hdr_bit;
+  end
 
   // Header bit seen by each lane
-  assign lane_bit      = {bit_history, hdr_bit};
+  assign lane_bit = {bit_history, hdr_bit_q};
   assign lane_valid    = {valid_history, step_in_hdr};
 
   // The lane whose last term arrives with this sample
@@ -61,27 +81,27 @@ module dld_chest_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy          <= 1'b0;
+      running       <= 1'b0;
       step          <= '0;
       group         <= '0;
       bit_history   <= '0;
       valid_history <= '0;
     end else if (flush) begin
-      busy <= 1'b0;
+      running <= 1'b0;
     end else if (start) begin
-      busy          <= 1'b1;
+      running       <= 1'b1;
       step          <= '0;
       group         <= '0;
       bit_history   <= '0;
       valid_history <= '0;
-    end else if (busy && sample_valid) begin
+    end else if (running && sample_valid) begin
       if (group_end) begin
         step          <= '0;
         group         <= group + 1'b1;
         bit_history   <= '0;
         valid_history <= '0;
         if (group == group_last) begin
-          busy <= 1'b0;
+          running <= 1'b0;
         end
       end else begin
         step          <= step + 1'b1;
@@ -91,42 +111,54 @@ module dld_chest_corr
     end
   end
 
-  // Lane accumulators, loaded on the first term of each lag
+  // Lane accumulators, loaded on the first term of each lag. A subtracted
+  // sample enters inverted with a carry in, so each lane is one adder.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic signed [CORR_W-1:0] base_re;
+    logic signed [CORR_W-1:0] base_im;
     logic signed [CORR_W-1:0] term_re;
     logic signed [CORR_W-1:0] term_im;
     logic                     first_term;
 
-    assign term_re    = lane_bit[lane] ? -CORR_W'(sample.re) : CORR_W'(sample.re);
-    assign term_im    = lane_bit[lane] ? -CORR_W'(sample.im) : CORR_W'(sample.im);
     assign first_term = (step == step_t'(lane));
+    assign base_re    = first_term ? '0 : acc_re[lane];
+    assign base_im    = first_term ? '0 : acc_im[lane];
+    assign term_re    = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
+    assign term_im    = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
 
     always_ff @(posedge clk) begin
-      if (busy && sample_valid && lane_valid[lane]) begin
-        acc_re[lane] <= first_term ? term_re : acc_re[lane] + term_re;
-        acc_im[lane] <= first_term ? term_im : acc_im[lane] + term_im;
+      if (running && sample_valid && lane_valid[lane]) begin
+        acc_re[lane] <= base_re + term_re + CORR_W'(lane_bit[lane]);
+        acc_im[lane] <= base_im + term_im + CORR_W'(lane_bit[lane]);
       end
     end
   end
 
-  // Result of the finished lane, one cycle later
+  // The finished lane is read out of its accumulator a cycle later, before
+  // the lane can start its next lag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_valid <= 1'b0;
-      res_lag   <= '0;
+      finish_pending <= 1'b0;
+      finish_lane_q  <= '0;
+      finish_lag_q   <= '0;
+      res_valid      <= 1'b0;
+      res_lag        <= '0;
     end else begin
-      res_valid <= busy && !flush && sample_valid && finish_hit && finish_in_len;
-      res_lag   <= finish_lag[LAG_W-1:0];
+      finish_pending <= running && !flush && sample_valid && finish_hit && finish_in_len;
+      finish_lane_q  <= finish_lane;
+      finish_lag_q   <= finish_lag[LAG_W-1:0];
+      res_valid      <= finish_pending && !flush;
+      res_lag        <= finish_lag_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (busy && sample_valid && finish_hit) begin
-      res_data.re <= acc_re[finish_lane] + (lane_bit[finish_lane] ?
-                     -CORR_W'(sample.re) : CORR_W'(sample.re));
-      res_data.im <= acc_im[finish_lane] + (lane_bit[finish_lane] ?
-                     -CORR_W'(sample.im) : CORR_W'(sample.im));
+    if (finish_pending) begin
+      res_data.re <= acc_re[finish_lane_q];
+      res_data.im <= acc_im[finish_lane_q];
     end
   end
+
+  assign busy = running || finish_pending;
 
 endmodule

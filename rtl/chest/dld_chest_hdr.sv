@@ -17,23 +17,33 @@ module dld_chest_hdr
     output logic          hdr_written
 );
 
-  logic [TBL_DATA_W-1:0] words   [HDR_MODES][32];
-  logic                  wr_hit;
-  logic [           1:0] wr_mode;
-  logic [           5:0] wr_word;
-  logic [           1:0] rd_mode;
+  logic         [TBL_DATA_W-1:0] words   [HDR_MODES][32];
+  dld_tbl_req_t                  tbl_q;
+  logic                          wr_hit;
+  logic         [           1:0] wr_mode;
+  logic         [           5:0] wr_word;
+  logic         [           1:0] rd_mode;
 
-  assign wr_mode = tbl_req.addr[7:6];
-  assign wr_word = tbl_req.addr[5:0];
-  assign wr_hit  = tbl_req.valid && tbl_req.write && (tbl_req.sel == TBL_HDR) &&
-                   (tbl_req.addr[9:8] == 2'd0) && (wr_mode < 2'(HDR_MODES)) &&
+  // Table writes are registered once to keep them off the decode fanout
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_q <= '0;
+    end else begin
+      tbl_q <= tbl_req;
+    end
+  end
+
+  assign wr_mode = tbl_q.addr[7:6];
+  assign wr_word = tbl_q.addr[5:0];
+  assign wr_hit  = tbl_q.valid && tbl_q.write && (tbl_q.sel == TBL_HDR) &&
+                   (tbl_q.addr[9:8] == 2'd0) && (wr_mode < 2'(HDR_MODES)) &&
                    (wr_word < 6'(HDR_WORDS));
   assign rd_mode = (mode == HDR_PN945) ? 2'd2 : (mode == HDR_PN595) ? 2'd1 : 2'd0;
 
   // Table copy
   always_ff @(posedge clk) begin
     if (wr_hit) begin
-      words[wr_mode][wr_word[4:0]] <= tbl_req.wdata;
+      words[wr_mode][wr_word[4:0]] <= tbl_q.wdata;
     end
   end
 

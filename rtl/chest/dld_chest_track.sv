@@ -37,7 +37,10 @@ module dld_chest_track
     TR_FIND,
     TR_READ,
     TR_NORM,
+    TR_SCALE,
+    TR_PAIR,
     TR_TAP,
+    TR_IIR,
     TR_UPDATE,
     TR_SEND,
     TR_NULL,
@@ -56,7 +59,13 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] tap_im;
   logic signed    [       TAP_W-1:0] out_re;
   logic signed    [       TAP_W-1:0] out_im;
+  logic signed    [       TAP_W-1:0] out_re_q;
+  logic signed    [       TAP_W-1:0] out_im_q;
   logic                              continuous;
+  logic signed    [      RES_W+12:0] tap_product_re;
+  logic signed    [      RES_W+12:0] tap_product_im;
+  logic signed    [       TAP_W-1:0] tap_new_re;
+  logic signed    [       TAP_W-1:0] tap_new_im;
   logic           [(1 << LAG_W)-1:0] history_valid;
   dld_frame_num_t                    frame_prev;
 
@@ -87,12 +96,14 @@ module dld_chest_track
     return value[TAP_W-1:0];
   endfunction
 
-  function automatic logic signed [COEF_W-1:0] normalize(input logic signed [RES_W-1:0] res,
-                                                         input logic [10:0] recip);
-    logic signed [RES_W+12:0] product;
+  function automatic logic signed [RES_W+12:0] product(input logic signed [RES_W-1:0] res,
+                                                       input logic [10:0] recip);
+    return RES_W'(res) * $signed({1'b0, recip});
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] scale(input logic signed [RES_W+12:0] value);
     logic signed [RES_W+12:0] scaled;
-    product = RES_W'(res) * $signed({1'b0, recip}) + (RES_W + 13)'(32768);
-    scaled  = product >>> 16;
+    scaled = (value + (RES_W + 13)'(32768)) >>> 16;
     if (scaled > (RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
       return COEF_W'((1 << (COEF_W - 1)) - 1);
     end else if (scaled < -(RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
@@ -117,24 +128,30 @@ module dld_chest_track
   // Tap from the residual: (1 - j) * coef / 2
   assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
   assign tap_im = sat_tap(((COEF_W + 1)'(tap_coef.im) - (COEF_W + 1)'(tap_coef.re)) >>> 1);
-  assign out_re = continuous ? iir(trk_rdata.re, tap_re, cfg_chest.iir_shift) : tap_re;
-  assign out_im = continuous ? iir(trk_rdata.im, tap_im, cfg_chest.iir_shift) : tap_im;
+  assign out_re = continuous ? iir(trk_rdata.re, tap_new_re, cfg_chest.iir_shift) : tap_new_re;
+  assign out_im = continuous ? iir(trk_rdata.im, tap_new_im, cfg_chest.iir_shift) : tap_new_im;
 
   // ==========================================================================
   // Tracking and tap stream
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= TR_IDLE;
-      find_idx      <= '0;
-      sent          <= '0;
-      tap_lag       <= '0;
-      tap_coef      <= '0;
-      tap_valid     <= 1'b0;
-      tap_data      <= '0;
-      tap_count     <= '0;
-      history_valid <= '0;
-      done          <= 1'b0;
+      state          <= TR_IDLE;
+      find_idx       <= '0;
+      sent           <= '0;
+      tap_lag        <= '0;
+      tap_coef       <= '0;
+      out_re_q       <= '0;
+      tap_product_re <= '0;
+      tap_product_im <= '0;
+      tap_new_re     <= '0;
+      tap_new_im     <= '0;
+      out_im_q       <= '0;
+      tap_valid      <= 1'b0;
+      tap_data       <= '0;
+      tap_count      <= '0;
+      history_valid  <= '0;
+      done           <= 1'b0;
     end else begin
       done <= load_valid && load_ready && load_data.last && !flush;
       if (history_clear) begin
@@ -171,24 +188,39 @@ module dld_chest_track
           end
 
           TR_NORM: begin
-            tap_lag <= cand_rd_data.lag;
-            tap_coef <= '{
-                re: normalize(cand_rd_data.res.re, recip_tap(hdr_mode)),
-                im: normalize(cand_rd_data.res.im, recip_tap(hdr_mode))
-            };
-            state <= TR_TAP;
+            tap_lag        <= cand_rd_data.lag;
+            tap_product_re <= product(cand_rd_data.res.re, recip_tap(hdr_mode));
+            tap_product_im <= product(cand_rd_data.res.im, recip_tap(hdr_mode));
+            state          <= TR_SCALE;
+          end
+
+          TR_SCALE: begin
+            tap_coef <= '{re: scale(tap_product_re), im: scale(tap_product_im)};
+            state    <= TR_PAIR;
+          end
+
+          TR_PAIR: begin
+            tap_new_re <= tap_re;
+            tap_new_im <= tap_im;
+            state      <= TR_TAP;
           end
 
           TR_TAP: begin
-            state <= TR_UPDATE;
+            state <= TR_IIR;
+          end
+
+          TR_IIR: begin
+            out_re_q <= out_re;
+            out_im_q <= out_im;
+            state    <= TR_UPDATE;
           end
 
           TR_UPDATE: begin
             history_valid[tap_lag] <= 1'b1;
             tap_valid              <= 1'b1;
             tap_data.pos           <= tap_lag;
-            tap_data.re            <= out_re;
-            tap_data.im            <= out_im;
+            tap_data.re            <= out_re_q;
+            tap_data.im            <= out_im_q;
             tap_data.last          <= (sent == pick_count - 1'b1);
             state                  <= TR_SEND;
           end
@@ -246,7 +278,7 @@ module dld_chest_track
   // ==========================================================================
   assign trk_en = (state == TR_TAP) || (state == TR_UPDATE);
   assign trk_we = (state == TR_UPDATE);
-  assign trk_wdata = '{re: out_re, im: out_im, frame: frame_num};
+  assign trk_wdata = '{re: out_re_q, im: out_im_q, frame: frame_num};
 
   dld_ram_sp #(
       .WORDS(CIR_MAX_LEN),
@@ -264,7 +296,7 @@ module dld_chest_track
   assign list_en = list_we || (state == TR_CFR_PREFETCH) || (cfr_advance && cfr_hit);
   assign list_addr  = list_we ? sent[CAND_IDX_W-1:0] :
                       (state == TR_CFR_PREFETCH) ? '0 : CAND_IDX_W'(list_rd_ptr + 1'b1);
-  assign list_wdata = '{pos: tap_lag, re: out_re, im: out_im};
+  assign list_wdata = '{pos: tap_lag, re: out_re_q, im: out_im_q};
 
   dld_ram_sp #(
       .WORDS(CAND_MAX),
