@@ -1,0 +1,137 @@
+// ============================================================================
+// dld_chest_checker.sv : channel estimator handshakes and invariants
+// ============================================================================
+
+module dld_chest_checker
+  import dld_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rx_enable,
+    input logic                 fseq_chest_step_valid,
+    input logic                 chest_fseq_done,
+    input logic                 chest_ctrl_idle,
+    input logic                 chest_fring_rd_valid,
+    input logic                 fring_chest_rd_ready,
+    input dld_ring_addr_t       chest_fring_rd_addr,
+    input logic                 fring_chest_rd_data_valid,
+    input logic           [5:0] outstanding,
+    input logic                 chest_hdrrm_tap_valid,
+    input logic                 hdrrm_chest_tap_ready,
+    input dld_tap_t             chest_hdrrm_tap,
+    input logic                 chest_xf_load_valid,
+    input logic                 xf_chest_load_ready,
+    input dld_xf_load_t         chest_xf_load_data,
+    input logic           [7:0] cand_count
+);
+
+  logic [7:0] taps_in_list;
+  logic [9:0] last_pos;
+  logic [12:0] load_words;
+
+  // The simulator logs a failed assertion without failing the cocotb test,
+  // so the testbench reads this count at the end of every test.
+  int unsigned failures = 0;
+
+  // ==========================================================================
+  // Ring read requests
+  // ==========================================================================
+  ring_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_fring_rd_valid && !fring_chest_rd_ready |=>
+      chest_fring_rd_valid && $stable(
+      chest_fring_rd_addr
+  ))
+  else failures++;
+
+  ring_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_fring_rd_valid |-> chest_fring_rd_addr < dld_ring_addr_t'(RING_WORDS))
+  else failures++;
+
+  ring_no_unrequested_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fring_chest_rd_data_valid |-> outstanding != '0)
+  else failures++;
+
+  // ==========================================================================
+  // Tap stream
+  // ==========================================================================
+  tap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+    chest_hdrrm_tap_valid && !hdrrm_chest_tap_ready |=>
+      chest_hdrrm_tap_valid && $stable(
+      chest_hdrrm_tap
+  ))
+  else failures++;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_in_list <= '0;
+      last_pos     <= '0;
+    end else if (!rx_enable) begin
+      taps_in_list <= '0;
+    end else if (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready) begin
+      taps_in_list <= chest_hdrrm_tap.last ? '0 : taps_in_list + 1'b1;
+      last_pos     <= chest_hdrrm_tap.pos;
+    end
+  end
+
+  tap_list_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_hdrrm_tap_valid |-> taps_in_list < 8'(MAX_TAPS))
+  else failures++;
+
+  tap_lag_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_hdrrm_tap_valid && (taps_in_list != '0) |-> chest_hdrrm_tap.pos > last_pos)
+  else failures++;
+
+  tap_lag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_hdrrm_tap_valid |-> chest_hdrrm_tap.pos < 10'(HDR_MAX_LEN))
+  else failures++;
+
+  candidate_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_count <= 8'(MAX_TAPS))
+  else failures++;
+
+  // ==========================================================================
+  // Engine load stream
+  // ==========================================================================
+  load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+    chest_xf_load_valid && !xf_chest_load_ready |=>
+      chest_xf_load_valid && $stable(
+      chest_xf_load_data
+  ))
+  else failures++;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_words <= '0;
+    end else if (!rx_enable) begin
+      load_words <= '0;
+    end else if (chest_xf_load_valid && xf_chest_load_ready) begin
+      load_words <= chest_xf_load_data.last ? '0 : load_words + 1'b1;
+    end
+  end
+
+  load_last_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_xf_load_valid |->
+      (chest_xf_load_data.last == (load_words == 13'(BODY_LEN - 1))))
+  else failures++;
+
+  // ==========================================================================
+  // Steps
+  // ==========================================================================
+  step_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fseq_chest_step_valid |-> chest_ctrl_idle)
+  else failures++;
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) chest_fseq_done |=> !chest_fseq_done)
+  else failures++;
+
+endmodule

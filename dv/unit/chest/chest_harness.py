@@ -1,0 +1,144 @@
+# ============================================================================
+# chest_harness.py : cycle driver for the channel estimator testbench
+# ============================================================================
+
+import collections
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import dtmb_frame as fr
+
+
+class ChestHarness:
+    """Drives the ring read port, the tap sink and the engine load sink."""
+
+    def __init__(self, dut, seed=1, ring_ready=0.7, tap_ready=0.6, load_ready=0.6):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ring_ready_p = ring_ready
+        self.tap_ready_p = tap_ready
+        self.load_ready_p = load_ready
+        self.ring_re = None
+        self.ring_im = None
+        self.pending = collections.deque()
+        self.cycle = 0
+        self.last_due = 0
+        self.taps = []
+        self.tap_lists = []
+        self.loads = []
+        self.done_count = 0
+        self.overflow_count = 0
+        self.enable = 1
+        self.step_request = None
+        self.tbl_queue = collections.deque()
+        self.cfg = (64, 2, 1)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.cfg_rx.value = fr.cfg_rx(1)
+        dut.cfg_chest.value = (64 << 5) | (2 << 1) | 1
+        dut.tbl_req.value = 0
+        dut.fseq_chest_step_valid.value = 0
+        dut.fseq_chest_step.value = 0
+        dut.fseq_chest_frame.value = 0
+        dut.fring_chest_rd_ready.value = 0
+        dut.fring_chest_rd_data_valid.value = 0
+        dut.fring_chest_rd_data.value = 0
+        dut.hdrrm_chest_tap_ready.value = 0
+        dut.hdrrm_chest_win_valid.value = 0
+        dut.hdrrm_chest_win_data.value = 0
+        dut.xf_chest_load_ready.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def set_cfg(self, thresh_factor=64, iir_shift=2, track_enable=1):
+        self.cfg = (thresh_factor, iir_shift, track_enable)
+        self.dut.cfg_chest.value = (thresh_factor << 5) | (iir_shift << 1) | track_enable
+
+    def load_ring(self, frame):
+        self.ring_re = frame.ring_re
+        self.ring_im = frame.ring_im
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            # Drive this cycle's inputs
+            ring_ready = self.rng.random() < self.ring_ready_p
+            tap_ready = self.rng.random() < self.tap_ready_p
+            load_ready = self.rng.random() < self.load_ready_p
+            dut.fring_chest_rd_ready.value = int(ring_ready)
+            dut.hdrrm_chest_tap_ready.value = int(tap_ready)
+            dut.xf_chest_load_ready.value = int(load_ready)
+            dut.cfg_rx.value = fr.cfg_rx(self.enable)
+            if self.pending and self.pending[0][0] <= self.cycle:
+                _, addr = self.pending.popleft()
+                dut.fring_chest_rd_data_valid.value = 1
+                dut.fring_chest_rd_data.value = fr.cplx12(self.ring_re[addr], self.ring_im[addr])
+            else:
+                dut.fring_chest_rd_data_valid.value = 0
+            if self.tbl_queue:
+                dut.tbl_req.value = self.tbl_queue.popleft()
+            else:
+                dut.tbl_req.value = 0
+            if self.step_request is not None:
+                step, frame_word = self.step_request
+                self.step_request = None
+                dut.fseq_chest_step_valid.value = 1
+                dut.fseq_chest_step.value = step
+                dut.fseq_chest_frame.value = frame_word
+            else:
+                dut.fseq_chest_step_valid.value = 0
+
+            await ReadOnly()
+            if int(dut.rst_n.value):
+                if int(dut.chest_fring_rd_valid.value) and ring_ready:
+                    latency = self.rng.randint(1, 6)
+                    due = max(self.cycle + latency, self.last_due + 1)
+                    self.last_due = due
+                    self.pending.append((due, int(dut.chest_fring_rd_addr.value)))
+                if int(dut.chest_hdrrm_tap_valid.value) and tap_ready:
+                    tap = fr.tap_fields(int(dut.chest_hdrrm_tap.value))
+                    self.taps.append(tap)
+                    if tap["last"]:
+                        self.tap_lists.append(self.taps)
+                        self.taps = []
+                if int(dut.chest_xf_load_valid.value) and load_ready:
+                    self.loads.append(fr.load_fields(int(dut.chest_xf_load_data.value)))
+                if int(dut.chest_fseq_done.value):
+                    self.done_count += 1
+                if int(dut.chest_ctrl_evt.value):
+                    self.overflow_count += 1
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+    async def load_header(self, mode):
+        for addr, word in fr.table_words(mode):
+            self.tbl_queue.append(fr.tbl_write(addr, word))
+        while self.tbl_queue:
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 2)
+
+    async def step(self, step, frame, frame_num=1, timeout=400_000):
+        """Issue one step and wait for its done pulse."""
+        before = self.done_count
+        word = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
+        self.step_request = (step, word)
+        for _ in range(timeout):
+            await RisingEdge(self.dut.clk)
+            if self.done_count > before:
+                return self.cycle
+        raise AssertionError(f"step {step} gave no done within {timeout} cycles")
+
+    def check_checker(self):
+        failures = int(self.dut.u_chest_checker.failures.value)
+        assert failures == 0, f"{failures} bound checker assertion failures, see the simulator log"
+
+    def status(self):
+        value = int(self.dut.chest_ctrl_status.value)
+        return {"noise_var": value >> 24, "snr": (value >> 8) & 0xFFFF, "taps": value & 0xFF}

@@ -1,0 +1,7 @@
+SUITES        += chest
+chest_TOP     := dld_chest
+chest_FILES   := dv/unit/chest/files.f
+chest_MODULE  := test_chest
+chest_DIR     := dv/unit/chest
+chest_SEED    := 3
+chest_TIMEOUT := 900

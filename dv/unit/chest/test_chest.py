@@ -1,0 +1,257 @@
+# ============================================================================
+# test_chest.py : channel estimator against NumPy-made frames
+# ============================================================================
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import dtmb_frame as fr
+from chest_harness import ChestHarness
+from chest_model import ChestModel
+
+CH_STEP_CORR = 0
+CH_STEP_CFR_LOAD = 1
+NOISE_STD = 400 / 10 ** (25 / 20)      # 25 dB SNR per component
+
+
+def check_taps(taps, frame, tolerance=0.05):
+    """Every true path found within tolerance of the largest; no other tap above it."""
+    expected = frame.tap_words()
+    peak = max(abs(v) for v in expected.values())
+    found = {t["pos"]: complex(t["re"], t["im"]) for t in taps}
+    for delay, value in expected.items():
+        assert delay in found, f"no tap at {delay}: {sorted(found)}"
+        error = abs(found[delay] - value)
+        assert error <= tolerance * peak, f"tap {delay}: {found[delay]} against {value}"
+    for pos, value in found.items():
+        if pos not in expected:
+            assert abs(value) <= 0.1 * peak, f"false tap at {pos}: {value}"
+    return found
+
+
+async def corr_frame(h, frame, frame_num=1, model=None):
+    """One correlation step; with a model, taps, noise and overflows must match it exactly."""
+    overflows = h.overflow_count
+    await h.step(CH_STEP_CORR, frame, frame_num)
+    assert h.tap_lists, "no tap list"
+    taps = h.tap_lists[-1]
+    if model is not None:
+        expected, expected_overflows = model.corr_step(frame, frame_num, *h.cfg)
+        got = [(t["pos"], t["re"], t["im"]) for t in taps]
+        if not expected:
+            assert got == [(0, 0, 0)], f"null list expected, got {got}"
+        else:
+            assert got == expected, f"taps {got} against model {expected}"
+        assert h.status()["noise_var"] == model.noise_var, \
+            f"noise_var {h.status()['noise_var']} against model {model.noise_var}"
+        assert h.overflow_count - overflows == expected_overflows
+    return taps
+
+
+@cocotb.test()
+async def one_path_pn420(dut):
+    """One path at PN420: one tap, no ghost at lag 255, noise within 30 %."""
+    h = ChestHarness(dut, seed=11)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=1)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    found = check_taps(taps, frame)
+    assert 255 not in found, "ghost at lag 255"
+    assert len(taps) == 1, f"expected one tap, got {sorted(found)}"
+    noise = h.status()["noise_var"]
+    expected = 2 * NOISE_STD ** 2
+    assert abs(noise - expected) <= 0.3 * expected, f"noise_var {noise} against {expected:.0f}"
+    assert h.status()["taps"] == 1
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def two_path_pn420(dut):
+    """Two paths at PN420: both taps, no ghost at 255 or 255 plus the echo delay."""
+    h = ChestHarness(dut, seed=12)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 0.8), (37, 0.45 * np.exp(1j * 2.1))], NOISE_STD, seed=2)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    found = check_taps(taps, frame)
+    for ghost in (255, 255 + 37, 255 - 37):
+        assert ghost not in found, f"ghost at lag {ghost}"
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def one_path_pn945(dut):
+    """One path at PN945 after a non-zero delay: no ghost at 511 from it."""
+    h = ChestHarness(dut, seed=13)
+    await h.start()
+    await h.load_header(2)
+    frame = fr.Frame(2, [(5, 1.0)], NOISE_STD, seed=3)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    found = check_taps(taps, frame)
+    assert 516 not in found and len(taps) == 1, f"taps {sorted(found)}"
+    noise = h.status()["noise_var"]
+    expected = 2 * NOISE_STD ** 2
+    assert abs(noise - expected) <= 0.3 * expected, f"noise_var {noise} against {expected:.0f}"
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def tap_overflow(dut):
+    """A threshold far too low overflows the list: event, at most 128 taps, path kept."""
+    h = ChestHarness(dut, seed=14)
+    await h.start()
+    await h.load_header(0)
+    h.set_cfg(thresh_factor=1)
+    frame = fr.Frame(0, [(3, 1.0)], NOISE_STD, seed=4)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    assert h.overflow_count >= 1, "no tap_overflow event"
+    assert len(taps) <= 128
+    found = {t["pos"] for t in taps}
+    assert 3 in found
+    assert h.status()["taps"] == len(taps)
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def cfr_load_backpressure(dut):
+    """CIR load under backpressure: taps at their lags, zeros elsewhere, last at 3779."""
+    h = ChestHarness(dut, seed=15, load_ready=0.4)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 0.7), (20, 0.5j), (21, -0.3)], NOISE_STD, seed=5)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame)
+    check_taps(taps, frame)
+    await h.step(CH_STEP_CFR_LOAD, frame)
+    assert len(h.loads) == fr.BODY_LEN
+    by_pos = {t["pos"]: (t["re"], t["im"]) for t in taps}
+    for n, (re, im, last) in enumerate(h.loads):
+        assert (re, im) == by_pos.get(n, (0, 0)), f"word {n}: {(re, im)}"
+        assert last == (n == fr.BODY_LEN - 1)
+    assert int(dut.chest_xf_load_exp.value.to_signed()) == -3
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def tracking_iir(dut):
+    """Second frame: each continued tap moves by (new - old) >> iir_shift."""
+    h = ChestHarness(dut, seed=16)
+    await h.start()
+    await h.load_header(0)
+    h.set_cfg(iir_shift=2, track_enable=1)
+    model = ChestModel()
+    first = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=6)
+    h.load_ring(first)
+    taps1 = await corr_frame(h, first, frame_num=7, model=model)
+    second = fr.Frame(0, [(0, 0.6j)], NOISE_STD, seed=7)
+    h.load_ring(second)
+    taps2 = await corr_frame(h, second, frame_num=8, model=model)
+    old = complex(taps1[0]["re"], taps1[0]["im"])
+    new = second.tap_words()[0]
+    expected = old + (new - old) / 4
+    got = complex(taps2[0]["re"], taps2[0]["im"])
+    assert taps2[0]["pos"] == 0
+    assert abs(got - expected) <= 0.05 * abs(new - old), f"{got} against {expected}"
+    # A gap in frame numbers restarts the tap from the new estimate
+    taps3 = await corr_frame(h, second, frame_num=20, model=model)
+    got3 = complex(taps3[0]["re"], taps3[0]["im"])
+    assert abs(got3 - new) <= 0.05 * abs(new), f"{got3} against {new}"
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def reset_mid_step(dut):
+    """Reset in the middle of a correlation, then a full step gives the right taps."""
+    h = ChestHarness(dut, seed=17)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=8)
+    h.load_ring(frame)
+    word = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
+    h.step_request = (CH_STEP_CORR, word)
+    await ClockCycles(dut.clk, 3000)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    h.pending.clear()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert int(dut.chest_ctrl_idle.value) == 1
+    done_before = h.done_count
+    await ClockCycles(dut.clk, 50)
+    assert h.done_count == done_before
+    # The header copy is data, so it survives reset; the table is rebuilt
+    taps = await corr_frame(h, frame, model=ChestModel())
+    check_taps(taps, frame)
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def enable_cleared_mid_step(dut):
+    """Enable cleared mid-step: reads drain, idle rises, no done; the next step works."""
+    h = ChestHarness(dut, seed=18)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=9)
+    h.load_ring(frame)
+    word = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
+    h.step_request = (CH_STEP_CORR, word)
+    await ClockCycles(dut.clk, 9000)
+    h.enable = 0
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.chest_ctrl_idle.value):
+            break
+    assert int(dut.chest_ctrl_idle.value) == 1
+    assert not h.pending, "ring data still outstanding at idle"
+    assert h.done_count == 0
+    h.enable = 1
+    await ClockCycles(dut.clk, 2)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    check_taps(taps, frame)
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def pn595_two_path(dut):
+    """PN595 has no extensions: taps match the model and noise_var keeps its value."""
+    h = ChestHarness(dut, seed=19)
+    await h.start()
+    await h.load_header(1)
+    frame = fr.Frame(1, [(0, 0.9), (120, -0.4j)], NOISE_STD, seed=10)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    check_taps(taps, frame)
+    assert h.status()["noise_var"] == 0
+    h.check_checker()
+
+
+
+@cocotb.test()
+async def no_signal_null_tap(dut):
+    """An empty ring gives the null tap list and an all-zero CIR load."""
+    h = ChestHarness(dut, seed=20)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 0.0)], 0.0, seed=11)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    assert [(t["pos"], t["re"], t["im"], t["last"]) for t in taps] == [(0, 0, 0, 1)]
+    assert h.status()["taps"] == 0
+    await h.step(CH_STEP_CFR_LOAD, frame)
+    assert len(h.loads) == fr.BODY_LEN
+    assert all(word[:2] == (0, 0) for word in h.loads)
+    h.check_checker()
