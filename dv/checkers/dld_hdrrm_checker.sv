@@ -32,6 +32,10 @@ module dld_hdrrm_checker
 
   logic [12:0] load_words;
 
+  // The simulator logs a failed assertion without failing the cocotb test,
+  // so the testbench reads this count at the end of every test.
+  int unsigned failures = 0;
+
   // ==========================================================================
   // Ring reads and the sample FIFO
   // ==========================================================================
@@ -40,29 +44,35 @@ module dld_hdrrm_checker
     hdrrm_fring_rd_valid && !fring_hdrrm_rd_ready |=>
       hdrrm_fring_rd_valid && $stable(
       hdrrm_fring_rd_addr
-  ));
+  ))
+  else failures++;
 
   ring_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hdrrm_fring_rd_valid |-> hdrrm_fring_rd_addr < dld_ring_addr_t'(RING_WORDS));
+    hdrrm_fring_rd_valid |-> hdrrm_fring_rd_addr < dld_ring_addr_t'(RING_WORDS))
+  else failures++;
 
   ring_no_unrequested_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fring_hdrrm_rd_data_valid |-> outstanding != '0);
+    fring_hdrrm_rd_data_valid |-> outstanding != '0)
+  else failures++;
 
   fifo_never_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
+  else failures++;
 
   // ==========================================================================
   // Tap intake
   // ==========================================================================
   tap_closed_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) list_full |-> !hdrrm_chest_tap_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) list_full |-> !hdrrm_chest_tap_ready)
+  else failures++;
 
   tap_list_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && !chest_hdrrm_tap.last |->
-      tap_wr_idx < 8'(MAX_TAPS - 1));
+      tap_wr_idx < 8'(MAX_TAPS - 1))
+  else failures++;
 
   // ==========================================================================
   // Engine load stream
@@ -72,7 +82,8 @@ module dld_hdrrm_checker
     hdrrm_xf_load_valid && !xf_hdrrm_load_ready |=>
       hdrrm_xf_load_valid && $stable(
       hdrrm_xf_load_data
-  ));
+  ))
+  else failures++;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,18 +98,22 @@ module dld_hdrrm_checker
   load_last_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
     hdrrm_xf_load_valid |->
-      (hdrrm_xf_load_data.last == (load_words == 13'(BODY_LEN - 1))));
+      (hdrrm_xf_load_data.last == (load_words == 13'(BODY_LEN - 1))))
+  else failures++;
 
   // ==========================================================================
   // Steps and unbuilt outputs
   // ==========================================================================
   step_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fseq_hdrrm_step_valid |-> hdrrm_ctrl_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) fseq_hdrrm_step_valid |-> hdrrm_ctrl_idle)
+  else failures++;
 
   done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) hdrrm_fseq_done |=> !hdrrm_fseq_done);
+  assert property (@(posedge clk) disable iff (!rst_n) hdrrm_fseq_done |=> !hdrrm_fseq_done)
+  else failures++;
 
   iteration2_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !hdrrm_chest_win_valid && !hdrrm_xf_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n) !hdrrm_chest_win_valid && !hdrrm_xf_rd_en)
+  else failures++;
 
 endmodule

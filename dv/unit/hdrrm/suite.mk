@@ -5,3 +5,4 @@ hdrrm_MODULE  := test_hdrrm
 hdrrm_DIR     := dv/unit/hdrrm
 hdrrm_SEED    := 5
 hdrrm_TIMEOUT := 900
+hdrrm_OPTS    := --two-state=random:7 --two-state-module dld_hdrrm

@@ -154,6 +154,11 @@ class HdrrmHarness:
         raise AssertionError("no done for the body load")
 
 
+def check_checker(dut):
+    failures = int(dut.u_hdrrm_checker.failures.value)
+    assert failures == 0, f"{failures} bound checker assertion failures, see the simulator log"
+
+
 def check_words(loads, expected):
     assert len(loads) == fr.BODY_LEN, f"{len(loads)} words"
     for n, ((re, im, last), (exp_re, exp_im)) in enumerate(zip(loads, expected)):
@@ -199,6 +204,8 @@ async def long_echo_pn945_noisy(dut):
     check_words(h.loads, model_body(frame, taps))
     # Head words carry two samples' noise, so the bound is wider
     check_cyclic(h.loads, frame, 6 * NOISE_STD)
+    check_checker(dut)
+
 
 
 @cocotb.test()
@@ -219,6 +226,8 @@ async def full_tap_list(dut):
     h.send_taps(taps)
     await task
     check_words(h.loads, model_body(frame, taps))
+    check_checker(dut)
+
 
 
 @cocotb.test()
@@ -245,6 +254,8 @@ async def reset_mid_stream(dut):
     h.send_taps(taps)
     await h.body_load(frame)
     check_words(h.loads, model_body(frame, taps))
+    check_checker(dut)
+
 
 
 @cocotb.test()
@@ -272,3 +283,4 @@ async def enable_cleared_mid_stream(dut):
     h.send_taps(taps)
     await h.body_load(frame)
     check_words(h.loads, model_body(frame, taps))
+    check_checker(dut)
