@@ -38,6 +38,30 @@ def build_dir():
     return path
 
 
+# Words per table region, past which an access is refused
+REGION_WORDS = {1: 192, 2: 65, 3: 320, 4: 1024, 5: 1024, 6: 1024, 7: 708, 8: 256, 9: 1024,
+                10: 512, 11: 4}
+
+
+def table_images(bch_t=1, dense_08=False, test_m=(1, 2)):
+    """(region, words) of every table of the large build, each cut to the
+    region's size."""
+    perm = tables.permutation_table()
+    ldpc_image = ldpc_code.table_image(ldpc_code.standard_codes(dense_08))
+    images = {
+        TBL_HDR: tables.header_table(),
+        TBL_RRC: tx.rrc_table(),
+        TBL_SI: tables.si_table(test_m),
+        TBL_PERM0: perm[0], TBL_PERM0 + 1: perm[1], TBL_PERM0 + 2: perm[2],
+        TBL_PERM0 + 3: perm[3],
+        TBL_NR: tables.nr_codebook(),
+        TBL_LDPC0: ldpc_image[:1024],
+        TBL_LDPC0 + 1: ldpc_image[1024:],
+        TBL_OUTER: tables.outer_table(bch_t),
+    }
+    return [(region, words[:REGION_WORDS[region]]) for region, words in images.items()]
+
+
 # ============================================================================
 # Register header
 # ============================================================================
@@ -188,20 +212,21 @@ class Bench:
     async def table_read(self, region, count):
         return [await self.apb.read((region << 12) | (address << 2)) for address in range(count)]
 
+    async def wait_tables_open(self, regs, limit=100):
+        """Polls STATUS until the tables can be accessed, as software does."""
+        for _ in range(limit):
+            status = await self.apb.read(regs["DLD_REG_STATUS"])
+            if status & regs["DLD_STATUS_TBL_OPEN_MASK"]:
+                return status
+            await ClockCycles(self.dut.clk, 10)
+        raise AssertionError(f"tables not open, STATUS {status:#010x}")
+
     async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2)):
-        """Every table the large build holds, as the transmitter uses them."""
-        await self.table_write(TBL_HDR, tables.header_table())
-        await self.table_write(TBL_RRC, tx.rrc_table())
-        await self.table_write(TBL_SI, tables.si_table(test_m))
-        perm = tables.permutation_table()
-        for region in range(4):
-            count = 1024 if region < 3 else tables.BODY_LEN - 3072
-            await self.table_write(TBL_PERM0 + region, perm[region][:count])
-        await self.table_write(TBL_NR, tables.nr_codebook())
-        image = ldpc_code.table_image(ldpc_code.standard_codes(dense_08))
-        await self.table_write(TBL_LDPC0, image[:1024])
-        await self.table_write(TBL_LDPC0 + 1, image[1024:])
-        await self.table_write(TBL_OUTER, tables.outer_table(bch_t))
+        """Every table the large build holds, as the transmitter uses them,
+        once STATUS reports that the tables are open."""
+        await self.wait_tables_open(Registers())
+        for region, words in table_images(bch_t, dense_08, test_m):
+            await self.table_write(region, words)
 
     # ------------------------------------------------------------------------
     async def play(self, index):

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
 
 import harness
@@ -14,6 +15,7 @@ LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
+STATUS_RESET = 0x03FF0003
 
 
 # ============================================================================
@@ -63,30 +65,60 @@ async def apb_unmapped_first_cycle(dut):
 
 
 @cocotb.test()
+async def status_reset_value(dut):
+    """STATUS reads its reset value in the first access after reset."""
+    regs = Registers()
+    bench = Bench(dut)
+    await ClockCycles(dut.clk, 10)
+    dut.rst_n.value = 1
+    dut.adc_rst_n.value = 1
+    await RisingEdge(dut.clk)
+    status = await bench.apb.read(regs["DLD_REG_STATUS"])
+    assert status == STATUS_RESET, f"STATUS {status:#010x}, reset value {STATUS_RESET:#010x}"
+
+
+@cocotb.test()
 async def table_readback(dut):
     """Every table region of the large build reads back what was written
-    while the receiver is stopped."""
+    while the receiver is stopped. Unused words of TBL_SI read zero."""
     bench = Bench(dut)
     await bench.reset()
     await bench.load_tables(bch_t=2)
-    checks = [
-        (harness.TBL_HDR, tables.header_table()),
-        (harness.TBL_RRC, tx.rrc_table()),
-        (harness.TBL_SI, tables.si_table()[:256 + 64]),
-        (harness.TBL_NR, tables.nr_codebook()),
-        (harness.TBL_OUTER, tables.outer_table(2)),
-    ]
-    perm = tables.permutation_table()
-    checks += [(harness.TBL_PERM0 + r, perm[r][:1024 if r < 3 else 3780 - 3072]) for r in range(4)]
-    image = harness.ldpc_code.table_image(harness.ldpc_code.standard_codes())
-    checks += [(harness.TBL_LDPC0, image[:1024]), (harness.TBL_LDPC0 + 1, image[1024:])]
     mismatches = []
-    for region, words in checks:
+    for region, words in harness.table_images(bch_t=2):
+        words = np.array(words, dtype=np.int64)
+        if region == harness.TBL_SI:
+            words[3:256:4] = 0
+            words[256:][words[256:] >> 31 == 0] = 0
         back = await bench.table_read(region, len(words))
         bad = [a for a, (w, b) in enumerate(zip(words, back)) if int(w) != b]
         if bad:
             mismatches.append(f"region {region}: {len(bad)} words differ, first at {bad[0]}")
     assert not mismatches, "; ".join(mismatches)
+
+
+@cocotb.test()
+async def table_access_refused(dut):
+    """PSLVERR and no effect for a word past its region, a write with a strobe
+    clear, and any table access while the receiver runs."""
+    regs = Registers()
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.wait_tables_open(regs)
+    outer_word = (harness.TBL_OUTER << 12) | (4 << 2)
+    await bench.apb.write(outer_word, 0x123, error_expected=True)
+    assert await bench.apb.read(outer_word, error_expected=True) == 0
+    await bench.apb.write((harness.TBL_LDPC0 + 1) << 12 | (512 << 2), 0x1, error_expected=True)
+    await bench.apb.write(harness.TBL_OUTER << 12, 0xABC)
+    await bench.apb.write(harness.TBL_OUTER << 12, 0x555, strb=0x7, error_expected=True)
+    assert await bench.apb.read(harness.TBL_OUTER << 12) == 0xABC
+
+    await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"])
+    await bench.apb.write(harness.TBL_OUTER << 12, 0x777, error_expected=True)
+    assert await bench.apb.read(harness.TBL_OUTER << 12, error_expected=True) == 0
+    await bench.apb.write(regs["DLD_REG_CTRL"], 0)
+    await bench.wait_tables_open(regs)
+    assert await bench.apb.read(harness.TBL_OUTER << 12) == 0xABC
 
 
 # ============================================================================
