@@ -121,6 +121,8 @@ counters                   Counts, clears, saturation, iterations, read while co
 status_and_lock            Status words, measurements, lock and idle.
 reset_mid_transfer         Reset during a table read, access right after reset.
 register_header_matches    sw/dld_regs.h compiles with gcc and matches the register map.
+random_traffic             400 random register, table and event operations with the
+                           receiver started and stopped, against the model.
 =========================  =============================================================
 
 Not covered: the saturation of the 32-bit counters and of LDPC_ITER_ACC,

@@ -526,3 +526,78 @@ async def register_header_matches(dut):
         assert value[f"DLD_REG_{name}"] == offset, name
     assert value["DLD_ID_VALUE"] == cm.ID_VALUE
     assert value["DLD_CTRL_CNT_CLEAR_MASK"] == 0x100
+
+
+@cocotb.test()
+@checked
+async def random_traffic(dut):
+    """Random register, table and event traffic against a Python model of the
+    register map, with the receiver started and stopped along the way."""
+    env = Env(dut)
+    await env.start()
+    units = TableUnits(dut)
+    cocotb.start_soon(units.run())
+    small = env.small
+    rng = random.Random(99)
+    regs = {name: rw_reset(name, small) for name in cm.RW}
+    active = regs["MODE"]
+    irq_status = 0
+    counts = {name: 0 for name in cm.COUNTERS}
+    tables = {}
+    names = list(cm.RW)
+    for _ in range(400):
+        op = rng.random()
+        running = regs["CTRL"] & 1
+        if op < 0.35:
+            name = rng.choice(names)
+            value = rng.getrandbits(32)
+            strb = rng.randrange(16)
+            if name == "CTRL":
+                value &= ~0x100
+            await env.write(cm.RW[name][0], value, strb=strb)
+            lanes = sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
+            mask = lanes & rw_mask(name, small)
+            regs[name] = (regs[name] & ~mask) | (value & mask)
+            if not regs["CTRL"] & 1:
+                active = regs["MODE"]
+        elif op < 0.55:
+            name = rng.choice(names)
+            assert await env.read(cm.RW[name][0]) == regs[name], name
+        elif op < 0.65:
+            await env.pulse("acq_ctrl_evt", 4)
+            active = regs["MODE"]
+            await ClockCycles(dut.clk, 1)
+            assert await env.read(cm.MODE_ACTIVE) == active
+        elif op < 0.8:
+            cause = rng.choice([c for c in cm.IRQ if c != "LOCK_CHANGE"])
+            port, bit = cm.EVENTS[cause]
+            await env.pulse(port, bit)
+            irq_status |= 1 << cm.IRQ.index(cause)
+            if cause in counts:
+                counts[cause] += 1
+            await ClockCycles(dut.clk, 1)
+            if rng.random() < 0.3:
+                clear = rng.getrandbits(23)
+                await env.write(cm.IRQ_STATUS, clear)
+                irq_status &= ~clear
+            assert await env.read(cm.IRQ_STATUS) == irq_status
+        else:
+            region = rng.choice([r for r in cm.REGIONS if not (small and r == 8)])
+            word = rng.randrange(cm.REGIONS[region][1])
+            addr = (region << 12) | (word << 2)
+            if rng.random() < 0.5:
+                value = rng.getrandbits(32)
+                await env.write(addr, value, error=bool(running))
+                counts["APB_ERR"] += running
+                if not running:
+                    tables[(region, word)] = value
+            else:
+                got = await env.read(addr, error=bool(running))
+                counts["APB_ERR"] += running
+                assert got == (0 if running else tables.get((region, word), 0))
+        await ClockCycles(dut.clk, 2)
+        enabled = regs["IRQ_ENABLE"] & irq_status
+        assert int(dut.irq.value) == int(enabled != 0)
+    assert env.cfg() == cm.expected_cfg(regs, active, small)
+    for n, name in enumerate(cm.COUNTERS):
+        assert await env.read(cm.CNT_BASE + 4 * n) == counts[name], name
