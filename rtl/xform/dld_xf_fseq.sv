@@ -151,8 +151,19 @@ module dld_xf_fseq
   logic                         step_complete;
   logic                         frame_fire;
 
+  // No frame is taken while reset is asserted
+  logic                         out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   assign entry                  = list_entry(index);
-  assign fseq_fring_frame_ready = (state == ST_IDLE) && cfg_rx.rx_enable;
+  assign fseq_fring_frame_ready = out_of_reset && (state == ST_IDLE) && cfg_rx.rx_enable;
   assign frame_fire             = fring_fseq_frame_valid && fseq_fring_frame_ready;
 
   always_comb begin

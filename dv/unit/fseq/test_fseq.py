@@ -90,6 +90,19 @@ class Bench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self.count())
+        cocotb.start_soon(self.watch_jobs())
+        cocotb.start_soon(self.watch_release())
+        await self.reset()
+
+    def stop_clients(self):
+        for task in self.clients:
+            task.cancel()
+
+    async def reset(self, hold=None):
+        """Assert reset with every input idle, then start the three clients.
+        hold runs while reset is asserted."""
+        dut = self.dut
         dut.rst_n.value = 0
         dut.cfg_rx.value = 0
         for name in ("fring_fseq_frame_valid", "chest_fseq_done", "hdrrm_fseq_done",
@@ -102,17 +115,18 @@ class Bench:
                      "eq_xf_rd_addr", "fdi_xf_rd_addr", "eq_xf_rmw_data"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
+        if hold is not None:
+            await hold()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        cocotb.start_soon(self.client("chest", dut.fseq_chest_step_valid, dut.fseq_chest_step,
-                                      dut.chest_fseq_done))
-        cocotb.start_soon(self.client("hdrrm", dut.fseq_hdrrm_step_valid, dut.fseq_hdrrm_step,
-                                      dut.hdrrm_fseq_done))
-        cocotb.start_soon(self.client("eq", dut.fseq_eq_step_valid, dut.fseq_eq_step,
-                                      dut.eq_fseq_done))
-        cocotb.start_soon(self.count())
-        cocotb.start_soon(self.watch_jobs())
-        cocotb.start_soon(self.watch_release())
+        self.clients = [
+            cocotb.start_soon(self.client("chest", dut.fseq_chest_step_valid,
+                                          dut.fseq_chest_step, dut.chest_fseq_done)),
+            cocotb.start_soon(self.client("hdrrm", dut.fseq_hdrrm_step_valid,
+                                          dut.fseq_hdrrm_step, dut.hdrrm_fseq_done)),
+            cocotb.start_soon(self.client("eq", dut.fseq_eq_step_valid, dut.fseq_eq_step,
+                                          dut.eq_fseq_done)),
+        ]
 
     async def count(self):
         while True:
@@ -260,23 +274,24 @@ class Bench:
         dut.eq_xf_rmw_ready.value = 0
         self.buffer = [modify(w) for w in self.buffer]
 
-    async def frame(self, single, two_iter, frame=None, limit=400000):
-        """Announce one frame and run it to its release."""
+    async def frame(self, single, two_iter, frame=None, announced=False, limit=400000):
+        """Announce one frame, unless it was just taken, and run it to its release."""
         dut = self.dut
         if frame is None:
             frame = self.rng.getrandbits(47)
         self.log = []
         releases = self.releases
-        await FallingEdge(dut.clk)
-        dut.cfg_rx.value = cfg_rx(True, single, two_iter)
-        dut.fring_fseq_frame.value = frame
-        dut.fring_fseq_frame_valid.value = 1
-        while True:
-            await ReadOnly()
-            accepted = int(dut.fseq_fring_frame_ready.value)
+        if not announced:
             await FallingEdge(dut.clk)
-            if accepted:
-                break
+            dut.cfg_rx.value = cfg_rx(True, single, two_iter)
+            dut.fring_fseq_frame.value = frame
+            dut.fring_fseq_frame_valid.value = 1
+            while True:
+                await ReadOnly()
+                accepted = int(dut.fseq_fring_frame_ready.value)
+                await FallingEdge(dut.clk)
+                if accepted:
+                    break
         dut.fring_fseq_frame_valid.value = 0
         start = self.cycle
         await ReadOnly()
@@ -371,5 +386,47 @@ async def enable_cleared(dut):
         await FallingEdge(dut.clk)
     log = await bench.frame(False, False, frame=0x1234)
     assert log == expected_log(LISTS[("multi", 1)])
+    assert not bench.errors, bench.errors[:5]
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """Reset during a read-modify-write pass. A frame offered through reset is
+    taken at the second clock edge after release and runs correctly."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    running = cocotb.start_soon(bench.frame(False, True))
+    while ("eq", EQ_SLICE) not in bench.ordered():
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 2000, rising=False)
+    assert int(dut.xform_ctrl_idle.value) == 0
+    running.cancel()
+    bench.stop_clients()
+
+    async def during_reset():
+        # Frame offered and enable high while reset is asserted
+        dut.cfg_rx.value = cfg_rx(True, False, False)
+        dut.fring_fseq_frame.value = 0x777
+        dut.fring_fseq_frame_valid.value = 1
+        for _ in range(3):
+            await ReadOnly()
+            for name in ("fseq_fring_frame_ready", "xf_chest_load_ready",
+                         "xf_hdrrm_load_ready", "xf_eq_rmw_ready", "xf_eq_rmw_valid",
+                         "fseq_chest_step_valid", "fseq_hdrrm_step_valid",
+                         "fseq_eq_step_valid", "fseq_fring_release"):
+                assert int(getattr(dut, name).value) == 0, name
+            await FallingEdge(dut.clk)
+
+    await bench.reset(hold=during_reset)
+    await ReadOnly()
+    assert int(dut.fseq_fring_frame_ready.value) == 0
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.fseq_fring_frame_ready.value) == 1, "frame not taken after reset"
+    await FallingEdge(dut.clk)
+    log = await bench.frame(False, False, frame=0x777, announced=True)
+    assert log[:1] == [("chest", CH_CORR)]
+    assert log == expected_log(LISTS[("multi", 1)]), log
     assert not bench.errors, bench.errors[:5]
     assert checker_failures(dut) == 0, "bound checker assertion failed"
