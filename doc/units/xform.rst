@@ -454,6 +454,8 @@ fseq.job_lists                         four lists in order, load and RMW jobs st
                                        clients reading other addresses
 fseq.enable_cleared                    open step finishes, no new step, release, idle,
                                        no frame taken while disabled
+fseq_small.single_carrier_runs_multi_  small build (SMALL = 1): a single-carrier
+carrier_lists                          setting runs the multi-carrier lists
 fseq.reset_mid_frame                   reset during a read-modify-write pass, ready
                                        outputs low in reset, frame offered through
                                        reset runs the one-iteration list correctly
@@ -501,6 +503,6 @@ The points below are known and not addressed in this build.
 * The dry run adds about 3,900 cycles to every transform job.
 * Sparse inputs lose precision in the second pass, whose shift assumes the
   worst-case growth. A small impulse (magnitude near 4) gives about 12 dB.
-* The small build's sequencer and the simulator runs of the testbench in
-  Verilator for coverage have not been run.
+* The testbenches have not been run in Verilator, so no line or branch
+  coverage has been measured.
 * Frames and steps do not overlap (section 7.1).
