@@ -2,7 +2,6 @@
 # harness.py : bus models, sample files and TS monitor of the top tests
 # ============================================================================
 
-import dataclasses
 import os
 import pathlib
 import random
@@ -11,7 +10,7 @@ import sys
 import time
 
 import numpy as np
-from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite

@@ -1,8 +1,19 @@
-SUITES       += top
-top_TOP      := dld_tb
-top_FILES    := dv/top/files.f
-top_MODULE   := test_top
-top_DIR      := dv/top
-top_OPTS      = +sample_dir=$(BUILD)/sim/top +record_dir=$(BUILD)/sim/top +max_cycles=40000000
-top_SEED     := 1
-top_TIMEOUT  := 3000
+SUITES            += top
+top_TOP           := dld_tb
+top_FILES         := dv/top/files.f
+top_MODULE        := test_top
+top_DIR           := dv/top
+top_OPTS           = +sample_dir=$(BUILD)/sim/top +record_dir=$(BUILD)/sim/top +max_cycles=8000000
+top_SEED          := 1
+top_TIMEOUT       := 3000
+
+# Stream tests of many frames, run by make test-top_long and not by make test
+top_long_TOP      := dld_tb
+top_long_FILES    := dv/top/files.f
+top_long_MODULE   := test_top_long
+top_long_DIR      := dv/top
+top_long_OPTS      = +sample_dir=$(BUILD)/sim/top_long +record_dir=$(BUILD)/sim/top_long \
+                     +max_cycles=200000000
+top_long_SEED     := 1
+top_long_TIMEOUT  := 36000
+$(eval $(call sim_suite,top_long))

@@ -1,0 +1,101 @@
+# ============================================================================
+# stream.py : configuration and stream runs of the top-level tests
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import harness
+import replay
+from harness import Bench, Registers, TsMonitor
+
+FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
+LDPC_MAX_ITERS = 15
+LDPC_OFFSET = 1
+TDI_BASE = 0x0010_0000
+TS_FLYWHEEL = 3
+
+
+async def configure(bench, regs, mode, two_iter=1):
+    """Mode shadow, unit settings, then enable with the data mode from SI."""
+    apb = bench.apb
+    await apb.write(regs["DLD_REG_MODE"],
+                    mode.carrier << regs["DLD_MODE_CARRIER_SHIFT"]
+                    | 1 << regs["DLD_MODE_HDR_AUTO_SHIFT"]
+                    | mode.qam << regs["DLD_MODE_QAM_SHIFT"]
+                    | mode.rate << regs["DLD_MODE_RATE_SHIFT"]
+                    | two_iter << regs["DLD_MODE_TWO_ITER_SHIFT"]
+                    | mode.tdi_m << regs["DLD_MODE_TDI_M_SHIFT"])
+    await apb.write(regs["DLD_REG_FE_RRC"], 129 << regs["DLD_FE_RRC_RRC_TAPS_SHIFT"])
+    await apb.write(regs["DLD_REG_TDI_BASE"], TDI_BASE)
+    await apb.write(regs["DLD_REG_LDPC"],
+                    LDPC_MAX_ITERS << regs["DLD_LDPC_MAX_ITERS_SHIFT"]
+                    | LDPC_OFFSET << regs["DLD_LDPC_OFFSET_SHIFT"])
+    await apb.write(regs["DLD_REG_OUTER"],
+                    (1 if mode.bch_t == 1 else 2) << regs["DLD_OUTER_BCH_T_SHIFT"]
+                    | TS_FLYWHEEL << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"])
+    await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
+                    | regs["DLD_CTRL_AUTO_MODE_MASK"])
+
+
+async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
+                     offset_hz=0.0, ppm=0.0, adc_ppm=0.0, axi_stall=0.2, ts_stall=32,
+                     disturb=None, changes=None, burst=None, min_flagged=0, ram=None,
+                     core_restart=False):
+    regs = Registers()
+    bench = Bench(dut, axi_stall=axi_stall, seed=seed, ram=ram)
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, snr_db, profile,
+                                                       offset_hz, ppm, changes, burst)
+    harness.write_samples(seed, i_samples, q_samples)
+    allow_gaps = disturb is not None or burst is not None or changes is not None
+    monitor = TsMonitor(dut, sender.packets, allow_gaps=allow_gaps)
+    dut.adc_ppm_milli.value = int(round(adc_ppm * 1000))
+    bench.regs = regs
+    bench.mode = mode
+
+    await bench.reset()
+    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    await configure(bench, regs, mode)
+    dut.ts_stall_level.value = ts_stall
+    cocotb.start_soon(monitor.run())
+    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[mode.hdr_mode]) + 200_000)
+    await bench.play(seed)
+    if disturb:
+        await disturb(bench)
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[mode.hdr_mode])
+
+    cycles, rate = bench.throughput()
+    dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
+    with (harness.build_dir() / "throughput.txt").open("a") as log:
+        log.write(f"{name} {cycles} {rate:.0f}\n")
+    assert not monitor.errors, monitor.errors[:10]
+    assert monitor.good >= min_good, (
+        f"{monitor.good} good packets of {monitor.received}, at least {min_good} expected")
+    assert monitor.flagged >= min_flagged, (
+        f"{monitor.flagged} flagged packets, at least {min_flagged} expected")
+
+    # Unit replays. The models start from reset, so a run with a core reset or
+    # a stop in it is not replayed. The deinterleaver replay holds for one
+    # fill, so not across any disturbance either.
+    end = int(dut.core_cycles.value)
+    if not core_restart:
+        compared, errors = replay.check_ldpc(bench.start_cycles, end, LDPC_MAX_ITERS,
+                                             LDPC_OFFSET)
+        assert not errors, errors
+        assert compared > 0, "the LDPC decoder gave no codeword"
+        compared, errors = replay.check_fring(bench.start_cycles, end)
+        assert not errors, errors
+        assert compared > 0, "the frame ring announced no frame"
+        compared, errors = replay.check_demap(bench.start_cycles, end)
+        assert not errors, errors
+        assert compared > 0, "the demapper gave no codeword"
+        compared, errors = replay.check_ts(monitor.seen, bench.start_cycles, end,
+                                           mode.bch_t, TS_FLYWHEEL)
+        assert not errors, errors
+        assert compared > 0, "no TS packet compared with the outer model"
+    if disturb is None and changes is None:
+        compared, errors = replay.check_tdi(bench.start_cycles, end)
+        assert not errors, errors
+        assert compared > 0, "the deinterleaver gave no output"
+    return bench, monitor

@@ -1,0 +1,172 @@
+# ============================================================================
+# test_top_long.py : top-level stream tests of many frames
+# ============================================================================
+
+import dataclasses
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
+
+import harness
+from harness import tables, tx
+from stream import FRAME_CYCLES, configure, run_stream
+
+
+@cocotb.test()
+async def tuner_reset_mid_traffic(dut):
+    """A tuner reset alone in mid-stream: samples are taken in the first cycle
+    after it, the receiver reacquires and packets stay in order."""
+
+    async def disturb(bench):
+        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await FallingEdge(dut.adc_clk)
+        dut.adc_rst_n.value = 0
+        await ClockCycles(dut.adc_clk, 8)
+        dut.adc_rst_n.value = 1
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    bench, monitor = await run_stream(dut, "tuner_reset_mid_traffic", mode, frames=14, seed=12, min_good=6,
+                                      disturb=disturb)
+
+
+@cocotb.test()
+async def echo_0db_40us(dut):
+    """A 0 dB echo at 40 us (302 symbols), PN945, 16QAM rate 0.6."""
+    mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "echo_0db_40us", mode, frames=12, seed=13, min_good=6, profile="echo_40us")
+
+
+@cocotb.test()
+async def core_reset_mid_traffic(dut):
+    """A core reset alone in mid-stream, with the DRAM model reset with it.
+    An APB access in the first cycle after it completes, the tables are
+    reloaded, and decoding resumes in order."""
+
+    async def disturb(bench):
+        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 16)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        data = await bench.apb.read(harness.UNMAPPED_REGION << 12, error_expected=True)
+        assert data == 0
+        await bench.load_tables(bch_t=bench.mode.bch_t, test_m=bench.mode.test_m)
+        await configure(bench, bench.regs, bench.mode)
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "core_reset_mid_traffic", mode, frames=16, seed=14, min_good=6,
+                     disturb=disturb, core_restart=True)
+
+
+@cocotb.test()
+async def enable_cleared_mid_traffic(dut):
+    """Clearing the enable bit drains AXI and reports idle. While idle no AXI
+    valid is raised. Setting it again resumes decoding."""
+
+    async def disturb(bench):
+        regs = bench.regs
+        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        for _ in range(2000):
+            status = await bench.apb.read(regs["DLD_REG_STATUS"])
+            if status & regs["DLD_STATUS_IDLE_MASK"]:
+                break
+            await ClockCycles(dut.clk, 50)
+        else:
+            assert False, "no idle within 100,000 cycles of the enable cleared"
+        for _ in range(2000):
+            await RisingEdge(dut.clk)
+            assert not int(dut.m_axi_awvalid.value) and not int(dut.m_axi_arvalid.value), \
+                "AXI address raised while idle"
+        await configure(bench, regs, bench.mode)
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "enable_cleared_mid_traffic", mode, frames=16, seed=15, min_good=6,
+                     disturb=disturb, core_restart=True)
+
+
+@cocotb.test()
+async def mode_change_mid_stream(dut):
+    """SI signals 64QAM from frame 6 on. Packets of both modes are correct
+    and in order, and the last ones come from the new mode."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    changes = {6: dataclasses.replace(mode, qam=tables.QAM_64)}
+    bench, monitor = await run_stream(dut, "mode_change_mid_stream", mode, frames=12, seed=16,
+                                      min_good=12, changes=changes)
+    sixteen_qam_packets = 6 * 2 * 3
+    assert monitor.next_index > sixteen_qam_packets + 3, "no packet of the new mode"
+
+
+@cocotb.test()
+async def codeword_fails_are_flagged(dut):
+    """A noise burst 20 dB above the signal over one body makes its codewords
+    fail. Their packets are flagged, and every unflagged packet is correct."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    frame_samples = 4 * (420 + 3780)
+    burst = (6 * frame_samples + 4 * 420, 4 * 3780, 100.0)
+    await run_stream(dut, "codeword_fails_are_flagged", mode, frames=12, seed=17, min_good=12,
+                     burst=burst, min_flagged=1)
+
+
+@cocotb.test()
+async def axi_write_slverr(dut):
+    """SLVERR on one write in 50 is retried, and no data is lost."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
+    ram = harness.ErrorRam(dut, write_error_every=50)
+    await run_stream(dut, "axi_write_slverr", mode, frames=12, seed=18, min_good=12, ram=ram)
+    assert ram.errors_sent > 0, "no SLVERR was returned"
+
+
+@cocotb.test()
+async def axi_long_stall(dut):
+    """Every AXI channel is held for 100,000 cycles mid-deinterleaving. Data
+    is not lost, or its packets are flagged, and decoding recovers."""
+
+    async def disturb(bench):
+        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        bench.set_axi_stalls(1.0)
+        await ClockCycles(dut.clk, 100_000)
+        bench.set_axi_stalls(0.2)
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
+    await run_stream(dut, "axi_long_stall", mode, frames=14, seed=19, min_good=12,
+                     disturb=disturb)
+
+
+@cocotb.test()
+async def tuner_100ppm_fast(dut):
+    """Tuner clock 100 ppm fast against both transmitter and core for 30
+    frames, with no FIFO overflow: packets stay in order and correct."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "tuner_100ppm_fast", mode, frames=30, seed=20, min_good=60,
+                     ppm=100.0, adc_ppm=100.0)
+
+
+@cocotb.test()
+async def tuner_100ppm_slow(dut):
+    """Tuner clock 100 ppm slow for 30 frames."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "tuner_100ppm_slow", mode, frames=30, seed=21, min_good=60,
+                     ppm=-100.0, adc_ppm=-100.0)
+
+
+@cocotb.test()
+async def lock_at_150khz(dut):
+    """Carrier offset of +150 kHz: lock, including SI, within 30 frames."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    locked_at = []
+
+    async def disturb(bench):
+        start = int(dut.core_cycles.value)
+        if not int(dut.lock.value):
+            await First(RisingEdge(dut.lock), RisingEdge(dut.watchdog_expired))
+        if int(dut.lock.value):
+            locked_at.append((int(dut.core_cycles.value) - start) / FRAME_CYCLES[0])
+
+    await run_stream(dut, "lock_at_150khz", mode, frames=34, seed=22, min_good=6,
+                     offset_hz=150e3, disturb=disturb)
+    assert locked_at, "lock never rose"
+    dut._log.info(f"lock after {locked_at[0]:.1f} frames")
+    assert locked_at[0] <= 30, f"lock after {locked_at[0]:.1f} frames"
