@@ -5,3 +5,4 @@ chest_MODULE  := test_chest
 chest_DIR     := dv/unit/chest
 chest_SEED    := 3
 chest_TIMEOUT := 900
+chest_OPTS    := --two-state=random:7 --two-state-module dld_chest

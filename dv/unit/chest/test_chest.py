@@ -255,3 +255,16 @@ async def no_signal_null_tap(dut):
     assert len(h.loads) == fr.BODY_LEN
     assert all(word[:2] == (0, 0) for word in h.loads)
     h.check_checker()
+
+
+@cocotb.test()
+async def zero_db_echo_40us_pn945(dut):
+    """A 0 dB echo 302 symbols (40 us) late at PN945: both taps, exact with the model."""
+    h = ChestHarness(dut, seed=21)
+    await h.start()
+    await h.load_header(2)
+    frame = fr.Frame(2, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=12)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChestModel())
+    check_taps(taps, frame)
+    h.check_checker()
