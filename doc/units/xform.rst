@@ -454,8 +454,8 @@ fseq.job_lists                         four lists in order, load and RMW jobs st
                                        clients reading other addresses
 fseq.enable_cleared                    open step finishes, no new step, release, idle,
                                        no frame taken while disabled
-fseq_small.single_carrier_runs_multi_  small build (SMALL = 1): a single-carrier
-carrier_lists                          setting runs the multi-carrier lists
+fseq_small.single_carrier_setting      small build (SMALL = 1): a single-carrier
+                                       setting runs the multi-carrier lists
 fseq.reset_mid_frame                   reset during a read-modify-write pass, ready
                                        outputs low in reset, frame offered through
                                        reset runs the one-iteration list correctly

@@ -8,7 +8,7 @@ from test_fseq import LISTS, Bench, checker_failures, expected_log
 
 
 @cocotb.test()
-async def single_carrier_runs_multi_carrier_lists(dut):
+async def single_carrier_setting(dut):
     """The small build has no single-carrier lists: a single-carrier setting
     runs the multi-carrier list of the same iteration count."""
     assert int(dut.SMALL.value) == 1
