@@ -237,7 +237,8 @@ class RxModel:
     """Bit-exact reference of the outer decoder output. Codewords are given
     with their converged and disc flags; result is a list of (bytes, error)."""
 
-    def __init__(self, field, g, t, poly, seed, flywheel):
+    def __init__(self, field, g, t, poly, seed, flywheel, check_gen=None):
+        self.check_gen = g if check_gen is None else check_gen
         self.field = field
         self.t = t
         self.poly = poly
@@ -275,7 +276,10 @@ class RxModel:
             out, ok, roots = chien_decode(self.field, word, self.t)
             ref, ref_ok, _ = self.bounded.decode(word)
             assert ok == ref_ok, "specification decoder and bounded-distance decoder disagree"
-            if ok:
+            if ok and pmod(bits_to_poly(out), self.check_gen) != 0:
+                ok = False
+                self.bch_fail += 1
+            elif ok:
                 assert out == ref
                 if roots:
                     self.bch_corrected += 1

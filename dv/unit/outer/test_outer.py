@@ -43,12 +43,15 @@ class Harness:
         self.ready_mode = "always"
         self.rng = random.Random(11)
         self.rx_enable = 1
+        self.t_field = None
+        self.gen_loaded = None
         self.cycle = 0
         self.beat_cycles = []
 
     def cfg(self):
         self.dut.cfg_rx.value = self.rx_enable << 21
-        self.dut.cfg_outer.value = ((self.t & 3) << 3) | (self.flywheel & 7)
+        t_field = self.t_field if self.t_field is not None else self.t
+        self.dut.cfg_outer.value = ((t_field & 3) << 3) | (self.flywheel & 7)
 
     async def start(self):
         dut = self.dut
@@ -85,7 +88,8 @@ class Harness:
         return value
 
     async def load_tables(self):
-        for addr, data in enumerate([self.g, m.FIELD_POLY, self.poly, self.seed]):
+        gen = self.g if self.gen_loaded is None else self.gen_loaded
+        for addr, data in enumerate([gen, m.FIELD_POLY, self.poly, self.seed]):
             await self.tbl(1, addr, data)
 
     async def consumer(self):
@@ -161,7 +165,8 @@ class Harness:
         await ClockCycles(self.dut.clk, 400)
 
     def model(self):
-        return m.RxModel(self.field, self.g, self.t, self.poly, self.seed, self.flywheel)
+        return m.RxModel(self.field, self.g, self.t, self.poly, self.seed, self.flywheel,
+                         check_gen=self.gen_loaded)
 
 
 # ============================================================================
@@ -463,3 +468,19 @@ async def random_mix(dut):
     assert h.events["pkt_discard"] == model.discards
     dut._log.info(f"{len(model.packets)} packets, {model.bch_fail} failed words, "
                   f"{model.discards} discards")
+
+
+@cocotb.test()
+@checked
+async def generator_check_fails_words(dut):
+    """bch_t = 3 decodes as t = 2. A generator that does not match the field
+    polynomial fails every word in the generator check and flags its packets."""
+    h = Harness(dut)
+    h.t_field = 3
+    h.gen_loaded = h.g ^ (1 << 7)
+    await h.start()
+    model = await run_stream(h, 2, 2, seed=29)
+    await h.drain(len(model.packets))
+    compare(h, model, "generator check")
+    assert model.bch_fail == 16 and h.events["bch_fail"] == 16
+    assert all(e for _, e in model.packets)
