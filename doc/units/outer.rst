@@ -348,7 +348,9 @@ flywheel_loses_and_regains_sync    Flywheel of two: one bad sync byte bridged, t
                                    sync.
 random_mix                         Ten codewords of random rate, errors, convergence and drops
                                    (disc), under random ts_ready.
+generator_check_fails_words        bch_t = 3 decodes as t = 2, and a generator that does not match
+                                   the field fails every word and flags its packets.
 =================================  ================================================================
 
-Not covered by these tests: an inconsistent generator (section 4.5), bch_t
-values 0 and 3, and a stop in the middle of a codeword's input.
+Not covered by these tests: bch_t = 0, and a stop in the middle of a
+codeword's input.
