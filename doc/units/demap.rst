@@ -188,6 +188,9 @@ specification.
    * - reset_under_traffic
      - reset in mid-codeword, ready low in reset, symbols from the first
        cycle after reset
+   * - frame_start_realign
+     - a frame start inside a codeword of unchanged mode drops it and flags
+       the next codeword
    * - nr_table
      - NR codebook readback, and zero in the small build
 

@@ -378,6 +378,8 @@ Python model written from this specification. The tests are listed below.
        gap sets disc
    * - edge_carriers
      - zero divisor, CSI limits and output saturation with zero noise
+   * - si_tie_lowest_index
+     - two valid patterns with equal bits, the lower index wins
 
 Assertions in the bound checker cover the output buffer (no overflow), the
 stream rules toward fdi and the engine, the step rules and the table return.

@@ -239,3 +239,23 @@ async def nr_table(dut):
             expect = words[req[1]] & 0xFFFF
         assert seen[n + 2] == expect, f"table {req}: got {seen[n + 2]:#x} expected {expect:#x}"
     assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def frame_start_realign(dut):
+    """A frame start inside a 64QAM codeword of unchanged mode realigns: the
+    partial codeword is dropped and the next one carries disc."""
+    await start(dut)
+    rng = random.Random(7)
+    syms = (make_symbols(rng, 700, QAM_64, RATE_08, frame_start_every=3744)
+            + make_symbols(rng, 1248 * 2, QAM_64, RATE_08, frame_start_every=3744))
+    framer = model.Framer()
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    assert framer.dropped == 1 and len(framer.complete) == 2
+    beats, dropped = await stream(dut, syms, rng)
+    assert dropped == 1
+    assert check_stream(beats, framer) == 2
+    complete = [s for s in split_codewords(beats) if len(s) == CW_BEATS]
+    assert complete[0][0]["disc"] == 1 and complete[1][0]["disc"] == 0
+    assert assertion_failures(dut) == 0

@@ -598,3 +598,27 @@ async def edge_carriers(dut):
     assert all(s == (0, 0, 0) for s in syms[:40]), "zero channel gives a zero symbol"
     assert any(abs(s[0]) == 8191 or s[0] == -8192 for s in syms[40:80]), "no saturation seen"
     assert all(s[2] == 15 for s in syms[80:]), "zero noise gives CSI 15"
+
+
+@cocotb.test()
+@checked
+async def si_tie_lowest_index(dut):
+    """Two valid patterns with the same bits tie, and the lower index wins."""
+    sc = Scenario(11)
+    sc.patterns[52] = sc.patterns[19]
+    sc.mapping[19] = {"valid": 1, "qam": QAM_16, "rate": RATE_06, "tdi_m": 240}
+    sc.mapping[52] = {"valid": 1, "qam": QAM_64, "rate": RATE_08, "tdi_m": 720}
+    await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(52, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=2)
+    si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
+    assert model.si_decide(si_syms, sc.patterns, sc.mapping, 20000) == (True, 19)
+    assert events["si_ok"] == 1
+    check_frame(out, expected, 2, mode_of(sc, 19), disc=True)
