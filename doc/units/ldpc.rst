@@ -76,13 +76,13 @@ Position n of the code (0 to 7,492) is entry n mod 127 of block column
 floor(n / 127). The information bits are the first K positions, where K is
 given in the table below together with the other sizes of each rate.
 
-=====  ======  ==================  ===========  ====================  ===================
-Rate   Layers  Information columns  K (bits)   Punctured positions   Output beats (last)
-=====  ======  ==================  ===========  ====================  ===================
-0.4    35      0 to 23             3,048        3,048 to 3,052        96 (8 bits)
-0.6    23      0 to 35             4,572        4,572 to 4,576        143 (28 bits)
-0.8    11      0 to 47             6,096        6,096 to 6,100        191 (16 bits)
-=====  ======  ==================  ===========  ====================  ===================
+=====  ======  ===================  ========  ===================  ===================
+Rate   Layers  Information columns  K (bits)  Punctured positions  Output beats (last)
+=====  ======  ===================  ========  ===================  ===================
+0.4    35      0 to 23              3,048     3,048 to 3,052       96 (8 bits)
+0.6    23      0 to 35              4,572     4,572 to 4,576       143 (28 bits)
+0.8    11      0 to 47              6,096     6,096 to 6,100       191 (16 bits)
+=====  ======  ===================  ========  ===================  ===================
 
 The five punctured positions are the first five parity positions, entries 0
 to 4 of block column K / 127. They are not transmitted and start with an LLR
@@ -105,8 +105,10 @@ The following input cases are defined:
 - The beat that completes the 7,493 positions completes the codeword. It is
   then held until the decoder takes it.
 
-ldpc_demap_ready is low during reset and while the buffer half being filled
-still holds a complete codeword that the decoder has not taken.
+Each accepted beat is registered and placed into the buffer in the next
+cycle. ldpc_demap_ready is low during reset, while the buffer half being
+filled still holds a complete codeword that the decoder has not taken, and in
+the cycle in which the last beat of a codeword is placed.
 
 3.3 Output
 ----------
@@ -231,7 +233,7 @@ and the word is then reported with iters = k:
 2. k has reached the iteration limit, cfg_ldpc.max_iters, where 0 is read as 1;
 3. cfg_ldpc.rt_abort was set when the codeword was taken, k is below the
    limit, and the next codeword is complete in the channel buffer in the
-   cycle of the decision (its last beat accepted at least one cycle earlier).
+   cycle of the decision (its last beat accepted at least two cycles earlier).
 
 A word that stops without converging is reported failed. Because of the
 change and zero flags, an iteration in which every layer checked clean when
@@ -239,10 +241,10 @@ read but a later layer then flipped a decision does not count as converged,
 and a word that holds a zero APP value (an erased word, for example) is never
 reported converged.
 
-The hard decisions of a noise-free word are right after iteration 1. It is
-reported converged at iteration 1 only when its five punctured bits are all 0,
-because iteration 1 reads the punctured zeros as bit 0, and otherwise at
-iteration 2.
+For a noise-free word with LLRs of +20 and -20 (the noise_free test), the
+hard decisions are right after iteration 1. Such a word is reported converged
+at iteration 1 only when its five punctured bits are all 0, because iteration
+1 reads the punctured zeros as bit 0, and otherwise at iteration 2.
 
 6.2 Configuration
 -----------------
@@ -297,7 +299,7 @@ Quantity                                                 Cycles
 =======================================================  ============
 One codeword of 15 iterations, decision to decision      30,130
 The same per iteration, load and dump included           2,009
-Three codewords, first input beat to third decision      91,277
+Three codewords, first input beat to third decision      91,278
 =======================================================  ============
 
 8. Memories
@@ -306,18 +308,18 @@ Three codewords, first input beat to third decision      91,277
 Every memory is behind a shared RAM wrapper, and the row state is held in
 flops. The sizes at P = 32 are listed in the table below.
 
-====================  ==============  ===========  ==========
-Memory                Wrapper         Words x bits  kbit
-====================  ==============  ===========  ==========
-Channel LLRs          dld_ram_1r1w    118 x 762     89.9
-APP values            dld_ram_1r1w    59 x 1,016    59.9
-Compressed messages   dld_ram_1r1w    140 x 512     71.7
-Edge signs            dld_ram_1r1w    1,760 x 32    56.3
-Q buffer              dld_ram_1r1w    320 x 288     92.2
-Shift tables          dld_ram_sp      1,536 x 15    23.0
-Hard decisions        dld_ram_1r1w    48 x 127      6.1
-Total                                               399.2
-====================  ==============  ===========  ==========
+====================  ============  ============  =====
+Memory                Wrapper       Words x bits  kbit
+====================  ============  ============  =====
+Channel LLRs          dld_ram_1r1w  118 x 762     89.9
+APP values            dld_ram_1r1w  59 x 1,016    59.9
+Compressed messages   dld_ram_1r1w  140 x 512     71.7
+Edge signs            dld_ram_1r1w  1,760 x 32    56.3
+Q buffer              dld_ram_1r1w  320 x 288     92.2
+Shift tables          dld_ram_sp    1,536 x 15    23.0
+Hard decisions        dld_ram_1r1w  48 x 127      6.1
+Total                                             399.2
+====================  ============  ============  =====
 
 The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
 of the two layers in flight take 2 x 40 x 13 bits.
@@ -327,9 +329,10 @@ of the two layers in flight take 2 x 40 x 13 bits.
 
 rst_n clears all control state: the open partial codeword, both channel
 buffer halves, the decoding in progress and the output stream. Memory
-contents are not cleared, and no stored value is used before it is written. During
-reset ldpc_demap_ready and ldpc_outer_valid are low, and a beat is accepted
-from the first cycle after reset.
+contents are not cleared, and no stored value is used before it is written.
+During reset ldpc_demap_ready and ldpc_outer_valid are low. ldpc_demap_ready stays
+low in the first cycle after reset, so a beat offered in that cycle is taken
+in the next one.
 
 ldpc_ctrl_idle is high when no codeword is complete in the channel buffer,
 being loaded, decoded or dumped, and the output stage has sent its last beat.
@@ -372,24 +375,27 @@ table_reads_during_decode  Table reads that meet decoder fetches return the
 reserved_rate              Rate code 3 decodes as rate 0.8.
 back_to_back_backpressure  Six mixed-rate words with input gaps, 60% output
                            stalls and disc, in order.
-rt_abort                   A failing word stops at the first iteration end
-                           after the next word is complete.
+rt_abort                   A failing word stops with rt_abort once the next
+                           word is complete, within two iteration times of
+                           that word's last beat.
 partial_dropped            Stray beats and a partial word are dropped.
 reset_mid_decode           Reset during decoding and input, outputs quiet in
-                           reset, a beat in the first cycle after it.
+                           reset, a beat offered in the first cycle after it
+                           and taken in the second.
 =========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,
 because a failed concurrent assertion does not reach the cocotb results on
-its own. The bound checkers hold the stream rules, the event relations, the quiet
-table return, and the termination rule against a shadow copy of the hard
+its own. The bound checkers hold the stream rules, the event relations, the
+quiet table return, and the termination rule against a shadow copy of the hard
 decisions that follows every APP write. The scheduler checker counts the
 reads and writes of every block column and asserts that no read is granted
 while a write of an earlier layer is due.
 
 formal/ldpc proves the same hazard property on the scheduler alone with an
-unbounded proof (abc pdr), with free read and write requests constrained only
-to write columns that a finished layer read. Its cover task reaches a stall
+unbounded proof (abc pdr). Read and write requests are free, except that a
+layer reads a column at most once and a write names a column that a finished
+layer read. Its cover task reaches a stall
 and the grant that ends it. The proof is run from formal/ldpc with the
 SymbiYosys file there (tasks prove and cover).
 

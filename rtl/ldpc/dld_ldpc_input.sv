@@ -29,53 +29,70 @@ module dld_ldpc_input
   localparam int unsigned CHAN_WORDS = 2 * BLOCK_COLS;
   localparam int unsigned CHAN_ADDR_W = $clog2(CHAN_WORDS);
 
-  logic                                   running;
-  logic                                   open_cw;
-  logic      [      SLOTS-1:0][LLR_W-1:0] slot;
-  logic      [     FILL_W-1:0]            fill;
-  logic      [      COL_W-1:0]            col;
-  logic                                   wr_bank;
-  logic                                   rd_bank;
-  logic      [            1:0]            bank_full;
-  dld_rate_e [            1:0]            bank_rate;
-  logic      [            1:0]            bank_disc;
-  dld_rate_e                              open_rate;
-  dld_rate_e                              beat_rate;
+  logic                                         running;
+  logic                                         open_cw;
+  logic            [      SLOTS-1:0][LLR_W-1:0] slot;
+  logic            [     FILL_W-1:0]            fill;
+  logic            [      COL_W-1:0]            col;
+  logic                                         wr_bank;
+  logic                                         rd_bank;
+  logic            [            1:0]            bank_full;
+  dld_rate_e       [            1:0]            bank_rate;
+  logic            [            1:0]            bank_disc;
+  dld_rate_e                                    open_rate;
+  dld_rate_e                                    beat_rate;
 
-  logic                                   beat;
-  logic                                   beat_used;
-  logic      [      SLOTS-1:0][LLR_W-1:0] base_slot;
-  logic      [     FILL_W-1:0]            base_fill;
-  logic      [      COL_W-1:0]            base_col;
-  logic      [      SLOTS-1:0][LLR_W-1:0] merged;
-  logic      [     FILL_W-1:0]            merged_fill;
-  logic                                   word_done;
-  logic                                   cw_done;
-  logic      [     FILL_W-1:0]            carry_at;
-  logic      [      SLOTS-1:0][LLR_W-1:0] carried;
+  logic                                         accept;
+  logic                                         in_valid;
+  dld_demap_ldpc_t                              in_beat;
+  logic                                         beat_used;
+  logic            [      SLOTS-1:0][LLR_W-1:0] base_slot;
+  logic            [     FILL_W-1:0]            base_fill;
+  logic            [      COL_W-1:0]            base_col;
+  logic            [      SLOTS-1:0][LLR_W-1:0] merged;
+  logic            [     FILL_W-1:0]            merged_fill;
+  logic                                         word_done;
+  logic                                         cw_done;
+  logic            [     FILL_W-1:0]            carry_at;
+  logic            [      SLOTS-1:0][LLR_W-1:0] carried;
 
-  logic                                   chan_we;
-  logic      [CHAN_ADDR_W-1:0]            chan_wr_addr;
-  logic      [CHAN_ADDR_W-1:0]            chan_rd_addr;
-  logic      [CHAN_WORD_W-1:0]            chan_wr_data;
+  logic                                         chan_we;
+  logic            [CHAN_ADDR_W-1:0]            chan_wr_addr;
+  logic            [CHAN_ADDR_W-1:0]            chan_rd_addr;
+  logic            [CHAN_WORD_W-1:0]            chan_wr_data;
 
-  assign ldpc_demap_ready = running && !bank_full[wr_bank];
-  assign beat             = demap_ldpc_valid && ldpc_demap_ready;
-  assign beat_used        = beat && (demap_ldpc_data.cw_start || open_cw);
+  // Beats are registered before they are placed, to keep the port off the
+  // placement path. Ready drops for the cycle in which the registered beat
+  // completes a codeword, because the next beat would go to the other half.
+  assign ldpc_demap_ready = running && !bank_full[wr_bank] && !(beat_used && cw_done);
+  assign accept           = demap_ldpc_valid && ldpc_demap_ready;
+  assign beat_used        = in_valid && (in_beat.cw_start || open_cw);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_beat  <= '0;
+    end else begin
+      in_valid <= accept;
+      if (accept) begin
+        in_beat <= demap_ldpc_data;
+      end
+    end
+  end
 
   // ==========================================================================
   // Place eight LLRs at the fill point
   // ==========================================================================
   // A beat with cw_start drops any partial codeword and starts from slot 0.
   always_comb begin
-    base_slot = demap_ldpc_data.cw_start ? '0 : slot;
-    base_fill = demap_ldpc_data.cw_start ? '0 : fill;
-    base_col  = demap_ldpc_data.cw_start ? '0 : col;
+    base_slot = in_beat.cw_start ? '0 : slot;
+    base_fill = in_beat.cw_start ? '0 : fill;
+    base_col  = in_beat.cw_start ? '0 : col;
     merged    = base_slot;
     for (int p = 0; p < SLOTS; p++) begin
       for (int j = 0; j < LLR_PER_BEAT; j++) begin
         if (FILL_W'(p) == base_fill + FILL_W'(j)) begin
-          merged[p] = demap_ldpc_data.llr[j];
+          merged[p] = in_beat.llr[j];
         end
       end
     end
@@ -86,7 +103,7 @@ module dld_ldpc_input
   // into that column starts at slot 5 behind zero LLRs.
   assign word_done = (merged_fill >= FILL_W'(CIRC));
   assign cw_done   = word_done && (base_col == COL_W'(BLOCK_COLS - 1));
-  assign beat_rate = demap_ldpc_data.cw_start ? demap_ldpc_data.rate : open_rate;
+  assign beat_rate = in_beat.cw_start ? in_beat.rate : open_rate;
   assign carry_at  = (base_col == info_cols(beat_rate) - 1'b1) ? FILL_W'(PUNCTURED) : '0;
 
   always_comb begin
@@ -115,8 +132,8 @@ module dld_ldpc_input
     end else begin
       running <= 1'b1;
       if (beat_used) begin
-        if (demap_ldpc_data.cw_start) begin
-          open_rate <= demap_ldpc_data.rate;
+        if (in_beat.cw_start) begin
+          open_rate <= in_beat.rate;
         end
         if (cw_done) begin
           open_cw <= 1'b0;
@@ -149,9 +166,9 @@ module dld_ldpc_input
       bank_disc <= '0;
       rd_bank   <= 1'b0;
     end else begin
-      if (beat_used && demap_ldpc_data.cw_start) begin
-        bank_rate[wr_bank] <= demap_ldpc_data.rate;
-        bank_disc[wr_bank] <= demap_ldpc_data.disc;
+      if (beat_used && in_beat.cw_start) begin
+        bank_rate[wr_bank] <= in_beat.rate;
+        bank_disc[wr_bank] <= in_beat.disc;
       end
       if (beat_used && cw_done) begin
         bank_full[wr_bank] <= 1'b1;

@@ -534,7 +534,14 @@ async def reset_mid_decode(dut):
     dut.rst_n.value = 1
     words_before = len(tb.words)
     info, llr3 = make_word(1, rng, 1.0)
-    await tb.send(llr3, 1)
+    sending = cocotb.start_soon(tb.send(llr3, 1))
+    await ReadOnly()
+    assert int(dut.demap_ldpc_valid.value) == 1
+    assert int(dut.ldpc_demap_ready.value) == 0, "ready in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.ldpc_demap_ready.value) == 1, "beat not taken in the second cycle"
+    await sending
     await tb.wait_words(words_before + 1, 200_000)
     assert len(tb.words) == words_before + 1
     check_word(tb.words[-1], CODES[1], info, llr3, 30, 1, expect_converged=True)
