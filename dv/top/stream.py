@@ -15,6 +15,11 @@ LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
 
+# The header correlation peaks near 30,000 at the front end's output level of
+# these streams and its noise floor lies near 1,600, so the search threshold
+# of 16 x 768 sits between them. The reset value of 4,096 is above the peak.
+SEARCH_THRESH = 0x300
+
 
 async def configure(bench, regs, mode, two_iter=1):
     """Mode shadow, unit settings, then enable with the data mode from SI."""
@@ -27,6 +32,11 @@ async def configure(bench, regs, mode, two_iter=1):
                     | two_iter << regs["DLD_MODE_TWO_ITER_SHIFT"]
                     | mode.tdi_m << regs["DLD_MODE_TDI_M_SHIFT"])
     await apb.write(regs["DLD_REG_FE_RRC"], 129 << regs["DLD_FE_RRC_RRC_TAPS_SHIFT"])
+    await apb.write(regs["DLD_REG_ACQ_SEARCH"],
+                    SEARCH_THRESH << regs["DLD_ACQ_SEARCH_SEARCH_THRESH_SHIFT"]
+                    | 3 << regs["DLD_ACQ_SEARCH_CONFIRM_FRAMES_SHIFT"]
+                    | 4 << regs["DLD_ACQ_SEARCH_LOSS_FRAMES_SHIFT"]
+                    | 4 << regs["DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT"])
     await apb.write(regs["DLD_REG_TDI_BASE"], TDI_BASE)
     await apb.write(regs["DLD_REG_LDPC"],
                     LDPC_MAX_ITERS << regs["DLD_LDPC_MAX_ITERS_SHIFT"]
