@@ -1,3 +1,7 @@
+# ============================================================================
+# ldpc_sched.sby : hazard freedom of the LDPC layer scheduler
+# ============================================================================
+
 [tasks]
 prove
 cover
