@@ -89,3 +89,12 @@ bind dld_top dld_stream_recorder #(
     .ready(outer_ldpc_ready),
     .data (ldpc_outer_data)
 );
+
+bind dld_top dld_change_recorder #(
+    .WIDTH($bits(dld_pkg::dld_acq_fe_ctl_t)),
+    .NAME ("acq_fe_ctl")
+) u_record_acq_fe_ctl (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .data (acq_fe_ctl)
+);

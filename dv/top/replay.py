@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import demap, fring, ldpc, ldpc_code, outer, tdi
+from dld_model import demap, fring, frontend, ldpc, ldpc_code, outer, tdi, tx
 
 
 def fields(value, layout):
@@ -228,3 +228,36 @@ def check_ts(seen, first_cycle, last_cycle, bch_t, flywheel):
     elif len(predicted) - len(seen) > 8:
         errors.append(f"{len(predicted) - len(seen)} predicted packets never seen")
     return min(len(seen), len(predicted)), errors
+
+
+# ============================================================================
+# Front end
+# ============================================================================
+FE_ACQ = [("re", 12), ("im", 12), ("on_time", 1)]
+
+
+def read_samples(path):
+    words = [int(line, 16) for line in pathlib.Path(path).read_text().split()]
+    return [(_signed(w >> 12 & 0xFFF, 12), _signed(w & 0xFFF, 12)) for w in words]
+
+
+def check_frontend(sample_path, first_cycle, last_cycle, agc_target, agc_shift, taps):
+    """Front end output against its model fed with every played sample, up to
+    the first change of the steering from acquisition, after which the cycle
+    that a stage samples the steering in is not known to the model."""
+    limit = last_cycle
+    for cycle, value in read_record("acq_fe_ctl", first_cycle, last_cycle):
+        if value:
+            limit = cycle
+            break
+    got = [fields(v, FE_ACQ) for c, v in read_record("fe_acq", first_cycle, limit)]
+    want = frontend.run(read_samples(sample_path), tx.rrc_table(), agc_target, agc_shift,
+                        taps=taps)
+    errors = []
+    for n, (g, w) in enumerate(zip(got, want)):
+        if (_signed(g["re"], 12), _signed(g["im"], 12), g["on_time"]) != tuple(w):
+            errors.append(f"output {n}: got {(_signed(g['re'], 12), _signed(g['im'], 12))},"
+                          f" model {w[:2]}")
+            if len(errors) > 5:
+                break
+    return min(len(got), len(want)), errors

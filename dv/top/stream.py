@@ -14,6 +14,8 @@ LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
+AGC_TARGET = 512
+AGC_SHIFT = 6
 
 # The header correlation peaks near 30,000 at the front end's output level of
 # these streams and its noise floor lies near 1,600, so the search threshold
@@ -79,33 +81,41 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
     with (harness.build_dir() / "throughput.txt").open("a") as log:
         log.write(f"{name} {cycles} {rate:.0f}\n")
-    assert not monitor.errors, monitor.errors[:10]
-    assert monitor.good >= min_good, (
-        f"{monitor.good} good packets of {monitor.received}, at least {min_good} expected")
-    assert monitor.flagged >= min_flagged, (
-        f"{monitor.flagged} flagged packets, at least {min_flagged} expected")
+    dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
+                  f"{monitor.flagged} flagged, {len(monitor.errors)} errors")
+    failures = [f"TS: {error}" for error in monitor.errors[:10]]
+    if monitor.good < min_good:
+        failures.append(f"TS: {monitor.good} good packets of {monitor.received}, "
+                        f"at least {min_good} expected")
+    if monitor.flagged < min_flagged:
+        failures.append(f"TS: {monitor.flagged} flagged packets, at least {min_flagged} expected")
 
     # Unit replays. The models start from reset, so a run with a core reset or
     # a stop in it is not replayed. The deinterleaver replay holds for one
-    # fill, so not across any disturbance either.
+    # fill, so not across any disturbance either. Every replay runs before
+    # the failures are reported.
     end = int(dut.core_cycles.value)
+    start = bench.start_cycles
+    sample_path = harness.build_dir() / f"samples_{seed}.hex"
+    checks = []
     if not core_restart:
-        compared, errors = replay.check_ldpc(bench.start_cycles, end, LDPC_MAX_ITERS,
-                                             LDPC_OFFSET)
-        assert not errors, errors
-        assert compared > 0, "the LDPC decoder gave no codeword"
-        compared, errors = replay.check_fring(bench.start_cycles, end)
-        assert not errors, errors
-        assert compared > 0, "the frame ring announced no frame"
-        compared, errors = replay.check_demap(bench.start_cycles, end)
-        assert not errors, errors
-        assert compared > 0, "the demapper gave no codeword"
-        compared, errors = replay.check_ts(monitor.seen, bench.start_cycles, end,
-                                           mode.bch_t, TS_FLYWHEEL)
-        assert not errors, errors
-        assert compared > 0, "no TS packet compared with the outer model"
+        checks += [
+            ("front end", lambda: replay.check_frontend(sample_path, start, end, AGC_TARGET,
+                                                        AGC_SHIFT, 129)),
+            ("frame ring", lambda: replay.check_fring(start, end)),
+            ("demapper", lambda: replay.check_demap(start, end)),
+            ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
+                                                       LDPC_OFFSET)),
+            ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
+                                                      TS_FLYWHEEL)),
+        ]
     if disturb is None and changes is None:
-        compared, errors = replay.check_tdi(bench.start_cycles, end)
-        assert not errors, errors
-        assert compared > 0, "the deinterleaver gave no output"
+        checks.append(("deinterleaver", lambda: replay.check_tdi(start, end)))
+    for unit, check in checks:
+        compared, errors = check()
+        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
+        if not compared:
+            failures.append(f"{unit}: nothing to compare")
+        failures += [f"{unit}: {error}" for error in errors[:3]]
+    assert not failures, failures
     return bench, monitor
