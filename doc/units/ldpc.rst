@@ -410,6 +410,7 @@ SymbiYosys file there (tasks prove and cover).
 - The memory total of section 8 is above the 345 kbit that the plan gives the
   decoder.
 - Tables outside the limits of section 4 are not detected and give undefined
-  bits without an event.
-- Throughput was measured at P = 32 only in the suite. Timing at the core
-  clock has not been checked by synthesis for this unit.
+  bits without an event. No test runs such a table, so the end of a rate at
+  entry 511 without its flag is not exercised.
+- The suite runs at P = 32 only. The unit has not been through the
+  project's synthesis and timing flow.
