@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import demap, fring, frontend, ldpc, ldpc_code, outer, tdi, tx
+from dld_model import demap, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx
 
 
 def fields(value, layout):
@@ -261,3 +261,58 @@ def check_frontend(sample_path, first_cycle, last_cycle, agc_target, agc_shift, 
             if len(errors) > 5:
                 break
     return min(len(got), len(want)), errors
+
+
+# ============================================================================
+# Acquisition ring writer
+# ============================================================================
+def check_acq_ring(first_cycle, last_cycle, hdr_mode):
+    """Ring writes against the front end's on-time samples and the header.
+    Every written sample must be the next on-time sample, headers must start
+    one frame apart with frame numbers counting up from 0, and the header
+    correlation over each written header must peak at its start."""
+    ring = [fields(v, ACQ_RING) for _, v in read_record("acq_ring", first_cycle, last_cycle)]
+    if not ring:
+        return 0, ["no sample was written to the frame ring"]
+    on_time = [(g["re"], g["im"]) for g in
+               (fields(v, FE_ACQ) for _, v in read_record("fe_acq", first_cycle, last_cycle))
+               if g["on_time"]]
+    written = [(item["re"], item["im"]) for item in ring]
+    errors = []
+
+    # Position of the first written sample among the on-time samples
+    key = written[:8]
+    offset = next((n for n in range(len(on_time) - 7) if on_time[n:n + 8] == key), None)
+    if offset is None:
+        return 0, ["the first written samples are not on-time front end samples"]
+    for n, sample in enumerate(written):
+        if offset + n >= len(on_time) or on_time[offset + n] != sample:
+            errors.append(f"ring sample {n} is not the next on-time sample")
+            break
+
+    # Header starts, frame numbers and header alignment
+    starts = [n for n, item in enumerate(ring) if item["hdr_start"]]
+    frame = tables.HDR_LEN[hdr_mode] + tables.BODY_LEN
+    bits = np.array(tables.header_bits(hdr_mode))
+    reference = (1 - 2.0 * bits) * (1 + 1j)
+    values = np.array([_signed(re, 12) + 1j * _signed(im, 12) for re, im in written])
+    for index, start in enumerate(starts):
+        item = ring[start]
+        if item["frame_num"] != index:
+            errors.append(f"header {index}: frame number {item['frame_num']}")
+        if index and start - starts[index - 1] != frame:
+            errors.append(f"header {index}: {start - starts[index - 1]} symbols after the last")
+        if item["lost"]:
+            continue
+        lags = range(-3, 4)
+        corr = [abs(np.vdot(reference, values[start + lag:start + lag + bits.size]))
+                if 0 <= start + lag and start + lag + bits.size <= values.size else 0
+                for lag in lags]
+        if max(corr) and int(np.argmax(corr)) != 3:
+            errors.append(f"header {index}: correlation peaks {int(np.argmax(corr)) - 3} "
+                          f"symbols from the written start")
+        if len(errors) > 10:
+            break
+    if not starts:
+        errors.append("no header start was written")
+    return len(written), errors

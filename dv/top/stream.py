@@ -102,6 +102,7 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         checks += [
             ("front end", lambda: replay.check_frontend(sample_path, start, end, AGC_TARGET,
                                                         AGC_SHIFT, 129)),
+            ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
             ("frame ring", lambda: replay.check_fring(start, end)),
             ("demapper", lambda: replay.check_demap(start, end)),
             ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
