@@ -16,7 +16,7 @@ strongest candidates against an autocorrelation table that it computes from
 the loaded header. The surviving taps, at most 128, are tracked across frames
 by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
 The same step estimates the noise variance from the header's cyclic
-extensions.
+extensions and the SNR from the tap power.
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform.
@@ -195,8 +195,24 @@ reset and while rx_enable is low.
 Taps leave in ascending lag order on chest_hdrrm_tap with last set on the
 final one. When no candidate is picked the list is a single tap at lag 0 with
 value zero and last set, and status.taps reads 0. Otherwise status.taps is the
-number of taps. The step completes, with chest_fseq_done, when the last tap is
-taken.
+number of taps.
+
+3.8 SNR
+-------
+
+The SNR is formed once the last tap is taken, from the taps as sent and the
+noise variance of section 3.3. With P the sum of re^2 + im^2 over the taps,
+
+    snr_db_q8 = min(65535, max(0, floor((lg(P) - 1280 - lg(noise_var)) 771 / 256)))
+
+where lg(x) = 256 m + f is log2 in 8.8 format with a linear mantissa, m is
+the index of the leading one of x and f is the 8 bits below it. The constant
+1280 removes the tap scale (tap^2 / 64) and adds the symbol power of 2, and
+771 / 256 approximates 10 log10(2). The value is zero when P is zero and 65535
+when noise_var is zero. The linear mantissa errs by up to 0.086 in each log2,
+so the result can be off by up to 0.52 dB. The step completes, with
+chest_fseq_done, once the SNR is written, about eight cycles after the last
+tap is taken.
 
 4. CIR load step
 ================
@@ -218,7 +234,7 @@ Field               Meaning
 evt.tap_overflow    One pulse for every doubling of the threshold (3.4).
 status.noise_var    The same value as chest_eq_noise_var.
 status.taps         Number of taps in the last list, 0 to 128.
-status.snr_db_q8    Not built, reads zero.
+status.snr_db_q8    SNR of the last correlation step in dB, unsigned 8.8.
 ==================  =========================================================
 
 6. Steps, reset and enable
@@ -273,5 +289,6 @@ The limitations known at this stage are listed below.
 - The noise estimate assumes every path lies within the pre-extension. Paths
   later than P symbols raise it.
 - The noise variance is not estimated at PN595.
-- snr_db_q8 and the iteration-2 window correlation (CH_STEP_WIN_CORR) are not
-  built.
+- The iteration-2 window correlation (CH_STEP_WIN_CORR) is not built.
+- At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
+  or zero after reset, which reads as 65535.

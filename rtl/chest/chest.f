@@ -3,4 +3,5 @@ rtl/chest/dld_chest_hdr.sv
 rtl/chest/dld_chest_corr.sv
 rtl/chest/dld_chest_cancel.sv
 rtl/chest/dld_chest_track.sv
+rtl/chest/dld_chest_snr.sv
 rtl/chest/dld_chest.sv

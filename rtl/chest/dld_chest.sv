@@ -47,6 +47,7 @@ module dld_chest
     CH_NOISE_SCALE,
     CH_CANCEL,
     CH_TRACK,
+    CH_SNR,
     CH_CFR,
     CH_FLUSH
   } chest_state_e;
@@ -144,6 +145,8 @@ module dld_chest
   logic                                cfr_start;
   logic                                track_done;
   logic                                track_busy;
+  logic                                snr_done;
+  logic            [             15:0] snr_db_q8;
   logic            [   CAND_CNT_W-1:0] tap_count;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
@@ -247,6 +250,12 @@ module dld_chest
 
           CH_TRACK: begin
             if (track_done) begin
+              state <= CH_SNR;
+            end
+          end
+
+          CH_SNR: begin
+            if (snr_done) begin
               state           <= CH_IDLE;
               chest_fseq_done <= 1'b1;
             end
@@ -584,13 +593,29 @@ module dld_chest
   );
 
   // ==========================================================================
+  // SNR from the tap power and the noise variance
+  // ==========================================================================
+  dld_chest_snr u_snr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (track_start || flush),
+      .tap_fire (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK)),
+      .tap_re   (chest_hdrrm_tap.re),
+      .tap_im   (chest_hdrrm_tap.im),
+      .finish   ((state == CH_TRACK) && track_done),
+      .noise_var(noise_var),
+      .snr_db_q8(snr_db_q8),
+      .done     (snr_done)
+  );
+
+  // ==========================================================================
   // Outputs toward control and eq
   // ==========================================================================
   assign chest_xf_load_exp = CIR_EXP;
   assign chest_eq_noise_var = noise_var;
   assign chest_ctrl_evt.tap_overflow = cancel_overflow;
   assign chest_ctrl_status.noise_var = noise_var;
-  assign chest_ctrl_status.snr_db_q8 = '0;
+  assign chest_ctrl_status.snr_db_q8 = snr_db_q8;
   assign chest_ctrl_status.taps = tap_count;
   assign chest_ctrl_idle                = (state == CH_IDLE) && (outstanding == '0) &&
                                           !chest_fring_rd_valid && !track_busy && !cancel_busy;

@@ -1,0 +1,136 @@
+// ============================================================================
+// dld_chest_snr.sv : tap power and SNR in dB
+// ============================================================================
+
+module dld_chest_snr
+  import dld_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  logic                    tap_fire,
+    input  logic signed [TAP_W-1:0] tap_re,
+    input  logic signed [TAP_W-1:0] tap_im,
+    input  logic                    finish,
+    input  logic        [     15:0] noise_var,
+    output logic        [     15:0] snr_db_q8,
+    output logic                    done
+);
+
+  localparam int unsigned POWER_W = 40;
+  localparam int unsigned LOG_W = 14;
+  localparam int unsigned DRAIN = 4;
+  localparam logic [LOG_W-1:0] TAP_SCALE = LOG_W'(5 * 256);
+  localparam logic [9:0] DB_PER_OCTAVE = 10'd771;
+
+  // Power pipeline: magnitudes, partial squares, accumulate
+  logic                      abs_valid;
+  logic        [  TAP_W-2:0] abs_re;
+  logic        [  TAP_W-2:0] abs_im;
+  logic                      part_valid;
+  logic        [2*TAP_W-1:0] part_re_lo;
+  logic        [2*TAP_W-1:0] part_re_hi;
+  logic        [2*TAP_W-1:0] part_im_lo;
+  logic        [2*TAP_W-1:0] part_im_hi;
+  logic        [POWER_W-1:0] power;
+
+  // Log stages
+  logic        [  DRAIN-1:0] drain;
+  logic                      log_valid;
+  logic        [  LOG_W-1:0] log_power;
+  logic        [  LOG_W-1:0] log_noise;
+  logic                      power_zero;
+  logic                      noise_zero;
+  logic                      diff_valid;
+  logic signed [    LOG_W:0] log_diff;
+  logic signed [ LOG_W+10:0] db_product;
+
+  function automatic logic [TAP_W-2:0] magnitude(input logic signed [TAP_W-1:0] value);
+    return value[TAP_W-1] ? (TAP_W - 1)'(-value) : (TAP_W - 1)'(value);
+  endfunction
+
+  // log2 in 8.8 format with a linear mantissa, for a value other than zero
+  function automatic logic [LOG_W-1:0] log2_q8(input logic [POWER_W-1:0] value);
+    logic [        5:0] msb;
+    logic [POWER_W-1:0] normalized;
+    msb = '0;
+    for (int i = 0; i < POWER_W; i++) begin
+      if (value[i]) begin
+        msb = 6'(i);
+      end
+    end
+    normalized = value << (6'(POWER_W - 1) - msb);
+    return {msb, 8'(normalized >> (POWER_W - 9))};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abs_valid  <= 1'b0;
+      abs_re     <= '0;
+      abs_im     <= '0;
+      part_valid <= 1'b0;
+      part_re_lo <= '0;
+      part_re_hi <= '0;
+      part_im_lo <= '0;
+      part_im_hi <= '0;
+      power      <= '0;
+    end else begin
+      abs_valid  <= tap_fire && !clear;
+      abs_re     <= magnitude(tap_re);
+      abs_im     <= magnitude(tap_im);
+      part_valid <= abs_valid && !clear;
+      part_re_lo <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[7:0]);
+      part_re_hi <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[TAP_W-2:8]);
+      part_im_lo <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[7:0]);
+      part_im_hi <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[TAP_W-2:8]);
+      if (clear) begin
+        power <= '0;
+      end else if (part_valid) begin
+        power <= power + POWER_W'(part_re_lo) + (POWER_W'(part_re_hi) << 8) +
+                 POWER_W'(part_im_lo) + (POWER_W'(part_im_hi) << 8);
+      end
+    end
+  end
+
+  // Logs once the last tap has passed the pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain      <= '0;
+      log_valid  <= 1'b0;
+      log_power  <= '0;
+      log_noise  <= '0;
+      power_zero <= 1'b0;
+      noise_zero <= 1'b0;
+      diff_valid <= 1'b0;
+      log_diff   <= '0;
+      done       <= 1'b0;
+      snr_db_q8  <= '0;
+    end else begin
+      drain      <= clear ? '0 : {drain[DRAIN-2:0], finish};
+      log_valid  <= drain[DRAIN-1] && !clear;
+      log_power  <= log2_q8(power);
+      log_noise  <= log2_q8(POWER_W'(noise_var));
+      power_zero <= (power == '0);
+      noise_zero <= (noise_var == '0);
+      diff_valid <= log_valid && !clear;
+      log_diff   <= (LOG_W + 1)'(log_power) - (LOG_W + 1)'(TAP_SCALE) - (LOG_W + 1)'(log_noise);
+      done       <= diff_valid && !clear;
+      if (diff_valid && !clear) begin
+        if (power_zero) begin
+          snr_db_q8 <= '0;
+        end else if (noise_zero) begin
+          snr_db_q8 <= 16'hFFFF;
+        end else if (db_product < 0) begin
+          snr_db_q8 <= '0;
+        end else if (db_product > (LOG_W + 11)'(32'hFFFF << 8)) begin
+          snr_db_q8 <= 16'hFFFF;
+        end else begin
+          snr_db_q8 <= 16'(db_product >>> 8);
+        end
+      end
+    end
+  end
+
+  assign db_product = (LOG_W + 11)'(log_diff) * $signed({1'b0, DB_PER_OCTAVE});
+
+endmodule
