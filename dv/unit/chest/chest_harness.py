@@ -127,12 +127,14 @@ class ChestHarness:
     async def step(self, step, frame, frame_num=1, timeout=400_000):
         """Issue one step and wait for its done pulse."""
         before = self.done_count
+        start = self.cycle
         word = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
         self.step_request = (step, word)
         for _ in range(timeout):
             await RisingEdge(self.dut.clk)
             if self.done_count > before:
-                return self.cycle
+                self.dut._log.info(f"step {step} at mode {frame.mode}: {self.cycle - start} cycles")
+                return self.cycle - start
         raise AssertionError(f"step {step} gave no done within {timeout} cycles")
 
     def check_checker(self):

@@ -25,12 +25,31 @@ def norm(value, mode):
     return clamp((value * RECIP_TAP[mode] + (1 << 15)) >> 16, 65535)
 
 
+def log2_q8(value):
+    """log2 in 8.8 format with a linear mantissa."""
+    msb = value.bit_length() - 1
+    return msb * 256 + (((value << (39 - msb)) >> 31) & 0xFF)
+
+
+def snr_db_q8(taps, noise_var):
+    power = sum(re * re + im * im for _, re, im in taps)
+    if power == 0:
+        return 0
+    if noise_var == 0:
+        return 0xFFFF
+    product = (log2_q8(power) - 5 * 256 - log2_q8(noise_var)) * 771
+    if product < 0:
+        return 0
+    return min(0xFFFF, product >> 8)
+
+
 class ChestModel:
     """Bit-exact correlation step, written from the unit specification."""
 
     def __init__(self):
         self.history = {}          # lag -> (re, im, frame number)
         self.noise_var = 0
+        self.snr = 0
 
     def corr_step(self, frame, frame_num, thresh_factor, iir_shift, track_enable):
         mode = frame.mode
@@ -106,4 +125,5 @@ class ChestModel:
                 out = new
             self.history[lag] = (out[0], out[1], frame_num)
             taps.append((lag, out[0], out[1]))
+        self.snr = snr_db_q8(taps, self.noise_var)
         return taps, overflows

@@ -46,6 +46,7 @@ async def corr_frame(h, frame, frame_num=1, model=None):
         assert h.status()["noise_var"] == model.noise_var, \
             f"noise_var {h.status()['noise_var']} against model {model.noise_var}"
         assert h.overflow_count - overflows == expected_overflows
+        assert h.status()["snr"] == model.snr, f"snr {h.status()['snr']} against model {model.snr}"
     return taps
 
 
@@ -65,6 +66,8 @@ async def one_path_pn420(dut):
     expected = 2 * NOISE_STD ** 2
     assert abs(noise - expected) <= 0.3 * expected, f"noise_var {noise} against {expected:.0f}"
     assert h.status()["taps"] == 1
+    snr_db = h.status()["snr"] / 256
+    assert abs(snr_db - 25.0) <= 1.5, f"SNR {snr_db:.2f} dB at 25 dB"
     h.check_checker()
 
 
