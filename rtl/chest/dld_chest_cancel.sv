@@ -374,7 +374,7 @@ module dld_chest_cancel
     end
   end
 
-  // Stage 3: subtract, write back, compare
+  // Stage 3: subtract and saturate
   // The product is split at bit 6 of the table value; the low part is
   // rounded alone, which gives the same result as rounding the whole product.
   assign part_lo_re_s2 = (PART_W + 2)'(pick_coef.re) * $signed({1'b0, acorr_rd_data[5:0]});
