@@ -350,7 +350,8 @@ random_mix                         Ten codewords of random rate, errors, converg
                                    (disc), under random ts_ready.
 generator_check_fails_words        bch_t = 3 decodes as t = 2, and a generator that does not match
                                    the field fails every word and flags its packets.
+stop_inside_codeword               Enable cleared while a codeword enters: taken whole, the next
+                                   waits, idle, then taken after the restart.
 =================================  ================================================================
 
-Not covered by these tests: bch_t = 0, and a stop in the middle of a
-codeword's input.
+Not covered by these tests: bch_t = 0.

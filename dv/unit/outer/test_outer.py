@@ -484,3 +484,42 @@ async def generator_check_fails_words(dut):
     compare(h, model, "generator check")
     assert model.bch_fail == 16 and h.events["bch_fail"] == 16
     assert all(e for _, e in model.packets)
+
+
+@cocotb.test()
+@checked
+async def stop_inside_codeword(dut):
+    """Enable cleared while a codeword enters: the codeword is still taken
+    whole and decoded, the next one waits, the unit goes idle, and the waiting
+    codeword is taken after the restart."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(43)
+    pkts = m.make_packets(rng, 30)
+    cws = m.build_codewords(m.ts_bitstream(pkts), 2, h.t, h.g, h.poly, h.seed, 2)
+    model = h.model()
+    model.codeword(cws[0])
+    task = cocotb.start_soon(h.send_codeword(cws[0], 2))
+    await ClockCycles(dut.clk, 1500)
+    h.rx_enable = 0
+    h.cfg()
+    await task
+    model.stop()
+    dut.ldpc_outer_data.value = beat_value(cws[1][0][:32], 32, 1, 0, 2, 1, 0)
+    dut.ldpc_outer_valid.value = 1
+    for _ in range(100):
+        await ClockCycles(dut.clk, 100)
+        await ReadOnly()
+        assert not int(dut.outer_ldpc_ready.value), "a codeword was taken while stopped"
+        if int(dut.outer_ctrl_idle.value):
+            break
+    assert int(dut.outer_ctrl_idle.value)
+    # The offered beat stays valid until taken, so restart and send it on
+    await RisingEdge(dut.clk)
+    h.rx_enable = 1
+    h.cfg()
+    model.codeword(cws[1])
+    await h.send_codeword(cws[1], 2)
+    await h.drain(len(model.packets))
+    compare(h, model, "stop inside codeword")
+    assert h.events["pkt_discard"] == model.discards == 1
