@@ -72,8 +72,9 @@ of a codeword when its last bit is the last bit of a beat with cw_last set, and
 then takes converged from that beat. rate and iters are not used. The value of cfg_outer.bch_t is
 taken at the first bit of each BCH word.
 
-outer_ldpc_ready is high when the beat register is empty or its last bit is
-used in that cycle. While cfg_rx.rx_enable is low it is high only inside a
+A taken beat waits in a second register behind the beat that is being taken
+apart, and outer_ldpc_ready is high while that register is empty, so ready
+depends on registers only. While cfg_rx.rx_enable is low it is high only inside a
 codeword (after a taken cw_start beat and up to the taken cw_last beat), so a
 stop never cuts a codeword. It is low while rst_n is low and in the first
 cycle after the reset is released.
@@ -310,7 +311,7 @@ syndrome stage waits a few cycles at the start of every word.
 
 The architecture budget for the outer decoder is 20,000 cycles for the 24 BCH
 words of a PN420 frame at 64QAM rate 0.8. The test slow_consumer_two_frames
-(make test-outer) measured 18,504 cycles from the first to the last input beat
+(make test-outer) measured 18,474 cycles from the first to the last input beat
 of three rate-0.8 codewords at t = 2, and about 773 cycles per BCH word over
 the next three, and it fails above 20,000.
 

@@ -32,14 +32,17 @@ module dld_outer_syn
 );
 
   // ==========================================================================
-  // Beat register
+  // Beat registers: the next beat waits behind the one being taken apart
   // ==========================================================================
   dld_ldpc_outer_t       beat_q;
   logic                  beat_valid_q;
   logic            [4:0] beat_idx_q;
+  dld_ldpc_outer_t       next_q;
+  logic                  next_valid_q;
   logic                  in_cw_q;
   logic                  step;
   logic                  beat_last_bit;
+  logic                  beat_free;
   logic                  take_beat;
   logic                  bit_value;
   logic                  awake_q;
@@ -50,11 +53,11 @@ module dld_outer_syn
   assign unused_beat = ^{beat_q.rate, beat_q.iters};
   assign bit_value = beat_q.bits[beat_idx_q];
   assign beat_last_bit = ({1'b0, beat_idx_q} == beat_q.nbits - 6'd1);
+  assign beat_free = !beat_valid_q || (step && beat_last_bit);
 
   // A stop takes effect at a codeword boundary, so no codeword is cut.
   // awake_q holds ready low in reset and in the first cycle after it.
-  assign outer_ldpc_ready = awake_q && (!beat_valid_q || (step && beat_last_bit)) &&
-                            (rx_enable || in_cw_q);
+  assign outer_ldpc_ready = awake_q && !next_valid_q && (rx_enable || in_cw_q);
   assign take_beat = ldpc_outer_valid && outer_ldpc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,25 +65,32 @@ module dld_outer_syn
       beat_q       <= '0;
       beat_valid_q <= 1'b0;
       beat_idx_q   <= '0;
+      next_q       <= '0;
+      next_valid_q <= 1'b0;
       in_cw_q      <= 1'b0;
       awake_q      <= 1'b0;
     end else begin
       awake_q <= 1'b1;
+
       if (take_beat) begin
-        beat_q       <= ldpc_outer_data;
-        beat_valid_q <= 1'b1;
-        beat_idx_q   <= '0;
+        next_q <= ldpc_outer_data;
         if (ldpc_outer_data.cw_start) begin
           in_cw_q <= 1'b1;
         end
         if (ldpc_outer_data.cw_last) begin
           in_cw_q <= 1'b0;
         end
+      end
+      next_valid_q <= (next_valid_q && !beat_free) || take_beat;
+
+      if (beat_free) begin
+        beat_valid_q <= next_valid_q;
+        beat_idx_q   <= '0;
+        if (next_valid_q) begin
+          beat_q <= next_q;
+        end
       end else if (step) begin
         beat_idx_q <= beat_idx_q + 5'd1;
-        if (beat_last_bit) begin
-          beat_valid_q <= 1'b0;
-        end
       end
     end
   end
@@ -206,6 +216,6 @@ module dld_outer_syn
     syn_chien_word.converged = beat_q.converged;
   end
 
-  assign syn_idle = !beat_valid_q && word_start && !in_cw_q;
+  assign syn_idle = !beat_valid_q && !next_valid_q && word_start && !in_cw_q;
 
 endmodule
