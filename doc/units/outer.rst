@@ -74,9 +74,9 @@ taken at the first bit of each BCH word.
 
 A taken beat waits in a second register behind the beat that is being taken
 apart, and outer_ldpc_ready is high while that register is empty, so ready
-depends on registers only. While cfg_rx.rx_enable is low it is high only inside a
-codeword (after a taken cw_start beat and up to the taken cw_last beat), so a
-stop never cuts a codeword. It is low while rst_n is low and in the first
+depends on registers only. While cfg_rx.rx_enable is low, ready is high only
+inside a codeword (after a taken cw_start beat and up to the taken cw_last
+beat), so a stop never cuts a codeword. It is low while rst_n is low and in the first
 cycle after the reset is released.
 
 A BCH word waits at its first bit until the bank it will use is free, and at
