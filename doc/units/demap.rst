@@ -14,8 +14,9 @@ a frame starts inside a codeword or where tdi marks a discontinuity. A
 partial codeword left at such a point is dropped and counted, and the next
 codeword carries disc.
 
-4, 16 and 64QAM are built. 32QAM, 4QAM-NR with its codebook (TBL_NR) and the
-codeword phase search are not built (section 8).
+4, 16 and 64QAM are built in both builds, and 4QAM-NR soft decoding over the
+loaded codebook (TBL_NR) in the large build. 32QAM and the codeword phase
+search are not built (section 9).
 
 2. Ports
 ========
@@ -79,6 +80,11 @@ the first label bit being the sign (0 positive).
      - 1/sqrt(42)
      - +7a 000, +5a 001, +3a 011, +a 010, -a 110, -3a 111, -5a 101, -7a 100
 
+In 4QAM-NR each group of eight information bits i0 to i7 selects codeword
+c = i0 + 2 i1 + ... + 128 i7 of the loaded codebook. Bit 2s of the codeword is
+sent on the I of symbol s of the group and bit 2s+1 on its Q (s = 0 to 7),
+with the 4QAM labelling above.
+
 4. LLRs
 =======
 
@@ -107,21 +113,39 @@ with >> an arithmetic shift and S = 10 for 4QAM, 9 for 16QAM and 8 for 64QAM.
 The value -32 is never produced. The LLRs of a symbol are ordered I metrics
 then Q metrics, as b0 b1 ... A symbol with CSI 0 gives LLRs of 0.
 
+4.1 4QAM-NR
+-----------
+
+The eight symbols of a group give 16 soft values v(2s) = re_s c_s and
+v(2s+1) = im_s c_s, where c_s is the symbol's CSI. For every codeword c the
+metric is M_c = sum over i of (+/-) v(i), with the minus sign where bit i of
+codeword c is 1. For each information bit b, with B0 the largest M_c over the
+codewords whose index has bit b clear and B1 the largest over those with it
+set,
+
+   LLR_b = clamp((B0 - B1 + 2^12) >> 13, -31, 31).
+
+A group gives exactly one beat, LLR_0 first.
+
 5. Codeword framing
 ===================
 
 Alignment is decided per symbol as it is accepted, with the symbol's qam and
 rate from its mode. A codeword is in progress when it has received some but
-not all of its 7,488 LLRs. Realignment happens at a symbol when a codeword is
-in progress and any of the following holds:
+not all of its 7,488 LLRs, counting one LLR per information bit, so an NR
+symbol counts one. Realignment happens at a symbol when a codeword is in
+progress and any of the following holds:
 
 - the symbol has disc set,
-- the symbol has frame_start set,
+- the symbol has frame_start set, except at the midpoint of an NR codeword
+  (3,744 LLRs received), where a frame normally starts,
 - its qam or rate differs from the codeword's,
-- its qam is not built (4QAM-NR, 32QAM or an undefined code).
+- its qam is not built (32QAM, 4QAM-NR in the small build, or an undefined
+  code).
 
 At a realignment demap_ctrl_evt.cw_dropped pulses once, the LLRs of the open
-codeword still inside the unit are discarded and, when the symbol's
+codeword still inside the unit, including an unfinished NR group, are
+discarded and, when the symbol's
 constellation is built, the symbol starts a new codeword. A symbol of a
 constellation that is not built is consumed and produces no LLR.
 
@@ -142,6 +166,12 @@ pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
 demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. One
 beat can leave per cycle. The throughput was not measured.
 
+An NR group is decoded once its eighth symbol has arrived, one codebook word
+per cycle, and its beat is ready about 262 cycles later. The next group is
+collected meanwhile. To keep the LLRs in symbol order, an NR symbol is taken
+only when the LLR pipeline is empty, and a symbol of another constellation
+only when no NR group is being decoded or waiting to leave.
+
 7. Reset and enable
 ===================
 
@@ -151,24 +181,29 @@ whatever rx_enable says, since tdi marks any restart with disc. demap_ctrl_idle
 is high when no symbol is in the pipeline or the gearbox and no beat is
 offered.
 
-8. NR codebook and parts not built
-==================================
+8. NR codebook
+==============
 
 In the large build the unit owns region TBL_NR. Entry c (0 to 255) is word c,
 and bits [15:0] hold NR codeword c. Writes to words 256 and up are ignored and
 their reads return 0. Read data appears on demap_ctrl_tbl_rdata two cycles
 after the request, with bits [31:16] zero, and is 0 otherwise. In the small
-build (SMALL set) the codebook is removed, writes are ignored and the region
-reads 0.
+build (SMALL set) the codebook and the NR decoder are removed, writes are
+ignored and the region reads 0.
 
-The following parts are not built and are listed as known issues: 32QAM
-demapping, 4QAM-NR soft decoding over the codebook, and the codeword phase
-search (cfg_demap.phase_fail_count, ldpc_demap_cw_done and ldpc_demap_cw_fail
-are unused and demap_ctrl_evt.phase_switch stays 0). Symbols of those
-constellations are consumed without output as section 5 describes.
+9. Not built
+============
 
-9. Verification
-===============
+32QAM demapping and the codeword phase search are not built, and are listed
+as known issues. cfg_demap.phase_fail_count, ldpc_demap_cw_done and
+ldpc_demap_cw_fail are unused and demap_ctrl_evt.phase_switch stays 0. An NR
+codeword therefore starts at the first NR symbol after a realignment or after
+the previous codeword, which is right after a mode change but is not
+recovered by a search when a frame is lost. 32QAM symbols are consumed
+without output as section 5 describes.
+
+10. Verification
+================
 
 make test-demap runs the tests below against a Python model written from this
 specification.
@@ -193,6 +228,10 @@ specification.
        the next codeword
    * - nr_table
      - NR codebook readback, and zero in the small build
+   * - nr_codewords
+     - an NR codeword across two frames bit-exact and without hard decision
+       errors at a clean SNR, a partial NR codeword cut by a change to 16QAM,
+       and in the small build NR symbols consumed without output
 
 make test-demap_small runs the same tests with SMALL set.
 

@@ -11,7 +11,7 @@ module dld_demap_checker
     input logic                  demap_ldpc_valid,
     input logic                  ldpc_demap_ready,
     input dld_demap_ldpc_t       demap_ldpc_data,
-    input logic            [3:0] slot_count,
+    input logic            [4:0] slot_count,
     input logic                  demap_ctrl_idle
 );
 
@@ -38,7 +38,7 @@ module dld_demap_checker
   end
 
   a_gearbox_bound :
-  assert property (slot_count <= 4'd14)
+  assert property (slot_count <= 5'd16)
   else begin
     $error("%m: %s failed", "a_gearbox_bound");
     failures++;

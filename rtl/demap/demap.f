@@ -1,2 +1,3 @@
 rtl/demap/dld_demap_llr.sv
+rtl/demap/dld_demap_nr.sv
 rtl/demap/dld_demap.sv

@@ -34,8 +34,10 @@ module dld_demap
 );
 
   localparam int unsigned MAX_BITS = 6;
-  localparam int unsigned SLOTS = LLR_PER_BEAT + MAX_BITS;
+  localparam int unsigned APPEND_MAX = LLR_PER_BEAT;
+  localparam int unsigned SLOTS = LLR_PER_BEAT + APPEND_MAX;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS + 1);
+  localparam int unsigned SLOT_SEL_W = $clog2(SLOTS);
   localparam int unsigned CW_CNT_W = $clog2(CW_BITS + 1);
   localparam int unsigned LLR_LAT = 6;
 
@@ -44,7 +46,7 @@ module dld_demap
     logic       first;
     logic       disc;
     dld_rate_e  rate;
-    logic [2:0] bits;
+    logic [3:0] bits;
   } tag_t;
 
   // ==========================================================================
@@ -66,9 +68,26 @@ module dld_demap
     end
   end
 
+  logic is_nr;
+  logic nr_in_ready;
+  logic nr_draining;
+  logic nr_busy;
+  logic nr_ready;
+  logic llr_ready;
+  logic accept_llr;
+  logic accept_nr;
+
+  // NR groups take many cycles, so a symbol of another constellation waits
+  // until the NR decoder has drained, and an NR symbol waits for the LLR
+  // pipeline, which keeps the LLRs in symbol order.
   assign advance = out_of_reset && (!llr_valid || (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT)));
-  assign demap_tdi_ready = advance;
-  assign accept = tdi_demap_valid && advance;
+  assign is_nr = !SMALL && (tdi_demap_data.mode.qam == QAM_4NR);
+  assign llr_ready = advance && !nr_draining;
+  assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
+  assign demap_tdi_ready = is_nr ? nr_ready : llr_ready;
+  assign accept_llr = tdi_demap_valid && !is_nr && llr_ready;
+  assign accept_nr = tdi_demap_valid && is_nr && nr_ready;
+  assign accept = accept_llr || accept_nr;
 
   // ==========================================================================
   // Codeword alignment
@@ -79,7 +98,8 @@ module dld_demap
   dld_rate_e                cw_rate;
   logic                     disc_pending;
   logic                     supported;
-  logic      [         2:0] symbol_bits;
+  logic      [         3:0] symbol_bits;
+  logic                     midpoint_start;
   logic                     realign;
   logic                     start_codeword;
   logic      [CW_CNT_W-1:0] cw_count_next;
@@ -87,16 +107,25 @@ module dld_demap
 
   always_comb begin
     supported   = 1'b1;
-    symbol_bits = 3'd0;
+    symbol_bits = 4'd0;
     case (tdi_demap_data.mode.qam)
-      QAM_4:   symbol_bits = 3'd2;
-      QAM_16:  symbol_bits = 3'd4;
-      QAM_64:  symbol_bits = 3'd6;
+      QAM_4:   symbol_bits = 4'd2;
+      QAM_16:  symbol_bits = 4'd4;
+      QAM_64:  symbol_bits = 4'd6;
+      QAM_4NR: begin
+        supported   = !SMALL;
+        symbol_bits = SMALL ? 4'd0 : 4'd1;
+      end
       default: supported = 1'b0;
     endcase
   end
 
-  assign realign = in_codeword && (tdi_demap_data.disc || tdi_demap_data.frame_start
+  // An NR codeword spans two frames, so a frame may start at its midpoint.
+  // Alignment counts one information bit per NR symbol.
+  assign midpoint_start = (cw_qam == QAM_4NR) && (cw_count == CW_CNT_W'(CW_BITS / 2));
+
+  assign realign = in_codeword && (tdi_demap_data.disc
+                || (tdi_demap_data.frame_start && !midpoint_start)
                 || !supported || (tdi_demap_data.mode.qam != cw_qam)
                 || (tdi_demap_data.mode.rate != cw_rate));
   assign start_codeword = supported && (!in_codeword || realign);
@@ -107,7 +136,7 @@ module dld_demap
     in_tag.first = start_codeword;
     in_tag.disc  = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
     in_tag.rate  = tdi_demap_data.mode.rate;
-    in_tag.bits  = symbol_bits;
+    in_tag.bits  = is_nr ? 4'(LLR_PER_BEAT) : symbol_bits;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +182,7 @@ module dld_demap
       .rst_n    (rst_n),
       .advance  (advance),
       .busy     (llr_busy),
-      .in_valid (accept),
+      .in_valid (accept_llr),
       .in_sym   (tdi_demap_data.sym),
       .in_qam   (tdi_demap_data.mode.qam),
       .out_valid(llr_valid),
@@ -166,7 +195,7 @@ module dld_demap
         tag_pipe[s] <= '0;
       end
     end else if (advance) begin
-      tag_pipe[0] <= accept ? in_tag : '0;
+      tag_pipe[0] <= accept_llr ? in_tag : '0;
       for (int s = 1; s < LLR_LAT; s++) begin
         tag_pipe[s] <= tag_pipe[s-1];
       end
@@ -174,7 +203,80 @@ module dld_demap
   end
 
   // ==========================================================================
-  // Gearbox: 2, 4 or 6 LLRs in, 8 out
+  // NR decoder
+  // ==========================================================================
+  localparam int unsigned NR_WORDS = 256;
+  localparam int unsigned NR_W = 16;
+
+  logic                               nr_out_valid;
+  logic                               nr_append;
+  logic [LLR_PER_BEAT-1:0][LLR_W-1:0] nr_llr;
+  tag_t                               nr_tag;
+
+  if (SMALL) begin : g_no_nr
+    assign nr_in_ready          = 1'b0;
+    assign nr_draining          = 1'b0;
+    assign nr_busy              = 1'b0;
+    assign nr_out_valid         = 1'b0;
+    assign nr_llr               = '0;
+    assign nr_tag               = '0;
+    assign demap_ctrl_tbl_rdata = '0;
+  end else begin : g_nr
+    logic                        nr_hit;
+    logic                        nr_read_r1;
+    logic [            NR_W-1:0] nr_rdata;
+    logic                        book_rd_en;
+    logic [$clog2(NR_WORDS)-1:0] book_rd_addr;
+
+    assign nr_hit = tbl_req.valid && (tbl_req.sel == TBL_NR)
+                 && (tbl_req.addr < TBL_ADDR_W'(NR_WORDS));
+
+    dld_ram_sp #(
+        .WORDS(NR_WORDS),
+        .WIDTH(NR_W)
+    ) u_nr_ram (
+        .clk  (clk),
+        .en   (nr_hit || book_rd_en),
+        .we   (nr_hit && tbl_req.write),
+        .addr (nr_hit ? tbl_req.addr[$clog2(NR_WORDS)-1:0] : book_rd_addr),
+        .wdata(tbl_req.wdata[NR_W-1:0]),
+        .rdata(nr_rdata)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nr_read_r1           <= 1'b0;
+        demap_ctrl_tbl_rdata <= '0;
+      end else begin
+        nr_read_r1           <= nr_hit && !tbl_req.write;
+        demap_ctrl_tbl_rdata <= nr_read_r1 ? TBL_DATA_W'(nr_rdata) : '0;
+      end
+    end
+
+    dld_demap_nr #(
+        .TAG_W($bits(tag_t))
+    ) u_nr (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (accept_nr),
+        .in_ready    (nr_in_ready),
+        .in_sym      (tdi_demap_data.sym),
+        .in_tag      (in_tag),
+        .flush       (accept && realign),
+        .book_rd_en  (book_rd_en),
+        .book_rd_addr(book_rd_addr),
+        .book_rd_data(nr_rdata),
+        .out_valid   (nr_out_valid),
+        .out_ready   (nr_append),
+        .out_llr     (nr_llr),
+        .out_tag     (nr_tag),
+        .draining    (nr_draining),
+        .busy        (nr_busy)
+    );
+  end
+
+  // ==========================================================================
+  // Gearbox: 2, 4, 6 or 8 LLRs in, 8 out
   // ==========================================================================
   // A codeword holds a multiple of eight LLRs, so every codeword starts in
   // slot 0 or slot 8 and its first beat carries cw_start.
@@ -188,8 +290,13 @@ module dld_demap
   logic      [SLOT_IDX_W-1:0]            base_count;
   logic      [SLOT_IDX_W-1:0]            append_base;
 
-  assign out_tag = tag_pipe[LLR_LAT-1];
-  assign append = llr_valid && advance;
+  logic      [APPEND_MAX-1:0][LLR_W-1:0] append_llr;
+
+  assign nr_append  = nr_out_valid && !llr_valid && out_of_reset
+                   && (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT));
+  assign out_tag = llr_valid ? tag_pipe[LLR_LAT-1] : nr_tag;
+  assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : nr_llr;
+  assign append = (llr_valid && advance) || nr_append;
   assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
                     && (!demap_ldpc_valid || ldpc_demap_ready) && !(append && out_tag.flush);
   assign base_count = emit ? slot_count - SLOT_IDX_W'(LLR_PER_BEAT) : slot_count;
@@ -213,8 +320,8 @@ module dld_demap
           slot_first[s] <= out_tag.first;
           slot_disc[s]  <= out_tag.disc;
         end else if (emit && (shifted < SLOT_IDX_W'(SLOTS))) begin
-          slot_first[s] <= slot_first[shifted];
-          slot_disc[s]  <= slot_disc[shifted];
+          slot_first[s] <= slot_first[shifted[SLOT_SEL_W-1:0]];
+          slot_disc[s]  <= slot_disc[shifted[SLOT_SEL_W-1:0]];
         end else if (emit || (append && (SLOT_IDX_W'(s) > append_base))) begin
           slot_first[s] <= 1'b0;
           slot_disc[s]  <= 1'b0;
@@ -228,13 +335,13 @@ module dld_demap
       logic [SLOT_IDX_W-1:0] shifted;
       shifted = SLOT_IDX_W'(s) + SLOT_IDX_W'(LLR_PER_BEAT);
       if (emit && (shifted < SLOT_IDX_W'(SLOTS))) begin
-        slot_llr[s]  <= slot_llr[shifted];
-        slot_rate[s] <= slot_rate[shifted];
+        slot_llr[s]  <= slot_llr[shifted[SLOT_SEL_W-1:0]];
+        slot_rate[s] <= slot_rate[shifted[SLOT_SEL_W-1:0]];
       end
-      for (int b = 0; b < MAX_BITS; b++) begin
+      for (int b = 0; b < APPEND_MAX; b++) begin
         if (append && (b < int'(out_tag.bits)) && (SLOT_IDX_W'(s) == append_base + SLOT_IDX_W'(b)))
         begin
-          slot_llr[s]  <= llr_value[b];
+          slot_llr[s]  <= append_llr[b];
           slot_rate[s] <= out_tag.rate;
         end
       end
@@ -264,49 +371,11 @@ module dld_demap
   end
 
   // ==========================================================================
-  // NR codebook
-  // ==========================================================================
-  localparam int unsigned NR_WORDS = 256;
-  localparam int unsigned NR_W = 16;
-
-  if (SMALL) begin : g_no_nr
-    assign demap_ctrl_tbl_rdata = '0;
-  end else begin : g_nr
-    logic            nr_hit;
-    logic            nr_read_r1;
-    logic [NR_W-1:0] nr_rdata;
-
-    assign nr_hit = tbl_req.valid && (tbl_req.sel == TBL_NR)
-                 && (tbl_req.addr < TBL_ADDR_W'(NR_WORDS));
-
-    dld_ram_sp #(
-        .WORDS(NR_WORDS),
-        .WIDTH(NR_W)
-    ) u_nr_ram (
-        .clk  (clk),
-        .en   (nr_hit),
-        .we   (tbl_req.write),
-        .addr (tbl_req.addr[$clog2(NR_WORDS)-1:0]),
-        .wdata(tbl_req.wdata[NR_W-1:0]),
-        .rdata(nr_rdata)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        nr_read_r1           <= 1'b0;
-        demap_ctrl_tbl_rdata <= '0;
-      end else begin
-        nr_read_r1           <= nr_hit && !tbl_req.write;
-        demap_ctrl_tbl_rdata <= nr_read_r1 ? TBL_DATA_W'(nr_rdata) : '0;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Status
   // ==========================================================================
 
-  assign demap_ctrl_idle = out_of_reset && !demap_ldpc_valid && (slot_count == '0) && !llr_busy;
+  assign demap_ctrl_idle = out_of_reset && !demap_ldpc_valid && (slot_count == '0) && !llr_busy
+                        && !nr_busy;
 
   logic unused_ok;
   assign unused_ok = ^{cfg_rx, cfg_demap, tbl_req, ldpc_demap_cw_done,

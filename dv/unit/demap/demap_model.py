@@ -49,6 +49,30 @@ def metrics(re, im, qam):
     return out
 
 
+NR_SHIFT = 13
+NR_GROUP = 8
+
+
+def nr_llrs(group, book):
+    """group: 8 (re, im, csi) symbols. book: 256 16-bit codewords, coded bit
+    i of codeword c is bit i of book[c] and information bit b is bit b of c."""
+    soft = []
+    for re, im, csi in group:
+        soft += [re * csi, im * csi]
+    best = {}
+    for c, word in enumerate(book):
+        metric = sum(-v if (word >> i) & 1 else v for i, v in enumerate(soft))
+        for b in range(8):
+            key = (b, (c >> b) & 1)
+            if key not in best or metric > best[key]:
+                best[key] = metric
+    out = []
+    for b in range(8):
+        v = (best[(b, 0)] - best[(b, 1)] + (1 << (NR_SHIFT - 1))) >> NR_SHIFT
+        out.append(max(-LLR_MAX, min(LLR_MAX, v)))
+    return out
+
+
 def llrs(re, im, csi, qam):
     s = SHIFT[qam]
     res = []
@@ -59,9 +83,12 @@ def llrs(re, im, csi, qam):
 
 
 class Framer:
-    """Codeword alignment over a symbol stream."""
+    """Codeword alignment over a symbol stream. With a codebook, 4QAM-NR is
+    decoded in groups of eight symbols; without one it is not built."""
 
-    def __init__(self):
+    def __init__(self, book=None):
+        self.book = book
+        self.group = []
         self.in_cw = False
         self.count = 0
         self.qam = None
@@ -73,14 +100,19 @@ class Framer:
         self.dropped = 0
 
     def push(self, re, im, csi, qam, rate, frame_start=False, disc=False):
-        supported = qam in BITS
-        realign = self.in_cw and (disc or frame_start or not supported
+        nr = qam == QAM_4NR and self.book is not None
+        supported = qam in BITS or nr
+        midpoint = self.qam == QAM_4NR and self.count == CW_BITS // 2
+        realign = self.in_cw and (disc or (frame_start and not midpoint) or not supported
                                   or qam != self.qam or rate != self.rate)
         start = supported and (not self.in_cw or realign)
         if realign:
             self.dropped += 1
             self.partial.append(self.current)
+        if realign or not supported:
+            self.group = []
         if start:
+            self.group = []
             self.current = {"rate": rate, "disc": self.disc_pending or realign or disc,
                             "llr": []}
             self.qam, self.rate = qam, rate
@@ -92,8 +124,15 @@ class Framer:
             self.in_cw = False
             self.count = 0
             return
-        self.current["llr"] += llrs(re, im, csi, qam)
-        self.count += BITS[qam]
+        if nr:
+            self.group.append((re, im, csi))
+            if len(self.group) == NR_GROUP:
+                self.current["llr"] += nr_llrs(self.group, self.book)
+                self.group = []
+            self.count += 1
+        else:
+            self.current["llr"] += llrs(re, im, csi, qam)
+            self.count += BITS[qam]
         if self.count == CW_BITS:
             self.complete.append(self.current)
             self.in_cw = False

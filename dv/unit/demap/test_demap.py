@@ -64,7 +64,8 @@ async def start(dut):
     dut.rst_n.value = 1
 
 
-async def stream(dut, syms, rng, valid_prob=0.7, ready_prob=0.6, first_cycle=False):
+async def stream(dut, syms, rng, valid_prob=0.7, ready_prob=0.6, first_cycle=False,
+                 watchdog=WATCHDOG):
     """Send symbols and collect beats until the demapper is idle."""
     beats = []
     dropped = 0
@@ -90,13 +91,42 @@ async def stream(dut, syms, rng, valid_prob=0.7, ready_prob=0.6, first_cycle=Fal
         idle = int(dut.demap_ctrl_idle.value)
         await RisingEdge(dut.clk)
         cycles += 1
-        assert cycles < WATCHDOG, "demapper did not drain"
+        assert cycles < watchdog, "demapper did not drain"
         idle_run = idle_run + 1 if (idle and idx == len(syms) and not valid) else 0
         if idle_run > 3:
             break
     dut.tdi_demap_valid.value = 0
     dut.ldpc_demap_ready.value = 0
     return beats, dropped
+
+
+def make_nr_symbols(rng, groups, rate, book, frame_start_every=3744, noise=500):
+    """Random information bytes, NR-encoded and mapped on 4QAM (bit 0 is +)."""
+    syms = []
+    info = []
+    level = 4096 / 2 ** 0.5
+    for g in range(groups):
+        byte = rng.getrandbits(8)
+        info.append(byte)
+        word = book[byte]
+        csi = rng.randint(4, 15)
+        for s in range(8):
+            re = -level if (word >> (2 * s)) & 1 else level
+            im = -level if (word >> (2 * s + 1)) & 1 else level
+            n = 8 * g + s
+            syms.append({"re": int(round(re + rng.gauss(0, noise))),
+                         "im": int(round(im + rng.gauss(0, noise))),
+                         "csi": csi, "qam": model.QAM_4NR, "rate": rate,
+                         "frame_start": n % frame_start_every == 0, "disc": False})
+    return syms, info
+
+
+async def load_nr_book(dut, book):
+    for addr, w in enumerate(book):
+        dut.tbl_req.value = (1 << 47) | (1 << 46) | (8 << 42) | (addr << 32) | w
+        await RisingEdge(dut.clk)
+    dut.tbl_req.value = 0
+    await RisingEdge(dut.clk)
 
 
 def split_codewords(beats):
@@ -258,4 +288,35 @@ async def frame_start_realign(dut):
     assert check_stream(beats, framer) == 2
     complete = [s for s in split_codewords(beats) if len(s) == CW_BEATS]
     assert complete[0][0]["disc"] == 1 and complete[1][0]["disc"] == 0
+    assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def nr_codewords(dut):
+    """4QAM-NR over the loaded codebook: one codeword across two frames (a
+    frame start at its midpoint), a partial one cut by a change to 16QAM, then
+    a 16QAM codeword. The small build consumes NR symbols without output."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    rng = random.Random(8)
+    book = [rng.getrandbits(16) for _ in range(256)]
+    await load_nr_book(dut, book)
+    nr_syms, info = make_nr_symbols(rng, 936 + 100, RATE_04, book)
+    syms = nr_syms + make_symbols(rng, 1872, QAM_16, RATE_06, frame_start_every=3744)
+    framer = model.Framer(book=None if small else book)
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms, rng, valid_prob=0.8, ready_prob=0.7,
+                                  watchdog=400000)
+    assert dropped == framer.dropped
+    n = check_stream(beats, framer)
+    if small:
+        assert n == 1 and dropped == 0
+    else:
+        assert n == 2 and dropped == 1
+        first = framer.complete[0]["llr"]
+        bits = [(info[g] >> b) & 1 for g in range(936) for b in range(8)]
+        wrong = sum((llr <= 0) != (bit == 1) for llr, bit in zip(first, bits))
+        dut._log.info(f"NR hard decisions wrong: {wrong} of {len(bits)}")
+        assert wrong < len(bits) // 100
     assert assertion_failures(dut) == 0
