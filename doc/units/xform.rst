@@ -32,8 +32,10 @@ dld_xf_fseq        frame sequencer and job lists
 dld_xf_mux         load source and read grant selection
 dld_xf_engine      job control, load, read port, read-modify-write, buffer
 dld_xf_pass        one pass over all groups, workspace, output scaling
-dld_xf_dft_odd     3, 5, 7 and 9-point kernels
+dld_xf_dft_odd     3 and 7-point kernels
 dld_xf_dft4        4-point kernel
+dld_xf_dft5        5-point Winograd kernel
+dld_xf_dft9        9-point kernel (3 x 3 with internal twiddles)
 dld_xf_dft15       15-point kernel (3 x 5)
 dld_xf_const_pkg   kernel and twiddle constants, generated
 ================== =========================================================
@@ -124,8 +126,13 @@ floor(2^14 v + 0.5).
 =============== ====================================== ===================
 Table           Entry                                  Index range
 =============== ====================================== ===================
-kernel_cos      C_N[m] = q(cos(2 pi m / N))            N in {3, 5, 7, 9}, m < N
-kernel_sin      S_N[m] = q(sin(2 pi m / N))            N in {3, 5, 7, 9}, m < N
+kernel_cos      C_N[m] = q(cos(2 pi m / N))            N in {3, 7, 9}, m < N
+kernel_sin      S_N[m] = q(sin(2 pi m / N))            N in {3, 7, 9}, m < N
+W5_A            q((cos u + cos 2u) / 2), u = 2 pi / 5  single value
+W5_B            q((cos u - cos 2u) / 2)                single value
+W5_SD           q(sin u - sin 2u)                      single value
+W5_S2           q(sin 2u)                              single value
+W5_SS           q(sin u + sin 2u)                      single value
 twiddle_cos     T[i] = q(cos(2 pi i / 3,780))          0 <= i <= 945
 =============== ====================================== ===================
 
@@ -184,7 +191,9 @@ below 2^19 after the first kernel and below 2^23 after the second.
 5.3 Kernels
 -----------
 
-An odd kernel of length N (3, 5, 7, 9), with h = (N - 1) / 2, computes from
+The 3 and 7-point kernels use the pair-symmetric form. For N = 3 it has the
+two constant products of Winograd's 3-point algorithm. With h = (N - 1) / 2
+the kernel computes from
 inputs x[0 .. N-1]:
 
 #. s_i = x[i] + x[N-i] and d_i = x[i] - x[N-i], for i = 1 .. h.
@@ -197,6 +206,24 @@ inputs x[0 .. N-1]:
 The 4-point kernel is exact: with s02 = x0 + x2, d02 = x0 - x2, s13 = x1 + x3
 and d13 = x1 - x3, X0 = s02 + s13, X2 = s02 - s13, X1 = d02 - j d13 and
 X3 = d02 + j d13.
+
+The 5-point kernel is Winograd's, with five constant products:
+
+#. s1 = x1 + x4, s2 = x2 + x3, d1 = x1 - x4 and d2 = x2 - x3.
+#. X0 = x0 + s1 + s2.
+#. E = x0 + rc(s1 + s2, W5_A) and F = rc(s1 - s2, W5_B), so U1 = E + F and
+   U2 = E - F.
+#. G = rc(d1 + d2, W5_S2), V1 = rc(d1, W5_SD) + G and V2 = G - rc(d2, W5_SS).
+#. X1, X4 from U1, V1 and X2, X3 from U2, V2, as in the last step of the
+   pair-symmetric form.
+
+The 9-point kernel takes input n at index 3 n1 + n2 (n1, n2 < 3).
+
+#. For each n2 a 3-point kernel over n1 gives Y[n2][k1].
+#. Each Y[n2][k1] with n2 k1 > 0 is turned by t = n2 k1 with c = C_9[t] and
+   s = S_9[t]: re = (Re Y c + Im Y s + 2^13) >> 14 and
+   im = (Im Y c - Re Y s + 2^13) >> 14. The others pass unchanged.
+#. For each k1 a 3-point kernel over n2 gives output k1 + 3 k2.
 
 The 15-point kernel takes input b at index (5 c + 3 d) mod 15 (c < 3, d < 5).
 For each d a 3-point kernel over c gives T[kc][d]. For each kc a 5-point
@@ -299,9 +326,9 @@ inverse_and_round_trip, rmw_with_backpressure).
 ============================================================== ==========
 Measure                                                        Cycles
 ============================================================== ==========
-forward, last load word to job done (result readable)          19,676
-inverse without load, job start to job done                    19,522
-forward whole job: load, transform, 3,780-word readout         27,239
+forward, last load word to job done (result readable)          19,692
+inverse without load, job start to job done                    19,533
+forward whole job: load, transform, 3,780-word readout         27,255
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
 
@@ -471,8 +498,8 @@ The accuracy figures below are measured by make test-xform. The target is
 Input                              SQNR (dB)
 ================================== ===================
 forward, full-scale random          59.86
-inverse, full-scale random          59.78
-forward then inverse                56.18
+inverse, full-scale random          59.79
+forward then inverse                56.13
 impulse at 1,234                    53.64
 four taps                           53.70
 tones at bins 1, 63, 1,890, 3,779   93.75 to 95.72
@@ -496,9 +523,9 @@ single carrier, two         179,956
 
 The points below are known and not addressed in this build.
 
-* The 5, 7 and 9-point kernels use the pair-symmetric form of section 5.3,
-  which needs h^2 constant products for the cosine half and as many for the
-  sine half. Winograd's kernels of these lengths need fewer. Each kernel is
+* The 7-point kernel uses the pair-symmetric form of section 5.3 with 18
+  constant products, where Winograd's 7-point algorithm needs 8. The 9-point
+  kernel has 12 constant products and 4 internal twiddles. Each kernel is
   fully parallel although it is used once every N cycles.
 * The dry run adds about 3,900 cycles to every transform job.
 * Sparse inputs lose precision in the second pass, whose shift assumes the

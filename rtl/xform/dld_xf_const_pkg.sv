@@ -9,6 +9,15 @@ package dld_xf_const_pkg;
   localparam int unsigned TW_QUARTER = 945;
 
   // ==========================================================================
+  // Five-point Winograd products, Q2.14
+  // ==========================================================================
+  localparam logic signed [COEF_W-1:0] W5_A = -16'sd4096;
+  localparam logic signed [COEF_W-1:0] W5_B = 16'sd9159;
+  localparam logic signed [COEF_W-1:0] W5_SD = 16'sd5952;
+  localparam logic signed [COEF_W-1:0] W5_S2 = 16'sd9630;
+  localparam logic signed [COEF_W-1:0] W5_SS = 16'sd25212;
+
+  // ==========================================================================
   // Kernel cosines and sines, 2 pi m / n in Q2.14
   // ==========================================================================
   function automatic logic signed [COEF_W-1:0] kernel_cos(int n, int m);
@@ -20,16 +29,6 @@ package dld_xf_const_pkg;
           0: value = 16'sd16384;
           1: value = -16'sd8192;
           2: value = -16'sd8192;
-          default: value = '0;
-        endcase
-      end
-      5: begin
-        case (m)
-          0: value = 16'sd16384;
-          1: value = 16'sd5063;
-          2: value = -16'sd13255;
-          3: value = -16'sd13255;
-          4: value = 16'sd5063;
           default: value = '0;
         endcase
       end
@@ -73,16 +72,6 @@ package dld_xf_const_pkg;
           0: value = 16'sd0;
           1: value = 16'sd14189;
           2: value = -16'sd14189;
-          default: value = '0;
-        endcase
-      end
-      5: begin
-        case (m)
-          0: value = 16'sd0;
-          1: value = 16'sd15582;
-          2: value = 16'sd9630;
-          3: value = -16'sd9630;
-          4: value = -16'sd15582;
           default: value = '0;
         endcase
       end

@@ -44,9 +44,7 @@ module dld_xf_dft15
       assign outer_in[kc][d] = inner_out[d][kc];
     end
 
-    dld_xf_dft_odd #(
-        .N(5)
-    ) u_dft5 (
+    dld_xf_dft5 u_dft5 (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (inner_valid[0]),
@@ -61,5 +59,11 @@ module dld_xf_dft15
   end
 
   assign out_valid = outer_valid[0];
+
+  // Every kernel of a column starts in the same cycle
+  logic unused_valid;
+
+  assign unused_valid = ^{inner_valid[1], inner_valid[2], inner_valid[3], inner_valid[4],
+                          outer_valid[1], outer_valid[2]};
 
 endmodule

@@ -365,9 +365,7 @@ module dld_xf_pass
 
   assign dft9_in = gather2[0:8];
 
-  dld_xf_dft_odd #(
-      .N(9)
-  ) u_dft9 (
+  dld_xf_dft9 u_dft9 (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fire2 && pass_a),

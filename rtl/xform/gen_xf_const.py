@@ -10,7 +10,7 @@ import pathlib
 N_POINTS = 3780
 QUARTER = N_POINTS // 4
 COEF_FRAC = 14
-KERNELS = (3, 5, 7, 9)
+KERNELS = (3, 7, 9)
 
 
 def quantize(value):
@@ -55,6 +55,22 @@ def main():
         "",
         "  localparam int unsigned COEF_W = 16;",
         f"  localparam int unsigned TW_QUARTER = {QUARTER};",
+        "",
+        inner,
+        "  // Five-point Winograd products, Q2.14",
+        inner,
+    ]
+    u = 2 * math.pi / 5
+    winograd = (
+        ("W5_A", (math.cos(u) + math.cos(2 * u)) / 2),
+        ("W5_B", (math.cos(u) - math.cos(2 * u)) / 2),
+        ("W5_SD", math.sin(u) - math.sin(2 * u)),
+        ("W5_S2", math.sin(2 * u)),
+        ("W5_SS", math.sin(u) + math.sin(2 * u)),
+    )
+    for name, value in winograd:
+        lines.append(f"  localparam logic signed [COEF_W-1:0] {name} = {literal(quantize(value))};")
+    lines += [
         "",
         inner,
         "  // Kernel cosines and sines, 2 pi m / n in Q2.14",

@@ -2,6 +2,8 @@ rtl/xform/dld_xf_const_pkg.sv
 rtl/xform/dld_xform_pkg.sv
 rtl/xform/dld_xf_dft_odd.sv
 rtl/xform/dld_xf_dft4.sv
+rtl/xform/dld_xf_dft5.sv
+rtl/xform/dld_xf_dft9.sv
 rtl/xform/dld_xf_dft15.sv
 rtl/xform/dld_xf_pass.sv
 rtl/xform/dld_xf_engine.sv

@@ -16,8 +16,8 @@ def quantize(value):
 
 
 # Kernel and twiddle constants
-KERNEL_COS = {n: [quantize(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
-KERNEL_SIN = {n: [quantize(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
+KERNEL_COS = {n: [quantize(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 7, 9)}
+KERNEL_SIN = {n: [quantize(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 7, 9)}
 TWIDDLE_TABLE = [quantize(np.cos(2 * np.pi * i / N_POINTS)) for i in range(TWIDDLE_QUARTER + 1)]
 
 
@@ -48,6 +48,62 @@ def dft_odd(x):
     return out
 
 
+W5_A = quantize((np.cos(2 * np.pi / 5) + np.cos(4 * np.pi / 5)) / 2)
+W5_B = quantize((np.cos(2 * np.pi / 5) - np.cos(4 * np.pi / 5)) / 2)
+W5_SD = quantize(np.sin(2 * np.pi / 5) - np.sin(4 * np.pi / 5))
+W5_S2 = quantize(np.sin(4 * np.pi / 5))
+W5_SS = quantize(np.sin(2 * np.pi / 5) + np.sin(4 * np.pi / 5))
+
+
+def rc_pair(v, c):
+    return (round_coef(v[0] * c), round_coef(v[1] * c))
+
+
+def add(a, b):
+    return (a[0] + b[0], a[1] + b[1])
+
+
+def sub(a, b):
+    return (a[0] - b[0], a[1] - b[1])
+
+
+def dft5(x):
+    """Winograd form: five constant products."""
+    s1, s2 = add(x[1], x[4]), add(x[2], x[3])
+    d1, d2 = sub(x[1], x[4]), sub(x[2], x[3])
+    t5, t6, dsum = add(s1, s2), sub(s1, s2), add(d1, d2)
+    common = add(x[0], rc_pair(t5, W5_A))
+    half = rc_pair(t6, W5_B)
+    shared = rc_pair(dsum, W5_S2)
+    u1, u2 = add(common, half), sub(common, half)
+    v1 = add(rc_pair(d1, W5_SD), shared)
+    v2 = sub(shared, rc_pair(d2, W5_SS))
+    return [add(x[0], t5),
+            (u1[0] + v1[1], u1[1] - v1[0]),
+            (u2[0] + v2[1], u2[1] - v2[0]),
+            (u2[0] - v2[1], u2[1] + v2[0]),
+            (u1[0] - v1[1], u1[1] + v1[0])]
+
+
+def rotate9(v, m):
+    """v times exp(-j 2 pi m / 9), one rounding per component."""
+    c, s = KERNEL_COS[9][m], KERNEL_SIN[9][m]
+    return (round_coef(v[0] * c + v[1] * s), round_coef(v[1] * c - v[0] * s))
+
+
+def dft9(x):
+    """Three 3-point kernels, internal twiddles, three 3-point kernels."""
+    inner = [dft_odd([x[3 * n1 + n2] for n1 in range(3)]) for n2 in range(3)]
+    out = [None] * 9
+    for k1 in range(3):
+        column = [inner[n2][k1] if n2 * k1 == 0 else rotate9(inner[n2][k1], n2 * k1)
+                  for n2 in range(3)]
+        row = dft_odd(column)
+        for k2 in range(3):
+            out[k1 + 3 * k2] = row[k2]
+    return out
+
+
 def dft4(x):
     s02 = (x[0][0] + x[2][0], x[0][1] + x[2][1])
     d02 = (x[0][0] - x[2][0], x[0][1] - x[2][1])
@@ -69,14 +125,14 @@ def dft15(x):
             inner[kc][d] = column[kc]
     out = [None] * 15
     for kc in range(3):
-        row = dft_odd(inner[kc])
+        row = dft5(inner[kc])
         for kd in range(5):
             out[(10 * kc + 6 * kd) % 15] = row[kd]
     return out
 
 
 # Pass geometry: (P, Q, first kernel, second kernel, alpha, beta)
-PASS_A = (7, 9, dft_odd, dft_odd, 36, 28)
+PASS_A = (7, 9, dft_odd, dft9, 36, 28)
 PASS_B = (4, 15, dft4, dft15, 45, 16)
 
 
