@@ -203,38 +203,26 @@ module dld_outer_pkt
     logic [TS_SLOT_W-1:0] slot;
     logic [          2:0] flywheel;
 
-    state_d     = state_q;
-    locked_d    = locked_q;
-    stored_d    = stored_q;
-    shift_d     = shift_q;
-    fill_d      = fill_q;
-    bit_cnt_d   = bit_cnt_q;
-    byte_idx_d  = byte_idx_q;
-    wbuf_d      = wbuf_q;
-    misses_d    = misses_q;
-    wr_slot_d   = wr_slot_q;
-    alloc_up    = 1'b0;
-    alloc_down  = 1'b0;
-    pend_d      = pend_q;
-    err_d       = err_q;
-    word_mask_d = word_mask_q;
-    cw_mask_d   = cw_mask_q;
-    mark_d      = 1'b0;
-    mark_open_d = 1'b0;
-    mark_slot_d = mark_slot_q;
-    mark_bad_d  = 1'b0;
-
-    // A stored byte marks its slot one cycle later. A word or codeword end
-    // always lies ten or more cycles after the last information bit, so no
-    // mark is late for the status it must take.
-    if (mark_q) begin
-      if (mark_open_q) begin
-        err_d = err_d & ~mark_onehot;
-      end
-      err_d       = err_d | (mark_bad_q ? mark_onehot : '0);
-      word_mask_d = word_mask_d | mark_onehot;
-      cw_mask_d   = cw_mask_d | mark_onehot;
-    end
+    state_d           = state_q;
+    locked_d          = locked_q;
+    stored_d          = stored_q;
+    shift_d           = shift_q;
+    fill_d            = fill_q;
+    bit_cnt_d         = bit_cnt_q;
+    byte_idx_d        = byte_idx_q;
+    wbuf_d            = wbuf_q;
+    misses_d          = misses_q;
+    wr_slot_d         = wr_slot_q;
+    alloc_up          = 1'b0;
+    alloc_down        = 1'b0;
+    pend_d            = pend_q;
+    err_d             = err_q;
+    word_mask_d       = word_mask_q;
+    cw_mask_d         = cw_mask_q;
+    mark_d            = 1'b0;
+    mark_open_d       = 1'b0;
+    mark_slot_d       = mark_slot_q;
+    mark_bad_d        = 1'b0;
     prev_word_bad_d   = prev_word_bad_q;
     prev_cw_bad_d     = prev_cw_bad_q;
     wr_en_d           = 1'b0;
@@ -257,6 +245,18 @@ module dld_outer_pkt
     slot              = wr_slot_q;
     flywheel          = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
     spans_bad         = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
+
+    // A stored byte marks its slot one cycle later. A word or codeword end
+    // always lies ten or more cycles after the last information bit, so no
+    // mark is late for the status it must take.
+    if (mark_q) begin
+      if (mark_open_q) begin
+        err_d = err_d & ~mark_onehot;
+      end
+      err_d       = err_d | (mark_bad_q ? mark_onehot : '0);
+      word_mask_d = word_mask_d | mark_onehot;
+      cw_mask_d   = cw_mask_d | mark_onehot;
+    end
 
     // Discontinuity or stop: the open packet is discarded, sync restarts
     if ((v && b.disc) || (stop_q && (state_q != SYNC_HUNT))) begin
