@@ -88,9 +88,12 @@ mapped from the fill's first symbol on leaves exactly once and in order.
 ----------
 
 No symbol leaves during the first 2,652 x M visits. From visit 2,652 x M on,
-every visit gives exactly one output, and the output of visit n is the input
-symbol of visit n - 2,652 x M. The first output is the first symbol of the
-fill. A fill of N visits has given max(0, N - 2,652 x M) outputs.
+every visit gives exactly one output. The output of visit n, at branch i, is
+the input symbol of visit n - 52 x (51 - i) x M. The first output is the first
+symbol of the fill, and a fill of N visits has given max(0, N - 2,652 x M)
+outputs. When the input comes from the matching interleaver, whose branch i
+delays by i x M visits, the outputs are the transmitted symbols in order,
+2,652 x M visits after they were sent.
 
 The output tags are set as follows:
 
@@ -340,11 +343,62 @@ Response error during a restart           Ignored, no event.
 11 Verification
 ===============
 
-The unit testbench drives the unit through a harness that delays the AXI
-address channels by a fixed latency in front of cocotbext-axi's AxiRam, can
-force SLVERR on chosen responses and can hold the address channels. The input
-stream is the output of a reference convolutional interleaver fed with
-numbered symbols, so the output must be the numbered symbols in order. A
-reference deinterleaver written from section 2 checks the same output. The
-tests and their results are listed in the suite's own files and the project's
-known-issues list.
+11.1 Unit testbench
+-------------------
+
+The unit testbench (suite tdi, run by make test-tdi) drives the unit through a
+harness that delays the AXI address channels by a fixed latency in front of
+cocotbext-axi's AxiRam, can force SLVERR on chosen responses and can hold the
+address channels. The input stream is the output of a reference convolutional
+interleaver fed with numbered symbols, so the output must be the numbered
+symbols in order with their tags. A reference deinterleaver written from
+section 2 checks the same outputs where the test keeps them all. The bound
+checker's assertions (output and AXI handshakes, burst shape, outstanding
+limits, queue overflow, ring room, quiet reset, drain and idle) are counted,
+and every test fails on any failed assertion.
+
+The tests are listed in the table below.
+
+==========================  ================================================
+Test                        Case
+==========================  ================================================
+order_m1                    M = 1, input gaps, output backpressure, random
+                            DRAM stalls.
+order_m2                    M = 2, random DRAM stalls.
+order_m3_latency_1000       M = 3, fixed 1,000-cycle DRAM latency.
+order_m52_latency_250       M = 52, fixed 250-cycle latency, an output stall
+                            of 5,000 cycles.
+order_m240_generated        M = 240, 250-cycle latency and random stalls. The
+                            harness makes the stream and checks the order.
+mode_tags_m2                Constellation and rate change every frame.
+modeq_overflow_m20          More pending mode changes than the queue holds.
+write_slverr_retried        One write SLVERR with retries left.
+write_slverr_restart        One write SLVERR with no retry left.
+read_slverr_retried         One read SLVERR with a retry left.
+read_slverr_erased          One read SLVERR with no retry left: one burst of
+                            16 erased words, every other word in order.
+timeout_restart             Address channels held until the timeout, then
+                            released. Every response is drained and the
+                            refill is in order.
+m_change_restart            A frame start with a new M.
+enable_cleared_drains       Enable cleared under traffic. Idle is reported
+                            with no burst open, then a new fill.
+reset_mid_traffic           Reset under traffic with the DRAM model reset too,
+                            and a frame start on the input in the first cycle
+                            after reset.
+==========================  ================================================
+
+11.2 Formal
+-----------
+
+formal/tdi/tdi.sby checks the ordering of section 2 with SymbiYosys at a
+reduced size: 4 branches, bursts of 2 beats (8 words), frames of 8 symbols
+and every M from 1 to 3, so that branch 0 spills to DRAM at M = 3. The input
+is the output of the matching interleaver with one marked source symbol at a
+position the solver chooses, and the assertions say that output j carries the
+mark exactly when j is the marked position, that output j leaves only after
+input j + 12 x M was taken, that frame_start and disc are set as in section
+2.3 and that no restart happens. The DRAM model takes one write and one read
+at a time with delays the solver chooses and never answers with an error. The
+proof is bounded, and its depth is given in the sby file. Errors, restarts,
+enable and reset are not part of the formal model.

@@ -6,12 +6,12 @@ module dld_tdi
   import dld_pkg::*;
   import dld_tdi_pkg::*;
 #(
-    parameter  bit          SMALL        = 1'b0,
-    parameter  int unsigned AXI_ID_W     = 4,
-    parameter  int unsigned BRANCH_COUNT = BRANCHES,
-    parameter  int unsigned FRAME_LEN    = DATA_LEN,
-    parameter  int unsigned BURST_BEATS  = 4,
-    localparam int unsigned M_MAX        = SMALL ? TDI_M_SMALL : TDI_M_MAX
+    parameter bit          SMALL        = 1'b0,
+    parameter int unsigned AXI_ID_W     = 4,
+    parameter int unsigned BRANCH_COUNT = BRANCHES,
+    parameter int unsigned FRAME_LEN    = DATA_LEN,
+    parameter int unsigned BURST_BEATS  = 4,
+    parameter int unsigned M_MAX        = SMALL ? TDI_M_SMALL : TDI_M_MAX
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -261,20 +261,19 @@ module dld_tdi
   // ==========================================================================
   // Interleaver depth
   // ==========================================================================
-  logic [TDI_M_W-1:0] in_m;
   logic [TDI_M_W-1:0] m_value;
   logic [DEPTH_W-1:0] m51_value;
   logic               m_changed;
 
   if (SMALL) begin : g_fixed_m
     // The small build runs M = 240 only, whatever the frame mode says
-    assign in_m      = TDI_M_W'(M_MAX);
     assign m_value   = TDI_M_W'(M_MAX);
     assign m51_value = DEPTH_W'((BRANCH_COUNT - 1) * M_MAX);
     assign m_changed = 1'b0;
   end else begin : g_var_m
     logic [TDI_M_W-1:0] m_reg;
     logic [TDI_M_W-1:0] m_field;
+    logic [TDI_M_W-1:0] in_m;
 
     assign m_field = fdi_tdi_data.mode.tdi_m;
     assign in_m      = (m_field == '0) ? TDI_M_W'(1) :

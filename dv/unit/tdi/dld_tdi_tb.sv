@@ -40,6 +40,14 @@ module dld_tdi_tb
     output logic       status_idle,
     output logic       status_filled,
 
+    // Stream generator and order check, for long runs without Python per cycle
+    input  logic        gen_enable,
+    input  logic [ 9:0] gen_m,
+    input  logic [31:0] gen_total,
+    output logic [31:0] gen_sent,
+    output logic [31:0] chk_count,
+    output logic [31:0] chk_errors,
+
     // DRAM model faults and delay
     input logic [15:0] latency,
     input logic        hold,
@@ -135,6 +143,14 @@ module dld_tdi_tb
   // ==========================================================================
   // Flattened configuration and streams
   // ==========================================================================
+  logic                             dut_in_valid;
+  logic                             dut_out_ready;
+  logic                             gen_valid;
+  logic            [          31:0] gen_sym;
+  logic                             gen_start;
+  logic            [          15:0] gen_mode;
+  logic                             gen_ready_bit;
+
   always_comb begin
     cfg_rx = '0;
     cfg_rx.rx_enable = rx_enable;
@@ -145,11 +161,20 @@ module dld_tdi_tb
         rd_retries: rd_retries
     };
     in_data = '0;
-    in_data.sym = in_sym;
-    in_data.frame_start = in_frame_start;
-    in_data.mode = in_mode;
-    in_data.disc = in_disc;
+    if (gen_enable) begin
+      in_data.sym         = gen_sym;
+      in_data.frame_start = gen_start;
+      in_data.mode        = gen_mode;
+    end else begin
+      in_data.sym         = in_sym;
+      in_data.frame_start = in_frame_start;
+      in_data.mode        = in_mode;
+      in_data.disc        = in_disc;
+    end
   end
+
+  assign dut_in_valid    = gen_enable ? gen_valid : in_valid;
+  assign dut_out_ready   = gen_enable ? gen_ready_bit : out_ready;
 
   assign out_sym         = out_data.sym;
   assign out_frame_start = out_data.frame_start;
@@ -167,11 +192,11 @@ module dld_tdi_tb
       .rst_n          (rst_n),
       .cfg_rx         (cfg_rx),
       .cfg_tdi        (cfg_tdi),
-      .fdi_tdi_valid  (in_valid),
+      .fdi_tdi_valid  (dut_in_valid),
       .tdi_fdi_ready  (in_ready),
       .fdi_tdi_data   (in_data),
       .tdi_demap_valid(out_valid),
-      .demap_tdi_ready(out_ready),
+      .demap_tdi_ready(dut_out_ready),
       .tdi_demap_data (out_data),
       .m_axi_awid     (awid),
       .m_axi_awaddr   (awaddr),
@@ -289,6 +314,62 @@ module dld_tdi_tb
         r_err_left <= err_count;
       end else if (rvalid && rready && rlast && (r_err_left != '0)) begin
         r_err_left <= r_err_left - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Generator: symbol k + 1 of the source after a transmit interleaver, whose
+  // branch i delays by 52 x i x M symbols, and a check that outputs come
+  // back as 1, 2, 3 ... with their tags.
+  // ==========================================================================
+  localparam logic [31:0] FILL = 32'hFFFF_FFFF;
+
+  logic [31:0] gen_offset;
+  logic [ 5:0] gen_branch;
+  logic [11:0] gen_pos;
+  logic [11:0] chk_pos;
+  logic [15:0] lfsr;
+  logic        gen_fire;
+  logic        gen_held;
+  logic        chk_fire;
+
+  assign gen_valid = gen_enable && (gen_sent < gen_total) && (|lfsr[2:0] || gen_held);
+  assign gen_sym = (gen_sent >= gen_offset) ? gen_sent - gen_offset + 1 : FILL;
+  assign gen_start = (gen_pos == '0);
+  assign gen_mode = {1'b0, 3'd2, 2'd1, gen_m};
+  assign gen_fire = gen_valid && in_ready;
+  assign gen_ready_bit = |lfsr[5:3];
+  assign chk_fire = gen_enable && out_valid && gen_ready_bit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr       <= 16'hACE1;
+      gen_held   <= 1'b0;
+      gen_sent   <= '0;
+      gen_offset <= '0;
+      gen_branch <= '0;
+      gen_pos    <= '0;
+      chk_count  <= '0;
+      chk_errors <= '0;
+      chk_pos    <= '0;
+    end else begin
+      lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+      gen_held <= gen_valid && !in_ready;
+      if (gen_fire) begin
+        gen_sent <= gen_sent + 1'b1;
+        gen_pos <= (gen_pos == 12'(DATA_LEN - 1)) ? '0 : gen_pos + 1'b1;
+        gen_branch <= (gen_branch == 6'(BRANCHES - 1)) ? '0 : gen_branch + 1'b1;
+        gen_offset <= (gen_branch == 6'(BRANCHES - 1)) ? '0 :
+                      gen_offset + 32'(BRANCHES) * 32'(gen_m);
+      end
+      if (chk_fire) begin
+        chk_count <= chk_count + 1'b1;
+        chk_pos   <= (chk_pos == 12'(DATA_LEN - 1)) ? '0 : chk_pos + 1'b1;
+        if ((out_data.sym != chk_count + 1) || (out_data.frame_start != (chk_pos == '0)) ||
+            (out_data.disc != (chk_count == '0)) || (out_data.mode != gen_mode)) begin
+          chk_errors <= chk_errors + 1'b1;
+        end
       end
     end
   end

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import collections
+import logging
 import random
 
 import cocotb
@@ -27,6 +28,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.ram = AxiRam(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.rst_n,
                           reset_active_level=False, size=RAM_SIZE)
+        self.ram.write_if.log.setLevel(logging.WARNING)
+        self.ram.read_if.log.setLevel(logging.WARNING)
         self.events = collections.Counter()
         self.out = []
         self.feed = iter(())
@@ -75,18 +78,19 @@ class Bench:
         dut = self.dut
         for name in ("in_valid", "in_sym", "in_frame_start", "in_mode", "in_disc", "hold",
                      "b_err_set", "r_err_set", "err_count", "out_ready", "rx_enable",
-                     "timeout", "wr_retries", "rd_retries", "latency", "dram_base"):
+                     "timeout", "wr_retries", "rd_retries", "latency", "dram_base",
+                     "gen_enable", "gen_m", "gen_total"):
             getattr(dut, name).value = 0
 
     async def start(self):
         self.idle_inputs()
         await self.reset()
-        cocotb.start_soon(self._loop())
+        self.loop = cocotb.start_soon(self._loop())
 
     async def _loop(self):
         dut = self.dut
         while True:
-            if self.pending is None and self.rng.random() < self.in_prob:
+            if self.pending is None and not self.in_reset and self.rng.random() < self.in_prob:
                 self.pending = next(self.feed, None)
             if self.pending is not None:
                 sym, start, mode, disc = self.pending
@@ -136,10 +140,16 @@ class Bench:
             if int(dut.m_rvalid.value) and int(dut.m_rready.value) and int(dut.m_rlast.value):
                 self.open_rd -= 1
 
+    def checker_clean(self):
+        fails = int(self.dut.u_dut.u_checker.fail_count.value)
+        assert fails == 0, f"{fails} assertion failures in the bound checker"
+
     async def wait_for(self, cond, limit, what):
         start = self.cycle
         while not cond():
-            assert self.cycle - start < limit, f"timed out waiting for {what}"
+            assert self.loop.done() is False, "bench loop ended"
+            assert self.cycle - start < limit, (
+                f"timed out waiting for {what}: {self.sent} taken, {len(self.out)} given")
             await RisingEdge(self.dut.clk)
 
     async def wait_outputs(self, count, limit):
@@ -201,6 +211,7 @@ async def run_order(dut, m, frames, seed, latency=0, stalls=0.0, in_prob=0.9, ou
     assert [o[0] for o in bench.out] == model_outputs(m, inputs)
     assert not bench.events, f"unexpected events {dict(bench.events)}"
     assert int(dut.status_filled.value) == 1
+    bench.checker_clean()
     return bench
 
 
@@ -223,3 +234,293 @@ async def order_m2(dut):
 async def order_m3_latency_1000(dut):
     """M = 3 with a fixed 1,000-cycle DRAM latency."""
     await run_order(dut, 3, 4, seed=13, latency=1000)
+
+
+@cocotb.test()
+async def order_m52_latency_250(dut):
+    """M = 52 with a fixed 250-cycle latency and a long output stall."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    m = 52
+    bench.configure(latency=250)
+    bench.in_prob = 0.95
+    inputs = list(stream(m, 39))
+    bench.feed = iter(inputs)
+    want = len(inputs) - ref.delay(m)
+    await bench.wait_outputs(500, 40 * len(inputs))
+    bench.out_prob = 0.0
+    await ClockCycles(dut.clk, 5_000)
+    bench.out_prob = 0.7
+    await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs), "input accepted")
+    await bench.wait_outputs(want, 100_000)
+    await ClockCycles(dut.clk, 1_000)
+    assert len(bench.out) == want
+    expected_after(m, bench.out, 0)
+    assert not bench.events, f"unexpected events {dict(bench.events)}"
+    bench.checker_clean()
+
+
+# ============================================================================
+# Mode tags
+# ============================================================================
+@cocotb.test()
+async def mode_tags_m2(dut):
+    """Constellation and rate change every frame; each symbol keeps its frame's mode."""
+    m = 2
+    modes = [ref.mode_word(m, qam=1 + f % 4, rate=f % 3) for f in range(8)]
+    await run_order(dut, m, 8, seed=21, modes=modes, stalls=0.2)
+
+
+@cocotb.test()
+async def modeq_overflow_m20(dut):
+    """More pending mode changes than the queue holds restart the deinterleaver."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    m = 20
+    bench.configure()
+    modes = [ref.mode_word(m, qam=1 + f % 4, rate=f % 3) for f in range(11)]
+    inputs = list(stream(m, 11, modes))
+    bench.feed = iter(inputs)
+    await bench.wait_for(lambda: bench.sent == len(inputs), 4 * len(inputs), "input accepted")
+    await ClockCycles(dut.clk, 1_000)
+    # Frames 1 to 8 fill the queue; the change of frame 9 overflows it.
+    assert bench.events["modeq_overflow"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 1, dict(bench.events)
+    assert not bench.out, "no symbol may leave before the branches fill"
+    bench.checker_clean()
+
+
+# ============================================================================
+# Restarts
+# ============================================================================
+def segments(out):
+    """Split outputs at every disc flag."""
+    segs = []
+    for item in out:
+        if item[3] or not segs:
+            segs.append([])
+        segs[-1].append(item)
+    return segs
+
+
+def check_refill(m, seg, first_input, total_inputs, modes=None):
+    """A refill starts at a frame start taken after the restart and runs in order."""
+    first_source = seg[0][0] - 1
+    assert first_source % ref.FRAME_LEN == 0, f"refill starts at source {first_source}"
+    assert first_source >= first_input, f"refill at {first_source} before restart {first_input}"
+    expected_after(m, seg, first_source, modes)
+    want = total_inputs - first_source - ref.delay(m)
+    assert len(seg) == want, f"refill gave {len(seg)} outputs, expected {want}"
+
+
+async def run_fault(dut, seed, m, frames, fault, settle=2_000, watch=False, **cfg):
+    bench = Bench(dut, seed)
+    bench.watch_axi = watch
+    await bench.start()
+    bench.configure(**cfg)
+    bench.in_prob = 0.95
+    bench.out_prob = 0.9
+    inputs = list(stream(m, frames))
+    bench.feed = iter(inputs)
+    await bench.wait_outputs(200, 40 * len(inputs))
+    mark = await fault(bench)
+    await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
+    await ClockCycles(dut.clk, settle)
+    bench.checker_clean()
+    return bench, inputs, mark
+
+
+def inject(bench, which, count):
+    dut = bench.dut
+    dut.err_count.value = count
+    getattr(dut, which).value = 1
+
+    async def drop():
+        await RisingEdge(dut.clk)
+        getattr(dut, which).value = 0
+
+    cocotb.start_soon(drop())
+
+
+@cocotb.test()
+async def write_slverr_retried(dut):
+    """One SLVERR on a write with retries allowed: no loss, no restart."""
+    m = 3
+
+    async def fault(bench):
+        inject(bench, "b_err_set", 1)
+        return bench.sent
+
+    bench, inputs, _ = await run_fault(dut, 31, m, 5, fault, wr_retries=2)
+    assert bench.events["axi_wr_err"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 0, dict(bench.events)
+    assert len(bench.out) == len(inputs) - ref.delay(m)
+    expected_after(m, bench.out, 0)
+
+
+@cocotb.test()
+async def write_slverr_restart(dut):
+    """An SLVERR on a write with no retries left restarts and refills cleanly."""
+    m = 2
+
+    async def fault(bench):
+        inject(bench, "b_err_set", 1)
+        return bench.sent
+
+    bench, inputs, mark = await run_fault(dut, 32, m, 8, fault, wr_retries=0)
+    assert bench.events["axi_wr_err"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 1, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+
+
+@cocotb.test()
+async def read_slverr_retried(dut):
+    """One SLVERR on a read with a retry allowed: no erasure, no restart."""
+    m = 3
+
+    async def fault(bench):
+        inject(bench, "r_err_set", 1)
+        return bench.sent
+
+    bench, inputs, _ = await run_fault(dut, 33, m, 5, fault, rd_retries=1)
+    assert bench.events["axi_rd_err"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 0, dict(bench.events)
+    assert len(bench.out) == len(inputs) - ref.delay(m)
+    expected_after(m, bench.out, 0)
+
+
+@cocotb.test()
+async def read_slverr_erased(dut):
+    """A read that fails with no retries left gives one burst of erased words."""
+    m = 3
+
+    async def fault(bench):
+        inject(bench, "r_err_set", 1)
+        return bench.sent
+
+    bench, inputs, _ = await run_fault(dut, 34, m, 5, fault, rd_retries=0)
+    assert bench.events["axi_rd_err"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 0, dict(bench.events)
+    assert len(bench.out) == len(inputs) - ref.delay(m)
+    erased = [j for j, item in enumerate(bench.out) if item[0] == 0]
+    assert len(erased) == 16, f"{len(erased)} erased words"
+    assert all(b - a == ref.BRANCHES for a, b in zip(erased, erased[1:])), erased
+    kept = [item for j, item in enumerate(bench.out) if j not in set(erased)]
+    for j, item in enumerate(bench.out):
+        if j in erased:
+            continue
+        assert item[0] == j + 1, f"output {j}: {item[0]:#x}"
+    assert len(kept) == len(bench.out) - 16
+
+
+@cocotb.test()
+async def timeout_restart(dut):
+    """A long DRAM stall times out, drains every response and refills cleanly."""
+    m = 2
+
+    async def fault(bench):
+        dut = bench.dut
+        bench.watch_axi = True
+        dut.hold.value = 1
+        await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 20_000, "timeout")
+        mark = bench.sent
+        await ClockCycles(dut.clk, 3_000)
+        assert int(dut.status_idle.value) == 0
+        dut.hold.value = 0
+        return mark
+
+    bench, inputs, mark = await run_fault(dut, 35, m, 9, fault, timeout=32, latency=100)
+    assert bench.events["axi_timeout"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 1, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+
+
+@cocotb.test()
+async def m_change_restart(dut):
+    """A new M at a frame start restarts, and that frame begins the new fill."""
+    bench = Bench(dut, 36)
+    await bench.start()
+    bench.configure()
+    bench.in_prob = 0.95
+    inputs = list(stream(2, 3)) + [
+        (s, f, ref.mode_word(3), d) for s, f, _, d in
+        ((sym + 3 * ref.FRAME_LEN if sym != FILL else FILL, f, mo, d)
+         for sym, f, mo, d in stream(3, 5))]
+    bench.feed = iter(inputs)
+    await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs), "input accepted")
+    await ClockCycles(dut.clk, 2_000)
+    assert bench.events["restart"] == 1, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(2, segs[0], 0)
+    assert len(segs[0]) == 3 * ref.FRAME_LEN - ref.delay(2)
+    check_refill(3, segs[1], 3 * ref.FRAME_LEN, len(inputs))
+    bench.checker_clean()
+
+
+# ============================================================================
+# Enable and reset
+# ============================================================================
+@cocotb.test()
+async def enable_cleared_drains(dut):
+    """Enable cleared mid-traffic completes every burst, then reports idle."""
+    m = 2
+
+    async def fault(bench):
+        dut = bench.dut
+        await ClockCycles(dut.clk, 50)
+        dut.rx_enable.value = 0
+        await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle")
+        assert int(dut.status_idle.value) == 1
+        assert bench.open_wr == 0 and bench.open_rd == 0, (bench.open_wr, bench.open_rd)
+        for _ in range(500):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.m_awvalid.value) and not int(dut.m_arvalid.value)
+            assert not int(dut.m_wvalid.value) and not int(dut.in_ready.value)
+        await RisingEdge(dut.clk)
+        mark = bench.sent
+        dut.rx_enable.value = 1
+        return mark
+
+    bench, inputs, mark = await run_fault(dut, 41, m, 8, fault, watch=True, latency=200)
+    assert bench.events["restart"] == 0, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset under traffic, then a frame start in the first cycle after it."""
+    bench = Bench(dut, 42)
+    await bench.start()
+    m = 2
+    bench.configure(latency=100)
+    bench.in_prob = 0.95
+    inputs = list(stream(m, 8))
+    bench.feed = iter(inputs)
+    await bench.wait_outputs(300, 200_000)
+    bench.watch_axi = True
+    await RisingEdge(dut.clk)
+
+    # Resume the stream at the next frame start. It is presented during reset
+    # and so is on the input in the first cycle after it.
+    resume = (bench.sent // ref.FRAME_LEN + 1) * ref.FRAME_LEN
+    bench.feed = iter(inputs[resume:])
+    bench.pending = next(bench.feed)
+    bench.sent = resume
+    before = len(bench.out)
+    await bench.reset(cycles=5)
+    await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
+    await ClockCycles(dut.clk, 2_000)
+    expected_after(m, bench.out[:before], 0)
+    check_refill(m, bench.out[before:], resume, len(inputs))
+    bench.checker_clean()

@@ -1,0 +1,40 @@
+# ============================================================================
+# test_tdi_small.py : time deinterleaver of the small build at M = 240
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import tdi_ref as ref
+from test_tdi import Bench
+
+
+@cocotb.test()
+async def order_m240_generated(dut):
+    """M = 240 with a 250-cycle latency and DRAM stalls, stream made in the harness.
+
+    The harness drives the interleaved numbered stream and checks that the
+    outputs are the numbers in order, so Python stays off the per-cycle path
+    except for the DRAM model."""
+    bench = Bench(dut, 15)
+    bench.idle_inputs()
+    await bench.reset()
+    m = 240
+    bench.configure(latency=250)
+    bench.pause_ram(0.1)
+    total = 172 * ref.FRAME_LEN
+    want = total - ref.delay(m)
+    dut.gen_m.value = m
+    dut.gen_total.value = total
+    dut.gen_enable.value = 1
+    waited = 0
+    while int(dut.chk_count.value) < want:
+        assert waited < 4 * total, f"{int(dut.chk_count.value)} of {want} outputs"
+        await ClockCycles(dut.clk, 10_000)
+        waited += 10_000
+    await ClockCycles(dut.clk, 2_000)
+    assert int(dut.gen_sent.value) == total
+    assert int(dut.chk_count.value) == want
+    assert int(dut.chk_errors.value) == 0, f"{int(dut.chk_errors.value)} outputs out of order"
+    assert int(dut.status_filled.value) == 1
+    bench.checker_clean()
