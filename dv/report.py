@@ -5,10 +5,15 @@
 """Reads each suite's results.xml and prints one line per failure and a
 closing 'N passed, N failed' line. A suite without results is a failure.
 Tests listed in the known-failures file are reported but do not fail the run;
-a listed test that passes is reported so that its entry can be removed."""
+a listed test that passes is reported so that its entry can be removed.
+
+The simulator reports a failed assertion or $error only in its log, and the
+cocotb result of that test can still be a pass, so every line of sim.log that
+starts with "ERROR:" fails the test that was running when it was printed."""
 
 import argparse
 import pathlib
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -25,6 +30,24 @@ def load_known(path):
         name, _, reason = line.partition(" ")
         known[name] = reason.strip()
     return known
+
+
+RUNNING = re.compile(r"\bcocotb\.regression\s+running\s+\S+?\.(\w+)\s+\(")
+
+
+def log_errors(log):
+    """Names of tests during which the simulator printed an error line."""
+    failed = {}
+    if not log.exists():
+        return failed
+    current = "(before the first test)"
+    for line in log.read_text(errors="replace").splitlines():
+        match = RUNNING.search(line)
+        if match:
+            current = match.group(1)
+        elif line.startswith("ERROR:"):
+            failed.setdefault(current, line.strip())
+    return failed
 
 
 def main():
@@ -49,9 +72,18 @@ def main():
             failed += 1
             problems.append(f"FAIL {suite}: results hold no test")
             continue
+        errors = log_errors(res.parent / "sim.log")
+        names = {case.get("name") for case in cases}
+        for test, line in errors.items():
+            if test not in names:
+                failed += 1
+                problems.append(f"FAIL {suite}: simulator error outside a test: {line}")
         for case in cases:
             name = f"{suite}.{case.get('name')}"
             bad = case.find("failure") is not None or case.find("error") is not None
+            if case.get("name") in errors:
+                bad = True
+                problems.append(f"ERROR {name}: {errors[case.get('name')]}")
             skipped = case.find("skipped") is not None
             if skipped:
                 failed += 1
