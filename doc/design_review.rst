@@ -1,0 +1,183 @@
+=============
+Design review
+=============
+
+.. sectnum::
+
+Findings on the plan
+====================
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case.
+The plan was fixed before units were designed, and each fix is carried by the
+design and by the test or run named in the last column. A row whose test does
+not exist yet says so.
+
+The findings of the first review are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A linear correlation of a PN420 header has a ghost at lag 255 at about
+       -8 dB (PN945 at 511, about -7 dB), so every real tap gets ghosts and
+       16QAM fails on a clean channel.
+     - high
+     - The channel estimator cancels the header's known autocorrelation by
+       successive cancellation of the strongest taps.
+     - DR01_COVER
+   * - DR-02
+     - An inverse transform that expects natural order overwrites unread
+       carriers when the equalizer writes back, and single-carrier chains give
+       a result that is not the inverse DFT.
+     - high
+     - The inverse is the transposed flow. It takes the forward output order
+       and returns natural order. Read-modify-write passes work in place.
+     - DR02_COVER
+   * - DR-03
+     - A tuner 100 ppm fast overflows a FIFO that is read at exactly the
+       nominal rate after about 5 ms.
+     - high
+     - The front end accepts one sample every 16 core cycles sustained.
+     - DR03_COVER
+   * - DR-04
+     - Bursty deinterleaver input fills a branch write buffer at a DRAM write
+       latency over about 130 cycles, which restarted the deinterleaver every
+       frame.
+     - high
+     - A full write buffer backpressures the equalizer. 16 reads and 16 writes
+       are outstanding. Only a response timeout is an error.
+     - DR04_COVER
+   * - DR-05
+     - Block exponents that differ between frames scale the equalized
+       constellation by two and put the MMSE regularization off by 4^e.
+     - medium
+     - Every engine job returns its block exponent and the equalizer folds the
+       exponents of H and the body into W.
+     - DR05_COVER
+   * - DR-06
+     - A tuner reset alone restarts the write pointer while the read pointer
+       stays, so the core reads stale samples and the FIFO count is off.
+     - high
+     - Each reset is carried into the other domain and both FIFO sides restart
+       together. The core sees a sample gap and reacquires.
+     - DR06_COVER
+   * - DR-07
+     - A core reset alone with AXI traffic in flight leaves responses in the
+       interconnect that the master takes as new ones.
+     - high
+     - rst_n is the AXI port's reset and resets the interconnect port. Clearing
+       the enable bit drains all AXI traffic and reports idle.
+     - DR07_COVER
+   * - DR-08
+     - With t = 2 a packet that straddles a dropped codeword is completed with
+       bytes of the next codeword and leaves unflagged.
+     - high
+     - A discontinuity flag travels with the first symbol and codeword after
+       any loss. The outer decoder discards the open packet, counts it and
+       restarts TS sync.
+     - DR08_COVER
+   * - DR-09
+     - Slicing a whole received frame with the new SI mode after a mode change
+       gives a decision-error floor that corrupts iteration 2 and the CIR.
+     - medium
+     - The equalizer slices each symbol with the mode of the frame it was
+       mapped in.
+     - DR09_COVER
+   * - DR-10
+     - The coarse carrier estimate cannot be handed to a fine loop of about
+       +-800 Hz range.
+     - high
+     - A medium stage from the cyclic-extension correlation sits between the
+       coarse and fine stages.
+     - DR10_COVER
+   * - DR-11
+     - The estimated cells removed in the small build are far fewer than a
+       quarter of the total.
+     - high
+     - No fix in the plan. The target stands and is measured by synthesis of
+       both builds. A miss is listed with its figure.
+     - DR11_COVER
+   * - DR-12
+     - 32 circulants per layer allowed fewer than the plan's own budget and
+       overflowed the min-index field.
+     - medium
+     - Limits of 40 circulants per layer and 440 per rate, with budgets
+       computed at the limit.
+     - DR12_COVER
+   * - DR-13
+     - A whole transform job could exceed 25,000 cycles and the PN945
+       single-carrier serial path came to 375,000 of 378,000 cycles.
+     - medium
+     - The transform target counts from loaded input to readable result. The
+       single-carrier job list was shortened and frames are pipelined.
+     - DR13_COVER
+
+Cases from the second review
+============================
+
+A second review read the plan and the requirements and reported six cases.
+Nothing was run for them. Each case was settled as shown in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - At 64QAM rate 0.8 the final readout delivers about twelve packets
+       within 25,000 cycles once a frame. A consumer at 40 Mbit/s, faster
+       than the payload, still overflows an 8-packet TS FIFO every frame.
+     - high
+     - The TS output FIFO holds 24 packets, two frames' worth.
+     - SR1_COVER
+   * - SR-2
+     - A codeword made wholly of erasures has all-zero LLRs. Its hard
+       decision is the all-zero word, which satisfies every check, so it
+       leaves as converged and unflagged.
+     - high
+     - A codeword with any zero APP value is never reported converged. It
+       runs to the iteration limit and carries the failed flag.
+     - SR2_COVER
+   * - SR-3
+     - With a 0 dB echo at 40 us the coarse carrier estimate has about 50 kHz
+       rms error, so the medium stage settles on an alias and SI never
+       decodes.
+     - high
+     - Every alias of the medium estimate within +-150 kHz is tested against
+       the coherent PN correlation of a stored header, and the strongest is
+       kept.
+     - SR3_COVER
+   * - SR-4
+     - After a deinterleaver restart on a timeout, old AXI responses with the
+       same IDs answer new requests, so branches receive other branches'
+       symbols.
+     - high
+     - On every restart the deinterleaver completes open write bursts, issues
+       no new address and discards every outstanding response before it
+       refills.
+     - SR4_COVER
+   * - SR-5
+     - Stopping when every layer's check was zero as it was processed can
+       accept a word in which a later layer flipped bits that break an
+       earlier layer.
+     - high
+     - A word is converged only after a full iteration in which every layer's
+       parity holds and no hard decision changed.
+     - SR5_COVER
+   * - SR-6
+     - The plan's own estimate puts the small build above 75% of the large
+       build's area.
+     - high
+     - SR6_FIX
+     - SR6_COVER

@@ -1,0 +1,284 @@
+=====================================
+dillard-demod interface specification
+=====================================
+
+.. sectnum::
+
+Block
+=====
+
+dld_top is a dual-mode DTMB demodulator. Complex baseband samples from the
+tuner enter in their own clock domain, pass an asynchronous FIFO into the core
+clock and are synchronized, frame by frame channel-estimated, transformed,
+equalized and deinterleaved. The data symbols then pass a convolutional time
+deinterleaver held in DRAM behind an AXI4 master, a soft demapper, a layered
+QC-LDPC decoder and the outer decoder, which delivers 188-byte transport
+packets on an 8-bit port. Software configures the block and loads every
+standard table over APB4. One interrupt and one lock output report status.
+
+Every signal named here is seen at the ports of dld_top. Internal unit
+boundaries are listed in section 9 for the testbench's stream monitors.
+
+Clocks and resets
+=================
+
+The block has two clock domains. Only the write side of the input FIFO runs in
+the tuner domain.
+
+The clocks and resets are listed in the table below.
+
+============  ==========  ======================================================
+Port          Domain      Description
+============  ==========  ======================================================
+clk           core        Core clock, 604.8 MHz nominal (80 cycles per symbol).
+                          Also clocks the APB4 slave and the AXI4 master.
+rst_n         core        Active-low core reset, asserted asynchronously and
+                          released through a synchronizer. It is also the AXI4
+                          master's ARESETn.
+adc_clk       tuner       Sample clock, near 30.24 MHz (four samples per symbol),
+                          up to 100 ppm from the transmitter and from clk.
+adc_rst_n     tuner       Active-low tuner reset, asserted asynchronously and
+                          released through a synchronizer in the tuner domain.
+============  ==========  ======================================================
+
+Each reset is carried into the other domain. The input FIFO holds both of its
+sides in reset until both have seen a reset, so both pointers restart
+together.
+
+The effect of each reset alone is given in the table below.
+
+=====================  =========================================================
+Reset                  Effect
+=====================  =========================================================
+rst_n alone            Every core unit returns to its reset state and every
+                       register to its reset value. The FIFO write side
+                       discards samples until the core leaves reset. While
+                       rst_n is low, PREADY, every AXI valid and ready output,
+                       ts_valid, irq and lock are low. The integrator must reset
+                       the interconnect port of the AXI master with rst_n.
+adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap,
+                       raises the sample-gap event and acquisition restarts.
+                       Registers, tables and the AXI master are not reset.
+=====================  =========================================================
+
+The first APB access in the cycle after rst_n is released completes normally
+with the reset values. The first sample in the cycle after adc_rst_n is
+released is written into the FIFO.
+
+Ports
+=====
+
+Tuner samples
+-------------
+
+A sample is taken on every rising edge of adc_clk on which adc_valid is high.
+There is no ready signal. The nominal rate is one sample in every adc_clk
+cycle.
+
+The sample ports are listed in the table below.
+
+=========  =====  ======  =======================================================
+Port       Width  Dir     Description
+=========  =====  ======  =======================================================
+adc_valid  1      in      Sample strobe, adc_clk domain.
+adc_i      12     in      In-phase sample, two's complement.
+adc_q      12     in      Quadrature sample, two's complement.
+=========  =====  ======  =======================================================
+
+The core accepts one sample every 16 core cycles sustained, which is 25%
+above the nominal rate, so a tuner that runs 100 ppm fast never fills the FIFO.
+A sample that finds the FIFO full is lost, and the loss raises the FIFO
+overflow event. The frame in progress is then declared lost.
+
+APB4 slave
+----------
+
+The APB4 slave follows the AMBA APB protocol version 2.0 with PSTRB and PPROT.
+PREADY may be held low for wait states during table reads. PPROT is ignored.
+
+The APB ports are listed in the table below.
+
+=======  =====  ======  =========================================================
+Port     Width  Dir     Description
+=======  =====  ======  =========================================================
+psel     1      in      Select.
+penable  1      in      Enable, second cycle of a transfer.
+pwrite   1      in      Write when high.
+paddr    16     in      Byte address. Bits 1:0 are ignored.
+pwdata   32     in      Write data.
+pstrb    4      in      Write byte strobes.
+pprot    3      in      Protection type, ignored.
+pready   1      out     Transfer complete.
+prdata   32     out     Read data, valid with pready.
+pslverr  1      out     Transfer error, valid with pready.
+=======  =====  ======  =========================================================
+
+The address space is divided into sixteen regions of 4 KB by paddr[15:12].
+Region 0 holds the registers (section 6). Regions 1 to 11 are windows onto the
+table memories (section 7). Regions 12 to 15 are unmapped.
+
+An access is refused with PSLVERR in the cases listed below. A refused write
+changes nothing and a refused read returns zero.
+
+* The address is unmapped, or it lies in a table region that the build does
+  not have, or past the end of its table.
+* The access is to a table region while the receiver runs, that is while the
+  enable bit is set or the block has not yet reported idle.
+* A table write has not all four byte strobes set.
+
+AXI4 master
+-----------
+
+The AXI4 master serves only the time deinterleaver. Its data bus is 128 bits
+wide and its address 32 bits. The ID width is the parameter AXI_ID_W (default
+4). Every burst is INCR, four beats of 16 bytes, aligned to 64 bytes, with all
+byte strobes set. Reads use one ID and writes another, so responses return in
+order. Up to 16 reads and 16 writes are outstanding. AxLOCK, AxCACHE, AxPROT
+and AxQOS are constant.
+
+The AXI ports are listed in the table below. Every port has the prefix
+m_axi\_.
+
+====================================  ==========  ===============================
+Ports                                 Dir         Description
+====================================  ==========  ===============================
+awid, awaddr, awlen, awsize, awburst  out         Write address.
+awlock, awcache, awprot, awqos        out         Write attributes, constant.
+awvalid / awready                     out / in    Write address handshake.
+wdata, wstrb, wlast                   out         Write data.
+wvalid / wready                       out / in    Write data handshake.
+bid, bresp                            in          Write response.
+bvalid / bready                       in / out    Write response handshake.
+arid, araddr, arlen, arsize, arburst  out         Read address.
+arlock, arcache, arprot, arqos        out         Read attributes, constant.
+arvalid / arready                     out / in    Read address handshake.
+rid, rdata, rresp, rlast              in          Read data.
+rvalid / rready                       in / out    Read data handshake.
+====================================  ==========  ===============================
+
+The time deinterleaver's buffer occupies 1,326 x M x 4 bytes plus slack from
+the base address register, which must be 4 KB aligned. Its layout is given in
+the time deinterleaver specification.
+
+A write response of SLVERR or DECERR is retried up to the register-set count
+and then restarts the deinterleaver. A read response error is retried and then
+the burst's symbols leave as erasures. A response that is older than the
+register-set timeout restarts the deinterleaver. On every restart the master
+completes open write bursts, issues no new address and accepts and discards
+every outstanding response before it refills.
+
+When the enable bit is cleared, the master issues no new address, completes
+open bursts and collects every response, and the block then reports idle.
+
+Transport stream
+----------------
+
+Packets leave one byte per cycle in which ts_valid and ts_ready are both high.
+ts_valid does not depend on ts_ready, and the byte and its flags are held while
+ts_valid is high and ts_ready is low.
+
+The TS ports are listed in the table below.
+
+========  =====  ======  ========================================================
+Port      Width  Dir     Description
+========  =====  ======  ========================================================
+ts_data   8      out     Packet byte. The first byte of a packet is 0x47.
+ts_valid  1      out     Byte valid.
+ts_start  1      out     First byte of a 188-byte packet.
+ts_error  1      out     Packet error, set on every byte of a packet whose
+                         data came in part from a failed codeword.
+ts_ready  1      in      Consumer accepts the byte.
+========  =====  ======  ========================================================
+
+Every packet is complete and in order. ts_error is set exactly when a BCH
+codeword that carries any byte of the packet was uncorrectable or the LDPC
+codeword that carries it did not converge. The output FIFO holds 24 packets.
+When the consumer stalls so long that a whole packet cannot be stored, whole
+packets are dropped and counted, never part of one. After a discontinuity
+(a lost frame, a deinterleaver restart, or a codeword dropped at a mode change)
+the open packet is discarded and counted, and the sync search restarts.
+
+Status
+------
+
+The status ports are listed in the table below.
+
+=====  =====  ======  ===========================================================
+Port   Width  Dir     Description
+=====  =====  ======  ===========================================================
+irq    1      out     Level interrupt, high while any enabled cause is pending.
+lock   1      out     High while frame sync is held and SI is decoded.
+=====  =====  ======  ===========================================================
+
+Operation
+=========
+
+Software stops the receiver (enable bit clear), waits for idle, loads the
+tables, writes the configuration and sets the enable bit. The receiver then
+searches for frame headers, locks carrier and timing, decodes system
+information and delivers packets once the time deinterleaver has filled.
+
+The mode registers are shadowed. A write reaches the shadow copy, which takes
+effect at the next frame boundary, or at once while the receiver is stopped.
+Mode information travels with the data, so every unit applies a change at the
+frame or codeword that it belongs to.
+
+Registers
+=========
+
+.. include:: registers.rst
+
+Tables
+======
+
+.. include:: tables.rst
+
+Unit boundaries
+===============
+
+Every unit boundary is a valid/ready stream whose payload is a packed struct
+of dld_pkg. A transfer takes place when valid and ready are both high. Valid
+does not depend on ready, and the payload is held while valid is high and
+ready is low. The front end, acquisition and the frame ring writer see no
+backpressure and have no ready.
+
+The streams are listed in the table below.
+
+=======================  =================  =======================================
+Stream                   Payload            Rate
+=======================  =================  =======================================
+fe_acq                   dld_fe_acq_t       2 samples per symbol
+acq_ring                 dld_acq_ring_t     1 sample per symbol
+fring_fseq               dld_ring_frame_t   1 per frame
+chest_hdrrm_tap          dld_tap_t          up to 128 per iteration
+chest_xf_load            dld_xf_load_t      3,780 per job
+hdrrm_xf_load            dld_xf_load_t      3,780 per job
+xf_eq_rmw / eq_xf_rmw    dld_xf_rmw_t       3,780 per pass
+fdi_tdi                  dld_eq_tdi_t       3,744 per frame
+tdi_demap                dld_tdi_demap_t    3,744 per frame
+demap_ldpc               dld_demap_ldpc_t   936 beats per codeword
+ldpc_outer               dld_ldpc_outer_t   per codeword
+=======================  =================  =======================================
+
+Where requests meet
+===================
+
+Requests that can meet on one address or resource have the outcomes listed in
+the table below.
+
+==============================================  =================================
+Case                                            Outcome
+==============================================  =================================
+Table access while the receiver runs            PSLVERR, write ignored, read 0.
+Interrupt W1C and a hardware set of the same    The set wins and the bit stays
+bit in one cycle                                set.
+Counter read in the cycle it increments         The read returns the value before
+                                                the increment.
+Counter clear in the cycle of its event         The count is left at one.
+Shadow write in the cycle of a frame-boundary   The commit takes the old shadow
+commit                                          value. The new value takes effect
+                                                at the following boundary.
+Enable cleared with AXI traffic open            Open bursts complete, every
+                                                response is collected, then idle.
+Frame ring write and read in one cycle          The write is served first.
+==============================================  =================================
