@@ -15,8 +15,8 @@ The decoder keeps one word of 127 APP values (8 bits each) per block column.
 A layer is processed in two phases. The read phase reads the APP word of each
 circulant of the layer in table order, rotates it by the circulant shift and
 passes it through P check-node lanes in chunks of P consecutive check rows.
-It forms the variable-to-check messages Q, keeps them in the Q buffer and
-updates the minimum, second minimum, minimum index, sign product and parity of
+It forms the variable-to-check messages Q, keeps them in the Q buffer, which
+holds one layer, and updates the minimum, second minimum, minimum index, sign product and parity of
 every row. The write phase then forms the new check messages, adds them to Q,
 rotates each word back and writes it whole. The read phase of the next layer
 runs while the write phase of the current one writes, and a read of a block
@@ -284,8 +284,10 @@ The decoder works on one codeword at a time in the steps below.
 
 A circulant takes ceil(127 / P) cycles in each phase. The read phase may run
 one layer ahead of the write phase. It stalls at the first circulant of a
-layer until the row state bank of the layer two back is free, and at any
-circulant whose block column still waits for a write. The write phase starts
+layer until the row state bank of the layer two back is free, at any
+circulant whose block column still waits for a write, and at circulant i of
+a layer until the write phase has begun circulant i of the layer before (or
+finished it), whose Q buffer entries it overwrites. The write phase starts
 a layer only after the writes of the previous layer have left its pipeline,
 and at an iteration end it waits for the stop decision.
 
@@ -297,9 +299,9 @@ of 15 iterations within the 336,000 cycles of a PN420 frame.
 =======================================================  ============
 Quantity                                                 Cycles
 =======================================================  ============
-One codeword of 15 iterations, decision to decision      30,130
-The same per iteration, load and dump included           2,009
-Three codewords, first input beat to third decision      91,278
+One codeword of 15 iterations, decision to decision      30,279
+The same per iteration, load and dump included           2,019
+Three codewords, first input beat to third decision      91,725
 =======================================================  ============
 
 8. Memories
@@ -315,10 +317,10 @@ Channel LLRs          dld_ram_1r1w  118 x 762     89.9
 APP values            dld_ram_1r1w  59 x 1,016    59.9
 Compressed messages   dld_ram_1r1w  140 x 512     71.7
 Edge signs            dld_ram_1r1w  1,760 x 32    56.3
-Q buffer              dld_ram_1r1w  320 x 288     92.2
+Q buffer              dld_ram_1r1w  160 x 288     46.1
 Shift tables          dld_ram_sp    1,536 x 15    23.0
 Hard decisions        dld_ram_1r1w  48 x 127      6.1
-Total                                             399.2
+Total                                             353.1
 ====================  ============  ============  =====
 
 The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
@@ -387,10 +389,11 @@ reset_mid_decode           Reset during decoding and input, outputs quiet in
 Every test also fails when a bound checker counts an assertion failure,
 because a failed concurrent assertion does not reach the cocotb results on
 its own. The bound checkers hold the stream rules, the event relations, the
-quiet table return, and the termination rule against a shadow copy of the hard
-decisions that follows every APP write. The scheduler checker counts the
-reads and writes of every block column and asserts that no read is granted
-while a write of an earlier layer is due.
+quiet table return, the order of Q buffer writes and reads, and the
+termination rule against a shadow copy of the hard decisions that follows
+every APP write. The scheduler checker counts the reads and writes of every
+block column and asserts that no read is granted while a write of an earlier
+layer is due.
 
 formal/ldpc proves the same hazard property on the scheduler alone with an
 unbounded proof (abc pdr). Read and write requests are free, except that a

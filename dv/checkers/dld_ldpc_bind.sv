@@ -19,7 +19,12 @@ bind dld_ldpc dld_ldpc_checker u_ldpc_checker (
     .app_wr_data        (app_wr_data),
     .load_wr_en         (load_wr_en),
     .iter_end           (iter_end),
-    .iter_fail          (iter_fail)
+    .iter_fail          (iter_fail),
+    .flush              (flush),
+    .q_wr_en            (q_wr_en),
+    .q_wr_addr          (9'(q_wr_addr)),
+    .q_rd_en            (q_rd_en),
+    .q_rd_addr          (9'(q_rd_addr))
 );
 
 bind dld_ldpc_sched dld_ldpc_sched_checker u_sched_checker (

@@ -24,7 +24,12 @@ module dld_ldpc_checker
     input logic [APP_WORD_W-1:0] app_wr_data,
     input logic                  load_wr_en,
     input logic                  iter_end,
-    input logic                  iter_fail
+    input logic                  iter_fail,
+    input logic                  flush,
+    input logic                  q_wr_en,
+    input logic [           8:0] q_wr_addr,
+    input logic                  q_rd_en,
+    input logic [           8:0] q_rd_addr
 );
 
   // Failures are counted as well as reported, because the simulator's cocotb
@@ -189,5 +194,47 @@ module dld_ldpc_checker
     $error("a_converged_no_flip");
   end
 
+
+  // ==========================================================================
+  // Q buffer: every entry is read once by the write phase before the read
+  // phase writes it again
+  // ==========================================================================
+  localparam int unsigned Q_SLOTS = 512;
+
+  logic [Q_SLOTS-1:0] q_unread;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_unread <= '0;
+    end else if (flush) begin
+      q_unread <= '0;
+    end else begin
+      logic [Q_SLOTS-1:0] next;
+
+      next = q_unread;
+      if (q_rd_en) begin
+        next[q_rd_addr] = 1'b0;
+      end
+      if (q_wr_en) begin
+        next[q_wr_addr] = 1'b1;
+      end
+      q_unread <= next;
+    end
+  end
+
+  a_q_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) q_rd_en |-> q_unread[q_rd_addr])
+  else begin
+    fail_count++;
+    $error("a_q_read_written");
+  end
+
+  a_q_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    q_wr_en |-> !q_unread[q_wr_addr] || (q_rd_en && (q_rd_addr == q_wr_addr)))
+  else begin
+    fail_count++;
+    $error("a_q_no_overwrite");
+  end
 
 endmodule

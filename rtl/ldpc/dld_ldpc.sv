@@ -13,7 +13,7 @@ module dld_ldpc
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
     localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * CHUNKS,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
-    localparam int unsigned Q_WORDS = 2 * LAYER_CIRC_MAX * CHUNKS,
+    localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
 ) (
     input  logic                             clk,
@@ -122,6 +122,9 @@ module dld_ldpc
   logic                                          layer_bank;
   dld_ldpc_layer_t                               layer_info;
   logic             [            1:0]            bank_held;
+  logic                                          write_active;
+  logic                                          write_bank;
+  logic             [     EDGE_W-1:0]            write_idx;
   logic                                          read_busy;
   logic                                          write_busy;
 
@@ -234,6 +237,9 @@ module dld_ldpc
       .iter_limit    (iter_limit),
       .offset        (offset),
       .bank_held     (bank_held),
+      .write_active  (write_active),
+      .write_bank    (write_bank),
+      .write_idx     (write_idx),
       .fetch_req     (fetch_req),
       .fetch_addr    (fetch_addr),
       .fetch_grant   (fetch_grant),
@@ -302,6 +308,9 @@ module dld_ldpc
       .layer_bank      (layer_bank),
       .layer_info      (layer_info),
       .bank_held       (bank_held),
+      .read_active     (write_active),
+      .read_bank       (write_bank),
+      .read_idx        (write_idx),
       .meta_bank       (meta_bank),
       .meta_idx        (meta_idx),
       .meta_col        (meta_col),

@@ -13,7 +13,7 @@ module dld_ldpc_read
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
     localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * CHUNKS,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
-    localparam int unsigned Q_WORDS = 2 * LAYER_CIRC_MAX * CHUNKS,
+    localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
 ) (
     input logic clk,
@@ -26,6 +26,9 @@ module dld_ldpc_read
     input logic      [ITER_W-1:0] iter_limit,
     input logic      [       1:0] offset,
     input logic      [       1:0] bank_held,
+    input logic                   write_active,
+    input logic                   write_bank,
+    input logic      [EDGE_W-1:0] write_idx,
 
     // Table fetch
     output logic                           fetch_req,
@@ -114,6 +117,7 @@ module dld_ldpc_read
   logic           [           1:0]                                  bank_open;
 
   logic                                                             bank_ok;
+  logic                                                             q_ok;
   logic                                                             take;
   logic                                                             issue;
   logic           [   CHUNK_W-1:0]                                  issue_chunk;
@@ -130,24 +134,29 @@ module dld_ldpc_read
   token_t                                                           tok_s3;
   token_t                                                           tok_s4;
 
-  assign bank_ok         = (edge_idx != '0) || !(bank_held[bank] || bank_open[bank]);
-  assign sched_rd_req    = run && !in_circ && next_valid && (iter < iter_limit) && bank_ok;
-  assign sched_rd_col    = next_circ.col;
-  assign sched_rd_last   = next_circ.last_layer || next_circ.last_rate;
-  assign take            = sched_rd_req && sched_rd_grant;
-  assign issue           = take || in_circ;
-  assign issue_chunk     = take ? '0 : chunk;
-  assign issue_shift     = take ? next_circ.shift : cur_shift;
+  // The Q buffer holds one layer. A circulant of this layer may overwrite
+  // its entries only once the write phase has begun reading the same index
+  // of the layer before.
+  assign q_ok            = !(bank_open[!bank] || bank_held[!bank])
+                           || (write_active && (write_bank == !bank) && (write_idx >= edge_idx));
+  assign bank_ok = (edge_idx != '0) || !(bank_held[bank] || bank_open[bank]);
+  assign sched_rd_req = run && !in_circ && next_valid && (iter < iter_limit) && bank_ok && q_ok;
+  assign sched_rd_col = next_circ.col;
+  assign sched_rd_last = next_circ.last_layer || next_circ.last_rate;
+  assign take = sched_rd_req && sched_rd_grant;
+  assign issue = take || in_circ;
+  assign issue_chunk = take ? '0 : chunk;
+  assign issue_shift = take ? next_circ.shift : cur_shift;
   assign issue_last_rate = take ? next_circ.last_rate : cur_last_rate;
-  assign circ_end        = issue && (issue_chunk == CHUNK_W'(CHUNKS - 1));
-  assign layer_end       = take ? sched_rd_last : cur_layer_end;
+  assign circ_end = issue && (issue_chunk == CHUNK_W'(CHUNKS - 1));
+  assign layer_end = take ? sched_rd_last : cur_layer_end;
 
   // ==========================================================================
   // Table prefetch
   // ==========================================================================
-  assign fetch_req       = run && !fetch_wait && (!next_valid || take);
-  assign fetch_addr      = fetch_ptr;
-  assign fetch_slot_end  = (fetch_ptr[CIRC_IDX_W-1:0] == '1);
+  assign fetch_req = run && !fetch_wait && (!next_valid || take);
+  assign fetch_addr = fetch_ptr;
+  assign fetch_slot_end = (fetch_ptr[CIRC_IDX_W-1:0] == '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,21 +280,20 @@ module dld_ldpc_read
     end else if (flush) begin
       tok_s1 <= '0;
     end else begin
-      tok_s1.valid <= issue;
-      tok_s1.chunk <= issue_chunk;
-      tok_s1.edge_idx <= edge_idx;
-      tok_s1.first <= (edge_idx == '0);
-      tok_s1.layer_last <= circ_end && layer_end;
-      tok_s1.bank <= bank;
-      tok_s1.iter0 <= (iter == '0);
-      tok_s1.shift <= issue_shift;
-      tok_s1.qaddr           <= Q_ADDR_W'((int'(bank) * LAYER_CIRC_MAX + int'(edge_idx)) * CHUNKS
-                                          + int'(issue_chunk));
-      tok_s1.info.count <= edge_idx + 1'b1;
+      tok_s1.valid          <= issue;
+      tok_s1.chunk          <= issue_chunk;
+      tok_s1.edge_idx       <= edge_idx;
+      tok_s1.first          <= (edge_idx == '0);
+      tok_s1.layer_last     <= circ_end && layer_end;
+      tok_s1.bank           <= bank;
+      tok_s1.iter0          <= (iter == '0);
+      tok_s1.shift          <= issue_shift;
+      tok_s1.qaddr          <= Q_ADDR_W'(int'(edge_idx) * CHUNKS + int'(issue_chunk));
+      tok_s1.info.count     <= edge_idx + 1'b1;
       tok_s1.info.edge_base <= edge_base;
-      tok_s1.info.layer <= layer;
+      tok_s1.info.layer     <= layer;
       tok_s1.info.last_rate <= issue_last_rate;
-      tok_s1.info.iter <= iter;
+      tok_s1.info.iter      <= iter;
     end
   end
 

@@ -13,7 +13,7 @@ module dld_ldpc_write
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
     localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * CHUNKS,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
-    localparam int unsigned Q_WORDS = 2 * LAYER_CIRC_MAX * CHUNKS,
+    localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
 ) (
     input logic clk,
@@ -25,10 +25,13 @@ module dld_ldpc_write
     input logic [1:0] offset,
 
     // Layers from the read phase
-    input  logic                  layer_done,
-    input  logic                  layer_bank,
-    input  dld_ldpc_layer_t       layer_info,
-    output logic            [1:0] bank_held,
+    input  logic                         layer_done,
+    input  logic                         layer_bank,
+    input  dld_ldpc_layer_t              layer_info,
+    output logic            [       1:0] bank_held,
+    output logic                         read_active,
+    output logic                         read_bank,
+    output logic            [EDGE_W-1:0] read_idx,
 
     // Circulant column and shift
     output logic               meta_bank,
@@ -106,6 +109,9 @@ module dld_ldpc_write
   token_t                        tok_s4;
 
   assign bank_held    = rec_valid;
+  assign read_active  = active;
+  assign read_bank    = bank;
+  assign read_idx     = edge_idx;
   assign layer_start  = !active && rec_valid[bank] && !pipe_busy && !iter_wait;
   assign circ_last    = (chunk == CHUNK_W'(CHUNKS - 1));
   assign issue_last   = active && circ_last && (edge_idx == cur.count - 1'b1);
@@ -171,10 +177,9 @@ module dld_ldpc_write
   end
 
   assign meta_bank = bank;
-  assign meta_idx = edge_idx;
-  assign q_rd_en = active;
-  assign q_rd_addr = Q_ADDR_W'((int'(bank) * LAYER_CIRC_MAX + int'(edge_idx)) * CHUNKS
-                              + int'(chunk));
+  assign meta_idx  = edge_idx;
+  assign q_rd_en   = active;
+  assign q_rd_addr = Q_ADDR_W'(int'(edge_idx) * CHUNKS + int'(chunk));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
