@@ -15,8 +15,8 @@ partial codeword left at such a point is dropped and counted, and the next
 codeword carries disc.
 
 4, 16 and 64QAM are built in both builds, and 4QAM-NR soft decoding over the
-loaded codebook (TBL_NR) in the large build. 32QAM and the codeword phase
-search are not built (section 9).
+loaded codebook (TBL_NR) with the codeword phase search in the large build.
+32QAM is not built (section 10).
 
 2. Ports
 ========
@@ -41,7 +41,7 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - ldpc_demap_cw_done, ldpc_demap_cw_fail
      - in
      - 1, 1
-     - not used (phase search)
+     - decoder results for the phase search (section 9)
    * - tbl_req, demap_ctrl_tbl_rdata
      - in, out
      - dld_tbl_req_t, 32 bits
@@ -49,11 +49,11 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - cfg_rx, cfg_demap
      - in
      - dld_cfg_rx_t, dld_cfg_demap_t
-     - not used
+     - cfg_rx is not used, cfg_demap.phase_fail_count (section 9)
    * - demap_ctrl_evt, demap_ctrl_idle
      - out
      - dld_demap_evt_t, 1
-     - cw_dropped pulse, idle level
+     - cw_dropped and phase_switch pulses, idle level
 
 3. Constellations and bit labelling
 ===================================
@@ -191,18 +191,29 @@ after the request, with bits [31:16] zero, and is 0 otherwise. In the small
 build (SMALL set) the codebook and the NR decoder are removed, writes are
 ignored and the region reads 0.
 
-9. Not built
-============
+9. Codeword phase search
+========================
 
-32QAM demapping and the codeword phase search are not built, and are listed
-as known issues. cfg_demap.phase_fail_count, ldpc_demap_cw_done and
-ldpc_demap_cw_fail are unused and demap_ctrl_evt.phase_switch stays 0. An NR
-codeword therefore starts at the first NR symbol after a realignment or after
-the previous codeword, which is right after a mode change but is not
-recovered by a search when a frame is lost. 32QAM symbols are consumed
-without output as section 5 describes.
+An NR codeword spans two frames, and which frame of a pair starts a codeword
+is found by a search. A new NR codeword starts at the first NR symbol after a
+realignment or after the previous codeword. The unit counts codewords that
+the decoder reports failed in a row (ldpc_demap_cw_done with
+ldpc_demap_cw_fail) and clears the count on a codeword that did not fail.
+When the count reaches cfg_demap.phase_fail_count (0 disables the search), a
+switch is pending and the count restarts. At the next NR symbol with
+frame_start set at the midpoint of a codeword the unit realigns there, so
+the half codeword is dropped, cw_dropped and phase_switch pulse together and
+the new codeword starts with that frame and carries disc. A pending switch is
+cancelled by a symbol of another constellation. The small build has no
+search.
 
-10. Verification
+10. Not built
+=============
+
+32QAM demapping is not built and is listed as a known issue. 32QAM symbols are
+consumed without output as section 5 describes.
+
+11. Verification
 ================
 
 make test-demap runs the tests below against a Python model written from this
@@ -232,6 +243,10 @@ specification.
      - an NR codeword across two frames bit-exact and without hard decision
        errors at a clean SNR, a partial NR codeword cut by a change to 16QAM,
        and in the small build NR symbols consumed without output
+   * - nr_phase_switch
+     - two failed codewords with phase_fail_count 2 move the next codeword to
+       the following frame, with the drop, phase_switch and disc, and no
+       switch in the small build
 
 make test-demap_small runs the same tests with SMALL set.
 

@@ -124,7 +124,41 @@ module dld_demap
   // Alignment counts one information bit per NR symbol.
   assign midpoint_start = (cw_qam == QAM_4NR) && (cw_count == CW_CNT_W'(CW_BITS / 2));
 
-  assign realign = in_codeword && (tdi_demap_data.disc
+  // ==========================================================================
+  // Codeword phase search
+  // ==========================================================================
+  // After phase_fail_count failed codewords in a row, the next NR codeword
+  // starts at the next frame that starts at a codeword midpoint, which moves
+  // the codeword boundaries by one frame.
+  logic [3:0] fail_run;
+  logic       switch_pending;
+  logic       phase_realign;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_run       <= '0;
+      switch_pending <= 1'b0;
+    end else begin
+      if (ldpc_demap_cw_done) begin
+        if (!ldpc_demap_cw_fail) begin
+          fail_run <= '0;
+        end else if ((cfg_demap.phase_fail_count != '0)
+                     && (fail_run + 1'b1 >= cfg_demap.phase_fail_count)) begin
+          fail_run       <= '0;
+          switch_pending <= !SMALL;
+        end else if (fail_run != '1) begin
+          fail_run <= fail_run + 1'b1;
+        end
+      end
+      if (accept && (phase_realign || !is_nr)) begin
+        switch_pending <= 1'b0;
+      end
+    end
+  end
+
+  assign phase_realign = switch_pending && is_nr && tdi_demap_data.frame_start && midpoint_start;
+
+  assign realign = in_codeword && (tdi_demap_data.disc || phase_realign
                 || (tdi_demap_data.frame_start && !midpoint_start)
                 || !supported || (tdi_demap_data.mode.qam != cw_qam)
                 || (tdi_demap_data.mode.rate != cw_rate));
@@ -150,7 +184,8 @@ module dld_demap
     end else begin
       demap_ctrl_evt <= '0;
       if (accept) begin
-        demap_ctrl_evt.cw_dropped <= realign;
+        demap_ctrl_evt.cw_dropped   <= realign;
+        demap_ctrl_evt.phase_switch <= in_codeword && phase_realign;
         if (start_codeword) begin
           cw_qam       <= tdi_demap_data.mode.qam;
           cw_rate      <= tdi_demap_data.mode.rate;
@@ -378,8 +413,6 @@ module dld_demap
                         && !nr_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{cfg_rx, cfg_demap, tbl_req, ldpc_demap_cw_done,
-                       ldpc_demap_cw_fail, tdi_demap_data.mode.carrier,
-                       tdi_demap_data.mode.tdi_m};
+  assign unused_ok = ^{cfg_rx, tbl_req, tdi_demap_data.mode.carrier, tdi_demap_data.mode.tdi_m};
 
 endmodule

@@ -89,6 +89,8 @@ class Framer:
     def __init__(self, book=None):
         self.book = book
         self.group = []
+        self.switch_pending = False
+        self.phase_switches = 0
         self.in_cw = False
         self.count = 0
         self.qam = None
@@ -103,8 +105,13 @@ class Framer:
         nr = qam == QAM_4NR and self.book is not None
         supported = qam in BITS or nr
         midpoint = self.qam == QAM_4NR and self.count == CW_BITS // 2
-        realign = self.in_cw and (disc or (frame_start and not midpoint) or not supported
-                                  or qam != self.qam or rate != self.rate)
+        phase = self.switch_pending and nr and frame_start and midpoint
+        if phase or not nr:
+            self.switch_pending = False
+        realign = self.in_cw and (disc or phase or (frame_start and not midpoint)
+                                  or not supported or qam != self.qam or rate != self.rate)
+        if self.in_cw and phase:
+            self.phase_switches += 1
         start = supported and (not self.in_cw or realign)
         if realign:
             self.dropped += 1

@@ -320,3 +320,59 @@ async def nr_codewords(dut):
         dut._log.info(f"NR hard decisions wrong: {wrong} of {len(bits)}")
         assert wrong < len(bits) // 100
     assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def nr_phase_switch(dut):
+    """After phase_fail_count failed codewords the next NR codeword starts at
+    the next frame that begins at a codeword midpoint: the half codeword is
+    dropped, phase_switch and cw_dropped pulse and the new codeword carries
+    disc. The small build never switches."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    dut.cfg_demap.value = 2
+    rng = random.Random(9)
+    book = [rng.getrandbits(16) for _ in range(256)]
+    await load_nr_book(dut, book)
+    syms, _ = make_nr_symbols(rng, 3 * 468, RATE_08, book)
+    framer = model.Framer(book=None if small else book)
+    for s in syms[:3744]:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms[:3744], rng, watchdog=400000)
+
+    # one good and two failed codewords reported by the decoder
+    switches = 0
+    for fail in (0, 1, 1):
+        dut.ldpc_demap_cw_done.value = 1
+        dut.ldpc_demap_cw_fail.value = fail
+        await RisingEdge(dut.clk)
+    dut.ldpc_demap_cw_done.value = 0
+    dut.ldpc_demap_cw_fail.value = 0
+    await RisingEdge(dut.clk)
+    if not small:
+        framer.switch_pending = True
+
+    for s in syms[3744:]:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    rest = []
+    cocotb.start_soon(count_phase_switch(dut, rest))
+    more, more_dropped = await stream(dut, syms[3744:], rng, watchdog=800000)
+    beats += more
+    dropped += more_dropped
+    assert dropped == framer.dropped
+    assert sum(rest) == framer.phase_switches
+    if small:
+        assert check_stream(beats, framer) == 0 and dropped == 0
+    else:
+        assert framer.phase_switches == 1 and dropped == 1
+        assert check_stream(beats, framer) == 1
+        complete = [s for s in split_codewords(beats) if len(s) == CW_BEATS]
+        assert complete[0][0]["disc"] == 1
+    assert assertion_failures(dut) == 0
+
+
+async def count_phase_switch(dut, record):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        record.append(int(dut.demap_ctrl_evt.value) & 1)
