@@ -1,0 +1,242 @@
+===================================
+Acquisition and tracking (dld_acq)
+===================================
+
+1. Design
+=========
+
+The acquisition unit finds the frame headers in the front end's output, keeps
+frame sync, steers the front end's NCO and writes one sample per symbol with
+frame tags into the frame ring. It contains the header table, a lag-1
+differential correlator with 8 add lanes, a receiver state machine with a
+coarse carrier estimator, and the ring writer.
+
+The built subset is listed below. The rest of the unit is not built yet and is
+listed in section 8.
+
+* header table (TBL_HDR) with readback
+* differential correlation against the PN core in all three header modes
+* automatic search over the three modes, or a forced mode
+* peak confirmation at the frame period, loss of sync
+* coarse carrier estimate from the correlation angle, refined at every header
+* second-order timing loop steering the resampler
+* ring writer with frame tags, frame numbers since lock and lost marks
+
+2. Ports
+========
+
+The ports are listed below. All are in the core clock domain.
+
+==================== ====== ================== ==============================================
+Port                 Dir    Type               Meaning
+==================== ====== ================== ==============================================
+clk                  in     logic              core clock
+rst_n                in     logic              core reset, synchronized, active low
+cfg_rx               in     dld_cfg_rx_t       rx_enable, hdr_auto, hdr_forced
+cfg_acq              in     dld_cfg_acq_t      search_thresh, confirm_frames, loss_frames,
+                                               carrier_kp_shift, timing_kp_shift,
+                                               timing_ki_shift (other fields unused)
+tbl_req              in     dld_tbl_req_t      table bus, region TBL_HDR
+acq_ctrl_tbl_rdata   out    logic [31:0]       table read data
+fe_acq_valid         in     logic              front end sample
+fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
+acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency and resampler step, other fields zero
+acq_ring_valid       out    logic              one ring sample, no ready
+acq_ring_data        out    dld_acq_ring_t     sample and frame tag
+fring_acq_overrun    in     logic              frame ring overrun pulse
+acq_ctrl_evt         out    dld_acq_evt_t      event pulses
+acq_ctrl_status      out    dld_acq_status_t   lock indications
+acq_ctrl_idle        out    logic              stopped and correlator empty
+==================== ====== ================== ==============================================
+
+3. Header table
+===============
+
+Region TBL_HDR word mode*64 + w holds header symbols 32w to 32w+31 of header
+mode (0 PN420, 1 PN595, 2 PN945), bit b for symbol 32w+b. A bit of 0 is the
+symbol +1+j and a bit of 1 is -1-j. Words 0 to 29 of each mode are used.
+The table is a 192-word one-port RAM. Writes and reads are served only while
+cfg_rx.rx_enable is low. A read returns the word on acq_ctrl_tbl_rdata exactly
+two cycles after the request, mode 3 and addresses above 255 read as zero, and
+acq_ctrl_tbl_rdata is zero in every other cycle.
+
+4. Correlator
+=============
+
+4.1 Symbols
+-----------
+
+Only samples with on_time set are used, one per symbol (r[n]). They pass
+through a 4-entry queue. A symbol that finds the queue full is dropped, the
+event frame_lost pulses and the frame being written is marked lost.
+
+4.2 Differential and reference
+------------------------------
+
+Each symbol gives d[n] = r[n] conj(r[n-1]), per rail
+sat12(floor((x + 1024) / 2048)) of the exact sum of products. r[-1] is zero
+after a reset, a stop or a reference load.
+
+The PN core of each mode has offset c and length L as follows.
+
+====== ======= ======= ==========================================
+Mode   c       L       Peak offset c + L - 1 from header start
+====== ======= ======= ==========================================
+PN420  82      255     336
+PN595  0       511     510
+PN945  217     511     727
+====== ======= ======= ==========================================
+
+With b[i] the table bit of header symbol i, the reference sign of term k is
+q[k] = b[c+k] xor b[c+k-1] for k = 1 to L-1, and the correlation is
+
+::
+
+   C[n] = sum over k = 1..L-1 of (q[k] ? -d : d)[n - L + 1 + k]
+
+with 22-bit exact sums. The values d of the last 512 symbols are kept in 8
+banks of 64 words (dld_ram_1r1w). A correlation reads 64 rows of 8 values, so
+one symbol takes 68 cycles. Values older than the last reference load still
+in the banks take part in the first L-1 correlations after it.
+
+The magnitude estimate is M = max(abs(Cr), abs(Ci)) + floor(min(abs(Cr),
+abs(Ci)) / 2). A result is above threshold when M >= 16 * search_thresh.
+
+5. State machine
+================
+
+5.1 States
+----------
+
+The states are listed below. Results are numbered in symbol order from the
+start (i), and F is the frame length of the mode (4200, 4375 or 4725).
+
+=========== ===============================================================================
+State       Behaviour
+=========== ===============================================================================
+LOAD        The 30 words of the mode are read and the reference is rebuilt once the
+            correlator is empty. No symbol is taken meanwhile.
+SEARCH      At the first result above threshold the largest of it and the next S-1
+            results is the peak P (S = 262 at PN420, 518 otherwise). The span covers
+            the partial peak of the pre-extension, which comes one core length before
+            the full one. The angle of P sets the coarse carrier, and CONFIRM follows. With
+            hdr_auto set, F + 511 results without a crossing move the search to the
+            next mode (PN420, PN595, PN945, PN420) through LOAD.
+CONFIRM     The window holds results P+F-2 to P+F+2. A window with a result above
+            threshold moves P to its largest result and counts a confirmation. After
+            confirm_frames confirmations sync_found pulses and SYNC follows. A window
+            without one returns to SEARCH with the NCO frequency cleared.
+SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks that
+            frame lost and counts a miss. loss_frames consecutive misses pulse
+            sync_lost and return to SEARCH with the NCO frequency cleared.
+=========== ===============================================================================
+
+A stop (rx_enable low) clears every state, the queue and the NCO frequency.
+The state machine starts in LOAD with PN420 when hdr_auto is set, and with
+hdr_forced otherwise.
+
+5.2 Carrier
+-----------
+
+The angle of the peak's C is found by a 16-step vectoring CORDIC in turns
+times 2^24 (signed 24 bits). An input with negative real part is negated first
+and starts at half a turn. At step i (0 to 15) the pair turns towards the real
+axis by atan(2^-i), rounded to turns times 2^24, using arithmetic shifts. The
+angle is the rotation per symbol, and the NCO frequency per front end sample
+is updated as follows:
+
+* at detection in SEARCH: nco_freq = nco_freq + floor(angle / 2)
+* at every peak found in CONFIRM or SYNC:
+  nco_freq = nco_freq + floor(floor(angle / 2) / 2^carrier_kp_shift)
+
+carrier_lock is high in SYNC when the last angle lies strictly between -8,192
+and 8,192 (about 3.7 kHz).
+
+5.3 Timing
+----------
+
+The timing loop uses the Gardner detector on every symbol, because the header
+peak taken at one sample per symbol carries no error finer than a symbol. For
+each on-time sample r[n] that follows a mid sample m[n], which itself follows
+r[n-1], the error is
+
+::
+
+   e = (r[n-1].re - r[n].re) m[n].re + (r[n-1].im - r[n].im) m[n].im
+
+exact in 27 bits. The 40-bit integrator I adds e and saturates at
++-(2^38 - 1). Then
+
+::
+
+   timing_step = clamp(floor(I / 2^(timing_ki_shift + 8)) + floor(e / 2^timing_kp_shift),
+                       -(2^23 - 1), 2^23 - 1)
+
+is updated five cycles after r[n]. The loop runs whenever rx_enable is high
+and starts from zero after a reset or a stop. timing_lock is set at each
+window end in SYNC when the sum of e since the previous window end lies
+strictly between -2^22 and 2^22, and is low outside SYNC.
+
+6. Ring writer
+==============
+
+Symbols are delayed by 1,023 symbols so that each header start is known
+before it leaves the delay line. Header k of sync starts at P - (c + L - 1),
+with P the peak of its window, or the expected peak when the window was
+missed. Writing starts with the first header after sync_found and stops at
+sync_lost. Every written symbol carries the tag below.
+
+=========== ==================================================================
+Field       Value
+=========== ==================================================================
+hdr_start   1 on the first symbol of a header
+hdr_mode    current mode
+frame_num   0 for the first frame after sync_found, then one more per header
+lost        1 for a frame whose header window was missed or in which a
+            symbol was dropped
+=========== ==================================================================
+
+7. Events and status
+====================
+
+The events are one-cycle pulses, given below.
+
+============= =============================================================
+Event         Meaning
+============= =============================================================
+frame_start   a header's first symbol is written to the ring
+ring_overrun  fring_acq_overrun, one cycle later
+frame_lost    a ring overrun, a dropped symbol or a missed header in SYNC
+sync_found    CONFIRM reaches confirm_frames
+sync_lost     SYNC reaches loss_frames misses
+============= =============================================================
+
+Status: signal_lock is high in CONFIRM and SYNC, frame_sync in SYNC,
+carrier_lock as in 5.2, timing_lock as in 5.3, hdr_mode is the current mode
+and carrier_freq the NCO frequency.
+
+8. Not built
+============
+
+The following parts of the unit are not built. Their configuration fields are
+read by nothing, and the affected outputs are held at zero.
+
+* the medium carrier stage from the cyclic-extension correlation and the
+  second-order fine carrier loop (carrier_ki_shift, medium_avg_frames)
+* the resolution of the medium estimate's alias against a stored header
+* the one-shot phase correction (acq_fe_ctl.nco_phase) and AGC freeze
+* the reaction to fe_ctrl_evt (fifo_overflow, sample_gap), which does not
+  reach this unit's ports
+
+9. Verification
+===============
+
+The unit testbench (make test-acq) drives symbol streams of the team's own
+headers (maximal-length sequences of degree 8, 9 and 10) with 4QAM bodies,
+AWGN at 25 dB and carrier offsets, and closes the carrier loop by derotating
+the stimulus with the unit's NCO frequency. It checks frame sync, carrier
+lock, the NCO frequency, ring header positions, frame numbers and loss of
+sync, and reports frames to lock. A second testbench (make test-rx) runs the
+front end and this unit together on tuner samples shaped by a root-raised-
+cosine filter at 4 samples per symbol, with the tuner clock 100 ppm fast or
+slow and offsets of +-150 kHz.

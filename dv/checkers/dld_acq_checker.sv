@@ -1,0 +1,69 @@
+// ============================================================================
+// dld_acq_checker.sv : acquisition stream and state assertions
+// ============================================================================
+
+module dld_acq_checker
+  import dld_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            enable,
+    input logic            acq_ring_valid,
+    input dld_acq_ring_t   acq_ring_data,
+    input dld_acq_evt_t    acq_ctrl_evt,
+    input dld_acq_status_t acq_ctrl_status,
+    input logic            sym_drop,
+    input logic            corr_busy,
+    input logic            ref_load
+);
+
+  // Failures are counted so that the testbench can fail the test on them
+  int unsigned failures = 0;
+
+  ring_only_when_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_ring_valid |-> enable)
+  else begin
+    failures++;
+    $error("ring_only_when_enabled");
+  end
+
+  frame_start_with_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_ctrl_evt.frame_start |-> acq_ring_valid && acq_ring_data.tag.hdr_start)
+  else begin
+    failures++;
+    $error("frame_start_with_header");
+  end
+
+  // A symbol never waits long enough to overflow the input queue
+  no_symbol_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !sym_drop)
+  else begin
+    failures++;
+    $error("no_symbol_drop");
+  end
+
+  reference_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_load |-> !corr_busy)
+  else begin
+    failures++;
+    $error("reference_load_idle");
+  end
+
+  sync_implies_signal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_ctrl_status.frame_sync |-> acq_ctrl_status.signal_lock)
+  else begin
+    failures++;
+    $error("sync_implies_signal");
+  end
+
+  events_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(acq_ctrl_evt.sync_found && acq_ctrl_evt.sync_lost))
+  else begin
+    failures++;
+    $error("events_exclusive");
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/acq/acq.f
+dv/checkers/dld_acq_checker.sv
+dv/checkers/dld_acq_bind.sv

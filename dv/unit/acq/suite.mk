@@ -1,0 +1,7 @@
+SUITES      += acq
+acq_TOP     := dld_acq
+acq_FILES   := dv/unit/acq/files.f
+acq_MODULE  := test_acq
+acq_DIR     := dv/unit/acq
+acq_SEED    := 31
+acq_TIMEOUT := 1800

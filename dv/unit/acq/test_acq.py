@@ -1,0 +1,247 @@
+# ============================================================================
+# test_acq.py : header search, frame sync, carrier and ring writes
+# ============================================================================
+
+import cmath
+import math
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import dtmb_stim
+
+CLK_PS = 1654
+TBL_HDR = 1
+CYCLES_PER_SAMPLE = 35
+THRESH = 4000
+PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+def clamp12(v):
+    return max(-2048, min(2047, int(round(v))))
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.ring = []           # (symbol index, hdr_start, mode, frame_num, lost)
+        self.sent = []           # (re, im) of every symbol in order
+        self.events = {"sync_found": [], "sync_lost": [], "frame_start": 0, "frame_lost": 0}
+        self.sym_count = 0
+
+    async def start(self, mode, auto, confirm=2, loss=3, kp=2):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.cfg_rx.value = 0
+        dut.cfg_acq.value = (THRESH << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+        dut.tbl_req.value = 0
+        dut.fe_acq_valid.value = 0
+        dut.fe_acq_data.value = 0
+        dut.fring_acq_overrun.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 5)
+        for m in range(3):
+            for w, word in enumerate(dtmb_stim.table_words(m)):
+                await self.table(1, m * 64 + w, word)
+        self.cfg_rx = (1 << 21) | (int(auto) << 19) | (mode << 17)
+        dut.cfg_rx.value = self.cfg_rx
+        cocotb.start_soon(self.ring_monitor())
+        cocotb.start_soon(self.event_monitor())
+
+    async def table(self, write, addr, data=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = (1 << 47) | (write << 46) | (TBL_HDR << 42) | (addr << 32) | data
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = 0
+        rdata = []
+        for _ in range(3):
+            rdata.append(int(dut.acq_ctrl_tbl_rdata.value))
+            await FallingEdge(dut.clk)
+        return rdata
+
+    def nco_freq(self):
+        return signed((int(self.dut.acq_fe_ctl.value) >> 50) & 0xFFFFFF, 24)
+
+    def status(self):
+        v = int(self.dut.acq_ctrl_status.value)
+        return {"signal": (v >> 29) & 1, "frame_sync": (v >> 28) & 1, "carrier": (v >> 27) & 1,
+                "mode": (v >> 24) & 3, "freq": signed(v & 0xFFFFFF, 24)}
+
+    async def ring_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.acq_ring_valid)
+            await FallingEdge(dut.clk)
+            v = int(dut.acq_ring_data.value)
+            sample = (signed(v >> 32, 12), signed((v >> 20) & 0xFFF, 12))
+            self.ring.append((sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1))
+
+    async def event_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            v = int(dut.acq_ctrl_evt.value)
+            if v & 1:
+                self.events["sync_found"].append(self.sym_count)
+            if v & 2:
+                self.events["sync_lost"].append(self.sym_count)
+            if v & 4:
+                self.events["frame_lost"] += 1
+            if v & 16:
+                self.events["frame_start"] += 1
+
+    async def drive(self, source, symbols):
+        """Two samples per symbol; the on-time one carries the symbol,
+        derotated with the acq NCO as the front end would."""
+        dut = self.dut
+        phase = 0
+        for _ in range(symbols):
+            x, _ = source.next()
+            freq = self.nco_freq()
+            rot = cmath.exp(-2j * math.pi * phase / (1 << 24))
+            y = x * rot
+            phase = (phase + 2 * freq) % (1 << 24)
+            sample = (clamp12(y.real), clamp12(y.imag))
+            self.sent.append(sample)
+            self.sym_count += 1
+            for on_time, s in ((1, sample), (0, (0, 0))):
+                await FallingEdge(dut.clk)
+                dut.fe_acq_valid.value = 1
+                dut.fe_acq_data.value = ((s[0] & 0xFFF) << 13) | ((s[1] & 0xFFF) << 1) | on_time
+                await FallingEdge(dut.clk)
+                dut.fe_acq_valid.value = 0
+                await ClockCycles(dut.clk, CYCLES_PER_SAMPLE - 1)
+
+
+def checker_clean(dut):
+    failures = int(dut.u_acq_checker.failures.value)
+    assert failures == 0, f"{failures} bound assertion failures"
+
+
+def check_ring(bench, mode, start):
+    """The ring stream is the symbol stream from the first header written on,
+    every header tag sits on the first symbol of a header, and frame numbers
+    count from 0."""
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    assert bench.ring and bench.ring[0][1], "ring does not start with a header"
+    matches = [i for i, s in enumerate(bench.sent) if s == bench.ring[0][0]
+               and (i + start) % frame_len == 0]
+    assert len(matches) == 1, f"first ring sample matches {len(matches)} header starts"
+    first = matches[0]
+    heads = 0
+    for k, (sample, hdr, tag_mode, num, lost) in enumerate(bench.ring):
+        index = first + k
+        assert sample == bench.sent[index], f"ring sample {k} is not symbol {index}"
+        assert hdr == int((index + start) % frame_len == 0), f"header tag wrong at symbol {index}"
+        if hdr:
+            assert num == heads and tag_mode == mode and lost == 0, f"tag at symbol {index}"
+            heads += 1
+    assert heads >= 2, f"only {heads} ring headers"
+
+
+async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1):
+    bench = Bench(dut)
+    await bench.start(mode, auto)
+    source = dtmb_stim.FrameSource(mode, 700, 25, offset_hz, seed, start=start)
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    await bench.drive(source, int(frames * frame_len))
+    await ClockCycles(dut.clk, 200)
+    return bench
+
+
+def report_lock(bench, mode, start, offset_hz):
+    found = bench.events["sync_found"]
+    assert found, "no frame sync"
+    frames_to_lock = (found[0] + start) / dtmb_stim.FRAME_LEN[mode]
+    st = bench.status()
+    cocotb.log.info(f"mode {mode} offset {offset_hz} Hz: frame sync after {frames_to_lock:.2f} frames, "
+                    f"nco_freq {st['freq']} ({st['freq'] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24):.0f} Hz)")
+    return frames_to_lock, st
+
+
+@cocotb.test()
+async def table_readback(dut):
+    """Header table words read back two cycles after the request; the
+    unused fourth mode reads zero."""
+    bench = Bench(dut)
+    await bench.start(0, False)
+    dut.cfg_rx.value = 0
+    await ClockCycles(dut.clk, 4)
+    for m in range(3):
+        words = dtmb_stim.table_words(m)
+        for w in (0, 5, len(words) - 1):
+            rdata = await bench.table(0, m * 64 + w)
+            assert rdata == [0, words[w], 0], f"mode {m} word {w}: {rdata}"
+    assert await bench.table(0, 3 * 64 + 1) == [0, 0, 0]
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_lock_plus_150khz(dut):
+    """PN420 at +150 kHz and 25 dB: frame sync, carrier lock with the NCO
+    within 2 kHz of the offset, and ring header tags on header starts."""
+    mode, offset, start = 0, 150e3, 3900
+    bench = await lock_run(dut, mode, offset, start, frames=3.6)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert frames <= 30, f"{frames:.2f} frames to lock"
+    assert st["frame_sync"] and st["carrier"], st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    check_ring(bench, mode, start)
+    assert not bench.events["sync_lost"]
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_lock_minus_120khz(dut):
+    """PN420 at -120 kHz, a different start phase: the same checks."""
+    mode, offset, start = 0, -120e3, 3700
+    bench = await lock_run(dut, mode, offset, start, frames=3.7, seed=2)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["frame_sync"] and st["carrier"], st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    check_ring(bench, mode, start)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn945_auto_search(dut):
+    """PN945 with the automatic search starting at PN420: the mode is found
+    and frame sync is reached."""
+    mode, offset, start = 2, 40e3, 100
+    bench = await lock_run(dut, mode, offset, start, frames=7, auto=True, seed=3)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["mode"] == mode and st["frame_sync"], st
+    check_ring(bench, mode, start)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def sync_loss(dut):
+    """Headers stop after lock: sync_lost after loss_frames missing headers,
+    missing headers mark their frames lost, and writing stops."""
+    mode, start = 0, 3900
+    bench = Bench(dut)
+    await bench.start(mode, False, loss=2)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 10e3, 4, start=start)
+    await bench.drive(source, 3 * 4200)
+    assert bench.events["sync_found"], "no frame sync"
+    source.headers_on = False
+    await bench.drive(source, 3 * 4200)
+    assert bench.events["sync_lost"], "no sync loss"
+    assert not bench.status()["frame_sync"]
+    lost_tags = [r for r in bench.ring if r[1] and r[4]]
+    assert lost_tags, "missing header not marked lost"
+    count = len(bench.ring)
+    await bench.drive(source, 500)
+    assert len(bench.ring) == count, "ring written after sync loss"
+    checker_clean(dut)

@@ -1,0 +1,288 @@
+// ============================================================================
+// dld_acq_corr.sv : lag-1 differential header correlator
+// ============================================================================
+
+module dld_acq_corr
+  import dld_pkg::*;
+#(
+    parameter int unsigned WINDOW = 512,
+    parameter int unsigned LANES  = 8,
+    parameter int unsigned SUM_W  = 22
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic hold,
+
+    // Reference, rotated by one position per symbol
+    input logic              ref_load,
+    input logic [WINDOW-1:0] ref_sign,
+    input logic [WINDOW-1:0] ref_valid,
+
+    input  logic        sym_valid,
+    output logic        sym_ready,
+    input  dld_cplx12_t sym,
+
+    output logic                    corr_valid,
+    output logic signed [SUM_W-1:0] corr_re,
+    output logic signed [SUM_W-1:0] corr_im,
+    output logic        [SUM_W-1:0] corr_mag,
+
+    output logic busy
+);
+
+  localparam int unsigned ROWS = WINDOW / LANES;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned BANK_W = $clog2(LANES);
+  localparam int unsigned PROD_W = 2 * SAMPLE_W;
+  localparam int unsigned DIFF_W = PROD_W + 1;
+
+  typedef enum logic [2:0] {
+    CR_IDLE,
+    CR_MUL_A,
+    CR_MUL_B,
+    CR_DIFF,
+    CR_ROWS
+  } corr_state_e;
+
+  function automatic logic signed [SAMPLE_W-1:0] round_sat(logic signed [DIFF_W-1:0] value);
+    logic signed [DIFF_W-1:0] rounded;
+    rounded = (value + DIFF_W'(1024)) >>> 11;
+    if (rounded > DIFF_W'(2047)) begin
+      return SAMPLE_W'(2047);
+    end else if (rounded < -DIFF_W'(2048)) begin
+      return SAMPLE_W'(-2048);
+    end
+    return rounded[SAMPLE_W-1:0];
+  endfunction
+
+  function automatic logic [SUM_W-1:0] magnitude(logic signed [SUM_W-1:0] value);
+    return value[SUM_W-1] ? SUM_W'(-value) : SUM_W'(value);
+  endfunction
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  corr_state_e                    state;
+  dld_cplx12_t                    current;
+  dld_cplx12_t                    previous;
+  logic signed [      PROD_W-1:0] prod_a;
+  logic signed [      PROD_W-1:0] prod_b;
+  logic signed [      DIFF_W-1:0] diff_re;
+  logic        [ROW_W+BANK_W-1:0] write_addr;
+  logic        [       ROW_W-1:0] row;
+  logic        [      WINDOW-1:0] sign_rot;
+  logic        [      WINDOW-1:0] valid_rot;
+
+  assign sym_ready = (state == CR_IDLE) && !clear && !hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= CR_IDLE;
+      current    <= '0;
+      previous   <= '0;
+      prod_a     <= '0;
+      prod_b     <= '0;
+      diff_re    <= '0;
+      write_addr <= '0;
+      row        <= '0;
+      sign_rot   <= '0;
+      valid_rot  <= '0;
+    end else if (clear) begin
+      state      <= CR_IDLE;
+      previous   <= '0;
+      write_addr <= '0;
+      if (ref_load) begin
+        sign_rot  <= ref_sign;
+        valid_rot <= ref_valid;
+      end
+    end else begin
+      unique case (state)
+        CR_IDLE: begin
+          if (sym_valid && sym_ready) begin
+            current <= sym;
+            state   <= CR_MUL_A;
+          end
+        end
+
+        // d = r[n] conj(r[n-1])
+        CR_MUL_A: begin
+          prod_a <= current.re * previous.re;
+          prod_b <= current.im * previous.im;
+          state  <= CR_MUL_B;
+        end
+
+        CR_MUL_B: begin
+          diff_re <= DIFF_W'(prod_a) + DIFF_W'(prod_b);
+          prod_a  <= current.im * previous.re;
+          prod_b  <= current.re * previous.im;
+          state   <= CR_DIFF;
+        end
+
+        // The difference is written to its bank in this cycle
+        CR_DIFF: begin
+          previous <= current;
+          row      <= '0;
+          state    <= CR_ROWS;
+        end
+
+        // Rows of the window; the reference turns by one after the last
+        CR_ROWS: begin
+          row <= row + ROW_W'(1);
+          if (row == ROW_W'(ROWS - 1)) begin
+            write_addr <= write_addr + 1'b1;
+            sign_rot   <= {sign_rot[WINDOW-2:0], sign_rot[WINDOW-1]};
+            valid_rot  <= {valid_rot[WINDOW-2:0], valid_rot[WINDOW-1]};
+            state      <= CR_IDLE;
+          end
+        end
+
+        default: state <= CR_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Differential buffer, one bank per lane
+  // ==========================================================================
+  logic        first_row;
+  dld_cplx12_t bank_data [LANES];
+
+  assign first_row = (state == CR_ROWS) && (row == '0);
+
+  for (genvar b = 0; b < LANES; b++) begin : g_bank
+    dld_ram_1r1w #(
+        .WORDS(ROWS),
+        .WIDTH(2 * SAMPLE_W)
+    ) u_bank (
+        .clk    (clk),
+        .wr_en  ((state == CR_DIFF) && (write_addr[BANK_W-1:0] == BANK_W'(b))),
+        .wr_addr(write_addr[ROW_W+BANK_W-1:BANK_W]),
+        .wr_data({round_sat(diff_re), round_sat(DIFF_W'(prod_a) - DIFF_W'(prod_b))}),
+        .rd_en  (state == CR_ROWS),
+        .rd_addr(row),
+        .rd_data(bank_data[b])
+    );
+  end
+
+  // ==========================================================================
+  // Lane terms, tree and accumulator
+  // ==========================================================================
+  logic        [LANES-1:0] row_sign;
+  logic        [LANES-1:0] row_valid;
+  logic        [LANES-1:0] term_sign;
+  logic        [LANES-1:0] term_valid;
+  logic                    read_s1;
+  logic                    first_s1;
+  logic                    last_s1;
+  logic signed [SUM_W-1:0] term_re    [  LANES];
+  logic signed [SUM_W-1:0] term_im    [  LANES];
+  logic signed [SUM_W-1:0] quad_re    [LANES/2];
+  logic signed [SUM_W-1:0] quad_im    [LANES/2];
+  logic signed [SUM_W-1:0] pair_re    [LANES/4];
+  logic signed [SUM_W-1:0] pair_im    [LANES/4];
+  logic signed [SUM_W-1:0] row_re;
+  logic signed [SUM_W-1:0] row_im;
+  logic        [      3:0] first_pipe;
+  logic        [      4:0] last_pipe;
+  logic        [      4:0] read_pipe;
+  logic signed [SUM_W-1:0] acc_re;
+  logic signed [SUM_W-1:0] acc_im;
+
+  always_comb begin
+    row_sign  = '0;
+    row_valid = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (row == ROW_W'(r)) begin
+        row_sign  = sign_rot[LANES*r+:LANES];
+        row_valid = valid_rot[LANES*r+:LANES];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1    <= 1'b0;
+      first_s1   <= 1'b0;
+      last_s1    <= 1'b0;
+      term_sign  <= '0;
+      term_valid <= '0;
+      term_re    <= '{default: '0};
+      term_im    <= '{default: '0};
+      quad_re    <= '{default: '0};
+      quad_im    <= '{default: '0};
+      pair_re    <= '{default: '0};
+      pair_im    <= '{default: '0};
+      row_re     <= '0;
+      row_im     <= '0;
+      first_pipe <= '0;
+      last_pipe  <= '0;
+      read_pipe  <= '0;
+      acc_re     <= '0;
+      acc_im     <= '0;
+      corr_valid <= 1'b0;
+      corr_re    <= '0;
+      corr_im    <= '0;
+      corr_mag   <= '0;
+    end else begin
+      // Read issue
+      read_s1    <= (state == CR_ROWS);
+      first_s1   <= first_row;
+      last_s1    <= (state == CR_ROWS) && (row == ROW_W'(ROWS - 1));
+      term_sign  <= row_sign;
+      term_valid <= row_valid;
+
+      // Signed terms of one row
+      for (int b = 0; b < LANES; b++) begin
+        if (!term_valid[b]) begin
+          term_re[b] <= '0;
+          term_im[b] <= '0;
+        end else if (term_sign[b]) begin
+          term_re[b] <= -SUM_W'(bank_data[b].re);
+          term_im[b] <= -SUM_W'(bank_data[b].im);
+        end else begin
+          term_re[b] <= SUM_W'(bank_data[b].re);
+          term_im[b] <= SUM_W'(bank_data[b].im);
+        end
+      end
+
+      // Tree
+      for (int b = 0; b < LANES / 2; b++) begin
+        quad_re[b] <= term_re[2*b] + term_re[2*b+1];
+        quad_im[b] <= term_im[2*b] + term_im[2*b+1];
+      end
+      for (int b = 0; b < LANES / 4; b++) begin
+        pair_re[b] <= quad_re[2*b] + quad_re[2*b+1];
+        pair_im[b] <= quad_im[2*b] + quad_im[2*b+1];
+      end
+      row_re <= pair_re[0] + pair_re[1];
+      row_im <= pair_im[0] + pair_im[1];
+
+      first_pipe <= {first_pipe[2:0], first_s1};
+      last_pipe <= {last_pipe[3:0], last_s1};
+      read_pipe <= {read_pipe[3:0], read_s1};
+
+      // Accumulate the rows of one symbol
+      if (read_pipe[3]) begin
+        acc_re <= first_pipe[3] ? row_re : acc_re + row_re;
+        acc_im <= first_pipe[3] ? row_im : acc_im + row_im;
+      end
+
+      // Result and magnitude estimate max + min/2
+      corr_valid <= last_pipe[4];
+      if (last_pipe[4]) begin
+        corr_re <= acc_re;
+        corr_im <= acc_im;
+        if (magnitude(acc_re) > magnitude(acc_im)) begin
+          corr_mag <= magnitude(acc_re) + (magnitude(acc_im) >> 1);
+        end else begin
+          corr_mag <= magnitude(acc_im) + (magnitude(acc_re) >> 1);
+        end
+      end
+    end
+  end
+
+  // Busy until the last result of an accepted symbol has left
+  assign busy = (state != CR_IDLE) || read_s1 || (read_pipe != '0) || last_pipe[4];
+
+endmodule

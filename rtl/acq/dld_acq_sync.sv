@@ -1,0 +1,427 @@
+// ============================================================================
+// dld_acq_sync.sv : receiver state machine, carrier update, ring writer
+// ============================================================================
+
+module dld_acq_sync
+  import dld_pkg::*;
+#(
+    parameter int unsigned SUM_W = 22
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         enable,
+    input dld_cfg_rx_t  cfg_rx,
+    input dld_cfg_acq_t cfg_acq,
+
+    // Header reference loading
+    output logic          load_start,
+    output dld_hdr_mode_e load_mode,
+    input  logic          load_done,
+
+    // Symbols and correlation results
+    input logic                    sym_accept,
+    input logic                    sym_drop,
+    input dld_cplx12_t             sym,
+    input logic                    corr_valid,
+    input logic signed [SUM_W-1:0] corr_re,
+    input logic signed [SUM_W-1:0] corr_im,
+    input logic        [SUM_W-1:0] corr_mag,
+
+    // Frame ring
+    output logic          acq_ring_valid,
+    output dld_acq_ring_t acq_ring_data,
+    input  logic          fring_acq_overrun,
+
+    output logic signed     [23:0] nco_freq,
+    output logic                   window_tick,
+    input  logic                   timing_lock,
+    output dld_acq_evt_t           evt,
+    output dld_acq_status_t        status
+);
+
+  localparam int unsigned COUNT_W = 24;
+  localparam int unsigned DELAY = 1023;
+  localparam int unsigned DELAY_W = 10;
+  localparam int unsigned WINDOW_HALF = 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    SY_IDLE,
+    SY_LOAD,
+    SY_SEARCH,
+    SY_CONFIRM,
+    SY_SYNC
+  } sync_state_e;
+
+  function automatic count_t frame_length(dld_hdr_mode_e mode);
+    unique case (mode)
+      HDR_PN420: return count_t'(4200);
+      HDR_PN595: return count_t'(4375);
+      default:   return count_t'(4725);
+    endcase
+  endfunction
+
+  // Distance from a header's first symbol to its correlation peak
+  function automatic count_t peak_offset(dld_hdr_mode_e mode);
+    unique case (mode)
+      HDR_PN420: return count_t'(336);
+      HDR_PN595: return count_t'(510);
+      default:   return count_t'(727);
+    endcase
+  endfunction
+
+  // The crossing may be the partial peak of the pre-extension, one core
+  // length ahead of the full one, so the search spans a core length.
+  function automatic logic [9:0] peak_span(dld_hdr_mode_e mode);
+    return (mode == HDR_PN420) ? 10'd262 : 10'd518;
+  endfunction
+
+  function automatic dld_hdr_mode_e next_mode(dld_hdr_mode_e mode);
+    unique case (mode)
+      HDR_PN420: return HDR_PN595;
+      HDR_PN595: return HDR_PN945;
+      default:   return HDR_PN420;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  sync_state_e               state;
+  dld_hdr_mode_e             mode;
+  count_t                    result_index;
+  count_t                    dwell;
+  count_t                    peak_index;
+  count_t                    best_index;
+  logic          [SUM_W-1:0] best_mag;
+  logic signed   [SUM_W-1:0] best_re;
+  logic signed   [SUM_W-1:0] best_im;
+  logic                      best_found;
+  logic          [      9:0] span;
+  logic          [      3:0] confirms;
+  logic          [      3:0] misses;
+  logic                      cordic_start;
+  logic                      cordic_done;
+  logic signed   [     23:0] cordic_angle;
+  logic                      coarse_pending;
+  logic                      carrier_locked;
+  logic          [SUM_W-1:0] threshold;
+  count_t                    rel;
+  logic                      above;
+  logic                      window_end;
+  logic                      in_window;
+
+  // Medium and fine carrier stages and the timing loop are not built
+  logic                      unused_cfg;
+
+  assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.two_iter, cfg_rx.auto_mode, cfg_rx.mode,
+                        cfg_acq.carrier_ki_shift, cfg_acq.medium_avg_frames,
+                        cfg_acq.timing_kp_shift, cfg_acq.timing_ki_shift};
+
+  assign threshold = SUM_W'(cfg_acq.search_thresh) << 4;
+  assign above = corr_mag >= threshold;
+  assign rel = result_index - peak_index;
+  assign in_window = (rel >= frame_length(
+      mode
+  ) - count_t'(WINDOW_HALF)) && (rel <= frame_length(
+      mode
+  ) + count_t'(WINDOW_HALF));
+  assign window_end = (rel == frame_length(mode) + count_t'(WINDOW_HALF));
+  assign window_tick = corr_valid && in_window && window_end && (state == SY_SYNC);
+
+  // ==========================================================================
+  // Header and carrier state machine
+  // ==========================================================================
+  logic   hdr_schedule;
+  count_t hdr_schedule_at;
+  logic   hdr_schedule_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state             <= SY_IDLE;
+      mode              <= HDR_PN420;
+      result_index      <= '0;
+      dwell             <= '0;
+      peak_index        <= '0;
+      best_index        <= '0;
+      best_mag          <= '0;
+      best_re           <= '0;
+      best_im           <= '0;
+      best_found        <= 1'b0;
+      span              <= '0;
+      confirms          <= '0;
+      misses            <= '0;
+      cordic_start      <= 1'b0;
+      coarse_pending    <= 1'b0;
+      carrier_locked    <= 1'b0;
+      nco_freq          <= '0;
+      load_start        <= 1'b0;
+      hdr_schedule      <= 1'b0;
+      hdr_schedule_at   <= '0;
+      hdr_schedule_lost <= 1'b0;
+      evt.sync_found    <= 1'b0;
+      evt.sync_lost     <= 1'b0;
+    end else if (!enable) begin
+      state          <= SY_IDLE;
+      nco_freq       <= '0;
+      carrier_locked <= 1'b0;
+      cordic_start   <= 1'b0;
+      load_start     <= 1'b0;
+      hdr_schedule   <= 1'b0;
+      evt.sync_found <= 1'b0;
+      evt.sync_lost  <= 1'b0;
+    end else begin
+      cordic_start   <= 1'b0;
+      load_start     <= 1'b0;
+      hdr_schedule   <= 1'b0;
+      evt.sync_found <= 1'b0;
+      evt.sync_lost  <= 1'b0;
+
+      if (corr_valid) begin
+        result_index <= result_index + count_t'(1);
+      end
+
+      // Carrier: full coarse step at detection, then the loop gain
+      if (cordic_done) begin
+        if (coarse_pending) begin
+          nco_freq <= nco_freq + (cordic_angle >>> 1);
+        end else begin
+          nco_freq <= nco_freq + ((cordic_angle >>> 1) >>> cfg_acq.carrier_kp_shift);
+        end
+        carrier_locked <= (cordic_angle < 24'sd8192) && (cordic_angle > -24'sd8192);
+        coarse_pending <= 1'b0;
+      end
+
+      unique case (state)
+        SY_IDLE: begin
+          mode       <= cfg_rx.hdr_auto ? HDR_PN420 : cfg_rx.hdr_forced;
+          load_start <= 1'b1;
+          state      <= SY_LOAD;
+        end
+
+        SY_LOAD: begin
+          if (load_done) begin
+            dwell      <= '0;
+            span       <= '0;
+            best_found <= 1'b0;
+            best_mag   <= '0;
+            state      <= SY_SEARCH;
+          end
+        end
+
+        // Largest result over a core length from the first crossing
+        SY_SEARCH: begin
+          if (corr_valid) begin
+            dwell <= dwell + count_t'(1);
+            if (best_found && span == peak_span(mode)) begin
+              peak_index     <= best_index;
+              confirms       <= '0;
+              cordic_start   <= 1'b1;
+              coarse_pending <= 1'b1;
+              best_found     <= 1'b0;
+              best_mag       <= '0;
+              span           <= '0;
+              state          <= SY_CONFIRM;
+            end else begin
+              if (above && corr_mag > best_mag) begin
+                best_mag   <= corr_mag;
+                best_re    <= corr_re;
+                best_im    <= corr_im;
+                best_index <= result_index;
+              end
+              if (best_found || above) begin
+                best_found <= 1'b1;
+                span       <= span + 10'd1;
+              end else if (cfg_rx.hdr_auto && dwell >= frame_length(mode) + count_t'(511)) begin
+                mode       <= next_mode(mode);
+                load_start <= 1'b1;
+                state      <= SY_LOAD;
+              end
+            end
+          end
+        end
+
+        // Peaks one frame apart
+        SY_CONFIRM, SY_SYNC: begin
+          if (corr_valid && in_window) begin
+            if (above && (!best_found || corr_mag > best_mag)) begin
+              best_found <= 1'b1;
+              best_mag   <= corr_mag;
+              best_re    <= corr_re;
+              best_im    <= corr_im;
+              best_index <= result_index;
+            end
+            if (window_end) begin
+              best_found <= 1'b0;
+              best_mag   <= '0;
+              if (best_found || above) begin
+                peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index;
+                cordic_start <= 1'b1;
+                misses <= '0;
+                if (state == SY_CONFIRM) begin
+                  confirms <= confirms + 4'd1;
+                  if (confirms + 4'd1 >= cfg_acq.confirm_frames) begin
+                    evt.sync_found <= 1'b1;
+                    state          <= SY_SYNC;
+                  end
+                end
+                hdr_schedule <= (state == SY_SYNC) || (confirms + 4'd1 >= cfg_acq.confirm_frames);
+                hdr_schedule_at   <= ((above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index) - peak_offset(
+                    mode
+                );
+                hdr_schedule_lost <= 1'b0;
+              end else if (state == SY_CONFIRM) begin
+                dwell    <= '0;
+                nco_freq <= '0;
+                state    <= SY_SEARCH;
+              end else begin
+                peak_index        <= peak_index + frame_length(mode);
+                misses            <= misses + 4'd1;
+                hdr_schedule      <= 1'b1;
+                hdr_schedule_at   <= peak_index + frame_length(mode) - peak_offset(mode);
+                hdr_schedule_lost <= 1'b1;
+                if (misses + 4'd1 >= cfg_acq.loss_frames) begin
+                  evt.sync_lost  <= 1'b1;
+                  hdr_schedule   <= 1'b0;
+                  nco_freq       <= '0;
+                  carrier_locked <= 1'b0;
+                  dwell          <= '0;
+                  state          <= SY_SEARCH;
+                end
+              end
+            end
+          end
+        end
+
+        default: state <= SY_IDLE;
+      endcase
+    end
+  end
+
+  assign load_mode = mode;
+
+  dld_acq_cordic #(
+      .IN_W(SUM_W)
+  ) u_cordic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(cordic_start),
+      .in_re(best_re),
+      .in_im(best_im),
+      .done (cordic_done),
+      .angle(cordic_angle)
+  );
+
+  // ==========================================================================
+  // Ring writer: symbols delayed by 1,023 so that a header is known before
+  // its first symbol leaves the delay line
+  // ==========================================================================
+  count_t         sym_index;
+  dld_cplx12_t    delayed;
+  logic           delayed_valid;
+  count_t         delayed_index;
+  logic           writing;
+  logic           hdr_pending;
+  count_t         hdr_at;
+  logic           hdr_lost;
+  logic           frame_lost_flag;
+  dld_frame_num_t frame_num;
+  logic           hdr_now;
+
+  dld_ram_1r1w #(
+      .WORDS(DELAY + 1),
+      .WIDTH(2 * SAMPLE_W)
+  ) u_delay (
+      .clk    (clk),
+      .wr_en  (sym_accept),
+      .wr_addr(sym_index[DELAY_W-1:0]),
+      .wr_data(sym),
+      .rd_en  (sym_accept),
+      .rd_addr(sym_index[DELAY_W-1:0] + DELAY_W'(1)),
+      .rd_data(delayed)
+  );
+
+  assign hdr_now = delayed_valid && hdr_pending && (delayed_index == hdr_at);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_index        <= '0;
+      delayed_valid    <= 1'b0;
+      delayed_index    <= '0;
+      writing          <= 1'b0;
+      hdr_pending      <= 1'b0;
+      hdr_at           <= '0;
+      hdr_lost         <= 1'b0;
+      frame_lost_flag  <= 1'b0;
+      frame_num        <= '0;
+      acq_ring_valid   <= 1'b0;
+      acq_ring_data    <= '0;
+      evt.frame_start  <= 1'b0;
+      evt.frame_lost   <= 1'b0;
+      evt.ring_overrun <= 1'b0;
+    end else if (!enable) begin
+      sym_index        <= '0;
+      delayed_valid    <= 1'b0;
+      writing          <= 1'b0;
+      hdr_pending      <= 1'b0;
+      acq_ring_valid   <= 1'b0;
+      evt.frame_start  <= 1'b0;
+      evt.frame_lost   <= 1'b0;
+      evt.ring_overrun <= 1'b0;
+    end else begin
+      if (sym_accept) begin
+        sym_index <= sym_index + count_t'(1);
+      end
+      delayed_valid <= sym_accept && (sym_index >= count_t'(DELAY));
+      delayed_index <= sym_index - count_t'(DELAY);
+
+      if (evt.sync_lost) begin
+        hdr_pending <= 1'b0;
+      end else if (hdr_schedule) begin
+        hdr_pending <= 1'b1;
+        hdr_at      <= hdr_schedule_at;
+        hdr_lost    <= hdr_schedule_lost;
+      end else if (hdr_now) begin
+        hdr_pending <= 1'b0;
+      end
+
+      if (evt.sync_lost) begin
+        writing <= 1'b0;
+      end else if (hdr_now) begin
+        writing <= 1'b1;
+      end
+
+      // Ring samples with their tags
+      acq_ring_valid <= delayed_valid && (writing || hdr_now) && !evt.sync_lost;
+      acq_ring_data.sample <= delayed;
+      acq_ring_data.tag.hdr_start <= hdr_now;
+      acq_ring_data.tag.hdr_mode <= mode;
+      acq_ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
+          (hdr_now ? '0 : frame_num);
+      acq_ring_data.tag.lost <= hdr_now ? hdr_lost : frame_lost_flag;
+      if (hdr_now) begin
+        frame_num       <= writing ? frame_num + 1'b1 : '0;
+        frame_lost_flag <= hdr_lost;
+      end else if (sym_drop) begin
+        frame_lost_flag <= 1'b1;
+      end
+      evt.frame_start  <= hdr_now;
+      evt.ring_overrun <= fring_acq_overrun;
+      evt.frame_lost   <= fring_acq_overrun || sym_drop || (hdr_schedule && hdr_schedule_lost);
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign status.signal_lock  = (state == SY_CONFIRM) || (state == SY_SYNC);
+  assign status.frame_sync   = (state == SY_SYNC);
+  assign status.carrier_lock = (state == SY_SYNC) && carrier_locked;
+  assign status.timing_lock  = timing_lock;
+  assign status.hdr_mode     = mode;
+  assign status.carrier_freq = nco_freq;
+
+endmodule

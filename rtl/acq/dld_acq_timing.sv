@@ -1,0 +1,164 @@
+// ============================================================================
+// dld_acq_timing.sv : Gardner timing loop steering the resampler
+// ============================================================================
+
+module dld_acq_timing
+  import dld_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       enable,
+    input logic [3:0] kp_shift,
+    input logic [3:0] ki_shift,
+
+    input logic        fe_acq_valid,
+    input dld_fe_acq_t fe_acq_data,
+
+    input logic frame_sync,
+    input logic frame_tick,
+
+    output logic signed [23:0] timing_step,
+    output logic               timing_lock
+);
+
+  localparam int unsigned DIFF_W = SAMPLE_W + 1;
+  localparam int unsigned PROD_W = DIFF_W + SAMPLE_W;
+  localparam int unsigned ERR_W = PROD_W + 1;
+  localparam int unsigned INTEG_W = 40;
+  localparam int unsigned FRAME_W = 40;
+
+  localparam logic signed [INTEG_W-1:0] INTEG_MAX = {2'b00, {(INTEG_W - 2) {1'b1}}};
+  localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
+  localparam logic signed [FRAME_W-1:0] LOCK_LIMIT = FRAME_W'(1 << 22);
+
+  typedef enum logic [2:0] {
+    TL_IDLE,
+    TL_MUL_RE,
+    TL_MUL_IM,
+    TL_ERROR,
+    TL_INTEG,
+    TL_STEP
+  } timing_state_e;
+
+  timing_state_e               state;
+  dld_cplx12_t                 previous;
+  dld_cplx12_t                 middle;
+  logic signed   [ DIFF_W-1:0] diff_re;
+  logic signed   [ DIFF_W-1:0] diff_im;
+  logic signed   [ PROD_W-1:0] product;
+  logic signed   [ PROD_W-1:0] product_re;
+  logic signed   [  ERR_W-1:0] error;
+  logic signed   [INTEG_W-1:0] integ;
+  logic signed   [  INTEG_W:0] integ_sum;
+  logic signed   [  INTEG_W:0] step_sum;
+  logic signed   [FRAME_W-1:0] frame_error;
+  logic                        have_previous;
+  logic                        have_middle;
+  logic signed   [INTEG_W-1:0] integ_part;
+  logic signed   [  ERR_W-1:0] prop_part;
+  logic signed   [FRAME_W-1:0] frame_abs;
+
+  assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error);
+  assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd8);
+  assign prop_part  = error >>> kp_shift;
+  assign step_sum   = (INTEG_W + 1)'(integ_part) + (INTEG_W + 1)'(prop_part);
+  assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= TL_IDLE;
+      previous      <= '0;
+      middle        <= '0;
+      diff_re       <= '0;
+      diff_im       <= '0;
+      product       <= '0;
+      product_re    <= '0;
+      error         <= '0;
+      integ         <= '0;
+      frame_error   <= '0;
+      have_previous <= 1'b0;
+      have_middle   <= 1'b0;
+      timing_step   <= '0;
+      timing_lock   <= 1'b0;
+    end else if (!enable) begin
+      state         <= TL_IDLE;
+      integ         <= '0;
+      frame_error   <= '0;
+      have_previous <= 1'b0;
+      have_middle   <= 1'b0;
+      timing_step   <= '0;
+      timing_lock   <= 1'b0;
+    end else begin
+      // Lock is judged on the error summed over one frame
+      if (frame_tick) begin
+        timing_lock <= frame_sync && (frame_abs < LOCK_LIMIT);
+        frame_error <= '0;
+      end else if (state == TL_INTEG) begin
+        frame_error <= frame_error + FRAME_W'(error);
+      end
+      if (!frame_sync) begin
+        timing_lock <= 1'b0;
+      end
+
+      unique case (state)
+        // e = Re{(r[n-1] - r[n]) conj(m[n])}
+        TL_IDLE: begin
+          if (fe_acq_valid && !fe_acq_data.on_time) begin
+            middle      <= fe_acq_data.sample;
+            have_middle <= have_previous;
+          end else if (fe_acq_valid) begin
+            diff_re       <= DIFF_W'(previous.re) - DIFF_W'(fe_acq_data.sample.re);
+            diff_im       <= DIFF_W'(previous.im) - DIFF_W'(fe_acq_data.sample.im);
+            previous      <= fe_acq_data.sample;
+            have_previous <= 1'b1;
+            if (have_middle) begin
+              state <= TL_MUL_RE;
+            end
+          end
+        end
+
+        TL_MUL_RE: begin
+          product <= diff_re * middle.re;
+          state   <= TL_MUL_IM;
+        end
+
+        TL_MUL_IM: begin
+          product_re <= product;
+          product    <= diff_im * middle.im;
+          state      <= TL_ERROR;
+        end
+
+        TL_ERROR: begin
+          error <= ERR_W'(product_re) + ERR_W'(product);
+          state <= TL_INTEG;
+        end
+
+        TL_INTEG: begin
+          if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
+            integ <= INTEG_MAX;
+          end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
+            integ <= INTEG_MIN;
+          end else begin
+            integ <= integ_sum[INTEG_W-1:0];
+          end
+          state <= TL_STEP;
+        end
+
+        TL_STEP: begin
+          if (step_sum > (INTEG_W + 1)'(24'sh7fffff)) begin
+            timing_step <= 24'sh7fffff;
+          end else if (step_sum < -(INTEG_W + 1)'(24'sh7fffff)) begin
+            timing_step <= -24'sh7fffff;
+          end else begin
+            timing_step <= step_sum[23:0];
+          end
+          have_middle <= 1'b0;
+          state       <= TL_IDLE;
+        end
+
+        default: state <= TL_IDLE;
+      endcase
+    end
+  end
+
+endmodule
