@@ -98,3 +98,21 @@ def rrc(samples, coefs, taps):
 def frontend(samples, target, shift, timing_step, freq, coefs, taps):
     """Outputs ((I, Q), on_time) for an input list of (I, Q)."""
     return rrc(nco(farrow(agc(samples, target, shift), timing_step), freq), coefs, taps)
+
+
+def rrc_coefs(taps, scale=0.45):
+    """Root-raised-cosine at 2 samples per symbol, roll-off 0.05, c[0] first."""
+    beta = 0.05
+    out = []
+    for n in range(taps // 2 + 1):
+        t = n / 2.0
+        if n == 0:
+            h = 1 - beta + 4 * beta / math.pi
+        elif abs(abs(4 * beta * t) - 1) < 1e-9:
+            h = beta / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * beta))
+                                       + (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+        else:
+            h = (math.sin(math.pi * t * (1 - beta)) + 4 * beta * t * math.cos(math.pi * t * (1 + beta))) / (
+                math.pi * t * (1 - (4 * beta * t) ** 2))
+        out.append(round(scale * h * 32767))
+    return out + [0] * (65 - len(out))

@@ -1,0 +1,105 @@
+// ============================================================================
+// dld_rx_tb.sv : front end and acquisition with a sample player
+// ============================================================================
+
+module dld_rx_tb
+  import dld_pkg::*;
+#(
+    parameter int unsigned PLAYER_WORDS = 131072
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            adc_clk,
+    input  logic            adc_rst_n,
+    input  dld_cfg_rx_t     cfg_rx,
+    input  dld_cfg_fe_t     cfg_fe,
+    input  dld_cfg_acq_t    cfg_acq,
+    input  dld_tbl_req_t    tbl_req,
+    input  logic            player_load,
+    input  logic            player_run,
+    input  int unsigned     player_count,
+    output int unsigned     player_sent,
+    output logic            acq_ring_valid,
+    output dld_acq_ring_t   acq_ring_data,
+    output dld_fe_evt_t     fe_ctrl_evt,
+    output dld_acq_evt_t    acq_ctrl_evt,
+    output dld_acq_status_t acq_ctrl_status,
+    output dld_acq_fe_ctl_t acq_fe_ctl
+);
+
+  // ==========================================================================
+  // Sample player, one word per tuner clock from a file the test writes
+  // ==========================================================================
+  logic [23:0] samples   [PLAYER_WORDS];
+  logic        adc_valid;
+  logic [11:0] adc_i;
+  logic [11:0] adc_q;
+
+  always @(posedge player_load) begin
+    $readmemh("rx_samples.hex", samples);
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (player_run && (player_sent < player_count)) begin
+      adc_valid   <= 1'b1;
+      adc_i       <= samples[player_sent][23:12];
+      adc_q       <= samples[player_sent][11:0];
+      player_sent <= player_sent + 1;
+    end else begin
+      adc_valid <= 1'b0;
+      if (!player_run) begin
+        player_sent <= 0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Units as connected at the top level
+  // ==========================================================================
+  logic               fe_acq_valid;
+  dld_fe_acq_t        fe_acq_data;
+  logic        [31:0] fe_tbl_rdata;
+  logic        [31:0] acq_tbl_rdata;
+  logic        [11:0] agc_gain;
+  logic               fe_idle;
+  logic               acq_idle;
+
+  dld_frontend u_frontend (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adc_clk          (adc_clk),
+      .adc_rst_n        (adc_rst_n),
+      .adc_valid        (adc_valid),
+      .adc_i            (adc_i),
+      .adc_q            (adc_q),
+      .cfg_rx           (cfg_rx),
+      .cfg_fe           (cfg_fe),
+      .tbl_req          (tbl_req),
+      .fe_ctrl_tbl_rdata(fe_tbl_rdata),
+      .acq_fe_ctl       (acq_fe_ctl),
+      .fe_acq_valid     (fe_acq_valid),
+      .fe_acq_data      (fe_acq_data),
+      .fe_ctrl_evt      (fe_ctrl_evt),
+      .fe_ctrl_agc_gain (agc_gain),
+      .fe_ctrl_idle     (fe_idle)
+  );
+
+  dld_acq u_acq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_rx            (cfg_rx),
+      .cfg_acq           (cfg_acq),
+      .tbl_req           (tbl_req),
+      .acq_ctrl_tbl_rdata(acq_tbl_rdata),
+      .fe_acq_valid      (fe_acq_valid),
+      .fe_acq_data       (fe_acq_data),
+      .acq_fe_ctl        (acq_fe_ctl),
+      .acq_ring_valid    (acq_ring_valid),
+      .acq_ring_data     (acq_ring_data),
+      .fring_acq_overrun (1'b0),
+      .acq_ctrl_evt      (acq_ctrl_evt),
+      .acq_ctrl_status   (acq_ctrl_status),
+      .acq_ctrl_idle     (acq_idle)
+  );
+
+endmodule

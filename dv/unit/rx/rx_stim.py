@@ -1,0 +1,67 @@
+# ============================================================================
+# rx_stim.py : tuner samples of PN420 frames at 4 samples per symbol
+# ============================================================================
+
+import numpy as np
+
+from dtmb_stim import FRAME_LEN, SYMBOL_RATE, header_bits
+
+ROLL_OFF = 0.05
+SPAN = 16
+
+
+def rrc_pulse(t):
+    """Unit-energy-per-symbol root-raised-cosine at time t in symbols."""
+    b = ROLL_OFF
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    zero = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * b * t) - 1) < 1e-9
+    other = ~(zero | edge)
+    out[zero] = 1 - b + 4 * b / np.pi
+    out[edge] = b / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * b))
+                                  + (1 - 2 / np.pi) * np.cos(np.pi / (4 * b)))
+    tt = t[other]
+    out[other] = (np.sin(np.pi * tt * (1 - b)) + 4 * b * tt * np.cos(np.pi * tt * (1 + b))) / (
+        np.pi * tt * (1 - (4 * b * tt) ** 2))
+    return out
+
+
+def symbols(mode, frames, start, rng):
+    hdr = np.array(header_bits(mode))
+    flen = FRAME_LEN[mode]
+    count = frames * flen
+    pos = (np.arange(count) + start) % flen
+    body = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count))
+    head = pos < len(hdr)
+    sym = body.copy()
+    sign = 1 - 2 * hdr[pos[head]]
+    sym[head] = sign * (1 + 1j)
+    return sym
+
+
+def tuner_samples(sym, ppm, offset_hz, snr_db, amplitude, rng):
+    """Samples at 4 per symbol of the tuner's clock, ppm fast (positive) or
+    slow, with symbol m at sample 4m + 2 at the start."""
+    count = 4 * len(sym)
+    t = (np.arange(count) - 2) / 4.0 * (1 - ppm * 1e-6)
+    out = np.zeros(count, dtype=complex)
+    base = np.floor(t).astype(int)
+    for k in range(-SPAN, SPAN + 1):
+        m = base + k
+        ok = (m >= 0) & (m < len(sym))
+        out[ok] += sym[m[ok]] * rrc_pulse(t[ok] - m[ok])
+    out *= np.exp(2j * np.pi * offset_hz * t / SYMBOL_RATE)
+    power = np.mean(np.abs(out) ** 2)
+    noise = np.sqrt(power / 10 ** (snr_db / 10) / 2)
+    out += noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    out *= amplitude / np.sqrt(power / 2)
+    i = np.clip(np.round(out.real), -2048, 2047).astype(int)
+    q = np.clip(np.round(out.imag), -2048, 2047).astype(int)
+    return i, q
+
+
+def write_hex(path, i, q):
+    with open(path, "w") as f:
+        for a, b in zip(i, q):
+            f.write(f"{((a & 0xFFF) << 12) | (b & 0xFFF):06x}\n")

@@ -1,0 +1,155 @@
+# ============================================================================
+# test_rx.py : front end and acquisition from tuner samples
+# ============================================================================
+
+import pathlib
+import sys
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+# Stimulus and model helpers of the front end and acquisition suites
+sys.path[:0] = [str(pathlib.Path(__file__).parent.parent / name) for name in ("acq", "frontend")]
+
+import dtmb_stim  # noqa: E402
+import rx_stim  # noqa: E402
+from fe_model import rrc_coefs  # noqa: E402
+
+CLK_PS = 1654
+TBL_HDR = 1
+TBL_RRC = 2
+THRESH = 4000
+TAPS = 65
+TARGET = 1200
+AGC_SHIFT = 8
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.events = {"sync_found": [], "sync_lost": [], "overflow": 0, "frame_start": 0}
+        self.steps = []
+
+    async def table(self, sel, addr, data):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = (1 << 47) | (1 << 46) | (sel << 42) | (addr << 32) | data
+        await FallingEdge(dut.clk)
+        dut.tbl_req.value = 0
+
+    async def start(self, adc_ps, hdr_auto=False, mode=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.adc_clk, adc_ps, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.adc_rst_n.value = 0
+        dut.cfg_rx.value = 0
+        dut.cfg_fe.value = (TARGET << 12) | (AGC_SHIFT << 8) | TAPS
+        dut.cfg_acq.value = (THRESH << 28) | (2 << 24) | (3 << 20) | (2 << 16) | (2 << 4) | 4
+        dut.tbl_req.value = 0
+        dut.player_load.value = 0
+        dut.player_run.value = 0
+        dut.player_count.value = 0
+        await ClockCycles(dut.adc_clk, 3)
+        dut.rst_n.value = 1
+        dut.adc_rst_n.value = 1
+        await ClockCycles(dut.clk, 10)
+        for n, c in enumerate(rrc_coefs(TAPS)):
+            await self.table(TBL_RRC, n, c & 0xFFFF)
+        for m in range(3):
+            for w, word in enumerate(dtmb_stim.table_words(m)):
+                await self.table(TBL_HDR, m * 64 + w, word)
+        dut.cfg_rx.value = (1 << 21) | (int(hdr_auto) << 19) | (mode << 17)
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            evt = int(dut.acq_ctrl_evt.value)
+            sent = int(dut.player_sent.value)
+            if evt & 1:
+                self.events["sync_found"].append(sent)
+            if evt & 2:
+                self.events["sync_lost"].append(sent)
+            if evt & 16:
+                self.events["frame_start"] += 1
+            if int(dut.fe_ctrl_evt.value) & 2:
+                self.events["overflow"] += 1
+
+    async def play(self, i, q):
+        dut = self.dut
+        rx_stim.write_hex("rx_samples.hex", i, q)
+        dut.player_load.value = 1
+        await Timer(1, "ns")
+        dut.player_count.value = len(i)
+        dut.player_run.value = 1
+        while int(dut.player_sent.value) < len(i):
+            await ClockCycles(dut.clk, 20000)
+            self.steps.append(signed((int(dut.acq_fe_ctl.value) >> 1) & 0xFFFFFF, 24))
+        await ClockCycles(dut.clk, 2000)
+
+    def status(self):
+        v = int(self.dut.acq_ctrl_status.value)
+        return {"signal": (v >> 29) & 1, "frame_sync": (v >> 28) & 1, "carrier": (v >> 27) & 1,
+                "timing": (v >> 26) & 1, "mode": (v >> 24) & 3, "freq": signed(v & 0xFFFFFF, 24)}
+
+
+async def run_rx(dut, ppm, offset_hz, frames, seed, start=700):
+    rng = np.random.default_rng(seed)
+    sym = rx_stim.symbols(0, frames, start, rng)
+    i, q = rx_stim.tuner_samples(sym, ppm, offset_hz, 25, 600, rng)
+    adc_ps = 2 * int(round(10 * CLK_PS * (1 - ppm * 1e-6)))
+    bench = Bench(dut)
+    await bench.start(adc_ps)
+    await bench.play(i, q)
+    st = bench.status()
+    found = bench.events["sync_found"]
+    frames_to_lock = (found[0] / 4 + start) / 4200 if found else None
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    cocotb.log.info(f"ppm {ppm} offset {offset_hz:.0f} Hz: frames to lock {frames_to_lock}, status {st}, "
+                    f"NCO {est:.0f} Hz, events {bench.events}")
+    step = float(np.mean(bench.steps[-20:]))
+    cocotb.log.info(f"timing step {step:.0f}, expected {ppm * 1e-6 * (1 << 25):.0f}")
+    return bench, st, est, step
+
+
+def check_step(step, ppm):
+    expected = ppm * 1e-6 * (1 << 25)
+    assert abs(step - expected) < 0.25 * abs(expected), f"timing step {step:.0f}, expected {expected:.0f}"
+
+
+@cocotb.test()
+async def lock_100ppm_fast_plus_150khz(dut):
+    """PN420 frames, RRC at 4 samples per symbol, 25 dB, +150 kHz and a tuner
+    100 ppm fast: no FIFO overflow, frame sync and carrier lock reached and
+    held, timing lock reached with the resampler step within 25% of the
+    clock offset."""
+    bench, st, est, step = await run_rx(dut, 100, 150e3, 6, 1)
+    assert bench.events["overflow"] == 0, "FIFO overflow at 100 ppm fast"
+    assert bench.events["sync_found"], "no frame sync"
+    assert not bench.events["sync_lost"], "sync lost"
+    assert st["frame_sync"] and st["carrier"], st
+    assert abs(est - 150e3) < 2e3, f"NCO at {est:.0f} Hz"
+    assert st["timing"], "no timing lock"
+    check_step(step, 100)
+
+
+@cocotb.test()
+async def lock_100ppm_slow_minus_150khz(dut):
+    """As above with -150 kHz and a tuner 100 ppm slow."""
+    bench, st, est, step = await run_rx(dut, -100, -150e3, 6, 2)
+    assert bench.events["overflow"] == 0
+    assert bench.events["sync_found"], "no frame sync"
+    assert not bench.events["sync_lost"], "sync lost"
+    assert st["frame_sync"] and st["carrier"], st
+    assert abs(est + 150e3) < 2e3, f"NCO at {est:.0f} Hz"
+    assert st["timing"], "no timing lock"
+    check_step(step, -100)
