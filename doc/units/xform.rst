@@ -32,9 +32,10 @@ dld_xf_fseq        frame sequencer and job lists
 dld_xf_mux         load source and read grant selection
 dld_xf_engine      job control, load, read port, read-modify-write, buffer
 dld_xf_pass        one pass over all groups, workspace, output scaling
-dld_xf_dft_odd     3 and 7-point kernels
+dld_xf_dft_odd     3-point kernel
 dld_xf_dft4        4-point kernel
 dld_xf_dft5        5-point Winograd kernel
+dld_xf_dft7        7-point Winograd kernel
 dld_xf_dft9        9-point kernel (3 x 3 with internal twiddles)
 dld_xf_dft15       15-point kernel (3 x 5)
 dld_xf_const_pkg   kernel and twiddle constants, generated
@@ -126,13 +127,21 @@ floor(2^14 v + 0.5).
 =============== ====================================== ===================
 Table           Entry                                  Index range
 =============== ====================================== ===================
-kernel_cos      C_N[m] = q(cos(2 pi m / N))            N in {3, 7, 9}, m < N
-kernel_sin      S_N[m] = q(sin(2 pi m / N))            N in {3, 7, 9}, m < N
+kernel_cos      C_N[m] = q(cos(2 pi m / N))            N in {3, 9}, m < N
+kernel_sin      S_N[m] = q(sin(2 pi m / N))            N in {3, 9}, m < N
 W5_A            q((cos u + cos 2u) / 2), u = 2 pi / 5  single value
 W5_B            q((cos u - cos 2u) / 2)                single value
 W5_SD           q(sin u - sin 2u)                      single value
 W5_S2           q(sin 2u)                              single value
 W5_SS           q(sin u + sin 2u)                      single value
+W7_C0           q((c1 + c2 + c3) / 3)                  single value
+W7_C1           q(c1 - c2)                             single value
+W7_C2           q(c3 - c2)                             single value
+W7_C3           q((c1 + c3 - 2 c2) / 3)                single value
+W7_S0           q((s1 - s3 + s2) / 3)                  single value
+W7_S1           q((s1 - s2) / 3)                       single value
+W7_S2           q(-(s3 + s2) / 3)                      single value
+W7_S3           q((s1 + s3) / 3)                       single value
 twiddle_cos     T[i] = q(cos(2 pi i / 3,780))          0 <= i <= 945
 =============== ====================================== ===================
 
@@ -191,10 +200,9 @@ below 2^19 after the first kernel and below 2^23 after the second.
 5.3 Kernels
 -----------
 
-The 3 and 7-point kernels use the pair-symmetric form. For N = 3 it has the
-two constant products of Winograd's 3-point algorithm. With h = (N - 1) / 2
-the kernel computes from
-inputs x[0 .. N-1]:
+The 3-point kernel uses the pair-symmetric form below with N = 3 and h = 1,
+which has the two constant products of Winograd's 3-point algorithm. From
+inputs x[0 .. N-1] it computes:
 
 #. s_i = x[i] + x[N-i] and d_i = x[i] - x[N-i], for i = 1 .. h.
 #. X[0] = x[0] + sum of s_i.
@@ -216,6 +224,26 @@ The 5-point kernel is Winograd's, with five constant products:
 #. G = rc(d1 + d2, W5_S2), V1 = rc(d1, W5_SD) + G and V2 = G - rc(d2, W5_SS).
 #. X1, X4 from U1, V1 and X2, X3 from U2, V2, as in the last step of the
    pair-symmetric form.
+
+The 7-point kernel is Winograd's, with two length-3 convolutions of four
+constant products each. In the steps below a product without rc is exact,
+and 2 v is a left shift.
+
+#. s1 = x1 + x6, s2 = x2 + x5, s3 = x3 + x4, d1 = x1 - x6, d2 = x2 - x5 and
+   d3 = x3 - x4.
+#. X0 = x0 + s1 + s2 + s3.
+#. Ca = rc(s1 + s2 + s3, W7_C0), Cb = rc(s1 - s3, W7_C1),
+   Cc = rc(s2 - s3, W7_C2) and Cd = rc(s1 + s2 - 2 s3, W7_C3).
+#. Sa = rc(d1 + d2 - d3, W7_S0), Sb = rc(d1 + d3, W7_S1),
+   Sc = rc(d2 + d3, W7_S2) and Sd = rc(d1 - d2, W7_S3).
+#. With E = x0 + Ca: U1 = E + (Cb - Cd), U2 = E + (Cc - Cd) and
+   U3 = E + (2 Cd - Cb - Cc).
+#. V1 = Sa + Sb - 2 Sc + Sd, V2 = Sa - 2 Sb + Sc + Sd and
+   V3 = 2 Sd - Sa - Sb - Sc.
+#. X[k] and X[7-k] for k = 1, 2, 3 from U_k and V_k, as in the last step of
+   the pair-symmetric form.
+
+In the constants c_m = cos(2 pi m / 7) and s_m = sin(2 pi m / 7).
 
 The 9-point kernel takes input n at index 3 n1 + n2 (n1, n2 < 3).
 
@@ -326,9 +354,9 @@ inverse_and_round_trip, rmw_with_backpressure).
 ============================================================== ==========
 Measure                                                        Cycles
 ============================================================== ==========
-forward, last load word to job done (result readable)          19,692
-inverse without load, job start to job done                    19,533
-forward whole job: load, transform, 3,780-word readout         27,255
+forward, last load word to job done (result readable)          19,754
+inverse without load, job start to job done                    19,535
+forward whole job: load, transform, 3,780-word readout         27,317
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
 
@@ -498,8 +526,8 @@ The accuracy figures below are measured by make test-xform. The target is
 Input                              SQNR (dB)
 ================================== ===================
 forward, full-scale random          59.86
-inverse, full-scale random          59.79
-forward then inverse                56.13
+inverse, full-scale random          59.74
+forward then inverse                56.16
 impulse at 1,234                    53.64
 four taps                           53.70
 tones at bins 1, 63, 1,890, 3,779   93.75 to 95.72
@@ -512,10 +540,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,041
-multi-carrier, two          152,645
-single carrier, one         76,291
-single carrier, two         179,956
+multi-carrier, one          49,197
+multi-carrier, two          152,983
+single carrier, one         76,460
+single carrier, two         180,307
 ========================== ==========================
 
 9. Limitations
@@ -523,10 +551,10 @@ single carrier, two         179,956
 
 The points below are known and not addressed in this build.
 
-* The 7-point kernel uses the pair-symmetric form of section 5.3 with 18
-  constant products, where Winograd's 7-point algorithm needs 8. The 9-point
-  kernel has 12 constant products and 4 internal twiddles. Each kernel is
-  fully parallel although it is used once every N cycles.
+* The 9-point kernel has 12 constant products and 4 internal twiddles, more
+  than Winograd's 9-point algorithm. Each kernel is fully parallel although
+  it is used once every N cycles, so the engine holds more constant
+  multipliers than a folded kernel would.
 * The dry run adds about 3,900 cycles to every transform job.
 * Sparse inputs lose precision in the second pass, whose shift assumes the
   worst-case growth. A small impulse (magnitude near 4) gives about 12 dB.

@@ -9,13 +9,21 @@ package dld_xf_const_pkg;
   localparam int unsigned TW_QUARTER = 945;
 
   // ==========================================================================
-  // Five-point Winograd products, Q2.14
+  // Five and seven-point Winograd products, Q2.14
   // ==========================================================================
   localparam logic signed [COEF_W-1:0] W5_A = -16'sd4096;
   localparam logic signed [COEF_W-1:0] W5_B = 16'sd9159;
   localparam logic signed [COEF_W-1:0] W5_SD = 16'sd5952;
   localparam logic signed [COEF_W-1:0] W5_S2 = 16'sd9630;
   localparam logic signed [COEF_W-1:0] W5_SS = 16'sd25212;
+  localparam logic signed [COEF_W-1:0] W7_C0 = -16'sd2731;
+  localparam logic signed [COEF_W-1:0] W7_C1 = 16'sd13861;
+  localparam logic signed [COEF_W-1:0] W7_C2 = -16'sd11116;
+  localparam logic signed [COEF_W-1:0] W7_C3 = 16'sd915;
+  localparam logic signed [COEF_W-1:0] W7_S0 = 16'sd7225;
+  localparam logic signed [COEF_W-1:0] W7_S1 = -16'sd1055;
+  localparam logic signed [COEF_W-1:0] W7_S2 = -16'sd7694;
+  localparam logic signed [COEF_W-1:0] W7_S3 = 16'sd6639;
 
   // ==========================================================================
   // Kernel cosines and sines, 2 pi m / n in Q2.14
@@ -29,18 +37,6 @@ package dld_xf_const_pkg;
           0: value = 16'sd16384;
           1: value = -16'sd8192;
           2: value = -16'sd8192;
-          default: value = '0;
-        endcase
-      end
-      7: begin
-        case (m)
-          0: value = 16'sd16384;
-          1: value = 16'sd10215;
-          2: value = -16'sd3646;
-          3: value = -16'sd14761;
-          4: value = -16'sd14761;
-          5: value = -16'sd3646;
-          6: value = 16'sd10215;
           default: value = '0;
         endcase
       end
@@ -72,18 +68,6 @@ package dld_xf_const_pkg;
           0: value = 16'sd0;
           1: value = 16'sd14189;
           2: value = -16'sd14189;
-          default: value = '0;
-        endcase
-      end
-      7: begin
-        case (m)
-          0: value = 16'sd0;
-          1: value = 16'sd12810;
-          2: value = 16'sd15973;
-          3: value = 16'sd7109;
-          4: value = -16'sd7109;
-          5: value = -16'sd15973;
-          6: value = -16'sd12810;
           default: value = '0;
         endcase
       end

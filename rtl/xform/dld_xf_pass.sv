@@ -193,9 +193,7 @@ module dld_xf_pass
   dld_xf_wide_t dft4_in    [4];
   dld_xf_wide_t dft4_out   [4];
 
-  dld_xf_dft_odd #(
-      .N(7)
-  ) u_dft7 (
+  dld_xf_dft7 u_dft7 (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fire1 && pass_a),

@@ -10,7 +10,7 @@ import pathlib
 N_POINTS = 3780
 QUARTER = N_POINTS // 4
 COEF_FRAC = 14
-KERNELS = (3, 7, 9)
+KERNELS = (3, 9)
 
 
 def quantize(value):
@@ -57,7 +57,7 @@ def main():
         f"  localparam int unsigned TW_QUARTER = {QUARTER};",
         "",
         inner,
-        "  // Five-point Winograd products, Q2.14",
+        "  // Five and seven-point Winograd products, Q2.14",
         inner,
     ]
     u = 2 * math.pi / 5
@@ -67,6 +67,19 @@ def main():
         ("W5_SD", math.sin(u) - math.sin(2 * u)),
         ("W5_S2", math.sin(2 * u)),
         ("W5_SS", math.sin(u) + math.sin(2 * u)),
+    )
+    seventh = 2 * math.pi / 7
+    cos7 = [math.cos(m * seventh) for m in range(4)]
+    sin7 = [math.sin(m * seventh) for m in range(4)]
+    winograd += (
+        ("W7_C0", (cos7[1] + cos7[2] + cos7[3]) / 3),
+        ("W7_C1", cos7[1] - cos7[2]),
+        ("W7_C2", cos7[3] - cos7[2]),
+        ("W7_C3", (cos7[1] + cos7[3] - 2 * cos7[2]) / 3),
+        ("W7_S0", (sin7[1] - sin7[3] + sin7[2]) / 3),
+        ("W7_S1", (sin7[1] - sin7[2]) / 3),
+        ("W7_S2", -(sin7[3] + sin7[2]) / 3),
+        ("W7_S3", (sin7[1] + sin7[3]) / 3),
     )
     for name, value in winograd:
         lines.append(f"  localparam logic signed [COEF_W-1:0] {name} = {literal(quantize(value))};")

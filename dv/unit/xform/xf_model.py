@@ -16,8 +16,8 @@ def quantize(value):
 
 
 # Kernel and twiddle constants
-KERNEL_COS = {n: [quantize(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 7, 9)}
-KERNEL_SIN = {n: [quantize(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 7, 9)}
+KERNEL_COS = {n: [quantize(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 9)}
+KERNEL_SIN = {n: [quantize(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 9)}
 TWIDDLE_TABLE = [quantize(np.cos(2 * np.pi * i / N_POINTS)) for i in range(TWIDDLE_QUARTER + 1)]
 
 
@@ -85,6 +85,49 @@ def dft5(x):
             (u1[0] - v1[1], u1[1] + v1[0])]
 
 
+SEVENTH = 2 * np.pi / 7
+W7_C0 = quantize((np.cos(SEVENTH) + np.cos(2 * SEVENTH) + np.cos(3 * SEVENTH)) / 3)
+W7_C1 = quantize(np.cos(SEVENTH) - np.cos(2 * SEVENTH))
+W7_C2 = quantize(np.cos(3 * SEVENTH) - np.cos(2 * SEVENTH))
+W7_C3 = quantize((np.cos(SEVENTH) + np.cos(3 * SEVENTH) - 2 * np.cos(2 * SEVENTH)) / 3)
+W7_S0 = quantize((np.sin(SEVENTH) - np.sin(3 * SEVENTH) + np.sin(2 * SEVENTH)) / 3)
+W7_S1 = quantize((np.sin(SEVENTH) - np.sin(2 * SEVENTH)) / 3)
+W7_S2 = quantize(-(np.sin(3 * SEVENTH) + np.sin(2 * SEVENTH)) / 3)
+W7_S3 = quantize((np.sin(SEVENTH) + np.sin(3 * SEVENTH)) / 3)
+
+
+def scale2(v):
+    return (2 * v[0], 2 * v[1])
+
+
+def dft7(x):
+    """Winograd form: two length-3 convolutions of four constant products each."""
+    s1, s2, s3 = add(x[1], x[6]), add(x[2], x[5]), add(x[3], x[4])
+    d1, d2, d3 = sub(x[1], x[6]), sub(x[2], x[5]), sub(x[3], x[4])
+    c_a = rc_pair(add(add(s1, s2), s3), W7_C0)
+    c_b = rc_pair(sub(s1, s3), W7_C1)
+    c_c = rc_pair(sub(s2, s3), W7_C2)
+    c_d = rc_pair(sub(add(s1, s2), scale2(s3)), W7_C3)
+    s_a = rc_pair(sub(add(d1, d2), d3), W7_S0)
+    s_b = rc_pair(add(d1, d3), W7_S1)
+    s_c = rc_pair(add(d2, d3), W7_S2)
+    s_d = rc_pair(sub(d1, d2), W7_S3)
+    base = add(x[0], c_a)
+    even = {1: add(base, sub(c_b, c_d)),
+            3: add(base, sub(sub(scale2(c_d), c_b), c_c)),
+            2: add(base, sub(c_c, c_d))}
+    odd = {1: add(sub(add(s_a, s_b), scale2(s_c)), s_d),
+           3: sub(sub(sub(scale2(s_d), s_a), s_b), s_c),
+           2: add(sub(add(s_a, s_c), scale2(s_b)), s_d)}
+    out = [None] * 7
+    out[0] = add(add(add(x[0], s1), s2), s3)
+    for k in (1, 2, 3):
+        u, v = even[k], odd[k]
+        out[k] = (u[0] + v[1], u[1] - v[0])
+        out[7 - k] = (u[0] - v[1], u[1] + v[0])
+    return out
+
+
 def rotate9(v, m):
     """v times exp(-j 2 pi m / 9), one rounding per component."""
     c, s = KERNEL_COS[9][m], KERNEL_SIN[9][m]
@@ -132,7 +175,7 @@ def dft15(x):
 
 
 # Pass geometry: (P, Q, first kernel, second kernel, alpha, beta)
-PASS_A = (7, 9, dft_odd, dft9, 36, 28)
+PASS_A = (7, 9, dft7, dft9, 36, 28)
 PASS_B = (4, 15, dft4, dft15, 45, 16)
 
 
