@@ -19,7 +19,9 @@ The same step estimates the noise variance from the header's cyclic
 extensions and the SNR from the tap power.
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
-transform engine as a 3,780-word CIR for the CFR transform.
+transform engine as a 3,780-word CIR for the CFR transform. On a
+CH_STEP_WIN_CORR step it runs the same correlation over the cleaned window
+that hdrrm streams in iteration 2, in which the data echo has been removed.
 
 The correlation span is the header length L (420, 595 or 945 lags). The header
 constants used throughout are listed in the table below.
@@ -61,9 +63,9 @@ fring_chest_rd_data        in   dld_cplx12_t        Received sample.
 chest_hdrrm_tap_valid      out  logic               Tap valid.
 hdrrm_chest_tap_ready      in   logic               Tap taken.
 chest_hdrrm_tap            out  dld_tap_t           Tap lag, value and last flag.
-hdrrm_chest_win_valid      in   logic               Iteration-2 window (not yet used).
-chest_hdrrm_win_ready      out  logic               Held low.
-hdrrm_chest_win_data       in   dld_cplx16_t        Iteration-2 window sample (not yet used).
+hdrrm_chest_win_valid      in   logic               Iteration-2 window word valid.
+chest_hdrrm_win_ready      out  logic               Window word taken (section 4).
+hdrrm_chest_win_data       in   dld_cplx16_t        Window word, in sample LSB.
 chest_xf_load_valid        out  logic               Engine load word valid.
 xf_chest_load_ready        in   logic               Engine load word taken.
 chest_xf_load_data         out  dld_xf_load_t       CIR word, last on word 3,779.
@@ -214,7 +216,21 @@ so the result can be off by up to 0.52 dB. The step completes, with
 chest_fseq_done, once the SNR is written, about eight cycles after the last
 tap is taken.
 
-4. CIR load step
+4. Window correlation step
+==========================
+
+A CH_STEP_WIN_CORR step first takes exactly 2L-1 words on the window input.
+Word m is the cleaned sample at offset m of header k, in sample LSB, and each
+component is clamped to the range -2,048 to 2,047 as it is stored. The unit
+then runs sections 3.1 to 3.8 with the window in place of the ring, so r[m] is
+window word m for m < 2L-1 and zero beyond. No ring read is made. The noise
+pairs of section 3.3 are taken from the window too.
+
+The tracked CIR is updated as in section 3.6. A window step in the same frame
+as a correlation step finds the stored frame number equal to frame_num, so
+each of its taps restarts from the new value.
+
+5. CIR load step
 ================
 
 A CH_STEP_CFR_LOAD step streams 3,780 words to the engine load port. Word n
@@ -223,7 +239,7 @@ has no tap at n. Last is set on word 3,779, and chest_xf_load_exp is -3, so a
 word's value in sample LSB is the word times 2^-3. The load port honours
 backpressure at every word. The step completes when the last word is taken.
 
-5. Events and status
+6. Events and status
 ====================
 
 The outputs toward control are listed in the table below.
@@ -237,21 +253,22 @@ status.taps         Number of taps in the last list, 0 to 128.
 status.snr_db_q8    SNR of the last correlation step in dB, unsigned 8.8.
 ==================  =========================================================
 
-6. Steps, reset and enable
+7. Steps, reset and enable
 ==========================
 
 A step is accepted only when the unit is idle and rx_enable is set. A step
 request at any other time is ignored, and the frame sequencer must not issue
-one. CH_STEP_WIN_CORR is not built yet and is ignored. Reset returns the unit
+one. Reset returns the unit
 to idle at once and clears the autocorrelation table's valid flag and every
 tracked valid bit. Memory contents and the captured header are not reset.
 
 When rx_enable falls during a step the step is abandoned without a done pulse.
 Ring reads that were already taken are awaited and their data is dropped. A
 tap or load word on offer is withdrawn, which is the one case where valid
-falls without a transfer. chest_ctrl_idle rises once no ring read is open.
+falls without a transfer. Window words already taken by a window step are
+dropped. chest_ctrl_idle rises once no ring read is open.
 
-7. Memories
+8. Memories
 ===========
 
 The memories of the unit are listed in the table below. All sit behind the
@@ -265,21 +282,34 @@ Autocorrelation    945        12            A[d].
 Candidate list     128        58            Lag and 24-bit residuals (1R1W).
 Tracked CIR        945        48            Tap value and frame number.
 Tap list           128        42            Last tap list for the CIR load.
+Window             1,889      24            Cleaned window, 12-bit I and Q (1R1W).
 =================  =========  ============  ====================================
 
-8. Cycle budget
+9. Cycle budget
 ===============
 
-The figures in this section are computed from the pass lengths and were not
-measured. A correlation step at PN945 takes about 2 x 60 x 960 = 115,200
-cycles when the autocorrelation table is rebuilt and half of that otherwise,
-plus ring stalls, the noise pass (434 reads), one scan of L cycles per
-threshold, at most 129 sweeps of up to 135 cycles and about 12 cycles per
-tap for tracking. This is more than the plan's 56,000 cycles, which counted
-the correlation only.
+A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
+the autocorrelation table is rebuilt and half of that otherwise, plus ring
+stalls, the noise pass (434 reads), one scan of L cycles per threshold, at
+most 129 sweeps of up to 135 cycles and about 12 cycles per tap for
+tracking. These figures are computed from the pass lengths. This is more
+than the plan's 56,000 cycles, which counted the correlation only.
 
-9. Limitations
-==============
+The step lengths logged by make test-chest, with the testbench's ring port
+taking a request in 70% of cycles, are listed in the table below.
+
+=====================================  =======
+Step                                   Cycles
+=====================================  =======
+PN420 correlation, table rebuilt       29,246
+PN420 correlation, table kept          17,366
+PN595 correlation, table rebuilt       57,006
+PN945 correlation, table rebuilt       141,564
+CIR load, engine ready 40% of cycles   9,611
+=====================================  =======
+
+10. Limitations
+===============
 
 The limitations known at this stage are listed below.
 
@@ -289,6 +319,7 @@ The limitations known at this stage are listed below.
 - The noise estimate assumes every path lies within the pre-extension. Paths
   later than P symbols raise it.
 - The noise variance is not estimated at PN595.
-- The iteration-2 window correlation (CH_STEP_WIN_CORR) is not built.
+- hdrrm does not build the iteration-2 window yet, so the window step has
+  only been run from the testbench.
 - At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
   or zero after reset, which reads as 65535.

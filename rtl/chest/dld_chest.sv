@@ -38,6 +38,7 @@ module dld_chest
 
   typedef enum logic [3:0] {
     CH_IDLE,
+    CH_WIN_FILL,
     CH_AUTO,
     CH_AUTO_WAIT,
     CH_CORR,
@@ -56,6 +57,8 @@ module dld_chest
 
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned NOISE_PAIR_W = 9;
+  localparam int unsigned WIN_WORDS = 2 * HDR_MAX_LEN - 1;
+  localparam int unsigned WIN_ADDR_W = 11;
   localparam dld_exp_t CIR_EXP = dld_exp_t'(-3);
   localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
 
@@ -96,6 +99,20 @@ module dld_chest
   logic            [        SUM_W-1:0] mag_sum;
   logic                                auto_valid;
   logic                                ring_valid;
+  logic                                win_mode;
+  logic                                win_valid;
+  logic                                win_in_range;
+  logic                                win_noise_valid;
+  logic                                win_noise_read;
+  logic                                win_take;
+  logic            [   WIN_ADDR_W-1:0] win_count;
+  logic            [   WIN_ADDR_W-1:0] win_last;
+  logic                                win_rd_en;
+  logic            [   WIN_ADDR_W-1:0] win_rd_addr;
+  dld_cplx12_t                         win_wdata;
+  dld_cplx12_t                         win_rdata;
+  logic                                noise_in_valid;
+  dld_cplx12_t                         noise_in_data;
   dld_cplx12_t                         ring_sample;
   logic signed     [     SAMPLE_W-1:0] auto_sample_re;
   logic                                mag_valid;
@@ -161,6 +178,15 @@ module dld_chest
     return diff[DIFF_W-1:0];
   endfunction
 
+  function automatic logic signed [SAMPLE_W-1:0] sat_sample(input logic signed [XF_W-1:0] value);
+    if (value > XF_W'((1 << (SAMPLE_W - 1)) - 1)) begin
+      return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
+    end else if (value < -XF_W'(1 << (SAMPLE_W - 1))) begin
+      return -SAMPLE_W'(1 << (SAMPLE_W - 1));
+    end
+    return value[SAMPLE_W-1:0];
+  endfunction
+
   function automatic logic [CORR_W-1:0] abs_corr(input logic signed [CORR_W-1:0] value);
     return value[CORR_W-1] ? CORR_W'(-value) : CORR_W'(value);
   endfunction
@@ -178,6 +204,7 @@ module dld_chest
       frame           <= '0;
       acorr_ready     <= 1'b0;
       acorr_mode      <= HDR_PN420;
+      win_mode        <= 1'b0;
       chest_fseq_done <= 1'b0;
     end else begin
       chest_fseq_done <= 1'b0;
@@ -190,7 +217,8 @@ module dld_chest
         case (state)
           CH_IDLE: begin
             if (step_accept) begin
-              frame <= fseq_chest_frame;
+              frame    <= fseq_chest_frame;
+              win_mode <= (fseq_chest_step == CH_STEP_WIN_CORR);
               case (fseq_chest_step)
                 CH_STEP_CORR: begin
                   if (acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode)) begin
@@ -200,8 +228,16 @@ module dld_chest
                   end
                 end
                 CH_STEP_CFR_LOAD: state <= CH_CFR;
-                default:          state <= CH_IDLE;
+                CH_STEP_WIN_CORR: state <= CH_WIN_FILL;
+                default: state <= CH_IDLE;
               endcase
+            end
+          end
+
+          // Cleaned window from hdrrm, 2 L - 1 samples
+          CH_WIN_FILL: begin
+            if (win_take && (win_count == win_last)) begin
+              state <= (acorr_ready && (acorr_mode == frame.hdr_mode)) ? CH_CORR : CH_AUTO;
             end
           end
 
@@ -223,7 +259,7 @@ module dld_chest
           end
 
           CH_CORR_WAIT: begin
-            if (!corr_busy && !corr_res_valid && !mag_valid && !ring_valid) begin
+            if (!corr_busy && !corr_res_valid && !mag_valid && !ring_valid && !win_valid) begin
               state <= (hdr_post(frame.hdr_mode) == '0) ? CH_CANCEL : CH_NOISE;
             end
           end
@@ -294,7 +330,7 @@ module dld_chest
   assign noise_total = (NOISE_PAIR_W + 1)'({hdr_post(frame.hdr_mode), 1'b0});
 
   assign feed_take = feed_active &&
-                     ((state == CH_AUTO_WAIT) ||
+                     ((state == CH_AUTO_WAIT) || ((state == CH_CORR_WAIT) && win_mode) ||
                       ((state == CH_CORR_WAIT) && (!chest_fring_rd_valid || fring_chest_rd_ready)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,8 +358,10 @@ module dld_chest
   end
 
   // Ring requests for the correlation and noise passes
-  assign req_pending = ((state == CH_CORR_WAIT) && feed_active) ||
-                       ((state == CH_NOISE_WAIT) && (noise_req != noise_total));
+  assign req_pending = !win_mode && (((state == CH_CORR_WAIT) && feed_active) ||
+                                     ((state == CH_NOISE_WAIT) && (noise_req != noise_total)));
+  assign win_noise_read = win_mode && (state == CH_NOISE_WAIT) && (noise_req != noise_total) &&
+                          !flush;
   assign req_sum = (RING_ADDR_W + 1)'(frame.hdr_base) +
                    (RING_ADDR_W + 1)'((state == CH_NOISE_WAIT) ? noise_offset : feed_offset);
 
@@ -335,6 +373,9 @@ module dld_chest
     end else begin
       if (state == CH_NOISE) begin
         noise_req <= '0;
+      end
+      if (win_noise_read) begin
+        noise_req <= noise_req + 1'b1;
       end
       if (!chest_fring_rd_valid || fring_chest_rd_ready) begin
         chest_fring_rd_valid <= req_pending && !flush;
@@ -363,22 +404,29 @@ module dld_chest
   // Header symbols stand in for ring samples while the table is built
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      auto_valid     <= 1'b0;
-      auto_sample_re <= '0;
-      ring_valid     <= 1'b0;
-      ring_sample    <= '0;
+      auto_valid      <= 1'b0;
+      auto_sample_re  <= '0;
+      ring_valid      <= 1'b0;
+      ring_sample     <= '0;
+      win_valid       <= 1'b0;
+      win_in_range    <= 1'b0;
+      win_noise_valid <= 1'b0;
     end else begin
       auto_valid <= (state == CH_AUTO_WAIT) && feed_take && !flush;
-      ring_valid <= (state == CH_CORR_WAIT) && fring_chest_rd_data_valid && !flush;
+      ring_valid <= (state == CH_CORR_WAIT) && fring_chest_rd_data_valid && !win_mode && !flush;
+      win_valid <= (state == CH_CORR_WAIT) && feed_take && win_mode && !flush;
+      win_in_range <= (feed_offset <= (STEP_W + 1)'(win_last));
+      win_noise_valid <= win_noise_read;
       ring_sample <= fring_chest_rd_data;
       auto_sample_re <= (feed_offset < (STEP_W + 1)'(length)) ?
                         (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0;
     end
   end
 
-  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? auto_valid : ring_valid;
-  assign corr_sample.re = (state == CH_AUTO_WAIT) ? auto_sample_re : ring_sample.re;
-  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : ring_sample.im;
+  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? auto_valid : (ring_valid || win_valid);
+  assign corr_sample.re = (state == CH_AUTO_WAIT) ? auto_sample_re :
+                             win_mode ? (win_in_range ? win_rdata.re : '0) : ring_sample.re;
+  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : win_mode ? (win_in_range ? win_rdata.im : '0) : ring_sample.im;
 
   dld_chest_hdr u_hdr (
       .clk        (clk),
@@ -457,15 +505,15 @@ module dld_chest
       noise_returned <= '0;
     end else begin
       noise_diff_valid <= 1'b0;
-      if ((state == CH_NOISE_WAIT) && fring_chest_rd_data_valid) begin
+      if ((state == CH_NOISE_WAIT) && noise_in_valid) begin
         noise_returned   <= noise_returned + 1'b1;
         noise_first_seen <= !noise_first_seen;
         if (!noise_first_seen) begin
-          noise_first <= fring_chest_rd_data;
+          noise_first <= noise_in_data;
         end else begin
           noise_diff_valid <= 1'b1;
-          noise_diff_re    <= sat_diff(fring_chest_rd_data.re, noise_first.re);
-          noise_diff_im    <= sat_diff(fring_chest_rd_data.im, noise_first.im);
+          noise_diff_re    <= sat_diff(noise_in_data.re, noise_first.re);
+          noise_diff_im    <= sat_diff(noise_in_data.im, noise_first.im);
         end
       end
       noise_sq_valid <= noise_diff_valid;
@@ -620,10 +668,45 @@ module dld_chest
   assign chest_ctrl_idle                = (state == CH_IDLE) && (outstanding == '0) &&
                                           !chest_fring_rd_valid && !track_busy && !cancel_busy;
 
-  // The iteration-2 window input is not built yet and is never taken
-  assign chest_hdrrm_win_ready = 1'b0;
+  // ==========================================================================
+  // Cleaned window for the iteration-2 correlation
+  // ==========================================================================
+  assign chest_hdrrm_win_ready = (state == CH_WIN_FILL) && cfg_rx.rx_enable;
+  assign win_take = hdrrm_chest_win_valid && chest_hdrrm_win_ready;
+  assign win_last = WIN_ADDR_W'({length, 1'b0} - 2'd2);
+  assign win_wdata.re = sat_sample(hdrrm_chest_win_data.re);
+  assign win_wdata.im = sat_sample(hdrrm_chest_win_data.im);
+  assign win_rd_en = ((state == CH_CORR_WAIT) && win_mode && feed_take &&
+                      (feed_offset <= (STEP_W + 1)'(win_last))) || win_noise_read;
+  assign win_rd_addr           = (state == CH_NOISE_WAIT) ? WIN_ADDR_W'(noise_offset) :
+                                                            WIN_ADDR_W'(feed_offset);
+  assign noise_in_valid = win_mode ? win_noise_valid : fring_chest_rd_data_valid;
+  assign noise_in_data = win_mode ? win_rdata : fring_chest_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_count <= '0;
+    end else if (state != CH_WIN_FILL) begin
+      win_count <= '0;
+    end else if (win_take) begin
+      win_count <= win_count + 1'b1;
+    end
+  end
+
+  dld_ram_1r1w #(
+      .WORDS(WIN_WORDS),
+      .WIDTH($bits(dld_cplx12_t))
+  ) u_win_ram (
+      .clk    (clk),
+      .wr_en  (win_take),
+      .wr_addr(win_count),
+      .wr_data(win_wdata),
+      .rd_en  (win_rd_en),
+      .rd_addr(win_rd_addr),
+      .rd_data(win_rdata)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_rx, hdrrm_chest_win_valid, hdrrm_chest_win_data, frame};
+  assign unused_inputs = ^{cfg_rx, frame};
 
 endmodule
