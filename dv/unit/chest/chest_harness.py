@@ -35,6 +35,7 @@ class ChestHarness:
         self.step_request = None
         self.tbl_queue = collections.deque()
         self.cfg = (64, 2, 1)
+        self.win_queue = collections.deque()
 
     async def start(self):
         dut = self.dut
@@ -53,6 +54,7 @@ class ChestHarness:
         dut.hdrrm_chest_win_valid.value = 0
         dut.hdrrm_chest_win_data.value = 0
         dut.xf_chest_load_ready.value = 0
+        self.win_offered = None
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         cocotb.start_soon(self.run())
@@ -82,6 +84,10 @@ class ChestHarness:
                 dut.fring_chest_rd_data.value = fr.cplx12(self.ring_re[addr], self.ring_im[addr])
             else:
                 dut.fring_chest_rd_data_valid.value = 0
+            if self.win_offered is None and self.win_queue and self.rng.random() < 0.8:
+                self.win_offered = self.win_queue.popleft()
+            dut.hdrrm_chest_win_valid.value = int(self.win_offered is not None)
+            dut.hdrrm_chest_win_data.value = self.win_offered or 0
             if self.tbl_queue:
                 dut.tbl_req.value = self.tbl_queue.popleft()
             else:
@@ -110,6 +116,8 @@ class ChestHarness:
                         self.taps = []
                 if int(dut.chest_xf_load_valid.value) and load_ready:
                     self.loads.append(fr.load_fields(int(dut.chest_xf_load_data.value)))
+                if self.win_offered is not None and int(dut.chest_hdrrm_win_ready.value):
+                    self.win_offered = None
                 if int(dut.chest_fseq_done.value):
                     self.done_count += 1
                 if int(dut.chest_ctrl_evt.value):

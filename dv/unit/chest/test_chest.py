@@ -12,6 +12,7 @@ from chest_model import ChestModel
 
 CH_STEP_CORR = 0
 CH_STEP_CFR_LOAD = 1
+CH_STEP_WIN_CORR = 2
 NOISE_STD = 400 / 10 ** (25 / 20)      # 25 dB SNR per component
 
 
@@ -270,4 +271,79 @@ async def zero_db_echo_40us_pn945(dut):
     h.load_ring(frame)
     taps = await corr_frame(h, frame, model=ChestModel())
     check_taps(taps, frame)
+    h.check_checker()
+
+
+
+class CleanWindow:
+    """Header k echo alone (no body data) at offsets 0 .. 2 L - 2, with noise."""
+
+    def __init__(self, mode, paths, noise_std, seed, hdr_base=5000):
+        rng = np.random.default_rng(seed)
+        self.mode = mode
+        self.length = fr.HDR_LEN[mode]
+        self.hdr_base = hdr_base
+        self.next_base = (hdr_base + self.length + fr.BODY_LEN) % fr.RING_SIZE
+        self.paths = paths
+        count = 2 * self.length - 1
+        channel = np.zeros(max(d for d, _ in paths) + 1, dtype=complex)
+        for delay, gain in paths:
+            channel[delay] += gain
+        echo = np.convolve(fr.header_symbols(mode), channel)[:count] * fr.AMPLITUDE
+        echo = np.concatenate([echo, np.zeros(count - len(echo))])
+        echo += noise_std * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        self.re = np.round(echo.real).astype(np.int64)
+        self.im = np.round(echo.imag).astype(np.int64)
+        self.ring_re = np.zeros(fr.RING_SIZE, dtype=np.int64)
+        self.ring_im = np.zeros(fr.RING_SIZE, dtype=np.int64)
+        for m in range(count):
+            self.ring_re[(hdr_base + m) % fr.RING_SIZE] = max(-2048, min(2047, self.re[m]))
+            self.ring_im[(hdr_base + m) % fr.RING_SIZE] = max(-2048, min(2047, self.im[m]))
+
+    def words(self):
+        return [(fr.s(re, 16) << 16) | fr.s(im, 16) for re, im in zip(self.re, self.im)]
+
+    def tap_words(self):
+        return {d: g * fr.AMPLITUDE * 8 for d, g in self.paths}
+
+
+@cocotb.test()
+async def window_corr_pn945(dut):
+    """Iteration-2 window with an echo beyond the pre-extension: taps and model match."""
+    h = ChestHarness(dut, seed=22)
+    await h.start()
+    await h.load_header(2)
+    window = CleanWindow(2, [(0, 0.8), (400, 0.5j)], NOISE_STD, seed=13)
+    model = ChestModel()
+    h.win_queue.extend(window.words())
+    overflows = h.overflow_count
+    await h.step(CH_STEP_WIN_CORR, window, 3)
+    taps = h.tap_lists[-1]
+    expected, expected_overflows = model.corr_step(window, 3, *h.cfg)
+    assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
+    assert h.status()["noise_var"] == model.noise_var
+    assert h.status()["snr"] == model.snr
+    assert h.overflow_count - overflows == expected_overflows
+    assert not h.win_queue
+    check_taps(taps, window, tolerance=0.02)
+    h.check_checker()
+
+
+@cocotb.test()
+async def window_corr_pn420_after_corr(dut):
+    """A window step after a ring step of the same frame: exact with the model."""
+    h = ChestHarness(dut, seed=23)
+    await h.start()
+    await h.load_header(0)
+    model = ChestModel()
+    frame = fr.Frame(0, [(0, 1.0), (30, -0.4)], NOISE_STD, seed=14)
+    h.load_ring(frame)
+    await corr_frame(h, frame, frame_num=5, model=model)
+    window = CleanWindow(0, [(0, 1.0), (30, -0.4)], NOISE_STD, seed=15)
+    h.win_queue.extend(window.words())
+    await h.step(CH_STEP_WIN_CORR, window, 5)
+    taps = h.tap_lists[-1]
+    expected, _ = model.corr_step(window, 5, *h.cfg)
+    assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
+    check_taps(taps, window, tolerance=0.02)
     h.check_checker()
