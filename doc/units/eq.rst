@@ -357,7 +357,8 @@ Python model written from this specification. The tests are listed below.
    * - Test
      - What it checks
    * - table_readback
-     - SI patterns, mode map and permutation read back, holes read 0
+     - SI patterns, mode map and permutation read back, holes read 0, and
+       writes in the first cycle after a reset
    * - frames_auto_mode
      - symbols, CSI, frame tags, SI mode and MER register bit-exact with
        tdi backpressure, and a second frame at a body exponent larger by two

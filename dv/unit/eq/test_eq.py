@@ -305,6 +305,18 @@ async def table_readback(dut):
     for r, g, e in zip(reqs, got, expect):
         assert g == e, f"table {r}: got {g} expected {e}"
 
+    # table writes in the first cycle after a reset ends
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 1
+    dut.tbl_req.value = pack_tbl(1, 1, TBL_SI, 4 * 7 + 1, 0x5A5A1234)
+    await RisingEdge(dut.clk)
+    dut.tbl_req.value = pack_tbl(1, 1, TBL_PERM0 + 2, 5, 0x0ABC)
+    await RisingEdge(dut.clk)
+    dut.tbl_req.value = 0
+    got = await read_table(dut, [(TBL_SI, 4 * 7 + 1), (TBL_PERM0 + 2, 5)])
+    assert got == [(0x5A5A1234, 0), (0, 0x0ABC)], got
+
 
 @cocotb.test()
 @checked
