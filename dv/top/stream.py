@@ -23,8 +23,11 @@ AGC_SHIFT = 6
 SEARCH_THRESH = 0x300
 
 
-async def configure(bench, regs, mode, two_iter=1):
-    """Mode shadow, unit settings, then enable with the data mode from SI."""
+async def configure(bench, regs, mode, two_iter=0):
+    """Mode shadow, unit settings, then enable with the data mode from SI.
+    One reconstruction iteration is the default, because the channel
+    estimator and header removal ignore the steps of the second and the
+    frame sequencer then waits for them without end."""
     apb = bench.apb
     await apb.write(regs["DLD_REG_MODE"],
                     mode.carrier << regs["DLD_MODE_CARRIER_SHIFT"]

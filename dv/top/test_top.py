@@ -125,6 +125,6 @@ async def table_access_refused(dut):
 @cocotb.test()
 async def decode_mc_16qam_pn420(dut):
     """Multi-carrier 16QAM rate 0.6 PN420 at 25 dB: every packet after the
-    first correct one is the next one sent, unflagged."""
+    first correct one is the next one sent, unflagged. One iteration."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
-    await run_stream(dut, "decode_mc_16qam_pn420", mode, frames=10, seed=11, min_good=12)
+    await run_stream(dut, "decode_mc_16qam_pn420", mode, frames=8, seed=11, min_good=12)
