@@ -381,6 +381,9 @@ Python model written from this specification. The tests are listed below.
      - zero divisor, CSI limits and output saturation with zero noise
    * - si_tie_lowest_index
      - two valid patterns with equal bits, the lower index wins
+   * - enable_cleared_mid_frame
+     - rx_enable cleared during an output step, the step completes, idle is
+       reported and the next frame carries disc
 
 Assertions in the bound checker cover the output buffer (no overflow), the
 stream rules toward fdi and the engine, the step rules and the table return.

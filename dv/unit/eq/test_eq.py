@@ -634,3 +634,38 @@ async def si_tie_lowest_index(dut):
     assert model.si_decide(si_syms, sc.patterns, sc.mapping, 20000) == (True, 19)
     assert events["si_ok"] == 1
     check_frame(out, expected, 2, mode_of(sc, 19), disc=True)
+
+
+@cocotb.test()
+@checked
+async def enable_cleared_mid_frame(dut):
+    """rx_enable cleared during an output step: the step completes, the unit
+    reports idle, and the next frame after re-enabling carries disc."""
+    sc = Scenario(12)
+    sc.mapping[33]["valid"] = 1
+    cfg_on = pack_cfg_rx(enable=1, mode=MANUAL_MODE)
+    cfg_off = pack_cfg_rx(enable=0, mode=MANUAL_MODE)
+    await start(dut, cfg_on, thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(33, snr_db=25)
+    ey = model.block_exp(y_real)
+    y_int = model.to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+
+    async def clear_enable():
+        await ClockCycles(dut.clk, 1000)
+        dut.cfg_rx.value = cfg_off
+
+    cocotb.start_soon(clear_enable())
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=60, ready_prob=0.6)
+    check_frame(out, expected, 60, mode_of(sc, 33), disc=True)
+    assert events["frame_done"] == 1
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.eq_ctrl_idle.value) == 1
+    dut.cfg_rx.value = cfg_on
+    await RisingEdge(dut.clk)
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=61, ready_prob=0.6)
+    check_frame(out, expected, 61, mode_of(sc, 33), disc=True)
