@@ -220,14 +220,14 @@ module dld_xf_pass
   logic         [  INDEX_W-1:0] spread1_ka;
   logic         [  INDEX_W-1:0] spread1_b;
   logic         [  INDEX_W-1:0] spread1_row;
-  dld_xf_wide_t                 spread1      [8];
+  dld_xf_wide_t                 spread1      [MAX_P];
   logic                         ws_we;
   logic         [WS_ADDR_W-1:0] ws_waddr;
   dld_xf_mid_t                  ws_wdata;
 
   always_ff @(posedge clk) begin
     if (dft7_valid) begin
-      spread1[0:6] <= dft7_out;
+      spread1 <= dft7_out;
     end else if (dft4_valid) begin
       spread1[0:3] <= dft4_out;
     end
@@ -235,8 +235,20 @@ module dld_xf_pass
 
   assign ws_we = spread1_busy;
   assign ws_waddr = {s1_bank, spread1_row + spread1_b};
-  assign ws_wdata.re = spread1[spread1_ka[2:0]].re[MID_W-1:0];
-  assign ws_wdata.im = spread1[spread1_ka[2:0]].im[MID_W-1:0];
+  // Selected by compare, so no index can pass the end of the array
+  dld_xf_wide_t spread1_word;
+
+  always_comb begin
+    spread1_word = spread1[0];
+    for (int i = 1; i < MAX_P; i++) begin
+      if (spread1_ka == INDEX_W'(i)) begin
+        spread1_word = spread1[i];
+      end
+    end
+  end
+
+  assign ws_wdata.re = spread1_word.re[MID_W-1:0];
+  assign ws_wdata.im = spread1_word.im[MID_W-1:0];
   assign fill_done = spread1_busy && (spread1_ka == size_p - 1'b1) && (spread1_b == size_q - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -392,7 +404,7 @@ module dld_xf_pass
   logic         [INDEX_W-1:0] spread2_count;
   logic         [INDEX_W-1:0] spread2_group;
   logic         [INDEX_W-1:0] kbase_next;
-  dld_xf_wide_t               spread2       [16];
+  dld_xf_wide_t               spread2       [MAX_Q];
 
   assign kbase_next = (spread2_ka == size_p - 1'b1) ? '0 : add_mod(
       spread2_kbase, crt_alpha, size_g
@@ -402,7 +414,7 @@ module dld_xf_pass
     if (dft9_valid) begin
       spread2[0:8] <= dft9_out;
     end else if (dft15_valid) begin
-      spread2[0:14] <= dft15_out;
+      spread2 <= dft15_out;
     end
   end
 
@@ -475,7 +487,18 @@ module dld_xf_pass
     end
   end
 
-  assign emit = cfg.inverse ? swap_iq(spread2[spread2_kb[3:0]]) : spread2[spread2_kb[3:0]];
+  dld_xf_wide_t spread2_word;
+
+  always_comb begin
+    spread2_word = spread2[0];
+    for (int i = 1; i < MAX_Q; i++) begin
+      if (spread2_kb == INDEX_W'(i)) begin
+        spread2_word = spread2[i];
+      end
+    end
+  end
+
+  assign emit = cfg.inverse ? swap_iq(spread2_word) : spread2_word;
 
   // O1: output value, address and twiddle exponent
   always_ff @(posedge clk) begin
