@@ -357,6 +357,7 @@ Measure                                                        Cycles
 forward, last load word to job done (result readable)          19,754
 inverse without load, job start to job done                    19,535
 forward whole job: load, transform, 3,780-word readout         27,317
+read-modify-write pass, eq never stalling                      7,561
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
 
@@ -501,7 +502,10 @@ xform.forward_directed                 impulses, four taps, tones, load gaps, lo
                                        exponent -3, SQNR >= 50 dB on each
 xform.inverse_and_round_trip           inverse against numpy.fft.ifft, forward then
                                        inverse returns 3,780 x input (DR-02)
-xform.rmw_with_backpressure            order, addresses, last, data written in place
+xform.inverse_directed                 inverse of one bin, two bins and a flat
+                                       spectrum, bit-exact, SQNR >= 50 dB on each
+xform.rmw_with_backpressure            order, addresses, last, data written in place,
+                                       with eq stalling and without
 xform.reset_mid_job                    reset during pass A, then a correct transform
 fseq.job_lists                         four lists in order, load and RMW jobs start
                                        with their step, read data and exponent
@@ -531,6 +535,7 @@ forward then inverse                56.16
 impulse at 1,234                    53.64
 four taps                           53.70
 tones at bins 1, 63, 1,890, 3,779   93.75 to 95.72
+inverse of one or two bins          53.63 to 55.92
 ================================== ===================
 
 The engine part of the frame's serial path is measured by make test-fseq with

@@ -258,6 +258,37 @@ async def inverse_and_round_trip(dut):
 
 
 @cocotb.test()
+async def inverse_directed(dut):
+    """Inverse of a single bin, of a flat spectrum and of two bins."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    order = xf_model.output_index()
+    vectors = []
+    for name, bins in (("bin 0", {0: (30000, 0)}),
+                       ("bin 1234", {1234: (-20000, 15000)}),
+                       ("bins 5 and 3000", {5: (25000, -5000), 3000: (-12000, 9000)})):
+        spectrum = [(0, 0)] * N
+        for k, value in bins.items():
+            spectrum[order[k]] = value
+        vectors.append((name, spectrum))
+    vectors.append(("flat", [(20000, -20000)] * N))
+    low = []
+    for name, spectrum in vectors:
+        data, exp, cycles, _ = await bench.transform(spectrum, OP_INV, exp=2, gaps=0.1)
+        ref_words, ref_exp = xf_model.inverse(spectrum, 2)
+        assert exp == ref_exp, f"{name}: exponent {exp}, model {ref_exp}"
+        assert data == ref_words, f"{name}: differs from the fixed-point model"
+        bins = as_complex(spectrum)[order] * 4.0
+        sqnr = xf_model.sqnr_db(np.fft.ifft(bins) * N, xf_model.to_complex(data, exp))
+        dut._log.info("inverse %s: exponent %d, SQNR %.2f dB, %d cycles", name, exp, sqnr, cycles)
+        assert cycles <= CYCLE_TARGET
+        if sqnr < SQNR_TARGET:
+            low.append(f"{name} {sqnr:.2f} dB")
+    assert not low, "SQNR below target: " + ", ".join(low)
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
+
+
+@cocotb.test()
 async def rmw_with_backpressure(dut):
     """Read-modify-write pass: every word out in order, results written in place."""
     bench = Bench(dut, 14)
@@ -303,6 +334,32 @@ async def rmw_with_backpressure(dut):
     await bench.wait_done(limit=100)
     dut._log.info("read-modify-write pass with backpressure: %d cycles", bench.cycle - start)
     assert s6(int(dut.result_exp.value)) == 4
+    data, _ = await bench.readout()
+    assert data == [modify(re, im) for re, im in words]
+
+    # A second pass with eq never stalling, for the pass time
+    await bench.start_job(OP_RMW, False)
+    start = bench.cycle
+    pending = []
+    returned = 0
+    while returned < N:
+        await FallingEdge(dut.clk)
+        dut.rmw_out_ready.value = 1
+        dut.rmw_in_valid.value = int(bool(pending))
+        if pending:
+            dut.rmw_in_data.value = pack_cplx(*pending[0])
+        await ReadOnly()
+        if int(dut.rmw_out_valid.value):
+            word = int(dut.rmw_out_data.value)
+            pending.append(unpack_cplx(word >> 1))
+        if int(dut.rmw_in_valid.value) and int(dut.rmw_in_ready.value):
+            pending.pop(0)
+            returned += 1
+    await FallingEdge(dut.clk)
+    dut.rmw_in_valid.value = 0
+    dut.rmw_out_ready.value = 0
+    await bench.wait_done(limit=100)
+    dut._log.info("read-modify-write pass without stalls: %d cycles", bench.cycle - start)
     data, _ = await bench.readout()
     assert data == [modify(re, im) for re, im in words]
     assert checker_failures(dut) == 0, "bound checker assertion failed"
