@@ -115,8 +115,8 @@ returns sample n at location n. Readers address the buffer physically.
 The forward job computes X[k] = sum over n of x[n] exp(-j 2 pi n k / 3,780).
 The inverse job computes x[n] = sum over k of X[k] exp(+j 2 pi n k / 3,780)
 without a 1/3,780 factor, so a forward job followed by an inverse job returns
-3,780 x[n]. Both are exact only up to the rounding of section 5 and the block
-scaling, whose sum is returned as the result exponent.
+3,780 x[n]. Both hold up to the rounding of section 5, and the block scaling
+of both passes is returned in the result exponent.
 
 4. Constants
 ============
