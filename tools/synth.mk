@@ -1,0 +1,48 @@
+# ============================================================================
+# synth.mk : gatesyn runs of both builds and their summary
+# ============================================================================
+
+# Included ahead of the Makefile's own rules, so the default goal is put back
+# at the end and stays that of the Makefile.
+SYNTH_GOAL    := $(.DEFAULT_GOAL)
+
+BUILD         ?= build
+GATESYN       ?= gatesyn
+PYTHON        ?= python3
+SYNTH_BUILDS  := large small
+SYNTH_DIR      = $(BUILD)/synth
+SYNTH_SDC     := syn/dld_top.sdc
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_TIMEOUT ?= 1200
+SYNTH_INPUTS   = $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f) $(SYNTH_SDC) \
+                 tools/synth.tcl
+
+.PHONY: synth
+
+synth: $(SYNTH_DIR)/summary.txt
+
+# One build: $(SYNTH_DIR)/NAME/synth.log and dld_top.v
+# A nonzero exit, a time-out included, removes the log so that make stops and
+# no stale figure is summarized.
+define synth_build
+$(SYNTH_DIR)/$(1)/synth.log: $(SYNTH_INPUTS)
+	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth $(1)"
+	@timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	  --run-record $(SYNTH_DIR)/$(1)/run.json \
+	  tools/synth.tcl rtl/dld_$(1).f $(SYNTH_SDC) \
+	  $(SYNTH_DIR)/$(1)/dld_top.v $(SYNTH_THREADS) \
+	  > $(SYNTH_DIR)/$(1)/synth.log.part 2>&1 || \
+	  { echo "synthesis of $(1) failed, see $(SYNTH_DIR)/$(1)/synth.log.part"; \
+	    tail -20 $(SYNTH_DIR)/$(1)/synth.log.part; exit 1; }
+	@mv $(SYNTH_DIR)/$(1)/synth.log.part $(SYNTH_DIR)/$(1)/synth.log
+endef
+
+$(foreach b,$(SYNTH_BUILDS),$(eval $(call synth_build,$(b))))
+
+$(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.log) \
+                          tools/synth_summary.py
+	$(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) \
+	  --out $@ $(SYNTH_BUILDS)
+
+.DEFAULT_GOAL := $(SYNTH_GOAL)

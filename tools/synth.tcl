@@ -1,0 +1,113 @@
+# ============================================================================
+# synth.tcl : gatesyn run of one build against ASAP7
+# ============================================================================
+
+# Arguments: file list, SDC, netlist, thread count
+lassign $argv file_list sdc_file netlist_file thread_count
+
+# ============================================================================
+# File lists
+# ============================================================================
+set rtl_files   {}
+set rtl_defines {}
+
+proc read_file_list {path} {
+  global rtl_files rtl_defines
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  set words [regsub -all {//[^\n]*} $text ""]
+  set index 0
+  while {$index < [llength $words]} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      read_file_list [lindex $words $index]
+    } elseif {[string match "+define+*" $word]} {
+      foreach name [lrange [split $word "+"] 2 end] {
+        if {$name ne ""} {
+          lappend rtl_defines $name
+        }
+      }
+    } elseif {[string match "+incdir+*" $word] || [string match "-*" $word]} {
+      error "file list option $word is not handled"
+    } else {
+      lappend rtl_files $word
+    }
+    incr index
+  }
+}
+
+read_file_list $file_list
+
+# ============================================================================
+# ASAP7 libraries, RVT, slow corner
+# ============================================================================
+set lib_dir "$env(FLOW_HOME)/platforms/asap7/lib/NLDM"
+set lib_files [list \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz]
+foreach lib $lib_files {
+  read_liberty $lib
+}
+
+# Same barred cells as the platform's own flow settings
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+
+# ============================================================================
+# Design
+# ============================================================================
+# RAM wrappers stay black boxes, so the area is standard cells only and the
+# wrappers' parameters remain on each instance for the memory count.
+set read_options [list -top dld_top -blackbox dld_ram_sp -blackbox dld_ram_1r1w]
+foreach name $rtl_defines {
+  lappend read_options -define $name
+}
+read_rtl {*}$read_options {*}$rtl_files
+
+set unit_modules {
+  dld_frontend dld_acq dld_fring dld_chest dld_hdrrm dld_xform dld_eq
+  dld_fdi dld_tdi dld_demap dld_ldpc dld_outer dld_ctrl
+}
+set_keep_hierarchy {*}$unit_modules
+set_design_rules -same_polarity
+set_thread_count $thread_count
+
+read_sdc $sdc_file
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+synthesize -effort medium
+
+# ============================================================================
+# Reports
+# ============================================================================
+proc section {name} {
+  puts "#### section $name"
+}
+
+section results
+report_results
+
+section area
+report_design_area
+
+section cells
+report_cell_usage
+
+section worst_core
+report_checks -to [get_clocks core_clk] -path_count 1 -digits 1
+
+section worst_adc
+report_checks -to [get_clocks adc_clk] -path_count 1 -digits 1
+
+section endpoints
+report_checks -path_count 100000 -slack_max 0 -format end -digits 1
+
+section end
+write_netlist $netlist_file

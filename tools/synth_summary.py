@@ -1,0 +1,307 @@
+#!/usr/bin/env python3
+# ============================================================================
+# synth_summary.py : figures of the gatesyn runs of both builds
+# ============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+UNITS = [
+    ("u_frontend", "dld_frontend"),
+    ("u_acq", "dld_acq"),
+    ("u_fring", "dld_fring"),
+    ("u_chest", "dld_chest"),
+    ("u_hdrrm", "dld_hdrrm"),
+    ("u_xform", "dld_xform"),
+    ("u_eq", "dld_eq"),
+    ("u_fdi", "dld_fdi"),
+    ("u_tdi", "dld_tdi"),
+    ("u_demap", "dld_demap"),
+    ("u_ldpc", "dld_ldpc"),
+    ("u_outer", "dld_outer"),
+    ("u_ctrl", "dld_ctrl"),
+]
+RAM_MODULES = ("dld_ram_sp", "dld_ram_1r1w")
+SECTIONS = ("results", "area", "cells", "worst_core", "worst_adc", "endpoints", "end")
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
+SRAM_LIMIT_BITS = 1_500_000
+MACRO_MIN_BITS = 4097
+AREA_RATIO_LIMIT = 0.75
+
+
+class SummaryError(Exception):
+    pass
+
+
+def need(match, what):
+    if match is None:
+        raise SummaryError(f"no {what} found")
+    return match
+
+
+# ============================================================================
+# Log sections
+# ============================================================================
+def split_sections(text):
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        marker = re.fullmatch(r"#### section (\w+)", line)
+        if marker:
+            name = marker.group(1)
+            if name in sections:
+                raise SummaryError(f"section {name} appears twice")
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    for name in SECTIONS:
+        if name not in sections:
+            raise SummaryError(f"section {name} is missing")
+    return sections
+
+
+def parse_results(lines):
+    patterns = {
+        "cells": rf"cells {NUMBER}",
+        "registers": rf"registers {NUMBER}",
+        "area": rf"area {NUMBER}",
+        "worst_slack": rf"worst slack {NUMBER}",
+        "total_negative_slack": rf"total negative slack {NUMBER}",
+    }
+    figures = {}
+    for key, pattern in patterns.items():
+        found = [re.fullmatch(pattern, line.strip()) for line in lines]
+        found = [match for match in found if match]
+        if len(found) != 1:
+            raise SummaryError(f"results: expected one '{key}' line, found {len(found)}")
+        figures[key] = float(found[0].group(1))
+    return figures
+
+
+def parse_module_areas(lines):
+    areas = {}
+    module = None
+    for line in lines:
+        header = re.fullmatch(r"=== (.+) ===", line.strip())
+        if header:
+            module = header.group(1)
+            continue
+        total = re.fullmatch(rf"\s*([0-9]+)\s+{NUMBER} cells", line)
+        if total and module is not None:
+            if module in areas:
+                raise SummaryError(f"cells: module {module} appears twice")
+            areas[module] = (int(total.group(1)), float(total.group(2)))
+            module = None
+    return areas
+
+
+def parse_path(lines, label):
+    endpoint = need(
+        re.match(rf"Endpoint (\S+), slack {NUMBER}$", lines[0] if lines else ""),
+        f"endpoint line in {label}",
+    )
+    startpoint = need(
+        re.match(r"Startpoint (\S+), (rising|falling) edge of (\S+)", lines[1] if len(lines) > 1 else ""),
+        f"startpoint line in {label}",
+    )
+    return {
+        "endpoint": endpoint.group(1),
+        "slack": float(endpoint.group(2)),
+        "startpoint": startpoint.group(1),
+        "launch_clock": startpoint.group(3),
+    }
+
+
+def parse_endpoints(lines):
+    endpoints = []
+    for line in lines:
+        if not line.strip():
+            continue
+        match = re.fullmatch(rf"Endpoint (\S+), slack {NUMBER}, from (\S+)", line.strip())
+        if match is None:
+            raise SummaryError(f"endpoints: unparsed line '{line.strip()}'")
+        endpoints.append((match.group(1), float(match.group(2)), match.group(3)))
+    return endpoints
+
+
+def parse_layout_estimate(text):
+    match = need(
+        re.search(r"\[FLOW-040\] .*?the clock of ([0-9]+) ps is (met with|missed by) ([0-9.]+) ps", text),
+        "layout estimate (FLOW-040)",
+    )
+    margin = float(match.group(3))
+    return margin if match.group(2) == "met with" else -margin
+
+
+# ============================================================================
+# Netlist: unit instances and RAM wrapper instances
+# ============================================================================
+def parse_netlist(path):
+    module = None
+    unit_instances = {}
+    rams = []
+    instance = re.compile(r"\s*(\w+)\s+(#\((.*)\))?\s*(\\\S+|\w+)\s*\(")
+    for line in path.read_text().splitlines():
+        header = re.match(r"module (\w+)\(", line)
+        if header:
+            module = header.group(1)
+            continue
+        match = instance.match(line)
+        if match is None or module is None:
+            continue
+        cell, params, name = match.group(1), match.group(3), match.group(4).lstrip("\\")
+        if cell in RAM_MODULES:
+            words = need(re.search(r"\.WORDS\(32'h([0-9a-f]+)\)", params or ""), f"WORDS of {name}")
+            width = need(re.search(r"\.WIDTH\(32'h([0-9a-f]+)\)", params or ""), f"WIDTH of {name}")
+            rams.append((module, name, cell, int(words.group(1), 16), int(width.group(1), 16)))
+        elif module == "dld_top" and cell.startswith("dld_"):
+            unit_instances.setdefault(cell, []).append(name)
+    return unit_instances, rams
+
+
+# ============================================================================
+# One build
+# ============================================================================
+def summarize_build(folder):
+    record = json.loads((folder / "run.json").read_text())
+    if record.get("exit_code") != 0:
+        raise SummaryError(f"{folder.name}: run record gives exit code {record.get('exit_code')}")
+
+    text = (folder / "synth.log").read_text()
+    sections = split_sections(text)
+    results = parse_results(sections["results"])
+    area_line = need(re.fullmatch(rf"area {NUMBER}", "\n".join(sections["area"]).strip()), "design area")
+    design_area = float(area_line.group(1))
+    if abs(design_area - results["area"]) > 0.01:
+        raise SummaryError(f"{folder.name}: design area {design_area} differs from results {results['area']}")
+
+    module_areas = parse_module_areas(sections["cells"])
+    unit_instances, rams = parse_netlist(folder / "dld_top.v")
+    units = {}
+    for instance, module in UNITS:
+        if unit_instances.get(module) != [instance]:
+            raise SummaryError(f"{folder.name}: {module} is not instantiated once as {instance}")
+        if module not in module_areas:
+            raise SummaryError(f"{folder.name}: no cell count for {module}")
+        units[instance] = module_areas[module]
+    if "dld_top" not in module_areas:
+        raise SummaryError(f"{folder.name}: no cell count for dld_top")
+    units["dld_top (glue)"] = module_areas["dld_top"]
+    unit_sum = sum(area for _, area in units.values())
+    if abs(unit_sum - design_area) > 0.05 * len(units):
+        raise SummaryError(f"{folder.name}: unit areas add to {unit_sum:.3f}, design area is {design_area:.3f}")
+
+    instance_of = {module: instance for instance, module in UNITS}
+    ram_rows = []
+    for module, name, cell, words, width in rams:
+        owner = instance_of.get(module)
+        if owner is None:
+            raise SummaryError(f"{folder.name}: RAM {name} lies in {module}, which is no unit top")
+        ram_rows.append((f"{owner}/{name}", cell, words, width))
+
+    return {
+        "results": results,
+        "units": units,
+        "rams": sorted(ram_rows),
+        "worst_core": parse_path(sections["worst_core"], "worst_core"),
+        "worst_adc": parse_path(sections["worst_adc"], "worst_adc"),
+        "endpoints": parse_endpoints(sections["endpoints"]),
+        "layout_estimate": parse_layout_estimate(text),
+    }
+
+
+def unit_of(name):
+    return name.split("/", 1)[0] if "/" in name else "port"
+
+
+# ============================================================================
+# Summary text
+# ============================================================================
+def write_summary(builds, out):
+    lines = []
+    add = lines.append
+
+    for name, build in builds.items():
+        results = build["results"]
+        add(f"==== build {name} ====")
+        add(f"standard-cell area (um2)     {results['area']:12.3f}")
+        add(f"cells                        {int(results['cells']):12d}")
+        add(f"flops                        {int(results['registers']):12d}")
+        add(f"worst setup slack (ps)       {results['worst_slack']:12.1f}")
+        add(f"total negative slack (ps)    {results['total_negative_slack']:12.1f}")
+        add(f"layout estimate slack (ps)   {build['layout_estimate']:12.1f}")
+        add("")
+
+        add("unit                  cells     area (um2)   share")
+        for instance, (cells, area) in build["units"].items():
+            add(f"{instance:18s} {cells:8d} {area:14.3f} {100 * area / results['area']:6.1f}%")
+        add("")
+
+        for clock in ("core", "adc"):
+            path = build[f"worst_{clock}"]
+            add(f"worst {clock} path: slack {path['slack']:.1f} ps")
+            add(f"  from {path['startpoint']} ({path['launch_clock']})")
+            add(f"  to   {path['endpoint']}")
+        add("")
+
+        failing = build["endpoints"]
+        add(f"failing endpoints            {len(failing):12d}")
+        worst_by_unit = {}
+        count_by_unit = {}
+        for endpoint, slack, start in failing:
+            unit = unit_of(endpoint)
+            count_by_unit[unit] = count_by_unit.get(unit, 0) + 1
+            if unit not in worst_by_unit or slack < worst_by_unit[unit][1]:
+                worst_by_unit[unit] = (endpoint, slack, start)
+        add("unit           endpoints  worst slack (ps)  worst path")
+        for unit, (endpoint, slack, start) in sorted(worst_by_unit.items(), key=lambda item: item[1][1]):
+            add(f"{unit:14s} {count_by_unit[unit]:9d} {slack:17.1f}  {start} -> {endpoint}")
+        add("")
+
+        total_bits = 0
+        add("RAM wrapper instance                          kind          words  bits  total bits")
+        for path, cell, words, width in build["rams"]:
+            total_bits += words * width
+            add(f"{path:45s} {cell:12s} {words:6d} {width:5d} {words * width:11d}")
+        macro_rams = [row for row in build["rams"] if row[2] * row[3] >= MACRO_MIN_BITS]
+        macro_bits = sum(words * width for _, _, words, width in macro_rams)
+        add(f"RAM wrapper instances        {len(build['rams']):12d}")
+        add(f"RAM bits, all wrappers       {total_bits:12d}")
+        add(f"wrappers over 4,096 bits     {len(macro_rams):12d}")
+        add(f"RAM bits over 4,096 a wrapper{macro_bits:12d}")
+        add(f"all wrapper bits within the 1.5 Mbit limit: {'yes' if total_bits <= SRAM_LIMIT_BITS else 'no'}")
+        add("")
+
+    if "large" in builds and "small" in builds:
+        ratio = builds["small"]["results"]["area"] / builds["large"]["results"]["area"]
+        add("==== builds compared ====")
+        add(f"small / large standard-cell area  {ratio:8.4f}")
+        add(f"target of at most 0.75 met: {'yes' if ratio <= AREA_RATIO_LIMIT else 'no'}")
+
+    part = out.with_suffix(".part")
+    part.write_text("\n".join(lines) + "\n")
+    part.replace(out)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("builds", nargs="+")
+    args = parser.parse_args()
+
+    try:
+        builds = {name: summarize_build(args.dir / name) for name in args.builds}
+        write_summary(builds, args.out)
+    except (SummaryError, OSError, ValueError) as error:
+        print(f"synthesis summary failed: {error}", file=sys.stderr)
+        return 1
+    print(args.out.read_text(), end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
