@@ -409,8 +409,7 @@ module dld_demap
   // Status
   // ==========================================================================
 
-  assign demap_ctrl_idle = out_of_reset && !demap_ldpc_valid && (slot_count == '0) && !llr_busy
-                        && !nr_busy;
+  assign demap_ctrl_idle = !demap_ldpc_valid && (slot_count == '0) && !llr_busy && !nr_busy;
 
   logic unused_ok;
   assign unused_ok = ^{cfg_rx, tbl_req, tdi_demap_data.mode.carrier, tdi_demap_data.mode.tdi_m};
