@@ -1,6 +1,6 @@
 `verilator_config
 // Package constants are shared by all units; each unit uses only some.
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/dld_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/dld_pkg.sv"
 // LDPC pipeline tokens carry the whole record to the last stage, which uses part of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dld_ldpc_*.sv" -match "*tok_s4*"
 // tdi: queue ready and count outputs are read only by the bound checker
