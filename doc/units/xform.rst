@@ -324,7 +324,8 @@ of dld_xf_load_t. Ready is high in every load cycle, so a word is taken in
 each cycle in which valid is high. The 3,780th word ends the load. The client
 sets last on that word, and the bound checker requires it. The exponent input
 (chest_xf_load_exp or hdrrm_xf_load_exp) is sampled with every word, and the
-value taken with the last word counts.
+value taken with the last word counts. A load is dropped when cfg_rx.rx_enable
+falls before its last word (section 7.3).
 
 6.3 Read port
 -------------
@@ -468,10 +469,26 @@ multi-carrier lists run whatever cfg_rx.mode.carrier holds.
 7.3 Enable cleared and reset
 ----------------------------
 
-With cfg_rx.rx_enable low no frame is taken. A frame in work finishes its open
-entry (client done and engine job), starts no new one, pulses
-fseq_fring_release and goes idle. xform_ctrl_idle is high when the sequencer
-is idle and the engine has no job.
+With cfg_rx.rx_enable low no frame is taken, and a frame in work starts no new
+entry. The open entry ends as listed below, after which the sequencer pulses
+fseq_fring_release and goes idle.
+
+=================================== ==============================================
+Open entry                          End while the enable is low
+=================================== ==============================================
+chest or hdrrm step                 not waited for, because the client abandons
+                                    it without done
+load job                            the engine drops the load at once, keeps the
+                                    result exponent and returns to idle without
+                                    a done pulse
+eq step, read-modify-write job      waits for eq's done and the end of the pass
+inverse job, or a forward job past  runs to its end
+its load
+=================================== ==============================================
+
+xform_ctrl_idle is high when the sequencer is idle and the engine has no job.
+After a dropped load the buffer holds the words taken so far, so the next
+transform must start with a load.
 
 Reset returns the sequencer and the engine to idle with no grant, no load
 source and the result exponent zero. Every ready output is low while reset is
@@ -511,8 +528,10 @@ fseq.job_lists                         four lists in order, load and RMW jobs st
                                        with their step, read data and exponent
                                        through the granted port with the other two
                                        clients reading other addresses
-fseq.enable_cleared                    open step finishes, no new step, release, idle,
-                                       no frame taken while disabled
+fseq.enable_cleared                    enable cleared during a chest step, a body
+                                       load, a read-modify-write pass and an
+                                       inverse job: no new step, release, idle, no
+                                       frame taken while disabled
 fseq_small.single_carrier_setting      small build (SMALL = 1): a single-carrier
                                        setting runs the multi-carrier lists
 fseq.reset_mid_frame                   reset during a read-modify-write pass, ready

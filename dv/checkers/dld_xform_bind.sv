@@ -34,6 +34,7 @@ bind dld_xf_engine dld_xform_engine_checker u_engine_checker (
     .job_done      (job_done),
     .engine_idle   (engine_idle),
     .result_exp    (result_exp),
+    .load_abort    (load_abort),
     .load_valid    (load_valid),
     .load_ready    (load_ready),
     .load_data     (load_data),

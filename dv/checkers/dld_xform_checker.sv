@@ -41,6 +41,10 @@ module dld_xform_checker
     if (!rst_n) begin
       chest_words <= 0;
       hdrrm_words <= 0;
+    end else if (!cfg_rx.rx_enable) begin
+      // An abandoned load starts over
+      chest_words <= 0;
+      hdrrm_words <= 0;
     end else begin
       if (chest_xf_load_valid && xf_chest_load_ready) begin
         chest_words <= chest_xf_load_data.last ? 0 : chest_words + 1;

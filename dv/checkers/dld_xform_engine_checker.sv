@@ -12,6 +12,7 @@ module dld_xform_engine_checker
     input logic           job_done,
     input logic           engine_idle,
     input dld_exp_t       result_exp,
+    input logic           load_abort,
     input logic           load_valid,
     input logic           load_ready,
     input dld_cplx16_t    load_data,
@@ -74,9 +75,9 @@ module dld_xform_engine_checker
   // ==========================================================================
   load_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && !load_ready |=> load_valid && $stable(
+      load_valid && !load_ready |=> load_abort || (load_valid && $stable(
       load_data
-  ))
+  )))
   else begin
     fail_count++;
     $error("%m failed");

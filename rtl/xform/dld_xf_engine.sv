@@ -13,6 +13,7 @@ module dld_xf_engine
     input  logic       job_valid,
     input  dld_xf_op_e job_op,
     input  logic       job_load,
+    input  logic       load_abort,
     output logic       job_done,
     output logic       engine_idle,
     output dld_exp_t   result_exp,
@@ -130,6 +131,8 @@ module dld_xf_engine
           end
           if (load_end) begin
             state <= after_load(op);
+          end else if (load_abort) begin
+            state <= ST_IDLE;
           end
         end
         ST_DRY_START: begin

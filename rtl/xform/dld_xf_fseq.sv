@@ -35,6 +35,7 @@ module dld_xf_fseq
     output dld_xf_op_e     job_op,
     output logic           job_load,
     input  logic           job_done,
+    input  logic           engine_idle,
     output dld_xf_client_e load_source,
     output dld_xf_grant_e  read_grant,
     output logic           fseq_idle
@@ -175,7 +176,15 @@ module dld_xf_fseq
     endcase
   end
 
-  assign step_complete = (!wait_client || client_done) && (!wait_job || job_done);
+  // chest and hdrrm abandon a step without done when the enable falls, and
+  // the engine then drops an open load, so neither is waited for.
+  logic abandoned;
+  logic job_over;
+
+  assign abandoned = !cfg_rx.rx_enable
+                     && (current_client == CLIENT_CHEST || current_client == CLIENT_HDRRM);
+  assign job_over = job_done || (!cfg_rx.rx_enable && engine_idle && !job_valid);
+  assign step_complete = (!wait_client || client_done || abandoned) && (!wait_job || job_over);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

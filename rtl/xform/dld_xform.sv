@@ -98,6 +98,7 @@ module dld_xform
       .job_op                (job_op),
       .job_load              (job_load),
       .job_done              (job_done),
+      .engine_idle           (engine_idle),
       .load_source           (load_source),
       .read_grant            (read_grant),
       .fseq_idle             (fseq_idle)
@@ -134,6 +135,7 @@ module dld_xform
       .job_valid    (job_valid),
       .job_op       (job_op),
       .job_load     (job_load),
+      .load_abort   (!cfg_rx.rx_enable),
       .job_done     (job_done),
       .engine_idle  (engine_idle),
       .result_exp   (xf_all_result_exp),

@@ -158,7 +158,8 @@ class Bench:
                     cocotb.start_soon(self.model_inverse())
 
     async def model_inverse(self):
-        self.buffer, self.exp = xf_model.inverse(self.buffer, self.exp)
+        if self.buffer is not None:
+            self.buffer, self.exp = xf_model.inverse(self.buffer, self.exp)
 
     async def watch_release(self):
         dut = self.dut
@@ -187,6 +188,9 @@ class Bench:
             elif (name, code) in (("eq", EQ_SLICE), ("eq", EQ_MUL_H), ("eq", EQ_MUL_W)):
                 await self.rmw()
             await FallingEdge(dut.clk)
+            # chest and hdrrm abandon a step without done when the enable falls
+            if name != "eq" and not self.enabled():
+                continue
             done.value = 1
             await FallingEdge(dut.clk)
             done.value = 0
@@ -202,6 +206,10 @@ class Bench:
         load_exp = self.rng.randrange(-4, 5)
         index = 0
         while index < N:
+            if not self.enabled():
+                valid.value = 0
+                self.buffer = None
+                return
             send = self.rng.random() < 0.8
             valid.value = int(send)
             data.value = (pack_cplx(*words[index]) << 1) | int(index == N - 1)
@@ -212,6 +220,9 @@ class Bench:
             await FallingEdge(dut.clk)
         valid.value = 0
         self.buffer, self.exp = xf_model.forward(words, load_exp)
+
+    def enabled(self):
+        return (int(self.dut.cfg_rx.value) >> 21) & 1
 
     async def wait_engine_idle(self):
         dut = self.dut
@@ -235,7 +246,8 @@ class Bench:
             addr.value = want
             pending.append(want if cycle < READS_PER_STEP else None)
             await ReadOnly()
-            if len(pending) > RD_LAT and pending[-RD_LAT - 1] is not None:
+            if (len(pending) > RD_LAT and pending[-RD_LAT - 1] is not None
+                    and self.buffer is not None):
                 got = unpack_cplx(int(dut.xf_all_rd_data.value))
                 expect = self.buffer[pending[-RD_LAT - 1]]
                 if got != expect:
@@ -272,7 +284,8 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.eq_xf_rmw_valid.value = 0
         dut.eq_xf_rmw_ready.value = 0
-        self.buffer = [modify(w) for w in self.buffer]
+        if self.buffer is not None:
+            self.buffer = [modify(w) for w in self.buffer]
 
     async def frame(self, single, two_iter, frame=None, announced=False, limit=400000):
         """Announce one frame, unless it was just taken, and run it to its release."""
@@ -348,32 +361,43 @@ async def job_lists(dut):
 
 @cocotb.test()
 async def enable_cleared(dut):
-    """A cleared enable lets the open step finish, runs no new one and goes idle."""
+    """A cleared enable lets the open step finish or be abandoned, runs no new
+    step, releases the frame and goes idle. Cleared during a chest step, a body
+    load, a read-modify-write pass and an inverse job."""
     bench = Bench(dut, 22)
     await bench.start()
-    dut.cfg_rx.value = cfg_rx(True, False, True)
-    await FallingEdge(dut.clk)
-    dut.fring_fseq_frame.value = 5
-    dut.fring_fseq_frame_valid.value = 1
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    dut.fring_fseq_frame_valid.value = 0
-
-    # Clear the enable during the first body load
-    while ("hdrrm", HR_BODY_LOAD) not in bench.ordered():
+    full = expected_log(LISTS[("multi", 2)])
+    cases = ((("chest", CH_CORR), 5), (("hdrrm", HR_BODY_LOAD), 500),
+             (("eq", EQ_SLICE), 1000), (("job", OP_INV), 3000))
+    for number, (trigger, delay) in enumerate(cases):
+        releases = bench.releases
+        bench.log = []
         await FallingEdge(dut.clk)
-    await ClockCycles(dut.clk, 500, rising=False)
-    dut.cfg_rx.value = cfg_rx(False, False, True)
-    for _ in range(60000):
+        dut.cfg_rx.value = cfg_rx(True, False, True)
+        dut.fring_fseq_frame.value = number
+        dut.fring_fseq_frame_valid.value = 1
+        await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
-        if int(dut.xform_ctrl_idle.value):
-            break
-    else:
-        raise AssertionError("no idle within the cycle watchdog after enable cleared")
-    assert bench.ordered() == [("chest", CH_CORR), ("hdrrm", HR_BODY_LOAD), ("job", OP_FWD)]
-    assert bench.releases == 1
-    await ReadOnly()
-    assert int(dut.fseq_fring_frame_ready.value) == 0
+        dut.fring_fseq_frame_valid.value = 0
+        while trigger not in bench.ordered():
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, delay, rising=False)
+        assert int(dut.xform_ctrl_idle.value) == 0
+        dut.cfg_rx.value = cfg_rx(False, False, True)
+        cleared = bench.ordered()
+        for _ in range(60000):
+            await FallingEdge(dut.clk)
+            if int(dut.xform_ctrl_idle.value):
+                break
+        else:
+            raise AssertionError(f"no idle within the cycle watchdog after {trigger}")
+        await ClockCycles(dut.clk, 50, rising=False)
+        log = bench.ordered()
+        dut._log.info("enable cleared after %s: %d steps and jobs", trigger, len(log))
+        assert log == cleared, f"new step after enable cleared: {log}"
+        assert log == full[:len(log)], log
+        assert bench.releases == releases + 1
+        assert int(dut.xform_ctrl_idle.value) == 1
 
     # No new frame is taken while disabled, and the held one runs once enabled
     await FallingEdge(dut.clk)

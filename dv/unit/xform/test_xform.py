@@ -65,6 +65,7 @@ class Bench:
             getattr(dut, name).value = 0
         dut.job_op.value = 0
         dut.job_load.value = 0
+        dut.load_abort.value = 0
         dut.load_data.value = 0
         dut.load_exp.value = 0
         dut.rd_addr.value = 0
