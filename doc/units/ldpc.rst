@@ -353,38 +353,41 @@ records the flags of every iteration. It found the two crafted words below by
 a seeded search, which it repeats when run as a script. The tests are listed
 in the table below.
 
-=========================  ====================================================
-Test                       What it checks
-=========================  ====================================================
-table_readback             Entry format, 2-cycle read latency, zero return
-                           otherwise, words without storage.
-noise_free                 One noise-free word per rate has the encoder's bits
-                           after iteration 1 and converges within 2.
-noisy_all_rates            Three SNRs per rate, converged and bit-exact.
-offsets                    Offsets 0, 2 and 3 against the model.
-not_converged              A word far below threshold runs to the limit and
-                           is reported failed.
-erased                     All-zero LLRs are never reported converged.
-later_layer_flip           A word with an iteration whose layers all checked
-                           clean when read, but in which a later layer flipped
-                           a decision, is not reported converged there.
-zero_app_not_converged     The same with a zero APP value instead of a flip.
-realtime_at_limits         Section 7 figures and the 336,000-cycle target. The
-                           three words match the model, and a noisy codeword
-                           of the same table converges.
-table_reads_during_decode  Table reads that meet decoder fetches return the
-                           entries, and the decoding matches the model.
-reserved_rate              Rate code 3 decodes as rate 0.8.
-back_to_back_backpressure  Six mixed-rate words with input gaps, 60% output
-                           stalls and disc, in order.
-rt_abort                   A failing word stops with rt_abort once the next
-                           word is complete, within two iteration times of
-                           that word's last beat.
-partial_dropped            Stray beats and a partial word are dropped.
-reset_mid_decode           Reset during decoding and input, outputs quiet in
-                           reset, a beat offered in the first cycle after it
-                           and taken in the second.
-=========================  ====================================================
+==========================  ====================================================
+Test                        What it checks
+==========================  ====================================================
+table_readback              Entry format, 2-cycle read latency, zero return
+                            otherwise, words without storage.
+noise_free                  One noise-free word per rate has the encoder's bits
+                            after iteration 1 and converges within 2.
+noisy_all_rates             Three SNRs per rate, converged and bit-exact.
+offsets                     Offsets 0, 2 and 3 against the model.
+not_converged               A word far below threshold runs to the limit and
+                            is reported failed.
+erased                      All-zero LLRs are never reported converged. A
+                            limit of 0 runs one iteration.
+later_layer_flip            A word with an iteration whose layers all checked
+                            clean when read, but in which a later layer flipped
+                            a decision, is not reported converged there.
+zero_app_not_converged      The same with a zero APP value instead of a flip.
+realtime_at_limits          Section 7 figures and the 336,000-cycle target. The
+                            three words match the model, and a noisy codeword
+                            of the same table converges.
+table_reads_during_decode   Table reads that meet decoder fetches return the
+                            entries, and the decoding matches the model.
+reserved_rate               Rate code 3 decodes as rate 0.8.
+back_to_back_backpressure   Six mixed-rate words with input gaps, 60% output
+                            stalls and disc, in order.
+output_stall_holds_decoder  A nearly stopped output holds the next decoded
+                            word until the one before has left, in order.
+rt_abort                    A failing word stops with rt_abort once the next
+                            word is complete, within two iteration times of
+                            that word's last beat.
+partial_dropped             Stray beats and a partial word are dropped.
+reset_mid_decode            Reset during decoding and input, outputs quiet in
+                            reset, a beat offered in the first cycle after it
+                            and taken in the second.
+==========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,
 because a failed concurrent assertion does not reach the cocotb results on

@@ -336,6 +336,14 @@ async def erased(dut):
         assert got["converged"] == 0 and got["iters"] == 4
         assert tb.done[-1]["fail"] == 1
 
+    # A limit of 0 runs one iteration.
+    tb.config(0)
+    await tb.send(np.zeros(7488, dtype=np.int64), 1)
+    await tb.wait_words(len(tb.words) + 1, 200_000)
+    got = tb.words[-1]
+    assert got["converged"] == 0 and got["iters"] == 1
+    assert tb.done[-1]["fail"] == 1 and tb.done[-1]["iters"] == 1
+
 
 async def run_crafted(dut, seed, snr, max_iters, flags):
     """Decode a word found by a model search whose layers all check when read
@@ -449,6 +457,24 @@ async def back_to_back_backpressure(dut):
     await tb.wait_words(6, 600_000)
     for got, (rate, info, llr, disc) in zip(tb.words, sent):
         check_word(got, CODES[rate], info, llr, 20, 1, disc=disc, expect_converged=True)
+
+
+@cocotb.test()
+@checked
+async def output_stall_holds_decoder(dut):
+    """A nearly stopped output holds a decoded word until the one before has
+    left, and no bits are lost or reordered."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(22)
+    tb.config(20, 1)
+    tb.out_stall = 0.98
+    sent = [make_word(rate, rng) for rate in (2, 2, 0)]
+    for (info, llr), rate in zip(sent, (2, 2, 0)):
+        await tb.send(llr, rate)
+    await tb.wait_words(3, 600_000)
+    assert tb.done[1]["cycle"] < tb.words[0]["cycle"], "second word did not wait"
+    for got, (info, llr), rate in zip(tb.words, sent, (2, 2, 0)):
+        check_word(got, CODES[rate], info, llr, 20, 1, expect_converged=True)
 
 
 @cocotb.test()
