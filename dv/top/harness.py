@@ -19,7 +19,7 @@ from cocotbext.axi.memory import Memory
 ROOT = pathlib.Path(os.environ.get("DLD_ROOT", pathlib.Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from dld_model import channel, ldpc_code, tables, tx  # noqa: E402
+from dld_model import chain, channel, ldpc_code, tables, tx  # noqa: E402
 
 TS_LEN = 188
 

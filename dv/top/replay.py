@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import demap, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx
+from dld_model import chain, demap, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx
 
 
 def fields(value, layout):
@@ -316,3 +316,49 @@ def check_acq_ring(first_cycle, last_cycle, hdr_mode):
     if not starts:
         errors.append("no header start was written")
     return len(written), errors
+
+
+# ============================================================================
+# Frame processing from the ring to the deinterleaver
+# ============================================================================
+def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=3):
+    """Data symbols delivered to the deinterleaver against the chained models
+    of the channel estimator, header removal, engine, equalizer and frequency
+    deinterleaver, fed with the ring contents that the recorded writes left
+    when each frame was announced. The first frames of a run are compared."""
+    ring = fring.FrameRing()
+    length = tables.HDR_LEN[hdr_mode]
+    span = 2 * length + 3780
+    events = [(c, 0, v) for c, v in read_record("acq_ring", first_cycle, last_cycle)]
+    events += [(c, 1, None) for c, _ in read_record("fseq_fring_release", first_cycle, last_cycle)]
+    events += [(c, 2, v) for c, v in read_record("fring_fseq", first_cycle, last_cycle)]
+    snapshots = []
+    for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
+        if kind == 1:
+            ring.release()
+        elif kind == 2:
+            frame = fields(value, RING_FRAME)
+            samples = [ring.ram[(frame["hdr_base"] + m) % fring.RING_WORDS] or (0, 0)
+                       for m in range(span)]
+            snapshots.append((frame, samples))
+        else:
+            item = fields(value, ACQ_RING)
+            ring.write((_signed(item["re"], 12), _signed(item["im"], 12)), item)
+    delivered = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
+    model = chain.FrameChain(hdr_mode, config)
+    errors = []
+    compared = 0
+    for index, (frame, samples) in enumerate(snapshots[:frames]):
+        got = delivered[index * 3744:(index + 1) * 3744]
+        if len(got) < 3744 or frame["lost"]:
+            break
+        result = model.frame(np.array(samples), 0, frame["frame_num"])
+        bad = 0
+        for item, want in zip(got, result.symbols[36:]):
+            sym = fields(item["sym"], SYM)
+            if (_signed(sym["re"], 14), _signed(sym["im"], 14), sym["csi"]) != want:
+                bad += 1
+        compared += 3744
+        if bad:
+            errors.append(f"frame {index}: {bad} of 3,744 data symbols differ from the model")
+    return compared, errors

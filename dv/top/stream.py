@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 
 import harness
 import replay
+from harness import chain
 from harness import Bench, Registers, TsMonitor
 
 FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
@@ -14,6 +15,7 @@ LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
+CHAIN_CONFIG = chain.ChainConfig(thresh_factor=16, iir_shift=3, track_enable=1, si_thresh=0x100)
 AGC_TARGET = 512
 AGC_SHIFT = 6
 
@@ -107,6 +109,8 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
                                                         AGC_SHIFT, 129)),
             ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
             ("frame ring", lambda: replay.check_fring(start, end)),
+            ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG,
+                                                             mode.hdr_mode)),
             ("demapper", lambda: replay.check_demap(start, end)),
             ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
                                                        LDPC_OFFSET)),
