@@ -22,11 +22,11 @@ SYNTH_INPUTS   = $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f) $(SYNTH_SDC) \
 synth: $(SYNTH_DIR)/summary.txt
 
 # One build: $(SYNTH_DIR)/NAME/synth.log and dld_top.v
-# A nonzero exit, a time-out included, removes the log so that make stops and
-# no stale figure is summarized.
+# A nonzero exit, a time-out included, leaves no log and no summary, so that
+# make stops and no stale figure is read.
 define synth_build
 $(SYNTH_DIR)/$(1)/synth.log: $(SYNTH_INPUTS)
-	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
+	@rm -rf $(SYNTH_DIR)/$(1) $(SYNTH_DIR)/summary.txt && mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth $(1)"
 	@timeout $(SYNTH_TIMEOUT) $(GATESYN) \
 	  --run-record $(SYNTH_DIR)/$(1)/run.json \

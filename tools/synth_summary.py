@@ -29,6 +29,7 @@ SECTIONS = ("results", "area", "cells", "worst_core", "worst_adc", "endpoints", 
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 SRAM_LIMIT_BITS = 1_500_000
 MACRO_MIN_BITS = 4097
+ENDPOINT_LIMIT = 100000
 AREA_RATIO_LIMIT = 0.75
 
 
@@ -115,7 +116,7 @@ def parse_path(lines, label):
     }
 
 
-def parse_endpoints(lines):
+def parse_endpoints(lines, limit):
     endpoints = []
     for line in lines:
         if not line.strip():
@@ -124,6 +125,8 @@ def parse_endpoints(lines):
         if match is None:
             raise SummaryError(f"endpoints: unparsed line '{line.strip()}'")
         endpoints.append((match.group(1), float(match.group(2)), match.group(3)))
+    if len(endpoints) >= limit:
+        raise SummaryError(f"endpoints: the list stops at its limit of {limit}")
     return endpoints
 
 
@@ -208,7 +211,7 @@ def summarize_build(folder):
         "rams": sorted(ram_rows),
         "worst_core": parse_path(sections["worst_core"], "worst_core"),
         "worst_adc": parse_path(sections["worst_adc"], "worst_adc"),
-        "endpoints": parse_endpoints(sections["endpoints"]),
+        "endpoints": parse_endpoints(sections["endpoints"], ENDPOINT_LIMIT),
         "layout_estimate": parse_layout_estimate(text),
     }
 
@@ -297,6 +300,7 @@ def main():
         builds = {name: summarize_build(args.dir / name) for name in args.builds}
         write_summary(builds, args.out)
     except (SummaryError, OSError, ValueError) as error:
+        args.out.unlink(missing_ok=True)
         print(f"synthesis summary failed: {error}", file=sys.stderr)
         return 1
     print(args.out.read_text(), end="")
