@@ -10,11 +10,14 @@ LARGE_F := rtl/dld_large.f
 SMALL_F := rtl/dld_small.f
 
 include tools/flow.mk
+include tools/synth.mk
 
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
 
 .PHONY: all lint test elab clean
+
+.DEFAULT_GOAL := all
 
 all: lint test elab
 
