@@ -322,7 +322,9 @@ job returns undefined data.
 The load port of the selected client (chest or hdrrm) is a valid/ready stream
 of dld_xf_load_t. Ready is high in every load cycle, so a word is taken in
 each cycle in which valid is high. The 3,780th word ends the load. The client
-sets last on that word, and the bound checker requires it. The exponent input
+sets last on that word, and the bound checker requires it. A word with last
+set earlier also ends the load, and the locations after it keep their
+contents. The exponent input
 (chest_xf_load_exp or hdrrm_xf_load_exp) is sampled with every word, and the
 value taken with the last word counts. A load is dropped when cfg_rx.rx_enable
 falls before its last word (section 7.3).
@@ -524,6 +526,8 @@ xform.inverse_directed                 inverse of one bin, two bins and a flat
 xform.rmw_with_backpressure            order, addresses, last, data written in place,
                                        with eq stalling and without
 xform.reset_mid_job                    reset during pass A, then a correct transform
+xform.short_load                       last on word 100 ends the load, the rest of
+                                       the buffer is kept
 fseq.job_lists                         four lists in order, load and RMW jobs start
                                        with their step, read data and exponent
                                        through the granted port with the other two

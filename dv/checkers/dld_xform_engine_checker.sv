@@ -15,7 +15,7 @@ module dld_xform_engine_checker
     input logic           load_abort,
     input logic           load_valid,
     input logic           load_ready,
-    input dld_cplx16_t    load_data,
+    input dld_xf_load_t   load_data,
     input logic           rd_en,
     input logic           rmw_out_valid,
     input logic           rmw_out_ready,

@@ -19,10 +19,10 @@ module dld_xf_engine
     output dld_exp_t   result_exp,
 
     // Load stream
-    input  logic        load_valid,
-    output logic        load_ready,
-    input  dld_cplx16_t load_data,
-    input  dld_exp_t    load_exp,
+    input  logic         load_valid,
+    output logic         load_ready,
+    input  dld_xf_load_t load_data,
+    input  dld_exp_t     load_exp,
 
     // Read port
     input  logic           rd_en,
@@ -104,7 +104,9 @@ module dld_xf_engine
     return result;
   endfunction
 
-  assign load_end = load_fire && (load_addr == LAST_ADDR);
+  // A last flag before the 3,780th word ends the load early, so a short load
+  // cannot hang the engine
+  assign load_end = load_fire && ((load_addr == LAST_ADDR) || load_data.last);
   assign rmw_end  = rmw_write && (rmw_wr_addr == LAST_ADDR);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +202,7 @@ module dld_xf_engine
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = client_addr_s1;
-    ram_wdata = load_data;
+    ram_wdata = load_data.data;
     case (state)
       ST_LOAD: begin
         ram_en   = load_fire;

@@ -30,7 +30,7 @@ module dld_xf_mux
     // Engine side
     output logic           load_valid,
     input  logic           load_ready,
-    output dld_cplx16_t    load_data,
+    output dld_xf_load_t   load_data,
     output dld_exp_t       load_exp,
     output logic           rd_en,
     output dld_body_addr_t rd_addr
@@ -39,14 +39,14 @@ module dld_xf_mux
   // Load stream
   always_comb begin
     load_valid          = 1'b0;
-    load_data           = hdrrm_xf_load_data.data;
+    load_data           = hdrrm_xf_load_data;
     load_exp            = hdrrm_xf_load_exp;
     xf_chest_load_ready = 1'b0;
     xf_hdrrm_load_ready = 1'b0;
     case (load_source)
       CLIENT_CHEST: begin
         load_valid          = chest_xf_load_valid;
-        load_data           = chest_xf_load_data.data;
+        load_data           = chest_xf_load_data;
         load_exp            = chest_xf_load_exp;
         xf_chest_load_ready = load_ready;
       end
@@ -59,11 +59,6 @@ module dld_xf_mux
       end
     endcase
   end
-
-  // The engine counts the 3,780 words itself; the bound checker checks last
-  logic unused_last;
-
-  assign unused_last = chest_xf_load_data.last ^ hdrrm_xf_load_data.last;
 
   // Read port, granted client only
   always_comb begin

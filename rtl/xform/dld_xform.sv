@@ -69,7 +69,7 @@ module dld_xform
   dld_xf_grant_e  read_grant;
   logic           load_valid;
   logic           load_ready;
-  dld_cplx16_t    load_data;
+  dld_xf_load_t   load_data;
   dld_exp_t       load_exp;
   logic           rd_en;
   dld_body_addr_t rd_addr;

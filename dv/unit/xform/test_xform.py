@@ -94,7 +94,7 @@ class Bench:
             valid = self.rng.random() >= gaps
             dut.load_valid.value = int(valid)
             re, im = words[index]
-            dut.load_data.value = pack_cplx(re, im)
+            dut.load_data.value = (pack_cplx(re, im) << 1) | int(index == len(words) - 1)
             dut.load_exp.value = exp & 0x3F
             await ReadOnly()
             if valid and int(dut.load_ready.value):
@@ -386,4 +386,24 @@ async def reset_mid_job(dut):
     data, exp, cycles, _ = await bench.transform(words, OP_FWD)
     sqnr = check_forward(words, data, exp)
     assert sqnr >= SQNR_TARGET
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
+
+
+@cocotb.test()
+async def short_load(dut):
+    """A last flag before the 3,780th word ends the load; the rest of the
+    buffer keeps its contents."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    first = full_scale(bench.rng)
+    await bench.start_job(OP_LOAD, True, exp=1)
+    await bench.load(first, exp=1)
+    await bench.wait_done()
+    head = full_scale(bench.rng)[:100]
+    await bench.start_job(OP_LOAD, True, exp=-2)
+    await bench.load(head, exp=-2)
+    await bench.wait_done(limit=100)
+    assert s6(int(dut.result_exp.value)) == -2
+    data, _ = await bench.readout()
+    assert data == head + first[100:]
     assert checker_failures(dut) == 0, "bound checker assertion failed"
