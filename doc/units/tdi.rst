@@ -40,9 +40,9 @@ tdi_ctrl_status      out  dld_tdi_status_t    Idle and filled (section 8).
 tdi_ctrl_idle        out  logic               Same as tdi_ctrl_status.idle.
 ===================  ===  ==================  ===========================================
 
-The parameters are listed in the table below. BRANCH_COUNT, FRAME_LEN and
-BURST_BEATS exist for the reduced formal model and keep their defaults in
-both builds.
+The parameters are listed in the table below. BRANCH_COUNT, FRAME_LEN,
+BURST_BEATS and M_MAX exist for the reduced formal model and keep their
+defaults in both builds.
 
 =============  =======  ==================================================
 Parameter      Default  Meaning
@@ -52,6 +52,8 @@ AXI_ID_W       4        Width of the AXI ID ports.
 BRANCH_COUNT   52       Number of branches (B).
 FRAME_LEN      3,744    Data symbols per frame, a multiple of B.
 BURST_BEATS    4        Beats per burst, 2 or 4.
+M_MAX          720      Largest M, which sets the ring sizes. 240 when
+                        SMALL is set.
 =============  =======  ==================================================
 
 2 Branch order and delay
@@ -391,14 +393,38 @@ reset_mid_traffic           Reset under traffic with the DRAM model reset too,
 11.2 Formal
 -----------
 
-formal/tdi/tdi.sby checks the ordering of section 2 with SymbiYosys at a
-reduced size: 4 branches, bursts of 2 beats (8 words), frames of 8 symbols
-and every M from 1 to 3, so that branch 0 spills to DRAM at M = 3. The input
-is the output of the matching interleaver with one marked source symbol at a
-position the solver chooses, and the assertions say that output j carries the
-mark exactly when j is the marked position, that output j leaves only after
-input j + 12 x M was taken, that frame_start and disc are set as in section
-2.3 and that no restart happens. The DRAM model takes one write and one read
-at a time with delays the solver chooses and never answers with an error. The
-proof is bounded, and its depth is given in the sby file. Errors, restarts,
-enable and reset are not part of the formal model.
+formal/tdi/tdi.sby checks the ordering of section 2 with SymbiYosys at
+reduced sizes, with bursts of 2 beats (8 words) and frames of 8 symbols. The
+input is the output of the matching interleaver with one marked source symbol
+at a position the solver chooses, and M is chosen by the solver within the
+task's range. The assertions are the following:
+
+* output j carries the mark exactly when j is the marked position;
+* output j leaves only after input j + (B - 1) x B x M was taken;
+* frame_start and disc are set as in section 2.3;
+* no restart happens;
+* in the tasks with a prompt DRAM and no stalls, the input never waits 24
+  cycles or more.
+
+The DRAM model takes one write and one read at a time and never answers with
+an error. Errors, restarts, enable and reset after the first are not part of
+the formal model. The proofs are bounded.
+
+The tasks are listed in the table below. Depths are in cycles from the start
+of reset, which lasts 3 cycles.
+
+==============  ========  ======  ==========================================  =====
+Task            Branches  M       Stalls                                      Depth
+==============  ========  ======  ==========================================  =====
+bmc_b2          2         1 to 9  None, and the DRAM answers at once.         110
+bmc_b4          4         1 to 3  DRAM delays chosen by the solver.           70
+bmc_b4_stalls   4         1 to 3  Input gaps, output stalls and DRAM delays   30
+                                  chosen by the solver.
+cover_b2        2         9       As bmc_b2. Output 2 at M = 9.               48
+cover_b4        4         3       As bmc_b4. Output 4 at M = 3.               64
+==============  ========  ======  ==========================================  =====
+
+Branch 0 spills to DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4. The cover
+tasks show that an output read back from DRAM is reached within the depth of
+the matching bmc task. bmc_b4_stalls is too short to reach an output at
+M = 3, so with stalls the DRAM path is checked only by simulation.
