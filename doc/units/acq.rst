@@ -240,3 +240,29 @@ sync, and reports frames to lock. A second testbench (make test-rx) runs the
 front end and this unit together on tuner samples shaped by a root-raised-
 cosine filter at 4 samples per symbol, with the tuner clock 100 ppm fast or
 slow and offsets of +-150 kHz.
+
+10. Measured results
+====================
+
+The figures below were measured at 25 dB with confirm_frames = 2 and
+carrier_kp_shift = 2. Frames to lock count frames of the stimulus from its
+first sample up to sync_found, including the partial frame it starts with.
+They cover frame sync, carrier and timing only, whereas the requirement's
+target of 30 frames also includes system information, which is decoded
+downstream.
+
+=============================================== ================ ============== ================= =================
+Case                                            Frames to lock   NCO error      Timing integrator Make target
+=============================================== ================ ============== ================= =================
+PN420, +150 kHz, symbols driven directly        3.08             29 Hz          not used          make test-acq
+PN420, -120 kHz, symbols driven directly        3.08             37 Hz          not used          make test-acq
+PN945, +40 kHz, search from PN420               4.15             298 Hz         not used          make test-acq
+PN420, +150 kHz, tuner 100 ppm fast             3.09             29 Hz          3,545 (3,355)     make test-rx
+PN420, -150 kHz, tuner 100 ppm slow             3.09             236 Hz         -3,499 (-3,355)   make test-rx
+=============================================== ================ ============== ================= =================
+
+The timing integrator column gives floor(I / 2^12) at the end of the run,
+with the value that matches the clock offset in parentheses. The step on the
+port also carries the proportional term, which follows the detector's
+self-noise from symbol to symbol.
+

@@ -2,6 +2,7 @@
 # test_rx.py : front end and acquisition from tuner samples
 # ============================================================================
 
+import os
 import pathlib
 import sys
 
@@ -25,6 +26,8 @@ THRESH = 4000
 TAPS = 65
 TARGET = 1200
 AGC_SHIFT = 8
+TIMING_KP = 2
+TIMING_KI = 4
 
 
 def signed(value, bits):
@@ -35,7 +38,6 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.events = {"sync_found": [], "sync_lost": [], "overflow": 0, "frame_start": 0}
-        self.steps = []
 
     async def table(self, sel, addr, data):
         dut = self.dut
@@ -52,7 +54,7 @@ class Bench:
         dut.adc_rst_n.value = 0
         dut.cfg_rx.value = 0
         dut.cfg_fe.value = (TARGET << 12) | (AGC_SHIFT << 8) | TAPS
-        dut.cfg_acq.value = (THRESH << 28) | (2 << 24) | (3 << 20) | (2 << 16) | (2 << 4) | 4
+        dut.cfg_acq.value = (THRESH << 28) | (2 << 24) | (3 << 20) | (2 << 16) | (TIMING_KP << 4) | TIMING_KI
         dut.tbl_req.value = 0
         dut.player_load.value = 0
         dut.player_run.value = 0
@@ -86,14 +88,19 @@ class Bench:
 
     async def play(self, i, q):
         dut = self.dut
-        rx_stim.write_hex("rx_samples.hex", i, q)
+        # The player opens the file relative to the working folder, so the
+        # load runs from the build folder and the folder is restored at once.
+        build = os.environ.get("DLD_BUILD", ".")
+        rx_stim.write_hex(os.path.join(build, "rx_samples.hex"), i, q)
+        cwd = os.getcwd()
+        os.chdir(build)
         dut.player_load.value = 1
         await Timer(1, "ns")
+        os.chdir(cwd)
         dut.player_count.value = len(i)
         dut.player_run.value = 1
         while int(dut.player_sent.value) < len(i):
             await ClockCycles(dut.clk, 20000)
-            self.steps.append(signed((int(dut.acq_fe_ctl.value) >> 1) & 0xFFFFFF, 24))
         await ClockCycles(dut.clk, 2000)
 
     def status(self):
@@ -116,9 +123,19 @@ async def run_rx(dut, ppm, offset_hz, frames, seed, start=700):
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
     cocotb.log.info(f"ppm {ppm} offset {offset_hz:.0f} Hz: frames to lock {frames_to_lock}, status {st}, "
                     f"NCO {est:.0f} Hz, events {bench.events}")
-    step = float(np.mean(bench.steps[-20:]))
-    cocotb.log.info(f"timing step {step:.0f}, expected {ppm * 1e-6 * (1 << 25):.0f}")
+    # The step on the port carries the proportional term, which follows the
+    # detector's self-noise, so the loop's frequency is read from its integrator.
+    integ = dut.u_acq.u_timing.integ.value.to_signed()
+    step = integ / 2 ** (TIMING_KI + 8)
+    cocotb.log.info(f"timing step from the integrator {step:.0f}, expected {ppm * 1e-6 * (1 << 25):.0f}")
     return bench, st, est, step
+
+
+def checker_clean(dut):
+    failures = (int(dut.u_frontend.u_frontend_checker.failures.value)
+                + int(dut.u_frontend.u_cdc.u_cdc_checker.failures.value)
+                + int(dut.u_acq.u_acq_checker.failures.value))
+    assert failures == 0, f"{failures} bound assertion failures"
 
 
 def check_step(step, ppm):
@@ -130,7 +147,7 @@ def check_step(step, ppm):
 async def lock_100ppm_fast_plus_150khz(dut):
     """PN420 frames, RRC at 4 samples per symbol, 25 dB, +150 kHz and a tuner
     100 ppm fast: no FIFO overflow, frame sync and carrier lock reached and
-    held, timing lock reached with the resampler step within 25% of the
+    held, timing lock reached with the loop's frequency within 25% of the
     clock offset."""
     bench, st, est, step = await run_rx(dut, 100, 150e3, 6, 1)
     assert bench.events["overflow"] == 0, "FIFO overflow at 100 ppm fast"
@@ -140,6 +157,7 @@ async def lock_100ppm_fast_plus_150khz(dut):
     assert abs(est - 150e3) < 2e3, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
     check_step(step, 100)
+    checker_clean(dut)
 
 
 @cocotb.test()
@@ -153,3 +171,4 @@ async def lock_100ppm_slow_minus_150khz(dut):
     assert abs(est + 150e3) < 2e3, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
     check_step(step, -100)
+    checker_clean(dut)
