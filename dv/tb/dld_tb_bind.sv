@@ -98,3 +98,36 @@ bind dld_top dld_change_recorder #(
     .rst_n(rst_n),
     .data (acq_fe_ctl)
 );
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_tap_t)),
+    .NAME ("chest_hdrrm_tap")
+) u_record_chest_hdrrm_tap (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(chest_hdrrm_tap_valid),
+    .ready(hdrrm_chest_tap_ready),
+    .data (chest_hdrrm_tap)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_xf_load_t)),
+    .NAME ("hdrrm_xf_load")
+) u_record_hdrrm_xf_load (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(hdrrm_xf_load_valid),
+    .ready(xf_hdrrm_load_ready),
+    .data (hdrrm_xf_load_data)
+);
+
+bind dld_top dld_stream_recorder #(
+    .WIDTH($bits(dld_pkg::dld_xf_load_t)),
+    .NAME ("chest_xf_load")
+) u_record_chest_xf_load (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(chest_xf_load_valid),
+    .ready(xf_chest_load_ready),
+    .data (chest_xf_load_data)
+);
