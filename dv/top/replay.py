@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import chain, demap, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx
+from dld_model import chain, chest, demap, fring, frontend, hdrrm, ldpc, ldpc_code, outer, tables, tdi, tx
 
 
 def fields(value, layout):
@@ -326,24 +326,7 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=3):
     of the channel estimator, header removal, engine, equalizer and frequency
     deinterleaver, fed with the ring contents that the recorded writes left
     when each frame was announced. The first frames of a run are compared."""
-    ring = fring.FrameRing()
-    length = tables.HDR_LEN[hdr_mode]
-    span = 2 * length + 3780
-    events = [(c, 0, v) for c, v in read_record("acq_ring", first_cycle, last_cycle)]
-    events += [(c, 1, None) for c, _ in read_record("fseq_fring_release", first_cycle, last_cycle)]
-    events += [(c, 2, v) for c, v in read_record("fring_fseq", first_cycle, last_cycle)]
-    snapshots = []
-    for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
-        if kind == 1:
-            ring.release()
-        elif kind == 2:
-            frame = fields(value, RING_FRAME)
-            samples = [ring.ram[(frame["hdr_base"] + m) % fring.RING_WORDS] or (0, 0)
-                       for m in range(span)]
-            snapshots.append((frame, samples))
-        else:
-            item = fields(value, ACQ_RING)
-            ring.write((_signed(item["re"], 12), _signed(item["im"], 12)), item)
+    snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
     delivered = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     model = chain.FrameChain(hdr_mode, config)
     errors = []
@@ -361,4 +344,72 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=3):
         compared += 3744
         if bad:
             errors.append(f"frame {index}: {bad} of 3,744 data symbols differ from the model")
+    return compared, errors
+
+
+def ring_snapshots(first_cycle, last_cycle, hdr_mode):
+    """Each announced frame with the ring samples it was processed from."""
+    ring = fring.FrameRing()
+    span = 2 * tables.HDR_LEN[hdr_mode] + 3780
+    events = [(c, 0, v) for c, v in read_record("acq_ring", first_cycle, last_cycle)]
+    events += [(c, 1, None) for c, _ in read_record("fseq_fring_release", first_cycle, last_cycle)]
+    events += [(c, 2, v) for c, v in read_record("fring_fseq", first_cycle, last_cycle)]
+    snapshots = []
+    for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
+        if kind == 1:
+            ring.release()
+        elif kind == 2:
+            frame = fields(value, RING_FRAME)
+            snapshots.append((frame, [ring.ram[(frame["hdr_base"] + m) % fring.RING_WORDS]
+                                      or (0, 0) for m in range(span)]))
+        else:
+            item = fields(value, ACQ_RING)
+            ring.write((_signed(item["re"], 12), _signed(item["im"], 12)), item)
+    return snapshots
+
+
+TAP = [("pos", 10), ("re", 16), ("im", 16), ("last", 1)]
+LOAD = [("re", 16), ("im", 16), ("last", 1)]
+
+
+def _groups(name, layout, first_cycle, last_cycle):
+    groups = [[]]
+    for _, value in read_record(name, first_cycle, last_cycle):
+        item = fields(value, layout)
+        groups[-1].append(item)
+        if item["last"]:
+            groups.append([])
+    return [group for group in groups if group and group[-1]["last"]]
+
+
+def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=3):
+    """Tap lists, CIR loads and body loads of the first frames, each against
+    its own unit model: the channel estimator on the ring snapshot, and
+    header removal on the same snapshot with the recorded taps."""
+    snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
+    tap_lists = _groups("chest_hdrrm_tap", TAP, first_cycle, last_cycle)
+    cir_loads = _groups("chest_xf_load", LOAD, first_cycle, last_cycle)
+    body_loads = _groups("hdrrm_xf_load", LOAD, first_cycle, last_cycle)
+    estimator = chest.ChannelEstimator()
+    length = tables.HDR_LEN[hdr_mode]
+    errors = []
+    compared = 0
+    for index, (frame, samples) in enumerate(snapshots[:frames]):
+        if index >= min(len(tap_lists), len(cir_loads), len(body_loads)):
+            break
+        step = estimator.correlate(lambda m: samples[m], hdr_mode, frame["frame_num"],
+                                   config.thresh_factor, config.iir_shift, config.track_enable)
+        got_taps = [(t["pos"], _signed(t["re"], 16), _signed(t["im"], 16)) for t in tap_lists[index]]
+        if got_taps != step.taps:
+            errors.append(f"frame {index}: taps {got_taps[:3]}..., model {step.taps[:3]}...")
+        got_cir = [(_signed(w["re"], 16), _signed(w["im"], 16)) for w in cir_loads[index]]
+        if got_cir != estimator.cir_words():
+            errors.append(f"frame {index}: CIR load differs from the model")
+        words = hdrrm.body_words(samples[length:length + 3780],
+                                 samples[length + 3780:2 * length + 3780], got_taps, hdr_mode)
+        got_body = [(_signed(w["re"], 16), _signed(w["im"], 16)) for w in body_loads[index]]
+        bad = sum(1 for g, w in zip(got_body, words) if g != w)
+        if bad or len(got_body) != 3780:
+            errors.append(f"frame {index}: {bad} body load words differ from the model")
+        compared += 1
     return compared, errors

@@ -109,6 +109,8 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
                                                         AGC_SHIFT, 129)),
             ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
             ("frame ring", lambda: replay.check_fring(start, end)),
+            ("channel estimator and header removal",
+             lambda: replay.check_frame_units(start, end, CHAIN_CONFIG, mode.hdr_mode)),
             ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG,
                                                              mode.hdr_mode)),
             ("demapper", lambda: replay.check_demap(start, end)),
