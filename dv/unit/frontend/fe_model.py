@@ -67,8 +67,7 @@ def trig(phase):
     }[quadrant]
 
 
-def nco(samples, freq):
-    phase = 0
+def nco(samples, freq, phase=0):
     out = []
     for (xi, xq), on_time in samples:
         s, c = trig(phase)

@@ -373,3 +373,31 @@ async def stop_drains_and_idles(dut):
     assert len(bench.outputs) > count + 100
     assert bench.overflows == 0
     checker_clean(dut)
+
+
+@cocotb.test()
+async def nco_phase_correction(dut):
+    """Two phase corrections before the stream starts add to the NCO phase,
+    and the output matches the model started at their sum."""
+    bench = Bench(dut, 20 * CLK_PS)
+    coefs = rrc_coefs(65)
+    freq = 1500000
+    await bench.start(freq=freq)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    await ClockCycles(dut.clk, 4)
+    corrections = (0x345678, 0x6ABCDE)
+    for phase in corrections:
+        await FallingEdge(dut.clk)
+        dut.acq_fe_ctl.value = ((freq & 0xFFFFFF) << 50) | (phase << 26) | (1 << 25)
+        await FallingEdge(dut.clk)
+        bench.set_control(freq=freq)
+    samples = qpsk_stream(random.Random(13), 800, 700)
+    await bench.drive(samples)
+    await ClockCycles(dut.clk, 400)
+    start = sum(corrections) & 0xFFFFFF
+    shaped = fe_model.farrow(fe_model.agc(samples, TARGET, AGC_SHIFT), 0)
+    expected = fe_model.rrc(fe_model.nco(shaped, freq, start), coefs, 65)
+    compare(bench.outputs, expected, "phase correction")
+    checker_clean(dut)
+
