@@ -204,5 +204,9 @@ is low and no stage holds a sample, which is one cycle after the stop.
 The unit testbench (make test-frontend) checks the whole datapath sample by
 sample against a Python model written from section 4, the FIFO order and
 overflow under a tuner clock 25% faster than the sustained rate and at
-100 ppm fast, each reset alone in mid-traffic with a sample in the first
-cycle after it, and the table readback latency.
+100 ppm fast and slow, each reset alone in mid-traffic with a sample in the
+first cycle after it, a stop in mid-traffic, the phase correction, AGC freeze
+and the table readback latency. The sustained rate of one input every 16
+cycles is measured by its test sustained_rate_16_cycles over 2,500 samples.
+The plan's run of 30 frames with the tuner 100 ppm fast was not made, because
+it takes about ten million core cycles.
