@@ -38,6 +38,7 @@ dld_xf_dft5        5-point Winograd kernel
 dld_xf_dft7        7-point Winograd kernel
 dld_xf_dft9        9-point kernel (3 x 3 with internal twiddles)
 dld_xf_dft15       15-point kernel (3 x 5)
+dld_xf_cmul        constant product with rounding, two stages
 dld_xf_const_pkg   kernel and twiddle constants, generated
 ================== =========================================================
 
@@ -166,7 +167,8 @@ The inverse negates s.
 ------------
 
 rc(x, c) = (x c + 2^13) >> 14 is the constant product with rounding, where >>
-is an arithmetic shift (floor). Sums and differences are exact. swap(a + j b)
+is an arithmetic shift (floor). The hardware forms x c from two partial
+products split at bit 8 of c over two stages, which gives the same value. Sums and differences are exact. swap(a + j b)
 = b + j a. A complex value times a real constant is rc applied to I and Q
 alike.
 

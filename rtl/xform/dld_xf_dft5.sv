@@ -29,13 +29,10 @@ module dld_xf_dft5
   dld_xf_wide_t diff2_s1;
 
   dld_xf_wide_t first_s2;
-  dld_xf_wide_t dc_s2;
   dld_xf_wide_t factor_s2[PRODUCTS];
 
   dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
-  logic signed [PROD_W-1:0] product_re_s3[PRODUCTS];
-  logic signed [PROD_W-1:0] product_im_s3[PRODUCTS];
 
   dld_xf_wide_t first_s4;
   dld_xf_wide_t dc_s4;
@@ -80,8 +77,6 @@ module dld_xf_dft5
     end
     if (valid_pipe[0]) begin
       first_s2              <= first_s1;
-      dc_s2.re              <= first_s1.re + sum1_s1.re + sum2_s1.re;
-      dc_s2.im              <= first_s1.im + sum1_s1.im + sum2_s1.im;
       factor_s2[PROD_A].re  <= sum1_s1.re + sum2_s1.re;
       factor_s2[PROD_A].im  <= sum1_s1.im + sum2_s1.im;
       factor_s2[PROD_B].re  <= sum1_s1.re - sum2_s1.re;
@@ -109,22 +104,32 @@ module dld_xf_dft5
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
     localparam logic signed [COEF_W-1:0] Coef = constant_of(p);
 
-    always_ff @(posedge clk) begin
-      if (valid_pipe[1]) begin
-        product_re_s3[p] <= PROD_W'(factor_s2[p].re) * PROD_W'(Coef);
-        product_im_s3[p] <= PROD_W'(factor_s2[p].im) * PROD_W'(Coef);
-      end
-      if (valid_pipe[2]) begin
-        rounded_s4[p].re <= round_coef(product_re_s3[p]);
-        rounded_s4[p].im <= round_coef(product_im_s3[p]);
-      end
-    end
+    dld_xf_cmul #(
+        .COEF(Coef)
+    ) u_re (
+        .clk      (clk),
+        .first_en (valid_pipe[1]),
+        .second_en(valid_pipe[2]),
+        .value    (factor_s2[p].re),
+        .result   (rounded_s4[p].re)
+    );
+
+    dld_xf_cmul #(
+        .COEF(Coef)
+    ) u_im (
+        .clk      (clk),
+        .first_en (valid_pipe[1]),
+        .second_en(valid_pipe[2]),
+        .value    (factor_s2[p].im),
+        .result   (rounded_s4[p].im)
+    );
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       first_s3 <= first_s2;
-      dc_s3    <= dc_s2;
+      dc_s3.re <= first_s2.re + factor_s2[PROD_A].re;
+      dc_s3.im <= first_s2.im + factor_s2[PROD_A].im;
     end
     if (valid_pipe[2]) begin
       first_s4 <= first_s3;

@@ -32,13 +32,10 @@ module dld_xf_dft7
   dld_xf_wide_t diff_s1[3];
 
   dld_xf_wide_t first_s2;
-  dld_xf_wide_t dc_s2;
   dld_xf_wide_t factor_s2[PRODUCTS];
 
   dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
-  logic signed [PROD_W-1:0] product_re_s3[PRODUCTS];
-  logic signed [PROD_W-1:0] product_im_s3[PRODUCTS];
 
   dld_xf_wide_t first_s4;
   dld_xf_wide_t dc_s4;
@@ -81,8 +78,6 @@ module dld_xf_dft7
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       first_s2              <= first_s1;
-      dc_s2.re              <= first_s1.re + sum_s1[0].re + sum_s1[1].re + sum_s1[2].re;
-      dc_s2.im              <= first_s1.im + sum_s1[0].im + sum_s1[1].im + sum_s1[2].im;
       factor_s2[COS_SUM].re <= sum_s1[0].re + sum_s1[1].re + sum_s1[2].re;
       factor_s2[COS_SUM].im <= sum_s1[0].im + sum_s1[1].im + sum_s1[2].im;
       factor_s2[COS_13].re  <= sum_s1[0].re - sum_s1[2].re;
@@ -121,22 +116,32 @@ module dld_xf_dft7
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
     localparam logic signed [COEF_W-1:0] Coef = constant_of(p);
 
-    always_ff @(posedge clk) begin
-      if (valid_pipe[1]) begin
-        product_re_s3[p] <= PROD_W'(factor_s2[p].re) * PROD_W'(Coef);
-        product_im_s3[p] <= PROD_W'(factor_s2[p].im) * PROD_W'(Coef);
-      end
-      if (valid_pipe[2]) begin
-        rounded_s4[p].re <= round_coef(product_re_s3[p]);
-        rounded_s4[p].im <= round_coef(product_im_s3[p]);
-      end
-    end
+    dld_xf_cmul #(
+        .COEF(Coef)
+    ) u_re (
+        .clk      (clk),
+        .first_en (valid_pipe[1]),
+        .second_en(valid_pipe[2]),
+        .value    (factor_s2[p].re),
+        .result   (rounded_s4[p].re)
+    );
+
+    dld_xf_cmul #(
+        .COEF(Coef)
+    ) u_im (
+        .clk      (clk),
+        .first_en (valid_pipe[1]),
+        .second_en(valid_pipe[2]),
+        .value    (factor_s2[p].im),
+        .result   (rounded_s4[p].im)
+    );
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       first_s3 <= first_s2;
-      dc_s3    <= dc_s2;
+      dc_s3.re <= first_s2.re + factor_s2[COS_SUM].re;
+      dc_s3.im <= first_s2.im + factor_s2[COS_SUM].im;
     end
     if (valid_pipe[2]) begin
       first_s4 <= first_s3;

@@ -65,23 +65,45 @@ module dld_xf_dft9
         localparam logic signed [COEF_W-1:0] Cos = dld_xf_const_pkg::kernel_cos(9, n2 * k1);
         localparam logic signed [COEF_W-1:0] Sin = dld_xf_const_pkg::kernel_sin(9, n2 * k1);
 
-        logic signed [PROD_W-1:0] re_cos;
-        logic signed [PROD_W-1:0] im_sin;
-        logic signed [PROD_W-1:0] im_cos;
-        logic signed [PROD_W-1:0] re_sin;
+        localparam logic signed [8:0] CosHigh = 9'($signed(Cos[COEF_W-1:8]));
+        localparam logic signed [8:0] CosLow = $signed({1'b0, Cos[7:0]});
+        localparam logic signed [8:0] SinHigh = 9'($signed(Sin[COEF_W-1:8]));
+        localparam logic signed [8:0] SinLow = $signed({1'b0, Sin[7:0]});
 
+        dld_xf_wide_t              value;
+        logic signed  [PROD_W-1:0] re_part;
+        logic signed  [PROD_W-1:0] im_part;
+        logic signed  [PROD_W-1:0] re_cos_high;
+        logic signed  [PROD_W-1:0] re_cos_low;
+        logic signed  [PROD_W-1:0] im_sin_high;
+        logic signed  [PROD_W-1:0] im_sin_low;
+        logic signed  [PROD_W-1:0] im_cos_high;
+        logic signed  [PROD_W-1:0] im_cos_low;
+        logic signed  [PROD_W-1:0] re_sin_high;
+        logic signed  [PROD_W-1:0] re_sin_low;
+
+        assign value = inner_out[n2][k1];
+
+        // Products split at bit 8 of the constant, one rounding per component
         always_ff @(posedge clk) begin
           if (inner_valid[0]) begin
-            re_cos <= PROD_W'(inner_out[n2][k1].re) * PROD_W'(Cos);
-            im_sin <= PROD_W'(inner_out[n2][k1].im) * PROD_W'(Sin);
-            im_cos <= PROD_W'(inner_out[n2][k1].im) * PROD_W'(Cos);
-            re_sin <= PROD_W'(inner_out[n2][k1].re) * PROD_W'(Sin);
+            re_cos_high <= PROD_W'(value.re) * PROD_W'(CosHigh);
+            re_cos_low  <= PROD_W'(value.re) * PROD_W'(CosLow);
+            im_sin_high <= PROD_W'(value.im) * PROD_W'(SinHigh);
+            im_sin_low  <= PROD_W'(value.im) * PROD_W'(SinLow);
+            im_cos_high <= PROD_W'(value.im) * PROD_W'(CosHigh);
+            im_cos_low  <= PROD_W'(value.im) * PROD_W'(CosLow);
+            re_sin_high <= PROD_W'(value.re) * PROD_W'(SinHigh);
+            re_sin_low  <= PROD_W'(value.re) * PROD_W'(SinLow);
           end
           if (turn_valid[0]) begin
-            outer_in[k1][n2].re <= round_coef(re_cos + im_sin);
-            outer_in[k1][n2].im <= round_coef(im_cos - re_sin);
+            outer_in[k1][n2].re <= round_coef(re_part);
+            outer_in[k1][n2].im <= round_coef(im_part);
           end
         end
+
+        assign re_part = ((re_cos_high + im_sin_high) <<< 8) + re_cos_low + im_sin_low;
+        assign im_part = ((im_cos_high - re_sin_high) <<< 8) + im_cos_low - re_sin_low;
       end
     end
   end

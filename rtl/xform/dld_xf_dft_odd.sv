@@ -25,10 +25,6 @@ module dld_xf_dft_odd
 
   dld_xf_wide_t first_s2;
   dld_xf_wide_t dc_s2;
-  logic signed [PROD_W-1:0] cos_re_s2[HALF][HALF];
-  logic signed [PROD_W-1:0] cos_im_s2[HALF][HALF];
-  logic signed [PROD_W-1:0] sin_re_s2[HALF][HALF];
-  logic signed [PROD_W-1:0] sin_im_s2[HALF][HALF];
 
   dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
@@ -99,20 +95,45 @@ module dld_xf_dft_odd
           N, ((k + 1) * (i + 1)) % N
       );
 
-      always_ff @(posedge clk) begin
-        if (valid_pipe[0]) begin
-          cos_re_s2[k][i] <= PROD_W'(sum_s1[i].re) * PROD_W'(Cos);
-          cos_im_s2[k][i] <= PROD_W'(sum_s1[i].im) * PROD_W'(Cos);
-          sin_re_s2[k][i] <= PROD_W'(diff_s1[i].re) * PROD_W'(Sin);
-          sin_im_s2[k][i] <= PROD_W'(diff_s1[i].im) * PROD_W'(Sin);
-        end
-        if (valid_pipe[1]) begin
-          cos_s3[k][i].re <= round_coef(cos_re_s2[k][i]);
-          cos_s3[k][i].im <= round_coef(cos_im_s2[k][i]);
-          sin_s3[k][i].re <= round_coef(sin_re_s2[k][i]);
-          sin_s3[k][i].im <= round_coef(sin_im_s2[k][i]);
-        end
-      end
+      dld_xf_cmul #(
+          .COEF(Cos)
+      ) u_cos_re (
+          .clk      (clk),
+          .first_en (valid_pipe[0]),
+          .second_en(valid_pipe[1]),
+          .value    (sum_s1[i].re),
+          .result   (cos_s3[k][i].re)
+      );
+
+      dld_xf_cmul #(
+          .COEF(Cos)
+      ) u_cos_im (
+          .clk      (clk),
+          .first_en (valid_pipe[0]),
+          .second_en(valid_pipe[1]),
+          .value    (sum_s1[i].im),
+          .result   (cos_s3[k][i].im)
+      );
+
+      dld_xf_cmul #(
+          .COEF(Sin)
+      ) u_sin_re (
+          .clk      (clk),
+          .first_en (valid_pipe[0]),
+          .second_en(valid_pipe[1]),
+          .value    (diff_s1[i].re),
+          .result   (sin_s3[k][i].re)
+      );
+
+      dld_xf_cmul #(
+          .COEF(Sin)
+      ) u_sin_im (
+          .clk      (clk),
+          .first_en (valid_pipe[0]),
+          .second_en(valid_pipe[1]),
+          .value    (diff_s1[i].im),
+          .result   (sin_s3[k][i].im)
+      );
     end
   end
 

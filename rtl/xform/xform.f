@@ -1,5 +1,6 @@
 rtl/xform/dld_xf_const_pkg.sv
 rtl/xform/dld_xform_pkg.sv
+rtl/xform/dld_xf_cmul.sv
 rtl/xform/dld_xf_dft_odd.sv
 rtl/xform/dld_xf_dft4.sv
 rtl/xform/dld_xf_dft5.sv
