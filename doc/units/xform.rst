@@ -584,10 +584,20 @@ The points below are known and not addressed in this build.
 * The 9-point kernel has 12 constant products and 4 internal twiddles, more
   than Winograd's 9-point algorithm. Each kernel is fully parallel although
   it is used once every N cycles, so the engine holds more constant
-  multipliers than a folded kernel would.
+  multipliers and pipeline registers than a folded kernel would.
 * The dry run adds about 3,900 cycles to every transform job.
 * Sparse inputs lose precision in the second pass, whose shift assumes the
-  worst-case growth. A small impulse (magnitude near 4) gives about 12 dB.
+  worst-case growth. Small inputs are limited by integer quantization: an
+  impulse of magnitude near 4 gives about 12 dB in the fixed-point model.
+* Frames and steps do not overlap (section 7.1). The serial path of section
+  8.2 leaves out the work of chest and hdrrm. With their planned budgets the
+  two-iteration lists are expected to exceed the 336,000 cycles of a PN420
+  frame. This has not been measured.
+* The two-iteration lists slice or multiply by W with the H that eq holds from
+  the previous frame. The first frame after a reset therefore uses an H that
+  eq has not read since the reset.
+* The engine ignores read requests during a job and the read requests of
+  clients without the grant. Neither is flagged.
+* The result exponent is not saturated (section 3.1).
 * The testbenches have not been run in Verilator, so no line or branch
   coverage has been measured.
-* Frames and steps do not overlap (section 7.1).
