@@ -5,8 +5,8 @@
 POPPY        ?= poppy
 GATESYN      ?= gatesyn
 PYTHON       ?= python3
-COCOTB_VPI    = $(shell cocotb-config --lib-name-path vpi icarus)
-COCOTB_GPI    = $(shell cocotb-config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+COCOTB_VPI   := $(shell cocotb-config --lib-name-path vpi icarus)
+COCOTB_GPI   := $(shell cocotb-config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 
 # One cocotb suite in the simulator: $(call sim_suite,NAME)
 # The simulator exits 0 when a test fails, so dv/report.py reads results.xml.
