@@ -350,7 +350,7 @@ module dld_ldpc_read
         int               row;
 
         row = int'(tok_s2.chunk) * LANES + lane;
-        app_s3[lane] <= (row < CIRC) ? rot_s2[row%CIRC] : '0;
+        app_s3[lane] <= (row < CIRC) ? rot_s2[row] : '0;
 
         mag     = (cmp_s2[lane].idx == tok_s2.edge_idx) ? cmp_s2[lane].min2 : cmp_s2[lane].min1;
         mag_off = (mag > MAG_W'(offset)) ? mag - MAG_W'(offset) : '0;

@@ -284,7 +284,7 @@ module dld_ldpc_write
     asm_next = asm_word;
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_valid[lane]) begin
-        asm_next[(int'(tok_s2.chunk)*LANES+lane)%CIRC] = app_new[lane];
+        asm_next[int'(tok_s2.chunk)*LANES+lane] = app_new[lane];
       end
     end
   end
