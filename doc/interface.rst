@@ -156,9 +156,11 @@ rid, rdata, rresp, rlast              in          Read data.
 rvalid / rready                       in / out    Read data handshake.
 ====================================  ==========  ===============================
 
-The time deinterleaver's buffer occupies 1,326 x M x 4 bytes plus slack from
-the base address register, which must be 4 KB aligned. Its layout is given in
-the time deinterleaver specification.
+The time deinterleaver's buffer starts at the base address register, which
+must be 4 KB aligned. Each branch has a fixed ring sized for the largest M of
+the build, so the buffer occupies 3,825,536 bytes in the large build and
+1,279,616 bytes in the small build at every M. Its layout is given in the time
+deinterleaver specification.
 
 A write response of SLVERR or DECERR is retried up to the register-set count
 and then restarts the deinterleaver. A read response error is retried and then
