@@ -31,7 +31,7 @@ The findings of the first review are listed in the table below.
      - high
      - The channel estimator cancels the header's known autocorrelation by
        successive cancellation of the strongest taps.
-     - DR01_COVER
+     - chest.one_path_pn420 and chest.one_path_pn945: no tap at the PN period above the threshold.
    * - DR-02
      - An inverse transform that expects natural order overwrites unread
        carriers when the equalizer writes back, and single-carrier chains give
@@ -39,13 +39,13 @@ The findings of the first review are listed in the table below.
      - high
      - The inverse is the transposed flow. It takes the forward output order
        and returns natural order. Read-modify-write passes work in place.
-     - DR02_COVER
+     - xform.inverse_and_round_trip and xform.inverse_directed.
    * - DR-03
      - A tuner 100 ppm fast overflows a FIFO that is read at exactly the
        nominal rate after about 5 ms.
      - high
      - The front end accepts one sample every 16 core cycles sustained.
-     - DR03_COVER
+     - frontend.sustained_rate_16_cycles, frontend.tuner_100ppm_fast and tuner_100ppm_slow, and the rx suite over 6 frames. The 30-frame run has not been made.
    * - DR-04
      - Bursty deinterleaver input fills a branch write buffer at a DRAM write
        latency over about 130 cycles, which restarted the deinterleaver every
@@ -53,28 +53,28 @@ The findings of the first review are listed in the table below.
      - high
      - A full write buffer backpressures the equalizer. 16 reads and 16 writes
        are outstanding. Only a response timeout is an error.
-     - DR04_COVER
+     - tdi.order_m3_latency_1000, tdi.order_m52_latency_250, tdi_small.order_m240_generated and tdi.timeout_restart.
    * - DR-05
      - Block exponents that differ between frames scale the equalized
        constellation by two and put the MMSE regularization off by 4^e.
      - medium
      - Every engine job returns its block exponent and the equalizer folds the
        exponents of H and the body into W.
-     - DR05_COVER
+     - eq.frames_auto_mode, exponents of every xform test and fseq.job_lists. Not yet at the top level.
    * - DR-06
      - A tuner reset alone restarts the write pointer while the read pointer
        stays, so the core reads stale samples and the FIFO count is off.
      - high
      - Each reset is carried into the other domain and both FIFO sides restart
        together. The core sees a sample gap and reacquires.
-     - DR06_COVER
+     - frontend.tuner_reset_alone and frontend.core_reset_alone, with a sample in the first cycle after each reset.
    * - DR-07
      - A core reset alone with AXI traffic in flight leaves responses in the
        interconnect that the master takes as new ones.
      - high
      - rst_n is the AXI port's reset and resets the interconnect port. Clearing
        the enable bit drains all AXI traffic and reports idle.
-     - DR07_COVER
+     - tdi.reset_mid_traffic, tdi.enable_cleared_drains and ctrl.reset_mid_transfer.
    * - DR-08
      - With t = 2 a packet that straddles a dropped codeword is completed with
        bytes of the next codeword and leaves unflagged.
@@ -82,42 +82,42 @@ The findings of the first review are listed in the table below.
      - A discontinuity flag travels with the first symbol and codeword after
        any loss. The outer decoder discards the open packet, counts it and
        restarts TS sync.
-     - DR08_COVER
+     - outer.disc_discards_open_packet.
    * - DR-09
      - Slicing a whole received frame with the new SI mode after a mode change
        gives a decision-error floor that corrupts iteration 2 and the CIR.
      - medium
      - The equalizer slices each symbol with the mode of the frame it was
        mapped in.
-     - DR09_COVER
+     - Not built yet: the equalizer slices with the mode of the received frame. Listed in the known issues.
    * - DR-10
      - The coarse carrier estimate cannot be handed to a fine loop of about
        +-800 Hz range.
      - high
      - A medium stage from the cyclic-extension correlation sits between the
        coarse and fine stages.
-     - DR10_COVER
+     - Partly: acq and rx lock at +-150 kHz on a clean channel. The medium and fine stages are not built yet and are listed in the known issues.
    * - DR-11
      - The estimated cells removed in the small build are far fewer than a
        quarter of the total.
      - high
      - No fix in the plan. The target stands and is measured by synthesis of
        both builds. A miss is listed with its figure.
-     - DR11_COVER
+     - make synth: 97.5%, a miss listed in the known issues.
    * - DR-12
      - 32 circulants per layer allowed fewer than the plan's own budget and
        overflowed the min-index field.
      - medium
      - Limits of 40 circulants per layer and 440 per rate, with budgets
        computed at the limit.
-     - DR12_COVER
+     - ldpc.realtime_at_limits (11 layers of 40 circulants).
    * - DR-13
      - A whole transform job could exceed 25,000 cycles and the PN945
        single-carrier serial path came to 375,000 of 378,000 cycles.
      - medium
      - The transform target counts from loaded input to readable result. The
        single-carrier job list was shortened and frames are pipelined.
-     - DR13_COVER
+     - xform.forward_full_scale asserts the 25,000-cycle target. fseq.job_lists and the chest suite log per-step cycles. The worst serial path per frame is not yet measured.
 
 Cases from the second review
 ============================
@@ -140,7 +140,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
        than the payload, still overflows an 8-packet TS FIFO every frame.
      - high
      - The TS output FIFO holds 24 packets, two frames' worth.
-     - SR1_COVER
+     - outer.slow_consumer_two_frames (a byte every 120 cycles over two frames' bursts).
    * - SR-2
      - A codeword made wholly of erasures has all-zero LLRs. Its hard
        decision is the all-zero word, which satisfies every check, so it
@@ -148,7 +148,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - high
      - A codeword with any zero APP value is never reported converged. It
        runs to the iteration limit and carries the failed flag.
-     - SR2_COVER
+     - ldpc.erased and ldpc.zero_app_not_converged.
    * - SR-3
      - With a 0 dB echo at 40 us the coarse carrier estimate has about 50 kHz
        rms error, so the medium stage settles on an alias and SI never
@@ -157,7 +157,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - Every alias of the medium estimate within +-150 kHz is tested against
        the coherent PN correlation of a stored header, and the strongest is
        kept.
-     - SR3_COVER
+     - Not built yet: the alias test is part of the medium carrier stage, listed in the known issues.
    * - SR-4
      - After a deinterleaver restart on a timeout, old AXI responses with the
        same IDs answer new requests, so branches receive other branches'
@@ -166,7 +166,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - On every restart the deinterleaver completes open write bursts, issues
        no new address and discards every outstanding response before it
        refills.
-     - SR4_COVER
+     - tdi.timeout_restart.
    * - SR-5
      - Stopping when every layer's check was zero as it was processed can
        accept a word in which a later layer flipped bits that break an
@@ -174,10 +174,10 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - high
      - A word is converged only after a full iteration in which every layer's
        parity holds and no hard decision changed.
-     - SR5_COVER
+     - ldpc.later_layer_flip.
    * - SR-6
      - The plan's own estimate puts the small build above 75% of the large
        build's area.
      - high
-     - SR6_FIX
-     - SR6_COVER
+     - The case holds. make synth measures 97.5%, because only the demapper and the deinterleaver shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
+     - make synth. The miss is listed in the known issues.

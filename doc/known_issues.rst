@@ -1,0 +1,129 @@
+============
+Known issues
+============
+
+.. sectnum::
+
+Every failing test, missed target, feature not yet built and weakness known
+to the team is listed here, one line and reason each. A failing test listed
+here is also named in dv/known_failures.txt, so that it stays in the suite
+without failing CI.
+
+Failing tests
+=============
+
+The tests that fail on the current design are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top.decode_mc_16qam_pn420
+     - No TS packet leaves the block. Every LDPC codeword fails at 15
+       iterations, and the equalized symbols differ from the chained unit
+       models. The unit models of the engine and the equalizer were written
+       from earlier versions of their specifications, so the first
+       disagreement has not been located.
+
+Missed targets
+==============
+
+The targets of the requirements that are missed or not yet measured are
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Best figure
+     - Reason
+   * - Small build at most 75% of the large build's standard-cell area
+     - 97.5% (make synth)
+     - Only the demapper and the deinterleaver shrink in the small build.
+       Reaching 75% needs smaller LDPC, correlator and transform datapaths in
+       the small build, which is an architecture change not yet made.
+   * - Core clock 604.8 MHz at the slow corner
+     - -196 ps worst setup slack before layout (make synth)
+     - Paths in the counter clear of control, the 3-point kernel of the
+       engine, the matched filter, the acquisition loop, the MMSE, the ghost
+       cancellation and the echo lanes miss before layout repair. No place
+       and route run exists yet.
+   * - Equalized MER within 0.5 dB of the floating-point model at 25 dB
+     - not measured
+     - The chain does not run end to end.
+   * - Lock including SI within 30 frames from +-150 kHz
+     - 3.1 frames without SI (make test-rx)
+     - The medium and fine carrier stages are not built and SI lock is not
+       reached at the top level.
+   * - Serial path of one frame within the frame time
+     - not measured
+     - The frame sequencer does not overlap frames. The engine alone takes
+       49,197 cycles for the one-iteration multi-carrier list and 152,983 for
+       the two-iteration list (make test-fseq), and the channel estimator's
+       correlation step takes up to 141,564 cycles at PN945 against a budget
+       of 72,000 (make test-chest).
+
+Features not built
+==================
+
+The features below are not built yet.
+
+* Acquisition: the medium carrier stage from the cyclic-extension
+  correlation, the second-order fine carrier loop, and the alias test of the
+  medium estimate against a stored header for a 0 dB echo at 40 us.
+  Acquisition does not react to FIFO overflow or a sample gap, because it has
+  no port for those events.
+* Header removal: the iteration-2 steps (decision read, window load, echo
+  read) and the cleaned window toward the channel estimator. The sequencer's
+  two-iteration lists therefore hang at the top level.
+* Equalizer: the in-place slice, multiply-by-H and multiply-by-W passes,
+  which return the words unchanged. The single-carrier path and iteration 2
+  do not work. A pass also cannot return a block exponent, so the ports need
+  an exponent from the equalizer to the engine before these passes can be
+  built.
+* Equalizer: slicing each symbol with the mode of the frame it was mapped in.
+* Demapper: 32QAM, whose symbols are consumed with no output.
+
+Weaknesses
+==========
+
+The weaknesses below were found by the unit testbenches, by synthesis or by
+reasoning.
+
+* Time deinterleaver: M is taken from the input frame's mode rather than the
+  mode register. Branches of depth 17 to 48 use DRAM although they would fit
+  on chip. The timeout measures the time since the last response, not the age
+  of each transaction. A DRAM that never answers leaves a restart draining
+  until reset. At M = 3 with a 1,000-cycle DRAM latency a symbol takes about
+  7.5 cycles, which backpressures the equalizer.
+* Channel estimator and header removal: clearing the enable withdraws a tap or
+  load word on offer without a transfer, against the stream rule. The noise
+  variance is not measured at PN595. A second correlation in one frame
+  restarts the tracked taps.
+* Outer decoder: a codeword start that does not fall on a BCH word boundary is
+  not realigned. A failed BCH word keeps the corrections it found.
+* LDPC decoder: a shift table outside the limits (more than 40 circulants per
+  layer or 440 per rate) is not detected.
+* Control: the QAM field of the small build accepts 4QAM-NR and 32QAM.
+* Memories: the outer decoder holds about 38 kbit (the plan's table says 14),
+  acquisition about 43 kbit (12) and the LDPC decoder 353 kbit (345). The
+  total of 1.30 Mbit stays within the limit. Fourteen one-read one-write
+  wrappers are larger than the platform's largest two-port macro and five
+  wrappers are wider than the widest one-port macro, so the RAM wrappers do
+  not yet map to macros.
+* Synthesis lint warns that reads of RAM wrappers and arrays whose depth is
+  not a power of two can pass the end. The addresses are wrapped or guarded
+  in the RTL.
+* CI time: the acquisition, receiver and small-build deinterleaver suites
+  take 12 to 20 minutes each, above the ten-minute aim.
+
+Checks not yet run
+==================
+
+Line and branch coverage, the formal proofs in CI, place and route,
+equivalence checking, gate-level simulation and the Murphi model of the
+deinterleaver's AXI ordering have not been run as make targets. The formal
+proofs under formal/ were run by hand (sby) and passed.
