@@ -15,11 +15,11 @@ include tools/synth.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab models bounds mutants clean
 
 .DEFAULT_GOAL := all
 
-all: lint test elab
+all: lint test elab models
 
 # ============================================================================
 # Lint: Verilator and slang on each build, waivers in rtl/lint.vlt
@@ -40,6 +40,26 @@ test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
 
 test-%: $(BUILD)/sim/%/results.xml
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
+
+# ============================================================================
+# Models: self-checks of the reference model, and the accuracy bounds
+# ============================================================================
+MODEL_CHECKS := tables chain units
+
+models:
+	@fail=0; for t in $(MODEL_CHECKS); do \
+	  $(PYTHON) dv/model/tests/test_$$t.py || fail=1; done; exit $$fail
+
+bounds:
+	$(PYTHON) dv/model/bounds.py
+
+# ============================================================================
+# Mutants: each row of dv/mutants/mutants.tsv against its catching test
+# ============================================================================
+MUTANT_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS)
 
 # ============================================================================
 # Elaboration: synthesis reads each whole build
