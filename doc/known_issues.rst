@@ -22,10 +22,13 @@ The tests that fail on the current design are listed in the table below.
      - Reason
    * - top.decode_mc_16qam_pn420
      - No TS packet leaves the block. Every LDPC codeword fails at 15
-       iterations, and the equalized symbols differ from the chained unit
-       models. The unit models of the engine and the equalizer were written
-       from earlier versions of their specifications, so the first
-       disagreement has not been located.
+       iterations. The replays of acquisition, frame ring, tap lists, engine
+       loads, deinterleaver, demapper and LDPC decoder agree with their models,
+       but the equalized symbols differ from the chained models on every
+       frame. No specification gives the body's level relative to the header
+       through the channel estimator, the engine and the equalizer, and the
+       chained models put the body about 61 times (the square root of 3,780)
+       too high, so the symbols saturate.
 
 Missed targets
 ==============
@@ -90,8 +93,22 @@ The features below are not built yet.
 Weaknesses
 ==========
 
-The weaknesses below were found by the unit testbenches, by synthesis or by
-reasoning.
+The weaknesses below were found by the unit testbenches, the top-level
+testbench, synthesis or reasoning.
+
+* Reset values: MODE.TWO_ITER resets to two iterations, whose job lists hang
+  because iteration 2 is not built, and the reset header search threshold
+  lies above the correlation peak of the team's test streams, so the receiver
+  never locks with reset values. Software must clear TWO_ITER and lower the
+  threshold, as the top-level tests do.
+* PN595: acquisition and the channel estimator treat the PN595 header as 595
+  symbols without cyclic extensions, while the header table holds
+  42 + 511 + 42 symbols, so no noise estimate is made at PN595.
+* Specifications leave open: frame ring samples before the first header after
+  reset, a frame ring write and release in one cycle, the MER of an error-free
+  frame, the 32QAM bit labelling and the single-carrier use of the
+  permutation. The deinterleaver specification states the output order per
+  visit in a way that holds only for branch 0.
 
 * Time deinterleaver: M is taken from the input frame's mode rather than the
   mode register. Branches of depth 17 to 48 use DRAM although they would fit
@@ -122,6 +139,13 @@ reasoning.
 
 Checks not yet run
 ==================
+
+The long top-level suite (make test-top_long: resets, enable, mode change,
+AXI errors and stalls, 100 ppm clock offsets and lock at 150 kHz over many
+frames) has not been run, because each test takes 20 minutes to over an hour.
+Fixed-point models of acquisition's search and loops, the frame sequencer,
+the read-modify-write passes, iteration 2, single carrier, 32QAM and NR are
+not written.
 
 Line and branch coverage, the formal proofs in CI, place and route,
 equivalence checking, gate-level simulation and the Murphi model of the
