@@ -103,7 +103,7 @@ The findings of the first review are listed in the table below.
      - high
      - No fix in the plan. The target stands and is measured by synthesis of
        both builds. A miss is listed with its figure.
-     - make synth: 97.5%, a miss listed in the known issues.
+     - make synth: 97.6%, a miss listed in the known issues.
    * - DR-12
      - 32 circulants per layer allowed fewer than the plan's own budget and
        overflowed the min-index field.
@@ -179,5 +179,5 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - The plan's own estimate puts the small build above 75% of the large
        build's area.
      - high
-     - The case holds. make synth measures 97.5%, because only the demapper and the deinterleaver shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
+     - The case holds. make synth measures 97.6%, because only the demapper and the deinterleaver shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
      - make synth. The miss is listed in the known issues.

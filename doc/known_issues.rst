@@ -44,16 +44,16 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 97.5% (make synth)
+     - 97.6% (make synth)
      - Only the demapper and the deinterleaver shrink in the small build.
        Reaching 75% needs smaller LDPC, correlator and transform datapaths in
        the small build, which is an architecture change not yet made.
    * - Core clock 604.8 MHz at the slow corner
-     - -196 ps worst setup slack before layout (make synth)
-     - Paths in the counter clear of control, the 3-point kernel of the
-       engine, the matched filter, the acquisition loop, the MMSE, the ghost
-       cancellation and the echo lanes miss before layout repair. No place
-       and route run exists yet.
+     - -352 ps worst setup slack before layout (make synth)
+     - Paths in the echo lanes of header removal, the counter clear of
+       control, the 9-point kernel of the engine, the acquisition CORDIC, the
+       MMSE, the AGC, the ghost cancellation and the deinterleaver's branch
+       state miss before layout repair. No place and route run exists yet.
    * - Equalized MER within 0.5 dB of the floating-point model at 25 dB
      - not measured
      - The chain does not run end to end.

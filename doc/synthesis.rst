@@ -120,48 +120,48 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 52,050
-     - 50,756
+     - 52,872
+     - 51,620
      -
      - make synth
    * - small / large area
      -
-     - 0.975
+     - 0.976
      - at most 0.75
      - make synth
    * - cells
-     - 355,440
-     - 346,342
+     - 357,441
+     - 348,850
      -
      - make synth
    * - flops
-     - 68,614
-     - 66,867
+     - 70,330
+     - 68,581
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -195.8
-     - -203.3
+     - -351.9
+     - -271.7
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,770.4
-     - 25,769.3
+     - 25,769.9
+     - 25,773.0
      - 0
      - make synth
    * - total negative slack (ps)
-     - -7,737
-     - -17,382
+     - -42,678
+     - -21,844
      - 0
      - make synth
    * - failing endpoints
-     - 233
-     - 437
+     - 537
+     - 566
      - 0
      - make synth
 
-The small build misses the area target. Only dld_demap (by 63%) and dld_tdi
-(by 9%) shrink, and the removed logic is 2.5% of the large build's area.
+The small build misses the area target. Only dld_demap and dld_tdi shrink,
+and the removed logic is 2.4% of the large build's area.
 
 The area of each unit instance is given in the table below.
 
@@ -175,59 +175,59 @@ The area of each unit instance is given in the table below.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,714
-     - 4,715
-     - 9.1%
+     - 4,720
+     - 4,722
+     - 8.9%
      - make synth
    * - u_acq
-     - 2,669
-     - 2,669
-     - 5.1%
+     - 2,662
+     - 2,674
+     - 5.0%
      - make synth
    * - u_fring
-     - 181
      - 182
+     - 179
      - 0.3%
      - make synth
    * - u_chest
-     - 5,416
-     - 5,401
-     - 10.4%
+     - 5,411
+     - 5,436
+     - 10.2%
      - make synth
    * - u_hdrrm
-     - 4,239
-     - 4,257
-     - 8.1%
+     - 4,230
+     - 4,262
+     - 8.0%
      - make synth
    * - u_xform
-     - 14,501
-     - 14,489
-     - 27.9%
+     - 15,336
+     - 15,288
+     - 29.0%
      - make synth
    * - u_eq
-     - 3,278
-     - 3,268
-     - 6.3%
+     - 3,276
+     - 3,272
+     - 6.2%
      - make synth
    * - u_fdi
-     - 148
+     - 147
      - 147
      - 0.3%
      - make synth
    * - u_tdi
-     - 4,175
-     - 3,806
-     - 8.0%
+     - 4,170
+     - 3,785
+     - 7.9%
      - make synth
    * - u_demap
-     - 1,396
-     - 512
-     - 2.7%
+     - 1,393
+     - 511
+     - 2.6%
      - make synth
    * - u_ldpc
-     - 10,179
-     - 10,172
-     - 19.6%
+     - 10,194
+     - 10,204
+     - 19.3%
      - make synth
    * - u_outer
      - 533
@@ -235,14 +235,9 @@ The area of each unit instance is given in the table below.
      - 1.0%
      - make synth
    * - u_ctrl
-     - 601
-     - 587
-     - 1.2%
-     - make synth
-   * - dld_top glue
-     - 19
-     - 20
-     - 0.0%
+     - 599
+     - 590
+     - 1.1%
      - make synth
 
 Memories
@@ -360,53 +355,51 @@ below. The fix belongs in the RTL, and none has been made.
      - Slack (ps)
      - Worst path
      - Measured by
+   * - u_hdrrm
+     - 130
+     - -351.9
+     - u_hdrrm/u_echo.first_s3 to u_hdrrm/u_echo.acc_im[5][23]
+     - make synth
    * - u_ctrl
-     - 43
-     - -195.8
-     - paddr to u_stats.g_cnt[1].count_q. The write-to-clear decode of the
-       APB address feeds the 32-bit counter adders in the same cycle
+     - 81
+     - -236.4
+     - paddr[3] to u_ctrl/u_stats.g_cnt[2].count_q[31]
      - make synth
    * - u_xform
-     - 108
-     - -97.4
-     - u_engine.u_pass.u_dft15 three-point kernel, diff_s1 to sin_im_s2
-     - make synth
-   * - u_frontend
-     - 24
-     - -82.6
-     - u_rrc.coef_lane to u_rrc.high_im
+     - 208
+     - -145.6
+     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.out_data[72] to u_xform/u_engine.u_pass.u_dft9.g_turn[1].g_bin[2].g_rotate.re_sin_low[25]
      - make synth
    * - u_acq
-     - 22
-     - -64.4
-     - u_ctrl configuration register to u_sync.nco_freq
+     - 35
+     - -90.9
+     - u_acq/u_sync.u_cordic.step[1] to u_acq/u_sync.u_cordic.y[24]
      - make synth
    * - u_eq
-     - 26
-     - -55.1
-     - u_mmse.recip_gain to u_mmse.u_mul_out_im.low_partial
+     - 29
+     - -81.9
+     - u_eq/u_mmse.recip_gain[8] to u_eq/u_mmse.u_mul_out_re.high_partial[22]
+     - make synth
+   * - u_frontend
+     - 36
+     - -77.0
+     - u_frontend/u_agc.state[2] to u_frontend/u_agc.product[23]
+     - make synth
+   * - u_tdi
+     - 12
+     - -35.3
+     - u_tdi/u_wr.u_bq.rd_ptr[1] to u_tdi/u_branches.g_branch[45].ok_count[11]
      - make synth
    * - u_chest
-     - 1
-     - -49.4
-     - u_cancel.factor to u_cancel.thresh_part_hi
-     - make synth
-   * - u_hdrrm
-     - 5
-     - -48.6
-     - u_echo.start_s2 to u_echo.bits_s3
-     - make synth
-   * - u_demap
-     - 4
-     - -24.3
-     - g_nr.u_nr.part_sum to g_nr.u_nr.metric
+     - 6
+     - -26.4
+     - u_chest/u_cancel.factor[6] to u_chest/u_cancel.thresh_part_hi[29]
      - make synth
 
-The small build fails in the same units but u_demap, and in u_tdi, by up to
--203.3 ps in u_ctrl (paddr to u_stats.iter_acc_q), -161.8 ps in u_hdrrm
-(u_echo.length to u_echo.bits_s3) and -130.2 ps in u_xform. The worst slack
-of u_hdrrm differs between the builds by 113 ps, although its area differs by
-0.4%, so these slacks rank the units and are no sign-off figure.
+The small build fails in the same units but u_demap, with -271.7 ps in u_ctrl, -222.1 ps in u_hdrrm, -160.2 ps in u_xform.
+The worst slack of one unit differs between the builds, and between runs after
+small RTL changes, by more than 100 ps, so these slacks rank the units and are
+no sign-off figure.
 
 Limits of these figures
 =======================
@@ -414,8 +407,9 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives +8 ps (large) and
-  +25 ps (small) on the core clock, but no placed and routed run exists yet.
+  synthesis tool's own estimate with layout repair gives -4.0 ps (large) and
+  +13.0 ps (small) on the core clock, but no placed and routed run exists
+  yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 24,684 flops with asynchronous reset
   unbuffered until the router builds their trees.
