@@ -54,7 +54,9 @@ def run_test(copy, suite, test, timeout):
         return "timeout"
     results = build / "sim" / suite / "results.xml"
     if not results.exists():
-        return "no-build"
+        log = build / "sim" / suite / "sim.log"
+        started = log.exists() and "cocotb.regression" in log.read_text(errors="replace")
+        return "timeout" if started else "no-build"
     cases = list(ET.parse(results).getroot().iter("testcase"))
     if not cases:
         return "no-test"
