@@ -2,7 +2,6 @@
 # ============================================================================
 # check.py : run the Murphi models and their planted faults
 # ============================================================================
-"""Check each model, then expect an error from every planted fault."""
 
 import argparse
 import pathlib

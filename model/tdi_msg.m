@@ -25,7 +25,7 @@ type
 
   wslot_e  : enum { W_FREE, W_FULL, W_SENT, W_DONE };
   ghost_e  : enum { G_FREE, G_WRITING, G_WRITTEN, G_READING };
-  kind_e   : enum { K_STALE, K_BAD, K_DATA };
+  kind_e   : enum { K_STALE, K_BAD, K_ERASED, K_DATA };
   phase_e  : enum { RUN, DRAIN };
 
   cell_t : record
@@ -351,7 +351,7 @@ begin
       if bs.rb_data[rs].kind = K_DATA then
         assert bs.rb_data[rs].tag = bs.rd_n "words leave out of order";
       else
-        assert bs.rb_data[rs].kind = K_BAD "stale word delivered";
+        assert bs.rb_data[rs].kind = K_ERASED "stale or spoiled word delivered";
       end;
       bs.rb_avail[rs] := false;
       undefine bs.rb_data[rs];
@@ -626,7 +626,7 @@ begin
           assert !bs.rb_avail[e.slot] "read data for a read slot already full";
           bs.rb_avail[e.slot] := true;
           if r.failed then
-            bs.rb_data[e.slot].kind := K_BAD;
+            bs.rb_data[e.slot].kind := K_ERASED;
             undefine bs.rb_data[e.slot].tag;
           else
             bs.rb_data[e.slot] := r.data;
@@ -777,7 +777,7 @@ cover "read retry waiting"
 cover "erased burst in a read slot"
   exists b : branch_t do
     exists s : slot_t do
-      branch[b].rb_avail[s] & branch[b].rb_data[s].kind = K_BAD
+      branch[b].rb_avail[s] & branch[b].rb_data[s].kind = K_ERASED
     end
   end;
 

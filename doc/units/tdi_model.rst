@@ -105,8 +105,10 @@ response matched to another burst            Response arrival. Branch, ring
 read data for a read slot already full       Read data applied to a slot.
 words leave out of order                     Visit. The burst number must be
                                              the next one of the branch.
-stale word delivered                         Visit. A word of an earlier fill
-                                             or never written.
+stale or spoiled word delivered              Visit. A word of an earlier fill,
+                                             never written, or spoiled by a
+                                             failed write and read back with
+                                             OKAY.
 interconnect empty after drain               Invariant.
 outstanding matches the response queues      Invariant.
 write credits, read credits                  Invariant. Outstanding, waiting
@@ -213,12 +215,14 @@ the parameter.
 7 Results
 =========
 
-The results of make model are listed in the table below.
+The results of make model are listed in the table below. The checker runs on
+every hardware thread, so its time depends on the machine. The whole target,
+with the planted faults of section 8, took under four minutes.
 
 =========  ==========  ============  ========  ===================
 Model      States      Rules fired   Time      Result
 =========  ==========  ============  ========  ===================
-tdi_msg    8,451,622   27,393,023    36 s      No error, 9 covers
+tdi_msg    8,451,622   27,393,023    37 s      No error, 9 covers
                                                reached
 =========  ==========  ============  ========  ===================
 
