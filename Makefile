@@ -11,6 +11,7 @@ SMALL_F := rtl/dld_small.f
 
 include tools/flow.mk
 include tools/synth.mk
+include model/model.mk
 
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
