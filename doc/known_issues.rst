@@ -148,6 +148,7 @@ the read-modify-write passes, iteration 2, single carrier, 32QAM and NR are
 not written.
 
 Line and branch coverage, the formal proofs in CI, place and route,
-equivalence checking, gate-level simulation and the Murphi model of the
-deinterleaver's AXI ordering have not been run as make targets. The formal
-proofs under formal/ were run by hand (sby) and passed.
+equivalence checking and gate-level simulation have not been run as make
+targets. The formal proofs under formal/ were run by hand (sby) and passed.
+The protocol model of the deinterleaver's DRAM traffic (make model, outside
+CI) passes. Its cycle-by-cycle pipeline model is not written.

@@ -53,8 +53,9 @@ make lint test elab
 
 It needs Verilator, slang, the simulator and the synthesis tool named in
 tools/README.rst, and the Python packages of dv/requirements.txt. CI runs the
-same command through .ci/run. `make test-NAME` runs one suite, and
-`make synth` synthesizes both builds.
+same command through .ci/run. `make test-NAME` runs one suite,
+`make synth` synthesizes both builds, and `make model` checks the protocol
+model of the deinterleaver's DRAM traffic.
 
 | Path | Content |
 | --- | --- |
@@ -64,6 +65,7 @@ same command through .ci/run. `make test-NAME` runs one suite, and
 | sw/dld_regs.h | register header |
 | syn/ | synthesis constraints |
 | formal/ | SymbiYosys proofs of the deinterleaver ordering and the LDPC scheduler |
+| model/ | Murphi model of the deinterleaver's DRAM protocol |
 | tools/ | everything that names the team's tools |
 
 ## Measured results
