@@ -101,6 +101,7 @@ def one(row, timeout, find):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--units", nargs="*", help="run only the rows of these units")
+    ap.add_argument("--ids", nargs="*", help="run only these rows")
     ap.add_argument("--jobs", type=int, default=os.cpu_count())
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--find", action="store_true",
@@ -108,6 +109,7 @@ def main():
     args = ap.parse_args()
 
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
+    rows = [r for r in rows if not args.ids or r["id"] in args.ids]
     if not rows:
         print("no mutant rows selected")
         return 1
