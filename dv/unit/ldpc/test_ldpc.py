@@ -20,6 +20,9 @@ from dld_model import ldpc as team_model  # noqa: E402
 from dld_model.ldpc_code import LdpcCode  # noqa: E402
 from ldpc_fixed import channel, decode  # noqa: E402
 
+# Simulated-time watchdog per test, about ten times the longest test
+WATCHDOG_MS = 2
+
 CW_BEATS = 936
 TBL_LDPC0 = 9
 RATE_STRIDE = 512
@@ -227,7 +230,7 @@ def checked(body):
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def table_readback(dut):
     """Table words read back in entry format two cycles after the request."""
@@ -255,7 +258,7 @@ async def table_readback(dut):
         await RisingEdge(dut.clk)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def noise_free(dut):
     """Noise-free words of every rate decode to the encoder's bits."""
@@ -276,7 +279,7 @@ async def noise_free(dut):
         dut._log.info("rate %d noise-free: %d iterations", rate, iters)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def noisy_all_rates(dut):
     """Noisy words at three SNRs per rate match the model and the encoder."""
@@ -293,7 +296,7 @@ async def noisy_all_rates(dut):
             dut._log.info("rate %d at %.1f dB: %d iterations", rate, SNR[rate] + step, iters)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def offsets(dut):
     """Offsets 0, 2 and 3 follow the model bit for bit."""
@@ -307,7 +310,7 @@ async def offsets(dut):
         check_word(tb.words[-1], CODES[2], info, llr, 12, offset)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def not_converged(dut):
     """A word far below threshold runs to the limit and is flagged failed."""
@@ -323,7 +326,7 @@ async def not_converged(dut):
     assert tb.done[-1]["fail"] == 1 and tb.done[-1]["iters"] == 6
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def erased(dut):
     """An all-zero LLR word is never reported converged."""
@@ -367,7 +370,7 @@ async def run_crafted(dut, seed, snr, max_iters, flags):
                   "converged" if got["converged"] else "failed")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def later_layer_flip(dut):
     """Every layer checks when read, yet a later layer flips a hard decision:
@@ -375,7 +378,7 @@ async def later_layer_flip(dut):
     await run_crafted(dut, [78, 0, 140], -2.5, 20, (False, True, False))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def zero_app_not_converged(dut):
     """Every layer checks when read, yet an APP value is zero: that iteration
@@ -383,7 +386,7 @@ async def zero_app_not_converged(dut):
     await run_crafted(dut, [78, 0, 23], -2.5, 20, (False, False, True))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def realtime_at_limits(dut):
     """Three rate-0.8 words of 15 iterations on an 11 x 40 table fit a PN420 frame."""
@@ -414,7 +417,7 @@ async def realtime_at_limits(dut):
     check_word(tb.words[3], dense, info, llr, 15, 1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def table_reads_during_decode(dut):
     """Table reads that meet the decoder's fetches return the entries and
@@ -439,7 +442,7 @@ async def table_reads_during_decode(dut):
     check_word(tb.words[0], CODES[1], info, llr, 20, 1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def back_to_back_backpressure(dut):
     """Mixed-rate words with input gaps and output stalls, in order."""
@@ -459,7 +462,7 @@ async def back_to_back_backpressure(dut):
         check_word(got, CODES[rate], info, llr, 20, 1, disc=disc, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def output_stall_holds_decoder(dut):
     """A nearly stopped output holds a decoded word until the one before has
@@ -477,7 +480,7 @@ async def output_stall_holds_decoder(dut):
         check_word(got, CODES[rate], info, llr, 20, 1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def rt_abort(dut):
     """With the real-time abort on, a failing word stops once the next is complete."""
@@ -501,7 +504,7 @@ async def rt_abort(dut):
     check_word(second, CODES[2], info1, llr1, 40, 1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def reserved_rate(dut):
     """The reserved rate code 3 decodes and reports as rate 0.8."""
@@ -514,7 +517,7 @@ async def reserved_rate(dut):
     check_word(tb.words[0], CODES[2], info, llr, 20, 1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def partial_dropped(dut):
     """A new cw_start drops a partial word, and beats outside a word are ignored."""
@@ -539,7 +542,7 @@ async def partial_dropped(dut):
     check_word(tb.words[0], CODES[1], info, llr, 20, 1, disc=1, expect_converged=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
 async def reset_mid_decode(dut):
     """Reset during a decode and output; the first cycle after reset takes a beat."""

@@ -13,6 +13,9 @@ from cocotbext.axi import AxiBus, AxiRam
 
 import tdi_ref as ref
 
+# Simulated-time watchdog per test, about ten times the longest test
+WATCHDOG_MS = 3
+
 FILL = 0xFFFFFFFF          # interleaver contents before the source starts
 RAM_SIZE = 1 << 22
 DRAM_BASE = 0x00010        # 64 KB, in units of 4 KB
@@ -218,25 +221,25 @@ async def run_order(dut, m, frames, seed, latency=0, stalls=0.0, in_prob=0.9, ou
 # ============================================================================
 # Ordering
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def order_m1(dut):
     """M = 1 with input gaps, output backpressure and DRAM stalls."""
     await run_order(dut, 1, 3, seed=11, stalls=0.3)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def order_m2(dut):
     """M = 2 with DRAM stalls."""
     await run_order(dut, 2, 3, seed=12, stalls=0.3)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def order_m3_latency_1000(dut):
     """M = 3 with a fixed 1,000-cycle DRAM latency."""
     await run_order(dut, 3, 4, seed=13, latency=1000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def order_m52_latency_250(dut):
     """M = 52 with a fixed 250-cycle latency and a long output stall."""
     bench = Bench(dut, 14)
@@ -263,7 +266,7 @@ async def order_m52_latency_250(dut):
 # ============================================================================
 # Mode tags
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mode_tags_m2(dut):
     """Constellation and rate change every frame; each symbol keeps its frame's mode."""
     m = 2
@@ -271,7 +274,7 @@ async def mode_tags_m2(dut):
     await run_order(dut, m, 8, seed=21, modes=modes, stalls=0.2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def modeq_overflow_m20(dut):
     """More pending mode changes than the queue holds restart the deinterleaver."""
     bench = Bench(dut, 22)
@@ -342,7 +345,7 @@ def inject(bench, which, count):
     cocotb.start_soon(drop())
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def write_slverr_retried(dut):
     """One SLVERR on a write with retries allowed: no loss, no restart."""
     m = 3
@@ -358,7 +361,7 @@ async def write_slverr_retried(dut):
     expected_after(m, bench.out, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def write_slverr_restart(dut):
     """An SLVERR on a write with no retries left restarts and refills cleanly."""
     m = 2
@@ -376,7 +379,7 @@ async def write_slverr_restart(dut):
     check_refill(m, segs[1], mark, len(inputs))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def read_slverr_retried(dut):
     """One SLVERR on a read with a retry allowed: no erasure, no restart."""
     m = 3
@@ -392,7 +395,7 @@ async def read_slverr_retried(dut):
     expected_after(m, bench.out, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def read_slverr_erased(dut):
     """A read that fails with no retries left gives one burst of erased words."""
     m = 3
@@ -416,7 +419,7 @@ async def read_slverr_erased(dut):
     assert len(kept) == len(bench.out) - 16
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def timeout_restart(dut):
     """A long DRAM stall times out, drains every response and refills cleanly."""
     m = 2
@@ -441,7 +444,7 @@ async def timeout_restart(dut):
     check_refill(m, segs[1], mark, len(inputs))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def m_change_restart(dut):
     """A new M at a frame start restarts, and that frame begins the new fill."""
     bench = Bench(dut, 36)
@@ -467,7 +470,7 @@ async def m_change_restart(dut):
 # ============================================================================
 # Enable and reset
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def enable_cleared_drains(dut):
     """Enable cleared mid-traffic completes every burst, then reports idle."""
     m = 2
@@ -497,7 +500,7 @@ async def enable_cleared_drains(dut):
     check_refill(m, segs[1], mark, len(inputs))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def reset_mid_traffic(dut):
     """Reset under traffic, then a frame start in the first cycle after it."""
     bench = Bench(dut, 42)

@@ -8,8 +8,11 @@ from cocotb.triggers import ClockCycles
 import tdi_ref as ref
 from test_tdi import Bench
 
+# Simulated-time watchdog per test, about ten times the longest test
+WATCHDOG_MS = 15
 
-@cocotb.test()
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def order_m240_generated(dut):
     """M = 240 with a 250-cycle latency and DRAM stalls, stream made in the harness.
 
