@@ -137,6 +137,41 @@ testbench, synthesis or reasoning.
 * CI time: the acquisition, receiver and small-build deinterleaver suites
   take 12 to 20 minutes each, above the ten-minute aim.
 
+Mutants
+=======
+
+Thirty one-line RTL faults were drawn once across the units and committed in
+dv/mutants/mutants.tsv before any run. Seventeen are killed by the test named
+in their row, and make mutants runs each of them against that test. The other
+thirteen are open and are listed in the table below. They are named by make
+mutants and not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rows
+     - State
+   * - M02, M04, M10, M15, M20
+     - The first run of their unit's suites ended at the wall-clock limit,
+       which is no kill. The deinterleaver and LDPC suites have since had a
+       simulated-time watchdog added to every test, and the rerun of M02,
+       M04, M15 and M20 against it had not finished when this list was made.
+       The transform engine's suite has no watchdog yet (M10).
+   * - M09, M17, M21, M24, M26
+     - Survived. Each changes the reset value of a register that the unit
+       writes before it reads it, so the fault is probably equivalent, but
+       no equivalence proof has been run.
+   * - M18, M27
+     - Survived. M18 changes the default of a combinational variable that
+       every path assigns, and M27 the default of a constant table whose
+       index never leaves its range. Both are probably equivalent, with no
+       proof run.
+   * - M22
+     - Survived. The negative saturation bound of the header echo in header
+       removal is never reached by the header removal tests, which need a
+       test with an echo that saturates.
+
 Checks not yet run
 ==================
 
