@@ -48,12 +48,15 @@ rtl/dld_small.f the cost-down build (multi-carrier only, M = 240, no 32QAM or
 The test command is
 
 ```
-make lint test elab
+make lint test elab models mutants
 ```
 
-It needs Verilator, slang, the simulator and the synthesis tool named in
-tools/README.rst, and the Python packages of dv/requirements.txt. CI runs the
-same command through .ci/run. `make test-NAME` runs one suite,
+It lints both builds, runs every cocotb suite, reads both builds through
+synthesis lint, runs the reference model's self-checks and runs each drawn RTL
+fault (dv/mutants) against its catching test. It needs Verilator, slang, the
+simulator and the synthesis tool named in tools/README.rst, and the Python
+packages of dv/requirements.txt. CI runs the same command through .ci/run, in
+about 40 minutes on 8 cores, most of it in the top-level decode test. `make test-NAME` runs one suite,
 `make synth` synthesizes both builds, and `make model` checks the protocol
 model of the deinterleaver's DRAM traffic.
 
