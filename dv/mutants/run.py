@@ -46,7 +46,7 @@ def run_test(copy, suite, test, timeout):
     build = copy / "build"
     env = dict(os.environ)
     if test:
-        env["COCOTB_TEST_FILTER"] = f"^{test}$"
+        env["COCOTB_TEST_FILTER"] = rf"(^|\.){test}$"
     try:
         subprocess.run(["make", "-s", f"BUILD={build}", f"{build}/sim/{suite}/results.xml"],
                        cwd=copy, env=env, capture_output=True, timeout=timeout)
