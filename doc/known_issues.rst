@@ -142,7 +142,10 @@ Mutants
 
 Thirty one-line RTL faults were drawn once across the units and committed in
 dv/mutants/mutants.tsv before any run. Seventeen are killed by the test named
-in their row, and make mutants runs each of them against that test. The other
+in their row, or by the whole suite where the row names a suite alone (M08,
+whose named test passes when it runs alone), and make mutants runs each of
+them against that test or suite. An error line of the simulator during the
+run counts as a failure, as it does in make test. The other
 thirteen are open and are listed in the table below. They are named by make
 mutants and not run.
 

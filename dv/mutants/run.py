@@ -21,6 +21,9 @@ import tempfile
 import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import report  # noqa: E402
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 
 
@@ -45,6 +48,7 @@ def apply(row, copy):
 def run_test(copy, suite, test, timeout):
     build = copy / "build"
     env = dict(os.environ)
+    # A test column of a suite alone runs the whole suite
     if test:
         env["COCOTB_TEST_FILTER"] = rf"(^|\.){test}$"
     try:
@@ -61,6 +65,7 @@ def run_test(copy, suite, test, timeout):
     if not cases:
         return "no-test"
     bad = any(c.find("failure") is not None or c.find("error") is not None for c in cases)
+    bad = bad or bool(report.log_errors(results.parent / "sim.log"))
     return "killed" if bad else "survived"
 
 
