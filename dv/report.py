@@ -50,6 +50,19 @@ def log_errors(log):
     return failed
 
 
+def case_failed(case):
+    return case.find("failure") is not None or case.find("error") is not None
+
+
+def failed_tests(results):
+    """Names of the tests of one suite that failed, by result or by log."""
+    errors = log_errors(results.parent / "sim.log")
+    cases = list(ET.parse(results).getroot().iter("testcase"))
+    names = [case.get("name") for case in cases]
+    failed = [case.get("name") for case in cases if case_failed(case) or case.get("name") in errors]
+    return failed + [name for name in errors if name not in names]
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
@@ -80,7 +93,7 @@ def main():
                 problems.append(f"FAIL {suite}: simulator error outside a test: {line}")
         for case in cases:
             name = f"{suite}.{case.get('name')}"
-            bad = case.find("failure") is not None or case.find("error") is not None
+            bad = case_failed(case)
             if case.get("name") in errors:
                 bad = True
                 problems.append(f"ERROR {name}: {errors[case.get('name')]}")

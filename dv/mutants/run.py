@@ -24,6 +24,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
 import report  # noqa: E402
+
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 
 
@@ -64,9 +65,7 @@ def run_test(copy, suite, test, timeout):
     cases = list(ET.parse(results).getroot().iter("testcase"))
     if not cases:
         return "no-test"
-    bad = any(c.find("failure") is not None or c.find("error") is not None for c in cases)
-    bad = bad or bool(report.log_errors(results.parent / "sim.log"))
-    return "killed" if bad else "survived"
+    return "killed" if report.failed_tests(results) else "survived"
 
 
 def unit_suites(unit):
@@ -79,11 +78,8 @@ def unit_suites(unit):
 
 
 def first_failure(copy, suite):
-    results = copy / "build" / "sim" / suite / "results.xml"
-    for case in ET.parse(results).getroot().iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            return f"{suite}.{case.get('name')}"
-    return None
+    failed = report.failed_tests(copy / "build" / "sim" / suite / "results.xml")
+    return f"{suite}.{failed[0]}" if failed else None
 
 
 def one(row, timeout, find):
