@@ -5,8 +5,8 @@ Soft demapper (dld_demap)
 1. Design
 =========
 
-dld_demap turns each equalized symbol from the time deinterleaver into 2, 4 or
-6 log-likelihood ratios (LLRs), weighted by the symbol's channel-state value
+dld_demap turns each equalized symbol from the time deinterleaver into 2, 4, 5
+or 6 log-likelihood ratios (LLRs), weighted by the symbol's channel-state value
 (CSI), and packs them eight to a beat in codeword order toward the LDPC
 decoder. A codeword holds 7,488 LLRs (936 beats). The unit tracks codeword
 alignment and restarts it where the constellation or the rate changes, where
@@ -14,9 +14,9 @@ a frame starts inside a codeword or where tdi marks a discontinuity. A
 partial codeword left at such a point is dropped and counted, and the next
 codeword carries disc.
 
-4, 16 and 64QAM are built in both builds, and 4QAM-NR soft decoding over the
-loaded codebook (TBL_NR) with the codeword phase search in the large build.
-32QAM is not built (section 10).
+4, 16 and 64QAM are built in both builds. 32QAM, 4QAM-NR soft decoding over
+the loaded codebook (TBL_NR) and the codeword phase search are built in the
+large build only.
 
 2. Ports
 ========
@@ -58,9 +58,10 @@ The ports are those of the instance in dld_top. The table below lists them.
 3. Constellations and bit labelling
 ===================================
 
-Every constellation is square, has unit average power and is Gray labelled on
-each axis. A symbol's bits are b0 b1 ... in codeword order. The first half
-is carried on I and the second half on Q with the same axis labelling. In the
+Every constellation has unit average power. A symbol's bits are b0 b1 ... in
+codeword order. The square constellations are Gray labelled on each axis, and
+the first half of the bits is carried on I and the second half on Q with the
+same axis labelling. In the
 symbol format (1.0 = 4,096) the axis levels and their labels are given below,
 the first label bit being the sign (0 positive).
 
@@ -79,6 +80,34 @@ the first label bit being the sign (0 positive).
    * - 64QAM (6 bits)
      - 1/sqrt(42)
      - +7a 000, +5a 001, +3a 011, +a 010, -a 110, -3a 111, -5a 101, -7a 100
+
+32QAM is the 6 x 6 cross (odd levels -5 to 5 on each axis, corners
+removed) with axis unit a = 1/sqrt(20), 915.9 in the symbol format. Bit b0 is
+the sign of I and b1 the sign of Q (0 positive). Bits b2 b3 b4 label the
+magnitudes (abs(I), abs(Q)) in axis units, the same in every quadrant, as
+given in the table below. Neighbours across an axis differ in one sign bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - b2 b3 b4
+     - 000
+     - 001
+     - 010
+     - 011
+     - 100
+     - 101
+     - 110
+     - 111
+   * - (abs(I), abs(Q))
+     - (1, 1)
+     - (3, 1)
+     - (5, 1)
+     - (5, 3)
+     - (1, 3)
+     - (3, 3)
+     - (1, 5)
+     - (3, 5)
 
 In 4QAM-NR each group of eight information bits i0 to i7 selects codeword
 c = i0 + 2 i1 + ... + 128 i7 of the loaded codebook. Bit 2s of the codeword is
@@ -105,11 +134,27 @@ decision boundary, up to the scale set in the next step.
    * - 64QAM
      - x, u = \|x\| - 2,528, \|u\| - 1,264
 
+The 32QAM metrics are max-log differences over the eight magnitude points
+(i, q) of section 3, each scored with u = abs(re) and v = abs(im) as
+
+   A(i, q) = u i + v q - 458 (i^2 + q^2)
+   B(i, q) = -u i + v q - 458 (i^2 + q^2)
+   C(i, q) = u i - v q - 458 (i^2 + q^2)
+
+which is the correlation with the point less half its energy, in units of the
+symbol format and the axis unit. For b0 the metric is max A - max B, negated
+when re is negative, and for b1 it is max A - max C, negated when im is
+negative. For each of b2, b3 and b4 it is the largest A over the points whose
+label bit is 0 less the largest A over those whose bit is 1. Each 32QAM
+metric is clamped to plus or minus 32,767 before the weighting, which never
+changes an LLR.
+
 Each metric m (signed 16 bits) is weighted by the CSI c (0 to 15) and scaled:
 
    LLR = clamp((m c + 2^(S-1)) >> S, -31, 31),
 
-with >> an arithmetic shift and S = 10 for 4QAM, 9 for 16QAM and 8 for 64QAM.
+with >> an arithmetic shift and S = 10 for 4QAM, 9 for 16QAM, 10 for 32QAM
+and 8 for 64QAM.
 The value -32 is never produced. The LLRs of a symbol are ordered I metrics
 then Q metrics, as b0 b1 ... A symbol with CSI 0 gives LLRs of 0.
 
@@ -137,10 +182,10 @@ symbol counts one. Realignment happens at a symbol when a codeword is in
 progress and any of the following holds:
 
 - the symbol has disc set,
-- the symbol has frame_start set, except at the midpoint of an NR codeword
-  (3,744 LLRs received), where a frame normally starts,
+- the symbol has frame_start set, except at the midpoint of an NR or 32QAM
+  codeword (3,744 LLRs received), where a frame normally starts,
 - its qam or rate differs from the codeword's,
-- its qam is not built (32QAM, 4QAM-NR in the small build, or an undefined
+- its qam is not built (32QAM or 4QAM-NR in the small build, or an undefined
   code).
 
 At a realignment demap_ctrl_evt.cw_dropped pulses once, the LLRs of the open
@@ -148,6 +193,12 @@ codeword still inside the unit, including an unfinished NR group, are
 discarded and, when the symbol's
 constellation is built, the symbol starts a new codeword. A symbol of a
 constellation that is not built is consumed and produces no LLR.
+
+A 32QAM codeword of 7,488 LLRs ends inside a symbol when the codeword has
+received 7,484 to 7,487 LLRs before it. The symbol's first LLRs complete the
+codeword and the rest start the next one, with the same rate and without
+disc. Five codewords fill exactly two frames, so a 32QAM stream whose first
+codeword starts at a frame start realigns with the frames every second frame.
 
 The first beat of every codeword has cw_start set. Every beat carries the
 codeword's rate. disc is set on the first beat of the first codeword after
@@ -160,7 +211,9 @@ next cw_start arrives before its 936th beat.
 6. Timing and throughput
 ========================
 
-The LLR pipeline has six stages and stalls as a whole. A gearbox of 14 LLR
+The LLR pipeline has six stages in the small build and ten in the large
+build, where the 32QAM metrics take seven stages and the square metrics are
+delayed to match, and it stalls as a whole. A gearbox of 14 LLR
 slots packs the LLRs into beats. A symbol is taken from tdi when the
 pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
 demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. One
@@ -194,26 +247,20 @@ ignored and the region reads 0.
 9. Codeword phase search
 ========================
 
-An NR codeword spans two frames, and which frame of a pair starts a codeword
-is found by a search. A new NR codeword starts at the first NR symbol after a
-realignment or after the previous codeword. The unit counts codewords that
+NR and 32QAM codewords span frames, and which frame of a pair starts a
+codeword is found by a search. A new codeword starts at the first symbol
+after a realignment or at the end of the previous codeword. The unit counts codewords that
 the decoder reports failed in a row (ldpc_demap_cw_done with
 ldpc_demap_cw_fail) and clears the count on a codeword that did not fail.
 When the count reaches cfg_demap.phase_fail_count (0 disables the search), a
-switch is pending and the count restarts. At the next NR symbol with
+switch is pending and the count restarts. At the next NR or 32QAM symbol with
 frame_start set at the midpoint of a codeword the unit realigns there, so
 the half codeword is dropped, cw_dropped and phase_switch pulse together and
 the new codeword starts with that frame and carries disc. A pending switch is
-cancelled by a symbol of another constellation. The small build has no
-search.
+cancelled by a symbol of a constellation whose codewords do not span frames.
+The small build has no search.
 
-10. Not built
-=============
-
-32QAM demapping is not built and is listed as a known issue. 32QAM symbols are
-consumed without output as section 5 describes.
-
-11. Verification
+10. Verification
 ================
 
 make test-demap runs the tests below against a Python model written from this
@@ -229,8 +276,9 @@ specification.
        input gaps and LDPC backpressure, bit-exact, with cw_start, rate and
        disc
    * - mode_change_mid_codeword
-     - constellation and rate changes, a tdi disc and 32QAM symbols inside
-       codewords. Drops counted, complete codewords bit-exact, disc flags
+     - constellation and rate changes, a tdi disc and symbols of an undefined
+       constellation code inside codewords. Drops counted, complete codewords
+       bit-exact, disc flags
    * - reset_under_traffic
      - reset in mid-codeword, ready low in reset, symbols from the first
        cycle after reset
@@ -247,6 +295,13 @@ specification.
      - two failed codewords with phase_fail_count 2 move the next codeword to
        the following frame, with the drop, phase_switch and disc, and no
        switch in the small build
+   * - qam32_codewords
+     - seven 32QAM codewords over three frames bit-exact, straddling symbols
+       and frames without a drop, and no output in the small build
+   * - qam32_phase_switch
+     - two failed codewords move the next 32QAM codeword to the next frame
+       that starts at a codeword midpoint, with one drop, phase_switch and
+       disc
 
 make test-demap_small runs the same tests with SMALL set.
 

@@ -39,11 +39,12 @@ module dld_demap
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS + 1);
   localparam int unsigned SLOT_SEL_W = $clog2(SLOTS);
   localparam int unsigned CW_CNT_W = $clog2(CW_BITS + 1);
-  localparam int unsigned LLR_LAT = 6;
+  localparam int unsigned LLR_LAT = SMALL ? 6 : 10;
 
   typedef struct packed {
     logic       flush;
     logic       first;
+    logic [2:0] first_idx;
     logic       disc;
     dld_rate_e  rate;
     logic [3:0] bits;
@@ -69,6 +70,7 @@ module dld_demap
   end
 
   logic is_nr;
+  logic is_straddling;
   logic nr_in_ready;
   logic nr_draining;
   logic nr_busy;
@@ -82,6 +84,8 @@ module dld_demap
   // pipeline, which keeps the LLRs in symbol order.
   assign advance = out_of_reset && (!llr_valid || (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT)));
   assign is_nr = !SMALL && (tdi_demap_data.mode.qam == QAM_4NR);
+  assign is_straddling = !SMALL && ((tdi_demap_data.mode.qam == QAM_4NR)
+                                 || (tdi_demap_data.mode.qam == QAM_32));
   assign llr_ready = advance && !nr_draining;
   assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
   assign demap_tdi_ready = is_nr ? nr_ready : llr_ready;
@@ -102,7 +106,10 @@ module dld_demap
   logic                     midpoint_start;
   logic                     realign;
   logic                     start_codeword;
+  logic      [CW_CNT_W-1:0] cw_count_sum;
   logic      [CW_CNT_W-1:0] cw_count_next;
+  logic                     cw_complete;
+  logic                     cw_split;
   tag_t                     in_tag;
 
   always_comb begin
@@ -112,6 +119,10 @@ module dld_demap
       QAM_4:   symbol_bits = 4'd2;
       QAM_16:  symbol_bits = 4'd4;
       QAM_64:  symbol_bits = 4'd6;
+      QAM_32: begin
+        supported   = !SMALL;
+        symbol_bits = SMALL ? 4'd0 : 4'd5;
+      end
       QAM_4NR: begin
         supported   = !SMALL;
         symbol_bits = SMALL ? 4'd0 : 4'd1;
@@ -120,16 +131,17 @@ module dld_demap
     endcase
   end
 
-  // An NR codeword spans two frames, so a frame may start at its midpoint.
-  // Alignment counts one information bit per NR symbol.
-  assign midpoint_start = (cw_qam == QAM_4NR) && (cw_count == CW_CNT_W'(CW_BITS / 2));
+  // NR and 32QAM codewords span frames, so a frame may start at a codeword
+  // midpoint. Alignment counts one information bit per NR symbol.
+  assign midpoint_start = ((cw_qam == QAM_4NR) || (cw_qam == QAM_32))
+                       && (cw_count == CW_CNT_W'(CW_BITS / 2));
 
   // ==========================================================================
   // Codeword phase search
   // ==========================================================================
-  // After phase_fail_count failed codewords in a row, the next NR codeword
-  // starts at the next frame that starts at a codeword midpoint, which moves
-  // the codeword boundaries by one frame.
+  // After phase_fail_count failed codewords in a row, the next NR or 32QAM
+  // codeword starts at the next frame that starts at a codeword midpoint,
+  // which moves the codeword boundaries by one frame.
   logic [3:0] fail_run;
   logic       switch_pending;
   logic       phase_realign;
@@ -150,27 +162,34 @@ module dld_demap
           fail_run <= fail_run + 1'b1;
         end
       end
-      if (accept && (phase_realign || !is_nr)) begin
+      if (accept && (phase_realign || !is_straddling)) begin
         switch_pending <= 1'b0;
       end
     end
   end
 
-  assign phase_realign = switch_pending && is_nr && tdi_demap_data.frame_start && midpoint_start;
+  assign phase_realign = switch_pending && is_straddling && tdi_demap_data.frame_start
+                      && midpoint_start;
 
   assign realign = in_codeword && (tdi_demap_data.disc || phase_realign
                 || (tdi_demap_data.frame_start && !midpoint_start)
                 || !supported || (tdi_demap_data.mode.qam != cw_qam)
                 || (tdi_demap_data.mode.rate != cw_rate));
   assign start_codeword = supported && (!in_codeword || realign);
-  assign cw_count_next = (start_codeword ? '0 : cw_count) + CW_CNT_W'(symbol_bits);
+  // A 32QAM symbol can end one codeword and start the next, whose first LLR
+  // is the symbol's bit CW_BITS - cw_count.
+  assign cw_count_sum  = (start_codeword ? '0 : cw_count) + CW_CNT_W'(symbol_bits);
+  assign cw_complete   = (cw_count_sum >= CW_CNT_W'(CW_BITS));
+  assign cw_split      = cw_complete && (cw_count_sum != CW_CNT_W'(CW_BITS));
+  assign cw_count_next = cw_complete ? cw_count_sum - CW_CNT_W'(CW_BITS) : cw_count_sum;
 
   always_comb begin
-    in_tag.flush = realign;
-    in_tag.first = start_codeword;
-    in_tag.disc  = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
-    in_tag.rate  = tdi_demap_data.mode.rate;
-    in_tag.bits  = is_nr ? 4'(LLR_PER_BEAT) : symbol_bits;
+    in_tag.flush     = realign;
+    in_tag.first     = start_codeword || cw_split;
+    in_tag.first_idx = start_codeword ? '0 : 3'(CW_BITS - cw_count);
+    in_tag.disc      = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
+    in_tag.rate      = tdi_demap_data.mode.rate;
+    in_tag.bits      = is_nr ? 4'(LLR_PER_BEAT) : symbol_bits;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,7 +215,7 @@ module dld_demap
         if (!supported) begin
           in_codeword <= 1'b0;
           cw_count    <= '0;
-        end else if (cw_count_next == CW_CNT_W'(CW_BITS)) begin
+        end else if (cw_complete && !cw_split) begin
           in_codeword <= 1'b0;
           cw_count    <= '0;
         end else begin
@@ -212,7 +231,9 @@ module dld_demap
   // ==========================================================================
   tag_t tag_pipe[LLR_LAT];
 
-  dld_demap_llr u_llr (
+  dld_demap_llr #(
+      .SMALL(SMALL)
+  ) u_llr (
       .clk      (clk),
       .rst_n    (rst_n),
       .advance  (advance),
@@ -352,8 +373,12 @@ module dld_demap
         logic [SLOT_IDX_W-1:0] shifted;
         shifted = SLOT_IDX_W'(s) + SLOT_IDX_W'(LLR_PER_BEAT);
         if (append && (SLOT_IDX_W'(s) == append_base)) begin
-          slot_first[s] <= out_tag.first;
+          slot_first[s] <= out_tag.first && (out_tag.first_idx == '0);
           slot_disc[s]  <= out_tag.disc;
+        end else if (append && (SLOT_IDX_W'(s) > append_base)
+                     && (SLOT_IDX_W'(s) == append_base + SLOT_IDX_W'(out_tag.first_idx))) begin
+          slot_first[s] <= out_tag.first;
+          slot_disc[s]  <= 1'b0;
         end else if (emit && (shifted < SLOT_IDX_W'(SLOTS))) begin
           slot_first[s] <= slot_first[shifted[SLOT_SEL_W-1:0]];
           slot_disc[s]  <= slot_disc[shifted[SLOT_SEL_W-1:0]];

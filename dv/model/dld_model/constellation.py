@@ -4,8 +4,8 @@
 """Points sit on the odd-integer grid. Bit 0 of a label is the first bit of
 the symbol in the codeword stream. For square QAM the first half of the bits
 Gray-code I and the second half Q, the first bit of each half being the sign
-(0 positive), as the demapper specification labels them. 32QAM has no
-labelling in the specifications, and its raster labels are the model's own."""
+(0 positive), as the demapper specification labels them. 32QAM is the cross
+with b0 and b1 the signs of I and Q and b2 b3 b4 labelling the magnitudes."""
 
 import numpy as np
 
@@ -37,13 +37,14 @@ def _square(bits_per_axis):
 
 
 def _cross32():
-    """6 x 6 grid less its corners, labelled in raster order."""
-    grid = [complex(i, q) for q in (5, 3, 1, -1, -3, -5) for i in (-5, -3, -1, 1, 3, 5)
-            if not (abs(i) == 5 and abs(q) == 5)]
+    """6 x 6 grid less its corners, labelled as the demapper specification
+    gives: b0 sign of I, b1 sign of Q, b2 b3 b4 the magnitude pair."""
+    magnitudes = [(1, 1), (3, 1), (5, 1), (5, 3), (1, 3), (3, 3), (1, 5), (3, 5)]
     points = np.zeros(32, dtype=complex)
-    for raster, point in enumerate(grid):
-        label = sum(((raster >> (4 - k)) & 1) << k for k in range(5))
-        points[label] = point
+    for label in range(32):
+        bits = [(label >> k) & 1 for k in range(5)]
+        i, q = magnitudes[4 * bits[2] + 2 * bits[3] + bits[4]]
+        points[label] = complex(-i if bits[0] else i, -q if bits[1] else q)
     return points
 
 

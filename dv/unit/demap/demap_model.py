@@ -6,8 +6,15 @@ import math
 
 CW_BITS = 7488
 QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = range(5)
-BITS = {QAM_4: 2, QAM_16: 4, QAM_64: 6}
-SHIFT = {QAM_4: 10, QAM_16: 9, QAM_64: 8}
+BITS = {QAM_4: 2, QAM_16: 4, QAM_32: 5, QAM_64: 6}
+SHIFT = {QAM_4: 10, QAM_16: 9, QAM_32: 10, QAM_64: 8}
+STRADDLING = (QAM_4NR, QAM_32)
+
+# 32QAM: first-quadrant points (I and Q in axis units) by label b2 b3 b4,
+# the energy term per unit of 458 (half the axis unit) and the metric limit
+QAM32_POINTS = [(1, 1), (3, 1), (5, 1), (5, 3), (1, 3), (3, 3), (1, 5), (3, 5)]
+QAM32_HALF_UNIT = 458
+METRIC_MAX = 32767
 T16_INNER = 2590
 T64_OUTER = 2528
 T64_INNER = 1264
@@ -30,13 +37,36 @@ def axis_levels(qam):
 
 
 def modulate(bits, qam):
-    """bits: 2, 4 or 6 bits, I first then Q. Returns (re, im) in the symbol format."""
+    """bits: 2 to 6 bits, I first then Q. Returns (re, im) in the symbol format."""
+    if qam == QAM_32:
+        unit = 4096 / math.sqrt(20)
+        i, q = QAM32_POINTS[4 * bits[2] + 2 * bits[3] + bits[4]]
+        return (-i if bits[0] else i) * unit, (-q if bits[1] else q) * unit
     n = BITS[qam] // 2
     levels = axis_levels(qam)
     return levels[tuple(bits[:n])], levels[tuple(bits[n:])]
 
 
+def qam32_metrics(re, im):
+    """Max-log metrics b0 to b4: the best point with the bit clear less the
+    best with it set, each point scored x i + y q - (i^2 + q^2) 458."""
+    u, v = abs(re), abs(im)
+    same = [u * i + v * q - (i * i + q * q) * QAM32_HALF_UNIT for i, q in QAM32_POINTS]
+    flip_i = [-u * i + v * q - (i * i + q * q) * QAM32_HALF_UNIT for i, q in QAM32_POINTS]
+    flip_q = [u * i - v * q - (i * i + q * q) * QAM32_HALF_UNIT for i, q in QAM32_POINTS]
+    sign_i = max(same) - max(flip_i)
+    sign_q = max(same) - max(flip_q)
+    out = [-sign_i if re < 0 else sign_i, -sign_q if im < 0 else sign_q]
+    for bit in (4, 2, 1):
+        clear = max(m for p, m in enumerate(same) if not p & bit)
+        set_ = max(m for p, m in enumerate(same) if p & bit)
+        out.append(clear - set_)
+    return [max(-METRIC_MAX, min(METRIC_MAX, m)) for m in out]
+
+
 def metrics(re, im, qam):
+    if qam == QAM_32:
+        return qam32_metrics(re, im)
     out = []
     for x in (re, im):
         if qam == QAM_4:
@@ -86,8 +116,9 @@ class Framer:
     """Codeword alignment over a symbol stream. With a codebook, 4QAM-NR is
     decoded in groups of eight symbols; without one it is not built."""
 
-    def __init__(self, book=None):
+    def __init__(self, book=None, small=False):
         self.book = book
+        self.small = small
         self.group = []
         self.switch_pending = False
         self.phase_switches = 0
@@ -103,10 +134,11 @@ class Framer:
 
     def push(self, re, im, csi, qam, rate, frame_start=False, disc=False):
         nr = qam == QAM_4NR and self.book is not None
-        supported = qam in BITS or nr
-        midpoint = self.qam == QAM_4NR and self.count == CW_BITS // 2
-        phase = self.switch_pending and nr and frame_start and midpoint
-        if phase or not nr:
+        supported = nr or (qam in BITS and not (self.small and qam == QAM_32))
+        straddling = supported and qam in STRADDLING
+        midpoint = self.qam in STRADDLING and self.count == CW_BITS // 2
+        phase = self.switch_pending and straddling and frame_start and midpoint
+        if phase or not straddling:
             self.switch_pending = False
         realign = self.in_cw and (disc or phase or (frame_start and not midpoint)
                                   or not supported or qam != self.qam or rate != self.rate)
@@ -138,7 +170,16 @@ class Framer:
                 self.group = []
             self.count += 1
         else:
-            self.current["llr"] += llrs(re, im, csi, qam)
+            values = llrs(re, im, csi, qam)
+            split = self.count + len(values) - CW_BITS
+            if split > 0:
+                self.current["llr"] += values[:-split]
+                self.complete.append(self.current)
+                self.current = {"rate": rate, "disc": False, "llr": values[-split:]}
+                self.count = split
+                self.in_cw = True
+                return
+            self.current["llr"] += values
             self.count += BITS[qam]
         if self.count == CW_BITS:
             self.complete.append(self.current)

@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 import demap_model as model
 
 QAM_4, QAM_16, QAM_32, QAM_64 = model.QAM_4, model.QAM_16, model.QAM_32, model.QAM_64
+QAM_UNDEFINED = 5
 RATE_04, RATE_06, RATE_08 = 0, 1, 2
 CW_BEATS = model.CW_BITS // 8
 WATCHDOG = 200000
@@ -197,7 +198,7 @@ async def mode_change_mid_codeword(dut):
     cut = len(syms) - 600
     syms[cut]["disc"] = True
     syms += make_symbols(rng, 1248, QAM_64, RATE_08)
-    syms += make_symbols(rng, 40, QAM_32, RATE_08)
+    syms += make_symbols(rng, 40, QAM_UNDEFINED, RATE_08)
     syms += make_symbols(rng, 1248, QAM_64, RATE_08)
     framer = model.Framer()
     for s in syms:
@@ -376,3 +377,68 @@ async def count_phase_switch(dut, record):
         await RisingEdge(dut.clk)
         await ReadOnly()
         record.append(int(dut.demap_ctrl_evt.value) & 1)
+
+
+@cocotb.test()
+async def qam32_codewords(dut):
+    """32QAM over three frames: codewords straddle symbols and frames, the
+    odd frame starts at a codeword midpoint without a realignment, and every
+    codeword is bit-exact with the reference. The small build consumes the
+    symbols with no output."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    rng = random.Random(21)
+    syms = make_symbols(rng, 3 * 3744, QAM_32, RATE_06, frame_start_every=3744)
+    framer = model.Framer(small=small)
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    assert len(framer.complete) == (0 if small else 7)
+    if framer.in_cw:
+        # the half codeword left open at the end leaves its whole beats
+        framer.partial.append(framer.current)
+    beats, dropped = await stream(dut, syms, rng, first_cycle=True, watchdog=400000)
+    assert check_stream(beats, framer) == len(framer.complete)
+    assert dropped == framer.dropped == 0
+    assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def qam32_phase_switch(dut):
+    """A 32QAM phase switch: after the failed codewords the next frame that
+    starts at a codeword midpoint starts a new codeword, the half codeword is
+    dropped and counted, and the new codeword carries disc."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    dut.cfg_demap.value = 2
+    rng = random.Random(22)
+    syms = make_symbols(rng, 3 * 3744, QAM_32, RATE_04, frame_start_every=3744)
+    framer = model.Framer(small=small)
+    for s in syms[:3744]:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms[:3744], rng, watchdog=400000)
+
+    for fail in (1, 1):
+        dut.ldpc_demap_cw_done.value = 1
+        dut.ldpc_demap_cw_fail.value = fail
+        await RisingEdge(dut.clk)
+    dut.ldpc_demap_cw_done.value = 0
+    dut.ldpc_demap_cw_fail.value = 0
+    await RisingEdge(dut.clk)
+    if not small:
+        framer.switch_pending = True
+
+    for s in syms[3744:]:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    switches = []
+    cocotb.start_soon(count_phase_switch(dut, switches))
+    more, more_dropped = await stream(dut, syms[3744:], rng, watchdog=800000)
+    beats += more
+    dropped += more_dropped
+    assert dropped == framer.dropped
+    assert sum(switches) == framer.phase_switches
+    assert check_stream(beats, framer) == len(framer.complete)
+    if not small:
+        assert framer.phase_switches == 1 and dropped == 1
+        starts = [n for n, s in enumerate(split_codewords(beats)) if s[0]["disc"]]
+        assert len(starts) == 2, f"disc on codewords {starts}"
+    assert assertion_failures(dut) == 0
