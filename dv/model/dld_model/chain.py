@@ -40,8 +40,7 @@ class FrameChain:
         self.estimator = chest.ChannelEstimator()
         self.perm = tables.permutation()
         self.patterns = [sum(int(b) << i for i, b in enumerate(p)) for p in tables.si_patterns()]
-        map_words = tables.si_table(test_m)[256:320]
-        self.mode_map = [int(w) for w in map_words]
+        self.valid = eq.map_valid(tables.si_table(test_m)[256:320])
 
     def frame(self, samples, hdr_start, frame_num):
         """samples: integer (re, im) array of the stream at one sample per
@@ -79,6 +78,7 @@ class FrameChain:
             location = int(xform.output_location(k))
             y = (int(spectrum[location][0]), int(spectrum[location][1]))
             symbols.append(eq.equalize(y, h[k], n_m, body_exp, e_h))
-        si = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
-                          self.mode_map, cfg.si_thresh)
+        found, best = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
+                                   self.valid, cfg.si_thresh)
+        si = best if found else None
         return FrameResult(symbols, si, step.taps, step.noise_var, cfr_exp, body_exp)

@@ -30,6 +30,23 @@ def norm(value, rt):
     return tuple(clamp((x * rt + (1 << 15)) >> 16, 65535) for x in value)
 
 
+def log2_q8(value):
+    """log2 in 8.8 format with a linear mantissa."""
+    msb = value.bit_length() - 1
+    return msb * 256 + (((value << (39 - msb)) >> 31) & 0xFF)
+
+
+def snr_db_q8(taps, noise_var):
+    """Section 3.8 from the taps as sent and the noise variance."""
+    power = sum(re * re + im * im for _, re, im in taps)
+    if power == 0:
+        return 0
+    if noise_var == 0:
+        return 0xFFFF
+    product = (log2_q8(power) - 1280 - log2_q8(noise_var)) * 771
+    return 0 if product < 0 else min(0xFFFF, product >> 8)
+
+
 @dataclasses.dataclass
 class Step:
     taps: list            # (lag, re, im) in lag order
@@ -43,6 +60,8 @@ class ChannelEstimator:
     def __init__(self):
         self.tracked = {}          # lag: (re, im, frame_num)
         self.noise_var = 0
+        self.snr = 0
+        self.last_taps = [(0, 0, 0)]
 
     def stop(self):
         self.tracked = {}
@@ -129,6 +148,7 @@ class ChannelEstimator:
         if not taps:
             taps = [(0, 0, 0)]
         self.last_taps = taps
+        self.snr = snr_db_q8(taps, self.noise_var)
         return Step(taps, self.noise_var, overflows, threshold)
 
     def cir_words(self):

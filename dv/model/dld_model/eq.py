@@ -8,6 +8,15 @@ import math
 
 import numpy as np
 
+from . import xform
+
+BODY_LEN  = 3780
+SI_LEN    = 36
+H_ROUND   = 4
+EXP_BIAS  = 9
+GAIN_NUM  = 1066
+POW_MAX   = (1 << 24) - 1
+
 SEED = [((1 << 19) // (129 + 2 * i) + 1) // 2 for i in range(64)]
 MER_LOG = [round(256 * math.log2(1 + f / 32)) for f in range(32)]
 
@@ -26,24 +35,52 @@ def saturate(value, bits):
     return max(-limit, min(limit - 1, value))
 
 
+def phys_addr(k):
+    """Engine location of carrier k after a forward transform."""
+    return int(xform.output_location(k))
+
+
 # ============================================================================
 # H store and frame constants
 # ============================================================================
 def h_store(cfr_words):
-    """12-bit H mantissas per carrier from 3,780 engine words in carrier order."""
-    return [(min((re + 8) >> 4, 2047), min((im + 8) >> 4, 2047)) for re, im in cfr_words]
+    """12-bit H mantissas per carrier from 3,780 engine words in carrier order.
+    The exponent of the store is the CFR exponent plus H_ROUND."""
+    half = 1 << (H_ROUND - 1)
+    return [(min((re + half) >> H_ROUND, 2047), min((im + half) >> H_ROUND, 2047))
+            for re, im in cfr_words]
 
 
 def noise_mantissa(noise_var, e_h):
-    power = -8 - 2 * e_h
-    if noise_var and power >= 24:
-        return (1 << 24) - 1
-    return min(shift(noise_var, power), (1 << 24) - 1)
+    power = -2 * e_h
+    if power >= 24:
+        return POW_MAX if noise_var else 0
+    return min(shift(noise_var, power), POW_MAX)
 
 
 # ============================================================================
 # One carrier
 # ============================================================================
+def reciprocal(d):
+    """(R, p): R is 2^11 / (D / 2^p) to about 11 bits, p the leading one."""
+    p = floor_log2(d)
+    m_full = d << (24 - p)
+    m = m_full >> 13
+    r0 = SEED[(m_full >> 18) & 0x3F]
+    e = ((((1 << 23) - m * r0) % (1 << 24)) >> 11) & 0xFFF
+    r = (((r0 * e + 1024) % (1 << 24)) >> 11) & 0xFFF
+    return r, p
+
+
+def csi_code(p_h, n_m):
+    if p_h == 0:
+        return 0
+    if n_m == 0:
+        return 15
+    diff = floor_log2(p_h) - floor_log2(n_m)
+    return 15 if diff > 15 else 0 if diff < 0 else diff
+
+
 def equalize(y, h, n_m, e_y, e_h):
     """(re, im, csi) of one carrier, y and h as (re, im) integer pairs."""
     y_re, y_im = y
@@ -52,54 +89,65 @@ def equalize(y, h, n_m, e_y, e_h):
     d = p_h + n_m
     c_re = y_re * h_re + y_im * h_im
     c_im = y_im * h_re - y_re * h_im
-    p = floor_log2(d)
-
-    if p_h == 0:
-        csi = 0
-    elif n_m == 0:
-        csi = 15
-    else:
-        diff = floor_log2(p_h) - floor_log2(n_m)
-        csi = 15 if diff > 15 else 0 if diff < 0 else diff
-
+    csi = csi_code(p_h, n_m)
     if d == 0:
         return 0, 0, csi
 
-    m_full = d << (24 - p)
-    m = m_full >> 13
-    index = (m_full >> 18) & 0x3F
-    r0 = SEED[index]
-    e = ((((1 << 23) - m * r0) % (1 << 24)) >> 11) & 0xFFF
-    r = (((r0 * e + 1024) % (1 << 24)) >> 11) & 0xFFF
-
-    s = max(-31, min(18, e_y - e_h + 15 - p))
+    r, p = reciprocal(d)
+    gain = (r * GAIN_NUM) >> 10
+    s = max(-31, min(18, e_y - e_h + EXP_BIAS - p))
     s_re = saturate(shift(c_re, s), 18)
     s_im = saturate(shift(c_im, s), 18)
-    re = saturate((s_re * r + (1 << 13)) >> 14, 14)
-    im = saturate((s_im * r + (1 << 13)) >> 14, 14)
+    re = saturate((s_re * gain + (1 << 13)) >> 14, 14)
+    im = saturate((s_im * gain + (1 << 13)) >> 14, 14)
     return re, im, csi
+
+
+class Frame:
+    """Symbols of one EQ_STEP_OUTPUT in deinterleaved order. body[k] and
+    h[k] are the (re, im) body word and H store word of carrier k."""
+
+    def __init__(self, h, e_h, body, e_y, noise_var, perm, lost=False):
+        self.nm = noise_mantissa(noise_var, e_h)
+        self.syms = []
+        for j in range(BODY_LEN):
+            k = int(perm[j])
+            if lost:
+                self.syms.append((0, 0, 0))
+            else:
+                self.syms.append(equalize(body[k], h[k], self.nm, e_y, e_h))
 
 
 # ============================================================================
 # SI decision
 # ============================================================================
-def si_decide(si_symbols, patterns, mode_map, si_thresh):
-    """(best pattern or None) from 36 (re, im) symbols. patterns are 72-bit
-    integers and mode_map the 64 map words."""
+def si_metric(symbols, pattern):
+    total = 0
+    for s, (re, im) in enumerate(symbols):
+        total += -re if pattern >> (2 * s) & 1 else re
+        total += -im if pattern >> (2 * s + 1) & 1 else im
+    return total
+
+
+def si_decide(si_symbols, patterns, valid, si_thresh):
+    """(found, best) from 36 (re, im) symbols, 72-bit pattern integers and
+    the valid bits of the mode map. best is None without a valid pattern,
+    and the lowest index wins a tie."""
     best = None
     best_metric = None
-    for p in range(64):
-        if not mode_map[p] >> 31 & 1:
+    for p, pattern in enumerate(patterns):
+        if not valid[p]:
             continue
-        metric = 0
-        for s, (re, im) in enumerate(si_symbols):
-            metric += -re if patterns[p] >> (2 * s) & 1 else re
-            metric += -im if patterns[p] >> (2 * s + 1) & 1 else im
+        metric = si_metric(si_symbols, pattern)
         if best_metric is None or metric > best_metric:
             best, best_metric = p, metric
-    if best is None or best_metric < 4 * si_thresh:
-        return None
-    return best
+    if best is None:
+        return False, None
+    return best_metric >= 4 * si_thresh, best
+
+
+def map_valid(map_words):
+    return [int(word) >> 31 & 1 for word in map_words]
 
 
 # ============================================================================
@@ -127,16 +175,15 @@ def mer_db_q8(symbols, qam):
     energy = 0
     for re, im in symbols:
         energy += (re - slice_axis(re, qam)) ** 2 + (im - slice_axis(im, qam)) ** 2
-    if energy == 0:
-        raise ValueError("MER of an error-free frame is not specified")
     q = floor_log2(energy)
     fraction = shift(energy, 5 - q) & 0x1F
-    level = 256 * q + MER_LOG[fraction]
+    level = 256 * q + MER_LOG[fraction] if energy else 0
     return max(0, min(65535, ((9183 - level) * 12330) >> 12))
 
 
 def float_equalize(y, h, noise):
-    """round(4,096 Y H* / (|H|^2 + N)) for the relative-error check."""
+    """round(4,096 Y H* / (sqrt(3,780) (|H|^2 + N))) for the relative-error
+    check, with Y and H in the same units."""
     y = np.asarray(y)
     h = np.asarray(h)
-    return np.round(4096 * y * np.conj(h) / (np.abs(h) ** 2 + noise))
+    return np.round(4096 * y * np.conj(h) / (np.sqrt(BODY_LEN) * (np.abs(h) ** 2 + noise)))

@@ -70,9 +70,28 @@ def q14(value):
     return int(np.floor(2 ** 14 * value + 0.5))
 
 
-KERNEL_COS = {n: [q14(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
-KERNEL_SIN = {n: [q14(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 5, 7, 9)}
+KERNEL_COS = {n: [q14(np.cos(2 * np.pi * m / n)) for m in range(n)] for n in (3, 9)}
+KERNEL_SIN = {n: [q14(np.sin(2 * np.pi * m / n)) for m in range(n)] for n in (3, 9)}
 TWIDDLE = [q14(np.cos(2 * np.pi * i / N)) for i in range(946)]
+
+U5 = 2 * np.pi / 5
+W5_A = q14((np.cos(U5) + np.cos(2 * U5)) / 2)
+W5_B = q14((np.cos(U5) - np.cos(2 * U5)) / 2)
+W5_SD = q14(np.sin(U5) - np.sin(2 * U5))
+W5_S2 = q14(np.sin(2 * U5))
+W5_SS = q14(np.sin(U5) + np.sin(2 * U5))
+
+U7 = 2 * np.pi / 7
+C7 = [np.cos(m * U7) for m in range(4)]
+S7 = [np.sin(m * U7) for m in range(4)]
+W7_C0 = q14((C7[1] + C7[2] + C7[3]) / 3)
+W7_C1 = q14(C7[1] - C7[2])
+W7_C2 = q14(C7[3] - C7[2])
+W7_C3 = q14((C7[1] + C7[3] - 2 * C7[2]) / 3)
+W7_S0 = q14((S7[1] - S7[3] + S7[2]) / 3)
+W7_S1 = q14((S7[1] - S7[2]) / 3)
+W7_S2 = q14(-(S7[3] + S7[2]) / 3)
+W7_S3 = q14((S7[1] + S7[3]) / 3)
 
 
 def rc(values, constant):
@@ -111,6 +130,84 @@ def odd_kernel(re, im, n):
     return np.stack(out_re, axis=-1), np.stack(out_im, axis=-1)
 
 
+def _pair_outputs(x0, u, v):
+    """X[k] and X[N-k] of the pair-symmetric form from complex U_k and V_k."""
+    return ((u[0] + v[1], u[1] - v[0]), (u[0] - v[1], u[1] + v[0]))
+
+
+def kernel5(re, im):
+    """Winograd's 5-point kernel, five constant products."""
+    x = [(re[..., i], im[..., i]) for i in range(5)]
+    s1 = (x[1][0] + x[4][0], x[1][1] + x[4][1])
+    s2 = (x[2][0] + x[3][0], x[2][1] + x[3][1])
+    d1 = (x[1][0] - x[4][0], x[1][1] - x[4][1])
+    d2 = (x[2][0] - x[3][0], x[2][1] - x[3][1])
+    e = [x[0][c] + rc(s1[c] + s2[c], W5_A) for c in (0, 1)]
+    f = [rc(s1[c] - s2[c], W5_B) for c in (0, 1)]
+    g = [rc(d1[c] + d2[c], W5_S2) for c in (0, 1)]
+    u1 = [e[c] + f[c] for c in (0, 1)]
+    u2 = [e[c] - f[c] for c in (0, 1)]
+    v1 = [rc(d1[c], W5_SD) + g[c] for c in (0, 1)]
+    v2 = [g[c] - rc(d2[c], W5_SS) for c in (0, 1)]
+    out = [None] * 5
+    out[0] = (x[0][0] + s1[0] + s2[0], x[0][1] + s1[1] + s2[1])
+    out[1], out[4] = _pair_outputs(x[0], u1, v1)
+    out[2], out[3] = _pair_outputs(x[0], u2, v2)
+    return (np.stack([o[0] for o in out], axis=-1), np.stack([o[1] for o in out], axis=-1))
+
+
+def kernel7(re, im):
+    """Winograd's 7-point kernel, two length-3 convolutions of four products."""
+    x = [(re[..., i], im[..., i]) for i in range(7)]
+    s = [None] + [tuple(x[i][c] + x[7 - i][c] for c in (0, 1)) for i in (1, 2, 3)]
+    d = [None] + [tuple(x[i][c] - x[7 - i][c] for c in (0, 1)) for i in (1, 2, 3)]
+    ca = [rc(s[1][c] + s[2][c] + s[3][c], W7_C0) for c in (0, 1)]
+    cb = [rc(s[1][c] - s[3][c], W7_C1) for c in (0, 1)]
+    cc = [rc(s[2][c] - s[3][c], W7_C2) for c in (0, 1)]
+    cd = [rc(s[1][c] + s[2][c] - 2 * s[3][c], W7_C3) for c in (0, 1)]
+    sa = [rc(d[1][c] + d[2][c] - d[3][c], W7_S0) for c in (0, 1)]
+    sb = [rc(d[1][c] + d[3][c], W7_S1) for c in (0, 1)]
+    sc = [rc(d[2][c] + d[3][c], W7_S2) for c in (0, 1)]
+    sd = [rc(d[1][c] - d[2][c], W7_S3) for c in (0, 1)]
+    e = [x[0][c] + ca[c] for c in (0, 1)]
+    u = {1: [e[c] + (cb[c] - cd[c]) for c in (0, 1)],
+         2: [e[c] + (cc[c] - cd[c]) for c in (0, 1)],
+         3: [e[c] + (2 * cd[c] - cb[c] - cc[c]) for c in (0, 1)]}
+    v = {1: [sa[c] + sb[c] - 2 * sc[c] + sd[c] for c in (0, 1)],
+         2: [sa[c] - 2 * sb[c] + sc[c] + sd[c] for c in (0, 1)],
+         3: [2 * sd[c] - sa[c] - sb[c] - sc[c] for c in (0, 1)]}
+    out = [None] * 7
+    out[0] = tuple(x[0][c] + s[1][c] + s[2][c] + s[3][c] for c in (0, 1))
+    for k in (1, 2, 3):
+        out[k], out[7 - k] = _pair_outputs(x[0], u[k], v[k])
+    return (np.stack([o[0] for o in out], axis=-1), np.stack([o[1] for o in out], axis=-1))
+
+
+def kernel9(re, im):
+    """Three 3-point kernels, internal twiddles, three 3-point kernels."""
+    y_re = np.zeros(re.shape, dtype=np.int64)
+    y_im = np.zeros(im.shape, dtype=np.int64)
+    for n2 in range(3):
+        t_re, t_im = odd_kernel(re[..., n2::3], im[..., n2::3], 3)     # over n1
+        for k1 in range(3):
+            t = n2 * k1
+            a_re, a_im = t_re[..., k1], t_im[..., k1]
+            if t:
+                c, s = KERNEL_COS[9][t], KERNEL_SIN[9][t]
+                a_re, a_im = ((a_re * c + a_im * s + (1 << 13)) >> 14,
+                              (a_im * c - a_re * s + (1 << 13)) >> 14)
+            y_re[..., 3 * k1 + n2] = a_re
+            y_im[..., 3 * k1 + n2] = a_im
+    out_re = np.zeros(re.shape, dtype=np.int64)
+    out_im = np.zeros(im.shape, dtype=np.int64)
+    for k1 in range(3):
+        z_re, z_im = odd_kernel(y_re[..., 3 * k1:3 * k1 + 3], y_im[..., 3 * k1:3 * k1 + 3], 3)
+        for k2 in range(3):
+            out_re[..., k1 + 3 * k2] = z_re[..., k2]
+            out_im[..., k1 + 3 * k2] = z_im[..., k2]
+    return out_re, out_im
+
+
 def kernel4(re, im):
     s02 = (re[..., 0] + re[..., 2], im[..., 0] + im[..., 2])
     d02 = (re[..., 0] - re[..., 2], im[..., 0] - im[..., 2])
@@ -127,7 +224,7 @@ def kernel15(re, im):
     t_re, t_im = odd_kernel(re[..., index], im[..., index], 3)          # [..., d, kc]
     t_re = np.swapaxes(t_re, -1, -2)
     t_im = np.swapaxes(t_im, -1, -2)                                    # [..., kc, d]
-    z_re, z_im = odd_kernel(t_re, t_im, 5)                              # [..., kc, kd]
+    z_re, z_im = kernel5(t_re, t_im)                                    # [..., kc, kd]
     out_re = np.zeros(re.shape, dtype=np.int64)
     out_im = np.zeros(im.shape, dtype=np.int64)
     for kc in range(3):
@@ -145,11 +242,8 @@ PASSES = {
 
 
 def _kernel(re, im, size):
-    if size == 4:
-        return kernel4(re, im)
-    if size == 15:
-        return kernel15(re, im)
-    return odd_kernel(re, im, size)
+    kernels = {4: kernel4, 7: kernel7, 9: kernel9, 15: kernel15}
+    return kernels[size](re, im)
 
 
 def pass_outputs(buffer_re, buffer_im, name, inverse):
@@ -226,3 +320,19 @@ def engine_job(words, exponent, inverse=False):
     shift_second = max(0, peak_or(buffer_re, buffer_im).bit_length() - 8)
     buffer_re, buffer_im = run_pass(buffer_re, buffer_im, second, inverse, shift_second, False)
     return np.stack([buffer_re, buffer_im], axis=1), exponent + shift_first + shift_second
+
+
+def forward(words, exponent=0):
+    """FWD job on a list of (re, im) words: (words in output order, exponent)."""
+    out, result_exp = engine_job(words, exponent)
+    return [(int(re), int(im)) for re, im in out], result_exp
+
+
+def inverse(words, exponent=0):
+    """INV job on a list of (re, im) words in output order."""
+    out, result_exp = engine_job(words, exponent, inverse=True)
+    return [(int(re), int(im)) for re, im in out], result_exp
+
+
+def to_complex(words, exponent):
+    return np.array([complex(re, im) for re, im in words]) * (2.0 ** exponent)

@@ -185,24 +185,27 @@ def test_ldpc_specified_corners():
 
 
 def test_eq_against_float():
+    """Section 5.2: within 2^-7 of round(4,096 Y H* / (sqrt(3,780) (|H|^2 + N)))."""
     rng = np.random.default_rng(1)
     worst = 0.0
+    compared = 0
     for _ in range(5000):
         h = (int(rng.integers(-2048, 2048)), int(rng.integers(-2048, 2048)))
         x = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
         e_h = int(rng.integers(-2, 6))
-        e_y = e_h + int(rng.integers(-3, 3))
+        e_y = e_h + int(rng.integers(3, 9))
         h_value = (h[0] + 1j * h[1]) * 2.0 ** e_h
-        y_value = h_value * x * 2.0 ** -e_y
-        y = (int(np.clip(round(y_value.real), -32768, 32767)),
-             int(np.clip(round(y_value.imag), -32768, 32767)))
+        y_value = np.sqrt(3780) * h_value * x * 2.0 ** -e_y
+        if max(abs(y_value.real), abs(y_value.imag)) > 32767:
+            continue
+        y = (int(round(y_value.real)), int(round(y_value.imag)))
         n_m = int(rng.integers(0, 2000))
         re, im, _ = eq.equalize(y, h, n_m, e_y, e_h)
-        ref = 4096 * (y[0] + 1j * y[1]) * 2.0 ** e_y * np.conj(h_value) / (
-            abs(h_value) ** 2 + n_m * 2.0 ** (2 * e_h))
+        ref = eq.float_equalize((y[0] + 1j * y[1]) * 2.0 ** e_y, h_value, n_m * 2.0 ** (2 * e_h))
         if 64 < abs(ref) < 8000:
             worst = max(worst, abs(re + 1j * im - ref) / abs(ref))
-    assert worst < 2 ** -7, worst
+            compared += 1
+    assert compared > 1000 and worst < 2 ** -7, (compared, worst)
 
 
 def test_eq_csi_and_mer():

@@ -2,13 +2,18 @@
 # test_chest.py : channel estimator against NumPy-made frames
 # ============================================================================
 
+import os
+import sys
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import dtmb_frame as fr
 from chest_harness import ChestHarness
-from chest_model import ChestModel
+
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model.chest import ChannelEstimator  # noqa: E402
 
 CH_STEP_CORR = 0
 CH_STEP_CFR_LOAD = 1
@@ -31,6 +36,18 @@ def check_taps(taps, frame, tolerance=0.05):
     return found
 
 
+def model_step(model, frame, frame_num, thresh_factor, iir_shift, track_enable):
+    """Taps and threshold doublings of the reference model for one step on
+    the frame's ring contents."""
+    def ring(m):
+        address = (frame.hdr_base + m) % fr.RING_SIZE
+        return int(frame.ring_re[address]), int(frame.ring_im[address])
+
+    step = model.correlate(ring, frame.mode, frame_num, thresh_factor, iir_shift, track_enable,
+                           header_bits=fr.header_bits(frame.mode))
+    return step.taps, step.overflows
+
+
 async def corr_frame(h, frame, frame_num=1, model=None):
     """One correlation step; with a model, taps, noise and overflows must match it exactly."""
     overflows = h.overflow_count
@@ -38,12 +55,9 @@ async def corr_frame(h, frame, frame_num=1, model=None):
     assert h.tap_lists, "no tap list"
     taps = h.tap_lists[-1]
     if model is not None:
-        expected, expected_overflows = model.corr_step(frame, frame_num, *h.cfg)
+        expected, expected_overflows = model_step(model, frame, frame_num, *h.cfg)
         got = [(t["pos"], t["re"], t["im"]) for t in taps]
-        if not expected:
-            assert got == [(0, 0, 0)], f"null list expected, got {got}"
-        else:
-            assert got == expected, f"taps {got} against model {expected}"
+        assert got == expected, f"taps {got} against model {expected}"
         assert h.status()["noise_var"] == model.noise_var, \
             f"noise_var {h.status()['noise_var']} against model {model.noise_var}"
         assert h.overflow_count - overflows == expected_overflows
@@ -59,7 +73,7 @@ async def one_path_pn420(dut):
     await h.load_header(0)
     frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=1)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     found = check_taps(taps, frame)
     assert 255 not in found, "ghost at lag 255"
     assert len(taps) == 1, f"expected one tap, got {sorted(found)}"
@@ -81,7 +95,7 @@ async def two_path_pn420(dut):
     await h.load_header(0)
     frame = fr.Frame(0, [(0, 0.8), (37, 0.45 * np.exp(1j * 2.1))], NOISE_STD, seed=2)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     found = check_taps(taps, frame)
     for ghost in (255, 255 + 37, 255 - 37):
         assert ghost not in found, f"ghost at lag {ghost}"
@@ -97,7 +111,7 @@ async def one_path_pn945(dut):
     await h.load_header(2)
     frame = fr.Frame(2, [(5, 1.0)], NOISE_STD, seed=3)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     found = check_taps(taps, frame)
     assert 516 not in found and len(taps) == 1, f"taps {sorted(found)}"
     noise = h.status()["noise_var"]
@@ -116,7 +130,7 @@ async def tap_overflow(dut):
     h.set_cfg(thresh_factor=1)
     frame = fr.Frame(0, [(3, 1.0)], NOISE_STD, seed=4)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     assert h.overflow_count >= 1, "no tap_overflow event"
     assert len(taps) <= 128
     found = {t["pos"] for t in taps}
@@ -154,7 +168,7 @@ async def tracking_iir(dut):
     await h.start()
     await h.load_header(0)
     h.set_cfg(iir_shift=2, track_enable=1)
-    model = ChestModel()
+    model = ChannelEstimator()
     first = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=6)
     h.load_ring(first)
     taps1 = await corr_frame(h, first, frame_num=7, model=model)
@@ -196,7 +210,7 @@ async def reset_mid_step(dut):
     await ClockCycles(dut.clk, 50)
     assert h.done_count == done_before
     # The header copy is data, so it survives reset; the table is rebuilt
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
     h.check_checker()
 
@@ -223,7 +237,7 @@ async def enable_cleared_mid_step(dut):
     assert h.done_count == 0
     h.enable = 1
     await ClockCycles(dut.clk, 2)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
     h.check_checker()
 
@@ -237,7 +251,7 @@ async def pn595_two_path(dut):
     await h.load_header(1)
     frame = fr.Frame(1, [(0, 0.9), (120, -0.4j)], NOISE_STD, seed=10)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
     assert h.status()["noise_var"] == 0
     h.check_checker()
@@ -252,7 +266,7 @@ async def no_signal_null_tap(dut):
     await h.load_header(0)
     frame = fr.Frame(0, [(0, 0.0)], 0.0, seed=11)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     assert [(t["pos"], t["re"], t["im"], t["last"]) for t in taps] == [(0, 0, 0, 1)]
     assert h.status()["taps"] == 0
     await h.step(CH_STEP_CFR_LOAD, frame)
@@ -269,7 +283,7 @@ async def zero_db_echo_40us_pn945(dut):
     await h.load_header(2)
     frame = fr.Frame(2, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=12)
     h.load_ring(frame)
-    taps = await corr_frame(h, frame, model=ChestModel())
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
     h.check_checker()
 
@@ -314,12 +328,12 @@ async def window_corr_pn945(dut):
     await h.start()
     await h.load_header(2)
     window = CleanWindow(2, [(0, 0.8), (400, 0.5j)], NOISE_STD, seed=13)
-    model = ChestModel()
+    model = ChannelEstimator()
     h.win_queue.extend(window.words())
     overflows = h.overflow_count
     await h.step(CH_STEP_WIN_CORR, window, 3)
     taps = h.tap_lists[-1]
-    expected, expected_overflows = model.corr_step(window, 3, *h.cfg)
+    expected, expected_overflows = model_step(model, window, 3, *h.cfg)
     assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
     assert h.status()["noise_var"] == model.noise_var
     assert h.status()["snr"] == model.snr
@@ -335,7 +349,7 @@ async def window_corr_pn420_after_corr(dut):
     h = ChestHarness(dut, seed=23)
     await h.start()
     await h.load_header(0)
-    model = ChestModel()
+    model = ChannelEstimator()
     frame = fr.Frame(0, [(0, 1.0), (30, -0.4)], NOISE_STD, seed=14)
     h.load_ring(frame)
     await corr_frame(h, frame, frame_num=5, model=model)
@@ -343,7 +357,7 @@ async def window_corr_pn420_after_corr(dut):
     h.win_queue.extend(window.words())
     await h.step(CH_STEP_WIN_CORR, window, 5)
     taps = h.tap_lists[-1]
-    expected, _ = model.corr_step(window, 5, *h.cfg)
+    expected, _ = model_step(model, window, 5, *h.cfg)
     assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
     check_taps(taps, window, tolerance=0.02)
     h.check_checker()

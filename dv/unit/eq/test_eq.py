@@ -2,14 +2,17 @@
 # test_eq.py : equalizer and frequency deinterleaver against the reference
 # ============================================================================
 
+import os
 import random
+import sys
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-import eq_model as model
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model import eq as model  # noqa: E402
 
 BODY_LEN = model.BODY_LEN
 SI_LEN = model.SI_LEN
@@ -25,6 +28,27 @@ RATE_06, RATE_08 = 1, 2
 CHANNEL_GAIN = 400.0
 DFT_GAIN = np.sqrt(BODY_LEN)
 STEP_WATCHDOG = 40000
+
+
+# ----------------------------------------------------------------------------
+# Block-floating stimulus
+# ----------------------------------------------------------------------------
+def block_exp(z, bits=15):
+    """Smallest exponent that fits z in signed 16 bits."""
+    peak = max(np.max(np.abs(z.real)), np.max(np.abs(z.imag)))
+    return int(np.ceil(np.log2(peak / (2 ** bits - 1))))
+
+
+def to_int16(z, exp):
+    """16-bit mantissas of z with block exponent exp."""
+    scaled = z / (2.0 ** exp)
+    re = np.clip(np.round(scaled.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(scaled.imag), -32768, 32767).astype(int)
+    return [(int(a), int(b)) for a, b in zip(re, im)]
+
+
+def valid_bits(sc):
+    return [entry["valid"] for entry in sc.mapping]
 
 
 # ----------------------------------------------------------------------------
@@ -227,11 +251,11 @@ async def run_step(dut, step, frame_num=0, lost=False, ready_prob=1.0, rng=None,
 
 async def load_channel(dut, sc, exp_offset=0):
     cfr = CHANNEL_GAIN * sc.h_true
-    e_cfr = model.block_exp(cfr) + exp_offset
-    cfr_int = model.to_int16(cfr, e_cfr)
+    e_cfr = block_exp(cfr) + exp_offset
+    cfr_int = to_int16(cfr, e_cfr)
     await load_engine(dut, cfr_int, e_cfr)
     _, _, cycles = await run_step(dut, STEP_H_READ)
-    return model.store_h(cfr_int), e_cfr + model.H_ROUND, cycles
+    return model.h_store(cfr_int), e_cfr + model.H_ROUND, cycles
 
 
 def check_frame(out, expected, frame_num, mode, disc):
@@ -335,8 +359,8 @@ async def frames_auto_mode(dut):
         body, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
         if frame == 1:
             body, y_real = first_body, first_y
-        ey = model.block_exp(y_real) + exp_shift
-        y_int = model.to_int16(y_real, ey)
+        ey = block_exp(y_real) + exp_shift
+        y_int = to_int16(y_real, ey)
         dut.noise_var.value = noise_var
         await load_engine(dut, y_int, ey)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
@@ -345,7 +369,7 @@ async def frames_auto_mode(dut):
                                              ready_prob=ready_prob, rng=rng, reads=reads)
         assert reads == [model.phys_addr(k) for k in sc.perm], "engine read addresses"
         si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
-        found, best = model.si_decide(si_syms, sc.patterns, sc.mapping, 20000)
+        found, best = model.si_decide(si_syms, sc.patterns, valid_bits(sc), 20000)
         assert found and best == tx_pattern
         assert events == {"si_ok": 1, "si_fail": 0, "frame_done": 1}, events
         check_frame(out, expected, 10 + frame, mode_of(sc, tx_pattern), disc=(frame == 0))
@@ -357,8 +381,8 @@ async def frames_auto_mode(dut):
         status = int(dut.eq_ctrl_status.value)
         mer_rtl = (status >> 17) & 0xFFFF
         data = [(o["re"], o["im"]) for o in out]
-        assert mer_rtl == model.mer_q8(data, QAM_16), \
-            f"MER register {mer_rtl} expected {model.mer_q8(data, QAM_16)}"
+        assert mer_rtl == model.mer_db_q8(data, QAM_16), \
+            f"MER register {mer_rtl} expected {model.mer_db_q8(data, QAM_16)}"
         dut._log.info(f"frame {frame}: body exponent {ey}, {cycles} cycles, MER {mer:.2f} dB "
                       f"against the sent symbols, MER register {mer_rtl / 256:.2f} dB")
         assert mer > 22.0, f"MER {mer:.2f} dB"
@@ -381,8 +405,8 @@ async def float_reference(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     body, y_real, noise_var = sc.transmit(5, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1)
@@ -419,14 +443,14 @@ async def si_fail_and_manual(dut):
         dut.cfg_eq.value = thresh
         dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=MANUAL_MODE)
         _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
-        ey = model.block_exp(y_real)
-        y_int = model.to_int16(y_real, ey)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
         dut.noise_var.value = noise_var
         await load_engine(dut, y_int, ey)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=100 + n)
         si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
-        m_found, m_best = model.si_decide(si_syms, sc.patterns, sc.mapping, thresh)
+        m_found, m_best = model.si_decide(si_syms, sc.patterns, valid_bits(sc), thresh)
         assert m_found == found and (not found or m_best == pattern)
         assert events["si_ok"] == int(found) and events["si_fail"] == int(not found), events
         check_frame(out, expected, 100 + n, mode, disc=(n == 0))
@@ -443,8 +467,8 @@ async def lost_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(30, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     await run_step(dut, STEP_OUTPUT, frame_num=7)
@@ -466,8 +490,8 @@ async def reset_mid_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(44, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     await run_step(dut, STEP_OUTPUT, frame_num=3, ready_prob=0.5, abort_after=1500)
@@ -479,14 +503,14 @@ async def reset_mid_frame(dut):
     # the H exponent is reset with the unit, so H_READ runs again; the CFR is
     # placed in the engine model while eq and fdi are held in reset
     cfr = CHANNEL_GAIN * sc.h_true
-    e_cfr = model.block_exp(cfr) - 1
-    cfr_int = model.to_int16(cfr, e_cfr)
+    e_cfr = block_exp(cfr) - 1
+    cfr_int = to_int16(cfr, e_cfr)
     await load_engine(dut, cfr_int, e_cfr)
     assert int(dut.u_fdi.fdi_eq_ready.value) == 0
     dut.rst_n.value = 1
     _, _, cycles = await run_step(dut, STEP_H_READ)
     assert cycles <= BODY_LEN + 8, f"H_READ took {cycles} cycles"
-    h_store = model.store_h(cfr_int)
+    h_store = model.h_store(cfr_int)
     h_exp = e_cfr + model.H_ROUND
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
@@ -507,8 +531,8 @@ async def long_tdi_stall(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
@@ -559,14 +583,14 @@ async def si_invalid_entry_and_gap(dut):
     h_store, h_exp, _ = await load_channel(dut, sc)
     for n, (pattern, frame_num) in enumerate([(41, 200), (40, 201), (41, 205)]):
         _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
-        ey = model.block_exp(y_real)
-        y_int = model.to_int16(y_real, ey)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
         dut.noise_var.value = noise_var
         await load_engine(dut, y_int, ey)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, ready_prob=0.8)
         si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
-        found, best = model.si_decide(si_syms, sc.patterns, sc.mapping, 20000)
+        found, best = model.si_decide(si_syms, sc.patterns, valid_bits(sc), 20000)
         if pattern == 40:
             assert not found and best != 40
             assert events["si_fail"] == 1
@@ -587,8 +611,8 @@ async def edge_carriers(dut):
     await start(dut, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
     await write_tables(dut, sc)
     cfr = CHANNEL_GAIN * sc.h_true
-    e_cfr = model.block_exp(cfr)
-    cfr_int = model.to_int16(cfr, e_cfr)
+    e_cfr = block_exp(cfr)
+    cfr_int = to_int16(cfr, e_cfr)
     data_carriers = sc.perm[SI_LEN:]
     for k in data_carriers[:40]:
         cfr_int[k] = (0, 0)
@@ -596,11 +620,11 @@ async def edge_carriers(dut):
         cfr_int[k] = (8 + n, -(n % 5) * 4)
     await load_engine(dut, cfr_int, e_cfr)
     await run_step(dut, STEP_H_READ)
-    h_store = model.store_h(cfr_int)
+    h_store = model.h_store(cfr_int)
     h_exp = e_cfr + model.H_ROUND
     _, y_real, _ = sc.transmit(3, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = 0
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, 0, sc.perm)
@@ -624,14 +648,14 @@ async def si_tie_lowest_index(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(52, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=2)
     si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
-    assert model.si_decide(si_syms, sc.patterns, sc.mapping, 20000) == (True, 19)
+    assert model.si_decide(si_syms, sc.patterns, valid_bits(sc), 20000) == (True, 19)
     assert events["si_ok"] == 1
     check_frame(out, expected, 2, mode_of(sc, 19), disc=True)
 
@@ -649,8 +673,8 @@ async def enable_cleared_mid_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(33, snr_db=25)
-    ey = model.block_exp(y_real)
-    y_int = model.to_int16(y_real, ey)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
     dut.noise_var.value = noise_var
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)

@@ -10,10 +10,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "unit", "xform"))
-import xf_model  # noqa: E402
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model import xform  # noqa: E402
 
-N = xf_model.N_POINTS
+N = xform.N
 RD_LAT = 3
 READS_PER_STEP = 48
 
@@ -159,7 +159,7 @@ class Bench:
 
     async def model_inverse(self):
         if self.buffer is not None:
-            self.buffer, self.exp = xf_model.inverse(self.buffer, self.exp)
+            self.buffer, self.exp = xform.inverse(self.buffer, self.exp)
 
     async def watch_release(self):
         dut = self.dut
@@ -219,7 +219,7 @@ class Bench:
                 index += 1
             await FallingEdge(dut.clk)
         valid.value = 0
-        self.buffer, self.exp = xf_model.forward(words, load_exp)
+        self.buffer, self.exp = xform.forward(words, load_exp)
 
     def enabled(self):
         return (int(self.dut.cfg_rx.value) >> 21) & 1

@@ -3,7 +3,9 @@
 # ============================================================================
 
 import collections
+import os
 import random
+import sys
 
 import cocotb
 import numpy as np
@@ -12,40 +14,26 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from unit.chest import dtmb_frame as fr
 
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model import hdrrm  # noqa: E402
+
 HR_STEP_BODY_LOAD = 0
 NOISE_STD = 400 / 10 ** (25 / 20)
 
 
 # ============================================================================
-# Reference model of the reconstruction arithmetic
+# Reference model on the frame's ring contents
 # ============================================================================
-def sat(value, limit):
-    return max(-limit, min(limit, value))
-
-
 def model_body(frame, taps):
-    """Body words from the unit's fixed-point rules, as integers (re, im)."""
-    length = frame.length
-    bits = fr.header_bits(frame.mode)
-    echo = []
-    for n in range(length):
-        acc_re = acc_im = 0
-        for pos, re, im in taps:
-            sign = -1 if bits[(n - pos) % length] else 1
-            acc_re += sign * (re - im)
-            acc_im += sign * (re + im)
-        echo.append((sat(acc_re, 2 ** 17 - 1), sat(acc_im, 2 ** 17 - 1)))
-    words = []
-    for n in range(fr.BODY_LEN):
-        addr = (frame.hdr_base + length + n) % fr.RING_SIZE
-        z_re = 8 * int(frame.ring_re[addr])
-        z_im = 8 * int(frame.ring_im[addr])
-        if n < length:
-            head = (frame.next_base + n) % fr.RING_SIZE
-            z_re += 8 * int(frame.ring_re[head]) - echo[n][0]
-            z_im += 8 * int(frame.ring_im[head]) - echo[n][1]
-        words.append((sat((z_re + 1) >> 1, 32767), sat((z_im + 1) >> 1, 32767)))
-    return words
+    """Body load words of the reference model, as integers (re, im)."""
+    def sample(address):
+        address %= fr.RING_SIZE
+        return int(frame.ring_re[address]), int(frame.ring_im[address])
+
+    body = [sample(frame.hdr_base + frame.length + n) for n in range(fr.BODY_LEN)]
+    following = [sample(frame.next_base + n) for n in range(frame.length)]
+    return hdrrm.body_words(body, following, taps, frame.mode,
+                            header_bits=fr.header_bits(frame.mode))
 
 
 def quantized_taps(frame):

@@ -2,16 +2,19 @@
 # test_xform.py : transform engine against numpy.fft and the fixed-point model
 # ============================================================================
 
+import os
 import random
+import sys
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-import xf_model
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model import xform  # noqa: E402
 
-N = xf_model.N_POINTS
+N = xform.N
 OP_FWD, OP_INV, OP_RMW, OP_LOAD = 0, 1, 2, 3
 CYCLE_TARGET = 25000
 SQNR_TARGET = 50.0
@@ -160,12 +163,12 @@ def as_complex(words):
 
 
 def check_forward(words, data, exp, in_exp=0):
-    ref_words, ref_exp = xf_model.forward(words, in_exp)
+    ref_words, ref_exp = xform.forward(words, in_exp)
     assert exp == ref_exp, f"block exponent {exp}, model {ref_exp}"
     mismatches = sum(1 for a, b in zip(data, ref_words) if a != b)
     assert mismatches == 0, f"{mismatches} words differ from the fixed-point model"
-    spectrum = xf_model.to_complex(data, exp)[xf_model.output_index()]
-    return xf_model.sqnr_db(np.fft.fft(as_complex(words)) * 2.0 ** in_exp, spectrum)
+    spectrum = xform.to_complex(data, exp)[xform.output_location(np.arange(N))]
+    return xform.sqnr_db(np.fft.fft(as_complex(words)) * 2.0 ** in_exp, spectrum)
 
 
 # ============================================================================
@@ -225,17 +228,17 @@ async def inverse_and_round_trip(dut):
     """Inverse alone against numpy.fft.ifft, then forward followed by inverse."""
     bench = Bench(dut, 13)
     await bench.start()
-    order = xf_model.output_index()
+    order = xform.output_location(np.arange(N))
 
     # Inverse of a full-scale spectrum given in forward output order
     spectrum = full_scale(bench.rng)
     data, exp, cycles, _ = await bench.transform(spectrum, OP_INV)
-    ref_words, ref_exp = xf_model.inverse(spectrum, 0)
+    ref_words, ref_exp = xform.inverse(spectrum, 0)
     assert exp == ref_exp
     assert data == ref_words, "inverse differs from the fixed-point model"
     bins = np.empty(N, dtype=complex)
     bins[np.arange(N)] = as_complex(spectrum)[order]
-    sqnr = xf_model.sqnr_db(np.fft.ifft(bins) * N, xf_model.to_complex(data, exp))
+    sqnr = xform.sqnr_db(np.fft.ifft(bins) * N, xform.to_complex(data, exp))
     dut._log.info("inverse: exponent %d, SQNR %.2f dB, %d cycles", exp, sqnr, cycles)
     assert sqnr >= SQNR_TARGET
     assert cycles <= CYCLE_TARGET
@@ -251,7 +254,7 @@ async def inverse_and_round_trip(dut):
     cycles = bench.cycle - start
     data, _ = await bench.readout()
     exp = s6(int(dut.result_exp.value))
-    sqnr = xf_model.sqnr_db(as_complex(words) * N, xf_model.to_complex(data, exp))
+    sqnr = xform.sqnr_db(as_complex(words) * N, xform.to_complex(data, exp))
     dut._log.info("round trip: exponent %d, SQNR %.2f dB, inverse %d cycles", exp, sqnr, cycles)
     assert sqnr >= SQNR_TARGET
     assert cycles <= CYCLE_TARGET
@@ -263,7 +266,7 @@ async def inverse_directed(dut):
     """Inverse of a single bin, of a flat spectrum and of two bins."""
     bench = Bench(dut, 16)
     await bench.start()
-    order = xf_model.output_index()
+    order = xform.output_location(np.arange(N))
     vectors = []
     for name, bins in (("bin 0", {0: (30000, 0)}),
                        ("bin 1234", {1234: (-20000, 15000)}),
@@ -276,11 +279,11 @@ async def inverse_directed(dut):
     low = []
     for name, spectrum in vectors:
         data, exp, cycles, _ = await bench.transform(spectrum, OP_INV, exp=2, gaps=0.1)
-        ref_words, ref_exp = xf_model.inverse(spectrum, 2)
+        ref_words, ref_exp = xform.inverse(spectrum, 2)
         assert exp == ref_exp, f"{name}: exponent {exp}, model {ref_exp}"
         assert data == ref_words, f"{name}: differs from the fixed-point model"
         bins = as_complex(spectrum)[order] * 4.0
-        sqnr = xf_model.sqnr_db(np.fft.ifft(bins) * N, xf_model.to_complex(data, exp))
+        sqnr = xform.sqnr_db(np.fft.ifft(bins) * N, xform.to_complex(data, exp))
         dut._log.info("inverse %s: exponent %d, SQNR %.2f dB, %d cycles", name, exp, sqnr, cycles)
         assert cycles <= CYCLE_TARGET
         if sqnr < SQNR_TARGET:
