@@ -262,6 +262,78 @@ demap_ldpc               dld_demap_ldpc_t   936 beats per codeword
 ldpc_outer               dld_ldpc_outer_t   per codeword
 =======================  =================  =======================================
 
+Signal levels
+=============
+
+The frame processing from the frame ring to the time deinterleaver keeps one
+level rule. The unit of level is one component of a header symbol, which is
+also the scale of the data constellations: every constellation has unit
+average power, a body sample of the transmitter has unit power and a header
+symbol is +-1+-j. A path of gain h (a complex number) therefore carries a
+header component as h ring LSB and a body sample of unit power at abs(h) LSB
+RMS. A block-floating engine word w with block exponent e stands for
+w x 2^e, and the engine's forward and inverse transforms carry no 1/3,780
+factor (transform engine specification, section 3). N is 3,780.
+
+The level and scale at each boundary are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Boundary
+     - Format
+     - Level and scale
+   * - Ring samples (acq_ring, ring reads)
+     - 12-bit I and Q
+     - A unit-power body sample at abs(h) LSB RMS. The AGC sets abs(h), which
+       is about 440 at agc_target 512 (make test-top). The AGC loop must be
+       slow against a header (agc_shift 14 or more), or it pulls the header
+       down to the body's level and every estimate below comes out 3 dB low.
+   * - CIR tap (chest_hdrrm_tap)
+     - 16-bit I and Q
+     - 8 h, that is 1/8 ring LSB per unit.
+   * - CIR load (chest_xf_load)
+     - 16-bit words, exponent -3
+     - Word n is the tap at lag n, so its value is h in ring LSB.
+   * - Body load (hdrrm_xf_load)
+     - 16-bit words, exponent -2
+     - The reconstructed body z[n] in ring LSB, a unit-power body at abs(h)
+       RMS.
+   * - CFR (forward job on the CIR load)
+     - 16-bit words, result exponent
+     - H[k] = sum over lags of h exp(-j 2 pi n k / N), in ring LSB per unit.
+       A sparse CIR leaves the words far below full scale, because the
+       second pass assumes worst-case growth.
+   * - H store
+     - 12-bit I and Q, exponent eH
+     - Hm x 2^eH = H[k]. eH is the CFR exponent plus the store shift, which
+       brings the peak CFR word to 12 bits (equalizer specification,
+       section 4).
+   * - Body spectrum (forward job on the body load)
+     - 16-bit words, exponent eY
+     - Y[k] = sqrt(N) (H[k] X[k] + V[k]) in ring LSB, with X the unit-power
+       symbol of carrier k and V noise of variance N0.
+   * - Noise term (chest_eq_noise_var)
+     - 16 bits unsigned
+     - N0, the complex noise variance of one ring sample in LSB^2. The
+       equalizer uses Nm = N0 x 2^(-2 eH), in units of Hm^2.
+   * - Weight
+     - internal
+     - W[k] = H*[k] / (sqrt(N) (abs(H[k])^2 + N0)), so W[k] Y[k] is X[k]
+       for a noiseless carrier. The term N0 regularizes the weight where
+       abs(H)^2 approaches the noise.
+   * - Equalized symbol (eq_fdi, fdi_tdi)
+     - 14-bit I and Q
+     - 4,096 per unit, range [-2, 2). The 16QAM axis levels are 1,295 and
+       3,885, the 4QAM level is 2,896 and the 64QAM levels are 632, 1,896,
+       3,160 and 4,424.
+   * - CSI (eq_fdi, fdi_tdi)
+     - 4 bits unsigned
+     - floor(log2(P)) - floor(log2(Nm)) with P = Hre^2 + Him^2 of the H
+       store, limited to 0 to 15, about one step per 3 dB of abs(H)^2 / N0.
+       15 where Nm is 0, and 0 where H is 0.
+
 Where requests meet
 ===================
 

@@ -176,8 +176,8 @@ residual. With a = norm(rho),
     new_re = clamp(floor((a_re + a_im) / 2), 32767)
     new_im = clamp(floor((a_im - a_re) / 2), 32767)
 
-so the tap is the channel gain in units of 1/8 sample LSB per unit header
-symbol component. The tracked CIR holds one value, a frame number and a valid
+so the tap is 8 h, the path gain h of the level rule in 1/8 ring LSB per
+unit (interface specification, section Signal levels). The tracked CIR holds one value, a frame number and a valid
 bit per lag. The tap is continued when track_enable is set, the lag's valid
 bit is set and its stored frame number equals frame_num - 1 (modulo 2^16). A
 continued tap is
@@ -235,8 +235,8 @@ each of its taps restarts from the new value.
 
 A CH_STEP_CFR_LOAD step streams 3,780 words to the engine load port. Word n
 holds the tap at lag n of the most recent tap list, or zero where the list
-has no tap at n. Last is set on word 3,779, and chest_xf_load_exp is -3, so a
-word's value in sample LSB is the word times 2^-3. The load port honours
+has no tap at n. Last is set on word 3,779, and chest_xf_load_exp is -3, so
+word n stands for h in ring LSB, as the level rule gives. The load port honours
 backpressure at every word. The step completes when the last word is taken.
 
 6. Events and status

@@ -11,7 +11,9 @@ in the loaded permutation table, converts k to the engine's physical location
 and reads that word, so the equalizer receives the carriers in deinterleaved
 order. The equalized symbols come back from dld_eq in the same order. The 36
 SI symbols are dropped and the 3,744 data symbols are packed, with the frame
-number and mode, into dld_eq_tdi_t toward the time deinterleaver. A credit
+number and mode, into dld_eq_tdi_t toward the time deinterleaver. The
+symbol and its CSI pass unchanged, at the level that the level rule of the
+interface specification (section Signal levels) gives for them. A credit
 counter limits the carriers in flight, so a stall of tdi of any length stops
 the reads and loses nothing.
 

@@ -84,8 +84,8 @@ the step waits for it. A list longer than 128 taps is a protocol error.
 4.1 Echo synthesis
 ------------------
 
-The tap values are in the format of dld_chest (1/8 sample LSB per unit header
-symbol component). For each tap the lanes add or subtract the pair
+The tap values are 8 h of the level rule (interface specification, section
+Signal levels), as dld_chest sends them. For each tap the lanes add or subtract the pair
 
     p_re = re - im,  p_im = re + im
 
@@ -108,7 +108,8 @@ waits. Word n is formed in 1/8 LSB as
     z = 8 y_b[n]                     otherwise
 
 and sent as clamp(floor((z + 1) / 2), 32767) per component, so the word is in
-1/4 LSB and hdrrm_xf_load_exp is -2. Last is set on word 3,779. The step
+1/4 ring LSB and hdrrm_xf_load_exp is -2, which keeps the body at the ring
+level of the level rule. Last is set on word 3,779. The step
 completes, with hdrrm_fseq_done, when the last word is taken. The load port
 honours backpressure at every word.
 

@@ -119,6 +119,9 @@ without a 1/3,780 factor, so a forward job followed by an inverse job returns
 3,780 x[n]. Both hold up to the rounding of section 5, and the block scaling
 of both passes is returned in the result exponent.
 
+The levels of the words that the clients load and read follow the level
+rule of the interface specification (section Signal levels).
+
 4. Constants
 ============
 
