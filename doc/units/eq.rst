@@ -8,7 +8,7 @@ Equalizer (dld_eq)
 dld_eq keeps the channel frequency response H[k] of the current frame for all
 3,780 carriers and equalizes the body carriers that the frequency
 deinterleaver (dld_fdi) presents in deinterleaved order. Each carrier is
-equalized with a per-carrier MMSE weight W[k] = H*[k] / (\|H[k]\|^2 + N)
+equalized with a per-carrier MMSE weight W[k] = H*[k] / (\|H[k]\|^2 + N0)
 computed on the fly, with a pipelined reciprocal in place of a divider. The
 block exponents of H and of the body are folded into the result, so the
 equalized symbol has one fixed format whatever the engine's scaling. The first
@@ -78,7 +78,7 @@ stream follows the project's valid/ready rules.
    * - chest_eq_noise_var
      - in
      - 16 bits
-     - noise term N (section 3), sampled with the EQ_STEP_OUTPUT pulse
+     - noise term N0 (section 3), sampled with the EQ_STEP_OUTPUT pulse
    * - fdi_eq_valid, fdi_eq_carrier, fdi_eq_last
      - in
      - 1, 12 bits, 1
@@ -99,9 +99,11 @@ stream follows the project's valid/ready rules.
 3. Number formats
 =================
 
-A block-floating value from the engine stands for mantissa x 2^exp, where the
-mantissa is the 16-bit two's complement word and exp is the job's block
-exponent. The formats used by the unit are given below.
+The levels at the unit's boundaries follow the level rule of the interface
+specification (section Signal levels). A block-floating value from the
+engine stands for mantissa x 2^exp, where the mantissa is the 16-bit two's
+complement word and exp is the job's block exponent. The formats used by the
+unit are given below.
 
 .. list-table::
    :header-rows: 1
@@ -111,25 +113,19 @@ exponent. The formats used by the unit are given below.
    * - H store word
      - 24 bits, [23:12] Hre and [11:0] Him, signed 12-bit mantissas
    * - H exponent eH
-     - signed, eH = exponent of the CFR job + 4
+     - signed, the exponent of the CFR job plus the store shift of section 4
    * - body exponent eY
      - signed, xf_eq_result_exp sampled with the EQ_STEP_OUTPUT pulse
    * - chest_eq_noise_var
-     - unsigned, N = noise_var, the complex noise variance of one received
-       sample in sample LSB^2, as the channel estimator gives it
+     - unsigned, N0 of the level rule in ring LSB^2
    * - equalized symbol
      - dld_sym_t, re and im signed 14 bits with 1.0 = 4,096, range [-2, 2)
    * - CSI
-     - unsigned 4 bits, about one step per 3 dB of \|H\|^2 / N
+     - unsigned 4 bits, about one step per 3 dB of \|H\|^2 / N0
 
-The constellation scale is the one of the demapper specification. Every
-constellation has unit average power, and the body's time samples have unit
-power. The CFR is the transform of the channel estimator's taps, so H is in
-sample LSB per unit symbol component. The forward transform has no 1/N
-factor, so the body transform is Y = sqrt(3,780) (H X + W), where W has the
-variance N. The unit computes
+The body spectrum is Y = sqrt(3,780) (H X + V), so the unit computes
 
-   X = Y H* / (sqrt(3,780) (\|H\|^2 + N)),
+   X = Y H* / (sqrt(3,780) (\|H\|^2 + N0)),
 
 and a transmitted symbol that reached the receiver without noise leaves as
 its constellation point times 4,096.
@@ -138,16 +134,26 @@ its constellation point times 4,096.
 =================
 
 On the step pulse the unit samples xf_eq_result_exp as the CFR exponent and
-issues 3,780 engine reads, one per cycle, at physical addresses 0 to 3,779 in
-order. Physical address 60 k1 + k2 holds carrier k = k1 + 63 k2. Each word is
-rounded to 12 bits and written to the H store at its carrier index:
+reads the engine buffer twice, one read per cycle, at physical addresses 0 to
+3,779 in order. Physical address 60 k1 + k2 holds carrier k = k1 + 63 k2.
 
-   Hm = min((H16 + 8) >> 4, 2047), for the real and imaginary part alike,
+The first sweep finds the peak. It ORs f(v) over the I and Q of every word,
+where f(v) = v for v >= 0 and f(v) = -v - 1 otherwise. With L the bit length
+of that OR, the store shift is s = max(0, L - 11), and eH is the CFR exponent
+plus s. The shift is needed because the engine's second pass leaves the CFR
+of a sparse impulse response near 2^8, far below full scale, and a fixed
+rounding to 12 bits would keep only a few bits of it.
 
-where >> is an arithmetic shift (floor). eq_fseq_done pulses two cycles after
-the last word is written, about 3,784 cycles after the step pulse.
-The H store is RAM and is not cleared by reset, but eH is, so H_READ must run
-after a reset before the next EQ_STEP_OUTPUT.
+The second sweep starts five cycles after the last read of the first. Each
+word is rounded to 12 bits and written to the H store at its carrier index:
+
+   Hm = min((H16 + 2^(s-1)) >> s, 2047) for s > 0, and Hm = H16 for s = 0,
+
+for the real and imaginary part alike, where >> is an arithmetic shift
+(floor). eq_fseq_done pulses two cycles after the last word is written,
+about 7,570 cycles after the step pulse. The H store is RAM and is not
+cleared by reset, but eH is, so H_READ must run after a reset before the
+next EQ_STEP_OUTPUT.
 
 5. EQ_STEP_OUTPUT
 =================
@@ -193,7 +199,7 @@ steps below are exact integer operations in this order.
 #. Output. re = sat14((Sre G + 2^13) >> 14) and im likewise, where sat14
    saturates to [-8,192, 8,191]. When D = 0 the symbol is 0.
 
-The result equals round(4,096 Y H* / (sqrt(3,780) (\|H\|^2 + N))) to within
+The result equals round(4,096 Y H* / (sqrt(3,780) (\|H\|^2 + N0))) to within
 the reciprocal's error (relative error below 2^-7, checked by float_reference). A carrier of
 a frame with lost set leaves as re = im = 0 and CSI = 0.
 
@@ -366,6 +372,9 @@ Python model written from this specification. The tests are listed below.
    * - float_reference
      - equalized symbols within a relative error of 2^-7 of a floating-point
        MMSE
+   * - small_cfr_words
+     - CFR words near 2^9 are stored unshifted, bit-exact symbols, and MER
+       within 0.5 dB of that of a full-scale CFR
    * - si_fail_and_manual
      - si_fail keeps the previous mode, manual mode ignores SI
    * - lost_frame

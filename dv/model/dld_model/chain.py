@@ -57,8 +57,8 @@ class FrameChain:
         cir = self.estimator.cir_words()
         cfr, cfr_exp = xform.engine_job(cir, -3)
         carriers = xform.output_location(np.arange(3780))
-        h = eq.h_store([(int(cfr[a][0]), int(cfr[a][1])) for a in carriers])
-        e_h = cfr_exp + 4
+        h, store_shift = eq.h_store([(int(cfr[a][0]), int(cfr[a][1])) for a in carriers])
+        e_h = cfr_exp + store_shift
 
         # Body through header removal and the engine
         body_start = hdr_start + self.length

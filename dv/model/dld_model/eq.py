@@ -12,7 +12,7 @@ from . import xform
 
 BODY_LEN  = 3780
 SI_LEN    = 36
-H_ROUND   = 4
+H_BITS    = 12
 EXP_BIAS  = 9
 GAIN_NUM  = 1066
 POW_MAX   = (1 << 24) - 1
@@ -43,12 +43,22 @@ def phys_addr(k):
 # ============================================================================
 # H store and frame constants
 # ============================================================================
+def fold(value):
+    return value if value >= 0 else -value - 1
+
+
 def h_store(cfr_words):
-    """12-bit H mantissas per carrier from 3,780 engine words in carrier order.
-    The exponent of the store is the CFR exponent plus H_ROUND."""
-    half = 1 << (H_ROUND - 1)
-    return [(min((re + half) >> H_ROUND, 2047), min((im + half) >> H_ROUND, 2047))
-            for re, im in cfr_words]
+    """(12-bit H mantissas per carrier, store shift) from 3,780 engine words
+    in carrier order. The store exponent eH is the CFR exponent plus the
+    shift, which brings the peak word to 12 bits."""
+    peak = 0
+    for re, im in cfr_words:
+        peak |= fold(int(re)) | fold(int(im))
+    store_shift = max(0, peak.bit_length() - (H_BITS - 1))
+    half = (1 << store_shift) >> 1
+    words = [(min((int(re) + half) >> store_shift, 2047), min((int(im) + half) >> store_shift, 2047))
+             for re, im in cfr_words]
+    return words, store_shift
 
 
 def noise_mantissa(noise_var, e_h):

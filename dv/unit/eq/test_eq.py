@@ -255,7 +255,8 @@ async def load_channel(dut, sc, exp_offset=0):
     cfr_int = to_int16(cfr, e_cfr)
     await load_engine(dut, cfr_int, e_cfr)
     _, _, cycles = await run_step(dut, STEP_H_READ)
-    return model.h_store(cfr_int), e_cfr + model.H_ROUND, cycles
+    h_store, store_shift = model.h_store(cfr_int)
+    return h_store, e_cfr + store_shift, cycles
 
 
 def check_frame(out, expected, frame_num, mode, disc):
@@ -426,6 +427,32 @@ async def float_reference(dut):
 
 @cocotb.test()
 @checked
+async def small_cfr_words(dut):
+    """CFR words near 2^9, as a sparse impulse response leaves them after the
+    engine's second pass: the store keeps them unshifted, and the symbols are
+    bit-exact and within 0.5 dB of the MER of a full-scale CFR."""
+    sc = Scenario(12)
+    await start(dut, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
+    await write_tables(dut, sc)
+    mers = []
+    for exp_offset in (0, 6):
+        h_store, h_exp, _ = await load_channel(dut, sc, exp_offset=exp_offset)
+        body, y_real, noise_var = sc.transmit(9, snr_db=25)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+        out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1 + exp_offset)
+        check_frame(out, expected, 1 + exp_offset, MANUAL_MODE, disc=True)
+        mers.append(mer_db(out, body))
+        dut._log.info(f"CFR exponent offset {exp_offset}: store exponent {h_exp}, "
+                      f"MER {mers[-1]:.2f} dB")
+    assert mers[1] > mers[0] - 0.5, f"MER {mers[1]:.2f} dB with small CFR words"
+
+
+@cocotb.test()
+@checked
 async def si_fail_and_manual(dut):
     """Below threshold: si_fail and previous mode kept. Manual mode ignores SI."""
     sc = Scenario(4)
@@ -509,9 +536,9 @@ async def reset_mid_frame(dut):
     assert int(dut.u_fdi.fdi_eq_ready.value) == 0
     dut.rst_n.value = 1
     _, _, cycles = await run_step(dut, STEP_H_READ)
-    assert cycles <= BODY_LEN + 8, f"H_READ took {cycles} cycles"
-    h_store = model.h_store(cfr_int)
-    h_exp = e_cfr + model.H_ROUND
+    assert cycles <= 2 * BODY_LEN + 16, f"H_READ took {cycles} cycles"
+    h_store, store_shift = model.h_store(cfr_int)
+    h_exp = e_cfr + store_shift
     await load_engine(dut, y_int, ey)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=4, ready_prob=0.5)
@@ -620,8 +647,8 @@ async def edge_carriers(dut):
         cfr_int[k] = (8 + n, -(n % 5) * 4)
     await load_engine(dut, cfr_int, e_cfr)
     await run_step(dut, STEP_H_READ)
-    h_store = model.h_store(cfr_int)
-    h_exp = e_cfr + model.H_ROUND
+    h_store, store_shift = model.h_store(cfr_int)
+    h_exp = e_cfr + store_shift
     _, y_real, _ = sc.transmit(3, snr_db=25)
     ey = block_exp(y_real)
     y_int = to_int16(y_real, ey)
