@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import chain, channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -313,25 +313,6 @@ def test_xform_engine_fixed():
     assert np.abs(out).max() < 23200 and np.abs(back).max() < 23200
     # Twiddle of zero is exactly one
     assert xform.twiddle(0) == (16384, 0)
-
-
-def test_chain_frame_scale():
-    """The chained unit models return the sent symbols times 4,096 when the
-    body is the plain inverse DFT of the symbols (no 1/sqrt(3,780) gain)."""
-    mode = tx.TxMode(tdi_m=1)
-    sender = tx.Transmitter(mode)
-    symbols = sender.symbols(3)
-    frame = 420 + 3780
-    for f in range(3):
-        symbols[f * frame + 420:(f + 1) * frame] /= np.sqrt(3780)
-    received = channel.multipath(symbols, "two_path", sps=1) * 1500
-    samples = np.stack([np.round(received.real), np.round(received.imag)], axis=1).astype(int)
-    result = chain.FrameChain(0).frame(samples, frame, 1)
-    data = np.array([re + 1j * im for re, im, _ in result.symbols[36:]])
-    sent = sender.interleaved[3744:7488]
-    gain = np.vdot(sent, data) / np.vdot(sent, sent)
-    assert abs(abs(gain) / 4096 - 1) < 0.01
-    assert result.si_pattern == mode.si_pattern
 
 
 if __name__ == "__main__":
