@@ -18,8 +18,9 @@ MER_MARGIN_DB = 0.5
 
 # Cases that fail and stay in the list, each with its reason
 KNOWN_ISSUES = {
-    "test_fixed_chain_dense": "the second and later frames of the dense profile come out 3% "
-                              "low and lose about 6 dB of MER against the floating-point chain",
+    "test_fixed_chain_dense": "at a tap threshold of 4 times the mean correlation magnitude "
+                              "the -15 dB path at lag 71 is missed in frames 1 and 2, and a "
+                              "factor of 3 takes spurious taps from body data in AWGN",
 }
 
 
