@@ -15,9 +15,18 @@ LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
-CHAIN_CONFIG = chain.ChainConfig(thresh_factor=16, iir_shift=3, track_enable=1, si_thresh=0x100)
 AGC_TARGET = 512
-AGC_SHIFT = 6
+
+# The AGC must be slow against a header, or it pulls the header down to the
+# body's level and every channel estimate comes out 3 dB low. At shift 14 the
+# loop's time constant is about half a frame.
+AGC_SHIFT = 14
+
+# Tap tracking is off, because the residual carrier offset that acquisition
+# leaves turns each tap by up to half a radian per frame and the IIR then
+# lags. A threshold of 4 times the mean correlation magnitude keeps body data
+# that leaks into the correlation window out of the tap list.
+CHAIN_CONFIG = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0, si_thresh=0x100)
 
 # The header correlation peaks near 30,000 at the front end's output level of
 # these streams and its noise floor lies near 1,600, so the search threshold
@@ -39,6 +48,13 @@ async def configure(bench, regs, mode, two_iter=0):
                     | two_iter << regs["DLD_MODE_TWO_ITER_SHIFT"]
                     | mode.tdi_m << regs["DLD_MODE_TDI_M_SHIFT"])
     await apb.write(regs["DLD_REG_FE_RRC"], 129 << regs["DLD_FE_RRC_RRC_TAPS_SHIFT"])
+    await apb.write(regs["DLD_REG_FE_AGC"],
+                    AGC_TARGET << regs["DLD_FE_AGC_AGC_TARGET_SHIFT"]
+                    | AGC_SHIFT << regs["DLD_FE_AGC_AGC_SHIFT_SHIFT"])
+    await apb.write(regs["DLD_REG_CHEST"],
+                    CHAIN_CONFIG.thresh_factor << regs["DLD_CHEST_THRESH_FACTOR_SHIFT"]
+                    | CHAIN_CONFIG.iir_shift << regs["DLD_CHEST_IIR_SHIFT_SHIFT"]
+                    | CHAIN_CONFIG.track_enable << regs["DLD_CHEST_TRACK_ENABLE_SHIFT"])
     await apb.write(regs["DLD_REG_ACQ_SEARCH"],
                     SEARCH_THRESH << regs["DLD_ACQ_SEARCH_SEARCH_THRESH_SHIFT"]
                     | 3 << regs["DLD_ACQ_SEARCH_CONFIRM_FRAMES_SHIFT"]
