@@ -321,11 +321,12 @@ def check_acq_ring(first_cycle, last_cycle, hdr_mode):
 # ============================================================================
 # Frame processing from the ring to the deinterleaver
 # ============================================================================
-def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=3):
+def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
     """Data symbols delivered to the deinterleaver against the chained models
     of the channel estimator, header removal, engine, equalizer and frequency
     deinterleaver, fed with the ring contents that the recorded writes left
-    when each frame was announced. The first frames of a run are compared."""
+    when each frame was announced. Every complete frame is compared, or the
+    first `frames` of them."""
     snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
     delivered = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     model = chain.FrameChain(hdr_mode, config)
@@ -382,10 +383,11 @@ def _groups(name, layout, first_cycle, last_cycle):
     return [group for group in groups if group and group[-1]["last"]]
 
 
-def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=3):
-    """Tap lists, CIR loads and body loads of the first frames, each against
-    its own unit model: the channel estimator on the ring snapshot, and
-    header removal on the same snapshot with the recorded taps."""
+def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
+    """Tap lists, CIR loads and body loads of every frame, or the first
+    `frames`, each against its own unit model: the channel estimator on the
+    ring snapshot, and header removal on the same snapshot with the recorded
+    taps."""
     snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
     tap_lists = _groups("chest_hdrrm_tap", TAP, first_cycle, last_cycle)
     cir_loads = _groups("chest_xf_load", LOAD, first_cycle, last_cycle)
