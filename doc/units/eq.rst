@@ -311,16 +311,62 @@ this.
 9. Read-modify-write steps
 ==========================
 
-EQ_STEP_SLICE, EQ_STEP_MUL_H and EQ_STEP_MUL_W are not built. On these steps
+9.1 State of the build
+----------------------
+
+EQ_STEP_SLICE, EQ_STEP_MUL_H and EQ_STEP_MUL_W are specified below and held
+in the reference model, but the RTL does not build them yet. On these steps
 the unit returns every word of the engine's read-modify-write stream
 unchanged, in order, and pulses eq_fseq_done after the word with last set, so
 the engine's pass completes without changing the buffer. Iteration 2 and the
-single-carrier path therefore do not work yet. Slicing with the mode of the
-frame each symbol was mapped in (design review DR-09) is part of that work.
-The engine keeps the buffer's block exponent across a read-modify-write pass
-and the port carries no exponent back, so sliced decisions and products with
-H or W, whose scale differs from the body's by orders of magnitude, need an
-agreed exponent for the returned words before these steps can be built.
+single-carrier path therefore do not work yet.
+
+9.2 Result exponent
+-------------------
+
+Sliced decisions and products with H or W differ in scale from the body by
+orders of magnitude, so a pass cannot keep the buffer's block exponent.
+Every pass below therefore gives the buffer a new result exponent, listed
+with the pass. The engine must take that exponent with the last returned
+word, as it takes a load exponent, which needs an exponent field on
+eq_xf_rmw that the engine does not have yet. Every pass reads the word at
+physical address a as carrier k = floor(a / 60) + 63 (a mod 60), with H[k]
+from the H store and eH, eY and Nm as in sections 4 and 5.1.
+
+9.3 EQ_STEP_SLICE
+-----------------
+
+Each word is equalized as in section 5.2 and each axis is sliced to the
+nearest level magnitude of section 7. A carrier whose deinterleaved index j
+(perm[j] = k) is below 36 is an SI carrier and is sliced in 4QAM. The others
+are sliced in the constellation of the frame whose body is in the buffer
+(design review DR-09), and a constellation without a slicer (32QAM,
+4QAM-NR) returns 0. The returned word is the sliced value
+(4,096 per unit), and the result exponent is -12, so the buffer holds the
+decided carriers of the level rule. An inverse job then returns
+sqrt(3,780) times the decided body. The unit needs the inverse of the
+permutation for the SI test, which it does not hold yet.
+
+9.4 EQ_STEP_MUL_H
+-----------------
+
+Each word w is multiplied by Hm of its carrier, exactly, then rounded and
+saturated to 16 bits per component:
+
+   re = sat16((wre Hre - wim Him + 2^11) >> 12),
+   im = sat16((wre Him + wim Hre + 2^11) >> 12).
+
+The result exponent is the input exponent plus eH plus 12, so the value of a
+word is the product of the values of w and H.
+
+9.5 EQ_STEP_MUL_W
+-----------------
+
+Each word is equalized as in section 5.2, with the output saturated to 16
+bits in place of 14, because the spectrum of a single-carrier body is close
+to Gaussian and often exceeds 2 in magnitude. The result exponent is -12, so
+the buffer holds Y W (the level rule) and an inverse job returns sqrt(3,780)
+times the equalized single-carrier symbols.
 
 10. Events, status, reset and enable
 ====================================

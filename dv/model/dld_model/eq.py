@@ -91,8 +91,9 @@ def csi_code(p_h, n_m):
     return 15 if diff > 15 else 0 if diff < 0 else diff
 
 
-def equalize(y, h, n_m, e_y, e_h):
-    """(re, im, csi) of one carrier, y and h as (re, im) integer pairs."""
+def equalize(y, h, n_m, e_y, e_h, out_bits=14):
+    """(re, im, csi) of one carrier, y and h as (re, im) integer pairs. The
+    output saturates to out_bits."""
     y_re, y_im = y
     h_re, h_im = h
     p_h = h_re * h_re + h_im * h_im
@@ -108,8 +109,8 @@ def equalize(y, h, n_m, e_y, e_h):
     s = max(-31, min(18, e_y - e_h + EXP_BIAS - p))
     s_re = saturate(shift(c_re, s), 18)
     s_im = saturate(shift(c_im, s), 18)
-    re = saturate((s_re * gain + (1 << 13)) >> 14, 14)
-    im = saturate((s_im * gain + (1 << 13)) >> 14, 14)
+    re = saturate((s_re * gain + (1 << 13)) >> 14, out_bits)
+    im = saturate((s_im * gain + (1 << 13)) >> 14, out_bits)
     return re, im, csi
 
 
@@ -126,6 +127,73 @@ class Frame:
                 self.syms.append((0, 0, 0))
             else:
                 self.syms.append(equalize(body[k], h[k], self.nm, e_y, e_h))
+
+
+# ============================================================================
+# Read-modify-write passes
+# ============================================================================
+# Each pass takes the engine buffer in address order and returns one word per
+# location, with the result exponent that the pass gives the buffer.
+RMW_SYMBOL_EXP = -12
+MUL_H_SHIFT    = 12
+
+
+def saturate16(value):
+    return max(-32768, min(32767, value))
+
+
+def inverse_permutation(perm):
+    index = [0] * BODY_LEN
+    for j, k in enumerate(perm):
+        index[int(k)] = j
+    return index
+
+
+def rmw_slice(words, e_y, h, e_h, noise_var, perm, qam):
+    """EQ_STEP_SLICE: every carrier equalized and sliced, the SI carriers
+    (deinterleaved index below 36) in 4QAM and the others in qam. A
+    constellation without a slicer gives 0. Returns (words, -12)."""
+    n_m = noise_mantissa(noise_var, e_h)
+    position = inverse_permutation(perm)
+    out = []
+    for location in range(BODY_LEN):
+        k = int(xform.location_carrier(location))
+        re, im, _ = equalize(words[location], h[k], n_m, e_y, e_h)
+        constellation = 1 if position[k] < SI_LEN else qam
+        if constellation in LEVELS:
+            out.append((slice_axis(re, constellation), slice_axis(im, constellation)))
+        else:
+            out.append((0, 0))
+    return out, RMW_SYMBOL_EXP
+
+
+def rmw_mul_h(words, e_in, h, e_h):
+    """EQ_STEP_MUL_H: every word times H of its carrier, rounded by 2^12 and
+    saturated to 16 bits. Returns (words, e_in + eH + 12)."""
+    half = 1 << (MUL_H_SHIFT - 1)
+    out = []
+    for location in range(BODY_LEN):
+        k = int(xform.location_carrier(location))
+        w_re, w_im = words[location]
+        h_re, h_im = h[k]
+        re = (w_re * h_re - w_im * h_im + half) >> MUL_H_SHIFT
+        im = (w_re * h_im + w_im * h_re + half) >> MUL_H_SHIFT
+        out.append((saturate16(re), saturate16(im)))
+    return out, e_in + e_h + MUL_H_SHIFT
+
+
+def rmw_mul_w(words, e_y, h, e_h, noise_var):
+    """EQ_STEP_MUL_W: every word times W of its carrier, the equalized value
+    of section 5.2 saturated to 16 bits in place of 14, because the spectrum
+    of a single-carrier body is near Gaussian and often passes 2. Returns
+    (words, -12)."""
+    n_m = noise_mantissa(noise_var, e_h)
+    out = []
+    for location in range(BODY_LEN):
+        k = int(xform.location_carrier(location))
+        re, im, _ = equalize(words[location], h[k], n_m, e_y, e_h, out_bits=16)
+        out.append((re, im))
+    return out, RMW_SYMBOL_EXP
 
 
 # ============================================================================

@@ -219,6 +219,75 @@ def test_eq_csi_and_mer():
     assert xform.location_carrier(60 * 5 + 7) == 5 + 63 * 7
 
 
+def _flat_channel(gain, rng_words=None):
+    """H store of a flat channel of the given complex gain in ring LSB, and
+    its exponent, as H_READ leaves them for CFR words near 2^10."""
+    cfr_exp = int(np.ceil(np.log2(abs(gain) / 1024)))
+    word = (int(round(gain.real / 2.0 ** cfr_exp)), int(round(gain.imag / 2.0 ** cfr_exp)))
+    h, store_shift = eq.h_store([word] * 3780)
+    return h, cfr_exp + store_shift
+
+
+def _engine_words(values):
+    """Spectrum in carrier order to engine words in output order, with the
+    smallest block exponent that fits 16 bits."""
+    exponent = int(np.ceil(np.log2(np.max(np.abs(np.concatenate([values.real, values.imag])))
+                                   / 32767)))
+    words = [None] * 3780
+    for k, value in enumerate(values):
+        words[int(xform.output_location(k))] = (int(round(value.real / 2.0 ** exponent)),
+                                                int(round(value.imag / 2.0 ** exponent)))
+    return words, exponent
+
+
+def test_eq_rmw_slice():
+    """A noiseless frame slices to its own SI and data symbols."""
+    mode = tx.TxMode(tdi_m=1)
+    sender = tx.Transmitter(mode, seed=2)
+    sender.symbols(1)
+    gain = 440 * np.exp(0.3j)
+    spectrum = np.fft.fft(gain * sender.bodies[0])
+    h, e_h = _flat_channel(gain)
+    words, e_y = _engine_words(spectrum)
+    perm = tables.permutation()
+    out, exponent = eq.rmw_slice(words, e_y, h, e_h, 0, perm, mode.qam)
+    assert exponent == -12
+    carriers = np.fft.fft(sender.bodies[0]) / np.sqrt(3780)
+    for location, (re, im) in enumerate(out):
+        want = carriers[int(xform.location_carrier(location))] * 4096
+        assert abs(re - want.real) < 2 and abs(im - want.imag) < 2, (location, re, im, want)
+
+
+def test_eq_rmw_mul_h():
+    """Each word times H of its carrier, within one output LSB."""
+    rng = np.random.default_rng(6)
+    h = [(int(a), int(b)) for a, b in rng.integers(-2048, 2048, (3780, 2))]
+    words = [(int(a), int(b)) for a, b in rng.integers(-32768, 32768, (3780, 2))]
+    out, exponent = eq.rmw_mul_h(words, 3, h, -2)
+    assert exponent == 3 - 2 + 12
+    for location in range(3780):
+        k = int(xform.location_carrier(location))
+        want = complex(*words[location]) * complex(*h[k]) / 4096
+        want = complex(np.clip(want.real, -32768, 32767), np.clip(want.imag, -32768, 32767))
+        assert abs(complex(*out[location]) - want) < 1.5, location
+
+
+def test_eq_rmw_mul_w_single_carrier():
+    """A noiseless single-carrier body through the weight and the inverse
+    transform gives its symbols back at 40 dB or better."""
+    rng = np.random.default_rng(7)
+    points = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+    symbols = rng.choice(points, 3780) + 1j * rng.choice(points, 3780)
+    gain = 440 * np.exp(-1.1j)
+    h, e_h = _flat_channel(gain)
+    words, e_y = _engine_words(np.fft.fft(gain * symbols))
+    out, exponent = eq.rmw_mul_w(words, e_y, h, e_h, 0)
+    spectrum = np.array([complex(*out[int(xform.output_location(k))]) for k in range(3780)])
+    recovered = np.fft.ifft(spectrum * 2.0 ** exponent) * np.sqrt(3780)
+    mer = 10 * np.log10(np.mean(np.abs(symbols) ** 2) / np.mean(np.abs(recovered - symbols) ** 2))
+    assert mer > 40, mer
+
+
 def test_demap_round_trip():
     for qam in (tables.QAM_4, tables.QAM_16, tables.QAM_64):
         mode = tx.TxMode(qam=qam, rate=tables.RATE_08, tdi_m=1)
