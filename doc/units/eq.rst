@@ -144,8 +144,8 @@ plus s. The shift is needed because the engine's second pass leaves the CFR
 of a sparse impulse response near 2^8, far below full scale, and a fixed
 rounding to 12 bits would keep only a few bits of it.
 
-The second sweep starts five cycles after the last read of the first. Each
-word is rounded to 12 bits and written to the H store at its carrier index:
+The second sweep starts after five idle cycles. Each word is rounded to 12
+bits and written to the H store at its carrier index:
 
    Hm = min((H16 + 2^(s-1)) >> s, 2047) for s > 0, and Hm = H16 for s = 0,
 
