@@ -165,6 +165,26 @@ def check_cyclic(loads, frame, tolerance):
 # Tests
 # ============================================================================
 @cocotb.test()
+async def echo_clamp_full_scale(dut):
+    """128 taps near full scale drive the echo sums past both clamps at
+    +-(2^17 - 1): bit-exact with the model."""
+    h = HdrrmHarness(dut, seed=24)
+    await h.start()
+    await h.load_header(0)
+    rng = np.random.default_rng(9)
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=34)
+    lags = sorted(int(d) for d in rng.choice(np.arange(420), 128, replace=False))
+    taps = [(d, int(rng.integers(-20000, 20001)), int(rng.integers(-20000, 20001))) for d in lags]
+    echo = hdrrm.echo(taps, 0, header_bits=fr.header_bits(0))
+    limit = hdrrm.ECHO_LIMIT
+    assert any(v == limit for e in echo for v in e) and any(v == -limit for e in echo for v in e)
+    h.send_taps(taps)
+    await h.body_load(frame)
+    check_words(h.loads, model_body(frame, taps))
+    check_checker(dut)
+
+
+@cocotb.test()
 async def two_path_pn420_noiseless(dut):
     """Two paths, no noise: bit-exact with the model and cyclic within 2 LSB."""
     h = HdrrmHarness(dut, seed=21)
