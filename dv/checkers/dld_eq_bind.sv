@@ -10,6 +10,8 @@ bind dld_eq dld_eq_checker u_eq_checker (
     .fseq_eq_step_valid(fseq_eq_step_valid),
     .eq_fseq_done      (eq_fseq_done),
     .h_read_active     (h_read_active),
+    .eq_xf_rd_en       (eq_xf_rd_en),
+    .eq_xf_rd_addr     (eq_xf_rd_addr),
     .output_active     (output_active),
     .rmw_active        (rmw_active),
     .fdi_eq_valid      (fdi_eq_valid),

@@ -12,6 +12,8 @@ module dld_eq_checker
     input logic                fseq_eq_step_valid,
     input logic                eq_fseq_done,
     input logic                h_read_active,
+    input logic                eq_xf_rd_en,
+    input dld_body_addr_t      eq_xf_rd_addr,
     input logic                output_active,
     input logic                rmw_active,
     input logic                fdi_eq_valid,
@@ -61,6 +63,27 @@ module dld_eq_checker
   assert property (fdi_eq_valid |-> output_active)
   else begin
     $error("%m: %s failed", "a_carrier_in_step");
+    failures++;
+  end
+
+  // H_READ sweeps: reads only in the step, each sweep from 0 in address order
+  a_h_read_in_step :
+  assert property (eq_xf_rd_en |-> h_read_active)
+  else begin
+    $error("%m: %s failed", "a_h_read_in_step");
+    failures++;
+  end
+  a_h_sweep_start :
+  assert property ($rose(eq_xf_rd_en) |-> eq_xf_rd_addr == '0)
+  else begin
+    $error("%m: %s failed", "a_h_sweep_start");
+    failures++;
+  end
+  a_h_sweep_order :
+  assert property (eq_xf_rd_en && (eq_xf_rd_addr != BODY_ADDR_W'(BODY_LEN - 1)) |=> eq_xf_rd_en
+                   && (eq_xf_rd_addr == $past(eq_xf_rd_addr) + 1'b1))
+  else begin
+    $error("%m: %s failed", "a_h_sweep_order");
     failures++;
   end
 
