@@ -323,3 +323,12 @@ The limitations known at this stage are listed below.
   only been run from the testbench.
 - At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
   or zero after reset, which reads as 65535.
+- The tracking IIR assumes taps that keep their phase from frame to frame.
+  A residual carrier offset turns every tap by a fixed angle per frame, and
+  the filtered tap then lags by several times that angle. Tracking must stay
+  off until acquisition removes the offset to a small fraction of a turn per
+  frame, which needs its fine carrier loop.
+- The threshold follows the mean correlation magnitude, which the body data
+  in the window dominates at high SNR. A factor of 4 misses weak paths of a
+  dense channel, and a factor of 3 or less takes spurious taps from the
+  body data.
