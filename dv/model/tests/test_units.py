@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import chain, channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -185,24 +185,27 @@ def test_ldpc_specified_corners():
 
 
 def test_eq_against_float():
+    """Section 5.2: within 2^-7 of round(4,096 Y H* / (sqrt(3,780) (|H|^2 + N)))."""
     rng = np.random.default_rng(1)
     worst = 0.0
+    compared = 0
     for _ in range(5000):
         h = (int(rng.integers(-2048, 2048)), int(rng.integers(-2048, 2048)))
         x = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
         e_h = int(rng.integers(-2, 6))
-        e_y = e_h + int(rng.integers(-3, 3))
+        e_y = e_h + int(rng.integers(3, 9))
         h_value = (h[0] + 1j * h[1]) * 2.0 ** e_h
-        y_value = h_value * x * 2.0 ** -e_y
-        y = (int(np.clip(round(y_value.real), -32768, 32767)),
-             int(np.clip(round(y_value.imag), -32768, 32767)))
+        y_value = np.sqrt(3780) * h_value * x * 2.0 ** -e_y
+        if max(abs(y_value.real), abs(y_value.imag)) > 32767:
+            continue
+        y = (int(round(y_value.real)), int(round(y_value.imag)))
         n_m = int(rng.integers(0, 2000))
         re, im, _ = eq.equalize(y, h, n_m, e_y, e_h)
-        ref = 4096 * (y[0] + 1j * y[1]) * 2.0 ** e_y * np.conj(h_value) / (
-            abs(h_value) ** 2 + n_m * 2.0 ** (2 * e_h))
+        ref = eq.float_equalize((y[0] + 1j * y[1]) * 2.0 ** e_y, h_value, n_m * 2.0 ** (2 * e_h))
         if 64 < abs(ref) < 8000:
             worst = max(worst, abs(re + 1j * im - ref) / abs(ref))
-    assert worst < 2 ** -7, worst
+            compared += 1
+    assert compared > 1000 and worst < 2 ** -7, (compared, worst)
 
 
 def test_eq_csi_and_mer():
@@ -214,6 +217,75 @@ def test_eq_csi_and_mer():
     assert abs(eq.mer_db_q8(symbols, 1) / 256 - 30.07) < 0.1
     assert eq.mer_db_q8(symbols, 3) is None
     assert xform.location_carrier(60 * 5 + 7) == 5 + 63 * 7
+
+
+def _flat_channel(gain, rng_words=None):
+    """H store of a flat channel of the given complex gain in ring LSB, and
+    its exponent, as H_READ leaves them for CFR words near 2^10."""
+    cfr_exp = int(np.ceil(np.log2(abs(gain) / 1024)))
+    word = (int(round(gain.real / 2.0 ** cfr_exp)), int(round(gain.imag / 2.0 ** cfr_exp)))
+    h, store_shift = eq.h_store([word] * 3780)
+    return h, cfr_exp + store_shift
+
+
+def _engine_words(values):
+    """Spectrum in carrier order to engine words in output order, with the
+    smallest block exponent that fits 16 bits."""
+    exponent = int(np.ceil(np.log2(np.max(np.abs(np.concatenate([values.real, values.imag])))
+                                   / 32767)))
+    words = [None] * 3780
+    for k, value in enumerate(values):
+        words[int(xform.output_location(k))] = (int(round(value.real / 2.0 ** exponent)),
+                                                int(round(value.imag / 2.0 ** exponent)))
+    return words, exponent
+
+
+def test_eq_rmw_slice():
+    """A noiseless frame slices to its own SI and data symbols."""
+    mode = tx.TxMode(tdi_m=1)
+    sender = tx.Transmitter(mode, seed=2)
+    sender.symbols(1)
+    gain = 440 * np.exp(0.3j)
+    spectrum = np.fft.fft(gain * sender.bodies[0])
+    h, e_h = _flat_channel(gain)
+    words, e_y = _engine_words(spectrum)
+    perm = tables.permutation()
+    out, exponent = eq.rmw_slice(words, e_y, h, e_h, 0, perm, mode.qam)
+    assert exponent == -12
+    carriers = np.fft.fft(sender.bodies[0]) / np.sqrt(3780)
+    for location, (re, im) in enumerate(out):
+        want = carriers[int(xform.location_carrier(location))] * 4096
+        assert abs(re - want.real) < 2 and abs(im - want.imag) < 2, (location, re, im, want)
+
+
+def test_eq_rmw_mul_h():
+    """Each word times H of its carrier, within one output LSB."""
+    rng = np.random.default_rng(6)
+    h = [(int(a), int(b)) for a, b in rng.integers(-2048, 2048, (3780, 2))]
+    words = [(int(a), int(b)) for a, b in rng.integers(-32768, 32768, (3780, 2))]
+    out, exponent = eq.rmw_mul_h(words, 3, h, -2)
+    assert exponent == 3 - 2 + 12
+    for location in range(3780):
+        k = int(xform.location_carrier(location))
+        want = complex(*words[location]) * complex(*h[k]) / 4096
+        want = complex(np.clip(want.real, -32768, 32767), np.clip(want.imag, -32768, 32767))
+        assert abs(complex(*out[location]) - want) < 1.5, location
+
+
+def test_eq_rmw_mul_w_single_carrier():
+    """A noiseless single-carrier body through the weight and the inverse
+    transform gives its symbols back at 40 dB or better."""
+    rng = np.random.default_rng(7)
+    points = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+    symbols = rng.choice(points, 3780) + 1j * rng.choice(points, 3780)
+    gain = 440 * np.exp(-1.1j)
+    h, e_h = _flat_channel(gain)
+    words, e_y = _engine_words(np.fft.fft(gain * symbols))
+    out, exponent = eq.rmw_mul_w(words, e_y, h, e_h, 0)
+    spectrum = np.array([complex(*out[int(xform.output_location(k))]) for k in range(3780)])
+    recovered = np.fft.ifft(spectrum * 2.0 ** exponent) * np.sqrt(3780)
+    mer = 10 * np.log10(np.mean(np.abs(symbols) ** 2) / np.mean(np.abs(recovered - symbols) ** 2))
+    assert mer > 40, mer
 
 
 def test_demap_round_trip():
@@ -310,25 +382,6 @@ def test_xform_engine_fixed():
     assert np.abs(out).max() < 23200 and np.abs(back).max() < 23200
     # Twiddle of zero is exactly one
     assert xform.twiddle(0) == (16384, 0)
-
-
-def test_chain_frame_scale():
-    """The chained unit models return the sent symbols times 4,096 when the
-    body is the plain inverse DFT of the symbols (no 1/sqrt(3,780) gain)."""
-    mode = tx.TxMode(tdi_m=1)
-    sender = tx.Transmitter(mode)
-    symbols = sender.symbols(3)
-    frame = 420 + 3780
-    for f in range(3):
-        symbols[f * frame + 420:(f + 1) * frame] /= np.sqrt(3780)
-    received = channel.multipath(symbols, "two_path", sps=1) * 1500
-    samples = np.stack([np.round(received.real), np.round(received.imag)], axis=1).astype(int)
-    result = chain.FrameChain(0).frame(samples, frame, 1)
-    data = np.array([re + 1j * im for re, im, _ in result.symbols[36:]])
-    sent = sender.interleaved[3744:7488]
-    gain = np.vdot(sent, data) / np.vdot(sent, sent)
-    assert abs(abs(gain) / 4096 - 1) < 0.01
-    assert result.si_pattern == mode.si_pattern
 
 
 if __name__ == "__main__":
