@@ -23,13 +23,16 @@ module dld_hdrrm_echo
     output logic                          busy
 );
 
+  localparam int unsigned TERM_W = PAIR_W + 1;
+
   pos_t                         length;
   logic        [   GROUP_W-1:0] group;
   logic        [   GROUP_W-1:0] group_last;
   logic        [ TAP_CNT_W-1:0] tap_idx;
   logic                         issue;
 
-  // Pipeline: s1 tap read, s2 pair and index, s3 symbols, s4 accumulate
+  // Pipeline: s1 tap read, s2 pair and index, s3 window index, s4 signed
+  // terms, s5 accumulate
   logic                         valid_s1;
   logic                         first_s1;
   logic                         last_s1;
@@ -41,7 +44,6 @@ module dld_hdrrm_echo
   logic signed [    PAIR_W-1:0] pair_re_s2;
   logic signed [    PAIR_W-1:0] pair_im_s2;
   pos_t                         start_s2;
-  logic        [ECHO_LANES-1:0] bits_s2;
   logic                         valid_s3;
   logic                         first_s3;
   logic                         last_s3;
@@ -49,8 +51,14 @@ module dld_hdrrm_echo
   logic signed [    PAIR_W-1:0] pair_re_s3;
   logic signed [    PAIR_W-1:0] pair_im_s3;
   logic        [ECHO_LANES-1:0] bits_s3;
-  logic                         write_s4;
+  logic                         valid_s4;
+  logic                         first_s4;
+  logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
+  logic signed [    TERM_W-1:0] term_re_s4 [ECHO_LANES];
+  logic signed [    TERM_W-1:0] term_im_s4 [ECHO_LANES];
+  logic                         write_s5;
+  logic        [   GROUP_W-1:0] group_s5;
   logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
   logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
   logic signed [     POS_W+1:0] start_raw;
@@ -64,7 +72,15 @@ module dld_hdrrm_echo
     return value[ECHO_W-1:0];
   endfunction
 
-  assign group_last  = GROUP_W'((32'(length) + ECHO_LANES - 1) / ECHO_LANES - 1);
+  // Last group of each header mode, ceil(L / 8) - 1
+  function automatic logic [GROUP_W-1:0] last_group(input dld_hdr_mode_e mode);
+    case (mode)
+      HDR_PN595: return GROUP_W'((HDR595_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+      HDR_PN945: return GROUP_W'((HDR945_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+      default:   return GROUP_W'((HDR420_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+    endcase
+  endfunction
+
   assign issue       = busy && !flush && (tap_total != '0);
   assign tap_rd_en   = issue;
   assign tap_rd_addr = tap_idx[TAP_IDX_W-1:0];
@@ -74,17 +90,19 @@ module dld_hdrrm_echo
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy    <= 1'b0;
-      length  <= '0;
-      group   <= '0;
-      tap_idx <= '0;
+      busy       <= 1'b0;
+      length     <= '0;
+      group_last <= '0;
+      group      <= '0;
+      tap_idx    <= '0;
     end else if (flush) begin
       busy <= 1'b0;
     end else if (start) begin
-      busy    <= 1'b1;
-      length  <= hdr_len(hdr_mode);
-      group   <= '0;
-      tap_idx <= '0;
+      busy       <= 1'b1;
+      length     <= hdr_len(hdr_mode);
+      group_last <= last_group(hdr_mode);
+      group      <= '0;
+      tap_idx    <= '0;
     end else if (issue) begin
       if (tap_idx == tap_total - 1'b1) begin
         tap_idx <= '0;
@@ -103,14 +121,16 @@ module dld_hdrrm_echo
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
-      write_s4 <= 1'b0;
+      valid_s4 <= 1'b0;
+      write_s5 <= 1'b0;
       done     <= 1'b0;
     end else begin
       valid_s1 <= issue;
       valid_s2 <= valid_s1 && !flush;
       valid_s3 <= valid_s2 && !flush;
-      write_s4 <= valid_s3 && last_s3 && !flush;
-      done     <= write_s4 && (group_s4 == group_last) && !flush;
+      valid_s4 <= valid_s3 && !flush;
+      write_s5 <= valid_s4 && last_s4 && !flush;
+      done     <= write_s5 && (group_s5 == group_last) && !flush;
     end
   end
 
@@ -137,17 +157,18 @@ module dld_hdrrm_echo
   end
 
   dld_hdrrm_hdr u_hdr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tbl_req(tbl_req),
-      .mode   (hdr_mode),
-      .length (length),
-      .start  (start_s2),
-      .bits   (bits_s2)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tbl_req (tbl_req),
+      .mode    (hdr_mode),
+      .length  (length),
+      .start_en(valid_s2),
+      .start   (start_s2),
+      .bits    (bits_s3)
   );
 
   // ==========================================================================
-  // Stage 3: header symbols of the eight lanes
+  // Stage 3: window index of the eight lanes, inside the header table
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s2) begin
@@ -156,25 +177,39 @@ module dld_hdrrm_echo
       group_s3   <= group_s2;
       pair_re_s3 <= pair_re_s2;
       pair_im_s3 <= pair_im_s2;
-      bits_s3    <= bits_s2;
     end
   end
 
   // ==========================================================================
-  // Stage 4: lane accumulators, loaded on the first tap of a group. A
-  // subtracted pair enters inverted with a carry in, so each lane is one adder.
+  // Stage 4: signed terms, the pair or its negation per lane
   // ==========================================================================
-  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
-    logic signed [ACC_W-1:0] term_re;
-    logic signed [ACC_W-1:0] term_im;
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      first_s4 <= first_s3;
+      last_s4  <= last_s3;
+      group_s4 <= group_s3;
+    end
+  end
 
-    assign term_re = bits_s3[lane] ? ~ACC_W'(pair_re_s3) : ACC_W'(pair_re_s3);
-    assign term_im = bits_s3[lane] ? ~ACC_W'(pair_im_s3) : ACC_W'(pair_im_s3);
-
+  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_term
     always_ff @(posedge clk) begin
       if (valid_s3) begin
-        acc_re[lane] <= (first_s3 ? '0 : acc_re[lane]) + term_re + ACC_W'(bits_s3[lane]);
-        acc_im[lane] <= (first_s3 ? '0 : acc_im[lane]) + term_im + ACC_W'(bits_s3[lane]);
+        term_re_s4[lane] <= bits_s3[lane] ? -TERM_W'(pair_re_s3) : TERM_W'(pair_re_s3);
+        term_im_s4[lane] <= bits_s3[lane] ? -TERM_W'(pair_im_s3) : TERM_W'(pair_im_s3);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: lane accumulators, loaded on the first tap of a group
+  // ==========================================================================
+  // The load selects after the adder, so the wide fanout of first_s4 runs
+  // beside the carry chain instead of ahead of it.
+  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
+    always_ff @(posedge clk) begin
+      if (valid_s4) begin
+        acc_re[lane] <= first_s4 ? ACC_W'(term_re_s4[lane]) : acc_re[lane] + ACC_W'(term_re_s4[lane]);
+        acc_im[lane] <= first_s4 ? ACC_W'(term_im_s4[lane]) : acc_im[lane] + ACC_W'(term_im_s4[lane]);
       end
     end
 
@@ -183,12 +218,12 @@ module dld_hdrrm_echo
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      group_s4 <= group_s3;
+    if (valid_s4) begin
+      group_s5 <= group_s4;
     end
   end
 
-  assign echo_wr_en   = write_s4;
-  assign echo_wr_addr = group_s4;
+  assign echo_wr_en   = write_s5;
+  assign echo_wr_addr = group_s5;
 
 endmodule

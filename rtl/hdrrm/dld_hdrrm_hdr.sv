@@ -11,16 +11,18 @@ module dld_hdrrm_hdr
     input  dld_tbl_req_t                   tbl_req,
     input  dld_hdr_mode_e                  mode,
     input  pos_t                           length,
+    input  logic                           start_en,
     input  pos_t                           start,
     output logic          [ECHO_LANES-1:0] bits
 );
 
-  logic         [TBL_DATA_W-1:0] words   [HDR_MODES][32];
+  logic         [TBL_DATA_W-1:0] words     [HDR_MODES][32];
   dld_tbl_req_t                  tbl_q;
   logic                          wr_hit;
   logic         [           1:0] wr_mode;
   logic         [           5:0] wr_word;
   logic         [           1:0] rd_mode;
+  logic         [           1:0] rd_mode_q;
 
   // Table writes are registered once to keep them off the decode fanout
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,17 +48,32 @@ module dld_hdrrm_hdr
   end
 
 
-  // Window of symbols start .. start + 7, modulo the header length
+  // Window of symbols start .. start + 7, modulo the header length. The
+  // wrapped index is registered, so the bits follow start by one cycle.
+  always_ff @(posedge clk) begin
+    if (start_en) begin
+      rd_mode_q <= rd_mode;
+    end
+  end
+
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
     logic [POS_W:0] index_raw;
     pos_t           index;
+    pos_t           index_q;
 
     assign index_raw = (POS_W + 1)'(start) + (POS_W + 1)'(lane);
     assign index      = (index_raw >= (POS_W + 1)'(length)) ? pos_t'(index_raw - (POS_W + 1)'(length)) :
                                                               pos_t'(index_raw);
-    assign bits[lane] = (rd_mode == 2'd2) ? words[2][index[9:5]][index[4:0]] :
-                       (rd_mode == 2'd1) ? words[1][index[9:5]][index[4:0]] :
-                       words[0][index[9:5]][index[4:0]];
+
+    always_ff @(posedge clk) begin
+      if (start_en) begin
+        index_q <= index;
+      end
+    end
+
+    assign bits[lane] = (rd_mode_q == 2'd2) ? words[2][index_q[9:5]][index_q[4:0]] :
+                       (rd_mode_q == 2'd1) ? words[1][index_q[9:5]][index_q[4:0]] :
+                       words[0][index_q[9:5]][index_q[4:0]];
   end
 
 endmodule
