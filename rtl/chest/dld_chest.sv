@@ -320,7 +320,14 @@ module dld_chest
   // ==========================================================================
   // Feed sequence: group g, step t reads header offset 16 g + t
   // ==========================================================================
-  assign feed_group_last = GROUP_W'((32'(length) + LANES - 1) / LANES - 1);
+  always_comb begin
+    case (frame.hdr_mode)
+      HDR_PN595: feed_group_last = GROUP_W'((HDR595_LEN + LANES - 1) / LANES - 1);
+      HDR_PN945: feed_group_last = GROUP_W'((HDR945_LEN + LANES - 1) / LANES - 1);
+      default:   feed_group_last = GROUP_W'((HDR420_LEN + LANES - 1) / LANES - 1);
+    endcase
+  end
+
   assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
   assign noise_offset = (STEP_W + 1)'(hdr_pre(
       frame.hdr_mode
