@@ -34,25 +34,21 @@ module dld_hdrrm_echo
   // Pipeline: s1 tap read, s2 pair and index, s3 window index, s4 signed
   // terms, s5 accumulate
   logic                         valid_s1;
-  logic                         first_s1;
   logic                         last_s1;
   logic        [   GROUP_W-1:0] group_s1;
   logic                         valid_s2;
-  logic                         first_s2;
   logic                         last_s2;
   logic        [   GROUP_W-1:0] group_s2;
   logic signed [    PAIR_W-1:0] pair_re_s2;
   logic signed [    PAIR_W-1:0] pair_im_s2;
   pos_t                         start_s2;
   logic                         valid_s3;
-  logic                         first_s3;
   logic                         last_s3;
   logic        [   GROUP_W-1:0] group_s3;
   logic signed [    PAIR_W-1:0] pair_re_s3;
   logic signed [    PAIR_W-1:0] pair_im_s3;
   logic        [ECHO_LANES-1:0] bits_s3;
   logic                         valid_s4;
-  logic                         first_s4;
   logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
   logic signed [    TERM_W-1:0] term_re_s4 [ECHO_LANES];
@@ -61,6 +57,8 @@ module dld_hdrrm_echo
   logic        [   GROUP_W-1:0] group_s5;
   logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
   logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
+  logic signed [     ACC_W-1:0] total_re   [ECHO_LANES];
+  logic signed [     ACC_W-1:0] total_im   [ECHO_LANES];
   logic signed [     POS_W+1:0] start_raw;
 
   function automatic logic signed [ECHO_W-1:0] sat_echo(input logic signed [ACC_W-1:0] value);
@@ -135,7 +133,6 @@ module dld_hdrrm_echo
   end
 
   always_ff @(posedge clk) begin
-    first_s1 <= (tap_idx == '0);
     last_s1  <= (tap_idx == tap_total - 1'b1);
     group_s1 <= group;
   end
@@ -147,7 +144,6 @@ module dld_hdrrm_echo
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      first_s2 <= first_s1;
       last_s2 <= last_s1;
       group_s2 <= group_s1;
       pair_re_s2 <= PAIR_W'(tap_rd_data.re) - PAIR_W'(tap_rd_data.im);
@@ -172,7 +168,6 @@ module dld_hdrrm_echo
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      first_s3   <= first_s2;
       last_s3    <= last_s2;
       group_s3   <= group_s2;
       pair_re_s3 <= pair_re_s2;
@@ -185,7 +180,6 @@ module dld_hdrrm_echo
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      first_s4 <= first_s3;
       last_s4  <= last_s3;
       group_s4 <= group_s3;
     end
@@ -201,20 +195,34 @@ module dld_hdrrm_echo
   end
 
   // ==========================================================================
-  // Stage 5: lane accumulators, loaded on the first tap of a group
+  // Stage 5: lane accumulators and group totals
   // ==========================================================================
-  // The load selects after the adder, so the wide fanout of first_s4 runs
-  // beside the carry chain instead of ahead of it.
+  // The last tap of a group loads the total and clears the accumulator, so
+  // the next group starts from zero. A clear ahead of the adder would put
+  // the select fanout in front of the carry chain.
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
+    logic signed [ACC_W-1:0] sum_re;
+    logic signed [ACC_W-1:0] sum_im;
+
+    assign sum_re = acc_re[lane] + ACC_W'(term_re_s4[lane]);
+    assign sum_im = acc_im[lane] + ACC_W'(term_im_s4[lane]);
+
     always_ff @(posedge clk) begin
-      if (valid_s4) begin
-        acc_re[lane] <= first_s4 ? ACC_W'(term_re_s4[lane]) : acc_re[lane] + ACC_W'(term_re_s4[lane]);
-        acc_im[lane] <= first_s4 ? ACC_W'(term_im_s4[lane]) : acc_im[lane] + ACC_W'(term_im_s4[lane]);
+      if (start) begin
+        acc_re[lane] <= '0;
+        acc_im[lane] <= '0;
+      end else if (valid_s4) begin
+        acc_re[lane] <= last_s4 ? '0 : sum_re;
+        acc_im[lane] <= last_s4 ? '0 : sum_im;
+      end
+      if (valid_s4 && last_s4) begin
+        total_re[lane] <= sum_re;
+        total_im[lane] <= sum_im;
       end
     end
 
-    assign echo_wr_data[lane].re = sat_echo(acc_re[lane]);
-    assign echo_wr_data[lane].im = sat_echo(acc_im[lane]);
+    assign echo_wr_data[lane].re = sat_echo(total_re[lane]);
+    assign echo_wr_data[lane].im = sat_echo(total_im[lane]);
   end
 
   always_ff @(posedge clk) begin
