@@ -359,9 +359,9 @@ inverse_and_round_trip, rmw_with_backpressure).
 ============================================================== ==========
 Measure                                                        Cycles
 ============================================================== ==========
-forward, last load word to job done (result readable)          19,754
-inverse without load, job start to job done                    19,535
-forward whole job: load, transform, 3,780-word readout         27,317
+forward, last load word to job done (result readable)          19,758
+inverse without load, job start to job done                    19,538
+forward whole job: load, transform, 3,780-word readout         27,321
 read-modify-write pass, eq never stalling                      7,561
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
@@ -570,10 +570,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,197
-multi-carrier, two          152,983
-single carrier, one         76,460
-single carrier, two         180,307
+multi-carrier, one          49,205
+multi-carrier, two          153,003
+single carrier, one         76,470
+single carrier, two         180,329
 ========================== ==========================
 
 9. Limitations

@@ -13,13 +13,22 @@ module dld_xf_dft9
     output dld_xf_wide_t out_data [9]
 );
 
-  logic               inner_valid[3];
-  dld_xf_wide_t       inner_in   [3] [3];
-  dld_xf_wide_t       inner_out  [3] [3];
-  logic         [1:0] turn_valid;
-  logic               outer_valid[3];
-  dld_xf_wide_t       outer_in   [3] [3];
-  dld_xf_wide_t       outer_out  [3] [3];
+  // Twiddle products are cut into halves of data and constant and summed
+  // over three more stages. This keeps every carry chain near 24 bits, which
+  // the cheapest adders still fit into one cycle at the slow corner.
+  localparam int unsigned TURN_STAGES = 4;
+  localparam int unsigned DATA_LOW_W = 14;
+  localparam int unsigned COEF_LOW_W = 8;
+  localparam int unsigned PART_W = DATA_LOW_W + COEF_LOW_W + 2;
+  localparam int unsigned SPAN_W = PART_W + COEF_LOW_W + 2;
+
+  logic                           inner_valid[3];
+  dld_xf_wide_t                   inner_in   [3] [3];
+  dld_xf_wide_t                   inner_out  [3] [3];
+  logic         [TURN_STAGES-1:0] turn_valid;
+  logic                           outer_valid[3];
+  dld_xf_wide_t                   outer_in   [3] [3];
+  dld_xf_wide_t                   outer_out  [3] [3];
 
   // First 3-point kernels over n1, input index 3 n1 + n2
   for (genvar n2 = 0; n2 < 3; n2++) begin : g_inner
@@ -44,66 +53,103 @@ module dld_xf_dft9
     if (!rst_n) begin
       turn_valid <= '0;
     end else begin
-      turn_valid <= {turn_valid[0], inner_valid[0]};
+      turn_valid <= {turn_valid[TURN_STAGES-2:0], inner_valid[0]};
     end
   end
 
   for (genvar n2 = 0; n2 < 3; n2++) begin : g_turn
     for (genvar k1 = 0; k1 < 3; k1++) begin : g_bin
       if (n2 * k1 == 0) begin : g_plain
-        dld_xf_wide_t delay;
+        dld_xf_wide_t delay[TURN_STAGES-1];
 
         always_ff @(posedge clk) begin
           if (inner_valid[0]) begin
-            delay <= inner_out[n2][k1];
+            delay[0] <= inner_out[n2][k1];
           end
-          if (turn_valid[0]) begin
-            outer_in[k1][n2] <= delay;
+          for (int s = 1; s < TURN_STAGES - 1; s++) begin
+            if (turn_valid[s-1]) begin
+              delay[s] <= delay[s-1];
+            end
+          end
+          if (turn_valid[TURN_STAGES-2]) begin
+            outer_in[k1][n2] <= delay[TURN_STAGES-2];
           end
         end
       end else begin : g_rotate
         localparam logic signed [COEF_W-1:0] Cos = dld_xf_const_pkg::kernel_cos(9, n2 * k1);
         localparam logic signed [COEF_W-1:0] Sin = dld_xf_const_pkg::kernel_sin(9, n2 * k1);
 
-        localparam logic signed [8:0] CosHigh = 9'($signed(Cos[COEF_W-1:8]));
-        localparam logic signed [8:0] CosLow = $signed({1'b0, Cos[7:0]});
-        localparam logic signed [8:0] SinHigh = 9'($signed(Sin[COEF_W-1:8]));
-        localparam logic signed [8:0] SinLow = $signed({1'b0, Sin[7:0]});
+        // Halves of the constants, low half unsigned
+        localparam logic signed [COEF_LOW_W:0] CosHalf[2] = '{
+            $signed({1'b0, Cos[COEF_LOW_W-1:0]}),
+            (COEF_LOW_W + 1)'($signed(Cos[COEF_W-1:COEF_LOW_W]))
+        };
+        localparam logic signed [COEF_LOW_W:0] SinHalf[2] = '{
+            $signed({1'b0, Sin[COEF_LOW_W-1:0]}),
+            (COEF_LOW_W + 1)'($signed(Sin[COEF_W-1:COEF_LOW_W]))
+        };
 
-        dld_xf_wide_t              value;
-        logic signed  [PROD_W-1:0] re_part;
-        logic signed  [PROD_W-1:0] im_part;
-        logic signed  [PROD_W-1:0] re_cos_high;
-        logic signed  [PROD_W-1:0] re_cos_low;
-        logic signed  [PROD_W-1:0] im_sin_high;
-        logic signed  [PROD_W-1:0] im_sin_low;
-        logic signed  [PROD_W-1:0] im_cos_high;
-        logic signed  [PROD_W-1:0] im_cos_low;
-        logic signed  [PROD_W-1:0] re_sin_high;
-        logic signed  [PROD_W-1:0] re_sin_low;
+        logic signed [ DATA_LOW_W:0] re_half  [2];
+        logic signed [ DATA_LOW_W:0] im_half  [2];
+        logic signed [ PART_W-1:0] re_cos   [2] [2];
+        logic signed [ PART_W-1:0] im_sin   [2] [2];
+        logic signed [ PART_W-1:0] im_cos   [2] [2];
+        logic signed [ PART_W-1:0] re_sin   [2] [2];
+        logic signed [   PART_W:0] re_pair  [2] [2];
+        logic signed [   PART_W:0] im_pair  [2] [2];
+        logic signed [ SPAN_W-1:0] re_span  [2];
+        logic signed [ SPAN_W-1:0] im_span  [2];
+        logic signed [ PROD_W-1:0] re_part;
+        logic signed [ PROD_W-1:0] im_part;
 
-        assign value = inner_out[n2][k1];
+        // Halves of the data, low half unsigned
+        assign re_half[0] = $signed({1'b0, inner_out[n2][k1].re[DATA_LOW_W-1:0]});
+        assign re_half[1] = (DATA_LOW_W + 1)'($signed(inner_out[n2][k1].re[WIDE_W-1:DATA_LOW_W]));
+        assign im_half[0] = $signed({1'b0, inner_out[n2][k1].im[DATA_LOW_W-1:0]});
+        assign im_half[1] = (DATA_LOW_W + 1)'($signed(inner_out[n2][k1].im[WIDE_W-1:DATA_LOW_W]));
 
-        // Products split at bit 8 of the constant, one rounding per component
+        // Stage 1: products of halves, data half d and constant half c
+        // Stage 2: sums of the two products of equal weight
         always_ff @(posedge clk) begin
-          if (inner_valid[0]) begin
-            re_cos_high <= PROD_W'(value.re) * PROD_W'(CosHigh);
-            re_cos_low  <= PROD_W'(value.re) * PROD_W'(CosLow);
-            im_sin_high <= PROD_W'(value.im) * PROD_W'(SinHigh);
-            im_sin_low  <= PROD_W'(value.im) * PROD_W'(SinLow);
-            im_cos_high <= PROD_W'(value.im) * PROD_W'(CosHigh);
-            im_cos_low  <= PROD_W'(value.im) * PROD_W'(CosLow);
-            re_sin_high <= PROD_W'(value.re) * PROD_W'(SinHigh);
-            re_sin_low  <= PROD_W'(value.re) * PROD_W'(SinLow);
-          end
-          if (turn_valid[0]) begin
-            outer_in[k1][n2].re <= round_coef(re_part);
-            outer_in[k1][n2].im <= round_coef(im_part);
+          for (int d = 0; d < 2; d++) begin
+            for (int c = 0; c < 2; c++) begin
+              if (inner_valid[0]) begin
+                re_cos[d][c] <= PART_W'(re_half[d]) * PART_W'(CosHalf[c]);
+                im_sin[d][c] <= PART_W'(im_half[d]) * PART_W'(SinHalf[c]);
+                im_cos[d][c] <= PART_W'(im_half[d]) * PART_W'(CosHalf[c]);
+                re_sin[d][c] <= PART_W'(re_half[d]) * PART_W'(SinHalf[c]);
+              end
+              if (turn_valid[0]) begin
+                re_pair[d][c] <= (PART_W + 1)'(re_cos[d][c]) + (PART_W + 1)'(im_sin[d][c]);
+                im_pair[d][c] <= (PART_W + 1)'(im_cos[d][c]) - (PART_W + 1)'(re_sin[d][c]);
+              end
+            end
           end
         end
 
-        assign re_part = ((re_cos_high + im_sin_high) <<< 8) + re_cos_low + im_sin_low;
-        assign im_part = ((im_cos_high - re_sin_high) <<< 8) + im_cos_low - re_sin_low;
+        // Stage 3: low data half with the rounding constant, and high data
+        // half at its own weight, so that no carry chain spans the product
+        always_ff @(posedge clk) begin
+          if (turn_valid[1]) begin
+            re_span[0] <= SPAN_W'(re_pair[0][0]) + (SPAN_W'(re_pair[0][1]) <<< COEF_LOW_W) +
+                SPAN_W'(1 << (COEF_FRAC - 1));
+            im_span[0] <= SPAN_W'(im_pair[0][0]) + (SPAN_W'(im_pair[0][1]) <<< COEF_LOW_W) +
+                SPAN_W'(1 << (COEF_FRAC - 1));
+            re_span[1] <= SPAN_W'(re_pair[1][0]) + (SPAN_W'(re_pair[1][1]) <<< COEF_LOW_W);
+            im_span[1] <= SPAN_W'(im_pair[1][0]) + (SPAN_W'(im_pair[1][1]) <<< COEF_LOW_W);
+          end
+        end
+
+        // Stage 4: both halves together, then the coefficient point
+        assign re_part = PROD_W'(re_span[0]) + (PROD_W'(re_span[1]) <<< DATA_LOW_W);
+        assign im_part = PROD_W'(im_span[0]) + (PROD_W'(im_span[1]) <<< DATA_LOW_W);
+
+        always_ff @(posedge clk) begin
+          if (turn_valid[2]) begin
+            outer_in[k1][n2].re <= WIDE_W'(re_part >>> COEF_FRAC);
+            outer_in[k1][n2].im <= WIDE_W'(im_part >>> COEF_FRAC);
+          end
+        end
       end
     end
   end
@@ -115,7 +161,7 @@ module dld_xf_dft9
     ) u_dft3 (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (turn_valid[1]),
+        .in_valid (turn_valid[TURN_STAGES-1]),
         .in_data  (outer_in[k1]),
         .out_valid(outer_valid[k1]),
         .out_data (outer_out[k1])
