@@ -94,7 +94,7 @@ n = 8 g .. 8 g + 7 for group g = 0 .. ceil(L/8)-1 and run over the taps in
 list order, one tap per cycle. The sums are exact and are clamped to plus or
 minus (2^17 - 1) per component before they are written to the echo RAM. Lanes
 at n >= L are computed and never read. Synthesis takes about
-ceil(L/8) x (number of taps) + 5 cycles, which is about 15,240 cycles for 128 taps
+ceil(L/8) x (number of taps) + 6 cycles, which is about 15,240 cycles for 128 taps
 at PN945.
 
 4.2 Body stream

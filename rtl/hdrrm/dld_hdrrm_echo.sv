@@ -24,6 +24,8 @@ module dld_hdrrm_echo
 );
 
   localparam int unsigned TERM_W = PAIR_W + 1;
+  localparam int unsigned LOW_W = 13;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
 
   pos_t                         length;
   logic        [   GROUP_W-1:0] group;
@@ -55,10 +57,6 @@ module dld_hdrrm_echo
   logic signed [    TERM_W-1:0] term_im_s4 [ECHO_LANES];
   logic                         write_s5;
   logic        [   GROUP_W-1:0] group_s5;
-  logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
-  logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
-  logic signed [     ACC_W-1:0] total_re   [ECHO_LANES];
-  logic signed [     ACC_W-1:0] total_im   [ECHO_LANES];
   logic signed [     POS_W+1:0] start_raw;
 
   function automatic logic signed [ECHO_W-1:0] sat_echo(input logic signed [ACC_W-1:0] value);
@@ -197,32 +195,53 @@ module dld_hdrrm_echo
   // ==========================================================================
   // Stage 5: lane accumulators and group totals
   // ==========================================================================
-  // The last tap of a group loads the total and clears the accumulator, so
-  // the next group starts from zero. A clear ahead of the adder would put
-  // the select fanout in front of the carry chain.
+  // Each accumulator is kept as a low part, its carry out and a high part
+  // that takes that carry one tap later, so no carry chain spans the whole
+  // width. The last tap of a group loads the total in the same form and
+  // clears the accumulator after the adders, away from the carry chains.
+  // The total's carry is added back before saturation.
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
-    logic signed [ACC_W-1:0] sum_re;
-    logic signed [ACC_W-1:0] sum_im;
+    logic signed [ACC_W-1:0] term [2];
+    logic        [ACC_W-1:0] total[2];
 
-    assign sum_re = acc_re[lane] + ACC_W'(term_re_s4[lane]);
-    assign sum_im = acc_im[lane] + ACC_W'(term_im_s4[lane]);
+    assign term[0] = ACC_W'(term_re_s4[lane]);
+    assign term[1] = ACC_W'(term_im_s4[lane]);
 
-    always_ff @(posedge clk) begin
-      if (start) begin
-        acc_re[lane] <= '0;
-        acc_im[lane] <= '0;
-      end else if (valid_s4) begin
-        acc_re[lane] <= last_s4 ? '0 : sum_re;
-        acc_im[lane] <= last_s4 ? '0 : sum_im;
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      logic [ LOW_W-1:0] acc_low;
+      logic              acc_carry;
+      logic [HIGH_W-1:0] acc_high;
+      logic [   LOW_W:0] low_sum;
+      logic [HIGH_W-1:0] high_sum;
+      logic [ LOW_W-1:0] total_low;
+      logic              total_carry;
+      logic [HIGH_W-1:0] total_high;
+
+      assign low_sum  = {1'b0, acc_low} + {1'b0, term[part][LOW_W-1:0]};
+      assign high_sum = acc_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(acc_carry);
+
+      always_ff @(posedge clk) begin
+        if (start) begin
+          acc_low   <= '0;
+          acc_carry <= 1'b0;
+          acc_high  <= '0;
+        end else if (valid_s4) begin
+          acc_low   <= last_s4 ? '0 : low_sum[LOW_W-1:0];
+          acc_carry <= last_s4 ? 1'b0 : low_sum[LOW_W];
+          acc_high  <= last_s4 ? '0 : high_sum;
+        end
+        if (valid_s4 && last_s4) begin
+          total_low   <= low_sum[LOW_W-1:0];
+          total_carry <= low_sum[LOW_W];
+          total_high  <= high_sum;
+        end
       end
-      if (valid_s4 && last_s4) begin
-        total_re[lane] <= sum_re;
-        total_im[lane] <= sum_im;
-      end
+
+      assign total[part] = {total_high + HIGH_W'(total_carry), total_low};
     end
 
-    assign echo_wr_data[lane].re = sat_echo(total_re[lane]);
-    assign echo_wr_data[lane].im = sat_echo(total_im[lane]);
+    assign echo_wr_data[lane].re = sat_echo(total[0]);
+    assign echo_wr_data[lane].im = sat_echo(total[1]);
   end
 
   always_ff @(posedge clk) begin
