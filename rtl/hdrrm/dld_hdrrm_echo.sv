@@ -33,8 +33,8 @@ module dld_hdrrm_echo
   logic        [ TAP_CNT_W-1:0] tap_idx;
   logic                         issue;
 
-  // Pipeline: s1 tap read, s2 pair and index, s3 window index, s4 signed
-  // terms, s5 accumulate
+  // Pipeline: s1 tap read, s2 pair and index, s3 window index, s4 header
+  // symbols, s5 signed terms and accumulate
   logic                         valid_s1;
   logic                         last_s1;
   logic        [   GROUP_W-1:0] group_s1;
@@ -53,8 +53,9 @@ module dld_hdrrm_echo
   logic                         valid_s4;
   logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
-  logic signed [    TERM_W-1:0] term_re_s4 [ECHO_LANES];
-  logic signed [    TERM_W-1:0] term_im_s4 [ECHO_LANES];
+  logic        [ECHO_LANES-1:0] bits_s4;
+  logic signed [    TERM_W-1:0] plus_s4    [2];
+  logic signed [    TERM_W-1:0] minus_s4   [2];
   logic                         write_s5;
   logic        [   GROUP_W-1:0] group_s5;
   logic signed [     POS_W+1:0] start_raw;
@@ -174,21 +175,17 @@ module dld_hdrrm_echo
   end
 
   // ==========================================================================
-  // Stage 4: signed terms, the pair or its negation per lane
+  // Stage 4: header symbols, and the pair with its negation
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      last_s4  <= last_s3;
-      group_s4 <= group_s3;
-    end
-  end
-
-  for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_term
-    always_ff @(posedge clk) begin
-      if (valid_s3) begin
-        term_re_s4[lane] <= bits_s3[lane] ? -TERM_W'(pair_re_s3) : TERM_W'(pair_re_s3);
-        term_im_s4[lane] <= bits_s3[lane] ? -TERM_W'(pair_im_s3) : TERM_W'(pair_im_s3);
-      end
+      last_s4     <= last_s3;
+      group_s4    <= group_s3;
+      bits_s4     <= bits_s3;
+      plus_s4[0]  <= TERM_W'(pair_re_s3);
+      plus_s4[1]  <= TERM_W'(pair_im_s3);
+      minus_s4[0] <= -TERM_W'(pair_re_s3);
+      minus_s4[1] <= -TERM_W'(pair_im_s3);
     end
   end
 
@@ -204,8 +201,8 @@ module dld_hdrrm_echo
     logic signed [ACC_W-1:0] term [2];
     logic        [ACC_W-1:0] total[2];
 
-    assign term[0] = ACC_W'(term_re_s4[lane]);
-    assign term[1] = ACC_W'(term_im_s4[lane]);
+    assign term[0] = ACC_W'(bits_s4[lane] ? minus_s4[0] : plus_s4[0]);
+    assign term[1] = ACC_W'(bits_s4[lane] ? minus_s4[1] : plus_s4[1]);
 
     for (genvar part = 0; part < 2; part++) begin : g_part
       logic [ LOW_W-1:0] acc_low;
