@@ -165,7 +165,7 @@ sweep. Here
 per component, and clamp(x, k) limits x to plus or minus k. A picked
 candidate keeps receiving the cancellation of later picks, so its final
 residual includes the ghosts of every later pick. Candidates never picked are
-dropped. A list of K candidates takes at most K + 1 sweeps of K + 7 cycles.
+dropped. A list of K candidates takes at most K + 1 sweeps of K + 9 cycles.
 
 3.6 Tap values and tracking
 ---------------------------
@@ -291,7 +291,7 @@ Window             1,889      24            Cleaned window, 12-bit I and Q (1R1W
 A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
 the autocorrelation table is rebuilt and half of that otherwise, plus ring
 stalls, the noise pass (434 reads), one scan of L cycles per threshold, at
-most 129 sweeps of up to 135 cycles and about 12 cycles per tap for
+most 129 sweeps of up to 137 cycles and about 12 cycles per tap for
 tracking. These figures are computed from the pass lengths. This is more
 than the plan's 56,000 cycles, which counted the correlation only.
 
@@ -301,11 +301,11 @@ taking a request in 70% of cycles, are listed in the table below.
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 correlation, table rebuilt       29,246
-PN420 correlation, table kept          17,366
-PN595 correlation, table rebuilt       57,006
-PN945 correlation, table rebuilt       141,564
-CIR load, engine ready 40% of cycles   9,611
+PN420 correlation, table rebuilt       29,251
+PN420 correlation, table kept          17,373
+PN595 correlation, table rebuilt       57,015
+PN945 correlation, table rebuilt       141,570
+CIR load, engine ready 40% of cycles   9,610
 =====================================  =======
 
 10. Limitations

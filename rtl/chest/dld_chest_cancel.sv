@@ -34,90 +34,116 @@ module dld_chest_cancel
     CN_IDLE,
     CN_MEAN,
     CN_MEAN_SUM,
+    CN_MEAN_FOLD,
+    CN_MEAN_CARRY,
     CN_THRESH,
+    CN_THRESH_SUM,
     CN_LIMIT,
+    CN_FLOOR,
     CN_SCAN,
     CN_SWEEP,
     CN_COEF,
+    CN_COEF_SUM,
+    CN_COEF_FOLD,
     CN_COEF_SCALE
   } cancel_state_e;
 
   localparam int unsigned MEAN_W = SUM_W + 12 - 20;
   localparam int unsigned PART_W = COEF_W + 7;
 
-  cancel_state_e                  state;
-  lag_t                           length;
-  logic          [     THR_W-1:0] thresh;
-  logic          [    MEAN_W-1:0] mean;
-  logic          [     THR_W-1:0] thresh_raised;
+  localparam int unsigned SUM_HALF = SUM_W / 2;
+  localparam int unsigned MEAN_PROD_W = SUM_HALF + 6;
+  localparam int unsigned MEAN_HALF_W = MEAN_PROD_W + 7;
+  localparam int unsigned MEAN_FOLD_W = MEAN_HALF_W - SUM_HALF;
+  localparam int unsigned MEAN_HALF = MEAN_W / 2;
+  localparam int unsigned THR_PROD_W = MEAN_HALF + 4;
+  localparam int unsigned THR_HALF_W = THR_PROD_W + 5;
+  localparam int unsigned THR_FULL_W = THR_W + 2;
+  localparam int unsigned RES_HALF = RES_W / 2;
+  localparam int unsigned COEF_PROD_W = RES_HALF + 8;
+  localparam int unsigned COEF_HALF_W = COEF_PROD_W + 7;
+  localparam int unsigned COEF_TOP_W = COEF_HALF_W - 4;
+
+  cancel_state_e                   state;
+  lag_t                            length;
+  logic          [      THR_W-1:0] thresh;
+  logic          [     MEAN_W-1:0] mean;
+  logic          [      THR_W-1:0] thresh_raised;
 
   // Scan pipeline
-  lag_t                           scan_addr;
-  logic                           scan_issued;
-  logic                           scan_valid_s1;
-  lag_t                           scan_lag_s1;
-  logic          [     MAG_W-1:0] scan_mag_s1;
-  logic                           scan_valid_s2;
-  lag_t                           scan_lag_s2;
-  logic          [     MAG_W-1:0] scan_mag_s2;
-  corr_t                          scan_data_s2;
-  logic                           scan_hit_s2;
-  logic                           scan_over_s2;
+  lag_t                            scan_addr;
+  logic                            scan_issued;
+  logic                            scan_valid_s1;
+  lag_t                            scan_lag_s1;
+  logic          [      MAG_W-1:0] scan_mag_s1;
+  logic                            scan_valid_s2;
+  lag_t                            scan_lag_s2;
+  logic          [      MAG_W-1:0] scan_mag_s2;
+  corr_t                           scan_data_s2;
+  logic                            scan_hit_s2;
+  logic                            scan_over_s2;
 
   // Sweep pipeline
-  logic          [CAND_CNT_W-1:0] sweep_addr;
-  logic                           sweep_issue;
-  logic                           sweep_valid_s1;
-  logic                           sweep_valid_s2;
-  logic                           sweep_valid_s3;
-  logic          [CAND_IDX_W-1:0] sweep_idx_s1;
-  logic          [CAND_IDX_W-1:0] sweep_idx_s2;
-  logic          [CAND_IDX_W-1:0] sweep_idx_s3;
-  cand_t                          sweep_cand_s2;
-  cand_t                          sweep_cand_s3;
-  logic signed   [    PART_W-1:0] part_hi_re_s3;
-  logic signed   [    PART_W-1:0] part_hi_im_s3;
-  logic signed   [    PART_W-1:0] part_lo_re_s3;
-  logic signed   [    PART_W-1:0] part_lo_im_s3;
-  logic signed   [    PART_W+1:0] part_lo_re_s2;
-  logic signed   [    PART_W+1:0] part_lo_im_s2;
-  logic          [           7:0] factor;
-  logic          [          11:0] mean_recip;
-  logic          [     SUM_W+5:0] mean_part_lo;
-  logic          [     SUM_W+5:0] mean_part_hi;
-  logic          [     THR_W+3:0] thresh_part_lo;
-  logic          [     THR_W+3:0] thresh_part_hi;
-  logic          [     THR_W+7:0] thresh_sum;
-  logic signed   [    RES_W+12:0] coef_product_re;
-  logic signed   [    RES_W+12:0] coef_product_im;
-  logic                           apply_s2;
-  logic                           apply_s3;
-  res_t                           sweep_res_s3;
-  logic                           sweep_valid_s4;
-  logic          [CAND_IDX_W-1:0] sweep_idx_s4;
-  lag_t                           sweep_lag_s4;
-  logic                           apply_s4;
-  res_t                           sweep_res_s4;
-  logic          [     MAG_W-1:0] sweep_mag_s4;
-  logic                           sweep_drained;
+  logic          [ CAND_CNT_W-1:0] sweep_addr;
+  logic                            sweep_issue;
+  logic                            sweep_valid_s1;
+  logic                            sweep_valid_s2;
+  logic                            sweep_valid_s3;
+  logic          [ CAND_IDX_W-1:0] sweep_idx_s1;
+  logic          [ CAND_IDX_W-1:0] sweep_idx_s2;
+  logic          [ CAND_IDX_W-1:0] sweep_idx_s3;
+  cand_t                           sweep_cand_s2;
+  cand_t                           sweep_cand_s3;
+  logic signed   [     PART_W-1:0] part_hi_re_s3;
+  logic signed   [     PART_W-1:0] part_hi_im_s3;
+  logic signed   [     PART_W-1:0] part_lo_re_s3;
+  logic signed   [     PART_W-1:0] part_lo_im_s3;
+  logic signed   [     PART_W+1:0] part_lo_re_s2;
+  logic signed   [     PART_W+1:0] part_lo_im_s2;
+  logic          [            7:0] factor;
+  logic          [           11:0] mean_recip;
+  logic          [MEAN_PROD_W-1:0] prod_q         [8];
+  logic          [MEAN_HALF_W-1:0] half_q         [4];
+  logic          [  MEAN_FOLD_W:0] fold_q         [2];
+  logic          [MEAN_PROD_W-1:0] mean_prod      [2] [2];
+  logic          [MEAN_HALF_W-1:0] mean_half      [2];
+  logic          [  MEAN_FOLD_W:0] mean_fold;
+  logic          [ THR_PROD_W-1:0] thresh_prod    [2] [2];
+  logic          [ THR_HALF_W-1:0] thresh_half    [2];
+  logic          [ THR_FULL_W-1:0] thresh_full;
+  logic          [           11:0] tap_recip;
+  logic signed   [COEF_PROD_W-1:0] coef_prod      [2] [2] [2];
+  logic signed   [COEF_HALF_W-1:0] coef_half      [2] [2];
+  logic          [     RES_HALF:0] coef_fold      [2];
+  logic signed   [ COEF_TOP_W-1:0] coef_top       [2];
+  logic                            apply_s2;
+  logic                            apply_s3;
+  res_t                            sweep_res_s3;
+  logic                            sweep_valid_s4;
+  logic          [ CAND_IDX_W-1:0] sweep_idx_s4;
+  lag_t                            sweep_lag_s4;
+  logic                            apply_s4;
+  res_t                            sweep_res_s4;
+  logic          [      MAG_W-1:0] sweep_mag_s4;
+  logic                            sweep_drained;
 
   // Strongest unpicked candidate of a sweep
-  logic                           best_found;
-  logic          [CAND_IDX_W-1:0] best_idx;
-  logic          [     MAG_W-1:0] best_mag;
-  res_t                           best_res;
-  lag_t                           best_lag;
-  logic                           pick_valid;
-  logic          [CAND_IDX_W-1:0] pick_idx;
-  lag_t                           pick_lag;
-  coef_t                          pick_coef;
+  logic                            best_found;
+  logic          [ CAND_IDX_W-1:0] best_idx;
+  logic          [      MAG_W-1:0] best_mag;
+  res_t                            best_res;
+  lag_t                            best_lag;
+  logic                            pick_valid;
+  logic          [ CAND_IDX_W-1:0] pick_idx;
+  lag_t                            pick_lag;
+  coef_t                           pick_coef;
 
   // Candidate RAM ports
-  logic                           cand_wr_en;
-  logic          [CAND_IDX_W-1:0] cand_wr_addr;
-  cand_t                          cand_wr_data;
-  logic                           cand_rd_en;
-  logic          [CAND_IDX_W-1:0] cand_rd_addr;
+  logic                            cand_wr_en;
+  logic          [ CAND_IDX_W-1:0] cand_wr_addr;
+  cand_t                           cand_wr_data;
+  logic                            cand_rd_en;
+  logic          [ CAND_IDX_W-1:0] cand_rd_addr;
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [RES_W-1:0] re,
                                                  input logic signed [RES_W-1:0] im);
@@ -137,55 +163,74 @@ module dld_chest_cancel
     return value[RES_W-1:0];
   endfunction
 
-  function automatic logic signed [RES_W+12:0] product(input logic signed [RES_W-1:0] res,
-                                                       input logic [10:0] recip);
-    return RES_W'(res) * $signed({1'b0, recip});
+  // Half h of a residual, low half unsigned
+  function automatic logic signed [RES_HALF:0] res_half(input logic signed [RES_W-1:0] res,
+                                                        input int h);
+    return (h == 0) ?
+        $signed({1'b0, res[RES_HALF-1:0]}) : (RES_HALF + 1)'($signed(res[RES_W-1:RES_HALF]));
   endfunction
 
-  function automatic logic signed [COEF_W-1:0] scale(input logic signed [RES_W+12:0] value);
-    logic signed [RES_W+12:0] scaled;
-    scaled = (value + (RES_W + 13)'(32768)) >>> 16;
-    if (scaled > (RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
+  function automatic logic signed [COEF_W-1:0] clamp_coef(
+      input logic signed [COEF_TOP_W-1:0] scaled);
+    if (scaled > COEF_TOP_W'((1 << (COEF_W - 1)) - 1)) begin
       return COEF_W'((1 << (COEF_W - 1)) - 1);
-    end else if (scaled < -(RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
+    end else if (scaled < -COEF_TOP_W'((1 << (COEF_W - 1)) - 1)) begin
       return -COEF_W'((1 << (COEF_W - 1)) - 1);
     end
     return scaled[COEF_W-1:0];
   endfunction
 
   assign thresh_raised = thresh[THR_W-1] ? thresh : {thresh[THR_W-2:0], 1'b0};
+
+  // The three products share one set of registers, as they never overlap
+  for (genvar d = 0; d < 2; d++) begin : g_view
+    for (genvar k = 0; k < 2; k++) begin : g_prod
+      assign mean_prod[d][k] = prod_q[2*d+k];
+      assign thresh_prod[d][k] = prod_q[2*d+k][THR_PROD_W-1:0];
+      assign coef_prod[0][d][k] = $signed(prod_q[2*d+k][COEF_PROD_W-1:0]);
+      assign coef_prod[1][d][k] = $signed(prod_q[4+2*d+k][COEF_PROD_W-1:0]);
+    end
+    assign mean_half[d]    = half_q[d];
+    assign thresh_half[d]  = half_q[d][THR_HALF_W-1:0];
+    assign coef_half[0][d] = $signed(half_q[d][COEF_HALF_W-1:0]);
+    assign coef_half[1][d] = $signed(half_q[2+d][COEF_HALF_W-1:0]);
+    assign coef_fold[d]    = fold_q[d][RES_HALF:0];
+  end
+
+  assign mean_fold   = fold_q[0];
+  assign thresh_full = half_q[2][THR_FULL_W-1:0];
+
+  for (genvar c = 0; c < 2; c++) begin : g_coef_top
+    assign coef_top[c] = {
+      (COEF_HALF_W - RES_HALF)'(coef_half[c][1] >>> RES_HALF) +
+          (COEF_HALF_W - RES_HALF)'(coef_fold[c][RES_HALF]),
+      coef_fold[c][RES_HALF-1:4]
+    };
+  end
   assign busy = (state != CN_IDLE);
-  assign mean_recip = recip_mean(hdr_mode);
-  assign thresh_sum = ((THR_W + 8)'(thresh_part_hi) << 4) + (THR_W + 8)'(thresh_part_lo);
 
   // ==========================================================================
   // Control
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= CN_IDLE;
-      length          <= '0;
-      mean            <= '0;
-      thresh          <= '0;
-      mean_part_lo    <= '0;
-      mean_part_hi    <= '0;
-      thresh_part_lo  <= '0;
-      thresh_part_hi  <= '0;
-      coef_product_re <= '0;
-      coef_product_im <= '0;
-      factor          <= '0;
-      scan_addr       <= '0;
-      scan_issued     <= 1'b0;
-      cand_count      <= '0;
-      cand_picked     <= '0;
-      pick_count      <= '0;
-      sweep_addr      <= '0;
-      pick_valid      <= 1'b0;
-      pick_idx        <= '0;
-      pick_lag        <= '0;
-      pick_coef       <= '0;
-      overflow        <= 1'b0;
-      done            <= 1'b0;
+      state       <= CN_IDLE;
+      length      <= '0;
+      mean        <= '0;
+      thresh      <= '0;
+      factor      <= '0;
+      scan_addr   <= '0;
+      scan_issued <= 1'b0;
+      cand_count  <= '0;
+      cand_picked <= '0;
+      pick_count  <= '0;
+      sweep_addr  <= '0;
+      pick_valid  <= 1'b0;
+      pick_idx    <= '0;
+      pick_lag    <= '0;
+      pick_coef   <= '0;
+      overflow    <= 1'b0;
+      done        <= 1'b0;
     end else begin
       overflow <= 1'b0;
       done     <= 1'b0;
@@ -205,26 +250,26 @@ module dld_chest_cancel
             end
           end
 
-          // Threshold from the mean magnitude
-          CN_MEAN: begin
-            mean_part_lo <= (SUM_W + 6)'(mag_sum) * (SUM_W + 6)'(mean_recip[5:0]);
-            mean_part_hi <= (SUM_W + 6)'(mag_sum) * (SUM_W + 6)'(mean_recip[11:6]);
-            state        <= CN_MEAN_SUM;
-          end
+          // Mean magnitude and threshold, see the product sequence below
+          CN_MEAN:      state <= CN_MEAN_SUM;
+          CN_MEAN_SUM:  state <= CN_MEAN_FOLD;
+          CN_MEAN_FOLD: state <= CN_MEAN_CARRY;
 
-          CN_MEAN_SUM: begin
-            mean  <= MEAN_W'((((SUM_W + 12)'(mean_part_hi) << 6) + (SUM_W + 12)'(mean_part_lo)) >> 20);
+          CN_MEAN_CARRY: begin
+            mean <= MEAN_W'({
+              mean_half[1][MEAN_HALF_W-1:MEAN_FOLD_W] +
+                  (MEAN_HALF_W - MEAN_FOLD_W)'(mean_fold[MEAN_FOLD_W]),
+              mean_fold[MEAN_FOLD_W-1:0]
+            } >> (20 - SUM_HALF));
             state <= CN_THRESH;
           end
 
-          CN_THRESH: begin
-            thresh_part_lo <= (THR_W + 4)'(mean) * (THR_W + 4)'(factor[3:0]);
-            thresh_part_hi <= (THR_W + 4)'(mean) * (THR_W + 4)'(factor[7:4]);
-            state          <= CN_LIMIT;
-          end
+          CN_THRESH:     state <= CN_THRESH_SUM;
+          CN_THRESH_SUM: state <= CN_LIMIT;
+          CN_LIMIT:      state <= CN_FLOOR;
 
-          CN_LIMIT: begin
-            thresh      <= (thresh_sum >> 4) == '0 ? THR_W'(1) : THR_W'(thresh_sum >> 4);
+          CN_FLOOR: begin
+            thresh      <= (thresh_full == '0) ? THR_W'(1) : THR_W'(thresh_full);
             scan_addr   <= '0;
             scan_issued <= 1'b0;
             state       <= CN_SCAN;
@@ -271,15 +316,14 @@ module dld_chest_cancel
             end
           end
 
-          CN_COEF: begin
-            coef_product_re <= product(best_res.re, recip_tap(hdr_mode));
-            coef_product_im <= product(best_res.im, recip_tap(hdr_mode));
-            state           <= CN_COEF_SCALE;
-          end
+          // Coefficient of the pick, see the product sequence below
+          CN_COEF:      state <= CN_COEF_SUM;
+          CN_COEF_SUM:  state <= CN_COEF_FOLD;
+          CN_COEF_FOLD: state <= CN_COEF_SCALE;
 
           CN_COEF_SCALE: begin
             pick_valid <= 1'b1;
-            pick_coef  <= '{re: scale(coef_product_re), im: scale(coef_product_im)};
+            pick_coef  <= '{re: clamp_coef(coef_top[0]), im: clamp_coef(coef_top[1])};
             pick_lag   <= best_lag;
             sweep_addr <= '0;
             state      <= CN_SWEEP;
@@ -289,6 +333,100 @@ module dld_chest_cancel
         endcase
       end
     end
+  end
+
+  // ==========================================================================
+  // Product sequence
+  // ==========================================================================
+  // Each product is formed from halves of both operands and summed over the
+  // following states. The last carry between the halves is added in a
+  // state of its own, so that no state holds a carry chain much longer than
+  // 24 bits. The scales are taken at the start, with the factor.
+  always_ff @(posedge clk) begin
+    case (state)
+      CN_IDLE: begin
+        mean_recip <= recip_mean(hdr_mode);
+        tap_recip  <= {1'b0, recip_tap(hdr_mode)};
+      end
+
+      // Mean magnitude, halves of the sum and of its scale
+      CN_MEAN: begin
+        for (int d = 0; d < 2; d++) begin
+          for (int r = 0; r < 2; r++) begin
+            prod_q[2*d+r] <= MEAN_PROD_W'(mag_sum[d*SUM_HALF+:SUM_HALF]) *
+                MEAN_PROD_W'(mean_recip[r*6+:6]);
+          end
+        end
+      end
+
+      CN_MEAN_SUM: begin
+        for (int d = 0; d < 2; d++) begin
+          half_q[d] <= MEAN_HALF_W'(mean_prod[d][0]) + (MEAN_HALF_W'(mean_prod[d][1]) << 6);
+        end
+      end
+
+      // The sum is mean_half[0] + 2^17 mean_half[1]
+      CN_MEAN_FOLD: begin
+        fold_q[0] <= (MEAN_FOLD_W + 1)'(mean_half[0] >> SUM_HALF) +
+            (MEAN_FOLD_W + 1)'(mean_half[1][MEAN_FOLD_W-1:0]);
+      end
+
+      // Threshold, halves of the mean and of the factor
+      CN_THRESH: begin
+        for (int d = 0; d < 2; d++) begin
+          for (int f = 0; f < 2; f++) begin
+            prod_q[2*d+f] <= MEAN_PROD_W'(mean[d*MEAN_HALF+:MEAN_HALF]) *
+                MEAN_PROD_W'(factor[f*4+:4]);
+          end
+        end
+      end
+
+      CN_THRESH_SUM: begin
+        for (int d = 0; d < 2; d++) begin
+          half_q[d] <= MEAN_HALF_W'(thresh_prod[d][0]) + (MEAN_HALF_W'(thresh_prod[d][1]) << 4);
+        end
+      end
+
+      CN_LIMIT: begin
+        half_q[2] <= MEAN_HALF_W'({
+          (THR_HALF_W + 1)'(thresh_half[0] >> MEAN_HALF) + (THR_HALF_W + 1)'(thresh_half[1]),
+          thresh_half[0][MEAN_HALF-1:0]
+        } >> 4);
+      end
+
+      // Coefficient, halves of the residual and of the scale
+      CN_COEF: begin
+        for (int c = 0; c < 2; c++) begin
+          for (int d = 0; d < 2; d++) begin
+            for (int t = 0; t < 2; t++) begin
+              prod_q[4*c+2*d+t] <=
+                  MEAN_PROD_W'(COEF_PROD_W'(res_half(c == 0 ? best_res.re : best_res.im, d)) *
+                               COEF_PROD_W'($signed({1'b0, tap_recip[t*6+:6]})));
+            end
+          end
+        end
+      end
+
+      CN_COEF_SUM: begin
+        for (int c = 0; c < 2; c++) begin
+          half_q[2*c] <= MEAN_HALF_W'(coef_prod[c][0][0]) +
+              (MEAN_HALF_W'(coef_prod[c][0][1]) <<< 6) + MEAN_HALF_W'(32768);
+          half_q[2*c+1] <= MEAN_HALF_W'(coef_prod[c][1][0]) +
+              (MEAN_HALF_W'(coef_prod[c][1][1]) <<< 6);
+        end
+      end
+
+      // The product plus 2^15 is coef_half[c][0] + 2^12 coef_half[c][1],
+      // with coef_half[c][0] below 2^24
+      CN_COEF_FOLD: begin
+        for (int c = 0; c < 2; c++) begin
+          fold_q[c] <= (MEAN_FOLD_W + 1)'((RES_HALF + 1)'(coef_half[c][0][2*RES_HALF-1:RES_HALF]) +
+              (RES_HALF + 1)'(coef_half[c][1][RES_HALF-1:0]));
+        end
+      end
+
+      default: ;
+    endcase
   end
 
   // ==========================================================================
