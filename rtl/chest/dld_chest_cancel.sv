@@ -102,9 +102,6 @@ module dld_chest_cancel
   logic signed   [     PART_W+1:0] part_lo_im_s2;
   logic          [            7:0] factor;
   logic          [           11:0] mean_recip;
-  logic          [MEAN_PROD_W-1:0] prod_q         [8];
-  logic          [MEAN_HALF_W-1:0] half_q         [4];
-  logic          [  MEAN_FOLD_W:0] fold_q         [2];
   logic          [MEAN_PROD_W-1:0] mean_prod      [2] [2];
   logic          [MEAN_HALF_W-1:0] mean_half      [2];
   logic          [  MEAN_FOLD_W:0] mean_fold;
@@ -181,24 +178,6 @@ module dld_chest_cancel
   endfunction
 
   assign thresh_raised = thresh[THR_W-1] ? thresh : {thresh[THR_W-2:0], 1'b0};
-
-  // The three products share one set of registers, as they never overlap
-  for (genvar d = 0; d < 2; d++) begin : g_view
-    for (genvar k = 0; k < 2; k++) begin : g_prod
-      assign mean_prod[d][k] = prod_q[2*d+k];
-      assign thresh_prod[d][k] = prod_q[2*d+k][THR_PROD_W-1:0];
-      assign coef_prod[0][d][k] = $signed(prod_q[2*d+k][COEF_PROD_W-1:0]);
-      assign coef_prod[1][d][k] = $signed(prod_q[4+2*d+k][COEF_PROD_W-1:0]);
-    end
-    assign mean_half[d]    = half_q[d];
-    assign thresh_half[d]  = half_q[d][THR_HALF_W-1:0];
-    assign coef_half[0][d] = $signed(half_q[d][COEF_HALF_W-1:0]);
-    assign coef_half[1][d] = $signed(half_q[2+d][COEF_HALF_W-1:0]);
-    assign coef_fold[d]    = fold_q[d][RES_HALF:0];
-  end
-
-  assign mean_fold   = fold_q[0];
-  assign thresh_full = half_q[2][THR_FULL_W-1:0];
 
   for (genvar c = 0; c < 2; c++) begin : g_coef_top
     assign coef_top[c] = {
@@ -353,7 +332,7 @@ module dld_chest_cancel
       CN_MEAN: begin
         for (int d = 0; d < 2; d++) begin
           for (int r = 0; r < 2; r++) begin
-            prod_q[2*d+r] <= MEAN_PROD_W'(mag_sum[d*SUM_HALF+:SUM_HALF]) *
+            mean_prod[d][r] <= MEAN_PROD_W'(mag_sum[d*SUM_HALF+:SUM_HALF]) *
                 MEAN_PROD_W'(mean_recip[r*6+:6]);
           end
         end
@@ -361,13 +340,13 @@ module dld_chest_cancel
 
       CN_MEAN_SUM: begin
         for (int d = 0; d < 2; d++) begin
-          half_q[d] <= MEAN_HALF_W'(mean_prod[d][0]) + (MEAN_HALF_W'(mean_prod[d][1]) << 6);
+          mean_half[d] <= MEAN_HALF_W'(mean_prod[d][0]) + (MEAN_HALF_W'(mean_prod[d][1]) << 6);
         end
       end
 
       // The sum is mean_half[0] + 2^17 mean_half[1]
       CN_MEAN_FOLD: begin
-        fold_q[0] <= (MEAN_FOLD_W + 1)'(mean_half[0] >> SUM_HALF) +
+        mean_fold <= (MEAN_FOLD_W + 1)'(mean_half[0] >> SUM_HALF) +
             (MEAN_FOLD_W + 1)'(mean_half[1][MEAN_FOLD_W-1:0]);
       end
 
@@ -375,20 +354,20 @@ module dld_chest_cancel
       CN_THRESH: begin
         for (int d = 0; d < 2; d++) begin
           for (int f = 0; f < 2; f++) begin
-            prod_q[2*d+f] <= MEAN_PROD_W'(mean[d*MEAN_HALF+:MEAN_HALF]) *
-                MEAN_PROD_W'(factor[f*4+:4]);
+            thresh_prod[d][f] <= THR_PROD_W'(mean[d*MEAN_HALF+:MEAN_HALF]) *
+                THR_PROD_W'(factor[f*4+:4]);
           end
         end
       end
 
       CN_THRESH_SUM: begin
         for (int d = 0; d < 2; d++) begin
-          half_q[d] <= MEAN_HALF_W'(thresh_prod[d][0]) + (MEAN_HALF_W'(thresh_prod[d][1]) << 4);
+          thresh_half[d] <= THR_HALF_W'(thresh_prod[d][0]) + (THR_HALF_W'(thresh_prod[d][1]) << 4);
         end
       end
 
       CN_LIMIT: begin
-        half_q[2] <= MEAN_HALF_W'({
+        thresh_full <= THR_FULL_W'({
           (THR_HALF_W + 1)'(thresh_half[0] >> MEAN_HALF) + (THR_HALF_W + 1)'(thresh_half[1]),
           thresh_half[0][MEAN_HALF-1:0]
         } >> 4);
@@ -399,9 +378,8 @@ module dld_chest_cancel
         for (int c = 0; c < 2; c++) begin
           for (int d = 0; d < 2; d++) begin
             for (int t = 0; t < 2; t++) begin
-              prod_q[4*c+2*d+t] <=
-                  MEAN_PROD_W'(COEF_PROD_W'(res_half(c == 0 ? best_res.re : best_res.im, d)) *
-                               COEF_PROD_W'($signed({1'b0, tap_recip[t*6+:6]})));
+              coef_prod[c][d][t] <= COEF_PROD_W'(res_half(c == 0 ? best_res.re : best_res.im, d)) *
+                  COEF_PROD_W'($signed({1'b0, tap_recip[t*6+:6]}));
             end
           end
         end
@@ -409,10 +387,10 @@ module dld_chest_cancel
 
       CN_COEF_SUM: begin
         for (int c = 0; c < 2; c++) begin
-          half_q[2*c] <= MEAN_HALF_W'(coef_prod[c][0][0]) +
-              (MEAN_HALF_W'(coef_prod[c][0][1]) <<< 6) + MEAN_HALF_W'(32768);
-          half_q[2*c+1] <= MEAN_HALF_W'(coef_prod[c][1][0]) +
-              (MEAN_HALF_W'(coef_prod[c][1][1]) <<< 6);
+          coef_half[c][0] <= COEF_HALF_W'(coef_prod[c][0][0]) +
+              (COEF_HALF_W'(coef_prod[c][0][1]) <<< 6) + COEF_HALF_W'(32768);
+          coef_half[c][1] <= COEF_HALF_W'(coef_prod[c][1][0]) +
+              (COEF_HALF_W'(coef_prod[c][1][1]) <<< 6);
         end
       end
 
@@ -420,8 +398,8 @@ module dld_chest_cancel
       // with coef_half[c][0] below 2^24
       CN_COEF_FOLD: begin
         for (int c = 0; c < 2; c++) begin
-          fold_q[c] <= (MEAN_FOLD_W + 1)'((RES_HALF + 1)'(coef_half[c][0][2*RES_HALF-1:RES_HALF]) +
-              (RES_HALF + 1)'(coef_half[c][1][RES_HALF-1:0]));
+          coef_fold[c] <= (RES_HALF + 1)'(coef_half[c][0][2*RES_HALF-1:RES_HALF]) +
+              (RES_HALF + 1)'(coef_half[c][1][RES_HALF-1:0]);
         end
       end
 
