@@ -101,14 +101,14 @@ module dld_chest_cancel
   logic signed   [     PART_W+1:0] part_lo_re_s2;
   logic signed   [     PART_W+1:0] part_lo_im_s2;
   logic          [            7:0] factor;
-  logic          [           11:0] mean_recip;
+  logic          [           11:0] mean_recip     [2];
   logic          [MEAN_PROD_W-1:0] mean_prod      [2] [2];
   logic          [MEAN_HALF_W-1:0] mean_half      [2];
   logic          [  MEAN_FOLD_W:0] mean_fold;
   logic          [ THR_PROD_W-1:0] thresh_prod    [2] [2];
   logic          [ THR_HALF_W-1:0] thresh_half    [2];
   logic          [ THR_FULL_W-1:0] thresh_full;
-  logic          [           11:0] tap_recip;
+  logic          [           11:0] tap_recip      [2];
   logic signed   [COEF_PROD_W-1:0] coef_prod      [2] [2] [2];
   logic signed   [COEF_HALF_W-1:0] coef_half      [2] [2];
   logic          [     RES_HALF:0] coef_fold      [2];
@@ -320,12 +320,25 @@ module dld_chest_cancel
   // Each product is formed from halves of both operands and summed over the
   // following states. The last carry between the halves is added in a
   // state of its own, so that no state holds a carry chain much longer than
-  // 24 bits. The scales are taken at the start, with the factor.
+  // 24 bits.
   always_ff @(posedge clk) begin
     case (state)
+      // The scales load under different conditions, one copy of the mean
+      // scale for each half of the sum and one of the tap scale for each
+      // component, so that synthesis keeps the copies apart and each drives
+      // only its own products.
       CN_IDLE: begin
-        mean_recip <= recip_mean(hdr_mode);
-        tap_recip  <= {1'b0, recip_tap(hdr_mode)};
+        mean_recip[0] <= recip_mean(hdr_mode);
+        if (start) begin
+          mean_recip[1] <= recip_mean(hdr_mode);
+        end
+      end
+
+      CN_SWEEP: begin
+        tap_recip[0] <= {1'b0, recip_tap(hdr_mode)};
+        if (sweep_drained) begin
+          tap_recip[1] <= {1'b0, recip_tap(hdr_mode)};
+        end
       end
 
       // Mean magnitude, halves of the sum and of its scale
@@ -333,7 +346,7 @@ module dld_chest_cancel
         for (int d = 0; d < 2; d++) begin
           for (int r = 0; r < 2; r++) begin
             mean_prod[d][r] <= MEAN_PROD_W'(mag_sum[d*SUM_HALF+:SUM_HALF]) *
-                MEAN_PROD_W'(mean_recip[r*6+:6]);
+                MEAN_PROD_W'(mean_recip[d][r*6+:6]);
           end
         end
       end
@@ -379,7 +392,7 @@ module dld_chest_cancel
           for (int d = 0; d < 2; d++) begin
             for (int t = 0; t < 2; t++) begin
               coef_prod[c][d][t] <= COEF_PROD_W'(res_half(c == 0 ? best_res.re : best_res.im, d)) *
-                  COEF_PROD_W'($signed({1'b0, tap_recip[t*6+:6]}));
+                  COEF_PROD_W'($signed({1'b0, tap_recip[c][t*6+:6]}));
             end
           end
         end

@@ -34,7 +34,7 @@ module dld_chest_corr
   logic                      hdr_bit_q;
   step_t                     step_last;
   logic        [GROUP_W-1:0] group;
-  logic                      at_last_group;
+  logic                      group_last;
   logic                      step_in_hdr;
   logic                      group_end;
   logic        [ LANE_W-1:0] finish_lane;
@@ -47,10 +47,10 @@ module dld_chest_corr
   lag_t                      finish_lag_q;
 
   // Sequence position
-  assign step_last = step_t'(hdr_length) + step_t'(LANES - 2);
-  assign at_last_group = ((STEP_W + 1)'({group, LANE_W'(LANES - 1)}) + 1'b1 >= step_t'(hdr_length));
+  assign step_last   = step_t'(hdr_length) + step_t'(LANES - 2);
+  assign group_last  = ({group, LANE_W'(LANES - 1)} >= STEP_W'(hdr_length - 1'b1));
   assign step_in_hdr = (step < step_t'(hdr_length));
-  assign group_end = (step == step_last);
+  assign group_end   = (step == step_last);
   // Header bit of the next step looked up a cycle ahead
   always_comb begin
     step_next = step;
@@ -100,7 +100,7 @@ module dld_chest_corr
         group         <= group + 1'b1;
         bit_history   <= '0;
         valid_history <= '0;
-        if (at_last_group) begin
+        if (group_last) begin
           running <= 1'b0;
         end
       end else begin
