@@ -120,123 +120,140 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 52,872
-     - 51,620
+     - 53,598
+     - 52,411
      -
      - make synth
    * - small / large area
      -
-     - 0.976
+     - 0.978
      - at most 0.75
      - make synth
    * - cells
-     - 357,441
-     - 348,850
+     - 359,581
+     - 352,155
      -
      - make synth
    * - flops
-     - 70,330
-     - 68,581
+     - 72,710
+     - 70,963
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -351.9
-     - -271.7
+     - -364.4
+     - -205.2
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,769.9
-     - 25,773.0
+     - 25,782.8
+     - 25,778.9
      - 0
      - make synth
    * - total negative slack (ps)
-     - -42,678
-     - -21,844
+     - -73,070
+     - -30,813
      - 0
      - make synth
    * - failing endpoints
-     - 537
-     - 566
+     - 834
+     - 569
      - 0
      - make synth
 
 The small build misses the area target. Only dld_demap and dld_tdi shrink,
-and the removed logic is 2.4% of the large build's area.
+and the removed logic is 2.2% of the large build's area.
 
-The area of each unit instance is given in the table below.
+The area of each unit instance is given in the table below, as the starting
+point of an area budget per unit. No budget per unit is set yet. The
+requirement's target applies to the whole standard-cell area, which in the
+small build must be at most 75% of the large build's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 16 16 16 14 14
 
    * - Instance
      - Large (um2)
      - Small (um2)
+     - Small / large
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,720
-     - 4,722
-     - 8.9%
+     - 4,708
+     - 4,717
+     - 1.002
+     - 8.8%
      - make synth
    * - u_acq
-     - 2,662
-     - 2,674
+     - 2,682
+     - 2,685
+     - 1.001
      - 5.0%
      - make synth
    * - u_fring
-     - 182
-     - 179
+     - 181
+     - 180
+     - 0.995
      - 0.3%
      - make synth
    * - u_chest
-     - 5,411
-     - 5,436
-     - 10.2%
+     - 5,500
+     - 5,512
+     - 1.002
+     - 10.3%
      - make synth
    * - u_hdrrm
-     - 4,230
-     - 4,262
-     - 8.0%
+     - 4,402
+     - 4,435
+     - 1.007
+     - 8.2%
      - make synth
    * - u_xform
-     - 15,336
-     - 15,288
-     - 29.0%
+     - 15,771
+     - 15,829
+     - 1.004
+     - 29.4%
      - make synth
    * - u_eq
-     - 3,276
      - 3,272
-     - 6.2%
+     - 3,262
+     - 0.997
+     - 6.1%
      - make synth
    * - u_fdi
-     - 147
-     - 147
+     - 148
+     - 146
+     - 0.989
      - 0.3%
      - make synth
    * - u_tdi
      - 4,170
-     - 3,785
-     - 7.9%
+     - 3,789
+     - 0.909
+     - 7.8%
      - make synth
    * - u_demap
-     - 1,393
+     - 1,409
      - 511
+     - 0.363
      - 2.6%
      - make synth
    * - u_ldpc
-     - 10,194
-     - 10,204
-     - 19.3%
+     - 10,209
+     - 10,201
+     - 0.999
+     - 19.0%
      - make synth
    * - u_outer
-     - 533
+     - 532
      - 531
+     - 0.999
      - 1.0%
      - make synth
    * - u_ctrl
-     - 599
-     - 590
+     - 594
+     - 593
+     - 0.999
      - 1.1%
      - make synth
 
@@ -340,11 +357,51 @@ The large build holds 1,279,524 bits in wrappers over 4,096 bits and
 1,303,588 bits in all wrappers, both within the specification's 1.5 Mbit limit
 of on-chip SRAM.
 
+Carry chains
+------------
+
+Synthesis sizes its logic against its own estimate of the layout, which
+counts the buffering and sizing that the router will add, and builds a sum as
+a ripple-carry chain wherever that estimate meets the clock. Timed before
+layout, with wire loads from fan-out alone, such a chain takes about 55 to
+60 ps per bit at the slow corner. A stage whose carry chain is much longer
+than 24 bits can therefore fail in the tables of this section while the
+estimate is met, and the slack of such a path moves by up to about 150 ps
+between runs after small changes to the RTL.
+
+The datapaths in the table below were cut so that each stage keeps its carry
+chains near 24 bits or shorter. Each unit gives the same results as before,
+bit for bit, and only its cycle counts change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 44 20
+
+   * - Unit
+     - Datapath
+     - Change
+     - Cycles added
+   * - u_hdrrm
+     - echo lanes
+     - header window index registered, lane accumulators split at bit 13
+       with the carry added one tap later
+     - 1 per echo synthesis
+   * - u_xform
+     - 9-point twiddles
+     - products of 14-bit data halves and 8-bit constant halves, summed over
+       four stages
+     - 2 per 9-point kernel, 4 per forward job (make test-xform)
+   * - u_chest
+     - ghost cancellation
+     - mean, threshold and coefficient products formed from operand halves
+       over more states
+     - 4 per threshold, 2 per pick
+
 Paths that miss timing
 ----------------------
 
 The worst failing path of each unit in the large build is given in the table
-below. The fix belongs in the RTL, and none has been made.
+below.
 
 .. list-table::
    :header-rows: 1
@@ -355,48 +412,65 @@ below. The fix belongs in the RTL, and none has been made.
      - Slack (ps)
      - Worst path
      - Measured by
-   * - u_hdrrm
-     - 130
-     - -351.9
-     - u_hdrrm/u_echo.first_s3 to u_hdrrm/u_echo.acc_im[5][23]
-     - make synth
    * - u_ctrl
-     - 81
-     - -236.4
-     - paddr[3] to u_ctrl/u_stats.g_cnt[2].count_q[31]
-     - make synth
-   * - u_xform
-     - 208
-     - -145.6
-     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.out_data[72] to u_xform/u_engine.u_pass.u_dft9.g_turn[1].g_bin[2].g_rotate.re_sin_low[25]
-     - make synth
-   * - u_acq
-     - 35
-     - -90.9
-     - u_acq/u_sync.u_cordic.step[1] to u_acq/u_sync.u_cordic.y[24]
-     - make synth
-   * - u_eq
-     - 29
-     - -81.9
-     - u_eq/u_mmse.recip_gain[8] to u_eq/u_mmse.u_mul_out_re.high_partial[22]
-     - make synth
-   * - u_frontend
-     - 36
-     - -77.0
-     - u_frontend/u_agc.state[2] to u_frontend/u_agc.product[23]
-     - make synth
-   * - u_tdi
-     - 12
-     - -35.3
-     - u_tdi/u_wr.u_bq.rd_ptr[1] to u_tdi/u_branches.g_branch[45].ok_count[11]
+     - 68
+     - -364.4
+     - paddr[6] to u_ctrl/u_stats.iter_acc_q[14]
      - make synth
    * - u_chest
-     - 6
-     - -26.4
-     - u_chest/u_cancel.factor[6] to u_chest/u_cancel.thresh_part_hi[29]
+     - 88
+     - -333.0
+     - u_chest/frame[18] to u_chest/u_track.tap_product_im[33]
+     - make synth
+   * - u_demap
+     - 112
+     - -286.4
+     - u_ldpc/u_input.in_beat[3] to u_demap/slot_llr[71]
+     - make synth
+   * - u_xform
+     - 314
+     - -202.1
+     - u_xform/u_engine.u_pass.tw_sin_o3[1] to u_xform/u_engine.u_pass.part_lo_o4[3][22]
+     - make synth
+   * - u_eq
+     - 50
+     - -148.8
+     - u_eq/u_mmse.recip_gain[2] to u_eq/u_mmse.u_mul_out_re.low_partial[23]
+     - make synth
+   * - u_acq
+     - 68
+     - -136.3
+     - u_acq/u_sync.u_cordic.step[2] to u_acq/u_sync.u_cordic.y[24]
+     - make synth
+   * - u_frontend
+     - 84
+     - -127.3
+     - u_frontend/u_agc.state[0] to u_frontend/u_agc.product[23]
+     - make synth
+   * - u_hdrrm
+     - 42
+     - -104.0
+     - u_hdrrm/frame[18] to u_hdrrm/have_body
+     - make synth
+   * - u_tdi
+     - 7
+     - -26.9
+     - u_tdi/u_wr.u_bq.rd_ptr[3] to u_tdi/u_branches.g_branch[29].ok_count[11]
+     - make synth
+   * - u_ldpc
+     - 1
+     - -22.6
+     - u_ldpc/u_read.next_circ[9] to u_ldpc/u_sched.layer_mask[2]
      - make synth
 
-The small build fails in the same units but u_demap, with -271.7 ps in u_ctrl, -222.1 ps in u_hdrrm, -160.2 ps in u_xform.
+The small build fails in 8 units, the worst three being u_xform
+(-205.2 ps), u_ctrl (-197.5 ps) and u_chest (-136.4 ps).
+
+In this run no register of the echo lanes or of the 9-point twiddles is a
+failing endpoint in either build. The mean products of the ghost cancellation
+(u_chest/u_cancel.mean_prod) still fail, by up to 133.4 ps in the large build
+and 104.4 ps in the small one, from the fan-out of the scale register into the
+multipliers. The MMSE multipliers of u_eq fail by up to 148.8 ps.
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
 no sign-off figure.
@@ -407,8 +481,8 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives -4.0 ps (large) and
-  +13.0 ps (small) on the core clock, but no placed and routed run exists
+  synthesis tool's own estimate with layout repair gives +4.0 ps (large) and
+  +26.0 ps (small) on the core clock, but no placed and routed run exists
   yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 24,684 flops with asynchronous reset
