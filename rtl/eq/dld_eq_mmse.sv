@@ -38,7 +38,6 @@ module dld_eq_mmse
   localparam int signed LEFT_LIMIT = SCALED_W;
   localparam int signed RIGHT_LIMIT = PROD_W + 2;
   localparam int unsigned ROUND_BITS = 14;
-  localparam int unsigned OUT_P_W = SCALED_W + RECIP_W + 1;
   localparam int unsigned CSI_MAX = 2 ** CSI_W - 1;
 
   function automatic logic [LEAD_W-1:0] lead_one(input logic [POW_W-1:0] value);
@@ -97,65 +96,66 @@ module dld_eq_mmse
   // ==========================================================================
   // Body times conjugate channel
   // ==========================================================================
-  logic signed [XF_W+H_W-1:0] prod_re_re;
-  logic signed [XF_W+H_W-1:0] prod_im_im;
-  logic signed [XF_W+H_W-1:0] prod_im_re;
-  logic signed [XF_W+H_W-1:0] prod_re_im;
-  logic signed [  PROD_W-1:0] cross_re_r4;
-  logic signed [  PROD_W-1:0] cross_im_r4;
+  // The products are formed from halves of the body (8 bits) and of the
+  // channel (6 bits) and summed over four stages, which fill the wait for
+  // the leading one of the denominator.
+  localparam int unsigned BODY_LOW_W = 8;
+  localparam int unsigned H_LOW_W = 6;
+  localparam int unsigned BODY_PART_W = BODY_LOW_W + H_LOW_W + 2;
+  localparam int unsigned BODY_SPAN_W = BODY_PART_W + H_LOW_W + 2;
 
-  dld_eq_mul #(
-      .A_W(XF_W),
-      .B_W(H_W)
-  ) u_mul_re_re (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .a       (in_body.re),
-      .b       (in_h_re),
-      .product (prod_re_re)
-  );
+  logic signed [BODY_LOW_W:0] body_half[2][2];
+  logic signed [   H_LOW_W:0] h_half   [2][2];
 
-  dld_eq_mul #(
-      .A_W(XF_W),
-      .B_W(H_W)
-  ) u_mul_im_im (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .a       (in_body.im),
-      .b       (in_h_im),
-      .product (prod_im_im)
-  );
+  // Halves, component c and half d, low halves unsigned
+  assign body_half[0][0] = $signed({1'b0, in_body.re[BODY_LOW_W-1:0]});
+  assign body_half[0][1] = (BODY_LOW_W + 1)'($signed(in_body.re[XF_W-1:BODY_LOW_W]));
+  assign body_half[1][0] = $signed({1'b0, in_body.im[BODY_LOW_W-1:0]});
+  assign body_half[1][1] = (BODY_LOW_W + 1)'($signed(in_body.im[XF_W-1:BODY_LOW_W]));
+  assign h_half[0][0]    = $signed({1'b0, in_h_re[H_LOW_W-1:0]});
+  assign h_half[0][1]    = (H_LOW_W + 1)'($signed(in_h_re[H_W-1:H_LOW_W]));
+  assign h_half[1][0]    = $signed({1'b0, in_h_im[H_LOW_W-1:0]});
+  assign h_half[1][1]    = (H_LOW_W + 1)'($signed(in_h_im[H_W-1:H_LOW_W]));
 
-  dld_eq_mul #(
-      .A_W(XF_W),
-      .B_W(H_W)
-  ) u_mul_im_re (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .a       (in_body.im),
-      .b       (in_h_re),
-      .product (prod_im_re)
-  );
-
-  dld_eq_mul #(
-      .A_W(XF_W),
-      .B_W(H_W)
-  ) u_mul_re_im (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .a       (in_body.re),
-      .b       (in_h_im),
-      .product (prod_re_im)
-  );
+  // Products body[a][d] h[b][g], stored as [a][b][d][g]
+  logic signed [BODY_PART_W-1:0] body_prod_r1[2] [2] [2][2];
+  logic signed [  BODY_PART_W:0] pair_re_r2  [2] [2];
+  logic signed [  BODY_PART_W:0] pair_im_r2  [2] [2];
+  logic signed [BODY_SPAN_W-1:0] span_re_r3  [2];
+  logic signed [BODY_SPAN_W-1:0] span_im_r3  [2];
 
   always_ff @(posedge clk) begin
-    if (valid_r[2]) begin
-      cross_re_r4 <= PROD_W'(prod_re_re) + PROD_W'(prod_im_im);
-      cross_im_r4 <= PROD_W'(prod_im_re) - PROD_W'(prod_re_im);
+    for (int a = 0; a < 2; a++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int g = 0; g < 2; g++) begin
+            if (in_valid) begin
+              body_prod_r1[a][b][d][g] <= BODY_PART_W'(body_half[a][d]) *
+                  BODY_PART_W'(h_half[b][g]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Sums of equal weight, then the body halves at their own weights
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      for (int g = 0; g < 2; g++) begin
+        if (valid_r[1]) begin
+          pair_re_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[0][0][d][g]) +
+              (BODY_PART_W + 1)'(body_prod_r1[1][1][d][g]);
+          pair_im_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[1][0][d][g]) -
+              (BODY_PART_W + 1)'(body_prod_r1[0][1][d][g]);
+        end
+      end
+      if (valid_r[2]) begin
+        span_re_r3[d] <= BODY_SPAN_W'(pair_re_r2[d][0]) +
+            (BODY_SPAN_W'(pair_re_r2[d][1]) <<< H_LOW_W);
+        span_im_r3[d] <= BODY_SPAN_W'(pair_im_r2[d][0]) +
+            (BODY_SPAN_W'(pair_im_r2[d][1]) <<< H_LOW_W);
+      end
     end
   end
 
@@ -219,8 +219,8 @@ module dld_eq_mmse
 
   always_ff @(posedge clk) begin
     if (valid_r[3]) begin
-      cross_re_r5 <= cross_re_r4;
-      cross_im_r5 <= cross_im_r4;
+      cross_re_r5 <= PROD_W'(span_re_r3[0]) + (PROD_W'(span_re_r3[1]) <<< BODY_LOW_W);
+      cross_im_r5 <= PROD_W'(span_im_r3[0]) + (PROD_W'(span_im_r3[1]) <<< BODY_LOW_W);
     end
   end
 
@@ -349,32 +349,55 @@ module dld_eq_mmse
   // ==========================================================================
   // Scaled product times reciprocal
   // ==========================================================================
-  logic signed [OUT_P_W-1:0] out_re_prod;
-  logic signed [OUT_P_W-1:0] out_im_prod;
+  // The product is formed from halves of the scaled value (9 bits) and of
+  // the gain (6 bits). The low scaled half is summed with the rounding
+  // constant and the high half at its own weight, so that the rounding stage
+  // adds the two with a chain of about 23 bits.
+  localparam int unsigned OUT_LOW_W = 9;
+  localparam int unsigned GAIN_LOW_W = 6;
+  localparam int unsigned OUT_PART_W = OUT_LOW_W + GAIN_LOW_W + 2;
+  localparam int unsigned OUT_HALF_W = OUT_PART_W + GAIN_LOW_W + 2;
 
-  dld_eq_mul #(
-      .A_W(SCALED_W),
-      .B_W(RECIP_W + 1)
-  ) u_mul_out_re (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(gain_valid),
-      .a       (scaled_re[SCALED_DELAY]),
-      .b       ($signed({1'b0, recip_gain})),
-      .product (out_re_prod)
-  );
+  logic signed [OUT_LOW_W:0] out_in_half[2][2];
+  logic signed [GAIN_LOW_W:0] gain_half[2];
+  logic signed [OUT_PART_W-1:0] out_part[2][2][2];
+  logic signed [OUT_HALF_W-1:0] out_half[2][2];
 
-  dld_eq_mul #(
-      .A_W(SCALED_W),
-      .B_W(RECIP_W + 1)
-  ) u_mul_out_im (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(gain_valid),
-      .a       (scaled_im[SCALED_DELAY]),
-      .b       ($signed({1'b0, recip_gain})),
-      .product (out_im_prod)
-  );
+  // Halves, component c and half d, low halves unsigned
+  for (genvar d = 0; d < 2; d++) begin : g_gain_half
+    assign gain_half[d] = $signed({1'b0, recip_gain[d*GAIN_LOW_W+:GAIN_LOW_W]});
+  end
+
+  assign out_in_half[0][0] = $signed({1'b0, scaled_re[SCALED_DELAY][OUT_LOW_W-1:0]});
+  assign out_in_half[0][1] = (OUT_LOW_W + 1)'($signed(
+      scaled_re[SCALED_DELAY][SCALED_W-1:OUT_LOW_W]
+  ));
+  assign out_in_half[1][0] = $signed({1'b0, scaled_im[SCALED_DELAY][OUT_LOW_W-1:0]});
+  assign out_in_half[1][1] = (OUT_LOW_W + 1)'($signed(
+      scaled_im[SCALED_DELAY][SCALED_W-1:OUT_LOW_W]
+  ));
+
+  // Products of halves, component c, scaled half d and gain half g, then
+  // the sums of equal scaled half
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int g = 0; g < 2; g++) begin
+          if (gain_valid) begin
+            out_part[c][d][g] <= OUT_PART_W'(out_in_half[c][d]) * OUT_PART_W'(gain_half[g]);
+          end
+        end
+      end
+    end
+    if (valid_r[12]) begin
+      for (int c = 0; c < 2; c++) begin
+        out_half[c][0] <= OUT_HALF_W'(out_part[c][0][0]) +
+            (OUT_HALF_W'(out_part[c][0][1]) <<< GAIN_LOW_W) + OUT_HALF_W'(2 ** (ROUND_BITS - 1));
+        out_half[c][1] <= OUT_HALF_W'(out_part[c][1][0]) +
+            (OUT_HALF_W'(out_part[c][1][1]) <<< GAIN_LOW_W);
+      end
+    end
+  end
 
   // ==========================================================================
   // Round, saturate and align flags
@@ -407,16 +430,22 @@ module dld_eq_mmse
     end
   end
 
+  // The product plus the rounding constant is out_half[c][0] +
+  // 2^9 out_half[c][1], with out_half[c][0] not negative.
   function automatic logic signed [SYM_IQ_W-1:0] round_saturate(
-      input logic signed [OUT_P_W-1:0] value);
-    logic signed [OUT_P_W-1:0] shifted;
-    logic signed [OUT_P_W-1:0] limit;
-    shifted = (value + OUT_P_W'(2 ** (ROUND_BITS - 1))) >>> ROUND_BITS;
-    limit   = OUT_P_W'(2 ** (SYM_IQ_W - 1) - 1);
+      input logic signed [OUT_HALF_W-1:0] low, input logic signed [OUT_HALF_W-1:0] high);
+    logic signed [OUT_HALF_W:0] total;
+    logic signed [OUT_HALF_W:0] shifted;
+    logic signed [OUT_HALF_W:0] limit;
+    logic signed [OUT_HALF_W:0] lowest;
+    total   = (OUT_HALF_W + 1)'(low >>> OUT_LOW_W) + (OUT_HALF_W + 1)'(high);
+    shifted = total >>> (ROUND_BITS - OUT_LOW_W);
+    limit   = (OUT_HALF_W + 1)'(2 ** (SYM_IQ_W - 1) - 1);
+    lowest  = -(OUT_HALF_W + 1)'(2 ** (SYM_IQ_W - 1));
     if (shifted > limit) begin
       round_saturate = SYM_IQ_W'(limit);
-    end else if (shifted < -limit - 1) begin
-      round_saturate = SYM_IQ_W'(-limit - 1);
+    end else if (shifted < lowest) begin
+      round_saturate = SYM_IQ_W'(lowest);
     end else begin
       round_saturate = SYM_IQ_W'(shifted);
     end
@@ -424,8 +453,8 @@ module dld_eq_mmse
 
   always_ff @(posedge clk) begin
     if (valid_r[13]) begin
-      out_sym.re  <= zero_pipe[2] ? '0 : round_saturate(out_re_prod);
-      out_sym.im  <= zero_pipe[2] ? '0 : round_saturate(out_im_prod);
+      out_sym.re  <= zero_pipe[2] ? '0 : round_saturate(out_half[0][0], out_half[0][1]);
+      out_sym.im  <= zero_pipe[2] ? '0 : round_saturate(out_half[1][0], out_half[1][1]);
       out_sym.csi <= csi_pipe[CSI_DELAY];
     end
   end
