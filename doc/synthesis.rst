@@ -120,48 +120,48 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 53,598
-     - 52,411
+     - 53,703
+     - 52,379
      -
      - make synth
    * - small / large area
      -
-     - 0.978
+     - 0.975
      - at most 0.75
      - make synth
    * - cells
-     - 359,581
-     - 352,155
+     - 359,983
+     - 352,386
      -
      - make synth
    * - flops
-     - 72,710
-     - 70,963
+     - 72,846
+     - 71,099
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -364.4
-     - -205.2
+     - -349.4
+     - -270.3
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,782.8
-     - 25,778.9
+     - 25,760.3
+     - 25,762.4
      - 0
      - make synth
    * - total negative slack (ps)
-     - -73,070
-     - -30,813
+     - -30,406
+     - -42,336
      - 0
      - make synth
    * - failing endpoints
-     - 834
-     - 569
+     - 526
+     - 873
      - 0
      - make synth
 
 The small build misses the area target. Only dld_demap and dld_tdi shrink,
-and the removed logic is 2.2% of the large build's area.
+and the removed logic is 2.5% of the large build's area.
 
 The area of each unit instance is given in the table below, as the starting
 point of an area budget per unit. No budget per unit is set yet. The
@@ -179,81 +179,81 @@ small build must be at most 75% of the large build's.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,708
-     - 4,717
-     - 1.002
+     - 4,703
+     - 4,718
+     - 1.003
      - 8.8%
      - make synth
    * - u_acq
-     - 2,682
-     - 2,685
+     - 2,687
+     - 2,688
      - 1.001
      - 5.0%
      - make synth
    * - u_fring
      - 181
-     - 180
-     - 0.995
+     - 181
+     - 1.002
      - 0.3%
      - make synth
    * - u_chest
-     - 5,500
-     - 5,512
-     - 1.002
+     - 5,507
+     - 5,495
+     - 0.998
      - 10.3%
      - make synth
    * - u_hdrrm
+     - 4,425
      - 4,402
-     - 4,435
-     - 1.007
+     - 0.995
      - 8.2%
      - make synth
    * - u_xform
-     - 15,771
-     - 15,829
-     - 1.004
+     - 15,789
+     - 15,776
+     - 0.999
      - 29.4%
      - make synth
    * - u_eq
-     - 3,272
-     - 3,262
-     - 0.997
-     - 6.1%
+     - 3,348
+     - 3,341
+     - 0.998
+     - 6.2%
      - make synth
    * - u_fdi
-     - 148
-     - 146
-     - 0.989
+     - 147
+     - 147
+     - 0.997
      - 0.3%
      - make synth
    * - u_tdi
      - 4,170
-     - 3,789
-     - 0.909
+     - 3,786
+     - 0.908
      - 7.8%
      - make synth
    * - u_demap
-     - 1,409
-     - 511
+     - 1,406
+     - 510
      - 0.363
      - 2.6%
      - make synth
    * - u_ldpc
-     - 10,209
-     - 10,201
-     - 0.999
+     - 10,195
+     - 10,194
+     - 1.000
      - 19.0%
      - make synth
    * - u_outer
      - 532
-     - 531
-     - 0.999
+     - 530
+     - 0.995
      - 1.0%
      - make synth
    * - u_ctrl
-     - 594
      - 593
-     - 0.999
+     - 590
+     - 0.995
      - 1.1%
      - make synth
 
@@ -371,7 +371,7 @@ between runs after small changes to the RTL.
 
 The datapaths in the table below were cut so that each stage keeps its carry
 chains near 24 bits or shorter. Each unit gives the same results as before,
-bit for bit, and only its cycle counts change.
+bit for bit, and its unit testbench passes unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +396,11 @@ bit for bit, and only its cycle counts change.
      - mean, threshold and coefficient products formed from operand halves
        over more states
      - 4 per threshold, 2 per pick
+   * - u_eq
+     - MMSE products
+     - body times channel and scaled value times gain formed from operand
+       halves, in the stages of the existing pipeline
+     - none
 
 Paths that miss timing
 ----------------------
@@ -413,64 +418,57 @@ below.
      - Worst path
      - Measured by
    * - u_ctrl
-     - 68
-     - -364.4
-     - paddr[6] to u_ctrl/u_stats.iter_acc_q[14]
+     - 66
+     - -349.4
+     - paddr[3] to u_ctrl/u_stats.g_cnt[2].count_q[31]
      - make synth
    * - u_chest
-     - 88
-     - -333.0
-     - u_chest/frame[18] to u_chest/u_track.tap_product_im[33]
-     - make synth
-   * - u_demap
-     - 112
-     - -286.4
-     - u_ldpc/u_input.in_beat[3] to u_demap/slot_llr[71]
-     - make synth
-   * - u_xform
-     - 314
-     - -202.1
-     - u_xform/u_engine.u_pass.tw_sin_o3[1] to u_xform/u_engine.u_pass.part_lo_o4[3][22]
-     - make synth
-   * - u_eq
-     - 50
-     - -148.8
-     - u_eq/u_mmse.recip_gain[2] to u_eq/u_mmse.u_mul_out_re.low_partial[23]
-     - make synth
-   * - u_acq
-     - 68
-     - -136.3
-     - u_acq/u_sync.u_cordic.step[2] to u_acq/u_sync.u_cordic.y[24]
+     - 58
+     - -169.6
+     - u_chest/u_cancel.mean_recip[0][5] to u_chest/u_cancel.mean_prod[0][1][22]
      - make synth
    * - u_frontend
-     - 84
-     - -127.3
-     - u_frontend/u_agc.state[0] to u_frontend/u_agc.product[23]
+     - 46
+     - -129.0
+     - u_frontend/u_nco.sin_value[1] to u_frontend/u_nco.prod_b[22]
      - make synth
-   * - u_hdrrm
-     - 42
-     - -104.0
-     - u_hdrrm/frame[18] to u_hdrrm/have_body
+   * - u_acq
+     - 57
+     - -113.2
+     - u_acq/u_timing.state[0] to u_acq/u_timing.product[23]
+     - make synth
+   * - u_xform
+     - 262
+     - -103.1
+     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.diff_s1[0][25] to u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.g_out[0].g_term[0].u_sin_re.high[25]
      - make synth
    * - u_tdi
      - 7
-     - -26.9
-     - u_tdi/u_wr.u_bq.rd_ptr[3] to u_tdi/u_branches.g_branch[29].ok_count[11]
+     - -65.6
+     - u_tdi/u_rd.sel_burst[20] to u_tdi/u_rd.m_axi_araddr[30]
      - make synth
-   * - u_ldpc
-     - 1
-     - -22.6
-     - u_ldpc/u_read.next_circ[9] to u_ldpc/u_sched.layer_mask[2]
+   * - u_demap
+     - 20
+     - -55.1
+     - u_tdi/u_out.rd_ptr[0] to u_demap/g_nr.u_nr.collect[2][17]
+     - make synth
+   * - u_eq
+     - 10
+     - -54.0
+     - u_eq/u_mmse.u_recip.seed_r5[1] to u_eq/u_mmse.u_recip.refined_r6[21]
      - make synth
 
-The small build fails in 8 units, the worst three being u_xform
-(-205.2 ps), u_ctrl (-197.5 ps) and u_chest (-136.4 ps).
+The small build fails in 8 units, the worst three being u_ctrl
+(-270.3 ps), u_acq (-160.9 ps) and u_frontend (-150.9 ps).
 
-In this run no register of the echo lanes or of the 9-point twiddles is a
-failing endpoint in either build. The mean products of the ghost cancellation
-(u_chest/u_cancel.mean_prod) still fail, by up to 133.4 ps in the large build
-and 104.4 ps in the small one, from the fan-out of the scale register into the
-multipliers. The MMSE multipliers of u_eq fail by up to 148.8 ps.
+In this run no register of the echo lanes, of the 9-point twiddles or of the
+MMSE products is a failing endpoint in either build. In u_eq the reciprocal's
+Newton products (u_eq/u_mmse.u_recip) still fail, by up to 54.0 ps in the
+large build and 113.4 ps in the small one, where the channel power squares
+fail by up to 41.8 ps. The mean products of the ghost cancellation
+(u_chest/u_cancel.mean_prod) still fail, by up to 169.6 ps in the large build
+and 119.5 ps in the small one.
+
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
 no sign-off figure.
@@ -481,8 +479,8 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives +4.0 ps (large) and
-  +26.0 ps (small) on the core clock, but no placed and routed run exists
+  synthesis tool's own estimate with layout repair gives +22.0 ps (large) and
+  +4.0 ps (small) on the core clock, but no placed and routed run exists
   yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 24,684 flops with asynchronous reset
