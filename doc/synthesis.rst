@@ -120,123 +120,140 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 52,872
-     - 51,620
+     - 53,703
+     - 52,379
      -
      - make synth
    * - small / large area
      -
-     - 0.976
+     - 0.975
      - at most 0.75
      - make synth
    * - cells
-     - 357,441
-     - 348,850
+     - 359,983
+     - 352,386
      -
      - make synth
    * - flops
-     - 70,330
-     - 68,581
+     - 72,846
+     - 71,099
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -351.9
-     - -271.7
+     - -349.4
+     - -270.3
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,769.9
-     - 25,773.0
+     - 25,760.3
+     - 25,762.4
      - 0
      - make synth
    * - total negative slack (ps)
-     - -42,678
-     - -21,844
+     - -30,406
+     - -42,336
      - 0
      - make synth
    * - failing endpoints
-     - 537
-     - 566
+     - 526
+     - 873
      - 0
      - make synth
 
 The small build misses the area target. Only dld_demap and dld_tdi shrink,
-and the removed logic is 2.4% of the large build's area.
+and the removed logic is 2.5% of the large build's area.
 
-The area of each unit instance is given in the table below.
+The area of each unit instance is given in the table below, as the starting
+point of an area budget per unit. No budget per unit is set yet. The
+requirement's target applies to the whole standard-cell area, which in the
+small build must be at most 75% of the large build's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 16 16 16 14 14
 
    * - Instance
      - Large (um2)
      - Small (um2)
+     - Small / large
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,720
-     - 4,722
-     - 8.9%
+     - 4,703
+     - 4,718
+     - 1.003
+     - 8.8%
      - make synth
    * - u_acq
-     - 2,662
-     - 2,674
+     - 2,687
+     - 2,688
+     - 1.001
      - 5.0%
      - make synth
    * - u_fring
-     - 182
-     - 179
+     - 181
+     - 181
+     - 1.002
      - 0.3%
      - make synth
    * - u_chest
-     - 5,411
-     - 5,436
-     - 10.2%
+     - 5,507
+     - 5,495
+     - 0.998
+     - 10.3%
      - make synth
    * - u_hdrrm
-     - 4,230
-     - 4,262
-     - 8.0%
+     - 4,425
+     - 4,402
+     - 0.995
+     - 8.2%
      - make synth
    * - u_xform
-     - 15,336
-     - 15,288
-     - 29.0%
+     - 15,789
+     - 15,776
+     - 0.999
+     - 29.4%
      - make synth
    * - u_eq
-     - 3,276
-     - 3,272
+     - 3,348
+     - 3,341
+     - 0.998
      - 6.2%
      - make synth
    * - u_fdi
      - 147
      - 147
+     - 0.997
      - 0.3%
      - make synth
    * - u_tdi
      - 4,170
-     - 3,785
-     - 7.9%
+     - 3,786
+     - 0.908
+     - 7.8%
      - make synth
    * - u_demap
-     - 1,393
-     - 511
+     - 1,406
+     - 510
+     - 0.363
      - 2.6%
      - make synth
    * - u_ldpc
+     - 10,195
      - 10,194
-     - 10,204
-     - 19.3%
+     - 1.000
+     - 19.0%
      - make synth
    * - u_outer
-     - 533
-     - 531
+     - 532
+     - 530
+     - 0.995
      - 1.0%
      - make synth
    * - u_ctrl
-     - 599
+     - 593
      - 590
+     - 0.995
      - 1.1%
      - make synth
 
@@ -340,11 +357,56 @@ The large build holds 1,279,524 bits in wrappers over 4,096 bits and
 1,303,588 bits in all wrappers, both within the specification's 1.5 Mbit limit
 of on-chip SRAM.
 
+Carry chains
+------------
+
+Synthesis sizes its logic against its own estimate of the layout, which
+counts the buffering and sizing that the router will add, and builds a sum as
+a ripple-carry chain wherever that estimate meets the clock. Timed before
+layout, with wire loads from fan-out alone, such a chain takes about 55 to
+60 ps per bit at the slow corner. A stage whose carry chain is much longer
+than 24 bits can therefore fail in the tables of this section while the
+estimate is met, and the slack of such a path moves by up to about 150 ps
+between runs after small changes to the RTL.
+
+The datapaths in the table below were cut so that each stage keeps its carry
+chains near 24 bits or shorter. Each unit gives the same results as before,
+bit for bit, and its unit testbench passes unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 44 20
+
+   * - Unit
+     - Datapath
+     - Change
+     - Cycles added
+   * - u_hdrrm
+     - echo lanes
+     - header window index registered, lane accumulators split at bit 13
+       with the carry added one tap later
+     - 1 per echo synthesis
+   * - u_xform
+     - 9-point twiddles
+     - products of 14-bit data halves and 8-bit constant halves, summed over
+       four stages
+     - 2 per 9-point kernel, 4 per forward job (make test-xform)
+   * - u_chest
+     - ghost cancellation
+     - mean, threshold and coefficient products formed from operand halves
+       over more states
+     - 4 per threshold, 2 per pick
+   * - u_eq
+     - MMSE products
+     - body times channel and scaled value times gain formed from operand
+       halves, in the stages of the existing pipeline
+     - none
+
 Paths that miss timing
 ----------------------
 
 The worst failing path of each unit in the large build is given in the table
-below. The fix belongs in the RTL, and none has been made.
+below.
 
 .. list-table::
    :header-rows: 1
@@ -355,48 +417,58 @@ below. The fix belongs in the RTL, and none has been made.
      - Slack (ps)
      - Worst path
      - Measured by
-   * - u_hdrrm
-     - 130
-     - -351.9
-     - u_hdrrm/u_echo.first_s3 to u_hdrrm/u_echo.acc_im[5][23]
-     - make synth
    * - u_ctrl
-     - 81
-     - -236.4
+     - 66
+     - -349.4
      - paddr[3] to u_ctrl/u_stats.g_cnt[2].count_q[31]
      - make synth
-   * - u_xform
-     - 208
-     - -145.6
-     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.out_data[72] to u_xform/u_engine.u_pass.u_dft9.g_turn[1].g_bin[2].g_rotate.re_sin_low[25]
-     - make synth
-   * - u_acq
-     - 35
-     - -90.9
-     - u_acq/u_sync.u_cordic.step[1] to u_acq/u_sync.u_cordic.y[24]
-     - make synth
-   * - u_eq
-     - 29
-     - -81.9
-     - u_eq/u_mmse.recip_gain[8] to u_eq/u_mmse.u_mul_out_re.high_partial[22]
+   * - u_chest
+     - 58
+     - -169.6
+     - u_chest/u_cancel.mean_recip[0][5] to u_chest/u_cancel.mean_prod[0][1][22]
      - make synth
    * - u_frontend
-     - 36
-     - -77.0
-     - u_frontend/u_agc.state[2] to u_frontend/u_agc.product[23]
+     - 46
+     - -129.0
+     - u_frontend/u_nco.sin_value[1] to u_frontend/u_nco.prod_b[22]
+     - make synth
+   * - u_acq
+     - 57
+     - -113.2
+     - u_acq/u_timing.state[0] to u_acq/u_timing.product[23]
+     - make synth
+   * - u_xform
+     - 262
+     - -103.1
+     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.diff_s1[0][25] to u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.g_out[0].g_term[0].u_sin_re.high[25]
      - make synth
    * - u_tdi
-     - 12
-     - -35.3
-     - u_tdi/u_wr.u_bq.rd_ptr[1] to u_tdi/u_branches.g_branch[45].ok_count[11]
+     - 7
+     - -65.6
+     - u_tdi/u_rd.sel_burst[20] to u_tdi/u_rd.m_axi_araddr[30]
      - make synth
-   * - u_chest
-     - 6
-     - -26.4
-     - u_chest/u_cancel.factor[6] to u_chest/u_cancel.thresh_part_hi[29]
+   * - u_demap
+     - 20
+     - -55.1
+     - u_tdi/u_out.rd_ptr[0] to u_demap/g_nr.u_nr.collect[2][17]
+     - make synth
+   * - u_eq
+     - 10
+     - -54.0
+     - u_eq/u_mmse.u_recip.seed_r5[1] to u_eq/u_mmse.u_recip.refined_r6[21]
      - make synth
 
-The small build fails in the same units but u_demap, with -271.7 ps in u_ctrl, -222.1 ps in u_hdrrm, -160.2 ps in u_xform.
+The small build fails in 8 units, the worst three being u_ctrl
+(-270.3 ps), u_acq (-160.9 ps) and u_frontend (-150.9 ps).
+
+In this run no register of the echo lanes, of the 9-point twiddles or of the
+MMSE products is a failing endpoint in either build. In u_eq the reciprocal's
+Newton products (u_eq/u_mmse.u_recip) still fail, by up to 54.0 ps in the
+large build and 113.4 ps in the small one, where the channel power squares
+fail by up to 41.8 ps. The mean products of the ghost cancellation
+(u_chest/u_cancel.mean_prod) still fail, by up to 169.6 ps in the large build
+and 119.5 ps in the small one.
+
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
 no sign-off figure.
@@ -407,8 +479,8 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives -4.0 ps (large) and
-  +13.0 ps (small) on the core clock, but no placed and routed run exists
+  synthesis tool's own estimate with layout repair gives +22.0 ps (large) and
+  +4.0 ps (small) on the core clock, but no placed and routed run exists
   yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 24,684 flops with asynchronous reset

@@ -23,36 +23,41 @@ module dld_hdrrm_echo
     output logic                          busy
 );
 
+  localparam int unsigned TERM_W = PAIR_W + 1;
+  localparam int unsigned LOW_W = 13;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
   pos_t                         length;
   logic        [   GROUP_W-1:0] group;
   logic        [   GROUP_W-1:0] group_last;
   logic        [ TAP_CNT_W-1:0] tap_idx;
   logic                         issue;
 
-  // Pipeline: s1 tap read, s2 pair and index, s3 symbols, s4 accumulate
+  // Pipeline: s1 tap read, s2 pair and index, s3 window index, s4 header
+  // symbols, s5 signed terms and accumulate
   logic                         valid_s1;
-  logic                         first_s1;
   logic                         last_s1;
   logic        [   GROUP_W-1:0] group_s1;
   logic                         valid_s2;
-  logic                         first_s2;
   logic                         last_s2;
   logic        [   GROUP_W-1:0] group_s2;
   logic signed [    PAIR_W-1:0] pair_re_s2;
   logic signed [    PAIR_W-1:0] pair_im_s2;
   pos_t                         start_s2;
-  logic        [ECHO_LANES-1:0] bits_s2;
   logic                         valid_s3;
-  logic                         first_s3;
   logic                         last_s3;
   logic        [   GROUP_W-1:0] group_s3;
   logic signed [    PAIR_W-1:0] pair_re_s3;
   logic signed [    PAIR_W-1:0] pair_im_s3;
   logic        [ECHO_LANES-1:0] bits_s3;
-  logic                         write_s4;
+  logic                         valid_s4;
+  logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
-  logic signed [     ACC_W-1:0] acc_re     [ECHO_LANES];
-  logic signed [     ACC_W-1:0] acc_im     [ECHO_LANES];
+  logic        [ECHO_LANES-1:0] bits_s4;
+  logic signed [    TERM_W-1:0] plus_s4    [2];
+  logic signed [    TERM_W-1:0] minus_s4   [2];
+  logic                         write_s5;
+  logic        [   GROUP_W-1:0] group_s5;
   logic signed [     POS_W+1:0] start_raw;
 
   function automatic logic signed [ECHO_W-1:0] sat_echo(input logic signed [ACC_W-1:0] value);
@@ -64,7 +69,15 @@ module dld_hdrrm_echo
     return value[ECHO_W-1:0];
   endfunction
 
-  assign group_last  = GROUP_W'((32'(length) + ECHO_LANES - 1) / ECHO_LANES - 1);
+  // Last group of each header mode, ceil(L / 8) - 1
+  function automatic logic [GROUP_W-1:0] last_group(input dld_hdr_mode_e mode);
+    case (mode)
+      HDR_PN595: return GROUP_W'((HDR595_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+      HDR_PN945: return GROUP_W'((HDR945_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+      default:   return GROUP_W'((HDR420_LEN + ECHO_LANES - 1) / ECHO_LANES - 1);
+    endcase
+  endfunction
+
   assign issue       = busy && !flush && (tap_total != '0);
   assign tap_rd_en   = issue;
   assign tap_rd_addr = tap_idx[TAP_IDX_W-1:0];
@@ -74,17 +87,19 @@ module dld_hdrrm_echo
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy    <= 1'b0;
-      length  <= '0;
-      group   <= '0;
-      tap_idx <= '0;
+      busy       <= 1'b0;
+      length     <= '0;
+      group_last <= '0;
+      group      <= '0;
+      tap_idx    <= '0;
     end else if (flush) begin
       busy <= 1'b0;
     end else if (start) begin
-      busy    <= 1'b1;
-      length  <= hdr_len(hdr_mode);
-      group   <= '0;
-      tap_idx <= '0;
+      busy       <= 1'b1;
+      length     <= hdr_len(hdr_mode);
+      group_last <= last_group(hdr_mode);
+      group      <= '0;
+      tap_idx    <= '0;
     end else if (issue) begin
       if (tap_idx == tap_total - 1'b1) begin
         tap_idx <= '0;
@@ -103,19 +118,20 @@ module dld_hdrrm_echo
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
-      write_s4 <= 1'b0;
+      valid_s4 <= 1'b0;
+      write_s5 <= 1'b0;
       done     <= 1'b0;
     end else begin
       valid_s1 <= issue;
       valid_s2 <= valid_s1 && !flush;
       valid_s3 <= valid_s2 && !flush;
-      write_s4 <= valid_s3 && last_s3 && !flush;
-      done     <= write_s4 && (group_s4 == group_last) && !flush;
+      valid_s4 <= valid_s3 && !flush;
+      write_s5 <= valid_s4 && last_s4 && !flush;
+      done     <= write_s5 && (group_s5 == group_last) && !flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    first_s1 <= (tap_idx == '0);
     last_s1  <= (tap_idx == tap_total - 1'b1);
     group_s1 <= group;
   end
@@ -127,7 +143,6 @@ module dld_hdrrm_echo
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      first_s2 <= first_s1;
       last_s2 <= last_s1;
       group_s2 <= group_s1;
       pair_re_s2 <= PAIR_W'(tap_rd_data.re) - PAIR_W'(tap_rd_data.im);
@@ -137,58 +152,102 @@ module dld_hdrrm_echo
   end
 
   dld_hdrrm_hdr u_hdr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tbl_req(tbl_req),
-      .mode   (hdr_mode),
-      .length (length),
-      .start  (start_s2),
-      .bits   (bits_s2)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tbl_req (tbl_req),
+      .mode    (hdr_mode),
+      .length  (length),
+      .start_en(valid_s2),
+      .start   (start_s2),
+      .bits    (bits_s3)
   );
 
   // ==========================================================================
-  // Stage 3: header symbols of the eight lanes
+  // Stage 3: window index of the eight lanes, inside the header table
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      first_s3   <= first_s2;
       last_s3    <= last_s2;
       group_s3   <= group_s2;
       pair_re_s3 <= pair_re_s2;
       pair_im_s3 <= pair_im_s2;
-      bits_s3    <= bits_s2;
     end
   end
 
   // ==========================================================================
-  // Stage 4: lane accumulators, loaded on the first tap of a group. A
-  // subtracted pair enters inverted with a carry in, so each lane is one adder.
+  // Stage 4: header symbols, and the pair with its negation
   // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      last_s4     <= last_s3;
+      group_s4    <= group_s3;
+      bits_s4     <= bits_s3;
+      plus_s4[0]  <= TERM_W'(pair_re_s3);
+      plus_s4[1]  <= TERM_W'(pair_im_s3);
+      minus_s4[0] <= -TERM_W'(pair_re_s3);
+      minus_s4[1] <= -TERM_W'(pair_im_s3);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: lane accumulators and group totals
+  // ==========================================================================
+  // Each accumulator is kept as a low part, its carry out and a high part
+  // that takes that carry one tap later, so no carry chain spans the whole
+  // width. The last tap of a group loads the total in the same form and
+  // clears the accumulator after the adders, away from the carry chains.
+  // The total's carry is added back before saturation.
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
-    logic signed [ACC_W-1:0] term_re;
-    logic signed [ACC_W-1:0] term_im;
+    logic signed [ACC_W-1:0] term [2];
+    logic        [ACC_W-1:0] total[2];
 
-    assign term_re = bits_s3[lane] ? ~ACC_W'(pair_re_s3) : ACC_W'(pair_re_s3);
-    assign term_im = bits_s3[lane] ? ~ACC_W'(pair_im_s3) : ACC_W'(pair_im_s3);
+    assign term[0] = ACC_W'(bits_s4[lane] ? minus_s4[0] : plus_s4[0]);
+    assign term[1] = ACC_W'(bits_s4[lane] ? minus_s4[1] : plus_s4[1]);
 
-    always_ff @(posedge clk) begin
-      if (valid_s3) begin
-        acc_re[lane] <= (first_s3 ? '0 : acc_re[lane]) + term_re + ACC_W'(bits_s3[lane]);
-        acc_im[lane] <= (first_s3 ? '0 : acc_im[lane]) + term_im + ACC_W'(bits_s3[lane]);
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      logic [ LOW_W-1:0] acc_low;
+      logic              acc_carry;
+      logic [HIGH_W-1:0] acc_high;
+      logic [   LOW_W:0] low_sum;
+      logic [HIGH_W-1:0] high_sum;
+      logic [ LOW_W-1:0] total_low;
+      logic              total_carry;
+      logic [HIGH_W-1:0] total_high;
+
+      assign low_sum  = {1'b0, acc_low} + {1'b0, term[part][LOW_W-1:0]};
+      assign high_sum = acc_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(acc_carry);
+
+      always_ff @(posedge clk) begin
+        if (start) begin
+          acc_low   <= '0;
+          acc_carry <= 1'b0;
+          acc_high  <= '0;
+        end else if (valid_s4) begin
+          acc_low   <= last_s4 ? '0 : low_sum[LOW_W-1:0];
+          acc_carry <= last_s4 ? 1'b0 : low_sum[LOW_W];
+          acc_high  <= last_s4 ? '0 : high_sum;
+        end
+        if (valid_s4 && last_s4) begin
+          total_low   <= low_sum[LOW_W-1:0];
+          total_carry <= low_sum[LOW_W];
+          total_high  <= high_sum;
+        end
       end
+
+      assign total[part] = {total_high + HIGH_W'(total_carry), total_low};
     end
 
-    assign echo_wr_data[lane].re = sat_echo(acc_re[lane]);
-    assign echo_wr_data[lane].im = sat_echo(acc_im[lane]);
+    assign echo_wr_data[lane].re = sat_echo(total[0]);
+    assign echo_wr_data[lane].im = sat_echo(total[1]);
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      group_s4 <= group_s3;
+    if (valid_s4) begin
+      group_s5 <= group_s4;
     end
   end
 
-  assign echo_wr_en   = write_s4;
-  assign echo_wr_addr = group_s4;
+  assign echo_wr_en   = write_s5;
+  assign echo_wr_addr = group_s5;
 
 endmodule
