@@ -43,8 +43,8 @@ Offset   Name             Access  Reset         Content
 0x000    ID               RO      0x444C4430    Block identifier
 0x004    BUILD            RO      0x01000000    Version and build
 0x008    CTRL             RW      0x00000002    Enable, automatic mode, counter clear
-0x00C    MODE             RW      0x00F01122    Mode shadow
-0x010    MODE_ACTIVE      RO      0x00F01122    Committed mode
+0x00C    MODE             RW      0x00F00122    Mode shadow
+0x010    MODE_ACTIVE      RO      0x00F00122    Committed mode
 0x014    STATUS           RO      0x03FF0003    Idle, lock and unit status
 0x018    IRQ_STATUS       W1C     0x00000000    Interrupt causes
 0x01C    IRQ_ENABLE       RW      0x00000000    Interrupt mask
@@ -132,7 +132,7 @@ Bits     Field        Access  Reset  Description
 6:4      QAM          RW      2      Manual constellation: 0 4QAM-NR, 1 4QAM,
                                      2 16QAM, 3 32QAM, 4 64QAM.
 9:8      RATE         RW      1      Manual code rate: 0 0.4, 1 0.6, 2 0.8.
-12       TWO_ITER     RW      1      Two reconstruction iterations when set, one
+12       TWO_ITER     RW      0      Two reconstruction iterations when set, one
                                      when clear.
 25:16    TDI_M        RW      240    Manual interleaver depth M, 1 to 720.
 =======  ===========  ======  =====  ================================================
@@ -144,9 +144,16 @@ part of that commit: MODE_ACTIVE takes the value MODE held before the write,
 and the written value is committed at the next frame start. While the receiver
 is stopped, MODE_ACTIVE follows a write one cycle after it.
 
+The second reconstruction iteration is not built in this release, so
+TWO_ITER resets clear and must be left clear.
+
 In the small build CARRIER and TDI_M read as zero and ignore writes. The
-configuration bus then carries multi-carrier and M = 240. Values 0 (4QAM-NR)
-and 3 (32QAM) of QAM are stored but must not be used in the small build.
+configuration bus then carries multi-carrier and M = 240. The small build has
+no 4QAM-NR and no 32QAM, so a write to MODE that sets QAM to 0 or 3 with
+pstrb[0] high is refused with PSLVERR. A refused write leaves every field of
+MODE unchanged, is not committed to MODE_ACTIVE and adds one to CNT_APB_ERR,
+as any refused access does. A write with pstrb[0] low never touches QAM and is
+not refused.
 
 RX_MODE
 ~~~~~~~
@@ -386,4 +393,5 @@ Small build
 The small build differs only in the fields below, which read as zero and ignore
 writes: MODE.CARRIER, MODE.TDI_M, MODE_ACTIVE.CARRIER, MODE_ACTIVE.TDI_M,
 RX_MODE.CARRIER, RX_MODE.TDI_M and DEMAP.PHASE_FAIL_COUNT. BUILD.SMALL reads one.
-The MODE reset value is then 0x00001122.
+The MODE reset value is then 0x00000122. A write to MODE with QAM set to 0 or
+3 is refused (section on MODE and MODE_ACTIVE).

@@ -61,6 +61,7 @@ module dld_ctrl
   logic [APB_DATA_W-1:0] apb_reg_wdata;
   logic [           3:0] apb_reg_strb;
   logic                  regs_apb_hit;
+  logic                  regs_apb_refuse;
   logic [APB_DATA_W-1:0] regs_apb_rdata;
   logic                  stats_apb_hit;
   logic [APB_DATA_W-1:0] stats_apb_rdata;
@@ -102,6 +103,7 @@ module dld_ctrl
       .apb_reg_wdata     (apb_reg_wdata),
       .apb_reg_strb      (apb_reg_strb),
       .reg_apb_hit       (regs_apb_hit || stats_apb_hit),
+      .reg_apb_refuse    (regs_apb_refuse),
       .reg_apb_rdata     (regs_apb_rdata | stats_apb_rdata),
       .tbl_open          (regs_tbl_open),
       .ctrl_all_tbl_req  (ctrl_all_tbl_req),
@@ -123,6 +125,7 @@ module dld_ctrl
       .apb_reg_wdata       (apb_reg_wdata),
       .apb_reg_strb        (apb_reg_strb),
       .regs_apb_hit        (regs_apb_hit),
+      .regs_apb_refuse     (regs_apb_refuse),
       .regs_apb_rdata      (regs_apb_rdata),
       .acq_frame_start     (acq_ctrl_evt.frame_start),
       .acq_ctrl_status     (acq_ctrl_status),

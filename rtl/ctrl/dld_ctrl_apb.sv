@@ -28,6 +28,7 @@ module dld_ctrl_apb
     output logic [APB_DATA_W-1:0] apb_reg_wdata,
     output logic [           3:0] apb_reg_strb,
     input  logic                  reg_apb_hit,
+    input  logic                  reg_apb_refuse,
     input  logic [APB_DATA_W-1:0] reg_apb_rdata,
 
     // Table bus
@@ -97,7 +98,7 @@ module dld_ctrl_apb
   assign tbl_error = !is_reg && (!is_tbl || !tbl_open || (pwrite && (pstrb != 4'hF)));
   assign tbl_go    = access && !is_reg && !tbl_error;
   assign reg_done  = access && (is_reg || tbl_error);
-  assign reg_error = is_reg ? !reg_apb_hit : tbl_error;
+  assign reg_error = is_reg ? (!reg_apb_hit || reg_apb_refuse) : tbl_error;
 
   // Register file strobes
   assign apb_reg_access = access && is_reg;

@@ -18,6 +18,7 @@ module dld_ctrl_regs
     input  logic [APB_DATA_W-1:0] apb_reg_wdata,
     input  logic [           3:0] apb_reg_strb,
     output logic                  regs_apb_hit,
+    output logic                  regs_apb_refuse,
     output logic [APB_DATA_W-1:0] regs_apb_rdata,
 
     // Status inputs
@@ -94,7 +95,7 @@ module dld_ctrl_regs
 
   localparam logic [31:0] RW_RESET[RW_NUM] = '{
       32'h0000_0002,
-      32'h00F0_1122 & MODE_MASK,
+      32'h00F0_0122 & MODE_MASK,
       32'h0000_6200,
       32'h0000_0041,
       32'h0443_1000,
@@ -114,10 +115,24 @@ module dld_ctrl_regs
   logic [31:0] byte_mask;
   logic        rx_enable;
   logic        rx_stopped;
+  logic        mode_refused;
 
   assign byte_mask = {
     {8{apb_reg_strb[3]}}, {8{apb_reg_strb[2]}}, {8{apb_reg_strb[1]}}, {8{apb_reg_strb[0]}}
   };
+
+  // Constellations the small build lacks
+  if (SMALL) begin : g_qam_check
+    logic [2:0] qam_written;
+
+    assign qam_written  = apb_reg_wdata[6:4];
+    assign mode_refused = apb_reg_access && apb_reg_write && (apb_reg_word == R_MODE) &&
+                          apb_reg_strb[0] && ((qam_written == 3'd0) || (qam_written == 3'd3));
+  end else begin : g_qam_any
+    assign mode_refused = 1'b0;
+  end
+
+  assign regs_apb_refuse = mode_refused;
 
   for (genvar r = 0; r < RW_NUM; r++) begin : g_rw
     logic [31:0] write_mask;
@@ -127,7 +142,8 @@ module dld_ctrl_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reg_q[r] <= RW_RESET[r];
-      end else if (apb_reg_access && apb_reg_write && (apb_reg_word == RW_WORD[r])) begin
+      end else if (apb_reg_access && apb_reg_write && (apb_reg_word == RW_WORD[r]) &&
+                   !mode_refused) begin
         reg_q[r] <= (reg_q[r] & ~write_mask) | (apb_reg_wdata & write_mask);
       end
     end

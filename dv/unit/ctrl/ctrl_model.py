@@ -8,7 +8,7 @@ declares it."""
 # name: (byte offset, writable mask large, writable mask small, reset large)
 RW = {
     "CTRL":        (0x008, 0x0000_0003, 0x0000_0003, 0x0000_0002),
-    "MODE":        (0x00C, 0x03FF_137F, 0x0000_137E, 0x00F0_1122),
+    "MODE":        (0x00C, 0x03FF_137F, 0x0000_137E, 0x00F0_0122),
     "FE_AGC":      (0x024, 0x0000_FFFF, 0x0000_FFFF, 0x0000_6200),
     "FE_RRC":      (0x028, 0x0000_00FF, 0x0000_00FF, 0x0000_0041),
     "ACQ_SEARCH":  (0x02C, 0x0FFF_FFFF, 0x0FFF_FFFF, 0x0443_1000),

@@ -137,6 +137,11 @@ def rw_reset(name, small):
     return cm.RW[name][3] & rw_mask(name, small) if name in ("MODE", "DEMAP") else cm.RW[name][3]
 
 
+def refused(name, value, strb, small):
+    """A MODE write that selects a constellation the small build lacks."""
+    return bool(small and name == "MODE" and strb & 1 and (value >> 4) & 7 in (0, 3))
+
+
 def checked(test):
     """Fails the test when a bound assertion fired during it."""
 
@@ -195,9 +200,10 @@ async def read_write_and_strobes(dut):
             if name == "CTRL":
                 value &= ~0x1              # receiver stays stopped here
                 value &= ~0x100
-            await env.write(cm.RW[name][0], value, strb=strb)
+            error = refused(name, value, strb, small)
+            await env.write(cm.RW[name][0], value, strb=strb, error=error)
             lanes = sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
-            mask = lanes & rw_mask(name, small)
+            mask = 0 if error else lanes & rw_mask(name, small)
             regs[name] = (regs[name] & ~mask) | (value & mask)
             assert await env.read(cm.RW[name][0]) == regs[name], name
     # Stopped receiver: the mode shadow is committed at once
@@ -554,9 +560,11 @@ async def random_traffic(dut):
             strb = rng.randrange(16)
             if name == "CTRL":
                 value &= ~0x100
-            await env.write(cm.RW[name][0], value, strb=strb)
+            error = refused(name, value, strb, small)
+            await env.write(cm.RW[name][0], value, strb=strb, error=error)
+            counts["APB_ERR"] += error
             lanes = sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
-            mask = lanes & rw_mask(name, small)
+            mask = 0 if error else lanes & rw_mask(name, small)
             regs[name] = (regs[name] & ~mask) | (value & mask)
             if not regs["CTRL"] & 1:
                 active = regs["MODE"]
@@ -601,3 +609,38 @@ async def random_traffic(dut):
     assert env.cfg() == cm.expected_cfg(regs, active, small)
     for n, name in enumerate(cm.COUNTERS):
         assert await env.read(cm.CNT_BASE + 4 * n) == counts[name], name
+
+
+@cocotb.test()
+@checked
+async def mode_reset_and_qam_refusal(dut):
+    """MODE resets to one reconstruction iteration. The small build refuses a
+    MODE write that selects 4QAM-NR or 32QAM and keeps every field; the large
+    build takes it."""
+    env = Env(dut)
+    await env.start()
+    small = env.small
+    mode_offset = cm.RW["MODE"][0]
+    reset = await env.read(mode_offset)
+    assert reset & (1 << 12) == 0, f"TWO_ITER resets set: {reset:#x}"
+    assert env.cfg()["two_iter"] == 0
+    errors = 0
+    for qam in range(5):
+        before = await env.read(mode_offset)
+        value = (before & ~0x70 & ~0x300) | (qam << 4) | (2 << 8)
+        _, err = await env.manual(1, mode_offset, value, strb=0xF)
+        after = await env.read(mode_offset)
+        expect_refused = bool(small and qam in (0, 3))
+        assert err == int(expect_refused), f"QAM {qam}: pslverr {err}"
+        errors += err
+        if expect_refused:
+            assert after == before, f"QAM {qam}: MODE {after:#x}, was {before:#x}"
+        else:
+            assert after == value & rw_mask("MODE", small), f"QAM {qam}: MODE {after:#x}"
+        assert await env.read(cm.MODE_ACTIVE) == after
+    # Without pstrb[0] the QAM field is untouched and nothing is refused
+    _, err = await env.manual(1, mode_offset, 0x0000_0100, strb=0x2)
+    assert err == 0
+    assert (await env.read(mode_offset) >> 8) & 3 == 1
+    assert await env.read(cm.CNT_BASE + 4 * cm.COUNTERS.index("APB_ERR")) == errors
+    assert errors == (2 if small else 0)
