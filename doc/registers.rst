@@ -358,10 +358,20 @@ Counters
 
 The counters follow LDPC_ITER_ACC. Each one adds one in every cycle of its
 event and stops at its maximum (all ones). Any write to a counter clears it,
-whatever the data and strobes, and CTRL.CNT_CLEAR clears all of them. A clear
-in the cycle of an event leaves the count at one, so no event is lost. A read
-returns the count before the event of its access cycle. The counters are listed
-below.
+whatever the data and strobes, and CTRL.CNT_CLEAR clears all of them. A read
+returns the count before the event of its access cycle.
+
+A clear is registered and acts at the end of the cycle in which pready is
+asserted, one cycle after the access cycle. Events up to the cycle before the
+access cycle are discarded, and events of the access cycle and of the pready
+cycle are counted from zero. A clear in the cycle of an event therefore leaves
+the count at one, so no event is lost. No register read can fall between the
+access and the clear, because the next access cycle comes two cycles after
+pready at the earliest, so every read after a clear returns the cleared count.
+LDPC_ITER_ACC is cleared in the same way and keeps the iterations of a
+codeword decoded in the access or pready cycle.
+
+The counters are listed below.
 
 =======  ==================  =====  ================================================
 Offset   Name                Width  Event

@@ -159,7 +159,22 @@ module dld_ctrl_stats
     cnt_inc[CNT_APB_ERR]     = apb_stats_error;
   end
 
-  // A clear in the same cycle as an event leaves the count at one
+  // The clear decoded from the address is registered and acts one cycle after
+  // the access, because the decode into the adders missed timing. Events of
+  // the access cycle and of the cycle after it are kept.
+  logic [CNT_NUM-1:0] cnt_clear_q;
+  logic [CNT_NUM-1:0] cnt_inc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_clear_q <= '0;
+      cnt_inc_q   <= '0;
+    end else begin
+      cnt_clear_q <= cnt_clear;
+      cnt_inc_q   <= cnt_inc;
+    end
+  end
+
   for (genvar c = 0; c < CNT_NUM; c++) begin : g_cnt
     localparam int unsigned W = (c < CNT_WIDE_NUM) ? CNT_WIDE_W : CNT_NARROW_W;
 
@@ -168,12 +183,12 @@ module dld_ctrl_stats
 
     assign cnt_clear[c] = regs_stats_cnt_clear ||
                           (reg_write && (apb_reg_word == R_CNT_FIRST + REG_WORD_W'(c)));
-    assign base = cnt_clear[c] ? '0 : count_q;
+    assign base = cnt_clear_q[c] ? W'(cnt_inc_q[c]) : count_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (cnt_clear[c] || (cnt_inc[c] && !(&count_q))) begin
+      end else if (cnt_clear_q[c] || (cnt_inc[c] && !(&count_q))) begin
         count_q <= base + W'(cnt_inc[c]);
       end
     end
@@ -191,11 +206,27 @@ module dld_ctrl_stats
   logic [ITER_W-1:0] iter_last_q;
   logic [      31:0] iter_acc_q;
   logic              iter_acc_clear;
+  logic              iter_acc_clear_q;
+  logic              iter_done_q;
+  logic [      31:0] iter_acc_base;
   logic [      32:0] iter_acc_sum;
 
+  // Registered like the counter clears, keeping a codeword of the access cycle
   assign iter_acc_clear = regs_stats_cnt_clear || (reg_write && (apb_reg_word == R_LDPC_ITER_ACC));
-  assign iter_acc_sum   = {1'b0, (iter_acc_clear ? 32'd0 : iter_acc_q)} +
-                          33'(ldpc_ctrl_evt.cw_done ? ldpc_ctrl_evt.iters : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_acc_clear_q <= 1'b0;
+      iter_done_q      <= 1'b0;
+    end else begin
+      iter_acc_clear_q <= iter_acc_clear;
+      iter_done_q      <= ldpc_ctrl_evt.cw_done;
+    end
+  end
+
+  assign iter_acc_base = !iter_acc_clear_q ? iter_acc_q : iter_done_q ? 32'(iter_last_q) : '0;
+  assign iter_acc_sum  = {1'b0, iter_acc_base} +
+                         33'(ldpc_ctrl_evt.cw_done ? ldpc_ctrl_evt.iters : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,7 +239,7 @@ module dld_ctrl_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iter_acc_q <= '0;
-    end else if (iter_acc_clear || ldpc_ctrl_evt.cw_done) begin
+    end else if (iter_acc_clear_q || ldpc_ctrl_evt.cw_done) begin
       iter_acc_q <= iter_acc_sum[32] ? '1 : iter_acc_sum[31:0];
     end
   end
