@@ -164,13 +164,24 @@ deinterleaver specification.
 
 A write response of SLVERR or DECERR is retried up to the register-set count
 and then restarts the deinterleaver. A read response error is retried and then
-the burst's symbols leave as erasures. A response that is older than the
-register-set timeout restarts the deinterleaver. On every restart the master
-completes open write bursts, issues no new address and accepts and discards
-every outstanding response before it refills.
+the burst's symbols leave as erasures. A burst whose response has not returned
+within the register-set timeout (TDI_ERR.TIMEOUT), counted from the issue of
+its address, restarts the deinterleaver. On every restart the master completes
+open write bursts, issues no new address and accepts and discards every
+outstanding response before it refills.
+
+This drain is limited to 16 timeouts. A DRAM that still holds a response at
+that limit is taken as not answering: the deinterleaver stops for good,
+STATUS.TDI_HUNG is set and the TDI_HUNG interrupt cause is raised. The
+receiver then delivers no more packets and never reports idle, and its AXI
+master keeps BREADY and RREADY high. Software must then assert rst_n together
+with the reset of the interconnect's DRAM port, as for any core reset, and
+load the tables and configuration again before it sets the enable bit.
 
 When the enable bit is cleared, the master issues no new address, completes
-open bursts and collects every response, and the block then reports idle.
+open bursts and collects every response, and the block then reports idle. The
+same drain limit applies, and a DRAM that holds a response past it leaves the
+block hung instead of idle.
 
 Transport stream
 ----------------
@@ -223,7 +234,9 @@ information and delivers packets once the time deinterleaver has filled.
 The mode registers are shadowed. A write reaches the shadow copy, which takes
 effect at the next frame boundary, or at once while the receiver is stopped.
 Mode information travels with the data, so every unit applies a change at the
-frame or codeword that it belongs to.
+frame or codeword that it belongs to. The time deinterleaver depth is the exception: the
+deinterleaver reads M from the committed mode register (MODE_ACTIVE.TDI_M) at
+each frame start that it accepts, and a new value restarts it.
 
 Registers
 =========
@@ -282,5 +295,8 @@ commit                                          value. The new value takes effec
                                                 at the following boundary.
 Enable cleared with AXI traffic open            Open bursts complete, every
                                                 response is collected, then idle.
+Enable cleared or restart while the DRAM        The drain is abandoned after 16
+holds a response past 16 timeouts               timeouts and the deinterleaver
+                                                reports TDI_HUNG until reset.
 Frame ring write and read in one cycle          The write is served first.
 ==============================================  =================================

@@ -103,9 +103,10 @@ Bits     Field       Access  Reset  Description
 =======  ==========  ======  =====  =================================================
 0        RX_ENABLE   RW      0      Receiver runs. Clearing it stops new work, and
                                     STATUS.IDLE reports when every unit has finished.
-1        AUTO_MODE   RW      1      Constellation, rate and M are taken from the
+1        AUTO_MODE   RW      1      Constellation and rate are taken from the
                                     system information. When clear, MODE_ACTIVE
-                                    gives them.
+                                    gives them. M always comes from
+                                    MODE_ACTIVE.TDI_M.
 8        CNT_CLEAR   WO      0      Writing one (with pstrb[1] set) clears every
                                     counter and LDPC_ITER_ACC.
 =======  ==========  ======  =====  =================================================
@@ -195,6 +196,9 @@ Bits     Field          Access  Description
 6        TIMING_LOCK    RO      Timing loop locked.
 7        SI_LOCK        RO      System information decoded.
 8        TDI_FILLED     RO      Every deinterleaver branch holds its full depth.
+9        TDI_HUNG       RO      The deinterleaver abandoned a drain because the
+                                DRAM held a response past 16 timeouts. Only
+                                rst_n clears it.
 25:16    UNIT_IDLE      RO      Idle flag of each unit: bit 16 outer, 17 ldpc,
                                 18 demap, 19 tdi, 20 eq, 21 xform, 22 hdrrm,
                                 23 chest, 24 acq, 25 frontend.
@@ -239,6 +243,7 @@ Bit    Cause             Event
 20     TS_DROP           Packet dropped at the full TS FIFO (outer decoder).
 21     TS_SYNC_LOST      TS sync lost (outer decoder).
 22     LOCK_CHANGE       The lock output changes, either way.
+23     TDI_HUNG          Deinterleaver drain abandoned (STATUS.TDI_HUNG).
 =====  ================  ==================================================
 
 Unit configuration
@@ -301,8 +306,9 @@ The fields are listed below.
 Register  Bits     Field        Access  Reset   Description
 ========  =======  ===========  ======  ======  =====================================
 TDI_BASE  31:12    DRAM_BASE    RW      0       Address bits 31:12 of the buffer.
-TDI_ERR   15:0     TIMEOUT      RW      0x0400  Response timeout in units of 16
-                                                cycles.
+TDI_ERR   15:0     TIMEOUT      RW      0x0400  Age of an outstanding burst at
+                                                which it times out, in units of
+                                                16 cycles. 0 turns it off.
 TDI_ERR   19:16    WR_RETRIES   RW      3       Write retries before a restart.
 TDI_ERR   23:20    RD_RETRIES   RW      3       Read retries before erasures.
 ========  =======  ===========  ======  ======  =====================================

@@ -126,6 +126,8 @@
 #define DLD_STATUS_SI_LOCK_SHIFT             7u
 #define DLD_STATUS_TDI_FILLED_MASK           0x00000100u
 #define DLD_STATUS_TDI_FILLED_SHIFT          8u
+#define DLD_STATUS_TDI_HUNG_MASK             0x00000200u
+#define DLD_STATUS_TDI_HUNG_SHIFT            9u
 #define DLD_STATUS_UNIT_IDLE_MASK            0x03FF0000u
 #define DLD_STATUS_UNIT_IDLE_SHIFT           16u
 
@@ -245,7 +247,8 @@
 #define DLD_IRQ_TS_DROP                      20u
 #define DLD_IRQ_TS_SYNC_LOST                 21u
 #define DLD_IRQ_LOCK_CHANGE                  22u
-#define DLD_IRQ_ALL_MASK                     0x007FFFFFu
+#define DLD_IRQ_TDI_HUNG                     23u
+#define DLD_IRQ_ALL_MASK                     0x00FFFFFFu
 
 /* ========================================================================== */
 /* Fixed values                                                               */

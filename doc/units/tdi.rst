@@ -26,7 +26,7 @@ Port                 Dir  Type                Description
 ===================  ===  ==================  ===========================================
 clk                  in   logic               Core clock.
 rst_n                in   logic               Core reset, active low, already synchronized.
-cfg_rx               in   dld_cfg_rx_t        Only rx_enable is used.
+cfg_rx               in   dld_cfg_rx_t        rx_enable and mode.tdi_m are used.
 cfg_tdi              in   dld_cfg_tdi_t       DRAM base, timeout and retry counts.
 fdi_tdi_valid/ready  i/o  logic               Input symbol handshake.
 fdi_tdi_data         in   dld_eq_tdi_t        Symbol, frame_start, mode and disc.
@@ -36,7 +36,7 @@ demap_tdi_ready      in   logic               Output symbol accepted.
 tdi_demap_data       out  dld_tdi_demap_t     Symbol, frame_start, mode and disc.
 m_axi_*              i/o  AXI4                DRAM master, 128-bit data, 32-bit address.
 tdi_ctrl_evt         out  dld_tdi_evt_t       One-cycle event pulses (section 8).
-tdi_ctrl_status      out  dld_tdi_status_t    Idle and filled (section 8).
+tdi_ctrl_status      out  dld_tdi_status_t    Hung, idle and filled (section 8).
 tdi_ctrl_idle        out  logic               Same as tdi_ctrl_status.idle.
 ===================  ===  ==================  ===========================================
 
@@ -68,9 +68,13 @@ reset, a restart or an enable. Visits are counted from that symbol: visit n
 i = n mod 52 and its round is r = floor(n / 52). Every frame therefore starts
 at branch 0.
 
-The depth M of the fill is the tdi_m field of the first symbol's mode. A value
-of 0 is taken as 1 and a value above 720 as 720. The small build uses 240
-whatever the field holds.
+The depth M of the fill is cfg_rx.mode.tdi_m, the committed mode register
+(MODE_ACTIVE.TDI_M), sampled in the cycle in which the fill's first symbol is
+accepted. The tdi_m field of the input symbols' mode is not used for M. A
+value of 0 is taken as 1 and a value above 720 as 720. The small build uses
+240 whatever the register holds. The register is sampled again at every later
+input frame start, and a value that differs from the fill's M restarts the
+deinterleaver (section 7.4).
 
 2.2 Visits
 ----------
@@ -207,8 +211,9 @@ OKAY. BID and RID are not checked.
 ===========
 
 The mode of an input frame is the mode field of its first symbol. A change of
-tdi_m (after the limits of section 2.1, large build only) or of carrier restarts
-the deinterleaver (section 7.4). Any other change of mode is put into a queue
+carrier restarts the deinterleaver (section 7.4), and so does a new M in the
+mode register (section 2.1, large build only). Any other change of mode is put
+into a queue
 of pending changes with the number of the input frame that carries it. The
 queue holds 8 changes. Output frame f (counted from 0 at the fill's first
 symbol) carries the mode of the last change whose frame number is at most f,
@@ -235,19 +240,28 @@ and the branch goes on.
 7.3 Timeout
 -----------
 
-While a write burst is outstanding, a counter runs and is cleared at every
-write response. When it reaches cfg_tdi.timeout x 16 cycles, axi_timeout is
-pulsed and the deinterleaver restarts. Read bursts have their own counter,
-cleared at every last read beat. A timeout of 0 turns the check off.
+The timeout measures the age of each outstanding burst. A free-running tick
+advances every 16 cycles. Each burst is stamped with the tick count in the
+cycle in which its address valid is raised, and the stamp is removed with its
+write response or its last read beat. Responses return in issue order, so the
+oldest burst of each direction is the one to check. When the oldest write or
+read burst has been outstanding for cfg_tdi.timeout ticks (between
+16 x (timeout - 1) + 1 and 16 x timeout cycles), axi_timeout is pulsed and the
+deinterleaver restarts. A burst that is retried gets a new stamp when it is
+sent again. A timeout of 0 turns the check off.
+
+A DRAM that answers every burst late therefore times out even when its
+responses follow each other closely.
 
 7.4 Input checks
 ----------------
 
 The symbol of visit n must have frame_start set exactly when n mod 3,744 = 0.
-A symbol that breaks this rule, a symbol with disc set (other than the first of
-a fill), a frame start with a new M or carrier and a frame start whose mode
-change finds the queue of section 6 full each restart the deinterleaver. The
-offending symbol is not accepted. If it is a frame start it begins the next
+The following each restart the deinterleaver: a symbol that breaks this rule,
+a symbol with disc set (other than the first of a fill), a frame start at
+which the mode register gives a new M, a frame start whose mode has a new
+carrier, and a frame start whose mode change finds the queue of section 6
+full. The offending symbol is not accepted. If it is a frame start it begins the next
 fill once the restart completes. A full queue also pulses modeq_overflow.
 
 7.5 Restart sequence
@@ -266,14 +280,22 @@ A restart pulses the restart event and then runs as follows:
    and the mode queue are cleared and the unit waits for the frame start of
    the next fill.
 
-The sequence does not end while the DRAM holds back a response, so a DRAM
-that never answers leaves the unit in step 3 until reset.
+The drain of steps 1 to 5 is limited to 16 x cfg_tdi.timeout ticks, counted
+from its first cycle, or to 2^20 ticks when the timeout is 0. A drain that
+reaches the limit is abandoned: axi_hung is pulsed and the unit enters the hung
+state. A hung unit accepts no input, issues no address, keeps BREADY and
+RREADY high and never reports idle, so STATUS.IDLE and STATUS.TBL_OPEN stay
+clear. It leaves the hung state only through rst_n, because the bursts that the
+DRAM holds cannot be closed from the master side. Software that sees
+TDI_HUNG must reset the core together with the interconnect's DRAM port
+(section 7.7) and then reload the tables and configuration.
 
 7.6 Enable cleared
 ------------------
 
 When cfg_rx.rx_enable is cleared, the unit runs steps 1 to 5 without the
-restart event and then reports idle. While idle no AXI transaction is open,
+restart event and then reports idle. The drain limit of section 7.5 applies
+here too. While idle no AXI transaction is open,
 the input is not accepted and the output queue still delivers what it holds.
 When rx_enable is set again, a new fill starts at the next frame start.
 
@@ -298,6 +320,7 @@ Event            Meaning
 axi_wr_err       A write response was an error (including retried ones).
 axi_rd_err       A read burst had an error response (including retried ones).
 axi_timeout      A response timeout (section 7.3).
+axi_hung         A drain reached its limit and was abandoned (section 7.5).
 restart          A restart begins (section 7.5). Not pulsed for enable cleared.
 modeq_overflow   A mode change found the mode queue full.
 ===============  ==============================================================
@@ -308,6 +331,7 @@ The status bits are listed in the table below.
 Status   Meaning
 =======  ======================================================================
 idle     Set after reset and after the sequence of section 7.6 has ended.
+hung     Set from an abandoned drain until reset (section 7.5).
 filled   Set from visit 2,652 x M of a fill until the fill ends.
 =======  ======================================================================
 
@@ -382,7 +406,18 @@ read_slverr_erased          One read SLVERR with no retry left: one burst of
 timeout_restart             Address channels held until the timeout, then
                             released. Every response is drained and the
                             refill is in order.
-m_change_restart            A frame start with a new M.
+timeout_oldest_age          Write responses one every 200 cycles with a
+                            256-cycle timeout. The oldest burst times out
+                            though no gap between responses reaches the
+                            limit, and the drain ends without hung.
+dram_never_answers          Address channels held for good. One timeout, one
+                            restart, then hung after 16 timeouts of drain,
+                            held until reset and cleared by it.
+m_from_mode_register        Frames tagged M = 2 with the register at M = 3
+                            come out in M = 3 order. A new register value
+                            at a frame start restarts the deinterleaver.
+m_change_restart            A frame start with a new M (the harness feeds the
+                            frame's M to the mode register).
 enable_cleared_drains       Enable cleared under traffic. Idle is reported
                             with no burst open, then a new fill.
 reset_mid_traffic           Reset under traffic with the DRAM model reset too,

@@ -16,8 +16,8 @@ module dld_ctrl_checker
     input dld_tbl_req_t                  ctrl_all_tbl_req,
     input logic                          tbl_open,
     input logic                          irq,
-    input logic         [          22:0] irq_status_q,
-    input logic         [          22:0] irq_enable_q
+    input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_status_q,
+    input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_enable_q
 );
 
   // The testbench reads this count, because the simulator reports a failed

@@ -196,6 +196,19 @@ module dld_tdi_checker
                    state == ST_DRAIN |-> m_axi_bready && m_axi_rready && !tdi_fdi_ready)
   else note_failure();
 
+  a_hung_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_HUNG |-> !$rose(
+      m_axi_awvalid
+  ) && !$rose(
+      m_axi_arvalid
+  ))
+  else note_failure();
+
+  a_hung_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ST_HUNG |=> state == ST_HUNG && !tdi_fdi_ready && !tdi_ctrl_idle)
+  else note_failure();
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tdi_ctrl_idle |-> wr_quiet && rd_quiet && !m_axi_awvalid && !m_axi_arvalid &&

@@ -78,6 +78,7 @@ module dld_tdi_formal
   always_comb begin
     cfg_rx              = '0;
     cfg_rx.rx_enable    = 1'b1;
+    cfg_rx.mode.tdi_m   = m_value;
     cfg_tdi             = '0;
     in_data             = '0;
     in_data.sym         = dld_sym_t'(in_source == (COUNT_W + 2)'(watched));

@@ -417,6 +417,7 @@ package dld_pkg;
   } dld_eq_status_t;
 
   typedef struct packed {
+    logic axi_hung;
     logic axi_wr_err;
     logic axi_rd_err;
     logic axi_timeout;
@@ -425,6 +426,7 @@ package dld_pkg;
   } dld_tdi_evt_t;
 
   typedef struct packed {
+    logic hung;             // drain abandoned, left only by reset
     logic idle;             // no AXI transaction open
     logic filled;           // every branch holds its full depth
   } dld_tdi_status_t;

@@ -243,6 +243,7 @@ module dld_ctrl_regs
     status_word[6]      = acq_ctrl_status.timing_lock;
     status_word[7]      = eq_ctrl_status.si_lock;
     status_word[8]      = tdi_ctrl_status.filled;
+    status_word[9]      = tdi_ctrl_status.hung;
     status_word[25:16]  = all_ctrl_idle;
 
     rx_mode_word        = '0;

@@ -92,6 +92,7 @@ module dld_tdi
   localparam int unsigned LANE_W = $clog2(BEAT_WORDS);
   localparam int unsigned RING_W = $clog2(ring_bursts(0, BRANCH_COUNT, M_MAX, BURST_WORDS) + 1);
   localparam int unsigned OUT_CNT_W = $clog2(OUT_FIFO_DEPTH + 1);
+  localparam int unsigned DRAIN_TICK_W = TICK_W + 3;
 
   typedef logic signed [DEPTH_W:0] ahead_t;
 
@@ -197,10 +198,14 @@ module dld_tdi
   logic                        timeout_fire;
   logic                        wr_fatal;
   logic                        wr_error;
+  logic                        hung;
+  logic                        drain_expired;
+  logic                        wr_issue;
   logic                        wr_response;
   logic                        wr_pending;
   logic                        wr_quiet;
   logic                        rd_error;
+  logic                        rd_issue;
   logic                        rd_response;
   logic                        rd_pending;
   logic                        rd_quiet;
@@ -228,6 +233,7 @@ module dld_tdi
 
   assign drain_done = draining && wr_quiet && rd_quiet && !s1_valid && !s2_valid;
   assign clear      = drain_done;
+  assign hung       = draining && !drain_done && drain_expired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +257,15 @@ module dld_tdi
         ST_DRAIN: begin
           if (drain_done) begin
             state <= cfg_rx.rx_enable ? ST_SYNC : ST_IDLE;
+          end else if (drain_expired) begin
+            state <= ST_HUNG;
           end
+        end
+        // A DRAM that holds back responses past the drain limit leaves the
+        // unit here until reset, because its open transactions cannot be
+        // closed from this side of the port.
+        ST_HUNG: begin
+          state <= ST_HUNG;
         end
         default: state <= ST_IDLE;
       endcase
@@ -266,7 +280,7 @@ module dld_tdi
   logic               m_changed;
 
   if (SMALL) begin : g_fixed_m
-    // The small build runs M = 240 only, whatever the frame mode says
+    // The small build runs M = 240 only, whatever the mode register says
     assign m_value   = TDI_M_W'(M_MAX);
     assign m51_value = DEPTH_W'((BRANCH_COUNT - 1) * M_MAX);
     assign m_changed = 1'b0;
@@ -275,7 +289,7 @@ module dld_tdi
     logic [TDI_M_W-1:0] m_field;
     logic [TDI_M_W-1:0] in_m;
 
-    assign m_field = fdi_tdi_data.mode.tdi_m;
+    assign m_field = cfg_rx.mode.tdi_m;
     assign in_m      = (m_field == '0) ? TDI_M_W'(1) :
                        (m_field > TDI_M_W'(M_MAX)) ? TDI_M_W'(M_MAX) : m_field;
     assign m_value = m_reg;
@@ -577,7 +591,7 @@ module dld_tdi
       .clk             (clk),
       .rst_n           (rst_n),
       .issue_enable    (active),
-      .drain           (draining),
+      .drain           (draining || (state == ST_HUNG)),
       .cfg_dram_base   (cfg_tdi.dram_base),
       .cfg_wr_retries  (cfg_tdi.wr_retries),
       .branch_wslot    (branch_wslot),
@@ -595,6 +609,7 @@ module dld_tdi
       .wbuf_fetch_data (wbuf_rd_data),
       .wr_error        (wr_error),
       .wr_fatal        (wr_fatal),
+      .wr_issue        (wr_issue),
       .wr_response     (wr_response),
       .wr_pending      (wr_pending),
       .wr_quiet        (wr_quiet),
@@ -628,7 +643,7 @@ module dld_tdi
       .clk             (clk),
       .rst_n           (rst_n),
       .issue_enable    (active),
-      .drain           (draining),
+      .drain           (draining || (state == ST_HUNG)),
       .cfg_dram_base   (cfg_tdi.dram_base),
       .cfg_rd_retries  (cfg_tdi.rd_retries),
       .branch_ok_any   (branch_ok_any),
@@ -645,6 +660,7 @@ module dld_tdi
       .rbuf_wr_row     (rbuf_wr_row),
       .rbuf_wr_data    (rbuf_wr_data),
       .rd_error        (rd_error),
+      .rd_issue        (rd_issue),
       .rd_response     (rd_response),
       .rd_pending      (rd_pending),
       .rd_quiet        (rd_quiet),
@@ -667,36 +683,69 @@ module dld_tdi
   );
 
   // ==========================================================================
-  // Response timeout
+  // Response timeout and drain limit
   // ==========================================================================
-  localparam int unsigned WATCH_W = 20;
+  logic [$clog2(TICK_CYCLES)-1:0] tick_div;
+  logic [         TICK_W-1:0] tick_count;
+  logic                       tick;
+  logic [   DRAIN_TICK_W-1:0] drain_limit;
+  logic [   DRAIN_TICK_W-1:0] drain_ticks;
+  logic                       wr_expired;
+  logic                       rd_expired;
 
-  logic [WATCH_W-1:0] wr_watch;
-  logic [WATCH_W-1:0] rd_watch;
-  logic [WATCH_W-1:0] watch_limit;
-  logic               timeout_on;
+  assign tick = (tick_div == '1);
 
-  assign watch_limit = {cfg_tdi.timeout, 4'b0};
-  assign timeout_on = active && (cfg_tdi.timeout != '0);
-  assign timeout_fire = timeout_on && ((wr_pending && (wr_watch == watch_limit)) ||
-                                       (rd_pending && (rd_watch == watch_limit)));
-
-  // Each count restarts at every response and stops while draining
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_watch <= '0;
-      rd_watch <= '0;
+      tick_div   <= '0;
+      tick_count <= '0;
     end else begin
-      if (!active || !wr_pending || wr_response) begin
-        wr_watch <= '0;
-      end else if (wr_watch != watch_limit) begin
-        wr_watch <= wr_watch + 1'b1;
+      tick_div <= tick_div + 1'b1;
+      if (tick) begin
+        tick_count <= tick_count + 1'b1;
       end
-      if (!active || !rd_pending || rd_response) begin
-        rd_watch <= '0;
-      end else if (rd_watch != watch_limit) begin
-        rd_watch <= rd_watch + 1'b1;
-      end
+    end
+  end
+
+  dld_tdi_age u_wr_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick_count(tick_count),
+      .limit     (cfg_tdi.timeout),
+      .issue     (wr_issue),
+      .response  (wr_response),
+      .expired   (wr_expired)
+  );
+
+  dld_tdi_age u_rd_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick_count(tick_count),
+      .limit     (cfg_tdi.timeout),
+      .issue     (rd_issue),
+      .response  (rd_response),
+      .expired   (rd_expired)
+  );
+
+  assign timeout_fire = active && (wr_expired || rd_expired);
+
+  // The ages replace the outstanding flags of both directions
+  logic unused_pending;
+
+  assign unused_pending = ^{wr_pending, rd_pending};
+
+  // A drain is given 16 timeouts, because a DRAM that stalled once often
+  // answers its whole queue late, and the longest limit when the check is off.
+  assign drain_limit   = (cfg_tdi.timeout == '0) ? '1 : {cfg_tdi.timeout, 4'd0};
+  assign drain_expired = (drain_ticks >= drain_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_ticks <= '0;
+    end else if (!draining) begin
+      drain_ticks <= '0;
+    end else if (tick && !drain_expired) begin
+      drain_ticks <= drain_ticks + 1'b1;
     end
   end
 
@@ -818,6 +867,7 @@ module dld_tdi
           axi_wr_err: wr_error,
           axi_rd_err: rd_error,
           axi_timeout: timeout_fire,
+          axi_hung: hung,
           restart: restart,
           modeq_overflow: modeq_overflow
       };
@@ -825,6 +875,10 @@ module dld_tdi
   end
 
   assign tdi_ctrl_idle   = (state == ST_IDLE);
-  assign tdi_ctrl_status = '{idle: tdi_ctrl_idle, filled: (state == ST_RUN) && cur_filled};
+  assign tdi_ctrl_status = '{
+          hung: (state == ST_HUNG),
+          idle: tdi_ctrl_idle,
+          filled: (state == ST_RUN) && cur_filled
+      };
 
 endmodule

@@ -13,6 +13,8 @@ package dld_tdi_pkg;
   localparam int unsigned MODEQ_DEPTH = 8;
   localparam int unsigned MODEQ_FRAME_W = 12;
   localparam int unsigned RING_SLACK = 2;
+  localparam int unsigned TICK_CYCLES = 16;
+  localparam int unsigned TICK_W = 17;
 
   // ==========================================================================
   // Control state
@@ -22,7 +24,8 @@ package dld_tdi_pkg;
     ST_SYNC  = 3'd1,
     ST_ARM   = 3'd2,
     ST_RUN   = 3'd3,
-    ST_DRAIN = 3'd4
+    ST_DRAIN = 3'd4,
+    ST_HUNG  = 3'd5
   } dld_tdi_state_e;
 
   // Write buffer slot: filling counts as free

@@ -45,6 +45,7 @@ module dld_tdi_rd
 
     // Status
     output logic rd_error,
+    output logic rd_issue,
     output logic rd_response,
     output logic rd_pending,
     output logic rd_quiet,
@@ -251,6 +252,7 @@ module dld_tdi_rd
   assign rd_done_erase = r_failed;
   assign rd_error = r_done && !drain && r_failed;
   assign rd_response = r_done;
+  assign rd_issue = ar_load;
 
   // Failed bursts wait here for their retry. The queue holds every
   // outstanding burst, so responses are never held back by a retry.

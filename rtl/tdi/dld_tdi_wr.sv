@@ -46,6 +46,7 @@ module dld_tdi_wr
     // Status
     output logic wr_error,
     output logic wr_fatal,
+    output logic wr_issue,
     output logic wr_response,
     output logic wr_pending,
     output logic wr_quiet,
@@ -247,6 +248,7 @@ module dld_tdi_wr
   assign wr_error = b_done && !drain && m_axi_bresp[1];
   assign wr_fatal = wr_error && !b_retry;
   assign wr_response = b_done;
+  assign wr_issue = aw_load;
 
   // Failed bursts wait here for their retry. The queue holds every
   // outstanding burst, so responses are never held back by a retry.

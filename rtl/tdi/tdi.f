@@ -2,4 +2,5 @@ rtl/tdi/dld_tdi_pkg.sv
 rtl/tdi/dld_tdi_branches.sv
 rtl/tdi/dld_tdi_wr.sv
 rtl/tdi/dld_tdi_rd.sv
+rtl/tdi/dld_tdi_age.sv
 rtl/tdi/dld_tdi.sv

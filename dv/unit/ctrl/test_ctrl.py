@@ -644,3 +644,21 @@ async def mode_reset_and_qam_refusal(dut):
     assert (await env.read(mode_offset) >> 8) & 3 == 1
     assert await env.read(cm.CNT_BASE + 4 * cm.COUNTERS.index("APB_ERR")) == errors
     assert errors == (2 if small else 0)
+
+
+@cocotb.test()
+@checked
+async def tdi_hung_status(dut):
+    """The deinterleaver's hung status reads in STATUS and its event sets the
+    TDI_HUNG cause."""
+    env = Env(dut)
+    await env.start()
+    assert (await env.read(cm.STATUS) >> 9) & 1 == 0
+    dut.tdi_ctrl_status.value = 1 << 2
+    await ClockCycles(dut.clk, 2)
+    assert (await env.read(cm.STATUS) >> 9) & 1 == 1
+    port, bit = cm.EVENTS["TDI_HUNG"]
+    await env.pulse(port, bit)
+    await ClockCycles(dut.clk, 2)
+    assert await env.read(cm.IRQ_STATUS) == 1 << cm.IRQ.index("TDI_HUNG")
+

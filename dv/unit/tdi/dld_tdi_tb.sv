@@ -17,6 +17,7 @@ module dld_tdi_tb
     input logic [15:0] timeout,
     input logic [ 3:0] wr_retries,
     input logic [ 3:0] rd_retries,
+    input logic [ 9:0] cfg_m,
 
     // Input stream, fields of dld_eq_tdi_t
     input  logic        in_valid,
@@ -35,10 +36,11 @@ module dld_tdi_tb
     output logic        out_disc,
 
     // Control outputs
-    output logic [4:0] evt,
+    output logic [5:0] evt,
     output logic       idle,
     output logic       status_idle,
     output logic       status_filled,
+    output logic       status_hung,
 
     // Stream generator and order check, for long runs without Python per cycle
     input  logic        gen_enable,
@@ -154,6 +156,9 @@ module dld_tdi_tb
   always_comb begin
     cfg_rx = '0;
     cfg_rx.rx_enable = rx_enable;
+    // M follows the input frame's own field unless cfg_m is set, so that a
+    // stream keeps one M without a register write per fill
+    cfg_rx.mode.tdi_m = (cfg_m != '0) ? cfg_m : (gen_enable ? gen_mode[9:0] : in_mode[9:0]);
     cfg_tdi = '{
         dram_base: dram_base,
         timeout: timeout,
@@ -183,6 +188,7 @@ module dld_tdi_tb
   assign evt             = tdi_evt;
   assign status_idle     = tdi_status.idle;
   assign status_filled   = tdi_status.filled;
+  assign status_hung     = tdi_status.hung;
 
   dld_tdi #(
       .SMALL   (SMALL),

@@ -19,7 +19,7 @@ WATCHDOG_MS = 3
 FILL = 0xFFFFFFFF          # interleaver contents before the source starts
 RAM_SIZE = 1 << 22
 DRAM_BASE = 0x00010        # 64 KB, in units of 4 KB
-EVENTS = ("modeq_overflow", "restart", "axi_timeout", "axi_rd_err", "axi_wr_err")
+EVENTS = ("modeq_overflow", "restart", "axi_timeout", "axi_rd_err", "axi_wr_err", "axi_hung")
 
 
 # ============================================================================
@@ -82,7 +82,7 @@ class Bench:
         for name in ("in_valid", "in_sym", "in_frame_start", "in_mode", "in_disc", "hold",
                      "b_err_set", "r_err_set", "err_count", "out_ready", "rx_enable",
                      "timeout", "wr_retries", "rd_retries", "latency", "dram_base",
-                     "gen_enable", "gen_m", "gen_total"):
+                     "gen_enable", "gen_m", "gen_total", "cfg_m"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -526,4 +526,107 @@ async def reset_mid_traffic(dut):
     await ClockCycles(dut.clk, 2_000)
     expected_after(m, bench.out[:before], 0)
     check_refill(m, bench.out[before:], resume, len(inputs))
+    bench.checker_clean()
+
+
+# ============================================================================
+# Transaction age and the drain limit
+# ============================================================================
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def timeout_oldest_age(dut):
+    """A DRAM that answers one write every 200 cycles times out once a write
+    waits longer than the limit, though responses never pause that long."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    m = 3
+    bench.configure(timeout=16)
+    bench.in_prob = 0.95
+
+    def slow():
+        cycle = 0
+        while True:
+            yield cycle % 200 != 0
+            cycle += 1
+
+    bench.ram.write_if.b_channel.set_pause_generator(slow())
+    bench.feed = iter(list(stream(m, 4)))
+    await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 150_000, "timeout")
+    assert bench.events["restart"] >= 1, dict(bench.events)
+    await ClockCycles(dut.clk, 5_000)
+    assert bench.events["axi_hung"] == 0, dict(bench.events)
+    assert int(dut.status_hung.value) == 0
+    segs = segments(bench.out)
+    if segs:
+        expected_after(m, segs[0], 0)
+    bench.checker_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def dram_never_answers(dut):
+    """A DRAM that stops answering times out, the drain is abandoned after 16
+    timeouts, the unit reports hung and stays so until reset."""
+    bench = Bench(dut, 42)
+    await bench.start()
+    m = 3
+    timeout = 8
+    bench.configure(timeout=timeout)
+    bench.in_prob = 0.95
+    bench.feed = iter(list(stream(m, 4)))
+    await bench.wait_for(lambda: bench.sent > 3_000, 100_000, "DRAM traffic")
+    dut.hold.value = 1
+    await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 20 * 16 * timeout, "timeout")
+    start = bench.cycle
+    await bench.wait_for(lambda: bench.events["axi_hung"] > 0, 20 * 16 * 16 * timeout, "hung")
+    waited = bench.cycle - start
+    # The drain lasts 16 timeouts, give or take one tick
+    assert 16 * 16 * (timeout - 1) <= waited <= 16 * 16 * timeout + 64, f"drain took {waited}"
+    assert bench.events["axi_timeout"] == 1 and bench.events["restart"] == 1, dict(bench.events)
+    for _ in range(2_000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.status_hung.value) == 1
+        assert int(dut.status_idle.value) == 0
+        assert int(dut.in_ready.value) == 0
+    assert bench.events["axi_hung"] == 1, dict(bench.events)
+    await RisingEdge(dut.clk)
+    bench.checker_clean()
+    # Enable stays clear through the reset, so that the unit rests in idle
+    dut.hold.value = 0
+    dut.rx_enable.value = 0
+    await bench.reset()
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.status_hung.value) == 0
+    assert int(dut.status_idle.value) == 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def m_from_mode_register(dut):
+    """M comes from the mode register: frames tagged M = 2 are deinterleaved
+    with the register's M = 3, and a new register value at a frame start
+    restarts the deinterleaver."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    m = 3
+    bench.configure()
+    dut.cfg_m.value = m
+    bench.in_prob = 0.9
+    bench.out_prob = 0.8
+    tag = ref.mode_word(2)
+    inputs = [(s, f, tag, d) for s, f, _, d in stream(m, 4)]
+    bench.feed = iter(inputs)
+    want = len(inputs) - ref.delay(m)
+    await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs) + 200_000,
+                         "input accepted")
+    await bench.wait_outputs(want, 200_000)
+    await ClockCycles(dut.clk, 500)
+    assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
+    expected_after(m, bench.out, 0, modes=[tag] * 4)
+    assert not bench.events, f"unexpected events {dict(bench.events)}"
+
+    # A register change takes effect at the next frame start, as a restart
+    dut.cfg_m.value = 4
+    more = [(s, f, tag, d) for s, f, _, d in stream(m, 1)]
+    bench.feed = iter(more)
+    await bench.wait_for(lambda: bench.events["restart"] > 0, 20_000, "restart")
+    assert bench.events["restart"] == 1, dict(bench.events)
     bench.checker_clean()
