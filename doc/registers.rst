@@ -199,6 +199,12 @@ Bits     Field          Access  Description
 9        TDI_HUNG       RO      The deinterleaver abandoned a drain because the
                                 DRAM held a response past 16 timeouts. Only
                                 rst_n clears it.
+12:10    LDPC_TBL_BAD   RO      One bit per code rate (bit 10 rate 0.4, 11 rate
+                                0.6, 12 rate 0.8), set while that rate's shift
+                                table breaks the decoder's limits. Codewords of
+                                a flagged rate leave undecoded and failed.
+                                Loading a table that keeps to the limits
+                                clears the bit.
 25:16    UNIT_IDLE      RO      Idle flag of each unit: bit 16 outer, 17 ldpc,
                                 18 demap, 19 tdi, 20 eq, 21 xform, 22 hdrrm,
                                 23 chest, 24 acq, 25 frontend.
@@ -244,6 +250,8 @@ Bit    Cause             Event
 21     TS_SYNC_LOST      TS sync lost (outer decoder).
 22     LOCK_CHANGE       The lock output changes, either way.
 23     TDI_HUNG          Deinterleaver drain abandoned (STATUS.TDI_HUNG).
+24     LDPC_TBL          LDPC shift table outside the limits after loading
+                         (STATUS.LDPC_TBL_BAD).
 =====  ================  ==================================================
 
 Unit configuration

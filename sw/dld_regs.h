@@ -128,6 +128,8 @@
 #define DLD_STATUS_TDI_FILLED_SHIFT          8u
 #define DLD_STATUS_TDI_HUNG_MASK             0x00000200u
 #define DLD_STATUS_TDI_HUNG_SHIFT            9u
+#define DLD_STATUS_LDPC_TBL_BAD_MASK         0x00001C00u
+#define DLD_STATUS_LDPC_TBL_BAD_SHIFT        10u
 #define DLD_STATUS_UNIT_IDLE_MASK            0x03FF0000u
 #define DLD_STATUS_UNIT_IDLE_SHIFT           16u
 
@@ -248,7 +250,8 @@
 #define DLD_IRQ_TS_SYNC_LOST                 21u
 #define DLD_IRQ_LOCK_CHANGE                  22u
 #define DLD_IRQ_TDI_HUNG                     23u
-#define DLD_IRQ_ALL_MASK                     0x00FFFFFFu
+#define DLD_IRQ_LDPC_TBL                     24u
+#define DLD_IRQ_ALL_MASK                     0x01FFFFFFu
 
 /* ========================================================================== */
 /* Fixed values                                                               */

@@ -60,6 +60,7 @@ ldpc_outer_valid     out  logic               Output beat valid.
 outer_ldpc_ready     in   logic               Output beat accepted.
 ldpc_outer_data      out  dld_ldpc_outer_t    Information bits and codeword status.
 ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.3).
+ldpc_ctrl_status     out  dld_ldpc_status_t   Rates whose table broke a limit (section 4.1).
 ldpc_ctrl_idle       out  logic               Idle (section 9).
 ===================  ===  ==================  ================================================
 
@@ -128,8 +129,8 @@ cw_start   1 on the first beat of a codeword.
 cw_last    1 on the last beat of a codeword.
 rate       Rate of the codeword, on every beat.
 converged  On the last beat, 1 when the codeword converged. 0 elsewhere.
-iters      On the last beat, the number of iterations run (1 to 63).
-           0 elsewhere.
+iters      On the last beat, the number of iterations run (1 to 63, or 0 for
+           a refused codeword, section 4.1). 0 elsewhere.
 disc       On the first beat, disc of the input codeword. 0 elsewhere.
 =========  ==================================================================
 
@@ -159,7 +160,7 @@ to 2,047 have no storage: writes to them are dropped and reads return 0.
 
 Entry 511 of a rate ends the rate even when last_rate is clear, so a table
 without the flag still ends every iteration. A table must keep to the limits
-below. Outside them the decoded bits are undefined, but decoding still ends.
+below.
 
 - At most 40 circulants per layer and 440 per rate.
 - At most 35 layers.
@@ -168,6 +169,30 @@ below. Outside them the decoded bits are undefined, but decoding still ends.
 A table access from the bus takes the table RAM in its cycle, and a decoder
 fetch in the same cycle waits one cycle. Control writes tables only while the
 receiver is stopped.
+
+4.1 Limit check
+---------------
+
+A write to any entry of a rate marks that rate for a check. The unit then
+reads the rate's list back from entry 0 up to the entry that ends the rate,
+one entry every two cycles, in cycles in which neither the bus nor a decoder
+fetch uses the table RAM. Marked rates are checked in rate order. A write to a
+rate during its own check starts that check again, so one result follows the
+last write of a rate. A rate breaks the limits when it has a layer of more than 40
+circulants, more than 440 circulants, more than 35 layers or a block column
+above 58. Repeated block columns within a layer are not checked.
+
+At the end of each check ldpc_ctrl_status.tbl_bad[r] is set when rate r broke
+a limit and cleared when it did not, and a rate that broke a limit pulses
+ldpc_ctrl_evt.tbl_error. After reset no rate is flagged and none is marked,
+so a table that is never written is not checked.
+
+A codeword is not taken while any rate is marked or being checked. A codeword
+whose rate is flagged is refused: it is loaded and released from the channel
+buffer as usual, but no iteration is run. It is reported with cw_done and
+cw_fail, iters = 0 and converged = 0, and its information bits are the hard
+decisions of its channel LLRs (1 for a negative LLR). Codewords of the other
+rates are decoded normally.
 
 5. Decoding arithmetic
 ======================
@@ -258,16 +283,18 @@ and the sampled values hold for that codeword.
 The events are given in the table below. All are one-cycle pulses in the
 cycle after the decision, before the output beats of the same codeword.
 
-======================  =======================================================
-Signal                  Meaning
-======================  =======================================================
-ldpc_demap_cw_done      A codeword finished decoding.
-ldpc_demap_cw_fail      With cw_done, the codeword did not converge.
-ldpc_ctrl_evt.cw_done   Same as ldpc_demap_cw_done.
-ldpc_ctrl_evt.cw_fail   Same as ldpc_demap_cw_fail.
-ldpc_ctrl_evt.rt_abort  Decoding stopped by rule 3 of section 6.1.
-ldpc_ctrl_evt.iters     Iterations run, with cw_done. 0 otherwise.
-======================  =======================================================
+========================  =======================================================
+Signal                    Meaning
+========================  =======================================================
+ldpc_demap_cw_done        A codeword finished decoding.
+ldpc_demap_cw_fail        With cw_done, the codeword did not converge.
+ldpc_ctrl_evt.cw_done     Same as ldpc_demap_cw_done.
+ldpc_ctrl_evt.cw_fail     Same as ldpc_demap_cw_fail.
+ldpc_ctrl_evt.rt_abort    Decoding stopped by rule 3 of section 6.1.
+ldpc_ctrl_evt.iters       Iterations run, with cw_done. 0 otherwise.
+ldpc_ctrl_evt.tbl_error   A table check found a rate outside the limits
+                          (section 4.1). Not tied to a codeword.
+========================  =======================================================
 
 7. Schedule and throughput
 ==========================
@@ -387,6 +414,12 @@ partial_dropped             Stray beats and a partial word are dropped.
 reset_mid_decode            Reset during decoding and input, outputs quiet in
                             reset, a beat offered in the first cycle after it
                             and taken in the second.
+table_limits_refused        Tables of 41 circulants in a layer, 444 in a rate
+                            and 36 layers are flagged with one tbl_error each,
+                            11 x 40 is not. A word of a flagged rate leaves
+                            failed after no iteration with the channel's hard
+                            decisions, another rate decodes, and a good reload
+                            clears the flag.
 ==========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,

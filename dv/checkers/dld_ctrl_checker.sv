@@ -5,17 +5,17 @@
 module dld_ctrl_checker
   import dld_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic                          pready,
-    input logic         [APB_DATA_W-1:0] prdata,
-    input logic                          pslverr,
-    input dld_tbl_req_t                  ctrl_all_tbl_req,
-    input logic                          tbl_open,
-    input logic                          irq,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic                                     pready,
+    input logic         [           APB_DATA_W-1:0] prdata,
+    input logic                                     pslverr,
+    input dld_tbl_req_t                             ctrl_all_tbl_req,
+    input logic                                     tbl_open,
+    input logic                                     irq,
     input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_status_q,
     input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_enable_q
 );

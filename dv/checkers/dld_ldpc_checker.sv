@@ -107,9 +107,10 @@ module dld_ldpc_checker
   end
 
 
+  // Only a codeword refused for its table leaves after no iteration
   a_iters_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_ctrl_evt.cw_done |-> (ldpc_ctrl_evt.iters != '0))
+    ldpc_ctrl_evt.cw_done && (ldpc_ctrl_evt.iters == '0) |-> ldpc_ctrl_evt.cw_fail)
   else begin
     fail_count++;
     $error("a_iters_nonzero");

@@ -437,11 +437,16 @@ package dld_pkg;
   } dld_demap_evt_t;
 
   typedef struct packed {
+    logic              tbl_error; // a rate's shift table broke a limit
     logic              cw_done;
     logic              cw_fail;
     logic              rt_abort;
     logic [ITER_W-1:0] iters;     // valid with cw_done
   } dld_ldpc_evt_t;
+
+  typedef struct packed {
+    logic [2:0] tbl_bad;          // per rate, decoding refused
+  } dld_ldpc_status_t;
 
   typedef struct packed {
     logic bch_fail;

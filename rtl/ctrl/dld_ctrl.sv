@@ -47,6 +47,7 @@ module dld_ctrl
     input dld_tdi_status_t          tdi_ctrl_status,
     input dld_demap_evt_t           demap_ctrl_evt,
     input dld_ldpc_evt_t            ldpc_ctrl_evt,
+    input dld_ldpc_status_t         ldpc_ctrl_status,
     input dld_outer_evt_t           outer_ctrl_evt,
     input dld_idle_t                all_ctrl_idle,
 
@@ -132,6 +133,7 @@ module dld_ctrl
       .chest_ctrl_status   (chest_ctrl_status),
       .eq_ctrl_status      (eq_ctrl_status),
       .tdi_ctrl_status     (tdi_ctrl_status),
+      .ldpc_ctrl_status    (ldpc_ctrl_status),
       .fe_ctrl_agc_gain    (fe_ctrl_agc_gain),
       .all_ctrl_idle       (all_ctrl_idle),
       .stats_regs_lock     (lock),

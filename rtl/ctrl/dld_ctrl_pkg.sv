@@ -95,7 +95,8 @@ package dld_ctrl_pkg;
   localparam int unsigned IRQ_TS_SYNC_LOST = 21;
   localparam int unsigned IRQ_LOCK_CHANGE = 22;
   localparam int unsigned IRQ_TDI_HUNG = 23;
-  localparam int unsigned IRQ_NUM = 24;
+  localparam int unsigned IRQ_LDPC_TBL = 24;
+  localparam int unsigned IRQ_NUM = 25;
 
   // ==========================================================================
   // Fixed values

@@ -27,6 +27,7 @@ module dld_ctrl_regs
     input dld_chest_status_t        chest_ctrl_status,
     input dld_eq_status_t           eq_ctrl_status,
     input dld_tdi_status_t          tdi_ctrl_status,
+    input dld_ldpc_status_t         ldpc_ctrl_status,
     input logic              [11:0] fe_ctrl_agc_gain,
     input dld_idle_t                all_ctrl_idle,
     input logic                     stats_regs_lock,
@@ -125,7 +126,7 @@ module dld_ctrl_regs
   if (SMALL) begin : g_qam_check
     logic [2:0] qam_written;
 
-    assign qam_written  = apb_reg_wdata[6:4];
+    assign qam_written = apb_reg_wdata[6:4];
     assign mode_refused = apb_reg_access && apb_reg_write && (apb_reg_word == R_MODE) &&
                           apb_reg_strb[0] && ((qam_written == 3'd0) || (qam_written == 3'd3));
   end else begin : g_qam_any
@@ -244,6 +245,7 @@ module dld_ctrl_regs
     status_word[7]      = eq_ctrl_status.si_lock;
     status_word[8]      = tdi_ctrl_status.filled;
     status_word[9]      = tdi_ctrl_status.hung;
+    status_word[12:10]  = ldpc_ctrl_status.tbl_bad;
     status_word[25:16]  = all_ctrl_idle;
 
     rx_mode_word        = '0;

@@ -97,6 +97,7 @@ module dld_ctrl_stats
     irq_set[IRQ_TS_SYNC_LOST] = outer_ctrl_evt.ts_sync_lost;
     irq_set[IRQ_LOCK_CHANGE]  = lock_next != lock;
     irq_set[IRQ_TDI_HUNG]     = tdi_ctrl_evt.axi_hung;
+    irq_set[IRQ_LDPC_TBL]     = ldpc_ctrl_evt.tbl_error;
   end
 
   assign byte_mask = {

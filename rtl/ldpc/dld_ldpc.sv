@@ -16,21 +16,22 @@ module dld_ldpc
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  dld_cfg_ldpc_t                    cfg_ldpc,
-    input  dld_tbl_req_t                     tbl_req,
-    output logic            [TBL_DATA_W-1:0] ldpc_ctrl_tbl_rdata,
-    input  logic                             demap_ldpc_valid,
-    output logic                             ldpc_demap_ready,
-    input  dld_demap_ldpc_t                  demap_ldpc_data,
-    output logic                             ldpc_demap_cw_done,
-    output logic                             ldpc_demap_cw_fail,
-    output logic                             ldpc_outer_valid,
-    input  logic                             outer_ldpc_ready,
-    output dld_ldpc_outer_t                  ldpc_outer_data,
-    output dld_ldpc_evt_t                    ldpc_ctrl_evt,
-    output logic                             ldpc_ctrl_idle
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  dld_cfg_ldpc_t                     cfg_ldpc,
+    input  dld_tbl_req_t                      tbl_req,
+    output logic             [TBL_DATA_W-1:0] ldpc_ctrl_tbl_rdata,
+    input  logic                              demap_ldpc_valid,
+    output logic                              ldpc_demap_ready,
+    input  dld_demap_ldpc_t                   demap_ldpc_data,
+    output logic                              ldpc_demap_cw_done,
+    output logic                              ldpc_demap_cw_fail,
+    output logic                              ldpc_outer_valid,
+    input  logic                              outer_ldpc_ready,
+    output dld_ldpc_outer_t                   ldpc_outer_data,
+    output dld_ldpc_evt_t                     ldpc_ctrl_evt,
+    output dld_ldpc_status_t                  ldpc_ctrl_status,
+    output logic                              ldpc_ctrl_idle
 );
 
   // ==========================================================================
@@ -48,6 +49,9 @@ module dld_ldpc
   logic             [  TBL_LIN_W-1:0]            fetch_addr;
   logic                                          fetch_grant;
   dld_ldpc_circ_t                                fetch_data;
+  logic                                          tbl_check_busy;
+  logic             [      RATES-1:0]            tbl_rate_bad;
+  logic                                          tbl_check_error;
 
   logic                                          flush;
   logic                                          start;
@@ -163,8 +167,13 @@ module dld_ldpc
       .fetch_req  (fetch_req),
       .fetch_addr (fetch_addr),
       .fetch_grant(fetch_grant),
-      .fetch_data (fetch_data)
+      .fetch_data (fetch_data),
+      .check_busy (tbl_check_busy),
+      .rate_bad   (tbl_rate_bad),
+      .check_error(tbl_check_error)
   );
+
+  assign ldpc_ctrl_status = '{tbl_bad: tbl_rate_bad};
 
   // ==========================================================================
   // Codeword control
@@ -173,6 +182,9 @@ module dld_ldpc
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_ldpc          (cfg_ldpc),
+      .tbl_check_busy    (tbl_check_busy),
+      .tbl_rate_bad      (tbl_rate_bad),
+      .tbl_check_error   (tbl_check_error),
       .cw_ready          (cw_ready),
       .cw_rate           (cw_rate),
       .cw_disc           (cw_disc),

@@ -10,6 +10,11 @@ module dld_ldpc_ctrl
     input logic          rst_n,
     input dld_cfg_ldpc_t cfg_ldpc,
 
+    // Table check
+    input logic             tbl_check_busy,
+    input logic [RATES-1:0] tbl_rate_bad,
+    input logic             tbl_check_error,
+
     // Channel buffer
     input  logic                        cw_ready,
     input  dld_rate_e                   cw_rate,
@@ -75,6 +80,8 @@ module dld_ldpc_ctrl
   logic      [ITER_W-1:0] iters_done;
   logic                   stop;
   logic                   stop_rt;
+  logic                   refuse;
+  dld_rate_e              take_rate;
 
   // ==========================================================================
   // Termination at the end of an iteration
@@ -84,6 +91,9 @@ module dld_ldpc_ctrl
   assign stop       = !iter_fail || (iters_done >= iter_limit) || stop_rt;
 
   assign load_done  = (state == ST_LOAD) && rd_valid && (rd_col == COL_W'(BLOCK_COLS - 1));
+
+  // The reserved rate code is decoded as rate 0.8.
+  assign take_rate  = (cw_rate == RATE_04 || cw_rate == RATE_06) ? cw_rate : RATE_08;
   assign dump_done  = (state == ST_DUMP) && rd_valid && (rd_col == info_cols(rate) - 1'b1);
 
   // ==========================================================================
@@ -93,6 +103,7 @@ module dld_ldpc_ctrl
     if (!rst_n) begin
       state         <= ST_IDLE;
       rate          <= RATE_04;
+      refuse        <= 1'b0;
       disc          <= 1'b0;
       rt_abort      <= 1'b0;
       iter_limit    <= ITER_W'(1);
@@ -110,20 +121,28 @@ module dld_ldpc_ctrl
         col <= col + 1'b1;
       end
       case (state)
+        // A codeword waits while the table check runs
         ST_IDLE: begin
           col <= '0;
-          if (cw_ready) begin
+          if (cw_ready && !tbl_check_busy) begin
             state      <= ST_LOAD;
-            // The reserved rate code is decoded as rate 0.8.
-            rate       <= (cw_rate == RATE_04 || cw_rate == RATE_06) ? cw_rate : RATE_08;
+            rate       <= take_rate;
+            refuse     <= tbl_rate_bad[take_rate];
             disc       <= cw_disc;
             rt_abort   <= cfg_ldpc.rt_abort;
             offset     <= cfg_ldpc.offset;
             iter_limit <= (cfg_ldpc.max_iters == '0) ? ITER_W'(1) : cfg_ldpc.max_iters;
           end
         end
+        // A refused codeword is loaded only to be passed on undecoded
         ST_LOAD: begin
-          if (load_done) begin
+          if (load_done && refuse) begin
+            state                <= ST_WAIT_OUT;
+            out_result.rate      <= rate;
+            out_result.disc      <= disc;
+            out_result.converged <= 1'b0;
+            out_result.iters     <= '0;
+          end else if (load_done) begin
             state <= ST_RUN;
           end
         end
@@ -188,7 +207,7 @@ module dld_ldpc_ctrl
   end
 
   assign flush      = (state != ST_RUN) && !load_done;
-  assign start      = load_done;
+  assign start      = load_done && !refuse;
   assign start_rate = rate;
 
   // ==========================================================================
@@ -200,12 +219,15 @@ module dld_ldpc_ctrl
       ldpc_demap_cw_fail <= 1'b0;
       ldpc_ctrl_evt      <= '0;
     end else begin
-      ldpc_demap_cw_done    <= (state == ST_RUN) && iter_end && stop;
-      ldpc_demap_cw_fail    <= (state == ST_RUN) && iter_end && stop && iter_fail;
-      ldpc_ctrl_evt.cw_done  <= (state == ST_RUN) && iter_end && stop;
-      ldpc_ctrl_evt.cw_fail  <= (state == ST_RUN) && iter_end && stop && iter_fail;
+      ldpc_demap_cw_done <= ((state == ST_RUN) && iter_end && stop) || (load_done && refuse);
+      ldpc_demap_cw_fail    <= ((state == ST_RUN) && iter_end && stop && iter_fail) ||
+                               (load_done && refuse);
+      ldpc_ctrl_evt.cw_done <= ((state == ST_RUN) && iter_end && stop) || (load_done && refuse);
+      ldpc_ctrl_evt.cw_fail  <= ((state == ST_RUN) && iter_end && stop && iter_fail) ||
+                                (load_done && refuse);
       ldpc_ctrl_evt.rt_abort <= (state == ST_RUN) && iter_end && iter_fail && stop_rt;
-      ldpc_ctrl_evt.iters    <= ((state == ST_RUN) && iter_end && stop) ? iters_done : '0;
+      ldpc_ctrl_evt.tbl_error <= tbl_check_error;
+      ldpc_ctrl_evt.iters <= ((state == ST_RUN) && iter_end && stop) ? iters_done : '0;
     end
   end
 

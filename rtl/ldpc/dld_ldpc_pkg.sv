@@ -15,6 +15,7 @@ package dld_ldpc_pkg;
   localparam int unsigned LAYER_CIRC_MAX = 40;
   localparam int unsigned RATE_CIRC_MAX = 440;
   localparam int unsigned LAYERS_MAX = 35;
+  localparam int unsigned RATES = 3;
   localparam int unsigned RATE_STRIDE = 512;
   localparam int unsigned TBL_WORDS = 3 * RATE_STRIDE;
 

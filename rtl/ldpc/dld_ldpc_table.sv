@@ -17,7 +17,12 @@ module dld_ldpc_table
     input  logic                           fetch_req,
     input  logic           [TBL_LIN_W-1:0] fetch_addr,
     output logic                           fetch_grant,
-    output dld_ldpc_circ_t                 fetch_data
+    output dld_ldpc_circ_t                 fetch_data,
+
+    // Limit check of each rate's list after it is written
+    output logic             check_busy,
+    output logic [RATES-1:0] rate_bad,
+    output logic             check_error
 );
 
   localparam int unsigned ENTRY_W = $bits(dld_ldpc_circ_t);
@@ -49,11 +54,15 @@ module dld_ldpc_table
   assign ram_wdata.col = tbl_req.wdata[13:8];
   assign ram_wdata.shift = tbl_req.wdata[6:0];
 
-  // The bus wins a shared cycle and the fetch retries.
+  // The bus wins a shared cycle and the fetch retries. The check reads only
+  // in cycles that neither of them uses.
+  logic                 scan_read;
+  logic [TBL_LIN_W-1:0] scan_addr;
+
   assign fetch_grant = fetch_req && !bus_access;
-  assign ram_en = bus_access || fetch_req;
+  assign ram_en = bus_access || fetch_req || scan_read;
   assign ram_we = bus_access && tbl_req.write;
-  assign ram_addr = bus_access ? bus_addr : fetch_addr;
+  assign ram_addr = bus_access ? bus_addr : fetch_req ? fetch_addr : scan_addr;
 
   dld_ram_sp #(
       .WORDS(TBL_WORDS),
@@ -68,6 +77,132 @@ module dld_ldpc_table
   );
 
   assign fetch_data = ram_rdata;
+
+  // ==========================================================================
+  // Limit check
+  // ==========================================================================
+  // A rate written since its last check is read back entry by entry, one
+  // entry every two cycles, and its counts are held against the limits. The
+  // checks are written as conditions so that entries never written (unknown
+  // in a four-state simulator) cannot mark a rate.
+  localparam int unsigned IDX_W = TBL_LIN_W - 2;
+  localparam int unsigned COUNT_W = IDX_W + 1;
+
+  logic [  RATES-1:0] dirty;
+  logic               scan_active;
+  logic               scan_wait;
+  logic [        1:0] scan_rate;
+  logic [  IDX_W-1:0] scan_idx;
+  logic [COUNT_W-1:0] layer_count;
+  logic [COUNT_W-1:0] rate_count;
+  logic [LAYER_W-1:0] layer_num;
+  logic               scan_bad;
+  logic               write_rate_valid;
+  logic [        1:0] write_rate;
+  logic [        1:0] next_rate;
+  logic [COUNT_W-1:0] layer_next;
+  logic [COUNT_W-1:0] rate_next;
+  logic [LAYER_W-1:0] layer_num_next;
+  logic               layer_end;
+  logic               rate_end;
+  logic               scan_restart;
+  logic               scan_start;
+
+  assign write_rate_valid = bus_access && tbl_req.write;
+  assign write_rate       = bus_addr[TBL_LIN_W-1:IDX_W];
+  assign next_rate        = dirty[0] ? 2'd0 : dirty[1] ? 2'd1 : 2'd2;
+
+  assign scan_read        = scan_active && !scan_wait && !bus_access && !fetch_req;
+  assign scan_addr        = {scan_rate, scan_idx};
+
+  assign layer_next       = layer_count + 1'b1;
+  assign rate_next        = rate_count + 1'b1;
+  assign layer_num_next   = layer_num + 1'b1;
+  assign rate_end         = ram_rdata.last_rate || (scan_idx == '1);
+  assign layer_end        = ram_rdata.last_layer || rate_end;
+
+  assign check_busy       = scan_active || (dirty != '0);
+
+  // A write to the rate under check starts its check again, so that one
+  // result follows the last write
+  assign scan_start       = !scan_active && (dirty != '0);
+  assign scan_restart     = write_rate_valid && scan_active && (write_rate == scan_rate);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty       <= '0;
+      scan_active <= 1'b0;
+      scan_wait   <= 1'b0;
+      scan_rate   <= '0;
+      scan_idx    <= '0;
+      layer_count <= '0;
+      rate_count  <= '0;
+      layer_num   <= '0;
+      scan_bad    <= 1'b0;
+      rate_bad    <= '0;
+      check_error <= 1'b0;
+    end else begin
+      check_error <= 1'b0;
+
+      if (scan_start) begin
+        scan_active      <= 1'b1;
+        scan_wait        <= 1'b0;
+        scan_rate        <= next_rate;
+        scan_idx         <= '0;
+        layer_count      <= '0;
+        rate_count       <= '0;
+        layer_num        <= '0;
+        scan_bad         <= 1'b0;
+        dirty[next_rate] <= 1'b0;
+      end else if (scan_restart) begin
+        scan_wait   <= 1'b0;
+        scan_idx    <= '0;
+        layer_count <= '0;
+        rate_count  <= '0;
+        layer_num   <= '0;
+        scan_bad    <= 1'b0;
+      end else if (scan_read) begin
+        scan_wait <= 1'b1;
+      end else if (scan_active && scan_wait) begin
+        scan_wait   <= 1'b0;
+        scan_idx    <= scan_idx + 1'b1;
+        layer_count <= layer_next;
+        rate_count  <= rate_next;
+        if (layer_next > COUNT_W'(LAYER_CIRC_MAX)) begin
+          scan_bad <= 1'b1;
+        end
+        if (rate_next > COUNT_W'(RATE_CIRC_MAX)) begin
+          scan_bad <= 1'b1;
+        end
+        if (ram_rdata.col >= COL_W'(BLOCK_COLS)) begin
+          scan_bad <= 1'b1;
+        end
+        if (layer_end) begin
+          layer_count <= '0;
+          layer_num   <= layer_num_next;
+          if (layer_num_next > LAYER_W'(LAYERS_MAX)) begin
+            scan_bad <= 1'b1;
+          end
+        end
+        if (rate_end) begin
+          scan_active <= 1'b0;
+          rate_bad[scan_rate] <= 1'b0;
+          if (scan_bad || (layer_next > COUNT_W'(LAYER_CIRC_MAX)) ||
+              (rate_next > COUNT_W'(RATE_CIRC_MAX)) || (ram_rdata.col >= COL_W'(BLOCK_COLS)) ||
+              (layer_num_next > LAYER_W'(LAYERS_MAX))) begin
+            rate_bad[scan_rate] <= 1'b1;
+            check_error         <= 1'b1;
+          end
+        end
+      end
+
+      // A write to another rate marks it for its own check
+      if (write_rate_valid && (write_rate != 2'd3) && !scan_restart &&
+          !(scan_start && (write_rate == next_rate))) begin
+        dirty[write_rate] <= 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Read return

@@ -130,6 +130,7 @@ module dld_top
   dld_tdi_status_t   tdi_ctrl_status;
   dld_demap_evt_t    demap_ctrl_evt;
   dld_ldpc_evt_t     ldpc_ctrl_evt;
+  dld_ldpc_status_t  ldpc_ctrl_status;
   dld_outer_evt_t    outer_ctrl_evt;
   dld_idle_t         all_ctrl_idle;
 
@@ -589,6 +590,7 @@ module dld_top
     .outer_ldpc_ready    (outer_ldpc_ready),
     .ldpc_outer_data     (ldpc_outer_data),
     .ldpc_ctrl_evt       (ldpc_ctrl_evt),
+    .ldpc_ctrl_status    (ldpc_ctrl_status),
     .ldpc_ctrl_idle      (all_ctrl_idle.ldpc)
   );
 
@@ -653,6 +655,7 @@ module dld_top
     .tdi_ctrl_status      (tdi_ctrl_status),
     .demap_ctrl_evt       (demap_ctrl_evt),
     .ldpc_ctrl_evt        (ldpc_ctrl_evt),
+    .ldpc_ctrl_status     (ldpc_ctrl_status),
     .outer_ctrl_evt       (outer_ctrl_evt),
     .all_ctrl_idle        (all_ctrl_idle),
     .irq                  (irq),

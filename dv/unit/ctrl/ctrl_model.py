@@ -21,7 +21,7 @@ RW = {
     "DEMAP":       (0x048, 0x0000_000F, 0x0000_0000, 0x0000_0004),
     "LDPC":        (0x04C, 0x0000_133F, 0x0000_133F, 0x0000_110F),
     "OUTER":       (0x050, 0x0000_0073, 0x0000_0073, 0x0000_0032),
-    "IRQ_ENABLE":  (0x01C, 0x00FF_FFFF, 0x00FF_FFFF, 0x0000_0000),
+    "IRQ_ENABLE":  (0x01C, 0x01FF_FFFF, 0x01FF_FFFF, 0x0000_0000),
 }
 
 ID = 0x000
@@ -50,7 +50,8 @@ WIDE = {"CW", "CW_FAIL", "PKT", "PKT_ERR"}
 IRQ = ["FIFO_OVF", "SAMPLE_GAP", "RING_OVR", "FRAME_LOST", "SYNC_LOST", "SYNC_FOUND",
        "TAP_OVF", "SI_FAIL", "AXI_WR_ERR", "AXI_RD_ERR", "AXI_TIMEOUT", "TDI_RESTART",
        "MODEQ_OVF", "CW_DROP", "PHASE_SWITCH", "CW_FAIL", "RT_ABORT", "BCH_FAIL",
-       "PKT_ERR", "PKT_DISCARD", "TS_DROP", "TS_SYNC_LOST", "LOCK_CHANGE", "TDI_HUNG"]
+       "PKT_ERR", "PKT_DISCARD", "TS_DROP", "TS_SYNC_LOST", "LOCK_CHANGE", "TDI_HUNG",
+       "LDPC_TBL"]
 
 # Event port, field name, bit in that port; the IRQ and counter each drives
 EVENTS = {
@@ -68,6 +69,7 @@ EVENTS = {
     "TDI_RESTART":  ("tdi_ctrl_evt", 1),
     "MODEQ_OVF":    ("tdi_ctrl_evt", 0),
     "TDI_HUNG":     ("tdi_ctrl_evt", 5),
+    "LDPC_TBL":     ("ldpc_ctrl_evt", 9),
     "CW_DROP":      ("demap_ctrl_evt", 1),
     "PHASE_SWITCH": ("demap_ctrl_evt", 0),
     "CW":           ("ldpc_ctrl_evt", 8),

@@ -71,7 +71,7 @@ class Env:
         for port in EVENT_PORTS + RDATA_PORTS:
             getattr(dut, port).value = 0
         for port in ["fe_ctrl_agc_gain", "acq_ctrl_status", "chest_ctrl_status",
-                     "eq_ctrl_status", "tdi_ctrl_status"]:
+                     "eq_ctrl_status", "tdi_ctrl_status", "ldpc_ctrl_status"]:
             getattr(dut, port).value = 0
         dut.all_ctrl_idle.value = IDLE_ALL
         await ClockCycles(dut.clk, 3)
@@ -662,3 +662,20 @@ async def tdi_hung_status(dut):
     await ClockCycles(dut.clk, 2)
     assert await env.read(cm.IRQ_STATUS) == 1 << cm.IRQ.index("TDI_HUNG")
 
+
+@cocotb.test()
+@checked
+async def ldpc_table_status(dut):
+    """The LDPC decoder's per-rate table flags read in STATUS and its table
+    error event sets the LDPC_TBL cause."""
+    env = Env(dut)
+    await env.start()
+    assert (await env.read(cm.STATUS) >> 10) & 7 == 0
+    for flags in (1, 2, 4, 5):
+        dut.ldpc_ctrl_status.value = flags
+        await ClockCycles(dut.clk, 2)
+        assert (await env.read(cm.STATUS) >> 10) & 7 == flags
+    port, bit = cm.EVENTS["LDPC_TBL"]
+    await env.pulse(port, bit)
+    await ClockCycles(dut.clk, 2)
+    assert await env.read(cm.IRQ_STATUS) == 1 << cm.IRQ.index("LDPC_TBL")

@@ -574,3 +574,108 @@ async def reset_mid_decode(dut):
     await tb.wait_words(words_before + 1, 200_000)
     assert len(tb.words) == words_before + 1
     check_word(tb.words[-1], CODES[1], info, llr3, 30, 1, expect_converged=True)
+
+
+# ============================================================================
+# Table limits
+# ============================================================================
+def entry(col, shift=0, last_layer=False, last_rate=False):
+    return int(last_rate) << 17 | int(last_layer) << 16 | col << 8 | shift
+
+
+def layered_table(sizes):
+    """Entry words of a table with one layer of each given size."""
+    words = []
+    for layer, size in enumerate(sizes):
+        for index in range(size):
+            last = index == size - 1
+            words.append(entry((layer + index) % 59, index % 127, last,
+                               last and layer == len(sizes) - 1))
+    return words
+
+
+async def load_words(tb, rate, words):
+    for index, word in enumerate(words):
+        await tb.tbl_cycle(1, rate * RATE_STRIDE + index, word)
+
+
+async def table_check(tb, limit=4_000):
+    """Waits for the check to finish and returns the error pulses seen."""
+    dut = tb.dut
+    errors = 0
+    for _ in range(limit):
+        await ReadOnly()
+        errors += int(dut.ldpc_ctrl_evt.value) >> 9 & 1
+        busy = int(dut.u_table.check_busy.value)
+        await RisingEdge(dut.clk)
+        if not busy:
+            for _ in range(4):
+                await ReadOnly()
+                errors += int(dut.ldpc_ctrl_evt.value) >> 9 & 1
+                await RisingEdge(dut.clk)
+            return errors
+    raise AssertionError("table check never ended")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@checked
+async def table_limits_refused(dut):
+    """Tables past 40 circulants in a layer, 440 in a rate or 35 layers are
+    flagged when loaded, their codewords leave undecoded and failed with no
+    iteration, other rates decode, and a good reload clears the flag."""
+    tb = await setup(dut)
+    assert await table_check(tb) == 0
+    assert int(dut.ldpc_ctrl_status.value) == 0
+
+    # At the limits: 11 x 40 = 440 circulants is accepted
+    await load_words(tb, 1, layered_table([40] * 11))
+    assert await table_check(tb) == 0
+    assert int(dut.ldpc_ctrl_status.value) == 0
+
+    # 41 circulants in one layer of rate 0.8
+    await load_words(tb, 2, layered_table([10, 41, 10]))
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b100
+
+    # 444 circulants in rate 0.6, no layer over 40
+    await load_words(tb, 1, layered_table([37] * 12))
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b110
+
+    # 36 layers in rate 0.4
+    await load_words(tb, 0, layered_table([2] * 36))
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b111
+
+    # Good tables back for rates 0.4 and 0.6
+    await tb.load_code(CODES[0])
+    await tb.load_code(CODES[1])
+    assert await table_check(tb) == 0
+    assert int(dut.ldpc_ctrl_status.value) == 0b100
+
+    # A rate-0.8 word is refused: failed, no iteration, channel hard decisions
+    rng = np.random.default_rng(41)
+    tb.config(20, 1)
+    info, llr = make_word(2, rng)
+    await tb.send(llr, 2)
+    await tb.wait_words(1, 50_000)
+    got = tb.words[0]
+    assert got["converged"] == 0 and got["iters"] == 0, got
+    assert tb.done[0]["fail"] == 1 and tb.done[0]["iters"] == 0, tb.done[0]
+    hard = [int(v < 0) for v in llr[:CODES[2].info_bits]]
+    assert got["bits"] == hard, "refused word is not the channel's hard decision"
+
+    # Rate 0.6 still decodes
+    info, llr = make_word(1, rng, SNR[1] + 1.0)
+    await tb.send(llr, 1)
+    await tb.wait_words(2, 200_000)
+    check_word(tb.words[1], CODES[1], info, llr, 20, 1)
+
+    # A good rate-0.8 table clears its flag and decodes again
+    await tb.load_code(CODES[2])
+    assert await table_check(tb) == 0
+    assert int(dut.ldpc_ctrl_status.value) == 0
+    info, llr = make_word(2, rng, SNR[2] + 1.0)
+    await tb.send(llr, 2)
+    await tb.wait_words(3, 200_000)
+    check_word(tb.words[2], CODES[2], info, llr, 20, 1)
