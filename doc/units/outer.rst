@@ -12,13 +12,14 @@ packets on the TS port. It is a pipeline of four stages, each working on one
 bit per cycle:
 
 1. Syndromes. The input beats are taken apart bit by bit. Each bit is written
-   into a two-bank BCH buffer (one bank per BCH word) and added into the two
+   into a three-bank BCH buffer (one bank per BCH word) and added into the two
    syndromes.
 2. Locator. The error locator of the finished word is formed in 21 cycles with
    a bit-serial GF(2^10) multiplier.
-3. Chien search. The word is read back from its bank. One position per cycle
-   is tested against the locator, and the bit is inverted where the locator
-   has a root.
+3. Chien search. A count pass tests one position per cycle against the
+   locator and counts the roots. An output pass then reads the word back from
+   its bank and inverts the bit at each root, unless the count showed that
+   the word fails. The two passes work on consecutive words at once.
 4. Packetizer. The information bits are checked against the generator,
    descrambled, aligned on the TS sync byte and written into a 24-packet FIFO,
    from which the TS port reads.
@@ -60,11 +61,16 @@ A beat is taken in a cycle where ldpc_outer_valid and outer_ldpc_ready are
 both high. Bits bits[0] to bits[nbits-1] of the beat are used in that order.
 nbits must be 1 to 32.
 
-The bits form a continuous sequence that is cut into BCH words of 762 bits,
-counted from reset. Each LDPC codeword must hold a whole number of BCH words
-(3,048, 4,572 or 6,096 bits give 4, 6 or 8). The word boundaries are not
-realigned at cw_start, so a codeword that breaks this rule shifts the words of
-every later codeword until reset. The bound checker asserts the rule.
+The bits form a continuous sequence that is cut into BCH words of 762 bits.
+Every codeword starts a new BCH word: bits[0] of a beat with cw_start set is
+position 0 of a word. An LDPC codeword normally holds a whole number of BCH
+words (3,048, 4,572 or 6,096 bits give 4, 6 or 8). When a codeword ends
+inside a word, that word stays open and takes the next bits, and if a
+cw_start arrives while it is still open, the open word is dropped: its bits
+never reach the later stages, no event is given for it, and its bank is freed.
+The codeword that starts there is then treated as if its first beat had disc
+set (section 8), so the packet that the dropped bits belonged to is discarded
+and the sync search restarts.
 
 A BCH word is the first word of a codeword when its first bit is bits[0] of a
 beat with cw_start set, and then takes disc from that beat. It is the last word
@@ -127,9 +133,14 @@ word with t = 2, S1 = 0 and S3 not zero fails at once (early failure).
 
 When the degree is not zero and there is no early failure, position j is a
 root when sigma0 + sigma1 alpha^j + sigma2 alpha^(2j) = 0. Every position from
-0 to 761 is tested in order and every root position is inverted, information
-or parity. Roots of the locator outside the 762 positions (in the shortened
-part of the code) are not found.
+0 to 761 is tested in order. Roots of the locator outside the 762 positions
+(in the shortened part of the code) are not found.
+
+The search is made twice. The count pass counts the roots of the whole word
+and so decides the failure of section 4.6 before any bit leaves. The output
+pass repeats the search while the word is read from its bank and inverts
+every root position, information or parity, when the word did not fail. A
+failed word leaves exactly as it was received.
 
 4.5 Generator check
 -------------------
@@ -146,9 +157,11 @@ catches only a generator that does not match the field polynomial.
 
 A word fails when there is an early failure, when the number of roots found
 differs from the degree, or when the generator check leaves a remainder. A
-failed word keeps the inversions at the roots that were found. Its information
-bits are delivered as they are and its status marks every packet that holds
-one of them.
+word that fails on its roots or early is delivered uncorrected (section 4.4).
+The generator check is made on the delivered bits at the end of the word, so
+a word that fails only that check keeps its corrections. With consistent
+tables that case does not occur. The information bits of a failed word are
+delivered and its status marks every packet that holds one of them.
 
 The events of a word are given at its position 761. bch_fail is pulsed for a
 failed word, and bch_corrected for a word that did not fail and had at least
@@ -304,16 +317,19 @@ ts_sync_lost    TS sync was lost after F missed sync bytes.
 ==========
 
 The stages take one position per cycle. A BCH word spends 762 cycles in the
-syndrome stage, 21 in the locator stage and 762 in the Chien stage, and the
-packetizer sees each bit one cycle after the Chien stage. A bank is freed only
-when the Chien stage has finished its word, so with input always available the
-syndrome stage waits a few cycles at the start of every word.
+syndrome stage, 21 in the locator stage, 762 in the count pass and 762 in the
+output pass, and the packetizer sees each bit one cycle after the output
+pass. A word waits at the end of the count pass until the output pass is
+free. A bank is freed only when the output pass has finished its word. With
+three banks a bank comes free every 769 cycles in steady state, so with input
+always available the syndrome stage waits a few cycles at the start of every
+word.
 
 The architecture budget for the outer decoder is 20,000 cycles for the 24 BCH
 words of a PN420 frame at 64QAM rate 0.8. The test slow_consumer_two_frames
-(make test-outer) measured 18,474 cycles from the first to the last input beat
-of three rate-0.8 codewords at t = 2, and about 773 cycles per BCH word over
-the next three, and it fails above 20,000.
+(make test-outer) measured 18,391 cycles from the first to the last input beat
+of three rate-0.8 codewords at t = 2, and 769 cycles per BCH word over the
+next three, and it fails above 20,000.
 
 12. Verification
 ================
@@ -340,6 +356,11 @@ slow_consumer_two_frames           Six rate-0.8 codewords back to back, a byte e
                                    drop and every packet. Input time of three codewords.
 disc_discards_open_packet          A dropped codeword at t = 2 and rate 0.6: one discard, no
                                    spliced packet.
+short_codeword_realigned           A codeword of two words and 300 bits: the open word is dropped
+                                   at the next cw_start, one discard, the following codewords
+                                   decode without error and no packet is spliced.
+failed_word_uncorrected            Three errors for which the search finds one root of two: the
+                                   word fails once and its packets carry the received bits.
 failed_codeword_flagged            A non-converged codeword flags exactly the packets it carries.
 reset_mid_traffic                  Reset during a codeword, no ready or ts_valid in reset, then a
                                    clean stream.

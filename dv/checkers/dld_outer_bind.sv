@@ -15,7 +15,7 @@ bind dld_outer dld_outer_checker u_outer_checker (
     .ts_ready        (ts_ready),
     .syn_step        (u_syn.step),
     .syn_cw_first_bit(u_syn.beat_q.cw_start && (u_syn.beat_idx_q == '0)),
-    .syn_cw_last_bit (u_syn.beat_q.cw_last && u_syn.beat_last_bit),
+    .syn_cut         (u_syn.cut),
     .syn_word_start  (u_syn.word_start),
     .syn_word_end    (u_syn.word_end),
     .alloc_q         (u_pkt.alloc_q),

@@ -18,7 +18,7 @@ module dld_outer_checker
     input logic                           ts_ready,
     input logic                           syn_step,
     input logic                           syn_cw_first_bit,
-    input logic                           syn_cw_last_bit,
+    input logic                           syn_cut,
     input logic                           syn_word_start,
     input logic                           syn_word_end,
     input logic            [TS_CNT_W-1:0] alloc_q,
@@ -59,7 +59,7 @@ module dld_outer_checker
     $error("%m failed");
   end
 
-  // Codewords hold whole BCH words
+  // Every codeword starts a BCH word
   cw_start_on_word :
   assert property (@(posedge clk) disable iff (!rst_n)
     syn_step && syn_cw_first_bit |-> syn_word_start)
@@ -68,8 +68,10 @@ module dld_outer_checker
     $error("%m failed");
   end
 
-  cw_last_on_word :
-  assert property (@(posedge clk) disable iff (!rst_n) syn_step && syn_cw_last_bit |-> syn_word_end)
+  // A word is dropped only at a codeword start inside it
+  word_cut_at_cw_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_cut |-> syn_cw_first_bit && !syn_word_start && !syn_step)
   else begin
     fail_count++;
     $error("%m failed");

@@ -87,14 +87,14 @@ module dld_outer
   // ==========================================================================
   // Syndromes
   // ==========================================================================
-  logic                   syn_buf_wr_en;
-  logic            [ 5:0] syn_buf_wr_addr;
-  logic            [31:0] syn_buf_wr_data;
-  logic                   syn_chien_valid;
-  logic                   chien_syn_ready;
-  dld_outer_word_t        syn_chien_word;
-  logic            [ 1:0] chien_syn_bank_free;
-  logic                   syn_idle;
+  logic                             syn_buf_wr_en;
+  logic            [BUF_ADDR_W-1:0] syn_buf_wr_addr;
+  logic            [          31:0] syn_buf_wr_data;
+  logic                             syn_chien_valid;
+  logic                             chien_syn_ready;
+  dld_outer_word_t                  syn_chien_word;
+  logic            [     BANKS-1:0] chien_syn_bank_free;
+  logic                             syn_idle;
 
   dld_outer_syn u_syn (
       .clk                (clk),
@@ -118,12 +118,14 @@ module dld_outer
   // ==========================================================================
   // BCH buffer, one bank per BCH word
   // ==========================================================================
-  logic        chien_buf_rd_en;
-  logic [ 5:0] chien_buf_rd_addr;
-  logic [31:0] buf_chien_rd_data;
+  // Three banks, because a word holds its bank through the syndromes and
+  // both Chien passes, and two would halve the input rate.
+  logic                  chien_buf_rd_en;
+  logic [BUF_ADDR_W-1:0] chien_buf_rd_addr;
+  logic [          31:0] buf_chien_rd_data;
 
   dld_ram_1r1w #(
-      .WORDS(2 * BANK_WORDS),
+      .WORDS(BANKS * BANK_WORDS),
       .WIDTH(32)
   ) u_buf (
       .clk    (clk),

@@ -11,15 +11,15 @@ module dld_outer_chien
     input logic [GF_M:0] field_poly,
 
     // Words from the syndrome stage
-    input  logic                  syn_chien_valid,
-    output logic                  chien_syn_ready,
-    input  dld_outer_word_t       syn_chien_word,
-    output logic            [1:0] chien_syn_bank_free,
+    input  logic                        syn_chien_valid,
+    output logic                        chien_syn_ready,
+    input  dld_outer_word_t             syn_chien_word,
+    output logic            [BANKS-1:0] chien_syn_bank_free,
 
     // BCH buffer read port
-    output logic        chien_buf_rd_en,
-    output logic [ 5:0] chien_buf_rd_addr,
-    input  logic [31:0] buf_chien_rd_data,
+    output logic                  chien_buf_rd_en,
+    output logic [BUF_ADDR_W-1:0] chien_buf_rd_addr,
+    input  logic [          31:0] buf_chien_rd_data,
 
     // Corrected bits toward the packetizer
     output logic           chien_pkt_valid,
@@ -121,58 +121,121 @@ module dld_outer_chien
   // ==========================================================================
   // Chien search, one position a cycle in arrival order
   // ==========================================================================
+  // Each word is searched twice. The count pass only counts the roots, and
+  // the output pass reads the word and inverts its roots when the count
+  // matched the degree, so that a failed word leaves uncorrected. The two
+  // passes work on consecutive words at the same time.
+  logic                            count_q;
+  dld_outer_word_t                 count_word_q;
+  gf_t                             count_sigma0_q;
+  gf_t                             count_term1_q;
+  gf_t                             count_term2_q;
+  gf_t                             start_term1_q;
+  gf_t                             start_term2_q;
+  logic                            count_search_q;
+  logic            [          1:0] degree_q;
+  logic                            early_fail_q;
+  logic            [          1:0] roots_q;
+  logic            [BCH_POS_W-1:0] count_pos_q;
+  logic                            count_root;
+  logic                            count_last;
+  logic            [          2:0] roots_total;
+  logic                            count_fail;
+  logic                            hand_over;
+
   logic                            run_q;
   dld_outer_word_t                 run_word_q;
   gf_t                             sigma0_q;
   gf_t                             term1_q;
   gf_t                             term2_q;
   logic                            search_q;
-  logic            [          1:0] degree_q;
-  logic                            early_fail_q;
-  logic            [          1:0] roots_q;
+  logic                            fail_q;
+  logic                            corrected_q;
   logic            [BCH_POS_W-1:0] pos_q;
   logic                            root;
   logic                            last_pos;
-  logic            [          2:0] roots_total;
   logic            [BCH_POS_W-1:0] info_len;
-
   logic                            unused_run_word;
 
-  assign unused_run_word = ^{run_word_q.s1, run_word_q.s3};
-  assign run_take        = (key_state_q == KEY_DONE) && !run_q;
-  assign last_pos        = (pos_q == BCH_POS_W'(BCH_N - 1));
-  assign root            = search_q && ((sigma0_q ^ term1_q ^ term2_q) == '0);
-  assign roots_total     = {1'b0, roots_q} + 3'(root);
-  assign info_len        = run_word_q.t2 ? BCH_POS_W'(BCH_K_T2) : BCH_POS_W'(BCH_K_T1);
+  assign unused_run_word = ^{run_word_q.s1, run_word_q.s3, count_word_q.s1, count_word_q.s3};
+
+  // Count pass
+  assign run_take = (key_state_q == KEY_DONE) && !count_q;
+  assign count_last = (count_pos_q == BCH_POS_W'(BCH_N - 1));
+  assign count_root = count_search_q && ((count_sigma0_q ^ count_term1_q ^ count_term2_q) == '0);
+  assign roots_total = {1'b0, roots_q} + 3'(count_root);
+  assign count_fail = early_fail_q || (roots_total != {1'b0, degree_q});
+  assign hand_over = count_q && count_last && !run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q        <= 1'b0;
-      run_word_q   <= '0;
-      sigma0_q     <= '0;
-      term1_q      <= '0;
-      term2_q      <= '0;
-      search_q     <= 1'b0;
-      degree_q     <= '0;
-      early_fail_q <= 1'b0;
-      roots_q      <= '0;
-      pos_q        <= '0;
+      count_q        <= 1'b0;
+      count_word_q   <= '0;
+      count_sigma0_q <= '0;
+      count_term1_q  <= '0;
+      count_term2_q  <= '0;
+      start_term1_q  <= '0;
+      start_term2_q  <= '0;
+      count_search_q <= 1'b0;
+      degree_q       <= '0;
+      early_fail_q   <= 1'b0;
+      roots_q        <= '0;
+      count_pos_q    <= '0;
     end else begin
       if (run_take) begin
-        run_q        <= 1'b1;
-        run_word_q   <= key_word_q;
-        sigma0_q     <= key_word_q.s1;
-        term1_q      <= square_q;
-        term2_q      <= sigma2;
-        search_q     <= (degree != 2'd0) && !early_fail;
-        degree_q     <= degree;
-        early_fail_q <= early_fail;
-        roots_q      <= '0;
-        pos_q        <= '0;
+        count_q        <= 1'b1;
+        count_word_q   <= key_word_q;
+        count_sigma0_q <= key_word_q.s1;
+        count_term1_q  <= square_q;
+        count_term2_q  <= sigma2;
+        start_term1_q  <= square_q;
+        start_term2_q  <= sigma2;
+        count_search_q <= (degree != 2'd0) && !early_fail;
+        degree_q       <= degree;
+        early_fail_q   <= early_fail;
+        roots_q        <= '0;
+        count_pos_q    <= '0;
+      end else if (count_q && !count_last) begin
+        count_term1_q <= gf_mulx(count_term1_q, field_poly);
+        count_term2_q <= gf_mulx(gf_mulx(count_term2_q, field_poly), field_poly);
+        roots_q       <= roots_total[1:0];
+        count_pos_q   <= count_pos_q + 1'b1;
+      end else if (hand_over) begin
+        count_q <= 1'b0;
+      end
+    end
+  end
+
+  // Output pass, started by the hand-over of a counted word
+  assign last_pos = (pos_q == BCH_POS_W'(BCH_N - 1));
+  assign root     = search_q && !fail_q && ((sigma0_q ^ term1_q ^ term2_q) == '0);
+  assign info_len = run_word_q.t2 ? BCH_POS_W'(BCH_K_T2) : BCH_POS_W'(BCH_K_T1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q       <= 1'b0;
+      run_word_q  <= '0;
+      sigma0_q    <= '0;
+      term1_q     <= '0;
+      term2_q     <= '0;
+      search_q    <= 1'b0;
+      fail_q      <= 1'b0;
+      corrected_q <= 1'b0;
+      pos_q       <= '0;
+    end else begin
+      if (hand_over) begin
+        run_q       <= 1'b1;
+        run_word_q  <= count_word_q;
+        sigma0_q    <= count_sigma0_q;
+        term1_q     <= start_term1_q;
+        term2_q     <= start_term2_q;
+        search_q    <= count_search_q;
+        fail_q      <= count_fail;
+        corrected_q <= !count_fail && (roots_total != '0);
+        pos_q       <= '0;
       end else if (run_q) begin
         term1_q <= gf_mulx(term1_q, field_poly);
         term2_q <= gf_mulx(gf_mulx(term2_q, field_poly), field_poly);
-        roots_q <= roots_total[1:0];
         pos_q   <= pos_q + 1'b1;
         if (last_pos) begin
           run_q <= 1'b0;
@@ -182,15 +245,15 @@ module dld_outer_chien
   end
 
   // ==========================================================================
-  // Buffer reads: word 0 when the word is taken, then one ahead of use
+  // Buffer reads: word 0 at the hand-over, then one ahead of use
   // ==========================================================================
   logic stepping;
 
   assign stepping = run_q;
-  assign chien_buf_rd_en = run_take || (stepping && (pos_q[4:0] == 5'd31) && !last_pos);
-  assign chien_buf_rd_addr   = run_take ? {key_word_q.bank, 5'd0} :
-                                          {run_word_q.bank, pos_q[9:5] + 5'd1};
-  assign chien_syn_bank_free = (stepping && last_pos) ? (2'b01 << run_word_q.bank) : 2'b00;
+  assign chien_buf_rd_en = hand_over || (stepping && (pos_q[4:0] == 5'd31) && !last_pos);
+  assign chien_buf_rd_addr   = hand_over ? {count_word_q.bank, 5'd0} :
+                                           {run_word_q.bank, pos_q[9:5] + 5'd1};
+  assign chien_syn_bank_free = (stepping && last_pos) ? (BANKS'(1) << run_word_q.bank) : '0;
 
   // ==========================================================================
   // Output register
@@ -210,14 +273,14 @@ module dld_outer_chien
         chien_pkt_bit.cw_first   <= run_word_q.cw_first;
         chien_pkt_bit.disc       <= run_word_q.cw_first && run_word_q.disc && (pos_q == '0);
         chien_pkt_bit.word_end   <= last_pos;
-        chien_pkt_bit.word_fail  <= early_fail_q || (roots_total != {1'b0, degree_q});
-        chien_pkt_bit.corrected  <= (roots_total != '0);
+        chien_pkt_bit.word_fail  <= fail_q;
+        chien_pkt_bit.corrected  <= corrected_q;
         chien_pkt_bit.cw_last    <= run_word_q.cw_last;
         chien_pkt_bit.cw_bad     <= !run_word_q.converged;
       end
     end
   end
 
-  assign chien_idle = (key_state_q == KEY_IDLE) && !run_q;
+  assign chien_idle = (key_state_q == KEY_IDLE) && !count_q && !run_q;
 
 endmodule

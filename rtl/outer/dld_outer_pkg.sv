@@ -15,6 +15,9 @@ package dld_outer_pkg;
   localparam int unsigned BCH_K_T2 = 742;
   localparam int unsigned BCH_POS_W = 10;
   localparam int unsigned BANK_WORDS = 32;
+  localparam int unsigned BANKS = 3;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned BUF_ADDR_W = BANK_W + 5;
   localparam int unsigned GEN_W = 21;
   localparam int unsigned SCR_W = 24;
 
@@ -54,14 +57,14 @@ package dld_outer_pkg;
   // Word handed from the syndrome stage to the Chien stage
   // ==========================================================================
   typedef struct packed {
-    logic bank;
-    gf_t  s1;
-    gf_t  s3;
-    logic t2;         // two-error code
-    logic cw_first;   // first BCH word of an LDPC codeword
-    logic disc;       // valid with cw_first
-    logic cw_last;
-    logic converged;  // valid with cw_last
+    logic [BANK_W-1:0] bank;
+    gf_t               s1;
+    gf_t               s3;
+    logic              t2;         // two-error code
+    logic              cw_first;   // first BCH word of an LDPC codeword
+    logic              disc;       // valid with cw_first
+    logic              cw_last;
+    logic              converged;  // valid with cw_last
   } dld_outer_word_t;
 
   // Bit from the Chien stage to the packetizer

@@ -18,15 +18,15 @@ module dld_outer_syn
     input  dld_ldpc_outer_t ldpc_outer_data,
 
     // BCH buffer write port
-    output logic        syn_buf_wr_en,
-    output logic [ 5:0] syn_buf_wr_addr,
-    output logic [31:0] syn_buf_wr_data,
+    output logic                  syn_buf_wr_en,
+    output logic [BUF_ADDR_W-1:0] syn_buf_wr_addr,
+    output logic [          31:0] syn_buf_wr_data,
 
     // Finished words toward the Chien stage
-    output logic                  syn_chien_valid,
-    input  logic                  chien_syn_ready,
-    output dld_outer_word_t       syn_chien_word,
-    input  logic            [1:0] chien_syn_bank_free,
+    output logic                        syn_chien_valid,
+    input  logic                        chien_syn_ready,
+    output dld_outer_word_t             syn_chien_word,
+    input  logic            [BANKS-1:0] chien_syn_bank_free,
 
     output logic syn_idle
 );
@@ -99,10 +99,13 @@ module dld_outer_syn
   // Word position and bank
   // ==========================================================================
   logic [BCH_POS_W-1:0] pos_q;
-  logic                 bank_q;
-  logic [          1:0] bank_busy_q;
+  logic [   BANK_W-1:0] bank_q;
+  logic [    BANKS-1:0] bank_busy_q;
+  logic [    BANKS-1:0] bank_bit;
   logic                 word_start;
   logic                 word_end;
+  logic                 cut;
+  logic                 cut_q;
   logic                 first_q;
   logic                 disc_q;
   logic                 t2_q;
@@ -116,8 +119,14 @@ module dld_outer_syn
   assign word_start = word_start_q;
   assign word_end = word_end_q;
 
+  // A codeword start inside a word drops that word and starts a new one in
+  // its bank, so every codeword begins on a word boundary.
+  assign cut = beat_valid_q && beat_q.cw_start && (beat_idx_q == '0) && !word_start;
+
+  assign bank_bit = BANKS'(1) << bank_q;
+
   // Position 0 waits for a free bank, the last position for the Chien stage
-  assign step = beat_valid_q &&
+  assign step = beat_valid_q && !cut &&
                 (!word_start || !bank_busy_q[bank_q]) &&
                 (!word_end || chien_syn_ready);
 
@@ -126,27 +135,36 @@ module dld_outer_syn
       pos_q        <= '0;
       word_start_q <= 1'b1;
       word_end_q   <= 1'b0;
-      bank_q       <= 1'b0;
+      bank_q       <= '0;
       bank_busy_q  <= '0;
       first_q      <= 1'b0;
       disc_q       <= 1'b0;
+      cut_q        <= 1'b0;
       t2_q         <= 1'b1;
       pack_q       <= '0;
     end else begin
-      bank_busy_q <= (bank_busy_q & ~chien_syn_bank_free) |
-                     ((step && word_start) ? (2'b01 << bank_q) : 2'b00);
+      bank_busy_q <= (bank_busy_q & ~chien_syn_bank_free & ~(cut ? bank_bit : '0)) |
+                     ((step && word_start) ? bank_bit : '0);
+      if (cut) begin
+        pos_q        <= '0;
+        word_start_q <= 1'b1;
+        word_end_q   <= 1'b0;
+        cut_q        <= 1'b1;
+      end
       if (step) begin
         pack_q <= pack_next[31:1];
+        // The codeword after a dropped word carries disc to the packetizer
         if (word_start) begin
           first_q <= beat_q.cw_start && (beat_idx_q == '0);
-          disc_q  <= beat_q.disc;
+          disc_q  <= beat_q.disc || cut_q;
           t2_q    <= (bch_t != 2'd1);
+          cut_q   <= 1'b0;
         end
         word_start_q <= word_end;
         word_end_q   <= (pos_q == BCH_POS_W'(BCH_N - 2));
         if (word_end) begin
           pos_q  <= '0;
-          bank_q <= !bank_q;
+          bank_q <= (bank_q == BANK_W'(BANKS - 1)) ? '0 : bank_q + 1'b1;
         end else begin
           pos_q <= pos_q + 1'b1;
         end

@@ -170,7 +170,8 @@ def chien_decode(field, word, t):
                 out[j] ^= 1
                 roots += 1
     ok = not early and roots == degree
-    return out, ok, roots
+    # A failed word leaves with none of the inversions of its search
+    return (out if ok else list(word)), ok, roots
 
 
 # ============================================================================

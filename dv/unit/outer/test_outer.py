@@ -523,3 +523,76 @@ async def stop_inside_codeword(dut):
     await h.drain(len(model.packets))
     compare(h, model, "stop inside codeword")
     assert h.events["pkt_discard"] == model.discards == 1
+
+
+# ============================================================================
+# Word alignment and failed words
+# ============================================================================
+@cocotb.test()
+@checked
+async def short_codeword_realigned(dut):
+    """A codeword that ends inside a BCH word: the open word is dropped at the
+    next codeword start, that codeword starts a new word with disc, and its
+    packets decode cleanly."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(61)
+    rate = 1
+    pkts = m.make_packets(rng, 40)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, 5)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 2:
+            # Two whole words and 300 bits of a third, then the next start
+            short = words[:2] + [words[2][:300]]
+            model.codeword(words[:2], True)
+            await h.send_codeword(short, rate, True)
+            continue
+        model.codeword(words, True, disc=(c == 3))
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "realign")
+    assert model.discards == 1 and h.events["pkt_discard"] == 1
+    assert h.events["bch_fail"] == 0
+    assert sum(1 for _, e in h.received if e) == 0
+    sent = set(pkts)
+    assert all(data in sent for data, _ in h.received), "a packet was spliced"
+    assert len(h.received) >= 8
+
+
+def partial_root_errors(field, word, t, rng):
+    """Three errors for which the search finds a root but the word fails."""
+    for _ in range(2000):
+        bad = m.inject_errors(rng, word, 3)
+        _, ok, roots = m.chien_decode(field, bad, t)
+        if not ok and roots > 0:
+            return bad
+    raise AssertionError("no partial-root pattern found")
+
+
+@cocotb.test()
+@checked
+async def failed_word_uncorrected(dut):
+    """A word whose search finds one root of a degree-2 locator fails and
+    leaves its bits uncorrected, so its packets carry the received bits."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(62)
+    rate = 2
+    k = m.k_of(h.t)
+    info = k * m.WORDS_PER_CW[rate] * 3
+    pkts = m.make_packets(rng, info // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, 3)
+    cws[1][3] = partial_root_errors(h.field, cws[1][3], h.t, rng)
+    model = h.model()
+    for words in cws:
+        model.codeword(words, True)
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "failed word")
+    assert h.events["bch_fail"] == 1 and model.bch_fail == 1
+    assert h.events["bch_corrected"] == 0
+    flagged = [data for data, e in h.received if e]
+    assert flagged, "the failed word flagged no packet"
+    # The flagged packets differ from the sent ones only where errors were received
+    assert any(data not in set(pkts) for data in flagged)
