@@ -373,7 +373,8 @@ Counters
 The counters follow LDPC_ITER_ACC. Each one adds one in every cycle of its
 event and stops at its maximum (all ones). Any write to a counter clears it,
 whatever the data and strobes, and CTRL.CNT_CLEAR clears all of them. A read
-returns the count before the event of its access cycle.
+returns the count before the event of its access cycle. CNT_APB_ERR counts a
+refused access in its pready cycle.
 
 A clear is registered and acts at the end of the cycle in which pready is
 asserted, one cycle after the access cycle. Events up to the cycle before the

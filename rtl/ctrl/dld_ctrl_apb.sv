@@ -173,6 +173,14 @@ module dld_ctrl_apb
     end
   end
 
-  assign apb_stats_error = access && reg_done && reg_error;
+  // Counted from a register in the response cycle, because the decode of a
+  // refused address into the counter missed timing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_stats_error <= 1'b0;
+    end else begin
+      apb_stats_error <= access && reg_done && reg_error;
+    end
+  end
 
 endmodule
