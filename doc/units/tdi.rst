@@ -69,12 +69,14 @@ i = n mod 52 and its round is r = floor(n / 52). Every frame therefore starts
 at branch 0.
 
 The depth M of the fill is cfg_rx.mode.tdi_m, the committed mode register
-(MODE_ACTIVE.TDI_M), sampled in the cycle in which the fill's first symbol is
-accepted. The tdi_m field of the input symbols' mode is not used for M. A
+(MODE_ACTIVE.TDI_M), as it stood one cycle before the fill's first symbol is
+accepted. The register is read through a flop because its path into the input
+handshake missed timing. In the receiver it is committed at the frame start
+of acquisition, long before that frame reaches the deinterleaver. The tdi_m field of the input symbols' mode is not used for M. A
 value of 0 is taken as 1 and a value above 720 as 720. The small build uses
-240 whatever the register holds. The register is sampled again at every later
-input frame start, and a value that differs from the fill's M restarts the
-deinterleaver (section 7.4).
+240 whatever the register holds. The register is read in the same way at every
+later input frame start, and a value that differs from the fill's M restarts
+the deinterleaver (section 7.4).
 
 2.2 Visits
 ----------
@@ -344,6 +346,10 @@ holds 4 words. The input is accepted only while the output queue, counting the
 words in the visit pipeline, has room. A write burst is fetched from the write
 buffer in the cycles in which no local visit reads it.
 
+An OKAY write response releases its DRAM slot in the branch state one cycle
+after the response handshake, so a read burst of that slot can be issued from
+the second cycle after the response.
+
 10 Where requests meet
 ======================
 
@@ -375,7 +381,10 @@ Response error during a restart           Ignored, no event.
 The unit testbench (suite tdi, run by make test-tdi) drives the unit through a
 harness that delays the AXI address channels by a fixed latency in front of
 cocotbext-axi's AxiRam, can force SLVERR on chosen responses and can hold the
-address channels. The input stream is the output of a reference convolutional
+address channels. The harness drives the mode register's M from its cfg_m
+input, or when that is 0 from the M field of the symbol on the input, and
+holds every frame start from cocotb back for its first cycle so that the
+register leads the symbol as in the receiver. The input stream is the output of a reference convolutional
 interleaver fed with numbered symbols, so the output must be the numbered
 symbols in order with their tags. A reference deinterleaver written from
 section 2 checks the same outputs where the test keeps them all. The bound

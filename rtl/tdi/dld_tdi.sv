@@ -92,14 +92,6 @@ module dld_tdi
   localparam int unsigned LANE_W = $clog2(BEAT_WORDS);
   localparam int unsigned RING_W = $clog2(ring_bursts(0, BRANCH_COUNT, M_MAX, BURST_WORDS) + 1);
   localparam int unsigned OUT_CNT_W = $clog2(OUT_FIFO_DEPTH + 1);
-  localparam int unsigned DRAIN_TICK_W = TICK_W + 3;
-
-  typedef logic signed [DEPTH_W:0] ahead_t;
-
-  typedef struct packed {
-    logic [MODEQ_FRAME_W-1:0] frame;
-    dld_data_mode_t           mode;
-  } modeq_entry_t;
 
   // ==========================================================================
   // Branch state
@@ -132,9 +124,6 @@ module dld_tdi
 
   // Current visit, decided one cycle ahead
   logic           [    BRANCH_W-1:0]                 cur_branch;
-  logic           [     DEPTH_W-1:0]                 cur_round;
-  ahead_t                                            cur_ahead;
-  logic           [     DEPTH_W-1:0]                 cur_depth;
   logic           [       POS_W-1:0]                 cur_pos;
   logic                                              cur_filled;
   logic                                              cur_first;
@@ -288,19 +277,26 @@ module dld_tdi
     logic [TDI_M_W-1:0] m_reg;
     logic [TDI_M_W-1:0] m_field;
     logic [TDI_M_W-1:0] in_m;
+    logic [TDI_M_W-1:0] in_m_q;
 
     assign m_field = cfg_rx.mode.tdi_m;
     assign in_m      = (m_field == '0) ? TDI_M_W'(1) :
                        (m_field > TDI_M_W'(M_MAX)) ? TDI_M_W'(M_MAX) : m_field;
     assign m_value = m_reg;
     assign m51_value = DEPTH_W'(m_reg) * DEPTH_W'(BRANCH_COUNT - 1);
-    assign m_changed = (in_m != m_reg);
+    assign m_changed = (in_m_q != m_reg);
 
+    // The register value is taken one cycle late, because its clamp in front
+    // of the input ready and the visit decode missed timing.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        m_reg <= TDI_M_W'(1);
-      end else if (sync_start) begin
-        m_reg <= in_m;
+        in_m_q <= TDI_M_W'(1);
+        m_reg  <= TDI_M_W'(1);
+      end else begin
+        in_m_q <= in_m;
+        if (sync_start) begin
+          m_reg <= in_m_q;
+        end
       end
     end
   end
@@ -367,142 +363,39 @@ module dld_tdi
   end
 
   // ==========================================================================
-  // Visit counters
+  // Visit counters and next visit
   // ==========================================================================
-  logic   [BRANCH_W-1:0] next_branch;
-  logic   [ DEPTH_W-1:0] next_round;
-  ahead_t                next_ahead;
-  logic   [ DEPTH_W-1:0] next_depth;
-  logic                  next_filled;
-  logic                  last_branch;
-
-  assign last_branch = (cur_branch == BRANCH_W'(BRANCH_COUNT - 1));
-
-  always_comb begin
-    next_branch = cur_branch;
-    next_round  = cur_round;
-    next_ahead  = cur_ahead;
-    next_depth  = cur_depth;
-    next_filled = cur_filled;
-    if (accept) begin
-      if (last_branch) begin
-        next_branch = '0;
-        next_round  = cur_filled ? cur_round : cur_round + 1'b1;
-        next_ahead  = ahead_t'(next_round);
-        next_depth  = m51_value;
-        next_filled = cur_filled || (cur_round + 1'b1 == m51_value);
-      end else begin
-        next_branch = cur_branch + 1'b1;
-        next_ahead  = cur_ahead - ahead_t'(m_value);
-        next_depth  = cur_depth - DEPTH_W'(m_value);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_branch <= '0;
-      cur_round  <= '0;
-      cur_ahead  <= '0;
-      cur_depth  <= '0;
-      cur_filled <= 1'b0;
-      cur_first  <= 1'b0;
-      cur_pos    <= '0;
-    end else if (state == ST_ARM) begin
-      cur_branch <= '0;
-      cur_round  <= '0;
-      cur_ahead  <= '0;
-      cur_depth  <= m51_value;
-      cur_filled <= 1'b0;
-      cur_first  <= 1'b1;
-      cur_pos    <= '0;
-    end else if (accept) begin
-      cur_branch <= next_branch;
-      cur_round  <= next_round;
-      cur_ahead  <= next_ahead;
-      cur_depth  <= next_depth;
-      cur_filled <= next_filled;
-      cur_first  <= 1'b0;
-      cur_pos    <= (cur_pos == POS_W'(FRAME_LEN - 1)) ? '0 : cur_pos + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Next visit: buffer positions and whether it can complete
-  // ==========================================================================
-  logic         [WORD_PTR_W-1:0] nx_wr_word;
-  logic         [WORD_PTR_W-1:0] nx_rd_word;
-  logic         [WORD_PTR_W-1:0] nx_local_word;
-  logic                          nx_write;
-  logic                          nx_local;
-  logic                          nx_bypass;
-  logic                          nx_wr_ok;
-  logic                          nx_rd_ok;
-  dld_tdi_src_e                  nx_src;
-
-  assign nx_wr_word = branch_wr_word[next_branch];
-  assign nx_rd_word = branch_rd_word[next_branch];
-  assign nx_local_word = nx_wr_word - next_depth[WORD_PTR_W-1:0];
-  assign nx_write = !next_ahead[DEPTH_W];
-  assign nx_local = (next_depth <= DEPTH_W'(BURST_WORDS));
-  assign nx_bypass = (next_depth == '0);
-
-  assign nx_wr_ok = !nx_write || nx_local || (nx_wr_word[WORD_PTR_W-2:0] != '0) ||
-                    (branch_wslot[next_branch][nx_wr_word[WORD_PTR_W-1]] == WSLOT_FREE);
-  assign nx_rd_ok = !next_filled || nx_local ||
-                    branch_rb_avail[next_branch][nx_rd_word[WORD_PTR_W-1]];
-
-  always_comb begin
-    if (!next_filled) begin
-      nx_src = SRC_NONE;
-    end else if (nx_bypass) begin
-      nx_src = SRC_BYPASS;
-    end else if (nx_local) begin
-      nx_src = SRC_WBUF;
-    end else begin
-      nx_src = SRC_RBUF;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_ok      <= 1'b0;
-      pre_write   <= 1'b0;
-      pre_local   <= 1'b0;
-      pre_src     <= SRC_NONE;
-      pre_wr_row  <= '0;
-      pre_wr_lane <= '0;
-      pre_rd_row  <= '0;
-      pre_rd_lane <= '0;
-      pre_erase   <= 1'b0;
-    end else if (state == ST_ARM) begin
-      // Branch 0 of a fresh fill always writes and never reads
-      pre_ok      <= 1'b1;
-      pre_write   <= 1'b1;
-      pre_local   <= (m51_value <= DEPTH_W'(BURST_WORDS));
-      pre_src     <= SRC_NONE;
-      pre_wr_row  <= '0;
-      pre_wr_lane <= '0;
-      pre_rd_row  <= '0;
-      pre_rd_lane <= '0;
-      pre_erase   <= 1'b0;
-    end else begin
-      pre_ok      <= nx_wr_ok && nx_rd_ok;
-      pre_write   <= nx_write;
-      pre_local   <= nx_local;
-      pre_src     <= nx_src;
-      pre_wr_row  <= {next_branch, nx_wr_word[WORD_PTR_W-1:LANE_W]};
-      pre_wr_lane <= nx_wr_word[LANE_W-1:0];
-      if (nx_local) begin
-        pre_rd_row  <= {next_branch, nx_local_word[WORD_PTR_W-1:LANE_W]};
-        pre_rd_lane <= nx_local_word[LANE_W-1:0];
-      end else begin
-        pre_rd_row  <= {next_branch, nx_rd_word[WORD_PTR_W-1:LANE_W]};
-        pre_rd_lane <= nx_rd_word[LANE_W-1:0];
-      end
-      pre_erase <= branch_rb_erase[next_branch][nx_rd_word[WORD_PTR_W-1]];
-    end
-  end
+  dld_tdi_visit #(
+      .BRANCH_COUNT(BRANCH_COUNT),
+      .FRAME_LEN   (FRAME_LEN),
+      .BURST_BEATS (BURST_BEATS),
+      .M_MAX       (M_MAX)
+  ) u_visit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arm            (state == ST_ARM),
+      .accept         (accept),
+      .m_value        (m_value),
+      .m51_value      (m51_value),
+      .branch_wr_word (branch_wr_word),
+      .branch_rd_word (branch_rd_word),
+      .branch_wslot   (branch_wslot),
+      .branch_rb_avail(branch_rb_avail),
+      .branch_rb_erase(branch_rb_erase),
+      .cur_branch     (cur_branch),
+      .cur_pos        (cur_pos),
+      .cur_filled     (cur_filled),
+      .cur_first      (cur_first),
+      .pre_ok         (pre_ok),
+      .pre_write      (pre_write),
+      .pre_local      (pre_local),
+      .pre_src        (pre_src),
+      .pre_wr_row     (pre_wr_row),
+      .pre_wr_lane    (pre_wr_lane),
+      .pre_rd_row     (pre_rd_row),
+      .pre_rd_lane    (pre_rd_lane),
+      .pre_erase      (pre_erase)
+  );
 
   // ==========================================================================
   // Visit pipeline
@@ -685,46 +578,21 @@ module dld_tdi
   // ==========================================================================
   // Response timeout and drain limit
   // ==========================================================================
-  logic [$clog2(TICK_CYCLES)-1:0] tick_div;
-  logic [         TICK_W-1:0] tick_count;
-  logic                       tick;
-  logic [   DRAIN_TICK_W-1:0] drain_limit;
-  logic [   DRAIN_TICK_W-1:0] drain_ticks;
-  logic                       wr_expired;
-  logic                       rd_expired;
+  logic wr_expired;
+  logic rd_expired;
 
-  assign tick = (tick_div == '1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_div   <= '0;
-      tick_count <= '0;
-    end else begin
-      tick_div <= tick_div + 1'b1;
-      if (tick) begin
-        tick_count <= tick_count + 1'b1;
-      end
-    end
-  end
-
-  dld_tdi_age u_wr_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .tick_count(tick_count),
-      .limit     (cfg_tdi.timeout),
-      .issue     (wr_issue),
-      .response  (wr_response),
-      .expired   (wr_expired)
-  );
-
-  dld_tdi_age u_rd_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .tick_count(tick_count),
-      .limit     (cfg_tdi.timeout),
-      .issue     (rd_issue),
-      .response  (rd_response),
-      .expired   (rd_expired)
+  dld_tdi_watch u_watch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_timeout  (cfg_tdi.timeout),
+      .draining     (draining),
+      .wr_issue     (wr_issue),
+      .wr_response  (wr_response),
+      .rd_issue     (rd_issue),
+      .rd_response  (rd_response),
+      .wr_expired   (wr_expired),
+      .rd_expired   (rd_expired),
+      .drain_expired(drain_expired)
   );
 
   assign timeout_fire = active && (wr_expired || rd_expired);
@@ -734,126 +602,37 @@ module dld_tdi
 
   assign unused_pending = ^{wr_pending, rd_pending};
 
-  // A drain is given 16 timeouts, because a DRAM that stalled once often
-  // answers its whole queue late, and the longest limit when the check is off.
-  assign drain_limit   = (cfg_tdi.timeout == '0) ? '1 : {cfg_tdi.timeout, 4'd0};
-  assign drain_expired = (drain_ticks >= drain_limit);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_ticks <= '0;
-    end else if (!draining) begin
-      drain_ticks <= '0;
-    end else if (tick && !drain_expired) begin
-      drain_ticks <= drain_ticks + 1'b1;
-    end
-  end
-
   // ==========================================================================
-  // Mode changes in flight
+  // Mode queue and output tags
   // ==========================================================================
-  logic         [        MODEQ_FRAME_W-1:0] in_frame;
-  logic         [        MODEQ_FRAME_W-1:0] out_frame;
-  logic                                     modeq_valid;
-  modeq_entry_t                             modeq_head;
-  logic                                     modeq_pop;
-  logic                                     modeq_in_ready;
-  logic         [$clog2(MODEQ_DEPTH+1)-1:0] modeq_count;
+  logic modeq_in_ready;
+  logic out_in_ready;
 
-  assign modeq_full = (modeq_count == ($clog2(MODEQ_DEPTH + 1))'(MODEQ_DEPTH));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_frame <= '0;
-    end else if (state == ST_ARM) begin
-      in_frame <= '1;
-    end else if (accept && fdi_tdi_data.frame_start) begin
-      in_frame <= in_frame + 1'b1;
-    end
-  end
-
-  dld_fifo #(
-      .WIDTH($bits(modeq_entry_t)),
-      .DEPTH(MODEQ_DEPTH)
-  ) u_modeq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (modeq_push),
-      .in_ready (modeq_in_ready),
-      .in_data  ({in_frame + 1'b1, fdi_tdi_data.mode}),
-      .out_valid(modeq_valid),
-      .out_ready(modeq_pop),
-      .out_data (modeq_head),
-      .count    (modeq_count)
-  );
-
-  // ==========================================================================
-  // Output tagging
-  // ==========================================================================
-  logic           [POS_W-1:0] out_pos;
-  dld_data_mode_t             out_mode;
-  logic                       out_disc;
-  logic                       out_start;
-  logic                       out_switch;
-  dld_tdi_demap_t             out_word;
-  dld_sym_t                   s2_read;
-  logic                       out_in_ready;
-
-  assign out_start  = (out_pos == '0);
-  assign out_switch = out_start && modeq_valid && (modeq_head.frame == out_frame);
-  assign modeq_pop  = s2_valid && out_switch;
-
-  always_comb begin
-    unique case (s2_src)
-      SRC_BYPASS: s2_read = s2_sym;
-      SRC_WBUF: s2_read = wbuf_rd_data[s2_lane*$bits(dld_sym_t)+:$bits(dld_sym_t)];
-      default: s2_read = s2_erase ? '0 : rbuf_rd_data[s2_lane*$bits(dld_sym_t)+:$bits(dld_sym_t)];
-    endcase
-  end
-
-  assign out_word = '{
-          sym: s2_read,
-          frame_start: out_start,
-          mode: out_switch ? modeq_head.mode : out_mode,
-          disc: out_disc
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_pos   <= '0;
-      out_frame <= '0;
-      out_mode  <= '0;
-      out_disc  <= 1'b1;
-    end else if (state == ST_ARM) begin
-      out_pos   <= '0;
-      out_frame <= '0;
-      out_mode  <= last_mode;
-      out_disc  <= 1'b1;
-    end else if (s2_valid) begin
-      out_pos  <= (out_pos == POS_W'(FRAME_LEN - 1)) ? '0 : out_pos + 1'b1;
-      out_mode <= out_word.mode;
-      out_disc <= 1'b0;
-      if (out_pos == POS_W'(FRAME_LEN - 1)) begin
-        out_frame <= out_frame + 1'b1;
-      end
-    end
-  end
-
-  dld_fifo #(
-      .WIDTH($bits(dld_tdi_demap_t)),
-      .DEPTH(OUT_FIFO_DEPTH)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (s2_valid),
-      .in_ready (out_in_ready),
-      .in_data  (out_word),
-      .out_valid(tdi_demap_valid),
-      .out_ready(demap_tdi_ready),
-      .out_data (tdi_demap_data),
-      .count    (out_count)
+  dld_tdi_tag #(
+      .FRAME_LEN(FRAME_LEN)
+  ) u_tag (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .arm            (state == ST_ARM),
+      .frame_accept   (accept && fdi_tdi_data.frame_start),
+      .modeq_push     (modeq_push),
+      .in_mode        (fdi_tdi_data.mode),
+      .last_mode      (last_mode),
+      .modeq_in_ready (modeq_in_ready),
+      .modeq_full     (modeq_full),
+      .s2_valid       (s2_valid),
+      .s2_src         (s2_src),
+      .s2_lane        (s2_lane),
+      .s2_erase       (s2_erase),
+      .s2_sym         (s2_sym),
+      .wbuf_rd_data   (wbuf_rd_data),
+      .rbuf_rd_data   (rbuf_rd_data),
+      .out_in_ready   (out_in_ready),
+      .out_count      (out_count),
+      .tdi_demap_valid(tdi_demap_valid),
+      .demap_tdi_ready(demap_tdi_ready),
+      .tdi_demap_data (tdi_demap_data)
   );
 
   // ==========================================================================
@@ -874,7 +653,7 @@ module dld_tdi
     end
   end
 
-  assign tdi_ctrl_idle   = (state == ST_IDLE);
+  assign tdi_ctrl_idle = (state == ST_IDLE);
   assign tdi_ctrl_status = '{
           hung: (state == ST_HUNG),
           idle: tdi_ctrl_idle,

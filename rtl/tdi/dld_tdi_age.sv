@@ -21,12 +21,12 @@ module dld_tdi_age
     output logic expired
 );
 
-  logic               stamp_valid;
-  logic               stamp_in_ready;
-  logic [STAMP_W-1:0] stamp_head;
-  logic [STAMP_W-1:0] age;
+  logic                                 stamp_valid;
+  logic                                 stamp_in_ready;
+  logic [                  STAMP_W-1:0] stamp_head;
+  logic [                  STAMP_W-1:0] age;
   logic [$clog2(MAX_OUTSTANDING+1)-1:0] stamp_count;
-  logic               unused_ready;
+  logic                                 unused_ready;
 
   // Responses come back in issue order, because every address uses one ID
   dld_fifo #(
@@ -49,7 +49,7 @@ module dld_tdi_age
 
   // The stamp is one bit wider than the limit, so the difference is exact
   // for every age up to the limit.
-  assign age     = tick_count - stamp_head;
-  assign expired = stamp_valid && (limit != '0) && (age >= {1'b0, limit});
+  assign age          = tick_count - stamp_head;
+  assign expired      = stamp_valid && (limit != '0) && (age >= {1'b0, limit});
 
 endmodule

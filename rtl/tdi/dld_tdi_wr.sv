@@ -242,9 +242,22 @@ module dld_tdi_wr
   assign b_ok = b_done && !drain && (m_axi_bresp[1] == 1'b0);
   assign b_retry = b_done && !drain && m_axi_bresp[1] && (b_head.tries < cfg_wr_retries);
 
-  assign wr_ok_valid = b_ok;
-  assign wr_ok_branch = b_head.branch;
-  assign wr_ok_slot = b_head.slot;
+  // The release of a written slot reaches the branch state one cycle after its
+  // response, because the response queue head into every branch's counters
+  // missed timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ok_valid  <= 1'b0;
+      wr_ok_branch <= '0;
+      wr_ok_slot   <= 1'b0;
+    end else begin
+      wr_ok_valid <= b_ok;
+      if (b_ok) begin
+        wr_ok_branch <= b_head.branch;
+        wr_ok_slot   <= b_head.slot;
+      end
+    end
+  end
   assign wr_error = b_done && !drain && m_axi_bresp[1];
   assign wr_fatal = wr_error && !b_retry;
   assign wr_response = b_done;

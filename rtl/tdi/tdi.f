@@ -3,4 +3,7 @@ rtl/tdi/dld_tdi_branches.sv
 rtl/tdi/dld_tdi_wr.sv
 rtl/tdi/dld_tdi_rd.sv
 rtl/tdi/dld_tdi_age.sv
+rtl/tdi/dld_tdi_watch.sv
+rtl/tdi/dld_tdi_tag.sv
+rtl/tdi/dld_tdi_visit.sv
 rtl/tdi/dld_tdi.sv

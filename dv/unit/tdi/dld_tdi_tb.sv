@@ -178,7 +178,24 @@ module dld_tdi_tb
     end
   end
 
-  assign dut_in_valid    = gen_enable ? gen_valid : in_valid;
+  // A frame start from cocotb is held back for its first cycle, so that the
+  // unit sees the frame's M in the mode register one cycle before it can
+  // take the symbol, as the register leads the stream in the receiver.
+  logic dut_ready;
+  logic start_held;
+  logic start_offered_q;
+
+  assign start_held = !gen_enable && in_valid && in_frame_start && !start_offered_q;
+  assign dut_in_valid = gen_enable ? gen_valid : (in_valid && !start_held);
+  assign in_ready = dut_ready && !start_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_offered_q <= 1'b0;
+    end else begin
+      start_offered_q <= !gen_enable && in_valid && in_frame_start && !(dut_in_valid && dut_ready);
+    end
+  end
   assign dut_out_ready   = gen_enable ? gen_ready_bit : out_ready;
 
   assign out_sym         = out_data.sym;
@@ -199,7 +216,7 @@ module dld_tdi_tb
       .cfg_rx         (cfg_rx),
       .cfg_tdi        (cfg_tdi),
       .fdi_tdi_valid  (dut_in_valid),
-      .tdi_fdi_ready  (in_ready),
+      .tdi_fdi_ready  (dut_ready),
       .fdi_tdi_data   (in_data),
       .tdi_demap_valid(out_valid),
       .demap_tdi_ready(dut_out_ready),
