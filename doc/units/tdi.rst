@@ -247,9 +247,9 @@ advances every 16 cycles. Each burst is stamped with the tick count in the
 cycle in which its address valid is raised, and the stamp is removed with its
 write response or its last read beat. Responses return in issue order, so the
 oldest burst of each direction is the one to check. When the oldest write or
-read burst has been outstanding for cfg_tdi.timeout ticks (between
-16 x (timeout - 1) + 1 and 16 x timeout cycles), axi_timeout is pulsed and the
-deinterleaver restarts. A burst that is retried gets a new stamp when it is
+read burst has been outstanding for cfg_tdi.timeout ticks, the deinterleaver
+restarts one cycle later and axi_timeout is pulsed, between 16 x (timeout - 1)
++ 2 and 16 x timeout + 1 cycles after the burst was issued. A burst that is retried gets a new stamp when it is
 sent again. A timeout of 0 turns the check off.
 
 A DRAM that answers every burst late therefore times out even when its
@@ -347,8 +347,9 @@ words in the visit pipeline, has room. A write burst is fetched from the write
 buffer in the cycles in which no local visit reads it.
 
 An OKAY write response releases its DRAM slot in the branch state one cycle
-after the response handshake, so a read burst of that slot can be issued from
-the second cycle after the response.
+after the response handshake. A read address is loaded no earlier than the
+second cycle after its burst was selected, because its ring offset is
+registered first.
 
 10 Where requests meet
 ======================

@@ -49,7 +49,15 @@ module dld_tdi_age
 
   // The stamp is one bit wider than the limit, so the difference is exact
   // for every age up to the limit.
-  assign age          = tick_count - stamp_head;
-  assign expired      = stamp_valid && (limit != '0) && (age >= {1'b0, limit});
+  assign age = tick_count - stamp_head;
+
+  // Registered, because the queue head into the control state missed timing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired <= 1'b0;
+    end else begin
+      expired <= stamp_valid && (limit != '0) && (age >= {1'b0, limit});
+    end
+  end
 
 endmodule

@@ -138,11 +138,13 @@ module dld_tdi_rd
   logic                    rq_in_ready;
   logic   [   COUNT_W-1:0] rq_count;
   logic   [AXI_ADDR_W-1:0] burst_addr;
+  logic   [  OFFSET_W-1:0] sel_offset;
+  logic                    sel_settled;
 
   assign sel_take_retry = issue_enable && !sel_valid && retry_valid;
   assign sel_take_new   = issue_enable && !sel_valid && !retry_valid && found &&
                           ((outstanding + retry_count) < COUNT_W'(MAX_OUTSTANDING));
-  assign ar_load = issue_enable && sel_valid && (!m_axi_arvalid || m_axi_arready);
+  assign ar_load = issue_enable && sel_valid && sel_settled && (!m_axi_arvalid || m_axi_arready);
 
   assign rd_commit_valid = sel_take_new;
   assign rd_commit_branch = found_branch;
@@ -169,9 +171,20 @@ module dld_tdi_rd
     end
   end
 
-  assign burst_addr = {cfg_dram_base, 12'b0} +
-                      (AXI_ADDR_W'(ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring))
-                       << BURST_SHIFT);
+  // The ring offset of the selected burst is registered, and the address is
+  // loaded no earlier than the cycle after the selection, because the ring
+  // table and both adds in one cycle missed timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_offset  <= '0;
+      sel_settled <= 1'b0;
+    end else begin
+      sel_offset  <= ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring);
+      sel_settled <= sel_valid && !ar_load && !drain;
+    end
+  end
+
+  assign burst_addr = {cfg_dram_base, 12'b0} + (AXI_ADDR_W'(sel_offset) << BURST_SHIFT);
 
   // Read address channel
   always_ff @(posedge clk or negedge rst_n) begin
