@@ -43,8 +43,8 @@ Offset   Name             Access  Reset         Content
 0x000    ID               RO      0x444C4430    Block identifier
 0x004    BUILD            RO      0x01000000    Version and build
 0x008    CTRL             RW      0x00000002    Enable, automatic mode, counter clear
-0x00C    MODE             RW      0x00F01122    Mode shadow
-0x010    MODE_ACTIVE      RO      0x00F01122    Committed mode
+0x00C    MODE             RW      0x00F00122    Mode shadow
+0x010    MODE_ACTIVE      RO      0x00F00122    Committed mode
 0x014    STATUS           RO      0x03FF0003    Idle, lock and unit status
 0x018    IRQ_STATUS       W1C     0x00000000    Interrupt causes
 0x01C    IRQ_ENABLE       RW      0x00000000    Interrupt mask
@@ -103,9 +103,10 @@ Bits     Field       Access  Reset  Description
 =======  ==========  ======  =====  =================================================
 0        RX_ENABLE   RW      0      Receiver runs. Clearing it stops new work, and
                                     STATUS.IDLE reports when every unit has finished.
-1        AUTO_MODE   RW      1      Constellation, rate and M are taken from the
+1        AUTO_MODE   RW      1      Constellation and rate are taken from the
                                     system information. When clear, MODE_ACTIVE
-                                    gives them.
+                                    gives them. M always comes from
+                                    MODE_ACTIVE.TDI_M.
 8        CNT_CLEAR   WO      0      Writing one (with pstrb[1] set) clears every
                                     counter and LDPC_ITER_ACC.
 =======  ==========  ======  =====  =================================================
@@ -132,7 +133,7 @@ Bits     Field        Access  Reset  Description
 6:4      QAM          RW      2      Manual constellation: 0 4QAM-NR, 1 4QAM,
                                      2 16QAM, 3 32QAM, 4 64QAM.
 9:8      RATE         RW      1      Manual code rate: 0 0.4, 1 0.6, 2 0.8.
-12       TWO_ITER     RW      1      Two reconstruction iterations when set, one
+12       TWO_ITER     RW      0      Two reconstruction iterations when set, one
                                      when clear.
 25:16    TDI_M        RW      240    Manual interleaver depth M, 1 to 720.
 =======  ===========  ======  =====  ================================================
@@ -144,9 +145,16 @@ part of that commit: MODE_ACTIVE takes the value MODE held before the write,
 and the written value is committed at the next frame start. While the receiver
 is stopped, MODE_ACTIVE follows a write one cycle after it.
 
+The second reconstruction iteration is not built in this release, so
+TWO_ITER resets clear and must be left clear.
+
 In the small build CARRIER and TDI_M read as zero and ignore writes. The
-configuration bus then carries multi-carrier and M = 240. Values 0 (4QAM-NR)
-and 3 (32QAM) of QAM are stored but must not be used in the small build.
+configuration bus then carries multi-carrier and M = 240. The small build has
+no 4QAM-NR and no 32QAM, so a write to MODE that sets QAM to 0 or 3 with
+pstrb[0] high is refused with PSLVERR. A refused write leaves every field of
+MODE unchanged, is not committed to MODE_ACTIVE and adds one to CNT_APB_ERR,
+as any refused access does. A write with pstrb[0] low never touches QAM and is
+not refused.
 
 RX_MODE
 ~~~~~~~
@@ -188,6 +196,15 @@ Bits     Field          Access  Description
 6        TIMING_LOCK    RO      Timing loop locked.
 7        SI_LOCK        RO      System information decoded.
 8        TDI_FILLED     RO      Every deinterleaver branch holds its full depth.
+9        TDI_HUNG       RO      The deinterleaver abandoned a drain because the
+                                DRAM held a response past 16 timeouts. Only
+                                rst_n clears it.
+12:10    LDPC_TBL_BAD   RO      One bit per code rate (bit 10 rate 0.4, 11 rate
+                                0.6, 12 rate 0.8), set while that rate's shift
+                                table breaks the decoder's limits. Codewords of
+                                a flagged rate leave undecoded and failed.
+                                Loading a table that keeps to the limits
+                                clears the bit.
 25:16    UNIT_IDLE      RO      Idle flag of each unit: bit 16 outer, 17 ldpc,
                                 18 demap, 19 tdi, 20 eq, 21 xform, 22 hdrrm,
                                 23 chest, 24 acq, 25 frontend.
@@ -232,6 +249,9 @@ Bit    Cause             Event
 20     TS_DROP           Packet dropped at the full TS FIFO (outer decoder).
 21     TS_SYNC_LOST      TS sync lost (outer decoder).
 22     LOCK_CHANGE       The lock output changes, either way.
+23     TDI_HUNG          Deinterleaver drain abandoned (STATUS.TDI_HUNG).
+24     LDPC_TBL          LDPC shift table outside the limits after loading
+                         (STATUS.LDPC_TBL_BAD).
 =====  ================  ==================================================
 
 Unit configuration
@@ -294,8 +314,9 @@ The fields are listed below.
 Register  Bits     Field        Access  Reset   Description
 ========  =======  ===========  ======  ======  =====================================
 TDI_BASE  31:12    DRAM_BASE    RW      0       Address bits 31:12 of the buffer.
-TDI_ERR   15:0     TIMEOUT      RW      0x0400  Response timeout in units of 16
-                                                cycles.
+TDI_ERR   15:0     TIMEOUT      RW      0x0400  Age of an outstanding burst at
+                                                which it times out, in units of
+                                                16 cycles. 0 turns it off.
 TDI_ERR   19:16    WR_RETRIES   RW      3       Write retries before a restart.
 TDI_ERR   23:20    RD_RETRIES   RW      3       Read retries before erasures.
 ========  =======  ===========  ======  ======  =====================================
@@ -351,10 +372,21 @@ Counters
 
 The counters follow LDPC_ITER_ACC. Each one adds one in every cycle of its
 event and stops at its maximum (all ones). Any write to a counter clears it,
-whatever the data and strobes, and CTRL.CNT_CLEAR clears all of them. A clear
-in the cycle of an event leaves the count at one, so no event is lost. A read
-returns the count before the event of its access cycle. The counters are listed
-below.
+whatever the data and strobes, and CTRL.CNT_CLEAR clears all of them. A read
+returns the count before the event of its access cycle. CNT_APB_ERR counts a
+refused access in its pready cycle.
+
+A clear is registered and acts at the end of the cycle in which pready is
+asserted, one cycle after the access cycle. Events up to the cycle before the
+access cycle are discarded, and events of the access cycle and of the pready
+cycle are counted from zero. A clear in the cycle of an event therefore leaves
+the count at one, so no event is lost. No register read can fall between the
+access and the clear, because the next access cycle comes two cycles after
+pready at the earliest, so every read after a clear returns the cleared count.
+LDPC_ITER_ACC is cleared in the same way and keeps the iterations of a
+codeword decoded in the access or pready cycle.
+
+The counters are listed below.
 
 =======  ==================  =====  ================================================
 Offset   Name                Width  Event
@@ -386,4 +418,5 @@ Small build
 The small build differs only in the fields below, which read as zero and ignore
 writes: MODE.CARRIER, MODE.TDI_M, MODE_ACTIVE.CARRIER, MODE_ACTIVE.TDI_M,
 RX_MODE.CARRIER, RX_MODE.TDI_M and DEMAP.PHASE_FAIL_COUNT. BUILD.SMALL reads one.
-The MODE reset value is then 0x00001122.
+The MODE reset value is then 0x00000122. A write to MODE with QAM set to 0 or
+3 is refused (section on MODE and MODE_ACTIVE).

@@ -417,6 +417,7 @@ package dld_pkg;
   } dld_eq_status_t;
 
   typedef struct packed {
+    logic axi_hung;
     logic axi_wr_err;
     logic axi_rd_err;
     logic axi_timeout;
@@ -425,6 +426,7 @@ package dld_pkg;
   } dld_tdi_evt_t;
 
   typedef struct packed {
+    logic hung;             // drain abandoned, left only by reset
     logic idle;             // no AXI transaction open
     logic filled;           // every branch holds its full depth
   } dld_tdi_status_t;
@@ -435,11 +437,16 @@ package dld_pkg;
   } dld_demap_evt_t;
 
   typedef struct packed {
+    logic              tbl_error; // a rate's shift table broke a limit
     logic              cw_done;
     logic              cw_fail;
     logic              rt_abort;
     logic [ITER_W-1:0] iters;     // valid with cw_done
   } dld_ldpc_evt_t;
+
+  typedef struct packed {
+    logic [2:0] tbl_bad;          // per rate, decoding refused
+  } dld_ldpc_status_t;
 
   typedef struct packed {
     logic bch_fail;

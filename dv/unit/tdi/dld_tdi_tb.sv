@@ -17,6 +17,7 @@ module dld_tdi_tb
     input logic [15:0] timeout,
     input logic [ 3:0] wr_retries,
     input logic [ 3:0] rd_retries,
+    input logic [ 9:0] cfg_m,
 
     // Input stream, fields of dld_eq_tdi_t
     input  logic        in_valid,
@@ -35,10 +36,11 @@ module dld_tdi_tb
     output logic        out_disc,
 
     // Control outputs
-    output logic [4:0] evt,
+    output logic [5:0] evt,
     output logic       idle,
     output logic       status_idle,
     output logic       status_filled,
+    output logic       status_hung,
 
     // Stream generator and order check, for long runs without Python per cycle
     input  logic        gen_enable,
@@ -154,6 +156,9 @@ module dld_tdi_tb
   always_comb begin
     cfg_rx = '0;
     cfg_rx.rx_enable = rx_enable;
+    // M follows the input frame's own field unless cfg_m is set, so that a
+    // stream keeps one M without a register write per fill
+    cfg_rx.mode.tdi_m = (cfg_m != '0) ? cfg_m : (gen_enable ? gen_mode[9:0] : in_mode[9:0]);
     cfg_tdi = '{
         dram_base: dram_base,
         timeout: timeout,
@@ -173,7 +178,24 @@ module dld_tdi_tb
     end
   end
 
-  assign dut_in_valid    = gen_enable ? gen_valid : in_valid;
+  // A frame start from cocotb is held back for its first cycle, so that the
+  // unit sees the frame's M in the mode register one cycle before it can
+  // take the symbol, as the register leads the stream in the receiver.
+  logic dut_ready;
+  logic start_held;
+  logic start_offered_q;
+
+  assign start_held = !gen_enable && in_valid && in_frame_start && !start_offered_q;
+  assign dut_in_valid = gen_enable ? gen_valid : (in_valid && !start_held);
+  assign in_ready = dut_ready && !start_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_offered_q <= 1'b0;
+    end else begin
+      start_offered_q <= !gen_enable && in_valid && in_frame_start && !(dut_in_valid && dut_ready);
+    end
+  end
   assign dut_out_ready   = gen_enable ? gen_ready_bit : out_ready;
 
   assign out_sym         = out_data.sym;
@@ -183,6 +205,7 @@ module dld_tdi_tb
   assign evt             = tdi_evt;
   assign status_idle     = tdi_status.idle;
   assign status_filled   = tdi_status.filled;
+  assign status_hung     = tdi_status.hung;
 
   dld_tdi #(
       .SMALL   (SMALL),
@@ -193,7 +216,7 @@ module dld_tdi_tb
       .cfg_rx         (cfg_rx),
       .cfg_tdi        (cfg_tdi),
       .fdi_tdi_valid  (dut_in_valid),
-      .tdi_fdi_ready  (in_ready),
+      .tdi_fdi_ready  (dut_ready),
       .fdi_tdi_data   (in_data),
       .tdi_demap_valid(out_valid),
       .demap_tdi_ready(dut_out_ready),
