@@ -3,29 +3,44 @@
 // ============================================================================
 
 module dld_ram_sp #(
-  parameter int unsigned WORDS = 1024,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS  = 1024,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
   input  logic              clk,
   input  logic              en,
   input  logic              we,
   input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+  input  logic [ WIDTH-1:0] wdata,
+  output logic [ WIDTH-1:0] rdata
 );
 
-  // Behavioural array. Synthesis maps arrays over 4,096 bits to the
-  // platform's one-port macros, which have no write mask and give read data
-  // one cycle after the access, as here; a write leaves rdata unchanged.
-  logic [WIDTH-1:0] mem [WORDS];
+  localparam int unsigned FLOP_BITS = 4096;
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+  // Flops up to 4,096 bits, platform macros above
+  if (WORDS * WIDTH > FLOP_BITS) begin : g_macros
+    dld_ram_sp_tiles #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[WORDS];
+
+    // A write leaves rdata unchanged, as on the macros
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
       end
     end
   end

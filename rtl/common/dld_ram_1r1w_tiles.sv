@@ -1,0 +1,188 @@
+// ============================================================================
+// dld_ram_1r1w_tiles.sv : two-port RAM tiled over register-file macros
+// ============================================================================
+
+module dld_ram_1r1w_tiles #(
+    parameter  int unsigned WORDS  = 128,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+  input  logic              clk,
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic [ WIDTH-1:0] wr_data,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+  output logic [ WIDTH-1:0] rd_data
+);
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+  localparam int unsigned MAX_TILES = 16;
+  localparam int unsigned KINDS = 3;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0:       return 128;
+      1:       return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_bits(int unsigned kind);
+    case (kind)
+      0:       return 64;
+      1:       return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  // Least macro bits among the shapes of at most MAX_TILES macros, so that
+  // a floorplan can still hold the memory. A memory that no shape fits in
+  // MAX_TILES takes the fewest macros.
+  function automatic int unsigned tile_count(int unsigned kind);
+    return ((WORDS + kind_depth(kind) - 1) / kind_depth(kind)) *
+        ((WIDTH + kind_bits(kind) - 1) / kind_bits(kind));
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best_bits = '1;
+    int unsigned best_count = '1;
+    int unsigned best = 0;
+    logic        best_fits = 1'b0;
+    for (int unsigned kind = 0; kind < KINDS; kind++) begin
+      int unsigned count;
+      int unsigned bits;
+      logic        fits;
+      count = tile_count(kind);
+      bits  = count * kind_depth(kind) * kind_bits(kind);
+      fits  = (count <= MAX_TILES);
+      if ((fits && !best_fits) ||
+          (fits && bits < best_bits) ||
+          (!fits && !best_fits && (count < best_count ||
+                                   (count == best_count && bits < best_bits)))) begin
+        best_bits  = bits;
+        best_count = count;
+        best       = kind;
+        best_fits  = fits;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned DEPTH = kind_depth(KIND);
+  localparam int unsigned BITS = kind_bits(KIND);
+  localparam int unsigned BANKS = (WORDS + DEPTH - 1) / DEPTH;
+  localparam int unsigned SLICES = (WIDTH + BITS - 1) / BITS;
+  localparam int unsigned LOW_W = $clog2(DEPTH);
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned FULL_W = SLICES * BITS;
+
+  // ==========================================================================
+  // Address split
+  // ==========================================================================
+  logic [ LOW_W-1:0] macro_wr_addr;
+  logic [ LOW_W-1:0] macro_rd_addr;
+  logic [BANK_W-1:0] wr_bank;
+  logic [BANK_W-1:0] rd_bank;
+  logic [BANK_W-1:0] read_bank;
+  logic [FULL_W-1:0] full_wr_data;
+  logic [FULL_W-1:0] bank_rd_data  [2**BANK_W];
+
+  if (BANKS > 1) begin : g_banked
+    assign macro_wr_addr = wr_addr[LOW_W-1:0];
+    assign macro_rd_addr = rd_addr[LOW_W-1:0];
+    assign wr_bank       = BANK_W'(wr_addr >> LOW_W);
+    assign rd_bank       = BANK_W'(rd_addr >> LOW_W);
+  end else begin : g_single
+    assign macro_wr_addr = LOW_W'(wr_addr);
+    assign macro_rd_addr = LOW_W'(rd_addr);
+    assign wr_bank       = '0;
+    assign rd_bank       = '0;
+  end
+
+  assign full_wr_data = FULL_W'(wr_data);
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      read_bank <= rd_bank;
+    end
+  end
+
+  // ==========================================================================
+  // Banks and slices
+  // ==========================================================================
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_wr_en;
+    logic bank_rd_en;
+
+    assign bank_wr_en = wr_en && (wr_bank == BANK_W'(bank));
+    assign bank_rd_en = rd_en && (rd_bank == BANK_W'(bank));
+
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      logic [BITS-1:0] slice_wr_data;
+      logic [BITS-1:0] slice_rd_data;
+
+      assign slice_wr_data                        = full_wr_data[slice*BITS+:BITS];
+      assign bank_rd_data[bank][slice*BITS+:BITS] = slice_rd_data;
+
+      // Every bit is written, so the mask is tied high
+      if (KIND == 0) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (bank_wr_en),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (slice_wr_data),
+            .wmask_in ('1),
+            .rclk     (clk),
+            .ren_in   (bank_rd_en),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(slice_rd_data)
+        );
+      end else if (KIND == 1) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (bank_wr_en),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (slice_wr_data),
+            .wmask_in ('1),
+            .rclk     (clk),
+            .ren_in   (bank_rd_en),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(slice_rd_data)
+        );
+      end else begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .wclk     (clk),
+            .wen_in   (bank_wr_en),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (slice_wr_data),
+            .wmask_in ('1),
+            .rclk     (clk),
+            .ren_in   (bank_rd_en),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(slice_rd_data)
+        );
+      end
+    end
+  end
+
+  // Rows past the last bank read as zero, so the select never leaves the array
+  for (genvar bank = BANKS; bank < 2 ** BANK_W; bank++) begin : g_unused_bank
+    assign bank_rd_data[bank] = '0;
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // The pad bits above WIDTH are written as zero and never read.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FULL_W-1:0] selected_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign selected_rd_data = bank_rd_data[read_bank];
+  assign rd_data          = selected_rd_data[WIDTH-1:0];
+
+endmodule
