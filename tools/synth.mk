@@ -21,7 +21,8 @@ SYNTH_INPUTS   = $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f) $(SYNTH_SDC) \
 
 synth: $(SYNTH_DIR)/summary.txt
 
-# One build: $(SYNTH_DIR)/NAME/synth.log and dld_top.v
+# One build: $(SYNTH_DIR)/NAME/synth.log and dld_top.v, and the elaborated
+# RTL (rtl.json) that gives the words and width of each RAM wrapper
 # A nonzero exit, a time-out included, leaves no log and no summary, so that
 # make stops and no stale figure is read.
 define synth_build
@@ -35,6 +36,8 @@ $(SYNTH_DIR)/$(1)/synth.log: $(SYNTH_INPUTS)
 	  > $(SYNTH_DIR)/$(1)/synth.log.part 2>&1 || \
 	  { echo "synthesis of $(1) failed, see $(SYNTH_DIR)/$(1)/synth.log.part"; \
 	    tail -20 $(SYNTH_DIR)/$(1)/synth.log.part; exit 1; }
+	@slang --quiet --top dld_top -f rtl/dld_$(1).f --ast-json $(SYNTH_DIR)/$(1)/rtl.json || \
+	  { echo "elaboration of $(1) for the memory table failed"; exit 1; }
 	@mv $(SYNTH_DIR)/$(1)/synth.log.part $(SYNTH_DIR)/$(1)/synth.log
 endef
 

@@ -61,9 +61,17 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 # ============================================================================
 # Design
 # ============================================================================
-# RAM wrappers stay black boxes, so the area is standard cells only and the
-# wrappers' parameters remain on each instance for the memory count.
-set read_options [list -top dld_top -blackbox dld_ram_sp -blackbox dld_ram_1r1w]
+# The platform's RAM macros stay black boxes and their simulation models are
+# not built. Wrappers of up to 4,096 bits become flops.
+set macro_names {
+  fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25
+  fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+}
+set read_options [list -top dld_top]
+foreach name $macro_names {
+  lappend read_options -blackbox $name
+}
 foreach name $rtl_defines {
   lappend read_options -define $name
 }

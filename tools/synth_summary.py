@@ -25,10 +25,12 @@ UNITS = [
     ("u_ctrl", "dld_ctrl"),
 ]
 RAM_MODULES = ("dld_ram_sp", "dld_ram_1r1w")
+MACRO_CELL = re.compile(r"(fakeram7|fakeregfile)_([0-9]+)x([0-9]+)")
+TILE_NAME = re.compile(r"(.+)\.g_macros\.u_tiles\.g_bank\[([0-9]+)\]\.g_slice\[([0-9]+)\]\.g_\w+\.u_macro")
 SECTIONS = ("results", "area", "cells", "worst_core", "worst_adc", "endpoints", "end")
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 SRAM_LIMIT_BITS = 1_500_000
-MACRO_MIN_BITS = 4097
+FLOP_MAX_BITS = 4096
 ENDPOINT_LIMIT = 100000
 AREA_RATIO_LIMIT = 0.75
 
@@ -56,6 +58,9 @@ def split_sections(text):
             if name in sections:
                 raise SummaryError(f"section {name} appears twice")
             sections[name] = []
+        elif line.startswith("Note: [BASE-010]"):
+            # A progress note of a long run can land inside any section
+            continue
         elif name is not None:
             sections[name].append(line)
     for name in SECTIONS:
@@ -145,7 +150,7 @@ def parse_layout_estimate(text):
 def parse_netlist(path):
     module = None
     unit_instances = {}
-    rams = []
+    macros = []
     instance = re.compile(r"\s*(\w+)\s+(#\((.*)\))?\s*(\\\S+|\w+)\s*\(")
     for line in path.read_text().splitlines():
         header = re.match(r"module (\w+)\(", line)
@@ -155,14 +160,132 @@ def parse_netlist(path):
         match = instance.match(line)
         if match is None or module is None:
             continue
-        cell, params, name = match.group(1), match.group(3), match.group(4).lstrip("\\")
+        cell, name = match.group(1), match.group(4).lstrip("\\")
         if cell in RAM_MODULES:
-            words = need(re.search(r"\.WORDS\(32'h([0-9a-f]+)\)", params or ""), f"WORDS of {name}")
-            width = need(re.search(r"\.WIDTH\(32'h([0-9a-f]+)\)", params or ""), f"WIDTH of {name}")
-            rams.append((module, name, cell, int(words.group(1), 16), int(width.group(1), 16)))
+            raise SummaryError(f"RAM wrapper {name} in {module} was left as a black box")
+        if MACRO_CELL.fullmatch(cell):
+            tile = need(TILE_NAME.fullmatch(name), f"bank and slice in the macro instance name {name}")
+            macros.append((module, tile.group(1), cell, int(tile.group(2)), int(tile.group(3))))
         elif module == "dld_top" and cell.startswith("dld_"):
             unit_instances.setdefault(cell, []).append(name)
-    return unit_instances, rams
+    return unit_instances, macros
+
+
+# ============================================================================
+# Elaborated RTL: words and width of every RAM wrapper
+# ============================================================================
+def constant_value(text):
+    match = need(re.fullmatch(r"32'd([0-9]+)", text or ""), f"parameter value '{text}'")
+    return int(match.group(1))
+
+
+def parse_wrappers(path):
+    wrappers = {}
+    bodies = {}
+
+    # Instances with the same parameters share one body, which the others
+    # name by its address.
+    def index_bodies(node):
+        if isinstance(node, list):
+            for item in node:
+                index_bodies(item)
+        elif isinstance(node, dict):
+            if node.get("kind") == "InstanceBody" and "addr" in node:
+                bodies[str(node["addr"])] = node
+            for value in node.values():
+                if isinstance(value, (list, dict)):
+                    index_bodies(value)
+
+    def walk(node, scope):
+        if isinstance(node, list):
+            for item in node:
+                walk(item, scope)
+            return
+        if not isinstance(node, dict):
+            return
+        kind = node.get("kind")
+        if kind == "Instance":
+            body = node.get("body", {})
+            if isinstance(body, str):
+                body = need(bodies.get(body.split()[0]), f"body {body} of instance {node.get('name')}")
+            here = scope + [node["name"]]
+            if body.get("name") in RAM_MODULES:
+                values = {
+                    member["name"]: member.get("value")
+                    for member in body.get("members", [])
+                    if member.get("kind") == "Parameter"
+                }
+                wrappers[".".join(here[1:])] = (
+                    body["name"],
+                    constant_value(values.get("WORDS")),
+                    constant_value(values.get("WIDTH")),
+                )
+                return
+            walk(body.get("members", []), here)
+        elif kind == "GenerateBlockArray":
+            for index, block in enumerate(
+                member for member in node.get("members", []) if member.get("kind") == "GenerateBlock"
+            ):
+                walk(block.get("members", []), scope + [f"{node['name']}[{index}]"])
+        elif kind == "GenerateBlock":
+            if not node.get("isUninstantiated"):
+                walk(node.get("members", []), scope + [node["name"]] if node.get("name") else scope)
+        elif kind == "Root" or kind == "CompilationUnit":
+            walk(node.get("members", []), scope)
+
+    design = json.loads(path.read_text()).get("design", {})
+    index_bodies(design)
+    walk(design, [])
+    if not wrappers:
+        raise SummaryError("no RAM wrapper found in the elaborated RTL")
+    return wrappers
+
+
+def memory_table(build_name, macros, wrappers, instance_of):
+    groups = {}
+    for module, memory, cell, bank, slice_index in macros:
+        owner = instance_of.get(module)
+        if owner is None:
+            raise SummaryError(f"{build_name}: macro of {memory} lies in {module}, which is no unit top")
+        groups.setdefault(f"{owner}.{memory}", []).append((cell, bank, slice_index))
+
+    rows = []
+    flop_rows = []
+    for path, (wrapper, words, width) in sorted(wrappers.items()):
+        bits = words * width
+        if bits <= FLOP_MAX_BITS:
+            if path in groups:
+                raise SummaryError(f"{build_name}: {path} of {bits} bits is built from macros")
+            flop_rows.append((path, wrapper, words, width))
+            continue
+        tiles = groups.pop(path, None)
+        if tiles is None:
+            raise SummaryError(f"{build_name}: {path} ({words} x {width}) has no macro in the netlist")
+        cells = {cell for cell, _, _ in tiles}
+        if len(cells) != 1:
+            raise SummaryError(f"{build_name}: {path} mixes macros {sorted(cells)}")
+        cell = cells.pop()
+        shape = MACRO_CELL.fullmatch(cell)
+        depth, macro_width = int(shape.group(2)), int(shape.group(3))
+        banks = -(-words // depth)
+        slices = -(-width // macro_width)
+        expected = {(bank, slice_index) for bank in range(banks) for slice_index in range(slices)}
+        if {(bank, slice_index) for _, bank, slice_index in tiles} != expected or len(tiles) != len(expected):
+            raise SummaryError(f"{build_name}: {path} has {len(tiles)} macros, {banks} x {slices} expected")
+        rows.append({
+            "unit": path.split(".", 1)[0],
+            "path": path,
+            "wrapper": wrapper,
+            "words": words,
+            "width": width,
+            "macro": cell,
+            "banks": banks,
+            "slices": slices,
+            "macro_bits": len(tiles) * depth * macro_width,
+        })
+    if groups:
+        raise SummaryError(f"{build_name}: macros of no RAM wrapper: {sorted(groups)}")
+    return rows, flop_rows
 
 
 # ============================================================================
@@ -182,7 +305,8 @@ def summarize_build(folder):
         raise SummaryError(f"{folder.name}: design area {design_area} differs from results {results['area']}")
 
     module_areas = parse_module_areas(sections["cells"])
-    unit_instances, rams = parse_netlist(folder / "dld_top.v")
+    unit_instances, macros = parse_netlist(folder / "dld_top.v")
+    wrappers = parse_wrappers(folder / "rtl.json")
     units = {}
     for instance, module in UNITS:
         if unit_instances.get(module) != [instance]:
@@ -198,17 +322,13 @@ def summarize_build(folder):
         raise SummaryError(f"{folder.name}: unit areas add to {unit_sum:.3f}, design area is {design_area:.3f}")
 
     instance_of = {module: instance for instance, module in UNITS}
-    ram_rows = []
-    for module, name, cell, words, width in rams:
-        owner = instance_of.get(module)
-        if owner is None:
-            raise SummaryError(f"{folder.name}: RAM {name} lies in {module}, which is no unit top")
-        ram_rows.append((f"{owner}/{name}", cell, words, width))
+    memories, flop_memories = memory_table(folder.name, macros, wrappers, instance_of)
 
     return {
         "results": results,
         "units": units,
-        "rams": sorted(ram_rows),
+        "memories": memories,
+        "flop_memories": flop_memories,
         "worst_core": parse_path(sections["worst_core"], "worst_core"),
         "worst_adc": parse_path(sections["worst_adc"], "worst_adc"),
         "endpoints": parse_endpoints(sections["endpoints"], ENDPOINT_LIMIT),
@@ -264,19 +384,24 @@ def write_summary(builds, out):
             add(f"{unit:14s} {count_by_unit[unit]:9d} {slack:17.1f}  {start} -> {endpoint}")
         add("")
 
-        total_bits = 0
-        add("RAM wrapper instance                          kind          words  bits  total bits")
-        for path, cell, words, width in build["rams"]:
-            total_bits += words * width
-            add(f"{path:45s} {cell:12s} {words:6d} {width:5d} {words * width:11d}")
-        macro_rams = [row for row in build["rams"] if row[2] * row[3] >= MACRO_MIN_BITS]
-        macro_bits = sum(words * width for _, _, words, width in macro_rams)
-        add(f"RAM wrapper instances        {len(build['rams']):12d}")
-        add(f"RAM bits, all wrappers       {total_bits:12d}")
-        add(f"wrappers over 4,096 bits     {len(macro_rams):12d}")
-        add(f"RAM bits over 4,096 a wrapper{macro_bits:12d}")
-        add(f"all wrapper bits within the 1.5 Mbit limit: {'yes' if total_bits <= SRAM_LIMIT_BITS else 'no'}")
+        memories = build["memories"]
+        add("memory                                   port   words  width  macro               tiles  macro bits")
+        for row in memories:
+            tiles = f"{row['banks']}x{row['slices']}"
+            port = "1rw" if row["wrapper"] == "dld_ram_sp" else "1r1w"
+            add(f"{row['path']:40s} {port:5s} {row['words']:6d} {row['width']:6d}  {row['macro']:18s} "
+                f"{tiles:>6s} {row['macro_bits']:11d}")
+        macro_bits = sum(row["macro_bits"] for row in memories)
+        macro_count = sum(row["banks"] * row["slices"] for row in memories)
+        flop_bits = sum(words * width for _, _, words, width in build["flop_memories"])
+        add(f"memories on macros           {len(memories):12d}")
+        add(f"macro instances              {macro_count:12d}")
+        add(f"on-chip SRAM (macro bits)    {macro_bits:12d}")
+        add(f"memories in flops            {len(build['flop_memories']):12d}")
+        add(f"bits of memories in flops    {flop_bits:12d}")
+        add(f"SRAM within the 1.5 Mbit limit: {'yes' if macro_bits <= SRAM_LIMIT_BITS else 'no'}")
         add("")
+        build["macro_bits"] = macro_bits
 
     if "large" in builds and "small" in builds:
         ratio = builds["small"]["results"]["area"] / builds["large"]["results"]["area"]
@@ -286,6 +411,13 @@ def write_summary(builds, out):
 
     part = out.with_suffix(".part")
     part.write_text("\n".join(lines) + "\n")
+    if "large" in builds and builds["large"]["macro_bits"] > SRAM_LIMIT_BITS:
+        failed = out.with_suffix(".failed")
+        part.replace(failed)
+        raise SummaryError(
+            f"large build takes {builds['large']['macro_bits']} bits of SRAM, over the limit of "
+            f"{SRAM_LIMIT_BITS}; the summary is in {failed}"
+        )
     part.replace(out)
 
 
