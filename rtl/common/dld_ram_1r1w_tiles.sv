@@ -11,6 +11,7 @@ module dld_ram_1r1w_tiles #(
   input  logic              wr_en,
   input  logic [ADDR_W-1:0] wr_addr,
   input  logic [ WIDTH-1:0] wr_data,
+  input  logic [ WIDTH-1:0] wr_mask,
   input  logic              rd_en,
   input  logic [ADDR_W-1:0] rd_addr,
   output logic [ WIDTH-1:0] rd_data
@@ -89,6 +90,7 @@ module dld_ram_1r1w_tiles #(
   logic [BANK_W-1:0] rd_bank;
   logic [BANK_W-1:0] read_bank;
   logic [FULL_W-1:0] full_wr_data;
+  logic [FULL_W-1:0] full_wr_mask;
   logic [FULL_W-1:0] bank_rd_data  [2**BANK_W];
 
   if (BANKS > 1) begin : g_banked
@@ -104,6 +106,7 @@ module dld_ram_1r1w_tiles #(
   end
 
   assign full_wr_data = FULL_W'(wr_data);
+  assign full_wr_mask = FULL_W'(wr_mask);
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
@@ -123,19 +126,20 @@ module dld_ram_1r1w_tiles #(
 
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
       logic [BITS-1:0] slice_wr_data;
+      logic [BITS-1:0] slice_wr_mask;
       logic [BITS-1:0] slice_rd_data;
 
       assign slice_wr_data                        = full_wr_data[slice*BITS+:BITS];
+      assign slice_wr_mask                        = full_wr_mask[slice*BITS+:BITS];
       assign bank_rd_data[bank][slice*BITS+:BITS] = slice_rd_data;
 
-      // Every bit is written, so the mask is tied high
       if (KIND == 0) begin : g_128x64
         fakeregfile_128x64 u_macro (
             .wclk     (clk),
             .wen_in   (bank_wr_en),
             .waddr_in (macro_wr_addr),
             .wdata_in (slice_wr_data),
-            .wmask_in ('1),
+            .wmask_in (slice_wr_mask),
             .rclk     (clk),
             .ren_in   (bank_rd_en),
             .raddr_in (macro_rd_addr),
@@ -147,7 +151,7 @@ module dld_ram_1r1w_tiles #(
             .wen_in   (bank_wr_en),
             .waddr_in (macro_wr_addr),
             .wdata_in (slice_wr_data),
-            .wmask_in ('1),
+            .wmask_in (slice_wr_mask),
             .rclk     (clk),
             .ren_in   (bank_rd_en),
             .raddr_in (macro_rd_addr),
@@ -159,7 +163,7 @@ module dld_ram_1r1w_tiles #(
             .wen_in   (bank_wr_en),
             .waddr_in (macro_wr_addr),
             .wdata_in (slice_wr_data),
-            .wmask_in ('1),
+            .wmask_in (slice_wr_mask),
             .rclk     (clk),
             .ren_in   (bank_rd_en),
             .raddr_in (macro_rd_addr),

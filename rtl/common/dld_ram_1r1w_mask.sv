@@ -1,0 +1,55 @@
+// ============================================================================
+// dld_ram_1r1w_mask.sv : one-read one-write RAM wrapper with bit write mask
+// ============================================================================
+
+module dld_ram_1r1w_mask #(
+    parameter  int unsigned WORDS  = 1536,
+    parameter  int unsigned WIDTH  = 192,
+    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+  input  logic              clk,
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic [ WIDTH-1:0] wr_data,
+  input  logic [ WIDTH-1:0] wr_mask,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+  output logic [ WIDTH-1:0] rd_data
+);
+
+  localparam int unsigned FLOP_BITS = 4096;
+
+  // Flops up to 4,096 bits, register-file macros above. Only bits with their
+  // mask bit set are written. A read of the address written in the same
+  // cycle returns the old word in both.
+  if (WORDS * WIDTH > FLOP_BITS) begin : g_macros
+    dld_ram_1r1w_tiles #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .wr_mask(wr_mask),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[WORDS];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+  end
+
+endmodule
