@@ -6,10 +6,11 @@ Frame ring (dld_fring)
 =========
 
 The frame ring holds the symbol-rate samples written by acquisition until the
-frame sequencer has processed the frame they belong to. It contains one
-one-port RAM of 12,288 words of 24 bits (I in bits [23:12], Q in bits [11:0],
-both two's complement), a queue of four frame records, and an arbiter that
-shares the RAM between the writer and the two read ports (chest and hdrrm).
+frame sequencer has processed the frame they belong to. It contains a RAM of
+12,288 samples of 24 bits (I in bits [23:12], Q in bits [11:0], both two's
+complement, packed as section 7 describes), a queue of four frame records,
+and an arbiter that shares the RAM between the writer and the two read ports
+(chest and hdrrm).
 
 Frame k occupies the ring from the first symbol of header k up to, but not
 including, the first symbol of header k+1. It is announced to the frame
@@ -155,7 +156,28 @@ emptied, the announcement valid is low and the write address returns to 0.
 Reads are still served. The same state follows rst_n. RAM contents are not
 cleared by either.
 
-7. Verification
+7. Sample memory
+================
+
+The 12,288 samples are packed eight to a 192-bit word, and ring address a
+lies in word a[13:3], slot a[2:0], which takes bits [24s+23:24s] of the word
+for slot s. The word memory is a one-read one-write RAM of 1,536 words with a
+bit write mask, built from twelve banks of three fakeregfile_128x64 macros.
+The ring therefore fills its macros exactly, as shown in the table below.
+
+=========================  ==============  ======  ==========
+Memory                     Words x bits    Macros  Macro bits
+=========================  ==============  ======  ==========
+Sample words (u_ring_ram)  1,536 x 192     36      294,912
+=========================  ==============  ======  ==========
+
+A sample is written alone, with the mask set on its own slot, so no other
+sample of the word is read or rewritten. A read returns the whole word one
+cycle after the request and the registered slot picks the sample out of it.
+The arbitration and timing of sections 3 and 4 are unchanged, and the read
+port of the macro is used only in cycles that are not write cycles.
+
+8. Verification
 ===============
 
 The unit testbench (make test-fring) drives the writer, both read ports and

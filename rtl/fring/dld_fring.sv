@@ -272,19 +272,48 @@ module dld_fring
   // ==========================================================================
   // Sample RAM
   // ==========================================================================
-  logic [SAMPLE_BITS-1:0] ram_rdata;
+  // Eight samples share one 192-bit word, so the ring fills three columns of
+  // 128 x 64 register files exactly. A sample is written alone under the
+  // write mask, and a read takes its slot out of the word.
+  localparam int unsigned GROUP_SAMPLES = 8;
+  localparam int unsigned SLOT_W = $clog2(GROUP_SAMPLES);
+  localparam int unsigned GROUPS = RING_WORDS / GROUP_SAMPLES;
+  localparam int unsigned GROUP_BITS = GROUP_SAMPLES * SAMPLE_BITS;
 
-  dld_ram_sp #(
-      .WORDS(RING_WORDS),
-      .WIDTH(SAMPLE_BITS)
+  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_wdata;
+  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_wmask;
+  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_word;
+  logic [       SLOT_W-1:0]                  rd_slot_q;
+  logic [  SAMPLE_BITS-1:0]                  ram_rdata;
+
+  always_comb begin
+    for (int slot = 0; slot < GROUP_SAMPLES; slot++) begin
+      ram_wdata[slot] = acq_ring_data.sample;
+      ram_wmask[slot] = (wr_addr[SLOT_W-1:0] == SLOT_W'(slot)) ? '1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chest_grant || hdrrm_grant) begin
+      rd_slot_q <= rd_addr_wrapped[SLOT_W-1:0];
+    end
+  end
+
+  dld_ram_1r1w_mask #(
+      .WORDS(GROUPS),
+      .WIDTH(GROUP_BITS)
   ) u_ring_ram (
-      .clk  (clk),
-      .en   (ram_write || chest_grant || hdrrm_grant),
-      .we   (ram_write),
-      .addr (ram_write ? wr_addr : rd_addr_wrapped),
-      .wdata(acq_ring_data.sample),
-      .rdata(ram_rdata)
+      .clk    (clk),
+      .wr_en  (ram_write),
+      .wr_addr(wr_addr[RING_ADDR_W-1:SLOT_W]),
+      .wr_data(ram_wdata),
+      .wr_mask(ram_wmask),
+      .rd_en  (chest_grant || hdrrm_grant),
+      .rd_addr(rd_addr_wrapped[RING_ADDR_W-1:SLOT_W]),
+      .rd_data(ram_word)
   );
+
+  assign ram_rdata = ram_word[rd_slot_q];
 
   assign fring_chest_rd_data = ram_rdata;
   assign fring_hdrrm_rd_data = ram_rdata;
