@@ -308,20 +308,36 @@ Three codewords, first input beat to third decision      91,725
 ===========
 
 Every memory is behind a shared RAM wrapper, and the row state is held in
-flops. The sizes at P = 32 are listed in the table below.
+flops. The shapes at P = 32 and the platform macros they take are listed in
+the table below. A memory of more than 4,096 bits is tiled from one macro
+type in banks of its depth and slices of its width.
 
-====================  ============  ============  =====
-Memory                Wrapper       Words x bits  kbit
-====================  ============  ============  =====
-Channel LLRs          dld_ram_1r1w  118 x 762     89.9
-APP values            dld_ram_1r1w  59 x 1,016    59.9
-Compressed messages   dld_ram_1r1w  140 x 512     71.7
-Edge signs            dld_ram_1r1w  1,760 x 32    56.3
-Q buffer              dld_ram_1r1w  160 x 288     46.1
-Shift tables          dld_ram_sp    1,536 x 15    23.0
-Hard decisions        dld_ram_1r1w  48 x 127      6.1
-Total                                             353.1
-====================  ============  ============  =====
+======================  ===========  ============  ==========================  ==========
+Memory                  Wrapper      Words x bits  Macros                      Macro bits
+======================  ===========  ============  ==========================  ==========
+Channel LLRs            two-port     118 x 762     12 fakeregfile_128x64       98,304
+APP values              two-port     59 x 1,016    16 fakeregfile_64x64        65,536
+Compressed, head        two-port     128 x 512     8 fakeregfile_128x64        65,536
+Compressed, tail        two-port     12 x 512      12 fakeregfile_32x46        17,664
+Edge signs              two-port     880 x 64      7 fakeregfile_128x64        57,344
+Q buffer, head          two-port     128 x 288     5 fakeregfile_128x64        40,960
+Q buffer, tail          two-port     32 x 288      7 fakeregfile_32x46         10,304
+Shift tables            one-port     1,536 x 15    6 fakeram7_256x32           49,152
+Hard decisions          two-port     48 x 127      2 fakeregfile_64x64         8,192
+Total                                              75                          412,992
+======================  ===========  ============  ==========================  ==========
+
+The compressed messages (140 words) and the Q buffer (160 words) are split at
+word 128. Addresses from 128 go to the tail, so the head fills the deepest
+register files and only the short tail takes small ones. The read select is
+registered with the read, so both keep their one-cycle read.
+
+An edge-sign word holds the signs of two chunks of one circulant (chunks 0
+and 1, or 2 and 3). The read phase reads the word of each chunk and takes its
+half. The write phase issues the four chunks of a circulant in consecutive
+cycles, so the even chunk is held one cycle and written together with the odd
+one. The signs of a circulant are next read in the following iteration, well
+after that write.
 
 The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
 of the two layers in flight take 2 x 40 x 13 bits.
@@ -413,8 +429,8 @@ SymbiYosys file there (tasks prove and cover).
   with this copy.
 - The rate-0.8 table at the limits (440 circulants) has three 4-cycles, as
   made by the team's code model.
-- The memory total of section 8 is above the 345 kbit that the plan gives the
-  decoder.
+- The macro bits of section 8 (412,992) are above the 345 kbit that the plan
+  gives the decoder.
 - Tables outside the limits of section 4 are not detected and give undefined
   bits without an event. No test runs such a table, so the end of a rate at
   entry 511 without its flag is not exercised.

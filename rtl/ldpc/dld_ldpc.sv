@@ -11,7 +11,9 @@ module dld_ldpc
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1,
     localparam int unsigned CMP_WORDS = LAYERS_MAX * CHUNKS,
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
-    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * CHUNKS,
+    localparam int unsigned SGN_PAIRS = CHUNKS / 2,
+    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PAIRS,
+    localparam int unsigned SGN_W = 2 * LANES,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
@@ -90,10 +92,10 @@ module dld_ldpc
   dld_ldpc_cmp_t    [      LANES-1:0]            cmp_wr_data;
   logic                                          sgn_rd_en;
   logic             [ SGN_ADDR_W-1:0]            sgn_rd_addr;
-  logic             [      LANES-1:0]            sgn_rd_data;
+  logic             [      SGN_W-1:0]            sgn_rd_data;
   logic                                          sgn_wr_en;
   logic             [ SGN_ADDR_W-1:0]            sgn_wr_addr;
-  logic             [      LANES-1:0]            sgn_wr_data;
+  logic             [      SGN_W-1:0]            sgn_wr_data;
   logic                                          q_wr_en;
   logic             [   Q_ADDR_W-1:0]            q_wr_addr;
   dld_ldpc_qent_t   [      LANES-1:0]            q_wr_data;
@@ -361,22 +363,59 @@ module dld_ldpc
       .rd_data(app_rd_data)
   );
 
+  // The compressed messages and the Q buffer are split at 128 words. The
+  // head fills the deepest register files and only the short tail takes
+  // small ones, which halves the macro bits of the compressed messages.
+  localparam int unsigned SPLIT_WORDS = 128;
+  localparam int unsigned SPLIT_W = $clog2(SPLIT_WORDS);
+  localparam int unsigned CMP_TAIL_WORDS = CMP_WORDS - SPLIT_WORDS;
+  localparam int unsigned CMP_TAIL_W = $clog2(CMP_TAIL_WORDS);
+  localparam int unsigned Q_TAIL_WORDS = Q_WORDS - SPLIT_WORDS;
+  localparam int unsigned Q_TAIL_W = $clog2(Q_TAIL_WORDS);
+
+  // Compressed messages
+  logic                      cmp_rd_tail;
+  dld_ldpc_cmp_t [LANES-1:0] cmp_head_rd_data;
+  dld_ldpc_cmp_t [LANES-1:0] cmp_tail_rd_data;
+
+  always_ff @(posedge clk) begin
+    if (cmp_rd_en) begin
+      cmp_rd_tail <= cmp_rd_addr[SPLIT_W];
+    end
+  end
+
+  assign cmp_rd_data = cmp_rd_tail ? cmp_tail_rd_data : cmp_head_rd_data;
+
   dld_ram_1r1w #(
-      .WORDS(CMP_WORDS),
+      .WORDS(SPLIT_WORDS),
       .WIDTH($bits(dld_ldpc_cmp_t) * LANES)
-  ) u_cmp (
+  ) u_cmp_head (
       .clk    (clk),
-      .wr_en  (cmp_wr_en),
-      .wr_addr(cmp_wr_addr),
+      .wr_en  (cmp_wr_en && !cmp_wr_addr[SPLIT_W]),
+      .wr_addr(cmp_wr_addr[SPLIT_W-1:0]),
       .wr_data(cmp_wr_data),
-      .rd_en  (cmp_rd_en),
-      .rd_addr(cmp_rd_addr),
-      .rd_data(cmp_rd_data)
+      .rd_en  (cmp_rd_en && !cmp_rd_addr[SPLIT_W]),
+      .rd_addr(cmp_rd_addr[SPLIT_W-1:0]),
+      .rd_data(cmp_head_rd_data)
   );
 
   dld_ram_1r1w #(
+      .WORDS(CMP_TAIL_WORDS),
+      .WIDTH($bits(dld_ldpc_cmp_t) * LANES)
+  ) u_cmp_tail (
+      .clk    (clk),
+      .wr_en  (cmp_wr_en && cmp_wr_addr[SPLIT_W]),
+      .wr_addr(cmp_wr_addr[CMP_TAIL_W-1:0]),
+      .wr_data(cmp_wr_data),
+      .rd_en  (cmp_rd_en && cmp_rd_addr[SPLIT_W]),
+      .rd_addr(cmp_rd_addr[CMP_TAIL_W-1:0]),
+      .rd_data(cmp_tail_rd_data)
+  );
+
+  // Check-message signs, two chunks a word
+  dld_ram_1r1w #(
       .WORDS(SGN_WORDS),
-      .WIDTH(LANES)
+      .WIDTH(SGN_W)
   ) u_sgn (
       .clk    (clk),
       .wr_en  (sgn_wr_en),
@@ -387,17 +426,43 @@ module dld_ldpc
       .rd_data(sgn_rd_data)
   );
 
+  // Q buffer
+  logic                       q_rd_tail;
+  dld_ldpc_qent_t [LANES-1:0] q_head_rd_data;
+  dld_ldpc_qent_t [LANES-1:0] q_tail_rd_data;
+
+  always_ff @(posedge clk) begin
+    if (q_rd_en) begin
+      q_rd_tail <= q_rd_addr[SPLIT_W];
+    end
+  end
+
+  assign q_rd_data = q_rd_tail ? q_tail_rd_data : q_head_rd_data;
+
   dld_ram_1r1w #(
-      .WORDS(Q_WORDS),
+      .WORDS(SPLIT_WORDS),
       .WIDTH($bits(dld_ldpc_qent_t) * LANES)
-  ) u_qbuf (
+  ) u_qbuf_head (
       .clk    (clk),
-      .wr_en  (q_wr_en),
-      .wr_addr(q_wr_addr),
+      .wr_en  (q_wr_en && !q_wr_addr[SPLIT_W]),
+      .wr_addr(q_wr_addr[SPLIT_W-1:0]),
       .wr_data(q_wr_data),
-      .rd_en  (q_rd_en),
-      .rd_addr(q_rd_addr),
-      .rd_data(q_rd_data)
+      .rd_en  (q_rd_en && !q_rd_addr[SPLIT_W]),
+      .rd_addr(q_rd_addr[SPLIT_W-1:0]),
+      .rd_data(q_head_rd_data)
+  );
+
+  dld_ram_1r1w #(
+      .WORDS(Q_TAIL_WORDS),
+      .WIDTH($bits(dld_ldpc_qent_t) * LANES)
+  ) u_qbuf_tail (
+      .clk    (clk),
+      .wr_en  (q_wr_en && q_wr_addr[SPLIT_W]),
+      .wr_addr(q_wr_addr[Q_TAIL_W-1:0]),
+      .wr_data(q_wr_data),
+      .rd_en  (q_rd_en && q_rd_addr[SPLIT_W]),
+      .rd_addr(q_rd_addr[Q_TAIL_W-1:0]),
+      .rd_data(q_tail_rd_data)
   );
 
   // ==========================================================================

@@ -11,7 +11,9 @@ module dld_ldpc_write
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1,
     localparam int unsigned CMP_WORDS = LAYERS_MAX * CHUNKS,
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
-    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * CHUNKS,
+    localparam int unsigned SGN_PAIRS = CHUNKS / 2,
+    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PAIRS,
+    localparam int unsigned SGN_W = 2 * LANES,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
@@ -57,7 +59,7 @@ module dld_ldpc_write
     output dld_ldpc_cmp_t [     LANES-1:0] cmp_wr_data,
     output logic                           sgn_wr_en,
     output logic          [SGN_ADDR_W-1:0] sgn_wr_addr,
-    output logic          [     LANES-1:0] sgn_wr_data,
+    output logic          [     SGN_W-1:0] sgn_wr_data,
 
     // APP write
     output logic                  app_wr_en,
@@ -298,9 +300,20 @@ module dld_ldpc_write
     end
   end
 
-  assign sgn_wr_en   = tok_s2.valid;
-  assign sgn_wr_addr = SGN_ADDR_W'(int'(tok_s2.edge_num) * CHUNKS + int'(tok_s2.chunk));
-  assign sgn_wr_data = sign_s2 & lane_valid;
+  // A sign word holds an even and an odd chunk, and the write phase issues
+  // the chunks of a circulant back to back. The even half waits one cycle
+  // and both go in with the odd one.
+  logic [LANES-1:0] sgn_even;
+
+  always_ff @(posedge clk) begin
+    if (tok_s2.valid && !tok_s2.chunk[0]) begin
+      sgn_even <= sign_s2 & lane_valid;
+    end
+  end
+
+  assign sgn_wr_en = tok_s2.valid && tok_s2.chunk[0];
+  assign sgn_wr_addr = SGN_ADDR_W'(int'(tok_s2.edge_num) * SGN_PAIRS + int'(tok_s2.chunk[CHUNK_W-1:1]));
+  assign sgn_wr_data = {sign_s2 & lane_valid, sgn_even};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
