@@ -24,7 +24,7 @@ UNITS = [
     ("u_outer", "dld_outer"),
     ("u_ctrl", "dld_ctrl"),
 ]
-RAM_MODULES = ("dld_ram_sp", "dld_ram_1r1w")
+RAM_MODULES = ("dld_ram_sp", "dld_ram_1r1w", "dld_ram_1r1w_mask")
 MACRO_CELL = re.compile(r"(fakeram7|fakeregfile)_([0-9]+)x([0-9]+)")
 TILE_NAME = re.compile(r"(.+)\.g_macros\.u_tiles\.g_bank\[([0-9]+)\]\.g_slice\[([0-9]+)\]\.g_\w+\.u_macro")
 SECTIONS = ("results", "area", "cells", "worst_core", "worst_adc", "endpoints", "end")
