@@ -284,12 +284,25 @@ module dld_fring
   logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_wmask;
   logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_word;
   logic [       SLOT_W-1:0]                  rd_slot_q;
+  logic [GROUP_SAMPLES-1:0]                  wr_slot_hot;
   logic [  SAMPLE_BITS-1:0]                  ram_rdata;
+
+  // One-hot copy of the write slot, kept beside wr_addr so that the 192 mask
+  // bits do not load the address counter and its wrap compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_slot_hot <= GROUP_SAMPLES'(1);
+    end else if (!cfg_rx.rx_enable) begin
+      wr_slot_hot <= GROUP_SAMPLES'(1);
+    end else if (ram_write) begin
+      wr_slot_hot <= {wr_slot_hot[GROUP_SAMPLES-2:0], wr_slot_hot[GROUP_SAMPLES-1]};
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < GROUP_SAMPLES; slot++) begin
       ram_wdata[slot] = acq_ring_data.sample;
-      ram_wmask[slot] = (wr_addr[SLOT_W-1:0] == SLOT_W'(slot)) ? '1 : '0;
+      ram_wmask[slot] = {SAMPLE_BITS{wr_slot_hot[slot]}};
     end
   end
 
