@@ -15,11 +15,13 @@ as modules, so that every unit instance has its own area, and all logic below
 them is flattened. Register outputs keep their polarity, so that the netlist
 can later be checked for equivalence against the RTL.
 
-Every instance of the RAM wrappers (dld_ram_sp and dld_ram_1r1w) is left as a
-black box. The area figures are therefore standard cells alone, which is what
-the small-versus-large target of the requirements measures, and each wrapper
-instance keeps its WORDS and WIDTH parameters in the netlist, from which the
-memory count is taken. No synthesis-only change to the RTL is needed.
+Every RAM wrapper (dld_ram_sp, dld_ram_1r1w and dld_ram_1r1w_mask) of more
+than 4,096 bits is built from the platform's SRAM macros, as section 4.2
+describes, and the macros are left as black boxes. Wrappers of up to 4,096
+bits are built as flops. The area figures are therefore standard cells alone,
+flops of the small wrappers included, which is what the small-versus-large
+target of the requirements measures. No synthesis-only change to the RTL is
+needed.
 
 Synthesis is run from the repository root by ``make synth``, with BUILD as the
 output folder (build by default). The synthesis script, its make include and
@@ -43,8 +45,14 @@ The files written under BUILD/synth are listed in the table below.
      - netlist of one build, with the unit tops as modules
    * - large/run.json, small/run.json
      - run record, whose exit code must be 0
+   * - large/rtl.json, small/rtl.json
+     - elaborated RTL of one build, which gives the words and width of every
+       RAM wrapper to the memory table
    * - summary.txt
      - the figures of section 4, for both builds
+   * - summary.failed
+     - the same figures, left instead of summary.txt when the large build
+       holds more than 1.5 Mbit of macro bits
 
 A build whose synthesis exits nonzero or runs past 20 minutes stops the
 target. The summary is written only when every report section and figure of
@@ -243,102 +251,101 @@ The area of each unit instance is given in the table below.
 Memories
 --------
 
-The RAM wrapper instances of each unit are counted in the table below. The
-word and bit sizes of every instance are listed in summary.txt. Wrappers of
-more than 4,096 bits are the ones that map to SRAM macros.
+A RAM wrapper of more than 4,096 bits is tiled from one macro type of the
+platform, in banks for its depth and slices for its width. One-port wrappers
+take the fakeram7 macros (2048x39, 256x256, 64x256, 256x32, 256x34, 128x64,
+64x21, 64x25, 64x28) with no write mask, and two-port wrappers take the
+fakeregfile macros (128x64, 64x64, 32x46), whose write mask is tied high or,
+in dld_ram_1r1w_mask, driven by the user. Among the macro types that need at
+most 16 tiles the wrapper takes the one with the fewest macro bits, and a
+memory that no type fits in 16 tiles takes the type with the fewest tiles.
+Each bank selects its macros by the upper address bits, and the read data are
+selected by the bank registered with the read.
+
+The on-chip SRAM is counted as the bits of the macros instantiated, which
+make synth reads from the macro instances of the netlist and matches to the
+RAM wrappers of the elaborated RTL. The memories of the large build are given
+in the table below, with tiles as banks x slices. The small build holds the
+same memories.
+
+====================================  =====  =============  ===================  =======  ==========
+Memory                                Port   Words x bits   Macro                Tiles    Macro bits
+====================================  =====  =============  ===================  =======  ==========
+u_acq.u_hdr_table                     1RW    192 x 32       fakeram7_64x21       3 x 2    8,064
+u_acq.u_sync.u_delay                  1R1W   1,024 x 24     fakeregfile_128x64   8 x 1    65,536
+u_chest.u_acorr_ram                   1RW    945 x 12       fakeram7_64x21       15 x 1   20,160
+u_chest.u_cancel.u_cand_ram           1R1W   128 x 58       fakeregfile_128x64   1 x 1    8,192
+u_chest.u_corr_ram                    1RW    945 x 44       fakeram7_256x32      4 x 2    65,536
+u_chest.u_track.u_list_ram            1RW    128 x 42       fakeram7_64x21       2 x 2    5,376
+u_chest.u_track.u_track_ram           1RW    945 x 48       fakeram7_256x32      4 x 2    65,536
+u_chest.u_win_ram                     1R1W   1,889 x 24     fakeregfile_128x64   15 x 1   122,880
+u_eq.u_h_ram                          1RW    3,780 x 24     fakeram7_256x32      15 x 1   122,880
+u_fdi.u_perm_ram                      1RW    3,780 x 12     fakeram7_256x32      15 x 1   122,880
+u_fring.u_ring_ram                    1R1W   1,536 x 192    fakeregfile_128x64   12 x 3   294,912
+u_hdrrm.u_echo_ram                    1R1W   119 x 288      fakeregfile_128x64   1 x 5    40,960
+u_hdrrm.u_tap_ram                     1R1W   128 x 42       fakeregfile_32x46    4 x 1    5,888
+u_ldpc.u_app                          1R1W   59 x 1,016     fakeregfile_64x64    1 x 16   65,536
+u_ldpc.u_cmp_head                     1R1W   128 x 512      fakeregfile_128x64   1 x 8    65,536
+u_ldpc.u_cmp_tail                     1R1W   12 x 512       fakeregfile_32x46    1 x 12   17,664
+u_ldpc.u_input.u_chan                 1R1W   118 x 762      fakeregfile_128x64   1 x 12   98,304
+u_ldpc.u_output.u_hd                  1R1W   48 x 127       fakeregfile_64x64    1 x 2    8,192
+u_ldpc.u_qbuf_head                    1R1W   128 x 288      fakeregfile_128x64   1 x 5    40,960
+u_ldpc.u_qbuf_tail                    1R1W   32 x 288       fakeregfile_32x46    1 x 7    10,304
+u_ldpc.u_sgn                          1R1W   880 x 64       fakeregfile_128x64   7 x 1    57,344
+u_ldpc.u_table.u_ram                  1RW    1,536 x 15     fakeram7_256x32      6 x 1    49,152
+u_outer.u_tsout.u_ram                 1RW    1,128 x 32     fakeram7_256x32      5 x 1    40,960
+u_tdi.g_wbuf[0].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[1].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[2].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[3].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.u_rbuf                          1R1W   416 x 128      fakeregfile_64x64    7 x 2    57,344
+u_xform.u_engine.u_buffer             1RW    3,780 x 32     fakeram7_256x32      15 x 1   122,880
+u_xform.u_engine.u_pass.u_workspace   1R1W   128 x 40       fakeregfile_32x46    4 x 1    5,888
+====================================  =====  =============  ===================  =======  ==========
+
+The figures of both builds are summarized in the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 40 15 15 15 15
 
-   * - Unit
-     - Instances
-     - Bits
-     - Over 4,096 bits
-     - Their bits
+   * - Figure
+     - Large
+     - Small
+     - Target
      - Measured by
-   * - u_acq
-     - 10
-     - 43,008
-     - 2
-     - 30,720
+   * - memories on macros
+     - 30
+     - 30
+     -
      - make synth
-   * - u_chest
-     - 6
-     - 156,416
-     - 6
-     - 156,416
+   * - macro instances
+     - 305
+     - 305
+     -
      - make synth
-   * - u_demap (large)
-     - 1
-     - 4,096
-     - 0
-     - 0
+   * - on-chip SRAM, macro bits
+     - 1,665,408
+     - 1,665,408
+     - at most 1,500,000
      - make synth
-   * - u_eq
-     - 5
-     - 96,352
-     - 1
-     - 90,720
+   * - memories in flops
+     - 14
+     - 13
+     -
      - make synth
-   * - u_fdi
-     - 1
-     - 45,360
-     - 1
-     - 45,360
-     - make synth
-   * - u_fring
-     - 1
-     - 294,912
-     - 1
-     - 294,912
-     - make synth
-   * - u_hdrrm
-     - 2
-     - 39,648
-     - 2
-     - 39,648
-     - make synth
-   * - u_ldpc
-     - 7
-     - 353,076
-     - 7
-     - 353,076
-     - make synth
-   * - u_outer
-     - 2
-     - 38,144
-     - 1
-     - 36,096
-     - make synth
-   * - u_tdi
-     - 5
-     - 106,496
-     - 5
-     - 106,496
-     - make synth
-   * - u_xform
-     - 2
-     - 126,080
-     - 2
-     - 126,080
-     - make synth
-   * - large build
-     - 42
-     - 1,303,588
-     - 28
-     - 1,279,524
-     - make synth
-   * - small build
-     - 41
-     - 1,299,492
-     - 28
-     - 1,279,524
+   * - bits of memories in flops
+     - 24,064
+     - 19,968
+     -
      - make synth
 
-The large build holds 1,279,524 bits in wrappers over 4,096 bits and
-1,303,588 bits in all wrappers, both within the specification's 1.5 Mbit limit
-of on-chip SRAM.
+The large build exceeds the specification's 1.5 Mbit limit of on-chip SRAM
+by 165,408 bits, so make synth fails and leaves its figures in
+summary.failed. The limit is taken as 1,500,000 bits. Most of the excess
+comes from memories of 24-bit and 12-bit words on 32-bit one-port macros and
+from two-port memories that a write mask or a one-port schedule would pack
+tighter.
 
 Paths that miss timing
 ----------------------
@@ -413,13 +420,12 @@ The figures have the following limits, each of which stays open.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 24,684 flops with asynchronous reset
   unbuffered until the router builds their trees.
-* Wrappers of up to 4,096 bits (14 instances, 24,064 bits in the large build)
-  become flops in layout. Their area is outside the standard-cell figures
-  above.
-* The largest two-port macro of the platform is fakeregfile_128x64. Fourteen
-  dld_ram_1r1w instances of more than 4,096 bits (540,716 bits in all, among
-  them every two-port LDPC memory and the tdi buffers) are deeper or wider than that,
-  so they need banks of it or another memory scheme when macros are assigned.
-* Several wrappers are wider than the widest one-port macro of 256 bits
-  (u_ldpc.u_app 1,016 bits, u_ldpc.u_input.u_chan 762 bits, u_ldpc.u_cmp 512
-  bits, u_hdrrm.u_echo_ram and u_ldpc.u_qbuf 288 bits).
+* Synthesis reads no timing model of the macros, so paths into and out of
+  their pins are not timed here.
+* The macro models hold their read data until the next read of the same
+  macro, and the wrappers rely on it rather than adding output flops. The
+  platform's Liberty files give timing only, so this must hold for the
+  macros used in layout.
+* 305 macro instances are more than a floorplan of this block can place
+  well. Fewer and larger macros need the memories of section 4.2 to be
+  repacked in their units.
