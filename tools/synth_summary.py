@@ -411,6 +411,7 @@ def write_summary(builds, out):
 
     part = out.with_suffix(".part")
     part.write_text("\n".join(lines) + "\n")
+    out.with_suffix(".failed").unlink(missing_ok=True)
     if "large" in builds and builds["large"]["macro_bits"] > SRAM_LIMIT_BITS:
         failed = out.with_suffix(".failed")
         part.replace(failed)
