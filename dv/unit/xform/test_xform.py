@@ -171,7 +171,11 @@ def check_forward(words, data, exp, in_exp=0):
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+# Simulated-time watchdog per test, about ten times the longest test
+WATCHDOG_MS = 4
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def forward_full_scale(dut):
     """Full-scale random input: bit-exact, SQNR and cycle target."""
     bench = Bench(dut, 11)
@@ -187,7 +191,7 @@ async def forward_full_scale(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def forward_directed(dut):
     """Impulses and single tones, with load gaps and a nonzero load exponent."""
     bench = Bench(dut, 12)
@@ -220,7 +224,7 @@ async def forward_directed(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def inverse_and_round_trip(dut):
     """Inverse alone against numpy.fft.ifft, then forward followed by inverse."""
     bench = Bench(dut, 13)
@@ -258,7 +262,7 @@ async def inverse_and_round_trip(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def inverse_directed(dut):
     """Inverse of a single bin, of a flat spectrum and of two bins."""
     bench = Bench(dut, 16)
@@ -289,7 +293,7 @@ async def inverse_directed(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rmw_with_backpressure(dut):
     """Read-modify-write pass: every word out in order, results written in place."""
     bench = Bench(dut, 14)
@@ -366,7 +370,7 @@ async def rmw_with_backpressure(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def reset_mid_job(dut):
     """Reset in the middle of a transform, then a correct transform."""
     bench = Bench(dut, 15)
@@ -389,7 +393,7 @@ async def reset_mid_job(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def short_load(dut):
     """A last flag before the 3,780th word ends the load; the rest of the
     buffer keeps its contents."""
