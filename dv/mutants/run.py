@@ -8,16 +8,25 @@ killed when that test fails. A copy that does not build, or a run that hits
 the wall-clock limit, is reported as such and never counts as a kill.
 
 With --find, rows without a test are run against every test of their unit's
-suites and the first test that kills them is printed."""
+suites and the first test that kills them is printed.
+
+Other work moves RTL lines. A row whose old text is no longer at its line is
+applied where that exact text occurs once in the file, and the run says so.
+Text that occurs nowhere or more than once makes the row "line-gone", which is
+neither a kill nor a survivor. --relocate rewrites only the line column of
+the rows whose text moved."""
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -28,86 +37,239 @@ import report  # noqa: E402
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 
 
-def read_table():
-    lines = TABLE.read_text().splitlines()
+def read_table(table=TABLE):
+    lines = table.read_text().splitlines()
     keys = lines[0].split("\t")
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line]
 
 
+def locate(row, root=ROOT):
+    """Line number of the row's old text, or None when it is gone."""
+    path = root / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    found = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
 def apply(row, copy):
+    number = locate(row, copy)
+    if number is None:
+        return None
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    text = lines[number - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return number
 
 
-def run_test(copy, suite, test, timeout):
+def relocate():
+    """Rewrite the line column of moved rows; every other byte is kept."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    keys = lines[0].rstrip("\n").split("\t")
+    column = keys.index("line")
+    moved = gone = 0
+    for index, line in enumerate(lines[1:], 1):
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != len(keys):
+            continue
+        row = dict(zip(keys, fields))
+        number = locate(row)
+        if number is None:
+            print(f"{row['id']} line-gone, left at line {row['line']}")
+            gone += 1
+        elif number != int(row["line"]):
+            print(f"{row['id']} moved from line {row['line']} to {number}")
+            fields[column] = str(number)
+            lines[index] = "\t".join(fields) + "\n"
+            moved += 1
+    TABLE.write_text("".join(lines))
+    print(f"{moved} moved, {gone} gone")
+    return 1 if gone else 0
+
+
+SETTING = re.compile(r"^(\w+?)_(FILES|TIMEOUT)\s*:?=\s*(\S+)")
+
+
+def suite_settings():
+    """File list and time limit of each unit suite, read from its suite.mk."""
+    settings = {}
+    for mk in sorted((ROOT / "dv" / "unit").glob("*/suite.mk")):
+        for line in mk.read_text().splitlines():
+            match = SETTING.match(line)
+            if match:
+                settings.setdefault(match.group(1), {})[match.group(2)] = match.group(3)
+    return settings
+
+
+SUITES = suite_settings()
+
+
+class LogWatch:
+    """Reads a growing sim.log and names the first test that failed in it,
+    by cocotb's verdict or by a simulator error line while it ran."""
+
+    VERDICT = re.compile(r"\bcocotb\.regression\s+\S+?\.(\w+) failed\b")
+
+    def __init__(self, path):
+        self.path = path
+        self.offset = 0
+        self.current = None
+        self.started = False
+        self.failed = None
+
+    def poll(self):
+        if self.failed or not self.path.exists():
+            return self.failed
+        with self.path.open("rb") as log:
+            log.seek(self.offset)
+            chunk = log.read()
+        # Only whole lines are read; a partial last line waits for the next poll
+        end = chunk.rfind(b"\n") + 1
+        self.offset += end
+        for line in chunk[:end].decode(errors="replace").splitlines():
+            running = report.RUNNING.search(line)
+            verdict = self.VERDICT.search(line)
+            if running:
+                self.current = running.group(1)
+                self.started = True
+            elif verdict:
+                self.failed = verdict.group(1)
+            elif line.startswith("ERROR:") and self.current:
+                self.failed = self.current
+            if self.failed:
+                break
+        return self.failed
+
+
+def descendants(pid):
+    """Process ids below pid, from /proc."""
+    parents = {}
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        parents.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found, queue = [], [pid]
+    while queue:
+        for child in parents.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def stop(proc):
+    """Ends make and everything it started. The suite's time-out wrapper puts
+    the simulator in a process group of its own, so the tree is walked
+    rather than one group signalled."""
+    for pid in [proc.pid] + descendants(proc.pid):
+        try:
+            os.kill(pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    proc.wait()
+
+
+def run_test(copy, suite, test, timeout, first_failure=False):
+    """Runs one test, or the whole suite where test is empty. Returns the
+    verdict and the failing test. With first_failure the run stops at the
+    first test that fails."""
     build = copy / "build"
     env = dict(os.environ)
-    # A test column of a suite alone runs the whole suite
     if test:
         env["COCOTB_TEST_FILTER"] = rf"(^|\.){test}$"
-    try:
-        subprocess.run(["make", "-s", f"BUILD={build}", f"{build}/sim/{suite}/results.xml"],
-                       cwd=copy, env=env, capture_output=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout"
+    # The suite's own limit stops the simulator first, so a run that hangs
+    # is told apart from one that does not build by its log.
+    limit = max(int(SUITES.get(suite, {}).get("TIMEOUT", 600)) + 120, timeout or 0)
+    watch = LogWatch(build / "sim" / suite / "sim.log")
+    proc = subprocess.Popen(["make", "-s", f"BUILD={build}", f"{build}/sim/{suite}/results.xml"],
+                            cwd=copy, env=env, stdout=subprocess.DEVNULL,
+                            stderr=subprocess.DEVNULL, start_new_session=True)
+    deadline = time.monotonic() + limit
+    timed_out = False
+    while proc.poll() is None:
+        if first_failure and watch.poll():
+            break
+        if time.monotonic() > deadline:
+            timed_out = True
+            break
+        time.sleep(5)
+    if proc.poll() is None:
+        stop(proc)
+
+    # A test that failed before the wall-clock limit is a kill; the limit
+    # itself never is.
+    failed = watch.poll()
+    if failed and (first_failure or timed_out):
+        return "killed", failed
+    if timed_out:
+        return "timeout", None
     results = build / "sim" / suite / "results.xml"
     if not results.exists():
-        log = build / "sim" / suite / "sim.log"
-        started = log.exists() and "cocotb.regression" in log.read_text(errors="replace")
-        return "timeout" if started else "no-build"
+        return ("timeout" if watch.started else "no-build"), None
     cases = list(ET.parse(results).getroot().iter("testcase"))
     if not cases:
-        return "no-test"
-    return "killed" if report.failed_tests(results) else "survived"
+        return "no-test", None
+    failures = report.failed_tests(results)
+    return ("killed", failures[0]) if failures else ("survived", None)
 
 
 def unit_suites(unit):
-    """Suites whose file list names the unit's RTL folder."""
-    suites = []
-    for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
-        if f"rtl/{unit}/" in files.read_text():
-            suites.append(files.parent.name)
-    return suites
-
-
-def first_failure(copy, suite):
-    failed = report.failed_tests(copy / "build" / "sim" / suite / "results.xml")
-    return f"{suite}.{failed[0]}" if failed else None
+    """Suites whose file list names the unit's RTL folder, its own first."""
+    names = []
+    for name, setting in SUITES.items():
+        files = ROOT / setting.get("FILES", "")
+        if files.is_file() and f"rtl/{unit}/" in files.read_text():
+            names.append(name)
+    return sorted(names, key=lambda name: (name != unit, name.endswith("_small"), name))
 
 
 def one(row, timeout, find):
     with tempfile.TemporaryDirectory(prefix="dld-mutant-") as tmp:
         copy = pathlib.Path(tmp) / "repo"
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(row, copy):
-            return row["id"], "line-gone", row["test"]
+        number = apply(row, copy)
+        if number is None:
+            return row["id"], "line-gone", row["test"], ""
+        note = "" if number == int(row["line"]) else f"(applied at line {number}, not {row['line']})"
         if find:
-            verdict = "no-suite"
+            verdicts = []
             for suite in unit_suites(row["unit"]):
-                verdict = run_test(copy, suite, "", timeout)
+                verdict, failed = run_test(copy, suite, "", timeout, first_failure=True)
                 if verdict == "killed":
-                    return row["id"], verdict, first_failure(copy, suite)
-            return row["id"], verdict, "-"
+                    return row["id"], verdict, f"{suite}.{failed}", note
+                verdicts.append(f"{suite}:{verdict}")
+            # Survived only when every suite ran to its end and passed
+            if verdicts and all(v.endswith(":survived") for v in verdicts):
+                return row["id"], "survived", "-", note
+            return row["id"], ",".join(verdicts) or "no-suite", "-", note
         suite, _, test = row["test"].partition(".")
-        return row["id"], run_test(copy, suite, test, timeout), row["test"]
+        verdict, _ = run_test(copy, suite, test, timeout, first_failure=True)
+        return row["id"], verdict, row["test"], note
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--units", nargs="*", help="run only the rows of these units")
     ap.add_argument("--ids", nargs="*", help="run only these rows")
-    ap.add_argument("--jobs", type=int, default=os.cpu_count())
-    ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--jobs", type=int, default=4, help="rows run at once")
+    ap.add_argument("--timeout", type=int, default=0,
+                    help="wall-clock limit of one suite run in seconds, at least its own limit")
     ap.add_argument("--find", action="store_true",
                     help="run the unit's whole suites and name the first killing test")
+    ap.add_argument("--relocate", action="store_true",
+                    help="rewrite the line column of rows whose old text moved")
     args = ap.parse_args()
+
+    if args.relocate:
+        return relocate()
 
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
     rows = [r for r in rows if not args.ids or r["id"] in args.ids]
@@ -122,16 +284,15 @@ def main():
                 print(f"{row['id']} open, no catching test yet")
         rows = [r for r in rows if r["test"] != "-"]
 
-    killed = failed = 0
+    counts = {"killed": 0, "line-gone": 0, "failed": 0}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, verdict, test in pool.map(lambda r: one(r, args.timeout, args.find), rows):
-            print(f"{ident} {verdict} {test}")
-            if verdict == "killed":
-                killed += 1
-            else:
-                failed += 1
-    print(f"{killed} passed, {failed} failed")
-    return 1 if failed else 0
+        for ident, verdict, test, note in pool.map(lambda r: one(r, args.timeout, args.find), rows):
+            print(" ".join(filter(None, (ident, verdict, test, note))), flush=True)
+            counts[verdict if verdict in counts else "failed"] += 1
+    # A row whose line is gone is no kill and no survivor, but it was not run
+    # either, so it fails the target until the table is relocated.
+    print(f"{counts['killed']} killed, {counts['failed']} failed, {counts['line-gone']} line-gone")
+    return 1 if counts["failed"] or counts["line-gone"] else 0
 
 
 if __name__ == "__main__":
