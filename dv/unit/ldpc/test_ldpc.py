@@ -574,3 +574,25 @@ async def reset_mid_decode(dut):
     await tb.wait_words(words_before + 1, 200_000)
     assert len(tb.words) == words_before + 1
     check_word(tb.words[-1], CODES[1], info, llr3, 30, 1, expect_converged=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@checked
+async def stray_beats_after_reset(dut):
+    """Two codewords of beats without cw_start after reset are all dropped."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(23)
+    tb.config(20)
+
+    # No codeword is open after reset, so none of these beats may be placed
+    for _ in range(2):
+        _, junk = make_word(1, rng, 3.0)
+        await tb.send(junk, 1, start=False)
+
+    info, llr = make_word(1, rng, 1.0)
+    await tb.send(llr, 1)
+    await tb.wait_words(1, 200_000)
+    await ClockCycles(dut.clk, 20_000)
+    assert len(tb.words) == 1, f"{len(tb.words)} codewords out, one sent"
+    assert len(tb.done) == 1, f"{len(tb.done)} decode events, one codeword sent"
+    check_word(tb.words[0], CODES[1], info, llr, 20, 1, expect_converged=True)
