@@ -16,7 +16,7 @@ include model/model.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
 
-.PHONY: all lint test elab models bounds mutants clean
+.PHONY: all lint test elab models bounds mutants mutant-proofs clean
 
 .DEFAULT_GOAL := all
 
@@ -55,12 +55,20 @@ bounds:
 	$(PYTHON) dv/model/bounds.py
 
 # ============================================================================
-# Mutants: each row of dv/mutants/mutants.tsv against its catching test
+# Mutants: each row of dv/mutants/mutants.tsv against its catching test, and
+# the equivalence proofs of the rows that no test can see
 # ============================================================================
 MUTANT_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
+MUTANT_JOBS  ?= 4
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS)
+	@status=0; \
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) || status=1; \
+	$(PYTHON) dv/mutants/equiv.py --jobs $(MUTANT_JOBS) --build $(BUILD)/equiv || status=1; \
+	exit $$status
+
+mutant-proofs:
+	$(PYTHON) dv/mutants/equiv.py --jobs $(MUTANT_JOBS) --build $(BUILD)/equiv
 
 # ============================================================================
 # Elaboration: synthesis reads each whole build

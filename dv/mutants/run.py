@@ -35,6 +35,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import report  # noqa: E402
 
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+PROOFS = pathlib.Path(__file__).resolve().parent / "equiv" / "proofs.tsv"
 
 
 def read_table(table=TABLE):
@@ -277,12 +278,20 @@ def main():
         print("no mutant rows selected")
         return 1
     if not args.find:
-        # A row that no test has killed yet is open and listed in the known
-        # issues; it is named here and not run.
+        # Rows without a catching test are named and not run. An open row is
+        # listed in the known issues, an equivalent one is proved by
+        # equiv.py, and a waived one has its reason in the README.
+        proofs = {line.split("\t")[0] for line in PROOFS.read_text().splitlines()[1:]}
         for row in rows:
             if row["test"] == "-":
                 print(f"{row['id']} open, no catching test yet")
-        rows = [r for r in rows if r["test"] != "-"]
+            elif row["test"] == "waived":
+                print(f"{row['id']} waived, see dv/mutants/README.rst")
+            elif row["test"] == "equiv":
+                state = "proved by equiv.py" if row["id"] in proofs else "has no proof row"
+                print(f"{row['id']} equivalent, {state}")
+        missing = [r for r in rows if r["test"] == "equiv" and r["id"] not in proofs]
+        rows = [r for r in rows if r["test"] not in ("-", "waived", "equiv")]
 
     counts = {"killed": 0, "line-gone": 0, "failed": 0}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -291,6 +300,8 @@ def main():
             counts[verdict if verdict in counts else "failed"] += 1
     # A row whose line is gone is no kill and no survivor, but it was not run
     # either, so it fails the target until the table is relocated.
+    if not args.find:
+        counts["failed"] += len(missing)
     print(f"{counts['killed']} killed, {counts['failed']} failed, {counts['line-gone']} line-gone")
     return 1 if counts["failed"] or counts["line-gone"] else 0
 
