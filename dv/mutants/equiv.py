@@ -45,8 +45,9 @@ def read_proofs():
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:]]
 
 
-def file_list(lists, swap=None):
-    """Source files of the given .f lists, with one file swapped for a copy."""
+def file_list(lists, swap=None, cut=()):
+    """Source files of the given .f lists, with one file swapped for a copy
+    and the cut RAM wrappers swapped for their empty stubs."""
     files = []
     for name in lists.split(","):
         for line in (ROOT / name).read_text().splitlines():
@@ -58,7 +59,8 @@ def file_list(lists, swap=None):
     if swap:
         original, copy = swap
         files = [copy if pathlib.Path(f) == original else f for f in files]
-    return files
+    stubs = {f"{name}.sv": str(HERE / "equiv" / f"{name}_stub.sv") for name in cut}
+    return [stubs.get(pathlib.Path(f).name, f) for f in files]
 
 
 def yosys(work, script, log):
@@ -67,6 +69,17 @@ def yosys(work, script, log):
     if result.returncode != 0:
         raise RuntimeError(f"yosys failed, see {work / log}")
 
+
+# RAM wrappers that a proof may cut out. The RAM's read data becomes an input
+# shared by both copies, and its other pins become outputs, each compared
+# under the condition below (over the same instance of the gold copy). Both
+# RAMs then see the same operations in every cycle, so they return the same
+# data, whatever data that is.
+RAM_PINS = {
+    "dld_ram_sp": {"clk": "", "en": "", "we": "{en}", "addr": "{en}", "wdata": "{en} && {we}"},
+    "dld_ram_1r1w": {"clk": "", "wr_en": "", "wr_addr": "{wr_en}", "wr_data": "{wr_en}",
+                     "rd_en": "", "rd_addr": "{rd_en}"},
+}
 
 FF_UNRESET = {"$dff", "$dffe", "$ff"}
 FF_TYPES = FF_UNRESET | {"$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
@@ -83,6 +96,7 @@ def read_design(work, proof, files, name):
         f"hierarchy -top {top}",
         "proc",
         "flatten",
+        *[f"expose -evert t:{name}" for name in cut_list(proof)],
         "opt_clean",
         "memory_map",
         "opt_clean",
@@ -125,6 +139,26 @@ def read_design(work, proof, files, name):
     return ports, registers, (unreset, compared)
 
 
+def cut_list(proof):
+    return [name for name in proof["cut"].split(",") if name]
+
+
+def ram_conditions(registers, ports, proof):
+    """Compare conditions of the pins of every cut RAM."""
+    conditions = {}
+    names = set(ports) | set(registers)
+    for name in names:
+        instance, _, pin = name.rpartition(".")
+        for wrapper in cut_list(proof):
+            pins = {f"{instance}.{other}" for other in RAM_PINS[wrapper]}
+            if instance and pin in RAM_PINS[wrapper] and pins <= names:
+                condition = RAM_PINS[wrapper][pin]
+                for other in RAM_PINS[wrapper]:
+                    condition = condition.replace("{" + other + "}", "{" + f"{instance}.{other}" + "}")
+                conditions[name] = condition
+    return conditions
+
+
 def escaped(name):
     return name if name.isidentifier() else f"\\{name} "
 
@@ -140,11 +174,14 @@ def miter(ports, registers, masks, proof):
     Conditions and helper assertions are written over the gold copy:
 
     {name}        a port or register of the gold copy
-    {released:N}  reset was high at each of the last N clock edges
+    {released:N}  rst_n is high now and was at each of the last N clock edges
     {since:EXPR}  EXPR has held at some clock edge since reset
     """
     qualify = dict(item.split(":", 1) for item in proof["qualify"].split(";") if item)
     exceptions = dict(item.split(":", 1) for item in proof["except"].split(";") if item)
+    for name, condition in ram_conditions(registers, ports, proof).items():
+        if condition:
+            exceptions.setdefault(name, condition)
     helpers = [item for item in proof["helpers"].split(";") if item]
     signals = {name: info for name, info in list(ports.items()) + list(registers.items())}
     local = {name: f"s{index}" for index, name in enumerate(signals)}
@@ -167,9 +204,12 @@ def miter(ports, registers, masks, proof):
 
     def gold(text):
         def signal(match):
-            if match.group(1) not in signals:
-                raise RuntimeError(f"unknown signal {match.group(1)} in {text}")
-            return f"gold_{local[match.group(1)]}"
+            name = match.group(1)
+            if name not in signals:
+                raise RuntimeError(f"unknown signal {name} in {text}")
+            if signals[name]["direction"] == "input":
+                return local[name]
+            return f"gold_{local[name]}"
 
         def since(match):
             if match.group(1) not in ghosts:
@@ -177,7 +217,7 @@ def miter(ports, registers, masks, proof):
             return f"since{ghosts.index(match.group(1))}"
 
         code = SIGNAL.sub(signal, text)
-        code = RELEASED.sub(lambda m: f"(&released[{int(m.group(1)) - 1}:0])", code)
+        code = RELEASED.sub(lambda m: f"({rst_n} && (&released[{int(m.group(1)) - 1}:0]))", code)
         code = SINCE.sub(since, code)
         if "{" in code:
             raise RuntimeError(f"cannot read condition {text}")
@@ -220,9 +260,11 @@ def miter(ports, registers, masks, proof):
     # Registers without reset start from the same value in both copies
     for name, mask in sorted(unreset.items()):
         width = len(signals[name]["bits"])
-        if not mask:
-            continue
-        body.append(f"      assume (((gold_{local[name]} ^ gate_{local[name]}) & {width}'h{mask:x}) == 0);")
+        if mask == (1 << width) - 1:
+            body.append(f"      assume (gold_{local[name]} == gate_{local[name]});")
+        elif mask:
+            body.append(f"      assume (((gold_{local[name]} ^ gate_{local[name]}) & "
+                        f"{width}'h{mask:x}) == 0);")
     body.append("    end")
     body += checks
     body.append("  end")
@@ -302,8 +344,8 @@ def prove(proof, rows, build, timeout):
     mutant.parent.mkdir(parents=True)
     shutil.copy(source, mutant)
     run.apply(row, work / "mutant")
-    gold_files = file_list(proof["files"])
-    gate_files = file_list(proof["files"], (source, str(mutant)))
+    gold_files = file_list(proof["files"], cut=cut_list(proof))
+    gate_files = file_list(proof["files"], (source, str(mutant)), cut=cut_list(proof))
     method = run_eqy if proof["method"] == "eqy" else run_miter
     try:
         verdict = method(work, proof, gold_files, gate_files, timeout)
