@@ -3,17 +3,18 @@
 # equiv.py : prove surviving mutants equal to the RTL
 # ============================================================================
 """Each row of equiv/proofs.tsv names a mutant of mutants.tsv that no test can
-see, and the module in which it is proved equal to the unchanged RTL. The
-original module (gold) and a copy with the mutant applied (gate) are read,
-flattened and placed side by side in a miter that drives both with the same
-inputs, holds reset in the first cycle and asserts that every output is the
-same in every cycle. An output listed with a qualifier is compared only
-while that qualifier output is high in both copies (and the qualifier is
-itself compared in every cycle).
+see, the module in which it is proved equal to the unchanged RTL, and the
+method. The original module (gold) and a copy with the mutant applied (gate)
+are read and flattened.
 
-A row proved by pdr holds for all time. A row with a depth is a bounded
-check of that many cycles from reset and says so. Anything else (a failed,
-unknown or timed-out proof, or a tool error) fails the row.
+eqy matches the registers of both copies by name and proves the logic between
+them equal. induct places both copies in a miter that drives them with the
+same inputs, holds reset in the first cycle, starts every register without
+reset at the same value in both, and asserts that every output and every
+register is the same in every cycle, except under the conditions the row
+gives. sby proves the miter by k-induction, which holds for all time.
+Anything but a proof (a counterexample, a failed induction, a time-out or a
+tool error) fails the row.
 
 Control rows (equiv/controls.tsv, deliberate test bugs of their own) are
 visible faults in the same modules. Their miter must fail, which shows that
@@ -82,14 +83,12 @@ RAM_PINS = {
 }
 
 FF_UNRESET = {"$dff", "$dffe", "$ff"}
-FF_TYPES = FF_UNRESET | {"$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
-                         "$sdffce", "$dffsr", "$dffsre"}
 
 
 def read_design(work, proof, files, name):
     """Flattened design as RTLIL, its module renamed to NAME. Returns the
-    ports and, for the induction method, the register outputs made ports
-    with the set of those that have no reset."""
+    ports, the register outputs made ports for the induction method, and
+    the masks of the output bits without reset and with a driver."""
     top = proof["top"]
     script = [
         f"read_slang {' '.join(files)} --top {top}",
@@ -310,13 +309,27 @@ def eqy_file(proof, gold_files, gate_files):
 def run_eqy(work, proof, gold_files, gate_files, timeout):
     """Structural equivalence by eqy: registers are matched by name."""
     (work / "equiv.eqy").write_text(eqy_file(proof, gold_files, gate_files))
-    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True,
-                            text=True, timeout=timeout)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    output = bounded(["eqy", "-f", "equiv.eqy"], work, timeout)
+    (work / "eqy.log").write_text(output)
     for status in ("PASS", "FAIL", "UNKNOWN", "ERROR"):
-        if f"DONE ({status}" in result.stdout:
+        if f"DONE ({status}" in output:
             return status
     return "ERROR"
+
+
+def bounded(command, work, timeout):
+    """Runs a tool under a wall-clock limit and returns its output. At the
+    limit the tool and everything it started are ended."""
+    with open(work / "tool.log", "w+") as log:
+        proc = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            run.stop(proc)
+            raise
+        log.seek(0)
+        return log.read()
 
 
 def run_miter(work, proof, gold_files, gate_files, timeout):
@@ -327,7 +340,7 @@ def run_miter(work, proof, gold_files, gate_files, timeout):
         raise RuntimeError("the copies do not have the same ports and registers")
     (work / "equiv_miter.sv").write_text(miter(ports, registers, masks, proof))
     (work / "equiv.sby").write_text(sby_file(proof))
-    subprocess.run(["sby", "-f", "equiv.sby"], cwd=work, capture_output=True, timeout=timeout)
+    bounded(["sby", "-f", "equiv.sby"], work, timeout)
     status = work / "equiv" / "status"
     return status.read_text().split()[0] if status.exists() else "ERROR"
 
@@ -384,6 +397,8 @@ def main():
                 proofs, pool.map(lambda p: prove(p, rows, build, args.timeout), proofs)):
             ok = verdict == expected[proof["expect"]]
             label = {"PASS": "proved equal", "FAIL": "differs"}.get(verdict, verdict.lower())
+            if verdict == "PASS" and proof.get("mode") == "bmc":
+                label = "equal within the bound"
             print(f"{ident} {label} ({note}), expected {proof['expect']}: "
                   f"{'ok' if ok else 'FAILED'}", flush=True)
             good += ok
