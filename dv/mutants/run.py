@@ -4,8 +4,10 @@
 # ============================================================================
 """Each row of mutants.tsv is a deliberate test bug. It is applied to a copy of
 the repository, never to the product, and the row's test is run there. A row is
-killed when that test fails. A copy that does not build, or a run that hits
-the wall-clock limit, is reported as such and never counts as a kill.
+killed when that test fails, by its own checks, its cycle watchdog or an error
+line of the simulator, and the run stops there. A copy that does not build is
+never a kill, and neither is the wall-clock limit, though a test that failed
+before the limit is one. Rows marked equiv or waived are named and not run.
 
 With --find, rows without a test are run against every test of their unit's
 suites and the first test that kills them is printed.
