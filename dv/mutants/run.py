@@ -290,7 +290,7 @@ def main():
             elif row["test"] == "waived":
                 print(f"{row['id']} waived, see dv/mutants/README.rst")
             elif row["test"] == "equiv":
-                state = "proved by equiv.py" if row["id"] in proofs else "has no proof row"
+                state = "checked by equiv.py" if row["id"] in proofs else "has no proof row"
                 print(f"{row['id']} equivalent, {state}")
         missing = [r for r in rows if r["test"] == "equiv" and r["id"] not in proofs]
         rows = [r for r in rows if r["test"] not in ("-", "waived", "equiv")]
