@@ -174,7 +174,11 @@ def check_forward(words, data, exp, in_exp=0):
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+# Simulated-time watchdog per test, about ten times the longest test
+WATCHDOG_MS = 4
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def forward_full_scale(dut):
     """Full-scale random input: bit-exact, SQNR and cycle target."""
     bench = Bench(dut, 11)
@@ -190,7 +194,7 @@ async def forward_full_scale(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def forward_directed(dut):
     """Impulses and single tones, with load gaps and a nonzero load exponent."""
     bench = Bench(dut, 12)
@@ -223,7 +227,7 @@ async def forward_directed(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def inverse_and_round_trip(dut):
     """Inverse alone against numpy.fft.ifft, then forward followed by inverse."""
     bench = Bench(dut, 13)
@@ -261,7 +265,7 @@ async def inverse_and_round_trip(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def inverse_directed(dut):
     """Inverse of a single bin, of a flat spectrum and of two bins."""
     bench = Bench(dut, 16)
@@ -292,7 +296,7 @@ async def inverse_directed(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rmw_with_backpressure(dut):
     """Read-modify-write pass: every word out in order, results written in place."""
     bench = Bench(dut, 14)
@@ -369,7 +373,7 @@ async def rmw_with_backpressure(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def reset_mid_job(dut):
     """Reset in the middle of a transform, then a correct transform."""
     bench = Bench(dut, 15)
@@ -392,7 +396,7 @@ async def reset_mid_job(dut):
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def short_load(dut):
     """A last flag before the 3,780th word ends the load; the rest of the
     buffer keeps its contents."""
