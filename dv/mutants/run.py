@@ -16,10 +16,14 @@ Other work moves RTL lines. A row whose old text is no longer at its line is
 applied where that exact text occurs once in the file, and the run says so.
 Text that occurs nowhere or more than once makes the row "line-gone", which is
 neither a kill nor a survivor. --relocate rewrites only the line column of
-the rows whose text moved."""
+the rows whose text moved. With --base, the line numbers of the table are
+taken to hold in that commit, and each row follows its own line through the
+changes since then, which also moves rows whose text occurs more than once.
+A line that those changes removed or rewrote is gone."""
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import pathlib
 import re
@@ -59,6 +63,26 @@ def locate(row, root=ROOT):
     return found[0] if len(found) == 1 else None
 
 
+def follow(row, base):
+    """Line number in the work tree of the row's line in commit base, or None
+    when the changes since then removed or rewrote it."""
+    old = subprocess.run(["git", "show", f"{base}:{row['file']}"], cwd=ROOT,
+                         capture_output=True, text=True)
+    path = ROOT / row["file"]
+    if old.returncode or not path.exists():
+        return None
+    old_lines = old.stdout.splitlines()
+    new_lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(old_lines) or old_lines[index].strip() != row["old"]:
+        return None
+    matcher = difflib.SequenceMatcher(None, old_lines, new_lines, autojunk=False)
+    for start, target, size in matcher.get_matching_blocks():
+        if start <= index < start + size:
+            return target + index - start + 1
+    return None
+
+
 def apply(row, copy):
     number = locate(row, copy)
     if number is None:
@@ -72,7 +96,7 @@ def apply(row, copy):
     return number
 
 
-def relocate():
+def relocate(base=None):
     """Rewrite the line column of moved rows; every other byte is kept."""
     lines = TABLE.read_text().splitlines(keepends=True)
     keys = lines[0].rstrip("\n").split("\t")
@@ -83,7 +107,7 @@ def relocate():
         if len(fields) != len(keys):
             continue
         row = dict(zip(keys, fields))
-        number = locate(row)
+        number = follow(row, base) if base else locate(row)
         if number is None:
             print(f"{row['id']} line-gone, left at line {row['line']}")
             gone += 1
@@ -269,10 +293,11 @@ def main():
                     help="run the unit's whole suites and name the first killing test")
     ap.add_argument("--relocate", action="store_true",
                     help="rewrite the line column of rows whose old text moved")
+    ap.add_argument("--base", help="with --relocate, the commit in which the table's lines hold")
     args = ap.parse_args()
 
     if args.relocate:
-        return relocate()
+        return relocate(args.base)
 
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
     rows = [r for r in rows if not args.ids or r["id"] in args.ids]
