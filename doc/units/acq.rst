@@ -100,7 +100,33 @@ one symbol takes 68 cycles. Values older than the last reference load still
 in the banks take part in the first L-1 correlations after it.
 
 The magnitude estimate is M = max(abs(Cr), abs(Ci)) + floor(min(abs(Cr),
-abs(Ci)) / 2). A result is above threshold when M >= 16 * search_thresh.
+abs(Ci)) / 2).
+
+4.3 Threshold
+-------------
+
+The threshold follows the measured input energy, so that the search does not
+depend on the signal level. Each differential value updates the energy
+average E (20 bits, unsigned) as follows, with m[n] the same magnitude
+estimate taken of d[n].
+
+::
+
+   E[n] = E[n-1] - floor(E[n-1] / 256) + m[n]
+   T[n] = floor(E[n] * search_thresh / 2^16)     (PN420)
+   T[n] = floor(E[n] * search_thresh / 2^15)     (PN595, PN945)
+
+E is 256 times the mean of m, and the ideal peak of a clean header is L - 1
+times that mean, so search_thresh is the threshold as a fraction of the ideal
+peak in units of 2^-16. Result n (counted from 0 after a reference load or a
+stop) is above threshold when n >= 511 and M >= T[n]. E and the count restart
+from zero at a reference load or a stop. The product is formed one threshold
+bit per row, so T is ready long before the result.
+
+The reset value 0x4000 (one quarter) lies 6 dB below the ideal peak and 3 dB
+below each path of a 0 dB two-path echo. The partial peaks of the cyclic
+extensions (0.32 of the full peak at PN420, 0.42 at PN945) can cross it,
+which the search of 5.1 allows for.
 
 5. State machine
 ================
@@ -116,10 +142,11 @@ State       Behaviour
 =========== ===============================================================================
 LOAD        The 30 words of the mode are read and the reference is rebuilt once the
             correlator is empty. No symbol is taken meanwhile.
-SEARCH      At the first result above threshold the largest of it and the next S-1
-            results is the peak P (S = 262 at PN420, 518 otherwise). The span covers
-            the partial peak of the pre-extension, which comes one core length before
-            the full one. The angle of P sets the coarse carrier, and CONFIRM follows. With
+SEARCH      At the first result above threshold the largest of it and the next F-5
+            results is the peak P. The span holds one full peak wherever the crossing
+            falls, also when it is a partial peak of either extension, and it ends
+            before the window one frame after P opens. The angle of P sets the coarse
+            carrier, and CONFIRM follows. With
             hdr_auto set, F + 511 results without a crossing move the search to the
             next mode (PN420, PN595, PN945, PN420) through LOAD.
 CONFIRM     The window holds results P+F-2 to P+F+2. A window with a result above
@@ -131,7 +158,8 @@ SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks t
             sync_lost and return to SEARCH with the NCO frequency cleared.
 =========== ===============================================================================
 
-A stop (rx_enable low) clears every state, the queue and the NCO frequency.
+A stop (rx_enable low) clears every state, the queue, the result count and
+the NCO frequency.
 The state machine starts in LOAD with PN420 when hdr_auto is set, and with
 hdr_forced otherwise.
 
@@ -146,8 +174,11 @@ angle is the rotation per symbol, and the NCO frequency per front end sample
 is updated as follows:
 
 * at detection in SEARCH: nco_freq = nco_freq + floor(angle / 2)
-* at every peak found in CONFIRM or SYNC:
+* at every peak found in CONFIRM or SYNC but the first window after SEARCH:
   nco_freq = nco_freq + floor(floor(angle / 2) / 2^carrier_kp_shift)
+
+The first window is skipped because its header was received before the step
+taken at detection, which comes up to F - 4 results after the peak.
 
 carrier_lock is high in SYNC when the last angle lies strictly between -8,192
 and 8,192 (about 3.7 kHz).

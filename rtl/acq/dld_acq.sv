@@ -215,6 +215,9 @@ module dld_acq
   logic signed [SUM_W-1:0] corr_re;
   logic signed [SUM_W-1:0] corr_im;
   logic        [SUM_W-1:0] corr_mag;
+  logic        [SUM_W-1:0] corr_thresh;
+  logic                    corr_above;
+  logic                    unused_corr_thresh;
   logic signed [     23:0] nco_freq;
   logic signed [     23:0] timing_step;
   logic                    window_tick;
@@ -224,21 +227,25 @@ module dld_acq
       .WINDOW(WINDOW),
       .SUM_W (SUM_W)
   ) u_corr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ref_load || !enable),
-      .hold      (load_state != LD_IDLE),
-      .ref_load  (ref_load),
-      .ref_sign  (ref_bits[2*WINDOW-1:WINDOW]),
-      .ref_valid (ref_bits[WINDOW-1:0]),
-      .sym_valid (queue_valid),
-      .sym_ready (queue_ready),
-      .sym       (queue_sym),
-      .corr_valid(corr_valid),
-      .corr_re   (corr_re),
-      .corr_im   (corr_im),
-      .corr_mag  (corr_mag),
-      .busy      (corr_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ref_load || !enable),
+      .hold       (load_state != LD_IDLE),
+      .ref_load   (ref_load),
+      .ref_sign   (ref_bits[2*WINDOW-1:WINDOW]),
+      .ref_valid  (ref_bits[WINDOW-1:0]),
+      .thresh     (cfg_acq.search_thresh),
+      .long_core  (load_mode != HDR_PN420),
+      .sym_valid  (queue_valid),
+      .sym_ready  (queue_ready),
+      .sym        (queue_sym),
+      .corr_valid (corr_valid),
+      .corr_re    (corr_re),
+      .corr_im    (corr_im),
+      .corr_mag   (corr_mag),
+      .corr_thresh(corr_thresh),
+      .corr_above (corr_above),
+      .busy       (corr_busy)
   );
 
   dld_acq_sync #(
@@ -259,6 +266,7 @@ module dld_acq
       .corr_re          (corr_re),
       .corr_im          (corr_im),
       .corr_mag         (corr_mag),
+      .corr_above       (corr_above),
       .acq_ring_valid   (acq_ring_valid),
       .acq_ring_data    (acq_ring_data),
       .fring_acq_overrun(fring_acq_overrun),
@@ -294,5 +302,6 @@ module dld_acq
   assign acq_fe_ctl.agc_freeze      = 1'b0;
 
   assign acq_ctrl_idle              = !enable && !corr_busy;
+  assign unused_corr_thresh         = ^corr_thresh;
 
 endmodule

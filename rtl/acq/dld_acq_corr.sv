@@ -19,6 +19,10 @@ module dld_acq_corr
     input logic [WINDOW-1:0] ref_sign,
     input logic [WINDOW-1:0] ref_valid,
 
+    // Threshold as a fraction of the ideal peak, 2^16 = 1
+    input logic [15:0] thresh,
+    input logic        long_core,
+
     input  logic        sym_valid,
     output logic        sym_ready,
     input  dld_cplx12_t sym,
@@ -27,6 +31,8 @@ module dld_acq_corr
     output logic signed [SUM_W-1:0] corr_re,
     output logic signed [SUM_W-1:0] corr_im,
     output logic        [SUM_W-1:0] corr_mag,
+    output logic        [SUM_W-1:0] corr_thresh,
+    output logic                    corr_above,
 
     output logic busy
 );
@@ -36,6 +42,9 @@ module dld_acq_corr
   localparam int unsigned BANK_W = $clog2(LANES);
   localparam int unsigned PROD_W = 2 * SAMPLE_W;
   localparam int unsigned DIFF_W = PROD_W + 1;
+  localparam int unsigned ENERGY_W = 20;
+  localparam int unsigned THRESH_W = 16;
+  localparam int unsigned SCALED_W = ENERGY_W + THRESH_W;
 
   typedef enum logic [2:0] {
     CR_IDLE,
@@ -74,7 +83,11 @@ module dld_acq_corr
   logic        [      WINDOW-1:0] sign_rot;
   logic        [      WINDOW-1:0] valid_rot;
 
-  assign sym_ready = (state == CR_IDLE) && !clear && !hold;
+  dld_cplx12_t                    diff_new;
+
+  assign sym_ready   = (state == CR_IDLE) && !clear && !hold;
+  assign diff_new.re = round_sat(diff_re);
+  assign diff_new.im = round_sat(DIFF_W'(prod_a) - DIFF_W'(prod_b));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,11 +171,76 @@ module dld_acq_corr
         .clk    (clk),
         .wr_en  ((state == CR_DIFF) && (write_addr[BANK_W-1:0] == BANK_W'(b))),
         .wr_addr(write_addr[ROW_W+BANK_W-1:BANK_W]),
-        .wr_data({round_sat(diff_re), round_sat(DIFF_W'(prod_a) - DIFF_W'(prod_b))}),
+        .wr_data(diff_new),
         .rd_en  (state == CR_ROWS),
         .rd_addr(row),
         .rd_data(bank_data[b])
     );
+  end
+
+  // ==========================================================================
+  // Input energy and threshold
+  // ==========================================================================
+  // The multiply by the threshold runs one bit per row, MSB first, in rows 2
+  // to 17, so that no stage holds a wide multiplier.
+  dld_cplx12_t                diff_last;
+  logic        [SAMPLE_W-1:0] diff_abs_re;
+  logic        [SAMPLE_W-1:0] diff_abs_im;
+  logic        [SAMPLE_W-1:0] diff_mag;
+  logic        [ENERGY_W-1:0] energy;
+  logic        [SCALED_W-1:0] scaled;
+  logic        [         9:0] seen;
+  logic        [   SUM_W-1:0] thresh_value;
+  logic                       thresh_warm;
+  logic                       result_warm;
+  logic        [         3:0] thresh_bit;
+
+  assign diff_abs_re = diff_last.re[SAMPLE_W-1] ? SAMPLE_W'(-diff_last.re) : SAMPLE_W'(diff_last.re);
+  assign diff_abs_im = diff_last.im[SAMPLE_W-1] ? SAMPLE_W'(-diff_last.im) : SAMPLE_W'(diff_last.im);
+  assign thresh_bit = 4'(ROW_W'(17) - row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_last    <= '0;
+      diff_mag     <= '0;
+      energy       <= '0;
+      scaled       <= '0;
+      seen         <= '0;
+      thresh_value <= '0;
+      thresh_warm  <= 1'b0;
+    end else if (clear) begin
+      energy <= '0;
+      seen   <= '0;
+    end else begin
+      if (state == CR_DIFF) begin
+        diff_last <= diff_new;
+        if (!seen[9]) begin
+          seen <= seen + 10'd1;
+        end
+      end
+
+      // Magnitude estimate max + min/2, then the average over 256 symbols
+      if (state == CR_ROWS && row == ROW_W'(0)) begin
+        if (diff_abs_re > diff_abs_im) begin
+          diff_mag <= diff_abs_re + (diff_abs_im >> 1);
+        end else begin
+          diff_mag <= diff_abs_im + (diff_abs_re >> 1);
+        end
+      end
+      if (state == CR_ROWS && row == ROW_W'(1)) begin
+        energy <= energy - (energy >> 8) + ENERGY_W'(diff_mag);
+      end
+
+      // Energy times threshold
+      if (state == CR_ROWS && row >= ROW_W'(2) && row <= ROW_W'(17)) begin
+        scaled <= ((row == ROW_W'(2)) ? '0 : (scaled << 1)) +
+            (thresh[thresh_bit] ? SCALED_W'(energy) : '0);
+      end
+      if (state == CR_ROWS && row == ROW_W'(18)) begin
+        thresh_value <= long_core ? SUM_W'(scaled >> 15) : SUM_W'(scaled >> 16);
+        thresh_warm  <= seen[9];
+      end
+    end
   end
 
   // ==========================================================================
@@ -202,28 +280,30 @@ module dld_acq_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_s1    <= 1'b0;
-      first_s1   <= 1'b0;
-      last_s1    <= 1'b0;
-      term_sign  <= '0;
-      term_valid <= '0;
-      term_re    <= '{default: '0};
-      term_im    <= '{default: '0};
-      quad_re    <= '{default: '0};
-      quad_im    <= '{default: '0};
-      pair_re    <= '{default: '0};
-      pair_im    <= '{default: '0};
-      row_re     <= '0;
-      row_im     <= '0;
-      first_pipe <= '0;
-      last_pipe  <= '0;
-      read_pipe  <= '0;
-      acc_re     <= '0;
-      acc_im     <= '0;
-      corr_valid <= 1'b0;
-      corr_re    <= '0;
-      corr_im    <= '0;
-      corr_mag   <= '0;
+      read_s1     <= 1'b0;
+      first_s1    <= 1'b0;
+      last_s1     <= 1'b0;
+      term_sign   <= '0;
+      term_valid  <= '0;
+      term_re     <= '{default: '0};
+      term_im     <= '{default: '0};
+      quad_re     <= '{default: '0};
+      quad_im     <= '{default: '0};
+      pair_re     <= '{default: '0};
+      pair_im     <= '{default: '0};
+      row_re      <= '0;
+      row_im      <= '0;
+      first_pipe  <= '0;
+      last_pipe   <= '0;
+      read_pipe   <= '0;
+      acc_re      <= '0;
+      acc_im      <= '0;
+      corr_valid  <= 1'b0;
+      corr_re     <= '0;
+      corr_im     <= '0;
+      corr_mag    <= '0;
+      corr_thresh <= '0;
+      result_warm <= 1'b0;
     end else begin
       // Read issue
       read_s1    <= (state == CR_ROWS);
@@ -273,6 +353,8 @@ module dld_acq_corr
       if (last_pipe[4]) begin
         corr_re <= acc_re;
         corr_im <= acc_im;
+        corr_thresh <= thresh_value;
+        result_warm <= thresh_warm;
         if (magnitude(acc_re) > magnitude(acc_im)) begin
           corr_mag <= magnitude(acc_re) + (magnitude(acc_im) >> 1);
         end else begin
@@ -281,6 +363,8 @@ module dld_acq_corr
       end
     end
   end
+
+  assign corr_above = result_warm && (corr_mag >= corr_thresh);
 
   // Busy until the last result of an accepted symbol has left
   assign busy = (state != CR_IDLE) || read_s1 || (read_pipe != '0) || last_pipe[4];

@@ -26,6 +26,7 @@ module dld_acq_sync
     input logic signed [SUM_W-1:0] corr_re,
     input logic signed [SUM_W-1:0] corr_im,
     input logic        [SUM_W-1:0] corr_mag,
+    input logic                    corr_above,
 
     // Frame ring
     output logic          acq_ring_valid,
@@ -71,10 +72,11 @@ module dld_acq_sync
     endcase
   endfunction
 
-  // The crossing may be the partial peak of the pre-extension, one core
-  // length ahead of the full one, so the search spans a core length.
-  function automatic logic [9:0] peak_span(dld_hdr_mode_e mode);
-    return (mode == HDR_PN420) ? 10'd262 : 10'd518;
+  // The first crossing may be a partial peak of either cyclic extension, so
+  // the search takes the largest result over nearly a frame. The window one
+  // frame after the chosen peak then still lies ahead.
+  function automatic count_t peak_span(dld_hdr_mode_e mode);
+    return frame_length(mode) - count_t'(4);
   endfunction
 
   function automatic dld_hdr_mode_e next_mode(dld_hdr_mode_e mode);
@@ -98,7 +100,8 @@ module dld_acq_sync
   logic signed   [SUM_W-1:0] best_re;
   logic signed   [SUM_W-1:0] best_im;
   logic                      best_found;
-  logic          [      9:0] span;
+  logic                      first_window;
+  count_t                    span;
   logic          [      3:0] confirms;
   logic          [      3:0] misses;
   logic                      cordic_start;
@@ -106,7 +109,6 @@ module dld_acq_sync
   logic signed   [     23:0] cordic_angle;
   logic                      coarse_pending;
   logic                      carrier_locked;
-  logic          [SUM_W-1:0] threshold;
   count_t                    rel;
   logic                      above;
   logic                      window_end;
@@ -116,11 +118,11 @@ module dld_acq_sync
   logic                      unused_cfg;
 
   assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.two_iter, cfg_rx.auto_mode, cfg_rx.mode,
-                        cfg_acq.carrier_ki_shift, cfg_acq.medium_avg_frames,
-                        cfg_acq.timing_kp_shift, cfg_acq.timing_ki_shift};
+                        cfg_acq.search_thresh, cfg_acq.carrier_ki_shift,
+                        cfg_acq.medium_avg_frames, cfg_acq.timing_kp_shift,
+                        cfg_acq.timing_ki_shift};
 
-  assign threshold = SUM_W'(cfg_acq.search_thresh) << 4;
-  assign above = corr_mag >= threshold;
+  assign above = corr_above;
   assign rel = result_index - peak_index;
   assign in_window = (rel >= frame_length(
       mode
@@ -149,6 +151,7 @@ module dld_acq_sync
       best_re           <= '0;
       best_im           <= '0;
       best_found        <= 1'b0;
+      first_window      <= 1'b0;
       span              <= '0;
       confirms          <= '0;
       misses            <= '0;
@@ -164,6 +167,7 @@ module dld_acq_sync
       evt.sync_lost     <= 1'b0;
     end else if (!enable) begin
       state          <= SY_IDLE;
+      result_index   <= '0;
       nco_freq       <= '0;
       carrier_locked <= 1'b0;
       cordic_start   <= 1'b0;
@@ -210,7 +214,7 @@ module dld_acq_sync
           end
         end
 
-        // Largest result over a core length from the first crossing
+        // Largest result over nearly a frame from the first crossing
         SY_SEARCH: begin
           if (corr_valid) begin
             dwell <= dwell + count_t'(1);
@@ -219,6 +223,7 @@ module dld_acq_sync
               confirms       <= '0;
               cordic_start   <= 1'b1;
               coarse_pending <= 1'b1;
+              first_window   <= 1'b1;
               best_found     <= 1'b0;
               best_mag       <= '0;
               span           <= '0;
@@ -232,7 +237,7 @@ module dld_acq_sync
               end
               if (best_found || above) begin
                 best_found <= 1'b1;
-                span       <= span + 10'd1;
+                span       <= span + count_t'(1);
               end else if (cfg_rx.hdr_auto && dwell >= frame_length(mode) + count_t'(511)) begin
                 mode       <= next_mode(mode);
                 load_start <= 1'b1;
@@ -258,7 +263,9 @@ module dld_acq_sync
               if (best_found || above) begin
                 peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
                     result_index : best_index;
-                cordic_start <= 1'b1;
+                // The first window's header came before the coarse step
+                cordic_start <= !first_window;
+                first_window <= 1'b0;
                 misses <= '0;
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;

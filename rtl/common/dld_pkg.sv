@@ -315,7 +315,7 @@ package dld_pkg;
   } dld_cfg_fe_t;
 
   typedef struct packed {
-    logic [15:0] search_thresh;
+    logic [15:0] search_thresh;             // fraction of the ideal peak, 2^16 = 1
     logic [3:0]  confirm_frames;
     logic [3:0]  loss_frames;
     logic [3:0]  carrier_kp_shift;

@@ -4,6 +4,8 @@
 
 import cmath
 import math
+import pathlib
+import sys
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,10 +13,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import dtmb_stim
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from dld_model import acq as acq_model  # noqa: E402
+
 CLK_PS = 1654
 TBL_HDR = 1
 CYCLES_PER_SAMPLE = 35
-THRESH = 4000
+THRESH = 0x4000              # reset value of SEARCH_THRESH
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
 
@@ -33,13 +38,16 @@ class Bench:
         self.sent = []           # (re, im) of every symbol in order
         self.events = {"sync_found": [], "sync_lost": [], "frame_start": 0, "frame_lost": 0}
         self.sym_count = 0
+        self.results = []        # raw correlator outputs since the last reference load
+        self.loads = 0
 
-    async def start(self, mode, auto, confirm=2, loss=3, kp=2):
+    async def start(self, mode, auto, confirm=2, loss=3, kp=2, thresh=THRESH, clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.cfg_rx.value = 0
-        dut.cfg_acq.value = (THRESH << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+        dut.cfg_acq.value = (thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
         dut.tbl_req.value = 0
         dut.fe_acq_valid.value = 0
         dut.fe_acq_data.value = 0
@@ -54,6 +62,8 @@ class Bench:
         dut.cfg_rx.value = self.cfg_rx
         cocotb.start_soon(self.ring_monitor())
         cocotb.start_soon(self.event_monitor())
+        # The first reference load ends before the first symbol arrives
+        await ClockCycles(dut.clk, 100)
 
     async def table(self, write, addr, data=0):
         dut = self.dut
@@ -88,6 +98,13 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            corr = dut.u_corr
+            if int(dut.ref_load.value):
+                self.results = []
+                self.loads += 1
+            if int(corr.corr_valid.value):
+                self.results.append((corr.corr_re.value, corr.corr_im.value, corr.corr_mag.value,
+                                     corr.corr_thresh.value, int(corr.corr_above.value)))
             v = int(dut.acq_ctrl_evt.value)
             if v & 1:
                 self.events["sync_found"].append(self.sym_count)
@@ -121,6 +138,26 @@ class Bench:
                 await ClockCycles(dut.clk, CYCLES_PER_SAMPLE - 1)
 
 
+def check_correlator(bench, mode, thresh=THRESH):
+    """Every correlation result since the single reference load against the
+    model, from the first result whose window holds no value from before the
+    load."""
+    assert bench.loads == 1, f"{bench.loads} reference loads"
+    model = acq_model.Correlator(dtmb_stim.header_bits(mode), mode, thresh)
+    length = acq_model.CORES[mode][1]
+    compared = 0
+    for n, (sample, raw) in enumerate(zip(bench.sent, bench.results)):
+        expected = model.step(sample)
+        if n < length - 2:
+            continue
+        got = (raw[0].to_signed(), raw[1].to_signed(), raw[2].to_unsigned(),
+               raw[3].to_unsigned(), raw[4])
+        assert got == expected, f"result {n}: {got}, model {expected}"
+        compared += 1
+    assert compared > 1000, f"only {compared} results compared"
+    cocotb.log.info(f"{compared} correlation results match the model")
+
+
 def checker_clean(dut):
     failures = int(dut.u_acq_checker.failures.value)
     assert failures == 0, f"{failures} bound assertion failures"
@@ -147,10 +184,11 @@ def check_ring(bench, mode, start):
     assert heads >= 2, f"only {heads} ring headers"
 
 
-async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1):
+async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1, amplitude=700,
+                   clock=True):
     bench = Bench(dut)
-    await bench.start(mode, auto)
-    source = dtmb_stim.FrameSource(mode, 700, 25, offset_hz, seed, start=start)
+    await bench.start(mode, auto, clock=clock)
+    source = dtmb_stim.FrameSource(mode, amplitude, 25, offset_hz, seed, start=start)
     frame_len = dtmb_stim.FRAME_LEN[mode]
     await bench.drive(source, int(frames * frame_len))
     await ClockCycles(dut.clk, 200)
@@ -197,6 +235,7 @@ async def pn420_lock_plus_150khz(dut):
     assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
     assert not bench.events["sync_lost"]
+    check_correlator(bench, mode)
     checker_clean(dut)
 
 
@@ -210,7 +249,23 @@ async def pn420_lock_minus_120khz(dut):
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
     assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
+    check_correlator(bench, mode)
     checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_lock_input_levels(dut):
+    """The threshold at its reset value follows the input energy: symbols
+    at a sixth and at twice the usual level both lock, with the correlator
+    bit for bit with the model."""
+    mode, offset, start = 0, 60e3, 1000
+    for run, amplitude in enumerate((120, 1400)):
+        bench = await lock_run(dut, mode, offset, start, frames=3.3, seed=5, amplitude=amplitude,
+                               clock=run == 0)
+        frames, st = report_lock(bench, mode, start, offset)
+        assert st["frame_sync"] and st["carrier"], (amplitude, st)
+        check_correlator(bench, mode)
+        checker_clean(dut)
 
 
 @cocotb.test()
