@@ -8,8 +8,8 @@ Acquisition and tracking (dld_acq)
 The acquisition unit finds the frame headers in the front end's output, keeps
 frame sync, steers the front end's NCO and writes one sample per symbol with
 frame tags into the frame ring. It contains the header table, a lag-1
-differential correlator with 8 add lanes, a receiver state machine with a
-coarse carrier estimator, and the ring writer.
+differential correlator with 8 add lanes, a receiver state machine, the three
+carrier stages and the ring writer.
 
 The built subset is listed below. The rest of the unit is not built yet and is
 listed in section 8.
@@ -18,7 +18,9 @@ listed in section 8.
 * differential correlation against the PN core in all three header modes
 * automatic search over the three modes, or a forced mode
 * peak confirmation at the frame period, loss of sync
-* coarse carrier estimate from the correlation angle, refined at every header
+* coarse carrier estimate from the correlation angle, refined while confirming
+* medium carrier stage from the cyclic-extension pairs, with its alias test
+* second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
 * ring writer with frame tags, frame numbers since lock and lost marks
 
@@ -166,22 +168,98 @@ hdr_forced otherwise.
 5.2 Carrier
 -----------
 
-The angle of the peak's C is found by a 16-step vectoring CORDIC in turns
-times 2^24 (signed 24 bits). An input with negative real part is negated first
-and starts at half a turn. At step i (0 to 15) the pair turns towards the real
-axis by atan(2^-i), rounded to turns times 2^24, using arithmetic shifts. The
-angle is the rotation per symbol, and the NCO frequency per front end sample
-is updated as follows:
+Three stages set nco_freq, the NCO frequency per front end sample in turns
+times 2^24 (signed 24 bits, two samples per symbol). Each angle below is found
+by one shared 16-step vectoring CORDIC in turns times 2^24. An input with
+negative real part is negated first and starts at half a turn. At step i (0
+to 15) the pair turns towards the real axis by atan(2^-i), rounded to turns
+times 2^24, using arithmetic shifts.
 
-* at detection in SEARCH: nco_freq = nco_freq + floor(angle / 2)
-* at every peak found in CONFIRM or SYNC but the first window after SEARCH:
-  nco_freq = nco_freq + floor(floor(angle / 2) / 2^carrier_kp_shift)
+The stages are listed below. A return to SEARCH or a stop clears nco_freq,
+every accumulator and the fine integrator, and selects the coarse stage.
+
+======== ================= ======================================== ===========
+Stage    Runs              Estimate                                 Range
+======== ================= ======================================== ===========
+coarse   SEARCH, CONFIRM   angle of C at the peak (lag 1)           +-3.78 MHz
+medium   SYNC              cyclic-extension pairs at lag L          +-14.8 kHz
+                                                                    (PN420),
+                                                                    +-7.4 kHz
+alias    one header        core phase ramp over four segments       one alias
+fine     SYNC              header phase from frame to frame         +-900 Hz
+                                                                    (PN420),
+                                                                    +-800 Hz
+======== ================= ======================================== ===========
+
+Coarse. With a the angle of the peak's C (rotation per symbol):
+
+* at detection in SEARCH: nco_freq = nco_freq + floor(a / 2)
+* at every peak found in CONFIRM but the first window after SEARCH:
+  nco_freq = nco_freq + floor(floor(a / 2) / 2^carrier_kp_shift)
 
 The first window is skipped because its header was received before the step
-taken at detection, which comes up to F - 4 results after the peak.
+taken at detection, which comes up to F - 4 results after the peak. At
+sync_found the medium stage starts.
 
-carrier_lock is high in SYNC when the last angle lies strictly between -8,192
-and 8,192 (about 3.7 kHz).
+Header positions. From the first window end in CONFIRM or SYNC the unit
+expects header k + 1 to start at h = P + F - (c + L - 1), with P the peak of
+window k (found or expected). Position p of a symbol is its symbol count
+minus h. The expected header ends at p = N - 1 (N = 420, 595 or 945), and the
+next expected start is then the one given by the latest window, or h + F if
+none came.
+
+Medium. Each symbol at p = L to N - 1 adds the exact product
+r[n] conj(r[n - L]) to Q (40-bit re and im), which pairs every symbol of both
+extensions with its copy in the core (N - L pairs: 165, 84 or 434).
+Only headers that start after the medium stage began are used. After
+max(1, medium_avg_frames) headers, Q is shifted right (floor) one bit per
+cycle until both parts lie in [-2^20, 2^20), its angle a_m is found and
+
+::
+
+   nco_freq = nco_freq + floor(a_m / 2^9)      (PN420)
+   nco_freq = nco_freq + floor(a_m / 2^10)     (PN595, PN945)
+
+The shift stands in for the division by 2L, which it overshoots by 0.4% or
+0.2%, well within the fine stage's range. The alias test follows.
+
+Alias. The medium estimate is ambiguous by one alias, 1 / (L T), because a_m
+wraps at half a turn. On the next header the core sum is taken in four
+segments (core symbols 0 to 63, 64 to 127, 128 to 191 and 192 to L - 1 at
+PN420, segments of 128 otherwise):
+
+::
+
+   H_s = sum over the segment of sgn(i) ((re + im) + j (im - re))
+
+with sgn(i) = +1 for a header bit c + i of 0 and -1 for 1, which is
+r conj(s) for the header symbol s = +-(1 + j). Candidate k (-1, 0, +1) turns segment s back by k quarter
+turns, G_k = sum of H_s (-j)^(k s), and its magnitude estimate is taken as in
+section 4.2. k = +1 wins when its magnitude is larger than that of k = 0 and at least
+that of k = -1, k = -1 when larger than both others, and k = 0 otherwise. A
+winner of +1 or -1 adds k * 32,897 (PN420) or k * 16,416 (2^24 / 2L rounded)
+to nco_freq. The wrong candidates leave a whole turn of phase ramp over the
+core and cancel, while a 0 dB echo more than a core length away only adds
+noise to every candidate, so the test is robust to it. The fine stage
+follows.
+
+Fine. Each expected header gives theta_k, the angle of G_0 = H_0 + H_1 + H_2
++ H_3. At the end of the window of that header, when its peak lay exactly at
+the expected position and theta_(k-1) is valid,
+
+::
+
+   delta    = wrap24(theta_k - theta_(k-1))
+   I        = sat(I + delta)                          (32 bits)
+   nco_freq = nco_freq + floor(delta / 2^(9 + carrier_kp_shift))
+                       + floor(I / 2^(9 + carrier_ki_shift))
+
+two cycles later. theta_k is valid for the next header only when its own
+window was centred. At the reset values (4 and 8) the proportional term
+removes the whole error in one frame at PN420 (2F = 8,400 samples against
+2^13), and the integral term adds one sixteenth of the accumulated error.
+carrier_lock is high in SYNC, in the fine stage, while the last delta lies
+strictly between -2^20 and 2^20 (1/16 turn per frame, 112 Hz at PN420).
 
 5.3 Timing
 ----------
@@ -252,9 +330,6 @@ and carrier_freq the NCO frequency.
 The following parts of the unit are not built. Their configuration fields are
 read by nothing, and the affected outputs are held at zero.
 
-* the medium carrier stage from the cyclic-extension correlation and the
-  second-order fine carrier loop (carrier_ki_shift, medium_avg_frames)
-* the resolution of the medium estimate's alias against a stored header
 * the one-shot phase correction (acq_fe_ctl.nco_phase) and AGC freeze
 * the reaction to fe_ctrl_evt (fifo_overflow, sample_gap), which does not
   reach this unit's ports

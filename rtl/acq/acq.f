@@ -1,4 +1,5 @@
 rtl/acq/dld_acq_cordic.sv
+rtl/acq/dld_acq_carrier.sv
 rtl/acq/dld_acq_corr.sv
 rtl/acq/dld_acq_sync.sv
 rtl/acq/dld_acq_timing.sv

@@ -219,6 +219,19 @@ module dld_acq
   logic                    corr_above;
   logic                    unused_corr_thresh;
   logic signed [     23:0] nco_freq;
+  logic                    coarse_start;
+  logic                    coarse_full;
+  logic signed [SUM_W-1:0] coarse_re;
+  logic signed [SUM_W-1:0] coarse_im;
+  logic                    carrier_clear;
+  logic                    window_done;
+  logic                    window_centered;
+  logic        [     23:0] window_peak;
+  logic                    lag_valid;
+  logic        [     23:0] lag_index;
+  dld_cplx12_t             lag_current;
+  dld_cplx12_t             lag_old;
+  logic                    carrier_lock;
   logic signed [     23:0] timing_step;
   logic                    window_tick;
   logic                    timing_lock;
@@ -270,11 +283,56 @@ module dld_acq
       .acq_ring_valid   (acq_ring_valid),
       .acq_ring_data    (acq_ring_data),
       .fring_acq_overrun(fring_acq_overrun),
+      .coarse_start     (coarse_start),
+      .coarse_full      (coarse_full),
+      .coarse_re        (coarse_re),
+      .coarse_im        (coarse_im),
+      .carrier_clear    (carrier_clear),
+      .window_done      (window_done),
+      .window_centered  (window_centered),
+      .window_peak      (window_peak),
+      .lag_valid        (lag_valid),
+      .lag_index        (lag_index),
+      .lag_current      (lag_current),
+      .lag_old          (lag_old),
+      .carrier_lock     (carrier_lock),
       .nco_freq         (nco_freq),
       .window_tick      (window_tick),
       .timing_lock      (timing_lock),
       .evt              (acq_ctrl_evt),
       .status           (acq_ctrl_status)
+  );
+
+  // ==========================================================================
+  // Carrier stages
+  // ==========================================================================
+  dld_acq_carrier #(
+      .SUM_W   (SUM_W),
+      .HDR_BITS(HDR_BITS)
+  ) u_carrier (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .kp_shift         (cfg_acq.carrier_kp_shift),
+      .ki_shift         (cfg_acq.carrier_ki_shift),
+      .medium_avg_frames(cfg_acq.medium_avg_frames),
+      .mode             (load_mode),
+      .hdr_bits         (hdr_bits),
+      .coarse_start     (coarse_start),
+      .coarse_full      (coarse_full),
+      .coarse_re        (coarse_re),
+      .coarse_im        (coarse_im),
+      .carrier_clear    (carrier_clear),
+      .sync_found       (acq_ctrl_evt.sync_found),
+      .window_done      (window_done),
+      .window_centered  (window_centered),
+      .window_peak      (window_peak),
+      .lag_valid        (lag_valid),
+      .lag_index        (lag_index),
+      .lag_current      (lag_current),
+      .lag_old          (lag_old),
+      .nco_freq         (nco_freq),
+      .carrier_lock     (carrier_lock)
   );
 
   // ==========================================================================

@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_acq_sync.sv : receiver state machine, carrier update, ring writer
+// dld_acq_sync.sv : receiver state machine and ring writer
 // ============================================================================
 
 module dld_acq_sync
@@ -33,11 +33,26 @@ module dld_acq_sync
     output dld_acq_ring_t acq_ring_data,
     input  logic          fring_acq_overrun,
 
-    output logic signed     [23:0] nco_freq,
-    output logic                   window_tick,
-    input  logic                   timing_lock,
-    output dld_acq_evt_t           evt,
-    output dld_acq_status_t        status
+    // Carrier stages
+    output logic                    coarse_start,
+    output logic                    coarse_full,
+    output logic signed [SUM_W-1:0] coarse_re,
+    output logic signed [SUM_W-1:0] coarse_im,
+    output logic                    carrier_clear,
+    output logic                    window_done,
+    output logic                    window_centered,
+    output logic        [     23:0] window_peak,
+    output logic                    lag_valid,
+    output logic        [     23:0] lag_index,
+    output dld_cplx12_t             lag_current,
+    output dld_cplx12_t             lag_old,
+    input  logic                    carrier_lock,
+    input  logic signed [     23:0] nco_freq,
+
+    output logic            window_tick,
+    input  logic            timing_lock,
+    output dld_acq_evt_t    evt,
+    output dld_acq_status_t status
 );
 
   localparam int unsigned COUNT_W = 24;
@@ -104,21 +119,16 @@ module dld_acq_sync
   count_t                    span;
   logic          [      3:0] confirms;
   logic          [      3:0] misses;
-  logic                      cordic_start;
-  logic                      cordic_done;
-  logic signed   [     23:0] cordic_angle;
-  logic                      coarse_pending;
-  logic                      carrier_locked;
   count_t                    rel;
   logic                      above;
   logic                      window_end;
   logic                      in_window;
 
-  // Medium and fine carrier stages and the timing loop are not built
+  // Fields of the other submodules
   logic                      unused_cfg;
 
   assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.two_iter, cfg_rx.auto_mode, cfg_rx.mode,
-                        cfg_acq.search_thresh, cfg_acq.carrier_ki_shift,
+                        cfg_acq.search_thresh, cfg_acq.carrier_kp_shift, cfg_acq.carrier_ki_shift,
                         cfg_acq.medium_avg_frames, cfg_acq.timing_kp_shift,
                         cfg_acq.timing_ki_shift};
 
@@ -155,10 +165,12 @@ module dld_acq_sync
       span              <= '0;
       confirms          <= '0;
       misses            <= '0;
-      cordic_start      <= 1'b0;
-      coarse_pending    <= 1'b0;
-      carrier_locked    <= 1'b0;
-      nco_freq          <= '0;
+      coarse_start      <= 1'b0;
+      coarse_full       <= 1'b0;
+      carrier_clear     <= 1'b0;
+      window_done       <= 1'b0;
+      window_centered   <= 1'b0;
+      window_peak       <= '0;
       load_start        <= 1'b0;
       hdr_schedule      <= 1'b0;
       hdr_schedule_at   <= '0;
@@ -168,15 +180,17 @@ module dld_acq_sync
     end else if (!enable) begin
       state          <= SY_IDLE;
       result_index   <= '0;
-      nco_freq       <= '0;
-      carrier_locked <= 1'b0;
-      cordic_start   <= 1'b0;
+      coarse_start   <= 1'b0;
+      carrier_clear  <= 1'b0;
+      window_done    <= 1'b0;
       load_start     <= 1'b0;
       hdr_schedule   <= 1'b0;
       evt.sync_found <= 1'b0;
       evt.sync_lost  <= 1'b0;
     end else begin
-      cordic_start   <= 1'b0;
+      coarse_start   <= 1'b0;
+      carrier_clear  <= 1'b0;
+      window_done    <= 1'b0;
       load_start     <= 1'b0;
       hdr_schedule   <= 1'b0;
       evt.sync_found <= 1'b0;
@@ -184,17 +198,6 @@ module dld_acq_sync
 
       if (corr_valid) begin
         result_index <= result_index + count_t'(1);
-      end
-
-      // Carrier: full coarse step at detection, then the loop gain
-      if (cordic_done) begin
-        if (coarse_pending) begin
-          nco_freq <= nco_freq + (cordic_angle >>> 1);
-        end else begin
-          nco_freq <= nco_freq + ((cordic_angle >>> 1) >>> cfg_acq.carrier_kp_shift);
-        end
-        carrier_locked <= (cordic_angle < 24'sd8192) && (cordic_angle > -24'sd8192);
-        coarse_pending <= 1'b0;
       end
 
       unique case (state)
@@ -219,15 +222,15 @@ module dld_acq_sync
           if (corr_valid) begin
             dwell <= dwell + count_t'(1);
             if (best_found && span == peak_span(mode)) begin
-              peak_index     <= best_index;
-              confirms       <= '0;
-              cordic_start   <= 1'b1;
-              coarse_pending <= 1'b1;
-              first_window   <= 1'b1;
-              best_found     <= 1'b0;
-              best_mag       <= '0;
-              span           <= '0;
-              state          <= SY_CONFIRM;
+              peak_index   <= best_index;
+              confirms     <= '0;
+              coarse_start <= 1'b1;
+              coarse_full  <= 1'b1;
+              first_window <= 1'b1;
+              best_found   <= 1'b0;
+              best_mag     <= '0;
+              span         <= '0;
+              state        <= SY_CONFIRM;
             end else begin
               if (above && corr_mag > best_mag) begin
                 best_mag   <= corr_mag;
@@ -264,8 +267,16 @@ module dld_acq_sync
                 peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
                     result_index : best_index;
                 // The first window's header came before the coarse step
-                cordic_start <= !first_window;
+                coarse_start <= !first_window;
+                coarse_full <= 1'b0;
                 first_window <= 1'b0;
+                window_done <= 1'b1;
+                window_peak  <= (above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index;
+                window_centered <= ((above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index) == peak_index + frame_length(
+                    mode
+                );
                 misses <= '0;
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;
@@ -281,22 +292,25 @@ module dld_acq_sync
                 );
                 hdr_schedule_lost <= 1'b0;
               end else if (state == SY_CONFIRM) begin
-                dwell    <= '0;
-                nco_freq <= '0;
-                state    <= SY_SEARCH;
+                dwell         <= '0;
+                carrier_clear <= 1'b1;
+                state         <= SY_SEARCH;
               end else begin
                 peak_index        <= peak_index + frame_length(mode);
+                window_done       <= 1'b1;
+                window_peak       <= peak_index + frame_length(mode);
+                window_centered   <= 1'b0;
                 misses            <= misses + 4'd1;
                 hdr_schedule      <= 1'b1;
                 hdr_schedule_at   <= peak_index + frame_length(mode) - peak_offset(mode);
                 hdr_schedule_lost <= 1'b1;
                 if (misses + 4'd1 >= cfg_acq.loss_frames) begin
-                  evt.sync_lost  <= 1'b1;
-                  hdr_schedule   <= 1'b0;
-                  nco_freq       <= '0;
-                  carrier_locked <= 1'b0;
-                  dwell          <= '0;
-                  state          <= SY_SEARCH;
+                  evt.sync_lost <= 1'b1;
+                  hdr_schedule  <= 1'b0;
+                  carrier_clear <= 1'b1;
+                  window_done   <= 1'b0;
+                  dwell         <= '0;
+                  state         <= SY_SEARCH;
                 end
               end
             end
@@ -305,38 +319,31 @@ module dld_acq_sync
 
         default: state <= SY_IDLE;
       endcase
+
     end
   end
 
   assign load_mode = mode;
-
-  dld_acq_cordic #(
-      .IN_W(SUM_W)
-  ) u_cordic (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(cordic_start),
-      .in_re(best_re),
-      .in_im(best_im),
-      .done (cordic_done),
-      .angle(cordic_angle)
-  );
+  assign coarse_re = best_re;
+  assign coarse_im = best_im;
 
   // ==========================================================================
   // Ring writer: symbols delayed by 1,023 so that a header is known before
   // its first symbol leaves the delay line
   // ==========================================================================
-  count_t         sym_index;
-  dld_cplx12_t    delayed;
-  logic           delayed_valid;
-  count_t         delayed_index;
-  logic           writing;
-  logic           hdr_pending;
-  count_t         hdr_at;
-  logic           hdr_lost;
-  logic           frame_lost_flag;
-  dld_frame_num_t frame_num;
-  logic           hdr_now;
+  count_t                       sym_index;
+  dld_cplx12_t                  delayed;
+  logic                         delayed_valid;
+  count_t                       delayed_index;
+  logic                         writing;
+  logic                         hdr_pending;
+  count_t                       hdr_at;
+  logic                         hdr_lost;
+  logic                         frame_lost_flag;
+  dld_frame_num_t               frame_num;
+  logic                         hdr_now;
+  logic                         lag_read;
+  logic           [DELAY_W-1:0] lag_addr;
 
   dld_ram_1r1w #(
       .WORDS(DELAY + 1),
@@ -346,10 +353,32 @@ module dld_acq_sync
       .wr_en  (sym_accept),
       .wr_addr(sym_index[DELAY_W-1:0]),
       .wr_data(sym),
-      .rd_en  (sym_accept),
-      .rd_addr(sym_index[DELAY_W-1:0] + DELAY_W'(1)),
+      .rd_en  (sym_accept || lag_read),
+      .rd_addr(lag_read ? lag_addr : sym_index[DELAY_W-1:0] + DELAY_W'(1)),
       .rd_data(delayed)
   );
+
+  // The symbol one core length back is read in the cycle after the delay
+  // line's own read, whose word the ring register has taken by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_read    <= 1'b0;
+      lag_valid   <= 1'b0;
+      lag_index   <= '0;
+      lag_current <= '0;
+    end else begin
+      lag_read  <= sym_accept && enable;
+      lag_valid <= lag_read && enable;
+      if (sym_accept) begin
+        lag_current <= sym;
+        lag_index   <= sym_index;
+      end
+    end
+  end
+
+  assign lag_addr = sym_index[DELAY_W-1:0] - DELAY_W'(1) -
+      ((mode == HDR_PN420) ? DELAY_W'(255) : DELAY_W'(511));
+  assign lag_old = delayed;
 
   assign hdr_now = delayed_valid && hdr_pending && (delayed_index == hdr_at);
 
@@ -415,7 +444,7 @@ module dld_acq_sync
       end else if (sym_drop) begin
         frame_lost_flag <= 1'b1;
       end
-      evt.frame_start  <= hdr_now;
+      evt.frame_start <= hdr_now;
       evt.ring_overrun <= fring_acq_overrun;
       evt.frame_lost   <= fring_acq_overrun || sym_drop || (hdr_schedule && hdr_schedule_lost);
     end
@@ -426,7 +455,7 @@ module dld_acq_sync
   // ==========================================================================
   assign status.signal_lock  = (state == SY_CONFIRM) || (state == SY_SYNC);
   assign status.frame_sync   = (state == SY_SYNC);
-  assign status.carrier_lock = (state == SY_SYNC) && carrier_locked;
+  assign status.carrier_lock = (state == SY_SYNC) && carrier_lock;
   assign status.timing_lock  = timing_lock;
   assign status.hdr_mode     = mode;
   assign status.carrier_freq = nco_freq;

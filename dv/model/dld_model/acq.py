@@ -101,3 +101,80 @@ def cordic_angle(re, im):
             x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
         z = wrap24(z)
     return z
+
+
+# ============================================================================
+# Carrier stages
+# ============================================================================
+HDR_LEN = {0: 420, 1: 595, 2: 945}
+ALIAS_STEP = {0: 32897, 1: 16416, 2: 16416}
+FIT = 1 << 20
+
+
+def medium_pairs(symbols, start, mode):
+    """Exact sum of r[n] conj(r[n - L]) over the extension pairs of the
+    header that starts at symbol index start."""
+    _, length, _ = CORES[mode]
+    q_re = q_im = 0
+    for p in range(length, HDR_LEN[mode]):
+        a_re, a_im = symbols[start + p]
+        b_re, b_im = symbols[start + p - length]
+        q_re += a_re * b_re + a_im * b_im
+        q_im += a_im * b_re - a_re * b_im
+    return q_re, q_im
+
+
+def normalize(q_re, q_im):
+    while not (-FIT <= q_re < FIT and -FIT <= q_im < FIT):
+        q_re >>= 1
+        q_im >>= 1
+    return q_re, q_im
+
+
+def medium_step(angle, mode):
+    return angle >> (9 if CORES[mode][1] == 255 else 10)
+
+
+def segments(symbols, start, mode, bits):
+    """Core sums H_0 .. H_3 of the header that starts at symbol index start."""
+    core, length, _ = CORES[mode]
+    width = 64 if length == 255 else 128
+    out = [[0, 0] for _ in range(4)]
+    for i in range(length):
+        re, im = symbols[start + core + i]
+        sign = -1 if bits[core + i] else 1
+        out[i // width][0] += sign * (re + im)
+        out[i // width][1] += sign * (im - re)
+    return [tuple(h) for h in out]
+
+
+def candidates(segs):
+    """G_k for k = +1, 0, -1 (in this order)."""
+    (a, b), (c, d), (e, f), (g, h) = segs
+    plus = (a + d - e - h, b - c - f + g)
+    zero = (a + c + e + g, b + d + f + h)
+    minus = (a - d - e + h, b + c - f - g)
+    return [plus, zero, minus]
+
+
+def alias_choice(segs):
+    """Alias k (+1, 0 or -1) and the three magnitude estimates."""
+    mags = [magnitude(re, im) for re, im in candidates(segs)]
+    if mags[0] > mags[1] and mags[0] >= mags[2]:
+        return 1, mags
+    if mags[2] > mags[1] and mags[2] > mags[0]:
+        return -1, mags
+    return 0, mags
+
+
+def header_phase(segs):
+    return cordic_angle(*candidates(segs)[1])
+
+
+def fine_update(theta, theta_prev, integ, kp_shift, ki_shift):
+    """NCO step and new integrator of one fine update."""
+    delta = wrap24(theta - theta_prev)
+    integ = max(-(2 ** 31 - 1), min(2 ** 31 - 1, integ + delta))
+    prop = delta >> (9 + kp_shift)
+    part = wrap24(integ >> (9 + ki_shift))
+    return prop + part, integ, delta

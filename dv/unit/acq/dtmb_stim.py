@@ -51,8 +51,10 @@ class FrameSource:
     """Symbols of consecutive frames: header (+1+j or -1-j) and a random
     4QAM body, with AWGN and a carrier offset."""
 
-    def __init__(self, mode, amplitude, snr_db, offset_hz, seed, start=0):
+    def __init__(self, mode, amplitude, snr_db, offset_hz, seed, start=0, echo=None):
         self.mode = mode
+        self.echo = echo             # (delay in symbols, complex gain) or None
+        self.history = []
         self.rng = random.Random(seed)
         self.amplitude = amplitude
         self.noise = amplitude * math.sqrt(2) * 10 ** (-snr_db / 20) / math.sqrt(2)
@@ -71,6 +73,11 @@ class FrameSource:
         else:
             sym = complex(self.rng.choice((-1, 1)), self.rng.choice((-1, 1)))
         x = self.amplitude * sym * complex(math.cos(self.phase), math.sin(self.phase))
+        if self.echo:
+            delay, gain = self.echo
+            self.history.append(x)
+            x += gain * self.history[-1 - delay] if len(self.history) > delay else 0
+            self.history = self.history[-delay - 1:]
         x += complex(self.rng.gauss(0, self.noise), self.rng.gauss(0, self.noise))
         self.phase += self.step
         self.index += 1

@@ -4,4 +4,4 @@ acq_FILES   := dv/unit/acq/files.f
 acq_MODULE  := test_acq
 acq_DIR     := dv/unit/acq
 acq_SEED    := 31
-acq_TIMEOUT := 1800
+acq_TIMEOUT := 4800

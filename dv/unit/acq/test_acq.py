@@ -40,14 +40,17 @@ class Bench:
         self.sym_count = 0
         self.results = []        # raw correlator outputs since the last reference load
         self.loads = 0
+        self.carrier = []        # carrier stage events in order
 
-    async def start(self, mode, auto, confirm=2, loss=3, kp=2, thresh=THRESH, clock=True):
+    async def start(self, mode, auto, confirm=2, loss=3, kp=4, ki=8, avg=4, thresh=THRESH,
+                    clock=True):
         dut = self.dut
         if clock:
             cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.cfg_rx.value = 0
-        dut.cfg_acq.value = (thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+        dut.cfg_acq.value = ((thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+                             | (ki << 12) | (avg << 8))
         dut.tbl_req.value = 0
         dut.fe_acq_valid.value = 0
         dut.fe_acq_data.value = 0
@@ -62,6 +65,10 @@ class Bench:
         dut.cfg_rx.value = self.cfg_rx
         cocotb.start_soon(self.ring_monitor())
         cocotb.start_soon(self.event_monitor())
+        cocotb.start_soon(self.corr_monitor())
+        cocotb.start_soon(self.load_monitor())
+        for name in ("cordic_start", "cordic_done", "alias_ready", "window_done"):
+            cocotb.start_soon(self.carrier_monitor(name))
         # The first reference load ends before the first symbol arrives
         await ClockCycles(dut.clk, 100)
 
@@ -94,17 +101,60 @@ class Bench:
             sample = (signed(v >> 32, 12), signed((v >> 20) & 0xFFF, 12))
             self.ring.append((sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1))
 
+    async def carrier_monitor(self, name):
+        """One record per pulse of a carrier signal, read in its cycle."""
+        dut = self.dut
+        unit = dut.u_carrier
+        pulse = getattr(unit, name)
+        while True:
+            await RisingEdge(pulse)
+            await FallingEdge(dut.clk)
+            record = {"event": name, "symbol": self.sym_count,
+                      "stage": int(unit.stage.value), "start": int(unit.hdr_start.value),
+                      "nco": signed(int(unit.nco_freq.value), 24)}
+            if name == "cordic_start":
+                record.update(user=int(unit.cordic_user.value),
+                              re=unit.cordic_re.value.to_signed(),
+                              im=unit.cordic_im.value.to_signed())
+            elif name == "cordic_done":
+                record.update(user=int(unit.cordic_user.value),
+                              angle=unit.cordic_angle.value.to_signed())
+            elif name == "alias_ready":
+                record.update(mags=[int(unit.alias_mag[k].value) for k in range(3)])
+            elif name == "window_done":
+                record.update(theta=unit.theta_new.value.to_signed(),
+                              prev=unit.theta_prev.value.to_signed(),
+                              valid=int(unit.theta_new_valid.value),
+                              prev_valid=int(unit.theta_prev_valid.value),
+                              centered=int(unit.window_centered.value),
+                              integ=unit.integ.value.to_signed())
+                await ClockCycles(dut.clk, 3)
+                record.update(prop=unit.fine_prop.value.to_signed(),
+                              integ_part=unit.fine_integ.value.to_signed(),
+                              integ_after=unit.integ.value.to_signed())
+            self.carrier.append(record)
+
+    async def corr_monitor(self):
+        dut = self.dut
+        corr = dut.u_corr
+        while True:
+            await RisingEdge(corr.corr_valid)
+            await FallingEdge(dut.clk)
+            self.results.append((corr.corr_re.value, corr.corr_im.value, corr.corr_mag.value,
+                                 corr.corr_thresh.value, int(corr.corr_above.value)))
+
+    async def load_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.ref_load)
+            self.results = []
+            self.loads += 1
+
     async def event_monitor(self):
         dut = self.dut
         while True:
+            await dut.acq_ctrl_evt.value_change
             await FallingEdge(dut.clk)
-            corr = dut.u_corr
-            if int(dut.ref_load.value):
-                self.results = []
-                self.loads += 1
-            if int(corr.corr_valid.value):
-                self.results.append((corr.corr_re.value, corr.corr_im.value, corr.corr_mag.value,
-                                     corr.corr_thresh.value, int(corr.corr_above.value)))
             v = int(dut.acq_ctrl_evt.value)
             if v & 1:
                 self.events["sync_found"].append(self.sym_count)
@@ -158,6 +208,59 @@ def check_correlator(bench, mode, thresh=THRESH):
     cocotb.log.info(f"{compared} correlation results match the model")
 
 
+def check_carrier(bench, mode, kp=4, ki=8, avg=4):
+    """Every angle request, alias decision and fine update of the carrier
+    stages against the model, with header starts taken from the unit."""
+    bits = dtmb_stim.header_bits(mode)
+    sent = bench.sent
+    starts = [r for r in bench.carrier if r["event"] == "cordic_start"]
+    done = [r for r in bench.carrier if r["event"] == "cordic_done"]
+    assert len(starts) == len(done), "an angle request without its result"
+    for request, result in zip(starts, done):
+        expected = acq_model.cordic_angle(request["re"], request["im"])
+        assert result["angle"] == expected, f"angle of {request}: {result['angle']}, {expected}"
+
+    # Medium: the unit's own starts of the averaged headers
+    medium = [r for r in starts if r["user"] == 1]
+    assert len(medium) == 1, f"{len(medium)} medium estimates"
+    first = medium[0]["start"] - avg * dtmb_stim.FRAME_LEN[mode]
+    q_re = q_im = 0
+    for k in range(avg):
+        p_re, p_im = acq_model.medium_pairs(sent, first + k * dtmb_stim.FRAME_LEN[mode], mode)
+        q_re, q_im = q_re + p_re, q_im + p_im
+    expected = acq_model.normalize(q_re, q_im)
+    assert (medium[0]["re"], medium[0]["im"]) == expected, f"medium {medium[0]}, model {expected}"
+
+    # Alias decision and header phases
+    alias = [r for r in bench.carrier if r["event"] == "alias_ready"]
+    assert len(alias) == 1, f"{len(alias)} alias tests"
+    segs = acq_model.segments(sent, alias[0]["start"], mode, bits)
+    choice, mags = acq_model.alias_choice(segs)
+    assert alias[0]["mags"] == mags, f"alias {alias[0]['mags']}, model {mags}"
+    fine = [r for r in starts if r["user"] == 2]
+    assert fine, "no header phase"
+    for r in fine:
+        expected = acq_model.candidates(acq_model.segments(sent, r["start"], mode, bits))[1]
+        assert (r["re"], r["im"]) == expected, f"header phase input {r}, model {expected}"
+
+    # Fine updates
+    updates = 0
+    integ = 0
+    for r in bench.carrier:
+        if r["event"] != "window_done" or r["stage"] != 3:
+            continue
+        if not (r["valid"] and r["centered"] and r["prev_valid"]):
+            continue
+        assert r["integ"] == integ, f"integrator {r['integ']}, model {integ}"
+        step, integ, delta = acq_model.fine_update(r["theta"], r["prev"], integ, kp, ki)
+        assert r["prop"] + r["integ_part"] == step and r["integ_after"] == integ, \
+            f"fine update {r}, model step {step} integrator {integ}"
+        updates += 1
+    cocotb.log.info(f"carrier: medium {first}, alias {choice} {mags}, {len(fine)} header phases, "
+                    f"{updates} fine updates match the model")
+    return choice, updates
+
+
 def checker_clean(dut):
     failures = int(dut.u_acq_checker.failures.value)
     assert failures == 0, f"{failures} bound assertion failures"
@@ -185,12 +288,20 @@ def check_ring(bench, mode, start):
 
 
 async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1, amplitude=700,
-                   clock=True):
+                   clock=True, echo=None, jump_hz=0.0):
+    """Drive frames; jump_hz is added to the carrier offset at sync_found,
+    as a coarse estimate that far off would leave it."""
     bench = Bench(dut)
     await bench.start(mode, auto, clock=clock)
-    source = dtmb_stim.FrameSource(mode, amplitude, 25, offset_hz, seed, start=start)
+    source = dtmb_stim.FrameSource(mode, amplitude, 25, offset_hz, seed, start=start, echo=echo)
     frame_len = dtmb_stim.FRAME_LEN[mode]
-    await bench.drive(source, int(frames * frame_len))
+    total = int(frames * frame_len)
+    if jump_hz:
+        while not bench.events["sync_found"]:
+            await bench.drive(source, 1)
+            total -= 1
+        source.step += 2 * math.pi * jump_hz / dtmb_stim.SYMBOL_RATE
+    await bench.drive(source, total)
     await ClockCycles(dut.clk, 200)
     return bench
 
@@ -224,28 +335,33 @@ async def table_readback(dut):
 
 @cocotb.test()
 async def pn420_lock_plus_150khz(dut):
-    """PN420 at +150 kHz and 25 dB: frame sync, carrier lock with the NCO
-    within 2 kHz of the offset, and ring header tags on header starts."""
+    """PN420 at +150 kHz and 25 dB with every register at its reset value:
+    frame sync, then the medium, alias and fine carrier stages bit for bit
+    with the model, carrier lock with the NCO within 100 Hz of the offset,
+    and ring header tags on header starts."""
     mode, offset, start = 0, 150e3, 3900
-    bench = await lock_run(dut, mode, offset, start, frames=3.6)
+    bench = await lock_run(dut, mode, offset, start, frames=11.5)
     frames, st = report_lock(bench, mode, start, offset)
     assert frames <= 30, f"{frames:.2f} frames to lock"
     assert st["frame_sync"] and st["carrier"], st
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
-    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    assert abs(est - offset) < 100, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
     assert not bench.events["sync_lost"]
+    choice, updates = check_carrier(bench, mode)
+    assert choice == 0 and updates >= 1, (choice, updates)
     check_correlator(bench, mode)
     checker_clean(dut)
 
 
 @cocotb.test()
 async def pn420_lock_minus_120khz(dut):
-    """PN420 at -120 kHz, a different start phase: the same checks."""
+    """PN420 at -120 kHz, a different start phase: frame sync, the coarse
+    estimate within 2 kHz and the ring tags."""
     mode, offset, start = 0, -120e3, 3700
     bench = await lock_run(dut, mode, offset, start, frames=3.7, seed=2)
     frames, st = report_lock(bench, mode, start, offset)
-    assert st["frame_sync"] and st["carrier"], st
+    assert st["frame_sync"], st
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
     assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
@@ -263,7 +379,7 @@ async def pn420_lock_input_levels(dut):
         bench = await lock_run(dut, mode, offset, start, frames=3.3, seed=5, amplitude=amplitude,
                                clock=run == 0)
         frames, st = report_lock(bench, mode, start, offset)
-        assert st["frame_sync"] and st["carrier"], (amplitude, st)
+        assert st["frame_sync"], (amplitude, st)
         check_correlator(bench, mode)
         checker_clean(dut)
 
@@ -300,3 +416,22 @@ async def sync_loss(dut):
     await bench.drive(source, 500)
     assert len(bench.ring) == count, "ring written after sync loss"
     checker_clean(dut)
+
+
+@cocotb.test()
+async def alias_with_echo(dut):
+    """A 0 dB echo at 40 us (302 symbols) and a carrier that jumps by
+    +25 kHz at sync_found, so that the medium estimate lands one alias
+    (29.6 kHz) short. The alias test must pick +1 and the fine loop lock
+    within 100 Hz, all bit for bit with the model."""
+    mode, offset, start = 0, -40e3, 2000
+    bench = await lock_run(dut, mode, offset, start, frames=11.5, seed=6,
+                           echo=(302, 1.0), jump_hz=25e3)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["frame_sync"] and st["carrier"], st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - (offset + 25e3)) < 100, f"NCO at {est:.0f} Hz"
+    choice, updates = check_carrier(bench, mode)
+    assert choice == 1 and updates >= 1, (choice, updates)
+    checker_clean(dut)
+

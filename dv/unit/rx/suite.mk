@@ -4,4 +4,4 @@ rx_FILES   := dv/unit/rx/files.f
 rx_MODULE  := test_rx
 rx_DIR     := dv/unit/rx
 rx_SEED    := 41
-rx_TIMEOUT := 2400
+rx_TIMEOUT := 4800

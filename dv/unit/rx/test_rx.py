@@ -22,7 +22,10 @@ from fe_model import rrc_coefs  # noqa: E402
 CLK_PS = 1654
 TBL_HDR = 1
 TBL_RRC = 2
-THRESH = 4000
+THRESH = 0x4000              # reset value of SEARCH_THRESH
+CARRIER_KP = 4               # reset values of the carrier loop shifts
+CARRIER_KI = 8
+MEDIUM_FRAMES = 1
 TAPS = 65
 TARGET = 1200
 AGC_SHIFT = 8
@@ -54,7 +57,8 @@ class Bench:
         dut.adc_rst_n.value = 0
         dut.cfg_rx.value = 0
         dut.cfg_fe.value = (TARGET << 12) | (AGC_SHIFT << 8) | TAPS
-        dut.cfg_acq.value = (THRESH << 28) | (2 << 24) | (3 << 20) | (2 << 16) | (TIMING_KP << 4) | TIMING_KI
+        dut.cfg_acq.value = ((THRESH << 28) | (2 << 24) | (3 << 20) | (CARRIER_KP << 16)
+                             | (CARRIER_KI << 12) | (MEDIUM_FRAMES << 8) | (TIMING_KP << 4) | TIMING_KI)
         dut.tbl_req.value = 0
         dut.player_load.value = 0
         dut.player_run.value = 0
@@ -147,14 +151,14 @@ def check_step(step, ppm):
 async def lock_100ppm_fast_plus_150khz(dut):
     """PN420 frames, RRC at 4 samples per symbol, 25 dB, +150 kHz and a tuner
     100 ppm fast: no FIFO overflow, frame sync and carrier lock reached and
-    held, timing lock reached with the loop's frequency within 25% of the
-    clock offset."""
-    bench, st, est, step = await run_rx(dut, 100, 150e3, 6, 1)
+    held, the carrier within 200 Hz after the medium and fine stages, timing
+    lock reached with the loop's frequency within 25% of the clock offset."""
+    bench, st, est, step = await run_rx(dut, 100, 150e3, 9, 1)
     assert bench.events["overflow"] == 0, "FIFO overflow at 100 ppm fast"
     assert bench.events["sync_found"], "no frame sync"
     assert not bench.events["sync_lost"], "sync lost"
     assert st["frame_sync"] and st["carrier"], st
-    assert abs(est - 150e3) < 2e3, f"NCO at {est:.0f} Hz"
+    assert abs(est - 150e3) < 200, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
     check_step(step, 100)
     checker_clean(dut)
@@ -163,12 +167,12 @@ async def lock_100ppm_fast_plus_150khz(dut):
 @cocotb.test()
 async def lock_100ppm_slow_minus_150khz(dut):
     """As above with -150 kHz and a tuner 100 ppm slow."""
-    bench, st, est, step = await run_rx(dut, -100, -150e3, 6, 2)
+    bench, st, est, step = await run_rx(dut, -100, -150e3, 9, 2)
     assert bench.events["overflow"] == 0
     assert bench.events["sync_found"], "no frame sync"
     assert not bench.events["sync_lost"], "sync lost"
     assert st["frame_sync"] and st["carrier"], st
-    assert abs(est + 150e3) < 2e3, f"NCO at {est:.0f} Hz"
+    assert abs(est + 150e3) < 200, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
     check_step(step, -100)
     checker_clean(dut)
