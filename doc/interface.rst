@@ -250,6 +250,7 @@ The streams are listed in the table below.
 Stream                   Payload            Rate
 =======================  =================  =======================================
 fe_acq                   dld_fe_acq_t       2 samples per symbol
+fe_acq_evt               dld_fe_evt_t       one-cycle pulse per front end loss
 acq_ring                 dld_acq_ring_t     1 sample per symbol
 fring_fseq               dld_ring_frame_t   1 per frame
 chest_hdrrm_tap          dld_tap_t          up to 128 per iteration

@@ -42,6 +42,8 @@ tbl_req              in     dld_tbl_req_t      table bus, region TBL_HDR
 acq_ctrl_tbl_rdata   out    logic [31:0]       table read data
 fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
+fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
+                                               sample_gap)
 acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency and resampler step, other fields zero
 acq_ring_valid       out    logic              one ring sample, no ready
 acq_ring_data        out    dld_acq_ring_t     sample and frame tag
@@ -286,6 +288,31 @@ and starts from zero after a reset or a stop. timing_lock is set at each
 window end in SYNC when the sum of e since the previous window end lies
 strictly between -2^22 and 2^22, and is low outside SYNC.
 
+5.4 Front end losses
+--------------------
+
+A pulse of either field of fe_acq_evt while rx_enable is high means that
+samples were lost ahead of the symbols now arriving, so symbol positions
+after it no longer line up with those before it. The unit reacts as follows.
+
+* frame_lost pulses one cycle later.
+* The ring writer marks lost every sample written from symbol count s to
+  s + 63, with s the count of accepted symbols at the pulse, and so the frame
+  that holds them. The 64 symbols cover the front end's own delay, so a loss
+  near a header start can mark both frames. Only the first pulse is held
+  until the writer has passed it, and a second pulse within that time marks
+  nothing more.
+* In SEARCH the search restarts (span, best result and dwell cleared).
+* In CONFIRM nothing more is needed, because a missed window already returns
+  to SEARCH.
+* In SYNC the next window alone decides: with a peak, sync holds, and
+  without one sync_lost pulses at once, as after loss_frames misses.
+
+A FIFO overflow loses one input sample, a quarter symbol, which the timing
+loop absorbs, so the header is normally found again. A sample gap after a
+tuner reset loses many, so sync is lost at the next window and the search
+starts again.
+
 6. Ring writer
 ==============
 
@@ -315,7 +342,8 @@ Event         Meaning
 ============= =============================================================
 frame_start   a header's first symbol is written to the ring
 ring_overrun  fring_acq_overrun, one cycle later
-frame_lost    a ring overrun, a dropped symbol or a missed header in SYNC
+frame_lost    a ring overrun, a dropped symbol, a front end loss or a missed
+              header in SYNC
 sync_found    CONFIRM reaches confirm_frames
 sync_lost     SYNC reaches loss_frames misses
 ============= =============================================================
@@ -331,8 +359,6 @@ The following parts of the unit are not built. Their configuration fields are
 read by nothing, and the affected outputs are held at zero.
 
 * the one-shot phase correction (acq_fe_ctl.nco_phase) and AGC freeze
-* the reaction to fe_ctrl_evt (fifo_overflow, sample_gap), which does not
-  reach this unit's ports
 
 9. Verification
 ===============

@@ -14,7 +14,8 @@ module dld_acq_checker
     input dld_acq_status_t acq_ctrl_status,
     input logic            sym_drop,
     input logic            corr_busy,
-    input logic            ref_load
+    input logic            ref_load,
+    input dld_fe_evt_t     fe_acq_evt
 );
 
   // Failures are counted so that the testbench can fail the test on them
@@ -64,6 +65,15 @@ module dld_acq_checker
   else begin
     failures++;
     $error("events_exclusive");
+  end
+
+  front_end_loss_marks_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap) |=>
+      !enable || acq_ctrl_evt.frame_lost)
+  else begin
+    failures++;
+    $error("front_end_loss_marks_frame");
   end
 
 endmodule

@@ -14,6 +14,7 @@ module dld_acq
 
     input  logic            fe_acq_valid,
     input  dld_fe_acq_t     fe_acq_data,
+    input  dld_fe_evt_t     fe_acq_evt,
     output dld_acq_fe_ctl_t acq_fe_ctl,
 
     output logic          acq_ring_valid,
@@ -274,6 +275,7 @@ module dld_acq
       .load_done        (load_done),
       .sym_accept       (sym_accept),
       .sym_drop         (sym_drop),
+      .fe_loss          (enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap)),
       .sym              (queue_sym),
       .corr_valid       (corr_valid),
       .corr_re          (corr_re),

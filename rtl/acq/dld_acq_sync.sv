@@ -21,6 +21,7 @@ module dld_acq_sync
     // Symbols and correlation results
     input logic                    sym_accept,
     input logic                    sym_drop,
+    input logic                    fe_loss,
     input dld_cplx12_t             sym,
     input logic                    corr_valid,
     input logic signed [SUM_W-1:0] corr_re,
@@ -59,6 +60,7 @@ module dld_acq_sync
   localparam int unsigned DELAY = 1023;
   localparam int unsigned DELAY_W = 10;
   localparam int unsigned WINDOW_HALF = 2;
+  localparam int unsigned LOSS_SPAN = 64;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -116,6 +118,7 @@ module dld_acq_sync
   logic signed   [SUM_W-1:0] best_im;
   logic                      best_found;
   logic                      first_window;
+  logic                      recheck;
   count_t                    span;
   logic          [      3:0] confirms;
   logic          [      3:0] misses;
@@ -162,6 +165,7 @@ module dld_acq_sync
       best_im           <= '0;
       best_found        <= 1'b0;
       first_window      <= 1'b0;
+      recheck           <= 1'b0;
       span              <= '0;
       confirms          <= '0;
       misses            <= '0;
@@ -248,6 +252,14 @@ module dld_acq_sync
               end
             end
           end
+
+          // Samples lost in the front end: positions so far no longer hold
+          if (fe_loss) begin
+            dwell      <= '0;
+            best_found <= 1'b0;
+            best_mag   <= '0;
+            span       <= '0;
+          end
         end
 
         // Peaks one frame apart
@@ -278,6 +290,7 @@ module dld_acq_sync
                     mode
                 );
                 misses <= '0;
+                recheck <= 1'b0;
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;
                   if (confirms + 4'd1 >= cfg_acq.confirm_frames) begin
@@ -304,7 +317,7 @@ module dld_acq_sync
                 hdr_schedule      <= 1'b1;
                 hdr_schedule_at   <= peak_index + frame_length(mode) - peak_offset(mode);
                 hdr_schedule_lost <= 1'b1;
-                if (misses + 4'd1 >= cfg_acq.loss_frames) begin
+                if (recheck || misses + 4'd1 >= cfg_acq.loss_frames) begin
                   evt.sync_lost <= 1'b1;
                   hdr_schedule  <= 1'b0;
                   carrier_clear <= 1'b1;
@@ -320,6 +333,12 @@ module dld_acq_sync
         default: state <= SY_IDLE;
       endcase
 
+      // After a front end loss the next window alone decides sync
+      if (fe_loss && state == SY_SYNC) begin
+        recheck <= 1'b1;
+      end else if (state != SY_SYNC) begin
+        recheck <= 1'b0;
+      end
     end
   end
 
@@ -342,6 +361,10 @@ module dld_acq_sync
   logic                         frame_lost_flag;
   dld_frame_num_t               frame_num;
   logic                         hdr_now;
+  logic                         loss_pending;
+  count_t                       loss_at;
+  count_t                       loss_offset;
+  logic                         loss_now;
   logic                         lag_read;
   logic           [DELAY_W-1:0] lag_addr;
 
@@ -380,7 +403,12 @@ module dld_acq_sync
       ((mode == HDR_PN420) ? DELAY_W'(255) : DELAY_W'(511));
   assign lag_old = delayed;
 
+  // A front end loss is placed at the symbol count of its event. The front
+  // end's own delay is not known exactly, so the mark covers the next 64
+  // symbols as well and may reach into the following frame.
   assign hdr_now = delayed_valid && hdr_pending && (delayed_index == hdr_at);
+  assign loss_offset = delayed_index - loss_at;
+  assign loss_now = delayed_valid && loss_pending && (loss_offset < count_t'(LOSS_SPAN));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,6 +420,8 @@ module dld_acq_sync
       hdr_at           <= '0;
       hdr_lost         <= 1'b0;
       frame_lost_flag  <= 1'b0;
+      loss_pending     <= 1'b0;
+      loss_at          <= '0;
       frame_num        <= '0;
       acq_ring_valid   <= 1'b0;
       acq_ring_data    <= '0;
@@ -403,6 +433,7 @@ module dld_acq_sync
       delayed_valid    <= 1'b0;
       writing          <= 1'b0;
       hdr_pending      <= 1'b0;
+      loss_pending     <= 1'b0;
       acq_ring_valid   <= 1'b0;
       evt.frame_start  <= 1'b0;
       evt.frame_lost   <= 1'b0;
@@ -437,16 +468,26 @@ module dld_acq_sync
       acq_ring_data.tag.hdr_mode <= mode;
       acq_ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
           (hdr_now ? '0 : frame_num);
-      acq_ring_data.tag.lost <= hdr_now ? hdr_lost : frame_lost_flag;
+      acq_ring_data.tag.lost <= (hdr_now ? hdr_lost : frame_lost_flag) || loss_now;
       if (hdr_now) begin
         frame_num       <= writing ? frame_num + 1'b1 : '0;
-        frame_lost_flag <= hdr_lost;
-      end else if (sym_drop) begin
+        frame_lost_flag <= hdr_lost || loss_now;
+      end else if (sym_drop || loss_now) begin
         frame_lost_flag <= 1'b1;
       end
+
+      // Front end losses, the first one kept until the ring passes it
+      if (fe_loss && !loss_pending) begin
+        loss_pending <= 1'b1;
+        loss_at      <= sym_index;
+      end else if (loss_now && loss_offset == count_t'(LOSS_SPAN - 1)) begin
+        loss_pending <= 1'b0;
+      end
+
       evt.frame_start <= hdr_now;
       evt.ring_overrun <= fring_acq_overrun;
-      evt.frame_lost   <= fring_acq_overrun || sym_drop || (hdr_schedule && hdr_schedule_lost);
+      evt.frame_lost   <= fring_acq_overrun || sym_drop || fe_loss ||
+          (hdr_schedule && hdr_schedule_lost);
     end
   end
 

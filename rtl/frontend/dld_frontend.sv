@@ -21,6 +21,7 @@ module dld_frontend
     input  dld_acq_fe_ctl_t acq_fe_ctl,
     output logic            fe_acq_valid,
     output dld_fe_acq_t     fe_acq_data,
+    output dld_fe_evt_t     fe_acq_evt,
 
     output dld_fe_evt_t        fe_ctrl_evt,
     output logic        [11:0] fe_ctrl_agc_gain,
@@ -172,6 +173,9 @@ module dld_frontend
       .out_on_time(fe_acq_data.on_time),
       .busy       (rrc_busy)
   );
+
+  // Acquisition sees the same loss events as control
+  assign fe_acq_evt   = fe_ctrl_evt;
 
   assign fe_ctrl_idle = !enable && !(agc_busy || farrow_busy || nco_busy || rrc_busy);
 

@@ -119,6 +119,7 @@ module dld_top
   logic [31:0]       outer_ctrl_tbl_rdata;
 
   dld_fe_evt_t       fe_ctrl_evt;
+  dld_fe_evt_t       fe_acq_evt;
   logic [11:0]       fe_ctrl_agc_gain;
   dld_acq_evt_t      acq_ctrl_evt;
   dld_acq_status_t   acq_ctrl_status;
@@ -259,6 +260,7 @@ module dld_top
     .acq_fe_ctl         (acq_fe_ctl),
     .fe_acq_valid       (fe_acq_valid),
     .fe_acq_data        (fe_acq_data),
+    .fe_acq_evt         (fe_acq_evt),
     .fe_ctrl_evt        (fe_ctrl_evt),
     .fe_ctrl_agc_gain   (fe_ctrl_agc_gain),
     .fe_ctrl_idle       (all_ctrl_idle.frontend)
@@ -276,6 +278,7 @@ module dld_top
     .acq_ctrl_tbl_rdata (acq_ctrl_tbl_rdata),
     .fe_acq_valid       (fe_acq_valid),
     .fe_acq_data        (fe_acq_data),
+    .fe_acq_evt         (fe_acq_evt),
     .acq_fe_ctl         (acq_fe_ctl),
     .acq_ring_valid     (acq_ring_valid),
     .acq_ring_data      (acq_ring_data),

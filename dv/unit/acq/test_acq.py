@@ -54,6 +54,7 @@ class Bench:
         dut.tbl_req.value = 0
         dut.fe_acq_valid.value = 0
         dut.fe_acq_data.value = 0
+        dut.fe_acq_evt.value = 0
         dut.fring_acq_overrun.value = 0
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
@@ -435,3 +436,53 @@ async def alias_with_echo(dut):
     assert choice == 1 and updates >= 1, (choice, updates)
     checker_clean(dut)
 
+
+async def pulse_loss(dut, bit):
+    """One-cycle front end event: bit 1 FIFO overflow, bit 0 sample gap."""
+    await FallingEdge(dut.clk)
+    dut.fe_acq_evt.value = 1 << bit
+    await FallingEdge(dut.clk)
+    dut.fe_acq_evt.value = 0
+
+
+@cocotb.test()
+async def front_end_loss(dut):
+    """A FIFO overflow event in sync marks the frame in progress lost and
+    keeps sync when the next header is where it was expected. A sample gap
+    that really drops 1,000 symbols loses sync at the next window, without
+    waiting for loss_frames missing headers."""
+    mode, start = 0, 3900
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    bench = Bench(dut)
+    await bench.start(mode, False, loss=3)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 20e3, 7, start=start)
+    while not bench.events["sync_found"]:
+        await bench.drive(source, 1)
+    await bench.drive(source, 1000)
+
+    # Overflow: frame marked lost, sync kept
+    lost_before = bench.events["frame_lost"]
+    overflow_at = bench.sym_count
+    await pulse_loss(dut, 1)
+    await bench.drive(source, frame_len + 1500)
+    assert bench.events["frame_lost"] == lost_before + 1, bench.events
+    assert not bench.events["sync_lost"], "sync lost after an overflow with the header in place"
+    check_ring(bench, mode, start)
+    first = next(i for i, s in enumerate(bench.sent) if s == bench.ring[0][0]
+                 and (i + start) % frame_len == 0)
+    marks = {first + k: item[4] for k, item in enumerate(bench.ring)}
+    assert all(marks[n] for n in range(overflow_at + 2, overflow_at + 60)), "loss not marked"
+    frame_of = (overflow_at + start) // frame_len
+    following = [n for n in marks if (n + start) // frame_len == frame_of + 1]
+    assert following and not any(marks[n] for n in following), "the following frame is marked"
+
+    # Sample gap: 1,000 symbols never arrive
+    gap_at = bench.sym_count
+    await pulse_loss(dut, 0)
+    for _ in range(1000):
+        source.next()
+    await bench.drive(source, frame_len + 600)
+    assert bench.events["sync_lost"], "no sync loss after a sample gap"
+    assert bench.events["sync_lost"][0] - gap_at < frame_len + 600
+    assert not bench.status()["frame_sync"]
+    checker_clean(dut)

@@ -58,6 +58,7 @@ module dld_rx_tb
   // ==========================================================================
   logic               fe_acq_valid;
   dld_fe_acq_t        fe_acq_data;
+  dld_fe_evt_t        fe_acq_evt;
   logic        [31:0] fe_tbl_rdata;
   logic        [31:0] acq_tbl_rdata;
   logic        [11:0] agc_gain;
@@ -79,6 +80,7 @@ module dld_rx_tb
       .acq_fe_ctl       (acq_fe_ctl),
       .fe_acq_valid     (fe_acq_valid),
       .fe_acq_data      (fe_acq_data),
+      .fe_acq_evt       (fe_acq_evt),
       .fe_ctrl_evt      (fe_ctrl_evt),
       .fe_ctrl_agc_gain (agc_gain),
       .fe_ctrl_idle     (fe_idle)
@@ -93,6 +95,7 @@ module dld_rx_tb
       .acq_ctrl_tbl_rdata(acq_tbl_rdata),
       .fe_acq_valid      (fe_acq_valid),
       .fe_acq_data       (fe_acq_data),
+      .fe_acq_evt        (fe_acq_evt),
       .acq_fe_ctl        (acq_fe_ctl),
       .acq_ring_valid    (acq_ring_valid),
       .acq_ring_data     (acq_ring_data),
