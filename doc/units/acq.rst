@@ -87,7 +87,7 @@ The PN core of each mode has offset c and length L as follows.
 Mode   c       L       Peak offset c + L - 1 from header start
 ====== ======= ======= ==========================================
 PN420  82      255     336
-PN595  0       511     510
+PN595  42      511     552
 PN945  217     511     727
 ====== ======= ======= ==========================================
 

@@ -114,7 +114,7 @@ module dld_acq
   always_comb begin
     unique case (load_mode)
       HDR_PN420: ref_bits = reference(hdr_bits, 82, 255);
-      HDR_PN595: ref_bits = reference(hdr_bits, 0, 511);
+      HDR_PN595: ref_bits = reference(hdr_bits, 42, 511);
       default:   ref_bits = reference(hdr_bits, 217, 511);
     endcase
   end

@@ -84,7 +84,7 @@ module dld_acq_sync
   function automatic count_t peak_offset(dld_hdr_mode_e mode);
     unique case (mode)
       HDR_PN420: return count_t'(336);
-      HDR_PN595: return count_t'(510);
+      HDR_PN595: return count_t'(552);
       default:   return count_t'(727);
     endcase
   endfunction

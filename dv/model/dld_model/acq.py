@@ -7,7 +7,7 @@ symbol in, one correlation result out."""
 # Header mode: (core offset c, core length L, frame length F)
 CORES = {
     0: (82, 255, 4200),
-    1: (0, 511, 4375),
+    1: (42, 511, 4375),
     2: (217, 511, 4725),
 }
 WINDOW = 512

@@ -24,15 +24,15 @@ def m_sequence(taps, degree, seed=1):
 
 
 def header_bits(mode):
-    """PN420: 82 + 255 + 83, PN945: 217 + 511 + 217 cyclic extensions,
-    PN595: the first 595 bits of a 1023-bit sequence."""
+    """Cores with cyclic extensions: PN420 82 + 255 + 83, PN595 42 + 511 + 42
+    and PN945 217 + 511 + 217."""
     if mode == 0:
         core = m_sequence((1, 2, 3, 8), 8)
         return core[-82:] + core + core[:83]
+    core = m_sequence((1, 5), 9)
     if mode == 2:
-        core = m_sequence((1, 5), 9)
         return core[-217:] + core + core[:217]
-    return m_sequence((1, 4), 10)[:595]
+    return core[-42:] + core + core[:42]
 
 
 def table_words(mode):

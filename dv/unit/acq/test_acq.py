@@ -397,6 +397,22 @@ async def pn945_auto_search(dut):
     checker_clean(dut)
 
 
+
+@cocotb.test()
+async def pn595_lock(dut):
+    """PN595 in the header table's own format (42 + 511 + 42 symbols) at
+    +80 kHz: frame sync, the coarse estimate within 2 kHz, ring header tags
+    on header starts and the correlator bit for bit with the model."""
+    mode, offset, start = 1, 80e3, 2500
+    bench = await lock_run(dut, mode, offset, start, frames=3.9, seed=8)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["frame_sync"] and st["mode"] == mode, st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    check_ring(bench, mode, start)
+    check_correlator(bench, mode)
+    checker_clean(dut)
+
 @cocotb.test()
 async def sync_loss(dut):
     """Headers stop after lock: sync_lost after loss_frames missing headers,
