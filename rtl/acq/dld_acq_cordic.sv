@@ -38,9 +38,12 @@ module dld_acq_cordic #(
   };
 
   logic                     running;
+  logic                     shifted;
   logic        [       3:0] step;
   logic signed [WORK_W-1:0] x;
   logic signed [WORK_W-1:0] y;
+  logic signed [WORK_W-1:0] x_shift;
+  logic signed [WORK_W-1:0] y_shift;
   logic signed [      23:0] z;
   logic        [      23:0] atan_step;
 
@@ -59,9 +62,12 @@ module dld_acq_cordic #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
+      shifted <= 1'b0;
       step    <= '0;
       x       <= '0;
       y       <= '0;
+      x_shift <= '0;
+      y_shift <= '0;
       z       <= '0;
       done    <= 1'b0;
     end else begin
@@ -70,6 +76,7 @@ module dld_acq_cordic #(
       // Left half-plane inputs are turned by half a turn first
       if (start) begin
         running <= 1'b1;
+        shifted <= 1'b0;
         step    <= '0;
         if (in_re < 0) begin
           x <= -WORK_W'(in_re);
@@ -80,17 +87,24 @@ module dld_acq_cordic #(
           y <= WORK_W'(in_im);
           z <= '0;
         end
+      end else if (running && !shifted) begin
+        // Each step takes two cycles, so the variable shift and the adder
+        // sit in separate stages
+        x_shift <= x >>> step;
+        y_shift <= y >>> step;
+        shifted <= 1'b1;
       end else if (running) begin
         if (y >= 0) begin
-          x <= x + (y >>> step);
-          y <= y - (x >>> step);
+          x <= x + y_shift;
+          y <= y - x_shift;
           z <= z + $signed(atan_step);
         end else begin
-          x <= x - (y >>> step);
-          y <= y + (x >>> step);
+          x <= x - y_shift;
+          y <= y + x_shift;
           z <= z - $signed(atan_step);
         end
-        step <= step + 4'd1;
+        shifted <= 1'b0;
+        step    <= step + 4'd1;
         if (step == 4'(ITERATIONS - 1)) begin
           running <= 1'b0;
           done    <= 1'b1;

@@ -75,6 +75,10 @@ module dld_acq_corr
   corr_state_e                    state;
   dld_cplx12_t                    current;
   dld_cplx12_t                    previous;
+  logic signed [    SAMPLE_W-1:0] mul_a_x;
+  logic signed [    SAMPLE_W-1:0] mul_a_y;
+  logic signed [    SAMPLE_W-1:0] mul_b_x;
+  logic signed [    SAMPLE_W-1:0] mul_b_y;
   logic signed [      PROD_W-1:0] prod_a;
   logic signed [      PROD_W-1:0] prod_b;
   logic signed [      DIFF_W-1:0] diff_re;
@@ -94,6 +98,10 @@ module dld_acq_corr
       state      <= CR_IDLE;
       current    <= '0;
       previous   <= '0;
+      mul_a_x    <= '0;
+      mul_a_y    <= '0;
+      mul_b_x    <= '0;
+      mul_b_y    <= '0;
       prod_a     <= '0;
       prod_b     <= '0;
       diff_re    <= '0;
@@ -114,21 +122,27 @@ module dld_acq_corr
         CR_IDLE: begin
           if (sym_valid && sym_ready) begin
             current <= sym;
+            mul_a_x <= sym.re;
+            mul_a_y <= previous.re;
+            mul_b_x <= sym.im;
+            mul_b_y <= previous.im;
             state   <= CR_MUL_A;
           end
         end
 
-        // d = r[n] conj(r[n-1])
+        // d = r[n] conj(r[n-1]), every multiplier operand from a register
         CR_MUL_A: begin
-          prod_a <= current.re * previous.re;
-          prod_b <= current.im * previous.im;
-          state  <= CR_MUL_B;
+          prod_a  <= mul_a_x * mul_a_y;
+          prod_b  <= mul_b_x * mul_b_y;
+          mul_a_x <= current.im;
+          mul_b_x <= current.re;
+          state   <= CR_MUL_B;
         end
 
         CR_MUL_B: begin
           diff_re <= DIFF_W'(prod_a) + DIFF_W'(prod_b);
-          prod_a  <= current.im * previous.re;
-          prod_b  <= current.re * previous.im;
+          prod_a  <= mul_a_x * mul_a_y;
+          prod_b  <= mul_b_x * mul_b_y;
           state   <= CR_DIFF;
         end
 
@@ -263,6 +277,11 @@ module dld_acq_corr
   logic signed [SUM_W-1:0] row_im;
   logic        [      3:0] first_pipe;
   logic        [      4:0] last_pipe;
+  logic                    abs_valid;
+  logic signed [SUM_W-1:0] result_re;
+  logic signed [SUM_W-1:0] result_im;
+  logic        [SUM_W-1:0] abs_re;
+  logic        [SUM_W-1:0] abs_im;
   logic        [      4:0] read_pipe;
   logic signed [SUM_W-1:0] acc_re;
   logic signed [SUM_W-1:0] acc_im;
@@ -295,6 +314,11 @@ module dld_acq_corr
       row_im      <= '0;
       first_pipe  <= '0;
       last_pipe   <= '0;
+      abs_valid   <= 1'b0;
+      result_re   <= '0;
+      result_im   <= '0;
+      abs_re      <= '0;
+      abs_im      <= '0;
       read_pipe   <= '0;
       acc_re      <= '0;
       acc_im      <= '0;
@@ -348,17 +372,24 @@ module dld_acq_corr
         acc_im <= first_pipe[3] ? row_im : acc_im + row_im;
       end
 
-      // Result and magnitude estimate max + min/2
-      corr_valid <= last_pipe[4];
+      // Result, then the magnitude estimate max + min/2 a cycle later
+      abs_valid <= last_pipe[4];
       if (last_pipe[4]) begin
-        corr_re <= acc_re;
-        corr_im <= acc_im;
+        result_re <= acc_re;
+        result_im <= acc_im;
+        abs_re    <= magnitude(acc_re);
+        abs_im    <= magnitude(acc_im);
+      end
+      corr_valid <= abs_valid;
+      if (abs_valid) begin
+        corr_re <= result_re;
+        corr_im <= result_im;
         corr_thresh <= thresh_value;
         result_warm <= thresh_warm;
-        if (magnitude(acc_re) > magnitude(acc_im)) begin
-          corr_mag <= magnitude(acc_re) + (magnitude(acc_im) >> 1);
+        if (abs_re > abs_im) begin
+          corr_mag <= abs_re + (abs_im >> 1);
         end else begin
-          corr_mag <= magnitude(acc_im) + (magnitude(acc_re) >> 1);
+          corr_mag <= abs_im + (abs_re >> 1);
         end
       end
     end
@@ -367,6 +398,6 @@ module dld_acq_corr
   assign corr_above = result_warm && (corr_mag >= corr_thresh);
 
   // Busy until the last result of an accepted symbol has left
-  assign busy = (state != CR_IDLE) || read_s1 || (read_pipe != '0) || last_pipe[4];
+  assign busy = (state != CR_IDLE) || read_s1 || (read_pipe != '0) || last_pipe[4] || abs_valid;
 
 endmodule

@@ -40,6 +40,7 @@ module dld_fe_agc
     AGC_MUL_IM,
     AGC_ROUND_IM,
     AGC_MAG,
+    AGC_STEP,
     AGC_UPDATE
   } agc_state_e;
 
@@ -59,7 +60,7 @@ module dld_fe_agc
   endfunction
 
   agc_state_e                   state;
-  dld_cplx12_t                  sample_in;
+  logic signed [  SAMPLE_W-1:0] sample_im;
   logic signed [    PROD_W-1:0] product;
   logic        [GAIN_ACC_W-1:0] gain_acc;
   logic        [     MAG_W-1:0] mag_est;
@@ -68,6 +69,7 @@ module dld_fe_agc
   logic        [     MAG_W-1:0] mag_re;
   logic        [     MAG_W-1:0] mag_im;
   logic signed [  SAMPLE_W-1:0] mul_operand;
+  logic signed [    STEP_W-1:0] gain_step_q;
 
   assign gain = gain_acc[GAIN_ACC_W-1-:GAIN_W];
   assign in_ready = (state == AGC_IDLE) && !out_valid && enable;
@@ -81,20 +83,19 @@ module dld_fe_agc
   )) - STEP_W'($signed(
       {1'b0, mag_est}
   ))) <<< 8 >>> loop_shift;
-  assign gain_next = $signed({2'b00, gain_acc}) + (GAIN_ACC_W + 2)'(gain_step);
-
-  // One multiplier shared by I and Q
-  assign mul_operand = (state == AGC_MUL_RE) ? sample_in.re : sample_in.im;
+  assign gain_next = $signed({2'b00, gain_acc}) + (GAIN_ACC_W + 2)'(gain_step_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state      <= AGC_IDLE;
-      sample_in  <= '0;
-      product    <= '0;
-      gain_acc   <= GAIN_UNITY;
-      mag_est    <= '0;
-      out_sample <= '0;
-      out_valid  <= 1'b0;
+      state       <= AGC_IDLE;
+      sample_im   <= '0;
+      mul_operand <= '0;
+      gain_step_q <= '0;
+      product     <= '0;
+      gain_acc    <= GAIN_UNITY;
+      mag_est     <= '0;
+      out_sample  <= '0;
+      out_valid   <= 1'b0;
     end else if (!enable) begin
       state     <= AGC_IDLE;
       gain_acc  <= GAIN_UNITY;
@@ -107,14 +108,17 @@ module dld_fe_agc
       unique case (state)
         AGC_IDLE: begin
           if (in_valid && in_ready) begin
-            sample_in <= in_sample;
-            state     <= AGC_MUL_RE;
+            sample_im   <= in_sample.im;
+            mul_operand <= in_sample.re;
+            state       <= AGC_MUL_RE;
           end
         end
 
+        // One multiplier shared by I and Q, its operand from a register
         AGC_MUL_RE: begin
-          product <= mul_operand * $signed({1'b0, gain});
-          state   <= AGC_MUL_IM;
+          product     <= mul_operand * $signed({1'b0, gain});
+          mul_operand <= sample_im;
+          state       <= AGC_MUL_IM;
         end
 
         AGC_MUL_IM: begin
@@ -136,7 +140,12 @@ module dld_fe_agc
             mag_est <= mag_im + (mag_re >> 1);
           end
           out_valid <= 1'b1;
-          state     <= AGC_UPDATE;
+          state     <= AGC_STEP;
+        end
+
+        AGC_STEP: begin
+          gain_step_q <= gain_step;
+          state       <= AGC_UPDATE;
         end
 
         AGC_UPDATE: begin

@@ -49,17 +49,19 @@ module dld_fe_nco
     return rounded[SAMPLE_W-1:0];
   endfunction
 
-  nco_state_e                state;
-  logic        [PHASE_W-1:0] phase;
-  logic        [        9:0] phase_used;
-  dld_cplx12_t               sample_in;
-  logic                      on_time_in;
-  logic signed [ TRIG_W-1:0] cos_value;
-  logic signed [ TRIG_W-1:0] sin_value;
-  logic signed [ PROD_W-1:0] prod_a;
-  logic signed [ PROD_W-1:0] prod_b;
-  logic signed [  SUM_W-1:0] sum_re;
-  logic                      accept;
+  nco_state_e                 state;
+  logic        [ PHASE_W-1:0] phase;
+  logic        [         9:0] phase_used;
+  dld_cplx12_t                sample_in;
+  logic                       on_time_in;
+  logic signed [  TRIG_W-1:0] cos_value;
+  logic signed [  TRIG_W-1:0] sin_value;
+  logic signed [  PROD_W-1:0] prod_a;
+  logic signed [  PROD_W-1:0] prod_b;
+  logic signed [SAMPLE_W-1:0] mul_a_x;
+  logic signed [SAMPLE_W-1:0] mul_b_x;
+  logic signed [   SUM_W-1:0] sum_re;
+  logic                       accept;
 
   assign in_ready = (state == NCO_IDLE) && !out_valid && enable;
   assign busy     = (state != NCO_IDLE) || out_valid;
@@ -104,6 +106,8 @@ module dld_fe_nco
       sin_value   <= '0;
       prod_a      <= '0;
       prod_b      <= '0;
+      mul_a_x     <= '0;
+      mul_b_x     <= '0;
       sum_re      <= '0;
       out_sample  <= '0;
       out_on_time <= 1'b0;
@@ -125,6 +129,8 @@ module dld_fe_nco
         NCO_IDLE: begin
           if (accept) begin
             sample_in  <= in_sample;
+            mul_a_x    <= in_sample.re;
+            mul_b_x    <= in_sample.im;
             on_time_in <= in_on_time;
             phase_used <= phase[PHASE_W-1-:10];
             state      <= NCO_LOOKUP;
@@ -153,16 +159,19 @@ module dld_fe_nco
           state <= NCO_MUL_A;
         end
 
+        // Multiplier operands come from registers only
         NCO_MUL_A: begin
-          prod_a <= sample_in.re * cos_value;
-          prod_b <= sample_in.im * sin_value;
-          state  <= NCO_MUL_B;
+          prod_a  <= mul_a_x * cos_value;
+          prod_b  <= mul_b_x * sin_value;
+          mul_a_x <= sample_in.im;
+          mul_b_x <= sample_in.re;
+          state   <= NCO_MUL_B;
         end
 
         NCO_MUL_B: begin
           sum_re <= SUM_W'(prod_a) + SUM_W'(prod_b);
-          prod_a <= sample_in.im * cos_value;
-          prod_b <= sample_in.re * sin_value;
+          prod_a <= mul_a_x * cos_value;
+          prod_b <= mul_b_x * sin_value;
           state  <= NCO_ROUND;
         end
 
