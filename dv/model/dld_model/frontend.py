@@ -94,8 +94,8 @@ def sin_cos(phase):
 
 class Derotator:
 
-    def __init__(self):
-        self.phase = 0
+    def __init__(self, phase=0):
+        self.phase = phase
 
     def step(self, i, q, freq, phase_pulse=0):
         """Rotate by minus the phase held before this sample's update."""
@@ -151,3 +151,59 @@ def run(samples, coefficients, agc_target, agc_shift, taps=129, timing_step=0,
         f_i, f_q = mf.step(d_i, d_q)
         out.append((f_i, f_q, on_time))
     return out
+
+
+# ============================================================================
+# Stage by stage, on sample lists
+# ============================================================================
+def agc(samples, target, shift):
+    """AGC outputs (I, Q) for input (I, Q) pairs."""
+    stage = Agc(target, shift)
+    return [stage.step(int(i), int(q)) for i, q in samples]
+
+
+def farrow(samples, timing_step):
+    """Resampler outputs ((I, Q), on_time) at a constant timing step."""
+    stage = Farrow()
+    out = []
+    for sample in samples:
+        y = stage.step(sample, timing_step)
+        if y is not None:
+            out.append(((y[0], y[1]), y[2]))
+    return out
+
+
+def nco(samples, freq, phase=0):
+    """Derotator outputs ((I, Q), on_time) from a start phase."""
+    stage = Derotator(phase)
+    return [(stage.step(i, q, freq), on_time) for (i, q), on_time in samples]
+
+
+def rrc(samples, coefficients, taps):
+    """Matched filter outputs ((I, Q), on_time)."""
+    stage = MatchedFilter(coefficients, taps)
+    return [(stage.step(i, q), on_time) for (i, q), on_time in samples]
+
+
+def chain_outputs(samples, target, shift, timing_step, freq, coefficients, taps):
+    """The whole chain as ((I, Q), on_time), stage by stage."""
+    return rrc(nco(farrow(agc(samples, target, shift), timing_step), freq), coefficients, taps)
+
+
+def rrc_coefs(taps, scale=0.45):
+    """Signed root-raised-cosine coefficients at 2 samples per symbol,
+    roll-off 0.05, c[0] first, padded to 65, as the unit tests load them."""
+    beta = 0.05
+    out = []
+    for n in range(taps // 2 + 1):
+        t = n / 2.0
+        if n == 0:
+            h = 1 - beta + 4 * beta / math.pi
+        elif abs(abs(4 * beta * t) - 1) < 1e-9:
+            h = beta / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * beta))
+                                       + (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+        else:
+            h = (math.sin(math.pi * t * (1 - beta)) + 4 * beta * t * math.cos(math.pi * t * (1 + beta))) / (
+                math.pi * t * (1 - (4 * beta * t) ** 2))
+        out.append(round(scale * h * 32767))
+    return out + [0] * (65 - len(out))

@@ -2,14 +2,17 @@
 # test_frontend.py : front end against its reference model
 # ============================================================================
 
+import pathlib
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer, ValueChange
 
-import fe_model
-from fe_model import rrc_coefs
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from dld_model import frontend  # noqa: E402
+from dld_model.frontend import rrc_coefs  # noqa: E402
 
 CLK_PS = 1654
 TBL_RRC = 2
@@ -168,7 +171,7 @@ async def run_datapath(dut, seed, step, freq, taps, count, adc_ps=20 * CLK_PS):
     samples = qpsk_stream(random.Random(seed), count, 700)
     await bench.drive(samples)
     await ClockCycles(dut.clk, 400)
-    expected = fe_model.frontend(samples, TARGET, AGC_SHIFT, step, freq, coefs, taps)
+    expected = frontend.chain_outputs(samples, TARGET, AGC_SHIFT, step, freq, coefs, taps)
     return bench, expected
 
 
@@ -282,7 +285,7 @@ async def tuner_reset_alone(dut):
     assert first_ok >= 1, "no sample was discarded during the tuner reset"
     assert all(ok for _, ok in after[first_ok:]), "a sample after the reset was not taken"
     written = [smp for smp, ok in after[first_ok:]]
-    expected = fe_model.frontend(written, TARGET, AGC_SHIFT, 777777, 123456, coefs, 65)
+    expected = frontend.chain_outputs(written, TARGET, AGC_SHIFT, 777777, 123456, coefs, 65)
     compare(bench.outputs, expected, "after tuner reset")
     assert bench.gaps == 1, f"{bench.gaps} sample gaps"
     assert bench.overflows == 0
@@ -303,7 +306,7 @@ async def agc_freeze_holds_gain(dut):
     await bench.drive(samples)
     await ClockCycles(dut.clk, 400)
     assert int(dut.fe_ctrl_agc_gain.value) == 256
-    expected = fe_model.rrc(fe_model.nco(fe_model.farrow(samples, -300000), 2000000), coefs, 65)
+    expected = frontend.rrc(frontend.nco(frontend.farrow(samples, -300000), 2000000), coefs, 65)
     compare(bench.outputs, expected, "frozen AGC")
     checker_clean(dut)
 
@@ -396,8 +399,8 @@ async def nco_phase_correction(dut):
     await bench.drive(samples)
     await ClockCycles(dut.clk, 400)
     start = sum(corrections) & 0xFFFFFF
-    shaped = fe_model.farrow(fe_model.agc(samples, TARGET, AGC_SHIFT), 0)
-    expected = fe_model.rrc(fe_model.nco(shaped, freq, start), coefs, 65)
+    shaped = frontend.farrow(frontend.agc(samples, TARGET, AGC_SHIFT), 0)
+    expected = frontend.rrc(frontend.nco(shaped, freq, start), coefs, 65)
     compare(bench.outputs, expected, "phase correction")
     checker_clean(dut)
 

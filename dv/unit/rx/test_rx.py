@@ -13,11 +13,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 # Stimulus and model helpers of the front end and acquisition suites
-sys.path[:0] = [str(pathlib.Path(__file__).parent.parent / name) for name in ("acq", "frontend")]
+sys.path[:0] = [str(pathlib.Path(__file__).parent.parent / "acq"),
+                str(pathlib.Path(__file__).resolve().parents[2] / "model")]
 
 import dtmb_stim  # noqa: E402
 import rx_stim  # noqa: E402
-from fe_model import rrc_coefs  # noqa: E402
+from dld_model.frontend import rrc_coefs  # noqa: E402
 
 CLK_PS = 1654
 TBL_HDR = 1
