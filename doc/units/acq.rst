@@ -156,7 +156,9 @@ SEARCH      At the first result above threshold the largest of it and the next F
 CONFIRM     The window holds results P+F-2 to P+F+2. A window with a result above
             threshold moves P to its largest result and counts a confirmation. After
             confirm_frames confirmations sync_found pulses and SYNC follows. A window
-            without one returns to SEARCH with the NCO frequency cleared.
+            without one returns to SEARCH with the NCO frequency cleared, or with
+            hdr_auto set moves to the next mode through LOAD, because PN595 and
+            PN945 share their core and only the frame period tells them apart.
 SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks that
             frame lost and counts a miss. loss_frames consecutive misses pulse
             sync_lost and return to SEARCH with the NCO frequency cleared.
@@ -364,14 +366,40 @@ read by nothing, and the affected outputs are held at zero.
 ===============
 
 The unit testbench (make test-acq) drives symbol streams of the team's own
-headers (maximal-length sequences of degree 8, 9 and 10) with 4QAM bodies,
-AWGN at 25 dB and carrier offsets, and closes the carrier loop by derotating
-the stimulus with the unit's NCO frequency. It checks frame sync, carrier
-lock, the NCO frequency, ring header positions, frame numbers and loss of
-sync, and reports frames to lock. A second testbench (make test-rx) runs the
-front end and this unit together on tuner samples shaped by a root-raised-
-cosine filter at 4 samples per symbol, with the tuner clock 100 ppm fast or
-slow and offsets of +-150 kHz.
+headers (maximal-length sequences of degree 8 and 9 with the cyclic
+extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
+offsets, and closes the carrier loop by derotating the stimulus with the
+unit's NCO frequency. Every correlation result with its threshold, every
+CORDIC angle, the medium estimate, the alias decision, each header phase
+and each fine update are compared with the model (dld_model.acq), with the
+header starts taken from the unit. The tests are listed below.
+
+======================== =====================================================
+Test                     Case
+======================== =====================================================
+table_readback           header table words and the unused fourth mode
+pn420_lock_plus_150khz   PN420 at +150 kHz, registers at reset values, all
+                         three carrier stages to carrier lock
+pn420_lock_minus_120khz  PN420 at -120 kHz, frame sync and coarse estimate
+pn420_lock_input_levels  symbol levels of 120 and 1,400 with the reset
+                         threshold
+pn945_auto_search        PN945 found from a search that starts at PN420
+sync_loss                headers stop after lock
+alias_with_echo          0 dB echo at 40 us and a carrier jump of +25 kHz at
+                         sync_found, which the alias test must undo
+front_end_loss           FIFO overflow event in sync, then a real gap of
+                         1,000 symbols with its sample-gap event
+pn595_lock               PN595 in the header table's format at +80 kHz
+======================== =====================================================
+
+A second testbench (make test-rx) runs the front end and this unit together
+on tuner samples shaped by a root-raised-cosine filter at 4 samples per
+symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
+for 9 frames each with medium_avg_frames = 1.
+
+The carrier stages are run to lock at PN420 only. The state machine and the
+ring writer are checked by their effects (events, status and ring tags) and
+have no model.
 
 10. Measured results
 ====================

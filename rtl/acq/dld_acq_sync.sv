@@ -304,6 +304,14 @@ module dld_acq_sync
                     mode
                 );
                 hdr_schedule_lost <= 1'b0;
+              end else if (state == SY_CONFIRM && cfg_rx.hdr_auto) begin
+                // PN595 and PN945 share their core, so a header of either
+                // gives full peaks in the other's search and only the frame
+                // period tells them apart
+                carrier_clear <= 1'b1;
+                mode          <= next_mode(mode);
+                load_start    <= 1'b1;
+                state         <= SY_LOAD;
               end else if (state == SY_CONFIRM) begin
                 dwell         <= '0;
                 carrier_clear <= 1'b1;

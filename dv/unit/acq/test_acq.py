@@ -390,7 +390,7 @@ async def pn945_auto_search(dut):
     """PN945 with the automatic search starting at PN420: the mode is found
     and frame sync is reached."""
     mode, offset, start = 2, 40e3, 100
-    bench = await lock_run(dut, mode, offset, start, frames=7, auto=True, seed=3)
+    bench = await lock_run(dut, mode, offset, start, frames=9, auto=True, seed=3)
     frames, st = report_lock(bench, mode, start, offset)
     assert st["mode"] == mode and st["frame_sync"], st
     check_ring(bench, mode, start)
