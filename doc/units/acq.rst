@@ -404,25 +404,31 @@ have no model.
 10. Measured results
 ====================
 
-The figures below were measured at 25 dB with confirm_frames = 2 and
-carrier_kp_shift = 2. Frames to lock count frames of the stimulus from its
-first sample up to sync_found, including the partial frame it starts with.
-They cover frame sync, carrier and timing only, whereas the requirement's
-target of 30 frames also includes system information, which is decoded
-downstream.
+The figures below were measured at 25 dB with confirm_frames = 2 and the
+carrier loop shifts at their reset values (4 and 8). Frames to sync count
+frames of the stimulus from its first sample up to sync_found, including the
+partial frame it starts with. The NCO error is taken at the end of the run,
+after the carrier stages that the run reached. They cover frame sync and
+carrier only, whereas the requirement's target of 30 frames also includes
+system information, which is decoded downstream.
 
-=============================================== ================ ============== ================= =================
-Case                                            Frames to lock   NCO error      Timing integrator Make target
-=============================================== ================ ============== ================= =================
-PN420, +150 kHz, symbols driven directly        3.08             29 Hz          not used          make test-acq
-PN420, -120 kHz, symbols driven directly        3.08             37 Hz          not used          make test-acq
-PN945, +40 kHz, search from PN420               4.15             298 Hz         not used          make test-acq
-PN420, +150 kHz, tuner 100 ppm fast             3.09             29 Hz          3,545 (3,355)     make test-rx
-PN420, -150 kHz, tuner 100 ppm slow             3.09             236 Hz         -3,499 (-3,355)   make test-rx
-=============================================== ================ ============== ================= =================
+The results are listed in the table below.
 
-The timing integrator column gives floor(I / 2^12) at the end of the run,
-with the value that matches the clock offset in parentheses. The step on the
-port also carries the proportional term, which follows the detector's
-self-noise from symbol to symbol.
+=============================================== ========= ======== =========== ==============
+Case                                            Frames to Run      NCO error   Make target
+                                                sync      (frames)
+=============================================== ========= ======== =========== ==============
+PN420, +150 kHz, all carrier stages             3.08      11.5     below 1 Hz  make test-acq
+PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     2 Hz        make test-acq
+jump at sync, all carrier stages
+PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      124 Hz      make test-acq
+PN420, +60 kHz, symbol level 1,400, coarse only 3.08      3.3      578 Hz      make test-acq
+PN595, +80 kHz, coarse only                     3.13      3.9      82 Hz       make test-acq
+PN945, +40 kHz, search from PN420, coarse only  5.15      9        3 Hz        make test-acq
+=============================================== ========= ======== =========== ==============
 
+In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
+offset, because the echo's header overlaps the core of the direct path. The
+medium stage then landed one alias off, and the alias test moved it back
+(k = -1). The medium and alias stages can undo a coarse error of up to 1.5
+aliases, 44 kHz at PN420 and 22 kHz at PN595 and PN945.
