@@ -46,6 +46,7 @@ module dld_acq_cordic #(
   logic signed [WORK_W-1:0] y_shift;
   logic signed [      23:0] z;
   logic        [      23:0] atan_step;
+  logic        [      23:0] atan_q;
 
   always_comb begin
     atan_step = '0;
@@ -68,6 +69,7 @@ module dld_acq_cordic #(
       y       <= '0;
       x_shift <= '0;
       y_shift <= '0;
+      atan_q  <= '0;
       z       <= '0;
       done    <= 1'b0;
     end else begin
@@ -88,20 +90,21 @@ module dld_acq_cordic #(
           z <= '0;
         end
       end else if (running && !shifted) begin
-        // Each step takes two cycles, so the variable shift and the adder
-        // sit in separate stages
+        // Each step takes two cycles, so the variable shift and the angle
+        // lookup sit in a stage ahead of the adders
         x_shift <= x >>> step;
         y_shift <= y >>> step;
+        atan_q  <= atan_step;
         shifted <= 1'b1;
       end else if (running) begin
         if (y >= 0) begin
           x <= x + y_shift;
           y <= y - x_shift;
-          z <= z + $signed(atan_step);
+          z <= z + $signed(atan_q);
         end else begin
           x <= x - y_shift;
           y <= y + x_shift;
-          z <= z - $signed(atan_step);
+          z <= z - $signed(atan_q);
         end
         shifted <= 1'b0;
         step    <= step + 4'd1;
