@@ -5,7 +5,7 @@
 module dld_rx_tb
   import dld_pkg::*;
 #(
-    parameter int unsigned PLAYER_WORDS = 131072
+    parameter int unsigned PLAYER_WORDS = 262144
 ) (
     input  logic            clk,
     input  logic            rst_n,

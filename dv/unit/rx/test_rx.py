@@ -27,6 +27,7 @@ THRESH = 0x4000              # reset value of SEARCH_THRESH
 CARRIER_KP = 4               # reset values of the carrier loop shifts
 CARRIER_KI = 8
 MEDIUM_FRAMES = 1
+PLAYER_WORDS = 262144        # the player's memory in dld_rx_tb
 TAPS = 65
 TARGET = 1200
 AGC_SHIFT = 8
@@ -93,6 +94,7 @@ class Bench:
 
     async def play(self, i, q):
         dut = self.dut
+        assert len(i) <= PLAYER_WORDS, f"{len(i)} samples do not fit the player"
         # The player opens the file relative to the working folder, so the
         # load runs from the build folder and the folder is restored at once.
         build = os.environ.get("DLD_BUILD", ".")
