@@ -8,8 +8,8 @@ Acquisition and tracking (dld_acq)
 The acquisition unit finds the frame headers in the front end's output, keeps
 frame sync, steers the front end's NCO and writes one sample per symbol with
 frame tags into the frame ring. It contains the header table, a lag-1
-differential correlator with 8 add lanes, a receiver state machine with a
-coarse carrier estimator, and the ring writer.
+differential correlator with 8 add lanes, a receiver state machine, the three
+carrier stages and the ring writer.
 
 The built subset is listed below. The rest of the unit is not built yet and is
 listed in section 8.
@@ -18,7 +18,9 @@ listed in section 8.
 * differential correlation against the PN core in all three header modes
 * automatic search over the three modes, or a forced mode
 * peak confirmation at the frame period, loss of sync
-* coarse carrier estimate from the correlation angle, refined at every header
+* coarse carrier estimate from the correlation angle, refined while confirming
+* medium carrier stage from the cyclic-extension pairs, with its alias test
+* second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
 * ring writer with frame tags, frame numbers since lock and lost marks
 
@@ -40,6 +42,8 @@ tbl_req              in     dld_tbl_req_t      table bus, region TBL_HDR
 acq_ctrl_tbl_rdata   out    logic [31:0]       table read data
 fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
+fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
+                                               sample_gap)
 acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency and resampler step, other fields zero
 acq_ring_valid       out    logic              one ring sample, no ready
 acq_ring_data        out    dld_acq_ring_t     sample and frame tag
@@ -83,7 +87,7 @@ The PN core of each mode has offset c and length L as follows.
 Mode   c       L       Peak offset c + L - 1 from header start
 ====== ======= ======= ==========================================
 PN420  82      255     336
-PN595  0       511     510
+PN595  42      511     552
 PN945  217     511     727
 ====== ======= ======= ==========================================
 
@@ -100,7 +104,33 @@ one symbol takes 68 cycles. Values older than the last reference load still
 in the banks take part in the first L-1 correlations after it.
 
 The magnitude estimate is M = max(abs(Cr), abs(Ci)) + floor(min(abs(Cr),
-abs(Ci)) / 2). A result is above threshold when M >= 16 * search_thresh.
+abs(Ci)) / 2).
+
+4.3 Threshold
+-------------
+
+The threshold follows the measured input energy, so that the search does not
+depend on the signal level. Each differential value updates the energy
+average E (20 bits, unsigned) as follows, with m[n] the same magnitude
+estimate taken of d[n].
+
+::
+
+   E[n] = E[n-1] - floor(E[n-1] / 256) + m[n]
+   T[n] = floor(E[n] * search_thresh / 2^16)     (PN420)
+   T[n] = floor(E[n] * search_thresh / 2^15)     (PN595, PN945)
+
+E is 256 times the mean of m, and the ideal peak of a clean header is L - 1
+times that mean, so search_thresh is the threshold as a fraction of the ideal
+peak in units of 2^-16. Result n (counted from 0 after a reference load or a
+stop) is above threshold when n >= 511 and M >= T[n]. E and the count restart
+from zero at a reference load or a stop. The product is formed one threshold
+bit per row, so T is ready long before the result.
+
+The reset value 0x4000 (one quarter) lies 6 dB below the ideal peak and 3 dB
+below each path of a 0 dB two-path echo. The partial peaks of the cyclic
+extensions (0.32 of the full peak at PN420, 0.42 at PN945) can cross it,
+which the search of 5.1 allows for.
 
 5. State machine
 ================
@@ -116,41 +146,124 @@ State       Behaviour
 =========== ===============================================================================
 LOAD        The 30 words of the mode are read and the reference is rebuilt once the
             correlator is empty. No symbol is taken meanwhile.
-SEARCH      At the first result above threshold the largest of it and the next S-1
-            results is the peak P (S = 262 at PN420, 518 otherwise). The span covers
-            the partial peak of the pre-extension, which comes one core length before
-            the full one. The angle of P sets the coarse carrier, and CONFIRM follows. With
+SEARCH      At the first result above threshold the largest of it and the next F-5
+            results is the peak P. The span holds one full peak wherever the crossing
+            falls, also when it is a partial peak of either extension, and it ends
+            before the window one frame after P opens. The angle of P sets the coarse
+            carrier, and CONFIRM follows. With
             hdr_auto set, F + 511 results without a crossing move the search to the
             next mode (PN420, PN595, PN945, PN420) through LOAD.
 CONFIRM     The window holds results P+F-2 to P+F+2. A window with a result above
             threshold moves P to its largest result and counts a confirmation. After
             confirm_frames confirmations sync_found pulses and SYNC follows. A window
-            without one returns to SEARCH with the NCO frequency cleared.
+            without one returns to SEARCH with the NCO frequency cleared, or with
+            hdr_auto set moves to the next mode through LOAD, because PN595 and
+            PN945 share their core and only the frame period tells them apart.
 SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks that
             frame lost and counts a miss. loss_frames consecutive misses pulse
             sync_lost and return to SEARCH with the NCO frequency cleared.
 =========== ===============================================================================
 
-A stop (rx_enable low) clears every state, the queue and the NCO frequency.
+A stop (rx_enable low) clears every state, the queue, the result count and
+the NCO frequency.
 The state machine starts in LOAD with PN420 when hdr_auto is set, and with
 hdr_forced otherwise.
 
 5.2 Carrier
 -----------
 
-The angle of the peak's C is found by a 16-step vectoring CORDIC in turns
-times 2^24 (signed 24 bits). An input with negative real part is negated first
-and starts at half a turn. At step i (0 to 15) the pair turns towards the real
-axis by atan(2^-i), rounded to turns times 2^24, using arithmetic shifts. The
-angle is the rotation per symbol, and the NCO frequency per front end sample
-is updated as follows:
+Three stages set nco_freq, the NCO frequency per front end sample in turns
+times 2^24 (signed 24 bits, two samples per symbol). Each angle below is found
+by one shared 16-step vectoring CORDIC in turns times 2^24. An input with
+negative real part is negated first and starts at half a turn. At step i (0
+to 15) the pair turns towards the real axis by atan(2^-i), rounded to turns
+times 2^24, using arithmetic shifts.
 
-* at detection in SEARCH: nco_freq = nco_freq + floor(angle / 2)
-* at every peak found in CONFIRM or SYNC:
-  nco_freq = nco_freq + floor(floor(angle / 2) / 2^carrier_kp_shift)
+The stages are listed below. A return to SEARCH or a stop clears nco_freq,
+every accumulator and the fine integrator, and selects the coarse stage.
 
-carrier_lock is high in SYNC when the last angle lies strictly between -8,192
-and 8,192 (about 3.7 kHz).
+======== ================= ======================================== ===========
+Stage    Runs              Estimate                                 Range
+======== ================= ======================================== ===========
+coarse   SEARCH, CONFIRM   angle of C at the peak (lag 1)           +-3.78 MHz
+medium   SYNC              cyclic-extension pairs at lag L          +-14.8 kHz
+                                                                    (PN420),
+                                                                    +-7.4 kHz
+alias    one header        core phase ramp over four segments       one alias
+fine     SYNC              header phase from frame to frame         +-900 Hz
+                                                                    (PN420),
+                                                                    +-800 Hz
+======== ================= ======================================== ===========
+
+Coarse. With a the angle of the peak's C (rotation per symbol):
+
+* at detection in SEARCH: nco_freq = nco_freq + floor(a / 2)
+* at every peak found in CONFIRM but the first window after SEARCH:
+  nco_freq = nco_freq + floor(floor(a / 2) / 2^carrier_kp_shift)
+
+The first window is skipped because its header was received before the step
+taken at detection, which comes up to F - 4 results after the peak. At
+sync_found the medium stage starts.
+
+Header positions. From the first window end in CONFIRM or SYNC the unit
+expects header k + 1 to start at h = P + F - (c + L - 1), with P the peak of
+window k (found or expected). Position p of a symbol is its symbol count
+minus h. The expected header ends at p = N - 1 (N = 420, 595 or 945), and the
+next expected start is then the one given by the latest window, or h + F if
+none came.
+
+Medium. Each symbol at p = L to N - 1 adds the exact product
+r[n] conj(r[n - L]) to Q (40-bit re and im), which pairs every symbol of both
+extensions with its copy in the core (N - L pairs: 165, 84 or 434).
+Only headers that start after the medium stage began are used. After
+max(1, medium_avg_frames) headers, Q is shifted right (floor) one bit per
+cycle until both parts lie in [-2^20, 2^20), its angle a_m is found and
+
+::
+
+   nco_freq = nco_freq + floor(a_m / 2^9)      (PN420)
+   nco_freq = nco_freq + floor(a_m / 2^10)     (PN595, PN945)
+
+The shift stands in for the division by 2L, which it overshoots by 0.4% or
+0.2%, well within the fine stage's range. The alias test follows.
+
+Alias. The medium estimate is ambiguous by one alias, 1 / (L T), because a_m
+wraps at half a turn. On the next header the core sum is taken in four
+segments (core symbols 0 to 63, 64 to 127, 128 to 191 and 192 to L - 1 at
+PN420, segments of 128 otherwise):
+
+::
+
+   H_s = sum over the segment of sgn(i) ((re + im) + j (im - re))
+
+with sgn(i) = +1 for a header bit c + i of 0 and -1 for 1, which is
+r conj(s) for the header symbol s = +-(1 + j). Candidate k (-1, 0, +1) turns segment s back by k quarter
+turns, G_k = sum of H_s (-j)^(k s), and its magnitude estimate is taken as in
+section 4.2. k = +1 wins when its magnitude is larger than that of k = 0 and at least
+that of k = -1, k = -1 when larger than both others, and k = 0 otherwise. A
+winner of +1 or -1 adds k * 32,897 (PN420) or k * 16,416 (2^24 / 2L rounded)
+to nco_freq. The wrong candidates leave a whole turn of phase ramp over the
+core and cancel, while a 0 dB echo more than a core length away only adds
+noise to every candidate, so the test is robust to it. The fine stage
+follows.
+
+Fine. Each expected header gives theta_k, the angle of G_0 = H_0 + H_1 + H_2
++ H_3. At the end of the window of that header, when its peak lay exactly at
+the expected position and theta_(k-1) is valid,
+
+::
+
+   delta    = wrap24(theta_k - theta_(k-1))
+   I        = sat(I + delta)                          (32 bits)
+   nco_freq = nco_freq + floor(delta / 2^(9 + carrier_kp_shift))
+                       + floor(I / 2^(9 + carrier_ki_shift))
+
+two cycles later. theta_k is valid for the next header only when its own
+window was centred. At the reset values (4 and 8) the proportional term
+removes the whole error in one frame at PN420 (2F = 8,400 samples against
+2^13), and the integral term adds one sixteenth of the accumulated error.
+carrier_lock is high in SYNC, in the fine stage, while the last delta lies
+strictly between -2^20 and 2^20 (1/16 turn per frame, 112 Hz at PN420).
 
 5.3 Timing
 ----------
@@ -176,6 +289,31 @@ is updated five cycles after r[n]. The loop runs whenever rx_enable is high
 and starts from zero after a reset or a stop. timing_lock is set at each
 window end in SYNC when the sum of e since the previous window end lies
 strictly between -2^22 and 2^22, and is low outside SYNC.
+
+5.4 Front end losses
+--------------------
+
+A pulse of either field of fe_acq_evt while rx_enable is high means that
+samples were lost ahead of the symbols now arriving, so symbol positions
+after it no longer line up with those before it. The unit reacts as follows.
+
+* frame_lost pulses one cycle later.
+* The ring writer marks lost every sample written from symbol count s to
+  s + 63, with s the count of accepted symbols at the pulse, and so the frame
+  that holds them. The 64 symbols cover the front end's own delay, so a loss
+  near a header start can mark both frames. Only the first pulse is held
+  until the writer has passed it, and a second pulse within that time marks
+  nothing more.
+* In SEARCH the search restarts (span, best result and dwell cleared).
+* In CONFIRM nothing more is needed, because a missed window already returns
+  to SEARCH.
+* In SYNC the next window alone decides: with a peak, sync holds, and
+  without one sync_lost pulses at once, as after loss_frames misses.
+
+A FIFO overflow loses one input sample, a quarter symbol, which the timing
+loop absorbs, so the header is normally found again. A sample gap after a
+tuner reset loses many, so sync is lost at the next window and the search
+starts again.
 
 6. Ring writer
 ==============
@@ -206,7 +344,8 @@ Event         Meaning
 ============= =============================================================
 frame_start   a header's first symbol is written to the ring
 ring_overrun  fring_acq_overrun, one cycle later
-frame_lost    a ring overrun, a dropped symbol or a missed header in SYNC
+frame_lost    a ring overrun, a dropped symbol, a front end loss or a missed
+              header in SYNC
 sync_found    CONFIRM reaches confirm_frames
 sync_lost     SYNC reaches loss_frames misses
 ============= =============================================================
@@ -221,48 +360,81 @@ and carrier_freq the NCO frequency.
 The following parts of the unit are not built. Their configuration fields are
 read by nothing, and the affected outputs are held at zero.
 
-* the medium carrier stage from the cyclic-extension correlation and the
-  second-order fine carrier loop (carrier_ki_shift, medium_avg_frames)
-* the resolution of the medium estimate's alias against a stored header
 * the one-shot phase correction (acq_fe_ctl.nco_phase) and AGC freeze
-* the reaction to fe_ctrl_evt (fifo_overflow, sample_gap), which does not
-  reach this unit's ports
 
 9. Verification
 ===============
 
 The unit testbench (make test-acq) drives symbol streams of the team's own
-headers (maximal-length sequences of degree 8, 9 and 10) with 4QAM bodies,
-AWGN at 25 dB and carrier offsets, and closes the carrier loop by derotating
-the stimulus with the unit's NCO frequency. It checks frame sync, carrier
-lock, the NCO frequency, ring header positions, frame numbers and loss of
-sync, and reports frames to lock. A second testbench (make test-rx) runs the
-front end and this unit together on tuner samples shaped by a root-raised-
-cosine filter at 4 samples per symbol, with the tuner clock 100 ppm fast or
-slow and offsets of +-150 kHz.
+headers (maximal-length sequences of degree 8 and 9 with the cyclic
+extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
+offsets, and closes the carrier loop by derotating the stimulus with the
+unit's NCO frequency. Every correlation result with its threshold, every
+CORDIC angle, the medium estimate, the alias decision, each header phase
+and each fine update are compared with the model (dld_model.acq), with the
+header starts taken from the unit. The tests are listed below.
+
+======================== =====================================================
+Test                     Case
+======================== =====================================================
+table_readback           header table words and the unused fourth mode
+pn420_lock_plus_150khz   PN420 at +150 kHz, registers at reset values, all
+                         three carrier stages to carrier lock
+pn420_lock_minus_120khz  PN420 at -120 kHz, frame sync and coarse estimate
+pn420_lock_input_levels  symbol levels of 120 and 1,400 with the reset
+                         threshold
+pn945_auto_search        PN945 found from a search that starts at PN420
+sync_loss                headers stop after lock
+alias_with_echo          0 dB echo at 40 us and a carrier jump of +25 kHz at
+                         sync_found, which the alias test must undo
+front_end_loss           FIFO overflow event in sync, then a real gap of
+                         1,000 symbols with its sample-gap event
+pn595_lock               PN595 in the header table's format at +80 kHz
+======================== =====================================================
+
+A second testbench (make test-rx) runs the front end and this unit together
+on tuner samples shaped by a root-raised-cosine filter at 4 samples per
+symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
+for 9 frames each with medium_avg_frames = 1.
+
+The carrier stages are run to lock at PN420 only. The state machine and the
+ring writer are checked by their effects (events, status and ring tags) and
+have no model.
 
 10. Measured results
 ====================
 
-The figures below were measured at 25 dB with confirm_frames = 2 and
-carrier_kp_shift = 2. Frames to lock count frames of the stimulus from its
-first sample up to sync_found, including the partial frame it starts with.
-They cover frame sync, carrier and timing only, whereas the requirement's
-target of 30 frames also includes system information, which is decoded
-downstream.
+The figures below were measured at 25 dB with confirm_frames = 2 and the
+carrier loop shifts at their reset values (4 and 8). Frames to sync count
+frames of the stimulus from its first sample up to sync_found, including the
+partial frame it starts with. The NCO error is taken at the end of the run,
+after the carrier stages that the run reached. They cover frame sync and
+carrier only, whereas the requirement's target of 30 frames also includes
+system information, which is decoded downstream.
 
-=============================================== ================ ============== ================= =================
-Case                                            Frames to lock   NCO error      Timing integrator Make target
-=============================================== ================ ============== ================= =================
-PN420, +150 kHz, symbols driven directly        3.08             29 Hz          not used          make test-acq
-PN420, -120 kHz, symbols driven directly        3.08             37 Hz          not used          make test-acq
-PN945, +40 kHz, search from PN420               4.15             298 Hz         not used          make test-acq
-PN420, +150 kHz, tuner 100 ppm fast             3.09             29 Hz          3,545 (3,355)     make test-rx
-PN420, -150 kHz, tuner 100 ppm slow             3.09             236 Hz         -3,499 (-3,355)   make test-rx
-=============================================== ================ ============== ================= =================
+The results are listed in the table below.
 
-The timing integrator column gives floor(I / 2^12) at the end of the run,
-with the value that matches the clock offset in parentheses. The step on the
-port also carries the proportional term, which follows the detector's
-self-noise from symbol to symbol.
+=============================================== ========= ======== =========== ==============
+Case                                            Frames to Run      NCO error   Make target
+                                                sync      (frames)
+=============================================== ========= ======== =========== ==============
+PN420, +150 kHz, all carrier stages             3.08      11.5     below 1 Hz  make test-acq
+PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     2 Hz        make test-acq
+jump at sync, all carrier stages
+PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      124 Hz      make test-acq
+PN420, +60 kHz, symbol level 1,400, coarse only 3.08      3.3      578 Hz      make test-acq
+PN595, +80 kHz, coarse only                     3.13      3.9      82 Hz       make test-acq
+PN945, +40 kHz, search from PN420, coarse only  5.15      9        3 Hz        make test-acq
+PN420, +150 kHz, tuner 100 ppm fast             3.09      9        2 Hz        make test-rx
+PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        make test-rx
+=============================================== ========= ======== =========== ==============
 
+In the two runs from tuner samples, floor(I / 2^12) of the timing loop ended
+at 4,379 (fast) and -3,218 (slow), against 3,355 and -3,355 for the clock
+offset. The fast case misses the test's 25% bound.
+
+In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
+offset, because the echo's header overlaps the core of the direct path. The
+medium stage then landed one alias off, and the alias test moved it back
+(k = -1). The medium and alias stages can undo a coarse error of up to 1.5
+aliases, 44 kHz at PN420 and 22 kHz at PN595 and PN945.

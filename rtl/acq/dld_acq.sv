@@ -14,6 +14,7 @@ module dld_acq
 
     input  logic            fe_acq_valid,
     input  dld_fe_acq_t     fe_acq_data,
+    input  dld_fe_evt_t     fe_acq_evt,
     output dld_acq_fe_ctl_t acq_fe_ctl,
 
     output logic          acq_ring_valid,
@@ -113,7 +114,7 @@ module dld_acq
   always_comb begin
     unique case (load_mode)
       HDR_PN420: ref_bits = reference(hdr_bits, 82, 255);
-      HDR_PN595: ref_bits = reference(hdr_bits, 0, 511);
+      HDR_PN595: ref_bits = reference(hdr_bits, 42, 511);
       default:   ref_bits = reference(hdr_bits, 217, 511);
     endcase
   end
@@ -215,7 +216,23 @@ module dld_acq
   logic signed [SUM_W-1:0] corr_re;
   logic signed [SUM_W-1:0] corr_im;
   logic        [SUM_W-1:0] corr_mag;
+  logic        [SUM_W-1:0] corr_thresh;
+  logic                    corr_above;
+  logic                    unused_corr_thresh;
   logic signed [     23:0] nco_freq;
+  logic                    coarse_start;
+  logic                    coarse_full;
+  logic signed [SUM_W-1:0] coarse_re;
+  logic signed [SUM_W-1:0] coarse_im;
+  logic                    carrier_clear;
+  logic                    window_done;
+  logic                    window_centered;
+  logic        [     23:0] window_peak;
+  logic                    lag_valid;
+  logic        [     23:0] lag_index;
+  dld_cplx12_t             lag_current;
+  dld_cplx12_t             lag_old;
+  logic                    carrier_lock;
   logic signed [     23:0] timing_step;
   logic                    window_tick;
   logic                    timing_lock;
@@ -224,21 +241,25 @@ module dld_acq
       .WINDOW(WINDOW),
       .SUM_W (SUM_W)
   ) u_corr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ref_load || !enable),
-      .hold      (load_state != LD_IDLE),
-      .ref_load  (ref_load),
-      .ref_sign  (ref_bits[2*WINDOW-1:WINDOW]),
-      .ref_valid (ref_bits[WINDOW-1:0]),
-      .sym_valid (queue_valid),
-      .sym_ready (queue_ready),
-      .sym       (queue_sym),
-      .corr_valid(corr_valid),
-      .corr_re   (corr_re),
-      .corr_im   (corr_im),
-      .corr_mag  (corr_mag),
-      .busy      (corr_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ref_load || !enable),
+      .hold       (load_state != LD_IDLE),
+      .ref_load   (ref_load),
+      .ref_sign   (ref_bits[2*WINDOW-1:WINDOW]),
+      .ref_valid  (ref_bits[WINDOW-1:0]),
+      .thresh     (cfg_acq.search_thresh),
+      .long_core  (load_mode != HDR_PN420),
+      .sym_valid  (queue_valid),
+      .sym_ready  (queue_ready),
+      .sym        (queue_sym),
+      .corr_valid (corr_valid),
+      .corr_re    (corr_re),
+      .corr_im    (corr_im),
+      .corr_mag   (corr_mag),
+      .corr_thresh(corr_thresh),
+      .corr_above (corr_above),
+      .busy       (corr_busy)
   );
 
   dld_acq_sync #(
@@ -254,19 +275,66 @@ module dld_acq
       .load_done        (load_done),
       .sym_accept       (sym_accept),
       .sym_drop         (sym_drop),
+      .fe_loss          (enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap)),
       .sym              (queue_sym),
       .corr_valid       (corr_valid),
       .corr_re          (corr_re),
       .corr_im          (corr_im),
       .corr_mag         (corr_mag),
+      .corr_above       (corr_above),
       .acq_ring_valid   (acq_ring_valid),
       .acq_ring_data    (acq_ring_data),
       .fring_acq_overrun(fring_acq_overrun),
+      .coarse_start     (coarse_start),
+      .coarse_full      (coarse_full),
+      .coarse_re        (coarse_re),
+      .coarse_im        (coarse_im),
+      .carrier_clear    (carrier_clear),
+      .window_done      (window_done),
+      .window_centered  (window_centered),
+      .window_peak      (window_peak),
+      .lag_valid        (lag_valid),
+      .lag_index        (lag_index),
+      .lag_current      (lag_current),
+      .lag_old          (lag_old),
+      .carrier_lock     (carrier_lock),
       .nco_freq         (nco_freq),
       .window_tick      (window_tick),
       .timing_lock      (timing_lock),
       .evt              (acq_ctrl_evt),
       .status           (acq_ctrl_status)
+  );
+
+  // ==========================================================================
+  // Carrier stages
+  // ==========================================================================
+  dld_acq_carrier #(
+      .SUM_W   (SUM_W),
+      .HDR_BITS(HDR_BITS)
+  ) u_carrier (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .kp_shift         (cfg_acq.carrier_kp_shift),
+      .ki_shift         (cfg_acq.carrier_ki_shift),
+      .medium_avg_frames(cfg_acq.medium_avg_frames),
+      .mode             (load_mode),
+      .hdr_bits         (hdr_bits),
+      .coarse_start     (coarse_start),
+      .coarse_full      (coarse_full),
+      .coarse_re        (coarse_re),
+      .coarse_im        (coarse_im),
+      .carrier_clear    (carrier_clear),
+      .sync_found       (acq_ctrl_evt.sync_found),
+      .window_done      (window_done),
+      .window_centered  (window_centered),
+      .window_peak      (window_peak),
+      .lag_valid        (lag_valid),
+      .lag_index        (lag_index),
+      .lag_current      (lag_current),
+      .lag_old          (lag_old),
+      .nco_freq         (nco_freq),
+      .carrier_lock     (carrier_lock)
   );
 
   // ==========================================================================
@@ -294,5 +362,6 @@ module dld_acq
   assign acq_fe_ctl.agc_freeze      = 1'b0;
 
   assign acq_ctrl_idle              = !enable && !corr_busy;
+  assign unused_corr_thresh         = ^corr_thresh;
 
 endmodule

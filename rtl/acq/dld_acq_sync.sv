@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_acq_sync.sv : receiver state machine, carrier update, ring writer
+// dld_acq_sync.sv : receiver state machine and ring writer
 // ============================================================================
 
 module dld_acq_sync
@@ -21,28 +21,46 @@ module dld_acq_sync
     // Symbols and correlation results
     input logic                    sym_accept,
     input logic                    sym_drop,
+    input logic                    fe_loss,
     input dld_cplx12_t             sym,
     input logic                    corr_valid,
     input logic signed [SUM_W-1:0] corr_re,
     input logic signed [SUM_W-1:0] corr_im,
     input logic        [SUM_W-1:0] corr_mag,
+    input logic                    corr_above,
 
     // Frame ring
     output logic          acq_ring_valid,
     output dld_acq_ring_t acq_ring_data,
     input  logic          fring_acq_overrun,
 
-    output logic signed     [23:0] nco_freq,
-    output logic                   window_tick,
-    input  logic                   timing_lock,
-    output dld_acq_evt_t           evt,
-    output dld_acq_status_t        status
+    // Carrier stages
+    output logic                    coarse_start,
+    output logic                    coarse_full,
+    output logic signed [SUM_W-1:0] coarse_re,
+    output logic signed [SUM_W-1:0] coarse_im,
+    output logic                    carrier_clear,
+    output logic                    window_done,
+    output logic                    window_centered,
+    output logic        [     23:0] window_peak,
+    output logic                    lag_valid,
+    output logic        [     23:0] lag_index,
+    output dld_cplx12_t             lag_current,
+    output dld_cplx12_t             lag_old,
+    input  logic                    carrier_lock,
+    input  logic signed [     23:0] nco_freq,
+
+    output logic            window_tick,
+    input  logic            timing_lock,
+    output dld_acq_evt_t    evt,
+    output dld_acq_status_t status
 );
 
   localparam int unsigned COUNT_W = 24;
   localparam int unsigned DELAY = 1023;
   localparam int unsigned DELAY_W = 10;
   localparam int unsigned WINDOW_HALF = 2;
+  localparam int unsigned LOSS_SPAN = 64;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -66,15 +84,16 @@ module dld_acq_sync
   function automatic count_t peak_offset(dld_hdr_mode_e mode);
     unique case (mode)
       HDR_PN420: return count_t'(336);
-      HDR_PN595: return count_t'(510);
+      HDR_PN595: return count_t'(552);
       default:   return count_t'(727);
     endcase
   endfunction
 
-  // The crossing may be the partial peak of the pre-extension, one core
-  // length ahead of the full one, so the search spans a core length.
-  function automatic logic [9:0] peak_span(dld_hdr_mode_e mode);
-    return (mode == HDR_PN420) ? 10'd262 : 10'd518;
+  // The first crossing may be a partial peak of either cyclic extension, so
+  // the search takes the largest result over nearly a frame. The window one
+  // frame after the chosen peak then still lies ahead.
+  function automatic count_t peak_span(dld_hdr_mode_e mode);
+    return frame_length(mode) - count_t'(4);
   endfunction
 
   function automatic dld_hdr_mode_e next_mode(dld_hdr_mode_e mode);
@@ -98,29 +117,25 @@ module dld_acq_sync
   logic signed   [SUM_W-1:0] best_re;
   logic signed   [SUM_W-1:0] best_im;
   logic                      best_found;
-  logic          [      9:0] span;
+  logic                      first_window;
+  logic                      recheck;
+  count_t                    span;
   logic          [      3:0] confirms;
   logic          [      3:0] misses;
-  logic                      cordic_start;
-  logic                      cordic_done;
-  logic signed   [     23:0] cordic_angle;
-  logic                      coarse_pending;
-  logic                      carrier_locked;
-  logic          [SUM_W-1:0] threshold;
   count_t                    rel;
   logic                      above;
   logic                      window_end;
   logic                      in_window;
 
-  // Medium and fine carrier stages and the timing loop are not built
+  // Fields of the other submodules
   logic                      unused_cfg;
 
   assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.two_iter, cfg_rx.auto_mode, cfg_rx.mode,
-                        cfg_acq.carrier_ki_shift, cfg_acq.medium_avg_frames,
-                        cfg_acq.timing_kp_shift, cfg_acq.timing_ki_shift};
+                        cfg_acq.search_thresh, cfg_acq.carrier_kp_shift, cfg_acq.carrier_ki_shift,
+                        cfg_acq.medium_avg_frames, cfg_acq.timing_kp_shift,
+                        cfg_acq.timing_ki_shift};
 
-  assign threshold = SUM_W'(cfg_acq.search_thresh) << 4;
-  assign above = corr_mag >= threshold;
+  assign above = corr_above;
   assign rel = result_index - peak_index;
   assign in_window = (rel >= frame_length(
       mode
@@ -149,13 +164,17 @@ module dld_acq_sync
       best_re           <= '0;
       best_im           <= '0;
       best_found        <= 1'b0;
+      first_window      <= 1'b0;
+      recheck           <= 1'b0;
       span              <= '0;
       confirms          <= '0;
       misses            <= '0;
-      cordic_start      <= 1'b0;
-      coarse_pending    <= 1'b0;
-      carrier_locked    <= 1'b0;
-      nco_freq          <= '0;
+      coarse_start      <= 1'b0;
+      coarse_full       <= 1'b0;
+      carrier_clear     <= 1'b0;
+      window_done       <= 1'b0;
+      window_centered   <= 1'b0;
+      window_peak       <= '0;
       load_start        <= 1'b0;
       hdr_schedule      <= 1'b0;
       hdr_schedule_at   <= '0;
@@ -164,15 +183,18 @@ module dld_acq_sync
       evt.sync_lost     <= 1'b0;
     end else if (!enable) begin
       state          <= SY_IDLE;
-      nco_freq       <= '0;
-      carrier_locked <= 1'b0;
-      cordic_start   <= 1'b0;
+      result_index   <= '0;
+      coarse_start   <= 1'b0;
+      carrier_clear  <= 1'b0;
+      window_done    <= 1'b0;
       load_start     <= 1'b0;
       hdr_schedule   <= 1'b0;
       evt.sync_found <= 1'b0;
       evt.sync_lost  <= 1'b0;
     end else begin
-      cordic_start   <= 1'b0;
+      coarse_start   <= 1'b0;
+      carrier_clear  <= 1'b0;
+      window_done    <= 1'b0;
       load_start     <= 1'b0;
       hdr_schedule   <= 1'b0;
       evt.sync_found <= 1'b0;
@@ -180,17 +202,6 @@ module dld_acq_sync
 
       if (corr_valid) begin
         result_index <= result_index + count_t'(1);
-      end
-
-      // Carrier: full coarse step at detection, then the loop gain
-      if (cordic_done) begin
-        if (coarse_pending) begin
-          nco_freq <= nco_freq + (cordic_angle >>> 1);
-        end else begin
-          nco_freq <= nco_freq + ((cordic_angle >>> 1) >>> cfg_acq.carrier_kp_shift);
-        end
-        carrier_locked <= (cordic_angle < 24'sd8192) && (cordic_angle > -24'sd8192);
-        coarse_pending <= 1'b0;
       end
 
       unique case (state)
@@ -210,19 +221,20 @@ module dld_acq_sync
           end
         end
 
-        // Largest result over a core length from the first crossing
+        // Largest result over nearly a frame from the first crossing
         SY_SEARCH: begin
           if (corr_valid) begin
             dwell <= dwell + count_t'(1);
             if (best_found && span == peak_span(mode)) begin
-              peak_index     <= best_index;
-              confirms       <= '0;
-              cordic_start   <= 1'b1;
-              coarse_pending <= 1'b1;
-              best_found     <= 1'b0;
-              best_mag       <= '0;
-              span           <= '0;
-              state          <= SY_CONFIRM;
+              peak_index   <= best_index;
+              confirms     <= '0;
+              coarse_start <= 1'b1;
+              coarse_full  <= 1'b1;
+              first_window <= 1'b1;
+              best_found   <= 1'b0;
+              best_mag     <= '0;
+              span         <= '0;
+              state        <= SY_CONFIRM;
             end else begin
               if (above && corr_mag > best_mag) begin
                 best_mag   <= corr_mag;
@@ -232,13 +244,21 @@ module dld_acq_sync
               end
               if (best_found || above) begin
                 best_found <= 1'b1;
-                span       <= span + 10'd1;
+                span       <= span + count_t'(1);
               end else if (cfg_rx.hdr_auto && dwell >= frame_length(mode) + count_t'(511)) begin
                 mode       <= next_mode(mode);
                 load_start <= 1'b1;
                 state      <= SY_LOAD;
               end
             end
+          end
+
+          // Samples lost in the front end: positions so far no longer hold
+          if (fe_loss) begin
+            dwell      <= '0;
+            best_found <= 1'b0;
+            best_mag   <= '0;
+            span       <= '0;
           end
         end
 
@@ -258,8 +278,19 @@ module dld_acq_sync
               if (best_found || above) begin
                 peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
                     result_index : best_index;
-                cordic_start <= 1'b1;
+                // The first window's header came before the coarse step
+                coarse_start <= !first_window;
+                coarse_full <= 1'b0;
+                first_window <= 1'b0;
+                window_done <= 1'b1;
+                window_peak  <= (above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index;
+                window_centered <= ((above && (!best_found || corr_mag > best_mag)) ?
+                    result_index : best_index) == peak_index + frame_length(
+                    mode
+                );
                 misses <= '0;
+                recheck <= 1'b0;
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;
                   if (confirms + 4'd1 >= cfg_acq.confirm_frames) begin
@@ -273,23 +304,34 @@ module dld_acq_sync
                     mode
                 );
                 hdr_schedule_lost <= 1'b0;
+              end else if (state == SY_CONFIRM && cfg_rx.hdr_auto) begin
+                // PN595 and PN945 share their core, so a header of either
+                // gives full peaks in the other's search and only the frame
+                // period tells them apart
+                carrier_clear <= 1'b1;
+                mode          <= next_mode(mode);
+                load_start    <= 1'b1;
+                state         <= SY_LOAD;
               end else if (state == SY_CONFIRM) begin
-                dwell    <= '0;
-                nco_freq <= '0;
-                state    <= SY_SEARCH;
+                dwell         <= '0;
+                carrier_clear <= 1'b1;
+                state         <= SY_SEARCH;
               end else begin
                 peak_index        <= peak_index + frame_length(mode);
+                window_done       <= 1'b1;
+                window_peak       <= peak_index + frame_length(mode);
+                window_centered   <= 1'b0;
                 misses            <= misses + 4'd1;
                 hdr_schedule      <= 1'b1;
                 hdr_schedule_at   <= peak_index + frame_length(mode) - peak_offset(mode);
                 hdr_schedule_lost <= 1'b1;
-                if (misses + 4'd1 >= cfg_acq.loss_frames) begin
-                  evt.sync_lost  <= 1'b1;
-                  hdr_schedule   <= 1'b0;
-                  nco_freq       <= '0;
-                  carrier_locked <= 1'b0;
-                  dwell          <= '0;
-                  state          <= SY_SEARCH;
+                if (recheck || misses + 4'd1 >= cfg_acq.loss_frames) begin
+                  evt.sync_lost <= 1'b1;
+                  hdr_schedule  <= 1'b0;
+                  carrier_clear <= 1'b1;
+                  window_done   <= 1'b0;
+                  dwell         <= '0;
+                  state         <= SY_SEARCH;
                 end
               end
             end
@@ -298,38 +340,41 @@ module dld_acq_sync
 
         default: state <= SY_IDLE;
       endcase
+
+      // After a front end loss the next window alone decides sync
+      if (fe_loss && state == SY_SYNC) begin
+        recheck <= 1'b1;
+      end else if (state != SY_SYNC) begin
+        recheck <= 1'b0;
+      end
     end
   end
 
   assign load_mode = mode;
-
-  dld_acq_cordic #(
-      .IN_W(SUM_W)
-  ) u_cordic (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(cordic_start),
-      .in_re(best_re),
-      .in_im(best_im),
-      .done (cordic_done),
-      .angle(cordic_angle)
-  );
+  assign coarse_re = best_re;
+  assign coarse_im = best_im;
 
   // ==========================================================================
   // Ring writer: symbols delayed by 1,023 so that a header is known before
   // its first symbol leaves the delay line
   // ==========================================================================
-  count_t         sym_index;
-  dld_cplx12_t    delayed;
-  logic           delayed_valid;
-  count_t         delayed_index;
-  logic           writing;
-  logic           hdr_pending;
-  count_t         hdr_at;
-  logic           hdr_lost;
-  logic           frame_lost_flag;
-  dld_frame_num_t frame_num;
-  logic           hdr_now;
+  count_t                       sym_index;
+  dld_cplx12_t                  delayed;
+  logic                         delayed_valid;
+  count_t                       delayed_index;
+  logic                         writing;
+  logic                         hdr_pending;
+  count_t                       hdr_at;
+  logic                         hdr_lost;
+  logic                         frame_lost_flag;
+  dld_frame_num_t               frame_num;
+  logic                         hdr_now;
+  logic                         loss_pending;
+  count_t                       loss_at;
+  count_t                       loss_offset;
+  logic                         loss_now;
+  logic                         lag_read;
+  logic           [DELAY_W-1:0] lag_addr;
 
   dld_ram_1r1w #(
       .WORDS(DELAY + 1),
@@ -339,12 +384,39 @@ module dld_acq_sync
       .wr_en  (sym_accept),
       .wr_addr(sym_index[DELAY_W-1:0]),
       .wr_data(sym),
-      .rd_en  (sym_accept),
-      .rd_addr(sym_index[DELAY_W-1:0] + DELAY_W'(1)),
+      .rd_en  (sym_accept || lag_read),
+      .rd_addr(lag_read ? lag_addr : sym_index[DELAY_W-1:0] + DELAY_W'(1)),
       .rd_data(delayed)
   );
 
+  // The symbol one core length back is read in the cycle after the delay
+  // line's own read, whose word the ring register has taken by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_read    <= 1'b0;
+      lag_valid   <= 1'b0;
+      lag_index   <= '0;
+      lag_current <= '0;
+    end else begin
+      lag_read  <= sym_accept && enable;
+      lag_valid <= lag_read && enable;
+      if (sym_accept) begin
+        lag_current <= sym;
+        lag_index   <= sym_index;
+      end
+    end
+  end
+
+  assign lag_addr = sym_index[DELAY_W-1:0] - DELAY_W'(1) -
+      ((mode == HDR_PN420) ? DELAY_W'(255) : DELAY_W'(511));
+  assign lag_old = delayed;
+
+  // A front end loss is placed at the symbol count of its event. The front
+  // end's own delay is not known exactly, so the mark covers the next 64
+  // symbols as well and may reach into the following frame.
   assign hdr_now = delayed_valid && hdr_pending && (delayed_index == hdr_at);
+  assign loss_offset = delayed_index - loss_at;
+  assign loss_now = delayed_valid && loss_pending && (loss_offset < count_t'(LOSS_SPAN));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,6 +428,8 @@ module dld_acq_sync
       hdr_at           <= '0;
       hdr_lost         <= 1'b0;
       frame_lost_flag  <= 1'b0;
+      loss_pending     <= 1'b0;
+      loss_at          <= '0;
       frame_num        <= '0;
       acq_ring_valid   <= 1'b0;
       acq_ring_data    <= '0;
@@ -367,6 +441,7 @@ module dld_acq_sync
       delayed_valid    <= 1'b0;
       writing          <= 1'b0;
       hdr_pending      <= 1'b0;
+      loss_pending     <= 1'b0;
       acq_ring_valid   <= 1'b0;
       evt.frame_start  <= 1'b0;
       evt.frame_lost   <= 1'b0;
@@ -401,16 +476,26 @@ module dld_acq_sync
       acq_ring_data.tag.hdr_mode <= mode;
       acq_ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
           (hdr_now ? '0 : frame_num);
-      acq_ring_data.tag.lost <= hdr_now ? hdr_lost : frame_lost_flag;
+      acq_ring_data.tag.lost <= (hdr_now ? hdr_lost : frame_lost_flag) || loss_now;
       if (hdr_now) begin
         frame_num       <= writing ? frame_num + 1'b1 : '0;
-        frame_lost_flag <= hdr_lost;
-      end else if (sym_drop) begin
+        frame_lost_flag <= hdr_lost || loss_now;
+      end else if (sym_drop || loss_now) begin
         frame_lost_flag <= 1'b1;
       end
-      evt.frame_start  <= hdr_now;
+
+      // Front end losses, the first one kept until the ring passes it
+      if (fe_loss && !loss_pending) begin
+        loss_pending <= 1'b1;
+        loss_at      <= sym_index;
+      end else if (loss_now && loss_offset == count_t'(LOSS_SPAN - 1)) begin
+        loss_pending <= 1'b0;
+      end
+
+      evt.frame_start <= hdr_now;
       evt.ring_overrun <= fring_acq_overrun;
-      evt.frame_lost   <= fring_acq_overrun || sym_drop || (hdr_schedule && hdr_schedule_lost);
+      evt.frame_lost   <= fring_acq_overrun || sym_drop || fe_loss ||
+          (hdr_schedule && hdr_schedule_lost);
     end
   end
 
@@ -419,7 +504,7 @@ module dld_acq_sync
   // ==========================================================================
   assign status.signal_lock  = (state == SY_CONFIRM) || (state == SY_SYNC);
   assign status.frame_sync   = (state == SY_SYNC);
-  assign status.carrier_lock = (state == SY_SYNC) && carrier_locked;
+  assign status.carrier_lock = (state == SY_SYNC) && carrier_lock;
   assign status.timing_lock  = timing_lock;
   assign status.hdr_mode     = mode;
   assign status.carrier_freq = nco_freq;

@@ -4,6 +4,8 @@
 
 import cmath
 import math
+import pathlib
+import sys
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,10 +13,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import dtmb_stim
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from dld_model import acq as acq_model  # noqa: E402
+
 CLK_PS = 1654
 TBL_HDR = 1
 CYCLES_PER_SAMPLE = 35
-THRESH = 4000
+THRESH = 0x4000              # reset value of SEARCH_THRESH
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
 
@@ -33,16 +38,23 @@ class Bench:
         self.sent = []           # (re, im) of every symbol in order
         self.events = {"sync_found": [], "sync_lost": [], "frame_start": 0, "frame_lost": 0}
         self.sym_count = 0
+        self.results = []        # raw correlator outputs since the last reference load
+        self.loads = 0
+        self.carrier = []        # carrier stage events in order
 
-    async def start(self, mode, auto, confirm=2, loss=3, kp=2):
+    async def start(self, mode, auto, confirm=2, loss=3, kp=4, ki=8, avg=4, thresh=THRESH,
+                    clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.cfg_rx.value = 0
-        dut.cfg_acq.value = (THRESH << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+        dut.cfg_acq.value = ((thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
+                             | (ki << 12) | (avg << 8))
         dut.tbl_req.value = 0
         dut.fe_acq_valid.value = 0
         dut.fe_acq_data.value = 0
+        dut.fe_acq_evt.value = 0
         dut.fring_acq_overrun.value = 0
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
@@ -54,6 +66,12 @@ class Bench:
         dut.cfg_rx.value = self.cfg_rx
         cocotb.start_soon(self.ring_monitor())
         cocotb.start_soon(self.event_monitor())
+        cocotb.start_soon(self.corr_monitor())
+        cocotb.start_soon(self.load_monitor())
+        for name in ("cordic_start", "cordic_done", "alias_ready", "window_done"):
+            cocotb.start_soon(self.carrier_monitor(name))
+        # The first reference load ends before the first symbol arrives
+        await ClockCycles(dut.clk, 100)
 
     async def table(self, write, addr, data=0):
         dut = self.dut
@@ -84,9 +102,59 @@ class Bench:
             sample = (signed(v >> 32, 12), signed((v >> 20) & 0xFFF, 12))
             self.ring.append((sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1))
 
+    async def carrier_monitor(self, name):
+        """One record per pulse of a carrier signal, read in its cycle."""
+        dut = self.dut
+        unit = dut.u_carrier
+        pulse = getattr(unit, name)
+        while True:
+            await RisingEdge(pulse)
+            await FallingEdge(dut.clk)
+            record = {"event": name, "symbol": self.sym_count,
+                      "stage": int(unit.stage.value), "start": int(unit.hdr_start.value),
+                      "nco": signed(int(unit.nco_freq.value), 24)}
+            if name == "cordic_start":
+                record.update(user=int(unit.cordic_user.value),
+                              re=unit.cordic_re.value.to_signed(),
+                              im=unit.cordic_im.value.to_signed())
+            elif name == "cordic_done":
+                record.update(user=int(unit.cordic_user.value),
+                              angle=unit.cordic_angle.value.to_signed())
+            elif name == "alias_ready":
+                record.update(mags=[int(unit.alias_mag[k].value) for k in range(3)])
+            elif name == "window_done":
+                record.update(theta=unit.theta_new.value.to_signed(),
+                              prev=unit.theta_prev.value.to_signed(),
+                              valid=int(unit.theta_new_valid.value),
+                              prev_valid=int(unit.theta_prev_valid.value),
+                              centered=int(unit.window_centered.value),
+                              integ=unit.integ.value.to_signed())
+                await ClockCycles(dut.clk, 3)
+                record.update(prop=unit.fine_prop.value.to_signed(),
+                              integ_part=unit.fine_integ.value.to_signed(),
+                              integ_after=unit.integ.value.to_signed())
+            self.carrier.append(record)
+
+    async def corr_monitor(self):
+        dut = self.dut
+        corr = dut.u_corr
+        while True:
+            await RisingEdge(corr.corr_valid)
+            await FallingEdge(dut.clk)
+            self.results.append((corr.corr_re.value, corr.corr_im.value, corr.corr_mag.value,
+                                 corr.corr_thresh.value, int(corr.corr_above.value)))
+
+    async def load_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.ref_load)
+            self.results = []
+            self.loads += 1
+
     async def event_monitor(self):
         dut = self.dut
         while True:
+            await dut.acq_ctrl_evt.value_change
             await FallingEdge(dut.clk)
             v = int(dut.acq_ctrl_evt.value)
             if v & 1:
@@ -121,6 +189,82 @@ class Bench:
                 await ClockCycles(dut.clk, CYCLES_PER_SAMPLE - 1)
 
 
+def check_correlator(bench, mode, thresh=THRESH):
+    """Every correlation result since the single reference load against the
+    model, from the first result whose window holds no value from before the
+    load."""
+    assert bench.loads == 1, f"{bench.loads} reference loads"
+    model = acq_model.Correlator(dtmb_stim.header_bits(mode), mode, thresh)
+    length = acq_model.CORES[mode][1]
+    compared = 0
+    for n, (sample, raw) in enumerate(zip(bench.sent, bench.results)):
+        expected = model.step(sample)
+        if n < length - 2:
+            continue
+        got = (raw[0].to_signed(), raw[1].to_signed(), raw[2].to_unsigned(),
+               raw[3].to_unsigned(), raw[4])
+        assert got == expected, f"result {n}: {got}, model {expected}"
+        compared += 1
+    assert compared > 1000, f"only {compared} results compared"
+    cocotb.log.info(f"{compared} correlation results match the model")
+
+
+def check_carrier(bench, mode, kp=4, ki=8, avg=4):
+    """Every angle request, alias decision and fine update of the carrier
+    stages against the model, with header starts taken from the unit."""
+    bits = dtmb_stim.header_bits(mode)
+    sent = bench.sent
+    starts = [r for r in bench.carrier if r["event"] == "cordic_start"]
+    done = [r for r in bench.carrier if r["event"] == "cordic_done"]
+    for r in done:
+        cocotb.log.info(f"angle at symbol {r['symbol']}: user {r['user']}, stage {r['stage']}, "
+                        f"angle {r['angle']}, NCO before {r['nco']}")
+    assert len(starts) == len(done), "an angle request without its result"
+    for request, result in zip(starts, done):
+        expected = acq_model.cordic_angle(request["re"], request["im"])
+        assert result["angle"] == expected, f"angle of {request}: {result['angle']}, {expected}"
+
+    # Medium: the unit's own starts of the averaged headers
+    medium = [r for r in starts if r["user"] == 1]
+    assert len(medium) == 1, f"{len(medium)} medium estimates"
+    first = medium[0]["start"] - avg * dtmb_stim.FRAME_LEN[mode]
+    q_re = q_im = 0
+    for k in range(avg):
+        p_re, p_im = acq_model.medium_pairs(sent, first + k * dtmb_stim.FRAME_LEN[mode], mode)
+        q_re, q_im = q_re + p_re, q_im + p_im
+    expected = acq_model.normalize(q_re, q_im)
+    assert (medium[0]["re"], medium[0]["im"]) == expected, f"medium {medium[0]}, model {expected}"
+
+    # Alias decision and header phases
+    alias = [r for r in bench.carrier if r["event"] == "alias_ready"]
+    assert len(alias) == 1, f"{len(alias)} alias tests"
+    segs = acq_model.segments(sent, alias[0]["start"], mode, bits)
+    choice, mags = acq_model.alias_choice(segs)
+    assert alias[0]["mags"] == mags, f"alias {alias[0]['mags']}, model {mags}"
+    fine = [r for r in starts if r["user"] == 2]
+    assert fine, "no header phase"
+    for r in fine:
+        expected = acq_model.candidates(acq_model.segments(sent, r["start"], mode, bits))[1]
+        assert (r["re"], r["im"]) == expected, f"header phase input {r}, model {expected}"
+
+    # Fine updates
+    updates = 0
+    integ = 0
+    for r in bench.carrier:
+        if r["event"] != "window_done" or r["stage"] != 3:
+            continue
+        if not (r["valid"] and r["centered"] and r["prev_valid"]):
+            continue
+        assert r["integ"] == integ, f"integrator {r['integ']}, model {integ}"
+        step, integ, delta = acq_model.fine_update(r["theta"], r["prev"], integ, kp, ki)
+        assert r["prop"] + r["integ_part"] == step and r["integ_after"] == integ, \
+            f"fine update {r}, model step {step} integrator {integ}"
+        updates += 1
+    cocotb.log.info(f"carrier: medium {first}, alias {choice} {mags}, {len(fine)} header phases, "
+                    f"{updates} fine updates match the model")
+    return choice, updates
+
+
 def checker_clean(dut):
     failures = int(dut.u_acq_checker.failures.value)
     assert failures == 0, f"{failures} bound assertion failures"
@@ -147,12 +291,21 @@ def check_ring(bench, mode, start):
     assert heads >= 2, f"only {heads} ring headers"
 
 
-async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1):
+async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1, amplitude=700,
+                   clock=True, echo=None, jump_hz=0.0):
+    """Drive frames; jump_hz is added to the carrier offset at sync_found,
+    as a coarse estimate that far off would leave it."""
     bench = Bench(dut)
-    await bench.start(mode, auto)
-    source = dtmb_stim.FrameSource(mode, 700, 25, offset_hz, seed, start=start)
+    await bench.start(mode, auto, clock=clock)
+    source = dtmb_stim.FrameSource(mode, amplitude, 25, offset_hz, seed, start=start, echo=echo)
     frame_len = dtmb_stim.FRAME_LEN[mode]
-    await bench.drive(source, int(frames * frame_len))
+    total = int(frames * frame_len)
+    if jump_hz:
+        while not bench.events["sync_found"]:
+            await bench.drive(source, 1)
+            total -= 1
+        source.step += 2 * math.pi * jump_hz / dtmb_stim.SYMBOL_RATE
+    await bench.drive(source, total)
     await ClockCycles(dut.clk, 200)
     return bench
 
@@ -186,31 +339,53 @@ async def table_readback(dut):
 
 @cocotb.test()
 async def pn420_lock_plus_150khz(dut):
-    """PN420 at +150 kHz and 25 dB: frame sync, carrier lock with the NCO
-    within 2 kHz of the offset, and ring header tags on header starts."""
+    """PN420 at +150 kHz and 25 dB with every register at its reset value:
+    frame sync, then the medium, alias and fine carrier stages bit for bit
+    with the model, carrier lock with the NCO within 100 Hz of the offset,
+    and ring header tags on header starts."""
     mode, offset, start = 0, 150e3, 3900
-    bench = await lock_run(dut, mode, offset, start, frames=3.6)
+    bench = await lock_run(dut, mode, offset, start, frames=11.5)
     frames, st = report_lock(bench, mode, start, offset)
     assert frames <= 30, f"{frames:.2f} frames to lock"
     assert st["frame_sync"] and st["carrier"], st
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
-    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    assert abs(est - offset) < 100, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
     assert not bench.events["sync_lost"]
+    choice, updates = check_carrier(bench, mode)
+    assert choice == 0 and updates >= 1, (choice, updates)
+    check_correlator(bench, mode)
     checker_clean(dut)
 
 
 @cocotb.test()
 async def pn420_lock_minus_120khz(dut):
-    """PN420 at -120 kHz, a different start phase: the same checks."""
+    """PN420 at -120 kHz, a different start phase: frame sync, the coarse
+    estimate within 2 kHz and the ring tags."""
     mode, offset, start = 0, -120e3, 3700
     bench = await lock_run(dut, mode, offset, start, frames=3.7, seed=2)
     frames, st = report_lock(bench, mode, start, offset)
-    assert st["frame_sync"] and st["carrier"], st
+    assert st["frame_sync"], st
     est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
     assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
     check_ring(bench, mode, start)
+    check_correlator(bench, mode)
     checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_lock_input_levels(dut):
+    """The threshold at its reset value follows the input energy: symbols
+    at a sixth and at twice the usual level both lock, with the correlator
+    bit for bit with the model."""
+    mode, offset, start = 0, 60e3, 1000
+    for run, amplitude in enumerate((120, 1400)):
+        bench = await lock_run(dut, mode, offset, start, frames=3.3, seed=5, amplitude=amplitude,
+                               clock=run == 0)
+        frames, st = report_lock(bench, mode, start, offset)
+        assert st["frame_sync"], (amplitude, st)
+        check_correlator(bench, mode)
+        checker_clean(dut)
 
 
 @cocotb.test()
@@ -218,12 +393,28 @@ async def pn945_auto_search(dut):
     """PN945 with the automatic search starting at PN420: the mode is found
     and frame sync is reached."""
     mode, offset, start = 2, 40e3, 100
-    bench = await lock_run(dut, mode, offset, start, frames=7, auto=True, seed=3)
+    bench = await lock_run(dut, mode, offset, start, frames=9, auto=True, seed=3)
     frames, st = report_lock(bench, mode, start, offset)
     assert st["mode"] == mode and st["frame_sync"], st
     check_ring(bench, mode, start)
     checker_clean(dut)
 
+
+
+@cocotb.test()
+async def pn595_lock(dut):
+    """PN595 in the header table's own format (42 + 511 + 42 symbols) at
+    +80 kHz: frame sync, the coarse estimate within 2 kHz, ring header tags
+    on header starts and the correlator bit for bit with the model."""
+    mode, offset, start = 1, 80e3, 2500
+    bench = await lock_run(dut, mode, offset, start, frames=3.9, seed=8)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["frame_sync"] and st["mode"] == mode, st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - offset) < 2e3, f"NCO at {est:.0f} Hz"
+    check_ring(bench, mode, start)
+    check_correlator(bench, mode)
+    checker_clean(dut)
 
 @cocotb.test()
 async def sync_loss(dut):
@@ -244,4 +435,76 @@ async def sync_loss(dut):
     count = len(bench.ring)
     await bench.drive(source, 500)
     assert len(bench.ring) == count, "ring written after sync loss"
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def alias_with_echo(dut):
+    """A 0 dB echo at 40 us (302 symbols) and a carrier that jumps by
+    +25 kHz at sync_found. The echo's header overlaps the core of the direct
+    path and biases the lag-1 coarse estimate by tens of kHz, so with the
+    jump the medium estimate lands one alias (29.6 kHz) off. The alias test
+    must pick that alias and the fine loop lock within 100 Hz of the offset,
+    all bit for bit with the model."""
+    mode, offset, start = 0, -40e3, 2000
+    bench = await lock_run(dut, mode, offset, start, frames=11.5, seed=6,
+                           echo=(302, 1.0), jump_hz=25e3)
+    frames, st = report_lock(bench, mode, start, offset)
+    assert st["frame_sync"] and st["carrier"], st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    assert abs(est - (offset + 25e3)) < 100, f"NCO at {est:.0f} Hz"
+    assert not bench.events["sync_lost"], "sync lost"
+    choice, updates = check_carrier(bench, mode)
+    assert choice != 0 and updates >= 1, (choice, updates)
+    checker_clean(dut)
+
+
+async def pulse_loss(dut, bit):
+    """One-cycle front end event: bit 1 FIFO overflow, bit 0 sample gap."""
+    await FallingEdge(dut.clk)
+    dut.fe_acq_evt.value = 1 << bit
+    await FallingEdge(dut.clk)
+    dut.fe_acq_evt.value = 0
+
+
+@cocotb.test()
+async def front_end_loss(dut):
+    """A FIFO overflow event in sync marks the frame in progress lost and
+    keeps sync when the next header is where it was expected. A sample gap
+    that really drops 1,000 symbols loses sync at the next window, without
+    waiting for loss_frames missing headers."""
+    mode, start = 0, 3900
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    bench = Bench(dut)
+    await bench.start(mode, False, loss=3)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 20e3, 7, start=start)
+    while not bench.events["sync_found"]:
+        await bench.drive(source, 1)
+    await bench.drive(source, 1000)
+
+    # Overflow: frame marked lost, sync kept
+    lost_before = bench.events["frame_lost"]
+    overflow_at = bench.sym_count
+    await pulse_loss(dut, 1)
+    await bench.drive(source, frame_len + 1500)
+    assert bench.events["frame_lost"] == lost_before + 1, bench.events
+    assert not bench.events["sync_lost"], "sync lost after an overflow with the header in place"
+    check_ring(bench, mode, start)
+    first = next(i for i, s in enumerate(bench.sent) if s == bench.ring[0][0]
+                 and (i + start) % frame_len == 0)
+    marks = {first + k: item[4] for k, item in enumerate(bench.ring)}
+    assert all(marks[n] for n in range(overflow_at + 2, overflow_at + 60)), "loss not marked"
+    frame_of = (overflow_at + start) // frame_len
+    following = [n for n in marks if (n + start) // frame_len == frame_of + 1]
+    assert following and not any(marks[n] for n in following), "the following frame is marked"
+
+    # Sample gap: 1,000 symbols never arrive
+    gap_at = bench.sym_count
+    await pulse_loss(dut, 0)
+    for _ in range(1000):
+        source.next()
+    await bench.drive(source, frame_len + 600)
+    assert bench.events["sync_lost"], "no sync loss after a sample gap"
+    assert bench.events["sync_lost"][0] - gap_at < frame_len + 600
+    assert not bench.status()["frame_sync"]
     checker_clean(dut)

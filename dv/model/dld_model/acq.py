@@ -1,0 +1,180 @@
+# ============================================================================
+# acq.py : header correlator, threshold and angle of acquisition
+# ============================================================================
+"""Bit-exact to the acquisition specification, sections 4 and 5.2. One
+symbol in, one correlation result out."""
+
+# Header mode: (core offset c, core length L, frame length F)
+CORES = {
+    0: (82, 255, 4200),
+    1: (42, 511, 4375),
+    2: (217, 511, 4725),
+}
+WINDOW = 512
+WARM = 511
+
+
+def sat12(value):
+    return max(-2048, min(2047, value))
+
+
+def magnitude(re, im):
+    big, small = max(abs(re), abs(im)), min(abs(re), abs(im))
+    return big + (small >> 1)
+
+
+def peak_offset(mode):
+    core, length, _ = CORES[mode]
+    return core + length - 1
+
+
+def reference_signs(bits, mode):
+    """q[k] for k = 1 .. L-1 (index 0 unused)."""
+    core, length, _ = CORES[mode]
+    return [0] + [int(bits[core + k]) ^ int(bits[core + k - 1]) for k in range(1, length)]
+
+
+class Correlator:
+    """State after a reference load: previous symbol zero, energy zero, and
+    the differential buffer as the caller leaves it (zero here)."""
+
+    def __init__(self, bits, mode, thresh):
+        _, self.length, _ = CORES[mode]
+        self.signs = reference_signs(bits, mode)
+        self.thresh = thresh
+        self.shift = 16 if self.length == 255 else 15
+        self.previous = (0, 0)
+        self.diffs = [(0, 0)] * WINDOW
+        self.energy = 0
+        self.count = 0
+
+    def step(self, sample):
+        """Result (re, im, mag, thresh, above) of one symbol."""
+        re, im = sample
+        p_re, p_im = self.previous
+        d_re = sat12((re * p_re + im * p_im + 1024) >> 11)
+        d_im = sat12((im * p_re - re * p_im + 1024) >> 11)
+        self.previous = sample
+        self.diffs = self.diffs[1:] + [(d_re, d_im)]
+
+        # Terms k = 1 .. L-1 meet d[n - L + 1 + k]
+        c_re = c_im = 0
+        for k in range(1, self.length):
+            v_re, v_im = self.diffs[WINDOW - self.length + k]
+            if self.signs[k]:
+                c_re -= v_re
+                c_im -= v_im
+            else:
+                c_re += v_re
+                c_im += v_im
+
+        self.energy = self.energy - (self.energy >> 8) + magnitude(d_re, d_im)
+        thresh = (self.energy * self.thresh) >> self.shift
+        warm = self.count >= WARM
+        self.count += 1
+        mag = magnitude(c_re, c_im)
+        return c_re, c_im, mag, thresh, warm and mag >= thresh
+
+
+# ============================================================================
+# Angle
+# ============================================================================
+ATAN = [2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
+        10430, 5215, 2608, 1304, 652, 326, 163, 81]
+
+
+def wrap24(value):
+    value &= 0xFFFFFF
+    return value - (1 << 24) if value & 0x800000 else value
+
+
+def cordic_angle(re, im):
+    """Angle of (re, im) in turns times 2^24, signed 24 bits."""
+    if re < 0:
+        x, y, z = -re, -im, -(1 << 23)
+    else:
+        x, y, z = re, im, 0
+    for i in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+        z = wrap24(z)
+    return z
+
+
+# ============================================================================
+# Carrier stages
+# ============================================================================
+HDR_LEN = {0: 420, 1: 595, 2: 945}
+ALIAS_STEP = {0: 32897, 1: 16416, 2: 16416}
+FIT = 1 << 20
+
+
+def medium_pairs(symbols, start, mode):
+    """Exact sum of r[n] conj(r[n - L]) over the extension pairs of the
+    header that starts at symbol index start."""
+    _, length, _ = CORES[mode]
+    q_re = q_im = 0
+    for p in range(length, HDR_LEN[mode]):
+        a_re, a_im = symbols[start + p]
+        b_re, b_im = symbols[start + p - length]
+        q_re += a_re * b_re + a_im * b_im
+        q_im += a_im * b_re - a_re * b_im
+    return q_re, q_im
+
+
+def normalize(q_re, q_im):
+    while not (-FIT <= q_re < FIT and -FIT <= q_im < FIT):
+        q_re >>= 1
+        q_im >>= 1
+    return q_re, q_im
+
+
+def medium_step(angle, mode):
+    return angle >> (9 if CORES[mode][1] == 255 else 10)
+
+
+def segments(symbols, start, mode, bits):
+    """Core sums H_0 .. H_3 of the header that starts at symbol index start."""
+    core, length, _ = CORES[mode]
+    width = 64 if length == 255 else 128
+    out = [[0, 0] for _ in range(4)]
+    for i in range(length):
+        re, im = symbols[start + core + i]
+        sign = -1 if bits[core + i] else 1
+        out[i // width][0] += sign * (re + im)
+        out[i // width][1] += sign * (im - re)
+    return [tuple(h) for h in out]
+
+
+def candidates(segs):
+    """G_k for k = +1, 0, -1 (in this order)."""
+    (a, b), (c, d), (e, f), (g, h) = segs
+    plus = (a + d - e - h, b - c - f + g)
+    zero = (a + c + e + g, b + d + f + h)
+    minus = (a - d - e + h, b + c - f - g)
+    return [plus, zero, minus]
+
+
+def alias_choice(segs):
+    """Alias k (+1, 0 or -1) and the three magnitude estimates."""
+    mags = [magnitude(re, im) for re, im in candidates(segs)]
+    if mags[0] > mags[1] and mags[0] >= mags[2]:
+        return 1, mags
+    if mags[2] > mags[1] and mags[2] > mags[0]:
+        return -1, mags
+    return 0, mags
+
+
+def header_phase(segs):
+    return cordic_angle(*candidates(segs)[1])
+
+
+def fine_update(theta, theta_prev, integ, kp_shift, ki_shift):
+    """NCO step and new integrator of one fine update."""
+    delta = wrap24(theta - theta_prev)
+    integ = max(-(2 ** 31 - 1), min(2 ** 31 - 1, integ + delta))
+    prop = delta >> (9 + kp_shift)
+    part = wrap24(integ >> (9 + ki_shift))
+    return prop + part, integ, delta
