@@ -49,12 +49,12 @@ Offset   Name             Access  Reset         Content
 0x018    IRQ_STATUS       W1C     0x00000000    Interrupt causes
 0x01C    IRQ_ENABLE       RW      0x00000000    Interrupt mask
 0x020    RX_MODE          RO      0x00000000    Mode in use by the receiver
-0x024    FE_AGC           RW      0x00006200    AGC target and loop shift
-0x028    FE_RRC           RW      0x00000041    Matched filter length
+0x024    FE_AGC           RW      0x0000E200    AGC target and loop shift
+0x028    FE_RRC           RW      0x00000081    Matched filter length
 0x02C    ACQ_SEARCH       RW      0x04434000    Header search and frame sync
 0x030    ACQ_CARRIER      RW      0x00000084    Carrier loop gains
 0x034    ACQ_TIMING       RW      0x000000A6    Timing loop gains
-0x038    CHEST            RW      0x00001310    Channel estimator
+0x038    CHEST            RW      0x00000340    Channel estimator
 0x03C    EQ               RW      0x00000100    SI decision threshold
 0x040    TDI_BASE         RW      0x00000000    Deinterleaver DRAM base
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
@@ -269,8 +269,8 @@ The fields are listed below.
 Register  Bits     Field        Access  Reset  Description
 ========  =======  ===========  ======  =====  ========================================
 FE_AGC    11:0     AGC_TARGET   RW      0x200  AGC target level.
-FE_AGC    15:12    AGC_SHIFT    RW      6      AGC loop gain shift.
-FE_RRC    7:0      RRC_TAPS     RW      65     Matched filter length, odd, 1 to 129.
+FE_AGC    15:12    AGC_SHIFT    RW      14     AGC loop gain shift.
+FE_RRC    7:0      RRC_TAPS     RW      129    Matched filter length, odd, 1 to 129.
 ========  =======  ===========  ======  =====  ========================================
 
 ACQ_SEARCH, ACQ_CARRIER and ACQ_TIMING
@@ -304,9 +304,9 @@ The fields are listed below.
 ========  =======  ==============  ======  ======  ===================================
 Register  Bits     Field           Access  Reset   Description
 ========  =======  ==============  ======  ======  ===================================
-CHEST     7:0      THRESH_FACTOR   RW      16      Tap threshold over the noise floor.
+CHEST     7:0      THRESH_FACTOR   RW      64      Tap threshold over the noise floor.
 CHEST     11:8     IIR_SHIFT       RW      3       Tap tracking IIR shift.
-CHEST     12       TRACK_ENABLE    RW      1       Tap tracking across frames.
+CHEST     12       TRACK_ENABLE    RW      0       Tap tracking across frames.
 EQ        15:0     SI_THRESH       RW      0x0100  Minimum SI correlation.
 ========  =======  ==============  ======  ======  ===================================
 

@@ -28,10 +28,8 @@ AGC_SHIFT = 14
 # that leaks into the correlation window out of the tap list.
 CHAIN_CONFIG = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0, si_thresh=0x100)
 
-# The header correlation peaks near 30,000 at the front end's output level of
-# these streams and its noise floor lies near 1,600, so the search threshold
-# of 16 x 768 sits between them. The reset value of 4,096 is above the peak.
-SEARCH_THRESH = 0x300
+# Header search threshold as a fraction of the ideal peak, the reset value
+SEARCH_THRESH = 0x4000
 
 
 async def configure(bench, regs, mode, two_iter=0):
