@@ -17,3 +17,13 @@ top_long_OPTS      = +sample_dir=$(BUILD)/sim/top_long +record_dir=$(BUILD)/sim/
 top_long_SEED     := 1
 top_long_TIMEOUT  := 36000
 $(eval $(call sim_suite,top_long))
+
+SUITES               += top_newuser
+top_newuser_TOP      := dld_tb
+top_newuser_FILES    := dv/top/files.f
+top_newuser_MODULE   := test_top_newuser
+top_newuser_DIR      := dv/top
+top_newuser_OPTS      = +sample_dir=$(BUILD)/sim/top_newuser +record_dir=$(BUILD)/sim/top_newuser \
+                        +max_cycles=20000000
+top_newuser_SEED     := 1
+top_newuser_TIMEOUT  := 7200
