@@ -1,59 +1,191 @@
 # ============================================================================
-# demap.py : CSI-weighted max-log LLRs and codeword framing
+# demap.py : CSI-weighted max-log LLRs, NR decoding and codeword framing
 # ============================================================================
-"""Bit-exact to the demapper specification, sections 3 to 5, for the built
-constellations 4, 16 and 64QAM."""
+"""Bit-exact to the demapper specification, sections 3 to 6, for the built
+constellations 4, 16 and 64QAM, and 4QAM-NR over a loaded codebook."""
+
+import math
 
 from .ldpc_code import CODE_LEN
-from .tables import QAM_4, QAM_16, QAM_64
+from .tables import QAM_4, QAM_4NR, QAM_16, QAM_32, QAM_64  # noqa: F401
 
+CW_BITS = CODE_LEN
+BITS = {QAM_4: 2, QAM_16: 4, QAM_64: 6}
 SCALE_SHIFT = {QAM_4: 10, QAM_16: 9, QAM_64: 8}
+SHIFT = SCALE_SHIFT
+
+T16_INNER = 2590
+T64_OUTER = 2528
+T64_INNER = 1264
+LLR_MAX = 31
+
+NR_SHIFT = 13
+NR_GROUP = 8
 
 
+# ============================================================================
+# Constellations
+# ============================================================================
+def axis_levels(qam):
+    """Gray-labelled levels of one axis in the symbol format, as
+    {label bits (first bit first): level}."""
+    if qam == QAM_4:
+        a = 4096 / math.sqrt(2)
+        return {(0,): a, (1,): -a}
+    if qam == QAM_16:
+        a = 4096 / math.sqrt(10)
+        return {(0, 0): 3 * a, (0, 1): a, (1, 1): -a, (1, 0): -3 * a}
+    a = 4096 / math.sqrt(42)
+    labels = [(0, 0, 0), (0, 0, 1), (0, 1, 1), (0, 1, 0),
+              (1, 1, 0), (1, 1, 1), (1, 0, 1), (1, 0, 0)]
+    return {lab: (7 - 2 * i) * a for i, lab in enumerate(labels)}
+
+
+def modulate(bits, qam):
+    """bits: 2, 4 or 6 bits, I first then Q. Returns (re, im) in the symbol format."""
+    n = BITS[qam] // 2
+    levels = axis_levels(qam)
+    return levels[tuple(bits[:n])], levels[tuple(bits[n:])]
+
+
+# ============================================================================
+# LLRs
+# ============================================================================
 def axis_metrics(x, qam):
     if qam == QAM_4:
         return [x]
     if qam == QAM_16:
-        return [x, abs(x) - 2590]
-    u = abs(x) - 2528
-    return [x, u, abs(u) - 1264]
+        return [x, abs(x) - T16_INNER]
+    u = abs(x) - T64_OUTER
+    return [x, u, abs(u) - T64_INNER]
+
+
+def metrics(re, im, qam):
+    return axis_metrics(re, qam) + axis_metrics(im, qam)
 
 
 def llrs(re, im, csi, qam):
     shift = SCALE_SHIFT[qam]
     out = []
-    for metric in axis_metrics(re, qam) + axis_metrics(im, qam):
+    for metric in metrics(re, im, qam):
         value = (metric * csi + (1 << (shift - 1))) >> shift
-        out.append(max(-31, min(31, value)))
+        out.append(max(-LLR_MAX, min(LLR_MAX, value)))
     return out
 
 
-class Demapper:
-    """Symbols in, complete codewords (rate, disc, 7,488 LLRs) out."""
+def nr_llrs(group, book):
+    """group: 8 (re, im, csi) symbols. book: 256 16-bit codewords, coded bit
+    i of codeword c is bit i of book[c] and information bit b is bit b of c."""
+    soft = []
+    for re, im, csi in group:
+        soft += [re * csi, im * csi]
+    best = {}
+    for c, word in enumerate(book):
+        metric = sum(-v if (word >> i) & 1 else v for i, v in enumerate(soft))
+        for b in range(8):
+            key = (b, (c >> b) & 1)
+            if key not in best or metric > best[key]:
+                best[key] = metric
+    out = []
+    for b in range(8):
+        v = (best[(b, 0)] - best[(b, 1)] + (1 << (NR_SHIFT - 1))) >> NR_SHIFT
+        out.append(max(-LLR_MAX, min(LLR_MAX, v)))
+    return out
 
-    def __init__(self):
-        self.open = None            # (qam, rate, disc, llrs)
-        self.pending_disc = True    # first codeword after reset
-        self.codewords = []
+
+# ============================================================================
+# Codeword framing
+# ============================================================================
+class Framer:
+    """Codeword alignment over a symbol stream. With a codebook, 4QAM-NR is
+    decoded in groups of eight symbols. Without one it is not built, as in
+    the small build. Setting switch_pending stands for the decoder's failed
+    codewords reaching the phase search limit."""
+
+    def __init__(self, book=None):
+        self.book = book
+        self.group = []
+        self.switch_pending = False
+        self.phase_switches = 0
+        self.in_cw = False
+        self.count = 0
+        self.qam = None
+        self.rate = None
+        self.disc_pending = True
+        self.current = None
+        self.complete = []
+        self.partial = []
         self.dropped = 0
 
-    def push(self, re, im, csi, frame_start, qam, rate, disc):
-        built = qam in SCALE_SHIFT
-        if self.open is not None and (disc or frame_start or not built
-                                      or (qam, rate) != self.open[:2]):
+    def push(self, re, im, csi, qam, rate, frame_start=False, disc=False):
+        nr = qam == QAM_4NR and self.book is not None
+        supported = qam in BITS or nr
+        midpoint = self.qam == QAM_4NR and self.count == CW_BITS // 2
+        phase = self.switch_pending and nr and frame_start and midpoint
+        if phase or not nr:
+            self.switch_pending = False
+        realign = self.in_cw and (disc or phase or (frame_start and not midpoint)
+                                  or not supported or qam != self.qam or rate != self.rate)
+        if self.in_cw and phase:
+            self.phase_switches += 1
+        start = supported and (not self.in_cw or realign)
+        if realign:
             self.dropped += 1
-            self.open = None
-            self.pending_disc = True
-        if disc:
-            self.pending_disc = True
-        if not built:
+            self.partial.append(self.current)
+        if realign or not supported:
+            self.group = []
+        if start:
+            self.group = []
+            self.current = {"rate": rate, "disc": self.disc_pending or realign or disc,
+                            "llr": []}
+            self.qam, self.rate = qam, rate
+            self.disc_pending = False
+            self.count = 0
+        elif realign or (not supported and disc):
+            self.disc_pending = True
+        if not supported:
+            self.in_cw = False
+            self.count = 0
             return
-        if self.open is None:
-            self.open = (qam, rate, self.pending_disc, [])
-            self.pending_disc = False
-        self.open[3].extend(llrs(re, im, csi, qam))
-        if len(self.open[3]) >= CODE_LEN:
-            qam_open, rate_open, disc_open, values = self.open
-            self.codewords.append((rate_open, int(disc_open), values[:CODE_LEN]))
-            rest = values[CODE_LEN:]
-            self.open = (qam_open, rate_open, False, rest) if rest else None
+        if nr:
+            self.group.append((re, im, csi))
+            if len(self.group) == NR_GROUP:
+                self.current["llr"] += nr_llrs(self.group, self.book)
+                self.group = []
+            self.count += 1
+        else:
+            self.current["llr"] += llrs(re, im, csi, qam)
+            self.count += BITS[qam]
+        if self.count == CW_BITS:
+            self.complete.append(self.current)
+            self.in_cw = False
+            self.count = 0
+        else:
+            self.in_cw = True
+
+
+class Demapper:
+    """Framer with the argument order of the chained model. Complete
+    codewords are listed as (rate, disc, 7,488 LLRs)."""
+
+    def __init__(self, book=None):
+        self.framer = Framer(book)
+
+    def push(self, re, im, csi, frame_start, qam, rate, disc):
+        self.framer.push(re, im, csi, qam, rate, bool(frame_start), bool(disc))
+
+    @property
+    def codewords(self):
+        return [(word["rate"], int(word["disc"]), word["llr"]) for word in self.framer.complete]
+
+    @property
+    def dropped(self):
+        return self.framer.dropped
+
+    @property
+    def open(self):
+        """(qam, rate, disc, LLRs so far) of the open codeword, or None."""
+        framer = self.framer
+        if not framer.in_cw:
+            return None
+        return (framer.qam, framer.rate, framer.current["disc"], framer.current["llr"])

@@ -2,13 +2,18 @@
 # test_demap.py : soft demapper against the LLR and framing reference
 # ============================================================================
 
+import os
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-import demap_model as model
+# The reference model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model import demap as model  # noqa: E402
 
 QAM_4, QAM_16, QAM_32, QAM_64 = model.QAM_4, model.QAM_16, model.QAM_32, model.QAM_64
 RATE_04, RATE_06, RATE_08 = 0, 1, 2
