@@ -2,8 +2,8 @@
 # ldpc.py : layered offset min-sum decoder, fixed point
 # ============================================================================
 """Bit-exact to the LDPC decoder specification, sections 3, 5 and 6.1 rules 1
-and 2. The real-time abort of rule 3 depends on input timing and is not
-modelled."""
+and 2. The real-time abort of rule 3 depends on input timing, so the caller
+decides it through stop_after."""
 
 import numpy as np
 
@@ -25,21 +25,40 @@ def _message(min1, min2, index, sign, offset, count):
     return np.where(sign == 1, -magnitude, magnitude)
 
 
-def decode(code, llr, max_iters, offset):
-    """Returns (7,493 hard bits, converged, iterations run) for 7,488 6-bit
-    LLRs in transmission order."""
+class Result:
+    """hard: 7,493 hard decisions. bits: the information bits of them.
+    naive_iter is the first iteration whose layers all had zero syndrome when
+    read, which rule 1 alone would not count as converged. trace holds, per
+    iteration, whether a layer failed its parity when read, a hard decision
+    changed, and an APP value was zero."""
+
+    def __init__(self, hard, info_bits, converged, iters, naive_iter, trace):
+        self.hard = hard
+        self.bits = hard[:info_bits]
+        self.converged = converged
+        self.iters = iters
+        self.naive_iter = naive_iter
+        self.trace = trace
+
+
+def decode_traced(code, llr, max_iters, offset, stop_after=None):
+    """Decodes 7,488 6-bit LLRs in transmission order. stop_after(iters)
+    returns True where the real-time rule ends decoding after that
+    iteration."""
     llr = np.asarray(llr, dtype=np.int64)
     assert llr.size == code.kept.size and llr.min() >= -32 and llr.max() <= 31
     app = code.depuncture(llr).reshape(BLOCK_COLS, CIRC).copy()
-    limit = max(1, max_iters)
+    limit = max(1, int(max_iters))
 
     # Compressed state per layer: min1, min2, idx per row, sign per edge
     state = [None] * len(code.layers)
     iteration = 0
     converged = False
+    naive_iter = None
+    trace = []
     while True:
         iteration += 1
-        failed = False
+        parity_fail = changed = zero = False
         for layer, row in enumerate(code.layers):
             count = len(row)
             shifts = [shift % CIRC for _, shift in row]
@@ -66,18 +85,29 @@ def decode(code, llr, max_iters, offset):
             state[layer] = (min1, min2, index, sign)
 
             hard_read = read < 0
-            if (np.bitwise_xor.reduce(hard_read.astype(np.int64), axis=0).any()
-                    or ((written < 0) != hard_read).any() or (written == 0).any()):
-                failed = True
+            parity_fail |= bool(np.bitwise_xor.reduce(hard_read.astype(np.int64), axis=0).any())
+            changed |= bool(((written < 0) != hard_read).any())
+            zero |= bool((written == 0).any())
             for (col, _), shift, values in zip(row, shifts, written):
                 app[col] = np.roll(values, shift)
 
-        if not failed:
+        trace.append((parity_fail, changed, zero))
+        if naive_iter is None and not parity_fail:
+            naive_iter = iteration
+        if not (parity_fail or changed or zero):
             converged = True
             break
-        if iteration >= limit:
+        if iteration >= limit or (stop_after is not None and stop_after(iteration)):
             break
-    return (app.reshape(-1) < 0).astype(np.uint8), converged, iteration
+    hard = (app.reshape(-1) < 0).astype(np.uint8)
+    return Result(hard, code.info_bits, converged, iteration, naive_iter, trace)
+
+
+def decode(code, llr, max_iters, offset):
+    """Returns (7,493 hard bits, converged, iterations run) for 7,488 6-bit
+    LLRs in transmission order."""
+    result = decode_traced(code, llr, max_iters, offset)
+    return result.hard, result.converged, result.iters
 
 
 def output_beats(code, hard):
@@ -97,3 +127,31 @@ def channel_llr(bits, snr_db, rng, scale=8.0):
     received = symbols + sigma * rng.standard_normal(symbols.size)
     llr = np.round(scale * received / (4 * sigma ** 2))
     return np.clip(llr.astype(np.int64), -32, 31)
+
+
+# ============================================================================
+# Unit test stimulus
+# ============================================================================
+def channel(code_bits, snr_db, rng, scale=10.0):
+    """BPSK over AWGN at Es/N0 snr_db, quantized to 6-bit LLRs (bit 0 positive)."""
+    sigma = np.sqrt(0.5 / 10 ** (snr_db / 10))
+    y = 1.0 - 2.0 * code_bits + sigma * rng.standard_normal(code_bits.size)
+    return np.clip(np.round(y * scale), -31, 31).astype(np.int64)
+
+
+def search(seeds, rate=0, offsets=(0, 1, 2), max_iters=20, base=78):
+    """Yields words whose first clean-layer iteration is not their last. The
+    crafted words of the unit tests were found with search(range(150))."""
+    from .ldpc_code import LdpcCode
+
+    code = LdpcCode(rate)
+    snrs = {0: (-3.5, -3.0, -2.5), 1: (-1.5, -1.0, -0.5), 2: (1.5, 2.0, 2.5)}[rate]
+    for seed in seeds:
+        for offset in offsets:
+            rng = np.random.default_rng([base, rate, seed])
+            info = rng.integers(0, 2, code.info_bits).astype(np.uint8)
+            snr = snrs[seed % 3]
+            result = decode_traced(code, channel(code.encode(info), snr, rng), max_iters, offset)
+            if result.naive_iter is not None and result.naive_iter != result.iters:
+                yield (rate, seed, snr, offset, result.naive_iter, result.iters,
+                       result.trace[result.naive_iter - 1])

@@ -13,12 +13,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-# The team model package sits under dv/model.
+# The reference model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
 
 from dld_model import ldpc as team_model  # noqa: E402
+from dld_model.ldpc import channel, decode_traced as decode  # noqa: E402
 from dld_model.ldpc_code import LdpcCode  # noqa: E402
-from ldpc_fixed import channel, decode  # noqa: E402
 
 # Simulated-time watchdog per test, about ten times the longest test
 WATCHDOG_MS = 2
