@@ -1,23 +1,35 @@
 # ============================================================================
-# outer.py : BCH decoder, descrambler and packet error flags
+# outer.py : BCH decoder, descrambler and TS packetizer
 # ============================================================================
-"""The BCH decoder corrects up to t errors in each 762-bit codeword and
-reports failure otherwise. The first bit of a codeword is the coefficient of
-x^761. The TS bit stream is the concatenation of the BCH messages of an LDPC
-codeword, descrambled with the generator restarted at that codeword."""
+"""Bit-exact to the outer decoder specification, sections 4 to 6. Position j
+of a 762-bit BCH word is the coefficient of x^(761 - j). The TS bit stream is
+the concatenation of the BCH messages of an LDPC codeword, descrambled with
+the generator restarted at that codeword. A bounded-distance decoder on
+remainders modulo the generator stands beside the locator and Chien search,
+and every decoded word is checked to agree between the two."""
 
 import numpy as np
 
-from . import ldpc_code, tables, tx
+from . import gf2, ldpc_code, tables, tx
 
 N = tables.BCH_N
-ORDER = (1 << tables.GF_M) - 1
+GF_M = tables.GF_M
+ORDER = (1 << GF_M) - 1
+SYNC = 0x47
+PKT = tx.TS_LEN
+PACKET_BITS = 8 * PKT
+
+# Field polynomial x^10 + x^3 + 1 of the unit tests
+FIELD_POLY = (1 << 10) | (1 << 3) | 1
 
 
+# ============================================================================
+# Field and polynomials
+# ============================================================================
 class Field:
 
     def __init__(self, poly=None):
-        poly = poly or tables.field_polynomial()
+        self.poly = poly or tables.field_polynomial()
         self.exp = np.zeros(2 * ORDER, dtype=np.int64)
         self.log = np.full(ORDER + 1, -1, dtype=np.int64)
         value = 1
@@ -25,8 +37,9 @@ class Field:
             self.exp[power] = self.exp[power + ORDER] = value
             self.log[value] = power
             value <<= 1
-            if value >> tables.GF_M & 1:
-                value ^= poly
+            if value >> GF_M & 1:
+                value ^= self.poly
+        assert (self.log[1:] >= 0).all(), "field polynomial is not primitive"
 
     def mul(self, a, b):
         if a == 0 or b == 0:
@@ -41,6 +54,13 @@ class Field:
             return 0
         return int(self.exp[(self.log[a] * n) % ORDER])
 
+    def pow_alpha(self, e):
+        return int(self.exp[e % ORDER])
+
+    def minimal_poly(self, e):
+        """Minimal polynomial of alpha^e over GF(2)."""
+        return tables.minimal_polynomial(e, self.poly)
+
 
 FIELD = None
 
@@ -52,60 +72,147 @@ def field():
     return FIELD
 
 
-def syndrome(bits, power):
-    """S_power = r(alpha^power), r's coefficient of x^(N-1-p) at bit p."""
-    gf = field()
-    exponents = (N - 1 - np.flatnonzero(np.asarray(bits))) * power % ORDER
+def generator(gf, t):
+    g = gf.minimal_poly(1)
+    if t == 2:
+        g = gf2.poly_mul(g, gf.minimal_poly(3))
+    return g
+
+
+pmod = gf2.poly_mod
+pmul = gf2.poly_mul
+
+
+def k_of(t):
+    return tables.bch_k(t)
+
+
+def bits_to_poly(bits):
     value = 0
-    for e in exponents:
-        value ^= int(gf.exp[e])
+    for j, bit in enumerate(bits):
+        if bit:
+            value |= 1 << (N - 1 - j)
     return value
 
 
-def bch_decode(bits, t):
-    """(corrected bits, failed). At most t errors are corrected. A failed
-    word keeps the inversions at the locator roots found in its 762
-    positions."""
-    gf = field()
-    bits = np.asarray(bits, dtype=np.uint8).copy()
-    s1 = syndrome(bits, 1)
-    if t == 1:
-        if s1 == 0:
-            return bits, False
-        position = N - 1 - int(gf.log[s1])
-        if position < 0:
-            return bits, True
-        bits[position] ^= 1
-        return bits, False
+# ============================================================================
+# BCH encoder and bounded-distance decoder
+# ============================================================================
+def encode(msg, g, t):
+    k = k_of(t)
+    assert len(msg) == k
+    r = pmod(bits_to_poly(list(msg) + [0] * (N - k)), g)
+    parity = [(r >> (N - 1 - j)) & 1 for j in range(k, N)]
+    return list(msg) + parity
 
-    s3 = syndrome(bits, 3)
-    if s1 == 0 and s3 == 0:
-        return bits, False
+
+class BoundedDecoder:
+    def __init__(self, g, t):
+        self.g = g
+        self.t = t
+        self.single = {}
+        self.rem = [pmod(1 << (N - 1 - j), g) for j in range(N)]
+        for j, r in enumerate(self.rem):
+            self.single[r] = j
+
+    def decode(self, word):
+        r = pmod(bits_to_poly(word), self.g)
+        if r == 0:
+            return list(word), True, 0
+        if r in self.single:
+            out = list(word)
+            out[self.single[r]] ^= 1
+            return out, True, 1
+        if self.t == 2:
+            for j1 in range(N):
+                j2 = self.single.get(r ^ self.rem[j1])
+                if j2 is not None and j2 != j1:
+                    out = list(word)
+                    out[j1] ^= 1
+                    out[j2] ^= 1
+                    return out, True, 2
+        return list(word), False, 0
+
+
+# ============================================================================
+# BCH decoder of the specification
+# ============================================================================
+def chien_decode(gf, word, t):
+    """Syndromes, locator and Chien search. Returns (corrected bits, the
+    word did not fail before the generator check, roots found)."""
+    s1 = s3 = 0
+    for j, b in enumerate(word):
+        if b:
+            s1 ^= gf.pow_alpha(-j)
+            s3 ^= gf.pow_alpha(-3 * j)
+    cube = gf.mul(gf.mul(s1, s1), s1)
+    sigma0, sigma1 = s1, gf.mul(s1, s1)
+    sigma2 = (s3 ^ cube) if t == 2 else 0
+    early = False
     if s1 == 0:
-        return bits, True
-    if s3 == gf.power(s1, 3):
-        position = N - 1 - int(gf.log[s1])
-        if position < 0:
-            return bits, True
-        bits[position] ^= 1
-        return bits, False
+        degree = 0
+        early = t == 2 and s3 != 0
+    elif sigma2 == 0:
+        degree = 1
+    else:
+        degree = 2
+    out = list(word)
+    roots = 0
+    if degree and not early:
+        for j in range(N):
+            v = sigma0 ^ gf.mul(sigma1, gf.pow_alpha(j)) ^ gf.mul(sigma2, gf.pow_alpha(2 * j))
+            if v == 0:
+                out[j] ^= 1
+                roots += 1
+    ok = not early and roots == degree
+    return out, ok, roots
 
-    # sigma(x) = 1 + s1 x + (s3 / s1 + s1^2) x^2, roots at alpha^-e
-    sigma2 = gf.mul(s3, gf.inv(s1)) ^ gf.power(s1, 2)
-    roots = []
-    for e in range(N):
-        x = int(gf.exp[(ORDER - e) % ORDER])
-        if 1 ^ gf.mul(s1, x) ^ gf.mul(sigma2, gf.mul(x, x)) == 0:
-            roots.append(e)
-    # A failed word keeps the inversions at the roots that were found
-    for e in roots:
-        bits[N - 1 - e] ^= 1
-    return bits, len(roots) != 2
+
+def generator_remainder(word, gen, t):
+    """Remainder of the generator check, with BCH_GEN added at bit 10t."""
+    degree = GF_M * t
+    r = 0
+    for bit in word:
+        v = (r << 1) | int(bit)
+        if v >> degree & 1:
+            v ^= gen
+        r = v & 0xFFFFF
+    return r
+
+
+def bch_decode(bits, t, gf=None, gen=None):
+    """(corrected bits, failed) of one word with the loaded tables, or the
+    given field and generator. A failed word keeps the inversions at the
+    roots that were found."""
+    gf = gf or field()
+    gen = tables.bch_generator(t) if gen is None else gen
+    out, ok, _ = chien_decode(gf, [int(b) for b in bits], t)
+    if ok and generator_remainder(out, gen, t):
+        ok = False
+    return np.array(out, dtype=np.uint8), not ok
+
+
+# ============================================================================
+# Descrambler
+# ============================================================================
+def scrambler_bits(poly, seed, count):
+    s = seed
+    out = []
+    for _ in range(count):
+        f = bin(s & poly).count("1") & 1
+        out.append(f)
+        s = ((s << 1) | f) & 0xFFFFFF
+    return out
+
+
+def loaded_scrambler():
+    words = tables.outer_table(1)
+    return int(words[2]), int(words[3])
 
 
 def decode_codeword(info_bits, rate, t):
     """TS bits of one LDPC codeword and the failure of each BCH codeword."""
-    k = tables.bch_k(t)
+    k = k_of(t)
     messages = []
     failures = []
     for block in range(tx.bch_per_codeword(rate)):
@@ -113,25 +220,25 @@ def decode_codeword(info_bits, rate, t):
         messages.append(word[:k])
         failures.append(failed)
     scrambled = np.concatenate(messages)
-    return scrambled ^ tx.scramble_sequence(scrambled.size), failures
+    z = np.array(scrambler_bits(*loaded_scrambler(), scrambled.size), dtype=np.uint8)
+    return scrambled ^ z, failures
 
 
 def packet_errors(rate, t, codeword_failed, bch_failed):
     """Expected error flag of every packet of a stream that starts with
     codeword 0 and packet 0. codeword_failed[c] is the LDPC outcome and
     bch_failed[c][b] that of BCH codeword b of LDPC codeword c."""
-    k = tables.bch_k(t)
+    k = k_of(t)
     per_cw = tx.bch_per_codeword(rate)
     bits = len(codeword_failed) * per_cw * k
-    packet_bits = 8 * tx.TS_LEN
-    flags = np.zeros(bits // packet_bits, dtype=bool)
+    flags = np.zeros(bits // PACKET_BITS, dtype=bool)
     for c, ldpc_failed in enumerate(codeword_failed):
         for b in range(per_cw):
             if not (ldpc_failed or bch_failed[c][b]):
                 continue
             start = (c * per_cw + b) * k
-            first = start // packet_bits
-            last = min((start + k - 1) // packet_bits, flags.size - 1)
+            first = start // PACKET_BITS
+            last = min((start + k - 1) // PACKET_BITS, flags.size - 1)
             flags[first:last + 1] = True
     return flags
 
@@ -143,14 +250,10 @@ def info_bits_per_codeword(rate):
 # ============================================================================
 # Packetizer
 # ============================================================================
-SYNC = 0x47
-PACKET_BITS = 8 * tx.TS_LEN
-
-
 class Packetizer:
-    """TS sync search, flywheel and packet flags of the outer decoder
-    specification, section 6, with a consumer that never lets the FIFO fill.
-    Bits are pushed with the status of their words (True when failed)."""
+    """TS sync search, flywheel and packet flags of section 6, with a
+    consumer that never lets the FIFO fill. Bits are pushed with the status
+    of their words (True when failed)."""
 
     def __init__(self, flywheel):
         self.flywheel = max(1, flywheel)
@@ -159,10 +262,11 @@ class Packetizer:
         self.sync_lost = 0
         self._hunt()
 
-    def _hunt(self, window=0, count=0):
+    def _hunt(self, window=0, count=0, flags=()):
         self.state = "hunt"
         self.window = window
         self.count = count
+        self.hunt_flags = list(flags)
         self.locked = False
         self.miss = 0
         self.current = None          # list of bits of the open packet
@@ -187,7 +291,7 @@ class Packetizer:
         if self.state == "hunt":
             self.window = ((self.window << 1) | bit) & 0xFF
             self.count += 1
-            self.hunt_flags = (getattr(self, "hunt_flags", []) + [failed])[-8:]
+            self.hunt_flags = (self.hunt_flags + [failed])[-8:]
             if self.count >= 8 and self.window == SYNC:
                 self._start([(SYNC >> (7 - i)) & 1 for i in range(8)], any(self.hunt_flags))
             return
@@ -203,12 +307,12 @@ class Packetizer:
                 self.state = "sync"
                 self.current = None
                 self.sync_bits = []
-                self.sync_flags = False
+                self.sync_flags = []
             return
 
-        # Sync byte
+        # Sync byte. Back in HUNT the window keeps the status of each bit.
         self.sync_bits.append(bit)
-        self.sync_flags |= failed
+        self.sync_flags.append(failed)
         if len(self.sync_bits) < 8:
             return
         byte = int("".join(str(b) for b in self.sync_bits), 2)
@@ -219,34 +323,132 @@ class Packetizer:
                 self.waiting = None
                 self.locked = True
                 self.miss = 0
-                self._start(bits, flags)
+                self._start(bits, any(flags))
             else:
-                self.waiting = None
-                self._hunt(window=byte, count=8)
-                self.hunt_flags = [flags] * 8
+                self._hunt(window=byte, count=8, flags=flags)
         elif byte == SYNC:
             self.miss = 0
-            self._start(bits, flags)
+            self._start(bits, any(flags))
         elif self.miss + 1 >= self.flywheel:
             self.sync_lost += 1
-            self._hunt(window=byte, count=8)
-            self.hunt_flags = [flags] * 8
+            self._hunt(window=byte, count=8, flags=flags)
         else:
             self.miss += 1
-            self._start(bits, flags)
-            self.locked = True
+            self._start(bits, any(flags))
+
+
+# ============================================================================
+# Receive side: decode, descramble, packetize
+# ============================================================================
+class RxModel:
+    """Outer decoder output for codewords given as lists of 762-bit BCH
+    words with their converged and disc flags. packets lists (bytes, error).
+    check_gen is the loaded BCH_GEN where it differs from the generator."""
+
+    def __init__(self, gf, g, t, poly, seed, flywheel, check_gen=None):
+        self.check_gen = g if check_gen is None else check_gen
+        self.field = gf
+        self.t = t
+        self.poly = poly
+        self.seed = seed
+        self.bounded = BoundedDecoder(g, t)
+        self.packetizer = Packetizer(flywheel)
+        self.bch_fail = 0
+        self.bch_corrected = 0
+
+    @property
+    def packets(self):
+        return self.packetizer.packets
+
+    @packets.setter
+    def packets(self, kept):
+        self.packetizer.packets = list(kept)
+
+    @property
+    def discards(self):
+        return self.packetizer.discarded
+
+    @property
+    def sync_lost(self):
+        return self.packetizer.sync_lost
+
+    def codeword(self, words, converged=True, disc=False):
+        if disc:
+            self.packetizer.restart()
+        k = k_of(self.t)
+        z = scrambler_bits(self.poly, self.seed, k * len(words))
+        zi = 0
+        for word in words:
+            out, ok, roots = chien_decode(self.field, word, self.t)
+            ref, ref_ok, _ = self.bounded.decode(word)
+            assert ok == ref_ok, "specification decoder and bounded-distance decoder disagree"
+            if ok and generator_remainder(out, self.check_gen, self.t):
+                ok = False
+            elif ok:
+                assert out == ref
+                if roots:
+                    self.bch_corrected += 1
+            if not ok:
+                self.bch_fail += 1
+            bad = (not ok) or (not converged)
+            for j in range(k):
+                self.packetizer.push(out[j] ^ z[zi], bad)
+                zi += 1
+
+    def stop(self):
+        self.packetizer.restart()
 
 
 def outer_stream(codewords, t, flywheel=3):
     """Packets and flags for LDPC output codewords given as dicts of bits,
-    converged and disc, in order."""
-    packetizer = Packetizer(flywheel)
+    rate, converged and disc, in order, with the loaded tables."""
+    model = RxModel(field(), tables.bch_generator(t), t, *loaded_scrambler(), flywheel)
     for word in codewords:
-        if word["disc"]:
-            packetizer.restart()
-        k = tables.bch_k(t)
-        bits = np.array(word["bits"], dtype=np.uint8)
-        ts_bits, failures = decode_codeword(bits, word["rate"], t)
-        for n, bit in enumerate(ts_bits):
-            packetizer.push(int(bit), failures[n // k] or not word["converged"])
-    return packetizer
+        bits = [int(b) for b in word["bits"]]
+        blocks = [bits[b * N:(b + 1) * N] for b in range(tx.bch_per_codeword(word["rate"]))]
+        model.codeword(blocks, bool(word["converged"]), bool(word["disc"]))
+    return model
+
+
+# ============================================================================
+# Transmit side of the unit tests
+# ============================================================================
+WORDS_PER_CW = {rate: tx.bch_per_codeword(rate) for rate in (0, 1, 2)}
+
+
+def ts_bitstream(packets):
+    bits = []
+    for pkt in packets:
+        for byte in pkt:
+            for i in range(7, -1, -1):
+                bits.append((byte >> i) & 1)
+    return bits
+
+
+def make_packets(rng, count):
+    return [bytes([SYNC] + [rng.randrange(256) for _ in range(PKT - 1)]) for _ in range(count)]
+
+
+def build_codewords(ts_bits, rate, t, g, poly, seed, n_cw):
+    """Split the scrambled TS bit stream into codewords of BCH words.
+    Returns a list of codewords, each a list of BCH words (lists of bits)."""
+    k = k_of(t)
+    words_per_cw = WORDS_PER_CW[rate]
+    info_per_cw = k * words_per_cw
+    z = scrambler_bits(poly, seed, info_per_cw)
+    cws = []
+    pos = 0
+    for _ in range(n_cw):
+        chunk = ts_bits[pos:pos + info_per_cw]
+        chunk = chunk + [0] * (info_per_cw - len(chunk))
+        pos += info_per_cw
+        scr = [b ^ s for b, s in zip(chunk, z)]
+        cws.append([encode(scr[w * k:(w + 1) * k], g, t) for w in range(words_per_cw)])
+    return cws
+
+
+def inject_errors(rng, word, count):
+    w = list(word)
+    for j in rng.sample(range(N), count):
+        w[j] ^= 1
+    return w

@@ -3,13 +3,18 @@
 # ============================================================================
 
 import functools
+import os
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-import outer_model as m
+# The reference model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model import outer as m  # noqa: E402
 
 SCR_POLY = (1 << 14) | (1 << 13)          # x^15 + x^14 + 1
 SCR_SEED = 0x4A80
