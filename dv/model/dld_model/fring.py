@@ -1,144 +1,161 @@
 # ============================================================================
 # fring.py : frame ring records, announcements and overrun
 # ============================================================================
-"""Transaction model of the frame ring's writer side. Events are taken in
-cycle order. A write is (sample, tag) with tag a dict of hdr_start, hdr_mode,
-frame_num and lost. The model keeps the RAM image, so reads can be checked
-against it, and lists every announcement and overrun in order."""
+"""Frame ring of the frame ring specification. RingModel takes one cycle at a
+time: write() for the cycle's sample, then announce_taken() and release()
+for the same cycle. FrameRing takes writes and releases in cycle order and
+lists every announcement and overrun, for replays of recorded streams."""
 
-import dataclasses
+RING_WORDS = 12288
+CIR_SPAN = 945
+RECORDS = 4
+MAX_RECORDS = RECORDS
 
-RING_WORDS   = 12288
-MAX_RECORDS  = 4
-CIR_SPAN     = 945
 
-
-@dataclasses.dataclass
 class Record:
-    base: int
-    hdr_mode: int
-    frame_num: int
-    lost: bool = False
-    next_base: int = None
-    length: int = 0
-    closed: bool = False      # no more samples belong to it
-    ready: bool = False
-    announced: bool = False
+    def __init__(self, base, mode, num, lost):
+        self.base = base
+        self.next_base = 0
+        self.mode = mode
+        self.num = num
+        self.lost = lost
+        self.done = False
+
+    def announcement(self):
+        return (self.base, self.next_base, self.mode, self.num, int(self.lost))
+
+
+class RingModel:
+    """Cycle-ordered model: call write() for the cycle's sample, then
+    announce_taken() and release() for the same cycle."""
+
+    def __init__(self):
+        self.mem = {}
+        self.clear()
+
+    def clear(self):
+        self.records = []          # unreleased, oldest first
+        self.announced = 0         # records at the front already announced
+        self.wr = 0
+        self.cur = None            # record being written, or None
+        self.stopped = False
+        self.count = 0
+
+    def _prev(self):
+        if self.cur is None or len(self.records) < 2:
+            return None
+        prev = self.records[-2]
+        return None if prev.done else prev
+
+    def ring_full(self):
+        return bool(self.records) and self.wr == self.records[0].base
+
+    def write(self, sample, hdr_start, mode, num, lost):
+        """Returns (written, overrun)."""
+        full = self.ring_full()
+        prev = self._prev()
+        if hdr_start:
+            refused = full or len(self.records) == RECORDS
+            if self.cur is not None:
+                contiguous = num == (self.cur.num + 1) & 0xFFFF
+                if not contiguous or refused:
+                    self.cur.done = True
+                    self.cur.lost = True
+                    self.cur.next_base = self.wr
+                if prev is not None and self.count < CIR_SPAN:
+                    prev.done = True
+                    prev.lost = True
+                    prev.next_base = self.cur.base
+            if refused:
+                self.cur = None
+                return False, True
+            rec = Record(self.wr, mode, num, lost)
+            self.records.append(rec)
+            self.cur = rec
+            self.stopped = False
+            self.count = 1
+            self._store(sample)
+            return True, False
+        if self.cur is None or self.stopped:
+            return False, False
+        if full:
+            self.cur.lost = True
+            self.stopped = True
+            if prev is not None and self.count < CIR_SPAN:
+                prev.done = True
+                prev.lost = True
+                prev.next_base = self.cur.base
+            return False, True
+        self.cur.lost = self.cur.lost or bool(lost)
+        if prev is not None and self.count == CIR_SPAN - 1:
+            prev.done = True
+            prev.next_base = self.cur.base
+        self.count = min(self.count + 1, CIR_SPAN)
+        self._store(sample)
+        return True, False
+
+    def _store(self, sample):
+        self.mem[self.wr] = sample
+        self.wr = 0 if self.wr == RING_WORDS - 1 else self.wr + 1
+
+    def pending(self):
+        """The announcement the ring must offer now, or None."""
+        if self.announced < len(self.records) and self.records[self.announced].done:
+            return self.records[self.announced].announcement()
+        return None
+
+    def announce_taken(self):
+        self.announced += 1
+
+    def release(self):
+        if self.announced > 0:
+            self.records.pop(0)
+            self.announced -= 1
+
+    def read(self, addr):
+        if addr >= 3 * 4096:
+            addr -= 3 * 4096
+        return self.mem.get(addr)
 
 
 class FrameRing:
+    """RingModel with every announcement taken as soon as it is offered. A
+    write is (sample, tag) with tag a dict of hdr_start, hdr_mode, frame_num
+    and lost. overruns lists the write indices that overran."""
 
     def __init__(self):
-        self.ram = [None] * RING_WORDS
+        self.ring = RingModel()
         self.stop()
 
     def stop(self):
-        self.write_addr = 0
-        self.records = []         # oldest unreleased first, frame in progress last
-        self.discarding = False
+        self.ring.clear()
         self.announcements = []
         self.overruns = []
         self.events = 0
 
-    # ------------------------------------------------------------------------
-    def _current(self):
-        if self.records and not self.records[-1].closed:
-            return self.records[-1]
-        return None
-
-    def _waiting(self):
-        """Closed frame still waiting for 945 samples of its successor."""
-        for record in self.records:
-            if record.closed and not record.ready:
-                return record
-        return None
-
-    def _full(self):
-        return bool(self.records) and self.write_addr == self.records[0].base
-
-    def _make_ready(self, record, lost, next_base):
-        record.lost |= lost
-        record.next_base = next_base
-        record.ready = True
-        self._announce()
-
-    def _announce(self):
-        for record in self.records:
-            if not record.ready:
+    def _take(self):
+        while True:
+            offered = self.ring.pending()
+            if offered is None:
                 return
-            if not record.announced:
-                record.announced = True
-                self.announcements.append((record.base, record.next_base, record.hdr_mode,
-                                           record.frame_num, record.lost))
+            base, next_base, mode, num, lost = offered
+            self.announcements.append((base, next_base, mode, num, bool(lost)))
+            self.ring.announce_taken()
 
-    def _close_current_lost(self):
-        current = self._current()
-        if current is None:
-            return
-        current.closed = True
-        current.lost = True
-        waiting = self._waiting_before(current)
-        if waiting is not None:
-            self._make_ready(waiting, True, current.base)
-        self._make_ready(current, True, self.write_addr)
-
-    def _waiting_before(self, record):
-        index = self.records.index(record)
-        if index and self.records[index - 1].closed and not self.records[index - 1].ready:
-            return self.records[index - 1]
-        return None
-
-    # ------------------------------------------------------------------------
     def write(self, sample, tag):
         index = self.events
         self.events += 1
-        if tag["hdr_start"]:
-            if self._full() or len(self.records) >= MAX_RECORDS:
-                self._close_current_lost()
-                self.discarding = True
-                self.overruns.append(index)
-                return
-            self.discarding = False
-            last = self.records[-1] if self.records and not self.records[-1].ready else None
-            if last is not None:
-                if not last.closed:
-                    last.closed = True
-                    waiting = self._waiting_before(last)
-                    if waiting is not None:
-                        self._make_ready(waiting, True, last.base)
-                if tag["frame_num"] != (last.frame_num + 1) & 0xFFFF:
-                    self._make_ready(last, True, self.write_addr)
-            self.records.append(Record(self.write_addr, tag["hdr_mode"], tag["frame_num"]))
-        elif self.discarding or self._current() is None:
-            return
-        elif self._full():
-            current = self._current()
-            current.closed = True
-            current.lost = True
-            waiting = self._waiting_before(current)
-            if waiting is not None:
-                self._make_ready(waiting, True, current.base)
-            self.discarding = True
+        _, overrun = self.ring.write(sample, bool(tag["hdr_start"]), tag["hdr_mode"],
+                                     tag["frame_num"], bool(tag["lost"]))
+        if overrun:
             self.overruns.append(index)
-            return
-
-        current = self._current()
-        current.lost |= bool(tag["lost"])
-        self.ram[self.write_addr] = sample
-        self.write_addr = (self.write_addr + 1) % RING_WORDS
-        current.length += 1
-        if current.length == CIR_SPAN:
-            waiting = self._waiting_before(current)
-            if waiting is not None:
-                self._make_ready(waiting, False, current.base)
+        self._take()
 
     def release(self):
-        for position, record in enumerate(self.records):
-            if record.announced:
-                del self.records[position]
-                return True
-            break
-        return False
+        if self.ring.announced == 0:
+            return False
+        self.ring.release()
+        return True
 
     def read(self, address):
-        return self.ram[address & 0xFFF if address >= RING_WORDS else address]
+        return self.ring.read(address)

@@ -107,16 +107,15 @@ def test_fring_records():
     assert ring.read(4200) == 1 << 16 and ring.read(12288 + 5) == 5
 
     # Without releases frame 2 is stopped where the ring wraps onto frame 0,
-    # and the header of frame 3 is refused
+    # and the refused header of frame 3 closes it as lost
     _frame_writes(ring, 3, frame)
     assert ring.overruns == [12288, 12600]
-    assert len(ring.announcements) == 2
-    assert ring.release() and ring.release() and not ring.release()
+    assert ring.announcements[2:] == [(8400, 0, 0, 2, True)]
+    assert ring.release() and ring.release() and ring.release() and not ring.release()
 
-    # The next header is not frame 3, so frame 2 leaves as lost, and a gap
-    # after frame 7 announces frame 7 as lost
+    # A gap after frame 7 announces frame 7 as lost
     _frame_writes(ring, 7, 1000)
-    assert ring.announcements[-1] == (8400, 0, 0, 2, True)
+    assert len(ring.announcements) == 3
     _frame_writes(ring, 9, 1000)
     assert ring.announcements[-1] == (0, 1000, 0, 7, True)
 

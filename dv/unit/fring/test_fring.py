@@ -2,13 +2,18 @@
 # test_fring.py : frame ring against its reference model
 # ============================================================================
 
+import os
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from ring_model import CIR_SPAN, RING_WORDS, RingModel
+# The reference model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model.fring import CIR_SPAN, RING_WORDS, RingModel  # noqa: E402
 
 CLOCK_NS = 2
 
