@@ -1,10 +1,17 @@
 # ============================================================================
 # tdi.py : convolutional time deinterleaver ordering
 # ============================================================================
+"""Ordering of the time deinterleaver specification: a streaming form with
+filled branches for the floating-point chain, and the unit model of one fill
+that starts at a frame start."""
+
+import collections
 
 import numpy as np
 
 BRANCHES = 52
+FRAME_LEN = 3744
+M_MAX     = 720
 
 
 class TimeDeinterleaver:
@@ -43,16 +50,59 @@ class TimeDeinterleaver:
         self.branch = 0
 
 
-def delay(m):
-    """End-to-end delay of interleaver and deinterleaver in symbols."""
-    return (BRANCHES - 1) * BRANCHES * m
+def delay(m, branches=BRANCHES):
+    """End-to-end delay of interleaver and deinterleaver in symbols, which is
+    also the number of visits from the first of a fill to its first output."""
+    return (branches - 1) * branches * m
+
+
+def mode_word(m, qam=2, rate=1, carrier=0):
+    """Packed dld_data_mode_t: carrier, qam, rate, tdi_m from the top."""
+    return (carrier << 15) | (qam << 12) | (rate << 10) | m
+
+
+class Interleaver:
+    """Transmit side, one symbol at a time: branch i delays its symbols by
+    i x M visits and starts filled with fill."""
+
+    def __init__(self, m, fill, branches=BRANCHES):
+        self.branches = branches
+        self.lines = [collections.deque([fill] * (i * m)) for i in range(branches)]
+        self.branch = 0
+
+    def push(self, sym):
+        line = self.lines[self.branch]
+        self.branch = (self.branch + 1) % self.branches
+        if not line:
+            return sym
+        line.append(sym)
+        return line.popleft()
 
 
 # ============================================================================
 # Unit model of one fill
 # ============================================================================
-FRAME_LEN = 3744
-M_MAX     = 720
+class Deinterleaver:
+    """Receive side from a fill that starts at a frame start. Branch i takes
+    the symbols of its visits from round i x M on and, from round (B - 1) x M
+    on, gives back at every visit the word it took (B - 1 - i) x M visits
+    earlier."""
+
+    def __init__(self, m, branches=BRANCHES):
+        self.m = m
+        self.branches = branches
+        self.lines = [collections.deque() for _ in range(branches)]
+        self.visit = 0
+
+    def push(self, sym):
+        branch = self.visit % self.branches
+        rnd = self.visit // self.branches
+        self.visit += 1
+        if rnd >= branch * self.m:
+            self.lines[branch].append(sym)
+        if rnd >= (self.branches - 1) * self.m:
+            return [self.lines[branch].popleft()]
+        return []
 
 
 def fill_depth(tdi_m, small=False):
@@ -62,33 +112,26 @@ def fill_depth(tdi_m, small=False):
 
 
 class TdiModel:
-    """Transaction model of one fill. Input items are (word, mode) of the
-    accepted visits from the fill's first frame start on. Output items are
-    (word, frame_start, mode, disc)."""
+    """Deinterleaver of one fill with the mode tags. Input items are (word,
+    mode) of the accepted visits from the fill's first frame start on.
+    Output items are (word, frame_start, mode, disc)."""
 
     def __init__(self, first_mode, small=False):
         self.m = fill_depth(first_mode["tdi_m"], small)
-        self.branches = [[] for _ in range(BRANCHES)]
-        self.visit = 0
+        self.deinterleaver = Deinterleaver(self.m)
         self.first_mode = first_mode
         self.changes = []               # (input frame, mode)
         self.current = first_mode
         self.outputs = 0
 
     def push(self, word, mode):
-        n = self.visit
+        n = self.deinterleaver.visit
         if n % FRAME_LEN == 0 and n and mode != self.current:
             self.changes.append((n // FRAME_LEN, mode))
             self.current = mode
-        branch = n % BRANCHES
-        round_index = n // BRANCHES
-        self.visit += 1
-
-        if round_index >= branch * self.m:
-            self.branches[branch].append(word)
-        if round_index < (BRANCHES - 1) * self.m:
+        out = self.deinterleaver.push(word)
+        if not out:
             return None
-        out = self.branches[branch].pop(0)
         j = self.outputs
         self.outputs += 1
         frame = j // FRAME_LEN
@@ -96,4 +139,4 @@ class TdiModel:
         for number, changed in self.changes:
             if number <= frame:
                 mode_out = changed
-        return out, j % FRAME_LEN == 0, mode_out, j == 0
+        return out[0], j % FRAME_LEN == 0, mode_out, j == 0

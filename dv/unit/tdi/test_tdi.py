@@ -4,14 +4,19 @@
 
 import collections
 import logging
+import os
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
-import tdi_ref as ref
+# The reference model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model import tdi as ref  # noqa: E402
 
 # Simulated-time watchdog per test, about ten times the longest test
 WATCHDOG_MS = 3

@@ -5,8 +5,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-import tdi_ref as ref
-from test_tdi import Bench
+from test_tdi import Bench, ref
 
 # Simulated-time watchdog per test, about ten times the longest test
 WATCHDOG_MS = 15
