@@ -1,5 +1,5 @@
 # ============================================================================
-# ctrl_model.py : register map and configuration bus reference
+# ctrl.py : register map and configuration bus
 # ============================================================================
 """Register offsets, field masks and reset values as the register map gives
 them, and the field order of the configuration bus as the shared package

@@ -8,13 +8,17 @@ import pathlib
 import random
 import re
 import subprocess
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-import ctrl_model as cm
+# The reference model package sits under dv/model.
+sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+
+from dld_model import ctrl as cm  # noqa: E402
 
 EVENT_PORTS = ["fe_ctrl_evt", "acq_ctrl_evt", "chest_ctrl_evt", "eq_ctrl_evt", "tdi_ctrl_evt",
                "demap_ctrl_evt", "ldpc_ctrl_evt", "outer_ctrl_evt"]
