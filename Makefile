@@ -45,7 +45,7 @@ test-%: $(BUILD)/sim/%/results.xml
 # ============================================================================
 # Models: self-checks of the reference model, and the accuracy bounds
 # ============================================================================
-MODEL_CHECKS := tables chain units
+MODEL_CHECKS := tables chain units unit_models
 
 models:
 	@fail=0; for t in $(MODEL_CHECKS); do \
