@@ -102,7 +102,8 @@ test-ctrl runs the large build and make test-ctrl_small the small one. APB
 transfers come from cocotbext-apb, and transfers that must meet an event in a
 given cycle are driven by hand. A Python model of the units' table ports stores
 writes and answers reads exactly two cycles after the request. Expected values
-come from the register map as written in ctrl_model.py, not from the RTL.
+come from the register map as written in the ctrl module of the reference model,
+not from the RTL.
 Bound assertions check the APB slave, the table bus and the interrupt, and
 every test fails when one of them fires.
 

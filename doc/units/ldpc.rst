@@ -408,9 +408,8 @@ SymbiYosys file there (tasks prove and cover).
 11. Known limitations
 =====================
 
-- The copy of the algorithm beside the tests was written with the RTL. The
-  expected values come from the team model, but the crafted words were found
-  with this copy.
+- The crafted words were first found by a search written beside the RTL. The
+  search now runs on the reference model's decoder and finds the same words.
 - The rate-0.8 table at the limits (440 circulants) has three 4-cycles, as
   made by the team's code model.
 - The memory total of section 8 is above the 345 kbit that the plan gives the
