@@ -156,3 +156,25 @@ def expected_cfg(regs, active, small):
         "rt_abort": bits(regs["LDPC"], 12, 12),
         "bch_t": bits(regs["OUTER"], 1, 0), "sync_flywheel": bits(regs["OUTER"], 6, 4),
     }
+
+
+# ============================================================================
+# Measurement registers
+# ============================================================================
+def log2_q8(value):
+    """lg(x) = 256 m + f, m the index of the leading one and f the 8 bits
+    below it."""
+    m = value.bit_length() - 1
+    return 256 * m + (((value << 8) >> m) & 0xFF)
+
+
+def snr_db_q8(taps, noise_var):
+    """SNR field of the channel estimator for the taps (pos, re, im) of one
+    correlation step as sent, and its noise variance."""
+    power = sum(re * re + im * im for _, re, im in taps)
+    if power == 0:
+        return 0
+    if noise_var == 0:
+        return 65535
+    value = ((log2_q8(power) - 1280 - log2_q8(noise_var)) * 771) // 256
+    return min(65535, max(0, value))

@@ -270,6 +270,17 @@ def test_register_map_matches_spec():
     assert rows["ID"][1] == ctrl.ID_VALUE
 
 
+def test_snr_formula():
+    # One tap of 800 in 1/8 LSB and a noise variance of 100: 10 log10(20,000 / 100)
+    # is 23.0 dB, and the linear mantissas give 0x170E
+    assert ctrl.log2_q8(640000) == 19 * 256 + 56 and ctrl.log2_q8(100) == 6 * 256 + 144
+    assert ctrl.snr_db_q8([(0, 800, 0)], 100) == 0x170E
+    two_taps = (20 * 256 + 56 - 1280 - 1680) * 771 // 256
+    assert ctrl.snr_db_q8([(0, 800, 0), (7, 0, -800)], 100) == two_taps
+    assert ctrl.snr_db_q8([], 100) == 0 and ctrl.snr_db_q8([(0, 1, 1)], 0) == 65535
+    assert ctrl.snr_db_q8([(0, 1, 0)], 65535) == 0
+
+
 def test_reset_configuration():
     regs = {name: reset for name, (_, _, _, reset) in ctrl.RW.items()}
     cfg = ctrl.expected_cfg(regs, regs["MODE"], small=False)
