@@ -8,20 +8,28 @@ import functools
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import counters
 import replay
 import stream
 from harness import tables, tx
 
 # Reset values of the fields that the replays take as arguments
-RESET_RRC_TAPS = 65
-RESET_BCH_T    = 2
+RESET_RRC_TAPS   = 65
+RESET_BCH_T      = 2
+RESET_MAX_ITERS  = 15
+RESET_OFFSET     = 1
+RESET_FLYWHEEL   = 3
 
 LOW_LEVEL_DB = 12.0
+
+
+benches = []
 
 
 async def configure_reset_values(bench, regs, mode, two_iter=0):
     """Software places the deinterleaver buffer and sets the enable bit.
     Every other register keeps its reset value."""
+    benches.append(bench)
     await bench.apb.write(regs["DLD_REG_TDI_BASE"], stream.TDI_BASE)
     ctrl = await bench.apb.read(regs["DLD_REG_CTRL"])
     await bench.apb.write(regs["DLD_REG_CTRL"], ctrl | regs["DLD_CTRL_RX_ENABLE_MASK"])
@@ -62,6 +70,7 @@ async def decode_as_new_user(dut, name, level_db):
     at the end and deliver the same packets."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     locks = []
+    benches.clear()
     watcher = cocotb.start_soon(watch_lock(dut, locks))
     failures = []
     with new_user(level_db):
@@ -70,6 +79,17 @@ async def decode_as_new_user(dut, name, level_db):
         except AssertionError as error:
             failures.append(str(error))
     watcher.cancel()
+
+    # Counters, also after a failed stream
+    if benches:
+        bench = benches[-1]
+        compared, errors = await counters.check_counters(
+            dut, bench.apb, bench.regs, bench.start_cycles, RESET_MAX_ITERS, RESET_OFFSET,
+            RESET_BCH_T, RESET_FLYWHEEL)
+        dut._log.info(f"counters: {compared} compared, {len(errors)} errors")
+        failures += [f"counters: {error}" for error in errors]
+    else:
+        failures.append("counters: the stream stopped before the configuration")
 
     dut._log.info(f"lock rose at core cycles {locks}")
     if not locks:
