@@ -2,10 +2,9 @@
 # counters.py : measurement and counter registers after a stream
 # ============================================================================
 
-from dld_model import ctrl, eq, ldpc, ldpc_code, outer
-
 import replay
-from replay import SYM, TDI_DEMAP, fields, read_record
+from replay import SYM, fields, read_record
+from dld_model import ctrl, eq, ldpc, ldpc_code, outer
 
 COUNTED = ("CNT_CW", "CNT_CW_FAIL", "CNT_PKT", "CNT_PKT_ERR", "CNT_RT_ABORT", "CNT_BCH_FAIL",
            "CNT_PKT_DISCARD", "CNT_TS_DROP", "LDPC_ITER", "LDPC_ITER_ACC", "SNR", "NOISE", "MER")
