@@ -118,6 +118,16 @@ class RingModel:
         return self.mem.get(addr)
 
 
+class RamImage:
+    """RAM contents by address, None where nothing was written."""
+
+    def __init__(self, mem):
+        self.mem = mem
+
+    def __getitem__(self, address):
+        return self.mem.get(address)
+
+
 class FrameRing:
     """RingModel with every announcement taken as soon as it is offered. A
     write is (sample, tag) with tag a dict of hdr_start, hdr_mode, frame_num
@@ -125,6 +135,7 @@ class FrameRing:
 
     def __init__(self):
         self.ring = RingModel()
+        self.ram = RamImage(self.ring.mem)
         self.stop()
 
     def stop(self):

@@ -221,6 +221,7 @@ def test_ring_refused_header_closes_stopped_frame():
     ring.write(0, {"hdr_start": 1, "hdr_mode": 0, "frame_num": 3, "lost": 0})
     assert ring.overruns == [12288, 12600]
     assert ring.announcements[-1] == (8400, 0, 0, 2, True)
+    assert ring.ram[4200] == 0 and ring.ram[12287] == 12287 - 8400
 
 
 # ============================================================================
