@@ -34,7 +34,7 @@ lint:
 # ============================================================================
 # Test: every cocotb suite, then one summary over all results
 # ============================================================================
-$(foreach s,$(SUITES),$(eval $(call sim_suite,$(s))))
+$(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
 test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SUITES)

@@ -6,6 +6,10 @@ module dld_tb
 #(
     parameter int unsigned AXI_ID_W = 4
 ) (
+    // Clocks, driven by dld_tb_clocks.c
+    input logic clk,
+    input logic adc_clk,
+
     // Resets, driven by the test
     input logic rst_n,
     input logic adc_rst_n,
@@ -88,49 +92,17 @@ module dld_tb
     // Status and watchdog
     output logic        irq,
     output logic        lock,
-    output logic        clk,
-    output logic        adc_clk,
     output logic [63:0] core_cycles,
     output logic        watchdog_expired
 );
 
-  // ==========================================================================
-  // Clocks
-  // ==========================================================================
-  localparam real ADC_NOMINAL_NS = 1.0e3 / 30.24;
-
+  // Run options
   longint max_cycles;
   string  sample_dir;
 
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
     if (!$value$plusargs("sample_dir=%s", sample_dir)) sample_dir = ".";
-  end
-
-  // The core period of 1,653 ps is split into halves of 826 and 827 ps
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #826ps clk = 1'b1;
-      #827ps clk = 1'b0;
-    end
-  end
-
-  // Edges are placed on absolute times so that rounding never drifts. The
-  // period follows adc_ppm_milli at every edge, and a fast tuner has a
-  // shorter period.
-  initial begin
-    realtime last_edge;
-    real     ppm;
-    adc_clk   = 1'b0;
-    last_edge = 0.5ns;
-    #0.5ns;
-    forever begin
-      ppm = $isunknown(adc_ppm_milli) ? 0.0 : real'(adc_ppm_milli) * 1.0e-3;
-      last_edge = last_edge + ADC_NOMINAL_NS / (1.0 + ppm * 1.0e-6) * 1ns / 2.0;
-      #(last_edge - $realtime);
-      adc_clk = ~adc_clk;
-    end
   end
 
   // ==========================================================================
@@ -335,60 +307,85 @@ module dld_tb
   // ==========================================================================
   // Port checks
   // ==========================================================================
-  // Stream rules of the TS port
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ts_valid && !ts_ready |=> ts_valid && $stable(
-      {ts_data, ts_start, ts_error}
-  ))
-  else $error("TS byte changed or withdrawn while stalled");
+  // The checks are immediate assertions on the core clock, because the
+  // simulator compiles concurrent ones only in its slower form. A check of
+  // one cycle against the next compares with the values held below and is
+  // off where rst_n was low in either cycle.
+  logic                               checked_q;
+  logic                               ts_stalled_q;
+  logic [                        9:0] ts_held_q;
+  logic                               aw_stalled_q;
+  logic [  AXI_ADDR_W+8+AXI_ID_W-1:0] aw_held_q;
+  logic                               ar_stalled_q;
+  logic [  AXI_ADDR_W+8+AXI_ID_W-1:0] ar_held_q;
+  logic                               w_stalled_q;
+  logic [AXI_DATA_W+1+AXI_STRB_W-1:0] w_held_q;
 
-  assert property (@(posedge clk) disable iff (!rst_n) ts_valid && ts_start |-> ts_data == 8'h47)
-  else $error("TS packet does not start with 0x47");
+  initial checked_q = 1'b0;
 
-  assert property (@(posedge clk) disable iff (!rst_n) ts_valid && ts_start |-> !ts_in_packet)
-  else $error("TS packet started before the previous one had 188 bytes");
+  always @(posedge clk) begin
+    checked_q    <= rst_n;
+    ts_stalled_q <= ts_valid && !ts_ready;
+    ts_held_q    <= {ts_data, ts_start, ts_error};
+    aw_stalled_q <= m_axi_awvalid && !m_axi_awready;
+    aw_held_q    <= {m_axi_awaddr, m_axi_awlen, m_axi_awid};
+    ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
+    ar_held_q    <= {m_axi_araddr, m_axi_arlen, m_axi_arid};
+    w_stalled_q  <= m_axi_wvalid && !m_axi_wready;
+    w_held_q     <= {m_axi_wdata, m_axi_wlast, m_axi_wstrb};
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ts_valid && ts_in_packet && !ts_start |-> ts_error == ts_pkt_error)
-  else $error("ts_error changed inside a packet");
+    // Outputs quiet in reset
+    if (!rst_n)
+      assert (!apb_pready && !ts_valid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
+              && !m_axi_bready && !m_axi_rready && !irq && !lock)
+      else $error("an output is active while rst_n is low");
 
-  // Outputs quiet in reset
-  assert property (@(posedge clk)
-    !rst_n |-> !apb_pready && !ts_valid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
-               && !m_axi_bready && !m_axi_rready && !irq && !lock)
-  else $error("an output is active while rst_n is low");
+    if (rst_n) begin
+      // Stream rules of the TS port
+      if (checked_q && ts_stalled_q)
+        assert (ts_valid && {ts_data, ts_start, ts_error} == ts_held_q)
+        else $error("TS byte changed or withdrawn while stalled");
 
-  // AXI write address and read address held while stalled
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      {m_axi_awaddr, m_axi_awlen, m_axi_awid}
-  ))
-  else $error("AXI write address changed while stalled");
+      if (ts_valid && ts_start)
+        assert (ts_data == 8'h47)
+        else $error("TS packet does not start with 0x47");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-      {m_axi_araddr, m_axi_arlen, m_axi_arid}
-  ))
-  else $error("AXI read address changed while stalled");
+      if (ts_valid && ts_start)
+        assert (!ts_in_packet)
+        else $error("TS packet started before the previous one had 188 bytes");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      {m_axi_wdata, m_axi_wlast, m_axi_wstrb}
-  ))
-  else $error("AXI write data changed while stalled");
+      if (ts_valid && ts_in_packet && !ts_start)
+        assert (ts_error == ts_pkt_error)
+        else $error("ts_error changed inside a packet");
 
-  // Bursts of four aligned 16-byte beats, every strobe set
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
-                      && m_axi_awaddr[5:0] == '0)
-  else $error("AXI write burst is not four aligned 16-byte beats");
+      // AXI write address, read address and write data held while stalled
+      if (checked_q && aw_stalled_q)
+        assert (m_axi_awvalid && {m_axi_awaddr, m_axi_awlen, m_axi_awid} == aw_held_q)
+        else $error("AXI write address changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
-                      && m_axi_araddr[5:0] == '0)
-  else $error("AXI read burst is not four aligned 16-byte beats");
+      if (checked_q && ar_stalled_q)
+        assert (m_axi_arvalid && {m_axi_araddr, m_axi_arlen, m_axi_arid} == ar_held_q)
+        else $error("AXI read address changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> &m_axi_wstrb)
-  else $error("AXI write strobes not all set");
+      if (checked_q && w_stalled_q)
+        assert (m_axi_wvalid && {m_axi_wdata, m_axi_wlast, m_axi_wstrb} == w_held_q)
+        else $error("AXI write data changed while stalled");
+
+      // Bursts of four aligned 16-byte beats, every strobe set
+      if (m_axi_awvalid)
+        assert (m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
+                && m_axi_awaddr[5:0] == '0)
+        else $error("AXI write burst is not four aligned 16-byte beats");
+
+      if (m_axi_arvalid)
+        assert (m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
+                && m_axi_araddr[5:0] == '0)
+        else $error("AXI read burst is not four aligned 16-byte beats");
+
+      if (m_axi_wvalid)
+        assert (&m_axi_wstrb)
+        else $error("AXI write strobes not all set");
+    end
+  end
 
 endmodule
