@@ -16,7 +16,7 @@ include model/model.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
 
-.PHONY: all lint test elab models bounds mutants clean
+.PHONY: all lint test speed elab models bounds mutants clean
 
 .DEFAULT_GOAL := all
 
@@ -41,6 +41,11 @@ test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
 
 test-%: $(BUILD)/sim/%/results.xml
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
+
+# Speed of every suite from its last results, in cycles of NAME_PERIOD_PS
+speed:
+	@$(PYTHON) dv/report.py --speed --build $(BUILD)/sim \
+	  $(foreach s,$(SUITES),$(s)$(if $($(s)_PERIOD_PS),=$($(s)_PERIOD_PS)))
 
 # ============================================================================
 # Models: self-checks of the reference model, and the accuracy bounds

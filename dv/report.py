@@ -63,12 +63,38 @@ def failed_tests(results):
     return failed + [name for name in errors if name not in names]
 
 
+def speed(build, suites):
+    """One line per suite: tests, simulated time, wall time of the tests and
+    clock cycles per wall second. A suite entry is NAME or NAME=PERIOD_PS."""
+    print(f"{'suite':<20} {'tests':>5} {'sim ms':>9} {'wall s':>8} {'cycles/s':>9}")
+    missing = 0
+    for entry in suites:
+        suite, _, period = entry.partition("=")
+        res = pathlib.Path(build) / suite / "results.xml"
+        if not res.exists():
+            print(f"{suite:<20} no results")
+            missing += 1
+            continue
+        cases = list(ET.parse(res).getroot().iter("testcase"))
+        sim_ns = sum(float(case.get("sim_time_ns", 0)) for case in cases)
+        wall = sum(float(case.get("time", 0)) for case in cases)
+        rate = f"{sim_ns * 1000 / float(period) / wall:9.0f}" if period and wall else f"{'-':>9}"
+        print(f"{suite:<20} {len(cases):>5} {sim_ns / 1e6:9.3f} {wall:8.0f} {rate}")
+    return 1 if missing else 0
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
-    ap.add_argument("--known", required=True)
+    ap.add_argument("--known")
+    ap.add_argument("--speed", action="store_true",
+                    help="print the simulation speed of each suite instead")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
+    if args.speed:
+        return speed(args.build, args.suites)
+    if not args.known:
+        ap.error("--known is required")
 
     known = load_known(args.known)
     passed = failed = known_failed = 0
