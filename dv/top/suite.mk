@@ -1,4 +1,4 @@
-# Both top-level suites run on one compiled image of the harness
+# Every top-level suite runs on one compiled image of the harness
 $(eval $(call sim_image,top,dv/top/files.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
 
 SUITES            += top
@@ -9,14 +9,43 @@ top_DIR           := dv/top
 top_OPTS           = +sample_dir=$(BUILD)/sim/top +record_dir=$(BUILD)/sim/top +max_cycles=8000000
 top_SEED          := 1
 top_TIMEOUT       := 3000
+top_PERIOD_PS     := 1653
 
-# Stream tests of many frames, run by make test-top_long and not by make test
-top_long_TOP      := dld_tb
-top_long_IMAGE    := top
-top_long_MODULE   := test_top_long
-top_long_DIR      := dv/top
-top_long_OPTS      = +sample_dir=$(BUILD)/sim/top_long +record_dir=$(BUILD)/sim/top_long \
-                     +max_cycles=200000000
-top_long_SEED     := 1
-top_long_TIMEOUT  := 36000
-$(eval $(call sim_compiled,top_long))
+# ============================================================================
+# Stream tests of many frames, one suite each
+# ============================================================================
+# Each stream test of test_top_long.py is a suite of its own, so that make -j
+# runs them side by side: $(call top_stream,SUITE,TEST,FRAMES)
+# The cycle backstop and the time-out follow the number of frames.
+define top_stream
+SUITES            += $(1)
+TOP_LONG          += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_long
+$(1)_FILTER       := \.$(2)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
+$(1)_PERIOD_PS    := 1653
+endef
+
+TOP_LONG :=
+$(eval $(call top_stream,top_tuner_reset,tuner_reset_mid_traffic,14))
+$(eval $(call top_stream,top_echo,echo_0db_40us,12))
+$(eval $(call top_stream,top_core_reset,core_reset_mid_traffic,16))
+$(eval $(call top_stream,top_enable,enable_cleared_mid_traffic,16))
+$(eval $(call top_stream,top_mode_change,mode_change_mid_stream,12))
+$(eval $(call top_stream,top_codeword_fail,codeword_fails_are_flagged,12))
+$(eval $(call top_stream,top_slverr,axi_write_slverr,12))
+$(eval $(call top_stream,top_stall,axi_long_stall,14))
+$(eval $(call top_stream,top_ppm_fast,tuner_100ppm_fast,30))
+$(eval $(call top_stream,top_ppm_slow,tuner_100ppm_slow,30))
+$(eval $(call top_stream,top_lock,lock_at_150khz,34))
+
+# All of them at once, with one summary
+.PHONY: test-top_long
+test-top_long: $(foreach s,$(TOP_LONG),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_LONG)
