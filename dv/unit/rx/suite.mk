@@ -1,7 +1,11 @@
+$(eval $(call sim_image,rx,dv/unit/rx/files.f,dld_rx_tb,))
+
 SUITES     += rx
 rx_TOP     := dld_rx_tb
+rx_IMAGE   := rx
 rx_FILES   := dv/unit/rx/files.f
 rx_MODULE  := test_rx
 rx_DIR     := dv/unit/rx
 rx_SEED    := 41
 rx_TIMEOUT := 2400
+rx_PERIOD_PS := 1654
