@@ -63,6 +63,16 @@ def failed_tests(results):
     return failed + [name for name in errors if name not in names]
 
 
+UNIT_NS = {"fs": 1e-6, "ps": 1e-3, "ns": 1.0, "us": 1e3, "ms": 1e6, "s": 1e9}
+
+
+def sim_time_ns(case):
+    props = {p.get("name"): p.get("value") for p in case.iter("property")}
+    if "sim_time_duration" not in props:
+        raise SystemExit(f"{case.get('name')}: results hold no simulated time")
+    return float(props["sim_time_duration"]) * UNIT_NS[props.get("sim_time_unit", "ns")]
+
+
 def speed(build, suites):
     """One line per suite: tests, simulated time, wall time of the tests and
     clock cycles per wall second. A suite entry is NAME or NAME=PERIOD_PS."""
@@ -76,7 +86,7 @@ def speed(build, suites):
             missing += 1
             continue
         cases = list(ET.parse(res).getroot().iter("testcase"))
-        sim_ns = sum(float(case.get("sim_time_ns", 0)) for case in cases)
+        sim_ns = sum(sim_time_ns(case) for case in cases)
         wall = sum(float(case.get("time", 0)) for case in cases)
         rate = f"{sim_ns * 1000 / float(period) / wall:9.0f}" if period and wall else f"{'-':>9}"
         print(f"{suite:<20} {len(cases):>5} {sim_ns / 1e6:9.3f} {wall:8.0f} {rate}")
