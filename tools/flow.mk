@@ -9,6 +9,10 @@ COCOTB_VPI   := $(shell cocotb-config --lib-name-path vpi icarus)
 COCOTB_GPI   := $(shell cocotb-config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 COCOTB_LIBS  := $(shell cocotb-config --lib-dir)
 COMMA        := ,
+VERILATE     ?= $(POPPY) verilate
+VERILATE_ADD ?=
+SIM_PLUSARGS ?=
+VLT_INCLUDE   = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COCOTB_MAIN  := $(shell cocotb-config --share)/lib/verilator/verilator.cpp
 
 # One cocotb suite in the simulator: $(call sim_suite,NAME)
@@ -42,17 +46,18 @@ endef
 # drivers, built beside the image and started through GPI_USERS.
 # Delays, concurrent assertions and a public string make poppy step down to
 # its slower program form, which still runs them. The form is logged.
+# VERILATE=verilator builds the same image in plain Verilator, for coverage.
 define sim_image
 $(BUILD)/sim/image/$(1)/Vtop: $$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/tb/*.sv dv/checkers/*.sv) $(2) $(5) $(6) $$(shell sed -n 's/^\(dv\/[^ ]*\.sv\)$$$$/\1/p' $(2))
 	@rm -rf $(BUILD)/sim/image/$(1) && mkdir -p $(BUILD)/sim/image/$(1)
 	@echo "build $(1)"
-	@$(POPPY) verilate --cc --exe --vpi $(if $(5),$(5),--public-flat-rw) \
+	@$(VERILATE) --cc --exe --vpi $(if $(5),$(5),--public-flat-rw) $(VERILATE_ADD) \
 	  $(if $(6),,--timing) --assert --prefix Vtop -o Vtop --top-module $(3) $(4) \
 	  --timescale 1ns/1ps -Wno-fatal -Mdir $(BUILD)/sim/image/$(1) -f $(2) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 	  $(COCOTB_MAIN) > $(BUILD)/sim/image/$(1)/build.log 2>&1 && \
 	$(MAKE) -s -C $(BUILD)/sim/image/$(1) -f Vtop.mk >> $(BUILD)/sim/image/$(1)/build.log 2>&1 && \
-	$(if $(6),$(CC) -O2 -fPIC -shared -I$(BUILD)/sim/image/$(1)/pvroot/include/vltstd \
+	$(if $(6),$(CC) -O2 -fPIC -shared -I$(BUILD)/sim/image/$(1)/pvroot/include/vltstd -I$(VLT_INCLUDE) \
 	  -o $(BUILD)/sim/image/$(1)/clocks.so $(6) >> $(BUILD)/sim/image/$(1)/build.log 2>&1 &&) \
 	{ grep -h "stepped down" $(BUILD)/sim/image/$(1)/build.log || true; } || \
 	  { echo "build of $(1) failed, see $(BUILD)/sim/image/$(1)/build.log"; \
@@ -80,7 +85,7 @@ $(BUILD)/sim/$(1)/results.xml: $(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $$(wildcard
 	GPI_USERS='$(COCOTB_GPI)$($($(1)_IMAGE)_CLOCKS)' \
 	timeout $(or $($(1)_TIMEOUT),600) \
 	$(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $(filter +%,$($(1)_OPTS)) \
-	  +verilator+seed+$(or $($(1)_SEED),1) > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
+	  +verilator+seed+$(or $($(1)_SEED),1) $(SIM_PLUSARGS) > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
 	  { echo "simulator exit for $(1), see $(BUILD)/sim/$(1)/sim.log"; tail -20 $(BUILD)/sim/$(1)/sim.log; }
 endef
 
