@@ -14,7 +14,8 @@ include tools/synth.mk
 include model/model.mk
 
 SUITES :=
-include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
+# The top-level suites come first, so that make -j starts the longest ones first
+include $(wildcard dv/top/suite.mk) $(sort $(wildcard dv/unit/*/suite.mk))
 
 .PHONY: all lint test speed coverage elab models bounds mutants clean
 

@@ -32,18 +32,19 @@ $(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
 $(1)_PERIOD_PS    := 1653
 endef
 
+# Longest first, so that make -j starts them first
 TOP_LONG :=
-$(eval $(call top_stream,top_tuner_reset,tuner_reset_mid_traffic,14))
-$(eval $(call top_stream,top_echo,echo_0db_40us,12))
+$(eval $(call top_stream,top_lock,lock_at_150khz,34))
+$(eval $(call top_stream,top_ppm_fast,tuner_100ppm_fast,30))
+$(eval $(call top_stream,top_ppm_slow,tuner_100ppm_slow,30))
 $(eval $(call top_stream,top_core_reset,core_reset_mid_traffic,16))
 $(eval $(call top_stream,top_enable,enable_cleared_mid_traffic,16))
+$(eval $(call top_stream,top_tuner_reset,tuner_reset_mid_traffic,14))
+$(eval $(call top_stream,top_stall,axi_long_stall,14))
+$(eval $(call top_stream,top_echo,echo_0db_40us,12))
 $(eval $(call top_stream,top_mode_change,mode_change_mid_stream,12))
 $(eval $(call top_stream,top_codeword_fail,codeword_fails_are_flagged,12))
 $(eval $(call top_stream,top_slverr,axi_write_slverr,12))
-$(eval $(call top_stream,top_stall,axi_long_stall,14))
-$(eval $(call top_stream,top_ppm_fast,tuner_100ppm_fast,30))
-$(eval $(call top_stream,top_ppm_slow,tuner_100ppm_slow,30))
-$(eval $(call top_stream,top_lock,lock_at_150khz,34))
 
 # All of them at once, with one summary
 .PHONY: test-top_long
