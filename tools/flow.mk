@@ -67,7 +67,9 @@ endef
 
 # One cocotb suite on its compiled image: $(call sim_compiled,NAME)
 # The plusargs of NAME_OPTS go to the run, and NAME_FILTER picks the tests of
-# a module that the suite runs. The image exits 0 when a cocotb test fails,
+# a module that the suite runs. An image stops at its first $error unless the
+# error limit is raised, and the later tests of the suite would then be lost,
+# so the limit is set as high as the interpreted mode's, which has none. The image exits 0 when a cocotb test fails,
 # and a failed build leaves no results file, so dv/report.py judges every
 # suite from its results and log.
 define sim_compiled
@@ -85,7 +87,8 @@ $(BUILD)/sim/$(1)/results.xml: $(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $$(wildcard
 	GPI_USERS='$(COCOTB_GPI)$($($(1)_IMAGE)_CLOCKS)' \
 	timeout $(or $($(1)_TIMEOUT),600) \
 	$(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $(filter +%,$($(1)_OPTS)) \
-	  +verilator+seed+$(or $($(1)_SEED),1) $(SIM_PLUSARGS) > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
+	  +verilator+seed+$(or $($(1)_SEED),1) +verilator+error+limit+10000 $(SIM_PLUSARGS) \
+	  > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
 	  { echo "simulator exit for $(1), see $(BUILD)/sim/$(1)/sim.log"; tail -20 $(BUILD)/sim/$(1)/sim.log; }
 endef
 
