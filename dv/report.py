@@ -9,7 +9,8 @@ a listed test that passes is reported so that its entry can be removed.
 
 The simulator reports a failed assertion or $error only in its log, and the
 cocotb result of that test can still be a pass, so every line of sim.log that
-starts with "ERROR:" fails the test that was running when it was printed."""
+starts with "ERROR:" (interpreted) or "%Error" (compiled, after an optional
+time in brackets) fails the test that was running when it was printed."""
 
 import argparse
 import pathlib
@@ -33,6 +34,8 @@ def load_known(path):
 
 
 RUNNING = re.compile(r"\bcocotb\.regression\s+running\s+\S+?\.(\w+)\s+\(")
+# Error lines of the interpreted mode, and of compiled images after their time
+ERROR_LINE = re.compile(r"^(ERROR:|(\[\d+\] )?%Error)")
 
 
 def log_errors(log):
@@ -45,7 +48,7 @@ def log_errors(log):
         match = RUNNING.search(line)
         if match:
             current = match.group(1)
-        elif line.startswith("ERROR:"):
+        elif ERROR_LINE.match(line):
             failed.setdefault(current, line.strip())
     return failed
 
