@@ -14,9 +14,10 @@ include tools/synth.mk
 include model/model.mk
 
 SUITES :=
-include $(sort $(wildcard dv/unit/*/suite.mk)) $(wildcard dv/top/suite.mk)
+# The top-level suites come first, so that make -j starts the longest ones first
+include $(wildcard dv/top/suite.mk) $(sort $(wildcard dv/unit/*/suite.mk))
 
-.PHONY: all lint test elab models bounds mutants mutant-proofs clean
+.PHONY: all lint test speed coverage elab models bounds mutants mutant-proofs clean
 
 .DEFAULT_GOAL := all
 
@@ -34,7 +35,7 @@ lint:
 # ============================================================================
 # Test: every cocotb suite, then one summary over all results
 # ============================================================================
-$(foreach s,$(SUITES),$(eval $(call sim_suite,$(s))))
+$(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
 test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SUITES)
@@ -42,10 +43,32 @@ test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
 test-%: $(BUILD)/sim/%/results.xml
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
 
+# Speed of every suite from its last results, in cycles of NAME_PERIOD_PS
+speed:
+	@$(PYTHON) dv/report.py --speed --build $(BUILD)/sim \
+	  $(foreach s,$(SUITES),$(s)$(if $($(s)_PERIOD_PS),=$($(s)_PERIOD_PS)))
+
+# ============================================================================
+# Coverage: line and branch coverage of one compiled suite, outside CI
+# ============================================================================
+# The suite's image is built in plain Verilator with line coverage, whose
+# points include both arms of every branch.
+COVERAGE_SUITE ?= top
+COVERAGE_BUILD := $(BUILD)/coverage
+
+coverage:
+	rm -rf $(COVERAGE_BUILD)
+	$(MAKE) BUILD=$(COVERAGE_BUILD) VERILATE=verilator VERILATE_ADD=--coverage-line \
+	  SIM_PLUSARGS=+verilator+coverage+file+$(COVERAGE_BUILD)/coverage.dat \
+	  test-$(COVERAGE_SUITE)
+	test -s $(COVERAGE_BUILD)/coverage.dat
+	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 \
+	  $(COVERAGE_BUILD)/coverage.dat | tee $(COVERAGE_BUILD)/summary.txt
+
 # ============================================================================
 # Models: self-checks of the reference model, and the accuracy bounds
 # ============================================================================
-MODEL_CHECKS := tables chain units
+MODEL_CHECKS := tables chain units unit_models
 
 models:
 	@fail=0; for t in $(MODEL_CHECKS); do \

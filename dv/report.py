@@ -9,7 +9,8 @@ a listed test that passes is reported so that its entry can be removed.
 
 The simulator reports a failed assertion or $error only in its log, and the
 cocotb result of that test can still be a pass, so every line of sim.log that
-starts with "ERROR:" fails the test that was running when it was printed."""
+starts with "ERROR:" (interpreted) or "%Error" (compiled, after an optional
+time in brackets) fails the test that was running when it was printed."""
 
 import argparse
 import pathlib
@@ -33,6 +34,8 @@ def load_known(path):
 
 
 RUNNING = re.compile(r"\bcocotb\.regression\s+running\s+\S+?\.(\w+)\s+\(")
+# Error lines of the interpreted mode, and of compiled images after their time
+ERROR_LINE = re.compile(r"^(ERROR:|(\[\d+\] )?%Error)")
 
 
 def log_errors(log):
@@ -45,7 +48,7 @@ def log_errors(log):
         match = RUNNING.search(line)
         if match:
             current = match.group(1)
-        elif line.startswith("ERROR:"):
+        elif ERROR_LINE.match(line):
             failed.setdefault(current, line.strip())
     return failed
 
@@ -63,12 +66,48 @@ def failed_tests(results):
     return failed + [name for name in errors if name not in names]
 
 
+UNIT_NS = {"fs": 1e-6, "ps": 1e-3, "ns": 1.0, "us": 1e3, "ms": 1e6, "s": 1e9}
+
+
+def sim_time_ns(case):
+    props = {p.get("name"): p.get("value") for p in case.iter("property")}
+    if "sim_time_duration" not in props:
+        raise SystemExit(f"{case.get('name')}: results hold no simulated time")
+    return float(props["sim_time_duration"]) * UNIT_NS[props.get("sim_time_unit", "ns")]
+
+
+def speed(build, suites):
+    """One line per suite: tests, simulated time, wall time of the tests and
+    clock cycles per wall second. A suite entry is NAME or NAME=PERIOD_PS."""
+    print(f"{'suite':<20} {'tests':>5} {'sim ms':>9} {'wall s':>8} {'cycles/s':>9}")
+    missing = 0
+    for entry in suites:
+        suite, _, period = entry.partition("=")
+        res = pathlib.Path(build) / suite / "results.xml"
+        if not res.exists():
+            print(f"{suite:<20} no results")
+            missing += 1
+            continue
+        cases = list(ET.parse(res).getroot().iter("testcase"))
+        sim_ns = sum(sim_time_ns(case) for case in cases)
+        wall = sum(float(case.get("time", 0)) for case in cases)
+        rate = f"{sim_ns * 1000 / float(period) / wall:9.0f}" if period and wall else f"{'-':>9}"
+        print(f"{suite:<20} {len(cases):>5} {sim_ns / 1e6:9.3f} {wall:8.0f} {rate}")
+    return 1 if missing else 0
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
-    ap.add_argument("--known", required=True)
+    ap.add_argument("--known")
+    ap.add_argument("--speed", action="store_true",
+                    help="print the simulation speed of each suite instead")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
+    if args.speed:
+        return speed(args.build, args.suites)
+    if not args.known:
+        ap.error("--known is required")
 
     known = load_known(args.known)
     passed = failed = known_failed = 0

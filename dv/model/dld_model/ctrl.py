@@ -1,5 +1,5 @@
 # ============================================================================
-# ctrl_model.py : register map and configuration bus reference
+# ctrl.py : register map and configuration bus
 # ============================================================================
 """Register offsets, field masks and reset values as the register map gives
 them, and the field order of the configuration bus as the shared package
@@ -9,12 +9,12 @@ declares it."""
 RW = {
     "CTRL":        (0x008, 0x0000_0003, 0x0000_0003, 0x0000_0002),
     "MODE":        (0x00C, 0x03FF_137F, 0x0000_137E, 0x00F0_0122),
-    "FE_AGC":      (0x024, 0x0000_FFFF, 0x0000_FFFF, 0x0000_6200),
-    "FE_RRC":      (0x028, 0x0000_00FF, 0x0000_00FF, 0x0000_0041),
-    "ACQ_SEARCH":  (0x02C, 0x0FFF_FFFF, 0x0FFF_FFFF, 0x0443_1000),
+    "FE_AGC":      (0x024, 0x0000_FFFF, 0x0000_FFFF, 0x0000_E200),
+    "FE_RRC":      (0x028, 0x0000_00FF, 0x0000_00FF, 0x0000_0081),
+    "ACQ_SEARCH":  (0x02C, 0x0FFF_FFFF, 0x0FFF_FFFF, 0x0443_4000),
     "ACQ_CARRIER": (0x030, 0x0000_00FF, 0x0000_00FF, 0x0000_0084),
     "ACQ_TIMING":  (0x034, 0x0000_00FF, 0x0000_00FF, 0x0000_00A6),
-    "CHEST":       (0x038, 0x0000_1FFF, 0x0000_1FFF, 0x0000_1310),
+    "CHEST":       (0x038, 0x0000_1FFF, 0x0000_1FFF, 0x0000_0340),
     "EQ":          (0x03C, 0x0000_FFFF, 0x0000_FFFF, 0x0000_0100),
     "TDI_BASE":    (0x040, 0xFFFF_F000, 0xFFFF_F000, 0x0000_0000),
     "TDI_ERR":     (0x044, 0x00FF_FFFF, 0x00FF_FFFF, 0x0033_0400),
@@ -159,3 +159,25 @@ def expected_cfg(regs, active, small):
         "rt_abort": bits(regs["LDPC"], 12, 12),
         "bch_t": bits(regs["OUTER"], 1, 0), "sync_flywheel": bits(regs["OUTER"], 6, 4),
     }
+
+
+# ============================================================================
+# Measurement registers
+# ============================================================================
+def log2_q8(value):
+    """lg(x) = 256 m + f, m the index of the leading one and f the 8 bits
+    below it."""
+    m = value.bit_length() - 1
+    return 256 * m + (((value << 8) >> m) & 0xFF)
+
+
+def snr_db_q8(taps, noise_var):
+    """SNR field of the channel estimator for the taps (pos, re, im) of one
+    correlation step as sent, and its noise variance."""
+    power = sum(re * re + im * im for _, re, im in taps)
+    if power == 0:
+        return 0
+    if noise_var == 0:
+        return 65535
+    value = ((log2_q8(power) - 1280 - log2_q8(noise_var)) * 771) // 256
+    return min(65535, max(0, value))
