@@ -103,7 +103,7 @@ def main():
         rows += [keys[k] for k in shuf(lines, args.count // 2, f"{args.seed}-{kind}")]
 
     rng = random.Random(args.seed)
-    next_id = len(existing) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
     with TABLE.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
