@@ -60,7 +60,7 @@ Offset   Name             Access  Reset         Content
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
 0x048    DEMAP            RW      0x00000004    Codeword phase search
 0x04C    LDPC             RW      0x0000110F    LDPC decoder
-0x050    OUTER            RW      0x00000032    BCH and TS sync
+0x050    OUTER            RW      0x00000031    BCH and TS sync
 0x054    SNR              RO      0x00000000    SNR and tap count
 0x058    NOISE            RO      0x00000000    Noise variance
 0x05C    MER              RO      0x00000000    MER
@@ -339,7 +339,7 @@ DEMAP     3:0      PHASE_FAIL_COUNT   RW      4      Failed codewords before the
 LDPC      5:0      MAX_ITERS          RW      15     Iteration limit, up to 63.
 LDPC      9:8      OFFSET             RW      1      Min-sum offset.
 LDPC      12       RT_ABORT           RW      1      Stop at the real-time limit.
-OUTER     1:0      BCH_T              RW      2      1 selects t = 1 (k = 752), any
+OUTER     1:0      BCH_T              RW      1      1 selects t = 1 (k = 752), any
                                                      other value t = 2 (k = 742).
 OUTER     6:4      SYNC_FLYWHEEL      RW      3      Missed sync bytes that lose TS
                                                      sync (0 counts as 1).

@@ -14,8 +14,8 @@ import stream
 from harness import tables, tx
 
 # Reset values of the fields that the replays take as arguments
-RESET_RRC_TAPS   = 65
-RESET_BCH_T      = 2
+RESET_RRC_TAPS   = 129
+RESET_BCH_T      = 1
 RESET_MAX_ITERS  = 15
 RESET_OFFSET     = 1
 RESET_FLYWHEEL   = 3
