@@ -181,3 +181,33 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - high
      - The case holds. make synth measures 97.6%, because only the demapper and the deinterleaver shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
      - make synth. The miss is listed in the known issues.
+
+Case from the review of the memory plan
+=======================================
+
+A later review recomputed the on-chip SRAM with every memory over 4,096 bits
+tiled from the platform's macros and counted as macro bits. Its case is
+settled as shown in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - The memory shapes of the first RTL, tiled directly on the macros, take
+       about 1.96 Mbit against the 1.5 Mbit limit, mostly two-port memories
+       on 64-bit register files and 24-bit words on 32-bit macros.
+     - high
+     - The RAM wrappers tile the macros and choose the type with the fewest
+       macro bits. The LDPC message, Q and sign memories and the frame ring
+       are repacked to the macro widths. The acquisition delay line, the
+       channel estimator's memories, the H store, the permutation table and
+       the deinterleaver's write buffers are not yet repacked.
+     - make synth tabulates the macro instances and fails above 1.5 Mbit. It
+       measures 1,665,408 macro bits in 305 macros, a miss listed in the
+       known issues.

@@ -27,10 +27,16 @@ benches = []
 
 
 async def configure_reset_values(bench, regs, mode, two_iter=0):
-    """Software places the deinterleaver buffer and sets the enable bit.
-    Every other register keeps its reset value."""
+    """Software places the deinterleaver buffer, sets the interleaver depth
+    and sets the enable bit. Every other register keeps its reset value.
+    MODE.TDI_M resets to the standard's depth of 240, which a simulation
+    cannot fill, so the test writes the stream's small M."""
     benches.append(bench)
     await bench.apb.write(regs["DLD_REG_TDI_BASE"], stream.TDI_BASE)
+    mode_reg = await bench.apb.read(regs["DLD_REG_MODE"])
+    mode_reg &= ~regs["DLD_MODE_TDI_M_MASK"]
+    mode_reg |= mode.tdi_m << regs["DLD_MODE_TDI_M_SHIFT"]
+    await bench.apb.write(regs["DLD_REG_MODE"], mode_reg)
     ctrl = await bench.apb.read(regs["DLD_REG_CTRL"])
     await bench.apb.write(regs["DLD_REG_CTRL"], ctrl | regs["DLD_CTRL_RX_ENABLE_MASK"])
 
@@ -104,8 +110,9 @@ async def decode_as_new_user(dut, name, level_db):
 # ============================================================================
 @cocotb.test()
 async def decode_reset_values(dut):
-    """Tables loaded, buffer placed and the receiver enabled, nothing else
-    written: lock and every packet after the first correct one in order."""
+    """Tables loaded, buffer placed, M set and the receiver enabled, nothing
+    else written: lock and every packet after the first correct one in
+    order."""
     await decode_as_new_user(dut, "decode_reset_values", 0.0)
 
 
