@@ -18,7 +18,7 @@ listed in section 8.
 * differential correlation against the PN core in all three header modes
 * automatic search over the three modes, or a forced mode
 * peak confirmation at the frame period, loss of sync
-* coarse carrier estimate from the correlation angle, refined while confirming
+* coarse carrier estimate from the correlation angle at detection
 * medium carrier stage from the cyclic-extension pairs, with its alias test
 * second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
@@ -185,8 +185,8 @@ every accumulator and the fine integrator, and selects the coarse stage.
 ======== ================= ======================================== ===========
 Stage    Runs              Estimate                                 Range
 ======== ================= ======================================== ===========
-coarse   SEARCH, CONFIRM   angle of C at the peak (lag 1)           +-3.78 MHz
-medium   SYNC              cyclic-extension pairs at lag L          +-14.8 kHz
+coarse   SEARCH            angle of C at the peak (lag 1)           +-3.78 MHz
+medium   CONFIRM, SYNC     cyclic-extension pairs at lag L          +-14.8 kHz
                                                                     (PN420),
                                                                     +-7.4 kHz
 alias    one header        core phase ramp over four segments       one alias
@@ -195,15 +195,18 @@ fine     SYNC              header phase from frame to frame         +-900 Hz
                                                                     +-800 Hz
 ======== ================= ======================================== ===========
 
-Coarse. With a the angle of the peak's C (rotation per symbol):
+Coarse. With a the angle of the peak's C (rotation per symbol), detection
+in SEARCH sets
 
-* at detection in SEARCH: nco_freq = nco_freq + floor(a / 2)
-* at every peak found in CONFIRM but the first window after SEARCH:
-  nco_freq = nco_freq + floor(floor(a / 2) / 2^carrier_kp_shift)
+::
 
-The first window is skipped because its header was received before the step
-taken at detection, which comes up to F - 4 results after the peak. At
-sync_found the medium stage starts.
+   nco_freq = nco_freq + floor(a / 2)
+
+The medium stage starts at the first window end in CONFIRM, where the header
+positions become known, and the coarse stage takes no further step. The
+medium and alias stages therefore finish while the headers are confirmed
+when confirm_frames is at least medium_avg_frames + 2, and the frames
+written to the ring after sync_found are received with their estimate.
 
 Header positions. From the first window end in CONFIRM or SYNC the unit
 expects header k + 1 to start at h = P + F - (c + L - 1), with P the peak of
@@ -386,7 +389,9 @@ pn420_lock_input_levels  symbol levels of 120 and 1,400 with the reset
 pn945_auto_search        PN945 found from a search that starts at PN420
 sync_loss                headers stop after lock
 alias_with_echo          0 dB echo at 40 us and a carrier jump of +25 kHz at
-                         sync_found, which the alias test must undo
+                         the first window end, which the alias test must undo
+pn420_carrier_at_sync    PN420 at 0 Hz with three confirmations and one
+                         medium header, NCO within 100 Hz at sync_found
 front_end_loss           FIFO overflow event in sync, then a real gap of
                          1,000 symbols with its sample-gap event
 pn595_lock               PN595 in the header table's format at +80 kHz

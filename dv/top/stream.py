@@ -57,7 +57,7 @@ async def configure(bench, regs, mode, two_iter=0):
                     SEARCH_THRESH << regs["DLD_ACQ_SEARCH_SEARCH_THRESH_SHIFT"]
                     | 3 << regs["DLD_ACQ_SEARCH_CONFIRM_FRAMES_SHIFT"]
                     | 4 << regs["DLD_ACQ_SEARCH_LOSS_FRAMES_SHIFT"]
-                    | 4 << regs["DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT"])
+                    | 1 << regs["DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT"])
     await apb.write(regs["DLD_REG_TDI_BASE"], TDI_BASE)
     await apb.write(regs["DLD_REG_LDPC"],
                     LDPC_MAX_ITERS << regs["DLD_LDPC_MAX_ITERS_SHIFT"]

@@ -221,7 +221,6 @@ module dld_acq
   logic                    unused_corr_thresh;
   logic signed [     23:0] nco_freq;
   logic                    coarse_start;
-  logic                    coarse_full;
   logic signed [SUM_W-1:0] coarse_re;
   logic signed [SUM_W-1:0] coarse_im;
   logic                    carrier_clear;
@@ -286,7 +285,6 @@ module dld_acq
       .acq_ring_data    (acq_ring_data),
       .fring_acq_overrun(fring_acq_overrun),
       .coarse_start     (coarse_start),
-      .coarse_full      (coarse_full),
       .coarse_re        (coarse_re),
       .coarse_im        (coarse_im),
       .carrier_clear    (carrier_clear),
@@ -321,11 +319,9 @@ module dld_acq
       .mode             (load_mode),
       .hdr_bits         (hdr_bits),
       .coarse_start     (coarse_start),
-      .coarse_full      (coarse_full),
       .coarse_re        (coarse_re),
       .coarse_im        (coarse_im),
       .carrier_clear    (carrier_clear),
-      .sync_found       (acq_ctrl_evt.sync_found),
       .window_done      (window_done),
       .window_centered  (window_centered),
       .window_peak      (window_peak),

@@ -20,13 +20,11 @@ module dld_acq_carrier
 
     // Coarse angle requests from the state machine
     input logic                    coarse_start,
-    input logic                    coarse_full,
     input logic signed [SUM_W-1:0] coarse_re,
     input logic signed [SUM_W-1:0] coarse_im,
 
-    // Restart, sync found and header windows
+    // Restart and header windows
     input logic               carrier_clear,
-    input logic               sync_found,
     input logic               window_done,
     input logic               window_centered,
     input logic [COUNT_W-1:0] window_peak,
@@ -293,7 +291,6 @@ module dld_acq_carrier
   logic signed [SUM_W-1:0] cordic_im;
   logic signed [     23:0] cordic_angle;
   user_e                   cordic_user;
-  logic                    coarse_full_q;
 
   dld_acq_cordic #(
       .IN_W(SUM_W)
@@ -335,7 +332,6 @@ module dld_acq_carrier
   logic                      cand_valid;
   logic signed [    SUM_W:0] cand_re          [3];
   logic signed [    SUM_W:0] cand_im          [3];
-  logic                      medium_armed;
   logic        [        3:0] medium_frames;
   logic signed [PHASE_W-1:0] delta_abs;
 
@@ -386,7 +382,6 @@ module dld_acq_carrier
       fine_prop        <= '0;
       fine_integ       <= '0;
       fine_pipe        <= '0;
-      medium_armed     <= 1'b0;
       cand_valid       <= 1'b0;
       cand_re          <= '{default: '0};
       cand_im          <= '{default: '0};
@@ -394,7 +389,6 @@ module dld_acq_carrier
       cordic_re        <= '0;
       cordic_im        <= '0;
       cordic_user      <= USER_SYNC;
-      coarse_full_q    <= 1'b0;
     end else if (!enable || carrier_clear) begin
       stage            <= ST_COARSE;
       nco_freq         <= '0;
@@ -410,7 +404,6 @@ module dld_acq_carrier
       integ            <= '0;
       cordic_start     <= 1'b0;
       fine_pipe        <= '0;
-      medium_armed     <= 1'b0;
       seg_re           <= '{default: '0};
       seg_im           <= '{default: '0};
     end else begin
@@ -418,19 +411,20 @@ module dld_acq_carrier
       alias_ready  <= 1'b0;
       fine_pipe    <= {fine_pipe[0], 1'b0};
 
-      if (sync_found && stage == ST_COARSE) begin
+      // The first window end fixes the header positions, and every tracked
+      // header starts after it.
+      if (window_done && stage == ST_COARSE) begin
         stage        <= ST_MEDIUM;
-        medium_armed <= 1'b0;
         medium_re    <= '0;
         medium_im    <= '0;
         medium_count <= '0;
       end
 
       // Medium pairs of whole headers only
-      if (medium_pipe[3] && stage == ST_MEDIUM && medium_armed) begin
+      if (medium_pipe[3] && stage == ST_MEDIUM) begin
         medium_re <= medium_re + ACC_W'(pair_re);
       end
-      if (medium_pipe[4] && stage == ST_MEDIUM && medium_armed) begin
+      if (medium_pipe[4] && stage == ST_MEDIUM) begin
         medium_im <= medium_im + ACC_W'(pair_im);
       end
 
@@ -454,17 +448,12 @@ module dld_acq_carrier
         cordic_re     <= coarse_re;
         cordic_im     <= coarse_im;
         cordic_user   <= USER_SYNC;
-        coarse_full_q <= coarse_full;
       end
 
       if (cordic_done) begin
         unique case (cordic_user)
           USER_SYNC: begin
-            if (coarse_full_q) begin
-              nco_freq <= nco_freq + (cordic_angle >>> 1);
-            end else begin
-              nco_freq <= nco_freq + ((cordic_angle >>> 1) >>> kp_shift);
-            end
+            nco_freq <= nco_freq + (cordic_angle >>> 1);
           end
           USER_MEDIUM: begin
             nco_freq <= nco_freq + ((mode == HDR_PN420) ? (cordic_angle >>> 9) :
@@ -481,12 +470,9 @@ module dld_acq_carrier
 
       // Medium estimate after its last header: fit to the CORDIC, then angle
       if (last_pipe[4] && stage == ST_MEDIUM && !normalizing) begin
-        medium_armed <= 1'b1;
-        if (medium_armed) begin
-          medium_count <= medium_count + 4'd1;
-          if (medium_count + 4'd1 >= medium_frames) begin
-            normalizing <= 1'b1;
-          end
+        medium_count <= medium_count + 4'd1;
+        if (medium_count + 4'd1 >= medium_frames) begin
+          normalizing <= 1'b1;
         end
       end
       if (normalizing) begin

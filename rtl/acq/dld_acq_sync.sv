@@ -36,7 +36,6 @@ module dld_acq_sync
 
     // Carrier stages
     output logic                    coarse_start,
-    output logic                    coarse_full,
     output logic signed [SUM_W-1:0] coarse_re,
     output logic signed [SUM_W-1:0] coarse_im,
     output logic                    carrier_clear,
@@ -117,7 +116,6 @@ module dld_acq_sync
   logic signed   [SUM_W-1:0] best_re;
   logic signed   [SUM_W-1:0] best_im;
   logic                      best_found;
-  logic                      first_window;
   logic                      recheck;
   count_t                    span;
   logic          [      3:0] confirms;
@@ -164,13 +162,11 @@ module dld_acq_sync
       best_re           <= '0;
       best_im           <= '0;
       best_found        <= 1'b0;
-      first_window      <= 1'b0;
       recheck           <= 1'b0;
       span              <= '0;
       confirms          <= '0;
       misses            <= '0;
       coarse_start      <= 1'b0;
-      coarse_full       <= 1'b0;
       carrier_clear     <= 1'b0;
       window_done       <= 1'b0;
       window_centered   <= 1'b0;
@@ -229,8 +225,6 @@ module dld_acq_sync
               peak_index   <= best_index;
               confirms     <= '0;
               coarse_start <= 1'b1;
-              coarse_full  <= 1'b1;
-              first_window <= 1'b1;
               best_found   <= 1'b0;
               best_mag     <= '0;
               span         <= '0;
@@ -278,10 +272,6 @@ module dld_acq_sync
               if (best_found || above) begin
                 peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
                     result_index : best_index;
-                // The first window's header came before the coarse step
-                coarse_start <= !first_window;
-                coarse_full <= 1'b0;
-                first_window <= 1'b0;
                 window_done <= 1'b1;
                 window_peak  <= (above && (!best_found || corr_mag > best_mag)) ?
                     result_index : best_index;
