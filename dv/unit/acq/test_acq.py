@@ -41,6 +41,7 @@ class Bench:
         self.results = []        # raw correlator outputs since the last reference load
         self.loads = 0
         self.carrier = []        # carrier stage events in order
+        self.phase = 0           # NCO phase of the derotation, kept across drive calls
 
     async def start(self, mode, auto, confirm=2, loss=3, kp=4, ki=8, avg=4, thresh=THRESH,
                     clock=True):
@@ -170,13 +171,12 @@ class Bench:
         """Two samples per symbol; the on-time one carries the symbol,
         derotated with the acq NCO as the front end would."""
         dut = self.dut
-        phase = 0
         for _ in range(symbols):
             x, _ = source.next()
             freq = self.nco_freq()
-            rot = cmath.exp(-2j * math.pi * phase / (1 << 24))
+            rot = cmath.exp(-2j * math.pi * self.phase / (1 << 24))
             y = x * rot
-            phase = (phase + 2 * freq) % (1 << 24)
+            self.phase = (self.phase + 2 * freq) % (1 << 24)
             sample = (clamp12(y.real), clamp12(y.imag))
             self.sent.append(sample)
             self.sym_count += 1
@@ -293,15 +293,16 @@ def check_ring(bench, mode, start):
 
 async def lock_run(dut, mode, offset_hz, start, frames, auto=False, seed=1, amplitude=700,
                    clock=True, echo=None, jump_hz=0.0):
-    """Drive frames; jump_hz is added to the carrier offset at sync_found,
-    as a coarse estimate that far off would leave it."""
+    """Drive frames; jump_hz is added to the carrier offset at the first
+    window end, where the medium stage starts, as a coarse estimate that far
+    off would leave it."""
     bench = Bench(dut)
     await bench.start(mode, auto, clock=clock)
     source = dtmb_stim.FrameSource(mode, amplitude, 25, offset_hz, seed, start=start, echo=echo)
     frame_len = dtmb_stim.FRAME_LEN[mode]
     total = int(frames * frame_len)
     if jump_hz:
-        while not bench.events["sync_found"]:
+        while not any(r["event"] == "window_done" for r in bench.carrier):
             await bench.drive(source, 1)
             total -= 1
         source.step += 2 * math.pi * jump_hz / dtmb_stim.SYMBOL_RATE
@@ -355,6 +356,35 @@ async def pn420_lock_plus_150khz(dut):
     choice, updates = check_carrier(bench, mode)
     assert choice == 0 and updates >= 1, (choice, updates)
     check_correlator(bench, mode)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_carrier_at_sync(dut):
+    """PN420 at 0 Hz with the stream tests' settings (three confirmations,
+    one medium header): the medium and alias stages finish while the header
+    is confirmed, so the NCO lies within 100 Hz of the offset at sync_found
+    and the first ring frame is received with it. The fine loop then runs,
+    all bit for bit with the model."""
+    mode, offset, start = 0, 0.0, 1800
+    bench = Bench(dut)
+    await bench.start(mode, False, confirm=3, loss=4, avg=1)
+    source = dtmb_stim.FrameSource(mode, 700, 25, offset, 11, start=start)
+    while not bench.events["sync_found"]:
+        await bench.drive(source, 1)
+    coarse = next(r for r in bench.carrier if r["event"] == "window_done")["nco"]
+    at_sync = bench.nco_freq()
+    hz = dtmb_stim.SYMBOL_RATE * 2 / (1 << 24)
+    cocotb.log.info(f"NCO after the coarse stage {coarse * hz:.0f} Hz, at sync_found {at_sync * hz:.0f} Hz")
+    assert abs(at_sync * hz - offset) < 100, f"NCO at {at_sync * hz:.0f} Hz at sync_found"
+    await bench.drive(source, int(2.6 * dtmb_stim.FRAME_LEN[mode]))
+    await ClockCycles(dut.clk, 200)
+    st = bench.status()
+    assert st["frame_sync"] and st["carrier"], st
+    assert not bench.events["sync_lost"]
+    check_ring(bench, mode, start)
+    choice, updates = check_carrier(bench, mode, avg=1)
+    assert choice == 0 and updates >= 1, (choice, updates)
     checker_clean(dut)
 
 
@@ -441,7 +471,7 @@ async def sync_loss(dut):
 @cocotb.test()
 async def alias_with_echo(dut):
     """A 0 dB echo at 40 us (302 symbols) and a carrier that jumps by
-    +25 kHz at sync_found. The echo's header overlaps the core of the direct
+    +25 kHz at the first window end. The echo's header overlaps the core of the direct
     path and biases the lag-1 coarse estimate by tens of kHz, so with the
     jump the medium estimate lands one alias (29.6 kHz) off. The alias test
     must pick that alias and the fine loop lock within 100 Hz of the offset,
