@@ -12,7 +12,8 @@ without failing CI.
 Failing tests
 =============
 
-The tests that fail on the current design are listed in the table below.
+The tests that fail on the current design are listed in the table below. The
+top-level stream suites were run compiled by make test.
 
 .. list-table::
    :header-rows: 1
@@ -20,15 +21,30 @@ The tests that fail on the current design are listed in the table below.
 
    * - Test
      - Reason
-   * - top.decode_mc_16qam_pn420
-     - No TS packet leaves the block. Every LDPC codeword fails at 15
-       iterations. The replays of acquisition, frame ring, tap lists, engine
-       loads, deinterleaver, demapper and LDPC decoder agree with their models,
-       but the equalized symbols differ from the chained models on every
-       frame. No specification gives the body's level relative to the header
-       through the channel estimator, the engine and the equalizer, and the
-       chained models put the body about 61 times (the square root of 3,780)
-       too high, so the symbols saturate.
+   * - rx.lock_100ppm_fast_plus_150khz
+     - Frame, carrier and timing lock are reached, but the timing integrator
+       ends at 4,379 against the 3,355 expected, past the test's 25% bound.
+       The cause is not established.
+   * - top_lock.lock_at_150khz
+     - No packet is decoded after lock at 150 kHz over 34 frames.
+   * - top_ppm_fast.tuner_100ppm_fast, top_ppm_slow.tuner_100ppm_slow
+     - No good packet with the tuner 100 ppm off. The acquisition replay
+       finds a header 4,201 symbols after the last one, and the deinterleaver
+       replay then differs.
+   * - top_core_reset.core_reset_mid_traffic,
+       top_enable.enable_cleared_mid_traffic,
+       top_tuner_reset.tuner_reset_mid_traffic
+     - No packet leaves after the restart. The acquisition replay is not
+       meant to span a tuner reset and still runs in that test.
+   * - top_echo.echo_0db_40us
+     - PN945 with the 0 dB echo at 40 us is never acquired, so no sample
+       reaches the frame ring. Long echoes need iteration 2, which is not
+       built.
+   * - top_newuser.decode_reset_values,
+       top_newuser_low.decode_reset_values_low_level
+     - With the registers at their reset values the receiver locks, but no
+       packet leaves in the run of this release. See the section on
+       weaknesses for the reset values.
 
 Missed targets
 ==============
@@ -44,51 +60,65 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 97.6% (make synth)
-     - Only the demapper and the deinterleaver shrink in the small build.
-       Reaching 75% needs smaller LDPC, correlator and transform datapaths in
-       the small build, which is an architecture change not yet made.
-   * - Core clock 604.8 MHz at the slow corner
-     - -352 ps worst setup slack before layout (make synth)
-     - Paths in the echo lanes of header removal, the counter clear of
-       control, the 9-point kernel of the engine, the acquisition CORDIC, the
-       MMSE, the AGC, the ghost cancellation and the deinterleaver's branch
-       state miss before layout repair. No place and route run exists yet.
+     - 93.6% (make synth)
+     - Only the demapper, the deinterleaver and the control unit shrink in
+       the small build. The 75% needs smaller LDPC, correlator and transform
+       datapaths in the small build, which is an architecture change not yet
+       made.
+   * - Core clock 604.8 MHz at the slow corner before layout
+     - -148.1 ps large, -232.6 ps small (make synth)
+     - After two rounds of pipelining the paths still failing are the
+       ready from the LDPC input into the demapper's gearbox, the channel
+       estimator's noise and mean products and the sweep compare, the
+       engine's 3- and 5-point kernels and pass scaling, the Farrow operand
+       multiplexer, the lone 12 x 12 multiplies of the acquisition
+       correlator, the equalizer's reciprocal, and the deinterleaver's
+       timeout expiry. Synthesis builds ripple adders to its own layout
+       estimate, so stages with carry chains over about 24 bits fail, and a
+       unit's worst slack moves by up to 150 ps from run to run. No place
+       and route run exists yet.
+   * - On-chip SRAM at most 1.5 Mbit in the large build
+     - 1,665,408 macro bits in 305 macros (make synth)
+     - The acquisition delay line, the channel estimator's window,
+       correlation, tracking and autocorrelation memories, the H store, the
+       permutation table, the deinterleaver's write buffers and the LDPC
+       shift table are not yet repacked to the macro widths. The proposed
+       packing saves about 297 kbit. 305 macros are more than a floorplan of
+       this block can hold well.
    * - Equalized MER within 0.5 dB of the floating-point model at 25 dB
-     - not measured
-     - The chain does not run end to end.
+     - met on AWGN and two-path, 6.5 dB short on the dense channel
+       (make models)
+     - At a tap threshold factor of 64 the -15 dB path at lag 71 of the dense
+       profile is missed, and at 48 the AWGN case picks up spurious taps.
+       The MER is not yet measured at the top level by a named target.
    * - Lock including SI within 30 frames from +-150 kHz
-     - 3.1 frames without SI (make test-rx)
-     - The medium and fine carrier stages are not built and SI lock is not
-       reached at the top level.
+     - frame sync after 3.08 frames, carrier within 1 Hz after 11.5 frames
+       at PN420 (make test-acq)
+     - SI lock is not measured at the top level, and the carrier stages have
+       been run to lock at PN420 only.
    * - Serial path of one frame within the frame time
      - not measured
-     - The frame sequencer does not overlap frames. The engine alone takes
-       49,197 cycles for the one-iteration multi-carrier list and 152,983 for
-       the two-iteration list (make test-fseq), and the channel estimator's
-       correlation step takes up to 141,564 cycles at PN945 against a budget
-       of 72,000 (make test-chest).
+     - The frame sequencer does not overlap frames, and the channel
+       estimator's correlation step takes up to 141,564 cycles at PN945
+       against its budget of 72,000 (make test-chest).
 
 Features not built
 ==================
 
 The features below are not built yet.
 
-* Acquisition: the medium carrier stage from the cyclic-extension
-  correlation, the second-order fine carrier loop, and the alias test of the
-  medium estimate against a stored header for a 0 dB echo at 40 us.
-  Acquisition does not react to FIFO overflow or a sample gap, because it has
-  no port for those events.
 * Header removal: the iteration-2 steps (decision read, window load, echo
-  read) and the cleaned window toward the channel estimator. The sequencer's
-  two-iteration lists therefore hang at the top level.
-* Equalizer: the in-place slice, multiply-by-H and multiply-by-W passes,
-  which return the words unchanged. The single-carrier path and iteration 2
-  do not work. A pass also cannot return a block exponent, so the ports need
-  an exponent from the equalizer to the engine before these passes can be
-  built.
-* Equalizer: slicing each symbol with the mode of the frame it was mapped in.
-* Demapper: 32QAM, whose symbols are consumed with no output.
+  read) and the cleaned window toward the channel estimator, so MODE.TWO_ITER
+  must stay clear.
+* Equalizer: the read-modify-write passes (slice, multiply by H, multiply by
+  W) in RTL. They are specified and modelled, but the engine's
+  read-modify-write port has no exponent field and slicing needs the inverse
+  permutation. Slicing each symbol with the mode of the frame it was mapped
+  in is not built either.
+* The single-carrier path and the mode change at the top level.
+* Deinterleaver: small M with a long DRAM latency does not keep the symbol
+  rate (M = 3 at 1,000 cycles takes about 7.5 cycles per symbol, make
+  test-tdi).
 
 Weaknesses
 ==========
@@ -96,97 +126,89 @@ Weaknesses
 The weaknesses below were found by the unit testbenches, the top-level
 testbench, synthesis or reasoning.
 
-* Reset values: MODE.TWO_ITER resets to two iterations, whose job lists hang
-  because iteration 2 is not built, and the reset header search threshold
-  lies above the correlation peak of the team's test streams, so the receiver
-  never locks with reset values. Software must clear TWO_ITER and lower the
-  threshold, as the top-level tests do.
-* PN595: acquisition and the channel estimator treat the PN595 header as 595
-  symbols without cyclic extensions, while the header table holds
-  42 + 511 + 42 symbols, so no noise estimate is made at PN595.
-* Specifications leave open: frame ring samples before the first header after
-  reset, a frame ring write and release in one cycle, the MER of an error-free
-  frame, the 32QAM bit labelling and the single-carrier use of the
-  permutation. The deinterleaver specification states the output order per
-  visit in a way that holds only for branch 0.
-
-* Time deinterleaver: M is taken from the input frame's mode rather than the
-  mode register. Branches of depth 17 to 48 use DRAM although they would fit
-  on chip. The timeout measures the time since the last response, not the age
-  of each transaction. A DRAM that never answers leaves a restart draining
-  until reset. At M = 3 with a 1,000-cycle DRAM latency a symbol takes about
-  7.5 cycles, which backpressures the equalizer.
-* Channel estimator and header removal: clearing the enable withdraws a tap or
-  load word on offer without a transfer, against the stream rule. The noise
-  variance is not measured at PN595. A second correlation in one frame
-  restarts the tracked taps.
-* Outer decoder: a codeword start that does not fall on a BCH word boundary is
-  not realigned. A failed BCH word keeps the corrections it found.
-* LDPC decoder: a shift table outside the limits (more than 40 circulants per
-  layer or 440 per rate) is not detected.
-* Control: the QAM field of the small build accepts 4QAM-NR and 32QAM.
-* Memories: the outer decoder holds about 38 kbit (the plan's table says 14),
-  acquisition about 43 kbit (12) and the LDPC decoder 353 kbit (345). The
-  total of 1.30 Mbit stays within the limit. Fourteen one-read one-write
-  wrappers are larger than the platform's largest two-port macro and five
-  wrappers are wider than the widest one-port macro, so the RAM wrappers do
-  not yet map to macros.
-* Synthesis lint warns that reads of RAM wrappers and arrays whose depth is
-  not a power of two can pass the end. The addresses are wrapped or guarded
-  in the RTL.
-* CI time: the acquisition, receiver and small-build deinterleaver suites
-  take 12 to 20 minutes each, above the ten-minute aim.
+* Carrier: the frame processing has no carrier correction of its own, so the
+  decode holds only while the residual offset that acquisition leaves stays
+  below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
+  at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
+  coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
+* Reset values: M resets to 240 and is always taken from MODE.TDI_M, never
+  from the system information, so software must write M when the stream
+  uses another depth. LDPC.RT_ABORT resets set, while the stream tests run
+  with it clear.
+* Acquisition: the state machine and the ring writer have no model. Only the
+  first front-end loss within 1,023 symbols is marked, and a loss near a
+  header start can also mark the neighbouring frame.
+* Channel estimator and header removal: clearing the enable withdraws a tap
+  or load word on offer without a transfer, against the stream rule. A
+  second correlation in one frame restarts the tracked taps. Tap tracking is
+  off at reset because the residual carrier offset turns the taps between
+  frames.
+* Deinterleaver: timeout stamps are 17 bits, so a burst older than 65,536
+  ticks left over from a time with TIMEOUT = 0 can be measured short. Short
+  branches still use DRAM.
+* LDPC decoder: the table check does not detect a block column repeated
+  within a layer.
+* Outer decoder: a BCH word that fails only the generator check keeps its
+  corrections.
+* Memories: the macro models hold their read data until the next read, and
+  the wrappers rely on it; the platform's timing models do not specify it.
+  Synthesis reads no macro timing, so paths to and from the macro pins are
+  not timed.
+* Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
+  64 and did not finish writing its trace within 30 minutes.
+* Specifications leave open: frame ring samples before the first header
+  after reset, a frame ring write and release in one cycle and the
+  single-carrier use of the permutation.
 
 Mutants
 =======
 
 Thirty one-line RTL faults were drawn once across the units and committed in
-dv/mutants/mutants.tsv before any run. Seventeen are killed by the test named
-in their row, or by the whole suite where the row names a suite alone (M08,
-whose named test passes when it runs alone), and make mutants runs each of
-them against that test or suite. An error line of the simulator during the
-run counts as a failure, as it does in make test. The other
-thirteen are open and are listed in the table below. They are named by make
-mutants and not run.
+dv/mutants/mutants.tsv before any run. M23 left the table because its line
+was rewritten when the acquisition gained its medium stage, and two rows
+(M31, M32) were drawn in its place by the same script. make mutants runs
+every row that names a catching test, four rows at a time, and then runs the
+equivalence checks of the rows marked equiv, together with their control
+faults (dv/mutants/README.rst describes both). An error line of the simulator
+during a run counts as a failure, as it does in make test.
+
+The state of each row is given in the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 30 70
 
    * - Rows
      - State
-   * - M02, M04, M10, M15, M20
-     - The first run of their unit's suites ended at the wall-clock limit,
-       which is no kill. The deinterleaver and LDPC suites have since had a
-       simulated-time watchdog added to every test, and the rerun of M02,
-       M04, M15 and M20 against it had not finished when this list was made.
-       The transform engine's suite has no watchdog yet (M10).
-   * - M09, M17, M21, M24, M26
-     - Survived. Each changes the reset value of a register that the unit
-       writes before it reads it, so the fault is probably equivalent, but
-       no equivalence proof has been run.
-   * - M18, M27
-     - Survived. M18 changes the default of a combinational variable that
-       every path assigns, and M27 the default of a constant table whose
-       index never leaves its range. Both are probably equivalent, with no
-       proof run.
-   * - M22
-     - Survived. The negative saturation bound of the header echo in header
-       removal is never reached by the header removal tests, which need a
-       test with an echo that saturates.
+   * - M01 to M16, M19, M20, M22, M25, M28 to M30
+     - Killed by the test named in their row, or by the whole suite (M08).
+   * - M17, M21
+     - Proved equal to the RTL by k-induction on a miter of both copies,
+       unbounded from reset. The register that each changes is written
+       before it is read.
+   * - M18
+     - Proved equal to the RTL by eqy.
+   * - M24, M26
+     - Equal to the RTL for 40 cycles from reset only. Their k-induction did
+       not finish within 30 minutes. A first sample that arrives late after
+       reset is not covered.
+   * - M27
+     - Waived. The default arm of the twiddle table is reached only for an
+       exponent of 3,780 or more. The pass keeps it at 3,658 or less only
+       while its configuration stays fixed for the whole pass, which the
+       engine guarantees. A proof needs the engine with its 3,780-word RAM
+       and was not attempted.
+   * - M31, M32
+     - Survived every test of their units' suites (run.py --find). M31
+       changes the reset value of the reciprocal's valid chain and M32 that
+       of a pass index. Neither has a test or a proof yet.
 
 Checks not yet run
 ==================
 
-The long top-level suite (make test-top_long: resets, enable, mode change,
-AXI errors and stalls, 100 ppm clock offsets and lock at 150 kHz over many
-frames) has not been run, because each test takes 20 minutes to over an hour.
-Fixed-point models of acquisition's search and loops, the frame sequencer,
-the read-modify-write passes, iteration 2, single carrier, 32QAM and NR are
-not written.
-
-Line and branch coverage, the formal proofs in CI, place and route,
-equivalence checking and gate-level simulation have not been run as make
-targets. The formal proofs under formal/ were run by hand (sby) and passed.
+Line and branch coverage (make coverage builds one suite in Verilator and was
+run by hand on four short top-level tests only), the formal proofs in CI,
+place and route, equivalence checking and gate-level simulation have not been
+run as make targets. The formal proofs under formal/ were run by hand (sby).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written.
