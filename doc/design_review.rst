@@ -60,7 +60,7 @@ The findings of the first review are listed in the table below.
      - medium
      - Every engine job returns its block exponent and the equalizer folds the
        exponents of H and the body into W.
-     - eq.frames_auto_mode, exponents of every xform test and fseq.job_lists. Not yet at the top level.
+     - eq.frames_auto_mode, exponents of every xform test, fseq.job_lists, and top.decode_mc_16qam_pn420, whose frame processing replay is bit for bit with the exponents of every job.
    * - DR-06
      - A tuner reset alone restarts the write pointer while the read pointer
        stays, so the core reads stale samples and the FIFO count is off.
@@ -96,21 +96,21 @@ The findings of the first review are listed in the table below.
      - high
      - A medium stage from the cyclic-extension correlation sits between the
        coarse and fine stages.
-     - Partly: acq and rx lock at +-150 kHz on a clean channel. The medium and fine stages are not built yet and are listed in the known issues.
+     - acq.pn420_lock_plus_150khz and acq.alias_with_echo, at PN420 only. Lock including SI within 30 frames in every header mode has not been run.
    * - DR-11
      - The estimated cells removed in the small build are far fewer than a
        quarter of the total.
      - high
      - No fix in the plan. The target stands and is measured by synthesis of
        both builds. A miss is listed with its figure.
-     - make synth: 97.6%, a miss listed in the known issues.
+     - make synth: 93.6%, a miss listed in the known issues.
    * - DR-12
      - 32 circulants per layer allowed fewer than the plan's own budget and
        overflowed the min-index field.
      - medium
      - Limits of 40 circulants per layer and 440 per rate, with budgets
        computed at the limit.
-     - ldpc.realtime_at_limits (11 layers of 40 circulants).
+     - ldpc.realtime_at_limits (11 layers of 40 circulants), and ldpc.table_limits_refused for a table past the limits.
    * - DR-13
      - A whole transform job could exceed 25,000 cycles and the PN945
        single-carrier serial path came to 375,000 of 378,000 cycles.
@@ -157,7 +157,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - Every alias of the medium estimate within +-150 kHz is tested against
        the coherent PN correlation of a stored header, and the strongest is
        kept.
-     - Not built yet: the alias test is part of the medium carrier stage, listed in the known issues.
+     - acq.alias_with_echo, with a 0 dB echo at 40 us at PN420.
    * - SR-4
      - After a deinterleaver restart on a timeout, old AXI responses with the
        same IDs answer new requests, so branches receive other branches'
@@ -179,7 +179,7 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - The plan's own estimate puts the small build above 75% of the large
        build's area.
      - high
-     - The case holds. make synth measures 97.6%, because only the demapper and the deinterleaver shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
+     - The case holds. make synth measures 93.6%, because only the demapper, the deinterleaver and the control unit shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
      - make synth. The miss is listed in the known issues.
 
 Case from the review of the memory plan
