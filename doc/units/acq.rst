@@ -424,19 +424,19 @@ Case                                            Frames to Run      NCO error   M
                                                 sync      (frames)
 =============================================== ========= ======== =========== ==============
 PN420, +150 kHz, all carrier stages             3.08      11.5     below 1 Hz  make test-acq
-PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     2 Hz        make test-acq
-jump at sync, all carrier stages
-PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      124 Hz      make test-acq
-PN420, +60 kHz, symbol level 1,400, coarse only 3.08      3.3      578 Hz      make test-acq
-PN595, +80 kHz, coarse only                     3.13      3.9      82 Hz       make test-acq
-PN945, +40 kHz, search from PN420, coarse only  5.15      9        3 Hz        make test-acq
+PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     9 Hz        make test-acq
+jump at first window, all carrier stages
+PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      174 Hz      make test-acq
+PN420, +60 kHz, symbol level 1,400, coarse only 3.08      3.3      614 Hz      make test-acq
+PN595, +80 kHz, coarse only                     3.13      3.9      74 Hz       make test-acq
+PN945, +40 kHz, search from PN420               5.15      9        2 Hz        make test-acq
 PN420, +150 kHz, tuner 100 ppm fast             3.09      9        2 Hz        make test-rx
 PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        make test-rx
 =============================================== ========= ======== =========== ==============
 
-In the two runs from tuner samples, floor(I / 2^12) of the timing loop ended
-at 4,379 (fast) and -3,218 (slow), against 3,355 and -3,355 for the clock
-offset. The fast case misses the test's 25% bound.
+In the two runs from tuner samples, I / 2^12 of the timing loop ended at
+4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for the clock
+offset, within the test's 25% bound.
 
 In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
 offset, because the echo's header overlaps the core of the direct path. The
