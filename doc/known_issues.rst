@@ -21,10 +21,6 @@ top-level stream suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - rx.lock_100ppm_fast_plus_150khz
-     - Frame, carrier and timing lock are reached, but the timing integrator
-       ends at 4,379 against the 3,355 expected, past the test's 25% bound.
-       The cause is not established.
    * - top_lock.lock_at_150khz
      - No packet is decoded after lock at 150 kHz over 34 frames.
    * - top_ppm_fast.tuner_100ppm_fast, top_ppm_slow.tuner_100ppm_slow
@@ -131,6 +127,9 @@ testbench, synthesis or reasoning.
   below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
   at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
   coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
+  Frames received before the medium and alias stages finish carry the
+  coarse error (2 to 3 kHz rms at 25 dB), which before frame sync holds only
+  when CONFIRM_FRAMES is at least MEDIUM_AVG_FRAMES + 2.
 * Reset values: M resets to 240 and is always taken from MODE.TDI_M, never
   from the system information, so software must write M when the stream
   uses another depth. LDPC.RT_ABORT resets set, while the stream tests run

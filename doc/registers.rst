@@ -51,7 +51,7 @@ Offset   Name             Access  Reset         Content
 0x020    RX_MODE          RO      0x00000000    Mode in use by the receiver
 0x024    FE_AGC           RW      0x0000E200    AGC target and loop shift
 0x028    FE_RRC           RW      0x00000081    Matched filter length
-0x02C    ACQ_SEARCH       RW      0x04434000    Header search and frame sync
+0x02C    ACQ_SEARCH       RW      0x01434000    Header search and frame sync
 0x030    ACQ_CARRIER      RW      0x00000084    Carrier loop gains
 0x034    ACQ_TIMING       RW      0x000000A6    Timing loop gains
 0x038    CHEST            RW      0x00000340    Channel estimator
@@ -284,7 +284,7 @@ Register     Bits     Field               Access  Reset   Description
 ACQ_SEARCH   15:0     SEARCH_THRESH       RW      0x4000  Search threshold.
 ACQ_SEARCH   19:16    CONFIRM_FRAMES      RW      3       Peaks that confirm sync.
 ACQ_SEARCH   23:20    LOSS_FRAMES         RW      4       Missing headers that lose sync.
-ACQ_SEARCH   27:24    MEDIUM_AVG_FRAMES   RW      4       Medium carrier averaging.
+ACQ_SEARCH   27:24    MEDIUM_AVG_FRAMES   RW      1       Medium carrier averaging.
 ACQ_CARRIER  3:0      KP_SHIFT            RW      4       Carrier loop proportional shift.
 ACQ_CARRIER  7:4      KI_SHIFT            RW      8       Carrier loop integral shift.
 ACQ_TIMING   3:0      KP_SHIFT            RW      6       Timing loop proportional shift.
@@ -294,7 +294,10 @@ ACQ_TIMING   7:4      KI_SHIFT            RW      10      Timing loop integral s
 SEARCH_THRESH is the header search threshold as a fraction of the ideal
 correlation peak, in units of 2^-16. The peak and the threshold both scale
 with the measured input energy, so the reset value serves every input level
-within the AGC's range.
+within the AGC's range. The medium and alias carrier stages finish before
+frame sync is declared only when CONFIRM_FRAMES is at least
+MEDIUM_AVG_FRAMES + 2, as the reset values give. Otherwise the first frames
+after sync carry the coarse carrier error.
 
 CHEST and EQ
 ~~~~~~~~~~~~
