@@ -91,7 +91,7 @@ are those of the requirements.
 | LDPC, three rate-0.8 codewords of 15 iterations at the table limits | 91,725 cycles | at most 336,000 | make test-ldpc |
 | Front-end input rate, sustained | one sample per 16 cycles | one per 16 | make test-frontend |
 | Frames to frame sync at PN420, +150 kHz, 25 dB | 3.08 | 30, including SI | make test-acq |
-| Frames to a carrier error under 1 Hz at PN420, +150 kHz, 25 dB | 11.5 | | make test-acq |
+| Carrier error after an 11.5-frame run at PN420, +150 kHz, 25 dB | below 1 Hz | | make test-acq |
 | Equalized MER, fixed-point chain against floating point, 25 dB AWGN | 24.5 against 24.4 dB | within 0.5 dB | make models |
 | Small / large standard-cell area | 93.6% | at most 75% | make synth |
 | Standard-cell area, large build, memories in flops included | 71,074 um2 | | make synth |
