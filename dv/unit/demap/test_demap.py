@@ -347,14 +347,7 @@ async def nr_phase_switch(dut):
     beats, dropped = await stream(dut, syms[:3744], rng, watchdog=400000)
 
     # one good and two failed codewords reported by the decoder
-    switches = 0
-    for fail in (0, 1, 1):
-        dut.ldpc_demap_cw_done.value = 1
-        dut.ldpc_demap_cw_fail.value = fail
-        await RisingEdge(dut.clk)
-    dut.ldpc_demap_cw_done.value = 0
-    dut.ldpc_demap_cw_fail.value = 0
-    await RisingEdge(dut.clk)
+    await report_codewords(dut, (0, 1, 1))
     if not small:
         framer.switch_pending = True
 
@@ -375,6 +368,17 @@ async def nr_phase_switch(dut):
         complete = [s for s in split_codewords(beats) if len(s) == CW_BEATS]
         assert complete[0][0]["disc"] == 1
     assert assertion_failures(dut) == 0
+
+
+async def report_codewords(dut, fails):
+    """One decoder result per cycle, failed where the entry is 1."""
+    for fail in fails:
+        dut.ldpc_demap_cw_done.value = 1
+        dut.ldpc_demap_cw_fail.value = fail
+        await RisingEdge(dut.clk)
+    dut.ldpc_demap_cw_done.value = 0
+    dut.ldpc_demap_cw_fail.value = 0
+    await RisingEdge(dut.clk)
 
 
 async def count_phase_switch(dut, record):
@@ -422,13 +426,7 @@ async def qam32_phase_switch(dut):
         framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
     beats, dropped = await stream(dut, syms[:3744], rng, watchdog=400000)
 
-    for fail in (1, 1):
-        dut.ldpc_demap_cw_done.value = 1
-        dut.ldpc_demap_cw_fail.value = fail
-        await RisingEdge(dut.clk)
-    dut.ldpc_demap_cw_done.value = 0
-    dut.ldpc_demap_cw_fail.value = 0
-    await RisingEdge(dut.clk)
+    await report_codewords(dut, (1, 1))
     if not small:
         framer.switch_pending = True
 
