@@ -36,6 +36,11 @@ top-level stream suites were run compiled by make test.
      - PN945 with the 0 dB echo at 40 us is never acquired, so no sample
        reaches the frame ring. Long echoes need iteration 2, which is not
        built.
+   * - top_codeword_fail.codeword_fails_are_flagged
+     - A flagged packet of a codeword that failed leaves the TS port with a
+       first byte other than 0x47, which the harness asserts against. The
+       outer decoder specification does not say whether the sync byte of a
+       flagged packet is restored.
    * - top_newuser.decode_reset_values,
        top_newuser_low.decode_reset_values_low_level
      - With the registers at their reset values the receiver locks, but no
