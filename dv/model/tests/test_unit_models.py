@@ -285,9 +285,11 @@ def test_snr_formula():
 def test_reset_configuration():
     regs = {name: reset for name, (_, _, _, reset) in ctrl.RW.items()}
     cfg = ctrl.expected_cfg(regs, regs["MODE"], small=False)
-    assert cfg["rx_enable"] == 0 and cfg["auto_mode"] == 1 and cfg["two_iter"] == 1
+    assert cfg["rx_enable"] == 0 and cfg["auto_mode"] == 1 and cfg["two_iter"] == 0
     assert (cfg["qam"], cfg["rate"], cfg["tdi_m"]) == (tables.QAM_16, tables.RATE_06, 240)
-    assert (cfg["search_thresh"], cfg["rrc_taps"], cfg["bch_t"]) == (0x1000, 65, 2)
+    assert (cfg["search_thresh"], cfg["rrc_taps"], cfg["bch_t"]) == (0x4000, 129, 1)
+    assert (cfg["agc_shift"], cfg["medium_avg_frames"]) == (14, 1)
+    assert (cfg["thresh_factor"], cfg["track_enable"]) == (64, 0)
     assert (cfg["max_iters"], cfg["offset"], cfg["rt_abort"]) == (15, 1, 1)
     packed = 0
     for name, width in ctrl.CFG_FIELDS:
