@@ -21,31 +21,22 @@ top-level stream suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_lock.lock_at_150khz
-     - No packet is decoded after lock at 150 kHz over 34 frames.
    * - top_ppm_fast.tuner_100ppm_fast, top_ppm_slow.tuner_100ppm_slow
-     - No good packet with the tuner 100 ppm off. The acquisition replay
-       finds a header 4,201 symbols after the last one, and the deinterleaver
-       replay then differs.
-   * - top_core_reset.core_reset_mid_traffic,
-       top_enable.enable_cleared_mid_traffic,
-       top_tuner_reset.tuner_reset_mid_traffic
-     - No packet leaves after the restart. The acquisition replay is not
-       meant to span a tuner reset and still runs in that test.
+     - Every packet is flagged with the tuner 100 ppm off. The acquisition
+       replay finds a header 4,201 (or 4,199) symbols after the last one, and
+       the frame processing replays differ from there. The cause is not
+       established.
+   * - top_tuner_reset.tuner_reset_mid_traffic
+     - Every packet after the reset is correct, but the acquisition and frame
+       replays are not built to span a tuner reset and report differences.
    * - top_echo.echo_0db_40us
-     - PN945 with the 0 dB echo at 40 us is never acquired, so no sample
-       reaches the frame ring. Long echoes need iteration 2, which is not
-       built.
+     - Every packet is flagged with a 0 dB echo at 40 us at PN945. Long
+       echoes need iteration 2, which is not built.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A flagged packet of a codeword that failed leaves the TS port with a
        first byte other than 0x47, which the harness asserts against. The
        outer decoder specification does not say whether the sync byte of a
        flagged packet is restored.
-   * - top_newuser.decode_reset_values,
-       top_newuser_low.decode_reset_values_low_level
-     - With the registers at their reset values the receiver locks, but no
-       packet leaves in the run of this release. See the section on
-       weaknesses for the reset values.
 
 Missed targets
 ==============
@@ -158,6 +149,11 @@ testbench, synthesis or reasoning.
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
   not timed.
+* CI time: make -j8 test took 37 minutes of wall time in the last run,
+  above the half-hour aim, with synthesis lint, the model checks and the
+  mutants running beside it on the same eight cores. The top-level stream
+  suites take most of it, and about 72% of their CPU time is spent in the
+  Python bus models.
 * Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
   64 and did not finish writing its trace within 30 minutes.
 * Specifications leave open: frame ring samples before the first header

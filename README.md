@@ -9,9 +9,11 @@ is 604.8 MHz (80 cycles per symbol).
 
 Every unit is written and passes its own testbench. The chain decodes the
 multi-carrier 16QAM rate-0.6 PN420 mode end to end at the top level, with
-every unit boundary checked bit for bit against the reference model. The
-other modes, iteration 2 and the error and reset cases at the top level are
-not working yet: see the known issues.
+every unit boundary checked bit for bit against the reference model, and
+from the reset values of the registers. Lock at 150 kHz, a core reset, a
+cleared enable, AXI errors and stalls and a mode change pass at the top level.
+The other modes, iteration 2, the 100 ppm tuner offsets and the long echo do
+not work yet: see the known issues.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
