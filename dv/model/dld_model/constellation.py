@@ -36,14 +36,17 @@ def _square(bits_per_axis):
     return points
 
 
+# 32QAM magnitude pairs (I, Q) in axis units, indexed by the label b2 b3 b4
+CROSS32_MAGNITUDES = [(1, 1), (3, 1), (5, 1), (5, 3), (1, 3), (3, 3), (1, 5), (3, 5)]
+
+
 def _cross32():
     """6 x 6 grid less its corners, labelled as the demapper specification
     gives: b0 sign of I, b1 sign of Q, b2 b3 b4 the magnitude pair."""
-    magnitudes = [(1, 1), (3, 1), (5, 1), (5, 3), (1, 3), (3, 3), (1, 5), (3, 5)]
     points = np.zeros(32, dtype=complex)
     for label in range(32):
         bits = [(label >> k) & 1 for k in range(5)]
-        i, q = magnitudes[4 * bits[2] + 2 * bits[3] + bits[4]]
+        i, q = CROSS32_MAGNITUDES[4 * bits[2] + 2 * bits[3] + bits[4]]
         points[label] = complex(-i if bits[0] else i, -q if bits[1] else q)
     return points
 

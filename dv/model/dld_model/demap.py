@@ -6,6 +6,7 @@ constellations 4, 16, 32 and 64QAM, and 4QAM-NR over a loaded codebook."""
 
 import math
 
+from .constellation import CROSS32_MAGNITUDES, points
 from .ldpc_code import CODE_LEN
 from .tables import QAM_4, QAM_4NR, QAM_16, QAM_32, QAM_64  # noqa: F401
 
@@ -15,9 +16,9 @@ SCALE_SHIFT = {QAM_4: 10, QAM_16: 9, QAM_32: 10, QAM_64: 8}
 SHIFT = SCALE_SHIFT
 STRADDLING = (QAM_4NR, QAM_32)
 
-# 32QAM: first-quadrant points (I and Q in axis units) by label b2 b3 b4,
-# the energy term per unit of 458 (half the axis unit) and the metric limit
-QAM32_POINTS = [(1, 1), (3, 1), (5, 1), (5, 3), (1, 3), (3, 3), (1, 5), (3, 5)]
+# 32QAM: first-quadrant points by label b2 b3 b4, the energy term per unit
+# of 458 (half the axis unit) and the metric limit
+QAM32_POINTS = CROSS32_MAGNITUDES
 QAM32_HALF_UNIT = 458
 METRIC_MAX = 32767
 
@@ -51,9 +52,8 @@ def axis_levels(qam):
 def modulate(bits, qam):
     """bits: 2 to 6 bits, I first then Q. Returns (re, im) in the symbol format."""
     if qam == QAM_32:
-        unit = 4096 / math.sqrt(20)
-        i, q = QAM32_POINTS[4 * bits[2] + 2 * bits[3] + bits[4]]
-        return (-i if bits[0] else i) * unit, (-q if bits[1] else q) * unit
+        point = points(QAM_32)[sum(b << k for k, b in enumerate(bits))] * 4096 / math.sqrt(20)
+        return point.real, point.imag
     n = BITS[qam] // 2
     levels = axis_levels(qam)
     return levels[tuple(bits[:n])], levels[tuple(bits[n:])]
