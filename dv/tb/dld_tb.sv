@@ -27,6 +27,15 @@ module dld_tb
     // TS consumer control, stall probability in 1/256
     input logic [7:0] ts_stall_level,
 
+    // DRAM model in the harness, or the bus model of the test on the m_axi ports
+    input  logic        dram_internal,
+    input  logic [ 8:0] dram_stall_level,
+    input  logic [31:0] dram_seed,
+    input  logic [15:0] dram_write_error_every,
+    input  logic [15:0] dram_read_error_every,
+    output logic [31:0] dram_write_errors,
+    output logic [31:0] dram_read_errors,
+
     // Per-test cycle budget, restarted on every edge of watchdog_kick
     input logic [31:0] watchdog_limit,
     input logic        watchdog_kick,
@@ -236,6 +245,84 @@ module dld_tb
   end
 
   // ==========================================================================
+  // DRAM model
+  // ==========================================================================
+  logic                  axi_awready;
+  logic                  axi_wready;
+  logic [  AXI_ID_W-1:0] axi_bid;
+  logic [           1:0] axi_bresp;
+  logic                  axi_bvalid;
+  logic                  axi_arready;
+  logic [  AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [           1:0] axi_rresp;
+  logic                  axi_rlast;
+  logic                  axi_rvalid;
+
+  logic                  dram_awready;
+  logic                  dram_wready;
+  logic [  AXI_ID_W-1:0] dram_bid;
+  logic [           1:0] dram_bresp;
+  logic                  dram_bvalid;
+  logic                  dram_arready;
+  logic [  AXI_ID_W-1:0] dram_rid;
+  logic [AXI_DATA_W-1:0] dram_rdata;
+  logic [           1:0] dram_rresp;
+  logic                  dram_rlast;
+  logic                  dram_rvalid;
+
+  dld_tb_dram #(
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
+  ) u_dram (
+      .clk              (clk),
+      .rst_n            (rst_n && dram_internal),
+      .stall_level      (dram_stall_level),
+      .seed             (dram_seed),
+      .write_error_every(dram_write_error_every),
+      .read_error_every (dram_read_error_every),
+      .write_errors     (dram_write_errors),
+      .read_errors      (dram_read_errors),
+      .awid             (m_axi_awid),
+      .awaddr           (m_axi_awaddr),
+      .awlen            (m_axi_awlen),
+      .awvalid          (m_axi_awvalid && dram_internal),
+      .awready          (dram_awready),
+      .wdata            (m_axi_wdata),
+      .wlast            (m_axi_wlast),
+      .wvalid           (m_axi_wvalid && dram_internal),
+      .wready           (dram_wready),
+      .bid              (dram_bid),
+      .bresp            (dram_bresp),
+      .bvalid           (dram_bvalid),
+      .bready           (m_axi_bready),
+      .arid             (m_axi_arid),
+      .araddr           (m_axi_araddr),
+      .arlen            (m_axi_arlen),
+      .arvalid          (m_axi_arvalid && dram_internal),
+      .arready          (dram_arready),
+      .rid              (dram_rid),
+      .rdata            (dram_rdata),
+      .rresp            (dram_rresp),
+      .rlast            (dram_rlast),
+      .rvalid           (dram_rvalid),
+      .rready           (m_axi_rready)
+  );
+
+  assign axi_awready = dram_internal ? dram_awready : m_axi_awready;
+  assign axi_wready  = dram_internal ? dram_wready : m_axi_wready;
+  assign axi_bid     = dram_internal ? dram_bid : m_axi_bid;
+  assign axi_bresp   = dram_internal ? dram_bresp : m_axi_bresp;
+  assign axi_bvalid  = dram_internal ? dram_bvalid : m_axi_bvalid;
+  assign axi_arready = dram_internal ? dram_arready : m_axi_arready;
+  assign axi_rid     = dram_internal ? dram_rid : m_axi_rid;
+  assign axi_rdata   = dram_internal ? dram_rdata : m_axi_rdata;
+  assign axi_rresp   = dram_internal ? dram_rresp : m_axi_rresp;
+  assign axi_rlast   = dram_internal ? dram_rlast : m_axi_rlast;
+  assign axi_rvalid  = dram_internal ? dram_rvalid : m_axi_rvalid;
+
+  // ==========================================================================
   // Device under test
   // ==========================================================================
   dld_top #(
@@ -268,15 +355,15 @@ module dld_tb
       .m_axi_awprot (m_axi_awprot),
       .m_axi_awqos  (m_axi_awqos),
       .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
+      .m_axi_awready(axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_wready (axi_wready),
+      .m_axi_bid    (axi_bid),
+      .m_axi_bresp  (axi_bresp),
+      .m_axi_bvalid (axi_bvalid),
       .m_axi_bready (m_axi_bready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -288,12 +375,12 @@ module dld_tb
       .m_axi_arprot (m_axi_arprot),
       .m_axi_arqos  (m_axi_arqos),
       .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_arready(axi_arready),
+      .m_axi_rid    (axi_rid),
+      .m_axi_rdata  (axi_rdata),
+      .m_axi_rresp  (axi_rresp),
+      .m_axi_rlast  (axi_rlast),
+      .m_axi_rvalid (axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .ts_data      (ts_data),
       .ts_valid     (ts_valid),
@@ -327,11 +414,11 @@ module dld_tb
     checked_q    <= rst_n;
     ts_stalled_q <= ts_valid && !ts_ready;
     ts_held_q    <= {ts_data, ts_start, ts_error};
-    aw_stalled_q <= m_axi_awvalid && !m_axi_awready;
+    aw_stalled_q <= m_axi_awvalid && !axi_awready;
     aw_held_q    <= {m_axi_awaddr, m_axi_awlen, m_axi_awid};
-    ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
+    ar_stalled_q <= m_axi_arvalid && !axi_arready;
     ar_held_q    <= {m_axi_araddr, m_axi_arlen, m_axi_arid};
-    w_stalled_q  <= m_axi_wvalid && !m_axi_wready;
+    w_stalled_q  <= m_axi_wvalid && !axi_wready;
     w_held_q     <= {m_axi_wdata, m_axi_wlast, m_axi_wstrb};
 
     // Outputs quiet in reset

@@ -12,7 +12,7 @@ import time
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 
@@ -138,6 +138,30 @@ class _ErrorWrite(AxiRamWrite):
         await super()._write(address, data)
 
 
+class SvDram:
+    """The harness's own DRAM model (dv/tb/dld_tb_dram.sv), which runs in the
+    simulator rather than in Python. Every Nth write beat or read burst is
+    answered with SLVERR, and a failed write beat stores nothing."""
+
+    def __init__(self, dut, write_error_every=0, read_error_every=0):
+        self.dut = dut
+        dut.dram_internal.value = 1
+        dut.dram_stall_level.value = 0
+        dut.dram_write_error_every.value = write_error_every
+        dut.dram_read_error_every.value = read_error_every
+
+    def set_stalls(self, probability):
+        self.dut.dram_stall_level.value = min(256, int(round(probability * 256)))
+
+    @property
+    def errors_sent(self):
+        return int(self.dut.dram_write_errors.value)
+
+    @property
+    def read_errors_sent(self):
+        return int(self.dut.dram_read_errors.value)
+
+
 class ErrorRam(Memory):
     """AxiRam whose every Nth write operation returns SLVERR and stores nothing."""
 
@@ -164,8 +188,18 @@ class Bench:
         self.rng = random.Random(seed)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
-        self.ram = ram or AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                                 reset_active_level=False, size=DRAM_BYTES)
+        # The DRAM model in the simulator is the default. A bus model in Python
+        # (AxiRam or ErrorRam) can be passed instead, at several times the
+        # simulation time.
+        dut.dram_seed.value = seed & 0xFFFF_FFFF
+        if ram is None:
+            ram = SvDram(dut)
+        if not isinstance(ram, SvDram):
+            dut.dram_internal.value = 0
+            dut.dram_stall_level.value = 0
+            dut.dram_write_error_every.value = 0
+            dut.dram_read_error_every.value = 0
+        self.ram = ram
         if axi_stall:
             self.set_axi_stalls(axi_stall)
         self.started = time.monotonic()
@@ -182,6 +216,9 @@ class Bench:
         dut.adc_ppm_milli.value = 0
 
     def set_axi_stalls(self, probability):
+        if isinstance(self.ram, SvDram):
+            self.ram.set_stalls(probability)
+            return
         rng = self.rng
 
         def pauses():

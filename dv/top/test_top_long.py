@@ -114,7 +114,7 @@ async def codeword_fails_are_flagged(dut):
 async def axi_write_slverr(dut):
     """SLVERR on one write in 50 is retried, and no data is lost."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
-    ram = harness.ErrorRam(dut, write_error_every=50)
+    ram = harness.SvDram(dut, write_error_every=50)
     await run_stream(dut, "axi_write_slverr", mode, frames=12, seed=18, min_good=12, ram=ram)
     assert ram.errors_sent > 0, "no SLVERR was returned"
 

@@ -1,0 +1,283 @@
+// ============================================================================
+// dld_tb_dram.sv : AXI4 DRAM model with random stalls and error injection
+// ============================================================================
+// Fixed arrays only, because queues and associative arrays make the
+// simulator step down to its slower program form.
+module dld_tb_dram #(
+    parameter int unsigned ID_W       = 4,
+    parameter int unsigned ADDR_W     = 32,
+    parameter int unsigned DATA_W     = 128,
+    parameter int unsigned MEM_BYTES  = 1 << 24,
+    parameter int unsigned QUEUE_LOG2 = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Stall probability in 1/256 per channel and cycle, 256 holds every channel
+    input logic [ 8:0] stall_level,
+    input logic [31:0] seed,
+
+    // Every Nth write beat or read burst answered with SLVERR, 0 is never
+    input  logic [15:0] write_error_every,
+    input  logic [15:0] read_error_every,
+    output logic [31:0] write_errors,
+    output logic [31:0] read_errors,
+
+    input  logic [  ID_W-1:0] awid,
+    input  logic [ADDR_W-1:0] awaddr,
+    input  logic [       7:0] awlen,
+    input  logic              awvalid,
+    output logic              awready,
+    input  logic [DATA_W-1:0] wdata,
+    input  logic              wlast,
+    input  logic              wvalid,
+    output logic              wready,
+    output logic [  ID_W-1:0] bid,
+    output logic [       1:0] bresp,
+    output logic              bvalid,
+    input  logic              bready,
+    input  logic [  ID_W-1:0] arid,
+    input  logic [ADDR_W-1:0] araddr,
+    input  logic [       7:0] arlen,
+    input  logic              arvalid,
+    output logic              arready,
+    output logic [  ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast,
+    output logic              rvalid,
+    input  logic              rready
+);
+
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BEATS = MEM_BYTES / BEAT_BYTES;
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned DEPTH = 1 << QUEUE_LOG2;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Memory of beats, the address taken modulo its size
+  logic [DATA_W-1:0] mem[BEATS];
+
+  initial begin
+    for (int beat = 0; beat < BEATS; beat++) mem[beat] = '0;
+  end
+
+  function automatic logic [BEAT_W-1:0] beat_of(input logic [ADDR_W-1:0] addr,
+                                                 input logic [7:0] offset);
+    return BEAT_W'(addr / BEAT_BYTES) + BEAT_W'(offset);
+  endfunction
+
+  // ==========================================================================
+  // Stall draws, restarted from the seed in reset
+  // ==========================================================================
+  logic [31:0] draw_state;
+  logic [ 4:0] stall;
+
+  initial begin
+    draw_state   = 32'h1;
+    stall        = '0;
+    write_errors = '0;
+    read_errors  = '0;
+  end
+
+  function automatic logic [31:0] xorshift(input logic [31:0] state);
+    logic [31:0] next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    next = next ^ (next << 5);
+    return next;
+  endfunction
+
+  function automatic logic stalled(input logic [7:0] draw);
+    return stall_level[8] || ({1'b0, draw} < stall_level);
+  endfunction
+
+  always @(posedge clk) begin
+    logic [31:0] next;
+    logic [31:0] more;
+    next = !rst_n ? (seed | 32'h1) : xorshift(draw_state);
+    more = xorshift(next);
+    draw_state <= more;
+    stall <= {
+      stalled(more[7:0]), stalled(next[31:24]), stalled(next[23:16]), stalled(next[15:8]),
+      stalled(next[7:0])
+    };
+  end
+
+  // ==========================================================================
+  // Write path
+  // ==========================================================================
+  logic [  ID_W-1:0] aw_id  [DEPTH];
+  logic [ADDR_W-1:0] aw_addr[DEPTH];
+  logic [       7:0] aw_len [DEPTH];
+  logic [QUEUE_LOG2:0] aw_head, aw_tail;
+  logic [  ID_W-1:0] b_id  [DEPTH];
+  logic [       1:0] b_resp[DEPTH];
+  logic [QUEUE_LOG2:0] b_head, b_tail;
+  logic [       7:0] w_beat;
+  logic              w_failed;
+  logic [      15:0] w_error_count;
+
+  logic [QUEUE_LOG2:0] aw_count;
+  logic [QUEUE_LOG2:0] b_count;
+
+  assign aw_count = aw_tail - aw_head;
+  assign b_count  = b_tail - b_head;
+  assign awready  = rst_n && !stall[0] && aw_count < DEPTH && b_count < DEPTH - 1;
+  assign wready   = rst_n && !stall[2] && aw_count != 0;
+
+  initial begin
+    aw_head       = '0;
+    aw_tail       = '0;
+    b_head        = '0;
+    b_tail        = '0;
+    w_beat        = '0;
+    w_failed      = 1'b0;
+    w_error_count = '0;
+    bvalid        = 1'b0;
+    bid           = '0;
+    bresp         = RESP_OKAY;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head  <= '0;
+      aw_tail  <= '0;
+      b_head   <= '0;
+      b_tail   <= '0;
+      w_beat   <= '0;
+      w_failed <= 1'b0;
+      bvalid   <= 1'b0;
+    end else begin
+      logic [QUEUE_LOG2-1:0] head;
+      logic                  fail;
+
+      if (awvalid && awready) begin
+        aw_id[aw_tail[QUEUE_LOG2-1:0]]   <= awid;
+        aw_addr[aw_tail[QUEUE_LOG2-1:0]] <= awaddr;
+        aw_len[aw_tail[QUEUE_LOG2-1:0]]  <= awlen;
+        aw_tail                          <= aw_tail + 1'b1;
+      end
+
+      // A failed beat stores nothing and turns the burst's response to SLVERR
+      if (wvalid && wready) begin
+        head = aw_head[QUEUE_LOG2-1:0];
+        fail = 1'b0;
+        if (write_error_every != 0) begin
+          if (w_error_count + 16'd1 >= write_error_every) begin
+            w_error_count <= '0;
+            fail = 1'b1;
+            write_errors <= write_errors + 1;
+          end else begin
+            w_error_count <= w_error_count + 16'd1;
+          end
+        end
+        if (!fail) mem[beat_of(aw_addr[head], w_beat)] <= wdata;
+        if (w_beat == aw_len[head]) begin
+          if (!wlast) $error("DRAM model: wlast missing at the end of a write burst");
+          b_id[b_tail[QUEUE_LOG2-1:0]]   <= aw_id[head];
+          b_resp[b_tail[QUEUE_LOG2-1:0]] <= (w_failed || fail) ? RESP_SLVERR : RESP_OKAY;
+          b_tail                         <= b_tail + 1'b1;
+          aw_head                        <= aw_head + 1'b1;
+          w_beat                         <= '0;
+          w_failed                       <= 1'b0;
+        end else begin
+          if (wlast) $error("DRAM model: wlast before the end of a write burst");
+          w_beat   <= w_beat + 8'd1;
+          w_failed <= w_failed || fail;
+        end
+      end
+
+      // A response once offered stays until taken
+      if (bvalid && bready) bvalid <= 1'b0;
+      if ((!bvalid || bready) && b_count != 0 && !stall[3]) begin
+        bvalid <= 1'b1;
+        bid    <= b_id[b_head[QUEUE_LOG2-1:0]];
+        bresp  <= b_resp[b_head[QUEUE_LOG2-1:0]];
+        b_head <= b_head + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read path
+  // ==========================================================================
+  logic [  ID_W-1:0] ar_id  [DEPTH];
+  logic [ADDR_W-1:0] ar_addr[DEPTH];
+  logic [       7:0] ar_len [DEPTH];
+  logic [QUEUE_LOG2:0] ar_head, ar_tail;
+  logic [       7:0] r_beat;
+  logic              r_failed;
+  logic [      15:0] r_error_count;
+
+  logic [QUEUE_LOG2:0] ar_count;
+
+  assign ar_count = ar_tail - ar_head;
+  assign arready  = rst_n && !stall[1] && ar_count < DEPTH;
+
+  initial begin
+    ar_head       = '0;
+    ar_tail       = '0;
+    r_beat        = '0;
+    r_failed      = 1'b0;
+    r_error_count = '0;
+    rvalid        = 1'b0;
+    rid           = '0;
+    rdata         = '0;
+    rresp         = RESP_OKAY;
+    rlast         = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_head  <= '0;
+      ar_tail  <= '0;
+      r_beat   <= '0;
+      r_failed <= 1'b0;
+      rvalid   <= 1'b0;
+    end else begin
+      logic [QUEUE_LOG2-1:0] head;
+      logic                  fail;
+
+      if (arvalid && arready) begin
+        ar_id[ar_tail[QUEUE_LOG2-1:0]]   <= arid;
+        ar_addr[ar_tail[QUEUE_LOG2-1:0]] <= araddr;
+        ar_len[ar_tail[QUEUE_LOG2-1:0]]  <= arlen;
+        ar_tail                          <= ar_tail + 1'b1;
+      end
+
+      if (rvalid && rready) rvalid <= 1'b0;
+      if ((!rvalid || rready) && ar_count != 0 && !stall[4]) begin
+        head = ar_head[QUEUE_LOG2-1:0];
+
+        // The error decision is taken at the first beat of a burst
+        fail = r_failed;
+        if (r_beat == 0 && read_error_every != 0) begin
+          if (r_error_count + 16'd1 >= read_error_every) begin
+            r_error_count <= '0;
+            fail = 1'b1;
+            read_errors <= read_errors + 1;
+          end else begin
+            r_error_count <= r_error_count + 16'd1;
+          end
+        end
+
+        rvalid <= 1'b1;
+        rid    <= ar_id[head];
+        rresp  <= fail ? RESP_SLVERR : RESP_OKAY;
+        rdata  <= fail ? '0 : mem[beat_of(ar_addr[head], r_beat)];
+        rlast  <= r_beat == ar_len[head];
+        if (r_beat == ar_len[head]) begin
+          ar_head  <= ar_head + 1'b1;
+          r_beat   <= '0;
+          r_failed <= 1'b0;
+        end else begin
+          r_beat   <= r_beat + 8'd1;
+          r_failed <= fail;
+        end
+      end
+    end
+  end
+
+endmodule
