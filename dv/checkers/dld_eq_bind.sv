@@ -41,3 +41,12 @@ bind dld_fdi dld_fdi_checker u_fdi_checker (
     .fdi_tdi_data      (fdi_tdi_data),
     .fdi_eq_ready      (fdi_eq_ready)
 );
+
+bind dld_eq_recip dld_eq_recip_checker #(
+    .STAGES(STAGES)
+) u_recip_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .out_valid(out_valid)
+);

@@ -273,6 +273,7 @@ def check_frame(out, expected, frame_num, mode, disc):
 
 def assertion_failures(dut):
     return (int(dut.u_eq.u_eq_checker.failures.value)
+            + int(dut.u_eq.u_mmse.u_recip.u_recip_checker.failures.value)
             + int(dut.u_fdi.u_fdi_checker.failures.value))
 
 
