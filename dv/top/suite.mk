@@ -45,6 +45,7 @@ $(eval $(call top_stream,top_echo,echo_0db_40us,12))
 $(eval $(call top_stream,top_mode_change,mode_change_mid_stream,12))
 $(eval $(call top_stream,top_codeword_fail,codeword_fails_are_flagged,12))
 $(eval $(call top_stream,top_slverr,axi_write_slverr,12))
+$(eval $(call top_stream,top_two_path,two_path_decode,8))
 
 # All of them at once, with one summary
 .PHONY: test-top_long

@@ -170,3 +170,12 @@ async def lock_at_150khz(dut):
     assert locked_at, "lock never rose"
     dut._log.info(f"lock after {locked_at[0]:.1f} frames")
     assert locked_at[0] <= 30, f"lock after {locked_at[0]:.1f} frames"
+
+
+@cocotb.test()
+async def two_path_decode(dut):
+    """Short two-path channel (a -6 dB path 23 symbols late) at 25 dB: every
+    packet after lock is correct and every unit boundary matches the model."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "two_path_decode", mode, frames=8, seed=23, min_good=12,
+                     profile="two_path")
