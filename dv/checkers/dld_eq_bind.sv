@@ -24,6 +24,9 @@ bind dld_eq dld_eq_checker u_eq_checker (
     .eq_xf_rmw_valid   (eq_xf_rmw_valid),
     .xf_eq_rmw_ready   (xf_eq_rmw_ready),
     .eq_xf_rmw_data    (eq_xf_rmw_data),
+    .rmw_result_valid  (u_rmw.result_valid),
+    .rmw_return_ready  (u_rmw.return_ready),
+    .rmw_output_overlap(mmse_valid && output_active && rmw_active),
     .si_done           (si_done),
     .si_busy           (si_busy)
 );

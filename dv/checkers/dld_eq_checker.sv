@@ -25,7 +25,10 @@ module dld_eq_checker
     input logic                fifo_in_ready,
     input logic                eq_xf_rmw_valid,
     input logic                xf_eq_rmw_ready,
-    input dld_cplx16_t         eq_xf_rmw_data,
+    input dld_xf_rmw_t         eq_xf_rmw_data,
+    input logic                rmw_result_valid,
+    input logic                rmw_return_ready,
+    input logic                rmw_output_overlap,
     input logic                si_done,
     input logic                si_busy
 );
@@ -108,6 +111,22 @@ module dld_eq_checker
   ))
   else begin
     $error("%m: %s failed", "a_rmw_hold");
+    failures++;
+  end
+
+  // The credit count keeps the return buffer from overflowing
+  a_rmw_no_overflow :
+  assert property (rmw_result_valid |-> rmw_return_ready)
+  else begin
+    $error("%m: %s failed", "a_rmw_no_overflow");
+    failures++;
+  end
+
+  // An output step and a pass never share the carrier pipeline
+  a_rmw_output_apart :
+  assert property (!rmw_output_overlap)
+  else begin
+    $error("%m: %s failed", "a_rmw_output_apart");
     failures++;
   end
 

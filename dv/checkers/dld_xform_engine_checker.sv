@@ -22,7 +22,7 @@ module dld_xform_engine_checker
     input dld_xf_rmw_t    rmw_out_data,
     input logic           rmw_in_valid,
     input logic           rmw_in_ready,
-    input dld_cplx16_t    rmw_in_data,
+    input dld_xf_rmw_t    rmw_in_data,
     input logic           rmw_mode,
     input logic           rmw_pending,
     input logic           rmw_push_ready,
@@ -115,6 +115,15 @@ module dld_xform_engine_checker
   // ==========================================================================
   rmw_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_pending |-> rmw_push_ready)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  rmw_write_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_write |-> (rmw_in_data.addr == rmw_wr_addr)
+          && (rmw_in_data.last == (rmw_wr_addr == BODY_ADDR_W'(BODY_LEN - 1))))
   else begin
     fail_count++;
     $error("%m failed");

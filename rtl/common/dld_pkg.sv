@@ -184,9 +184,12 @@ package dld_pkg;
     logic        last;
   } dld_xf_load_t;
 
+  // Toward eq, exp is the buffer's block exponent. Back to the engine, exp is
+  // the pass's result exponent, and the value on the last word counts.
   typedef struct packed {
     dld_body_addr_t addr;
     dld_cplx16_t    data;
+    dld_exp_t       exp;
     logic           last;
   } dld_xf_rmw_t;
 

@@ -34,12 +34,15 @@ module dld_eq
     input  dld_xf_rmw_t xf_eq_rmw_data,
     output logic        eq_xf_rmw_valid,
     input  logic        xf_eq_rmw_ready,
-    output dld_cplx16_t eq_xf_rmw_data,
+    output dld_xf_rmw_t eq_xf_rmw_data,
 
     // Channel estimator
     input logic [15:0] chest_eq_noise_var,
 
-    // Frequency deinterleaver
+    // Frequency deinterleaver, and its inverse permutation for the slice pass
+    output logic           eq_fdi_pos_rd_en,
+    output dld_body_addr_t eq_fdi_pos_rd_carrier,
+    input  dld_body_addr_t fdi_eq_pos,
     input  logic           fdi_eq_valid,
     input  dld_body_addr_t fdi_eq_carrier,
     input  logic           fdi_eq_last,
@@ -88,6 +91,8 @@ module dld_eq
   logic h_read_done;
   logic output_done;
   logic rmw_done;
+  logic rmw_take;
+  dld_body_addr_t rmw_carrier;
 
   assign h_read_start = fseq_eq_step_valid && (fseq_eq_step == EQ_STEP_H_READ);
   assign output_start = fseq_eq_step_valid && (fseq_eq_step == EQ_STEP_OUTPUT);
@@ -267,9 +272,18 @@ module dld_eq
   logic           [2*H_W-1:0] h_ram_wdata;
   logic           [2*H_W-1:0] h_ram_rdata;
 
-  assign h_ram_we    = h_rd_valid_pipe[XF_RD_LAT-1] && h_rd_write_pipe[XF_RD_LAT-1];
-  assign h_ram_en    = h_ram_we || fdi_eq_valid;
-  assign h_ram_addr  = h_ram_we ? h_wr_carrier_pipe[XF_RD_LAT-1] : fdi_eq_carrier;
+  always_comb begin
+    h_ram_we = h_rd_valid_pipe[XF_RD_LAT-1] && h_rd_write_pipe[XF_RD_LAT-1];
+    h_ram_en = h_ram_we || fdi_eq_valid || rmw_take;
+    if (h_ram_we) begin
+      h_ram_addr = h_wr_carrier_pipe[XF_RD_LAT-1];
+    end else if (rmw_active) begin
+      h_ram_addr = rmw_carrier;
+    end else begin
+      h_ram_addr = fdi_eq_carrier;
+    end
+  end
+
   assign h_ram_wdata = {round_h(xf_eq_rd_data.re, h_shift), round_h(xf_eq_rd_data.im, h_shift)};
 
   dld_ram_sp #(
@@ -348,10 +362,12 @@ module dld_eq
       if (!cfg_rx.rx_enable) begin
         have_frame <= 1'b0;
       end
+      if ((output_start && !output_active) || (rmw_start && !rmw_active)) begin
+        noise_var   <= chest_eq_noise_var;
+        noise_shift <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
+        exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
+      end
       if (output_start && !output_active) begin
-        noise_var      <= chest_eq_noise_var;
-        noise_shift    <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
-        exp_offset     <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
         frame_lost     <= fseq_eq_frame.lost;
         frame_disc     <= !have_frame || (fseq_eq_frame.frame_num != last_frame_num + 1'b1);
         auto_mode      <= cfg_rx.auto_mode;
@@ -378,6 +394,7 @@ module dld_eq
   logic        [   2*H_W-1:0] h_r2;
   logic                       mmse_valid;
   dld_sym_t                   mmse_sym;
+  dld_cplx16_t                mmse_wide;
   logic        [MMSE_LAT+1:0] last_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,7 +403,7 @@ module dld_eq
       carrier_valid_r2 <= 1'b0;
       last_pipe        <= '0;
     end else begin
-      carrier_valid_r1 <= fdi_eq_valid && output_active;
+      carrier_valid_r1 <= (fdi_eq_valid && output_active) || rmw_take;
       carrier_valid_r2 <= carrier_valid_r1;
       last_pipe        <= {last_pipe[MMSE_LAT:0], fdi_eq_valid && output_active && fdi_eq_last};
     end
@@ -395,7 +412,9 @@ module dld_eq
   // The H store output is registered before the multipliers because the
   // RAM macro's access time leaves no room for a multiply in that cycle.
   always_ff @(posedge clk) begin
-    if (fdi_eq_valid) begin
+    if (rmw_take) begin
+      body_r1 <= xf_eq_rmw_data.data;
+    end else if (fdi_eq_valid) begin
       body_r1 <= xf_eq_rd_data;
     end
     if (carrier_valid_r1) begin
@@ -416,7 +435,8 @@ module dld_eq
       .in_h_re   (h_r2[2*H_W-1:H_W]),
       .in_h_im   (h_r2[H_W-1:0]),
       .out_valid (mmse_valid),
-      .out_sym   (mmse_sym)
+      .out_sym   (mmse_sym),
+      .out_wide  (mmse_wide)
   );
 
   // Symbol index at the pipeline output
@@ -428,7 +448,7 @@ module dld_eq
       out_index <= '0;
     end else if (output_start && !output_active) begin
       out_index <= '0;
-    end else if (mmse_valid) begin
+    end else if (mmse_valid && output_active) begin
       out_index <= out_index + 1'b1;
     end
   end
@@ -460,7 +480,7 @@ module dld_eq
       .rst_n       (rst_n),
       .tbl_req     (tbl_req),
       .tbl_rdata   (eq_ctrl_tbl_rdata),
-      .sym_valid   (mmse_valid && push_entry.si && !frame_lost),
+      .sym_valid   (mmse_valid && output_active && push_entry.si && !frame_lost),
       .sym_index   (out_index[SYM_IDX_W-1:0]),
       .sym_re      (mmse_sym.re),
       .sym_im      (mmse_sym.im),
@@ -530,7 +550,7 @@ module dld_eq
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (mmse_valid),
+      .in_valid (mmse_valid && output_active),
       .in_ready (fifo_in_ready),
       .in_data  (push_entry),
       .out_valid(fifo_out_valid),
@@ -575,24 +595,43 @@ module dld_eq
   );
 
   // ==========================================================================
-  // Read-modify-write steps
+  // Read-modify-write passes
   // ==========================================================================
-  // Slicing and the multiply passes are not built. Words are returned
-  // unchanged so that the engine completes the pass.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_active <= 1'b0;
-    end else if (rmw_start && !rmw_active) begin
-      rmw_active <= 1'b1;
-    end else if (rmw_done) begin
-      rmw_active <= 1'b0;
-    end
-  end
-
-  assign eq_xf_rmw_valid = rmw_active && xf_eq_rmw_valid;
-  assign eq_xf_rmw_ready = rmw_active && xf_eq_rmw_ready;
-  assign eq_xf_rmw_data  = xf_eq_rmw_data.data;
-  assign rmw_done        = eq_xf_rmw_valid && xf_eq_rmw_ready && xf_eq_rmw_data.last;
+  dld_eq_rmw u_rmw (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pass_start           (rmw_start && !rmw_active),
+      .pass_step            (fseq_eq_step),
+      .pass_qam             (cfg_rx.mode.qam),
+      .pass_auto            (cfg_rx.auto_mode),
+      .pass_frame           (fseq_eq_frame.frame_num),
+      .pass_tdi_m           (active_mode.tdi_m),
+      .buffer_exp           (xf_eq_result_exp),
+      .h_exp                (h_exp),
+      .pass_active          (rmw_active),
+      .pass_done            (rmw_done),
+      .decide_valid         (si_done),
+      .decide_frame         (last_frame_num),
+      .decide_qam           (frame_mode.qam),
+      .history_clear        (!cfg_rx.rx_enable),
+      .xf_eq_rmw_valid      (xf_eq_rmw_valid),
+      .eq_xf_rmw_ready      (eq_xf_rmw_ready),
+      .eq_xf_rmw_valid      (eq_xf_rmw_valid),
+      .xf_eq_rmw_ready      (xf_eq_rmw_ready),
+      .eq_xf_rmw_data       (eq_xf_rmw_data),
+      .word_take            (rmw_take),
+      .word_carrier         (rmw_carrier),
+      .eq_fdi_pos_rd_en     (eq_fdi_pos_rd_en),
+      .eq_fdi_pos_rd_carrier(eq_fdi_pos_rd_carrier),
+      .fdi_eq_pos           (fdi_eq_pos),
+      .carrier_valid_r1     (carrier_valid_r1),
+      .carrier_valid_r2     (carrier_valid_r2),
+      .body_r2              (body_r2),
+      .h_r2                 (h_r2),
+      .mmse_valid           (mmse_valid),
+      .mmse_sym             (mmse_sym),
+      .mmse_wide            (mmse_wide)
+  );
 
   // ==========================================================================
   // Status
@@ -610,6 +649,6 @@ module dld_eq
   assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
                        cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
                        fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
-                       xf_eq_rmw_data.addr};
+                       xf_eq_rmw_data.addr, xf_eq_rmw_data.exp, xf_eq_rmw_data.last};
 
 endmodule

@@ -29,9 +29,10 @@ module dld_eq_mmse
     input logic signed [H_W-1:0] in_h_re,
     input logic signed [H_W-1:0] in_h_im,
 
-    // Equalized symbol out
-    output logic     out_valid,
-    output dld_sym_t out_sym
+    // Equalized symbol out, and the same value saturated to 16 bits
+    output logic        out_valid,
+    output dld_sym_t    out_sym,
+    output dld_cplx16_t out_wide
 );
 
   localparam int unsigned LATENCY = 14;
@@ -432,30 +433,37 @@ module dld_eq_mmse
 
   // The product plus the rounding constant is out_half[c][0] +
   // 2^9 out_half[c][1], with out_half[c][0] not negative.
-  function automatic logic signed [SYM_IQ_W-1:0] round_saturate(
-      input logic signed [OUT_HALF_W-1:0] low, input logic signed [OUT_HALF_W-1:0] high);
+  function automatic logic signed [XF_W-1:0] round_saturate(
+      input logic signed [OUT_HALF_W-1:0] low, input logic signed [OUT_HALF_W-1:0] high,
+      input int unsigned bits);
     logic signed [OUT_HALF_W:0] total;
     logic signed [OUT_HALF_W:0] shifted;
     logic signed [OUT_HALF_W:0] limit;
     logic signed [OUT_HALF_W:0] lowest;
     total   = (OUT_HALF_W + 1)'(low >>> OUT_LOW_W) + (OUT_HALF_W + 1)'(high);
     shifted = total >>> (ROUND_BITS - OUT_LOW_W);
-    limit   = (OUT_HALF_W + 1)'(2 ** (SYM_IQ_W - 1) - 1);
-    lowest  = -(OUT_HALF_W + 1)'(2 ** (SYM_IQ_W - 1));
+    limit   = (OUT_HALF_W + 1)'(2 ** (bits - 1) - 1);
+    lowest  = -(OUT_HALF_W + 1)'(2 ** (bits - 1));
     if (shifted > limit) begin
-      round_saturate = SYM_IQ_W'(limit);
+      round_saturate = XF_W'(limit);
     end else if (shifted < lowest) begin
-      round_saturate = SYM_IQ_W'(lowest);
+      round_saturate = XF_W'(lowest);
     end else begin
-      round_saturate = SYM_IQ_W'(shifted);
+      round_saturate = XF_W'(shifted);
     end
   endfunction
 
   always_ff @(posedge clk) begin
     if (valid_r[13]) begin
-      out_sym.re  <= zero_pipe[2] ? '0 : round_saturate(out_half[0][0], out_half[0][1]);
-      out_sym.im  <= zero_pipe[2] ? '0 : round_saturate(out_half[1][0], out_half[1][1]);
+      out_sym.re <= zero_pipe[2] ? '0 : SYM_IQ_W'(round_saturate(
+          out_half[0][0], out_half[0][1], SYM_IQ_W
+      ));
+      out_sym.im <= zero_pipe[2] ? '0 : SYM_IQ_W'(round_saturate(
+          out_half[1][0], out_half[1][1], SYM_IQ_W
+      ));
       out_sym.csi <= csi_pipe[CSI_DELAY];
+      out_wide.re <= zero_pipe[2] ? '0 : round_saturate(out_half[0][0], out_half[0][1], XF_W);
+      out_wide.im <= zero_pipe[2] ? '0 : round_saturate(out_half[1][0], out_half[1][1], XF_W);
     end
   end
 

@@ -22,7 +22,10 @@ module dld_fdi
     output logic           fdi_xf_rd_en,
     output dld_body_addr_t fdi_xf_rd_addr,
 
-    // Equalizer
+    // Equalizer, and its reads of the inverse permutation
+    input  logic           eq_fdi_pos_rd_en,
+    input  dld_body_addr_t eq_fdi_pos_rd_carrier,
+    output dld_body_addr_t fdi_eq_pos,
     output logic           fdi_eq_valid,
     output dld_body_addr_t fdi_eq_carrier,
     output logic           fdi_eq_last,
@@ -81,6 +84,27 @@ module dld_fdi
       .wdata(tbl_req.wdata[PERM_W-1:0]),
       .rdata(perm_rdata)
   );
+
+  // Inverse permutation, written with every table entry. It holds position j
+  // at carrier perm[j] and is correct only for a table that is a permutation.
+  logic              pos_we;
+  logic [PERM_W-1:0] pos_rdata;
+
+  assign pos_we = perm_we && (tbl_req.wdata[PERM_W-1:0] < PERM_W'(BODY_LEN));
+
+  dld_ram_sp #(
+      .WORDS(BODY_LEN),
+      .WIDTH(PERM_W)
+  ) u_pos_ram (
+      .clk  (clk),
+      .en   (pos_we || eq_fdi_pos_rd_en),
+      .we   (pos_we),
+      .addr (pos_we ? tbl_req.wdata[PERM_W-1:0] : eq_fdi_pos_rd_carrier),
+      .wdata(tbl_entry),
+      .rdata(pos_rdata)
+  );
+
+  assign fdi_eq_pos = pos_rdata;
 
   // Readback
   logic tbl_read_r1;

@@ -213,9 +213,12 @@ module dld_top
   dld_xf_rmw_t       xf_eq_rmw_data;
   logic              eq_xf_rmw_valid;
   logic              xf_eq_rmw_ready;
-  dld_cplx16_t       eq_xf_rmw_data;
+  dld_xf_rmw_t       eq_xf_rmw_data;
 
   // Equalizer and frequency deinterleaver
+  logic              eq_fdi_pos_rd_en;
+  dld_body_addr_t    eq_fdi_pos_rd_carrier;
+  dld_body_addr_t    fdi_eq_pos;
   logic              fdi_eq_valid;
   dld_body_addr_t    fdi_eq_carrier;
   logic              fdi_eq_last;
@@ -455,6 +458,9 @@ module dld_top
     .xf_eq_rmw_ready     (xf_eq_rmw_ready),
     .eq_xf_rmw_data      (eq_xf_rmw_data),
     .chest_eq_noise_var  (chest_eq_noise_var),
+    .eq_fdi_pos_rd_en    (eq_fdi_pos_rd_en),
+    .eq_fdi_pos_rd_carrier(eq_fdi_pos_rd_carrier),
+    .fdi_eq_pos          (fdi_eq_pos),
     .fdi_eq_valid        (fdi_eq_valid),
     .fdi_eq_carrier      (fdi_eq_carrier),
     .fdi_eq_last         (fdi_eq_last),
@@ -479,6 +485,9 @@ module dld_top
     .fseq_fdi_frame      (fseq_all_frame),
     .fdi_xf_rd_en        (fdi_xf_rd_en),
     .fdi_xf_rd_addr      (fdi_xf_rd_addr),
+    .eq_fdi_pos_rd_en    (eq_fdi_pos_rd_en),
+    .eq_fdi_pos_rd_carrier(eq_fdi_pos_rd_carrier),
+    .fdi_eq_pos          (fdi_eq_pos),
     .fdi_eq_valid        (fdi_eq_valid),
     .fdi_eq_carrier      (fdi_eq_carrier),
     .fdi_eq_last         (fdi_eq_last),

@@ -35,7 +35,7 @@ module dld_xf_engine
     output dld_xf_rmw_t rmw_out_data,
     input  logic        rmw_in_valid,
     output logic        rmw_in_ready,
-    input  dld_cplx16_t rmw_in_data
+    input  dld_xf_rmw_t rmw_in_data
 );
 
   localparam int unsigned RMW_DEPTH = 4;
@@ -167,7 +167,8 @@ module dld_xf_engine
         end
         ST_RMW: begin
           if (rmw_end) begin
-            state <= ST_FINISH;
+            exp_work <= rmw_in_data.exp;
+            state    <= ST_FINISH;
           end
         end
         default: begin
@@ -219,7 +220,7 @@ module dld_xf_engine
         ram_en    = rmw_write || rmw_read;
         ram_we    = rmw_write;
         ram_addr  = rmw_write ? rmw_wr_addr : rmw_rd_addr;
-        ram_wdata = rmw_in_data;
+        ram_wdata = rmw_in_data.data;
       end
       ST_IDLE: begin
         ram_en = client_en_s1;
@@ -343,8 +344,13 @@ module dld_xf_engine
     end
   end
 
+  // The returned address and last flag are checked by the bound checker only
+  logic unused_rmw;
+  assign unused_rmw = ^{rmw_in_data.addr, rmw_in_data.last};
+
   assign rmw_push.addr = rmw_pending_addr;
   assign rmw_push.data = ram_rdata;
+  assign rmw_push.exp = exp_work;
   assign rmw_push.last = (rmw_pending_addr == LAST_ADDR);
 
   dld_fifo #(

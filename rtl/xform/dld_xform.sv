@@ -54,7 +54,7 @@ module dld_xform
     output dld_xf_rmw_t xf_eq_rmw_data,
     input  logic        eq_xf_rmw_valid,
     output logic        xf_eq_rmw_ready,
-    input  dld_cplx16_t eq_xf_rmw_data,
+    input  dld_xf_rmw_t eq_xf_rmw_data,
 
     output logic xform_ctrl_idle
 );

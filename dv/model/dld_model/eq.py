@@ -151,20 +151,74 @@ def inverse_permutation(perm):
 
 def rmw_slice(words, e_y, h, e_h, noise_var, perm, qam):
     """EQ_STEP_SLICE: every carrier equalized and sliced, the SI carriers
-    (deinterleaved index below 36) in 4QAM and the others in qam. A
-    constellation without a slicer gives 0. Returns (words, -12)."""
+    (deinterleaved index below 36) in 4QAM and the others in qam, which is
+    one constellation code or a list of one per data symbol (index j - 36).
+    A constellation without a slicer gives 0. Returns (words, -12)."""
     n_m = noise_mantissa(noise_var, e_h)
     position = inverse_permutation(perm)
     out = []
     for location in range(BODY_LEN):
         k = int(xform.location_carrier(location))
         re, im, _ = equalize(words[location], h[k], n_m, e_y, e_h)
-        constellation = 1 if position[k] < SI_LEN else qam
+        if position[k] < SI_LEN:
+            constellation = 1
+        elif isinstance(qam, int):
+            constellation = qam
+        else:
+            constellation = qam[position[k] - SI_LEN]
         if constellation in LEVELS:
             out.append((slice_axis(re, constellation), slice_axis(im, constellation)))
         else:
             out.append((0, 0))
     return out, RMW_SYMBOL_EXP
+
+
+# ============================================================================
+# Constellation of each data symbol in the slice pass (DR-09)
+# ============================================================================
+BRANCHES       = 52
+BRANCH_VISITS  = (BODY_LEN - SI_LEN) // BRANCHES
+HISTORY_DEPTH  = 4
+FRAME_NUM_MASK = 0xFFFF
+
+
+def frame_delay(d, tdi_m):
+    """Frames between the mapping of data symbol d and the frame that
+    carries it. Branch d mod 52 of the interleaver delays it by
+    52 x M x (d mod 52) symbols."""
+    q, b = divmod(d, BRANCHES)
+    return -((q - b * tdi_m) // BRANCH_VISITS)
+
+
+class ModeHistory:
+    """Constellation changes of decided frames as (frame number, qam), newest
+    last, at most four."""
+
+    def __init__(self):
+        self.entries = []
+
+    def decide(self, frame_num, qam):
+        if not self.entries or self.entries[-1][1] != qam:
+            self.entries.append((frame_num & FRAME_NUM_MASK, qam))
+            del self.entries[:-HISTORY_DEPTH]
+
+    def qam_of(self, frame):
+        """qam of the newest entry at or before frame (16-bit serial order),
+        else that of the oldest entry."""
+        for first, qam in reversed(self.entries):
+            if (frame - first) & FRAME_NUM_MASK < (FRAME_NUM_MASK + 1) // 2:
+                return qam
+        return self.entries[0][1]
+
+
+def slice_constellations(history, frame_num, tdi_m, fallback):
+    """Constellation of each data symbol of received frame frame_num: that of
+    the frame it was mapped in, from the history, or fallback while the
+    history is empty."""
+    if not history.entries:
+        return [fallback] * (BODY_LEN - SI_LEN)
+    return [history.qam_of((frame_num - frame_delay(d, tdi_m)) & FRAME_NUM_MASK)
+            for d in range(BODY_LEN - SI_LEN)]
 
 
 def rmw_mul_h(words, e_in, h, e_h):

@@ -19,11 +19,13 @@ SI_LEN = model.SI_LEN
 DATA_LEN = BODY_LEN - SI_LEN
 
 STEP_H_READ = 0
+STEP_SLICE = 1
 STEP_MUL_H = 2
+STEP_MUL_W = 3
 STEP_OUTPUT = 4
 TBL_SI = 3
 TBL_PERM0 = 4
-QAM_16, QAM_64 = 2, 4
+QAM_4, QAM_16, QAM_32, QAM_64 = 1, 2, 3, 4
 RATE_06, RATE_08 = 1, 2
 CHANNEL_GAIN = 400.0
 DFT_GAIN = np.sqrt(BODY_LEN)
@@ -720,3 +722,247 @@ async def enable_cleared_mid_frame(dut):
     await RisingEdge(dut.clk)
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=61, ready_prob=0.6)
     check_frame(out, expected, 61, mode_of(sc, 33), disc=True)
+
+
+# ----------------------------------------------------------------------------
+# Read-modify-write passes
+# ----------------------------------------------------------------------------
+def pack_rmw(addr, re, im, exp, last):
+    return (addr << 39) | (pack_cplx(re, im) << 7) | ((exp & 0x3F) << 1) | last
+
+
+def unpack_rmw(v):
+    return (v >> 39, signed((v >> 23) & 0xFFFF, 16), signed((v >> 7) & 0xFFFF, 16),
+            signed((v >> 1) & 0x3F, 6), v & 1)
+
+
+def by_address(values_by_carrier):
+    words = [None] * BODY_LEN
+    for k, v in enumerate(values_by_carrier):
+        words[model.phys_addr(k)] = v
+    return words
+
+
+async def run_rmw(dut, step, words, in_exp, valid_prob=1.0, ready_prob=1.0, rng=None,
+                  frame_num=None):
+    """Acts as the engine for one pass: offers every location in address order
+    with the buffer's exponent and collects the returned words. Returns
+    (returned words, cycles from the step pulse to done)."""
+    rng = rng or random.Random(3)
+    if frame_num is not None:
+        dut.frame.value = (frame_num & 0xFFFF) << 1
+    dut.result_exp.value = in_exp & 0x3F
+    dut.step.value = step
+    dut.step_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.step_valid.value = 0
+    sent = 0
+    offering = False
+    returned = []
+    cycles = 0
+    while True:
+        if sent < BODY_LEN and (offering or rng.random() < valid_prob):
+            offering = True
+            re, im = words[sent]
+            dut.xf_eq_rmw_data.value = pack_rmw(sent, re, im, in_exp, int(sent == BODY_LEN - 1))
+        dut.xf_eq_rmw_valid.value = int(offering)
+        ready = int(rng.random() < ready_prob)
+        dut.xf_eq_rmw_ready.value = ready
+        await ReadOnly()
+        if offering and int(dut.eq_xf_rmw_ready.value):
+            sent += 1
+            offering = False
+        if ready and int(dut.eq_xf_rmw_valid.value):
+            returned.append(unpack_rmw(int(dut.eq_xf_rmw_data.value)))
+        done = int(dut.eq_fseq_done.value)
+        await RisingEdge(dut.clk)
+        cycles += 1
+        if done:
+            break
+        assert cycles < STEP_WATCHDOG, f"pass {step} did not finish"
+    dut.xf_eq_rmw_valid.value = 0
+    dut.xf_eq_rmw_ready.value = 0
+    assert sent == BODY_LEN, f"{sent} words taken"
+    return returned, cycles
+
+
+def check_rmw(returned, expect, expect_exp, name):
+    assert len(returned) == BODY_LEN, f"{name}: {len(returned)} words returned"
+    for a, (addr, re, im, exp, last) in enumerate(returned):
+        assert addr == a, f"{name}: address {addr}, expected {a}"
+        assert last == int(a == BODY_LEN - 1), f"{name}: last on {a}"
+        assert exp == expect_exp, f"{name}: exponent {exp}, expected {expect_exp}"
+        assert (re, im) == tuple(expect[a]), \
+            f"{name}: location {a} got {re},{im} expected {expect[a]}"
+
+
+async def rmw_setup(dut, seed, cfg_rx):
+    sc = Scenario(seed)
+    await start(dut, cfg_rx, thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    return sc, h_store, h_exp
+
+
+@cocotb.test()
+@checked
+async def slice_pass_modes(dut):
+    """EQ_STEP_SLICE bit-exact with the model in 4, 16, 32 and 64QAM of the
+    manual mode, SI carriers in 4QAM through the inverse permutation, with the
+    engine stalling on both streams, and once without stalls."""
+    sc, h_store, h_exp = await rmw_setup(dut, 21, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
+    rng = random.Random(21)
+    cases = [(QAM_16, 0.7, 0.6), (QAM_64, 0.5, 0.8), (QAM_4, 1.0, 0.4), (QAM_32, 0.8, 0.8),
+             (QAM_16, 1.0, 1.0)]
+    for qam, valid_prob, ready_prob in cases:
+        dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(0, qam, RATE_06, 240))
+        _, y_real, noise_var = sc.transmit(rng.randrange(64), snr_db=20)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        words = by_address(y_int)
+        expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, qam)
+        returned, cycles = await run_rmw(dut, STEP_SLICE, words, ey, valid_prob, ready_prob, rng)
+        check_rmw(returned, expect, expect_exp, f"slice qam {qam}")
+        dut._log.info("slice pass, qam code %d, valid %.1f, ready %.1f: %d cycles",
+                      qam, valid_prob, ready_prob, cycles)
+    assert int(dut.eq_ctrl_idle.value) == 1
+
+
+@cocotb.test()
+@checked
+async def slice_pass_auto_mode(dut):
+    """In automatic mode the slice takes the constellation of the last decided
+    frame, not that of the manual mode register."""
+    sc = Scenario(22)
+    tx_pattern = 12
+    sc.mapping[tx_pattern] = {"valid": 1, "qam": QAM_64, "rate": RATE_08, "tdi_m": 240}
+    await start(dut, pack_cfg_rx(auto=1, mode=pack_mode(0, QAM_16, RATE_06, 240)), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=5)
+    assert events["si_ok"] == 1
+    words = by_address(y_int)
+    expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, QAM_64)
+    returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.7, 0.7, random.Random(22))
+    check_rmw(returned, expect, expect_exp, "slice in auto mode")
+
+
+@cocotb.test()
+@checked
+async def mul_h_pass(dut):
+    """EQ_STEP_MUL_H bit-exact on full-scale random words, which saturate, and
+    on small words, with the result exponent eY + eH + 12 returned."""
+    sc, h_store, h_exp = await rmw_setup(dut, 23, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
+    rng = random.Random(23)
+    for in_exp, amplitude, valid_prob, ready_prob in [(3, 32767, 0.7, 0.6), (-6, 300, 1.0, 1.0),
+                                                      (0, 4000, 0.5, 0.9)]:
+        words = [(rng.randint(-amplitude - 1, amplitude), rng.randint(-amplitude - 1, amplitude))
+                 for _ in range(BODY_LEN)]
+        expect, expect_exp = model.rmw_mul_h(words, in_exp, h_store, h_exp)
+        assert -32 <= expect_exp < 32
+        returned, cycles = await run_rmw(dut, STEP_MUL_H, words, in_exp, valid_prob, ready_prob,
+                                         rng)
+        check_rmw(returned, expect, expect_exp, f"multiply by H, exponent {in_exp}")
+        saturated = sum(1 for w in expect for c in w if c in (32767, -32768))
+        dut._log.info("multiply by H, input exponent %d: %d cycles, %d saturated components",
+                      in_exp, cycles, saturated)
+
+    # H of -2,048 - 2,048j on every carrier, the one store value whose product
+    # with a 16-bit word reaches the saturation limit
+    cfr_int = [(-32768, -32768)] * BODY_LEN
+    await load_engine(dut, cfr_int, 0)
+    await run_step(dut, STEP_H_READ)
+    h_corner, store_shift = model.h_store(cfr_int)
+    assert h_corner[0] == (-2048, -2048)
+    corners = [(-32768, 32767), (32767, -32768), (-32768, -32768), (32767, 32767)]
+    words = [rng.choice(corners) for _ in range(BODY_LEN)]
+    expect, expect_exp = model.rmw_mul_h(words, 2, h_corner, store_shift)
+    returned, _ = await run_rmw(dut, STEP_MUL_H, words, 2, 0.8, 0.8, rng)
+    check_rmw(returned, expect, expect_exp, "multiply by H at the saturation corner")
+    saturated = sum(1 for w in expect for c in w if c == 32767)
+    dut._log.info("multiply by H at the corner: %d saturated components", saturated)
+    assert saturated > 0, "no saturated component"
+
+
+@cocotb.test()
+@checked
+async def mul_w_pass(dut):
+    """EQ_STEP_MUL_W bit-exact with the model, saturating to 16 bits, on a
+    body at 25 dB and on the same body declared eight times larger."""
+    sc, h_store, h_exp = await rmw_setup(dut, 24, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
+    rng = random.Random(24)
+    _, y_real, noise_var = sc.transmit(3, snr_db=25)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    words = by_address(y_int)
+    for exp_shift, valid_prob, ready_prob in [(0, 0.6, 0.7), (3, 1.0, 0.5)]:
+        expect, expect_exp = model.rmw_mul_w(words, ey + exp_shift, h_store, h_exp, noise_var)
+        returned, cycles = await run_rmw(dut, STEP_MUL_W, words, ey + exp_shift, valid_prob,
+                                         ready_prob, rng)
+        check_rmw(returned, expect, expect_exp, f"multiply by W, exponent shift {exp_shift}")
+        wide = sum(1 for w in expect for c in w if abs(c) >= 8192)
+        dut._log.info("multiply by W, exponent shift %d: %d cycles, %d components beyond 14 bits",
+                      exp_shift, cycles, wide)
+        if exp_shift:
+            assert wide > 0, "no component beyond the 14-bit range"
+
+
+@cocotb.test()
+@checked
+async def slice_pass_mode_change(dut):
+    """DR-09: after constellation changes, every data carrier of the slice pass
+    is sliced in the constellation of the frame it was mapped in, from the
+    received frame number, its position and its branch (M = 3 and 2)."""
+    sc = Scenario(25)
+    plan = [(10, 5, QAM_16), (11, 6, QAM_64), (12, 7, QAM_4)]
+    for _, pattern, qam in plan:
+        sc.mapping[pattern] = {"valid": 1, "qam": qam, "rate": RATE_06, "tdi_m": 3}
+    await start(dut, pack_cfg_rx(auto=1, mode=pack_mode(0, QAM_16, RATE_06, 240)), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    history = model.ModeHistory()
+    rng = random.Random(25)
+    for number, (frame_num, pattern, qam) in enumerate(plan):
+        _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num)
+        assert events["si_ok"] == 1
+        history.decide(frame_num, qam)
+
+        # slice the next received frame with the history so far
+        words = by_address(y_int)
+        received = frame_num + 1
+        modes = model.slice_constellations(history, received, 3, QAM_16)
+        expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, modes)
+        returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.7, 0.7, rng,
+                                    frame_num=received)
+        check_rmw(returned, expect, expect_exp, f"slice of frame {received}")
+        counts = {q: modes.count(q) for q in set(modes)}
+        dut._log.info("slice of frame %d: data carriers per constellation %s", received, counts)
+        assert len(counts) == number + 1, counts
+
+    # a different M in the decided mode moves the mapped frames
+    sc.mapping[8] = {"valid": 1, "qam": QAM_64, "rate": RATE_06, "tdi_m": 2}
+    await write_tables(dut, sc)
+    _, y_real, noise_var = sc.transmit(8, snr_db=25)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=13)
+    history.decide(13, QAM_64)
+    words = by_address(y_int)
+    modes = model.slice_constellations(history, 14, 2, QAM_16)
+    expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, modes)
+    returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.8, 0.6, rng, frame_num=14)
+    check_rmw(returned, expect, expect_exp, "slice of frame 14 at M = 2")

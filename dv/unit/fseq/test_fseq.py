@@ -73,6 +73,20 @@ def modify(word):
     return (s16(re // 2 + 3), s16(-(im // 2)))
 
 
+def s6(value):
+    value &= 0x3F
+    return value - 0x40 if value & 0x20 else value
+
+
+def pack_rmw(addr, word, exp, last):
+    return (addr << 39) | (pack_cplx(*word) << 7) | ((exp & 0x3F) << 1) | last
+
+
+# Result exponent that the eq stub gives each pass, from the buffer's exponent
+PASS_EXP = {EQ_SLICE: lambda e: -12, EQ_MUL_H: lambda e: e + 9, EQ_MUL_W: lambda e: -12}
+OP_NAMES = {OP_FWD: "forward", OP_INV: "inverse", OP_RMW: "read-modify-write"}
+
+
 # ============================================================================
 # Bench: three clients, an engine buffer model and a step log
 # ============================================================================
@@ -86,6 +100,7 @@ class Bench:
         self.errors = []
         self.releases = 0
         self.cycle = 0
+        self.job_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -154,8 +169,11 @@ class Bench:
             if int(dut.u_fseq.job_valid.value):
                 op = int(dut.u_fseq.job_op.value)
                 self.record("job", op)
+                job_start = self.cycle
                 if op == OP_INV:
                     cocotb.start_soon(self.model_inverse())
+            if int(dut.u_engine.job_done.value):
+                self.job_cycles.append((op, self.cycle - job_start))
 
     async def model_inverse(self):
         if self.buffer is not None:
@@ -186,7 +204,7 @@ class Bench:
             elif (name, code) in READ_STEPS:
                 await self.read(READ_STEPS[(name, code)])
             elif (name, code) in (("eq", EQ_SLICE), ("eq", EQ_MUL_H), ("eq", EQ_MUL_W)):
-                await self.rmw()
+                await self.rmw(code)
             await FallingEdge(dut.clk)
             # chest and hdrrm abandon a step without done when the enable falls
             if name != "eq" and not self.enabled():
@@ -258,9 +276,11 @@ class Bench:
         for en, _ in ports.values():
             en.value = 0
 
-    async def rmw(self):
-        """Act as eq: take every word in order, return it modified, with stalls."""
+    async def rmw(self, code):
+        """Act as eq: take every word in order, return it modified with the
+        pass's result exponent, with stalls."""
         dut = self.dut
+        result_exp = PASS_EXP[code](self.exp)
         pending = []
         expect_addr = 0
         returned = 0
@@ -269,14 +289,19 @@ class Bench:
             send = bool(pending) and self.rng.random() < 0.7
             dut.eq_xf_rmw_valid.value = int(send)
             if send:
-                dut.eq_xf_rmw_data.value = pack_cplx(*pending[0])
+                dut.eq_xf_rmw_data.value = pending[0]
             await ReadOnly()
             if int(dut.xf_eq_rmw_valid.value) and int(dut.eq_xf_rmw_ready.value):
                 word = int(dut.xf_eq_rmw_data.value)
-                addr = word >> 33
+                addr = word >> 39
+                last = word & 1
                 if addr != expect_addr:
                     self.errors.append(f"read-modify-write address {addr}, expected {expect_addr}")
-                pending.append(modify(unpack_cplx(word >> 1)))
+                if self.buffer is not None and s6(word >> 1) != self.exp:
+                    self.errors.append(f"read-modify-write exponent {s6(word >> 1)}, "
+                                       f"expected {self.exp}")
+                value = modify(unpack_cplx((word >> 7) & 0xFFFFFFFF))
+                pending.append(pack_rmw(addr, value, result_exp, last))
                 expect_addr += 1
             if send and int(dut.xf_eq_rmw_ready.value):
                 pending.pop(0)
@@ -286,6 +311,7 @@ class Bench:
         dut.eq_xf_rmw_ready.value = 0
         if self.buffer is not None:
             self.buffer = [modify(w) for w in self.buffer]
+            self.exp = result_exp
 
     async def frame(self, single, two_iter, frame=None, announced=False, limit=400000):
         """Announce one frame, unless it was just taken, and run it to its release."""
@@ -348,10 +374,15 @@ async def job_lists(dut):
     bench = Bench(dut, 21)
     await bench.start()
     for (carrier, iterations), entries in LISTS.items():
+        bench.job_cycles = []
         log = await bench.frame(carrier == "single", iterations == 2)
         dut._log.info("%s carrier, %d iteration(s): %d steps and jobs, %d cycles from "
                       "announcement to release", carrier, iterations, len(log),
                       bench.frame_cycles)
+        for number, (op, cycles) in enumerate(bench.job_cycles):
+            dut._log.info("  engine job %d, %s: %d cycles from job start to done",
+                          number + 1, OP_NAMES[op], cycles)
+        assert len(bench.job_cycles) == sum(1 for _, _, job in entries if job is not None)
         assert log == expected_log(entries), f"{carrier} {iterations}: {log}"
         paired = sum(1 for client, _, job in entries if client is not None and job is not None)
         assert bench.pairs() == paired, "a load or read-modify-write job did not start with its step"

@@ -42,6 +42,15 @@ def unpack_cplx(word):
     return s16(word >> 16), s16(word)
 
 
+def pack_rmw(addr, re, im, exp, last):
+    return (addr << 39) | (pack_cplx(re, im) << 7) | ((exp & 0x3F) << 1) | last
+
+
+def unpack_rmw(word):
+    """(addr, (re, im), exp, last) of a dld_xf_rmw_t."""
+    return word >> 39, unpack_cplx((word >> 7) & 0xFFFFFFFF), s6((word >> 1) & 0x3F), word & 1
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -298,7 +307,9 @@ async def inverse_directed(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rmw_with_backpressure(dut):
-    """Read-modify-write pass: every word out in order, results written in place."""
+    """Read-modify-write pass: every word out in order with the buffer's
+    exponent, results written in place, the exponent of the last returned
+    word taken as the result exponent (DR-05)."""
     bench = Bench(dut, 14)
     await bench.start()
     words = full_scale(bench.rng)
@@ -310,66 +321,57 @@ async def rmw_with_backpressure(dut):
     def modify(re, im):
         return (s16(im // 2 - 7), s16(re // 3 + 5))
 
-    await bench.start_job(OP_RMW, False)
-    start = bench.cycle
-    pending = []
-    received = 0
-    returned = 0
-    while returned < N:
+    async def rmw_pass(out_prob, in_prob, in_exp, last_exp):
+        """Runs one pass and returns its cycle count. Words other than the
+        last are returned with in_exp."""
+        await bench.start_job(OP_RMW, False)
+        start = bench.cycle
+        pending = []
+        received = 0
+        returned = 0
+        while returned < N:
+            await FallingEdge(dut.clk)
+            dut.rmw_out_ready.value = int(bench.rng.random() < out_prob)
+            send = bool(pending) and bench.rng.random() < in_prob
+            dut.rmw_in_valid.value = int(send)
+            if send:
+                dut.rmw_in_data.value = pending[0]
+            await ReadOnly()
+            if int(dut.rmw_out_valid.value) and int(dut.rmw_out_ready.value):
+                addr, (re, im), exp, last = unpack_rmw(int(dut.rmw_out_data.value))
+                assert addr == received, f"address {addr}, expected {received}"
+                assert (re, im) == expect[addr]
+                assert exp == buffer_exp, f"outgoing exponent {exp}, expected {buffer_exp}"
+                assert last == int(addr == N - 1)
+                word_exp = last_exp if last else in_exp
+                pending.append(pack_rmw(addr, *modify(re, im), word_exp, last))
+                received += 1
+            if send and int(dut.rmw_in_ready.value):
+                pending.pop(0)
+                returned += 1
         await FallingEdge(dut.clk)
-        dut.rmw_out_ready.value = int(bench.rng.random() < 0.6)
-        send = bool(pending) and bench.rng.random() < 0.7
-        dut.rmw_in_valid.value = int(send)
-        if send:
-            dut.rmw_in_data.value = pack_cplx(*pending[0])
-        await ReadOnly()
-        if int(dut.rmw_out_valid.value) and int(dut.rmw_out_ready.value):
-            word = int(dut.rmw_out_data.value)
-            addr = word >> 33
-            last = word & 1
-            re, im = unpack_cplx(word >> 1)
-            assert addr == received, f"address {addr}, expected {received}"
-            assert (re, im) == words[addr]
-            assert last == int(addr == N - 1)
-            pending.append(modify(re, im))
-            received += 1
-        if send and int(dut.rmw_in_ready.value):
-            pending.pop(0)
-            returned += 1
-    await FallingEdge(dut.clk)
-    dut.rmw_in_valid.value = 0
-    dut.rmw_out_ready.value = 0
-    await bench.wait_done(limit=100)
-    dut._log.info("read-modify-write pass with backpressure: %d cycles", bench.cycle - start)
-    assert s6(int(dut.result_exp.value)) == 4
+        dut.rmw_in_valid.value = 0
+        dut.rmw_out_ready.value = 0
+        await bench.wait_done(limit=100)
+        return bench.cycle - start
+
+    expect = list(words)
+    buffer_exp = 4
+    cycles = await rmw_pass(0.6, 0.7, 7, -12)
+    dut._log.info("read-modify-write pass with backpressure: %d cycles", cycles)
+    assert s6(int(dut.result_exp.value)) == -12
     data, _ = await bench.readout()
-    assert data == [modify(re, im) for re, im in words]
+    expect = [modify(re, im) for re, im in expect]
+    assert data == expect
 
     # A second pass with eq never stalling, for the pass time
-    await bench.start_job(OP_RMW, False)
-    start = bench.cycle
-    pending = []
-    returned = 0
-    while returned < N:
-        await FallingEdge(dut.clk)
-        dut.rmw_out_ready.value = 1
-        dut.rmw_in_valid.value = int(bool(pending))
-        if pending:
-            dut.rmw_in_data.value = pack_cplx(*pending[0])
-        await ReadOnly()
-        if int(dut.rmw_out_valid.value):
-            word = int(dut.rmw_out_data.value)
-            pending.append(unpack_cplx(word >> 1))
-        if int(dut.rmw_in_valid.value) and int(dut.rmw_in_ready.value):
-            pending.pop(0)
-            returned += 1
-    await FallingEdge(dut.clk)
-    dut.rmw_in_valid.value = 0
-    dut.rmw_out_ready.value = 0
-    await bench.wait_done(limit=100)
-    dut._log.info("read-modify-write pass without stalls: %d cycles", bench.cycle - start)
+    buffer_exp = -12
+    cycles = await rmw_pass(1.0, 1.0, -12, 9)
+    dut._log.info("read-modify-write pass without stalls: %d cycles", cycles)
+    assert s6(int(dut.result_exp.value)) == 9
     data, _ = await bench.readout()
-    assert data == [modify(re, im) for re, im in words]
+    expect = [modify(re, im) for re, im in expect]
+    assert data == expect
     assert checker_failures(dut) == 0, "bound checker assertion failed"
 
 
