@@ -257,6 +257,13 @@ does not depend on ready, and the payload is held while valid is high and
 ready is low. The front end, acquisition and the frame ring writer see no
 backpressure and have no ready.
 
+The engine's read-modify-write port carries dld_xf_rmw_t both ways. Toward
+eq, exp is the buffer's block exponent. Back to the engine, every word
+carries the pass's result exponent in exp, with addr and last as received,
+and the engine takes exp of the word with last set as the job's result
+exponent (design review DR-05). A pass therefore changes the exponent that
+the next job and every reader see.
+
 The streams are listed in the table below.
 
 =======================  =================  =======================================
@@ -269,7 +276,7 @@ fring_fseq               dld_ring_frame_t   1 per frame
 chest_hdrrm_tap          dld_tap_t          up to 128 per iteration
 chest_xf_load            dld_xf_load_t      3,780 per job
 hdrrm_xf_load            dld_xf_load_t      3,780 per job
-xf_eq_rmw / eq_xf_rmw    dld_xf_rmw_t       3,780 per pass
+xf_eq_rmw / eq_xf_rmw    dld_xf_rmw_t       3,780 per pass each way
 fdi_tdi                  dld_eq_tdi_t       3,744 per frame
 tdi_demap                dld_tdi_demap_t    3,744 per frame
 demap_ldpc               dld_demap_ldpc_t   936 beats per codeword
@@ -337,6 +344,17 @@ The level and scale at each boundary are given in the table below.
      - W[k] = H*[k] / (sqrt(N) (abs(H[k])^2 + N0)), so W[k] Y[k] is X[k]
        for a noiseless carrier. The term N0 regularizes the weight where
        abs(H)^2 approaches the noise.
+   * - Sliced decisions (slice pass result)
+     - 16-bit words, exponent -12
+     - The decided carrier at 4,096 per unit, so the buffer holds the decided
+       X[k] and an inverse job returns sqrt(N) times the decided body.
+   * - Product with H (multiply-by-H pass result)
+     - 16-bit words, exponent e + eH + 12
+     - The product of the buffer word and H[k], with e the buffer's
+       exponent and eH that of the H store.
+   * - Product with W (multiply-by-W pass result)
+     - 16-bit words, exponent -12
+     - W[k] Y[k] at 4,096 per unit, saturated to 16 bits.
    * - Equalized symbol (eq_fdi, fdi_tdi)
      - 14-bit I and Q
      - 4,096 per unit, range [-2, 2). The 16QAM axis levels are 1,295 and

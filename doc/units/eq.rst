@@ -18,9 +18,10 @@ mode of the frame through the loaded SI mode map. The data symbols carry
 their equalized value, a 4-bit channel-state value (CSI) and the frame mode to
 dld_fdi. A slicer measures the MER of every frame.
 
-The unit answers the frame sequencer's steps. EQ_STEP_H_READ and
-EQ_STEP_OUTPUT are built. The read-modify-write steps are described in
-section 9.
+The unit answers the frame sequencer's steps. Besides reading H and
+delivering the frame, it runs three read-modify-write passes over the engine
+buffer for the second iteration and the single-carrier path: slicing,
+multiplying by H and multiplying by W (section 9).
 
 2. Ports
 ========
@@ -54,7 +55,8 @@ stream follows the project's valid/ready rules.
    * - fseq_eq_frame
      - in
      - dld_ring_frame_t
-     - frame_num and lost are used, sampled with the step pulse
+     - frame_num and lost are used, sampled with the step pulse (frame_num
+       alone in a pass)
    * - eq_fseq_done
      - out
      - 1
@@ -73,12 +75,22 @@ stream follows the project's valid/ready rules.
      - block exponent of the engine's last finished job
    * - xf_eq_rmw_*, eq_xf_rmw_*
      - in, out
-     - dld_xf_rmw_t, dld_cplx16_t
-     - read-modify-write streams (section 9)
+     - dld_xf_rmw_t, dld_xf_rmw_t
+     - read-modify-write streams, words with the buffer exponent in and the
+       result exponent out (section 9)
+   * - eq_fdi_pos_rd_en, eq_fdi_pos_rd_carrier
+     - out
+     - 1, 12 bits
+     - inverse permutation read during a slice pass
+   * - fdi_eq_pos
+     - in
+     - 12 bits
+     - position j of that carrier, one cycle after the read
    * - chest_eq_noise_var
      - in
      - 16 bits
-     - noise term N0 (section 3), sampled with the EQ_STEP_OUTPUT pulse
+     - noise term N0 (section 3), sampled with the pulse of an output step or
+       a pass
    * - fdi_eq_valid, fdi_eq_carrier, fdi_eq_last
      - in
      - 1, 12 bits, 1
@@ -311,43 +323,85 @@ this.
 9. Read-modify-write steps
 ==========================
 
-9.1 State of the build
-----------------------
+9.1 Pass protocol
+-----------------
 
-EQ_STEP_SLICE, EQ_STEP_MUL_H and EQ_STEP_MUL_W are specified below and held
-in the reference model, but the RTL does not build them yet. On these steps
-the unit returns every word of the engine's read-modify-write stream
-unchanged, in order, and pulses eq_fseq_done after the word with last set, so
-the engine's pass completes without changing the buffer. Iteration 2 and the
-single-carrier path therefore do not work yet.
+EQ_STEP_SLICE, EQ_STEP_MUL_H and EQ_STEP_MUL_W are passes over the engine
+buffer. On the step pulse the unit samples xf_eq_result_exp as the buffer
+exponent e, noise_var and fseq_eq_frame.frame_num, and derives Nm and the
+exponent fold of section 5.1 from them as for an output step. It then takes
+the words of xf_eq_rmw_* and returns one dld_xf_rmw_t per word on
+eq_xf_rmw_*, in the same order, with addr counting from 0, last on address
+3,779 and exp holding the pass's result exponent on every word.
+eq_fseq_done pulses the cycle after the word with last set is taken.
 
-9.2 Result exponent
--------------------
+Every pass reads the word at physical address a as carrier
+k = floor(a / 60) + 63 (a mod 60), with H[k] from the H store and eH from
+the last H_READ. The words share the carrier pipeline of section 5.3, which
+cannot stall. A word is therefore taken only while fewer than 16 words are
+in the pipeline or in the 16-word return buffer, so the buffer never
+overflows and either stream may stall at any time. Without stalls the unit
+takes about 16 words in every 19 cycles, more than the engine's one word per
+two cycles.
 
-Sliced decisions and products with H or W differ in scale from the body by
-orders of magnitude, so a pass cannot keep the buffer's block exponent.
-Every pass below therefore gives the buffer a new result exponent, listed
-with the pass. The engine must take that exponent with the last returned
-word, as it takes a load exponent, which needs an exponent field on
-eq_xf_rmw that the engine does not have yet. Every pass reads the word at
-physical address a as carrier k = floor(a / 60) + 63 (a mod 60), with H[k]
-from the H store and eH, eY and Nm as in sections 4 and 5.1.
+The passes and their result exponents are listed below. The result exponent
+is taken to the 6 bits of dld_exp_t, so a multiply by H whose e + eH exceeds
+19 wraps (section 9.5).
 
-9.3 EQ_STEP_SLICE
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Returned word
+     - Result exponent
+   * - EQ_STEP_SLICE
+     - equalized and sliced carrier (section 9.2)
+     - -12
+   * - EQ_STEP_MUL_H
+     - word times Hm (section 9.3)
+     - e + eH + 12
+   * - EQ_STEP_MUL_W
+     - equalized carrier, 16 bits (section 9.4)
+     - -12
+
+9.2 EQ_STEP_SLICE
 -----------------
 
 Each word is equalized as in section 5.2 and each axis is sliced to the
-nearest level magnitude of section 7. A carrier whose deinterleaved index j
-(perm[j] = k) is below 36 is an SI carrier and is sliced in 4QAM. The others
-are sliced in the constellation of the frame whose body is in the buffer
-(design review DR-09), and a constellation without a slicer (32QAM,
-4QAM-NR) returns 0. The returned word is the sliced value
-(4,096 per unit), and the result exponent is -12, so the buffer holds the
-decided carriers of the level rule. An inverse job then returns
-sqrt(3,780) times the decided body. The unit needs the inverse of the
-permutation for the SI test, which it does not hold yet.
+nearest level magnitude of section 7 with the sign of the equalized value. A
+constellation without a slicer (32QAM, 4QAM-NR) returns 0. The result is the
+decided carrier at 4,096 per unit, so an inverse job then returns sqrt(3,780)
+times the decided body.
 
-9.4 EQ_STEP_MUL_H
+The constellation of a carrier depends on its position j in the frame, which
+the unit reads from the inverse permutation held by dld_fdi (frequency
+deinterleaver specification, section 3). A carrier with j below 36 is an SI
+carrier and is sliced in 4QAM. A data carrier is sliced in the constellation
+of the frame it was mapped in (design review DR-09), because the time
+interleaver spreads the symbols of one frame over up to
+ceil(51 M / 72) later frames. For data symbol d = j - 36 the branch is
+b = d mod 52 and the visit q = floor(d / 52), and the symbol was mapped in
+frame g = f - ceil((b M - q) / 72), where f is the sampled frame number,
+M is tdi_m of the active mode and a negative ceiling counts as 0. The
+subtraction is modulo 2^16.
+
+The constellation of frame g comes from a history of the last four
+constellation changes. Every SI decision of an output step (section 6) whose
+frame mode has another constellation than the newest entry, or that finds
+the history empty, pushes (frame_num, qam) as the newest entry, and the
+oldest of four entries is dropped. The entry that applies is the newest one
+whose frame number is at or before g in 16-bit serial order, that is
+(g - entry) mod 2^16 below 2^15. Where none is, the oldest entry applies.
+The frame in the buffer has no SI decision yet, so its own symbols (branch
+0, and g = f) take the newest entry. The history is cleared by reset and
+while rx_enable is low outside a pass.
+
+With auto_mode low, or with an empty history, every data carrier is sliced in
+cfg_rx.mode.qam. The bound of four changes is a limit of this build: a
+carrier mapped before the oldest kept change is sliced in the constellation
+of that change.
+
+9.3 EQ_STEP_MUL_H
 -----------------
 
 Each word w is multiplied by Hm of its carrier, exactly, then rounded and
@@ -356,17 +410,30 @@ saturated to 16 bits per component:
    re = sat16((wre Hre - wim Him + 2^11) >> 12),
    im = sat16((wre Him + wim Hre + 2^11) >> 12).
 
-The result exponent is the input exponent plus eH plus 12, so the value of a
-word is the product of the values of w and H.
+The value of a returned word is then the product of the values of w and H.
 
-9.5 EQ_STEP_MUL_W
+9.4 EQ_STEP_MUL_W
 -----------------
 
 Each word is equalized as in section 5.2, with the output saturated to 16
 bits in place of 14, because the spectrum of a single-carrier body is close
-to Gaussian and often exceeds 2 in magnitude. The result exponent is -12, so
-the buffer holds Y W (the level rule) and an inverse job returns sqrt(3,780)
-times the equalized single-carrier symbols.
+to Gaussian and often exceeds 2 in magnitude. The buffer then holds Y W at
+the level rule's scale, and an inverse job returns sqrt(3,780) times the
+equalized single-carrier symbols.
+
+9.5 Limits
+----------
+
+The points below are known and not addressed in this build.
+
+* The result exponent of a multiply by H is e + eH + 12 taken to six bits.
+  With a window exponent e near 10 and eH near 10 it exceeds 31 and wraps.
+  The test of section 11 stays inside the range. The engine does not
+  saturate exponents either (transform engine specification, section 3.1).
+* The inverse permutation is right only for a table that is a permutation.
+* The history holds four constellation changes (section 9.2). A change of M
+  is not recorded, and the delay of every carrier is worked out with the M
+  of the active mode.
 
 10. Events, status, reset and enable
 ====================================
@@ -439,7 +506,23 @@ Python model written from this specification. The tests are listed below.
    * - enable_cleared_mid_frame
      - rx_enable cleared during an output step, the step completes, idle is
        reported and the next frame carries disc
+   * - slice_pass_modes
+     - slice pass bit-exact with the model in 4, 16, 32 and 64QAM of the
+       manual mode, SI carriers in 4QAM, both streams stalling and not
+   * - slice_pass_auto_mode
+     - in automatic mode the slice takes the decided constellation, not the
+       register's
+   * - slice_pass_mode_change
+     - DR-09: after one, two and three constellation changes and a change of
+       M, each data carrier is sliced in the constellation of the frame it
+       was mapped in, with a full history of four entries
+   * - mul_h_pass
+     - multiply by H bit-exact at three input exponents and at the
+       saturation corner, result exponent e + eH + 12
+   * - mul_w_pass
+     - multiply by W bit-exact, with components beyond the 14-bit range
 
-Assertions in the bound checker cover the output buffer (no overflow), the
-stream rules toward fdi and the engine, the step rules and the table return.
+Assertions in the bound checker cover the output buffer and the return
+buffer (no overflow), the stream rules toward fdi and the engine, the step
+rules, the separation of passes and output steps and the table return.
 A failed assertion fails the test.

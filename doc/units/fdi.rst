@@ -46,6 +46,14 @@ The ports are those of the instance in dld_top. The table below lists them.
      - out
      - 1, 12 bits
      - engine reads
+   * - eq_fdi_pos_rd_en, eq_fdi_pos_rd_carrier
+     - in
+     - 1, 12 bits
+     - inverse permutation read by dld_eq in the slice pass (section 3)
+   * - fdi_eq_pos
+     - out
+     - 12 bits
+     - position j of the carrier read, one cycle after the read
    * - fdi_eq_valid, fdi_eq_carrier, fdi_eq_last
      - out
      - 1, 12 bits, 1
@@ -68,6 +76,17 @@ table is one RAM of 3,780 words. Writes beyond entry 3,779 (region TBL_PERM3,
 words 708 and up) are ignored and their reads return 0. Read data appears on
 fdi_ctrl_tbl_rdata two cycles after the request and is 0 otherwise. Entries
 must be below 3,780 and form a permutation. The unit does not check this.
+
+A second RAM of 3,780 words of 12 bits holds the inverse permutation. Every
+write of entry j with a carrier k below 3,780 also writes j at word k of that
+RAM, so after a complete load it gives the position j of every carrier k. An
+entry written with k of 3,780 or more leaves the inverse unchanged, and a
+table that is not a permutation leaves stale words in it. The inverse is not
+readable over APB. dld_eq reads it during the slice pass (equalizer
+specification, section 9.3) with eq_fdi_pos_rd_en and eq_fdi_pos_rd_carrier,
+and fdi_eq_pos holds the word in the next cycle. A table write in the same
+cycle takes the RAM, but tables are written only while the receiver is
+stopped.
 
 4. Read addressing
 ==================
@@ -130,6 +149,7 @@ every engine read address against the permutation composed with the output
 map and every data symbol, in order, with tdi ready on a random 50% and 30% of
 cycles. long_tdi_stall holds tdi off for 20,000 cycles in mid-frame and checks that
 no read is issued during the stall and that the frame arrives whole.
-table_readback reads back the permutation entries. The bound checker
+table_readback reads back the permutation entries. The inverse permutation
+is checked through the SI carriers of the slice pass (slice_pass_modes). The bound checker
 asserts the credit limit, read addresses below 3,780, the hold rule toward
 tdi and the table return rule.

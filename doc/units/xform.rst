@@ -82,10 +82,10 @@ xf_all_rd_data           out  dld_cplx16_t      read data, XF_RD_LAT cycles afte
 xf_all_result_exp        out  dld_exp_t         block exponent of the last finished job
 xf_eq_rmw_valid          out  logic             read-modify-write word to eq
 eq_xf_rmw_ready          in   logic             eq takes the word
-xf_eq_rmw_data           out  dld_xf_rmw_t      address, data, last
+xf_eq_rmw_data           out  dld_xf_rmw_t      address, data, buffer exponent, last
 eq_xf_rmw_valid          in   logic             returned word from eq
 xf_eq_rmw_ready          out  logic             returned word taken
-eq_xf_rmw_data           in   dld_cplx16_t      returned word
+eq_xf_rmw_data           in   dld_xf_rmw_t      returned word and result exponent
 xform_ctrl_idle          out  logic             sequencer and engine idle
 ======================== ==== ================= ===========================================
 
@@ -313,7 +313,7 @@ Operation  Work after the optional load
 ========== ==========================================================================
 XF_OP_FWD  dry run A, pass A with twiddles, pass B
 XF_OP_INV  dry run B, pass B with conjugate twiddles, pass A, both with swapped data
-XF_OP_RMW  one read-modify-write pass (section 6.4), exponent unchanged
+XF_OP_RMW  one read-modify-write pass (section 6.4), result exponent from eq
 XF_OP_LOAD nothing, result exponent is the load exponent
 ========== ==========================================================================
 
@@ -345,12 +345,21 @@ cycle is served. Requests of clients without the grant are ignored.
 --------------------------
 
 The engine sends every location in address order 0 to 3,779 as dld_xf_rmw_t
-{addr, data, last} on xf_eq_rmw_*, with last on address 3,779. eq returns one
-dld_cplx16_t per word in the same order on eq_xf_rmw_*, and the engine writes
-it to the same location. xf_eq_rmw_ready is high during the whole pass. A
-returned write takes the buffer port before a read, and a 4-word FIFO holds
-outgoing words while eq stalls. The pass ends with the 3,780th returned word.
-Its written words feed the peak of section 5.4 for the next transform.
+{addr, data, exp, last} on xf_eq_rmw_*, with last on address 3,779 and exp
+equal to the buffer's block exponent for the whole pass. That is the previous
+result exponent, or the load exponent for a job with a load. eq returns one
+dld_xf_rmw_t per word in the same order on eq_xf_rmw_*, with the same addr
+and last, and the engine writes its data to the same location.
+xf_eq_rmw_ready is high during the whole pass. A returned write takes the
+buffer port before a read, and a 4-word FIFO holds outgoing words while eq
+stalls. The pass ends with the 3,780th returned word. Its written words feed
+the peak of section 5.4 for the next transform.
+
+A pass changes the scale of the buffer (design review DR-05), so eq returns
+the pass's result exponent in exp. The engine takes exp of the word with last
+set as the job's result exponent, and exp of the other returned words is
+ignored. The bound checker requires every returned addr to equal the location
+written and last to be set on location 3,779 alone.
 
 6.5 Timing
 ----------
@@ -528,15 +537,20 @@ xform.inverse_and_round_trip           inverse against numpy.fft.ifft, forward t
                                        inverse returns 3,780 x input (DR-02)
 xform.inverse_directed                 inverse of one bin, two bins and a flat
                                        spectrum, bit-exact, SQNR >= 50 dB on each
-xform.rmw_with_backpressure            order, addresses, last, data written in place,
-                                       with eq stalling and without
+xform.rmw_with_backpressure            order, addresses, last, outgoing exponent, data
+                                       written in place, result exponent taken from
+                                       the last returned word (DR-05), with eq
+                                       stalling and without
 xform.reset_mid_job                    reset during pass A, then a correct transform
 xform.short_load                       last on word 100 ends the load, the rest of
                                        the buffer is kept
-fseq.job_lists                         four lists in order, load and RMW jobs start
-                                       with their step, read data and exponent
-                                       through the granted port with the other two
-                                       clients reading other addresses
+fseq.job_lists                         four lists run to their release, in order,
+                                       load and RMW jobs start with their step,
+                                       read data and exponent through the granted
+                                       port with the other two clients reading
+                                       other addresses, the exponent of each pass
+                                       returned by the eq stub, cycles of every
+                                       engine job reported
 fseq.enable_cleared                    enable cleared during a chest step, a body
                                        load, a read-modify-write pass and an
                                        inverse job: no new step, release, idle, no
@@ -578,6 +592,19 @@ multi-carrier, two          153,003
 single carrier, one         76,470
 single carrier, two         180,329
 ========================== ==========================
+
+The same test reports the cycles of every engine job from its start to its
+done pulse. They are given below for the same clients, which start a load or
+a pass up to 40 cycles after the step pulse and, as eq, take and return a
+word in 70% of cycles.
+
+============================================ ==================
+Job                                          Cycles
+============================================ ==================
+forward with load (load at 80% of cycles)    24,447 to 24,549
+read-modify-write pass                       7,736 to 7,801
+inverse without load                         19,538
+============================================ ==================
 
 9. Limitations
 ==============
