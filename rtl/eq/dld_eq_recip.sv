@@ -38,6 +38,22 @@ module dld_eq_recip #(
 
   localparam seed_table_t SEED = build_seed_table();
 
+  // The top seven bits of a normalized mantissa are 1 and the seed index, so
+  // the product of their part of the mantissa and the seed is a table too.
+  localparam int unsigned LOW_W = MANT_W - 1 - SEED_IDX_W;
+
+  typedef logic [2*MANT_W-1:0] base_table_t[2**SEED_IDX_W];
+
+  function automatic base_table_t build_base_table();
+    base_table_t table_value;
+    for (int i = 0; i < 2 ** SEED_IDX_W; i++) begin
+      table_value[i] = (2 * MANT_W)'((2 ** (MANT_W - 1) + i * 2 ** LOW_W) * int'(SEED[i]));
+    end
+    return table_value;
+  endfunction
+
+  localparam base_table_t BASE = build_base_table();
+
   function automatic logic [LEAD_W-1:0] lead_one(input logic [D_W-1:0] value);
     lead_one = '0;
     for (int i = 0; i < D_W; i++) begin
@@ -52,13 +68,15 @@ module dld_eq_recip #(
   logic [  LEAD_W-1:0] lead_r1;
   logic                zero_r1;
   logic [     D_W-1:0] norm_r2;
-  logic [  MANT_W-1:0] mant_r3;
+  logic [   LOW_W-1:0] low_r3;
+  logic [2*MANT_W-1:0] base_r3;
   logic [  MANT_W-1:0] seed_r3;
   logic [2*MANT_W-1:0] est_r4;
   logic [  MANT_W-1:0] seed_r4;
   logic [  MANT_W-1:0] corr_r5;
   logic [  MANT_W-1:0] seed_r5;
-  logic [2*MANT_W-1:0] refined_r6;
+  logic [2*MANT_W-1:0] refined_low_r6;
+  logic [2*MANT_W-1:0] refined_high_r6;
   logic [    STAGES:2] zero_pipe;
   logic [2*MANT_W-1:0] two_minus;
   logic [2*MANT_W-1:0] rounded;
@@ -96,7 +114,8 @@ module dld_eq_recip #(
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_r[2]) begin
-      mant_r3 <= norm_r2[D_W-1-:MANT_W];
+      low_r3  <= norm_r2[D_W-1-SEED_IDX_W-1-:LOW_W];
+      base_r3 <= norm_r2[D_W-1] ? BASE[norm_r2[D_W-2-:SEED_IDX_W]] : '0;
       seed_r3 <= SEED[norm_r2[D_W-2-:SEED_IDX_W]];
     end
   end
@@ -104,9 +123,12 @@ module dld_eq_recip #(
   // ==========================================================================
   // Newton step r1 = r0 (2 - m r0)
   // ==========================================================================
+  // Each 12 x 12 product is split so that no stage holds all of it: m r0 as
+  // the table part plus a 5 x 12 product, and r0 times the correction as two
+  // 12 x 6 halves added in the rounding stage.
   always_ff @(posedge clk) begin
     if (valid_r[3]) begin
-      est_r4  <= mant_r3 * seed_r3;
+      est_r4  <= base_r3 + (2 * MANT_W)'(low_r3) * (2 * MANT_W)'(seed_r3);
       seed_r4 <= seed_r3;
     end
   end
@@ -122,11 +144,13 @@ module dld_eq_recip #(
 
   always_ff @(posedge clk) begin
     if (valid_r[5]) begin
-      refined_r6 <= seed_r5 * corr_r5;
+      refined_low_r6  <= (2 * MANT_W)'(seed_r5) * (2 * MANT_W)'(corr_r5[MANT_W/2-1:0]);
+      refined_high_r6 <= (2 * MANT_W)'(seed_r5) * (2 * MANT_W)'(corr_r5[MANT_W-1:MANT_W/2]);
     end
   end
 
-  assign rounded = refined_r6 + (2 * MANT_W)'(2 ** (MANT_W - 2));
+  assign rounded = refined_low_r6 + (refined_high_r6 << (MANT_W / 2))
+                 + (2 * MANT_W)'(2 ** (MANT_W - 2));
 
   always_ff @(posedge clk) begin
     if (valid_r[6]) begin
