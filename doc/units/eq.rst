@@ -521,6 +521,10 @@ Python model written from this specification. The tests are listed below.
        saturation corner, result exponent e + eH + 12
    * - mul_w_pass
      - multiply by W bit-exact, with components beyond the 14-bit range
+   * - reset_mid_pass
+     - reset during a slice pass with both engine streams idle in reset,
+       H_READ in the first cycle after it, then bit-exact passes with the
+       history cleared
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step

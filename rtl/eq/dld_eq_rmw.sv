@@ -101,13 +101,13 @@ module dld_eq_rmw
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_active <= 1'b0;
-      rmw_step   <= EQ_STEP_SLICE;
-      slice_qam  <= QAM_4;
-      rmw_exp    <= '0;
+      rmw_step    <= EQ_STEP_SLICE;
+      slice_qam   <= QAM_4;
+      rmw_exp     <= '0;
     end else if (pass_start) begin
       pass_active <= 1'b1;
-      rmw_step <= pass_step;
-      slice_qam <= pass_qam;
+      rmw_step    <= pass_step;
+      slice_qam   <= pass_qam;
       if (pass_step == EQ_STEP_MUL_H) begin
         rmw_exp <= EXP_W'(HEXP_W'(buffer_exp) + h_exp + HEXP_W'(MUL_H_SHIFT));
       end else begin

@@ -744,7 +744,7 @@ def by_address(values_by_carrier):
 
 
 async def run_rmw(dut, step, words, in_exp, valid_prob=1.0, ready_prob=1.0, rng=None,
-                  frame_num=None):
+                  frame_num=None, abort_after=None):
     """Acts as the engine for one pass: offers every location in address order
     with the buffer's exponent and collects the returned words. Returns
     (returned words, cycles from the step pulse to done)."""
@@ -777,12 +777,12 @@ async def run_rmw(dut, step, words, in_exp, valid_prob=1.0, ready_prob=1.0, rng=
         done = int(dut.eq_fseq_done.value)
         await RisingEdge(dut.clk)
         cycles += 1
-        if done:
+        if done or (abort_after is not None and cycles >= abort_after):
             break
         assert cycles < STEP_WATCHDOG, f"pass {step} did not finish"
     dut.xf_eq_rmw_valid.value = 0
     dut.xf_eq_rmw_ready.value = 0
-    assert sent == BODY_LEN, f"{sent} words taken"
+    assert abort_after is not None or sent == BODY_LEN, f"{sent} words taken"
     return returned, cycles
 
 
@@ -966,3 +966,53 @@ async def slice_pass_mode_change(dut):
     expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, modes)
     returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.8, 0.6, rng, frame_num=14)
     check_rmw(returned, expect, expect_exp, "slice of frame 14 at M = 2")
+
+
+@cocotb.test()
+@checked
+async def reset_mid_pass(dut):
+    """Reset during a slice pass: both engine streams idle in reset, H_READ in
+    the first cycle after it, then a bit-exact multiply by H and a slice in
+    the register's constellation because the history was cleared."""
+    sc = Scenario(26)
+    sc.mapping[4] = {"valid": 1, "qam": QAM_64, "rate": RATE_06, "tdi_m": 3}
+    await start(dut, pack_cfg_rx(auto=1, mode=pack_mode(0, QAM_16, RATE_06, 240)), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    _, y_real, noise_var = sc.transmit(4, snr_db=25)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=30)
+    assert events["si_ok"] == 1
+    words = by_address(y_int)
+    rng = random.Random(26)
+    await run_rmw(dut, STEP_SLICE, words, ey, 0.8, 0.8, rng, frame_num=31, abort_after=900)
+    dut.xf_eq_rmw_valid.value = 1
+    dut.xf_eq_rmw_ready.value = 1
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.eq_xf_rmw_ready.value) == 0, "rmw ready in reset"
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.eq_xf_rmw_valid.value) == 0, "rmw valid in reset"
+    await RisingEdge(dut.clk)
+    dut.xf_eq_rmw_valid.value = 0
+    dut.xf_eq_rmw_ready.value = 0
+    cfr = CHANNEL_GAIN * sc.h_true
+    e_cfr = block_exp(cfr)
+    cfr_int = to_int16(cfr, e_cfr)
+    await load_engine(dut, cfr_int, e_cfr)
+    dut.rst_n.value = 1
+    _, _, cycles = await run_step(dut, STEP_H_READ)
+    h_store, store_shift = model.h_store(cfr_int)
+    h_exp = e_cfr + store_shift
+    window = [(rng.randint(-20000, 20000), rng.randint(-20000, 20000)) for _ in range(BODY_LEN)]
+    expect, expect_exp = model.rmw_mul_h(window, -1, h_store, h_exp)
+    returned, _ = await run_rmw(dut, STEP_MUL_H, window, -1, 0.7, 0.7, rng)
+    check_rmw(returned, expect, expect_exp, "multiply by H after reset")
+    expect, expect_exp = model.rmw_slice(words, ey, h_store, h_exp, noise_var, sc.perm, QAM_16)
+    returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.7, 0.7, rng, frame_num=32)
+    check_rmw(returned, expect, expect_exp, "slice after reset")
+    assert int(dut.eq_ctrl_idle.value) == 1
