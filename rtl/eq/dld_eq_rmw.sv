@@ -333,50 +333,63 @@ module dld_eq_rmw
   // ==========================================================================
   // Multiply by H
   // ==========================================================================
+  // The operands are registered here first, because the H word also feeds the
+  // MMSE products and its fan-out would leave no room for the multiply.
   logic signed [PROD_W-1:0] prod_re_re;
   logic signed [PROD_W-1:0] prod_im_im;
   logic signed [PROD_W-1:0] prod_re_im;
   logic signed [PROD_W-1:0] prod_im_re;
   logic signed [ SUM_W-1:0] sum_re;
   logic signed [ SUM_W-1:0] sum_im;
-  logic        [       2:0] mul_valid;
+  logic        [       3:0] mul_valid;
   logic                     mul_in;
+  dld_cplx16_t              mul_body_r3;
+  logic signed [   H_W-1:0] mul_h_re_r3;
+  logic signed [   H_W-1:0] mul_h_im_r3;
 
   assign mul_in = carrier_valid_r2 && pass_active && rmw_mul_h;
+
+  always_ff @(posedge clk) begin
+    if (mul_in) begin
+      mul_body_r3 <= body_r2;
+      mul_h_re_r3 <= h_r2[2*H_W-1:H_W];
+      mul_h_im_r3 <= h_r2[H_W-1:0];
+    end
+  end
 
   dld_eq_mul u_mul_re_re (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(mul_in),
-      .a       (body_r2.re),
-      .b       (h_r2[2*H_W-1:H_W]),
+      .in_valid(mul_valid[0]),
+      .a       (mul_body_r3.re),
+      .b       (mul_h_re_r3),
       .product (prod_re_re)
   );
 
   dld_eq_mul u_mul_im_im (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(mul_in),
-      .a       (body_r2.im),
-      .b       (h_r2[H_W-1:0]),
+      .in_valid(mul_valid[0]),
+      .a       (mul_body_r3.im),
+      .b       (mul_h_im_r3),
       .product (prod_im_im)
   );
 
   dld_eq_mul u_mul_re_im (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(mul_in),
-      .a       (body_r2.re),
-      .b       (h_r2[H_W-1:0]),
+      .in_valid(mul_valid[0]),
+      .a       (mul_body_r3.re),
+      .b       (mul_h_im_r3),
       .product (prod_re_im)
   );
 
   dld_eq_mul u_mul_im_re (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(mul_in),
-      .a       (body_r2.im),
-      .b       (h_r2[2*H_W-1:H_W]),
+      .in_valid(mul_valid[0]),
+      .a       (mul_body_r3.im),
+      .b       (mul_h_re_r3),
       .product (prod_im_re)
   );
 
@@ -384,12 +397,12 @@ module dld_eq_rmw
     if (!rst_n) begin
       mul_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[1:0], mul_in};
+      mul_valid <= {mul_valid[2:0], mul_in};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mul_valid[1]) begin
+    if (mul_valid[2]) begin
       sum_re <= SUM_W'(prod_re_re) - SUM_W'(prod_im_im) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
       sum_im <= SUM_W'(prod_re_im) + SUM_W'(prod_im_re) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
     end
@@ -430,7 +443,7 @@ module dld_eq_rmw
     if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
-      result_valid <= pass_active && (rmw_mul_h ? mul_valid[2] : mmse_valid);
+      result_valid <= pass_active && (rmw_mul_h ? mul_valid[3] : mmse_valid);
     end
   end
 
