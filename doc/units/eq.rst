@@ -392,8 +392,8 @@ the history empty, pushes (frame_num, qam) as the newest entry, and the
 oldest of four entries is dropped. The entry that applies is the newest one
 whose frame number is at or before g in 16-bit serial order, that is
 (g - entry) mod 2^16 below 2^15. Where none is, the oldest entry applies.
-The frame in the buffer has no SI decision yet, so its own symbols (branch
-0, and g = f) take the newest entry. The history is cleared by reset and
+The frame in the buffer has no SI decision yet, so its own symbols (g = f,
+such as every symbol on branch 0) take the newest entry. The history is cleared by reset and
 while rx_enable is low outside a pass.
 
 With auto_mode low, or with an empty history, every data carrier is sliced in
@@ -434,6 +434,9 @@ The points below are known and not addressed in this build.
 * The history holds four constellation changes (section 9.2). A change of M
   is not recorded, and the delay of every carrier is worked out with the M
   of the active mode.
+* The symbols mapped in the frame in the buffer itself take the previous
+  frame's constellation, so in the first frame after a change they are
+  sliced in the old one. At M = 240 these are the 72 symbols of branch 0.
 
 10. Events, status, reset and enable
 ====================================
