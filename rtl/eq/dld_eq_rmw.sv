@@ -334,20 +334,51 @@ module dld_eq_rmw
   // Multiply by H
   // ==========================================================================
   // The operands are registered here first, because the H word also feeds the
-  // MMSE products and its fan-out would leave no room for the multiply.
-  logic signed [PROD_W-1:0] prod_re_re;
-  logic signed [PROD_W-1:0] prod_im_im;
-  logic signed [PROD_W-1:0] prod_re_im;
-  logic signed [PROD_W-1:0] prod_im_re;
+  // MMSE products. H is split into three 4-bit digits, and the twelve partial
+  // products of a complex product are summed in one stage.
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned DIGITS = H_W / DIGIT_W;
+  localparam int unsigned PART_W = XF_W + DIGIT_W + 1;
+
+  typedef enum int unsigned {
+    RE_RE = 0,
+    IM_IM = 1,
+    RE_IM = 2,
+    IM_RE = 3
+  } product_e;
+
   logic signed [ SUM_W-1:0] sum_re;
   logic signed [ SUM_W-1:0] sum_im;
-  logic        [       3:0] mul_valid;
+  logic        [       2:0] mul_valid;
   logic                     mul_in;
   dld_cplx16_t              mul_body_r3;
   logic signed [   H_W-1:0] mul_h_re_r3;
   logic signed [   H_W-1:0] mul_h_im_r3;
+  logic signed [PART_W-1:0] part_r4     [4][DIGITS];
 
   assign mul_in = carrier_valid_r2 && pass_active && rmw_mul_h;
+
+  // Digit d of b times a. The top digit carries the sign of b.
+  function automatic logic signed [PART_W-1:0] partial(
+      input logic signed [XF_W-1:0] a, input logic signed [H_W-1:0] b, input int unsigned digit);
+    logic signed [DIGIT_W:0] value;
+    if (digit == DIGITS - 1) begin
+      value = (DIGIT_W + 1)'($signed(b[H_W-1-:DIGIT_W]));
+    end else begin
+      value = $signed({1'b0, b[digit*DIGIT_W+:DIGIT_W]});
+    end
+    return PART_W'(a) * PART_W'(value);
+  endfunction
+
+  // Sum of the digit products of one real product, at full width
+  function automatic logic signed [SUM_W-1:0] gather(input logic signed [PART_W-1:0] parts[DIGITS]);
+    logic signed [SUM_W-1:0] total;
+    total = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      total = total + (SUM_W'(parts[d]) <<< (d * DIGIT_W));
+    end
+    return total;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (mul_in) begin
@@ -355,56 +386,25 @@ module dld_eq_rmw
       mul_h_re_r3 <= h_r2[2*H_W-1:H_W];
       mul_h_im_r3 <= h_r2[H_W-1:0];
     end
+    if (mul_valid[0]) begin
+      for (int d = 0; d < DIGITS; d++) begin
+        part_r4[RE_RE][d] <= partial(mul_body_r3.re, mul_h_re_r3, d);
+        part_r4[IM_IM][d] <= partial(mul_body_r3.im, mul_h_im_r3, d);
+        part_r4[RE_IM][d] <= partial(mul_body_r3.re, mul_h_im_r3, d);
+        part_r4[IM_RE][d] <= partial(mul_body_r3.im, mul_h_re_r3, d);
+      end
+    end
+    if (mul_valid[1]) begin
+      sum_re <= gather(part_r4[RE_RE]) - gather(part_r4[IM_IM]) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
+      sum_im <= gather(part_r4[RE_IM]) + gather(part_r4[IM_RE]) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
+    end
   end
-
-  dld_eq_mul u_mul_re_re (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(mul_valid[0]),
-      .a       (mul_body_r3.re),
-      .b       (mul_h_re_r3),
-      .product (prod_re_re)
-  );
-
-  dld_eq_mul u_mul_im_im (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(mul_valid[0]),
-      .a       (mul_body_r3.im),
-      .b       (mul_h_im_r3),
-      .product (prod_im_im)
-  );
-
-  dld_eq_mul u_mul_re_im (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(mul_valid[0]),
-      .a       (mul_body_r3.re),
-      .b       (mul_h_im_r3),
-      .product (prod_re_im)
-  );
-
-  dld_eq_mul u_mul_im_re (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(mul_valid[0]),
-      .a       (mul_body_r3.im),
-      .b       (mul_h_re_r3),
-      .product (prod_im_re)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mul_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[2:0], mul_in};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_valid[2]) begin
-      sum_re <= SUM_W'(prod_re_re) - SUM_W'(prod_im_im) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
-      sum_im <= SUM_W'(prod_re_im) + SUM_W'(prod_im_re) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
+      mul_valid <= {mul_valid[1:0], mul_in};
     end
   end
 
@@ -443,7 +443,7 @@ module dld_eq_rmw
     if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
-      result_valid <= pass_active && (rmw_mul_h ? mul_valid[3] : mmse_valid);
+      result_valid <= pass_active && (rmw_mul_h ? mul_valid[2] : mmse_valid);
     end
   end
 
