@@ -1,10 +1,10 @@
 # ============================================================================
 # chain.py : fixed-point receiver model from frame ring to equalized symbols
 # ============================================================================
-"""Frame processing of the multi-carrier one-iteration job list: channel
-estimator, CIR transform, H read, header removal, body transform and the
-equalizer in the frequency deinterleaver's order. Frame timing is given, so
-the front end and acquisition are not part of it."""
+"""Frame processing of the multi-carrier job lists with one or two
+iterations: channel estimator, CIR transform, H read, header removal, body
+transform and the equalizer in the frequency deinterleaver's order. Frame
+timing is given, so the front end and acquisition are not part of it."""
 
 import dataclasses
 
@@ -29,6 +29,8 @@ class ChainConfig:
     iir_shift: int = 2
     track_enable: int = 1
     si_thresh: int = 0x1000
+    two_iter: int = 0
+    qam: int = tables.QAM_16
 
 
 class FrameChain:
@@ -41,6 +43,10 @@ class FrameChain:
         self.perm = tables.permutation()
         self.patterns = [sum(int(b) << i for i, b in enumerate(p)) for p in tables.si_patterns()]
         self.valid = eq.map_valid(tables.si_table(test_m)[256:320])
+        self.decisions = hdrrm.DecisionBuffer()
+        self.h = [(0, 0)] * tables.BODY_LEN
+        self.e_h = 0
+        self.iteration_taps = []
 
     def frame(self, samples, hdr_start, frame_num):
         """samples: integer (re, im) array of the stream at one sample per
@@ -50,8 +56,41 @@ class FrameChain:
         def ring(m):
             return int(samples[hdr_start + m][0]), int(samples[hdr_start + m][1])
 
+        body_start = hdr_start + self.length
+        next_start = body_start + 3780
+        body = [(int(samples[body_start + n][0]), int(samples[body_start + n][1]))
+                for n in range(3780)]
+        following = [(int(samples[next_start + n][0]), int(samples[next_start + n][1]))
+                     for n in range(self.length)]
+
         step = self.estimator.correlate(ring, self.hdr_mode, frame_num, cfg.thresh_factor,
-                                        cfg.iir_shift, cfg.track_enable)
+                                        cfg.iir_shift, cfg.track_enable,
+                                        provisional=bool(cfg.two_iter))
+        self.iteration_taps = [step.taps]
+
+        if cfg.two_iter:
+            # Iteration 1 with the H of the previous frame
+            words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
+            spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
+            sliced, slice_exp = eq.rmw_slice([tuple(map(int, w)) for w in spectrum], body_exp,
+                                             self.h, self.e_h, step.noise_var, self.perm,
+                                             cfg.qam)
+            decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
+            self.decisions.read([tuple(map(int, w)) for w in decided], decided_exp,
+                                self.hdr_mode, frame_num)
+
+            # Data echo of the decision window, then the cleaned window
+            window = self.decisions.window(self.hdr_mode, frame_num)
+            spectrum, window_exp = xform.engine_job(window, hdrrm.WIN_EXP)
+            product, product_exp = eq.rmw_mul_h([tuple(map(int, w)) for w in spectrum],
+                                                window_exp, self.h, self.e_h)
+            echo, echo_exp = xform.engine_job(product, product_exp, inverse=True)
+            cleaned = hdrrm.echo_read([tuple(map(int, w)) for w in echo], echo_exp, ring,
+                                      self.hdr_mode)
+            step = self.estimator.correlate_window(cleaned, self.hdr_mode, frame_num,
+                                                   cfg.thresh_factor, cfg.iir_shift,
+                                                   cfg.track_enable)
+            self.iteration_taps.append(step.taps)
 
         # CFR and H store
         cir = self.estimator.cir_words()
@@ -59,14 +98,9 @@ class FrameChain:
         carriers = xform.output_location(np.arange(3780))
         h, store_shift = eq.h_store([(int(cfr[a][0]), int(cfr[a][1])) for a in carriers])
         e_h = cfr_exp + store_shift
+        self.h, self.e_h = h, e_h
 
         # Body through header removal and the engine
-        body_start = hdr_start + self.length
-        next_start = body_start + 3780
-        body = [(int(samples[body_start + n][0]), int(samples[body_start + n][1]))
-                for n in range(3780)]
-        following = [(int(samples[next_start + n][0]), int(samples[next_start + n][1]))
-                     for n in range(self.length)]
         words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
         spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
 

@@ -1,8 +1,9 @@
 # ============================================================================
 # chest.py : header correlation, ghost cancellation and tap tracking
 # ============================================================================
-"""Bit-exact to the channel estimator specification, section 3, for one
-CH_STEP_CORR step, and section 4 for the CIR load."""
+"""Bit-exact to the channel estimator specification, section 3 for one
+CH_STEP_CORR step, section 4 for the window step and section 5 for the CIR
+load."""
 
 import dataclasses
 
@@ -67,8 +68,10 @@ class ChannelEstimator:
         self.tracked = {}
 
     def correlate(self, ring, hdr_mode, frame_num, thresh_factor, iir_shift,
-                  track_enable, header_bits=None):
-        """ring(m) gives the complex sample (re, im) at offset m of the frame."""
+                  track_enable, header_bits=None, provisional=False):
+        """ring(m) gives the complex sample (re, im) at offset m of the frame.
+        A provisional step (the first of two iterations) sends its taps but
+        leaves the tracked CIR unchanged."""
         length, pre, core, post, rm, rt, rn = CONSTANTS[hdr_mode]
         bits = header_bits if header_bits is not None else tables.header_bits(hdr_mode)
         b = [1 - 2 * int(bit) for bit in bits[:length]]
@@ -143,13 +146,26 @@ class ChannelEstimator:
                 out = tuple(old[c] + ((new[c] - old[c]) >> iir_shift) for c in (0, 1))
             else:
                 out = new
-            self.tracked[lag] = (out[0], out[1], frame_num)
+            if not provisional:
+                self.tracked[lag] = (out[0], out[1], frame_num)
             taps.append((lag, out[0], out[1]))
         if not taps:
             taps = [(0, 0, 0)]
         self.last_taps = taps
         self.snr = snr_db_q8(taps, self.noise_var)
         return Step(taps, self.noise_var, overflows, threshold)
+
+    def correlate_window(self, window, hdr_mode, frame_num, thresh_factor, iir_shift,
+                         track_enable, header_bits=None):
+        """CH_STEP_WIN_CORR on the 2L-1 cleaned window words from hdrrm."""
+        stored = [tuple(max(-2048, min(2047, v)) for v in word)
+                  for word in window]
+
+        def ring(m):
+            return stored[m] if m < len(stored) else (0, 0)
+
+        return self.correlate(ring, hdr_mode, frame_num, thresh_factor, iir_shift,
+                              track_enable, header_bits)
 
     def cir_words(self):
         """3,780 load words of the CIR step, exponent -3."""

@@ -42,3 +42,99 @@ def body_words(body, following, taps, hdr_mode, header_bits=None):
 
 
 LOAD_EXP = -2
+
+
+# ============================================================================
+# Iteration 2: decision buffer, window load and data echo
+# ============================================================================
+# Decisions are kept as 12-bit words of exponent -3, so a stored word stands
+# for sqrt(N) times the decided unit-level sample.
+BODY_LEN    = 3780
+DEC_EXP     = -3
+DEC_LIMIT   = 2047
+WIN_EXP     = DEC_EXP
+ECHO_SCALE  = 18481        # round(2^32 / 3780^1.5)
+ECHO_SHIFT  = 32
+WIN_LIMIT   = 32767
+
+
+def scale(value, amount):
+    """value x 2^amount, rounded half up when amount is negative."""
+    if amount >= 0:
+        return value << amount
+    return (value + (1 << (-amount - 1))) >> -amount
+
+
+def decision_word(word, exponent):
+    """One engine word of the inverse of the sliced body, as stored."""
+    return tuple(clamp(scale(v, exponent - DEC_EXP), DEC_LIMIT) for v in word)
+
+
+def decision_span(hdr_mode):
+    return tables.HDR_LEN[hdr_mode] - 1
+
+
+def decision_read(words, exponent, hdr_mode):
+    """HR_STEP_DEC_READ: (head, tail) of the body decisions, L-1 words each.
+    words are the engine buffer in natural time order."""
+    span = decision_span(hdr_mode)
+    head = [decision_word(words[n], exponent) for n in range(span)]
+    tail = [decision_word(words[BODY_LEN - span + n], exponent) for n in range(span)]
+    return head, tail
+
+
+def window_words(head, tail, hdr_mode):
+    """HR_STEP_WIN_LOAD: 3,780 words of exponent WIN_EXP. The previous body's
+    tail, header k as zeros, the current body's head, then zeros. tail is
+    None when the previous frame left no decisions."""
+    span = decision_span(hdr_mode)
+    length = span + 1
+    words = [(0, 0)] * BODY_LEN
+    if tail is not None:
+        words[:span] = tail
+    words[span + length:2 * span + length] = head
+    return words
+
+
+def echo_word(word, exponent):
+    """Data echo in ring LSB from a word of the inverse after multiply by H."""
+    return tuple(clamp(scale(v * ECHO_SCALE, exponent - ECHO_SHIFT), WIN_LIMIT) for v in word)
+
+
+def echo_read(words, exponent, ring, hdr_mode):
+    """HR_STEP_ECHO_READ: the cleaned window of 2L-1 words toward chest.
+    ring(m) is the received sample at offset m of header k."""
+    span = decision_span(hdr_mode)
+    window = []
+    for m in range(2 * span + 1):
+        echo = echo_word(words[span + m], exponent)
+        sample = ring(m)
+        window.append(tuple(clamp(sample[c] - echo[c], WIN_LIMIT) for c in (0, 1)))
+    return window
+
+
+class DecisionBuffer:
+    """Head of the current body and tail of the previous one, with the frame
+    number and header mode that they belong to."""
+
+    def __init__(self):
+        self.head = None
+        self.tail = None
+        self.previous = None      # (frame_num, hdr_mode, tail)
+        self.current = None
+
+    def clear(self):
+        self.__init__()
+
+    def read(self, words, exponent, hdr_mode, frame_num):
+        self.head, tail = decision_read(words, exponent, hdr_mode)
+        self.previous = self.current
+        self.current = (frame_num & 0xFFFF, hdr_mode, tail)
+
+    def window(self, hdr_mode, frame_num):
+        tail = None
+        if self.previous is not None:
+            number, mode, words = self.previous
+            if number == (frame_num - 1) & 0xFFFF and mode == hdr_mode:
+                tail = words
+        return window_words(self.head, tail, hdr_mode)

@@ -131,6 +131,41 @@ def test_fixed_chain_dense():
     check_fixed_chain("dense")
 
 
+def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7):
+    """MER in dB per frame of the fixed-point chain with one or two
+    iterations, against the sent data symbols."""
+    mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode)
+    sender = tx.Transmitter(mode, seed=seed)
+    symbols = sender.symbols(frames)
+    rng = np.random.default_rng(seed)
+    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1,
+                            symbol_power=1.0)
+    samples = np.clip(np.round(np.stack([received.real, received.imag], axis=1) * RING_LEVEL),
+                      -2048, 2047).astype(int)
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
+    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0,
+                               two_iter=two_iter, qam=mode.qam)
+    fixed = chain.FrameChain(hdr_mode, config)
+    mers = []
+    for f in range(frames):
+        result = fixed.frame(samples, f * (tables.HDR_LEN[hdr_mode] + tables.BODY_LEN), f)
+        data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
+        mers.append(10 * np.log10(np.mean(np.abs(sent[f]) ** 2) /
+                                  np.mean(np.abs(data - sent[f]) ** 2)))
+    return mers
+
+
+def test_two_iterations_echo_40us():
+    # Frame 0 slices with an empty H store and frame 1 has no decided tail of
+    # frame 0 to cancel, so the comparison starts at frame 2
+    frames = 4
+    one = chain_mer("echo_40us", 2, 0, frames)
+    two = chain_mer("echo_40us", 2, 1, frames)
+    print("echo_40us PN945 MER dB, one iteration: " + " ".join(f"{v:.2f}" for v in one))
+    print("echo_40us PN945 MER dB, two iterations: " + " ".join(f"{v:.2f}" for v in two))
+    assert np.mean(two[2:]) > np.mean(one[2:]), (one, two)
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
