@@ -25,5 +25,7 @@ bind dld_hdrrm dld_hdrrm_checker u_hdrrm_checker (
     .xf_hdrrm_load_ready      (xf_hdrrm_load_ready),
     .hdrrm_xf_load_data       (hdrrm_xf_load_data),
     .hdrrm_chest_win_valid    (hdrrm_chest_win_valid),
+    .chest_hdrrm_win_ready    (chest_hdrrm_win_ready),
+    .hdrrm_chest_win_data     (hdrrm_chest_win_data),
     .hdrrm_xf_rd_en           (hdrrm_xf_rd_en)
 );

@@ -27,6 +27,8 @@ module dld_hdrrm_checker
     input logic                 xf_hdrrm_load_ready,
     input dld_xf_load_t         hdrrm_xf_load_data,
     input logic                 hdrrm_chest_win_valid,
+    input logic                 chest_hdrrm_win_ready,
+    input dld_cplx16_t          hdrrm_chest_win_data,
     input logic                 hdrrm_xf_rd_en
 );
 
@@ -78,7 +80,7 @@ module dld_hdrrm_checker
   // Engine load stream
   // ==========================================================================
   load_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+  assert property (@(posedge clk) disable iff (!rst_n)
     hdrrm_xf_load_valid && !xf_hdrrm_load_ready |=>
       hdrrm_xf_load_valid && $stable(
       hdrrm_xf_load_data
@@ -102,7 +104,7 @@ module dld_hdrrm_checker
   else failures++;
 
   // ==========================================================================
-  // Steps and unbuilt outputs
+  // Steps
   // ==========================================================================
   step_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fseq_hdrrm_step_valid |-> hdrrm_ctrl_idle)
@@ -112,8 +114,19 @@ module dld_hdrrm_checker
   assert property (@(posedge clk) disable iff (!rst_n) hdrrm_fseq_done |=> !hdrrm_fseq_done)
   else failures++;
 
-  iteration2_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !hdrrm_chest_win_valid && !hdrrm_xf_rd_en)
+  engine_reads_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hdrrm_ctrl_idle |-> !hdrrm_xf_rd_en)
+  else failures++;
+
+  // ==========================================================================
+  // Cleaned window toward chest
+  // ==========================================================================
+  win_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdrrm_chest_win_valid && !chest_hdrrm_win_ready |=>
+      hdrrm_chest_win_valid && $stable(
+      hdrrm_chest_win_data
+  ))
   else failures++;
 
 endmodule

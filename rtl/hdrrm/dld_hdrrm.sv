@@ -41,6 +41,7 @@ module dld_hdrrm
     HR_WAIT_TAPS,
     HR_ECHO,
     HR_STREAM,
+    HR_ITER,
     HR_FLUSH
   } hdrrm_state_e;
 
@@ -48,6 +49,7 @@ module dld_hdrrm
   localparam int unsigned FIFO_CNT_W = 4;
   localparam int unsigned OUTSTANDING_W = 4;
   localparam dld_exp_t BODY_EXP = dld_exp_t'(-2);
+  localparam dld_exp_t WIN_EXP = dld_exp_t'(DEC_EXP);
   localparam dld_body_addr_t BODY_LAST = dld_body_addr_t'(BODY_LEN - 1);
   localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
 
@@ -55,6 +57,7 @@ module dld_hdrrm
   dld_ring_frame_t                     frame;
   pos_t                                length;
   logic                                flush;
+  logic                                step_accept;
 
   // Tap list mailbox
   logic                                list_full;
@@ -105,6 +108,19 @@ module dld_hdrrm
   echo_t                               echo_lane;
   logic signed     [          Z_W-1:0] z_re;
   logic signed     [          Z_W-1:0] z_im;
+  logic                                body_load_valid;
+  dld_xf_load_t                        body_load_data;
+  logic                                body_rd_valid;
+  dld_ring_addr_t                      body_rd_addr;
+
+  // Iteration-2 steps
+  logic                                iter_start;
+  logic                                iter_done;
+  logic                                iter_busy;
+  logic                                iter_rd_valid;
+  dld_ring_addr_t                      iter_rd_addr;
+  logic                                iter_load_valid;
+  dld_xf_load_t                        iter_load_data;
 
   function automatic logic signed [XF_W-1:0] to_word(input logic signed [Z_W-1:0] value);
     logic signed [Z_W-1:0] rounded;
@@ -117,8 +133,12 @@ module dld_hdrrm
     return rounded[XF_W-1:0];
   endfunction
 
-  assign flush  = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
-  assign length = hdr_len(frame.hdr_mode);
+  assign flush       = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
+  assign length      = hdr_len(frame.hdr_mode);
+  assign step_accept = fseq_hdrrm_step_valid && cfg_rx.rx_enable && (state == HR_IDLE);
+  assign iter_start  = step_accept && ((fseq_hdrrm_step == HR_STEP_DEC_READ) ||
+                                       (fseq_hdrrm_step == HR_STEP_WIN_LOAD) ||
+                                       (fseq_hdrrm_step == HR_STEP_ECHO_READ));
 
   // ==========================================================================
   // Step sequencing
@@ -135,10 +155,12 @@ module dld_hdrrm
       end else begin
         case (state)
           HR_IDLE: begin
-            if (fseq_hdrrm_step_valid && cfg_rx.rx_enable &&
-                (fseq_hdrrm_step == HR_STEP_BODY_LOAD)) begin
+            if (step_accept && (fseq_hdrrm_step == HR_STEP_BODY_LOAD)) begin
               frame <= fseq_hdrrm_frame;
               state <= HR_WAIT_TAPS;
+            end else if (iter_start) begin
+              frame <= fseq_hdrrm_frame;
+              state <= HR_ITER;
             end
           end
 
@@ -155,15 +177,24 @@ module dld_hdrrm
           end
 
           HR_STREAM: begin
-            if (hdrrm_xf_load_valid && xf_hdrrm_load_ready && hdrrm_xf_load_data.last) begin
+            if (body_load_valid && xf_hdrrm_load_ready && body_load_data.last) begin
               state           <= HR_IDLE;
               hdrrm_fseq_done <= 1'b1;
             end
           end
 
-          // Enable cleared: wait for ring reads already issued
+          HR_ITER: begin
+            if (iter_done) begin
+              state           <= HR_IDLE;
+              hdrrm_fseq_done <= 1'b1;
+            end
+          end
+
+          // Enable cleared: wait for ring reads already issued and for the
+          // load or window word on offer to be taken
           HR_FLUSH: begin
-            if ((outstanding == '0) && !hdrrm_fring_rd_valid) begin
+            if ((outstanding == '0) && !hdrrm_fring_rd_valid && !hdrrm_xf_load_valid &&
+                !iter_busy) begin
               state <= HR_IDLE;
             end
           end
@@ -177,8 +208,9 @@ module dld_hdrrm
   // ==========================================================================
   // Tap list mailbox: one list, taken whole before the next
   // ==========================================================================
-  assign hdrrm_chest_tap_ready = cfg_rx.rx_enable && !list_full && (state != HR_ECHO) &&
-                                 (state != HR_FLUSH);
+  // Taps on offer while the enable is low are taken and dropped
+  assign hdrrm_chest_tap_ready = !list_full &&
+                                 (!cfg_rx.rx_enable || ((state != HR_ECHO) && (state != HR_FLUSH)));
   assign tap_take = chest_hdrrm_tap_valid && hdrrm_chest_tap_ready;
   assign tap_wr_data.pos = chest_hdrrm_tap.pos;
   assign tap_wr_data.re = chest_hdrrm_tap.re;
@@ -258,7 +290,7 @@ module dld_hdrrm
   // ==========================================================================
   // Ring requests with credit for the sample FIFO
   // ==========================================================================
-  assign req_load = (!hdrrm_fring_rd_valid || fring_hdrrm_rd_ready) && !flush;
+  assign req_load = (!body_rd_valid || fring_hdrrm_rd_ready) && !flush;
   assign req_sum  = req_second ?
                     (RING_ADDR_W + 1)'(frame.next_base) + (RING_ADDR_W + 1)'(req_word) :
                     (RING_ADDR_W + 1)'(frame.hdr_base) + (RING_ADDR_W + 1)'(length) +
@@ -266,14 +298,14 @@ module dld_hdrrm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdrrm_fring_rd_valid <= 1'b0;
-      hdrrm_fring_rd_addr  <= '0;
-      req_word             <= '0;
-      req_second           <= 1'b0;
-      req_active           <= 1'b0;
+      body_rd_valid <= 1'b0;
+      body_rd_addr  <= '0;
+      req_word      <= '0;
+      req_second    <= 1'b0;
+      req_active    <= 1'b0;
     end else if (flush) begin
-      hdrrm_fring_rd_valid <= hdrrm_fring_rd_valid && !fring_hdrrm_rd_ready;
-      req_active           <= 1'b0;
+      body_rd_valid <= body_rd_valid && !fring_hdrrm_rd_ready;
+      req_active    <= 1'b0;
     end else begin
       if (echo_done) begin
         req_active <= 1'b1;
@@ -282,10 +314,10 @@ module dld_hdrrm
       end
       if (req_load) begin
         if (req_active && ((32'(outstanding) + 32'(fifo_count) +
-                            32'(hdrrm_fring_rd_valid)) < FIFO_DEPTH - 1)) begin
-          hdrrm_fring_rd_valid <= 1'b1;
-          hdrrm_fring_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
-                                                           RING_ADDR_W'(req_sum);
+                            32'(body_rd_valid)) < FIFO_DEPTH - 1)) begin
+          body_rd_valid <= 1'b1;
+          body_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
+                                                    RING_ADDR_W'(req_sum);
           if (!req_second && (req_word < dld_body_addr_t'(length))) begin
             req_second <= 1'b1;
           end else begin
@@ -296,7 +328,7 @@ module dld_hdrrm
             end
           end
         end else begin
-          hdrrm_fring_rd_valid <= 1'b0;
+          body_rd_valid <= 1'b0;
         end
       end
     end
@@ -335,7 +367,7 @@ module dld_hdrrm
   assign echo_rd_en = (state == HR_STREAM) && in_head && !echo_ready && !echo_rd_pending;
   assign echo_rd_addr = GROUP_W'(out_word >> 3);
   assign echo_lane = echo_rd_data[out_word[LANE_IDX_W-1:0]];
-  assign out_free = !hdrrm_xf_load_valid || xf_hdrrm_load_ready;
+  assign out_free = !body_load_valid || xf_hdrrm_load_ready;
   assign word_ready = (state == HR_STREAM) && fifo_out_valid && out_free &&
                       (!in_head || (have_body && echo_ready));
   assign word_fire = word_ready;
@@ -369,49 +401,81 @@ module dld_hdrrm
     end
   end
 
+  // A word on offer stays until it is taken, also after the enable falls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_word            <= '0;
-      have_body           <= 1'b0;
-      body_sample         <= '0;
-      hdrrm_xf_load_valid <= 1'b0;
-      hdrrm_xf_load_data  <= '0;
+      out_word        <= '0;
+      have_body       <= 1'b0;
+      body_sample     <= '0;
+      body_load_valid <= 1'b0;
+      body_load_data  <= '0;
     end else if (flush || (state != HR_STREAM)) begin
-      out_word            <= '0;
-      have_body           <= 1'b0;
-      hdrrm_xf_load_valid <= 1'b0;
+      out_word        <= '0;
+      have_body       <= 1'b0;
+      body_load_valid <= body_load_valid && !xf_hdrrm_load_ready;
     end else begin
       if (fifo_pop && in_head && !have_body) begin
         have_body   <= 1'b1;
         body_sample <= fifo_out_data;
       end
       if (word_fire) begin
-        have_body                  <= 1'b0;
-        hdrrm_xf_load_valid        <= 1'b1;
-        hdrrm_xf_load_data.data.re <= to_word(z_re);
-        hdrrm_xf_load_data.data.im <= to_word(z_im);
-        hdrrm_xf_load_data.last    <= (out_word == BODY_LAST);
-        out_word                   <= out_word + 1'b1;
+        have_body              <= 1'b0;
+        body_load_valid        <= 1'b1;
+        body_load_data.data.re <= to_word(z_re);
+        body_load_data.data.im <= to_word(z_im);
+        body_load_data.last    <= (out_word == BODY_LAST);
+        out_word               <= out_word + 1'b1;
       end else if (xf_hdrrm_load_ready) begin
-        hdrrm_xf_load_valid <= 1'b0;
+        body_load_valid <= 1'b0;
       end
     end
   end
 
   // ==========================================================================
+  // Iteration 2: decision read, window load and data echo
+  // ==========================================================================
+  dld_hdrrm_iter u_iter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_enable       (cfg_rx.rx_enable),
+      .start           (iter_start),
+      .step            (fseq_hdrrm_step),
+      .frame           (frame),
+      .flush           (flush),
+      .xf_rd_en        (hdrrm_xf_rd_en),
+      .xf_rd_addr      (hdrrm_xf_rd_addr),
+      .xf_rd_data      (xf_hdrrm_rd_data),
+      .xf_result_exp   (xf_hdrrm_result_exp),
+      .ring_rd_valid   (iter_rd_valid),
+      .ring_rd_ready   (fring_hdrrm_rd_ready),
+      .ring_rd_addr    (iter_rd_addr),
+      .ring_data_valid (fring_hdrrm_rd_data_valid),
+      .ring_data       (fring_hdrrm_rd_data),
+      .ring_outstanding(outstanding),
+      .load_valid      (iter_load_valid),
+      .load_ready      (xf_hdrrm_load_ready),
+      .load_data       (iter_load_data),
+      .win_valid       (hdrrm_chest_win_valid),
+      .win_ready       (chest_hdrrm_win_ready),
+      .win_data        (hdrrm_chest_win_data),
+      .done            (iter_done),
+      .busy            (iter_busy)
+  );
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign hdrrm_xf_load_exp = BODY_EXP;
-  assign hdrrm_ctrl_idle   = (state == HR_IDLE) && (outstanding == '0) && !hdrrm_fring_rd_valid &&
-                             !echo_busy;
-
-  // Iteration-2 steps are not built: no window, no engine reads
-  assign hdrrm_chest_win_valid = 1'b0;
-  assign hdrrm_chest_win_data = '0;
-  assign hdrrm_xf_rd_en = 1'b0;
-  assign hdrrm_xf_rd_addr = '0;
+  // Only one step runs at a time, so at most one source is active
+  assign hdrrm_fring_rd_valid = body_rd_valid || iter_rd_valid;
+  assign hdrrm_fring_rd_addr  = iter_rd_valid ? iter_rd_addr : body_rd_addr;
+  assign hdrrm_xf_load_valid  = body_load_valid || iter_load_valid;
+  assign hdrrm_xf_load_data   = iter_load_valid ? iter_load_data : body_load_data;
+  assign hdrrm_xf_load_exp    = iter_load_valid ? WIN_EXP : BODY_EXP;
+  assign hdrrm_ctrl_idle      = (state == HR_IDLE) && (outstanding == '0) &&
+                                !hdrrm_fring_rd_valid && !hdrrm_xf_load_valid && !echo_busy &&
+                                !iter_busy;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_rx, fifo_in_ready, chest_hdrrm_win_ready, xf_hdrrm_rd_data, xf_hdrrm_result_exp, frame};
+  assign unused_inputs = ^{cfg_rx, fifo_in_ready, frame};
 
 endmodule

@@ -24,6 +24,21 @@ package dld_hdrrm_pkg;
   localparam int unsigned Z_W = SAMPLE_W + 7;
 
   // ==========================================================================
+  // Iteration 2: decisions of exponent -3, data echo scale 2^32 / N^1.5
+  // ==========================================================================
+  localparam int DEC_EXP = -3;
+  localparam int DEC_LIMIT = 2047;
+  localparam int unsigned DEC_SAT_SHIFT = 12;
+  localparam int unsigned DEC_RND_MAX = 17;
+  localparam int unsigned DEC_SPAN = HDR_MAX_LEN - 1;
+  localparam int unsigned DEC_WORDS = 3 * DEC_SPAN;
+  localparam int unsigned DEC_ADDR_W = 12;
+  localparam int unsigned ECHO_SCALE = 18481;
+  localparam int unsigned ECHO_SCALE_W = 15;
+  localparam int unsigned ECHO_SHIFT = 32;
+  localparam int WIN_LIMIT = 32767;
+
+  // ==========================================================================
   // Types
   // ==========================================================================
   typedef logic [POS_W-1:0] pos_t;

@@ -1,4 +1,5 @@
 rtl/hdrrm/dld_hdrrm_pkg.sv
 rtl/hdrrm/dld_hdrrm_hdr.sv
 rtl/hdrrm/dld_hdrrm_echo.sv
+rtl/hdrrm/dld_hdrrm_iter.sv
 rtl/hdrrm/dld_hdrrm.sv

@@ -15,9 +15,13 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from unit.chest import dtmb_frame as fr
 
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
-from dld_model import hdrrm  # noqa: E402
+from dld_model import eq, hdrrm, xform  # noqa: E402
 
 HR_STEP_BODY_LOAD = 0
+HR_STEP_WIN_LOAD = 1
+HR_STEP_DEC_READ = 2
+HR_STEP_ECHO_READ = 3
+XF_RD_LAT = 3
 NOISE_STD = 400 / 10 ** (25 / 20)
 
 
@@ -59,7 +63,14 @@ class HdrrmHarness:
         self.tap_queue = collections.deque()
         self.tbl_queue = collections.deque()
         self.step_request = None
+        self.step_code = HR_STEP_BODY_LOAD
         self.enable = 1
+        self.engine_words = [(0, 0)] * fr.BODY_LEN
+        self.engine_exp = 0
+        self.engine_reads = collections.deque()
+        self.win_ready_p = 0.7
+        self.windows = []
+        self.load_exps = []
 
     async def start(self):
         dut = self.dut
@@ -95,10 +106,19 @@ class HdrrmHarness:
                 tap_offered = self.tap_queue.popleft()
             dut.chest_hdrrm_tap_valid.value = int(tap_offered is not None)
             dut.chest_hdrrm_tap.value = tap_offered or 0
+            win_ready = self.rng.random() < self.win_ready_p
+            dut.chest_hdrrm_win_ready.value = int(win_ready)
+            dut.xf_hdrrm_result_exp.value = self.engine_exp & 0x3F
+            if self.engine_reads and self.engine_reads[0][0] == self.cycle:
+                _, addr = self.engine_reads.popleft()
+                re, im = self.engine_words[addr]
+                dut.xf_hdrrm_rd_data.value = (fr.s(re, 16) << 16) | fr.s(im, 16)
+            else:
+                dut.xf_hdrrm_rd_data.value = self.rng.getrandbits(32)
             dut.tbl_req.value = self.tbl_queue.popleft() if self.tbl_queue else 0
             if self.step_request is not None:
                 dut.fseq_hdrrm_step_valid.value = 1
-                dut.fseq_hdrrm_step.value = HR_STEP_BODY_LOAD
+                dut.fseq_hdrrm_step.value = self.step_code
                 dut.fseq_hdrrm_frame.value = self.step_request
                 self.step_request = None
             else:
@@ -114,6 +134,14 @@ class HdrrmHarness:
                     tap_offered = None
                 if int(dut.hdrrm_xf_load_valid.value) and load_ready:
                     self.loads.append(fr.load_fields(int(dut.hdrrm_xf_load_data.value)))
+                    self.load_exps.append(fr.signed(int(dut.hdrrm_xf_load_exp.value), 6))
+                if int(dut.hdrrm_xf_rd_en.value):
+                    addr = int(dut.hdrrm_xf_rd_addr.value)
+                    assert addr < fr.BODY_LEN, f"engine read at {addr}"
+                    self.engine_reads.append((self.cycle + XF_RD_LAT, addr))
+                if int(dut.hdrrm_chest_win_valid.value) and win_ready:
+                    value = int(dut.hdrrm_chest_win_data.value)
+                    self.windows.append((fr.signed(value >> 16, 16), fr.signed(value, 16)))
                 if int(dut.hdrrm_fseq_done.value):
                     self.done_count += 1
             await RisingEdge(dut.clk)
@@ -130,16 +158,22 @@ class HdrrmHarness:
         for i, (pos, re, im) in enumerate(taps):
             self.tap_queue.append(fr.tap_pack(pos, re, im, i == len(taps) - 1))
 
-    async def body_load(self, frame, timeout=200_000):
+    async def body_load(self, frame, timeout=200_000, frame_num=1):
+        await self.step(HR_STEP_BODY_LOAD, frame, frame_num, timeout)
+
+    async def step(self, code, frame, frame_num, timeout=200_000):
         self.frame = frame
         before = self.done_count
         self.loads = []
-        self.step_request = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, 1)
+        self.load_exps = []
+        self.windows = []
+        self.step_code = code
+        self.step_request = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
         for _ in range(timeout):
             await RisingEdge(self.dut.clk)
             if self.done_count > before:
                 return
-        raise AssertionError("no done for the body load")
+        raise AssertionError(f"no done for step {code}")
 
 
 def check_checker(dut):
@@ -291,4 +325,183 @@ async def enable_cleared_mid_stream(dut):
     h.send_taps(taps)
     await h.body_load(frame)
     check_words(h.loads, model_body(frame, taps))
+    check_checker(dut)
+
+
+
+# ============================================================================
+# Iteration 2
+# ============================================================================
+def decided_body(rng):
+    """Engine buffer after slicing 4QAM carriers and the inverse job."""
+    level = 2896
+    words = [(int(rng.choice([-level, level])), int(rng.choice([-level, level])))
+             for _ in range(fr.BODY_LEN)]
+    out, exponent = xform.engine_job(words, eq.RMW_SYMBOL_EXP, inverse=True)
+    return [(int(re), int(im)) for re, im in out], exponent
+
+
+def echo_buffer(window, taps):
+    """Engine buffer after the window load, multiply by H and the inverse."""
+    cir = [(0, 0)] * fr.BODY_LEN
+    for lag, re, im in taps:
+        cir[lag] = (re, im)
+    cfr, cfr_exp = xform.engine_job(cir, -3)
+    carriers = xform.output_location(np.arange(fr.BODY_LEN))
+    h, store_shift = eq.h_store([(int(cfr[a][0]), int(cfr[a][1])) for a in carriers])
+    spectrum, window_exp = xform.engine_job(window, hdrrm.WIN_EXP)
+    product, product_exp = eq.rmw_mul_h([(int(re), int(im)) for re, im in spectrum], window_exp,
+                                        h, cfr_exp + store_shift)
+    out, exponent = xform.engine_job(product, product_exp, inverse=True)
+    return [(int(re), int(im)) for re, im in out], exponent
+
+
+def ring_reader(frame):
+    def ring(m):
+        address = (frame.hdr_base + m) % fr.RING_SIZE
+        return int(frame.ring_re[address]), int(frame.ring_im[address])
+    return ring
+
+
+def check_window_load(h, expected):
+    check_words(h.loads, expected)
+    assert all(e == hdrrm.WIN_EXP for e in h.load_exps[-1:]), h.load_exps[-1:]
+
+
+def check_cleaned(h, expected):
+    assert len(h.windows) == len(expected), f"{len(h.windows)} window words"
+    for m, (got, want) in enumerate(zip(h.windows, expected)):
+        assert got == want, f"window word {m}: {got} against {want}"
+
+
+async def decision_read(h, buffer, frame, frame_num, words, exponent):
+    h.engine_words, h.engine_exp = words, exponent
+    await h.step(HR_STEP_DEC_READ, frame, frame_num)
+    buffer.read(words, exponent, frame.mode, frame_num)
+
+
+@cocotb.test()
+async def iteration2_pn945_long_echo(dut):
+    """Both iterations at PN945 with a 0 dB echo at 302 symbols: decision
+    reads of two frames, the window load with the previous tail, the data
+    echo and cleaned window, then a body load whose header echo saturates
+    negatively. Bit-exact with the model at every step."""
+    h = HdrrmHarness(dut, seed=41, load_ready=0.6)
+    await h.start()
+    await h.load_header(2)
+    rng = np.random.default_rng(41)
+    frame = fr.Frame(2, [(0, 0.707), (302, -0.707)], NOISE_STD, seed=42)
+    buffer = hdrrm.DecisionBuffer()
+
+    words, exponent = decided_body(rng)
+    await decision_read(h, buffer, frame, 6, words, exponent)
+    assert not h.loads and not h.windows
+    words, exponent = decided_body(rng)
+    await decision_read(h, buffer, frame, 7, words, exponent)
+
+    await h.step(HR_STEP_WIN_LOAD, frame, 7)
+    window = buffer.window(2, 7)
+    assert any(w != (0, 0) for w in window[:944]), "previous tail missing from the model window"
+    check_window_load(h, window)
+
+    taps = quantized_taps(frame)
+    h.engine_words, h.engine_exp = echo_buffer(window, taps)
+    await h.step(HR_STEP_ECHO_READ, frame, 7)
+    check_cleaned(h, hdrrm.echo_read(h.engine_words, h.engine_exp, ring_reader(frame), 2))
+
+    # Refined taps large enough that the header echo clamps at -(2^17 - 1)
+    refined = [(0, 20000, -20000), (302, -20000, 20000), (450, 20000, -20000),
+               (600, 20000, -20000), (811, -20000, 20000), (900, 20000, -20000)]
+    echo = hdrrm.echo(refined, 2, header_bits=fr.header_bits(2))
+    assert any(v == -hdrrm.ECHO_LIMIT for e in echo for v in e)
+    h.send_taps(refined)
+    await h.body_load(frame, frame_num=7)
+    check_words(h.loads, model_body(frame, refined))
+    assert all(e == -2 for e in h.load_exps[-1:])
+    check_checker(dut)
+
+
+@cocotb.test()
+async def iteration2_scaling_extremes(dut):
+    """Full-scale engine words at exponents that saturate the decisions and
+    the data echo, a right shift past the word width, and a window load with
+    no tail because the frame numbers are not consecutive. PN420."""
+    h = HdrrmHarness(dut, seed=43, load_ready=0.4)
+    h.win_ready_p = 0.4
+    await h.start()
+    await h.load_header(0)
+    rng = np.random.default_rng(43)
+    frame = fr.Frame(0, [(0, 1.0), (17, 0.4j)], NOISE_STD, seed=44)
+    buffer = hdrrm.DecisionBuffer()
+
+    def full_scale():
+        return [(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
+                for _ in range(fr.BODY_LEN)]
+
+    await decision_read(h, buffer, frame, 3, full_scale(), -10)
+    await decision_read(h, buffer, frame, 4, full_scale(), 2)
+    await h.step(HR_STEP_WIN_LOAD, frame, 4)
+    window = buffer.window(0, 4)
+    assert any(abs(v) == hdrrm.DEC_LIMIT for w in window[838:] for v in w)
+    check_window_load(h, window)
+
+    await decision_read(h, buffer, frame, 9, full_scale(), -22)
+    await h.step(HR_STEP_WIN_LOAD, frame, 9)
+    window = buffer.window(0, 9)
+    assert all(w == (0, 0) for w in window)
+    check_window_load(h, window)
+
+    for exponent in (20, 31, -5):
+        h.engine_words, h.engine_exp = full_scale(), exponent
+        await h.step(HR_STEP_ECHO_READ, frame, 9)
+        check_cleaned(h, hdrrm.echo_read(h.engine_words, exponent, ring_reader(frame), 0))
+    check_checker(dut)
+
+
+@cocotb.test()
+async def iteration2_enable_cleared(dut):
+    """Enable cleared during a window load and during an echo read, each with
+    the consumer stalled: the word on offer stays until it is taken, the unit
+    goes idle, and the following steps are bit-exact."""
+    h = HdrrmHarness(dut, seed=45, load_ready=0.5)
+    await h.start()
+    await h.load_header(0)
+    rng = np.random.default_rng(45)
+    frame = fr.Frame(0, [(0, 1.0), (5, -0.3)], NOISE_STD, seed=46)
+    buffer = hdrrm.DecisionBuffer()
+    words, exponent = decided_body(rng)
+    await decision_read(h, buffer, frame, 1, words, exponent)
+
+    for code in (HR_STEP_WIN_LOAD, HR_STEP_ECHO_READ):
+        h.step_code = code
+        h.frame = frame
+        h.loads, h.windows = [], []
+        h.step_request = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
+        await ClockCycles(dut.clk, 300)
+        h.load_ready_p, h.win_ready_p = 0.0, 0.0
+        await ClockCycles(dut.clk, 5)
+        offered = int(dut.hdrrm_xf_load_valid.value) or int(dut.hdrrm_chest_win_valid.value)
+        assert offered, "no word on offer when the enable falls"
+        h.enable = 0
+        await ClockCycles(dut.clk, 20)
+        assert int(dut.hdrrm_ctrl_idle.value) == 0, "idle with a word still on offer"
+        h.load_ready_p, h.win_ready_p = 0.5, 0.7
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if int(dut.hdrrm_ctrl_idle.value):
+                break
+        assert int(dut.hdrrm_ctrl_idle.value) == 1
+        assert h.done_count == 1
+        h.enable = 1
+        await ClockCycles(dut.clk, 2)
+
+    # The decisions were dropped with the enable, so the window has no tail
+    buffer.clear()
+    await decision_read(h, buffer, frame, 2, words, exponent)
+    await h.step(HR_STEP_WIN_LOAD, frame, 2)
+    window = buffer.window(0, 2)
+    check_window_load(h, window)
+    h.engine_words, h.engine_exp = echo_buffer(window, quantized_taps(frame))
+    await h.step(HR_STEP_ECHO_READ, frame, 2)
+    check_cleaned(h, hdrrm.echo_read(h.engine_words, h.engine_exp, ring_reader(frame), 0))
     check_checker(dut)
