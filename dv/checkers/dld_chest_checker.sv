@@ -58,7 +58,7 @@ module dld_chest_checker
   // Tap stream
   // ==========================================================================
   tap_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+  assert property (@(posedge clk) disable iff (!rst_n)
     chest_hdrrm_tap_valid && !hdrrm_chest_tap_ready |=>
       chest_hdrrm_tap_valid && $stable(
       chest_hdrrm_tap
@@ -100,7 +100,7 @@ module dld_chest_checker
   // Engine load stream
   // ==========================================================================
   load_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !rx_enable)
+  assert property (@(posedge clk) disable iff (!rst_n)
     chest_xf_load_valid && !xf_chest_load_ready |=>
       chest_xf_load_valid && $stable(
       chest_xf_load_data

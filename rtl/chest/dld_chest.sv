@@ -53,14 +53,10 @@ module dld_chest
     CH_FLUSH
   } chest_state_e;
 
-  typedef logic [STEP_W:0] step_t;
-
-  localparam int unsigned OUTSTANDING_W = 6;
-  localparam int unsigned NOISE_PAIR_W = 9;
+  localparam int unsigned OUTSTANDING_W = FEED_OUTSTANDING_W;
   localparam int unsigned WIN_WORDS = 2 * HDR_MAX_LEN - 1;
   localparam int unsigned WIN_ADDR_W = 11;
   localparam dld_exp_t CIR_EXP = dld_exp_t'(-3);
-  localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
 
   chest_state_e                        state;
   dld_ring_frame_t                     frame;
@@ -69,19 +65,13 @@ module dld_chest
   dld_hdr_mode_e                       acorr_mode;
   logic                                flush;
   logic                                step_accept;
+  logic                                provisional;
 
   // Feed sequence shared by the header and ring passes
-  logic            [      GROUP_W-1:0] feed_group;
-  step_t                               feed_step;
-  logic                                feed_active;
   logic                                feed_take;
   logic            [         STEP_W:0] feed_offset;
-  logic            [      GROUP_W-1:0] feed_group_last;
-  logic            [   NOISE_PAIR_W:0] noise_req;
   logic            [   NOISE_PAIR_W:0] noise_total;
   logic            [         STEP_W:0] noise_offset;
-  logic                                req_pending;
-  logic            [    RING_ADDR_W:0] req_sum;
   logic            [OUTSTANDING_W-1:0] outstanding;
 
   // Correlator
@@ -119,18 +109,8 @@ module dld_chest
   logic            [         CORR_W:0] mag_value;
 
   // Noise from the cyclic extensions
-  logic                                noise_first_seen;
-  dld_cplx12_t                         noise_first;
-  logic                                noise_diff_valid;
-  logic signed     [       DIFF_W-1:0] noise_diff_re;
-  logic signed     [       DIFF_W-1:0] noise_diff_im;
-  logic                                noise_sq_valid;
-  logic                                noise_pair_valid;
-  logic            [     2*DIFF_W-1:0] noise_sq_re;
-  logic            [     2*DIFF_W-1:0] noise_sq_im;
-  logic            [       2*DIFF_W:0] noise_sq;
-  logic            [  NOISE_SUM_W-1:0] noise_sum;
   logic            [   NOISE_PAIR_W:0] noise_returned;
+  logic                                noise_pipe_busy;
   logic            [             15:0] noise_var;
 
   // RAM ports
@@ -166,18 +146,6 @@ module dld_chest
   logic            [             15:0] snr_db_q8;
   logic            [   CAND_CNT_W-1:0] tap_count;
 
-  function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
-                                                        input logic signed [SAMPLE_W-1:0] b);
-    logic signed [SAMPLE_W:0] diff;
-    diff = (SAMPLE_W + 1)'(a) - (SAMPLE_W + 1)'(b);
-    if (diff > (SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
-      return DIFF_W'((1 << (DIFF_W - 1)) - 1);
-    end else if (diff < -(SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
-      return -DIFF_W'((1 << (DIFF_W - 1)) - 1);
-    end
-    return diff[DIFF_W-1:0];
-  endfunction
-
   function automatic logic signed [SAMPLE_W-1:0] sat_sample(input logic signed [XF_W-1:0] value);
     if (value > XF_W'((1 << (SAMPLE_W - 1)) - 1)) begin
       return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
@@ -205,6 +173,7 @@ module dld_chest
       acorr_ready     <= 1'b0;
       acorr_mode      <= HDR_PN420;
       win_mode        <= 1'b0;
+      provisional     <= 1'b0;
       chest_fseq_done <= 1'b0;
     end else begin
       chest_fseq_done <= 1'b0;
@@ -217,8 +186,9 @@ module dld_chest
         case (state)
           CH_IDLE: begin
             if (step_accept) begin
-              frame    <= fseq_chest_frame;
-              win_mode <= (fseq_chest_step == CH_STEP_WIN_CORR);
+              frame       <= fseq_chest_frame;
+              win_mode    <= (fseq_chest_step == CH_STEP_WIN_CORR);
+              provisional <= (fseq_chest_step == CH_STEP_CORR) && cfg_rx.two_iter;
               case (fseq_chest_step)
                 CH_STEP_CORR: begin
                   if (acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode)) begin
@@ -234,9 +204,9 @@ module dld_chest
             end
           end
 
-          // Cleaned window from hdrrm, 2 L - 1 samples
+          // Cleaned window from hdrrm, 2 L - 1 samples, taken also while idle
           CH_WIN_FILL: begin
-            if (win_take && (win_count == win_last)) begin
+            if (win_count > win_last) begin
               state <= (acorr_ready && (acorr_mode == frame.hdr_mode)) ? CH_CORR : CH_AUTO;
             end
           end
@@ -269,7 +239,7 @@ module dld_chest
           end
 
           CH_NOISE_WAIT: begin
-            if ((noise_returned == noise_total) && !noise_diff_valid && !noise_sq_valid && !noise_pair_valid) begin
+            if ((noise_returned == noise_total) && !noise_pipe_busy) begin
               state <= CH_NOISE_SCALE;
             end
           end
@@ -306,7 +276,7 @@ module dld_chest
 
           // Enable cleared: wait for ring reads already issued
           CH_FLUSH: begin
-            if ((outstanding == '0) && !chest_fring_rd_valid) begin
+            if ((outstanding == '0) && !chest_fring_rd_valid && !track_busy) begin
               state <= CH_IDLE;
             end
           end
@@ -318,91 +288,32 @@ module dld_chest
   end
 
   // ==========================================================================
-  // Feed sequence: group g, step t reads header offset 16 g + t
+  // Feed sequence and ring requests
   // ==========================================================================
-  always_comb begin
-    case (frame.hdr_mode)
-      HDR_PN595: feed_group_last = GROUP_W'((HDR595_LEN + LANES - 1) / LANES - 1);
-      HDR_PN945: feed_group_last = GROUP_W'((HDR945_LEN + LANES - 1) / LANES - 1);
-      default:   feed_group_last = GROUP_W'((HDR420_LEN + LANES - 1) / LANES - 1);
-    endcase
-  end
-
-  assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
-  assign noise_offset = (STEP_W + 1)'(hdr_pre(
-      frame.hdr_mode
-  )) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) + (noise_req[0] ? (STEP_W + 1)'(hdr_core(
-      frame.hdr_mode
-  )) : '0);
-  assign noise_total = (NOISE_PAIR_W + 1)'({hdr_post(frame.hdr_mode), 1'b0});
-
-  assign feed_take = feed_active &&
-                     ((state == CH_AUTO_WAIT) || ((state == CH_CORR_WAIT) && win_mode) ||
-                      ((state == CH_CORR_WAIT) && (!chest_fring_rd_valid || fring_chest_rd_ready)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_active <= 1'b0;
-      feed_group  <= '0;
-      feed_step   <= '0;
-    end else if (flush) begin
-      feed_active <= 1'b0;
-    end else if ((state == CH_AUTO) || (state == CH_CORR)) begin
-      feed_active <= 1'b1;
-      feed_group  <= '0;
-      feed_step   <= '0;
-    end else if (feed_take) begin
-      if (feed_step == step_t'(length) + step_t'(LANES - 2)) begin
-        feed_step  <= '0;
-        feed_group <= feed_group + 1'b1;
-        if (feed_group == feed_group_last) begin
-          feed_active <= 1'b0;
-        end
-      end else begin
-        feed_step <= feed_step + 1'b1;
-      end
-    end
-  end
-
-  // Ring requests for the correlation and noise passes
-  assign req_pending = !win_mode && (((state == CH_CORR_WAIT) && feed_active) ||
-                                     ((state == CH_NOISE_WAIT) && (noise_req != noise_total)));
-  assign win_noise_read = win_mode && (state == CH_NOISE_WAIT) && (noise_req != noise_total) &&
-                          !flush;
-  assign req_sum = (RING_ADDR_W + 1)'(frame.hdr_base) +
-                   (RING_ADDR_W + 1)'((state == CH_NOISE_WAIT) ? noise_offset : feed_offset);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chest_fring_rd_valid <= 1'b0;
-      chest_fring_rd_addr  <= '0;
-      noise_req            <= '0;
-    end else begin
-      if (state == CH_NOISE) begin
-        noise_req <= '0;
-      end
-      if (win_noise_read) begin
-        noise_req <= noise_req + 1'b1;
-      end
-      if (!chest_fring_rd_valid || fring_chest_rd_ready) begin
-        chest_fring_rd_valid <= req_pending && !flush;
-        chest_fring_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
-                                                         RING_ADDR_W'(req_sum);
-        if (req_pending && !flush && (state == CH_NOISE_WAIT)) begin
-          noise_req <= noise_req + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + OUTSTANDING_W'(chest_fring_rd_valid && fring_chest_rd_ready) -
-                     OUTSTANDING_W'(fring_chest_rd_data_valid);
-    end
-  end
+  dld_chest_feed u_feed (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .hdr_mode      (frame.hdr_mode),
+      .hdr_base      (frame.hdr_base),
+      .length        (length),
+      .feed_start    ((state == CH_AUTO) || (state == CH_CORR)),
+      .auto_wait     (state == CH_AUTO_WAIT),
+      .corr_wait     (state == CH_CORR_WAIT),
+      .noise_start   (state == CH_NOISE),
+      .noise_wait    (state == CH_NOISE_WAIT),
+      .win_mode      (win_mode),
+      .feed_take     (feed_take),
+      .feed_offset   (feed_offset),
+      .noise_offset  (noise_offset),
+      .noise_total   (noise_total),
+      .win_noise_read(win_noise_read),
+      .rd_valid      (chest_fring_rd_valid),
+      .rd_ready      (fring_chest_rd_ready),
+      .rd_addr       (chest_fring_rd_addr),
+      .rd_data_valid (fring_chest_rd_data_valid),
+      .outstanding   (outstanding)
+  );
 
   // ==========================================================================
   // Correlator
@@ -488,65 +399,18 @@ module dld_chest
   // ==========================================================================
   // Noise from the pre and post extensions
   // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_first_seen <= 1'b0;
-      noise_first      <= '0;
-      noise_diff_valid <= 1'b0;
-      noise_diff_re    <= '0;
-      noise_diff_im    <= '0;
-      noise_sq_valid   <= 1'b0;
-      noise_sq         <= '0;
-      noise_sq_re      <= '0;
-      noise_sq_im      <= '0;
-      noise_pair_valid <= 1'b0;
-      noise_sum        <= '0;
-      noise_returned   <= '0;
-      noise_var        <= '0;
-    end else if (state == CH_NOISE) begin
-      noise_first_seen <= 1'b0;
-      noise_diff_valid <= 1'b0;
-      noise_sq_valid <= 1'b0;
-      noise_pair_valid <= 1'b0;
-      noise_sum <= '0;
-      noise_returned <= '0;
-    end else begin
-      noise_diff_valid <= 1'b0;
-      if ((state == CH_NOISE_WAIT) && noise_in_valid) begin
-        noise_returned   <= noise_returned + 1'b1;
-        noise_first_seen <= !noise_first_seen;
-        if (!noise_first_seen) begin
-          noise_first <= noise_in_data;
-        end else begin
-          noise_diff_valid <= 1'b1;
-          noise_diff_re    <= sat_diff(noise_in_data.re, noise_first.re);
-          noise_diff_im    <= sat_diff(noise_in_data.im, noise_first.im);
-        end
-      end
-      noise_sq_valid <= noise_diff_valid;
-      if (noise_diff_valid) begin
-        noise_sq_re <= (2 * DIFF_W)'(noise_diff_re * noise_diff_re);
-        noise_sq_im <= (2 * DIFF_W)'(noise_diff_im * noise_diff_im);
-      end
-      noise_pair_valid <= noise_sq_valid;
-      if (noise_sq_valid) begin
-        noise_sq <= (2 * DIFF_W + 1)'(noise_sq_re) + (2 * DIFF_W + 1)'(noise_sq_im);
-      end
-      if (noise_pair_valid) begin
-        noise_sum <= noise_sum + NOISE_SUM_W'(noise_sq);
-      end
-      if (state == CH_NOISE_SCALE) begin
-        noise_var <= sat_noise((NOISE_SUM_W + 9)'(noise_sum) *
-                               (NOISE_SUM_W + 9)'(recip_noise(frame.hdr_mode)));
-      end
-    end
-  end
-
-  function automatic logic [15:0] sat_noise(input logic [NOISE_SUM_W+8:0] product);
-    logic [NOISE_SUM_W+8:0] scaled;
-    scaled = product >> 16;
-    return (scaled > (NOISE_SUM_W + 9)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
-  endfunction
+  dld_chest_noise u_noise (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (state == CH_NOISE),
+      .in_valid ((state == CH_NOISE_WAIT) && noise_in_valid),
+      .in_data  (noise_in_data),
+      .scale    (state == CH_NOISE_SCALE),
+      .hdr_mode (frame.hdr_mode),
+      .returned (noise_returned),
+      .pipe_busy(noise_pipe_busy),
+      .noise_var(noise_var)
+  );
 
   // ==========================================================================
   // Correlation and autocorrelation RAMs
@@ -627,6 +491,7 @@ module dld_chest
       .cfr_start    (cfr_start),
       .flush        (flush),
       .history_clear(!cfg_rx.rx_enable),
+      .provisional  (provisional),
       .hdr_mode     (frame.hdr_mode),
       .frame_num    (frame.frame_num),
       .cfg_chest    (cfg_chest),
@@ -678,7 +543,10 @@ module dld_chest
   // ==========================================================================
   // Cleaned window for the iteration-2 correlation
   // ==========================================================================
-  assign chest_hdrrm_win_ready = (state == CH_WIN_FILL) && cfg_rx.rx_enable;
+  // Words on offer while the enable is low are taken and dropped
+  assign chest_hdrrm_win_ready = !cfg_rx.rx_enable ||
+                                 (((state == CH_IDLE) || (state == CH_WIN_FILL)) &&
+                                  (win_count != WIN_ADDR_W'(WIN_WORDS)));
   assign win_take = hdrrm_chest_win_valid && chest_hdrrm_win_ready;
   assign win_last = WIN_ADDR_W'({length, 1'b0} - 2'd2);
   assign win_wdata.re = sat_sample(hdrrm_chest_win_data.re);
@@ -693,7 +561,7 @@ module dld_chest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_count <= '0;
-    end else if (state != CH_WIN_FILL) begin
+    end else if (!cfg_rx.rx_enable || ((state == CH_WIN_FILL) && (win_count > win_last))) begin
       win_count <= '0;
     end else if (win_take) begin
       win_count <= win_count + 1'b1;

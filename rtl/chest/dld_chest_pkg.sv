@@ -25,6 +25,8 @@ package dld_chest_pkg;
   localparam int unsigned STEP_W = 10;
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned NOISE_SUM_W = 32;
+  localparam int unsigned NOISE_PAIR_W = 9;
+  localparam int unsigned FEED_OUTSTANDING_W = 6;
   localparam int unsigned HDR_WORDS = 30;
   localparam int unsigned HDR_MODES = 3;
   localparam int unsigned CAND_MAX = MAX_TAPS;

@@ -12,6 +12,7 @@ module dld_chest_track
     input  logic                            cfr_start,
     input  logic                            flush,
     input  logic                            history_clear,
+    input  logic                            provisional,
     input  dld_hdr_mode_e                   hdr_mode,
     input  dld_frame_num_t                  frame_num,
     input  dld_cfg_chest_t                  cfg_chest,
@@ -85,6 +86,7 @@ module dld_chest_track
   logic                              head_valid;
   dld_body_addr_t                    cfr_word;
   logic                              cfr_advance;
+  logic                              load_dropped;
   logic                              cfr_hit;
 
   function automatic logic signed [TAP_W-1:0] sat_tap(input logic signed [COEF_W:0] value);
@@ -120,7 +122,7 @@ module dld_chest_track
     return TAP_W'((TAP_W + 1)'(old_value) + step);
   endfunction
 
-  assign busy = (state != TR_IDLE);
+  assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
   assign continuous = cfg_chest.track_enable && history_valid[tap_lag] &&
                       (trk_rdata.frame == frame_prev);
@@ -153,16 +155,20 @@ module dld_chest_track
       history_valid  <= '0;
       done           <= 1'b0;
     end else begin
-      done <= load_valid && load_ready && load_data.last && !flush;
+      done <= load_valid && load_ready && load_data.last && !flush && !load_dropped;
       if (history_clear) begin
         history_valid <= '0;
       end
+      // A tap on offer stays until it is taken, also after the enable falls
       if (flush) begin
         state     <= TR_IDLE;
-        tap_valid <= 1'b0;
+        tap_valid <= tap_valid && !tap_ready;
       end else begin
         case (state)
           TR_IDLE: begin
+            if (tap_valid && tap_ready) begin
+              tap_valid <= 1'b0;
+            end
             if (track_start) begin
               find_idx <= '0;
               sent     <= '0;
@@ -216,7 +222,7 @@ module dld_chest_track
           end
 
           TR_UPDATE: begin
-            history_valid[tap_lag] <= 1'b1;
+            history_valid[tap_lag] <= history_valid[tap_lag] || !provisional;
             tap_valid              <= 1'b1;
             tap_data.pos           <= tap_lag;
             tap_data.re            <= out_re_q;
@@ -277,7 +283,7 @@ module dld_chest_track
   // Tracked CIR and tap list RAMs
   // ==========================================================================
   assign trk_en = (state == TR_TAP) || (state == TR_UPDATE);
-  assign trk_we = (state == TR_UPDATE);
+  assign trk_we = (state == TR_UPDATE) && !provisional;
   assign trk_wdata = '{re: out_re_q, im: out_im_q, frame: frame_num};
 
   dld_ram_sp #(
@@ -317,17 +323,21 @@ module dld_chest_track
   assign cfr_hit     = head_valid && (dld_body_addr_t'(list_rdata.pos) == cfr_word);
   assign cfr_advance = (state == TR_CFR) && (!load_valid || load_ready) && !flush;
 
+  // A word left on offer by a cleared enable completes no step when taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfr_word    <= '0;
-      list_rd_ptr <= '0;
-      load_valid  <= 1'b0;
-      load_data   <= '0;
+      cfr_word     <= '0;
+      list_rd_ptr  <= '0;
+      load_valid   <= 1'b0;
+      load_data    <= '0;
+      load_dropped <= 1'b0;
     end else if (flush) begin
-      load_valid <= 1'b0;
+      load_valid   <= load_valid && !load_ready;
+      load_dropped <= 1'b1;
     end else if (state == TR_CFR_PREFETCH) begin
-      cfr_word    <= '0;
-      list_rd_ptr <= '0;
+      cfr_word     <= '0;
+      list_rd_ptr  <= '0;
+      load_dropped <= 1'b0;
     end else if (state == TR_CFR || load_valid) begin
       if (cfr_advance) begin
         load_valid     <= 1'b1;

@@ -36,6 +36,7 @@ class ChestHarness:
         self.tbl_queue = collections.deque()
         self.cfg = (64, 2, 1)
         self.win_queue = collections.deque()
+        self.two_iter = 0
 
     async def start(self):
         dut = self.dut
@@ -77,7 +78,7 @@ class ChestHarness:
             dut.fring_chest_rd_ready.value = int(ring_ready)
             dut.hdrrm_chest_tap_ready.value = int(tap_ready)
             dut.xf_chest_load_ready.value = int(load_ready)
-            dut.cfg_rx.value = fr.cfg_rx(self.enable)
+            dut.cfg_rx.value = fr.cfg_rx(self.enable) | (self.two_iter << fr.CFG_TWO_ITER_BIT)
             if self.pending and self.pending[0][0] <= self.cycle:
                 _, addr = self.pending.popleft()
                 dut.fring_chest_rd_data_valid.value = 1

@@ -119,6 +119,9 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+CFG_TWO_ITER_BIT = 16
+
+
 def cfg_rx(enable):
     return int(enable) << 21
 

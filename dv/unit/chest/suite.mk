@@ -4,5 +4,5 @@ chest_FILES   := dv/unit/chest/files.f
 chest_MODULE  := test_chest
 chest_DIR     := dv/unit/chest
 chest_SEED    := 3
-chest_TIMEOUT := 900
+chest_TIMEOUT := 1800
 chest_OPTS    := --two-state=random:7 --two-state-module dld_chest

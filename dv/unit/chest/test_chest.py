@@ -361,3 +361,173 @@ async def window_corr_pn420_after_corr(dut):
     assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
     check_taps(taps, window, tolerance=0.02)
     h.check_checker()
+
+
+# ============================================================================
+# Two iterations: the window step refines the tracked taps
+# ============================================================================
+def window_pairs(window):
+    return list(zip((int(v) for v in window.re), (int(v) for v in window.im)))
+
+
+async def window_step(h, window, frame_num, model, early):
+    """A window step; with early set the words are all taken before the
+    step request, while the unit is idle."""
+    h.win_queue.extend(window.words())
+    if early:
+        for _ in range(20_000):
+            await RisingEdge(h.dut.clk)
+            if not h.win_queue and h.win_offered is None:
+                break
+        assert not h.win_queue and h.win_offered is None, "window not taken while idle"
+    await h.step(CH_STEP_WIN_CORR, window, frame_num)
+    assert not h.win_queue
+    taps = [(t["pos"], t["re"], t["im"]) for t in h.tap_lists[-1]]
+    step = model.correlate_window(window_pairs(window), window.mode, frame_num, *h.cfg,
+                                  header_bits=fr.header_bits(window.mode))
+    assert taps == step.taps, f"taps {taps} against model {step.taps}"
+    assert h.status()["noise_var"] == model.noise_var
+    return taps
+
+
+async def provisional_step(h, frame, frame_num, model):
+    await h.step(CH_STEP_CORR, frame, frame_num)
+    taps = [(t["pos"], t["re"], t["im"]) for t in h.tap_lists[-1]]
+
+    def ring(m):
+        address = (frame.hdr_base + m) % fr.RING_SIZE
+        return int(frame.ring_re[address]), int(frame.ring_im[address])
+
+    step = model.correlate(ring, frame.mode, frame_num, *h.cfg,
+                           header_bits=fr.header_bits(frame.mode), provisional=True)
+    assert taps == step.taps, f"taps {taps} against model {step.taps}"
+    return taps
+
+
+@cocotb.test()
+async def two_iterations_tracking(dut):
+    """Two iterations per frame at PN420 with tracking on: the ring step
+    sends provisional taps and leaves the tracked CIR alone, the window step
+    continues the taps of the previous frame's window step. A tap appears at
+    lag 77 in frame 5 and the one at lag 30 fades, then returns in frame 6
+    and restarts. Windows arrive while the unit is idle. Exact with the
+    model at every step."""
+    h = ChestHarness(dut, seed=31)
+    h.two_iter = 1
+    await h.start()
+    await h.load_header(0)
+    h.set_cfg(thresh_factor=64, iir_shift=2, track_enable=1)
+    model = ChannelEstimator()
+    fresh = ChannelEstimator()
+    channels = {
+        4: [(0, 1.0), (30, -0.4)],
+        5: [(0, 0.9 + 0.1j), (77, 0.5j)],
+        6: [(0, 1.0), (30, -0.45), (77, 0.45j)],
+    }
+    for frame_num, paths in channels.items():
+        frame = fr.Frame(0, paths, NOISE_STD, seed=40 + frame_num)
+        h.load_ring(frame)
+        first = await provisional_step(h, frame, frame_num, model)
+        window = CleanWindow(0, paths, NOISE_STD, seed=50 + frame_num)
+        taps = await window_step(h, window, frame_num, model, early=(frame_num != 5))
+        restart = fresh.correlate_window(window_pairs(window), 0, frame_num, 64, 2, 0,
+                                         header_bits=fr.header_bits(0)).taps
+        lags = [lag for lag, _, _ in taps]
+        assert lags == sorted(d for d, _ in paths), f"frame {frame_num}: lags {lags}"
+        if frame_num > 4:
+            # Lag 0 continues from the previous window step, not from this frame's ring step
+            assert taps[0] != restart[0] and taps[0] != first[0], (taps[0], restart[0], first[0])
+        if frame_num == 6:
+            assert taps[1] == restart[1], "the returning tap at 30 must restart"
+            assert taps[2] != restart[2], "the tap at 77 must continue"
+    h.check_checker()
+
+
+@cocotb.test()
+async def enable_cleared_tap_on_offer(dut):
+    """Enable cleared while a tap is on offer and hdrrm stalls: the tap stays
+    until it is taken, idle waits for it, window words offered while disabled
+    are taken and dropped, and the next window step is exact."""
+    h = ChestHarness(dut, seed=32, tap_ready=0.5)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 1.0), (12, 0.5), (40, -0.3j)], NOISE_STD, seed=60)
+    h.load_ring(frame)
+    word = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
+    h.step_request = (CH_STEP_CORR, word)
+    for _ in range(100_000):
+        await RisingEdge(dut.clk)
+        if int(dut.chest_hdrrm_tap_valid.value):
+            break
+    h.tap_ready_p = 0.0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.chest_hdrrm_tap_valid.value), "no tap on offer"
+    offered = int(dut.chest_hdrrm_tap.value)
+    h.enable = 0
+    stale = CleanWindow(0, [(0, 0.3)], NOISE_STD, seed=61)
+    h.win_queue.extend(stale.words()[:200])
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+        assert int(dut.chest_hdrrm_tap_valid.value) and int(dut.chest_hdrrm_tap.value) == offered
+        assert not int(dut.chest_ctrl_idle.value), "idle with a tap on offer"
+    h.tap_ready_p = 1.0
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+        if int(dut.chest_ctrl_idle.value) and not h.win_queue:
+            break
+    assert int(dut.chest_ctrl_idle.value) == 1 and not h.win_queue
+    assert not int(dut.chest_hdrrm_tap_valid.value)
+    assert h.done_count == 0
+    assert h.taps and h.taps[-1] == fr.tap_fields(offered), "the held tap was not taken"
+    h.taps = []
+    h.enable = 1
+    h.tap_ready_p = 0.6
+    await ClockCycles(dut.clk, 2)
+    window = CleanWindow(0, [(0, 1.0), (12, 0.5)], NOISE_STD, seed=62)
+    await window_step(h, window, 2, ChannelEstimator(), early=False)
+    h.check_checker()
+
+
+@cocotb.test()
+async def enable_cleared_cfr_word_on_offer(dut):
+    """Enable cleared during a CIR load with the engine stalled: the word on
+    offer stays until it is taken, no done follows, and the next CIR load
+    is complete and exact."""
+    h = ChestHarness(dut, seed=33, load_ready=0.4)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 0.8), (7, -0.4j)], NOISE_STD, seed=63)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame)
+    done = h.done_count
+    h.step_request = (CH_STEP_CFR_LOAD, fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1))
+    await ClockCycles(dut.clk, 600)
+    h.load_ready_p = 0.0
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.chest_xf_load_valid.value), "no load word on offer"
+    offered = int(dut.chest_xf_load_data.value)
+    h.enable = 0
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+        assert int(dut.chest_xf_load_valid.value) and int(dut.chest_xf_load_data.value) == offered
+        assert not int(dut.chest_ctrl_idle.value), "idle with a load word on offer"
+    h.load_ready_p = 1.0
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+        if int(dut.chest_ctrl_idle.value):
+            break
+    assert int(dut.chest_ctrl_idle.value) == 1
+    assert h.loads[-1] == fr.load_fields(offered)
+    await ClockCycles(dut.clk, 5)
+    assert h.done_count == done, "done after an abandoned load"
+    h.enable = 1
+    h.load_ready_p = 0.4
+    await ClockCycles(dut.clk, 2)
+    h.loads = []
+    await h.step(CH_STEP_CFR_LOAD, frame)
+    assert len(h.loads) == fr.BODY_LEN
+    by_pos = {t["pos"]: (t["re"], t["im"]) for t in taps}
+    for n, (re, im, last) in enumerate(h.loads):
+        assert (re, im) == by_pos.get(n, (0, 0)), f"word {n}: {(re, im)}"
+        assert last == (n == fr.BODY_LEN - 1)
+    h.check_checker()

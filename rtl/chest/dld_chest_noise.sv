@@ -1,0 +1,107 @@
+// ============================================================================
+// dld_chest_noise.sv : noise variance from the header extensions
+// ============================================================================
+
+module dld_chest_noise
+  import dld_pkg::*;
+  import dld_chest_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic                           in_valid,
+    input  dld_cplx12_t                    in_data,
+    input  logic                           scale,
+    input  dld_hdr_mode_e                  hdr_mode,
+    output logic          [NOISE_PAIR_W:0] returned,
+    output logic                           pipe_busy,
+    output logic          [          15:0] noise_var
+);
+
+  logic                          first_seen;
+  dld_cplx12_t                   first;
+  logic                          diff_valid;
+  logic signed [     DIFF_W-1:0] diff_re;
+  logic signed [     DIFF_W-1:0] diff_im;
+  logic                          sq_valid;
+  logic                          pair_valid;
+  logic        [   2*DIFF_W-1:0] sq_re;
+  logic        [   2*DIFF_W-1:0] sq_im;
+  logic        [     2*DIFF_W:0] sq;
+  logic        [NOISE_SUM_W-1:0] sum;
+
+  function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
+                                                        input logic signed [SAMPLE_W-1:0] b);
+    logic signed [SAMPLE_W:0] diff;
+    diff = (SAMPLE_W + 1)'(a) - (SAMPLE_W + 1)'(b);
+    if (diff > (SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end else if (diff < -(SAMPLE_W + 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return -DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end
+    return diff[DIFF_W-1:0];
+  endfunction
+
+  function automatic logic [15:0] sat_noise(input logic [NOISE_SUM_W+8:0] product);
+    logic [NOISE_SUM_W+8:0] scaled;
+    scaled = product >> 16;
+    return (scaled > (NOISE_SUM_W + 9)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  endfunction
+
+  assign pipe_busy = diff_valid || sq_valid || pair_valid;
+
+  // Pair i: offset P + i, then offset P + N + i
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen <= 1'b0;
+      first      <= '0;
+      diff_valid <= 1'b0;
+      diff_re    <= '0;
+      diff_im    <= '0;
+      sq_valid   <= 1'b0;
+      sq         <= '0;
+      sq_re      <= '0;
+      sq_im      <= '0;
+      pair_valid <= 1'b0;
+      sum        <= '0;
+      returned   <= '0;
+      noise_var  <= '0;
+    end else if (start) begin
+      first_seen <= 1'b0;
+      diff_valid <= 1'b0;
+      sq_valid   <= 1'b0;
+      pair_valid <= 1'b0;
+      sum        <= '0;
+      returned   <= '0;
+    end else begin
+      diff_valid <= 1'b0;
+      if (in_valid) begin
+        returned   <= returned + 1'b1;
+        first_seen <= !first_seen;
+        if (!first_seen) begin
+          first <= in_data;
+        end else begin
+          diff_valid <= 1'b1;
+          diff_re    <= sat_diff(in_data.re, first.re);
+          diff_im    <= sat_diff(in_data.im, first.im);
+        end
+      end
+      sq_valid <= diff_valid;
+      if (diff_valid) begin
+        sq_re <= (2 * DIFF_W)'(diff_re * diff_re);
+        sq_im <= (2 * DIFF_W)'(diff_im * diff_im);
+      end
+      pair_valid <= sq_valid;
+      if (sq_valid) begin
+        sq <= (2 * DIFF_W + 1)'(sq_re) + (2 * DIFF_W + 1)'(sq_im);
+      end
+      if (pair_valid) begin
+        sum <= sum + NOISE_SUM_W'(sq);
+      end
+      if (scale) begin
+        noise_var <= sat_noise((NOISE_SUM_W + 9)'(sum) * (NOISE_SUM_W + 9)'(recip_noise(hdr_mode)));
+      end
+    end
+  end
+
+endmodule
