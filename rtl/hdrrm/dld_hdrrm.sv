@@ -133,8 +133,8 @@ module dld_hdrrm
     return rounded[XF_W-1:0];
   endfunction
 
-  assign flush       = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
-  assign length      = hdr_len(frame.hdr_mode);
+  assign flush = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
+  assign length = hdr_len(frame.hdr_mode);
   assign step_accept = fseq_hdrrm_step_valid && cfg_rx.rx_enable && (state == HR_IDLE);
   assign iter_start  = step_accept && ((fseq_hdrrm_step == HR_STEP_DEC_READ) ||
                                        (fseq_hdrrm_step == HR_STEP_WIN_LOAD) ||
@@ -467,10 +467,10 @@ module dld_hdrrm
   // ==========================================================================
   // Only one step runs at a time, so at most one source is active
   assign hdrrm_fring_rd_valid = body_rd_valid || iter_rd_valid;
-  assign hdrrm_fring_rd_addr  = iter_rd_valid ? iter_rd_addr : body_rd_addr;
-  assign hdrrm_xf_load_valid  = body_load_valid || iter_load_valid;
-  assign hdrrm_xf_load_data   = iter_load_valid ? iter_load_data : body_load_data;
-  assign hdrrm_xf_load_exp    = iter_load_valid ? WIN_EXP : BODY_EXP;
+  assign hdrrm_fring_rd_addr = iter_rd_valid ? iter_rd_addr : body_rd_addr;
+  assign hdrrm_xf_load_valid = body_load_valid || iter_load_valid;
+  assign hdrrm_xf_load_data = iter_load_valid ? iter_load_data : body_load_data;
+  assign hdrrm_xf_load_exp = iter_load_valid ? WIN_EXP : BODY_EXP;
   assign hdrrm_ctrl_idle      = (state == HR_IDLE) && (outstanding == '0) &&
                                 !hdrrm_fring_rd_valid && !hdrrm_xf_load_valid && !echo_busy &&
                                 !iter_busy;

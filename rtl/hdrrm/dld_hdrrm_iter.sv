@@ -6,31 +6,31 @@ module dld_hdrrm_iter
   import dld_pkg::*;
   import dld_hdrrm_pkg::*;
 (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            rx_enable,
-    input  logic            start,
-    input  dld_hr_step_e    step,
-    input  dld_ring_frame_t frame,
-    input  logic            flush,
-    output logic            xf_rd_en,
-    output dld_body_addr_t  xf_rd_addr,
-    input  dld_cplx16_t     xf_rd_data,
-    input  dld_exp_t        xf_result_exp,
-    output logic            ring_rd_valid,
-    input  logic            ring_rd_ready,
-    output dld_ring_addr_t  ring_rd_addr,
-    input  logic            ring_data_valid,
-    input  dld_cplx12_t     ring_data,
-    input  logic [     3:0] ring_outstanding,
-    output logic            load_valid,
-    input  logic            load_ready,
-    output dld_xf_load_t    load_data,
-    output logic            win_valid,
-    input  logic            win_ready,
-    output dld_cplx16_t     win_data,
-    output logic            done,
-    output logic            busy
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  rx_enable,
+    input  logic                  start,
+    input  dld_hr_step_e          step,
+    input  dld_ring_frame_t       frame,
+    input  logic                  flush,
+    output logic                  xf_rd_en,
+    output dld_body_addr_t        xf_rd_addr,
+    input  dld_cplx16_t           xf_rd_data,
+    input  dld_exp_t              xf_result_exp,
+    output logic                  ring_rd_valid,
+    input  logic                  ring_rd_ready,
+    output dld_ring_addr_t        ring_rd_addr,
+    input  logic                  ring_data_valid,
+    input  dld_cplx12_t           ring_data,
+    input  logic            [3:0] ring_outstanding,
+    output logic                  load_valid,
+    input  logic                  load_ready,
+    output dld_xf_load_t          load_data,
+    output logic                  win_valid,
+    input  logic                  win_ready,
+    output dld_cplx16_t           win_data,
+    output logic                  done,
+    output logic                  busy
 );
 
   typedef enum logic [1:0] {
@@ -52,66 +52,66 @@ module dld_hdrrm_iter
   localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
   localparam int unsigned PROD_W = XF_W + ECHO_SCALE_W + 1;
 
-  iter_state_e                           state;
-  dld_body_addr_t                        span;
-  logic                                  dropping;
+  iter_state_e                     state;
+  dld_body_addr_t                  span;
+  logic                            dropping;
 
   // Issue sequence shared by the three steps
-  dld_body_addr_t                        issue_idx;
-  dld_body_addr_t                        issue_last;
-  logic                                  issue_active;
-  logic                                  issue_go;
-  logic            [     XF_RD_LAT-1:0]  rd_pipe;
+  dld_body_addr_t                  issue_idx;
+  dld_body_addr_t                  issue_last;
+  logic                            issue_active;
+  logic                            issue_go;
+  logic           [ XF_RD_LAT-1:0] rd_pipe;
 
   // Tail banks: the bank of the latest decision read and its frame
-  logic                                  tail_bank;
-  logic            [               1:0]  bank_ok;
-  dld_frame_num_t  [               1:0]  bank_frame;
-  dld_hdr_mode_e   [               1:0]  bank_mode;
-  logic                                  prev_ok;
-  logic            [    DEC_ADDR_W-1:0]  bank_base;
+  logic                            tail_bank;
+  logic           [           1:0] bank_ok;
+  dld_frame_num_t [           1:0] bank_frame;
+  dld_hdr_mode_e  [           1:0] bank_mode;
+  logic                            prev_ok;
+  logic           [DEC_ADDR_W-1:0] bank_base;
 
   // Decision RAM
-  logic                                  dec_en;
-  logic            [    DEC_ADDR_W-1:0]  dec_addr;
-  dld_cplx12_t                           dec_rdata;
-  dld_body_addr_t                        arrive_idx;
-  logic                                  dec_wr_valid;
-  logic                                  dec_wr_last;
-  logic            [    DEC_ADDR_W-1:0]  dec_wr_addr;
-  dld_cplx12_t                           dec_wr_data;
+  logic                            dec_en;
+  logic           [DEC_ADDR_W-1:0] dec_addr;
+  dld_cplx12_t                     dec_rdata;
+  dld_body_addr_t                  arrive_idx;
+  logic                            dec_wr_valid;
+  logic                            dec_wr_last;
+  logic           [DEC_ADDR_W-1:0] dec_wr_addr;
+  dld_cplx12_t                     dec_wr_data;
 
   // Window load
-  logic                                  win_rd_pending;
-  logic                                  win_rd_ram;
-  logic                                  win_rd_last;
-  win_word_t                             load_in;
-  win_word_t                             load_out;
-  logic            [    LOAD_CNT_W-1:0]  load_count;
+  logic                            win_rd_pending;
+  logic                            win_rd_ram;
+  logic                            win_rd_last;
+  win_word_t                       load_in;
+  win_word_t                       load_out;
+  logic           [LOAD_CNT_W-1:0] load_count;
 
   // Data echo and cleaned window
-  logic            [    FIFO_CNT_W-1:0]  echo_inflight;
-  logic            [    FIFO_CNT_W-1:0]  echo_count;
-  logic                                  echo_push;
-  dld_cplx16_t                           echo_in;
-  dld_cplx16_t                           echo_out;
-  logic                                  echo_out_valid;
-  logic                                  prod_valid;
-  logic signed     [        PROD_W-1:0]  prod_re;
-  logic signed     [        PROD_W-1:0]  prod_im;
-  dld_body_addr_t                        ring_idx;
-  logic                                  ring_active;
-  logic            [     RING_ADDR_W:0]  ring_sum;
-  logic            [    FIFO_CNT_W-1:0]  ring_count;
-  logic                                  ring_out_valid;
-  dld_cplx12_t                           ring_out;
-  logic                                  win_form;
-  logic                                  win_last;
-  dld_body_addr_t                        win_count;
-  logic                                  pair_clear;
-  logic                                  load_in_ready;
-  logic                                  echo_in_ready;
-  logic                                  ring_in_ready;
+  logic           [FIFO_CNT_W-1:0] echo_inflight;
+  logic           [FIFO_CNT_W-1:0] echo_count;
+  logic                            echo_push;
+  dld_cplx16_t                     echo_in;
+  dld_cplx16_t                     echo_out;
+  logic                            echo_out_valid;
+  logic                            prod_valid;
+  logic signed    [    PROD_W-1:0] prod_re;
+  logic signed    [    PROD_W-1:0] prod_im;
+  dld_body_addr_t                  ring_idx;
+  logic                            ring_active;
+  logic           [ RING_ADDR_W:0] ring_sum;
+  logic           [FIFO_CNT_W-1:0] ring_count;
+  logic                            ring_out_valid;
+  dld_cplx12_t                     ring_out;
+  logic                            win_form;
+  logic                            win_last;
+  dld_body_addr_t                  win_count;
+  logic                            pair_clear;
+  logic                            load_in_ready;
+  logic                            echo_in_ready;
+  logic                            ring_in_ready;
 
   function automatic logic signed [SAMPLE_W-1:0] decision(input logic signed [XF_W-1:0] value,
                                                           input dld_exp_t exponent);
@@ -300,7 +300,7 @@ module dld_hdrrm_iter
       if (rd_pipe[XF_RD_LAT-1]) begin
         dec_wr_data.re <= decision(xf_rd_data.re, xf_result_exp);
         dec_wr_data.im <= decision(xf_rd_data.im, xf_result_exp);
-        dec_wr_last    <= (arrive_idx == (span << 1) - 1'b1);
+        dec_wr_last <= (arrive_idx == (span << 1) - 1'b1);
         dec_wr_addr    <= (arrive_idx < span) ? DEC_ADDR_W'(arrive_idx) :
                           DEC_ADDR_W'(arrive_idx - span) + bank_base;
       end
@@ -356,7 +356,7 @@ module dld_hdrrm_iter
       win_rd_last    <= 1'b0;
     end else begin
       win_rd_pending <= (state == IT_WIN) && issue_go;
-      win_rd_last    <= (issue_idx == dld_body_addr_t'(BODY_LEN - 1));
+      win_rd_last <= (issue_idx == dld_body_addr_t'(BODY_LEN - 1));
       win_rd_ram     <= ((issue_idx < span) && prev_ok) ||
                         ((issue_idx > (span << 1)) && (issue_idx <= span + (span << 1)));
     end
@@ -459,8 +459,8 @@ module dld_hdrrm_iter
           ring_rd_valid <= 1'b1;
           ring_rd_addr  <= (ring_sum >= RING_SIZE) ? RING_ADDR_W'(ring_sum - RING_SIZE) :
                                                      RING_ADDR_W'(ring_sum);
-          ring_idx      <= ring_idx + 1'b1;
-          ring_active   <= (ring_idx != (span << 1));
+          ring_idx <= ring_idx + 1'b1;
+          ring_active <= (ring_idx != (span << 1));
         end else begin
           ring_rd_valid <= 1'b0;
         end
