@@ -257,6 +257,11 @@ does not depend on ready, and the payload is held while valid is high and
 ready is low. The front end, acquisition and the frame ring writer see no
 backpressure and have no ready.
 
+Clearing cfg_rx.rx_enable does not change the rule. A producer that abandons
+its step keeps the word on offer until it is taken and offers no further
+word. chest and hdrrm, as consumers of each other's streams, take and drop
+every word offered while rx_enable is low, so the producer can go idle.
+
 The streams are listed in the table below.
 
 =======================  =================  =======================================
@@ -267,6 +272,7 @@ fe_acq_evt               dld_fe_evt_t       one-cycle pulse per front end loss
 acq_ring                 dld_acq_ring_t     1 sample per symbol
 fring_fseq               dld_ring_frame_t   1 per frame
 chest_hdrrm_tap          dld_tap_t          up to 128 per iteration
+hdrrm_chest_win          dld_cplx16_t       2L - 1 per two-iteration frame
 chest_xf_load            dld_xf_load_t      3,780 per job
 hdrrm_xf_load            dld_xf_load_t      3,780 per job
 xf_eq_rmw / eq_xf_rmw    dld_xf_rmw_t       3,780 per pass
@@ -314,6 +320,20 @@ The level and scale at each boundary are given in the table below.
      - 16-bit words, exponent -2
      - The reconstructed body z[n] in ring LSB, a unit-power body at abs(h)
        RMS.
+   * - Decisions (engine read by hdrrm after the inverse of the sliced body)
+     - 16-bit words, result exponent
+     - sqrt(N) times the decided time-domain body at unit level, because the
+       sliced carriers are at unit level (4,096 at exponent -12).
+   * - Window load (hdrrm_xf_load, iteration 2)
+     - 12-bit values in 16-bit words, exponent -3
+     - sqrt(N) times the decided samples at unit level, with header k as
+       zeros (header removal specification, section 5.2).
+   * - Data echo (engine read by hdrrm after multiply by H and the inverse)
+     - 16-bit words, result exponent
+     - N^1.5 times the echo of the decided samples in ring LSB.
+   * - Cleaned window (hdrrm_chest_win)
+     - 16-bit I and Q
+     - Ring sample less data echo, in ring LSB. chest clamps it to 12 bits.
    * - CFR (forward job on the CIR load)
      - 16-bit words, result exponent
      - H[k] = sum over lags of h exp(-j 2 pi n k / N), in ring LSB per unit.

@@ -22,6 +22,8 @@ On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform. On a
 CH_STEP_WIN_CORR step it runs the same correlation over the cleaned window
 that hdrrm streams in iteration 2, in which the data echo has been removed.
+With two iterations the ring correlation gives provisional taps for
+iteration 1, and the window correlation alone updates the tracked CIR.
 
 The correlation span is the header length L (420, 595 or 945 lags). The header
 constants used throughout are listed in the table below.
@@ -48,7 +50,7 @@ Port                       Dir  Type                Meaning
 =========================  ===  ==================  ==============================================
 clk                        in   logic               Core clock.
 rst_n                      in   logic               Core reset, active low, already synchronized.
-cfg_rx                     in   dld_cfg_rx_t        Only rx_enable is used.
+cfg_rx                     in   dld_cfg_rx_t        rx_enable and two_iter.
 cfg_chest                  in   dld_cfg_chest_t     thresh_factor, iir_shift, track_enable.
 tbl_req                    in   dld_tbl_req_t       Table bus; TBL_HDR writes are captured.
 fseq_chest_step_valid      in   logic               One-cycle step request.
@@ -191,6 +193,14 @@ that are not picked in a frame keep their stored values, which are continued
 only if picked again in the very next frame. All valid bits are cleared at
 reset and while rx_enable is low.
 
+A correlation step taken while cfg_rx.two_iter is set is provisional. Its
+taps are formed and sent as above, but nothing is stored and no valid bit
+changes. The window step of the same frame then finds the values that the
+previous frame's window step stored, with frame number frame_num - 1, and
+continues them. A tap that first appears in the window step starts from its
+new value, and a tap that fades keeps its stored value until it is picked
+again in the very next frame.
+
 3.7 Tap stream
 --------------
 
@@ -219,16 +229,19 @@ tap is taken.
 4. Window correlation step
 ==========================
 
-A CH_STEP_WIN_CORR step first takes exactly 2L-1 words on the window input.
-Word m is the cleaned sample at offset m of header k, in sample LSB, and each
-component is clamped to the range -2,048 to 2,047 as it is stored. The unit
-then runs sections 3.1 to 3.8 with the window in place of the ring, so r[m] is
-window word m for m < 2L-1 and zero beyond. No ring read is made. The noise
-pairs of section 3.3 are taken from the window too.
+Window words are taken whenever rx_enable is set, the unit is idle or
+waiting in a window step, and fewer than 1,889 words are held, so hdrrm can
+deliver the window before the step is requested. Word m is the cleaned sample
+at offset m of header k, in sample LSB, and each component is clamped to the
+range -2,048 to 2,047 as it is stored. A CH_STEP_WIN_CORR step waits until
+2L-1 words are held, then runs sections 3.1 to 3.8 with the window in place
+of the ring, so r[m] is window word m for m < 2L-1 and zero beyond, and
+releases the held words. No ring read is made. The noise pairs of section 3.3
+are taken from the window too.
 
-The tracked CIR is updated as in section 3.6. A window step in the same frame
-as a correlation step finds the stored frame number equal to frame_num, so
-each of its taps restarts from the new value.
+The tracked CIR is updated as in section 3.6. Without two iterations a window
+step in the same frame as a correlation step finds the stored frame number
+equal to frame_num, so each of its taps restarts from the new value.
 
 5. CIR load step
 ================
@@ -264,9 +277,10 @@ tracked valid bit. Memory contents and the captured header are not reset.
 
 When rx_enable falls during a step the step is abandoned without a done pulse.
 Ring reads that were already taken are awaited and their data is dropped. A
-tap or load word on offer is withdrawn, which is the one case where valid
-falls without a transfer. Window words already taken by a window step are
-dropped. chest_ctrl_idle rises once no ring read is open.
+tap or load word on offer stays on offer until it is taken, as the stream
+rule requires, and no further word is offered. Window words held are dropped,
+and window words offered while rx_enable is low are taken and dropped.
+chest_ctrl_idle rises once no ring read is open and no word is on offer.
 
 8. Memories
 ===========
@@ -319,8 +333,10 @@ The limitations known at this stage are listed below.
 - The noise estimate assumes every path lies within the pre-extension. Paths
   later than P symbols raise it.
 - The noise variance is not estimated at PN595.
-- hdrrm does not build the iteration-2 window yet, so the window step has
-  only been run from the testbench.
+- With two iterations the taps of iteration 1 are continued from the
+  previous window step but are not stored, so a frame whose window step is
+  not run leaves the tracked CIR one frame older and restarts every tap in
+  the next frame.
 - At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
   or zero after reset, which reads as 65535.
 - The tracking IIR assumes taps that keep their phase from frame to frame.

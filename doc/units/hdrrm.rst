@@ -25,9 +25,10 @@ at (next_base + n) mod 12,288. The echo e is synthesized on 8 add/subtract
 lanes from the sparse tap list of dld_chest and held in the echo RAM while
 the body streams.
 
-This is iteration 1. The iteration-2 steps (HR_STEP_DEC_READ,
-HR_STEP_WIN_LOAD, HR_STEP_ECHO_READ) and the window toward dld_chest are not
-built yet. Their ports are in place and held inactive.
+With two iterations the unit also keeps the time-domain decisions of
+iteration 1 and builds the cleaned header window from which dld_chest
+re-estimates the channel (section 5). The body is then loaded again with the
+refined taps by the same body load step.
 
 2. Ports
 ========
@@ -54,17 +55,17 @@ fring_hdrrm_rd_data        in   dld_cplx12_t      Received sample.
 chest_hdrrm_tap_valid      in   logic             Tap valid.
 hdrrm_chest_tap_ready      out  logic             Tap taken.
 chest_hdrrm_tap            in   dld_tap_t         Tap lag, value and last flag.
-hdrrm_chest_win_valid      out  logic             Held low (iteration 2).
-chest_hdrrm_win_ready      in   logic             Not used yet.
-hdrrm_chest_win_data       out  dld_cplx16_t      Held at zero.
+hdrrm_chest_win_valid      out  logic             Cleaned window word valid.
+chest_hdrrm_win_ready      in   logic             Window word taken.
+hdrrm_chest_win_data       out  dld_cplx16_t      Cleaned window word, ring LSB.
 hdrrm_xf_load_valid        out  logic             Engine load word valid.
 xf_hdrrm_load_ready        in   logic             Engine load word taken.
-hdrrm_xf_load_data         out  dld_xf_load_t     Body word, last on word 3,779.
-hdrrm_xf_load_exp          out  dld_exp_t         Constant -2.
-hdrrm_xf_rd_en             out  logic             Held low (iteration 2).
-hdrrm_xf_rd_addr           out  dld_body_addr_t   Held at zero.
-xf_hdrrm_rd_data           in   dld_cplx16_t      Not used yet.
-xf_hdrrm_result_exp        in   dld_exp_t         Not used yet.
+hdrrm_xf_load_data         out  dld_xf_load_t     Body or window word, last on word 3,779.
+hdrrm_xf_load_exp          out  dld_exp_t         -2 for the body, -3 for the window.
+hdrrm_xf_rd_en             out  logic             Engine read request.
+hdrrm_xf_rd_addr           out  dld_body_addr_t   Engine buffer address.
+xf_hdrrm_rd_data           in   dld_cplx16_t      Read data, 3 cycles after the request.
+xf_hdrrm_result_exp        in   dld_exp_t         Exponent of the engine's last job.
 hdrrm_ctrl_idle            out  logic             No step running and no ring read open.
 =========================  ===  ================  ==============================================
 
@@ -113,19 +114,86 @@ level of the level rule. Last is set on word 3,779. The step
 completes, with hdrrm_fseq_done, when the last word is taken. The load port
 honours backpressure at every word.
 
-5. Steps, reset and enable
+5. Iteration 2
+==============
+
+The three steps below run between the two body loads of a two-iteration
+frame (transform engine specification, section 7.2). S = L - 1 is the CIR
+span less one (419, 594 or 944). A decision word is a 12-bit component pair
+of exponent -3, so it stands for sqrt(3,780) times the decided sample at unit
+level.
+
+5.1 Decision read
+-----------------
+
+HR_STEP_DEC_READ reads the engine buffer after the inverse of the sliced
+body, which holds the decisions in time order. The unit reads addresses 0 to
+S-1 (the head of body k) and then 3,780-S to 3,779 (its tail), one per cycle.
+Each word w of the job's exponent e is stored as
+
+    d = clamp(round(w x 2^(e+3)), 2047)
+
+per component, where a right shift rounds half up (add 2^(s-1), then shift
+arithmetically). The head replaces the previous head. The tail goes to the
+tail bank not written by the previous decision read, and that bank is tagged
+with frame_num and the header mode. The step completes when the last word is
+written, about 2S + 6 cycles after the request.
+
+5.2 Window load
+---------------
+
+HR_STEP_WIN_LOAD streams 3,780 words to the engine load port with
+hdrrm_xf_load_exp at -3. Word i is listed in the table below.
+
+==================  ======================================================
+Words               Contents
+==================  ======================================================
+0 to S-1            Tail of body k-1, when the other tail bank holds frame
+                    frame_num - 1 in the same header mode, and zero
+                    otherwise.
+S to 2S             Zero (header k).
+2S+1 to 3S          Head of body k.
+3S+1 to 3,779       Zero.
+==================  ======================================================
+
+The linear convolution of this window with a CIR of L taps has 4L - 3 words,
+which fits 3,780 at PN945, so the engine's cyclic product holds it without
+wrap. The load port honours backpressure at every word.
+
+5.3 Data echo and cleaned window
+--------------------------------
+
+After the window load, eq multiplies the spectrum by H and the engine inverts
+it. HR_STEP_ECHO_READ reads engine addresses S + m for m = 0 .. 2S (window
+offset m of header k) and the ring samples r[m] at (hdr_base + m) mod 12,288.
+The data echo in ring LSB and the cleaned window word are
+
+    echo = clamp(round(w x 18,481 x 2^(e-32)), 32767)
+    c[m] = clamp(r[m] - echo, 32767)
+
+per component, where 18,481 is round(2^32 / 3,780^1.5). The factor removes
+the 3,780 of the engine pair and the sqrt(3,780) of the decision scale. A
+shift of 31 or more gives zero. The 2S + 1 words c[0] to c[2S] leave in order
+on hdrrm_chest_win, and the step completes when the last is taken. dld_chest
+takes them while it is idle, so the window needs no buffer in either unit.
+
+6. Steps, reset and enable
 ==========================
 
-A HR_STEP_BODY_LOAD request is accepted only when the unit is idle and
-rx_enable is set. Other requests, including the unbuilt iteration-2 steps,
-are ignored. Reset returns the unit to idle and drops the tap list.
+A step request is accepted only when the unit is idle and rx_enable is set.
+Other requests are ignored. Reset returns the unit to idle and drops the tap
+list and the tags of both tail banks.
 
 When rx_enable falls during a step the step is abandoned without a done
-pulse. Ring reads already taken are awaited and dropped, the sample buffer is
-cleared, the load word on offer is withdrawn and the tap list is dropped.
-hdrrm_ctrl_idle rises once no ring read is open.
+pulse. Ring reads already taken are awaited and dropped, and the sample
+buffer and pending engine reads are dropped. A load or window word on offer
+stays on offer until it is taken, as the stream rule requires, and
+hdrrm_ctrl_idle rises once it is taken and no ring read is open. Taps offered
+by dld_chest while rx_enable is low are taken and dropped, so that dld_chest
+can finish its own abandoned list. The tap list and the tags of both tail
+banks are dropped while rx_enable is low.
 
-6. Memories
+7. Memories
 ===========
 
 The memories of the unit are listed in the table below. All sit behind the
@@ -136,13 +204,18 @@ Memory      Words  Bits   Contents
 ==========  =====  =====  ===============================================
 Tap list    128    42     Lag and 16-bit I and Q (1R1W).
 Echo        119    288    e[n] for eight n per word, 18-bit I and Q (1R1W).
+Decisions   2,832  24     Head and two tail banks of 944 words (one port).
 ==========  =====  =====  ===============================================
 
-7. Limitations
+8. Limitations
 ==============
 
 The limitations known at this stage are listed below.
 
-- The iteration-2 steps and the window toward dld_chest are not built.
+- The first two-iteration frame after a reset or a cleared enable has no
+  tail of the previous body, so the data echo of that body's tail stays in
+  the cleaned window.
+- The decision memory holds 24-bit words, which tile the RAM macros with
+  waste. Its shape has not been reviewed against the SRAM budget.
 - Headers k and k+1 are taken to be the same loaded sequence in the same
   mode. A header mode change between them is not handled.

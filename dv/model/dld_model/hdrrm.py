@@ -1,7 +1,8 @@
 # ============================================================================
 # hdrrm.py : header echo synthesis and cyclic body reconstruction
 # ============================================================================
-"""Bit-exact to the header removal specification, section 4 (iteration 1)."""
+"""Bit-exact to the header removal specification, section 4 for the body
+load and section 5 for the iteration-2 steps."""
 
 from . import tables
 
