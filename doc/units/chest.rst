@@ -319,8 +319,14 @@ PN420 correlation, table rebuilt       29,251
 PN420 correlation, table kept          17,373
 PN595 correlation, table rebuilt       57,015
 PN945 correlation, table rebuilt       141,570
+PN945 window step, table rebuilt       119,087
+PN420 window step, window held before  12,418
 CIR load, engine ready 40% of cycles   9,610
 =====================================  =======
+
+The window step needs no ring read, so it is shorter than the ring
+correlation by the ring stalls. The PN945 window step above takes its words
+during the step, offered in 80% of cycles.
 
 10. Limitations
 ===============
