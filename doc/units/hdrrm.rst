@@ -168,12 +168,13 @@ it. HR_STEP_ECHO_READ reads engine addresses S + m for m = 0 .. 2S (window
 offset m of header k) and the ring samples r[m] at (hdr_base + m) mod 12,288.
 The data echo in ring LSB and the cleaned window word are
 
-    echo = clamp(round(w x 18,481 x 2^(e-32)), 32767)
-    c[m] = clamp(r[m] - echo, 32767)
+    echo = clamp(round(w x 18,481 x 2^(e-32)), 30719)
+    c[m] = r[m] - echo
 
 per component, where 18,481 is round(2^32 / 3,780^1.5). The factor removes
 the 3,780 of the engine pair and the sqrt(3,780) of the decision scale. A
-shift of 31 or more gives zero. The 2S + 1 words c[0] to c[2S] leave in order
+shift of 31 or more gives zero. The echo limit of 30,719 keeps c[m] within 16
+bits without a second clamp. The 2S + 1 words c[0] to c[2S] leave in order
 on hdrrm_chest_win, and the step completes when the last is taken. dld_chest
 takes them while it is idle, so the window needs no buffer in either unit.
 

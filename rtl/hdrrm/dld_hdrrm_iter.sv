@@ -109,17 +109,19 @@ module dld_hdrrm_iter
   logic                            win_last;
   dld_body_addr_t                  win_count;
   logic                            pair_clear;
+  logic                            data_valid;
+  dld_cplx16_t                     data_q;
+  logic signed    [           7:0] dec_amount;
+  logic signed    [           7:0] echo_amount;
   logic                            load_in_ready;
   logic                            echo_in_ready;
   logic                            ring_in_ready;
 
   function automatic logic signed [SAMPLE_W-1:0] decision(input logic signed [XF_W-1:0] value,
-                                                          input dld_exp_t exponent);
+                                                          input logic signed [7:0] amount);
     logic signed [XF_W+DEC_SAT_SHIFT-1:0] wide;
-    logic signed [                   7:0] amount;
     logic        [                   4:0] shift;
-    amount = 8'({{(8 - EXP_W) {exponent[EXP_W-1]}}, exponent}) - 8'(DEC_EXP);
-    wide   = {{DEC_SAT_SHIFT{value[XF_W-1]}}, value};
+    wide = {{DEC_SAT_SHIFT{value[XF_W-1]}}, value};
     if (!amount[7]) begin
       shift = (amount > 8'(DEC_SAT_SHIFT)) ? 5'(DEC_SAT_SHIFT) : amount[4:0];
       wide  = wide <<< shift;
@@ -135,33 +137,20 @@ module dld_hdrrm_iter
     return wide[SAMPLE_W-1:0];
   endfunction
 
+  // The echo is limited so that the cleaned word needs no clamp
   function automatic logic signed [XF_W-1:0] echo_value(input logic signed [PROD_W-1:0] product,
-                                                        input dld_exp_t exponent);
+                                                        input logic signed [7:0] amount);
     logic signed [PROD_W-1:0] rounded;
-    logic signed [       7:0] amount;
-    amount = 8'(ECHO_SHIFT) - 8'({{(8 - EXP_W) {exponent[EXP_W-1]}}, exponent});
     if (amount >= 8'(PROD_W - 1)) begin
       return '0;
     end
     rounded = (product + (PROD_W'(1) <<< (amount[4:0] - 1'b1))) >>> amount[4:0];
-    if (rounded > PROD_W'(WIN_LIMIT)) begin
-      return XF_W'(WIN_LIMIT);
-    end else if (rounded < -PROD_W'(WIN_LIMIT)) begin
-      return -XF_W'(WIN_LIMIT);
+    if (rounded > PROD_W'(ECHO_WORD_LIMIT)) begin
+      return XF_W'(ECHO_WORD_LIMIT);
+    end else if (rounded < -PROD_W'(ECHO_WORD_LIMIT)) begin
+      return -XF_W'(ECHO_WORD_LIMIT);
     end
     return rounded[XF_W-1:0];
-  endfunction
-
-  function automatic logic signed [XF_W-1:0] cleaned(input logic signed [SAMPLE_W-1:0] sample,
-                                                     input logic signed [XF_W-1:0] echo);
-    logic signed [XF_W:0] diff;
-    diff = (XF_W + 1)'(sample) - (XF_W + 1)'(echo);
-    if (diff > (XF_W + 1)'(WIN_LIMIT)) begin
-      return XF_W'(WIN_LIMIT);
-    end else if (diff < -(XF_W + 1)'(WIN_LIMIT)) begin
-      return -XF_W'(WIN_LIMIT);
-    end
-    return diff[XF_W-1:0];
   endfunction
 
   assign span = dld_body_addr_t'(hdr_len(frame.hdr_mode)) - 1'b1;
@@ -182,8 +171,8 @@ module dld_hdrrm_iter
           dropping <= 1'b1;
         end
       end else begin
-        if (dropping && !load_valid && !win_valid && (rd_pipe == '0) && !prod_valid &&
-            !echo_push) begin
+        if (dropping && !load_valid && !win_valid && (rd_pipe == '0) && !data_valid &&
+            !prod_valid && !echo_push) begin
           dropping <= 1'b0;
         end
         case (state)
@@ -276,6 +265,22 @@ module dld_hdrrm_iter
         end
       end
     end
+  end  // Engine data and the shift amounts of the job's exponent are registered
+  // ahead of the arithmetic, because both come from the engine unregistered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid  <= 1'b0;
+      data_q      <= '0;
+      dec_amount  <= '0;
+      echo_amount <= '0;
+    end else begin
+      data_valid <= rd_pipe[XF_RD_LAT-1] && !flush;
+      if (rd_pipe[XF_RD_LAT-1]) begin
+        data_q <= xf_rd_data;
+      end
+      dec_amount  <= 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp}) - 8'(DEC_EXP);
+      echo_amount <= 8'(ECHO_SHIFT) - 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp});
+    end
   end
 
   // ==========================================================================
@@ -291,15 +296,15 @@ module dld_hdrrm_iter
       dec_wr_addr  <= '0;
       dec_wr_data  <= '0;
     end else begin
-      dec_wr_valid <= (state == IT_DEC) && rd_pipe[XF_RD_LAT-1] && !flush;
+      dec_wr_valid <= (state == IT_DEC) && data_valid && !flush;
       if (start && (state == IT_IDLE)) begin
         arrive_idx <= '0;
-      end else if (rd_pipe[XF_RD_LAT-1]) begin
+      end else if (data_valid) begin
         arrive_idx <= arrive_idx + 1'b1;
       end
-      if (rd_pipe[XF_RD_LAT-1]) begin
-        dec_wr_data.re <= decision(xf_rd_data.re, xf_result_exp);
-        dec_wr_data.im <= decision(xf_rd_data.im, xf_result_exp);
+      if (data_valid) begin
+        dec_wr_data.re <= decision(data_q.re, dec_amount);
+        dec_wr_data.im <= decision(data_q.im, dec_amount);
         dec_wr_last <= (arrive_idx == (span << 1) - 1'b1);
         dec_wr_addr    <= (arrive_idx < span) ? DEC_ADDR_W'(arrive_idx) :
                           DEC_ADDR_W'(arrive_idx - span) + bank_base;
@@ -398,15 +403,15 @@ module dld_hdrrm_iter
       echo_in       <= '0;
       echo_inflight <= '0;
     end else begin
-      prod_valid <= (state == IT_ECHO) && rd_pipe[XF_RD_LAT-1] && !flush;
-      if (rd_pipe[XF_RD_LAT-1]) begin
-        prod_re <= PROD_W'(xf_rd_data.re) * PROD_W'(ECHO_SCALE);
-        prod_im <= PROD_W'(xf_rd_data.im) * PROD_W'(ECHO_SCALE);
+      prod_valid <= (state == IT_ECHO) && data_valid && !flush;
+      if (data_valid) begin
+        prod_re <= PROD_W'(data_q.re) * PROD_W'(ECHO_SCALE);
+        prod_im <= PROD_W'(data_q.im) * PROD_W'(ECHO_SCALE);
       end
       echo_push <= prod_valid && (state == IT_ECHO) && !flush;
       if (prod_valid) begin
-        echo_in.re <= echo_value(prod_re, xf_result_exp);
-        echo_in.im <= echo_value(prod_im, xf_result_exp);
+        echo_in.re <= echo_value(prod_re, echo_amount);
+        echo_in.im <= echo_value(prod_im, echo_amount);
       end
       if (state != IT_ECHO) begin
         echo_inflight <= '0;
@@ -502,8 +507,8 @@ module dld_hdrrm_iter
       end
       if (win_form) begin
         win_valid   <= 1'b1;
-        win_data.re <= cleaned(ring_out.re, echo_out.re);
-        win_data.im <= cleaned(ring_out.im, echo_out.im);
+        win_data.re <= XF_W'(ring_out.re) - echo_out.re;
+        win_data.im <= XF_W'(ring_out.im) - echo_out.im;
         win_last    <= (win_count == (span << 1));
         win_count   <= win_count + 1'b1;
       end else if (win_ready) begin

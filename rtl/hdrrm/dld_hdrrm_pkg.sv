@@ -36,7 +36,7 @@ package dld_hdrrm_pkg;
   localparam int unsigned ECHO_SCALE = 18481;
   localparam int unsigned ECHO_SCALE_W = 15;
   localparam int unsigned ECHO_SHIFT = 32;
-  localparam int WIN_LIMIT = 32767;
+  localparam int ECHO_WORD_LIMIT = 30719;
 
   // ==========================================================================
   // Types

@@ -50,13 +50,13 @@ LOAD_EXP = -2
 # ============================================================================
 # Decisions are kept as 12-bit words of exponent -3, so a stored word stands
 # for sqrt(N) times the decided unit-level sample.
-BODY_LEN    = 3780
-DEC_EXP     = -3
-DEC_LIMIT   = 2047
-WIN_EXP     = DEC_EXP
-ECHO_SCALE  = 18481        # round(2^32 / 3780^1.5)
-ECHO_SHIFT  = 32
-WIN_LIMIT   = 32767
+BODY_LEN        = 3780
+DEC_EXP         = -3
+DEC_LIMIT       = 2047
+WIN_EXP         = DEC_EXP
+ECHO_SCALE      = 18481     # round(2^32 / 3780^1.5)
+ECHO_SHIFT      = 32
+ECHO_WORD_LIMIT = 30719     # a 12-bit sample less the echo then fits 16 bits
 
 
 def scale(value, amount):
@@ -99,7 +99,8 @@ def window_words(head, tail, hdr_mode):
 
 def echo_word(word, exponent):
     """Data echo in ring LSB from a word of the inverse after multiply by H."""
-    return tuple(clamp(scale(v * ECHO_SCALE, exponent - ECHO_SHIFT), WIN_LIMIT) for v in word)
+    return tuple(clamp(scale(v * ECHO_SCALE, exponent - ECHO_SHIFT), ECHO_WORD_LIMIT)
+                 for v in word)
 
 
 def echo_read(words, exponent, ring, hdr_mode):
@@ -110,7 +111,7 @@ def echo_read(words, exponent, ring, hdr_mode):
     for m in range(2 * span + 1):
         echo = echo_word(words[span + m], exponent)
         sample = ring(m)
-        window.append(tuple(clamp(sample[c] - echo[c], WIN_LIMIT) for c in (0, 1)))
+        window.append((sample[0] - echo[0], sample[1] - echo[1]))
     return window
 
 
