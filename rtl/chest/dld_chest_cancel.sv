@@ -33,7 +33,6 @@ module dld_chest_cancel
   typedef enum logic [3:0] {
     CN_IDLE,
     CN_MEAN,
-    CN_MEAN_SUM,
     CN_MEAN_FOLD,
     CN_MEAN_CARRY,
     CN_THRESH,
@@ -52,8 +51,8 @@ module dld_chest_cancel
   localparam int unsigned PART_W = COEF_W + 7;
 
   localparam int unsigned SUM_HALF = SUM_W / 2;
-  localparam int unsigned MEAN_PROD_W = SUM_HALF + 6;
-  localparam int unsigned MEAN_HALF_W = MEAN_PROD_W + 7;
+  localparam int unsigned MEAN_BITS = 12;
+  localparam int unsigned MEAN_HALF_W = SUM_HALF + 13;
   localparam int unsigned MEAN_FOLD_W = MEAN_HALF_W - SUM_HALF;
   localparam int unsigned MEAN_HALF = MEAN_W / 2;
   localparam int unsigned THR_PROD_W = MEAN_HALF + 4;
@@ -101,8 +100,12 @@ module dld_chest_cancel
   logic signed   [     PART_W+1:0] part_lo_re_s2;
   logic signed   [     PART_W+1:0] part_lo_im_s2;
   logic          [            7:0] factor;
-  logic          [           11:0] mean_recip     [2];
-  logic          [MEAN_PROD_W-1:0] mean_prod      [2] [2];
+  logic          [  MEAN_BITS-1:0] mean_bits;
+  logic          [            3:0] mean_step;
+  logic          [   SUM_HALF-1:0] mean_op        [2];
+  logic          [   SUM_HALF-1:0] mean_hi        [2];
+  logic          [  MEAN_BITS-1:0] mean_lo        [2];
+  logic          [     SUM_HALF:0] mean_step_sum  [2];
   logic          [MEAN_HALF_W-1:0] mean_half      [2];
   logic          [  MEAN_FOLD_W:0] mean_fold;
   logic          [ THR_PROD_W-1:0] thresh_prod    [2] [2];
@@ -188,6 +191,15 @@ module dld_chest_cancel
   end
   assign busy = (state != CN_IDLE);
 
+  // Partial sum of the serial mean product and the product itself
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      mean_step_sum[d] = (SUM_HALF + 1)'(mean_hi[d]) +
+                         (mean_bits[0] ? (SUM_HALF + 1)'(mean_op[d]) : '0);
+      mean_half[d] = MEAN_HALF_W'({mean_hi[d], mean_lo[d]});
+    end
+  end
+
   // ==========================================================================
   // Control
   // ==========================================================================
@@ -196,6 +208,7 @@ module dld_chest_cancel
       state       <= CN_IDLE;
       length      <= '0;
       mean        <= '0;
+      mean_step   <= '0;
       thresh      <= '0;
       factor      <= '0;
       scan_addr   <= '0;
@@ -220,6 +233,7 @@ module dld_chest_cancel
           CN_IDLE: begin
             if (start) begin
               state       <= CN_MEAN;
+              mean_step   <= '0;
               length      <= hdr_len(hdr_mode);
               factor      <= thresh_factor;
               cand_count  <= '0;
@@ -230,8 +244,13 @@ module dld_chest_cancel
           end
 
           // Mean magnitude and threshold, see the product sequence below
-          CN_MEAN:      state <= CN_MEAN_SUM;
-          CN_MEAN_SUM:  state <= CN_MEAN_FOLD;
+          CN_MEAN: begin
+            mean_step <= mean_step + 1'b1;
+            if (mean_step == 4'(MEAN_BITS - 1)) begin
+              state <= CN_MEAN_FOLD;
+            end
+          end
+
           CN_MEAN_FOLD: state <= CN_MEAN_CARRY;
 
           CN_MEAN_CARRY: begin
@@ -323,14 +342,15 @@ module dld_chest_cancel
   // 24 bits.
   always_ff @(posedge clk) begin
     case (state)
-      // The scales load under different conditions, one copy of the mean
-      // scale for each half of the sum and one of the tap scale for each
+      // The tap scale loads under two conditions, one copy for each
       // component, so that synthesis keeps the copies apart and each drives
       // only its own products.
       CN_IDLE: begin
-        mean_recip[0] <= recip_mean(hdr_mode);
-        if (start) begin
-          mean_recip[1] <= recip_mean(hdr_mode);
+        mean_bits <= recip_mean(hdr_mode);
+        for (int d = 0; d < 2; d++) begin
+          mean_op[d] <= mag_sum[d*SUM_HALF+:SUM_HALF];
+          mean_hi[d] <= '0;
+          mean_lo[d] <= '0;
         end
       end
 
@@ -341,19 +361,15 @@ module dld_chest_cancel
         end
       end
 
-      // Mean magnitude, halves of the sum and of its scale
+      // Mean magnitude: each half of the sum times the mean scale, one bit
+      // of the scale per cycle from the lowest, with the product shifted
+      // right so that the carry chain stays at 18 bits. The step needs the
+      // mean only once, so the 12 cycles cost nothing.
       CN_MEAN: begin
+        mean_bits <= mean_bits >> 1;
         for (int d = 0; d < 2; d++) begin
-          for (int r = 0; r < 2; r++) begin
-            mean_prod[d][r] <= MEAN_PROD_W'(mag_sum[d*SUM_HALF+:SUM_HALF]) *
-                MEAN_PROD_W'(mean_recip[d][r*6+:6]);
-          end
-        end
-      end
-
-      CN_MEAN_SUM: begin
-        for (int d = 0; d < 2; d++) begin
-          mean_half[d] <= MEAN_HALF_W'(mean_prod[d][0]) + (MEAN_HALF_W'(mean_prod[d][1]) << 6);
+          mean_hi[d] <= mean_step_sum[d][SUM_HALF:1];
+          mean_lo[d] <= {mean_step_sum[d][0], mean_lo[d][MEAN_BITS-1:1]};
         end
       end
 

@@ -29,6 +29,10 @@ module dld_chest_noise
   logic        [   2*DIFF_W-1:0] sq_im;
   logic        [     2*DIFF_W:0] sq;
   logic        [NOISE_SUM_W-1:0] sum;
+  logic        [            8:0] recip;
+  logic                          scale_q;
+  logic        [           24:0] prod_lo;
+  logic        [           24:0] prod_hi;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
@@ -42,10 +46,11 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  function automatic logic [15:0] sat_noise(input logic [NOISE_SUM_W+8:0] product);
-    logic [NOISE_SUM_W+8:0] scaled;
-    scaled = product >> 16;
-    return (scaled > (NOISE_SUM_W + 9)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  // E RN / 2^16 = E_hi RN + (E_lo RN) / 2^16, with E_hi and E_lo the halves of E
+  function automatic logic [15:0] sat_noise(input logic [24:0] high, input logic [24:0] low);
+    logic [25:0] scaled;
+    scaled = 26'(high) + 26'(low >> 16);
+    return (scaled > 26'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
   endfunction
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid;
@@ -66,7 +71,12 @@ module dld_chest_noise
       sum        <= '0;
       returned   <= '0;
       noise_var  <= '0;
+      recip      <= '0;
+      scale_q    <= 1'b0;
+      prod_lo    <= '0;
+      prod_hi    <= '0;
     end else if (start) begin
+      recip      <= recip_noise(hdr_mode);
       first_seen <= 1'b0;
       diff_valid <= 1'b0;
       sq_valid   <= 1'b0;
@@ -98,8 +108,14 @@ module dld_chest_noise
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
+      // Scale over two cycles: half products, then their sum
+      scale_q <= scale;
       if (scale) begin
-        noise_var <= sat_noise((NOISE_SUM_W + 9)'(sum) * (NOISE_SUM_W + 9)'(recip_noise(hdr_mode)));
+        prod_lo <= 25'(sum[15:0]) * 25'(recip);
+        prod_hi <= 25'(sum[31:16]) * 25'(recip);
+      end
+      if (scale_q) begin
+        noise_var <= sat_noise(prod_hi, prod_lo);
       end
     end
   end
