@@ -137,7 +137,7 @@ per component, where a right shift rounds half up (add 2^(s-1), then shift
 arithmetically). The head replaces the previous head. The tail goes to the
 tail bank not written by the previous decision read, and that bank is tagged
 with frame_num and the header mode. The step completes when the last word is
-written, about 2S + 6 cycles after the request.
+written, about 2S + 8 cycles after the request.
 
 5.2 Window load
 ---------------
