@@ -315,13 +315,13 @@ taking a request in 70% of cycles, are listed in the table below.
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 correlation, table rebuilt       29,251
-PN420 correlation, table kept          17,373
-PN595 correlation, table rebuilt       57,015
-PN945 correlation, table rebuilt       141,570
-PN945 window step, table rebuilt       119,087
-PN420 window step, window held before  12,418
-CIR load, engine ready 40% of cycles   9,610
+PN420 correlation, table rebuilt       29,261
+PN420 correlation, table kept          17,383
+PN595 correlation, table rebuilt       57,024
+PN945 correlation, table rebuilt       141,581
+PN945 window step, table rebuilt       119,095
+PN420 window step, window held before  12,427
+CIR load, engine ready 40% of cycles   9,605
 =====================================  =======
 
 The window step needs no ring read, so it is shorter than the ring
