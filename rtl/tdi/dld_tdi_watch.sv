@@ -27,6 +27,9 @@ module dld_tdi_watch
 
   logic [$clog2(TICK_CYCLES)-1:0] tick_div;
   logic [             TICK_W-1:0] tick_count;
+  logic [             TICK_W-1:0] tick_next;
+  logic [             TICK_W-1:0] threshold;
+  logic                           limit_off;
   logic                           tick;
   logic [       DRAIN_TICK_W-1:0] drain_limit;
   logic [       DRAIN_TICK_W-1:0] drain_ticks;
@@ -34,17 +37,23 @@ module dld_tdi_watch
   // ==========================================================================
   // Free-running tick
   // ==========================================================================
-  assign tick = (tick_div == '1);
+  assign tick      = (tick_div == '1);
+  assign tick_next = tick_count + TICK_W'(tick);
 
+  // The count less the limit is registered from the next count, so that it
+  // matches the count in every cycle and leaves only a subtract per age. A
+  // new limit takes effect one cycle after it is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_div   <= '0;
       tick_count <= '0;
+      threshold  <= '0;
+      limit_off  <= 1'b1;
     end else begin
-      tick_div <= tick_div + 1'b1;
-      if (tick) begin
-        tick_count <= tick_count + 1'b1;
-      end
+      tick_div   <= tick_div + 1'b1;
+      tick_count <= tick_next;
+      threshold  <= tick_next - TICK_W'(cfg_timeout);
+      limit_off  <= (cfg_timeout == '0);
     end
   end
 
@@ -55,7 +64,9 @@ module dld_tdi_watch
       .clk       (clk),
       .rst_n     (rst_n),
       .tick_count(tick_count),
-      .limit     (cfg_timeout),
+      .threshold (threshold),
+      .scan_slot (tick_div),
+      .limit_off (limit_off),
       .issue     (wr_issue),
       .response  (wr_response),
       .expired   (wr_expired)
@@ -65,7 +76,9 @@ module dld_tdi_watch
       .clk       (clk),
       .rst_n     (rst_n),
       .tick_count(tick_count),
-      .limit     (cfg_timeout),
+      .threshold (threshold),
+      .scan_slot (tick_div),
+      .limit_off (limit_off),
       .issue     (rd_issue),
       .response  (rd_response),
       .expired   (rd_expired)
