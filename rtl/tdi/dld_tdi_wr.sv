@@ -124,6 +124,7 @@ module dld_tdi_wr
   // ==========================================================================
   // Selected burst, retry and address
   // ==========================================================================
+  logic                    sel_held;
   logic                    sel_valid;
   burst_t                  sel_burst;
   logic                    retry_valid;
@@ -143,9 +144,11 @@ module dld_tdi_wr
   logic   [    BRANCH_W:0] wq_head;
   logic                    wq_pop;
   logic   [AXI_ADDR_W-1:0] burst_addr;
+  logic   [  OFFSET_W-1:0] sel_offset;
+  logic                    sel_settled;
 
-  assign sel_take_retry = issue_enable && !sel_valid && retry_valid;
-  assign sel_take_new   = issue_enable && !sel_valid && !retry_valid && found &&
+  assign sel_take_retry = issue_enable && !sel_held && retry_valid;
+  assign sel_take_new   = issue_enable && !sel_held && !retry_valid && found &&
                           ((outstanding + retry_count) < COUNT_W'(MAX_OUTSTANDING));
   assign aw_load = issue_enable && sel_valid && (!m_axi_awvalid || m_axi_awready);
 
@@ -155,15 +158,15 @@ module dld_tdi_wr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid <= 1'b0;
+      sel_held <= 1'b0;
       sel_burst <= '0;
     end else if (drain) begin
-      sel_valid <= 1'b0;
+      sel_held <= 1'b0;
     end else if (sel_take_retry) begin
-      sel_valid <= 1'b1;
+      sel_held <= 1'b1;
       sel_burst <= retry_burst;
     end else if (sel_take_new) begin
-      sel_valid <= 1'b1;
+      sel_held <= 1'b1;
       sel_burst <= '{
           branch: found_branch,
           slot: found_slot,
@@ -171,13 +174,24 @@ module dld_tdi_wr
           tries: '0
       };
     end else if (aw_load) begin
-      sel_valid <= 1'b0;
+      sel_held <= 1'b0;
     end
   end
 
-  assign burst_addr = {cfg_dram_base, 12'b0} +
-                      (AXI_ADDR_W'(ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring))
-                       << BURST_SHIFT);
+  // The ring offset is registered as on the read side, because the ring
+  // table and both adds in one cycle missed timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_offset  <= '0;
+      sel_settled <= 1'b0;
+    end else begin
+      sel_offset  <= ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring);
+      sel_settled <= sel_held && !aw_load && !drain;
+    end
+  end
+
+  assign sel_valid  = sel_held && sel_settled;
+  assign burst_addr = {cfg_dram_base, 12'b0} + (AXI_ADDR_W'(sel_offset) << BURST_SHIFT);
 
   // Write address channel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,7 +367,7 @@ module dld_tdi_wr
   // Status
   // ==========================================================================
   assign wr_pending = (outstanding != '0);
-  assign wr_quiet   = (outstanding == '0) && !bq_valid && !sel_valid && !retry_valid && !m_axi_awvalid &&
+  assign wr_quiet   = (outstanding == '0) && !bq_valid && !sel_held && !retry_valid && !m_axi_awvalid &&
                       !wq_valid && !fetch_pending && !m_axi_wvalid;
 
 endmodule
