@@ -136,13 +136,16 @@ module dld_tdi_formal
   dld_tdi_status_t                  status;
   logic                             idle;
 
+  // Local branches are limited to one burst, so that branch 0 still spills
+  // to DRAM at the reduced sizes
   dld_tdi #(
       .SMALL       (1'b0),
       .AXI_ID_W    (4),
       .BRANCH_COUNT(BRANCH_COUNT),
       .FRAME_LEN   (FRAME_LEN),
       .BURST_BEATS (BURST_BEATS),
-      .M_MAX       (M_MAX)
+      .M_MAX       (M_MAX),
+      .LOCAL_MAX   (BURST_BEATS * 4)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),

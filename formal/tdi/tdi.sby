@@ -19,15 +19,16 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-b4s: read_slang --top dld_tdi_formal -G BRANCH_COUNT=4 -G M_MAX=3 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi.sv dld_tdi_formal.sv
-b4: read_slang --top dld_tdi_formal -G BRANCH_COUNT=4 -G M_MAX=3 -G FLOW_STALLS=0 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi.sv dld_tdi_formal.sv
-b2: read_slang --top dld_tdi_formal -G BRANCH_COUNT=2 -G M_MAX=9 -G DRAM_DELAYS=0 -G FLOW_STALLS=0 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi.sv dld_tdi_formal.sv
+b4s: read_slang --top dld_tdi_formal -G BRANCH_COUNT=4 -G M_MAX=3 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_ram_1r1w_mask.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi_ctrl.sv dld_tdi_buf.sv dld_tdi.sv dld_tdi_formal.sv
+b4: read_slang --top dld_tdi_formal -G BRANCH_COUNT=4 -G M_MAX=3 -G FLOW_STALLS=0 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_ram_1r1w_mask.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi_ctrl.sv dld_tdi_buf.sv dld_tdi.sv dld_tdi_formal.sv
+b2: read_slang --top dld_tdi_formal -G BRANCH_COUNT=2 -G M_MAX=9 -G DRAM_DELAYS=0 -G FLOW_STALLS=0 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_ram_1r1w_mask.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi_ctrl.sv dld_tdi_buf.sv dld_tdi.sv dld_tdi_formal.sv
 prep -top dld_tdi_formal
 
 [files]
 ../../rtl/common/dld_pkg.sv
 ../../rtl/common/dld_ram_sp.sv
 ../../rtl/common/dld_ram_1r1w.sv
+../../rtl/common/dld_ram_1r1w_mask.sv
 ../../rtl/common/dld_fifo.sv
 ../../rtl/tdi/dld_tdi_pkg.sv
 ../../rtl/tdi/dld_tdi_branches.sv
@@ -37,5 +38,7 @@ prep -top dld_tdi_formal
 ../../rtl/tdi/dld_tdi_watch.sv
 ../../rtl/tdi/dld_tdi_tag.sv
 ../../rtl/tdi/dld_tdi_visit.sv
+../../rtl/tdi/dld_tdi_ctrl.sv
+../../rtl/tdi/dld_tdi_buf.sv
 ../../rtl/tdi/dld_tdi.sv
 dld_tdi_formal.sv

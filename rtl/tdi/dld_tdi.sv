@@ -11,7 +11,8 @@ module dld_tdi
     parameter int unsigned BRANCH_COUNT = BRANCHES,
     parameter int unsigned FRAME_LEN    = DATA_LEN,
     parameter int unsigned BURST_BEATS  = 4,
-    parameter int unsigned M_MAX        = SMALL ? TDI_M_SMALL : TDI_M_MAX
+    parameter int unsigned M_MAX        = SMALL ? TDI_M_SMALL : TDI_M_MAX,
+    parameter int unsigned LOCAL_MAX    = 4 * BURST_BEATS * BEAT_WORDS - 1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -86,7 +87,6 @@ module dld_tdi
   localparam int unsigned BRANCH_W = $clog2(BRANCH_COUNT);
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
   localparam int unsigned ROW_W = BRANCH_W + 1 + BEAT_W;
-  localparam int unsigned BUF_ROWS = BRANCH_COUNT * 2 * BURST_BEATS;
   localparam int unsigned DEPTH_W = $clog2((BRANCH_COUNT - 1) * M_MAX + 1);
   localparam int unsigned POS_W = $clog2(FRAME_LEN);
   localparam int unsigned LANE_W = $clog2(BEAT_WORDS);
@@ -111,6 +111,7 @@ module dld_tdi
   logic                                              rd_done_slot;
   logic                                              rd_done_erase;
   logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_wr_word;
+  logic           [BRANCH_COUNT-1:0]                 branch_wr_half;
   logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_rd_word;
   dld_tdi_wslot_e [BRANCH_COUNT-1:0][           1:0] branch_wslot;
   logic           [BRANCH_COUNT-1:0]                 branch_head;
@@ -130,6 +131,7 @@ module dld_tdi
   logic                                              pre_ok;
   logic                                              pre_write;
   logic                                              pre_local;
+  logic                                              pre_wr_rbuf;
   dld_tdi_src_e                                      pre_src;
   logic           [       ROW_W-1:0]                 pre_wr_row;
   logic           [      LANE_W-1:0]                 pre_wr_lane;
@@ -149,7 +151,7 @@ module dld_tdi
       .visit_branch    (cur_branch),
       .visit_write     (pre_write),
       .visit_local     (pre_local),
-      .visit_read      (pre_src == SRC_RBUF),
+      .visit_read      ((pre_src == SRC_RBUF) && !pre_local),
       .wr_commit_valid (wr_commit_valid),
       .wr_commit_branch(wr_commit_branch),
       .wr_commit_slot  (wr_commit_slot),
@@ -163,6 +165,7 @@ module dld_tdi
       .rd_done_slot    (rd_done_slot),
       .rd_done_erase   (rd_done_erase),
       .branch_wr_word  (branch_wr_word),
+      .branch_wr_half  (branch_wr_half),
       .branch_rd_word  (branch_rd_word),
       .branch_wslot    (branch_wslot),
       .branch_head     (branch_head),
@@ -176,191 +179,100 @@ module dld_tdi
   );
 
   // ==========================================================================
-  // Control state
+  // Control state and input checks
   // ==========================================================================
-  dld_tdi_state_e              state;
-  logic                        active;
-  logic                        draining;
-  logic                        drain_done;
-  logic                        run_fail;
-  logic                        restart;
-  logic                        timeout_fire;
-  logic                        wr_fatal;
-  logic                        wr_error;
-  logic                        hung;
-  logic                        drain_expired;
-  logic                        wr_issue;
-  logic                        wr_response;
-  logic                        wr_pending;
-  logic                        wr_quiet;
-  logic                        rd_error;
-  logic                        rd_issue;
-  logic                        rd_response;
-  logic                        rd_pending;
-  logic                        rd_quiet;
-  logic                        modeq_overflow;
-  logic                        sync_start;
-  logic                        s1_valid;
-  logic                        s2_valid;
-  logic                        s1_write;
-  logic           [ ROW_W-1:0] s1_wr_row;
-  logic           [LANE_W-1:0] s1_wr_lane;
-  dld_sym_t                    s1_sym;
-  dld_tdi_src_e                s1_src;
-  logic           [ ROW_W-1:0] s1_rd_row;
-  logic           [LANE_W-1:0] s1_rd_lane;
-  logic                        s1_erase;
-  dld_tdi_src_e                s2_src;
-  logic           [LANE_W-1:0] s2_lane;
-  logic                        s2_erase;
-  dld_sym_t                    s2_sym;
-
-
-  assign active     = (state == ST_SYNC) || (state == ST_ARM) || (state == ST_RUN);
-  assign draining   = (state == ST_DRAIN);
-  assign restart    = active && (run_fail || wr_fatal || timeout_fire);
-
-  assign drain_done = draining && wr_quiet && rd_quiet && !s1_valid && !s2_valid;
-  assign clear      = drain_done;
-  assign hung       = draining && !drain_done && drain_expired;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-    end else begin
-      unique case (state)
-        ST_IDLE: begin
-          if (cfg_rx.rx_enable) begin
-            state <= ST_SYNC;
-          end
-        end
-        ST_SYNC, ST_ARM, ST_RUN: begin
-          if (!cfg_rx.rx_enable || restart) begin
-            state <= ST_DRAIN;
-          end else if (state == ST_SYNC && sync_start) begin
-            state <= ST_ARM;
-          end else if (state == ST_ARM) begin
-            state <= ST_RUN;
-          end
-        end
-        ST_DRAIN: begin
-          if (drain_done) begin
-            state <= cfg_rx.rx_enable ? ST_SYNC : ST_IDLE;
-          end else if (drain_expired) begin
-            state <= ST_HUNG;
-          end
-        end
-        // A DRAM that holds back responses past the drain limit leaves the
-        // unit here until reset, because its open transactions cannot be
-        // closed from this side of the port.
-        ST_HUNG: begin
-          state <= ST_HUNG;
-        end
-        default: state <= ST_IDLE;
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Interleaver depth
-  // ==========================================================================
-  logic [TDI_M_W-1:0] m_value;
-  logic [DEPTH_W-1:0] m51_value;
-  logic               m_changed;
-
-  if (SMALL) begin : g_fixed_m
-    // The small build runs M = 240 only, whatever the mode register says
-    assign m_value   = TDI_M_W'(M_MAX);
-    assign m51_value = DEPTH_W'((BRANCH_COUNT - 1) * M_MAX);
-    assign m_changed = 1'b0;
-  end else begin : g_var_m
-    logic [TDI_M_W-1:0] m_reg;
-    logic [TDI_M_W-1:0] m_field;
-    logic [TDI_M_W-1:0] in_m;
-    logic [TDI_M_W-1:0] in_m_q;
-
-    assign m_field = cfg_rx.mode.tdi_m;
-    assign in_m      = (m_field == '0) ? TDI_M_W'(1) :
-                       (m_field > TDI_M_W'(M_MAX)) ? TDI_M_W'(M_MAX) : m_field;
-    assign m_value = m_reg;
-    assign m51_value = DEPTH_W'(m_reg) * DEPTH_W'(BRANCH_COUNT - 1);
-    assign m_changed = (in_m_q != m_reg);
-
-    // The register value is taken one cycle late, because its clamp in front
-    // of the input ready and the visit decode missed timing.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        in_m_q <= TDI_M_W'(1);
-        m_reg  <= TDI_M_W'(1);
-      end else begin
-        in_m_q <= in_m;
-        if (sync_start) begin
-          m_reg <= in_m_q;
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Input checks
-  // ==========================================================================
-  dld_carrier_e                   carrier_reg;
-  dld_data_mode_t                 last_mode;
-  logic                           misaligned;
-  logic                           mode_restart;
-  logic                           disc_restart;
-  logic                           mode_new;
+  dld_tdi_state_e                 state;
+  logic                           active;
+  logic                           draining;
+  logic                           restart;
+  logic                           timeout_fire;
+  logic                           wr_fatal;
+  logic                           wr_error;
+  logic                           hung;
+  logic                           drain_expired;
+  logic                           wr_issue;
+  logic                           wr_response;
+  logic                           wr_pending;
+  logic                           wr_quiet;
+  logic                           rd_error;
+  logic                           rd_issue;
+  logic                           rd_response;
+  logic                           rd_pending;
+  logic                           rd_quiet;
+  logic                           modeq_overflow;
   logic                           modeq_full;
   logic                           modeq_push;
   logic                           accept;
+  dld_data_mode_t                 last_mode;
+  logic           [TDI_M_W-1:0]   m_value;
+  logic           [DEPTH_W-1:0]   m51_value;
   logic           [OUT_CNT_W-1:0] out_count;
   logic                           out_credit;
   logic                           s1_out;
   logic                           s2_out;
+  logic                           s1_valid;
+  logic                           s2_valid;
 
-  assign misaligned = fdi_tdi_data.frame_start != (cur_pos == '0);
-  assign mode_restart   = fdi_tdi_data.frame_start &&
-                          (m_changed || (fdi_tdi_data.mode.carrier != carrier_reg));
-  assign disc_restart = fdi_tdi_data.disc && !cur_first;
-  assign mode_new = fdi_tdi_data.frame_start && (fdi_tdi_data.mode != last_mode);
-  assign modeq_overflow = (state == ST_RUN) && fdi_tdi_valid && !misaligned && !mode_restart &&
-                          !disc_restart && mode_new && modeq_full;
-  assign run_fail       = (state == ST_RUN) && fdi_tdi_valid &&
-                          (misaligned || mode_restart || disc_restart || modeq_full && mode_new);
-
-  assign sync_start = (state == ST_SYNC) && cfg_rx.rx_enable && fdi_tdi_valid &&
-                      fdi_tdi_data.frame_start;
+  logic                s1_write;
+  logic                s1_wr_rbuf;
+  logic [   ROW_W-1:0] s1_wr_row;
+  logic [  LANE_W-1:0] s1_wr_lane;
+  dld_sym_t            s1_sym;
+  dld_tdi_src_e        s1_src;
+  logic [   ROW_W-1:0] s1_rd_row;
+  logic [  LANE_W-1:0] s1_rd_lane;
+  logic                s1_erase;
+  dld_tdi_src_e        s2_src;
+  logic [  LANE_W-1:0] s2_lane;
+  logic                s2_erase;
+  dld_sym_t            s2_sym;
 
   assign s1_out = s1_valid && (s1_src != SRC_NONE);
   assign s2_out = s2_valid;
   assign out_credit = (out_count + OUT_CNT_W'(s1_out) + OUT_CNT_W'(s2_out)) <
                       OUT_CNT_W'(OUT_FIFO_DEPTH);
 
-  // Symbols before the first frame start are taken and dropped. The frame
-  // start itself waits one cycle in ST_ARM and is then the first visit.
-  always_comb begin
-    unique case (state)
-      ST_SYNC: tdi_fdi_ready = cfg_rx.rx_enable && !fdi_tdi_data.frame_start;
-      ST_RUN:  tdi_fdi_ready = cfg_rx.rx_enable && pre_ok && out_credit && !run_fail;
-      default: tdi_fdi_ready = 1'b0;
-    endcase
-  end
+  dld_tdi_ctrl #(
+      .SMALL       (SMALL),
+      .BRANCH_COUNT(BRANCH_COUNT),
+      .FRAME_LEN   (FRAME_LEN),
+      .M_MAX       (M_MAX)
+  ) u_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rx_enable     (cfg_rx.rx_enable),
+      .cfg_m         (cfg_rx.mode.tdi_m),
+      .fdi_tdi_valid (fdi_tdi_valid),
+      .tdi_fdi_ready (tdi_fdi_ready),
+      .in_frame_start(fdi_tdi_data.frame_start),
+      .in_disc       (fdi_tdi_data.disc),
+      .in_mode       (fdi_tdi_data.mode),
+      .cur_pos       (cur_pos),
+      .cur_first     (cur_first),
+      .pre_ok        (pre_ok),
+      .out_credit    (out_credit),
+      .pipe_busy     (s1_valid || s2_valid),
+      .wr_fatal      (wr_fatal),
+      .timeout_fire  (timeout_fire),
+      .wr_quiet      (wr_quiet),
+      .rd_quiet      (rd_quiet),
+      .drain_expired (drain_expired),
+      .modeq_full    (modeq_full),
+      .state         (state),
+      .active        (active),
+      .draining      (draining),
+      .restart       (restart),
+      .clear         (clear),
+      .hung          (hung),
+      .accept        (accept),
+      .modeq_push    (modeq_push),
+      .modeq_overflow(modeq_overflow),
+      .last_mode     (last_mode),
+      .m_value       (m_value),
+      .m51_value     (m51_value)
+  );
 
-  assign accept      = fdi_tdi_valid && tdi_fdi_ready && (state == ST_RUN);
   assign visit_valid = accept;
-  assign modeq_push  = accept && mode_new;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carrier_reg <= CARRIER_MULTI;
-      last_mode   <= '0;
-    end else if (sync_start) begin
-      carrier_reg <= fdi_tdi_data.mode.carrier;
-      last_mode   <= fdi_tdi_data.mode;
-    end else if (modeq_push) begin
-      last_mode <= fdi_tdi_data.mode;
-    end
-  end
 
   // ==========================================================================
   // Visit counters and next visit
@@ -369,7 +281,8 @@ module dld_tdi
       .BRANCH_COUNT(BRANCH_COUNT),
       .FRAME_LEN   (FRAME_LEN),
       .BURST_BEATS (BURST_BEATS),
-      .M_MAX       (M_MAX)
+      .M_MAX       (M_MAX),
+      .LOCAL_MAX   (LOCAL_MAX)
   ) u_visit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -378,6 +291,7 @@ module dld_tdi
       .m_value        (m_value),
       .m51_value      (m51_value),
       .branch_wr_word (branch_wr_word),
+      .branch_wr_half (branch_wr_half),
       .branch_rd_word (branch_rd_word),
       .branch_wslot   (branch_wslot),
       .branch_rb_avail(branch_rb_avail),
@@ -389,6 +303,7 @@ module dld_tdi
       .pre_ok         (pre_ok),
       .pre_write      (pre_write),
       .pre_local      (pre_local),
+      .pre_wr_rbuf    (pre_wr_rbuf),
       .pre_src        (pre_src),
       .pre_wr_row     (pre_wr_row),
       .pre_wr_lane    (pre_wr_lane),
@@ -413,6 +328,7 @@ module dld_tdi
   always_ff @(posedge clk) begin
     if (accept) begin
       s1_write   <= pre_write;
+      s1_wr_rbuf <= pre_wr_rbuf;
       s1_wr_row  <= pre_wr_row;
       s1_wr_lane <= pre_wr_lane;
       s1_sym     <= fdi_tdi_data.sym;
@@ -433,6 +349,7 @@ module dld_tdi
   // Write and read buffers
   // ==========================================================================
   logic                  visit_wbuf_busy;
+  logic                  visit_rbuf_write;
   logic                  fetch_wbuf_en;
   logic [     ROW_W-1:0] fetch_wbuf_row;
   logic [AXI_DATA_W-1:0] wbuf_rd_data;
@@ -441,35 +358,28 @@ module dld_tdi
   logic [AXI_DATA_W-1:0] rbuf_wr_data;
   logic [AXI_DATA_W-1:0] rbuf_rd_data;
 
-  assign visit_wbuf_busy = s1_valid && (s1_src == SRC_WBUF);
-
-  // One RAM per word lane, because the wrappers have no write mask
-  for (genvar lane = 0; lane < BEAT_WORDS; lane++) begin : g_wbuf
-    dld_ram_1r1w #(
-        .WORDS(BUF_ROWS),
-        .WIDTH($bits(dld_sym_t))
-    ) u_wbuf (
-        .clk    (clk),
-        .wr_en  (s1_valid && s1_write && (s1_wr_lane == LANE_W'(lane))),
-        .wr_addr(s1_wr_row),
-        .wr_data(s1_sym),
-        .rd_en  (visit_wbuf_busy || fetch_wbuf_en),
-        .rd_addr(visit_wbuf_busy ? s1_rd_row : fetch_wbuf_row),
-        .rd_data(wbuf_rd_data[lane*$bits(dld_sym_t)+:$bits(dld_sym_t)])
-    );
-  end
-
-  dld_ram_1r1w #(
-      .WORDS(BUF_ROWS),
-      .WIDTH(AXI_DATA_W)
-  ) u_rbuf (
-      .clk    (clk),
-      .wr_en  (rbuf_wr_en),
-      .wr_addr(rbuf_wr_row),
-      .wr_data(rbuf_wr_data),
-      .rd_en  (s1_valid && (s1_src == SRC_RBUF)),
-      .rd_addr(s1_rd_row),
-      .rd_data(rbuf_rd_data)
+  dld_tdi_buf #(
+      .BRANCH_COUNT(BRANCH_COUNT),
+      .BURST_BEATS (BURST_BEATS)
+  ) u_buf (
+      .clk             (clk),
+      .s1_valid        (s1_valid),
+      .s1_write        (s1_write),
+      .s1_wr_rbuf      (s1_wr_rbuf),
+      .s1_wr_row       (s1_wr_row),
+      .s1_wr_lane      (s1_wr_lane),
+      .s1_sym          (s1_sym),
+      .s1_src          (s1_src),
+      .s1_rd_row       (s1_rd_row),
+      .fetch_wbuf_en   (fetch_wbuf_en),
+      .fetch_wbuf_row  (fetch_wbuf_row),
+      .rbuf_wr_en      (rbuf_wr_en),
+      .rbuf_wr_row     (rbuf_wr_row),
+      .rbuf_wr_data    (rbuf_wr_data),
+      .visit_wbuf_busy (visit_wbuf_busy),
+      .visit_rbuf_write(visit_rbuf_write),
+      .wbuf_rd_data    (wbuf_rd_data),
+      .rbuf_rd_data    (rbuf_rd_data)
   );
 
   // ==========================================================================
@@ -549,6 +459,7 @@ module dld_tdi
       .rd_done_branch  (rd_done_branch),
       .rd_done_slot    (rd_done_slot),
       .rd_done_erase   (rd_done_erase),
+      .rbuf_busy       (visit_rbuf_write),
       .rbuf_wr_en      (rbuf_wr_en),
       .rbuf_wr_row     (rbuf_wr_row),
       .rbuf_wr_data    (rbuf_wr_data),

@@ -42,6 +42,7 @@ module dld_tdi_branches
 
     // Branch state
     output logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_wr_word,
+    output logic           [BRANCH_COUNT-1:0]                 branch_wr_half,
     output logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_rd_word,
     output dld_tdi_wslot_e [BRANCH_COUNT-1:0][           1:0] branch_wslot,
     output logic           [BRANCH_COUNT-1:0]                 branch_head,
@@ -175,6 +176,17 @@ module dld_tdi_branches
     end
 
     assign branch_ok_any[b] = (ok_count != '0);
+
+    // Local branch: half of its 64-word circle, write buffer or read buffer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        branch_wr_half[b] <= 1'b0;
+      end else if (clear) begin
+        branch_wr_half[b] <= 1'b0;
+      end else if (visit_here && visit_write && visit_local && (branch_wr_word[b] == '1)) begin
+        branch_wr_half[b] <= !branch_wr_half[b];
+      end
+    end
   end
 
 endmodule

@@ -39,6 +39,7 @@ module dld_tdi_rd
     output logic                                rd_done_erase,
 
     // Read buffer write port
+    input  logic                  rbuf_busy,
     output logic                  rbuf_wr_en,
     output logic [     ROW_W-1:0] rbuf_wr_row,
     output logic [AXI_DATA_W-1:0] rbuf_wr_data,
@@ -236,7 +237,7 @@ module dld_tdi_rd
       .count    (rq_count)
   );
 
-  assign m_axi_rready = drain || issue_enable;
+  assign m_axi_rready = drain || (issue_enable && !rbuf_busy);
   assign r_beat       = m_axi_rvalid && m_axi_rready;
   assign r_done       = r_beat && m_axi_rlast;
   assign r_failed     = burst_error || m_axi_rresp[1];

@@ -10,6 +10,7 @@ module dld_tdi_visit
     parameter  int unsigned FRAME_LEN    = DATA_LEN,
     parameter  int unsigned BURST_BEATS  = 4,
     parameter  int unsigned M_MAX        = TDI_M_MAX,
+    parameter  int unsigned LOCAL_MAX    = 4 * BURST_BEATS * BEAT_WORDS - 1,
     localparam int unsigned BURST_WORDS  = BURST_BEATS * BEAT_WORDS,
     localparam int unsigned WORD_PTR_W   = $clog2(2 * BURST_WORDS),
     localparam int unsigned BRANCH_W     = $clog2(BRANCH_COUNT),
@@ -17,7 +18,9 @@ module dld_tdi_visit
     localparam int unsigned ROW_W        = BRANCH_W + 1 + BEAT_W,
     localparam int unsigned DEPTH_W      = $clog2((BRANCH_COUNT - 1) * M_MAX + 1),
     localparam int unsigned POS_W        = $clog2(FRAME_LEN),
-    localparam int unsigned LANE_W       = $clog2(BEAT_WORDS)
+    localparam int unsigned LANE_W       = $clog2(BEAT_WORDS),
+    localparam int unsigned LOCAL_W      = WORD_PTR_W + 1,
+    localparam int unsigned CMP_W        = (DEPTH_W > LOCAL_W) ? DEPTH_W : LOCAL_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +33,7 @@ module dld_tdi_visit
 
     // Branch state
     input logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_wr_word,
+    input logic           [BRANCH_COUNT-1:0]                 branch_wr_half,
     input logic           [BRANCH_COUNT-1:0][WORD_PTR_W-1:0] branch_rd_word,
     input dld_tdi_wslot_e [BRANCH_COUNT-1:0][           1:0] branch_wslot,
     input logic           [BRANCH_COUNT-1:0][           1:0] branch_rb_avail,
@@ -43,6 +47,7 @@ module dld_tdi_visit
     output logic                        pre_ok,
     output logic                        pre_write,
     output logic                        pre_local,
+    output logic                        pre_wr_rbuf,
     output dld_tdi_src_e                pre_src,
     output logic         [   ROW_W-1:0] pre_wr_row,
     output logic         [  LANE_W-1:0] pre_wr_lane,
@@ -123,7 +128,8 @@ module dld_tdi_visit
   // ==========================================================================
   logic         [WORD_PTR_W-1:0] nx_wr_word;
   logic         [WORD_PTR_W-1:0] nx_rd_word;
-  logic         [WORD_PTR_W-1:0] nx_local_word;
+  logic         [   LOCAL_W-1:0] nx_local_index;
+  logic         [   LOCAL_W-1:0] nx_local_word;
   logic                          nx_write;
   logic                          nx_local;
   logic                          nx_bypass;
@@ -133,9 +139,10 @@ module dld_tdi_visit
 
   assign nx_wr_word = branch_wr_word[next_branch];
   assign nx_rd_word = branch_rd_word[next_branch];
-  assign nx_local_word = nx_wr_word - next_depth[WORD_PTR_W-1:0];
+  assign nx_local_index = {branch_wr_half[next_branch], nx_wr_word};
+  assign nx_local_word = nx_local_index - LOCAL_W'(next_depth);
   assign nx_write = !next_ahead[DEPTH_W];
-  assign nx_local = (next_depth <= DEPTH_W'(BURST_WORDS));
+  assign nx_local = (CMP_W'(next_depth) <= CMP_W'(LOCAL_MAX));
   assign nx_bypass = (next_depth == '0);
 
   assign nx_wr_ok = !nx_write || nx_local || (nx_wr_word[WORD_PTR_W-2:0] != '0) ||
@@ -148,7 +155,7 @@ module dld_tdi_visit
       nx_src = SRC_NONE;
     end else if (nx_bypass) begin
       nx_src = SRC_BYPASS;
-    end else if (nx_local) begin
+    end else if (nx_local && !nx_local_word[LOCAL_W-1]) begin
       nx_src = SRC_WBUF;
     end else begin
       nx_src = SRC_RBUF;
@@ -160,6 +167,7 @@ module dld_tdi_visit
       pre_ok      <= 1'b0;
       pre_write   <= 1'b0;
       pre_local   <= 1'b0;
+      pre_wr_rbuf <= 1'b0;
       pre_src     <= SRC_NONE;
       pre_wr_row  <= '0;
       pre_wr_lane <= '0;
@@ -170,7 +178,8 @@ module dld_tdi_visit
       // Branch 0 of a fresh fill always writes and never reads
       pre_ok      <= 1'b1;
       pre_write   <= 1'b1;
-      pre_local   <= (m51_value <= DEPTH_W'(BURST_WORDS));
+      pre_local   <= (CMP_W'(m51_value) <= CMP_W'(LOCAL_MAX));
+      pre_wr_rbuf <= 1'b0;
       pre_src     <= SRC_NONE;
       pre_wr_row  <= '0;
       pre_wr_lane <= '0;
@@ -181,6 +190,7 @@ module dld_tdi_visit
       pre_ok      <= nx_wr_ok && nx_rd_ok;
       pre_write   <= nx_write;
       pre_local   <= nx_local;
+      pre_wr_rbuf <= nx_local && nx_local_index[LOCAL_W-1];
       pre_src     <= nx_src;
       pre_wr_row  <= {next_branch, nx_wr_word[WORD_PTR_W-1:LANE_W]};
       pre_wr_lane <= nx_wr_word[LANE_W-1:0];
