@@ -10,7 +10,7 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 # The reference model package sits under dv/model.
@@ -50,6 +50,13 @@ class Bench:
         self.open_wr = 0
         self.open_rd = 0
         self.in_reset = False
+        self.accept_cycles = None
+        self.nap_cycles = 0
+        self.nap_done = Event()
+        self.aw_start = None
+        self.aw_issued = collections.deque()
+        self.b_taken = 0
+        self.r_taken = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
 
     def pause_ram(self, prob):
@@ -117,6 +124,26 @@ class Bench:
                 self._sample()
             await RisingEdge(dut.clk)
             self.cycle += 1
+            if self.nap_cycles:
+                await self._nap()
+
+    async def _nap(self):
+        """Idle input and a ready output for many cycles without Python per cycle.
+        Only taken while nothing is offered, so no handshake is missed."""
+        dut = self.dut
+        cycles, self.nap_cycles = self.nap_cycles, 0
+        dut.in_valid.value = 0
+        dut.out_ready.value = 1
+        await Timer(2 * cycles - 1, "ns")
+        await RisingEdge(dut.clk)
+        self.cycle += cycles
+        self.nap_done.set()
+
+    async def nap(self, cycles):
+        assert self.pending is None, "nap with a symbol on offer"
+        self.nap_done.clear()
+        self.nap_cycles = cycles
+        await self.nap_done.wait()
 
     def _check_reset_outputs(self):
         dut = self.dut
@@ -130,6 +157,8 @@ class Bench:
         if self.pending is not None and int(dut.in_ready.value):
             self.sent += 1
             self.pending = None
+            if self.accept_cycles is not None:
+                self.accept_cycles.append(self.cycle)
         if int(dut.out_valid.value) and int(dut.out_ready.value):
             self.out.append((int(dut.out_sym.value), int(dut.out_frame_start.value),
                              int(dut.out_mode.value), int(dut.out_disc.value)))
@@ -147,6 +176,18 @@ class Bench:
                 self.open_rd += 1
             if int(dut.m_rvalid.value) and int(dut.m_rready.value) and int(dut.m_rlast.value):
                 self.open_rd -= 1
+                self.r_taken += 1
+            # Issue cycle of each write address: the first cycle of its valid
+            aw_valid = int(dut.m_awvalid.value)
+            if aw_valid and self.aw_start is None:
+                self.aw_start = self.cycle
+            if aw_valid and int(dut.m_awready.value):
+                self.aw_issued.append(self.aw_start)
+                self.aw_start = None
+            if int(dut.m_bvalid.value) and int(dut.m_bready.value):
+                self.b_taken += 1
+                if self.aw_issued:
+                    self.aw_issued.popleft()
 
     def checker_clean(self):
         fails = int(self.dut.u_dut.u_checker.fail_count.value)
@@ -569,7 +610,8 @@ async def timeout_oldest_age(dut):
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def dram_never_answers(dut):
     """A DRAM that stops answering times out, the drain is abandoned after 16
-    timeouts, the unit reports hung and stays so until reset."""
+    timeouts, the unit reports hung and stays so until reset. A reset and a
+    new enable then give a new fill in order."""
     bench = Bench(dut, 42)
     await bench.start()
     m = 3
@@ -598,10 +640,28 @@ async def dram_never_answers(dut):
     # Enable stays clear through the reset, so that the unit rests in idle
     dut.hold.value = 0
     dut.rx_enable.value = 0
+    bench.feed = iter(())
+    bench.pending = None
     await bench.reset()
     await ClockCycles(dut.clk, 2)
     assert int(dut.status_hung.value) == 0
     assert int(dut.status_idle.value) == 1
+
+    # Software's recovery: enable set again after the reset, and a new fill
+    bench.events.clear()
+    bench.configure(timeout=timeout)
+    done = len(bench.out)
+    inputs = list(stream(m, 3))
+    sent = bench.sent
+    bench.feed = iter(inputs)
+    await bench.wait_for(lambda: bench.sent == sent + len(inputs), 40 * len(inputs), "refill")
+    want = len(inputs) - ref.delay(m)
+    await bench.wait_outputs(done + want, 20_000)
+    await ClockCycles(dut.clk, 500)
+    assert len(bench.out) == done + want, f"{len(bench.out) - done} outputs, expected {want}"
+    expected_after(m, bench.out[done:], 0)
+    assert not bench.events, dict(bench.events)
+    bench.checker_clean()
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -634,4 +694,180 @@ async def m_from_mode_register(dut):
     bench.feed = iter(more)
     await bench.wait_for(lambda: bench.events["restart"] > 0, 20_000, "restart")
     assert bench.events["restart"] == 1, dict(bench.events)
+    bench.checker_clean()
+
+
+# ============================================================================
+# Rate at small M with a long DRAM latency
+# ============================================================================
+FRAME_CYCLES = 336_000     # PN420 frame at 80 cycles per symbol
+READOUT_CYCLES = 3_780     # the equalizer's final readout, one carrier per cycle
+RATE_GAP = 60_000          # idle cycles between the frames of the burst phase
+
+
+async def run_rate(dut, m, seed, latency=1_000, burst_frames=2):
+    """Frames back to back until two frames past the fill, then single frames
+    offered one symbol per cycle after an idle gap, as the equalizer's final
+    readout delivers them. Order is checked over the whole stream."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    bench.configure(latency=latency)
+    bench.in_prob = 1.0
+    bench.out_prob = 1.0
+    fill_frames = -(-ref.delay(m) // ref.FRAME_LEN)
+    steady_frames = fill_frames + 2
+    inputs = list(stream(m, steady_frames + burst_frames))
+    per_frame = ref.FRAME_LEN
+
+    # Back to back
+    bench.accept_cycles = []
+    bench.feed = iter(inputs[:steady_frames * per_frame])
+    await bench.wait_for(lambda: bench.sent == steady_frames * per_frame,
+                         40 * len(inputs) + 200_000, "back-to-back input")
+    filled = bench.accept_cycles[ref.delay(m):]
+    steady = (filled[-1] - filled[0]) / (len(filled) - 1)
+
+    # One frame per burst
+    bursts = []
+    for f in range(burst_frames):
+        await ClockCycles(dut.clk, 64)
+        await bench.nap(RATE_GAP)
+        first = (steady_frames + f) * per_frame
+        bench.accept_cycles = []
+        start = bench.cycle
+        bench.feed = iter(inputs[first:first + per_frame])
+        await bench.wait_for(lambda: bench.sent == first + per_frame, FRAME_CYCLES, "frame burst")
+        bursts.append(bench.accept_cycles[-1] - start + 1)
+
+    want = len(inputs) - ref.delay(m)
+    await bench.wait_outputs(want, 200_000)
+    await ClockCycles(dut.clk, 500)
+    assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
+    expected_after(m, bench.out, 0)
+    assert not bench.events, f"unexpected events {dict(bench.events)}"
+    bench.checker_clean()
+
+    worst = max(bursts)
+    dut._log.info("rate M = %d, latency %d: %.2f cycles per symbol back to back, "
+                  "frame bursts of %s cycles, %d over the %d-cycle readout",
+                  m, latency, steady, bursts, worst - READOUT_CYCLES, READOUT_CYCLES)
+    # The requirement's figure: every frame is taken within the frame time
+    assert steady * per_frame <= FRAME_CYCLES, f"{steady:.2f} cycles per symbol"
+    assert worst <= FRAME_CYCLES, f"frame burst took {worst} cycles"
+    return steady, worst
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def rate_m1_latency_1000(dut):
+    """M = 1 with a fixed 1,000-cycle DRAM latency, rate measured."""
+    await run_rate(dut, 1, 51)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def rate_m2_latency_1000(dut):
+    """M = 2 with a fixed 1,000-cycle DRAM latency, rate measured."""
+    await run_rate(dut, 2, 52)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def rate_m3_latency_1000(dut):
+    """M = 3 with a fixed 1,000-cycle DRAM latency, rate measured."""
+    await run_rate(dut, 3, 53)
+
+
+# ============================================================================
+# Age of each transaction against the timeout
+# ============================================================================
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def timeout_write_old_reads_return(dut):
+    """Write responses stop while read bursts keep returning. The oldest write
+    times out on its own age, within the bounds of the timeout, then the
+    drain ends and the refill runs in order."""
+    m = 3
+    timeout = 40
+    bench = Bench(dut, 61)
+    bench.watch_axi = True
+    await bench.start()
+    bench.configure(timeout=timeout, latency=100)
+    bench.in_prob = 0.95
+    inputs = list(stream(m, 8))
+    bench.feed = iter(inputs)
+    await bench.wait_outputs(500, 200_000)
+
+    stopped = [True]
+
+    def b_pause():
+        while True:
+            yield stopped[0]
+
+    bench.ram.write_if.b_channel.set_pause_generator(b_pause())
+    reads_before = bench.r_taken
+    await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 40 * 16 * timeout, "timeout")
+    fired = bench.cycle
+    reads_during = bench.r_taken - reads_before
+    assert bench.aw_issued, "no write open at the timeout"
+    age = fired - bench.aw_issued[0]
+    mark = bench.sent
+    assert 16 * (timeout - 1) + 2 <= age <= 16 * timeout + 1, f"timed out at age {age}"
+    assert reads_during > 0, "no read burst returned while the write waited"
+    stopped[0] = False
+
+    await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
+    await ClockCycles(dut.clk, 2_000)
+    assert bench.events["axi_timeout"] == 1, dict(bench.events)
+    assert bench.events["restart"] == 1, dict(bench.events)
+    assert bench.events["axi_hung"] == 0, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+    bench.checker_clean()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def timeout_set_with_old_bursts(dut):
+    """Bursts issued with the timeout off stay open for more than 2^17 ticks,
+    the span of the tick count. A timeout set then fires at once, because the
+    age of the oldest burst is kept exactly. A timeout lowered below the age
+    of bursts in flight fires too, and one set to 0 fires nothing."""
+    m = 3
+    bench = Bench(dut, 62)
+    await bench.start()
+    bench.configure(timeout=0, latency=20)
+    bench.in_prob = 1.0
+    dut.hold.value = 1
+    bench.feed = iter(list(stream(m, 1))[:1_040])
+    await bench.wait_for(lambda: bench.sent == 1_040, 20_000, "input accepted")
+    await ClockCycles(dut.clk, 200)
+    assert not bench.events, dict(bench.events)
+
+    # Past the wrap of the tick count, ten ticks more
+    await bench.nap(16 * ((1 << 17) + 10))
+    assert not bench.events, dict(bench.events)
+    dut.timeout.value = 100
+    start = bench.cycle
+    await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 16 * 100, "timeout")
+    waited = bench.cycle - start
+    assert waited <= 4, f"timeout fired {waited} cycles after it was set"
+    assert bench.events["restart"] == 1, dict(bench.events)
+    dut.hold.value = 0
+    await ClockCycles(dut.clk, 3_000)
+
+    # Lowered below the age of bursts in flight, then off
+    bench.events.clear()
+    dut.timeout.value = 1_000
+    dut.hold.value = 1
+    bench.feed = iter(list(stream(m, 1))[:1_040])
+    await bench.wait_for(lambda: bench.sent == 2 * 1_040, 20_000, "input accepted")
+    await ClockCycles(dut.clk, 16 * 200)
+    assert not bench.events, dict(bench.events)
+    dut.timeout.value = 150
+    await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 8, "timeout")
+    dut.timeout.value = 0
+    await ClockCycles(dut.clk, 16 * 300)
+    assert bench.events["axi_timeout"] == 1, dict(bench.events)
+    assert bench.events["axi_hung"] == 0, dict(bench.events)
+    dut.hold.value = 0
+    await ClockCycles(dut.clk, 2_000)
+    assert int(dut.status_hung.value) == 0
     bench.checker_clean()
