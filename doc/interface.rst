@@ -170,8 +170,9 @@ its address, restarts the deinterleaver. On every restart the master completes
 open write bursts, issues no new address and accepts and discards every
 outstanding response before it refills.
 
-This drain is limited to 16 timeouts. A DRAM that still holds a response at
-that limit is taken as not answering: the deinterleaver stops for good,
+This drain is limited to 16 timeouts, or to 2^20 ticks of 16 cycles while the
+timeout is 0. A DRAM that still holds a response at that limit is taken as not
+answering: the deinterleaver stops for good,
 STATUS.TDI_HUNG is set and the TDI_HUNG interrupt cause is raised. The
 receiver then delivers no more packets and never reports idle, and its AXI
 master keeps BREADY and RREADY high. Software must then assert rst_n together

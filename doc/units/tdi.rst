@@ -15,8 +15,8 @@ Each branch is a spilling FIFO. Words are written into an on-chip write buffer
 of two bursts, full bursts go to a ring in DRAM through the AXI4 master, and
 they are prefetched into an on-chip read buffer of two bursts before they are
 due. A burst is 4 beats of 128 bits, that is 16 symbol words. A branch whose
-depth is 16 words or less is held in its write buffer alone and never touches
-DRAM.
+depth is 63 words or less is held in its own write and read buffers and never
+touches DRAM.
 
 The unit ports are listed in the table below. Payload types are those of the
 shared package.
@@ -41,13 +41,15 @@ tdi_ctrl_idle        out  logic               Same as tdi_ctrl_status.idle.
 ===================  ===  ==================  ===========================================
 
 The parameters are listed in the table below. BRANCH_COUNT, FRAME_LEN,
-BURST_BEATS and M_MAX exist for the reduced formal model and keep their
-defaults in both builds.
+BURST_BEATS, M_MAX and LOCAL_MAX exist for the reduced formal model and keep
+their defaults in both builds.
 
 =============  =======  ==================================================
 Parameter      Default  Meaning
 =============  =======  ==================================================
 SMALL          0        Small build: M fixed at 240.
+LOCAL_MAX      63       Largest depth of a local branch (section 3.1),
+                        at most 4 bursts less one word.
 AXI_ID_W       4        Width of the AXI ID ports.
 BRANCH_COUNT   52       Number of branches (B).
 FRAME_LEN      3,744    Data symbols per frame, a multiple of B.
@@ -118,11 +120,19 @@ CSI is 0.
 3.1 Local branches
 ------------------
 
-A branch is local when its depth D = (51 - i) x M is 16 words or less. At M = 1
-branches 35 to 51 are local, at M = 2 branches 43 to 51, at M = 3 branches 46
-to 51 and from M = 16 only branch 51. A local branch uses its write buffer as a
-32-word circular buffer and the word that leaves is read from it directly.
+A branch is local when its depth D = (51 - i) x M is at most LOCAL_MAX, 63
+words. Every branch is local at M = 1, branches 20 to 51 at M = 2, branches 30
+to 51 at M = 3, and from M = 64 only branch 51. A local branch uses its 32
+write buffer words and its 32 read buffer words as one 64-word circular
+buffer. Word k of the branch is written at position k mod 64, positions 0 to
+31 lying in the write buffer and 32 to 63 in the read buffer, and the word
+that leaves is read from its position directly. The limit is one word short of
+the circle because a visit writes its word before the oldest one leaves.
 Branch 51 (D = 0) passes the input word through without a buffer access.
+
+A visit that writes the read buffer takes its write port from the read data.
+RREADY is low in that cycle unless the unit is draining, when read beats are
+discarded without a write.
 
 3.2 DRAM branches
 -----------------
@@ -162,9 +172,10 @@ branch x 8 + slot x 4 + beat, and word w of a beat lies in bits
 ============  ===========================  ==========================================
 Buffer        Organization                 Ports
 ============  ===========================  ==========================================
-Write buffer  4 lanes of 416 x 32, 1R1W    Write: input visit. Read: local visit or
-                                           write-burst fetch.
-Read buffer   416 x 128, 1R1W              Write: read data beat. Read: DRAM visit.
+Write buffer  416 x 128, 1R1W, with a write  Write: input visit, one word. Read:
+              mask                         local visit or write-burst fetch.
+Read buffer   416 x 128, 1R1W, with a write  Write: read data beat, or a local
+              mask                         visit's word. Read: visit.
 ============  ===========================  ==========================================
 
 4 DRAM address map
@@ -245,7 +256,10 @@ and the branch goes on.
 The timeout measures the age of each outstanding burst. A free-running tick
 advances every 16 cycles. Each burst is stamped with the tick count in the
 cycle in which its address valid is raised, and the stamp is removed with its
-write response or its last read beat. Responses return in issue order, so the
+write response or its last read beat. The age is exact however long a burst
+stays open, so a burst issued while the timeout was 0 is measured from its
+own issue once a timeout is set. A new cfg_tdi.timeout applies at once to the
+bursts in flight. Responses return in issue order, so the
 oldest burst of each direction is the one to check. When the oldest write or
 read burst has been outstanding for cfg_tdi.timeout ticks, the deinterleaver
 restarts one cycle later and axi_timeout is pulsed, between 16 x (timeout - 1)
@@ -347,9 +361,10 @@ words in the visit pipeline, has room. A write burst is fetched from the write
 buffer in the cycles in which no local visit reads it.
 
 An OKAY write response releases its DRAM slot in the branch state one cycle
-after the response handshake. A read address is loaded no earlier than the
-second cycle after its burst was selected, because its ring offset is
-registered first.
+after the response handshake. A write or read address is loaded no earlier
+than the second cycle after its burst was selected, because its ring offset is
+registered first. A new cfg_tdi.timeout is applied to the outstanding bursts
+from the cycle after it changes.
 
 10 Where requests meet
 ======================
@@ -395,45 +410,59 @@ and every test fails on any failed assertion.
 
 The tests are listed in the table below.
 
-==========================  ================================================
-Test                        Case
-==========================  ================================================
-order_m1                    M = 1, input gaps, output backpressure, random
-                            DRAM stalls.
-order_m2                    M = 2, random DRAM stalls.
-order_m3_latency_1000       M = 3, fixed 1,000-cycle DRAM latency.
-order_m52_latency_250       M = 52, fixed 250-cycle latency, an output stall
-                            of 5,000 cycles.
-order_m240_generated        M = 240, 250-cycle latency and random stalls. The
-                            harness makes the stream and checks the order.
-mode_tags_m2                Constellation and rate change every frame.
-modeq_overflow_m20          More pending mode changes than the queue holds.
-write_slverr_retried        One write SLVERR with retries left.
-write_slverr_restart        One write SLVERR with no retry left.
-read_slverr_retried         One read SLVERR with a retry left.
-read_slverr_erased          One read SLVERR with no retry left: one burst of
-                            16 erased words, every other word in order.
-timeout_restart             Address channels held until the timeout, then
-                            released. Every response is drained and the
-                            refill is in order.
-timeout_oldest_age          Write responses one every 200 cycles with a
-                            256-cycle timeout. The oldest burst times out
-                            though no gap between responses reaches the
-                            limit, and the drain ends without hung.
-dram_never_answers          Address channels held for good. One timeout, one
-                            restart, then hung after 16 timeouts of drain,
-                            held until reset and cleared by it.
-m_from_mode_register        Frames tagged M = 2 with the register at M = 3
-                            come out in M = 3 order. A new register value
-                            at a frame start restarts the deinterleaver.
-m_change_restart            A frame start with a new M (the harness feeds the
-                            frame's M to the mode register).
-enable_cleared_drains       Enable cleared under traffic. Idle is reported
-                            with no burst open, then a new fill.
-reset_mid_traffic           Reset under traffic with the DRAM model reset too,
-                            and a frame start on the input in the first cycle
-                            after reset.
-==========================  ================================================
+================================  ================================================
+Test                              Case
+================================  ================================================
+order_m1                          M = 1, input gaps, output backpressure, random
+                                  DRAM stalls.
+order_m2                          M = 2, random DRAM stalls.
+order_m3_latency_1000             M = 3, fixed 1,000-cycle DRAM latency.
+order_m52_latency_250             M = 52, fixed 250-cycle latency, an output stall
+                                  of 5,000 cycles.
+order_m240_generated              M = 240, 250-cycle latency and random stalls. The
+                                  harness makes the stream and checks the order.
+mode_tags_m2                      Constellation and rate change every frame.
+modeq_overflow_m20                More pending mode changes than the queue holds.
+write_slverr_retried              One write SLVERR with retries left.
+write_slverr_restart              One write SLVERR with no retry left.
+read_slverr_retried               One read SLVERR with a retry left.
+read_slverr_erased                One read SLVERR with no retry left: one burst of
+                                  16 erased words, every other word in order.
+timeout_restart                   Address channels held until the timeout, then
+                                  released. Every response is drained and the
+                                  refill is in order.
+timeout_oldest_age                Write responses one every 200 cycles with a
+                                  256-cycle timeout. The oldest burst times out
+                                  though no gap between responses reaches the
+                                  limit, and the drain ends without hung.
+dram_never_answers                Address channels held for good. One timeout, one
+                                  restart, then hung after 16 timeouts of drain,
+                                  held until reset and cleared by it. A new enable
+                                  after the reset gives a new fill in order.
+timeout_write_old_reads_return    Write responses stopped while read bursts return.
+                                  The oldest write times out within the bounds of
+                                  section 7.3, then one restart and a refill.
+timeout_set_with_old_bursts       Bursts held open for 2^17 + 10 ticks with the
+                                  timeout at 0, then a timeout of 100 is set and
+                                  fires within 4 cycles. A timeout lowered below the
+                                  age of bursts in flight fires, and a timeout set
+                                  to 0 during the drain gives no hung.
+rate_m1_latency_1000              M = 1, 1,000-cycle latency. Rate measured back to
+                                  back and for single frames offered one symbol per
+                                  cycle (section 9.1).
+rate_m2_latency_1000              As rate_m1_latency_1000 at M = 2.
+rate_m3_latency_1000              As rate_m1_latency_1000 at M = 3.
+m_from_mode_register              Frames tagged M = 2 with the register at M = 3
+                                  come out in M = 3 order. A new register value
+                                  at a frame start restarts the deinterleaver.
+m_change_restart                  A frame start with a new M (the harness feeds the
+                                  frame's M to the mode register).
+enable_cleared_drains             Enable cleared under traffic. Idle is reported
+                                  with no burst open, then a new fill.
+reset_mid_traffic                 Reset under traffic with the DRAM model reset too,
+                                  and a frame start on the input in the first cycle
+                                  after reset.
+================================  ================================================
 
 11.2 Formal
 -----------
@@ -469,7 +498,9 @@ cover_b2        2         9       As bmc_b2. Output 2 at M = 9.               48
 cover_b4        4         3       As bmc_b4. Output 4 at M = 3.               64
 ==============  ========  ======  ==========================================  =====
 
-Branch 0 spills to DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4. The cover
+The formal model sets LOCAL_MAX to one burst (8 words), so branch 0 spills to
+DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4, while the other branches use
+both halves of their local circle. The cover
 tasks show that an output read back from DRAM is reached within the depth of
 the matching bmc task. bmc_b4_stalls is too short to reach an output at
 M = 3, so with stalls the DRAM path is checked only by simulation.
