@@ -11,7 +11,7 @@ module dld_tdi_buf
     localparam int unsigned BRANCH_W     = $clog2(BRANCH_COUNT),
     localparam int unsigned BEAT_W       = $clog2(BURST_BEATS),
     localparam int unsigned ROW_W        = BRANCH_W + 1 + BEAT_W,
-    localparam int unsigned BUF_ROWS     = BRANCH_COUNT * 2 * BURST_BEATS,
+    localparam int unsigned BUF_ROWS     = 2 ** ROW_W,
     localparam int unsigned LANE_W       = $clog2(BEAT_WORDS)
 ) (
     input logic clk,
@@ -41,6 +41,10 @@ module dld_tdi_buf
 
   logic [AXI_DATA_W-1:0] word_wr_data;
   logic [AXI_DATA_W-1:0] word_wr_mask;
+
+  // Both buffers span the whole row address, 512 rows for 416 used, because
+  // that maps them to eight 128 x 64 register files each, which take less
+  // area than the fourteen 64 x 64 files of 416 rows.
 
   assign visit_wbuf_busy = s1_valid && (s1_src == SRC_WBUF);
 
