@@ -137,7 +137,7 @@ module dld_tdi_formal
   logic                             idle;
 
   // Local branches are limited to one burst, so that branch 0 still spills
-  // to DRAM at the reduced sizes
+  // to DRAM at the reduced sizes. Their circle then stays in the write buffer.
   dld_tdi #(
       .SMALL       (1'b0),
       .AXI_ID_W    (4),

@@ -12,7 +12,7 @@ module dld_tdi
     parameter int unsigned FRAME_LEN    = DATA_LEN,
     parameter int unsigned BURST_BEATS  = 4,
     parameter int unsigned M_MAX        = SMALL ? TDI_M_SMALL : TDI_M_MAX,
-    parameter int unsigned LOCAL_MAX    = 4 * BURST_BEATS * BEAT_WORDS - 1
+    parameter int unsigned LOCAL_MAX    = (SMALL ? 2 : 4) * BURST_BEATS * BEAT_WORDS - 1
 ) (
     input logic         clk,
     input logic         rst_n,

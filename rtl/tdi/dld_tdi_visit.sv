@@ -20,7 +20,8 @@ module dld_tdi_visit
     localparam int unsigned POS_W        = $clog2(FRAME_LEN),
     localparam int unsigned LANE_W       = $clog2(BEAT_WORDS),
     localparam int unsigned LOCAL_W      = WORD_PTR_W + 1,
-    localparam int unsigned CMP_W        = (DEPTH_W > LOCAL_W) ? DEPTH_W : LOCAL_W
+    localparam int unsigned CMP_W        = (DEPTH_W > LOCAL_W) ? DEPTH_W : LOCAL_W,
+    localparam bit          TWO_HALVES   = (LOCAL_MAX >= 2 * BURST_WORDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -130,6 +131,8 @@ module dld_tdi_visit
   logic         [WORD_PTR_W-1:0] nx_rd_word;
   logic         [   LOCAL_W-1:0] nx_local_index;
   logic         [   LOCAL_W-1:0] nx_local_word;
+  logic                          nx_rd_upper;
+  logic                          nx_wr_upper;
   logic                          nx_write;
   logic                          nx_local;
   logic                          nx_bypass;
@@ -139,8 +142,22 @@ module dld_tdi_visit
 
   assign nx_wr_word = branch_wr_word[next_branch];
   assign nx_rd_word = branch_rd_word[next_branch];
-  assign nx_local_index = {branch_wr_half[next_branch], nx_wr_word};
   assign nx_local_word = nx_local_index - LOCAL_W'(next_depth);
+
+  // Local circle of 64 words over both buffers, or of 32 in the write buffer
+  // where no local branch is deeper than that
+  if (TWO_HALVES) begin : g_two_halves
+    assign nx_local_index = {branch_wr_half[next_branch], nx_wr_word};
+    assign nx_rd_upper    = nx_local_word[LOCAL_W-1];
+    assign nx_wr_upper    = nx_local_index[LOCAL_W-1];
+  end else begin : g_one_half
+    logic unused_half;
+
+    assign unused_half    = ^{branch_wr_half, nx_local_word[LOCAL_W-1]};
+    assign nx_local_index = {1'b0, nx_wr_word};
+    assign nx_rd_upper    = 1'b0;
+    assign nx_wr_upper    = 1'b0;
+  end
   assign nx_write = !next_ahead[DEPTH_W];
   assign nx_local = (CMP_W'(next_depth) <= CMP_W'(LOCAL_MAX));
   assign nx_bypass = (next_depth == '0);
@@ -155,7 +172,7 @@ module dld_tdi_visit
       nx_src = SRC_NONE;
     end else if (nx_bypass) begin
       nx_src = SRC_BYPASS;
-    end else if (nx_local && !nx_local_word[LOCAL_W-1]) begin
+    end else if (nx_local && !nx_rd_upper) begin
       nx_src = SRC_WBUF;
     end else begin
       nx_src = SRC_RBUF;
@@ -190,7 +207,7 @@ module dld_tdi_visit
       pre_ok      <= nx_wr_ok && nx_rd_ok;
       pre_write   <= nx_write;
       pre_local   <= nx_local;
-      pre_wr_rbuf <= nx_local && nx_local_index[LOCAL_W-1];
+      pre_wr_rbuf <= nx_local && nx_wr_upper;
       pre_src     <= nx_src;
       pre_wr_row  <= {next_branch, nx_wr_word[WORD_PTR_W-1:LANE_W]};
       pre_wr_lane <= nx_wr_word[LANE_W-1:0];
