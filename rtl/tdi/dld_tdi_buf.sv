@@ -55,11 +55,11 @@ module dld_tdi_buf
   assign visit_rbuf_write = s1_valid && s1_write && s1_wr_rbuf;
 
   // One word lane per visit write, by the macros' bit mask
-  always_comb begin
-    word_wr_data = '0;
-    word_wr_mask = '0;
-    word_wr_data[s1_wr_lane*$bits(dld_sym_t)+:$bits(dld_sym_t)] = s1_sym;
-    word_wr_mask[s1_wr_lane*$bits(dld_sym_t)+:$bits(dld_sym_t)] = '1;
+  assign word_wr_data = {BEAT_WORDS{s1_sym}};
+
+  for (genvar lane = 0; lane < BEAT_WORDS; lane++) begin : g_lane_mask
+    assign word_wr_mask[lane*$bits(dld_sym_t)+:$bits(dld_sym_t)] =
+        {$bits(dld_sym_t){s1_wr_lane == LANE_W'(lane)}};
   end
 
   // ==========================================================================
