@@ -49,7 +49,8 @@ Parameter      Default  Meaning
 =============  =======  ==================================================
 SMALL          0        Small build: M fixed at 240.
 LOCAL_MAX      63       Largest depth of a local branch (section 3.1),
-                        at most 4 bursts less one word.
+                        at most 4 bursts less one word. 31 when SMALL is
+                        set.
 AXI_ID_W       4        Width of the AXI ID ports.
 BRANCH_COUNT   52       Number of branches (B).
 FRAME_LEN      3,744    Data symbols per frame, a multiple of B.
@@ -130,6 +131,9 @@ that leaves is read from its position directly. The limit is one word short of
 the circle because a visit writes its word before the oldest one leaves.
 Branch 51 (D = 0) passes the input word through without a buffer access.
 
+Where LOCAL_MAX is below 32, as in the small build, whose only local branch is
+branch 51, the circle has 32 words and stays in the write buffer.
+
 A visit that writes the read buffer takes its write port from the read data.
 RREADY is low in that cycle unless the unit is draining, when read beats are
 discarded without a write.
@@ -167,16 +171,18 @@ latency, but it never loses or reorders a word.
 
 The buffers are listed in the table below. Row r of a buffer is
 branch x 8 + slot x 4 + beat, and word w of a beat lies in bits
-[32w + 31:32w].
+[32w + 31:32w]. Each buffer has 512 rows, of which the 416 rows of the 52
+branches are used, because that depth maps it to eight 128 x 64 register files,
+which take less area than the fourteen 64 x 64 files that 416 rows need.
 
-============  ===========================  ==========================================
-Buffer        Organization                 Ports
-============  ===========================  ==========================================
-Write buffer  416 x 128, 1R1W, with a write  Write: input visit, one word. Read:
-              mask                         local visit or write-burst fetch.
-Read buffer   416 x 128, 1R1W, with a write  Write: read data beat, or a local
-              mask                         visit's word. Read: visit.
-============  ===========================  ==========================================
+============  =============================  ======================================
+Buffer        Organization                   Ports
+============  =============================  ======================================
+Write buffer  512 x 128, 1R1W, with a write  Write: input visit, one word. Read:
+              mask                           local visit or write-burst fetch.
+Read buffer   512 x 128, 1R1W, with a write  Write: read data beat, or a local
+              mask                           visit's word. Read: visit.
+============  =============================  ======================================
 
 4 DRAM address map
 ==================
@@ -366,6 +372,38 @@ than the second cycle after its burst was selected, because its ring offset is
 registered first. A new cfg_tdi.timeout is applied to the outstanding bursts
 from the cycle after it changes.
 
+9.1 Rate
+--------
+
+The requirement gives 80 cycles per symbol, so a PN420 frame lasts 336,000
+cycles and carries 3,744 data symbols. The unit must take every frame within
+that frame time. The equalizer delivers a frame in its final readout of about
+3,780 cycles, one carrier per cycle, and that readout holds the transform
+engine, which is on the frame's serial path. Every cycle by which the unit
+stretches the readout therefore lengthens the serial path, and the stretch is
+reported beside the frame time.
+
+The rates measured with a fixed DRAM latency of 1,000 cycles on both address
+channels are listed in the table below. Back to back gives the cycles per
+symbol over two frames after the fill with the input always offered. Frame
+burst gives the cycles to take one frame offered one symbol per cycle after
+an idle gap of 60,000 cycles, the worst of two frames.
+
+====  ==================  ===========  =================  ==================
+M     Back to back        Frame burst  Readout stretch    Measured by
+      (cycles/symbol)     (cycles)     (cycles)
+====  ==================  ===========  =================  ==================
+1     1.00                3,746        0                  make test-tdi
+2     2.31                9,659        5,879              make test-tdi
+3     3.17                12,113       8,333              make test-tdi
+====  ==================  ===========  =================  ==================
+
+Every frame is taken well within the frame time. At M = 1 every branch is
+local and the unit keeps pace with the readout. At M = 2 and 3 the DRAM
+branches (depth 64 words or more) move their words through the 16 outstanding
+bursts of each direction, which carry at most 256 words per DRAM round trip,
+so the readout is stretched at this latency.
+
 10 Where requests meet
 ======================
 
@@ -381,6 +419,10 @@ Write response and visit on one branch    Both take effect. They touch
                                           different write slots.
 Read data and visit on one branch         Both take effect. They touch
                                           different read slots.
+Local visit write and read data beat on   The visit writes. RREADY is low in
+the read buffer write port                that cycle, so the beat waits. While
+                                          draining the beat is taken and
+                                          discarded.
 Write response OKAY for the newer slot    The newer slot is held until the
 while the older one waits for a retry     older one returns OKAY, then both
                                           are released together.
@@ -499,8 +541,9 @@ cover_b4        4         3       As bmc_b4. Output 4 at M = 3.               64
 ==============  ========  ======  ==========================================  =====
 
 The formal model sets LOCAL_MAX to one burst (8 words), so branch 0 spills to
-DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4, while the other branches use
-both halves of their local circle. The cover
+DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4. Its local circle stays in the
+write buffer, so the local half in the read buffer is checked only by
+simulation. The cover
 tasks show that an output read back from DRAM is reached within the depth of
 the matching bmc task. bmc_b4_stalls is too short to reach an output at
 M = 3, so with stalls the DRAM path is checked only by simulation.
