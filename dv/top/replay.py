@@ -392,6 +392,9 @@ def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
     tap_lists = _groups("chest_hdrrm_tap", TAP, first_cycle, last_cycle)
     cir_loads = _groups("chest_xf_load", LOAD, first_cycle, last_cycle)
     body_loads = _groups("hdrrm_xf_load", LOAD, first_cycle, last_cycle)
+    if config.two_iter:
+        return _check_frame_units_two_iter(snapshots[:frames], tap_lists, cir_loads, body_loads,
+                                           config, hdr_mode)
     estimator = chest.ChannelEstimator()
     length = tables.HDR_LEN[hdr_mode]
     errors = []
@@ -413,5 +416,46 @@ def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
         bad = sum(1 for g, w in zip(got_body, words) if g != w)
         if bad or len(got_body) != 3780:
             errors.append(f"frame {index}: {bad} body load words differ from the model")
+        compared += 1
+    return compared, errors
+
+
+def _check_frame_units_two_iter(snapshots, tap_lists, cir_loads, body_loads, config, hdr_mode):
+    """With two iterations a frame gives two tap lists (ring step and window
+    step), one CIR load and three header-removal loads (body of iteration 1,
+    decision window, body of iteration 2). The chained model runs each frame
+    from its ring snapshot, and every list and load is compared with the
+    model's own for that step."""
+    model = chain.FrameChain(hdr_mode, config)
+    length = tables.HDR_LEN[hdr_mode]
+    errors = []
+    compared = 0
+
+    def words_of(group):
+        return [(_signed(w["re"], 16), _signed(w["im"], 16)) for w in group]
+
+    for index, (frame, samples) in enumerate(snapshots):
+        if 2 * index + 1 >= len(tap_lists) or index >= len(cir_loads) \
+                or 3 * index + 2 >= len(body_loads):
+            break
+        model.frame(np.array(samples), 0, frame["frame_num"])
+        body = [tuple(map(int, samples[length + n])) for n in range(3780)]
+        following = [tuple(map(int, samples[length + 3780 + n])) for n in range(length)]
+        for step in range(2):
+            got_taps = [(t["pos"], _signed(t["re"], 16), _signed(t["im"], 16))
+                        for t in tap_lists[2 * index + step]]
+            if got_taps != model.iteration_taps[step]:
+                errors.append(f"frame {index}, iteration {step + 1}: taps {got_taps[:3]}..., "
+                              f"model {model.iteration_taps[step][:3]}...")
+        if words_of(cir_loads[index]) != model.estimator.cir_words():
+            errors.append(f"frame {index}: CIR load differs from the model")
+        expected = [hdrrm.body_words(body, following, model.iteration_taps[0], hdr_mode),
+                    [tuple(map(int, w)) for w in model.window],
+                    hdrrm.body_words(body, following, model.iteration_taps[1], hdr_mode)]
+        for load, name in enumerate(("iteration-1 body", "decision window", "iteration-2 body")):
+            got = words_of(body_loads[3 * index + load])
+            bad = sum(1 for g, w in zip(got, expected[load]) if g != tuple(w))
+            if bad or len(got) != len(expected[load]):
+                errors.append(f"frame {index}: {bad} words of the {name} load differ from the model")
         compared += 1
     return compared, errors

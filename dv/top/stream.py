@@ -2,6 +2,8 @@
 # stream.py : configuration and stream runs of the top-level tests
 # ============================================================================
 
+import dataclasses
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -72,7 +74,7 @@ async def configure(bench, regs, mode, two_iter=0):
 async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
                      offset_hz=0.0, ppm=0.0, adc_ppm=0.0, axi_stall=0.2, ts_stall=32,
                      disturb=None, changes=None, burst=None, min_flagged=0, ram=None,
-                     core_restart=False):
+                     core_restart=False, two_iter=0):
     regs = Registers()
     bench = Bench(dut, axi_stall=axi_stall, seed=seed, ram=ram)
     sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, snr_db, profile,
@@ -86,7 +88,8 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
 
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
-    await configure(bench, regs, mode)
+    await configure(bench, regs, mode, two_iter=two_iter)
+    chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter)
     dut.ts_stall_level.value = ts_stall
     cocotb.start_soon(monitor.run())
     bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[mode.hdr_mode]) + 200_000)
@@ -124,8 +127,8 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
             ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
             ("frame ring", lambda: replay.check_fring(start, end)),
             ("channel estimator and header removal",
-             lambda: replay.check_frame_units(start, end, CHAIN_CONFIG, mode.hdr_mode)),
-            ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG,
+             lambda: replay.check_frame_units(start, end, chain_config, mode.hdr_mode)),
+            ("frame processing", lambda: replay.check_frames(start, end, chain_config,
                                                              mode.hdr_mode)),
             ("demapper", lambda: replay.check_demap(start, end)),
             ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,

@@ -46,6 +46,8 @@ $(eval $(call top_stream,top_mode_change,mode_change_mid_stream,12))
 $(eval $(call top_stream,top_codeword_fail,codeword_fails_are_flagged,12))
 $(eval $(call top_stream,top_slverr,axi_write_slverr,12))
 $(eval $(call top_stream,top_two_path,two_path_decode,8))
+$(eval $(call top_stream,top_two_iter,two_iterations_decode,8))
+$(eval $(call top_stream,top_echo_two_iter,echo_40us_two_iter,12))
 
 # All of them at once, with one summary
 .PHONY: test-top_long

@@ -179,3 +179,21 @@ async def two_path_decode(dut):
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "two_path_decode", mode, frames=8, seed=23, min_good=12,
                      profile="two_path")
+
+
+@cocotb.test()
+async def two_iterations_decode(dut):
+    """Two reconstruction iterations on AWGN at 25 dB, PN420: the decode
+    test's checks, with the unit replays modelling both iterations."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "two_iterations_decode", mode, frames=8, seed=24, min_good=12,
+                     two_iter=1)
+
+
+@cocotb.test()
+async def echo_40us_two_iter(dut):
+    """PN945 with a 0 dB echo at 302 symbols and two reconstruction
+    iterations: no packet error after lock (the required corner case)."""
+    mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "echo_40us_two_iter", mode, frames=12, seed=13, min_good=6,
+                     profile="echo_40us", two_iter=1)

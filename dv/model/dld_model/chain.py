@@ -47,6 +47,7 @@ class FrameChain:
         self.h = [(0, 0)] * tables.BODY_LEN
         self.e_h = 0
         self.iteration_taps = []
+        self.window = None
 
     def frame(self, samples, hdr_start, frame_num):
         """samples: integer (re, im) array of the stream at one sample per
@@ -81,6 +82,7 @@ class FrameChain:
 
             # Data echo of the decision window, then the cleaned window
             window = self.decisions.window(self.hdr_mode, frame_num)
+            self.window = window
             spectrum, window_exp = xform.engine_job(window, hdrrm.WIN_EXP)
             product, product_exp = eq.rmw_mul_h([tuple(map(int, w)) for w in spectrum],
                                                 window_exp, self.h, self.e_h)
