@@ -195,7 +195,7 @@ The TS ports are listed in the table below.
 ========  =====  ======  ========================================================
 Port      Width  Dir     Description
 ========  =====  ======  ========================================================
-ts_data   8      out     Packet byte. The first byte of a packet is 0x47.
+ts_data   8      out     Packet byte. The first byte of every packet is 0x47.
 ts_valid  1      out     Byte valid.
 ts_start  1      out     First byte of a 188-byte packet.
 ts_error  1      out     Packet error, set on every byte of a packet whose
@@ -205,7 +205,10 @@ ts_ready  1      in      Consumer accepts the byte.
 
 Every packet is complete and in order. ts_error is set exactly when a BCH
 codeword that carries any byte of the packet was uncorrectable or the LDPC
-codeword that carries it did not converge. The output FIFO holds 24 packets.
+codeword that carries it did not converge. The packetizer keeps sync with a
+flywheel, so a packet whose sync byte was received wrong but bridged by the
+flywheel still starts with 0x47, and its ts_error follows the same rule. The
+output FIFO holds 24 packets.
 When the consumer stalls so long that a whole packet cannot be stored, whole
 packets are dropped and counted, never part of one. After a discontinuity
 (a lost frame, a deinterleaver restart, or a codeword dropped at a mode change)

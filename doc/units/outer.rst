@@ -152,16 +152,19 @@ when bit D of V is set, and R takes V[19:0]. R must be zero after position
 761. With consistent tables this holds for every corrected word, so the check
 catches only a generator that does not match the field polynomial.
 
+The division is linear, so the remainder of the corrected word is that of the
+received word plus that of the error pattern. The syndrome stage divides the
+received word as it arrives, and the count pass divides the pattern of roots
+it finds, so the check is decided before the output pass starts.
+
 4.6 Word status
 ---------------
 
 A word fails when there is an early failure, when the number of roots found
 differs from the degree, or when the generator check leaves a remainder. A
-word that fails on its roots or early is delivered uncorrected (section 4.4).
-The generator check is made on the delivered bits at the end of the word, so
-a word that fails only that check keeps its corrections. With consistent
-tables that case does not occur. The information bits of a failed word are
-delivered and its status marks every packet that holds one of them.
+failed word, whatever the cause, is delivered uncorrected (section 4.4). The
+information bits of a failed word are delivered and its status marks every
+packet that holds one of them.
 
 The events of a word are given at its position 761. bch_fail is pulsed for a
 failed word, and bch_corrected for a word that did not fail and had at least
@@ -222,8 +225,13 @@ locked        0x47         The miss count is cleared and a new packet starts.
 locked        other        When the miss count plus one reaches F, ts_sync_lost is pulsed,
                            the miss count is cleared and the state returns to HUNT.
                            Otherwise the miss count is incremented and a new packet starts
-                           with this byte as byte 0, unchanged.
+                           with this byte as byte 0, which is stored as 0x47.
 ============  ===========  ================================================================
+
+Every packet therefore leaves the TS port with 0x47 as byte 0, also when the
+flywheel bridged a sync byte that was received wrong. The bits of the
+replaced byte still count for the packet's error flag (section 6.4), so a
+packet whose sync byte came from a failed word is flagged.
 
 6.3 Packet slots
 ----------------

@@ -6,9 +6,10 @@ module dld_outer_chien
   import dld_pkg::*;
   import dld_outer_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic [GF_M:0] field_poly,
+    input logic             clk,
+    input logic             rst_n,
+    input logic [   GF_M:0] field_poly,
+    input logic [GEN_W-1:0] gen_poly,
 
     // Words from the syndrome stage
     input  logic                        syn_chien_valid,
@@ -142,6 +143,10 @@ module dld_outer_chien
   logic            [          2:0] roots_total;
   logic                            count_fail;
   logic                            hand_over;
+  logic            [    REM_W-1:0] err_rem_q;
+  logic            [    REM_W-1:0] err_rem_next;
+  logic                            gen_fail;
+  logic                            word_fail;
 
   logic                            run_q;
   dld_outer_word_t                 run_word_q;
@@ -157,7 +162,8 @@ module dld_outer_chien
   logic            [BCH_POS_W-1:0] info_len;
   logic                            unused_run_word;
 
-  assign unused_run_word = ^{run_word_q.s1, run_word_q.s3, count_word_q.s1, count_word_q.s3};
+  assign unused_run_word = ^{run_word_q.s1, run_word_q.s3, run_word_q.rem, count_word_q.s1,
+                             count_word_q.s3};
 
   // Count pass
   assign run_take = (key_state_q == KEY_DONE) && !count_q;
@@ -165,6 +171,13 @@ module dld_outer_chien
   assign count_root = count_search_q && ((count_sigma0_q ^ count_term1_q ^ count_term2_q) == '0);
   assign roots_total = {1'b0, roots_q} + 3'(count_root);
   assign count_fail = early_fail_q || (roots_total != {1'b0, degree_q});
+
+  // The generator check is linear: the corrected word leaves a remainder
+  // when the received word and the pattern of roots leave different ones.
+  // Deciding it here keeps a word that fails only this check uncorrected.
+  assign err_rem_next = gen_step(err_rem_q, count_root, count_word_q.t2, gen_poly);
+  assign gen_fail = (err_rem_next != count_word_q.rem);
+  assign word_fail = count_fail || gen_fail;
   assign hand_over = count_q && count_last && !run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +194,7 @@ module dld_outer_chien
       early_fail_q   <= 1'b0;
       roots_q        <= '0;
       count_pos_q    <= '0;
+      err_rem_q      <= '0;
     end else begin
       if (run_take) begin
         count_q        <= 1'b1;
@@ -195,10 +209,12 @@ module dld_outer_chien
         early_fail_q   <= early_fail;
         roots_q        <= '0;
         count_pos_q    <= '0;
+        err_rem_q      <= '0;
       end else if (count_q && !count_last) begin
         count_term1_q <= gf_mulx(count_term1_q, field_poly);
         count_term2_q <= gf_mulx(gf_mulx(count_term2_q, field_poly), field_poly);
         roots_q       <= roots_total[1:0];
+        err_rem_q     <= err_rem_next;
         count_pos_q   <= count_pos_q + 1'b1;
       end else if (hand_over) begin
         count_q <= 1'b0;
@@ -230,8 +246,8 @@ module dld_outer_chien
         term1_q     <= start_term1_q;
         term2_q     <= start_term2_q;
         search_q    <= count_search_q;
-        fail_q      <= count_fail;
-        corrected_q <= !count_fail && (roots_total != '0);
+        fail_q      <= word_fail;
+        corrected_q <= !word_fail && (roots_total != '0);
         pos_q       <= '0;
       end else if (run_q) begin
         term1_q <= gf_mulx(term1_q, field_poly);
@@ -269,7 +285,6 @@ module dld_outer_chien
         chien_pkt_bit.info       <= (pos_q < info_len);
         chien_pkt_bit.word_start <= (pos_q == '0);
         chien_pkt_bit.head       <= (pos_q < BCH_POS_W'(7));
-        chien_pkt_bit.t2         <= run_word_q.t2;
         chien_pkt_bit.cw_first   <= run_word_q.cw_first;
         chien_pkt_bit.disc       <= run_word_q.cw_first && run_word_q.disc && (pos_q == '0);
         chien_pkt_bit.word_end   <= last_pos;

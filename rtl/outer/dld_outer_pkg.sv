@@ -19,6 +19,7 @@ package dld_outer_pkg;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BUF_ADDR_W = BANK_W + 5;
   localparam int unsigned GEN_W = 21;
+  localparam int unsigned REM_W = GEN_W - 1;
   localparam int unsigned SCR_W = 24;
 
   localparam int unsigned TS_PKT_BYTES = 188;
@@ -54,12 +55,28 @@ package dld_outer_pkg;
   endfunction
 
   // ==========================================================================
+  // One step of the division by the loaded generator, top bit 10t
+  // ==========================================================================
+  function automatic logic [REM_W-1:0] gen_step(input logic [REM_W-1:0] rem, input logic bit_in,
+                                                input logic t2, input logic [GEN_W-1:0] poly);
+    logic [GEN_W-1:0] wide;
+    logic             top;
+    wide = {rem, bit_in};
+    top  = t2 ? wide[2*GF_M] : wide[GF_M];
+    if (top) begin
+      wide = wide ^ poly;
+    end
+    return wide[REM_W-1:0];
+  endfunction
+
+  // ==========================================================================
   // Word handed from the syndrome stage to the Chien stage
   // ==========================================================================
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     gf_t               s1;
     gf_t               s3;
+    logic [REM_W-1:0]  rem;        // received word modulo the generator
     logic              t2;         // two-error code
     logic              cw_first;   // first BCH word of an LDPC codeword
     logic              disc;       // valid with cw_first
@@ -73,7 +90,6 @@ package dld_outer_pkg;
     logic info;        // information bit, descrambled and packed
     logic word_start;  // position 0 of a BCH word
     logic head;        // position 0 to 6 of a BCH word
-    logic t2;
     logic cw_first;
     logic disc;
     logic word_end;

@@ -10,7 +10,6 @@ module dld_outer_pkt
     input logic             rst_n,
     input logic             rx_enable,
     input logic [      2:0] sync_flywheel,
-    input logic [GEN_W-1:0] gen_poly,
     input logic [SCR_W-1:0] scr_poly,
     input logic [SCR_W-1:0] scr_seed,
     input logic             upstream_idle,
@@ -50,13 +49,8 @@ module dld_outer_pkt
   assign v = chien_pkt_valid;
 
   // ==========================================================================
-  // Generator check and descrambler
+  // Descrambler
   // ==========================================================================
-  logic [GEN_W-2:0] rem_q;
-  logic [GEN_W-2:0] rem_base;
-  logic [GEN_W-1:0] rem_shift;
-  logic [GEN_W-1:0] rem_reduced;
-  logic             rem_top;
   logic [SCR_W-2:0] scr_q;
   logic [SCR_W-2:0] scr_base;
   logic             scr_bit;
@@ -66,15 +60,8 @@ module dld_outer_pkt
   logic             data_bit;
   logic             word_fail;
 
-  assign rem_base    = b.word_start ? '0 : rem_q;
-  assign rem_shift   = {rem_base, b.bit_value};
-  assign rem_top     = b.t2 ? rem_shift[2*GF_M] : rem_shift[GF_M];
-  assign rem_reduced = rem_top ? (rem_shift ^ gen_poly) : rem_shift;
-  logic unused_rem_top;
-
-  // The reduced top bit is zero for a generator of the right degree
-  assign unused_rem_top = rem_reduced[GEN_W-1];
-  assign word_fail = b.word_fail || (rem_reduced[GEN_W-2:0] != '0);
+  // The Chien stage decides every failure, the generator check included
+  assign word_fail = b.word_fail;
 
   assign scr_base = (b.cw_first && b.word_start) ? scr_seed[SCR_W-2:0] : scr_q;
   // The output bit of each state is formed one step ahead, off the sync path
@@ -84,15 +71,11 @@ module dld_outer_pkt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rem_q   <= '0;
       scr_q   <= '0;
       scr_z_q <= 1'b0;
-    end else if (v) begin
-      rem_q <= rem_reduced[GEN_W-2:0];
-      if (b.info) begin
-        scr_q   <= scr_next[SCR_W-2:0];
-        scr_z_q <= ^(scr_next & scr_poly);
-      end
+    end else if (v && b.info) begin
+      scr_q   <= scr_next[SCR_W-2:0];
+      scr_z_q <= ^(scr_next & scr_poly);
     end
   end
 
@@ -355,8 +338,9 @@ module dld_outer_pkt
         end
       end
 
+      // A packet bridged by the flywheel still leaves with its sync byte
       if (keep_byte) begin
-        byte_value  = shift_d;
+        byte_value  = start_packet ? TS_SYNC : shift_d;
         mark_d      = 1'b1;
         mark_slot_d = slot;
         mark_bad_d  = spans_bad;

@@ -6,11 +6,12 @@ module dld_outer_syn
   import dld_pkg::*;
   import dld_outer_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          rx_enable,
-    input logic [   1:0] bch_t,
-    input logic [GF_M:0] field_poly,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             rx_enable,
+    input logic [      1:0] bch_t,
+    input logic [   GF_M:0] field_poly,
+    input logic [GEN_W-1:0] gen_poly,
 
     // Information bits from the LDPC decoder
     input  logic            ldpc_outer_valid,
@@ -197,6 +198,13 @@ module dld_outer_syn
   gf_t s1_next;
   gf_t s3_next;
 
+  // Generator remainder of the received word. Position 0 shifts into a
+  // cleared remainder, so the stale t2_q of that cycle cannot reduce it.
+  logic [REM_W-1:0] rem_q;
+  logic [REM_W-1:0] rem_next;
+
+  assign rem_next = gen_step(word_start ? '0 : rem_q, bit_value, t2_q, gen_poly);
+
   assign s1_base = word_start ? '0 : s1_q;
   assign s3_base = word_start ? '0 : s3_q;
   assign p1_base = word_start ? gf_t'(1) : p1_q;
@@ -206,13 +214,15 @@ module dld_outer_syn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_q <= '0;
-      s3_q <= '0;
-      p1_q <= '0;
-      p3_q <= '0;
+      s1_q  <= '0;
+      s3_q  <= '0;
+      p1_q  <= '0;
+      p3_q  <= '0;
+      rem_q <= '0;
     end else if (step) begin
-      s1_q <= s1_next;
-      s3_q <= s3_next;
+      s1_q  <= s1_next;
+      s3_q  <= s3_next;
+      rem_q <= rem_next;
       p1_q <= gf_divx(p1_base, field_poly);
       p3_q <= gf_divx(gf_divx(gf_divx(p3_base, field_poly), field_poly), field_poly);
     end
@@ -227,6 +237,7 @@ module dld_outer_syn
     syn_chien_word.bank      = bank_q;
     syn_chien_word.s1        = s1_next;
     syn_chien_word.s3        = s3_next;
+    syn_chien_word.rem       = rem_next;
     syn_chien_word.t2        = t2_q;
     syn_chien_word.cw_first  = first_q;
     syn_chien_word.disc      = disc_q;

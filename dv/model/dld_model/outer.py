@@ -183,13 +183,15 @@ def generator_remainder(word, gen, t):
 
 def bch_decode(bits, t, gf=None, gen=None):
     """(corrected bits, failed) of one word with the loaded tables, or the
-    given field and generator. A failed word keeps the inversions at the
-    roots that were found."""
+    given field and generator. A failed word leaves as it was received,
+    also when only the generator check failed."""
     gf = gf or field()
     gen = tables.bch_generator(t) if gen is None else gen
-    out, ok, _ = chien_decode(gf, [int(b) for b in bits], t)
+    word = [int(b) for b in bits]
+    out, ok, _ = chien_decode(gf, word, t)
     if ok and generator_remainder(out, gen, t):
         ok = False
+        out = word
     return np.array(out, dtype=np.uint8), not ok
 
 
@@ -280,9 +282,11 @@ class Packetizer:
             self.discarded += 1
         self._hunt()
 
-    def _start(self, bits, flag):
+    def _start(self, flag):
+        """A packet starts with 0x47 whatever byte the flywheel bridged, and
+        the received byte still counts for its flag."""
         self.state = "packet"
-        self.current = list(bits)
+        self.current = [(SYNC >> (7 - i)) & 1 for i in range(8)]
         self.flag = flag
 
     def _commit(self, bits, flag):
@@ -294,7 +298,7 @@ class Packetizer:
             self.count += 1
             self.hunt_flags = (self.hunt_flags + [failed])[-8:]
             if self.count >= 8 and self.window == SYNC:
-                self._start([(SYNC >> (7 - i)) & 1 for i in range(8)], any(self.hunt_flags))
+                self._start(any(self.hunt_flags))
             return
 
         if self.state == "packet":
@@ -317,25 +321,25 @@ class Packetizer:
         if len(self.sync_bits) < 8:
             return
         byte = int("".join(str(b) for b in self.sync_bits), 2)
-        bits, flags = self.sync_bits, self.sync_flags
+        flags = self.sync_flags
         if not self.locked:
             if byte == SYNC:
                 self._commit(*self.waiting)
                 self.waiting = None
                 self.locked = True
                 self.miss = 0
-                self._start(bits, any(flags))
+                self._start(any(flags))
             else:
                 self._hunt(window=byte, count=8, flags=flags)
         elif byte == SYNC:
             self.miss = 0
-            self._start(bits, any(flags))
+            self._start(any(flags))
         elif self.miss + 1 >= self.flywheel:
             self.sync_lost += 1
             self._hunt(window=byte, count=8, flags=flags)
         else:
             self.miss += 1
-            self._start(bits, any(flags))
+            self._start(any(flags))
 
 
 # ============================================================================
@@ -385,6 +389,7 @@ class RxModel:
             assert ok == ref_ok, "specification decoder and bounded-distance decoder disagree"
             if ok and generator_remainder(out, self.check_gen, self.t):
                 ok = False
+                out = list(word)
             elif ok:
                 assert out == ref
                 if roots:

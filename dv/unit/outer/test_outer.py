@@ -182,6 +182,7 @@ def compare(h, model, label):
     got = h.received
     assert len(got) == len(exp), f"{label}: {len(got)} packets, model {len(exp)}"
     for i, ((gd, ge), (ed, ee)) in enumerate(zip(got, exp)):
+        assert gd[0] == m.SYNC, f"{label}: packet {i} starts with {gd[0]:#04x}"
         assert ge == ee, f"{label}: packet {i} error flag {ge}, model {ee}"
         assert gd == ed, f"{label}: packet {i} data differs"
     assert h.events["pkt_out"] == len(exp)
@@ -435,6 +436,47 @@ async def flywheel_loses_and_regains_sync(dut):
 
 @cocotb.test()
 @checked
+async def flywheel_restores_sync_byte(dut):
+    """A sync byte hit by an error in a failed word is bridged by the
+    flywheel: the packet still leaves with 0x47 and carries the error flag,
+    and the following packets are unflagged."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    rng = random.Random(64)
+    rate = 2
+    k = m.k_of(h.t)
+    pkts = m.make_packets(rng, k * m.WORDS_PER_CW[rate] * 3 // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, 3)
+
+    # Three errors on the sync byte of packet 5, which lies inside one word
+    start = 5 * 8 * m.PKT
+    word, offset = divmod(start, k)
+    assert offset + 8 <= k
+    cw, index = divmod(word, m.WORDS_PER_CW[rate])
+    for pattern in ((0, 2, 5), (0, 1, 7), (1, 3, 6), (2, 4, 7)):
+        bad = list(cws[cw][index])
+        for j in pattern:
+            bad[offset + j] ^= 1
+        _, ok, _ = m.chien_decode(h.field, bad, h.t)
+        if not ok:
+            break
+    assert not ok, "no pattern made the word fail"
+    cws[cw][index] = bad
+
+    model = h.model()
+    for words in cws:
+        model.codeword(words, True)
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "flywheel sync byte")
+    assert h.events["ts_sync_lost"] == 0 and model.sync_lost == 0
+    data, flag = h.received[5]
+    assert data[0] == m.SYNC and flag, "bridged packet must start with 0x47 and be flagged"
+    assert not h.received[6][1] and h.received[6][0] == pkts[6]
+
+
+@cocotb.test()
+@checked
 async def random_mix(dut):
     """Random rates, 0 to 3 errors a word, non-converged codewords, dropped
     codewords with disc and random ts_ready, against the model."""
@@ -489,6 +531,42 @@ async def generator_check_fails_words(dut):
     compare(h, model, "generator check")
     assert model.bch_fail == 16 and h.events["bch_fail"] == 16
     assert all(e for _, e in model.packets)
+
+
+@cocotb.test()
+@checked
+async def generator_fail_leaves_word_uncorrected(dut):
+    """Words with one or two errors that the search corrects but that fail
+    the generator check leave with their received bits, as other failed
+    words do, and are not counted as corrected."""
+    h = Harness(dut)
+    h.gen_loaded = h.g ^ (1 << 7)
+    await h.start()
+    rng = random.Random(31)
+    rate = 2
+    k = m.k_of(h.t)
+    pkts = m.make_packets(rng, k * m.WORDS_PER_CW[rate] * 2 // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, 2)
+    # Errors on information bits away from the sync bytes of word 0
+    flipped = 0
+    for words in cws:
+        for index in range(1, len(words)):
+            positions = rng.sample(range(16, k - 16), rng.choice([1, 2]))
+            for j in positions:
+                words[index][j] ^= 1
+            flipped += len(positions)
+            _, ok, roots = m.chien_decode(h.field, words[index], h.t)
+            assert ok and roots == len(positions)
+    model = h.model()
+    for words in cws:
+        model.codeword(words, True)
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets))
+    compare(h, model, "generator fail")
+    assert model.bch_fail == 16 and h.events["bch_fail"] == 16
+    assert model.bch_corrected == 0 and h.events["bch_corrected"] == 0
+    sent = set(pkts)
+    assert any(data not in sent for data, _ in h.received), "the received errors were corrected"
 
 
 @cocotb.test()
