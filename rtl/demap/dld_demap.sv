@@ -133,7 +133,7 @@ module dld_demap
 
   // NR and 32QAM codewords span frames, so a frame may start at a codeword
   // midpoint. Alignment counts one information bit per NR symbol.
-  assign midpoint_start = ((cw_qam == QAM_4NR) || (cw_qam == QAM_32))
+  assign midpoint_start = !SMALL && ((cw_qam == QAM_4NR) || (cw_qam == QAM_32))
                        && (cw_count == CW_CNT_W'(CW_BITS / 2));
 
   // ==========================================================================
@@ -142,34 +142,42 @@ module dld_demap
   // After phase_fail_count failed codewords in a row, the next NR or 32QAM
   // codeword starts at the next frame that starts at a codeword midpoint,
   // which moves the codeword boundaries by one frame.
-  logic [3:0] fail_run;
-  logic       switch_pending;
-  logic       phase_realign;
+  logic phase_realign;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_run       <= '0;
-      switch_pending <= 1'b0;
-    end else begin
-      if (ldpc_demap_cw_done) begin
-        if (!ldpc_demap_cw_fail) begin
-          fail_run <= '0;
-        end else if ((cfg_demap.phase_fail_count != '0)
-                     && (fail_run + 1'b1 >= cfg_demap.phase_fail_count)) begin
-          fail_run       <= '0;
-          switch_pending <= !SMALL;
-        end else if (fail_run != '1) begin
-          fail_run <= fail_run + 1'b1;
+  if (SMALL) begin : g_no_phase
+    logic unused_phase;
+
+    assign phase_realign = 1'b0;
+    assign unused_phase  = ^{cfg_demap, ldpc_demap_cw_done, ldpc_demap_cw_fail, is_straddling};
+  end else begin : g_phase
+    logic [3:0] fail_run;
+    logic       switch_pending;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fail_run       <= '0;
+        switch_pending <= 1'b0;
+      end else begin
+        if (ldpc_demap_cw_done) begin
+          if (!ldpc_demap_cw_fail) begin
+            fail_run <= '0;
+          end else if ((cfg_demap.phase_fail_count != '0)
+                       && (fail_run + 1'b1 >= cfg_demap.phase_fail_count)) begin
+            fail_run       <= '0;
+            switch_pending <= 1'b1;
+          end else if (fail_run != '1) begin
+            fail_run <= fail_run + 1'b1;
+          end
+        end
+        if (accept && (phase_realign || !is_straddling)) begin
+          switch_pending <= 1'b0;
         end
       end
-      if (accept && (phase_realign || !is_straddling)) begin
-        switch_pending <= 1'b0;
-      end
     end
-  end
 
-  assign phase_realign = switch_pending && is_straddling && tdi_demap_data.frame_start
-                      && midpoint_start;
+    assign phase_realign = switch_pending && is_straddling && tdi_demap_data.frame_start
+                        && midpoint_start;
+  end
 
   assign realign = in_codeword && (tdi_demap_data.disc || phase_realign
                 || (tdi_demap_data.frame_start && !midpoint_start)
@@ -345,6 +353,7 @@ module dld_demap
   tag_t                                  out_tag;
   logic      [SLOT_IDX_W-1:0]            base_count;
   logic      [SLOT_IDX_W-1:0]            append_base;
+  logic                                  beats_full;
 
   logic      [APPEND_MAX-1:0][LLR_W-1:0] append_llr;
 
@@ -354,7 +363,7 @@ module dld_demap
   assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : nr_llr;
   assign append = (llr_valid && advance) || nr_append;
   assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
-                    && (!demap_ldpc_valid || ldpc_demap_ready) && !(append && out_tag.flush);
+                    && !beats_full && !(append && out_tag.flush);
   assign base_count = emit ? slot_count - SLOT_IDX_W'(LLR_PER_BEAT) : slot_count;
   assign append_base = out_tag.flush ? '0 : base_count;
 
@@ -409,26 +418,47 @@ module dld_demap
   end
 
   // ==========================================================================
-  // Beat register
+  // Beat registers
   // ==========================================================================
+  // Two beats are held, so that the gearbox emits on a registered count and
+  // the decoder's ready only moves the beats, off the slot path.
+  dld_demap_ldpc_t       beat_new;
+  dld_demap_ldpc_t       beat_q      [2];
+  logic            [1:0] beat_count;
+  logic                  beat_pop;
+  logic                  beat_slot;
+
+  assign beats_full = (beat_count == 2'd2);
+  assign beat_pop   = demap_ldpc_valid && ldpc_demap_ready;
+  assign beat_slot  = beat_count[0] && !beat_pop;
+
+  always_comb begin
+    beat_new          = '0;
+    beat_new.llr      = slot_llr[LLR_PER_BEAT-1:0];
+    beat_new.cw_start = slot_first[0];
+    beat_new.disc     = slot_disc[0];
+    beat_new.rate     = slot_rate[0];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      demap_ldpc_valid <= 1'b0;
-    end else if (emit) begin
-      demap_ldpc_valid <= 1'b1;
-    end else if (ldpc_demap_ready) begin
-      demap_ldpc_valid <= 1'b0;
+      beat_count <= '0;
+    end else begin
+      beat_count <= beat_count + 2'(emit) - 2'(beat_pop);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (beat_pop) begin
+      beat_q[0] <= beat_q[1];
+    end
     if (emit) begin
-      demap_ldpc_data.llr      <= slot_llr[LLR_PER_BEAT-1:0];
-      demap_ldpc_data.cw_start <= slot_first[0];
-      demap_ldpc_data.disc     <= slot_disc[0];
-      demap_ldpc_data.rate     <= slot_rate[0];
+      beat_q[beat_slot] <= beat_new;
     end
   end
+
+  assign demap_ldpc_valid = (beat_count != '0);
+  assign demap_ldpc_data  = beat_q[0];
 
   // ==========================================================================
   // Status
