@@ -216,8 +216,11 @@ build, where the 32QAM metrics take seven stages and the square metrics are
 delayed to match, and it stalls as a whole. A gearbox of 14 LLR
 slots packs the LLRs into beats. A symbol is taken from tdi when the
 pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
-demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. One
-beat can leave per cycle. The throughput was not measured.
+demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. A
+beat leaves the gearbox into a two-beat output register whenever that
+register is not full, so ldpc_demap_ready only moves the held beats and never
+reaches the gearbox in the same cycle. One beat can leave per cycle. The
+throughput was not measured.
 
 An NR group is decoded once its eighth symbol has arrived, one codebook word
 per cycle, and its beat is ready about 262 cycles later. The next group is
@@ -258,7 +261,8 @@ frame_start set at the midpoint of a codeword the unit realigns there, so
 the half codeword is dropped, cw_dropped and phase_switch pulse together and
 the new codeword starts with that frame and carries disc. A pending switch is
 cancelled by a symbol of a constellation whose codewords do not span frames.
-The small build has no search.
+The small build has no search. Its counter and pending flag are not built
+there, and cfg_demap and the decoder results are unused.
 
 10. Verification
 ================
