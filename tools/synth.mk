@@ -43,9 +43,12 @@ endef
 
 $(foreach b,$(SYNTH_BUILDS),$(eval $(call synth_build,$(b))))
 
+# Each unit is checked against the area budget table of the synthesis document
+SYNTH_BUDGET  := doc/synthesis.rst
+
 $(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.log) \
-                          tools/synth_summary.py
+                          tools/synth_summary.py $(SYNTH_BUDGET)
 	$(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) \
-	  --out $@ $(SYNTH_BUILDS)
+	  --budget $(SYNTH_BUDGET) --out $@ $(SYNTH_BUILDS)
 
 .DEFAULT_GOAL := $(SYNTH_GOAL)

@@ -33,6 +33,8 @@ SRAM_LIMIT_BITS = 1_500_000
 FLOP_MAX_BITS = 4096
 ENDPOINT_LIMIT = 100000
 AREA_RATIO_LIMIT = 0.75
+BUDGET_TITLE = "Area budget"
+GLUE = "dld_top (glue)"
 
 
 class SummaryError(Exception):
@@ -341,9 +343,74 @@ def unit_of(name):
 
 
 # ============================================================================
+# Area budget of each unit
+# ============================================================================
+def parse_budgets(path):
+    """Large and small budget of every unit, from the one simple table of the
+    document's area budget section."""
+    lines = path.read_text().splitlines()
+    starts = [i for i, line in enumerate(lines[:-1])
+              if line.strip() == BUDGET_TITLE and set(lines[i + 1].strip()) <= set("=-~^")
+              and lines[i + 1].strip()]
+    if len(starts) != 1:
+        raise SummaryError(f"{path}: expected one '{BUDGET_TITLE}' section, found {len(starts)}")
+    borders = []
+    for i in range(starts[0] + 2, len(lines)):
+        if re.fullmatch(r"=+( +=+)+", lines[i].strip()):
+            borders.append(i)
+            if len(borders) == 3:
+                break
+        elif borders == [] and re.fullmatch(r"[=\-~^]+", lines[i].strip()) and i > starts[0] + 2:
+            break
+    if len(borders) != 3:
+        raise SummaryError(f"{path}: no budget table in section '{BUDGET_TITLE}'")
+    budgets = {}
+    for line in lines[borders[1] + 1:borders[2]]:
+        if not line.strip():
+            continue
+        cells = re.split(r"\s{2,}", line.strip())
+        if len(cells) != 3:
+            raise SummaryError(f"{path}: budget row '{line.strip()}' does not have three columns")
+        name = cells[0]
+        try:
+            large, small = (float(cell.replace(",", "")) for cell in cells[1:])
+        except ValueError:
+            raise SummaryError(f"{path}: budget row '{line.strip()}' is not numeric") from None
+        if name in budgets:
+            raise SummaryError(f"{path}: unit {name} has two budget rows")
+        budgets[name] = {"large": large, "small": small}
+    expected = [instance for instance, _ in UNITS] + [GLUE, "total"]
+    if sorted(budgets) != sorted(expected):
+        raise SummaryError(f"{path}: budget rows {sorted(budgets)} do not name every unit and the total")
+    for build in ("large", "small"):
+        total = sum(budgets[name][build] for name in expected[:-1])
+        if abs(total - budgets["total"][build]) > 0.5:
+            raise SummaryError(f"{path}: {build} budgets add to {total}, the total row says "
+                               f"{budgets['total'][build]}")
+    if budgets["total"]["small"] > AREA_RATIO_LIMIT * budgets["total"]["large"]:
+        raise SummaryError(f"{path}: small budget total is over {AREA_RATIO_LIMIT} of the large one")
+    return budgets
+
+
+def check_budgets(builds, budgets):
+    """Lines of the budget table and the list of units over budget."""
+    lines = ["unit               build     area (um2)   budget (um2)   use"]
+    over = []
+    for build_name, build in builds.items():
+        for instance, (_, area) in build["units"].items():
+            budget = budgets[instance][build_name]
+            mark = "" if area <= budget else "  OVER"
+            lines.append(f"{instance:18s} {build_name:6s} {area:13.3f} {budget:14.0f} "
+                         f"{100 * area / budget:6.1f}%{mark}")
+            if area > budget:
+                over.append(f"{build_name} {instance}")
+    return lines, over
+
+
+# ============================================================================
 # Summary text
 # ============================================================================
-def write_summary(builds, out):
+def write_summary(builds, out, budgets=None):
     lines = []
     add = lines.append
 
@@ -408,6 +475,14 @@ def write_summary(builds, out):
         add("==== builds compared ====")
         add(f"small / large standard-cell area  {ratio:8.4f}")
         add(f"target of at most 0.75 met: {'yes' if ratio <= AREA_RATIO_LIMIT else 'no'}")
+        add("")
+
+    over_budget = []
+    if budgets is not None:
+        add("==== area budget ====")
+        budget_lines, over_budget = check_budgets(builds, budgets)
+        lines.extend(budget_lines)
+        add(f"units over budget            {len(over_budget):12d}")
 
     part = out.with_suffix(".part")
     part.write_text("\n".join(lines) + "\n")
@@ -419,6 +494,10 @@ def write_summary(builds, out):
             f"large build takes {builds['large']['macro_bits']} bits of SRAM, over the limit of "
             f"{SRAM_LIMIT_BITS}; the summary is in {failed}"
         )
+    if over_budget:
+        failed = out.with_suffix(".failed")
+        part.replace(failed)
+        raise SummaryError(f"units over their area budget: {', '.join(over_budget)}; the summary is in {failed}")
     part.replace(out)
 
 
@@ -426,12 +505,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--budget", type=Path, help="document that holds the area budget table")
     parser.add_argument("builds", nargs="+")
     args = parser.parse_args()
 
     try:
+        budgets = parse_budgets(args.budget) if args.budget else None
         builds = {name: summarize_build(args.dir / name) for name in args.builds}
-        write_summary(builds, args.out)
+        write_summary(builds, args.out, budgets)
     except (SummaryError, OSError, ValueError) as error:
         args.out.unlink(missing_ok=True)
         print(f"synthesis summary failed: {error}", file=sys.stderr)
