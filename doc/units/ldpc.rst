@@ -32,9 +32,13 @@ The parameter of the unit is listed in the table below.
 =========  =======  ==========================================================
 Parameter  Default  Meaning
 =========  =======  ==========================================================
-LANES      32       Check-node lanes P, at least 32. A circulant takes
-                    ceil(127 / P) cycles in each phase (4 at the default).
+LANES      32       Check-node lanes P, from 8 to 32, such that the number of
+                    chunks ceil(127 / P) is even. A circulant takes that many
+                    cycles in each phase.
 =========  =======  ==========================================================
+
+Both builds set LANES to 16 through DLD_LDPC_LANES in their file lists, and
+the unit testbench runs at that value (section 7.1).
 
 2. Ports
 ========
@@ -179,8 +183,10 @@ one entry every two cycles, in cycles in which neither the bus nor a decoder
 fetch uses the table RAM. Marked rates are checked in rate order. A write to a
 rate during its own check starts that check again, so one result follows the
 last write of a rate. A rate breaks the limits when it has a layer of more than 40
-circulants, more than 440 circulants, more than 35 layers or a block column
-above 58. Repeated block columns within a layer are not checked.
+circulants, more than 440 circulants, more than 35 layers, a block column
+above 58 or a block column that appears twice in one layer. The columns met
+in the layer under check are held as one flag per column and cleared at each
+layer end, so a column may appear once in every layer.
 
 At the end of each check ldpc_ctrl_status.tbl_bad[r] is set when rate r broke
 a limit and cleared when it did not, and a rate that broke a limit pulses
@@ -319,23 +325,52 @@ a layer only after the writes of the previous layer have left its pipeline,
 and at an iteration end it waits for the stop decision.
 
 The throughput measured by make test-ldpc (test realtime_at_limits) on a
-rate-0.8 table at the limits (11 layers of 40 circulants, P = 32) is given in
+rate-0.8 table at the limits (11 layers of 40 circulants, P = 16) is given in
 the table below. The target is the specification's: three rate-0.8 codewords
 of 15 iterations within the 336,000 cycles of a PN420 frame.
 
 =======================================================  ============
 Quantity                                                 Cycles
 =======================================================  ============
-One codeword of 15 iterations, decision to decision      30,279
-The same per iteration, load and dump included           2,019
-Three codewords, first input beat to third decision      91,725
+One codeword of 15 iterations, decision to decision      58,662
+The same per iteration, load and dump included           3,911
+Three codewords, first input beat to third decision      176,874
 =======================================================  ============
+
+7.1 Lane count
+--------------
+
+Both builds have the same real-time target, so they take the same lane
+count. The counts that were measured are given in the table below. The cycles
+are those of the last row above, measured by make test-ldpc with
+DLD_LDPC_LANES set to the given count in both file lists (test
+realtime_at_limits only, for counts other than 16). The standard-cell area
+and macro bits of the unit are those of the large build, measured by the
+synthesis of make synth with the same setting (the large build only, for
+counts other than 16).
+
+=====  ======  ==========  ===========  ==========  =====================
+P      Chunks  Cycles      Cell area    Macro bits  Outcome
+=====  ======  ==========  ===========  ==========  =====================
+32     4       91,725      10,402 um2   412,992     meets the target
+16     8       176,874     9,842 um2    413,824     chosen
+11     12      262,470     9,786 um2    462,848     49,024 more macro bits
+8      16      348,066     not run      not run     misses the target
+=====  ======  ==========  ===========  ==========  =====================
+
+P = 16 is chosen. It is the smallest count that meets the target with
+memories of about the macro bits of P = 32. P = 11 also meets the target and
+saves 56 um2 of cells against P = 16, but its narrow compressed-message, Q and sign words
+fill the register files poorly and take 49,024 more macro bits, in a build
+whose on-chip SRAM is already over its limit. P = 8 misses the target. Lane
+counts of 9, 10 and 12 give an odd number of chunks, which the sign words do
+not support.
 
 8. Memories
 ===========
 
 Every memory is behind a shared RAM wrapper, and the row state is held in
-flops. The shapes at P = 32 and the platform macros they take are listed in
+flops. The shapes at P = 16 and the platform macros they take are listed in
 the table below. A memory of more than 4,096 bits is tiled from one macro
 type in banks of its depth and slices of its width.
 
@@ -344,27 +379,30 @@ Memory                  Wrapper      Words x bits  Macros                      M
 ======================  ===========  ============  ==========================  ==========
 Channel LLRs            two-port     118 x 762     12 fakeregfile_128x64       98,304
 APP values              two-port     59 x 1,016    16 fakeregfile_64x64        65,536
-Compressed, head        two-port     128 x 512     8 fakeregfile_128x64        65,536
-Compressed, tail        two-port     12 x 512      12 fakeregfile_32x46        17,664
+Compressed, head        two-port     256 x 256     8 fakeregfile_128x64        65,536
+Compressed, tail        two-port     24 x 256      6 fakeregfile_32x46         8,832
 Edge signs              two-port     880 x 64      7 fakeregfile_128x64        57,344
-Q buffer, head          two-port     128 x 288     5 fakeregfile_128x64        40,960
-Q buffer, tail          two-port     32 x 288      7 fakeregfile_32x46         10,304
+Q buffer, head          two-port     256 x 144     6 fakeregfile_128x64        49,152
+Q buffer, tail          two-port     64 x 144      8 fakeregfile_32x46         11,776
 Shift tables            one-port     1,536 x 15    6 fakeram7_256x32           49,152
 Hard decisions          two-port     48 x 127      2 fakeregfile_64x64         8,192
-Total                                              75                          412,992
+Total                                              71                          413,824
 ======================  ===========  ============  ==========================  ==========
 
-The compressed messages (140 words) and the Q buffer (160 words) are split at
-word 128. Addresses from 128 go to the tail, so the head fills the deepest
-register files and only the short tail takes small ones. The read select is
-registered with the read, so both keep their one-cycle read.
+The compressed messages (35 x C words for C chunks, 280 at P = 16) and the
+Q buffer (40 x C words, 320) are split at the power of two below the depth of
+the compressed messages (256 at P = 16, 128 at P = 32). Addresses from the
+split go to the tail, so the head fills whole register files and only the
+short tail takes small ones. The read select is registered with the read, so
+both keep their one-cycle read.
 
-An edge-sign word holds the signs of two chunks of one circulant (chunks 0
-and 1, or 2 and 3). The read phase reads the word of each chunk and takes its
-half. The write phase issues the four chunks of a circulant in consecutive
-cycles, so the even chunk is held one cycle and written together with the odd
-one. The signs of a circulant are next read in the following iteration, well
-after that write.
+An edge-sign word holds the signs of G consecutive chunks of one circulant,
+with G = 4 when P is at most 16 and C is a multiple of 4, and G = 2
+otherwise, so a word is 64 bits at P = 16 and P = 32. The read phase reads
+the word of each chunk and takes its part. The write phase issues the chunks
+of a circulant in consecutive cycles, so the first G - 1 chunks of a word are
+held and written together with the last one. The signs of a circulant are
+next read in the following iteration, well after that write.
 
 The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
 of the two layers in flight take 2 x 40 x 13 bits.
@@ -436,6 +474,9 @@ table_limits_refused        Tables of 41 circulants in a layer, 444 in a rate
                             failed after no iteration with the channel's hard
                             decisions, another rate decodes, and a good reload
                             clears the flag.
+table_repeated_column       A block column twice in one layer is flagged with
+                            one tbl_error, also in the last entry of a rate.
+                            The same column in consecutive layers is not.
 ==========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,

@@ -11,9 +11,10 @@ module dld_ldpc
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1,
     localparam int unsigned CMP_WORDS = LAYERS_MAX * CHUNKS,
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
-    localparam int unsigned SGN_PAIRS = CHUNKS / 2,
-    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PAIRS,
-    localparam int unsigned SGN_W = 2 * LANES,
+    localparam int unsigned SGN_GROUP = ((LANES <= 16) && (CHUNKS % 4 == 0)) ? 4 : 2,
+    localparam int unsigned SGN_PER_EDGE = CHUNKS / SGN_GROUP,
+    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PER_EDGE,
+    localparam int unsigned SGN_W = SGN_GROUP * LANES,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
@@ -375,10 +376,14 @@ module dld_ldpc
       .rd_data(app_rd_data)
   );
 
-  // The compressed messages and the Q buffer are split at 128 words. The
-  // head fills the deepest register files and only the short tail takes
-  // small ones, which halves the macro bits of the compressed messages.
-  localparam int unsigned SPLIT_WORDS = 128;
+  // The compressed messages and the Q buffer are split at the power of two
+  // below their depth (128 words at 32 lanes). The head fills whole register
+  // files and only the short tail takes small ones, which halves the macro
+  // bits of the compressed messages. The split bit then selects the tail and
+  // the bits below it address it, because both depths lie between the split
+  // and twice the split for every lane count of 8 to 32 with an even number
+  // of chunks, which the sign words need anyway.
+  localparam int unsigned SPLIT_WORDS = 1 << ($clog2(CMP_WORDS) - 1);
   localparam int unsigned SPLIT_W = $clog2(SPLIT_WORDS);
   localparam int unsigned CMP_TAIL_WORDS = CMP_WORDS - SPLIT_WORDS;
   localparam int unsigned CMP_TAIL_W = $clog2(CMP_TAIL_WORDS);

@@ -11,9 +11,11 @@ module dld_ldpc_read
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1,
     localparam int unsigned CMP_WORDS = LAYERS_MAX * CHUNKS,
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
-    localparam int unsigned SGN_PAIRS = CHUNKS / 2,
-    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PAIRS,
-    localparam int unsigned SGN_W = 2 * LANES,
+    localparam int unsigned SGN_GROUP = ((LANES <= 16) && (CHUNKS % 4 == 0)) ? 4 : 2,
+    localparam int unsigned SGN_GROUP_W = $clog2(SGN_GROUP),
+    localparam int unsigned SGN_PER_EDGE = CHUNKS / SGN_GROUP,
+    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PER_EDGE,
+    localparam int unsigned SGN_W = SGN_GROUP * LANES,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
@@ -274,7 +276,7 @@ module dld_ldpc_read
   assign cmp_rd_en = issue;
   assign cmp_rd_addr = CMP_ADDR_W'(int'(layer) * CHUNKS + int'(issue_chunk));
   assign sgn_rd_en = issue;
-  assign sgn_rd_addr = SGN_ADDR_W'(int'(edge_num) * SGN_PAIRS + int'(issue_chunk[CHUNK_W-1:1]));
+  assign sgn_rd_addr = SGN_ADDR_W'(int'(edge_num) * SGN_PER_EDGE + (int'(issue_chunk) >> SGN_GROUP_W));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,7 +326,7 @@ module dld_ldpc_read
     end
     if (tok_s1.valid) begin
       cmp_s2 <= cmp_rd_data;
-      sgn_s2 <= tok_s1.chunk[0] ? sgn_rd_data[SGN_W-1:LANES] : sgn_rd_data[LANES-1:0];
+      sgn_s2 <= sgn_rd_data[int'(tok_s1.chunk[SGN_GROUP_W-1:0])*LANES+:LANES];
     end
   end
 

@@ -87,6 +87,7 @@ module dld_ldpc_table
   // in a four-state simulator) cannot mark a rate.
   localparam int unsigned IDX_W = TBL_LIN_W - 2;
   localparam int unsigned COUNT_W = IDX_W + 1;
+  localparam int unsigned COL_SPAN = 2 ** COL_W;
 
   logic [  RATES-1:0] dirty;
   logic               scan_active;
@@ -107,6 +108,9 @@ module dld_ldpc_table
   logic               rate_end;
   logic               scan_restart;
   logic               scan_start;
+  logic [COL_SPAN-1:0] layer_cols;
+  logic [COL_SPAN-1:0] col_bit;
+  logic                col_repeat;
 
   assign write_rate_valid = bus_access && tbl_req.write;
   assign write_rate       = bus_addr[TBL_LIN_W-1:IDX_W];
@@ -120,6 +124,10 @@ module dld_ldpc_table
   assign layer_num_next   = layer_num + 1'b1;
   assign rate_end         = ram_rdata.last_rate || (scan_idx == '1);
   assign layer_end        = ram_rdata.last_layer || rate_end;
+
+  // Block columns already met in the layer under check
+  assign col_bit          = COL_SPAN'(1) << ram_rdata.col;
+  assign col_repeat       = (layer_cols & col_bit) != '0;
 
   assign check_busy       = scan_active || (dirty != '0);
 
@@ -139,6 +147,7 @@ module dld_ldpc_table
       rate_count  <= '0;
       layer_num   <= '0;
       scan_bad    <= 1'b0;
+      layer_cols  <= '0;
       rate_bad    <= '0;
       check_error <= 1'b0;
     end else begin
@@ -153,6 +162,7 @@ module dld_ldpc_table
         rate_count       <= '0;
         layer_num        <= '0;
         scan_bad         <= 1'b0;
+        layer_cols       <= '0;
         dirty[next_rate] <= 1'b0;
       end else if (scan_restart) begin
         scan_wait   <= 1'b0;
@@ -161,6 +171,7 @@ module dld_ldpc_table
         rate_count  <= '0;
         layer_num   <= '0;
         scan_bad    <= 1'b0;
+        layer_cols  <= '0;
       end else if (scan_read) begin
         scan_wait <= 1'b1;
       end else if (scan_active && scan_wait) begin
@@ -177,7 +188,12 @@ module dld_ldpc_table
         if (ram_rdata.col >= COL_W'(BLOCK_COLS)) begin
           scan_bad <= 1'b1;
         end
+        if (col_repeat) begin
+          scan_bad <= 1'b1;
+        end
+        layer_cols <= layer_cols | col_bit;
         if (layer_end) begin
+          layer_cols  <= '0;
           layer_count <= '0;
           layer_num   <= layer_num_next;
           if (layer_num_next > LAYER_W'(LAYERS_MAX)) begin
@@ -189,7 +205,7 @@ module dld_ldpc_table
           rate_bad[scan_rate] <= 1'b0;
           if (scan_bad || (layer_next > COUNT_W'(LAYER_CIRC_MAX)) ||
               (rate_next > COUNT_W'(RATE_CIRC_MAX)) || (ram_rdata.col >= COL_W'(BLOCK_COLS)) ||
-              (layer_num_next > LAYER_W'(LAYERS_MAX))) begin
+              col_repeat || (layer_num_next > LAYER_W'(LAYERS_MAX))) begin
             rate_bad[scan_rate] <= 1'b1;
             check_error         <= 1'b1;
           end

@@ -11,9 +11,11 @@ module dld_ldpc_write
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1,
     localparam int unsigned CMP_WORDS = LAYERS_MAX * CHUNKS,
     localparam int unsigned CMP_ADDR_W = $clog2(CMP_WORDS),
-    localparam int unsigned SGN_PAIRS = CHUNKS / 2,
-    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PAIRS,
-    localparam int unsigned SGN_W = 2 * LANES,
+    localparam int unsigned SGN_GROUP = ((LANES <= 16) && (CHUNKS % 4 == 0)) ? 4 : 2,
+    localparam int unsigned SGN_GROUP_W = $clog2(SGN_GROUP),
+    localparam int unsigned SGN_PER_EDGE = CHUNKS / SGN_GROUP,
+    localparam int unsigned SGN_WORDS = RATE_CIRC_MAX * SGN_PER_EDGE,
+    localparam int unsigned SGN_W = SGN_GROUP * LANES,
     localparam int unsigned SGN_ADDR_W = $clog2(SGN_WORDS),
     localparam int unsigned Q_WORDS = LAYER_CIRC_MAX * CHUNKS,
     localparam int unsigned Q_ADDR_W = $clog2(Q_WORDS)
@@ -300,20 +302,25 @@ module dld_ldpc_write
     end
   end
 
-  // A sign word holds an even and an odd chunk, and the write phase issues
-  // the chunks of a circulant back to back. The even half waits one cycle
-  // and both go in with the odd one.
-  logic [LANES-1:0] sgn_even;
+  // A sign word holds SGN_GROUP consecutive chunks, and the write phase
+  // issues the chunks of a circulant back to back. The earlier chunks of a
+  // word wait and all go in with its last one.
+  logic [SGN_GROUP_W-1:0]            sgn_slot;
+  logic [  SGN_GROUP-2:0][LANES-1:0] sgn_held;
+
+  assign sgn_slot = tok_s2.chunk[SGN_GROUP_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (tok_s2.valid && !tok_s2.chunk[0]) begin
-      sgn_even <= sign_s2 & lane_valid;
+    for (int slot = 0; slot < SGN_GROUP - 1; slot++) begin
+      if (tok_s2.valid && (sgn_slot == SGN_GROUP_W'(slot))) begin
+        sgn_held[slot] <= sign_s2 & lane_valid;
+      end
     end
   end
 
-  assign sgn_wr_en = tok_s2.valid && tok_s2.chunk[0];
-  assign sgn_wr_addr = SGN_ADDR_W'(int'(tok_s2.edge_num) * SGN_PAIRS + int'(tok_s2.chunk[CHUNK_W-1:1]));
-  assign sgn_wr_data = {sign_s2 & lane_valid, sgn_even};
+  assign sgn_wr_en = tok_s2.valid && (sgn_slot == SGN_GROUP_W'(SGN_GROUP - 1));
+  assign sgn_wr_addr = SGN_ADDR_W'(int'(tok_s2.edge_num) * SGN_PER_EDGE + (int'(tok_s2.chunk) >> SGN_GROUP_W));
+  assign sgn_wr_data = {sign_s2 & lane_valid, sgn_held};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,11 +6,13 @@ module dld_top
   import dld_pkg::*;
 #(
 `ifdef DLD_SMALL
-  parameter bit          SMALL    = 1'b1,
+  parameter bit          SMALL      = 1'b1,
 `else
-  parameter bit          SMALL    = 1'b0,
+  parameter bit          SMALL      = 1'b0,
 `endif
-  parameter int unsigned AXI_ID_W = 4
+  // Lane counts, set per build in its file list
+  parameter int unsigned LDPC_LANES = `DLD_LDPC_LANES,
+  parameter int unsigned AXI_ID_W   = 4
 ) (
   // Clocks and resets
   input  logic                  clk,
@@ -578,7 +580,9 @@ module dld_top
   // ==========================================================================
   // Unit 10: LDPC decoder
   // ==========================================================================
-  dld_ldpc u_ldpc (
+  dld_ldpc #(
+    .LANES (LDPC_LANES)
+  ) u_ldpc (
     .clk                 (clk),
     .rst_n               (core_rst_n),
     .cfg_ldpc            (ctrl_all_cfg.ldpc),

@@ -683,6 +683,45 @@ async def table_limits_refused(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @checked
+async def table_repeated_column(dut):
+    """A block column twice in one layer is flagged, wherever the repeat
+    falls, and the same column in two consecutive layers is not."""
+    tb = await setup(dut)
+    assert await table_check(tb) == 0
+
+    # Column 5 opens layer 0 and closes it again
+    words = layered_table([6, 6, 6])
+    words[5] = entry(5, 3, last_layer=True)
+    words[0] = entry(5, 9)
+    await load_words(tb, 2, words)
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b100
+
+    # A repeat in the last entry of the rate, which ends the check
+    words = layered_table([6, 6, 6])
+    words[-1] = entry(words[-3] >> 8 & 0x3F, 1, last_layer=True, last_rate=True)
+    await load_words(tb, 2, words)
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b100
+
+    # The last column of one layer opens the next
+    words = layered_table([6, 6, 6])
+    words[5] = entry(40, 2, last_layer=True)
+    words[6] = entry(40, 0)
+    await load_words(tb, 2, words)
+    assert await table_check(tb) == 0
+    assert int(dut.ldpc_ctrl_status.value) == 0
+
+    # Rate 0.6 flagged while rate 0.8 stays good
+    words = layered_table([12] * 4)
+    words[20] = entry(words[14] >> 8 & 0x3F, 7)
+    await load_words(tb, 1, words)
+    assert await table_check(tb) == 1
+    assert int(dut.ldpc_ctrl_status.value) == 0b010
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@checked
 async def stray_beats_after_reset(dut):
     """Two codewords of beats without cw_start after reset are all dropped."""
     tb = await setup(dut)
