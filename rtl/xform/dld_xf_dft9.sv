@@ -22,30 +22,83 @@ module dld_xf_dft9
   localparam int unsigned PART_W = DATA_LOW_W + COEF_LOW_W + 2;
   localparam int unsigned SPAN_W = PART_W + COEF_LOW_W + 2;
 
-  logic                           inner_valid[3];
-  dld_xf_wide_t                   inner_in   [3] [3];
-  dld_xf_wide_t                   inner_out  [3] [3];
+  // One 3-point kernel takes the three columns in turn and another the three
+  // rows. The pass gathers one point a cycle, so a new input comes 9 or more
+  // cycles after the last one, and the folded kernel keeps up.
+  localparam int unsigned SIDE = 3;
+
+  dld_xf_wide_t                   held       [9];
+  dld_xf_wide_t                   mid        [SIDE] [SIDE];
+  logic                           turn_start;
   logic         [TURN_STAGES-1:0] turn_valid;
-  logic                           outer_valid[3];
-  dld_xf_wide_t                   outer_in   [3] [3];
-  dld_xf_wide_t                   outer_out  [3] [3];
+  dld_xf_wide_t                   outer_in   [SIDE] [SIDE];
+  dld_xf_wide_t                   outer_rows [SIDE] [SIDE];
 
-  // First 3-point kernels over n1, input index 3 n1 + n2
-  for (genvar n2 = 0; n2 < 3; n2++) begin : g_inner
-    for (genvar n1 = 0; n1 < 3; n1++) begin : g_in
-      assign inner_in[n2][n1] = in_data[3*n1+n2];
+  // ==========================================================================
+  // Columns: 3-point kernel over n1, input index 3 n1 + n2
+  // ==========================================================================
+  logic               col_run;
+  logic         [1:0] col_feed;
+  logic         [1:0] col_take;
+  dld_xf_wide_t       col_in    [SIDE];
+  logic               col_valid;
+  dld_xf_wide_t       col_out   [SIDE];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      held <= in_data;
     end
+  end
 
-    dld_xf_dft_odd #(
-        .N(3)
-    ) u_dft3 (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .in_data  (inner_in[n2]),
-        .out_valid(inner_valid[n2]),
-        .out_data (inner_out[n2])
-    );
+  always_comb begin
+    for (int n1 = 0; n1 < SIDE; n1++) begin
+      col_in[n1] = held[3*n1];
+      for (int n2 = 1; n2 < SIDE; n2++) begin
+        if (col_feed == 2'(n2)) begin
+          col_in[n1] = held[3*n1+n2];
+        end
+      end
+    end
+  end
+
+  dld_xf_dft_odd #(
+      .N(3)
+  ) u_dft3_col (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (col_run),
+      .in_data  (col_in),
+      .out_valid(col_valid),
+      .out_data (col_out)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_run    <= 1'b0;
+      col_feed   <= '0;
+      col_take   <= '0;
+      turn_start <= 1'b0;
+    end else begin
+      if (in_valid) begin
+        col_run  <= 1'b1;
+        col_feed <= '0;
+      end else if (col_run) begin
+        col_run  <= (col_feed != 2'(SIDE - 1));
+        col_feed <= col_feed + 2'd1;
+      end
+      turn_start <= col_valid && (col_take == 2'(SIDE - 1));
+      if (col_valid) begin
+        col_take <= (col_take == 2'(SIDE - 1)) ? '0 : col_take + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int n2 = 0; n2 < SIDE; n2++) begin
+      if (col_valid && (col_take == 2'(n2))) begin
+        mid[n2] <= col_out;
+      end
+    end
   end
 
   // Twiddles exp(-j 2 pi n2 k1 / 9), one rounding per component
@@ -53,7 +106,7 @@ module dld_xf_dft9
     if (!rst_n) begin
       turn_valid <= '0;
     end else begin
-      turn_valid <= {turn_valid[TURN_STAGES-2:0], inner_valid[0]};
+      turn_valid <= {turn_valid[TURN_STAGES-2:0], turn_start};
     end
   end
 
@@ -63,8 +116,8 @@ module dld_xf_dft9
         dld_xf_wide_t delay[TURN_STAGES-1];
 
         always_ff @(posedge clk) begin
-          if (inner_valid[0]) begin
-            delay[0] <= inner_out[n2][k1];
+          if (turn_start) begin
+            delay[0] <= mid[n2][k1];
           end
           for (int s = 1; s < TURN_STAGES - 1; s++) begin
             if (turn_valid[s-1]) begin
@@ -103,17 +156,17 @@ module dld_xf_dft9
         logic signed [ PROD_W-1:0] im_part;
 
         // Halves of the data, low half unsigned
-        assign re_half[0] = $signed({1'b0, inner_out[n2][k1].re[DATA_LOW_W-1:0]});
-        assign re_half[1] = (DATA_LOW_W + 1)'($signed(inner_out[n2][k1].re[WIDE_W-1:DATA_LOW_W]));
-        assign im_half[0] = $signed({1'b0, inner_out[n2][k1].im[DATA_LOW_W-1:0]});
-        assign im_half[1] = (DATA_LOW_W + 1)'($signed(inner_out[n2][k1].im[WIDE_W-1:DATA_LOW_W]));
+        assign re_half[0] = $signed({1'b0, mid[n2][k1].re[DATA_LOW_W-1:0]});
+        assign re_half[1] = (DATA_LOW_W + 1)'($signed(mid[n2][k1].re[WIDE_W-1:DATA_LOW_W]));
+        assign im_half[0] = $signed({1'b0, mid[n2][k1].im[DATA_LOW_W-1:0]});
+        assign im_half[1] = (DATA_LOW_W + 1)'($signed(mid[n2][k1].im[WIDE_W-1:DATA_LOW_W]));
 
         // Stage 1: products of halves, data half d and constant half c
         // Stage 2: sums of the two products of equal weight
         always_ff @(posedge clk) begin
           for (int d = 0; d < 2; d++) begin
             for (int c = 0; c < 2; c++) begin
-              if (inner_valid[0]) begin
+              if (turn_start) begin
                 re_cos[d][c] <= PART_W'(re_half[d]) * PART_W'(CosHalf[c]);
                 im_sin[d][c] <= PART_W'(im_half[d]) * PART_W'(SinHalf[c]);
                 im_cos[d][c] <= PART_W'(im_half[d]) * PART_W'(CosHalf[c]);
@@ -154,29 +207,72 @@ module dld_xf_dft9
     end
   end
 
-  // Second 3-point kernels over n2, output index k1 + 3 k2
-  for (genvar k1 = 0; k1 < 3; k1++) begin : g_outer
-    dld_xf_dft_odd #(
-        .N(3)
-    ) u_dft3 (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (turn_valid[TURN_STAGES-1]),
-        .in_data  (outer_in[k1]),
-        .out_valid(outer_valid[k1]),
-        .out_data (outer_out[k1])
-    );
+  // ==========================================================================
+  // Rows: 3-point kernel over n2, output index k1 + 3 k2
+  // ==========================================================================
+  logic               row_run;
+  logic         [1:0] row_feed;
+  logic         [1:0] row_take;
+  dld_xf_wide_t       row_in    [SIDE];
+  logic               row_valid;
+  dld_xf_wide_t       row_out   [SIDE];
+  logic               done;
 
-    for (genvar k2 = 0; k2 < 3; k2++) begin : g_out
-      assign out_data[k1+3*k2] = outer_out[k1][k2];
+  always_comb begin
+    row_in = outer_in[0];
+    for (int k1 = 1; k1 < SIDE; k1++) begin
+      if (row_feed == 2'(k1)) begin
+        row_in = outer_in[k1];
+      end
     end
   end
 
-  assign out_valid = outer_valid[0];
+  dld_xf_dft_odd #(
+      .N(3)
+  ) u_dft3_row (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (row_run),
+      .in_data  (row_in),
+      .out_valid(row_valid),
+      .out_data (row_out)
+  );
 
-  // Every kernel of a column starts in the same cycle
-  logic unused_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_run  <= 1'b0;
+      row_feed <= '0;
+      row_take <= '0;
+      done     <= 1'b0;
+    end else begin
+      if (turn_valid[TURN_STAGES-1]) begin
+        row_run  <= 1'b1;
+        row_feed <= '0;
+      end else if (row_run) begin
+        row_run  <= (row_feed != 2'(SIDE - 1));
+        row_feed <= row_feed + 2'd1;
+      end
+      done <= row_valid && (row_take == 2'(SIDE - 1));
+      if (row_valid) begin
+        row_take <= (row_take == 2'(SIDE - 1)) ? '0 : row_take + 2'd1;
+      end
+    end
+  end
 
-  assign unused_valid = ^{inner_valid[1], inner_valid[2], outer_valid[1], outer_valid[2]};
+  always_ff @(posedge clk) begin
+    for (int k1 = 0; k1 < SIDE; k1++) begin
+      if (row_valid && (row_take == 2'(k1))) begin
+        outer_rows[k1] <= row_out;
+      end
+    end
+  end
+
+  for (genvar k1 = 0; k1 < SIDE; k1++) begin : g_out
+    for (genvar k2 = 0; k2 < SIDE; k2++) begin : g_point
+      assign out_data[k1+3*k2] = outer_rows[k1][k2];
+    end
+  end
+
+  assign out_valid = done;
 
 endmodule
