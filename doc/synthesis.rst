@@ -16,7 +16,7 @@ them is flattened. Register outputs keep their polarity, so that the netlist
 can later be checked for equivalence against the RTL.
 
 Every RAM wrapper (dld_ram_sp, dld_ram_1r1w and dld_ram_1r1w_mask) of more
-than 4,096 bits is built from the platform's SRAM macros, as section 4.2
+than 4,096 bits is built from the platform's SRAM macros, as section 4.3
 describes, and the macros are left as black boxes. Wrappers of up to 4,096
 bits are built as flops. The area figures are therefore standard cells alone,
 flops of the small wrappers included, which is what the small-versus-large
@@ -52,7 +52,8 @@ The files written under BUILD/synth are listed in the table below.
      - the figures of section 4, for both builds
    * - summary.failed
      - the same figures, left instead of summary.txt when the large build
-       holds more than 1.5 Mbit of macro bits
+       holds more than 1.5 Mbit of macro bits or a unit is over its area
+       budget (section 4.2)
 
 A build whose synthesis exits nonzero or runs past 20 minutes stops the
 target. The summary is written only when every report section and figure of
@@ -114,9 +115,9 @@ Measured figures
 Area and cell counts
 --------------------
 
-The figures of both builds are given in the table below. Slacks are timed on
-the netlist with ideal clocks and wire loads estimated from the area, before
-any repair by the router.
+The figures of both builds are given in the table below. Both builds take 16
+LDPC check-node lanes. Slacks are timed on the netlist with ideal clocks and
+wire loads estimated from the area, before any repair by the router.
 
 .. list-table::
    :header-rows: 1
@@ -128,53 +129,50 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 53,703
-     - 52,379
+     - 65,238
+     - 60,776
      -
      - make synth
    * - small / large area
      -
-     - 0.975
+     - 0.932
      - at most 0.75
      - make synth
    * - cells
-     - 359,983
-     - 352,386
+     - 440,130
+     - 408,433
      -
      - make synth
    * - flops
-     - 72,846
-     - 71,099
+     - 94,028
+     - 86,702
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -349.4
-     - -270.3
+     - -218.7
+     - -114.6
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,760.3
-     - 25,762.4
+     - 25,821.3
+     - 25,778.7
      - 0
      - make synth
    * - total negative slack (ps)
-     - -30,406
-     - -42,336
+     - -11,064
+     - -7,111
      - 0
      - make synth
    * - failing endpoints
-     - 526
-     - 873
+     - 293
+     - 216
      - 0
      - make synth
 
-The small build misses the area target. Only dld_demap and dld_tdi shrink,
-and the removed logic is 2.5% of the large build's area.
-
-The area of each unit instance is given in the table below, as the starting
-point of an area budget per unit. No budget per unit is set yet. The
-requirement's target applies to the whole standard-cell area, which in the
-small build must be at most 75% of the large build's.
+The small build misses the area target by 11,847 um2, which is 18.2% of the
+large build. The area of each unit instance is given in the table below.
+Only dld_demap, dld_tdi and dld_ctrl shrink by more than 1%, and all the
+logic that the small build removes is 4,463 um2, or 6.8% of the large build.
 
 .. list-table::
    :header-rows: 1
@@ -187,83 +185,127 @@ small build must be at most 75% of the large build's.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,703
-     - 4,718
-     - 1.003
-     - 8.8%
+     - 4,717
+     - 4,724
+     - 1.001
+     - 7.2%
      - make synth
    * - u_acq
-     - 2,687
-     - 2,688
-     - 1.001
-     - 5.0%
+     - 10,613
+     - 10,604
+     - 0.999
+     - 16.3%
      - make synth
    * - u_fring
-     - 181
-     - 181
-     - 1.002
-     - 0.3%
+     - 358
+     - 361
+     - 1.007
+     - 0.5%
      - make synth
    * - u_chest
-     - 5,507
-     - 5,495
+     - 5,720
+     - 5,710
      - 0.998
-     - 10.3%
+     - 8.8%
      - make synth
    * - u_hdrrm
-     - 4,425
-     - 4,402
-     - 0.995
-     - 8.2%
+     - 4,431
+     - 4,429
+     - 0.999
+     - 6.8%
      - make synth
    * - u_xform
-     - 15,789
-     - 15,776
-     - 0.999
-     - 29.4%
+     - 10,598
+     - 10,595
+     - 1.000
+     - 16.2%
      - make synth
    * - u_eq
-     - 3,348
-     - 3,341
-     - 0.998
-     - 6.2%
+     - 6,475
+     - 6,518
+     - 1.007
+     - 9.9%
      - make synth
    * - u_fdi
-     - 147
-     - 147
-     - 0.997
+     - 165
+     - 164
+     - 0.992
      - 0.3%
      - make synth
    * - u_tdi
-     - 4,170
-     - 3,786
-     - 0.908
-     - 7.8%
+     - 4,708
+     - 4,330
+     - 0.920
+     - 7.2%
      - make synth
    * - u_demap
-     - 1,406
-     - 510
-     - 0.363
-     - 2.6%
+     - 4,603
+     - 546
+     - 0.119
+     - 7.1%
      - make synth
    * - u_ldpc
-     - 10,195
-     - 10,194
-     - 1.000
-     - 19.0%
+     - 9,899
+     - 9,862
+     - 0.996
+     - 15.2%
      - make synth
    * - u_outer
-     - 532
-     - 530
-     - 0.995
-     - 1.0%
+     - 2,306
+     - 2,303
+     - 0.999
+     - 3.5%
      - make synth
    * - u_ctrl
-     - 593
-     - 590
-     - 0.995
-     - 1.1%
+     - 622
+     - 609
+     - 0.979
+     - 1.0%
      - make synth
+
+Area budget
+-----------
+
+Every unit instance has an area budget in each build, given in the table
+below, and make synth fails when a unit is over its budget. The requirement
+sets no absolute area, so a large budget is the large area measured at this
+revision plus 2%, rounded up to 10 um2, to cap growth against run-to-run
+variation. Every small budget is 75% of the large one, rounded down to 10
+um2, so a small build within all its budgets meets the area target. The
+script that checks the budgets reads them from this table, and it refuses a
+table whose small total is more than 75% of its large total.
+
+================  ===========  ===========
+Unit              Large (um2)  Small (um2)
+================  ===========  ===========
+u_frontend              4,820        3,610
+u_acq                  10,830        8,120
+u_fring                   370          270
+u_chest                 5,840        4,380
+u_hdrrm                 4,520        3,390
+u_xform                10,820        8,110
+u_eq                    6,610        4,950
+u_fdi                     170          120
+u_tdi                   4,810        3,600
+u_demap                 4,700        3,520
+u_ldpc                 10,100        7,570
+u_outer                 2,360        1,770
+u_ctrl                    640          480
+dld_top (glue)             30           20
+total                  66,620       49,910
+================  ===========  ===========
+
+In the run of section 4.1 every large unit is within its budget, and every
+small unit except u_demap is over its budget, so make synth fails on the
+budget as well as on the on-chip SRAM.
+
+The small build definition removes single-carrier operation, M other than
+240, 32QAM and 4QAM-NR. The logic that serves only these is small next to the
+gap, because the transform engine, the equalizer, the LDPC decoder, the
+acquisition unit and the channel estimator are sized by modes that both
+builds keep (PN945 headers, 64QAM at rate 0.8, the 3,780-point transform).
+Meeting the target needs about 11,850 um2 more of the small build's logic to
+be removed, or an equal amount of logic that only the large build needs.
 
 Memories
 --------
@@ -499,5 +541,5 @@ The figures have the following limits, each of which stays open.
   platform's Liberty files give timing only, so this must hold for the
   macros used in layout.
 * 305 macro instances are more than a floorplan of this block can place
-  well. Fewer and larger macros need the memories of section 4.2 to be
+  well. Fewer and larger macros need the memories of section 4.3 to be
   repacked in their units.
