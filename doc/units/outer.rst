@@ -376,10 +376,14 @@ stop_discards_and_idles            Enable cleared after a codeword: discard, idl
 full_fifo_drops_whole_packets      Consumer stalled: 24 packets kept, the rest dropped whole.
 flywheel_loses_and_regains_sync    Flywheel of two: one bad sync byte bridged, two in a row lose
                                    sync.
+flywheel_restores_sync_byte        A sync byte hit by errors in a failed word is bridged: the
+                                   packet leaves with 0x47 and flagged, the next one unflagged.
 random_mix                         Ten codewords of random rate, errors, convergence and drops
                                    (disc), under random ts_ready.
 generator_check_fails_words        bch_t = 3 decodes as t = 2, and a generator that does not match
                                    the field fails every word and flags its packets.
+generator_fail_uncorrected         Words with one or two errors that fail only the generator
+                                   check leave with their received bits, not counted corrected.
 stop_inside_codeword               Enable cleared while a codeword enters: taken whole, the next
                                    waits, idle, then taken after the restart.
 =================================  ================================================================

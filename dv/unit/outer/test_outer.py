@@ -535,7 +535,7 @@ async def generator_check_fails_words(dut):
 
 @cocotb.test()
 @checked
-async def generator_fail_leaves_word_uncorrected(dut):
+async def generator_fail_uncorrected(dut):
     """Words with one or two errors that the search corrects but that fail
     the generator check leave with their received bits, as other failed
     words do, and are not counted as corrected."""
