@@ -1,4 +1,4 @@
-+define+DLD_LDPC_LANES=16
++define+DLD_LDPC_LANES=32
 -f rtl/common/common.f
 -f rtl/frontend/frontend.f
 -f rtl/acq/acq.f

@@ -37,7 +37,7 @@ LANES      32       Check-node lanes P, from 8 to 32, such that the number of
                     cycles in each phase.
 =========  =======  ==========================================================
 
-Both builds set LANES to 16 through DLD_LDPC_LANES in their file lists, and
+Both builds set LANES to 32 through DLD_LDPC_LANES in their file lists, and
 the unit testbench runs at that value (section 7.1).
 
 2. Ports
@@ -325,16 +325,16 @@ a layer only after the writes of the previous layer have left its pipeline,
 and at an iteration end it waits for the stop decision.
 
 The throughput measured by make test-ldpc (test realtime_at_limits) on a
-rate-0.8 table at the limits (11 layers of 40 circulants, P = 16) is given in
+rate-0.8 table at the limits (11 layers of 40 circulants, P = 32) is given in
 the table below. The target is the specification's: three rate-0.8 codewords
 of 15 iterations within the 336,000 cycles of a PN420 frame.
 
 =======================================================  ============
 Quantity                                                 Cycles
 =======================================================  ============
-One codeword of 15 iterations, decision to decision      58,662
-The same per iteration, load and dump included           3,911
-Three codewords, first input beat to third decision      176,874
+One codeword of 15 iterations, decision to decision      30,279
+The same per iteration, load and dump included           2,019
+Three codewords, first input beat to third decision      91,725
 =======================================================  ============
 
 7.1 Lane count
@@ -344,33 +344,39 @@ Both builds have the same real-time target, so they take the same lane
 count. The counts that were measured are given in the table below. The cycles
 are those of the last row above, measured by make test-ldpc with
 DLD_LDPC_LANES set to the given count in both file lists (test
-realtime_at_limits only, for counts other than 16). The standard-cell area
+realtime_at_limits only, for counts other than 32). The standard-cell area
 and macro bits of the unit are those of the large build, measured by the
 synthesis of make synth with the same setting (the large build only, for
-counts other than 16).
+counts other than 32).
 
 =====  ======  ==========  ===========  ==========  =====================
 P      Chunks  Cycles      Cell area    Macro bits  Outcome
 =====  ======  ==========  ===========  ==========  =====================
-32     4       91,725      10,402 um2   412,992     meets the target
-16     8       176,874     9,842 um2    413,824     chosen
-11     12      262,470     9,786 um2    462,848     49,024 more macro bits
+32     4       91,725      10,412 um2   412,992     chosen
+16     8       176,874     9,842 um2    413,824     fails top_newuser
+11     12      262,470     9,786 um2    462,848     not run at top level
 8      16      348,066     not run      not run     misses the target
 =====  ======  ==========  ===========  ==========  =====================
 
-P = 16 is chosen. It is the smallest count that meets the target with
-memories of about the macro bits of P = 32. P = 11 also meets the target and
-saves 56 um2 of cells against P = 16, but its narrow compressed-message, Q and sign words
-fill the register files poorly and take 49,024 more macro bits, in a build
-whose on-chip SRAM is already over its limit. P = 8 misses the target. Lane
-counts of 9, 10 and 12 give an odd number of chunks, which the sign words do
-not support.
+P = 32 is kept. P = 16 and P = 11 meet the figure above, which is taken
+with the real-time abort off, but the receiver does not spread codewords over
+a frame. The equalizer delivers a frame's data symbols within about 3,780
+cycles, so at 16QAM a codeword completes in the channel buffer about every
+1,900 cycles (1,872 symbols at about one a cycle). With the real-time abort
+on, which is its reset value, a codeword then gets only that long. At P = 16
+make test-top_newuser (decode_reset_values) saw 2 of 4 codewords aborted and
+6 of 12 packets flagged, and the LDPC replay, which runs without the abort,
+differed from the decoder on all 4 codewords. The lane count can only come down with a deeper channel buffer or
+a smoother codeword rate into the decoder. P = 8 misses even the figure
+above, and lane counts of 9, 10 and 12 give an odd number of chunks, which
+the sign words do not support. At P = 11 the narrow compressed-message, Q and
+sign words would also take 49,024 more macro bits.
 
 8. Memories
 ===========
 
 Every memory is behind a shared RAM wrapper, and the row state is held in
-flops. The shapes at P = 16 and the platform macros they take are listed in
+flops. The shapes at P = 32 and the platform macros they take are listed in
 the table below. A memory of more than 4,096 bits is tiled from one macro
 type in banks of its depth and slices of its width.
 
@@ -379,19 +385,19 @@ Memory                  Wrapper      Words x bits  Macros                      M
 ======================  ===========  ============  ==========================  ==========
 Channel LLRs            two-port     118 x 762     12 fakeregfile_128x64       98,304
 APP values              two-port     59 x 1,016    16 fakeregfile_64x64        65,536
-Compressed, head        two-port     256 x 256     8 fakeregfile_128x64        65,536
-Compressed, tail        two-port     24 x 256      6 fakeregfile_32x46         8,832
+Compressed, head        two-port     128 x 512     8 fakeregfile_128x64        65,536
+Compressed, tail        two-port     12 x 512      12 fakeregfile_32x46        17,664
 Edge signs              two-port     880 x 64      7 fakeregfile_128x64        57,344
-Q buffer, head          two-port     256 x 144     6 fakeregfile_128x64        49,152
-Q buffer, tail          two-port     64 x 144      8 fakeregfile_32x46         11,776
+Q buffer, head          two-port     128 x 288     5 fakeregfile_128x64        40,960
+Q buffer, tail          two-port     32 x 288      7 fakeregfile_32x46         10,304
 Shift tables            one-port     1,536 x 15    6 fakeram7_256x32           49,152
 Hard decisions          two-port     48 x 127      2 fakeregfile_64x64         8,192
-Total                                              71                          413,824
+Total                                              75                          412,992
 ======================  ===========  ============  ==========================  ==========
 
-The compressed messages (35 x C words for C chunks, 280 at P = 16) and the
-Q buffer (40 x C words, 320) are split at the power of two below the depth of
-the compressed messages (256 at P = 16, 128 at P = 32). Addresses from the
+The compressed messages (35 x C words for C chunks, 140 at P = 32) and the
+Q buffer (40 x C words, 160) are split at the power of two below the depth of
+the compressed messages (128 at P = 32). Addresses from the
 split go to the tail, so the head fills whole register files and only the
 short tail takes small ones. The read select is registered with the read, so
 both keep their one-cycle read.
