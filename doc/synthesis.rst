@@ -115,7 +115,7 @@ Measured figures
 Area and cell counts
 --------------------
 
-The figures of both builds are given in the table below. Both builds take 16
+The figures of both builds are given in the table below. Both builds take 32
 LDPC check-node lanes. Slacks are timed on the netlist with ideal clocks and
 wire loads estimated from the area, before any repair by the router.
 
@@ -129,50 +129,51 @@ wire loads estimated from the area, before any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 65,238
-     - 60,776
+     - 65,712
+     - 61,337
      -
      - make synth
    * - small / large area
      -
-     - 0.932
+     - 0.933
      - at most 0.75
      - make synth
    * - cells
-     - 440,130
-     - 408,433
+     - 441,096
+     - 412,315
      -
      - make synth
    * - flops
-     - 94,028
-     - 86,702
+     - 94,772
+     - 87,451
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -218.7
-     - -114.6
+     - -360.6
+     - -105.6
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,821.3
-     - 25,778.7
+     - 25,761.8
+     - 25,762.5
      - 0
      - make synth
    * - total negative slack (ps)
-     - -11,064
-     - -7,111
+     - -11,869
+     - -4,811
      - 0
      - make synth
    * - failing endpoints
-     - 293
-     - 216
+     - 310
+     - 172
      - 0
      - make synth
 
-The small build misses the area target by 11,847 um2, which is 18.2% of the
+The small build misses the area target by 12,053 um2, which is 18.3% of the
 large build. The area of each unit instance is given in the table below.
-Only dld_demap, dld_tdi and dld_ctrl shrink by more than 1%, and all the
-logic that the small build removes is 4,463 um2, or 6.8% of the large build.
+Only dld_demap, dld_tdi, dld_ctrl and dld_fdi shrink by more than 1%, and all
+the logic that the small build removes is 4,375 um2, or 6.7% of the large
+build.
 
 .. list-table::
    :header-rows: 1
@@ -185,82 +186,82 @@ logic that the small build removes is 4,463 um2, or 6.8% of the large build.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,717
-     - 4,724
-     - 1.001
+     - 4,718
+     - 4,730
+     - 1.003
      - 7.2%
      - make synth
    * - u_acq
      - 10,613
-     - 10,604
-     - 0.999
-     - 16.3%
+     - 10,624
+     - 1.001
+     - 16.2%
      - make synth
    * - u_fring
-     - 358
-     - 361
-     - 1.007
+     - 356
+     - 356
+     - 1.001
      - 0.5%
      - make synth
    * - u_chest
+     - 5,705
      - 5,720
-     - 5,710
-     - 0.998
-     - 8.8%
+     - 1.003
+     - 8.7%
      - make synth
    * - u_hdrrm
-     - 4,431
-     - 4,429
-     - 0.999
-     - 6.8%
+     - 4,421
+     - 4,435
+     - 1.003
+     - 6.7%
      - make synth
    * - u_xform
-     - 10,598
-     - 10,595
-     - 1.000
-     - 16.2%
+     - 10,599
+     - 10,608
+     - 1.001
+     - 16.1%
      - make synth
    * - u_eq
-     - 6,475
-     - 6,518
-     - 1.007
+     - 6,482
+     - 6,508
+     - 1.004
      - 9.9%
      - make synth
    * - u_fdi
-     - 165
+     - 166
      - 164
-     - 0.992
+     - 0.989
      - 0.3%
      - make synth
    * - u_tdi
-     - 4,708
-     - 4,330
-     - 0.920
-     - 7.2%
-     - make synth
-   * - u_demap
-     - 4,603
-     - 546
-     - 0.119
+     - 4,690
+     - 4,312
+     - 0.919
      - 7.1%
      - make synth
+   * - u_demap
+     - 4,605
+     - 547
+     - 0.119
+     - 7.0%
+     - make synth
    * - u_ldpc
-     - 9,899
-     - 9,862
-     - 0.996
-     - 15.2%
+     - 10,412
+     - 10,396
+     - 0.998
+     - 15.8%
      - make synth
    * - u_outer
-     - 2,306
-     - 2,303
+     - 2,305
+     - 2,302
      - 0.999
      - 3.5%
      - make synth
    * - u_ctrl
-     - 622
-     - 609
-     - 0.979
-     - 1.0%
+     - 620
+     - 611
+     - 0.985
+     - 0.9%
      - make synth
 
 Area budget
@@ -281,18 +282,18 @@ Unit              Large (um2)  Small (um2)
 u_frontend              4,820        3,610
 u_acq                  10,830        8,120
 u_fring                   370          270
-u_chest                 5,840        4,380
-u_hdrrm                 4,520        3,390
+u_chest                 5,820        4,360
+u_hdrrm                 4,510        3,380
 u_xform                10,820        8,110
-u_eq                    6,610        4,950
+u_eq                    6,620        4,960
 u_fdi                     170          120
-u_tdi                   4,810        3,600
+u_tdi                   4,790        3,590
 u_demap                 4,700        3,520
-u_ldpc                 10,100        7,570
+u_ldpc                 10,630        7,970
 u_outer                 2,360        1,770
 u_ctrl                    640          480
 dld_top (glue)             30           20
-total                  66,620       49,910
+total                  67,110       50,280
 ================  ===========  ===========
 
 In the run of section 4.1 every large unit is within its budget, and every
@@ -304,7 +305,7 @@ The small build definition removes single-carrier operation, M other than
 gap, because the transform engine, the equalizer, the LDPC decoder, the
 acquisition unit and the channel estimator are sized by modes that both
 builds keep (PN945 headers, 64QAM at rate 0.8, the 3,780-point transform).
-Meeting the target needs about 11,850 um2 more of the small build's logic to
+Meeting the target needs about 12,050 um2 more of the small build's logic to
 be removed, or an equal amount of logic that only the large build needs.
 
 Memories
