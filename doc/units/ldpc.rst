@@ -32,9 +32,13 @@ The parameter of the unit is listed in the table below.
 =========  =======  ==========================================================
 Parameter  Default  Meaning
 =========  =======  ==========================================================
-LANES      32       Check-node lanes P, at least 32. A circulant takes
-                    ceil(127 / P) cycles in each phase (4 at the default).
+LANES      32       Check-node lanes P, from 8 to 32, such that the number of
+                    chunks ceil(127 / P) is even. A circulant takes that many
+                    cycles in each phase.
 =========  =======  ==========================================================
+
+Both builds set LANES to 32 through DLD_LDPC_LANES in their file lists, and
+the unit testbench runs at that value (section 7.1).
 
 2. Ports
 ========
@@ -179,8 +183,10 @@ one entry every two cycles, in cycles in which neither the bus nor a decoder
 fetch uses the table RAM. Marked rates are checked in rate order. A write to a
 rate during its own check starts that check again, so one result follows the
 last write of a rate. A rate breaks the limits when it has a layer of more than 40
-circulants, more than 440 circulants, more than 35 layers or a block column
-above 58. Repeated block columns within a layer are not checked.
+circulants, more than 440 circulants, more than 35 layers, a block column
+above 58 or a block column that appears twice in one layer. The columns met
+in the layer under check are held as one flag per column and cleared at each
+layer end, so a column may appear once in every layer.
 
 At the end of each check ldpc_ctrl_status.tbl_bad[r] is set when rate r broke
 a limit and cleared when it did not, and a rate that broke a limit pulses
@@ -331,6 +337,41 @@ The same per iteration, load and dump included           2,019
 Three codewords, first input beat to third decision      91,725
 =======================================================  ============
 
+7.1 Lane count
+--------------
+
+Both builds have the same real-time target, so they take the same lane
+count. The counts that were measured are given in the table below. The cycles
+are those of the last row above, measured by make test-ldpc with
+DLD_LDPC_LANES set to the given count in both file lists (test
+realtime_at_limits only, for counts other than 32). The standard-cell area
+and macro bits of the unit are those of the large build, measured by the
+synthesis of make synth with the same setting (the large build only, for
+counts other than 32).
+
+=====  ======  ==========  ===========  ==========  =====================
+P      Chunks  Cycles      Cell area    Macro bits  Outcome
+=====  ======  ==========  ===========  ==========  =====================
+32     4       91,725      10,412 um2   412,992     chosen
+16     8       176,874     9,842 um2    413,824     fails top_newuser
+11     12      262,470     9,786 um2    462,848     not run at top level
+8      16      348,066     not run      not run     misses the target
+=====  ======  ==========  ===========  ==========  =====================
+
+P = 32 is kept. P = 16 and P = 11 meet the figure above, which is taken
+with the real-time abort off, but the receiver does not spread codewords over
+a frame. The equalizer delivers a frame's data symbols within about 3,780
+cycles, so at 16QAM a codeword completes in the channel buffer about every
+1,900 cycles (1,872 symbols at about one a cycle). With the real-time abort
+on, which is its reset value, a codeword then gets only that long. At P = 16
+make test-top_newuser (decode_reset_values) saw 2 of 4 codewords aborted and
+6 of 12 packets flagged, and the LDPC replay, which runs without the abort,
+differed from the decoder on all 4 codewords. The lane count can only come down with a deeper channel buffer or
+a smoother codeword rate into the decoder. P = 8 misses even the figure
+above, and lane counts of 9, 10 and 12 give an odd number of chunks, which
+the sign words do not support. At P = 11 the narrow compressed-message, Q and
+sign words would also take 49,024 more macro bits.
+
 8. Memories
 ===========
 
@@ -354,17 +395,20 @@ Hard decisions          two-port     48 x 127      2 fakeregfile_64x64         8
 Total                                              75                          412,992
 ======================  ===========  ============  ==========================  ==========
 
-The compressed messages (140 words) and the Q buffer (160 words) are split at
-word 128. Addresses from 128 go to the tail, so the head fills the deepest
-register files and only the short tail takes small ones. The read select is
-registered with the read, so both keep their one-cycle read.
+The compressed messages (35 x C words for C chunks, 140 at P = 32) and the
+Q buffer (40 x C words, 160) are split at the power of two below the depth of
+the compressed messages (128 at P = 32). Addresses from the
+split go to the tail, so the head fills whole register files and only the
+short tail takes small ones. The read select is registered with the read, so
+both keep their one-cycle read.
 
-An edge-sign word holds the signs of two chunks of one circulant (chunks 0
-and 1, or 2 and 3). The read phase reads the word of each chunk and takes its
-half. The write phase issues the four chunks of a circulant in consecutive
-cycles, so the even chunk is held one cycle and written together with the odd
-one. The signs of a circulant are next read in the following iteration, well
-after that write.
+An edge-sign word holds the signs of G consecutive chunks of one circulant,
+with G = 4 when P is at most 16 and C is a multiple of 4, and G = 2
+otherwise, so a word is 64 bits at P = 16 and P = 32. The read phase reads
+the word of each chunk and takes its part. The write phase issues the chunks
+of a circulant in consecutive cycles, so the first G - 1 chunks of a word are
+held and written together with the last one. The signs of a circulant are
+next read in the following iteration, well after that write.
 
 The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
 of the two layers in flight take 2 x 40 x 13 bits.
@@ -436,6 +480,9 @@ table_limits_refused        Tables of 41 circulants in a layer, 444 in a rate
                             failed after no iteration with the channel's hard
                             decisions, another rate decodes, and a good reload
                             clears the flag.
+table_repeated_column       A block column twice in one layer is flagged with
+                            one tbl_error, also in the last entry of a rate.
+                            The same column in consecutive layers is not.
 ==========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,
