@@ -285,10 +285,16 @@ exact in 27 bits. The 40-bit integrator I adds e and saturates at
 
 ::
 
-   timing_step = clamp(floor(I / 2^(timing_ki_shift + 8)) + floor(e / 2^timing_kp_shift),
+   timing_step = clamp(floor(I / 2^(timing_ki_shift + 2)) + floor(16 e / 2^timing_kp_shift),
                        -(2^23 - 1), 2^23 - 1)
 
-is updated five cycles after r[n]. The loop runs whenever rx_enable is high
+is updated five cycles after r[n]. The detector's gain grows with the square
+of the symbol level, and on a multi-carrier signal with a roll-off of 0.05 it
+is small against its self-noise. The shifts are therefore offset so that
+their reset values (6 and 10) follow a tuner 100 ppm off at the reset AGC
+target of 512 within a few frames. A loop that does not follow the tuner lets
+the on-time samples drift by 0.42 symbol per frame at 100 ppm, and headers
+then arrive one symbol early or late. The loop runs whenever rx_enable is high
 and starts from zero after a reset or a stop. timing_lock is set at each
 window end in SYNC when the sum of e since the previous window end lies
 strictly between -2^22 and 2^22, and is low outside SYNC.

@@ -24,6 +24,7 @@ module dld_acq_timing
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
   localparam int unsigned PROD_W = DIFF_W + SAMPLE_W;
   localparam int unsigned ERR_W = PROD_W + 1;
+  localparam int unsigned PROP_W = ERR_W + 4;
   localparam int unsigned INTEG_W = 40;
   localparam int unsigned FRAME_W = 40;
 
@@ -55,12 +56,14 @@ module dld_acq_timing
   logic                        have_previous;
   logic                        have_middle;
   logic signed   [INTEG_W-1:0] integ_part;
-  logic signed   [  ERR_W-1:0] prop_part;
+  logic signed   [ PROP_W-1:0] prop_part;
   logic signed   [FRAME_W-1:0] frame_abs;
 
   assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error);
-  assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd8);
-  assign prop_part  = error >>> kp_shift;
+  // The shifts are offset so that their reset values follow a tuner 100 ppm
+  // off at the reset AGC target, where the detector's gain is small.
+  assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd2);
+  assign prop_part  = (PROP_W'(error) <<< 4) >>> kp_shift;
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (INTEG_W + 1)'(prop_part);
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
 

@@ -31,8 +31,8 @@ PLAYER_WORDS = 262144        # the player's memory in dld_rx_tb
 TAPS = 65
 TARGET = 1200
 AGC_SHIFT = 8
-TIMING_KP = 2
-TIMING_KI = 4
+TIMING_KP = 6               # reset values of the timing loop shifts
+TIMING_KI = 10
 
 
 def signed(value, bits):
@@ -133,7 +133,7 @@ async def run_rx(dut, ppm, offset_hz, frames, seed, start=700):
     # The step on the port carries the proportional term, which follows the
     # detector's self-noise, so the loop's frequency is read from its integrator.
     integ = dut.u_acq.u_timing.integ.value.to_signed()
-    step = integ / 2 ** (TIMING_KI + 8)
+    step = integ / 2 ** (TIMING_KI + 2)
     cocotb.log.info(f"timing step from the integrator {step:.0f}, expected {ppm * 1e-6 * (1 << 25):.0f}")
     return bench, st, est, step
 
