@@ -41,32 +41,58 @@ def read_record(name, first_cycle=0, last_cycle=None):
     return items
 
 
+def _split_at_disc(items):
+    """Lists of items, a new one at every discontinuity that follows a frame
+    start. Items ahead of the first frame start stay with the first list."""
+    parts = [[]]
+    started = False
+    for item in items:
+        if item["disc"] and started:
+            parts.append([])
+            started = False
+        parts[-1].append(item)
+        started = started or bool(item["frame_start"])
+    return parts if parts[0] else []
+
+
 def check_tdi(first_cycle, last_cycle):
-    """Every output of the deinterleaver against the fill model. Returns the
-    number of outputs compared and a list of mismatches."""
+    """Every output of the deinterleaver against the fill model. A
+    discontinuity on the input restarts the deinterleaver, and the first
+    output of each fill carries one, so the model starts again at each and
+    every fill is compared on its own. Returns the number of outputs compared
+    and a list of mismatches."""
     inputs = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     outputs = [fields(v, TDI_DEMAP) for _, v in read_record("tdi_demap", first_cycle, last_cycle)]
-    start = next((n for n, item in enumerate(inputs) if item["frame_start"]), None)
-    if start is None:
-        return 0, ["no frame start reached the deinterleaver"]
-    model = tdi.TdiModel(fields(inputs[start]["mode"], MODE))
-    expected = []
-    for item in inputs[start:]:
-        out = model.push(item["sym"], fields(item["mode"], MODE))
-        if out is not None:
-            expected.append(out)
+    fills = _split_at_disc(inputs)
+    drained = _split_at_disc(outputs)
     errors = []
-    for n, (got, want) in enumerate(zip(outputs, expected)):
-        word, frame_start, mode, disc = want
-        if (got["sym"], got["frame_start"], fields(got["mode"], MODE), got["disc"]) != (
-                word, int(frame_start), mode, int(disc)):
-            errors.append(f"output {n}: got {got}, expected word {word:#x} start {frame_start}"
-                          f" mode {mode} disc {disc}")
-            if len(errors) > 10:
-                break
-    if len(outputs) > len(expected):
-        errors.append(f"{len(outputs) - len(expected)} outputs more than the model gives")
-    return min(len(outputs), len(expected)), errors
+    compared = 0
+    for fill, (fill_inputs, fill_outputs) in enumerate(zip(fills, drained + [[]] * len(fills))):
+        label = f"fill {fill}, " if len(fills) > 1 else ""
+        start = next((n for n, item in enumerate(fill_inputs) if item["frame_start"]), None)
+        if start is None:
+            errors.append(f"{label}no frame start reached the deinterleaver")
+            continue
+        model = tdi.TdiModel(fields(fill_inputs[start]["mode"], MODE))
+        expected = []
+        for item in fill_inputs[start:]:
+            out = model.push(item["sym"], fields(item["mode"], MODE))
+            if out is not None:
+                expected.append(out)
+        for n, (got, want) in enumerate(zip(fill_outputs, expected)):
+            word, frame_start, mode, disc = want
+            if (got["sym"], got["frame_start"], fields(got["mode"], MODE), got["disc"]) != (
+                    word, int(frame_start), mode, int(disc)):
+                errors.append(f"{label}output {n}: got {got}, expected word {word:#x} start "
+                              f"{frame_start} mode {mode} disc {disc}")
+                if len(errors) > 10:
+                    break
+        if len(fill_outputs) > len(expected):
+            errors.append(f"{label}{len(fill_outputs) - len(expected)} outputs more than the model gives")
+        compared += min(len(fill_outputs), len(expected))
+    if len(drained) > len(fills):
+        errors.append(f"{len(drained) - len(fills)} output discontinuities without an input one")
+    return compared, errors
 
 
 # ============================================================================
@@ -266,55 +292,120 @@ def check_frontend(sample_path, first_cycle, last_cycle, agc_target, agc_shift, 
 # ============================================================================
 # Acquisition ring writer
 # ============================================================================
+def tuner_resets(first_cycle, last_cycle):
+    """Core cycles at which the tuner reset was asserted, from the mark that
+    the stream test records. An empty list when the run had none."""
+    path = pathlib.Path(build_dir()) / "tuner_reset.txt"
+    if not path.exists():
+        return []
+    return [cycle for cycle, _ in read_record("tuner_reset", first_cycle, last_cycle)]
+
+
+# Streams out of each replayed unit, in chain order
+UNIT_STREAMS = [("front end", "fe_acq"), ("acquisition", "acq_ring"), ("frame ring", "fring_fseq"),
+                ("channel estimator", "chest_hdrrm_tap"), ("header removal", "hdrrm_xf_load"),
+                ("frame processing", "fdi_tdi"), ("deinterleaver", "tdi_demap"),
+                ("demapper", "demap_ldpc"), ("LDPC decoder", "ldpc_outer")]
+
+
+def reset_sides(first_cycle, last_cycle):
+    """For every tuner reset, the units whose output stream has no transfer
+    before it or none after it, as a list of messages."""
+    errors = []
+    for reset in tuner_resets(first_cycle, last_cycle):
+        for unit, name in UNIT_STREAMS:
+            cycles = [cycle for cycle, _ in read_record(name, first_cycle, last_cycle)]
+            before = sum(1 for cycle in cycles if cycle < reset)
+            if not before or before == len(cycles):
+                side = "before" if not before else "after"
+                errors.append(f"{unit}: no transfer {side} the tuner reset at cycle {reset}")
+    return errors
+
+
+def sync_runs(ring):
+    """Ring writes split where a new frame sync starts writing, at a header
+    numbered 0 other than the first. Each run is a list of write indices."""
+    starts = [n for n, item in enumerate(ring) if n and item["hdr_start"] and item["frame_num"] == 0]
+    bounds = [0] + starts + [len(ring)]
+    return [range(a, b) for a, b in zip(bounds, bounds[1:]) if b > a]
+
+
 def check_acq_ring(first_cycle, last_cycle, hdr_mode):
     """Ring writes against the front end's on-time samples and the header.
-    Every written sample must be the next on-time sample, headers must start
-    one frame apart with frame numbers counting up from 0, and the header
-    correlation over each written header must peak at its start."""
-    ring = [fields(v, ACQ_RING) for _, v in read_record("acq_ring", first_cycle, last_cycle)]
+    Writing stops at a loss of sync and starts again with frame 0 at the next
+    frame sync, so each run of writes from one sync is checked on its own:
+    every written sample must be the next on-time sample, headers must start
+    one frame apart unless the frame before was lost, frame numbers count up
+    from 0, and the header correlation over each written header must peak at
+    its start. Every tuner reset must be followed by a lost frame or a new
+    sync."""
+    records = read_record("acq_ring", first_cycle, last_cycle)
+    ring = [fields(v, ACQ_RING) for _, v in records]
     if not ring:
         return 0, ["no sample was written to the frame ring"]
+    cycles = [cycle for cycle, _ in records]
     on_time = [(g["re"], g["im"]) for g in
                (fields(v, FE_ACQ) for _, v in read_record("fe_acq", first_cycle, last_cycle))
                if g["on_time"]]
     written = [(item["re"], item["im"]) for item in ring]
-    errors = []
-
-    # Position of the first written sample among the on-time samples
-    key = written[:8]
-    offset = next((n for n in range(len(on_time) - 7) if on_time[n:n + 8] == key), None)
-    if offset is None:
-        return 0, ["the first written samples are not on-time front end samples"]
-    for n, sample in enumerate(written):
-        if offset + n >= len(on_time) or on_time[offset + n] != sample:
-            errors.append(f"ring sample {n} is not the next on-time sample")
-            break
-
-    # Header starts, frame numbers and header alignment
-    starts = [n for n, item in enumerate(ring) if item["hdr_start"]]
+    values = np.array([_signed(re, 12) + 1j * _signed(im, 12) for re, im in written])
     frame = tables.HDR_LEN[hdr_mode] + tables.BODY_LEN
     bits = np.array(tables.header_bits(hdr_mode))
     reference = (1 - 2.0 * bits) * (1 + 1j)
-    values = np.array([_signed(re, 12) + 1j * _signed(im, 12) for re, im in written])
-    for index, start in enumerate(starts):
-        item = ring[start]
-        if item["frame_num"] != index:
-            errors.append(f"header {index}: frame number {item['frame_num']}")
-        if index and start - starts[index - 1] != frame:
-            errors.append(f"header {index}: {start - starts[index - 1]} symbols after the last")
-        if item["lost"]:
+    errors = []
+    runs = sync_runs(ring)
+    search_from = 0
+    for run_index, run in enumerate(runs):
+        label = f"sync {run_index}, " if len(runs) > 1 else ""
+
+        # Position of the run's first sample among the on-time samples
+        key = written[run.start:run.start + 8]
+        offset = next((n for n in range(search_from, len(on_time) - 7) if on_time[n:n + 8] == key),
+                      None)
+        if offset is None:
+            errors.append(f"{label}the first written samples are not on-time front end samples")
             continue
-        lags = range(-3, 4)
-        corr = [abs(np.vdot(reference, values[start + lag:start + lag + bits.size]))
-                if 0 <= start + lag and start + lag + bits.size <= values.size else 0
-                for lag in lags]
-        if max(corr) and int(np.argmax(corr)) != 3:
-            errors.append(f"header {index}: correlation peaks {int(np.argmax(corr)) - 3} "
-                          f"symbols from the written start")
-        if len(errors) > 10:
-            break
-    if not starts:
-        errors.append("no header start was written")
+        for n in run:
+            position = offset + n - run.start
+            if position >= len(on_time) or on_time[position] != written[n]:
+                errors.append(f"{label}ring sample {n} is not the next on-time sample")
+                break
+        search_from = offset + len(run)
+
+        # Header starts, frame numbers and header alignment
+        starts = [n for n in run if ring[n]["hdr_start"]]
+        if not starts or starts[0] != run.start:
+            errors.append(f"{label}writing does not start with a header")
+        for index, start in enumerate(starts):
+            item = ring[start]
+            if item["frame_num"] != index:
+                errors.append(f"{label}header {index}: frame number {item['frame_num']}")
+            if index and not ring[starts[index - 1]]["lost"] and \
+                    start - starts[index - 1] != frame:
+                errors.append(f"{label}header {index}: {start - starts[index - 1]} symbols after the last")
+            if item["lost"]:
+                continue
+            lags = range(-3, 4)
+            corr = [abs(np.vdot(reference, values[start + lag:start + lag + bits.size]))
+                    if run.start <= start + lag and start + lag + bits.size <= run.stop else 0
+                    for lag in lags]
+            if max(corr) and int(np.argmax(corr)) != 3:
+                errors.append(f"{label}header {index}: correlation peaks {int(np.argmax(corr)) - 3} "
+                              f"symbols from the written start")
+            if len(errors) > 10:
+                break
+
+    # Each tuner reset ends the frame it falls in: that frame or a later one
+    # is marked lost, or a new sync starts after it
+    for reset in tuner_resets(first_cycle, last_cycle):
+        after = [n for n, cycle in enumerate(cycles) if cycle > reset]
+        if not after:
+            errors.append(f"nothing written to the ring after the tuner reset at cycle {reset}")
+            continue
+        marked = any(ring[n]["lost"] for n in after[:2 * frame])
+        restarted = any(after[0] <= run.start for run in runs[1:])
+        if not (marked or restarted):
+            errors.append(f"the tuner reset at cycle {reset} marks no frame lost and starts no new sync")
     return len(written), errors
 
 
@@ -326,7 +417,8 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
     of the channel estimator, header removal, engine, equalizer and frequency
     deinterleaver, fed with the ring contents that the recorded writes left
     when each frame was announced. Every complete frame is compared, or the
-    first `frames` of them."""
+    first `frames` of them. A lost frame must leave as 3,744 erasures (symbol
+    words of zero), as it does across a loss of sync."""
     snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
     delivered = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     model = chain.FrameChain(hdr_mode, config)
@@ -334,8 +426,14 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
     compared = 0
     for index, (frame, samples) in enumerate(snapshots[:frames]):
         got = delivered[index * 3744:(index + 1) * 3744]
-        if len(got) < 3744 or frame["lost"]:
+        if len(got) < 3744:
             break
+        if frame["lost"]:
+            bad = sum(1 for item in got if item["sym"])
+            if bad:
+                errors.append(f"frame {index}: lost, but {bad} of 3,744 symbols are not erasures")
+            compared += 3744
+            continue
         result = model.frame(np.array(samples), 0, frame["frame_num"])
         bad = 0
         for item, want in zip(got, result.symbols[36:]):
@@ -384,8 +482,8 @@ def _groups(name, layout, first_cycle, last_cycle):
 
 
 def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
-    """Tap lists, CIR loads and body loads of every frame, or the first
-    `frames`, each against its own unit model: the channel estimator on the
+    """Tap lists, CIR loads and body loads of every frame not lost, or of the
+    first `frames`, each against its own unit model: the channel estimator on the
     ring snapshot, and header removal on the same snapshot with the recorded
     taps."""
     snapshots = ring_snapshots(first_cycle, last_cycle, hdr_mode)
@@ -401,6 +499,11 @@ def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
             break
         step = estimator.correlate(lambda m: samples[m], hdr_mode, frame["frame_num"],
                                    config.thresh_factor, config.iir_shift, config.track_enable)
+
+        # A lost frame is still processed, so that every list stays in
+        # order, but its ring contents may end early and its result is erased
+        if frame["lost"]:
+            continue
         got_taps = [(t["pos"], _signed(t["re"], 16), _signed(t["im"], 16)) for t in tap_lists[index]]
         if got_taps != step.taps:
             errors.append(f"frame {index}: taps {got_taps[:3]}..., model {step.taps[:3]}...")

@@ -3,7 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import harness
 import replay
@@ -69,6 +69,17 @@ async def configure(bench, regs, mode, two_iter=0):
                     | regs["DLD_CTRL_AUTO_MODE_MASK"])
 
 
+async def mark_tuner_resets(dut):
+    """Core cycle of every tuner reset after the start, as a record that the
+    replays split their streams at."""
+    path = harness.build_dir() / "tuner_reset.txt"
+    path.write_text("")
+    while True:
+        await FallingEdge(dut.adc_rst_n)
+        with path.open("a") as record:
+            record.write(f"{int(dut.core_cycles.value)} 0\n")
+
+
 async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profile="awgn",
                      offset_hz=0.0, ppm=0.0, adc_ppm=0.0, axi_stall=0.2, ts_stall=32,
                      disturb=None, changes=None, burst=None, min_flagged=0, ram=None,
@@ -85,6 +96,7 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     bench.mode = mode
 
     await bench.reset()
+    cocotb.start_soon(mark_tuner_resets(dut))
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     await configure(bench, regs, mode)
     dut.ts_stall_level.value = ts_stall
@@ -110,9 +122,11 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         failures.append(f"TS: {monitor.flagged} flagged packets, at least {min_flagged} expected")
 
     # Unit replays. The models start from reset, so a run with a core reset or
-    # a stop in it is not replayed. The deinterleaver replay holds for one
-    # fill, so not across any disturbance either. Every replay runs before
-    # the failures are reported.
+    # a stop in it is not replayed. A tuner reset leaves the core running, and
+    # the replays start again at the new frame sync and the deinterleaver's
+    # new fill that follow it. The deinterleaver replay holds for one fill
+    # from each discontinuity, so not across any other disturbance. Every
+    # replay runs before the failures are reported.
     end = int(dut.core_cycles.value)
     start = bench.start_cycles
     sample_path = harness.build_dir() / f"samples_{seed}.hex"
@@ -133,8 +147,13 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
             ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
                                                       TS_FLYWHEEL)),
         ]
-    if disturb is None and changes is None:
+    tuner_reset = bool(replay.tuner_resets(start, end))
+    if changes is None and (disturb is None or (tuner_reset and not core_restart)):
         checks.append(("deinterleaver", lambda: replay.check_tdi(start, end)))
+    # A tuner reset must fall where every unit has worked on both sides of
+    # it, or the replays above check one side only
+    if tuner_reset and not core_restart:
+        failures += replay.reset_sides(start, end)
     for unit, check in checks:
         compared, errors = check()
         dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
