@@ -389,6 +389,8 @@ Test                     Case
 table_readback           header table words and the unused fourth mode
 pn420_lock_plus_150khz   PN420 at +150 kHz, registers at reset values, all
                          three carrier stages to carrier lock
+pn595_lock_plus_150khz   the same at PN595
+pn945_lock_plus_150khz   the same at PN945
 pn420_lock_minus_120khz  PN420 at -120 kHz, frame sync and coarse estimate
 pn420_lock_input_levels  symbol levels of 120 and 1,400 with the reset
                          threshold
@@ -406,11 +408,11 @@ pn595_lock               PN595 in the header table's format at +80 kHz
 A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
 symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
-for 9 frames each with medium_avg_frames = 1.
+for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
+their reset values.
 
-The carrier stages are run to lock at PN420 only. The state machine and the
-ring writer are checked by their effects (events, status and ring tags) and
-have no model.
+The state machine and the ring writer are checked by their effects (events,
+status and ring tags) and have no model.
 
 10. Measured results
 ====================
@@ -430,6 +432,8 @@ Case                                            Frames to Run      NCO error   M
                                                 sync      (frames)
 =============================================== ========= ======== =========== ==============
 PN420, +150 kHz, all carrier stages             3.08      11.5     below 1 Hz  make test-acq
+PN595, +150 kHz, all carrier stages             3.13      11.5     below 1 Hz  make test-acq
+PN945, +150 kHz, all carrier stages             3.15      11.5     below 1 Hz  make test-acq
 PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     9 Hz        make test-acq
 jump at first window, all carrier stages
 PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      174 Hz      make test-acq
@@ -440,9 +444,9 @@ PN420, +150 kHz, tuner 100 ppm fast             3.09      9        2 Hz        m
 PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        make test-rx
 =============================================== ========= ======== =========== ==============
 
-In the two runs from tuner samples, I / 2^12 of the timing loop ended at
-4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for the clock
-offset, within the test's 25% bound.
+In the two runs from tuner samples, the integral term I / 2^12 of the timing
+loop ended at 4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for
+the clock offset, within the test's 25% bound.
 
 In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
 offset, because the echo's header overlaps the core of the direct path. The

@@ -359,6 +359,37 @@ async def pn420_lock_plus_150khz(dut):
     checker_clean(dut)
 
 
+async def lock_all_stages(dut, mode, offset, start, frames, seed):
+    """Frame sync, then the medium, alias and fine carrier stages bit for bit
+    with the model, carrier lock with the NCO within 100 Hz of the offset,
+    and ring header tags on header starts."""
+    bench = await lock_run(dut, mode, offset, start, frames=frames, seed=seed)
+    found, st = report_lock(bench, mode, start, offset)
+    assert found <= 30, f"{found:.2f} frames to lock"
+    assert st["frame_sync"] and st["carrier"] and st["mode"] == mode, st
+    est = st["freq"] * 2 * dtmb_stim.SYMBOL_RATE / (1 << 24)
+    cocotb.log.info(f"mode {mode}: carrier error {est - offset:.1f} Hz after {frames} frames")
+    assert abs(est - offset) < 100, f"NCO at {est:.0f} Hz"
+    check_ring(bench, mode, start)
+    assert not bench.events["sync_lost"]
+    choice, updates = check_carrier(bench, mode)
+    assert choice == 0 and updates >= 1, (choice, updates)
+    check_correlator(bench, mode)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn595_lock_plus_150khz(dut):
+    """PN595 at +150 kHz and 25 dB, all three carrier stages to carrier lock."""
+    await lock_all_stages(dut, 1, 150e3, 2500, 11.5, 9)
+
+
+@cocotb.test()
+async def pn945_lock_plus_150khz(dut):
+    """PN945 at +150 kHz and 25 dB, all three carrier stages to carrier lock."""
+    await lock_all_stages(dut, 2, 150e3, 1200, 11.5, 10)
+
+
 @cocotb.test()
 async def pn420_carrier_at_sync(dut):
     """PN420 at 0 Hz with the stream tests' settings (three confirmations,
