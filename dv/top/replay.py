@@ -380,8 +380,8 @@ def check_acq_ring(first_cycle, last_cycle, hdr_mode):
             item = ring[start]
             if item["frame_num"] != index:
                 errors.append(f"{label}header {index}: frame number {item['frame_num']}")
-            if index and not ring[starts[index - 1]]["lost"] and \
-                    start - starts[index - 1] != frame:
+            previous_lost = index and any(ring[n]["lost"] for n in range(starts[index - 1], start))
+            if index and not previous_lost and start - starts[index - 1] != frame:
                 errors.append(f"{label}header {index}: {start - starts[index - 1]} symbols after the last")
             if item["lost"]:
                 continue
