@@ -18,14 +18,15 @@ async def tuner_reset_mid_traffic(dut):
     after it, the receiver reacquires and packets stay in order."""
 
     async def disturb(bench):
-        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        # Late enough that frames have passed every unit before the reset
+        await ClockCycles(dut.clk, 9 * FRAME_CYCLES[0])
         await FallingEdge(dut.adc_clk)
         dut.adc_rst_n.value = 0
         await ClockCycles(dut.adc_clk, 8)
         dut.adc_rst_n.value = 1
 
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
-    bench, monitor = await run_stream(dut, "tuner_reset_mid_traffic", mode, frames=14, seed=12, min_good=6,
+    bench, monitor = await run_stream(dut, "tuner_reset_mid_traffic", mode, frames=18, seed=12, min_good=6,
                                       disturb=disturb)
 
 
