@@ -9,14 +9,34 @@ import dataclasses
 
 from . import tables
 
-# Mode: (L, P, N, Post, RM, RT, RN)
+# Mode: (L, P, N, Post, RM, RT)
 CONSTANTS = {
-    0: (420, 82, 255, 83, 2497, 1248, 395),
-    1: (595, 0, 595, 0, 1762, 881, 0),
-    2: (945, 217, 511, 217, 1110, 555, 151),
+    0: (420, 82, 255, 83, 2497, 1248),
+    1: (595, 0, 595, 0, 1762, 881),
+    2: (945, 217, 511, 217, 1110, 555),
 }
 MAX_CANDIDATES = 128
 SAT24 = (1 << 23) - 1
+
+
+# Noise pairs: the full post-extension, else the last 128, 64 or 32 samples
+# of the periodic part, with round(2^16 / (2 pairs))
+NOISE_WINDOWS = {
+    0: ((83, 395), (64, 512), (32, 1024)),
+    2: ((217, 151), (128, 256), (64, 512), (32, 1024)),
+}
+
+
+def noise_window(hdr_mode, span):
+    """First offset, pair count and scale of the noise pairs for taps up to
+    lag span. The window ends where the header stops being periodic, and the
+    shortest window is taken when none clears the span."""
+    length, _, core, _, _, _ = CONSTANTS[hdr_mode]
+    end = length - core
+    for pairs, scale in NOISE_WINDOWS[hdr_mode]:
+        if end - pairs >= span:
+            break
+    return end - pairs, pairs, scale
 
 
 def mag(value):
@@ -72,7 +92,7 @@ class ChannelEstimator:
         """ring(m) gives the complex sample (re, im) at offset m of the frame.
         A provisional step (the first of two iterations) sends its taps but
         leaves the tracked CIR unchanged."""
-        length, pre, core, post, rm, rt, rn = CONSTANTS[hdr_mode]
+        length, _, core, post, rm, rt = CONSTANTS[hdr_mode]
         bits = header_bits if header_bits is not None else tables.header_bits(hdr_mode)
         b = [1 - 2 * int(bit) for bit in bits[:length]]
         auto = [sum(b[n] * b[n + d] for n in range(length - d)) for d in range(length)]
@@ -84,17 +104,6 @@ class ChannelEstimator:
             im = sum(samples[n + lag][1] * b[n] for n in range(length))
             q.append((re, im))
         total = sum(mag(v) for v in q)
-
-        # Noise from the cyclic extensions
-        if post:
-            energy = 0
-            for i in range(post):
-                first = ring(pre + i)
-                second = ring(pre + core + i)
-                for c in (0, 1):
-                    diff = clamp(second[c] - first[c], 2047)
-                    energy += diff * diff
-            self.noise_var = min(65535, (energy * rn) >> 16)
 
         # Threshold and candidate scan
         level = (total * rm) >> 20
@@ -151,6 +160,20 @@ class ChannelEstimator:
             taps.append((lag, out[0], out[1]))
         if not taps:
             taps = [(0, 0, 0)]
+
+        # Noise from the periodic part behind the last tap
+        if post:
+            span = max(lag for lag, _, _ in taps)
+            first, pairs, scale = noise_window(hdr_mode, span)
+            energy = 0
+            for i in range(pairs):
+                early = ring(first + i)
+                late = ring(first + core + i)
+                for c in (0, 1):
+                    diff = clamp(late[c] - early[c], 2047)
+                    energy += diff * diff
+            self.noise_var = min(65535, (energy * scale) >> 16)
+
         self.last_taps = taps
         self.snr = snr_db_q8(taps, self.noise_var)
         return Step(taps, self.noise_var, overflows, threshold)

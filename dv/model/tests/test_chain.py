@@ -131,9 +131,10 @@ def test_fixed_chain_dense():
     check_fixed_chain("dense")
 
 
-def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7):
+def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_float=False):
     """MER in dB per frame of the fixed-point chain with one or two
-    iterations, against the sent data symbols."""
+    iterations, against the sent data symbols. With with_float set, also
+    the MER of the floating-point chain with as many iterations."""
     mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode)
     sender = tx.Transmitter(mode, seed=seed)
     symbols = sender.symbols(frames)
@@ -152,7 +153,11 @@ def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7):
         data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
         mers.append(10 * np.log10(np.mean(np.abs(sent[f]) ** 2) /
                                   np.mean(np.abs(data - sent[f]) ** 2)))
-    return mers
+    if not with_float:
+        return mers
+    _, float_mer = rx_float.FloatReceiver(mode).run(received, frames, 10 ** (-snr_db / 10),
+                                                     iterations=1 + two_iter, sent=sent)
+    return mers, list(float_mer)
 
 
 def test_two_iterations_echo_40us():
@@ -164,6 +169,16 @@ def test_two_iterations_echo_40us():
     print("echo_40us PN945 MER dB, one iteration: " + " ".join(f"{v:.2f}" for v in one))
     print("echo_40us PN945 MER dB, two iterations: " + " ".join(f"{v:.2f}" for v in two))
     assert np.mean(two[2:]) > np.mean(one[2:]), (one, two)
+
+
+def test_fixed_chain_echo_40us():
+    # The 0 dB echo lies past the PN945 pre-extension, so the noise pairs
+    # must move behind it
+    fixed, reference = chain_mer("echo_40us", 2, 1, 4, with_float=True)
+    print("echo_40us PN945 two iterations, fixed against float MER dB: " +
+          " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(fixed, reference)))
+    for f, (mer, bound) in enumerate(zip(fixed, reference)):
+        assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
 
 
 if __name__ == "__main__":
