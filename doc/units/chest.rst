@@ -15,8 +15,8 @@ ghosts there. The unit removes them by successive cancellation of the
 strongest candidates against an autocorrelation table that it computes from
 the loaded header. The surviving taps, at most 128, are tracked across frames
 by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
-The same step estimates the noise variance from the header's cyclic
-extensions and the SNR from the tap power.
+The same step estimates the noise variance from the periodic part of the
+header behind the last tap and the SNR from the tap power.
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform. On a
@@ -28,15 +28,15 @@ iteration 1, and the window correlation alone updates the tracked CIR.
 The correlation span is the header length L (420, 595 or 945 lags). The header
 constants used throughout are listed in the table below.
 
-========  =====  ===========  =========  ============  ====  ====  ====  ====
-Mode      L      Pre (P)      Core (N)   Post          RM    RT    RN    G
-========  =====  ===========  =========  ============  ====  ====  ====  ====
-PN420     420    82           255        83            2497  1248  395   27
-PN595     595    0            595        0             1762  881   0     38
-PN945     945    217          511        217           1110  555   151   60
-========  =====  ===========  =========  ============  ====  ====  ====  ====
+========  =====  ===========  =========  ============  ====  ====  ====
+Mode      L      Pre (P)      Core (N)   Post          RM    RT    G
+========  =====  ===========  =========  ============  ====  ====  ====
+PN420     420    82           255        83            2497  1248  27
+PN595     595    0            595        0             1762  881   38
+PN945     945    217          511        217           1110  555   60
+========  =====  ===========  =========  ============  ====  ====  ====
 
-RM is round(2^20 / L), RT is round(2^19 / L), RN is round(2^16 / (2 Post)) and
+RM is round(2^20 / L), RT is round(2^19 / L) and
 G = ceil(L / 16) is the number of lane groups.
 
 2. Ports
@@ -81,7 +81,9 @@ chest_ctrl_idle            out  logic               No step running and no ring 
 3. Correlation step
 ===================
 
-A CH_STEP_CORR step runs the passes of this section in order. In the formulas
+A CH_STEP_CORR step runs the passes of this section in order, except that
+the noise pass of section 3.3 follows the tap stream of section 3.7, because
+its window depends on the last tap. In the formulas
 b[n] is +1 when header bit n of the current mode is 0 and -1 when it is 1, and
 r[m] is the ring sample at address (hdr_base + m) mod 12,288. Sums and
 products of complex values are taken per component.
@@ -116,17 +118,38 @@ written, where mag(x) = abs(Re x) + abs(Im x).
 3.3 Noise variance
 ------------------
 
-At PN420 and PN945 the unit then reads Post pairs of samples. Pair i
-(i = 0 .. Post-1) reads offset P + i and then offset P + N + i. The first is
-subtracted from the second and each component of the difference is clamped to
-plus or minus 2,047. With E the sum over all pairs of the squared components,
+The header is periodic with period N over offsets 0 to L-N-1, so the
+received samples r[m] and r[m+N] carry the same header echo wherever m is
+at or past the last tap lag D and below L-N. Their difference is noise
+alone. At PN420 and PN945 the unit reads W pairs ending at offset L-N-1. Pair
+i (i = 0 .. W-1) reads offset F + i and then offset F + N + i, with
+F = L-N-W. The first is subtracted from the second and each component of the
+difference is clamped to plus or minus 2,047. With E the sum over all pairs
+of the squared components,
 
     noise_var = min(65535, floor(E RN / 2^16))
 
 which is the complex noise variance of one received sample in LSB^2 (the sum
-of the I and Q variances). The value is driven on chest_eq_noise_var and in
-the status until the next correlation step at PN420 or PN945. At PN595 the
-header has no extension, no pairs are read and noise_var keeps its value
+of the I and Q variances). D is the lag of the last tap sent by the step (0
+for the null tap). W is the first entry in the table below whose start F is
+at or past D, or the last entry when none is.
+
+=======  ====  ====  =====
+Header   W     F     RN
+=======  ====  ====  =====
+PN420    83    82    395
+PN420    64    101   512
+PN420    32    133   1,024
+PN945    217   217   151
+PN945    128   306   256
+PN945    64    370   512
+PN945    32    402   1,024
+=======  ====  ====  =====
+
+RN is round(2^16 / 2W). The first row of each mode is the post-extension
+paired with the pre-extension. The value is driven on chest_eq_noise_var and
+in the status until the next correlation step at PN420 or PN945. At PN595
+the header has no extension, no pairs are read and noise_var keeps its value
 (zero after reset).
 
 3.4 Threshold and candidates
@@ -304,7 +327,7 @@ Window             1,889      24            Cleaned window, 12-bit I and Q (1R1W
 
 A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
 the autocorrelation table is rebuilt and half of that otherwise, plus ring
-stalls, the noise pass (434 reads), one scan of L cycles per threshold, at
+stalls, the noise pass (at most 434 reads), one scan of L cycles per threshold, at
 most 129 sweeps of up to 137 cycles and about 12 cycles per tap for
 tracking. These figures are computed from the pass lengths. This is more
 than the plan's 56,000 cycles, which counted the correlation only.
@@ -336,8 +359,11 @@ The limitations known at this stage are listed below.
 - The correlation window extends L-1 samples into body k, so lags past zero
   see body data as well as noise. The threshold follows that level, and weak
   late paths can go undetected at high SNR.
-- The noise estimate assumes every path lies within the pre-extension. Paths
-  later than P symbols raise it.
+- Paths later than L-N-32 symbols (133 at PN420, 402 at PN945) leave no
+  noise window clear of echoes, and the 32-pair window then reads too high.
+  The shorter windows also make a noisier estimate (a relative standard
+  deviation of about 1/sqrt(2W), 12% at W = 32). A false tap late in the
+  span shortens the window in the same way.
 - The noise variance is not estimated at PN595.
 - With two iterations the taps of iteration 1 are continued from the
   previous window step but are not stored, so a frame whose window step is

@@ -112,6 +112,10 @@ module dld_chest
   logic            [   NOISE_PAIR_W:0] noise_returned;
   logic                                noise_pipe_busy;
   logic            [             15:0] noise_var;
+  lag_t                                tap_span;
+  noise_win_t                          noise_win;
+  logic                                corr_done;
+  logic                                snr_finish;
 
   // RAM ports
   logic                                corr_ram_en;
@@ -229,8 +233,8 @@ module dld_chest
           end
 
           CH_CORR_WAIT: begin
-            if (!corr_busy && !corr_res_valid && !mag_valid && !ring_valid && !win_valid) begin
-              state <= (hdr_post(frame.hdr_mode) == '0) ? CH_CANCEL : CH_NOISE;
+            if (corr_done) begin
+              state <= CH_CANCEL;
             end
           end
 
@@ -245,7 +249,7 @@ module dld_chest
           end
 
           CH_NOISE_SCALE: begin
-            state <= CH_CANCEL;
+            state <= CH_SNR;
           end
 
           CH_CANCEL: begin
@@ -254,9 +258,10 @@ module dld_chest
             end
           end
 
+          // Noise after the taps, whose last lag places the noise window
           CH_TRACK: begin
             if (track_done) begin
-              state <= CH_SNR;
+              state <= (hdr_post(frame.hdr_mode) == '0) ? CH_SNR : CH_NOISE;
             end
           end
 
@@ -303,6 +308,8 @@ module dld_chest
       .noise_start   (state == CH_NOISE),
       .noise_wait    (state == CH_NOISE_WAIT),
       .win_mode      (win_mode),
+      .noise_first   (noise_win.first),
+      .noise_pairs   (noise_win.pairs),
       .feed_take     (feed_take),
       .feed_offset   (feed_offset),
       .noise_offset  (noise_offset),
@@ -397,8 +404,25 @@ module dld_chest
   end
 
   // ==========================================================================
-  // Noise from the pre and post extensions
+  // Noise from the periodic part of the header
   // ==========================================================================
+  // Taps leave in lag order, so the last one sent is the span
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_span  <= '0;
+      noise_win <= '0;
+    end else begin
+      if (track_start) begin
+        tap_span <= '0;
+      end else if (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK)) begin
+        tap_span <= chest_hdrrm_tap.pos;
+      end
+      if (state == CH_NOISE) begin
+        noise_win <= noise_window(frame.hdr_mode, tap_span);
+      end
+    end
+  end
+
   dld_chest_noise u_noise (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -406,7 +430,7 @@ module dld_chest
       .in_valid ((state == CH_NOISE_WAIT) && noise_in_valid),
       .in_data  (noise_in_data),
       .scale    (state == CH_NOISE_SCALE),
-      .hdr_mode (frame.hdr_mode),
+      .recip    (noise_win.recip),
       .returned (noise_returned),
       .pipe_busy(noise_pipe_busy),
       .noise_var(noise_var)
@@ -450,11 +474,8 @@ module dld_chest
   // ==========================================================================
   // Ghost cancellation and tracking
   // ==========================================================================
-  assign cancel_start = (state == CH_NOISE_SCALE) ||
-                        ((state == CH_CORR_WAIT) && !corr_busy && !corr_res_valid && !mag_valid &&
-                         (hdr_post(
-      frame.hdr_mode
-  ) == '0));
+  assign corr_done = !corr_busy && !corr_res_valid && !mag_valid && !ring_valid && !win_valid;
+  assign cancel_start = (state == CH_CORR_WAIT) && corr_done;
 
   dld_chest_cancel u_cancel (
       .clk          (clk),
@@ -514,6 +535,10 @@ module dld_chest
 
   // ==========================================================================
   // SNR from the tap power and the noise variance
+  // The noise variance is written two cycles after CH_NOISE_SCALE, inside the drain delay
+  assign snr_finish = (state == CH_NOISE_SCALE) ||
+                      ((state == CH_TRACK) && track_done && (hdr_post(frame.hdr_mode) == '0));
+
   // ==========================================================================
   dld_chest_snr u_snr (
       .clk      (clk),
@@ -522,7 +547,7 @@ module dld_chest
       .tap_fire (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK)),
       .tap_re   (chest_hdrrm_tap.re),
       .tap_im   (chest_hdrrm_tap.im),
-      .finish   ((state == CH_TRACK) && track_done),
+      .finish   (snr_finish),
       .noise_var(noise_var),
       .snr_db_q8(snr_db_q8),
       .done     (snr_done)

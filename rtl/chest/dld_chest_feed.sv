@@ -18,6 +18,8 @@ module dld_chest_feed
     input  logic                                    noise_start,
     input  logic                                    noise_wait,
     input  logic                                    win_mode,
+    input  lag_t                                    noise_first,
+    input  logic           [      NOISE_PAIR_W-1:0] noise_pairs,
     output logic                                    feed_take,
     output logic           [              STEP_W:0] feed_offset,
     output logic           [              STEP_W:0] noise_offset,
@@ -52,12 +54,9 @@ module dld_chest_feed
   end
 
   assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
-  assign noise_offset = (STEP_W + 1)'(hdr_pre(
-      hdr_mode
-  )) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) + (noise_req[0] ? (STEP_W + 1)'(hdr_core(
-      hdr_mode
-  )) : '0);
-  assign noise_total = (NOISE_PAIR_W + 1)'({hdr_post(hdr_mode), 1'b0});
+  assign noise_offset = (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
+                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(hdr_mode)) : '0);
+  assign noise_total = {noise_pairs, 1'b0};
 
   assign feed_take = feed_active &&
                      (auto_wait || (corr_wait && win_mode) || (corr_wait && (!rd_valid || rd_ready)));

@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_chest_noise.sv : noise variance from the header extensions
+// dld_chest_noise.sv : noise variance from the periodic header
 // ============================================================================
 
 module dld_chest_noise
@@ -12,11 +12,13 @@ module dld_chest_noise
     input  logic                           in_valid,
     input  dld_cplx12_t                    in_data,
     input  logic                           scale,
-    input  dld_hdr_mode_e                  hdr_mode,
+    input  logic       [NOISE_RECIP_W-1:0] recip,
     output logic          [NOISE_PAIR_W:0] returned,
     output logic                           pipe_busy,
     output logic          [          15:0] noise_var
 );
+
+  localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
 
   logic                          first_seen;
   dld_cplx12_t                   first;
@@ -29,10 +31,9 @@ module dld_chest_noise
   logic        [   2*DIFF_W-1:0] sq_im;
   logic        [     2*DIFF_W:0] sq;
   logic        [NOISE_SUM_W-1:0] sum;
-  logic        [            8:0] recip;
   logic                          scale_q;
-  logic        [           24:0] prod_lo;
-  logic        [           24:0] prod_hi;
+  logic        [     PROD_W-1:0] prod_lo;
+  logic        [     PROD_W-1:0] prod_hi;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
@@ -47,10 +48,11 @@ module dld_chest_noise
   endfunction
 
   // E RN / 2^16 = E_hi RN + (E_lo RN) / 2^16, with E_hi and E_lo the halves of E
-  function automatic logic [15:0] sat_noise(input logic [24:0] high, input logic [24:0] low);
-    logic [25:0] scaled;
-    scaled = 26'(high) + 26'(low >> 16);
-    return (scaled > 26'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  function automatic logic [15:0] sat_noise(input logic [PROD_W-1:0] high,
+                                            input logic [PROD_W-1:0] low);
+    logic [PROD_W:0] scaled;
+    scaled = (PROD_W + 1)'(high) + (PROD_W + 1)'(low >> 16);
+    return (scaled > (PROD_W + 1)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
   endfunction
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid;
@@ -71,12 +73,10 @@ module dld_chest_noise
       sum        <= '0;
       returned   <= '0;
       noise_var  <= '0;
-      recip      <= '0;
       scale_q    <= 1'b0;
       prod_lo    <= '0;
       prod_hi    <= '0;
     end else if (start) begin
-      recip      <= recip_noise(hdr_mode);
       first_seen <= 1'b0;
       diff_valid <= 1'b0;
       sq_valid   <= 1'b0;
@@ -111,8 +111,8 @@ module dld_chest_noise
       // Scale over two cycles: half products, then their sum
       scale_q <= scale;
       if (scale) begin
-        prod_lo <= 25'(sum[15:0]) * 25'(recip);
-        prod_hi <= 25'(sum[31:16]) * 25'(recip);
+        prod_lo <= PROD_W'(sum[15:0]) * PROD_W'(recip);
+        prod_hi <= PROD_W'(sum[31:16]) * PROD_W'(recip);
       end
       if (scale_q) begin
         noise_var <= sat_noise(prod_hi, prod_lo);

@@ -26,6 +26,7 @@ package dld_chest_pkg;
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned NOISE_SUM_W = 32;
   localparam int unsigned NOISE_PAIR_W = 9;
+  localparam int unsigned NOISE_RECIP_W = 11;
   localparam int unsigned FEED_OUTSTANDING_W = 6;
   localparam int unsigned HDR_WORDS = 30;
   localparam int unsigned HDR_MODES = 3;
@@ -79,14 +80,6 @@ package dld_chest_pkg;
     endcase
   endfunction
 
-  function automatic lag_t hdr_pre(input dld_hdr_mode_e mode);
-    case (mode)
-      HDR_PN595: return lag_t'(0);
-      HDR_PN945: return lag_t'(217);
-      default:   return lag_t'(82);
-    endcase
-  endfunction
-
   function automatic lag_t hdr_core(input dld_hdr_mode_e mode);
     case (mode)
       HDR_PN595: return lag_t'(595);
@@ -121,12 +114,40 @@ package dld_chest_pkg;
     endcase
   endfunction
 
-  // round(2^16 / (2 * post)), zero where the header has no extension
-  function automatic logic [8:0] recip_noise(input dld_hdr_mode_e mode);
+  // ==========================================================================
+  // Noise window
+  // ==========================================================================
+  typedef struct packed {
+    lag_t                     first;
+    logic [NOISE_PAIR_W-1:0]  pairs;
+    logic [NOISE_RECIP_W-1:0] recip;
+  } noise_win_t;
+
+  // The window ends where the header stops being periodic (L - N) and starts
+  // at or after the last tap, so no echo of earlier data or of the header
+  // edge enters a pair. The shortest window is kept when none clears the
+  // last tap. Recip is round(2^16 / (2 pairs)).
+  function automatic noise_win_t noise_window(input dld_hdr_mode_e mode, input lag_t span);
     case (mode)
-      HDR_PN595: return 9'd0;
-      HDR_PN945: return 9'd151;
-      default:   return 9'd395;
+      HDR_PN595: return '{first: lag_t'(0), pairs: '0, recip: '0};
+      HDR_PN945: begin
+        if (span <= lag_t'(217)) begin
+          return '{first: lag_t'(217), pairs: NOISE_PAIR_W'(217), recip: NOISE_RECIP_W'(151)};
+        end else if (span <= lag_t'(306)) begin
+          return '{first: lag_t'(306), pairs: NOISE_PAIR_W'(128), recip: NOISE_RECIP_W'(256)};
+        end else if (span <= lag_t'(370)) begin
+          return '{first: lag_t'(370), pairs: NOISE_PAIR_W'(64), recip: NOISE_RECIP_W'(512)};
+        end
+        return '{first: lag_t'(402), pairs: NOISE_PAIR_W'(32), recip: NOISE_RECIP_W'(1024)};
+      end
+      default: begin
+        if (span <= lag_t'(82)) begin
+          return '{first: lag_t'(82), pairs: NOISE_PAIR_W'(83), recip: NOISE_RECIP_W'(395)};
+        end else if (span <= lag_t'(101)) begin
+          return '{first: lag_t'(101), pairs: NOISE_PAIR_W'(64), recip: NOISE_RECIP_W'(512)};
+        end
+        return '{first: lag_t'(133), pairs: NOISE_PAIR_W'(32), recip: NOISE_RECIP_W'(1024)};
+      end
     endcase
   endfunction
 

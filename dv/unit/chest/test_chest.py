@@ -65,6 +65,13 @@ async def corr_frame(h, frame, frame_num=1, model=None):
     return taps
 
 
+def check_noise(h, tolerance=0.3):
+    noise = h.status()["noise_var"]
+    expected = 2 * NOISE_STD ** 2
+    assert abs(noise - expected) <= tolerance * expected, \
+        f"noise_var {noise} against {expected:.0f}"
+
+
 @cocotb.test()
 async def one_path_pn420(dut):
     """One path at PN420: one tap, no ghost at lag 255, noise within 30 %."""
@@ -277,7 +284,8 @@ async def no_signal_null_tap(dut):
 
 @cocotb.test()
 async def zero_db_echo_40us_pn945(dut):
-    """A 0 dB echo 302 symbols (40 us) late at PN945: both taps, exact with the model."""
+    """A 0 dB echo 302 symbols (40 us) late at PN945: both taps and the noise
+    within 30 %, exact with the model."""
     h = ChestHarness(dut, seed=21)
     await h.start()
     await h.load_header(2)
@@ -285,6 +293,7 @@ async def zero_db_echo_40us_pn945(dut):
     h.load_ring(frame)
     taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
+    check_noise(h)
     h.check_checker()
 
 
@@ -340,6 +349,27 @@ async def window_corr_pn945(dut):
     assert h.overflow_count - overflows == expected_overflows
     assert not h.win_queue
     check_taps(taps, window, tolerance=0.02)
+    h.check_checker()
+
+
+@cocotb.test()
+async def window_echo_40us_pn945(dut):
+    """Iteration-2 window with the 0 dB echo at 302: taps, noise within 30 %
+    and the model."""
+    h = ChestHarness(dut, seed=24)
+    await h.start()
+    await h.load_header(2)
+    window = CleanWindow(2, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=16)
+    model = ChannelEstimator()
+    h.win_queue.extend(window.words())
+    await h.step(CH_STEP_WIN_CORR, window, 4)
+    taps = h.tap_lists[-1]
+    expected, _ = model_step(model, window, 4, *h.cfg)
+    assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
+    assert h.status()["noise_var"] == model.noise_var
+    assert h.status()["snr"] == model.snr
+    check_taps(taps, window, tolerance=0.02)
+    check_noise(h)
     h.check_checker()
 
 
