@@ -338,18 +338,19 @@ taking a request in 70% of cycles, are listed in the table below.
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 correlation, table rebuilt       29,261
-PN420 correlation, table kept          17,383
+PN420 correlation, table rebuilt       29,286
+PN420 correlation, table kept          17,408
 PN595 correlation, table rebuilt       57,024
-PN945 correlation, table rebuilt       141,581
-PN945 window step, table rebuilt       119,095
+PN945 correlation, table rebuilt       141,585
+PN945 window step, table rebuilt       118,724
 PN420 window step, window held before  12,427
-CIR load, engine ready 40% of cycles   9,605
+CIR load, engine ready 40% of cycles   9,473
 =====================================  =======
 
 The window step needs no ring read, so it is shorter than the ring
 correlation by the ring stalls. The PN945 window step above takes its words
-during the step, offered in 80% of cycles.
+during the step, offered in 80% of cycles, and its echo at lag 400 leaves 32
+noise pairs.
 
 10. Limitations
 ===============
