@@ -181,3 +181,51 @@ def snr_db_q8(taps, noise_var):
         return 65535
     value = ((log2_q8(power) - 1280 - log2_q8(noise_var)) * 771) // 256
     return min(65535, max(0, value))
+
+
+# ============================================================================
+# Counters and interrupt causes
+# ============================================================================
+# Causes that share their event with a counter of the same name
+COUNTED_CAUSES = [name for name in IRQ if name in COUNTERS]
+
+
+def counter_offset(name):
+    return CNT_BASE + 4 * COUNTERS.index(name)
+
+
+def counter_max(name):
+    return 0xFFFF_FFFF if name in WIDE else 0xFFFF
+
+
+def counter_after(name, count, events):
+    """A counter that starts at count and sees events more events stops at
+    its maximum."""
+    return min(count + events, counter_max(name))
+
+
+def irq_bit(name):
+    return 1 << IRQ.index(name)
+
+
+class Interrupts:
+    """IRQ_STATUS and IRQ_ENABLE as the register map gives them: sticky
+    causes, W1C with the set winning, and irq the registered OR of both."""
+
+    def __init__(self):
+        self.status = 0
+        self.enable = 0
+        self.irq = 0
+
+    def cycle(self, events=0, w1c=0, enable=None):
+        """One core cycle: causes that fire, a W1C write and an IRQ_ENABLE
+        write taking effect at its end. Returns irq during the cycle."""
+        irq = self.irq
+        self.irq = int(bool(self.status & self.enable))
+        self.status = (self.status & ~w1c) | events
+        if enable is not None:
+            self.enable = enable & ((1 << len(IRQ)) - 1)
+        return irq
+
+    def settled_irq(self):
+        return int(bool(self.status & self.enable))
