@@ -2,6 +2,8 @@
 # counters.py : measurement and counter registers after a stream
 # ============================================================================
 
+from cocotb.triggers import ClockCycles
+
 import replay
 from replay import SYM, fields, read_record
 from dld_model import ctrl, eq, ldpc, ldpc_code, outer
@@ -97,3 +99,114 @@ async def check_counters(dut, apb, regs, first_cycle, max_iters, offset, bch_t, 
 
     dut._log.info("counters: " + ", ".join(f"{name} {value:#x}" for name, value in got.items()))
     return compared, errors
+
+
+# ============================================================================
+# Every counter and the interrupt causes
+# ============================================================================
+async def read_all_counters(apb):
+    return {name: await apb.read(ctrl.counter_offset(name)) for name in ctrl.COUNTERS}
+
+
+def irq_follows_counters(irq_status, counts):
+    """With nothing cleared since reset, a cause that shares its event with a
+    counter is pending exactly when that counter is not zero."""
+    errors = []
+    for name in ctrl.COUNTED_CAUSES:
+        pending = bool(irq_status & ctrl.irq_bit(name))
+        if pending != (counts[name] > 0):
+            errors.append(f"IRQ_STATUS.{name} is {int(pending)} with CNT_{name} {counts[name]}")
+    return errors
+
+
+async def irq_settled(dut, cycles=4):
+    await ClockCycles(dut.clk, cycles)
+    return int(dut.irq.value)
+
+
+async def check_irq_mask(dut, apb, regs, cause):
+    """For a pending cause on a quiet receiver: irq stays low while the cause
+    is masked, rises when it is enabled, and falls when a one written to its
+    status bit clears it. A zero written to it changes nothing. Returns a
+    list of mismatches."""
+    errors = []
+    bit = ctrl.irq_bit(cause)
+    model = ctrl.Interrupts()
+    model.status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
+    if not model.status & bit:
+        return [f"{cause} is not pending"]
+
+    def expect(step, got, want):
+        if got != want:
+            errors.append(f"{cause}, {step}: {got:#x}, expected {want:#x}")
+
+    steps = [("masked", 0), ("enabled alone", bit), ("every other cause enabled",
+                                                      regs["DLD_IRQ_ALL_MASK"] & ~bit)]
+    for step, enable in steps:
+        await apb.write(regs["DLD_REG_IRQ_ENABLE"], enable)
+        model.enable = enable
+        expect(f"irq {step}", await irq_settled(dut), model.settled_irq())
+
+    await apb.write(regs["DLD_REG_IRQ_ENABLE"], bit)
+    model.enable = bit
+    await apb.write(regs["DLD_REG_IRQ_STATUS"], 0)
+    expect("IRQ_STATUS after zero written to the bit",
+           await apb.read(regs["DLD_REG_IRQ_STATUS"]) & bit, bit)
+    await apb.write(regs["DLD_REG_IRQ_STATUS"], bit)
+    model.status &= ~bit
+    expect("IRQ_STATUS after W1C", await apb.read(regs["DLD_REG_IRQ_STATUS"]) & bit, 0)
+    expect("irq after W1C", await irq_settled(dut), model.settled_irq())
+    await apb.write(regs["DLD_REG_IRQ_ENABLE"], 0)
+    return errors
+
+
+async def check_counter_clears(dut, apb, regs):
+    """On a quiet receiver: a write of any data and strobes clears one
+    counter alone, CTRL.CNT_CLEAR with pstrb[1] low clears nothing, and with
+    pstrb[1] set clears every counter and LDPC_ITER_ACC. Returns the number
+    of registers compared and a list of mismatches."""
+    errors = []
+    compared = 0
+    before = await read_all_counters(apb)
+    nonzero = [name for name in ctrl.COUNTERS if before[name] and name != "APB_ERR"]
+    if not nonzero:
+        return 0, ["no counter moved, so no clear can be seen"]
+
+    def expect(what, got, want):
+        nonlocal compared
+        compared += 1
+        if got != want:
+            errors.append(f"{what} reads {got:#x}, expected {want:#x}")
+
+    target = nonzero[0]
+    await apb.write(ctrl.counter_offset(target), 0x5A5A_0001, strb=0x0)
+    after = await read_all_counters(apb)
+    for name in ctrl.COUNTERS:
+        expect(f"CNT_{name} after a write to CNT_{target}", after[name],
+               0 if name == target else before[name])
+
+    acc = await apb.read(regs["DLD_REG_LDPC_ITER_ACC"])
+    ctrl_value = await apb.read(regs["DLD_REG_CTRL"])
+    await apb.write(regs["DLD_REG_CTRL"], ctrl_value | regs["DLD_CTRL_CNT_CLEAR_MASK"], strb=0x1)
+    kept = await read_all_counters(apb)
+    for name in ctrl.COUNTERS:
+        expect(f"CNT_{name} after CNT_CLEAR with pstrb[1] low", kept[name], after[name])
+    expect("LDPC_ITER_ACC after CNT_CLEAR with pstrb[1] low",
+           await apb.read(regs["DLD_REG_LDPC_ITER_ACC"]), acc)
+
+    await apb.write(regs["DLD_REG_CTRL"], ctrl_value | regs["DLD_CTRL_CNT_CLEAR_MASK"], strb=0x3)
+    cleared = await read_all_counters(apb)
+    for name in ctrl.COUNTERS:
+        expect(f"CNT_{name} after CNT_CLEAR", cleared[name], 0)
+    expect("LDPC_ITER_ACC after CNT_CLEAR", await apb.read(regs["DLD_REG_LDPC_ITER_ACC"]), 0)
+    expect("CTRL after CNT_CLEAR", await apb.read(regs["DLD_REG_CTRL"]), ctrl_value)
+    return compared, errors
+
+
+async def check_iteration_sum_clear(apb, regs):
+    """LDPC_ITER_ACC is cleared by a write of any data."""
+    if not await apb.read(regs["DLD_REG_LDPC_ITER_ACC"]):
+        return ["LDPC_ITER_ACC is zero, so no clear can be seen"]
+    await apb.write(regs["DLD_REG_LDPC_ITER_ACC"], 0xFFFF_FFFF)
+    value = await apb.read(regs["DLD_REG_LDPC_ITER_ACC"])
+    return [f"LDPC_ITER_ACC reads {value:#x} after a write"] if value else []

@@ -2,6 +2,7 @@
 # harness.py : bus models, sample files and TS monitor of the top tests
 # ============================================================================
 
+import itertools
 import os
 import pathlib
 import random
@@ -154,6 +155,68 @@ class ErrorRam(Memory):
         return self.write_if.errors
 
 
+class _ErrorRead(AxiRamRead):
+    """Every beat of every Nth read burst answers SLVERR. Once armed, the next
+    burst fails on every attempt up to `attempts`, so its words are erased."""
+
+    def __init__(self, *args, every=0, cycle=None, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.every = every
+        self.cycle = cycle
+        self.beats = 0
+        self.failing = False
+        self.errors = 0
+        self.erase_armed = False
+        self.erase_address = None
+        self.erase_attempts = 0
+        self.erase_limit = 0
+        self.erased_at = []
+
+    def arm_erasure(self, attempts):
+        self.erase_armed = True
+        self.erase_limit = attempts
+
+    def _start_burst(self, address):
+        burst = self.beats // 4
+        if self.erase_armed and self.erase_address is None:
+            self.erase_address = address
+        if self.erase_address == address:
+            self.erase_attempts += 1
+            if self.erase_attempts == self.erase_limit:
+                self.erased_at.append((address, self.cycle()))
+                self.erase_armed = False
+                self.erase_address = None
+            return True
+        return bool(self.every) and burst % self.every == self.every - 1
+
+    async def _read(self, address, length):
+        if self.beats % 4 == 0:
+            self.failing = self._start_burst(address)
+            self.errors += self.failing
+        self.beats += 1
+        if self.failing:
+            raise IOError("SLVERR on purpose")
+        return await super()._read(address, length)
+
+
+class ReadErrorRam(Memory):
+    """AxiRam whose every Nth read burst returns SLVERR on every beat, and
+    which can erase one later burst by failing all its attempts."""
+
+    def __init__(self, dut, read_error_every):
+        super().__init__(DRAM_BYTES)
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        self.write_if = AxiRamWrite(bus.write, dut.clk, dut.rst_n, reset_active_level=False,
+                                    mem=self.mem)
+        self.read_if = _ErrorRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False,
+                                  mem=self.mem, every=read_error_every,
+                                  cycle=lambda: int(dut.core_cycles.value))
+
+    @property
+    def errors_sent(self):
+        return self.read_if.errors
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -192,6 +255,13 @@ class Bench:
                    self.ram.write_if.b_channel, self.ram.read_if.ar_channel,
                    self.ram.read_if.r_channel):
             ch.set_pause_generator(pauses())
+
+    def hold_axi_responses(self):
+        """B and R are never offered again, while the address and write data
+        channels keep their random pauses: a DRAM that takes requests and
+        never answers."""
+        for ch in (self.ram.write_if.b_channel, self.ram.read_if.r_channel):
+            ch.set_pause_generator(itertools.repeat(True))
 
     def arm_watchdog(self, cycles):
         self.dut.watchdog_limit.value = cycles
@@ -311,3 +381,27 @@ class TsMonitor:
                 self.good += 1
             else:
                 self.errors.append(f"packet {index}: unflagged packet differs from the sent one")
+
+
+class TimedMonitor(TsMonitor):
+    """TsMonitor that also keeps the core cycle of each packet, and lists
+    every instance so that a test can reach the monitor of a stream run."""
+
+    instances = []
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.cycles = []
+        TimedMonitor.instances.append(self)
+
+    def check(self, data, error):
+        self.cycles.append(int(self.dut.core_cycles.value))
+        super().check(data, error)
+
+    def after(self, cycle):
+        """(data, error) of the packets that completed after a core cycle."""
+        return [seen for seen, at in zip(self.seen, self.cycles) if at > cycle]
+
+    def correct_after(self, cycle):
+        """Unflagged packets after a core cycle that were sent."""
+        return sum(1 for data, error in self.after(cycle) if not error and data in self.lookup)

@@ -7,7 +7,8 @@ import pathlib
 import numpy as np
 
 from harness import build_dir
-from dld_model import chain, chest, demap, fring, frontend, hdrrm, ldpc, ldpc_code, outer, tables, tdi, tx
+from dld_model import (chain, chest, demap, fring, frontend, hdrrm, ldpc, ldpc_code, outer, tables,
+                       tdi, tx, xform)
 
 
 def fields(value, layout):
@@ -415,3 +416,93 @@ def check_frame_units(first_cycle, last_cycle, config, hdr_mode, frames=None):
             errors.append(f"frame {index}: {bad} body load words differ from the model")
         compared += 1
     return compared, errors
+
+
+# ============================================================================
+# Frame processing figures
+# ============================================================================
+def tap_lists(first_cycle, last_cycle):
+    return [[(t["pos"], _signed(t["re"], 16), _signed(t["im"], 16)) for t in group]
+            for group in _groups("chest_hdrrm_tap", TAP, first_cycle, last_cycle)]
+
+
+def ghost_taps(first_cycle, last_cycle, hdr_mode, spread=2):
+    """Taps that lie one PN period (255 or 511) from the strongest tap of
+    their list, within `spread`. Returns the number of lists seen and one
+    (list, strongest position, ghost position) per ghost."""
+    period = (1 << tables.HEADERS[hdr_mode][1]) - 1
+    lists = tap_lists(first_cycle, last_cycle)
+    ghosts = []
+    for index, taps in enumerate(lists):
+        main = max(taps, key=lambda tap: tap[1] ** 2 + tap[2] ** 2)[0]
+        ghosts += [(index, main, pos) for pos, _, _ in taps
+                   if abs(abs(pos - main) - period) <= spread]
+    return len(lists), ghosts
+
+
+def body_exponents(first_cycle, last_cycle):
+    """Result exponent of the forward job on each recorded body load, from
+    the engine model."""
+    exponents = []
+    for group in _groups("hdrrm_xf_load", LOAD, first_cycle, last_cycle):
+        if len(group) != 3780:
+            continue
+        words = [(_signed(w["re"], 16), _signed(w["im"], 16)) for w in group]
+        exponents.append(xform.engine_job(words, hdrrm.LOAD_EXP)[1])
+    return exponents
+
+
+def _spans(name, layout, first_cycle, last_cycle):
+    """(first cycle, last cycle) of each group of a stream that ends on its
+    last flag."""
+    spans, start = [], None
+    for cycle, value in read_record(name, first_cycle, last_cycle):
+        start = cycle if start is None else start
+        if fields(value, layout)["last"]:
+            spans.append((start, cycle))
+            start = None
+    return spans
+
+
+def frame_timing(first_cycle, last_cycle):
+    """Per frame, in core cycles: the announcement to the frame sequencer, the
+    CIR and body loads of the engine and the data symbols delivered to the
+    deinterleaver. Frames are paired in order, so a run with a lost frame
+    must not be measured with it."""
+    announced = [cycle for cycle, _ in read_record("fring_fseq", first_cycle, last_cycle)]
+    cir = _spans("chest_xf_load", LOAD, first_cycle, last_cycle)
+    body = _spans("hdrrm_xf_load", LOAD, first_cycle, last_cycle)
+    delivered = []
+    for cycle, value in read_record("fdi_tdi", first_cycle, last_cycle):
+        if fields(value, EQ_TDI)["frame_start"]:
+            delivered.append([cycle, cycle, 0])
+        if delivered:
+            delivered[-1][1] = cycle
+            delivered[-1][2] += 1
+    rows = []
+    for n, start in enumerate(announced):
+        if n >= min(len(cir), len(body), len(delivered)) or delivered[n][2] != 3744:
+            break
+        rows.append({
+            "announced": start,
+            "cir_load": cir[n][1] - cir[n][0] + 1,
+            "body_load": body[n][1] - body[n][0] + 1,
+            "cir_to_body": body[n][0] - cir[n][1],
+            "body_to_symbols": delivered[n][0] - body[n][1],
+            "delivery": delivered[n][1] - delivered[n][0] + 1,
+            "serial_path": delivered[n][1] - start,
+        })
+    return rows
+
+
+def si_failures(first_cycle, last_cycle, config, hdr_mode):
+    """Frames announced without lost whose SI the chained models cannot
+    decode. A lost frame skips SI decoding and raises no event."""
+    model = chain.FrameChain(hdr_mode, config)
+    failed = 0
+    for frame, samples in ring_snapshots(first_cycle, last_cycle, hdr_mode):
+        if frame["lost"]:
+            continue
+        if model.frame(np.array(samples), 0, frame["frame_num"]).si is None:
+            failed += 1
+    return failed
