@@ -69,3 +69,33 @@ endef
 
 $(eval $(call top_newuser,top_newuser,decode_reset_values))
 $(eval $(call top_newuser,top_newuser_low,decode_reset_values_low_level))
+
+# ============================================================================
+# DRAM errors, resets, counters and interrupts, one suite each
+# ============================================================================
+# $(call top_errors,SUITE,TESTS,FRAMES), TESTS a regular expression of names
+define top_errors
+SUITES            += $(1)
+TOP_ERRORS        += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_errors
+$(1)_FILTER       := \.($(2))\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
+$(1)_PERIOD_PS    := 1653
+endef
+
+TOP_ERRORS :=
+$(eval $(call top_errors,top_dram_hung,dram_never_answers,24))
+$(eval $(call top_errors,top_resets,resets_alone_mid_traffic,24))
+$(eval $(call top_errors,top_counters,counters_lock_and_frames,18))
+$(eval $(call top_errors,top_rd_slverr,axi_read_slverr,12))
+$(eval $(call top_errors,top_events,apb_error_counter_saturates|ldpc_table_out_of_limits,6))
+
+.PHONY: test-top_errors
+test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_ERRORS)
