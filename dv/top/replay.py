@@ -503,6 +503,6 @@ def si_failures(first_cycle, last_cycle, config, hdr_mode):
     for frame, samples in ring_snapshots(first_cycle, last_cycle, hdr_mode):
         if frame["lost"]:
             continue
-        if model.frame(np.array(samples), 0, frame["frame_num"]).si is None:
+        if model.frame(np.array(samples), 0, frame["frame_num"]).si_pattern is None:
             failed += 1
     return failed

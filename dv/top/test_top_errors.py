@@ -118,6 +118,18 @@ def expected_zero(except_names):
     return {name: 0 for name in ctrl.COUNTERS if name not in except_names}
 
 
+async def hold_from_idle(bench):
+    """Waits for a run of AXI bursts to start and end, then holds the
+    responses. Returns the core cycle at which the next address valid rises,
+    the first burst that will not be answered."""
+    dut = bench.dut
+    await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
+    await ClockCycles(dut.clk, 40_000)
+    bench.hold_axi_responses()
+    await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
+    return int(dut.core_cycles.value)
+
+
 # ============================================================================
 # Core reset with an APB transfer held in it
 # ============================================================================
@@ -171,7 +183,7 @@ async def core_reset_with_access(bench, failures, cycles=16):
 # ============================================================================
 @cocotb.test()
 async def counters_lock_and_frames(dut):
-    """A clean PN420 stream whose input level steps down 9 dB at frame 6,
+    """A clean PN420 stream whose input level steps down 6 dB at frame 6,
     followed by silence. Lock rises with frame sync and SI lock, and falls
     when LOSS_FRAMES headers have been missed. Every counter is checked
     against the models and the events of the stream, and the interrupt
@@ -221,8 +233,9 @@ async def counters_lock_and_frames(dut):
                       + ", ".join(f"{n} {v}" for n, v in counts.items()))
         si_failed = replay.si_failures(start, now, stream.CHAIN_CONFIG, mode.hdr_mode)
         expect_counts(failures, counts, {"SI_FAIL": si_failed}, "before the silence")
-        expect_counts(failures, counts, expected_zero(("CW", "PKT", "SI_FAIL")),
-                      "before the silence")
+        expect_counts(failures, counts, expected_zero(
+            ("CW", "CW_FAIL", "PKT", "PKT_ERR", "BCH_FAIL", "PKT_DISCARD", "SI_FAIL")),
+            "before the silence")
         irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
         failures.extend(counters.irq_follows_counters(irq_status, counts))
 
@@ -231,7 +244,7 @@ async def counters_lock_and_frames(dut):
                                                        * FRAME_CYCLES[0]))
         marks["unlock"] = int(dut.core_cycles.value)
 
-    with timed_stream(level_step=(6, -9.0), silent_frames=silent):
+    with timed_stream(level_step=(6, -6.0), silent_frames=silent):
         failures += await guarded_stream(dut, "counters_lock_and_frames", mode, frames, seed=31,
                                          min_good=12, disturb=disturb)
     bench = bench_of(failures)
@@ -242,16 +255,22 @@ async def counters_lock_and_frames(dut):
     start, end = bench.start_cycles, int(dut.core_cycles.value)
     monitor = TimedMonitor.instances[-1]
 
-    # Packets before the silence: consecutive sent packets, none flagged
+    # Packets before the silence: none missing, and every unflagged one the
+    # next sent packet. The flags are checked against the outer decoder model.
     quiet_at, before = marks["before_silence"]
     packets = [seen for seen, at in zip(monitor.seen, monitor.cycles) if at <= quiet_at]
-    indices = [monitor.lookup.get(data) for data, _ in packets]
-    dut._log.info(f"{len(packets)} packets before the silence")
-    if not indices or None in indices or \
-            indices != list(range(indices[0], indices[0] + len(indices))):
-        failures.append("the packets before the silence are not consecutive sent packets")
-    if any(error for _, error in packets):
-        failures.append("a packet before the silence is flagged")
+    first = next((n for n, (data, error) in enumerate(packets)
+                  if not error and data in monitor.lookup), None)
+    flagged = sum(1 for _, error in packets if error)
+    dut._log.info(f"{len(packets)} packets before the silence, {flagged} flagged")
+    if first is None:
+        failures.append("no correct packet before the silence")
+    else:
+        origin = monitor.lookup[packets[first][0]] - first
+        wrong = [n for n, (data, error) in enumerate(packets)
+                 if not error and monitor.lookup.get(data) != origin + n]
+        if wrong:
+            failures.append(f"packets {wrong[:5]} before the silence are not the next sent")
 
     # Lock falls within the frame after the last missed window
     frames_after = (marks["unlock"] - marks["silence"]) / FRAME_CYCLES[0]
@@ -389,16 +408,17 @@ async def axi_read_slverr(dut):
 
 @cocotb.test()
 async def dram_never_answers(dut):
-    """BCH t = 2. Once locked the DRAM holds its responses for three
-    timeouts: one restart, whose drain ends without TDI_HUNG, and decoding
-    resumes with complete packets, none unflagged and wrong. Four frames
-    later it holds them for good: the drain is abandoned after 16 timeouts,
+    """BCH t = 2. Once locked the DRAM holds its responses until three
+    timeouts past the first burst that it holds: one restart, whose drain
+    ends without TDI_HUNG, and decoding resumes with complete packets, none
+    unflagged and wrong. Two frames later it holds them for good: the
+    drain is abandoned 16 timeouts after the first timeout,
     STATUS.TDI_HUNG and its cause are set, BREADY and RREADY stay high, no
     address is issued, no packet leaves and the block never reports idle. A
     core reset with the DRAM port then restores reset values, and decoding
     resumes after the reload."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1, bch_t=2)
-    frames = 24
+    frames = 26
     timeout_cycles = 16 * TIMEOUT_TICKS
     failures = []
     marks = {}
@@ -409,13 +429,15 @@ async def dram_never_answers(dut):
         start = bench.start_cycles
         hung_mask = regs["DLD_STATUS_TDI_HUNG_MASK"]
 
-        # Responses held for three timeouts
+        # Responses held from an idle moment to three timeouts past the first
+        # burst issued after it. At M = 1 the bursts of a frame come in one
+        # short run, so a hold that starts at a fixed time may see no burst.
         if not await wait_lock(dut, 8 * FRAME_CYCLES[0]):
             failures.append("lock never rose")
             return
-        await ClockCycles(dut.clk, 3 * FRAME_CYCLES[0] // 2)
-        bench.hold_axi_responses()
-        await ClockCycles(dut.clk, 3 * timeout_cycles)
+        await ClockCycles(dut.clk, FRAME_CYCLES[0])
+        issued = await hold_from_idle(bench)
+        await wait_cycle(dut, issued + 3 * timeout_cycles)
         bench.set_axi_stalls(0.2)
         marks["restart"] = int(dut.core_cycles.value)
         await ClockCycles(dut.clk, 17 * timeout_cycles)
@@ -424,6 +446,8 @@ async def dram_never_answers(dut):
             failures.append("TDI_HUNG set after a drain whose responses returned")
         counts = await counters.read_all_counters(apb)
         marks["restart_counts"] = counts
+        dut._log.info(f"after the first hold: {counts['AXI_TIMEOUT']} timeouts, "
+                      f"{counts['TDI_RESTART']} restarts")
         if counts["AXI_TIMEOUT"] < 1 or counts["TDI_RESTART"] < 1:
             failures.append(f"after the first hold: {counts['AXI_TIMEOUT']} timeouts, "
                             f"{counts['TDI_RESTART']} restarts")
@@ -432,21 +456,21 @@ async def dram_never_answers(dut):
             if not irq_status & ctrl.irq_bit(cause):
                 failures.append(f"IRQ_STATUS.{cause} clear after a timeout restart")
 
-        # Responses held for good
-        await wait_cycle(dut, marks["restart"] + 4 * FRAME_CYCLES[0])
-        bench.hold_axi_responses()
-        held = int(dut.core_cycles.value)
-        hung = await poll_status(bench, hung_mask, hung_mask, 2 * FRAME_CYCLES[0])
+        # Responses held for good: one timeout after the first burst, then a
+        # drain of 16 timeouts
+        await wait_cycle(dut, marks["restart"] + 2 * FRAME_CYCLES[0])
+        issued = await hold_from_idle(bench)
+        hung = await poll_status(bench, hung_mask, hung_mask, 2 * FRAME_CYCLES[0], step=4096)
         if hung is None:
             failures.append("TDI_HUNG not set within two frames of the DRAM holding")
             return
         marks["hung"] = hung
-        earliest = held + 16 * 16 * (TIMEOUT_TICKS - 1)
-        latest = held + 17 * timeout_cycles + 2 * 8192
-        dut._log.info(f"TDI_HUNG seen {hung - held} cycles after the hold")
+        earliest = issued + 16 * (TIMEOUT_TICKS - 1) + 2 + 16 * 16 * (TIMEOUT_TICKS - 1)
+        latest = issued + 17 * timeout_cycles + 16 + 2 * 4096
+        dut._log.info(f"TDI_HUNG seen {hung - issued} cycles after the first burst held")
         if not earliest <= hung <= latest:
-            failures.append(f"TDI_HUNG seen {hung - held} cycles after the hold, expected "
-                            f"{earliest - held} to {latest - held}")
+            failures.append(f"TDI_HUNG seen {hung - issued} cycles after the first burst held, "
+                            f"expected {earliest - issued} to {latest - issued}")
         counts = await counters.read_all_counters(apb)
         if counts["TDI_RESTART"] <= marks["restart_counts"]["TDI_RESTART"]:
             failures.append("no restart counted before TDI_HUNG")
@@ -473,15 +497,23 @@ async def dram_never_answers(dut):
             stream.TS_FLYWHEEL)
         failures.extend(f"counters up to the hang: {error}" for error in errors)
 
-        # Hung: responses taken, no address, no packet
+        # Hung: responses taken, no new address, no packet. An address whose
+        # valid was high before stays high, because the DRAM model stops
+        # taking addresses once two responses wait in its queue.
         raised = set()
+        valid = (0, 0)
         for _ in range(2000):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if not int(dut.m_axi_bready.value) or not int(dut.m_axi_rready.value):
                 raised.add("BREADY or RREADY low")
-            if int(dut.m_axi_awvalid.value) or int(dut.m_axi_arvalid.value):
-                raised.add("address valid")
+            now = (int(dut.m_axi_awvalid.value), int(dut.m_axi_arvalid.value))
+            if any(n and not v for n, v in zip(now, valid)):
+                raised.add("address valid raised")
+            if (now[0] and int(dut.m_axi_awready.value)) or \
+                    (now[1] and int(dut.m_axi_arready.value)):
+                raised.add("address accepted")
+            valid = now
         failures.extend(f"hung: {what}" for what in sorted(raised))
         await ClockCycles(dut.clk, FRAME_CYCLES[0])
         if len(monitor.seen) != settled:
@@ -621,7 +653,7 @@ async def resets_alone_mid_traffic(dut):
 # Register events without a stream
 # ============================================================================
 @cocotb.test()
-async def apb_error_counter_saturates(dut):
+async def apb_error_count_saturates(dut):
     """CNT_APB_ERR, a 16-bit counter, counts refused accesses up to 0xFFFF
     and stays there. A write clears it and it counts again from zero."""
     regs = Registers()
@@ -706,4 +738,114 @@ async def ldpc_table_out_of_limits(dut):
     if irq_status:
         failures.append(f"IRQ_STATUS {irq_status:#x} after a table within the limits")
     assert not dut.watchdog_expired.value, "watchdog expired"
+    assert not failures, failures
+
+
+async def short_stream(dut, mode, frames, seed, settings=()):
+    """Reset, tables, the stream configuration with some registers then
+    rewritten, and a stream of a few frames started. Returns the bench."""
+    regs = Registers()
+    bench = harness.Bench(dut, seed=seed)
+    bench.regs = regs
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed)
+    harness.write_samples(seed, i_samples, q_samples)
+    await bench.reset()
+    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    await configure(bench, regs, mode)
+    for name, value in settings:
+        await bench.apb.write(regs[f"DLD_REG_{name}"], value)
+    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[mode.hdr_mode]) + 500_000)
+    await bench.play(seed)
+    return bench
+
+
+@cocotb.test()
+async def fifo_overflow_raised(dut):
+    """At the nominal tuner rate no sample is lost. With the tuner clock 40%
+    fast, beyond the core's margin of 25%, samples are lost and counted,
+    and FIFO_OVF is raised, masked and cleared."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    bench = await short_stream(dut, mode, frames=2, seed=41)
+    regs, apb = bench.regs, bench.apb
+    failures = []
+
+    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
+    nominal = await apb.read(ctrl.counter_offset("FIFO_OVF"))
+    if nominal:
+        failures.append(f"CNT_FIFO_OVF {nominal} at the nominal tuner rate")
+    played = int(dut.player_count.value)
+    dut.adc_ppm_milli.value = 400_000_000
+    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
+    dut.adc_ppm_milli.value = 0
+    played = int(dut.player_count.value) - played
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 1000)
+
+    counts = await counters.read_all_counters(apb)
+    dut._log.info(f"{counts['FIFO_OVF']} overflows in {played} samples at 40% fast")
+    if not 0 < counts["FIFO_OVF"] <= played:
+        failures.append(f"CNT_FIFO_OVF {counts['FIFO_OVF']} for {played} samples at 40% fast")
+    irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
+    failures += counters.irq_follows_counters(irq_status, counts)
+    failures += await counters.check_irq_mask(dut, apb, regs, "FIFO_OVF")
+    assert not failures, failures
+
+
+@cocotb.test()
+async def si_fail_and_tap_overflow(dut):
+    """A tap threshold of 1/16 of the noise floor overflows the tap list and
+    an SI threshold of 0xFFFF fails every SI decision. TAP_OVF and SI_FAIL
+    are raised, the tap lists after the rescans equal the model's,
+    CNT_SI_FAIL counts the frames that the chained models fail, and lock
+    never rises."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    config = stream.CHAIN_CONFIG.__class__(thresh_factor=1, iir_shift=3, track_enable=0,
+                                           si_thresh=0xFFFF)
+    regs = Registers()
+    chest = (config.thresh_factor << regs["DLD_CHEST_THRESH_FACTOR_SHIFT"]
+             | config.iir_shift << regs["DLD_CHEST_IIR_SHIFT_SHIFT"])
+    bench = await short_stream(dut, mode, frames=7, seed=42,
+                               settings=(("CHEST", chest), ("EQ", config.si_thresh)))
+    apb = bench.apb
+    failures = []
+    locks = []
+
+    async def watch_lock():
+        await RisingEdge(dut.lock)
+        locks.append(int(dut.core_cycles.value))
+
+    watcher = cocotb.start_soon(watch_lock())
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 3 * FRAME_CYCLES[0] // 2)
+    watcher.cancel()
+    start, end = bench.start_cycles, int(dut.core_cycles.value)
+
+    status = await apb.read(regs["DLD_REG_STATUS"])
+    dut._log.info(f"STATUS {status:#010x}")
+    if locks:
+        failures.append(f"lock rose at cycle {locks[0]} with every SI decision failing")
+    if status & regs["DLD_STATUS_SI_LOCK_MASK"]:
+        failures.append("STATUS.SI_LOCK set with every SI decision failing")
+    counts = await counters.read_all_counters(apb)
+    irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
+    dut._log.info(f"IRQ_STATUS {irq_status:#010x}, CNT_SI_FAIL {counts['SI_FAIL']}")
+    lengths = [len(taps) for taps in replay.tap_lists(start, end)]
+    dut._log.info(f"tap list lengths {lengths}")
+    if not lengths or max(lengths) > 128:
+        failures.append(f"tap list lengths {lengths}, at most 128 expected")
+    compared, errors = replay.check_frame_units(start, end, config, mode.hdr_mode)
+    dut._log.info(f"replay of the channel estimator and header removal: {compared} frames, "
+                  f"{len(errors)} errors")
+    failures += [f"channel estimator: {error}" for error in errors[:3]]
+    for cause in ("TAP_OVF", "SI_FAIL", "SYNC_FOUND"):
+        if not irq_status & ctrl.irq_bit(cause):
+            failures.append(f"IRQ_STATUS.{cause} clear")
+    want = replay.si_failures(start, end, config, mode.hdr_mode)
+    if not want or counts["SI_FAIL"] != want:
+        failures.append(f"CNT_SI_FAIL {counts['SI_FAIL']}, the models fail {want} frames")
+    failures += counters.irq_follows_counters(irq_status, counts)
+    await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 4)
+    for cause in ("TAP_OVF", "SI_FAIL"):
+        failures += await counters.check_irq_mask(dut, apb, regs, cause)
     assert not failures, failures
