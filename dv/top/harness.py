@@ -257,9 +257,9 @@ class Bench:
             ch.set_pause_generator(pauses())
 
     def hold_axi_responses(self):
-        """B and R are never offered again, while the address and write data
-        channels keep their random pauses: a DRAM that takes requests and
-        never answers."""
+        """B and R are never offered again: a DRAM that never answers. The
+        model takes addresses until two responses wait in each queue, and
+        then stops taking them too."""
         for ch in (self.ram.write_if.b_channel, self.ram.read_if.r_channel):
             ch.set_pause_generator(itertools.repeat(True))
 

@@ -626,8 +626,10 @@ async def resets_alone_mid_traffic(dut):
             failures.append("lock did not rise again within 8 frames of the tuner reset")
         marks["relock"] = int(dut.core_cycles.value)
 
-        # Core reset alone
+        # Core reset alone, 200 cycles into a run of AXI bursts
         await ClockCycles(dut.clk, 2 * FRAME_CYCLES[0])
+        await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
+        await ClockCycles(dut.clk, 200)
         marks["core_reset"] = await core_reset_with_access(bench, failures)
         await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
         await configure(bench, regs, mode)
