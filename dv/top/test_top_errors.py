@@ -54,6 +54,15 @@ def timed_stream(level_step=None, silent_frames=0):
             q_samples[first:] = np.round(q_samples[first:] * gain)
         silence = np.zeros(silent_frames * 4 * (tables.HDR_LEN[mode.hdr_mode]
                                                 + tables.BODY_LEN), dtype=np.int64)
+
+        # Lost frames of the silence still reach the decoder and leave as
+        # flagged packets after the sent ones. Placeholders of zero bytes,
+        # which no unflagged packet can equal because it starts with 0x47,
+        # keep the monitor counting them.
+        if silent_frames:
+            sender.packets = np.concatenate([np.asarray(sender.packets),
+                                             np.zeros((16 * silent_frames, harness.TS_LEN),
+                                                      dtype=np.uint8)])
         return (sender, np.concatenate([i_samples, silence]),
                 np.concatenate([q_samples, silence]))
 
