@@ -510,7 +510,9 @@ async def dram_never_answers(dut):
         # valid was high before stays high, because the DRAM model stops
         # taking addresses once two responses wait in its queue.
         raised = set()
-        valid = (0, 0)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        valid = (int(dut.m_axi_awvalid.value), int(dut.m_axi_arvalid.value))
         for _ in range(2000):
             await RisingEdge(dut.clk)
             await ReadOnly()
