@@ -805,6 +805,37 @@ async def fifo_overflow_raised(dut):
 
 
 @cocotb.test()
+async def fifo_overflow_three_times_fast(dut):
+    """With the tuner clock three times its nominal rate, one sample every 6.7
+    core cycles, for 50,000 core cycles, samples are lost and counted, and
+    FIFO_OVF is raised, masked and cleared."""
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    bench = await short_stream(dut, mode, frames=2, seed=43)
+    regs, apb = bench.regs, bench.apb
+    failures = []
+
+    await ClockCycles(dut.clk, 10_000)
+    played = int(dut.player_count.value)
+    dut.adc_ppm_milli.value = 2_000_000_000
+    await ClockCycles(dut.clk, 50_000)
+    dut.adc_ppm_milli.value = 0
+    played = int(dut.player_count.value) - played
+    await ClockCycles(dut.clk, 1000)
+
+    counts = await counters.read_all_counters(apb)
+    dut._log.info(f"{counts['FIFO_OVF']} overflows in {played} samples at three times the rate")
+    if not 0 < counts["FIFO_OVF"] <= played:
+        failures.append(f"CNT_FIFO_OVF {counts['FIFO_OVF']} for {played} samples at three "
+                        f"times the rate")
+    irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
+    failures += counters.irq_follows_counters(irq_status, counts)
+    await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+    await ClockCycles(dut.clk, 1000)
+    failures += await counters.check_irq_mask(dut, apb, regs, "FIFO_OVF")
+    assert not failures, failures
+
+
+@cocotb.test()
 async def si_fail_and_tap_overflow(dut):
     """A tap threshold of 1/16 of the noise floor overflows the tap list and
     an SI threshold of 0xFFFF fails every SI decision. TAP_OVF and SI_FAIL
