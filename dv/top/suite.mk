@@ -94,7 +94,7 @@ $(eval $(call top_errors,top_dram_hung,dram_never_answers,26))
 $(eval $(call top_errors,top_resets,resets_alone_mid_traffic,24))
 $(eval $(call top_errors,top_counters,counters_lock_and_frames,18))
 $(eval $(call top_errors,top_rd_slverr,axi_read_slverr,12))
-$(eval $(call top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_three_times_fast|si_fail_and_tap_overflow,12))
+$(eval $(call top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_triple_rate|si_fail_and_tap_overflow,12))
 
 .PHONY: test-top_errors
 test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)

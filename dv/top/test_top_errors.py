@@ -805,7 +805,7 @@ async def fifo_overflow_raised(dut):
 
 
 @cocotb.test()
-async def fifo_overflow_three_times_fast(dut):
+async def fifo_overflow_triple_rate(dut):
     """With the tuner clock three times its nominal rate, one sample every 6.7
     core cycles, for 50,000 core cycles, samples are lost and counted, and
     FIFO_OVF is raised, masked and cleared."""
