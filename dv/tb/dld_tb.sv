@@ -30,6 +30,7 @@ module dld_tb
     // DRAM model in the harness, or the bus model of the test on the m_axi ports
     input  logic        dram_internal,
     input  logic [ 8:0] dram_stall_level,
+    input  logic        dram_hold,
     input  logic [31:0] dram_seed,
     input  logic [15:0] dram_write_error_every,
     input  logic [15:0] dram_read_error_every,
@@ -280,6 +281,7 @@ module dld_tb
       .rst_n            (rst_n && dram_internal),
       .stall_level      (dram_stall_level),
       .seed             (dram_seed),
+      .hold             (dram_hold),
       .write_error_every(dram_write_error_every),
       .read_error_every (dram_read_error_every),
       .write_errors     (dram_write_errors),

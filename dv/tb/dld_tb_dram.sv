@@ -17,6 +17,9 @@ module dld_tb_dram #(
     input logic [ 8:0] stall_level,
     input logic [31:0] seed,
 
+    // No new write response or read beat is offered while hold is high
+    input logic hold,
+
     // Every Nth write beat or read burst answered with SLVERR, 0 is never
     input  logic [15:0] write_error_every,
     input  logic [15:0] read_error_every,
@@ -191,7 +194,7 @@ module dld_tb_dram #(
 
       // A response once offered stays until taken
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_count != 0 && !stall[3]) begin
+      if ((!bvalid || bready) && b_count != 0 && !stall[3] && !hold) begin
         bvalid <= 1'b1;
         bid    <= b_id[b_head[QUEUE_LOG2-1:0]];
         bresp  <= b_resp[b_head[QUEUE_LOG2-1:0]];
@@ -248,7 +251,7 @@ module dld_tb_dram #(
       end
 
       if (rvalid && rready) rvalid <= 1'b0;
-      if ((!rvalid || rready) && ar_count != 0 && !stall[4]) begin
+      if ((!rvalid || rready) && ar_count != 0 && !stall[4] && !hold) begin
         head = ar_head[QUEUE_LOG2-1:0];
 
         // The error decision is taken at the first beat of a burst

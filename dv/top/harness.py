@@ -148,11 +148,16 @@ class SvDram:
         self.dut = dut
         dut.dram_internal.value = 1
         dut.dram_stall_level.value = 0
+        dut.dram_hold.value = 0
         dut.dram_write_error_every.value = write_error_every
         dut.dram_read_error_every.value = read_error_every
 
     def set_stalls(self, probability):
+        self.dut.dram_hold.value = 0
         self.dut.dram_stall_level.value = min(256, int(round(probability * 256)))
+
+    def hold_responses(self):
+        self.dut.dram_hold.value = 1
 
     @property
     def errors_sent(self):
@@ -259,6 +264,7 @@ class Bench:
             ram = SvDram(dut)
         if not isinstance(ram, SvDram):
             dut.dram_internal.value = 0
+            dut.dram_hold.value = 0
             dut.dram_stall_level.value = 0
             dut.dram_write_error_every.value = 0
             dut.dram_read_error_every.value = 0
@@ -295,8 +301,13 @@ class Bench:
 
     def hold_axi_responses(self):
         """B and R are never offered again: a DRAM that never answers. The
-        model takes addresses until two responses wait in each queue, and
-        then stops taking them too."""
+        bus model in Python takes addresses until two responses wait in each
+        queue, and the model in the simulator until its queues of 32 bursts
+        are full, and then they stop taking them too. set_axi_stalls ends the
+        hold."""
+        if isinstance(self.ram, SvDram):
+            self.ram.hold_responses()
+            return
         for ch in (self.ram.write_if.b_channel, self.ram.read_if.r_channel):
             ch.set_pause_generator(itertools.repeat(True))
 
