@@ -1,4 +1,5 @@
 rtl/common/dld_pkg.sv
+rtl/common/dld_mem_pkg.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_64x256.sv

@@ -3,9 +3,10 @@
 // ============================================================================
 
 module dld_ram_1r1w_mask #(
-    parameter  int unsigned WORDS  = 1536,
-    parameter  int unsigned WIDTH  = 192,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS     = 1536,
+    parameter  int unsigned WIDTH     = 192,
+    parameter  int unsigned MAX_TILES = 16,
+    localparam int unsigned ADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
   input  logic              clk,
   input  logic              wr_en,
@@ -24,8 +25,9 @@ module dld_ram_1r1w_mask #(
   // cycle returns the old word in both.
   if (WORDS * WIDTH > FLOP_BITS) begin : g_macros
     dld_ram_1r1w_tiles #(
-        .WORDS(WORDS),
-        .WIDTH(WIDTH)
+        .WORDS    (WORDS),
+        .WIDTH    (WIDTH),
+        .MAX_TILES(MAX_TILES)
     ) u_tiles (
         .clk    (clk),
         .wr_en  (wr_en),

@@ -3,9 +3,10 @@
 // ============================================================================
 
 module dld_ram_1r1w_tiles #(
-    parameter  int unsigned WORDS  = 128,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS     = 128,
+    parameter  int unsigned WIDTH     = 64,
+    parameter  int unsigned MAX_TILES = 16,
+    localparam int unsigned ADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
   input  logic              clk,
   input  logic              wr_en,
@@ -20,61 +21,10 @@ module dld_ram_1r1w_tiles #(
   // ==========================================================================
   // Macro choice
   // ==========================================================================
-  localparam int unsigned MAX_TILES = 16;
-  localparam int unsigned KINDS = 3;
-
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_bits(int unsigned kind);
-    case (kind)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Least macro bits among the shapes of at most MAX_TILES macros, so that
-  // a floorplan can still hold the memory. A memory that no shape fits in
-  // MAX_TILES takes the fewest macros.
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((WORDS + kind_depth(kind) - 1) / kind_depth(kind)) *
-        ((WIDTH + kind_bits(kind) - 1) / kind_bits(kind));
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best_bits = '1;
-    int unsigned best_count = '1;
-    int unsigned best = 0;
-    logic        best_fits = 1'b0;
-    for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      int unsigned count;
-      int unsigned bits;
-      logic        fits;
-      count = tile_count(kind);
-      bits  = count * kind_depth(kind) * kind_bits(kind);
-      fits  = (count <= MAX_TILES);
-      if ((fits && !best_fits) ||
-          (fits && bits < best_bits) ||
-          (!fits && !best_fits && (count < best_count ||
-                                   (count == best_count && bits < best_bits)))) begin
-        best_bits  = bits;
-        best_count = count;
-        best       = kind;
-        best_fits  = fits;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned DEPTH = kind_depth(KIND);
-  localparam int unsigned BITS = kind_bits(KIND);
+  localparam dld_mem_pkg::dld_macro_e KIND =
+      dld_mem_pkg::macro_choice(WORDS, WIDTH, 1'b1, MAX_TILES);
+  localparam int unsigned DEPTH = dld_mem_pkg::macro_depth(KIND);
+  localparam int unsigned BITS = dld_mem_pkg::macro_width(KIND);
   localparam int unsigned BANKS = (WORDS + DEPTH - 1) / DEPTH;
   localparam int unsigned SLICES = (WIDTH + BITS - 1) / BITS;
   localparam int unsigned LOW_W = $clog2(DEPTH);
@@ -133,7 +83,7 @@ module dld_ram_1r1w_tiles #(
       assign slice_wr_mask                        = full_wr_mask[slice*BITS+:BITS];
       assign bank_rd_data[bank][slice*BITS+:BITS] = slice_rd_data;
 
-      if (KIND == 0) begin : g_128x64
+      if (KIND == dld_mem_pkg::MACRO_RF_128X64) begin : g_128x64
         fakeregfile_128x64 u_macro (
             .wclk     (clk),
             .wen_in   (bank_wr_en),
@@ -145,7 +95,7 @@ module dld_ram_1r1w_tiles #(
             .raddr_in (macro_rd_addr),
             .rdata_out(slice_rd_data)
         );
-      end else if (KIND == 1) begin : g_64x64
+      end else if (KIND == dld_mem_pkg::MACRO_RF_64X64) begin : g_64x64
         fakeregfile_64x64 u_macro (
             .wclk     (clk),
             .wen_in   (bank_wr_en),

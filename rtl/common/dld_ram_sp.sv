@@ -3,9 +3,10 @@
 // ============================================================================
 
 module dld_ram_sp #(
-    parameter  int unsigned WORDS  = 1024,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS     = 1024,
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned MAX_TILES = 16,
+    localparam int unsigned ADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
   input  logic              clk,
   input  logic              en,
@@ -20,8 +21,9 @@ module dld_ram_sp #(
   // Flops up to 4,096 bits, platform macros above
   if (WORDS * WIDTH > FLOP_BITS) begin : g_macros
     dld_ram_sp_tiles #(
-        .WORDS(WORDS),
-        .WIDTH(WIDTH)
+        .WORDS    (WORDS),
+        .WIDTH    (WIDTH),
+        .MAX_TILES(MAX_TILES)
     ) u_tiles (
         .clk  (clk),
         .en   (en),

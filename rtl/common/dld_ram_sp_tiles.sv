@@ -3,9 +3,10 @@
 // ============================================================================
 
 module dld_ram_sp_tiles #(
-    parameter  int unsigned WORDS  = 12288,
-    parameter  int unsigned WIDTH  = 24,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS     = 12288,
+    parameter  int unsigned WIDTH     = 24,
+    parameter  int unsigned MAX_TILES = 16,
+    localparam int unsigned ADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
   input  logic              clk,
   input  logic              en,
@@ -18,73 +19,10 @@ module dld_ram_sp_tiles #(
   // ==========================================================================
   // Macro choice
   // ==========================================================================
-  localparam int unsigned MAX_TILES = 16;
-  localparam int unsigned KINDS = 9;
-
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 2048;
-      1:       return 256;
-      2:       return 64;
-      3:       return 256;
-      4:       return 256;
-      5:       return 128;
-      6:       return 64;
-      7:       return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_bits(int unsigned kind);
-    case (kind)
-      0:       return 39;
-      1:       return 256;
-      2:       return 256;
-      3:       return 32;
-      4:       return 34;
-      5:       return 64;
-      6:       return 21;
-      7:       return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  // Least macro bits among the shapes of at most MAX_TILES macros, so that
-  // a floorplan can still hold the memory. A memory that no shape fits in
-  // MAX_TILES takes the fewest macros.
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((WORDS + kind_depth(kind) - 1) / kind_depth(kind)) *
-        ((WIDTH + kind_bits(kind) - 1) / kind_bits(kind));
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best_bits = '1;
-    int unsigned best_count = '1;
-    int unsigned best = 0;
-    logic        best_fits = 1'b0;
-    for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      int unsigned count;
-      int unsigned bits;
-      logic        fits;
-      count = tile_count(kind);
-      bits  = count * kind_depth(kind) * kind_bits(kind);
-      fits  = (count <= MAX_TILES);
-      if ((fits && !best_fits) ||
-          (fits && bits < best_bits) ||
-          (!fits && !best_fits && (count < best_count ||
-                                   (count == best_count && bits < best_bits)))) begin
-        best_bits  = bits;
-        best_count = count;
-        best       = kind;
-        best_fits  = fits;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned DEPTH = kind_depth(KIND);
-  localparam int unsigned BITS = kind_bits(KIND);
+  localparam dld_mem_pkg::dld_macro_e KIND =
+      dld_mem_pkg::macro_choice(WORDS, WIDTH, 1'b0, MAX_TILES);
+  localparam int unsigned DEPTH = dld_mem_pkg::macro_depth(KIND);
+  localparam int unsigned BITS = dld_mem_pkg::macro_width(KIND);
   localparam int unsigned BANKS = (WORDS + DEPTH - 1) / DEPTH;
   localparam int unsigned SLICES = (WIDTH + BITS - 1) / BITS;
   localparam int unsigned LOW_W = $clog2(DEPTH);
@@ -131,7 +69,7 @@ module dld_ram_sp_tiles #(
       assign slice_wdata                        = full_wdata[slice*BITS+:BITS];
       assign bank_rdata[bank][slice*BITS+:BITS] = slice_rdata;
 
-      if (KIND == 0) begin : g_2048x39
+      if (KIND == dld_mem_pkg::MACRO_RAM_2048X39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -140,7 +78,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 1) begin : g_256x256
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_256X256) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -149,7 +87,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 2) begin : g_64x256
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_64X256) begin : g_64x256
         fakeram7_64x256 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -158,7 +96,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 3) begin : g_256x32
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_256X32) begin : g_256x32
         fakeram7_256x32 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -167,7 +105,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 4) begin : g_256x34
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_256X34) begin : g_256x34
         fakeram7_256x34 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -176,7 +114,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 5) begin : g_128x64
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_128X64) begin : g_128x64
         fakeram7_128x64 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -185,7 +123,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 6) begin : g_64x21
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_64X21) begin : g_64x21
         fakeram7_64x21 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
@@ -194,7 +132,7 @@ module dld_ram_sp_tiles #(
             .wd_in  (slice_wdata),
             .rd_out (slice_rdata)
         );
-      end else if (KIND == 7) begin : g_64x25
+      end else if (KIND == dld_mem_pkg::MACRO_RAM_64X25) begin : g_64x25
         fakeram7_64x25 u_macro (
             .clk    (clk),
             .ce_in  (bank_en),
