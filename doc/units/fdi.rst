@@ -63,11 +63,25 @@ The ports are those of the instance in dld_top. The table below lists them.
 ====================
 
 Entry j (0 to 3,779) sits in region TBL_PERM0 + floor(j / 1,024) at word
-j mod 1,024, bits [11:0], and gives the carrier perm[j] of body symbol j. The
-table is one RAM of 3,780 words. Writes beyond entry 3,779 (region TBL_PERM3,
-words 708 and up) are ignored and their reads return 0. Read data appears on
-fdi_ctrl_tbl_rdata two cycles after the request and is 0 otherwise. Entries
-must be below 3,780 and form a permutation. The unit does not check this.
+j mod 1,024, bits [11:0], and gives the carrier perm[j] of body symbol j.
+Writes beyond entry 3,779 (region TBL_PERM3, words 708 and up) are ignored
+and their reads return 0. Read data appears on fdi_ctrl_tbl_rdata two cycles
+after the request and is 0 otherwise. Entries must be below 3,780 and form a
+permutation. The unit does not check this.
+
+The table is packed sixteen entries to a 192-bit row, entry j in row j[11:4]
+and slot j[3:0]. The rows lie in a one-read one-write RAM of 237 words whose
+bit write mask lets one entry be written alone. A write cycle uses the write
+port only, and a lookup or table read uses the read port, with its slot
+registered to select the entry a cycle later. The table therefore keeps the
+timing of a one-port RAM of 3,780 words. Its macros are given in the table
+below.
+
+======================  ============  ======================  ==========
+Memory                  Words x bits  Macros                  Macro bits
+======================  ============  ======================  ==========
+Permutation rows        237 x 192     6 fakeregfile_128x64    49,152
+======================  ============  ======================  ==========
 
 4. Read addressing
 ==================

@@ -19,6 +19,7 @@ rtl/common/dld_ram_1r1w_tiles.sv
 rtl/common/dld_ram_sp.sv
 rtl/common/dld_ram_1r1w.sv
 rtl/common/dld_ram_1r1w_mask.sv
+rtl/common/dld_ram_1r1w_pack.sv
 rtl/common/dld_sync.sv
 rtl/common/dld_rst_sync.sv
 rtl/common/dld_fifo.sv

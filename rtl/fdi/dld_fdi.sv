@@ -70,16 +70,20 @@ module dld_fdi
   assign perm_en = tbl_in_range || issue;
   assign perm_addr = tbl_in_range ? tbl_entry : issue_index;
 
-  dld_ram_sp #(
+  // Sixteen entries per register-file row, written alone under the mask. A
+  // write cycle reads nothing, as on a one-port RAM.
+  dld_ram_1r1w_pack #(
       .WORDS(BODY_LEN),
-      .WIDTH(PERM_W)
+      .WIDTH(PERM_W),
+      .SLOTS(16)
   ) u_perm_ram (
-      .clk  (clk),
-      .en   (perm_en),
-      .we   (perm_we),
-      .addr (perm_addr),
-      .wdata(tbl_req.wdata[PERM_W-1:0]),
-      .rdata(perm_rdata)
+      .clk    (clk),
+      .wr_en  (perm_we),
+      .wr_addr(perm_addr),
+      .wr_data(tbl_req.wdata[PERM_W-1:0]),
+      .rd_en  (perm_en && !perm_we),
+      .rd_addr(perm_addr),
+      .rd_data(perm_rdata)
   );
 
   // Readback
