@@ -555,32 +555,38 @@ module dld_chest
   assign corr_ram_en   = corr_ram_we || cancel_corr_rd_en;
   assign corr_ram_addr = corr_ram_we ? corr_res_lag : cancel_corr_rd_addr;
 
-  dld_ram_sp #(
+  // Both RAMs pack four lags per register-file row. A read in a write cycle
+  // is dropped, as on the one-port RAM they replace.
+  dld_ram_1r1w_pack #(
       .WORDS(HDR_MAX_LEN),
-      .WIDTH($bits(corr_t))
+      .WIDTH($bits(corr_t)),
+      .SLOTS(4)
   ) u_corr_ram (
-      .clk  (clk),
-      .en   (corr_ram_en),
-      .we   (corr_ram_we),
-      .addr (corr_ram_addr),
-      .wdata(corr_res_data),
-      .rdata(corr_ram_rdata)
+      .clk    (clk),
+      .wr_en  (corr_ram_we),
+      .wr_addr(corr_res_lag),
+      .wr_data(corr_res_data),
+      .rd_en  (corr_ram_en && !corr_ram_we),
+      .rd_addr(corr_ram_addr),
+      .rd_data(corr_ram_rdata)
   );
 
   assign acorr_ram_we   = (state == CH_AUTO_WAIT) && corr_res_valid;
   assign acorr_ram_en   = acorr_ram_we || cancel_acorr_rd_en;
   assign acorr_ram_addr = acorr_ram_we ? corr_res_lag : cancel_acorr_rd_addr;
 
-  dld_ram_sp #(
+  dld_ram_1r1w_pack #(
       .WORDS(HDR_MAX_LEN),
-      .WIDTH(ACORR_W)
+      .WIDTH(ACORR_W),
+      .SLOTS(4)
   ) u_acorr_ram (
-      .clk  (clk),
-      .en   (acorr_ram_en),
-      .we   (acorr_ram_we),
-      .addr (acorr_ram_addr),
-      .wdata(corr_res_data.re[ACORR_W-1:0]),
-      .rdata(acorr_ram_rdata)
+      .clk    (clk),
+      .wr_en  (acorr_ram_we),
+      .wr_addr(corr_res_lag),
+      .wr_data(corr_res_data.re[ACORR_W-1:0]),
+      .rd_en  (acorr_ram_en && !acorr_ram_we),
+      .rd_addr(acorr_ram_addr),
+      .rd_data(acorr_ram_rdata)
   );
 
   // ==========================================================================
@@ -700,9 +706,10 @@ module dld_chest
     end
   end
 
-  dld_ram_1r1w #(
+  dld_ram_1r1w_pack #(
       .WORDS(WIN_WORDS),
-      .WIDTH($bits(dld_cplx12_t))
+      .WIDTH($bits(dld_cplx12_t)),
+      .SLOTS(8)
   ) u_win_ram (
       .clk    (clk),
       .wr_en  (win_take),

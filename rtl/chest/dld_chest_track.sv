@@ -280,16 +280,20 @@ module dld_chest_track
   assign trk_we = (state == TR_UPDATE);
   assign trk_wdata = '{re: out_re_q, im: out_im_q, frame: frame_num};
 
-  dld_ram_sp #(
+  // Four lags per register-file row, and no read in a write cycle, as on a
+  // one-port RAM
+  dld_ram_1r1w_pack #(
       .WORDS(CIR_MAX_LEN),
-      .WIDTH($bits(track_t))
+      .WIDTH($bits(track_t)),
+      .SLOTS(4)
   ) u_track_ram (
-      .clk  (clk),
-      .en   (trk_en),
-      .we   (trk_we),
-      .addr (tap_lag),
-      .wdata(trk_wdata),
-      .rdata(trk_rdata)
+      .clk    (clk),
+      .wr_en  (trk_we),
+      .wr_addr(tap_lag),
+      .wr_data(trk_wdata),
+      .rd_en  (trk_en && !trk_we),
+      .rd_addr(tap_lag),
+      .rd_data(trk_rdata)
   );
 
   assign list_we = (state == TR_UPDATE);
