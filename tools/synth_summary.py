@@ -396,6 +396,11 @@ def write_summary(builds, out):
         flop_bits = sum(words * width for _, _, words, width in build["flop_memories"])
         add(f"memories on macros           {len(memories):12d}")
         add(f"macro instances              {macro_count:12d}")
+        by_macro = {}
+        for row in memories:
+            by_macro[row["macro"]] = by_macro.get(row["macro"], 0) + row["banks"] * row["slices"]
+        for macro, count in sorted(by_macro.items(), key=lambda item: (-item[1], item[0])):
+            add(f"  {macro:26s} {count:12d}")
         add(f"on-chip SRAM (macro bits)    {macro_bits:12d}")
         add(f"memories in flops            {len(build['flop_memories']):12d}")
         add(f"bits of memories in flops    {flop_bits:12d}")
