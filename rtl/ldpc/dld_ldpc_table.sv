@@ -64,16 +64,20 @@ module dld_ldpc_table
   assign ram_we = bus_access && tbl_req.write;
   assign ram_addr = bus_access ? bus_addr : fetch_req ? fetch_addr : scan_addr;
 
-  dld_ram_sp #(
+  // Four entries per register-file row, written alone under the mask. The
+  // arbitration above still grants one access a cycle, as on a one-port RAM.
+  dld_ram_1r1w_pack #(
       .WORDS(TBL_WORDS),
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .SLOTS(4)
   ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .clk    (clk),
+      .wr_en  (ram_en && ram_we),
+      .wr_addr(ram_addr),
+      .wr_data(ram_wdata),
+      .rd_en  (ram_en && !ram_we),
+      .rd_addr(ram_addr),
+      .rd_data(ram_rdata)
   );
 
   assign fetch_data = ram_rdata;
