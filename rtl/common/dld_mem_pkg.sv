@@ -75,11 +75,16 @@ package dld_mem_pkg;
   // ==========================================================================
   // Tiling choice
   // ==========================================================================
-  // Least macro bits among the kinds of the wanted port type that tile the
-  // memory in at most max_tiles macros. When no kind fits, the fewest macros
-  // win, then the fewest bits.
+  // Every macro is charged 1,024 bits on top of its own, so that a shape of
+  // fewer, larger macros wins over one that saves less than that per macro.
+  // Among the kinds of the wanted port type that tile the memory in at most
+  // max_tiles macros the lowest charge wins. When no kind fits, the fewest
+  // macros win, then the fewest bits.
+  localparam int unsigned MACRO_CHARGE_BITS = 1024;
+
   function automatic dld_macro_e macro_choice(int unsigned words, int unsigned width,
                                               logic two_port, int unsigned max_tiles);
+    int unsigned best_charge = '1;
     int unsigned best_bits = '1;
     int unsigned best_count = '1;
     dld_macro_e  best = two_port ? MACRO_RF_128X64 : MACRO_RAM_2048X39;
@@ -88,20 +93,23 @@ package dld_mem_pkg;
       dld_macro_e  kind;
       int unsigned count;
       int unsigned bits;
+      int unsigned charge;
       logic        fits;
-      kind  = dld_macro_e'(index);
-      count = macro_banks(kind, words) * macro_slices(kind, width);
-      bits  = count * macro_depth(kind) * macro_width(kind);
-      fits  = (count <= max_tiles);
+      kind   = dld_macro_e'(index);
+      count  = macro_banks(kind, words) * macro_slices(kind, width);
+      bits   = count * macro_depth(kind) * macro_width(kind);
+      charge = bits + count * MACRO_CHARGE_BITS;
+      fits   = (count <= max_tiles);
       if (macro_two_port(kind) == two_port) begin
         if ((fits && !best_fits) ||
-            (fits && bits < best_bits) ||
+            (fits && charge < best_charge) ||
             (!fits && !best_fits && (count < best_count ||
                                      (count == best_count && bits < best_bits)))) begin
-          best_bits  = bits;
-          best_count = count;
-          best       = kind;
-          best_fits  = fits;
+          best_charge = charge;
+          best_bits   = bits;
+          best_count  = count;
+          best        = kind;
+          best_fits   = fits;
         end
       end
     end

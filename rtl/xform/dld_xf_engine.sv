@@ -230,9 +230,11 @@ module dld_xf_engine
     endcase
   end
 
+  // Two 2048 x 39 macros instead of fifteen 256 x 32, for 36,864 more bits
   dld_ram_sp #(
-      .WORDS(BODY_LEN),
-      .WIDTH($bits(dld_cplx16_t))
+      .WORDS    (BODY_LEN),
+      .WIDTH    ($bits(dld_cplx16_t)),
+      .MAX_TILES(2)
   ) u_buffer (
       .clk  (clk),
       .en   (ram_en),
