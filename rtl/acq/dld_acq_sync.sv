@@ -366,9 +366,13 @@ module dld_acq_sync
   logic                         lag_read;
   logic           [DELAY_W-1:0] lag_addr;
 
-  dld_ram_1r1w #(
+  // Eight symbols per register-file row. The read one symbol ahead of the
+  // write may share its row and then takes the old row, which still holds
+  // the symbol wanted.
+  dld_ram_1r1w_pack #(
       .WORDS(DELAY + 1),
-      .WIDTH(2 * SAMPLE_W)
+      .WIDTH(2 * SAMPLE_W),
+      .SLOTS(8)
   ) u_delay (
       .clk    (clk),
       .wr_en  (sym_accept),
