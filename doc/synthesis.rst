@@ -128,48 +128,48 @@ any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 53,703
-     - 52,379
-     -
+     - 71,029
+     - 66,484
+     - 
      - make synth
    * - small / large area
-     -
-     - 0.975
+     - 
+     - 0.936
      - at most 0.75
      - make synth
    * - cells
-     - 359,983
-     - 352,386
-     -
+     - 478,606
+     - 447,433
+     - 
      - make synth
    * - flops
-     - 72,846
-     - 71,099
-     -
+     - 102,072
+     - 94,751
+     - 
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -349.4
-     - -270.3
+     - -210.2
+     - -141.9
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,760.3
-     - 25,762.4
+     - 25,773.8
+     - 25,767.3
      - 0
      - make synth
    * - total negative slack (ps)
-     - -30,406
-     - -42,336
+     - -13,835
+     - -9,468
      - 0
      - make synth
    * - failing endpoints
-     - 526
-     - 873
+     - 346
+     - 309
      - 0
      - make synth
 
 The small build misses the area target. Only dld_demap and dld_tdi shrink,
-and the removed logic is 2.5% of the large build's area.
+and the removed logic is 6.4% of the large build's area.
 
 The area of each unit instance is given in the table below, as the starting
 point of an area budget per unit. No budget per unit is set yet. The
@@ -187,82 +187,82 @@ small build must be at most 75% of the large build's.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,703
-     - 4,718
-     - 1.003
-     - 8.8%
+     - 4,729
+     - 4,734
+     - 1.001
+     - 6.7%
      - make synth
    * - u_acq
-     - 2,687
-     - 2,688
-     - 1.001
-     - 5.0%
+     - 10,631
+     - 10,631
+     - 1.000
+     - 15.0%
      - make synth
    * - u_fring
-     - 181
-     - 181
-     - 1.002
-     - 0.3%
+     - 354
+     - 357
+     - 1.008
+     - 0.5%
      - make synth
    * - u_chest
-     - 5,507
-     - 5,495
-     - 0.998
-     - 10.3%
+     - 5,755
+     - 5,755
+     - 1.000
+     - 8.1%
      - make synth
    * - u_hdrrm
-     - 4,425
-     - 4,402
-     - 0.995
-     - 8.2%
-     - make synth
-   * - u_xform
-     - 15,789
-     - 15,776
+     - 4,417
+     - 4,413
      - 0.999
-     - 29.4%
-     - make synth
-   * - u_eq
-     - 3,348
-     - 3,341
-     - 0.998
      - 6.2%
      - make synth
+   * - u_xform
+     - 15,904
+     - 15,890
+     - 0.999
+     - 22.4%
+     - make synth
+   * - u_eq
+     - 6,484
+     - 6,428
+     - 0.991
+     - 9.1%
+     - make synth
    * - u_fdi
-     - 147
-     - 147
-     - 0.997
+     - 182
+     - 181
+     - 0.998
      - 0.3%
      - make synth
    * - u_tdi
-     - 4,170
-     - 3,786
-     - 0.908
-     - 7.8%
+     - 4,712
+     - 4,326
+     - 0.918
+     - 6.6%
      - make synth
    * - u_demap
-     - 1,406
-     - 510
-     - 0.363
-     - 2.6%
+     - 4,585
+     - 521
+     - 0.114
+     - 6.5%
      - make synth
    * - u_ldpc
-     - 10,195
-     - 10,194
-     - 1.000
-     - 19.0%
+     - 10,372
+     - 10,352
+     - 0.998
+     - 14.6%
      - make synth
    * - u_outer
-     - 532
-     - 530
-     - 0.995
-     - 1.0%
+     - 2,264
+     - 2,267
+     - 1.002
+     - 3.2%
      - make synth
    * - u_ctrl
-     - 593
-     - 590
-     - 0.995
-     - 1.1%
+     - 620
+     - 610
+     - 0.984
+     - 0.9%
      - make synth
 
 Memories
@@ -270,55 +270,93 @@ Memories
 
 A RAM wrapper of more than 4,096 bits is tiled from one macro type of the
 platform, in banks for its depth and slices for its width. One-port wrappers
-take the fakeram7 macros (2048x39, 256x256, 64x256, 256x32, 256x34, 128x64,
-64x21, 64x25, 64x28) with no write mask, and two-port wrappers take the
-fakeregfile macros (128x64, 64x64, 32x46), whose write mask is tied high or,
-in dld_ram_1r1w_mask, driven by the user. Among the macro types that need at
-most 16 tiles the wrapper takes the one with the fewest macro bits, and a
-memory that no type fits in 16 tiles takes the type with the fewest tiles.
-Each bank selects its macros by the upper address bits, and the read data are
-selected by the bank registered with the read.
+(dld_ram_sp) take the fakeram7 macros (2048x39, 256x256, 64x256, 256x32,
+256x34, 128x64, 64x21, 64x25, 64x28) with no write mask, and two-port
+wrappers (dld_ram_1r1w, dld_ram_1r1w_mask) take the fakeregfile macros
+(128x64, 64x64, 32x46), whose write mask is tied high or, in
+dld_ram_1r1w_mask, driven by the user. Each bank selects its macros by the
+upper address bits, and the read data are selected by the bank registered
+with the read.
+
+One function of the package dld_mem_pkg chooses the type for both wrappers.
+Every macro is charged 1,024 bits on top of its own, and among the types that
+tile the memory in at most MAX_TILES macros the one with the lowest charge is
+taken. MAX_TILES is a parameter of every wrapper, 16 unless the instance sets
+it. A memory that no type fits in MAX_TILES macros takes the type with the
+fewest tiles. The charge lets a shape of fewer, larger macros win wherever it
+costs less than 1,024 bits per macro saved, which puts the header table of
+acquisition, the tap list of the channel tracker, the echo tap RAM and the
+engine's workspace on one macro each. The transform engine's buffer sets
+MAX_TILES to 2 and so takes two 2048x39 macros instead of fifteen 256x32, for
+36,864 more bits.
+
+Narrow words are packed several to a row of a two-port register file by
+dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
+and a read takes the whole row and selects its word by the slot registered
+with the read, so the latency and the same-address behaviour of dld_ram_1r1w
+are kept. A one-port memory that became a packed two-port one issues no read
+in a write cycle, so its unit sees the timing of the one-port RAM. The
+packed memories are listed in the table below, with their macro bits before
+and after packing.
+
+======================================  ============  =============  ==========  ==========
+Memory                                  Content       Words per row  Before      After
+======================================  ============  =============  ==========  ==========
+u_acq.u_sync.u_delay                    1,024 x 24    8              65,536      24,576
+u_chest.u_win_ram                       1,889 x 24    8              122,880     49,152
+u_chest.u_corr_ram                      945 x 44      4              65,536      49,152
+u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
+u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
+u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
+u_ldpc.u_table.u_ram                    1,536 x 15    4              49,152      24,576
+======================================  ============  =============  ==========  ==========
+
+The correlation, tracking, autocorrelation, permutation and shift-table
+memories were one-port RAMs on fakeram7 macros before. The unit testbenches
+of the units concerned pass unchanged (make test-acq, make test-chest,
+make test-eq, which also covers dld_fdi, and make test-ldpc).
 
 The on-chip SRAM is counted as the bits of the macros instantiated, which
 make synth reads from the macro instances of the netlist and matches to the
 RAM wrappers of the elaborated RTL. The memories of the large build are given
-in the table below, with tiles as banks x slices. The small build holds the
-same memories.
+in the table below, with tiles as banks x slices and the words and bits of
+the wrapper, which for a packed memory are its rows. The small build holds
+the same memories on the same macros.
 
-====================================  =====  =============  ===================  =======  ==========
-Memory                                Port   Words x bits   Macro                Tiles    Macro bits
-====================================  =====  =============  ===================  =======  ==========
-u_acq.u_hdr_table                     1RW    192 x 32       fakeram7_64x21       3 x 2    8,064
-u_acq.u_sync.u_delay                  1R1W   1,024 x 24     fakeregfile_128x64   8 x 1    65,536
-u_chest.u_acorr_ram                   1RW    945 x 12       fakeram7_64x21       15 x 1   20,160
-u_chest.u_cancel.u_cand_ram           1R1W   128 x 58       fakeregfile_128x64   1 x 1    8,192
-u_chest.u_corr_ram                    1RW    945 x 44       fakeram7_256x32      4 x 2    65,536
-u_chest.u_track.u_list_ram            1RW    128 x 42       fakeram7_64x21       2 x 2    5,376
-u_chest.u_track.u_track_ram           1RW    945 x 48       fakeram7_256x32      4 x 2    65,536
-u_chest.u_win_ram                     1R1W   1,889 x 24     fakeregfile_128x64   15 x 1   122,880
-u_eq.u_h_ram                          1RW    3,780 x 24     fakeram7_256x32      15 x 1   122,880
-u_fdi.u_perm_ram                      1RW    3,780 x 12     fakeram7_256x32      15 x 1   122,880
-u_fring.u_ring_ram                    1R1W   1,536 x 192    fakeregfile_128x64   12 x 3   294,912
-u_hdrrm.u_echo_ram                    1R1W   119 x 288      fakeregfile_128x64   1 x 5    40,960
-u_hdrrm.u_tap_ram                     1R1W   128 x 42       fakeregfile_32x46    4 x 1    5,888
-u_ldpc.u_app                          1R1W   59 x 1,016     fakeregfile_64x64    1 x 16   65,536
-u_ldpc.u_cmp_head                     1R1W   128 x 512      fakeregfile_128x64   1 x 8    65,536
-u_ldpc.u_cmp_tail                     1R1W   12 x 512       fakeregfile_32x46    1 x 12   17,664
-u_ldpc.u_input.u_chan                 1R1W   118 x 762      fakeregfile_128x64   1 x 12   98,304
-u_ldpc.u_output.u_hd                  1R1W   48 x 127       fakeregfile_64x64    1 x 2    8,192
-u_ldpc.u_qbuf_head                    1R1W   128 x 288      fakeregfile_128x64   1 x 5    40,960
-u_ldpc.u_qbuf_tail                    1R1W   32 x 288       fakeregfile_32x46    1 x 7    10,304
-u_ldpc.u_sgn                          1R1W   880 x 64       fakeregfile_128x64   7 x 1    57,344
-u_ldpc.u_table.u_ram                  1RW    1,536 x 15     fakeram7_256x32      6 x 1    49,152
-u_outer.u_tsout.u_ram                 1RW    1,128 x 32     fakeram7_256x32      5 x 1    40,960
-u_tdi.g_wbuf[0].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[1].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[2].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[3].u_wbuf                1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.u_rbuf                          1R1W   416 x 128      fakeregfile_64x64    7 x 2    57,344
-u_xform.u_engine.u_buffer             1RW    3,780 x 32     fakeram7_256x32      15 x 1   122,880
-u_xform.u_engine.u_pass.u_workspace   1R1W   128 x 40       fakeregfile_32x46    4 x 1    5,888
-====================================  =====  =============  ===================  =======  ==========
+======================================  =====  =============  ===================  =======  ==========
+Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
+======================================  =====  =============  ===================  =======  ==========
+u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1    8,192
+u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3    24,576
+u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1    16,384
+u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1    8,192
+u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3    49,152
+u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1    8,192
+u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
+u_chest.u_win_ram.u_ram                 1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
+u_eq.u_h_ram                            1RW    3,780 x 24     fakeram7_256x32      15 x 1   122,880
+u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
+u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3   294,912
+u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5    40,960
+u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1    8,192
+u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16   65,536
+u_ldpc.u_cmp_head                       1R1W   128 x 512      fakeregfile_128x64   1 x 8    65,536
+u_ldpc.u_cmp_tail                       1R1W   12 x 512       fakeregfile_32x46    1 x 12   17,664
+u_ldpc.u_input.u_chan                   1R1W   118 x 762      fakeregfile_128x64   1 x 12   98,304
+u_ldpc.u_output.u_hd                    1R1W   48 x 127       fakeregfile_64x64    1 x 2    8,192
+u_ldpc.u_qbuf_head                      1R1W   128 x 288      fakeregfile_128x64   1 x 5    40,960
+u_ldpc.u_qbuf_tail                      1R1W   32 x 288       fakeregfile_32x46    1 x 7    10,304
+u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1    57,344
+u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1    24,576
+u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1    40,960
+u_tdi.g_wbuf[0].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[1].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[2].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.g_wbuf[3].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
+u_tdi.u_rbuf                            1R1W   416 x 128      fakeregfile_64x64    7 x 2    57,344
+u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_2048x39     2 x 1    159,744
+u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1    8,192
+======================================  =====  =============  ===================  =======  ==========
 
 The figures of both builds are summarized in the table below.
 
@@ -337,13 +375,13 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
    * - macro instances
-     - 305
-     - 305
+     - 235
+     - 235
      -
      - make synth
    * - on-chip SRAM, macro bits
-     - 1,665,408
-     - 1,665,408
+     - 1,460,288
+     - 1,460,288
      - at most 1,500,000
      - make synth
    * - memories in flops
@@ -352,17 +390,70 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
    * - bits of memories in flops
-     - 24,064
-     - 19,968
+     - 25,088
+     - 20,992
      -
      - make synth
 
-The large build exceeds the specification's 1.5 Mbit limit of on-chip SRAM
-by 165,408 bits, so make synth fails and leaves its figures in
-summary.failed. The limit is taken as 1,500,000 bits. Most of the excess
-comes from memories of 24-bit and 12-bit words on 32-bit one-port macros and
-from two-port memories that a write mask or a one-port schedule would pack
-tighter.
+The large build holds 1,460,288 macro bits, 39,712 below the
+specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. The
+macro instances of each type are given in the table below, for both builds.
+
+====================  =======  =======
+Macro                 Large    Small
+====================  =======  =======
+fakeregfile_128x64    108      108
+fakeregfile_32x46     71       71
+fakeregfile_64x64     32       32
+fakeram7_256x32       21       21
+fakeram7_2048x39      2        2
+fakeram7_128x64       1        1
+====================  =======  =======
+
+Macro count
+-----------
+
+The 235 macros are still more than a floorplan of this block holds
+well. The memories with the most macros are given in the table below, with
+what fewer macros would need. Two-port memories cannot take the one-port
+macros, and the largest register file holds 8,192 bits, so a two-port memory
+of n bits takes at least n / 8,192 macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Memory
+     - Macros
+     - Fewer macros would need
+   * - u_tdi write buffers (4)
+     - 52
+     - 4 x 4 fakeregfile_128x64 for 54,528 more bits, or a packing of the
+       buffers by their owner
+   * - u_fring.u_ring_ram
+     - 36
+     - one-port macros with no write mask: each sample write becomes a read
+       and a merged write back (eighteen 64x256, no added bits), which takes
+       a second cycle from the readers and needs samples at least two cycles
+       apart, against the one sample per cycle that the unit accepts today.
+       Five 256x256 macros with ten samples a word would instead need a
+       240-bit collect register, read forwarding, an address divided by ten
+       and 32,768 more bits
+   * - u_ldpc (nine memories)
+     - 72
+     - a new shape of the decoder's memories, for example one-port halves of
+       twice the width used in turns, which was not studied here
+   * - u_eq.u_h_ram
+     - 15
+     - two 2048x39 for 36,864 more bits, which the limit still allows if no
+       other memory grows
+   * - u_tdi.u_rbuf
+     - 14
+     - eight fakeregfile_128x64 for 8,192 more bits
+   * - u_outer.u_tsout.u_ram
+     - 5
+     - one 2048x39 for 38,912 more bits, which together with the H store
+       would pass the limit
 
 Carry chains
 ------------
@@ -424,57 +515,55 @@ below.
      - Slack (ps)
      - Worst path
      - Measured by
-   * - u_ctrl
-     - 66
-     - -349.4
-     - paddr[3] to u_ctrl/u_stats.g_cnt[2].count_q[31]
-     - make synth
    * - u_chest
-     - 58
-     - -169.6
-     - u_chest/u_cancel.mean_recip[0][5] to u_chest/u_cancel.mean_prod[0][1][22]
-     - make synth
-   * - u_frontend
-     - 46
-     - -129.0
-     - u_frontend/u_nco.sin_value[1] to u_frontend/u_nco.prod_b[22]
+     - 31
+     - -210.2
+     - u_chest/frame[18] to u_chest/noise_var[0]
      - make synth
    * - u_acq
-     - 57
-     - -113.2
-     - u_acq/u_timing.state[0] to u_acq/u_timing.product[23]
+     - 90
+     - -114.5
+     - u_acq/u_corr.corr_mag[1] to u_acq/u_sync.hdr_schedule_at[22]
      - make synth
-   * - u_xform
-     - 262
-     - -103.1
-     - u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.diff_s1[0][25] to u_xform/u_engine.u_pass.u_dft9.g_inner[1].u_dft3.g_out[0].g_term[0].u_sin_re.high[25]
-     - make synth
-   * - u_tdi
-     - 7
-     - -65.6
-     - u_tdi/u_rd.sel_burst[20] to u_tdi/u_rd.m_axi_araddr[30]
-     - make synth
-   * - u_demap
-     - 20
-     - -55.1
-     - u_tdi/u_out.rd_ptr[0] to u_demap/g_nr.u_nr.collect[2][17]
+   * - u_frontend
+     - 29
+     - -89.3
+     - u_frontend/u_nco.cos_value[1] to u_frontend/u_nco.prod_a[22]
      - make synth
    * - u_eq
-     - 10
-     - -54.0
-     - u_eq/u_mmse.u_recip.seed_r5[1] to u_eq/u_mmse.u_recip.refined_r6[21]
+     - 5
+     - -79.8
+     - u_eq/u_mmse.u_recip.seed_r3[5] to u_eq/u_mmse.u_recip.est_r4[21]
+     - make synth
+   * - u_xform
+     - 182
+     - -78.2
+     - u_xform/u_engine.u_pass.tw_sin_o3[15] to u_xform/u_engine.u_pass.part_hi_o4[1][20]
+     - make synth
+   * - u_tdi
+     - 4
+     - -43.3
+     - u_fdi/u_out_fifo.rd_ptr to u_tdi/u_visit.pre_rd_row[2]
+     - make synth
+   * - u_demap
+     - 5
+     - -36.7
+     - u_demap/g_nr.u_nr.part_sum[0][1] to u_demap/g_nr.u_nr.metric[21]
      - make synth
 
-The small build fails in 8 units, the worst three being u_ctrl
-(-270.3 ps), u_acq (-160.9 ps) and u_frontend (-150.9 ps).
+The small build fails in 8 units, the worst three being u_chest
+(-141.9 ps), u_acq (-109.2 ps) and u_xform (-104.8 ps).
 
-In this run no register of the echo lanes, of the 9-point twiddles or of the
-MMSE products is a failing endpoint in either build. In u_eq the reciprocal's
-Newton products (u_eq/u_mmse.u_recip) still fail, by up to 54.0 ps in the
-large build and 113.4 ps in the small one, where the channel power squares
-fail by up to 41.8 ps. The mean products of the ghost cancellation
-(u_chest/u_cancel.mean_prod) still fail, by up to 169.6 ps in the large build
-and 119.5 ps in the small one.
+In this run the 9-point twiddle products (u_xform/u_engine.u_pass.u_dft9)
+fail again, by up to 65.2 ps in the large build and 69.3 ps in the small
+one, and the 15-point kernels (u_dft15) give most of the other failing
+endpoints of u_xform. No register of the echo lanes fails in the large build,
+and one fails by 4.0 ps in the small build. In u_eq the reciprocal's Newton
+products (u_eq/u_mmse.u_recip) fail by up to 79.8 ps in the large build and
+31.9 ps in the small one. The mean products of the ghost cancellation
+(u_chest/u_cancel.mean_prod) fail by up to 162.7 ps in the large build and
+141.9 ps in the small one. No failing path starts or ends in the logic of a
+RAM wrapper. Paths through the macro pins are not timed, as section 5 says.
 
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
@@ -486,18 +575,17 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives +22.0 ps (large) and
-  +4.0 ps (small) on the core clock, but no placed and routed run exists
+  synthesis tool's own estimate with layout repair gives +48.0 ps (large) and
+  +8.0 ps (small) on the core clock, but no placed and routed run exists
   yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
-  here, because the reset nets drive 24,684 flops with asynchronous reset
-  unbuffered until the router builds their trees.
+  here, because the reset nets drive 52,576 flops with asynchronous reset
+  in the large build, unbuffered until the router builds their trees.
 * Synthesis reads no timing model of the macros, so paths into and out of
   their pins are not timed here.
 * The macro models hold their read data until the next read of the same
   macro, and the wrappers rely on it rather than adding output flops. The
   platform's Liberty files give timing only, so this must hold for the
   macros used in layout.
-* 305 macro instances are more than a floorplan of this block can place
-  well. Fewer and larger macros need the memories of section 4.2 to be
-  repacked in their units.
+* 235 macro instances are more than a floorplan of this block can place
+  well. Section 4.3 gives what fewer macros would need.
