@@ -46,6 +46,7 @@ $(foreach b,$(SYNTH_BUILDS),$(eval $(call synth_build,$(b))))
 $(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.log) \
                           tools/synth_summary.py
 	$(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) \
+	  --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo 2 \
 	  --out $@ $(SYNTH_BUILDS)
 
 .DEFAULT_GOAL := $(SYNTH_GOAL)

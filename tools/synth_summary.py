@@ -241,6 +241,15 @@ def parse_wrappers(path):
     return wrappers
 
 
+def macro_sizes(lef_dir, cells):
+    sizes = {}
+    for cell in sorted(cells):
+        path = lef_dir / f"{cell}.lef"
+        match = need(re.search(rf"SIZE {NUMBER} BY {NUMBER}", path.read_text()), f"size of {cell} in {path}")
+        sizes[cell] = (float(match.group(1)), float(match.group(2)))
+    return sizes
+
+
 def memory_table(build_name, macros, wrappers, instance_of):
     groups = {}
     for module, memory, cell, bank, slice_index in macros:
@@ -343,7 +352,7 @@ def unit_of(name):
 # ============================================================================
 # Summary text
 # ============================================================================
-def write_summary(builds, out):
+def write_summary(builds, out, lef_dir, halo):
     lines = []
     add = lines.append
 
@@ -401,6 +410,13 @@ def write_summary(builds, out):
             by_macro[row["macro"]] = by_macro.get(row["macro"], 0) + row["banks"] * row["slices"]
         for macro, count in sorted(by_macro.items(), key=lambda item: (-item[1], item[0])):
             add(f"  {macro:26s} {count:12d}")
+        if lef_dir is not None:
+            sizes = macro_sizes(lef_dir, by_macro)
+            footprint = sum(count * sizes[macro][0] * sizes[macro][1] for macro, count in by_macro.items())
+            with_halo = sum(count * (sizes[macro][0] + 2 * halo) * (sizes[macro][1] + 2 * halo)
+                            for macro, count in by_macro.items())
+            add(f"macro area (um2)             {footprint:12.1f}")
+            add(f"macro area with {halo:g} um halo   {with_halo:12.1f}")
         add(f"on-chip SRAM (macro bits)    {macro_bits:12d}")
         add(f"memories in flops            {len(build['flop_memories']):12d}")
         add(f"bits of memories in flops    {flop_bits:12d}")
@@ -431,12 +447,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--lef-dir", type=Path, help="folder of the macros' LEF files, for their area")
+    parser.add_argument("--halo", type=float, default=2.0, help="keep-out around each macro (um)")
     parser.add_argument("builds", nargs="+")
     args = parser.parse_args()
 
     try:
         builds = {name: summarize_build(args.dir / name) for name in args.builds}
-        write_summary(builds, args.out)
+        write_summary(builds, args.out, args.lef_dir, args.halo)
     except (SummaryError, OSError, ValueError) as error:
         args.out.unlink(missing_ok=True)
         print(f"synthesis summary failed: {error}", file=sys.stderr)
