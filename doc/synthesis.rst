@@ -384,6 +384,16 @@ The figures of both builds are summarized in the table below.
      - 1,460,288
      - at most 1,500,000
      - make synth
+   * - macro area (um2)
+     - 59,588
+     - 59,588
+     -
+     - make synth
+   * - macro area with a 2 um halo (um2)
+     - 98,506
+     - 98,506
+     -
+     - make synth
    * - memories in flops
      - 14
      - 13
@@ -397,7 +407,9 @@ The figures of both builds are summarized in the table below.
 
 The large build holds 1,460,288 macro bits, 39,712 below the
 specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. The
-macro instances of each type are given in the table below, for both builds.
+macro area is the sum of the macro sizes in the platform's LEF files, and the
+halo is the keep-out that placement leaves around each macro. The macro
+instances of each type are given in the table below, for both builds.
 
 ====================  =======  =======
 Macro                 Large    Small
@@ -413,11 +425,16 @@ fakeram7_128x64       1        1
 Macro count
 -----------
 
-The 235 macros are still more than a floorplan of this block holds
-well. The memories with the most macros are given in the table below, with
-what fewer macros would need. Two-port memories cannot take the one-port
-macros, and the largest register file holds 8,192 bits, so a two-port memory
-of n bits takes at least n / 8,192 macros.
+The 235 macros are still more than a floorplan of this block holds well.
+Two-port memories cannot take the one-port macros, and the largest register
+file holds 8,192 bits, so a two-port memory of n bits takes at least
+n / 8,192 macros. The sizes in the LEF files also favour the register files.
+fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros about
+23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost area.
+The engine's buffer, for example, takes 1,507 um2 more macro area on two
+2048x39 macros than on fifteen 256x32, and 227 um2 less once the halo is
+counted. The memories with the most macros are given in the table below,
+with what fewer macros would need.
 
 .. list-table::
    :header-rows: 1
@@ -432,13 +449,13 @@ of n bits takes at least n / 8,192 macros.
        buffers by their owner
    * - u_fring.u_ring_ram
      - 36
-     - one-port macros with no write mask: each sample write becomes a read
-       and a merged write back (eighteen 64x256, no added bits), which takes
-       a second cycle from the readers and needs samples at least two cycles
-       apart, against the one sample per cycle that the unit accepts today.
-       Five 256x256 macros with ten samples a word would instead need a
-       240-bit collect register, read forwarding, an address divided by ten
-       and 32,768 more bits
+     - one-port macros with no write mask. Eighteen 64x256 add no bits but
+       take 28,010 um2 against 10,112 um2 today, and each sample write
+       becomes a read and a merged write back, which takes a second cycle
+       from the readers and needs samples at least two cycles apart. Five
+       256x256 (13,965 um2) would need ten samples a word, a 240-bit collect
+       register with read forwarding, an address divided by ten and 32,768
+       more bits
    * - u_ldpc (nine memories)
      - 72
      - a new shape of the decoder's memories, for example one-port halves of
