@@ -445,8 +445,8 @@ with what fewer macros would need.
      - Fewer macros would need
    * - u_tdi write buffers (4)
      - 52
-     - 4 x 4 fakeregfile_128x64 for 54,528 more bits, or a packing of the
-       buffers by their owner
+     - 4 x 4 fakeregfile_128x64, which also take less macro area, for 54,528
+       more bits, or a packing of the buffers in dld_tdi
    * - u_fring.u_ring_ram
      - 36
      - one-port macros with no write mask. Eighteen 64x256 add no bits but
@@ -466,7 +466,8 @@ with what fewer macros would need.
        other memory grows
    * - u_tdi.u_rbuf
      - 14
-     - eight fakeregfile_128x64 for 8,192 more bits
+     - eight fakeregfile_128x64, which also take less macro area, for 8,192
+       more bits
    * - u_outer.u_tsout.u_ram
      - 5
      - one 2048x39 for 38,912 more bits, which together with the H store
