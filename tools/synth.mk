@@ -49,6 +49,7 @@ SYNTH_BUDGET  := doc/synthesis.rst
 $(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.log) \
                           tools/synth_summary.py $(SYNTH_BUDGET)
 	$(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) \
+	  --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo 2 \
 	  --budget $(SYNTH_BUDGET) --out $@ $(SYNTH_BUILDS)
 
 .DEFAULT_GOAL := $(SYNTH_GOAL)

@@ -243,6 +243,15 @@ def parse_wrappers(path):
     return wrappers
 
 
+def macro_sizes(lef_dir, cells):
+    sizes = {}
+    for cell in sorted(cells):
+        path = lef_dir / f"{cell}.lef"
+        match = need(re.search(rf"SIZE {NUMBER} BY {NUMBER}", path.read_text()), f"size of {cell} in {path}")
+        sizes[cell] = (float(match.group(1)), float(match.group(2)))
+    return sizes
+
+
 def memory_table(build_name, macros, wrappers, instance_of):
     groups = {}
     for module, memory, cell, bank, slice_index in macros:
@@ -410,7 +419,7 @@ def check_budgets(builds, budgets):
 # ============================================================================
 # Summary text
 # ============================================================================
-def write_summary(builds, out, budgets=None):
+def write_summary(builds, out, lef_dir, halo, budgets=None):
     lines = []
     add = lines.append
 
@@ -463,6 +472,18 @@ def write_summary(builds, out, budgets=None):
         flop_bits = sum(words * width for _, _, words, width in build["flop_memories"])
         add(f"memories on macros           {len(memories):12d}")
         add(f"macro instances              {macro_count:12d}")
+        by_macro = {}
+        for row in memories:
+            by_macro[row["macro"]] = by_macro.get(row["macro"], 0) + row["banks"] * row["slices"]
+        for macro, count in sorted(by_macro.items(), key=lambda item: (-item[1], item[0])):
+            add(f"  {macro:26s} {count:12d}")
+        if lef_dir is not None:
+            sizes = macro_sizes(lef_dir, by_macro)
+            footprint = sum(count * sizes[macro][0] * sizes[macro][1] for macro, count in by_macro.items())
+            with_halo = sum(count * (sizes[macro][0] + 2 * halo) * (sizes[macro][1] + 2 * halo)
+                            for macro, count in by_macro.items())
+            add(f"macro area (um2)             {footprint:12.1f}")
+            add(f"macro area with {halo:g} um halo   {with_halo:12.1f}")
         add(f"on-chip SRAM (macro bits)    {macro_bits:12d}")
         add(f"memories in flops            {len(build['flop_memories']):12d}")
         add(f"bits of memories in flops    {flop_bits:12d}")
@@ -506,13 +527,15 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--budget", type=Path, help="document that holds the area budget table")
+    parser.add_argument("--lef-dir", type=Path, help="folder of the macros' LEF files, for their area")
+    parser.add_argument("--halo", type=float, default=2.0, help="keep-out around each macro (um)")
     parser.add_argument("builds", nargs="+")
     args = parser.parse_args()
 
     try:
         budgets = parse_budgets(args.budget) if args.budget else None
         builds = {name: summarize_build(args.dir / name) for name in args.builds}
-        write_summary(builds, args.out, budgets)
+        write_summary(builds, args.out, args.lef_dir, args.halo, budgets)
     except (SummaryError, OSError, ValueError) as error:
         args.out.unlink(missing_ok=True)
         print(f"synthesis summary failed: {error}", file=sys.stderr)

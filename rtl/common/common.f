@@ -1,4 +1,5 @@
 rtl/common/dld_pkg.sv
+rtl/common/dld_mem_pkg.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_64x256.sv
@@ -18,6 +19,7 @@ rtl/common/dld_ram_1r1w_tiles.sv
 rtl/common/dld_ram_sp.sv
 rtl/common/dld_ram_1r1w.sv
 rtl/common/dld_ram_1r1w_mask.sv
+rtl/common/dld_ram_1r1w_pack.sv
 rtl/common/dld_sync.sv
 rtl/common/dld_rst_sync.sv
 rtl/common/dld_fifo.sv
