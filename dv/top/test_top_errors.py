@@ -550,8 +550,11 @@ async def dram_never_answers(dut):
         await configure(bench, regs, mode)
 
     with timed_stream():
+        # The hold and the TDI_HUNG window were set against the queues of the
+        # bus model in Python, which takes addresses until two responses wait
         failures += await guarded_stream(dut, "dram_never_answers", mode, frames, seed=24,
-                                         min_good=6, disturb=disturb, core_restart=True)
+                                         min_good=6, disturb=disturb, core_restart=True,
+                                         ram=harness.python_ram(dut))
     monitor = TimedMonitor.instances[-1] if TimedMonitor.instances else None
     if monitor is None or "reset" not in marks:
         failures.append("the stream ended before the core reset")

@@ -286,16 +286,20 @@ module dld_eq
 
   assign h_ram_wdata = {round_h(xf_eq_rd_data.re, h_shift), round_h(xf_eq_rd_data.im, h_shift)};
 
-  dld_ram_sp #(
+  // Packed 8 words to a masked register-file row. A write leaves the
+  // read data unchanged, as on a one-port RAM.
+  dld_ram_1r1w_pack #(
       .WORDS(BODY_LEN),
-      .WIDTH(2 * H_W)
+      .WIDTH(2 * H_W),
+      .SLOTS(8)
   ) u_h_ram (
-      .clk  (clk),
-      .en   (h_ram_en),
-      .we   (h_ram_we),
-      .addr (h_ram_addr),
-      .wdata(h_ram_wdata),
-      .rdata(h_ram_rdata)
+      .clk    (clk),
+      .wr_en  (h_ram_en && h_ram_we),
+      .wr_addr(h_ram_addr),
+      .wr_data(h_ram_wdata),
+      .rd_en  (h_ram_en && !h_ram_we),
+      .rd_addr(h_ram_addr),
+      .rd_data(h_ram_rdata)
   );
 
   always_comb begin

@@ -96,16 +96,20 @@ module dld_fdi
 
   assign pos_we = perm_we && (tbl_req.wdata[PERM_W-1:0] < PERM_W'(BODY_LEN));
 
-  dld_ram_sp #(
+  // Packed 16 words to a masked register-file row. A write leaves the
+  // read data unchanged, as on a one-port RAM.
+  dld_ram_1r1w_pack #(
       .WORDS(BODY_LEN),
-      .WIDTH(PERM_W)
+      .WIDTH(PERM_W),
+      .SLOTS(16)
   ) u_pos_ram (
-      .clk  (clk),
-      .en   (pos_we || eq_fdi_pos_rd_en),
-      .we   (pos_we),
-      .addr (pos_we ? tbl_req.wdata[PERM_W-1:0] : eq_fdi_pos_rd_carrier),
-      .wdata(tbl_entry),
-      .rdata(pos_rdata)
+      .clk    (clk),
+      .wr_en  (pos_we),
+      .wr_addr(tbl_req.wdata[PERM_W-1:0]),
+      .wr_data(tbl_entry),
+      .rd_en  (eq_fdi_pos_rd_en && !pos_we),
+      .rd_addr(eq_fdi_pos_rd_carrier),
+      .rd_data(pos_rdata)
   );
 
   assign fdi_eq_pos = pos_rdata;

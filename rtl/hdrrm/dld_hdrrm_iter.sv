@@ -339,16 +339,20 @@ module dld_hdrrm_iter
                     (issue_idx < span) ? DEC_ADDR_W'(issue_idx) + bank_base :
                     DEC_ADDR_W'(issue_idx - (span << 1) - 1'b1);
 
-  dld_ram_sp #(
+  // Packed 8 words to a masked register-file row. A write leaves the
+  // read data unchanged, as on a one-port RAM.
+  dld_ram_1r1w_pack #(
       .WORDS(DEC_WORDS),
-      .WIDTH($bits(dld_cplx12_t))
+      .WIDTH($bits(dld_cplx12_t)),
+      .SLOTS(8)
   ) u_dec_ram (
-      .clk  (clk),
-      .en   (dec_en),
-      .we   (dec_wr_valid),
-      .addr (dec_addr),
-      .wdata(dec_wr_data),
-      .rdata(dec_rdata)
+      .clk    (clk),
+      .wr_en  (dec_en && dec_wr_valid),
+      .wr_addr(dec_addr),
+      .wr_data(dec_wr_data),
+      .rd_en  (dec_en && !dec_wr_valid),
+      .rd_addr(dec_addr),
+      .rd_data(dec_rdata)
   );
 
   // ==========================================================================

@@ -231,11 +231,10 @@ module dld_xf_engine
     endcase
   end
 
-  // Two 2048 x 39 macros instead of fifteen 256 x 32, for 36,864 more bits
+  // Fifteen 256 x 32 macros, which hold 36,864 bits fewer than two 2048 x 39
   dld_ram_sp #(
-      .WORDS    (BODY_LEN),
-      .WIDTH    ($bits(dld_cplx16_t)),
-      .MAX_TILES(2)
+      .WORDS(BODY_LEN),
+      .WIDTH($bits(dld_cplx16_t))
   ) u_buffer (
       .clk  (clk),
       .en   (ram_en),
