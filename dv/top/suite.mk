@@ -69,3 +69,86 @@ endef
 
 $(eval $(call top_newuser,top_newuser,decode_reset_values))
 $(eval $(call top_newuser,top_newuser_low,decode_reset_values_low_level))
+
+# ============================================================================
+# Data and header modes, one suite per stream
+# ============================================================================
+# $(call top_modes,SUITE,TEST,FRAMES), with FRAMES the stream's length
+define top_modes
+SUITES            += $(1)
+TOP_MODES         += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_modes
+$(1)_FILTER       := \.$(2)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
+$(1)_PERIOD_PS    := 1653
+endef
+
+TOP_MODES :=
+$(eval $(call top_modes,top_modes_square,square_modes_pn420,15))
+$(eval $(call top_modes,top_modes_qam32,qam32_phase_search_pn595,15))
+$(eval $(call top_modes,top_modes_nr,nr_modes_pn945,12))
+
+.PHONY: test-top_modes
+test-top_modes: $(foreach s,$(TOP_MODES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_MODES)
+
+# ============================================================================
+# Small build at the top level, on an image of its own
+# ============================================================================
+$(eval $(call sim_image,top_small,dv/top/files_small.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+
+SUITES            += top_small
+top_small_TOP     := dld_tb
+top_small_IMAGE   := top_small
+top_small_MODULE  := test_top_small
+top_small_DIR     := dv/top
+top_small_OPTS     = +sample_dir=$(BUILD)/sim/top_small +record_dir=$(BUILD)/sim/top_small \
+                     +max_cycles=5000000
+top_small_SEED    := 1
+top_small_TIMEOUT := 1800
+top_small_PERIOD_PS := 1653
+
+# ============================================================================
+# Frames to lock, outside CI
+# ============================================================================
+# make lock runs every case, prints each one's frames to lock and fails if a
+# case misses 30 frames. A case stops at lock, so a failing one takes longest.
+define top_lock_case
+LOCK_CASES        += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_acq_lock
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=14000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 5400
+$(1)_PERIOD_PS    := 1653
+endef
+
+LOCK_CASES :=
+$(eval $(call top_lock_case,lock_tuner_100ppm_fast))
+$(eval $(call top_lock_case,lock_tuner_100ppm_slow))
+$(eval $(call top_lock_case,lock_echo_0db_40us))
+$(eval $(call top_lock_case,lock_pn420_minus_150khz))
+$(eval $(call top_lock_case,lock_pn420_minus_75khz))
+$(eval $(call top_lock_case,lock_pn420_zero))
+$(eval $(call top_lock_case,lock_pn420_plus_75khz))
+$(eval $(call top_lock_case,lock_pn420_plus_150khz))
+$(eval $(call top_lock_case,lock_pn595_plus_150khz))
+$(eval $(call top_lock_case,lock_pn945_minus_150khz))
+$(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
+
+.PHONY: lock
+lock: $(foreach s,$(LOCK_CASES),$(BUILD)/sim/$(s)/results.xml)
+	@for s in $(LOCK_CASES); do \
+	  if [ -f $(BUILD)/sim/$$s/lock.txt ]; then cat $(BUILD)/sim/$$s/lock.txt; \
+	  else echo "$$s: no figure"; fi; done
+	$(PYTHON) dv/report.py --build $(BUILD)/sim $(LOCK_CASES)

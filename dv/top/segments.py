@@ -1,0 +1,271 @@
+# ============================================================================
+# segments.py : streams of several data modes and their checks
+# ============================================================================
+
+import dataclasses
+
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+import cocotb
+import harness
+import replay
+from harness import Bench, Registers, TsMonitor, tables, tx
+from stream import (AGC_SHIFT, AGC_TARGET, CHAIN_CONFIG, FRAME_CYCLES, LDPC_MAX_ITERS,
+                    LDPC_OFFSET, TS_FLYWHEEL, configure)
+from dld_model import constellation, demap, ldpc_code
+
+TS_BITS = 8 * harness.TS_LEN
+RATE_NAMES = {tables.RATE_04: "0.4", tables.RATE_06: "0.6", tables.RATE_08: "0.8"}
+QAM_NAMES = {tables.QAM_4NR: "4QAM-NR", tables.QAM_4: "4QAM", tables.QAM_16: "16QAM",
+             tables.QAM_32: "32QAM", tables.QAM_64: "64QAM"}
+
+
+@dataclasses.dataclass
+class Segment:
+    """Frames of one data mode. lead_bits random coded bits go ahead of the
+    first codeword, so that its codewords start away from the frame that the
+    receiver realigns on. Codewords that start before frame first_counted of
+    the segment are not counted on. A segment with counted False only carries
+    the stream through acquisition or past the deinterleaver delay."""
+    qam: int
+    rate: int
+    frames: int
+    counted: bool = True
+    lead_bits: int = 0
+    first_counted: int = 0
+
+    @property
+    def name(self):
+        return f"{QAM_NAMES[self.qam]} rate {RATE_NAMES[self.rate]}"
+
+
+def packets_per_codeword(rate, bch_t=1):
+    return tx.ts_bits_per_codeword(rate, bch_t) // TS_BITS
+
+
+class SegmentTransmitter(tx.Transmitter):
+    """Transmitter whose data modes follow a list of segments. Each segment
+    sends whole codewords only and fills what is left of its frames with
+    random coded bits, so the packets that it carries are exactly those of
+    its codewords."""
+
+    def __init__(self, mode, segments, seed):
+        super().__init__(mode, seed)
+        self.plan = segments
+        self.segments = []
+
+    def changes(self, base):
+        out = {}
+        frame = 0
+        for segment in self.plan:
+            out[frame] = dataclasses.replace(base, qam=segment.qam, rate=segment.rate)
+            frame += segment.frames
+        return out
+
+    @property
+    def frames(self):
+        return sum(segment.frames for segment in self.plan)
+
+    def data_symbols(self, frames, mode=None):
+        mode = mode or self.mode
+        segment = self.plan[len(self.segments)]
+        assert frames == segment.frames and (mode.qam, mode.rate) == (segment.qam, segment.rate)
+        nr = mode.qam == tables.QAM_4NR
+        bits_per_sym = 1 if nr else constellation.BITS[mode.qam]
+        total = frames * tables.DATA_LEN * bits_per_sym
+        codewords = (total - segment.lead_bits) // ldpc_code.CODE_LEN
+        per_cw = tx.ts_bits_per_codeword(mode.rate, mode.bch_t)
+        packets = tx.ts_packets(codewords * per_cw // TS_BITS, self.rng)
+        stream = tx.bytes_to_bits(packets.reshape(-1))
+        code = self.code(mode.rate)
+        parts = [self.rng.integers(0, 2, segment.lead_bits, dtype=np.uint8)]
+        parts += [tx.encode_codeword(stream[i * per_cw:(i + 1) * per_cw], mode, code)
+                  for i in range(codewords)]
+        used = segment.lead_bits + codewords * ldpc_code.CODE_LEN
+        parts.append(self.rng.integers(0, 2, total - used, dtype=np.uint8))
+        coded = np.concatenate(parts)
+        if nr:
+            coded = tx.nr_encode(coded)
+        starts = segment.lead_bits + ldpc_code.CODE_LEN * np.arange(codewords)
+        counted = int(np.sum(starts >= segment.first_counted * total // frames))
+        self.segments.append({"segment": segment, "packets": len(packets),
+                              "codewords": codewords,
+                              "min_good": counted * per_cw // TS_BITS if segment.counted else 0})
+        self.packets = packets
+        return constellation.map_bits(coded, mode.qam)
+
+
+def good_per_segment(sender, monitor):
+    """Correct unflagged packets seen, per segment of the sent stream."""
+    bounds = np.cumsum([0] + [item["packets"] for item in sender.segments])
+    counts = [0] * len(sender.segments)
+    for data, error in monitor.seen:
+        index = monitor.lookup.get(data)
+        if error or index is None or bytes(monitor.packets[index]) != data:
+            continue
+        counts[int(np.searchsorted(bounds, index, side="right")) - 1] += 1
+    return counts
+
+
+# ============================================================================
+# Demapper replay with the codeword phase search
+# ============================================================================
+def check_demap_search(first_cycle, last_cycle, fail_count, book=None):
+    """Demapper output against the model with the NR codebook loaded. The
+    phase search is driven from the decoder results as recorded at the
+    decoder output: a run of fail_count codewords that did not converge sets
+    the model's pending switch at the cycle of the last beat of the run. The
+    design takes the result when the decoder reports it, which can be earlier
+    than its last output beat, so a switch that falls within that difference
+    of an NR or 32QAM frame start may be placed one frame pair apart."""
+    book = tables.nr_codebook() if book is None else book
+    model = demap.Demapper(book)
+    events = []
+    for cycle, value in replay.read_record("ldpc_outer", first_cycle, last_cycle):
+        beat = replay.fields(value, replay.LDPC_OUTER)
+        if beat["cw_last"]:
+            events.append((cycle, 0, beat["converged"]))
+    for cycle, value in replay.read_record("tdi_demap", first_cycle, last_cycle):
+        events.append((cycle, 1, value))
+    failed = 0
+    for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
+        if kind == 0:
+            failed = 0 if value else failed + 1
+            if fail_count and failed == fail_count:
+                model.framer.switch_pending = True
+                failed = 0
+            continue
+        item = replay.fields(value, replay.TDI_DEMAP)
+        sym = replay.fields(item["sym"], replay.SYM)
+        mode = replay.fields(item["mode"], replay.MODE)
+        model.push(replay._signed(sym["re"], 14), replay._signed(sym["im"], 14), sym["csi"],
+                   item["frame_start"], mode["qam"], mode["rate"], item["disc"])
+    got = replay.ldpc_inputs(first_cycle, last_cycle)
+    errors = []
+    for n, (g, w) in enumerate(zip(got, model.codewords)):
+        if (g[0], g[1], list(g[2])) != (w[0], w[1], list(w[2])):
+            errors.append(f"codeword {n}: rate, disc or LLRs differ from the model")
+        if len(errors) > 10:
+            break
+    if len(got) != len(model.codewords):
+        errors.append(f"{len(got)} complete codewords, the model gives {len(model.codewords)}")
+    return min(len(got), len(model.codewords)), errors, model.framer.phase_switches
+
+
+def check_tdi_filling(first_cycle, last_cycle):
+    """A fill of N visits gives max(0, N - 2,652 M) outputs. The symbols
+    that entered are compared in number with that bound, and every output
+    against the fill model. Returns the inputs counted and the errors."""
+    inputs = replay.read_record("fdi_tdi", first_cycle, last_cycle)
+    outputs = replay.read_record("tdi_demap", first_cycle, last_cycle)
+    allowed = max(0, len(inputs) - 2652 * 240)
+    compared, errors = replay.check_tdi(first_cycle, last_cycle)
+    if len(outputs) > allowed:
+        errors.append(f"{len(outputs)} outputs after {len(inputs)} inputs, at most {allowed}")
+    return len(inputs), errors
+
+
+# ============================================================================
+# Stream run
+# ============================================================================
+async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
+                       tdi_m=1, small=False, before_enable=None):
+    """Plays one stream of the given segments and checks every packet, the
+    count of correct packets of each counted segment, the header mode found
+    by the automatic search and every unit replay. In the small build the
+    replays end at the deinterleaver input, because at M = 240 no symbol
+    leaves the deinterleaver within a short stream. Returns the bench, the
+    sender, the monitor, the compared counts and the failures."""
+    regs = Registers()
+    first = segments[0]
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m)
+    bench = Bench(dut, seed=seed)
+    sender = SegmentTransmitter(mode, segments, seed)
+    frames = sender.frames
+    samples = sender.samples(frames, sender.changes(mode))
+    rng = np.random.default_rng(seed + 1000)
+    received = harness.channel.apply(samples, rng, snr_db=snr_db)
+    received = np.concatenate([np.zeros(harness.SAMPLE_DELAY, dtype=complex), received])
+    i_samples, q_samples = tx.quantize(received)
+    harness.write_samples(seed, i_samples, q_samples)
+    monitor = TsMonitor(dut, sender.packets, allow_gaps=True)
+    bench.regs = regs
+    bench.mode = mode
+
+    await bench.reset()
+    if small:
+        await bench.wait_tables_open(regs)
+        for region, words in harness.table_images(mode.bch_t, test_m=mode.test_m):
+            if region != harness.TBL_NR:
+                await bench.table_write(region, words)
+    else:
+        await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    if before_enable:
+        await before_enable(bench)
+    if fail_count is not None:
+        await bench.apb.write(regs["DLD_REG_DEMAP"],
+                              fail_count << regs["DLD_DEMAP_PHASE_FAIL_COUNT_SHIFT"])
+    await configure(bench, regs, mode)
+    dut.ts_stall_level.value = 32
+    cocotb.start_soon(monitor.run())
+    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
+    await bench.play(seed)
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[hdr_mode])
+
+    failures = []
+    rx_mode = await bench.apb.read(regs["DLD_REG_RX_MODE"])
+    found = (rx_mode & regs["DLD_RX_MODE_HDR_MODE_MASK"]) >> regs["DLD_RX_MODE_HDR_MODE_SHIFT"]
+    dut._log.info(f"header mode found {found}, sent {hdr_mode}")
+    if found != hdr_mode:
+        failures.append(f"RX_MODE.HDR_MODE {found}, the stream is in header mode {hdr_mode}")
+
+    cycles, rate = bench.throughput()
+    dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
+    with (harness.build_dir() / "throughput.txt").open("a") as log:
+        log.write(f"{name} {cycles} {rate:.0f}\n")
+    dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
+                  f"{monitor.flagged} flagged, {len(monitor.errors)} errors")
+    failures += [f"TS: {error}" for error in monitor.errors[:10]]
+    for item, good in zip(sender.segments, good_per_segment(sender, monitor)):
+        segment = item["segment"]
+        dut._log.info(f"{segment.name}: {good} of {item['packets']} packets correct, "
+                      f"at least {item['min_good']} expected")
+        if good < item["min_good"]:
+            failures.append(f"{segment.name}: {good} correct packets, "
+                            f"at least {item['min_good']} expected")
+
+    end = int(dut.core_cycles.value)
+    start = bench.start_cycles
+    sample_path = harness.build_dir() / f"samples_{seed}.hex"
+    search = fail_count if fail_count is not None else 4
+    results = {}
+    checks = [
+        ("front end", lambda: replay.check_frontend(sample_path, start, end, AGC_TARGET,
+                                                    AGC_SHIFT, 129)),
+        ("acquisition", lambda: replay.check_acq_ring(start, end, hdr_mode)),
+        ("frame ring", lambda: replay.check_fring(start, end)),
+        ("channel estimator and header removal",
+         lambda: replay.check_frame_units(start, end, CHAIN_CONFIG, hdr_mode)),
+        ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG, hdr_mode)),
+    ]
+    if small:
+        checks.append(("deinterleaver", lambda: check_tdi_filling(start, end)))
+    else:
+        checks += [
+            ("deinterleaver", lambda: replay.check_tdi(start, end)),
+            ("demapper", lambda: check_demap_search(start, end, search)[:2]),
+            ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
+                                                       LDPC_OFFSET)),
+            ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
+                                                      TS_FLYWHEEL)),
+        ]
+    for unit, check in checks:
+        compared, errors = check()
+        results[unit] = compared
+        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
+        if not compared:
+            failures.append(f"{unit}: nothing to compare")
+        failures += [f"{unit}: {error}" for error in errors[:3]]
+    return bench, sender, monitor, results, failures

@@ -1,0 +1,60 @@
+# ============================================================================
+# test_top_modes.py : every data and header mode decoded at the top level
+# ============================================================================
+
+import cocotb
+
+from harness import tables
+from segments import Segment, run_segments
+
+QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = (tables.QAM_4NR, tables.QAM_4, tables.QAM_16,
+                                          tables.QAM_32, tables.QAM_64)
+RATE_04, RATE_06, RATE_08 = tables.RATE_04, tables.RATE_06, tables.RATE_08
+
+# Acquisition takes about five frames at zero carrier offset, and the last
+# frame of a stream stays in the deinterleaver, so neither is counted on.
+LEAD_IN = Segment(QAM_16, RATE_06, 5, counted=False)
+TAIL = Segment(QAM_4, RATE_06, 1, counted=False)
+
+
+@cocotb.test()
+async def square_modes_pn420(dut):
+    """4, 16 and 64QAM at rates 0.4, 0.6 and 0.8, one frame each, in one
+    PN420 stream whose SI changes the mode at every frame. Every packet of
+    every counted frame arrives correct."""
+    segments = [LEAD_IN]
+    segments += [Segment(QAM_4, rate, 1) for rate in (RATE_04, RATE_06, RATE_08)]
+    segments += [Segment(QAM_16, RATE_04, 1), Segment(QAM_16, RATE_08, 1)]
+    segments += [Segment(QAM_64, rate, 1) for rate in (RATE_04, RATE_06, RATE_08)]
+    segments += [Segment(QAM_16, RATE_06, 1), TAIL]
+    *_, failures = await run_segments(dut, "square_modes_pn420", 0, segments, seed=31,
+                                      snr_db=30.0)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def qam32_phase_search_pn595(dut):
+    """32QAM at rates 0.4 and 0.8 from a frame start, five codewords over two
+    frames each, then rate 0.6 with its codewords half a codeword late, so
+    that the receiver starts out of phase. With PHASE_FAIL_COUNT at 2 the
+    search must realign within three frames, and every codeword that starts
+    from there on must decode."""
+    half = 7488 // 2
+    segments = [LEAD_IN,
+                Segment(QAM_32, RATE_04, 2),
+                Segment(QAM_32, RATE_08, 2),
+                Segment(QAM_32, RATE_06, 5, lead_bits=half, first_counted=3),
+                TAIL]
+    *_, failures = await run_segments(dut, "qam32_phase_search_pn595", 1, segments, seed=32,
+                                      snr_db=30.0, fail_count=2)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def nr_modes_pn945(dut):
+    """4QAM-NR at rates 0.4, 0.6 and 0.8, one codeword over two frames each,
+    in a PN945 stream."""
+    segments = [LEAD_IN] + [Segment(QAM_4NR, rate, 2) for rate in (RATE_04, RATE_06, RATE_08)]
+    segments.append(TAIL)
+    *_, failures = await run_segments(dut, "nr_modes_pn945", 2, segments, seed=33)
+    assert not failures, failures
