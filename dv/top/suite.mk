@@ -152,3 +152,35 @@ lock: $(foreach s,$(LOCK_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/lock.txt ]; then cat $(BUILD)/sim/$$s/lock.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim $(LOCK_CASES)
+
+# ============================================================================
+# Equalized MER against the floating-point chain, outside CI
+# ============================================================================
+# make mer prints each channel's MER beside the float chain's and fails if one
+# falls more than 0.5 dB short.
+define top_mer_case
+MER_CASES         += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_mer
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=6000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 2400
+$(1)_PERIOD_PS    := 1653
+endef
+
+MER_CASES :=
+$(eval $(call top_mer_case,mer_awgn))
+$(eval $(call top_mer_case,mer_two_path))
+$(eval $(call top_mer_case,mer_echo_0db_40us))
+$(foreach s,$(MER_CASES),$(eval $(call sim_compiled,$(s))))
+
+.PHONY: mer
+mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
+	@for s in $(MER_CASES); do \
+	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
+	  else echo "$$s: no figure"; fi; done
+	$(PYTHON) dv/report.py --build $(BUILD)/sim $(MER_CASES)
