@@ -166,6 +166,12 @@ def check_tdi_filling(first_cycle, last_cycle):
     return len(inputs), errors
 
 
+def demapper_replay(first_cycle, last_cycle, fail_count, results):
+    compared, errors, switches = check_demap_search(first_cycle, last_cycle, fail_count)
+    results["phase switches"] = switches
+    return compared, errors
+
+
 # ============================================================================
 # Stream run
 # ============================================================================
@@ -255,7 +261,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     else:
         checks += [
             ("deinterleaver", lambda: replay.check_tdi(start, end)),
-            ("demapper", lambda: check_demap_search(start, end, search)[:2]),
+            ("demapper", lambda: demapper_replay(start, end, search, results)),
             ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
                                                        LDPC_OFFSET)),
             ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,

@@ -45,8 +45,15 @@ async def qam32_phase_search_pn595(dut):
                 Segment(QAM_32, RATE_08, 2),
                 Segment(QAM_32, RATE_06, 5, lead_bits=half, first_counted=3),
                 TAIL]
-    *_, failures = await run_segments(dut, "qam32_phase_search_pn595", 1, segments, seed=32,
-                                      snr_db=30.0, fail_count=2)
+    bench, *_, compared, failures = await run_segments(
+        dut, "qam32_phase_search_pn595", 1, segments, seed=32, snr_db=30.0, fail_count=2)
+    regs = bench.regs
+    irq = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
+    if not irq >> regs["DLD_IRQ_PHASE_SWITCH"] & 1:
+        failures.append(f"IRQ_STATUS {irq:#010x} without PHASE_SWITCH")
+    dut._log.info(f"phase switches in the demapper replay: {compared.get('phase switches')}")
+    if not compared.get("phase switches"):
+        failures.append("the demapper replay placed no phase switch")
     assert not failures, failures
 
 
