@@ -13,7 +13,7 @@ import replay
 from harness import Bench, Registers, TsMonitor, tables, tx
 from stream import (AGC_SHIFT, AGC_TARGET, CHAIN_CONFIG, FRAME_CYCLES, LDPC_MAX_ITERS,
                     LDPC_OFFSET, TS_FLYWHEEL, configure)
-from dld_model import constellation, demap, ldpc_code
+from dld_model import constellation, demap, ldpc_code, tdi
 
 TS_BITS = 8 * harness.TS_LEN
 RATE_NAMES = {tables.RATE_04: "0.4", tables.RATE_06: "0.6", tables.RATE_08: "0.8"}
@@ -154,16 +154,31 @@ def check_demap_search(first_cycle, last_cycle, fail_count, book=None):
 
 
 def check_tdi_filling(first_cycle, last_cycle):
-    """A fill of N visits gives max(0, N - 2,652 M) outputs. The symbols
-    that entered are compared in number with that bound, and every output
-    against the fill model. Returns the inputs counted and the errors."""
-    inputs = replay.read_record("fdi_tdi", first_cycle, last_cycle)
-    outputs = replay.read_record("tdi_demap", first_cycle, last_cycle)
-    allowed = max(0, len(inputs) - 2652 * 240)
-    compared, errors = replay.check_tdi(first_cycle, last_cycle)
-    if len(outputs) > allowed:
-        errors.append(f"{len(outputs)} outputs after {len(inputs)} inputs, at most {allowed}")
-    return len(inputs), errors
+    """Deinterleaver of the small build, whose depth is 240 whatever the mode
+    word says, against the fill model. Every output is compared, and there
+    must be exactly as many as the model gives, which is none before 2,652 M
+    visits. Returns the inputs taken by the model and the errors."""
+    inputs = [replay.fields(v, replay.EQ_TDI)
+              for _, v in replay.read_record("fdi_tdi", first_cycle, last_cycle)]
+    outputs = [replay.fields(v, replay.TDI_DEMAP)
+               for _, v in replay.read_record("tdi_demap", first_cycle, last_cycle)]
+    start = next((n for n, item in enumerate(inputs) if item["frame_start"]), None)
+    if start is None:
+        return 0, ["no frame start reached the deinterleaver"]
+    model = tdi.TdiModel(replay.fields(inputs[start]["mode"], replay.MODE), small=True)
+    expected = [out for out in (model.push(item["sym"], replay.fields(item["mode"], replay.MODE))
+                                for item in inputs[start:]) if out is not None]
+    errors = []
+    for n, (got, want) in enumerate(zip(outputs, expected)):
+        word, frame_start, mode, disc = want
+        if (got["sym"], got["frame_start"], replay.fields(got["mode"], replay.MODE),
+                got["disc"]) != (word, int(frame_start), mode, int(disc)):
+            errors.append(f"output {n} differs from the fill model")
+            break
+    if len(outputs) != len(expected):
+        errors.append(f"{len(outputs)} outputs after {len(inputs) - start} inputs, "
+                      f"the model gives {len(expected)}")
+    return len(inputs) - start, errors
 
 
 def demapper_replay(first_cycle, last_cycle, fail_count, results):
