@@ -11,10 +11,11 @@ QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = (tables.QAM_4NR, tables.QAM_4, tables.Q
                                           tables.QAM_32, tables.QAM_64)
 RATE_04, RATE_06, RATE_08 = tables.RATE_04, tables.RATE_06, tables.RATE_08
 
-# Acquisition takes about five frames at zero carrier offset, and the last
-# frame of a stream stays in the deinterleaver, so neither is counted on.
+# Acquisition takes about five frames at zero carrier offset. In these runs
+# the last frame of a stream is not announced, and the frame before it stays
+# partly in the deinterleaver. None of these frames is counted on.
 LEAD_IN = Segment(QAM_16, RATE_06, 5, counted=False)
-TAIL = Segment(QAM_4, RATE_06, 1, counted=False)
+TAIL = Segment(QAM_4, RATE_06, 2, counted=False)
 
 
 @cocotb.test()
