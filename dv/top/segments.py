@@ -5,7 +5,7 @@
 import dataclasses
 
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import cocotb
 import harness
@@ -232,6 +232,14 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     cocotb.start_soon(monitor.run())
     bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
+    played = int(dut.core_cycles.value)
+    locked = []
+
+    async def watch_lock():
+        await RisingEdge(dut.lock)
+        locked.append((int(dut.core_cycles.value) - played) / FRAME_CYCLES[hdr_mode])
+
+    cocotb.start_soon(watch_lock())
     await bench.wait_played()
     await ClockCycles(dut.clk, 2 * FRAME_CYCLES[hdr_mode])
 
@@ -249,8 +257,19 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
                   f"{monitor.flagged} flagged, {len(monitor.errors)} errors")
     failures += [f"TS: {error}" for error in monitor.errors[:10]]
+
+    # A segment is counted on only if it starts in or after the frame that was
+    # being played when lock rose, since every frame from there on is decoded.
+    if locked:
+        dut._log.info(f"lock after {locked[0]:.1f} frames")
+    else:
+        failures.append("lock never rose")
+    first_frame = 0
     for item, good in zip(sender.segments, good_per_segment(sender, monitor)):
         segment = item["segment"]
+        if segment.counted and (not locked or first_frame < int(locked[0])):
+            failures.append(f"{segment.name}: starts at frame {first_frame}, before lock")
+        first_frame += segment.frames
         dut._log.info(f"{segment.name}: {good} of {item['packets']} packets correct, "
                       f"at least {item['min_good']} expected")
         if good < item["min_good"]:
