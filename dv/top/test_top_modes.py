@@ -63,6 +63,30 @@ async def qam32_phase_search_pn595(dut):
 
 
 @cocotb.test()
+async def qam32_phase_search_reset_count_pn595(dut):
+    """The stream of qam32_phase_search_pn595 with PHASE_FAIL_COUNT at its
+    reset value of 4. The search must realign within three frames of the
+    rate 0.6 run and stay there, so every codeword that starts from its
+    fourth frame on must decode."""
+    half = 7488 // 2
+    segments = [LEAD_IN[1],
+                Segment(QAM_32, RATE_04, 2),
+                Segment(QAM_32, RATE_08, 2),
+                Segment(QAM_32, RATE_06, 5, lead_bits=half, first_counted=3),
+                TAIL]
+    bench, *_, compared, failures = await run_segments(
+        dut, "qam32_phase_search_reset_count_pn595", 1, segments, seed=34, snr_db=30.0)
+    regs = bench.regs
+    irq = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
+    if not irq >> regs["DLD_IRQ_PHASE_SWITCH"] & 1:
+        failures.append(f"IRQ_STATUS {irq:#010x} without PHASE_SWITCH")
+    dut._log.info(f"phase switches in the demapper replay: {compared.get('phase switches')}")
+    if not compared.get("phase switches"):
+        failures.append("the demapper replay placed no phase switch")
+    assert not failures, failures
+
+
+@cocotb.test()
 async def nr_modes_pn945(dut):
     """4QAM-NR at rates 0.4, 0.6 and 0.8, one codeword over two frames each,
     in a PN945 stream."""
