@@ -93,7 +93,7 @@ TOP_MODES :=
 $(eval $(call top_modes,top_modes_square,square_modes_pn420,16))
 $(eval $(call top_modes,top_modes_qam32,qam32_phase_search_pn595,18))
 $(eval $(call top_modes,top_modes_nr,nr_modes_pn945,16))
-$(eval $(call top_modes,top_modes_qam32_reset,qam32_phase_search_reset_count_pn595,18))
+$(eval $(call top_modes,top_modes_qam32_reset,qam32_search_count4_pn595,18))
 
 .PHONY: test-top_modes
 test-top_modes: $(foreach s,$(TOP_MODES),$(BUILD)/sim/$(s)/results.xml)

@@ -63,7 +63,7 @@ async def qam32_phase_search_pn595(dut):
 
 
 @cocotb.test()
-async def qam32_phase_search_reset_count_pn595(dut):
+async def qam32_search_count4_pn595(dut):
     """The stream of qam32_phase_search_pn595 with PHASE_FAIL_COUNT at its
     reset value of 4. The search must realign within three frames of the
     rate 0.6 run and stay there, so every codeword that starts from its
@@ -75,7 +75,7 @@ async def qam32_phase_search_reset_count_pn595(dut):
                 Segment(QAM_32, RATE_06, 5, lead_bits=half, first_counted=3),
                 TAIL]
     bench, *_, compared, failures = await run_segments(
-        dut, "qam32_phase_search_reset_count_pn595", 1, segments, seed=34, snr_db=30.0)
+        dut, "qam32_search_count4_pn595", 1, segments, seed=34, snr_db=30.0)
     regs = bench.regs
     irq = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
     if not irq >> regs["DLD_IRQ_PHASE_SWITCH"] & 1:
