@@ -120,6 +120,7 @@ top_small_PERIOD_PS := 1653
 # ============================================================================
 # make lock runs every case, prints each one's frames to lock and fails if a
 # case misses 30 frames. A case stops at lock, so a failing one takes longest.
+# No known-failures list applies, so that a listed case still fails the target.
 define top_lock_case
 LOCK_CASES        += $(1)
 $(1)_TOP          := dld_tb
@@ -152,7 +153,7 @@ lock: $(foreach s,$(LOCK_CASES),$(BUILD)/sim/$(s)/results.xml)
 	@for s in $(LOCK_CASES); do \
 	  if [ -f $(BUILD)/sim/$$s/lock.txt ]; then cat $(BUILD)/sim/$$s/lock.txt; \
 	  else echo "$$s: no figure"; fi; done
-	$(PYTHON) dv/report.py --build $(BUILD)/sim $(LOCK_CASES)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(LOCK_CASES)
 
 # ============================================================================
 # Equalized MER against the floating-point chain, outside CI
@@ -184,4 +185,4 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	@for s in $(MER_CASES); do \
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
-	$(PYTHON) dv/report.py --build $(BUILD)/sim $(MER_CASES)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
