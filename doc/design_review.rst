@@ -45,7 +45,10 @@ The findings of the first review are listed in the table below.
        nominal rate after about 5 ms.
      - high
      - The front end accepts one sample every 16 core cycles sustained.
-     - frontend.sustained_rate_16_cycles, frontend.tuner_100ppm_fast and tuner_100ppm_slow, and the rx suite over 6 frames. The 30-frame run has not been made.
+     - frontend.sustained_rate_16_cycles, frontend.tuner_100ppm_fast and
+       tuner_100ppm_slow, the rx suite over 6 frames, and top_ppm_fast and
+       top_ppm_slow over 30 frames at the top level (144 of 144 packets
+       correct each).
    * - DR-04
      - Bursty deinterleaver input fills a branch write buffer at a DRAM write
        latency over about 130 cycles, which restarted the deinterleaver every
@@ -53,28 +56,43 @@ The findings of the first review are listed in the table below.
      - high
      - A full write buffer backpressures the equalizer. 16 reads and 16 writes
        are outstanding. Only a response timeout is an error.
-     - tdi.order_m3_latency_1000, tdi.order_m52_latency_250, tdi_small.order_m240_generated and tdi.timeout_restart.
+     - tdi.order_m3_latency_1000, tdi.order_m52_latency_250,
+       tdi_small.order_m240_generated, tdi.timeout_restart and
+       tdi.rate_m1_latency_1000, rate_m2_latency_1000 and
+       rate_m3_latency_1000.
    * - DR-05
      - Block exponents that differ between frames scale the equalized
        constellation by two and put the MMSE regularization off by 4^e.
      - medium
      - Every engine job returns its block exponent and the equalizer folds the
        exponents of H and the body into W.
-     - eq.frames_auto_mode, exponents of every xform test, fseq.job_lists, and top.decode_mc_16qam_pn420, whose frame processing replay is bit for bit with the exponents of every job.
+     - eq.frames_auto_mode, eq.slice_pass_modes, eq.mul_h_pass,
+       eq.mul_w_pass, xform.rmw_with_backpressure (the pass exponent
+       returned to the engine), fseq.job_lists, top.decode_mc_16qam_pn420
+       and top_two_iter, whose frame processing replays are bit for bit
+       with the exponents of every job, and the 6 dB input step of
+       top_counters.counters_lock_and_frames.
    * - DR-06
      - A tuner reset alone restarts the write pointer while the read pointer
        stays, so the core reads stale samples and the FIFO count is off.
      - high
      - Each reset is carried into the other domain and both FIFO sides restart
        together. The core sees a sample gap and reacquires.
-     - frontend.tuner_reset_alone and frontend.core_reset_alone, with a sample in the first cycle after each reset.
+     - frontend.tuner_reset_alone and frontend.core_reset_alone, with a
+       sample in the first cycle after each reset, and
+       top_tuner_reset.tuner_reset_mid_traffic, whose replays span the
+       reset. top_resets.resets_alone_mid_traffic fails: lock holds through
+       an 8-cycle tuner reset, where the interface specification says
+       acquisition restarts (listed in the known issues).
    * - DR-07
      - A core reset alone with AXI traffic in flight leaves responses in the
        interconnect that the master takes as new ones.
      - high
      - rst_n is the AXI port's reset and resets the interconnect port. Clearing
        the enable bit drains all AXI traffic and reports idle.
-     - tdi.reset_mid_traffic, tdi.enable_cleared_drains and ctrl.reset_mid_transfer.
+     - tdi.reset_mid_traffic, tdi.enable_cleared_drains,
+       ctrl.reset_mid_transfer, top_core_reset and the core reset in a run
+       of AXI bursts of top_resets.resets_alone_mid_traffic.
    * - DR-08
      - With t = 2 a packet that straddles a dropped codeword is completed with
        bytes of the next codeword and leaves unflagged.
@@ -82,21 +100,27 @@ The findings of the first review are listed in the table below.
      - A discontinuity flag travels with the first symbol and codeword after
        any loss. The outer decoder discards the open packet, counts it and
        restarts TS sync.
-     - outer.disc_discards_open_packet.
+     - outer.disc_discards_open_packet, and top_dram_hung.dram_never_answers
+       at t = 2, where the open packet at the timeout restart is
+       discarded.
    * - DR-09
      - Slicing a whole received frame with the new SI mode after a mode change
        gives a decision-error floor that corrupts iteration 2 and the CIR.
      - medium
      - The equalizer slices each symbol with the mode of the frame it was
        mapped in.
-     - Not built yet: the equalizer slices with the mode of the received frame. Listed in the known issues.
+     - eq.slice_pass_mode_change, at unit level only. No top-level test
+       changes the mode with two iterations.
    * - DR-10
      - The coarse carrier estimate cannot be handed to a fine loop of about
        +-800 Hz range.
      - high
      - A medium stage from the cyclic-extension correlation sits between the
        coarse and fine stages.
-     - acq.pn420_lock_plus_150khz and acq.alias_with_echo, at PN420 only. Lock including SI within 30 frames in every header mode has not been run.
+     - acq.pn420_lock_plus_150khz, pn595_lock_plus_150khz,
+       pn945_lock_plus_150khz and acq.alias_with_echo, and make lock (lock
+       including SI within 30 frames in ten cases over the three header
+       modes, outside CI).
    * - DR-11
      - The estimated cells removed in the small build are far fewer than a
        quarter of the total.
@@ -110,14 +134,21 @@ The findings of the first review are listed in the table below.
      - medium
      - Limits of 40 circulants per layer and 440 per rate, with budgets
        computed at the limit.
-     - ldpc.realtime_at_limits (11 layers of 40 circulants), and ldpc.table_limits_refused for a table past the limits.
+     - ldpc.realtime_at_limits (11 layers of 40 circulants),
+       ldpc.table_limits_refused for a table past the limits and
+       ldpc.table_repeated_column for a block column repeated in a layer.
    * - DR-13
      - A whole transform job could exceed 25,000 cycles and the PN945
        single-carrier serial path came to 375,000 of 378,000 cycles.
      - medium
      - The transform target counts from loaded input to readable result. The
        single-carrier job list was shortened and frames are pipelined.
-     - xform.forward_full_scale asserts the 25,000-cycle target. fseq.job_lists and the chest suite log per-step cycles. The worst serial path per frame is not yet measured.
+     - xform.forward_full_scale asserts the 25,000-cycle target.
+       fseq.job_lists and the chest suite log per-job and per-step cycles.
+       top_counters.counters_lock_and_frames measures the serial path of a
+       PN420 frame with one iteration at the top level (about 72,000
+       cycles, at most 85,452). Two iterations and PN945 are not measured
+       at the top level.
 
 Cases from the second review
 ============================

@@ -13,7 +13,7 @@ Failing tests
 =============
 
 The tests that fail on the current design are listed in the table below. The
-top-level stream suites were run compiled by make test.
+top-level suites were run compiled by make test.
 
 .. list-table::
    :header-rows: 1
@@ -21,22 +21,35 @@ top-level stream suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_ppm_fast.tuner_100ppm_fast, top_ppm_slow.tuner_100ppm_slow
-     - Every packet is flagged with the tuner 100 ppm off. The acquisition
-       replay finds a header 4,201 (or 4,199) symbols after the last one, and
-       the frame processing replays differ from there. The cause is not
-       established.
-   * - top_tuner_reset.tuner_reset_mid_traffic
-     - Every packet after the reset is correct, but the acquisition and frame
-       replays are not built to span a tuner reset and report differences.
-   * - top_echo.echo_0db_40us
-     - Every packet is flagged with a 0 dB echo at 40 us at PN945. Long
-       echoes need iteration 2, which is not built.
-   * - top_codeword_fail.codeword_fails_are_flagged
-     - A flagged packet of a codeword that failed leaves the TS port with a
-       first byte other than 0x47, which the harness asserts against. The
-       outer decoder specification does not say whether the sync byte of a
-       flagged packet is restored.
+   * - top_echo.echo_0db_40us, top_echo_two_iter.echo_40us_two_iter
+     - No packet is correct with a 0 dB echo at 40 us at PN945, with one or
+       two iterations, although every unit boundary matches the model.
+       Acquisition keeps the later of the two equal header peaks, so the
+       frame timing sits on the echo, 302 symbols late. The direct path
+       then lies before the channel estimator's window, which sees only its
+       ghost at lag 209. A run with the echo at -1 dB timed on the direct
+       path and decoded every packet.
+   * - top_counters.counters_lock_and_frames
+     - After six frames of silence at LOSS_FRAMES = 4, CNT_FRAME_LOST reads
+       3 where the acquisition specification marks each missed window lost
+       (4 expected). The specification and the design must be reconciled.
+   * - top_resets.resets_alone_mid_traffic
+     - Lock holds through an 8-cycle tuner reset and SYNC_LOST is not
+       raised. The interface specification says acquisition restarts,
+       while the acquisition specification lets the next header window
+       decide. The two documents disagree.
+   * - top_events.fifo_overflow_raised
+     - A tuner 40% fast loses no sample, because the front end takes about
+       one sample per 8.5 cycles. The specifications state one per 16, the
+       rate the requirement sets as a minimum, so the test's expectation
+       follows a figure that the design exceeds. The specification must
+       state the rate the FIFO is read at.
+   * - top_modes_qam32.qam32_phase_search_pn595
+     - With PHASE_FAIL_COUNT at 2 the codeword phase search switches a
+       second time on failures of codewords that started before the first
+       switch, so 6 of 15 rate-0.6 packets arrive. The design follows the
+       model and the demapper specification bit for bit. The count must
+       restart at a switch and ignore codewords that started before it.
 
 Missed targets
 ==============
@@ -52,65 +65,63 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.6% (make synth)
-     - Only the demapper, the deinterleaver and the control unit shrink in
-       the small build. The 75% needs smaller LDPC, correlator and transform
-       datapaths in the small build, which is an architecture change not yet
-       made.
+     - 93.2% (make synth)
+     - Everything the small build removes by generate (NR, 32QAM, the
+       phase search, variable-M arithmetic) is about 4,600 um2 of 67,800.
+       The rest of each unit is sized by modes both builds keep. The LDPC
+       lanes cannot drop below 32: at 16 lanes the real-time abort cuts
+       codewords that arrive in the equalizer's burst (make test-top_newuser
+       flagged 6 of 12 packets). Every small-build unit but the demapper is
+       over its area budget, so make synth fails on the budgets as well.
+       Two attempts have been made and the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -148.1 ps large, -232.6 ps small (make synth)
-     - After two rounds of pipelining the paths still failing are the
-       ready from the LDPC input into the demapper's gearbox, the channel
-       estimator's noise and mean products and the sweep compare, the
-       engine's 3- and 5-point kernels and pass scaling, the Farrow operand
-       multiplexer, the lone 12 x 12 multiplies of the acquisition
-       correlator, the equalizer's reciprocal, and the deinterleaver's
-       timeout expiry. Synthesis builds ripple adders to its own layout
-       estimate, so stages with carry chains over about 24 bits fail, and a
-       unit's worst slack moves by up to 150 ps from run to run. No place
-       and route run exists yet.
+     - -170.6 ps large, -217.4 ps small (make synth)
+     - After three rounds of pipelining the failing paths are header
+       removal's echo amount of iteration 2, the equalizer's
+       multiply-by-H partial products, the engine's twiddle and 5-point
+       products, the 12 x 12 products of the acquisition correlator, the
+       Farrow and NCO products, the channel estimator's noise and tracking
+       products, and in the small build the LDPC scheduler's next-circulant
+       mask. A unit's worst slack moves by up to 150 ps from run to run,
+       and no place and route run exists yet.
    * - On-chip SRAM at most 1.5 Mbit in the large build
-     - 1,665,408 macro bits in 305 macros (make synth)
-     - The acquisition delay line, the channel estimator's window,
-       correlation, tracking and autocorrelation memories, the H store, the
-       permutation table, the deinterleaver's write buffers and the LDPC
-       shift table are not yet repacked to the macro widths. The proposed
-       packing saves about 297 kbit. 305 macros are more than a floorplan of
-       this block can hold well.
-   * - Equalized MER within 0.5 dB of the floating-point model at 25 dB
-     - met on AWGN and two-path, 6.5 dB short on the dense channel
-       (make models)
-     - At a tap threshold factor of 64 the -15 dB path at lag 71 of the dense
-       profile is missed, and at 48 the AWGN case picks up spurious taps.
-       The MER is not yet measured at the top level by a named target.
-   * - Lock including SI within 30 frames from +-150 kHz
-     - frame sync after 3.08 frames, carrier within 1 Hz after 11.5 frames
-       at PN420 (make test-acq)
-     - SI lock is not measured at the top level, and the carrier stages have
-       been run to lock at PN420 only.
-   * - Serial path of one frame within the frame time
-     - not measured
-     - The frame sequencer does not overlap frames, and the channel
-       estimator's correlation step takes up to 141,564 cycles at PN945
-       against its budget of 72,000 (make test-chest).
+     - 1,518,912 macro bits in 210 macros (make synth)
+     - The memories were repacked twice and fit at 1,460,288 bits before
+       iteration 2 and the slice pass added the decision memory (73,728
+       bits) and the inverse permutation (49,152 bits). What remains is
+       close to the bits used. The next saving needs the decision memory
+       to share a RAM that is idle in its phase, such as the channel
+       estimator's window. 210 macros are more than a floorplan holds well,
+       and the engine buffer takes fifteen 256 x 32 macros for the bit
+       limit rather than two 2048 x 39.
+   * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
+     - model chain: met on AWGN, two-path and the 0 dB echo at 40 us, 6.5
+       dB short on the dense channel (make models). Top level: 3.9 dB short
+       on AWGN, 3.6 on two-path, 10.3 on the echo (make mer)
+     - At a tap threshold factor of 64 the -15 dB path at lag 71 of the
+       dense profile is missed. At the top level the figures include the
+       front end and the residual carrier and timing errors, and a complex
+       gain fitted per frame recovers at most 0.7 dB, so the loss is not a
+       scale or phase error of the whole frame. Its cause is not found. The
+       echo case also carries the acquisition fault of section 1.
+   * - Channel estimator correlation within its 72,000-cycle budget at PN945
+     - 141,581 cycles (make test-chest)
+     - Neither more lanes nor a cancellation that visits only the lags of
+       the ghosts has been built.
 
 Features not built
 ==================
 
 The features below are not built yet.
 
-* Header removal: the iteration-2 steps (decision read, window load, echo
-  read) and the cleaned window toward the channel estimator, so MODE.TWO_ITER
-  must stay clear.
-* Equalizer: the read-modify-write passes (slice, multiply by H, multiply by
-  W) in RTL. They are specified and modelled, but the engine's
-  read-modify-write port has no exponent field and slicing needs the inverse
-  permutation. Slicing each symbol with the mode of the frame it was mapped
-  in is not built either.
-* The single-carrier path and the mode change at the top level.
-* Deinterleaver: small M with a long DRAM latency does not keep the symbol
-  rate (M = 3 at 1,000 cycles takes about 7.5 cycles per symbol, make
-  test-tdi).
+* The single-carrier path (its job lists, the multiply-by-W pass in the
+  job list, slicing in the time domain and single-carrier SI).
+* The mode change of the requirement's corner case at the top level: a
+  change of header mode, carrier mode or M signalled by SI. Changes of
+  constellation and rate are tested (top_mode_change, top_modes_square).
+* Slicing with the mode of the frame each symbol was mapped in is built and
+  tested in the equalizer unit, but no top-level test changes the mode with
+  two iterations.
 
 Weaknesses
 ==========
@@ -123,42 +134,62 @@ testbench, synthesis or reasoning.
   below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
   at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
   coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
-  Frames received before the medium and alias stages finish carry the
-  coarse error (2 to 3 kHz rms at 25 dB), which before frame sync holds only
-  when CONFIRM_FRAMES is at least MEDIUM_AVG_FRAMES + 2.
 * Reset values: M resets to 240 and is always taken from MODE.TDI_M, never
   from the system information, so software must write M when the stream
-  uses another depth. LDPC.RT_ABORT resets set, while the stream tests run
-  with it clear.
-* Acquisition: the state machine and the ring writer have no model. Only the
-  first front-end loss within 1,023 symbols is marked, and a loss near a
-  header start can also mark the neighbouring frame.
-* Channel estimator and header removal: clearing the enable withdraws a tap
-  or load word on offer without a transfer, against the stream rule. A
-  second correlation in one frame restarts the tracked taps. Tap tracking is
-  off at reset because the residual carrier offset turns the taps between
-  frames.
-* Deinterleaver: timeout stamps are 17 bits, so a burst older than 65,536
-  ticks left over from a time with TIMEOUT = 0 can be measured short. Short
-  branches still use DRAM.
-* LDPC decoder: the table check does not detect a block column repeated
-  within a layer.
-* Outer decoder: a BCH word that fails only the generator check keeps its
-  corrections.
+  uses another depth. LDPC.RT_ABORT resets set.
+* LDPC decoder with the real-time abort set: codewords arrive in the
+  equalizer's burst, so at 64QAM rate 0.8 about 1,260 cycles fall to each
+  codeword, less than one iteration at the table limits. Found by reasoning
+  and not measured. A deeper channel buffer or an abort rule that counts
+  the frame's budget is needed. Only lane counts that give an even number
+  of chunks are supported.
+* Acquisition: the timing loop and the state machine have no model, and the
+  front-end replay compares only the 7 to 13 outputs before the first
+  steering change. The timing loop's bandwidth scales with the square of
+  AGC_TARGET. Only the first front-end loss within 1,023 symbols is marked.
+* Channel estimator: the noise window needs the header's periodic part to
+  reach past the last tap. Paths later than 133 symbols at PN420 or 402 at
+  PN945, or a false late tap, leave only the 32-pair window, which reads
+  high, and the shorter windows are noisier (about 12% relative standard
+  deviation at 32 pairs). With two iterations the window step's noise still
+  comes from the header's own pairs. Tap tracking is off at reset because
+  the residual carrier offset turns the taps between frames.
+* Header removal: the first two-iteration frame after a reset or a cleared
+  enable has no decided tail of the previous body, so that body's data echo
+  stays in the cleaned window. A word held on offer after the enable clears
+  is taken only because the engine's load ready is high in that cycle.
+* Equalizer: the multiply-by-H result exponent wraps once the buffer and H
+  exponents sum past 19, with no saturation. The history holds four
+  constellation changes and no change of M. Symbols mapped in the frame
+  being sliced take the previous frame's constellation (72 symbols at M =
+  240 on the first frame after a change). The inverse permutation is right
+  only for a table that is a true permutation.
+* Deinterleaver: at a 1,000-cycle DRAM latency a frame offered one symbol
+  per cycle takes 9,659 cycles at M = 2 and 12,113 at M = 3 (make
+  test-tdi), stretching the equalizer's final readout by up to 8,333
+  cycles, well within the frame time. The formal model checks the local
+  ring only inside the write buffer.
+* Demapper: the small build keeps the 32QAM codeword split and a gearbox
+  sized 16 where 14 would do. The demapper replay of the top-level mode
+  tests places a pending phase switch at the decoder's last output beat.
+* Specifications leave open or disagree on: frame ring samples before the
+  first header after reset, a frame ring write and release in one cycle,
+  the single-carrier use of the permutation, and TBL_NR writes in the small
+  build (the demapper specification ignores them, the control specification
+  refuses them, and the design refuses them).
+* Top-level tests: the small build is checked only up to the deinterleaver
+  input, because at M = 240 its first output comes after about 170
+  frames. Counters of 32 bits and LDPC_ITER_ACC are never saturated, and
+  the interrupt causes RING_OVR, MODEQ_OVF, CW_DROP, RT_ABORT and TS_DROP
+  are never raised at the top level. Cover points are reached by
+  construction but not collected. The lead-in frames of the mode streams
+  were taken from runs.
 * Memories: the macro models hold their read data until the next read, and
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
   not timed.
-* CI time: make -j8 test took 37 minutes of wall time in the last run,
-  above the half-hour aim, with synthesis lint, the model checks and the
-  mutants running beside it on the same eight cores. The top-level stream
-  suites take most of it, and about 72% of their CPU time is spent in the
-  Python bus models.
 * Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
   64 and did not finish writing its trace within 30 minutes.
-* Specifications leave open: frame ring samples before the first header
-  after reset, a frame ring write and release in one cycle and the
-  single-carrier use of the permutation.
 
 Mutants
 =======
@@ -180,9 +211,11 @@ The state of each row is given in the table below.
 
    * - Rows
      - State
-   * - M01 to M16, M19, M20, M22, M25, M28 to M30
+   * - M01 to M16, M19, M20, M22, M25, M28 to M31
      - Killed by the test named in their row, or by the whole suite (M08).
-   * - M17, M21
+       M31 is killed by a bound checker of the reciprocal's latency from
+       reset.
+   * - M17, M21, M32
      - Proved equal to the RTL by k-induction on a miter of both copies,
        unbounded from reset. The register that each changes is written
        before it is read.
@@ -198,10 +231,6 @@ The state of each row is given in the table below.
        while its configuration stays fixed for the whole pass, which the
        engine guarantees. A proof needs the engine with its 3,780-word RAM
        and was not attempted.
-   * - M31, M32
-     - Survived every test of their units' suites (run.py --find). M31
-       changes the reset value of the reciprocal's valid chain and M32 that
-       of a pass index. Neither has a test or a proof yet.
 
 Checks not yet run
 ==================
@@ -211,4 +240,5 @@ run by hand on four short top-level tests only), the formal proofs in CI,
 place and route, equivalence checking and gate-level simulation have not been
 run as make targets. The formal proofs under formal/ were run by hand (sby).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
-CI) passes. Its cycle-by-cycle pipeline model is not written.
+CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
+make mer run outside CI.

@@ -129,50 +129,50 @@ wire loads estimated from the area, before any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 65,712
-     - 61,337
+     - 67,827
+     - 63,230
      -
      - make synth
    * - small / large area
      -
-     - 0.933
+     - 0.932
      - at most 0.75
      - make synth
    * - cells
-     - 441,096
-     - 412,315
+     - 457,340
+     - 425,775
      -
      - make synth
    * - flops
-     - 94,772
-     - 87,451
+     - 97,141
+     - 89,765
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -360.6
-     - -105.6
+     - -170.6
+     - -217.4
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,761.8
-     - 25,762.5
+     - 25,765.4
+     - 25,773.3
      - 0
      - make synth
    * - total negative slack (ps)
-     - -11,869
-     - -4,811
+     - -8,876
+     - -20,664
      - 0
      - make synth
    * - failing endpoints
-     - 310
-     - 172
+     - 184
+     - 544
      - 0
      - make synth
 
-The small build misses the area target by 12,053 um2, which is 18.3% of the
+The small build misses the area target by 12,360 um2, which is 18.2% of the
 large build. The area of each unit instance is given in the table below.
 Only dld_demap, dld_tdi, dld_ctrl and dld_fdi shrink by more than 1%, and all
-the logic that the small build removes is 4,375 um2, or 6.7% of the large
+the logic that the small build removes is 4,596 um2, or 6.8% of the large
 build.
 
 .. list-table::
@@ -186,93 +186,81 @@ build.
      - Share of large
      - Measured by
    * - u_frontend
-     - 4,718
-     - 4,730
-     - 1.003
-     - 7.2%
+     - 4,724
+     - 4,715
+     - 0.998
+     - 7.0%
      - make synth
    * - u_acq
-     - 10,613
-     - 10,624
-     - 1.001
-     - 16.2%
+     - 10,664
+     - 10,645
+     - 0.998
+     - 15.7%
      - make synth
    * - u_fring
-     - 356
-     - 356
-     - 1.001
+     - 355
+     - 359
+     - 1.013
      - 0.5%
      - make synth
    * - u_chest
-     - 5,705
-     - 5,720
-     - 1.003
+     - 5,929
+     - 5,908
+     - 0.996
      - 8.7%
      - make synth
    * - u_hdrrm
-     - 4,421
-     - 4,435
-     - 1.003
-     - 6.7%
+     - 5,180
+     - 5,212
+     - 1.006
+     - 7.6%
      - make synth
    * - u_xform
-     - 10,599
-     - 10,608
-     - 1.001
-     - 16.1%
+     - 10,641
+     - 10,609
+     - 0.997
+     - 15.7%
      - make synth
    * - u_eq
-     - 6,482
-     - 6,508
-     - 1.004
-     - 9.9%
-     - make synth
-   * - u_xform
-     - 15,904
-     - 15,890
+     - 7,417
+     - 7,407
      - 0.999
-     - 22.4%
-     - make synth
-   * - u_eq
-     - 6,484
-     - 6,428
-     - 0.991
-     - 9.1%
+     - 10.9%
      - make synth
    * - u_fdi
-     - 166
-     - 164
-     - 0.989
+     - 216
+     - 217
+     - 1.008
      - 0.3%
      - make synth
    * - u_tdi
-     - 4,690
-     - 4,312
-     - 0.919
-     - 7.1%
-     - make synth
-   * - u_demap
-     - 4,605
-     - 547
-     - 0.119
+     - 4,723
+     - 4,277
+     - 0.906
      - 7.0%
      - make synth
+   * - u_demap
+     - 4,616
+     - 545
+     - 0.118
+     - 6.8%
+     - make synth
    * - u_ldpc
-     - 10,412
-     - 10,396
-     - 0.998
-     - 15.8%
+     - 10,420
+     - 10,411
+     - 0.999
+     - 15.4%
      - make synth
    * - u_outer
-     - 2,305
-     - 2,302
-     - 0.999
-     - 3.5%
+     - 2,310
+     - 2,309
+     - 1.000
+     - 3.4%
      - make synth
    * - u_ctrl
-     - 620
-     - 611
-     - 0.985
+     - 623
+     - 607
+     - 0.975
      - 0.9%
      - make synth
 
@@ -281,9 +269,11 @@ Area budget
 
 Every unit instance has an area budget in each build, given in the table
 below, and make synth fails when a unit is over its budget. The requirement
-sets no absolute area, so a large budget is the large area measured at this
-revision plus 2%, rounded up to 10 um2, to cap growth against run-to-run
-variation. Every small budget is 75% of the large one, rounded down to 10
+sets no absolute area, so a large budget is the large area measured plus 2%,
+rounded up to 10 um2, to cap growth against run-to-run variation. The
+budgets were set again from the run of section 4.1, after iteration 2 and
+the equalizer's passes had grown header removal, the equalizer and the
+channel estimator. Every small budget is 75% of the large one, rounded down to 10
 um2, so a small build within all its budgets meets the area target. The
 script that checks the budgets reads them from this table, and it refuses a
 table whose small total is more than 75% of its large total.
@@ -292,32 +282,32 @@ table whose small total is more than 75% of its large total.
 Unit              Large (um2)  Small (um2)
 ================  ===========  ===========
 u_frontend              4,820        3,610
-u_acq                  10,830        8,120
+u_acq                  10,880        8,160
 u_fring                   370          270
-u_chest                 5,820        4,360
-u_hdrrm                 4,510        3,380
-u_xform                10,820        8,110
-u_eq                    6,620        4,960
-u_fdi                     170          120
-u_tdi                   4,790        3,590
-u_demap                 4,700        3,520
+u_chest                 6,050        4,530
+u_hdrrm                 5,290        3,960
+u_xform                10,860        8,140
+u_eq                    7,570        5,670
+u_fdi                     230          170
+u_tdi                   4,820        3,610
+u_demap                 4,710        3,530
 u_ldpc                 10,630        7,970
 u_outer                 2,360        1,770
 u_ctrl                    640          480
-dld_top (glue)             30           20
-total                  67,110       50,280
+dld_top (glue)             20           10
+total                  69,250       51,880
 ================  ===========  ===========
 
 In the run of section 4.1 every large unit is within its budget, and every
-small unit except u_demap is over its budget, so make synth fails on the
-budget as well as on the on-chip SRAM.
+small unit except u_demap and the top's glue is over its budget, so make
+synth fails on the budget as well as on the on-chip SRAM.
 
 The small build definition removes single-carrier operation, M other than
 240, 32QAM and 4QAM-NR. The logic that serves only these is small next to the
 gap, because the transform engine, the equalizer, the LDPC decoder, the
 acquisition unit and the channel estimator are sized by modes that both
 builds keep (PN945 headers, 64QAM at rate 0.8, the 3,780-point transform).
-Meeting the target needs about 12,050 um2 more of the small build's logic to
+Meeting the target needs about 12,360 um2 more of the small build's logic to
 be removed, or an equal amount of logic that only the large build needs.
 
 Memories
@@ -341,9 +331,9 @@ it. A memory that no type fits in MAX_TILES macros takes the type with the
 fewest tiles. The charge lets a shape of fewer, larger macros win wherever it
 costs less than 1,024 bits per macro saved, which puts the header table of
 acquisition, the tap list of the channel tracker, the echo tap RAM and the
-engine's workspace on one macro each. The transform engine's buffer sets
-MAX_TILES to 2 and so takes two 2048x39 macros instead of fifteen 256x32, for
-36,864 more bits.
+engine's workspace on one macro each. The transform engine's buffer stays on
+fifteen 256x32 macros, because two 2048x39 would hold 36,864 more bits and
+the large build is already over the limit.
 
 Narrow words are packed several to a row of a two-port register file by
 dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
@@ -363,13 +353,17 @@ u_chest.u_corr_ram                      945 x 44      4              65,536     
 u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
 u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
 u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
+u_fdi.u_pos_ram                         3,780 x 12    16             122,880     49,152
+u_eq.u_h_ram                            3,780 x 24    8              122,880     98,304
+u_hdrrm.u_iter.u_dec_ram                2,832 x 24    8              98,304      73,728
 u_ldpc.u_table.u_ram                    1,536 x 15    4              49,152      24,576
 ======================================  ============  =============  ==========  ==========
 
-The correlation, tracking, autocorrelation, permutation and shift-table
-memories were one-port RAMs on fakeram7 macros before. The unit testbenches
-of the units concerned pass unchanged (make test-acq, make test-chest,
-make test-eq, which also covers dld_fdi, and make test-ldpc).
+The correlation, tracking, autocorrelation, permutation, inverse
+permutation, H store, decision and shift-table memories were one-port RAMs on
+fakeram7 macros before. The unit testbenches of the units concerned pass
+unchanged (make test-acq, make test-chest, make test-eq, which also covers
+dld_fdi, make test-hdrrm and make test-ldpc).
 
 The on-chip SRAM is counted as the bits of the macros instantiated, which
 make synth reads from the macro instances of the netlist and matches to the
@@ -389,10 +383,12 @@ u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64
 u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1    8,192
 u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
 u_chest.u_win_ram.u_ram                 1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
-u_eq.u_h_ram                            1RW    3,780 x 24     fakeram7_256x32      15 x 1   122,880
+u_eq.u_h_ram.u_ram                      1R1W   473 x 192      fakeregfile_128x64   4 x 3    98,304
 u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
+u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
 u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3   294,912
 u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5    40,960
+u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3    73,728
 u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1    8,192
 u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16   65,536
 u_ldpc.u_cmp_head                       1R1W   128 x 512      fakeregfile_128x64   1 x 8    65,536
@@ -404,12 +400,9 @@ u_ldpc.u_qbuf_tail                      1R1W   32 x 288       fakeregfile_32x46 
 u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1    57,344
 u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1    24,576
 u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1    40,960
-u_tdi.g_wbuf[0].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[1].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[2].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.g_wbuf[3].u_wbuf                  1R1W   416 x 32       fakeregfile_32x46    13 x 1   19,136
-u_tdi.u_rbuf                            1R1W   416 x 128      fakeregfile_64x64    7 x 2    57,344
-u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_2048x39     2 x 1    159,744
+u_tdi.u_buf.u_rbuf                      1R1W   512 x 128      fakeregfile_128x64   4 x 2    65,536
+u_tdi.u_buf.u_wbuf                      1R1W   512 x 128      fakeregfile_128x64   4 x 2    65,536
+u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_256x32      15 x 1   122,880
 u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1    8,192
 ======================================  =====  =============  ===================  =======  ==========
 
@@ -425,28 +418,28 @@ The figures of both builds are summarized in the table below.
      - Target
      - Measured by
    * - memories on macros
-     - 30
-     - 30
+     - 29
+     - 29
      -
      - make synth
    * - macro instances
-     - 235
-     - 235
+     - 210
+     - 210
      -
      - make synth
    * - on-chip SRAM, macro bits
-     - 1,460,288
-     - 1,460,288
+     - 1,518,912
+     - 1,518,912
      - at most 1,500,000
      - make synth
    * - macro area (um2)
-     - 59,588
-     - 59,588
+     - 56,304
+     - 56,304
      -
      - make synth
    * - macro area with a 2 um halo (um2)
-     - 98,506
-     - 98,506
+     - 93,748
+     - 93,748
      -
      - make synth
    * - memories in flops
@@ -460,8 +453,11 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
 
-The large build holds 1,460,288 macro bits, 39,712 below the
-specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. The
+The large build holds 1,518,912 macro bits, 18,912 above the
+specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits, so make
+synth fails and leaves its figures in summary.failed. The decision memory of
+iteration 2 and the inverse permutation of the slice pass came after the
+repacking and brought the build over the limit. The
 macro area is the sum of the macro sizes in the platform's LEF files, and the
 halo is the keep-out that placement leaves around each macro. The macro
 instances of each type are given in the table below, for both builds.
@@ -469,18 +465,17 @@ instances of each type are given in the table below, for both builds.
 ====================  =======  =======
 Macro                 Large    Small
 ====================  =======  =======
-fakeregfile_128x64    108      108
-fakeregfile_32x46     71       71
-fakeregfile_64x64     32       32
+fakeregfile_128x64    151      151
 fakeram7_256x32       21       21
-fakeram7_2048x39      2        2
+fakeregfile_32x46     19       19
+fakeregfile_64x64     18       18
 fakeram7_128x64       1        1
 ====================  =======  =======
 
 Macro count
 -----------
 
-The 235 macros are still more than a floorplan of this block holds well.
+The 210 macros are still more than a floorplan of this block holds well.
 Two-port memories cannot take the one-port macros, and the largest register
 file holds 8,192 bits, so a two-port memory of n bits takes at least
 n / 8,192 macros. The sizes in the LEF files also favour the register files.
@@ -498,10 +493,6 @@ with what fewer macros would need.
    * - Memory
      - Macros
      - Fewer macros would need
-   * - u_tdi write buffers (4)
-     - 52
-     - 4 x 4 fakeregfile_128x64, which also take less macro area, for 54,528
-       more bits, or a packing of the buffers in dld_tdi
    * - u_fring.u_ring_ram
      - 36
      - one-port macros with no write mask. Eighteen 64x256 add no bits but
@@ -515,18 +506,18 @@ with what fewer macros would need.
      - 72
      - a new shape of the decoder's memories, for example one-port halves of
        twice the width used in turns, which was not studied here
-   * - u_eq.u_h_ram
-     - 15
-     - two 2048x39 for 36,864 more bits, which the limit still allows if no
-       other memory grows
-   * - u_tdi.u_rbuf
-     - 14
-     - eight fakeregfile_128x64, which also take less macro area, for 8,192
-       more bits
+   * - u_eq.u_h_ram, u_fdi.u_pos_ram, u_hdrrm.u_iter.u_dec_ram
+     - 27
+     - one-port macros, which have no write mask, so each row would be
+       gathered before it is written. The inverse permutation is written in
+       the order of the table, not of its rows. The other two were not
+       studied
+   * - u_tdi buffers
+     - 16
+     - already on the largest register file, eight each
    * - u_outer.u_tsout.u_ram
      - 5
-     - one 2048x39 for 38,912 more bits, which together with the H store
-       would pass the limit
+     - one 2048x39 for 38,912 more bits, over the limit
 
 Carry chains
 ------------
@@ -588,55 +579,39 @@ below.
      - Slack (ps)
      - Worst path
      - Measured by
-   * - u_chest
-     - 31
-     - -210.2
-     - u_chest/frame[18] to u_chest/noise_var[0]
-     - make synth
-   * - u_acq
-     - 90
-     - -114.5
-     - u_acq/u_corr.corr_mag[1] to u_acq/u_sync.hdr_schedule_at[22]
-     - make synth
-   * - u_frontend
-     - 29
-     - -89.3
-     - u_frontend/u_nco.cos_value[1] to u_frontend/u_nco.prod_a[22]
+   * - u_hdrrm
+     - 36
+     - -170.6
+     - u_hdrrm/u_iter.echo_amount[3] to u_hdrrm/u_iter.echo_in[29]
      - make synth
    * - u_eq
-     - 5
-     - -79.8
-     - u_eq/u_mmse.u_recip.seed_r3[5] to u_eq/u_mmse.u_recip.est_r4[21]
+     - 20
+     - -129.0
+     - u_eq/u_rmw.mul_h_re_r3[2] to u_eq/u_rmw.part_r4[3][0][19]
      - make synth
    * - u_xform
-     - 182
-     - -78.2
-     - u_xform/u_engine.u_pass.tw_sin_o3[15] to u_xform/u_engine.u_pass.part_hi_o4[1][20]
+     - 70
+     - -109.6
+     - u_xform/u_engine.u_pass.tw_sin_o3[15] to u_xform/u_engine.u_pass.part_hi_o4[1][21]
      - make synth
-   * - u_tdi
-     - 4
-     - -43.3
-     - u_fdi/u_out_fifo.rd_ptr to u_tdi/u_visit.pre_rd_row[2]
+   * - u_acq
+     - 37
+     - -85.6
+     - u_acq/u_corr.mul_a_y[1] to u_acq/u_corr.prod_a[22]
      - make synth
-   * - u_demap
+   * - u_frontend
+     - 16
+     - -84.6
+     - u_frontend/u_farrow.state[3] to u_frontend/u_farrow.prod_re[27]
+     - make synth
+   * - u_chest
      - 5
-     - -36.7
-     - u_demap/g_nr.u_nr.part_sum[0][1] to u_demap/g_nr.u_nr.metric[21]
+     - -60.3
+     - u_chest/noise_win[8] to u_chest/u_noise.prod_hi[26]
      - make synth
 
-The small build fails in 8 units, the worst three being u_chest
-(-141.9 ps), u_acq (-109.2 ps) and u_xform (-104.8 ps).
-
-In this run the 9-point twiddle products (u_xform/u_engine.u_pass.u_dft9)
-fail again, by up to 65.2 ps in the large build and 69.3 ps in the small
-one, and the 15-point kernels (u_dft15) give most of the other failing
-endpoints of u_xform. No register of the echo lanes fails in the large build,
-and one fails by 4.0 ps in the small build. In u_eq the reciprocal's Newton
-products (u_eq/u_mmse.u_recip) fail by up to 79.8 ps in the large build and
-31.9 ps in the small one. The mean products of the ghost cancellation
-(u_chest/u_cancel.mean_prod) fail by up to 162.7 ps in the large build and
-141.9 ps in the small one. No failing path starts or ends in the logic of a
-RAM wrapper. Paths through the macro pins are not timed, as section 5 says.
+The small build fails in 7 units, the worst three being u_acq
+(-217.4 ps), u_ldpc (-169.8 ps) and u_xform (-129.5 ps).
 
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
@@ -648,8 +623,8 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives +48.0 ps (large) and
-  +8.0 ps (small) on the core clock, but no placed and routed run exists
+  synthesis tool's own estimate with layout repair gives +51.0 ps (large) and
+  +49.0 ps (small) on the core clock, but no placed and routed run exists
   yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 52,576 flops with asynchronous reset
@@ -660,5 +635,5 @@ The figures have the following limits, each of which stays open.
   macro, and the wrappers rely on it rather than adding output flops. The
   platform's Liberty files give timing only, so this must hold for the
   macros used in layout.
-* 235 macro instances are more than a floorplan of this block can place
+* 210 macro instances are more than a floorplan of this block can place
   well. Section 4.3 gives what fewer macros would need.

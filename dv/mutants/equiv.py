@@ -80,6 +80,8 @@ RAM_PINS = {
     "dld_ram_sp": {"clk": "", "en": "", "we": "{en}", "addr": "{en}", "wdata": "{en} && {we}"},
     "dld_ram_1r1w": {"clk": "", "wr_en": "", "wr_addr": "{wr_en}", "wr_data": "{wr_en}",
                      "rd_en": "", "rd_addr": "{rd_en}"},
+    "dld_ram_1r1w_pack": {"clk": "", "wr_en": "", "wr_addr": "{wr_en}", "wr_data": "{wr_en}",
+                          "rd_en": "", "rd_addr": "{rd_en}"},
 }
 
 FF_UNRESET = {"$dff", "$dffe", "$ff"}

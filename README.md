@@ -7,13 +7,18 @@ time deinterleaver lives in DRAM behind a 128-bit AXI4 master, and software
 configures the block and loads every standard table over APB4. The core clock
 is 604.8 MHz (80 cycles per symbol).
 
-Every unit is written and passes its own testbench. The chain decodes the
-multi-carrier 16QAM rate-0.6 PN420 mode end to end at the top level, with
-every unit boundary checked bit for bit against the reference model, and
-from the reset values of the registers. Lock at 150 kHz, a core reset, a
-cleared enable, AXI errors and stalls and a mode change pass at the top level.
-The other modes, iteration 2, the 100 ppm tuner offsets and the long echo do
-not work yet: see the known issues.
+Every unit is written and passes its own testbench. At the top level the
+multi-carrier chain decodes 4, 16 and 64QAM at rates 0.4, 0.6 and 0.8,
+32QAM with its codeword phase search and 4QAM-NR, in the PN420, PN595 and
+PN945 header modes, with one or two reconstruction iterations, on AWGN and a
+short two-path channel, with every unit boundary checked bit for bit against
+the reference model. Lock within 30 frames from +-150 kHz and with the tuner
+clock 100 ppm off, core and tuner resets alone, a cleared enable, AXI write
+and read errors, stalls and a DRAM that never answers, a codeword that fails
+and a change of constellation and rate pass at the top level. The small
+build runs its own top-level test up to the deinterleaver. The 0 dB echo at
+40 us, the single-carrier path and the targets listed in the known issues do
+not work yet.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
@@ -28,21 +33,21 @@ adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
 ## Features
 
 The features below are built and each is checked by its unit testbench.
-The top-level test decode_mc_16qam_pn420 runs them together.
+The top-level suites (doc/verification.rst) run them together.
 
 | Unit | Built and tested |
 | --- | --- |
 | frontend | 16-deep asynchronous FIFO with joint two-domain reset, one sample per 16 cycles, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
 | acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, reaction to front-end losses, ring writer |
 | fring | 12,288-sample frame ring, write priority, two read ports, frame announcements, overrun |
-| chest | Header correlation on 16 lanes, ghost cancellation of the header autocorrelation, threshold, 128-tap list, IIR tracking, noise and SNR, window correlation |
-| hdrrm | Header echo synthesis, head correction and tail restoration of iteration 1 |
+| chest | Header correlation on 16 lanes, ghost cancellation of the header autocorrelation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from a window behind the last tap, SNR |
+| hdrrm | Header echo synthesis, head correction and tail restoration, iteration 2 (decision memory, decision window, data echo and cleaned header window) |
 | xform | One in-place 3,780-point engine, forward and inverse, Winograd kernels of 3, 4, 5, 7 and 9, block floating point, read-modify-write passes, frame sequencer for both carrier modes |
-| eq, fdi | MMSE with CSI and exponent folding, H store scaled to the CFR peak, SI decoding over 64 patterns, MER, loaded frequency deinterleaving |
-| tdi | 52-branch convolutional deinterleaver in DRAM, M from 1 to 720, 16 reads and 16 writes outstanding, error retry, per-burst timeout, bounded drain and hung-DRAM report, clean restart |
+| eq, fdi | MMSE with CSI and exponent folding, H store scaled to the CFR peak, slice, multiply-by-H and multiply-by-W passes with the pass exponent returned to the engine, slicing with the mode of the frame each symbol was mapped in, SI decoding over 64 patterns, MER, loaded frequency deinterleaving and its inverse |
+| tdi | 52-branch convolutional deinterleaver in DRAM, M from 1 to 720, branches of up to 63 words held on chip, 16 reads and 16 writes outstanding, error retry, exact per-burst age timeout, bounded drain and hung-DRAM report, clean restart |
 | demap | CSI-weighted max-log LLRs for 4, 16, 32 and 64QAM, 4QAM-NR over 256 loaded codewords, codewords that straddle symbols and frames, codeword phase search |
-| ldpc | Layered offset min-sum QC-LDPC decoder, P = 32, loaded shift tables for three rates checked against the limits, zero-syndrome termination with the stable-decision rule, real-time abort |
-| outer | BCH t = 1 or 2 with loaded polynomials, realignment at every codeword start, descrambler, TS sync with flywheel, 24-packet output FIFO |
+| ldpc | Layered offset min-sum QC-LDPC decoder, P = 32 set per build, loaded shift tables for three rates checked against the limits and for repeated columns, zero-syndrome termination with the stable-decision rule, real-time abort |
+| outer | BCH t = 1 or 2 with loaded polynomials, realignment at every codeword start, failed words left uncorrected, descrambler, TS sync with flywheel and 0x47 on every packet, 24-packet output FIFO |
 | ctrl | APB4 register file, shadowed mode registers, table windows, interrupt, counters, small-build refusal of absent constellations |
 
 Two builds share the RTL. rtl/dld_large.f is the full design and
@@ -67,8 +72,10 @@ tool named in tools/README.rst, and the Python packages of
 dv/requirements.txt. CI runs the same command through .ci/run. `make
 test-NAME` runs one suite, `make speed` reports simulated cycles per second,
 `make synth` synthesizes both builds and tabulates the memories, `make
-coverage` builds one suite in Verilator with coverage, and `make model` checks
-the protocol model of the deinterleaver's DRAM traffic.
+coverage` builds one suite in Verilator with coverage, `make model` checks
+the protocol model of the deinterleaver's DRAM traffic, and `make lock` and
+`make mer` measure frames to lock and the equalized MER at the top level
+(outside CI).
 
 | Path | Content |
 | --- | --- |
@@ -88,21 +95,23 @@ are those of the requirements.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Transform, loaded input to readable result | 19,758 cycles | at most 25,000 | make test-xform |
+| Transform, loaded input to readable result | 19,784 cycles | at most 25,000 | make test-xform |
 | Transform SQNR, full-scale random, forward / inverse | 59.9 / 59.7 dB | at least 50 dB | make test-xform |
 | LDPC, three rate-0.8 codewords of 15 iterations at the table limits | 91,725 cycles | at most 336,000 | make test-ldpc |
-| Front-end input rate, sustained | one sample per 16 cycles | one per 16 | make test-frontend |
-| Frames to frame sync at PN420, +150 kHz, 25 dB | 3.08 | 30, including SI | make test-acq |
-| Carrier error after an 11.5-frame run at PN420, +150 kHz, 25 dB | below 1 Hz | | make test-acq |
-| Equalized MER, fixed-point chain against floating point, 25 dB AWGN | 24.5 against 24.4 dB | within 0.5 dB | make models |
-| Small / large standard-cell area | 93.6% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 71,074 um2 | | make synth |
-| On-chip SRAM, large build, counted as macro bits | 1.67 Mbit in 305 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, large / small | -148 / -233 ps | 0 | make synth |
-| Top-level simulation speed, compiled | 7,700 to 12,700 core cycles per second | | make speed |
+| Front-end input rate, sustained | one sample per 16 cycles or faster | one per 16 | make test-frontend |
+| Frames to lock including SI, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo | 5.7 to 9.7 | at most 30 | make lock |
+| Frames to frame sync at +150 kHz, 25 dB, PN420 / PN595 / PN945 | 3.08 / 3.13 / 3.15 | | make test-acq |
+| Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make test-top_ppm_fast, test-top_ppm_slow |
+| Equalized MER, fixed-point model chain against floating point, 25 dB AWGN / 0 dB echo at 40 us | 24.5 against 24.4 dB / 13.5 against 13.0 dB | within 0.5 dB | make models |
+| Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo | 20.6 against 24.5 dB / 18.7 against 22.3 dB / 1.3 against 11.7 dB | within 0.5 dB | make mer |
+| Serial path of one PN420 frame, one iteration | about 72,000 cycles | at most 336,000 | make test-top_counters |
+| Small / large standard-cell area | 93.2% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 67,827 um2 | | make synth |
+| On-chip SRAM, large build, counted as macro bits | 1.52 Mbit in 210 macros | at most 1.5 Mbit | make synth |
+| Worst setup slack at the slow corner before layout, large / small | -171 / -217 ps | 0 | make synth |
+| Top-level simulation speed, compiled | 14,600 to 53,000 core cycles per second | | make test-top_newuser, make test-top_two_path |
 
-MER at the top level and lock including SI were not measured by a named
-target.
+The missed figures are listed in the known issues.
 
 ## Known issues
 
