@@ -127,7 +127,8 @@ The findings of the first review are listed in the table below.
      - high
      - No fix in the plan. The target stands and is measured by synthesis of
        both builds. A miss is listed with its figure.
-     - make synth: 93.6%, a miss listed in the known issues.
+     - make synth: 93.2%, a miss listed in the known issues. make synth
+       also checks every unit against its area budget.
    * - DR-12
      - 32 circulants per layer allowed fewer than the plan's own budget and
        overflowed the min-index field.
@@ -210,7 +211,10 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - The plan's own estimate puts the small build above 75% of the large
        build's area.
      - high
-     - The case holds. make synth measures 93.6%, because only the demapper, the deinterleaver and the control unit shrink. Smaller LDPC, correlator and transform datapaths for the small build are not yet designed.
+     - The case holds. make synth measures 93.2%. The logic that only the
+       large build's modes use is removed by generate, but it is about 6.8%
+       of the large build, and the LDPC lanes cannot drop to 16 (codewords
+       arrive in the equalizer's burst). yet designed.
      - make synth. The miss is listed in the known issues.
 
 Case from the review of the memory plan
@@ -234,11 +238,15 @@ settled as shown in the table below.
        about 1.96 Mbit against the 1.5 Mbit limit, mostly two-port memories
        on 64-bit register files and 24-bit words on 32-bit macros.
      - high
-     - The RAM wrappers tile the macros and choose the type with the fewest
-       macro bits. The LDPC message, Q and sign memories and the frame ring
-       are repacked to the macro widths. The acquisition delay line, the
-       channel estimator's memories, the H store, the permutation table and
-       the deinterleaver's write buffers are not yet repacked.
+     - One package function chooses the macro for every RAM wrapper,
+       charging 1,024 bits a macro. The LDPC message, Q and sign memories
+       and the frame ring take the macro widths. The acquisition delay line,
+       the channel estimator's window, correlation, tracking and
+       autocorrelation memories, the permutation table and its inverse, the
+       H store, the decision memory and the LDPC shift table are packed
+       several words to a masked register-file row. The deinterleaver's
+       buffers take eight 128 x 64 register files each.
      - make synth tabulates the macro instances and fails above 1.5 Mbit. It
-       measures 1,665,408 macro bits in 305 macros, a miss listed in the
+       measured 1,460,288 macro bits before iteration 2 and the slice pass,
+       and 1,518,912 bits in 210 macros with them, a miss listed in the
        known issues.
