@@ -1,11 +1,20 @@
 $(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq,))
 
-SUITES      += acq
-acq_TOP     := dld_acq
-acq_IMAGE   := acq
-acq_FILES   := dv/unit/acq/files.f
-acq_MODULE  := test_acq
-acq_DIR     := dv/unit/acq
-acq_SEED    := 31
-acq_TIMEOUT := 4800
-acq_PERIOD_PS := 1654
+# Three suites on one image, so that make -j runs the long lock tests side by
+# side: $(call acq_suite,SUITE,TESTS), TESTS a regular expression of names
+define acq_suite
+SUITES           += $(1)
+$(1)_TOP         := dld_acq
+$(1)_IMAGE       := acq
+$(1)_FILES       := dv/unit/acq/files.f
+$(1)_MODULE      := test_acq
+$(1)_FILTER      := \.($(2))\Z
+$(1)_DIR         := dv/unit/acq
+$(1)_SEED        := 31
+$(1)_TIMEOUT     := 2400
+$(1)_PERIOD_PS   := 1654
+endef
+
+$(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz))
+$(eval $(call acq_suite,acq_modes,pn595_lock_plus_150khz|pn945_lock_plus_150khz|pn945_auto_search|pn595_lock))
+$(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss))
