@@ -13,7 +13,7 @@ import time
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 
@@ -166,13 +166,6 @@ class SvDram:
     @property
     def read_errors_sent(self):
         return int(self.dut.dram_read_errors.value)
-
-
-def python_ram(dut):
-    """cocotbext-axi's AxiRam on the m_axi ports, for a test whose timing was
-    set against that model's queues."""
-    return AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                  reset_active_level=False, size=DRAM_BYTES)
 
 
 class ErrorRam(Memory):

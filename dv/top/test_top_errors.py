@@ -426,7 +426,8 @@ async def dram_never_answers(dut):
     address is issued, no packet leaves and the block never reports idle. A
     core reset with the DRAM port then restores reset values, and decoding
     resumes after the reload."""
-    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1, bch_t=2)
+    # At M = 1 every branch is held on chip and no burst reaches the DRAM
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2, bch_t=2)
     frames = 26
     timeout_cycles = 16 * TIMEOUT_TICKS
     failures = []
@@ -439,8 +440,8 @@ async def dram_never_answers(dut):
         hung_mask = regs["DLD_STATUS_TDI_HUNG_MASK"]
 
         # Responses held from an idle moment to three timeouts past the first
-        # burst issued after it. At M = 1 the bursts of a frame come in one
-        # short run, so a hold that starts at a fixed time may see no burst.
+        # burst issued after it. The bursts of a frame come in short runs, so
+        # a hold that starts at a fixed time may see no burst.
         if not await wait_lock(dut, 8 * FRAME_CYCLES[0]):
             failures.append("lock never rose")
             return
@@ -550,11 +551,8 @@ async def dram_never_answers(dut):
         await configure(bench, regs, mode)
 
     with timed_stream():
-        # The hold and the TDI_HUNG window were set against the queues of the
-        # bus model in Python, which takes addresses until two responses wait
         failures += await guarded_stream(dut, "dram_never_answers", mode, frames, seed=24,
-                                         min_good=6, disturb=disturb, core_restart=True,
-                                         ram=harness.python_ram(dut))
+                                         min_good=6, disturb=disturb, core_restart=True)
     monitor = TimedMonitor.instances[-1] if TimedMonitor.instances else None
     if monitor is None or "reset" not in marks:
         failures.append("the stream ended before the core reset")
@@ -583,7 +581,8 @@ async def resets_alone_mid_traffic(dut):
     with an APB read held on the bus during it: nothing completes and every
     output quiet, reset values in the first access after it, and decoding
     resumes after the reload."""
-    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    # The core reset falls in a run of AXI bursts, which M = 1 never issues
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
     frames = 24
     failures = []
     marks = {}
