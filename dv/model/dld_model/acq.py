@@ -1,7 +1,7 @@
 # ============================================================================
-# acq.py : header correlator, threshold and angle of acquisition
+# acq.py : correlator, search peaks and carrier angles of acquisition
 # ============================================================================
-"""Bit-exact to the acquisition specification, sections 4 and 5.2. One
+"""Bit-exact to the acquisition specification, sections 4 to 5.3. One
 symbol in, one correlation result out."""
 
 # Header mode: (core offset c, core length L, frame length F)
@@ -74,6 +74,85 @@ class Correlator:
         self.count += 1
         mag = magnitude(c_re, c_im)
         return c_re, c_im, mag, thresh, warm and mag >= thresh
+
+
+# ============================================================================
+# Header search and first path
+# ============================================================================
+HDR_SPAN = {0: 420, 1: 595, 2: 945}
+PATH_NUM = 27
+PATH_DEN = 32
+PATH_REFINE = 2
+
+
+def path_floor(peak_mag):
+    """Smallest magnitude that counts as a path next to a peak of peak_mag."""
+    return (PATH_NUM * peak_mag + PATH_DEN - 1) // PATH_DEN
+
+
+class FirstPath:
+    """Earliest result of at least 27/32 of the peak in the span before the
+    next header's peak, and the largest of it and the next two results."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.found = False
+        self.index = 0
+        self.mag = 0
+        self.refine = 0
+
+    def step(self, index, mag, above, rel, ref_mag, mode):
+        if self.found and self.refine:
+            self.refine -= 1
+            if mag > self.mag:
+                self.index, self.mag = index, mag
+            return
+        frame = CORES[mode][2]
+        early = frame - (HDR_SPAN[mode] - 1) <= rel <= frame - 3
+        if not self.found and early and above and mag >= path_floor(ref_mag):
+            self.found = True
+            self.index, self.mag = index, mag
+            self.refine = PATH_REFINE
+
+
+def search_peaks(results, mode):
+    """Peak of the search and peak of the first confirmation window, from
+    the results (mag, above) since the reference load, for a forced mode.
+    None where the results end first."""
+    frame = CORES[mode][2]
+    path = FirstPath()
+    best_found = False
+    best_index = best_mag = span = 0
+    peak = None
+    for index, (mag, above) in enumerate(results):
+        if peak is None:
+            if best_found:
+                path.step(index, mag, above, index - best_index, best_mag, mode)
+            if best_found and span == frame - 4:
+                peak, ref_mag = best_index, best_mag
+                best_found, best_mag = False, 0
+                continue
+            if above and mag > best_mag:
+                best_mag, best_index = mag, index
+                path.clear()
+            if best_found or above:
+                best_found = True
+                span += 1
+            continue
+
+        rel = index - peak
+        path.step(index, mag, above, rel, ref_mag, mode)
+        if not frame - 2 <= rel <= frame + 2:
+            continue
+        if above and (not best_found or mag > best_mag):
+            best_found, best_mag, best_index = True, mag, index
+        if rel == frame + 2:
+            if not best_found:
+                return peak, None
+            return peak, path.index if path.found else best_index
+    return peak, None
 
 
 # ============================================================================
