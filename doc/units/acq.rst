@@ -164,12 +164,56 @@ SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks t
             sync_lost and return to SEARCH with the NCO frequency cleared.
 =========== ===============================================================================
 
+The first window after SEARCH also places the frame timing on the earliest
+path, as given in 5.2. Later windows keep to their five results.
+
 A stop (rx_enable low) clears every state, the queue, the result count and
 the NCO frequency.
 The state machine starts in LOAD with PN420 when hdr_auto is set, and with
 hdr_forced otherwise.
 
-5.2 Carrier
+5.2 First path
+--------------
+
+A 0 dB echo gives two equal peaks, and the search keeps whichever is larger.
+When that is the later one, the channel estimator's header window starts
+after the direct path and sees only a ghost of it. The first CONFIRM window
+therefore also looks back over the results P + F - (N - 1) to P + F - 3,
+with N the header length (420, 595 or 945), the largest impulse response span
+of the mode. The earliest of them that is above threshold and at least
+
+::
+
+   ceil(27 M / 32)          (M the magnitude of the search peak P)
+
+is taken as a path, and the largest of it and the next two results is kept.
+When the window also holds a result above threshold, that kept result
+replaces the window's own peak as P, and header positions, the carrier
+stages and the ring writer follow it. The window's own result still confirms
+the frame period, so a look-back path never confirms on its own.
+
+The look-back runs during SEARCH as well, measured from the largest result
+so far, because a direct path that passes before the search ends would
+otherwise be lost. A larger result restarts it. The fraction 27/32 is a
+constant. It lies above the partial peaks of the cyclic extensions (0.42 of
+the peak at PN945, up to about 0.49 after the magnitude estimate and noise).
+
+The lag-1 differential of two overlapping headers also contains products of
+the two copies of the PN core, which are themselves shifts of the sequence
+and give correlation ghosts. For two equal paths 302 symbols apart at PN945
+the largest ghost lies 35 symbols before the direct path and reaches 0.72 to
+0.89 of the peak, depending on the phase between the paths. Where it exceeds
+27/32 of the peak it is taken as the first path, and the header positions
+are then 35 symbols early. At a phase of half a turn between the paths the
+ghost stayed below the fraction and the direct path above it in every frame
+of the unit testbench's runs.
+
+When CONFIRM_FRAMES is 1, the first window also schedules the first ring
+header. A header start moved back by more than about 290 symbols (PN945) has
+then already left the delay line of section 6, so the first frame is not
+written and writing starts one frame later.
+
+5.3 Carrier
 -----------
 
 Three stages set nco_freq, the NCO frequency per front end sample in turns
@@ -268,7 +312,7 @@ removes the whole error in one frame at PN420 (2F = 8,400 samples against
 carrier_lock is high in SYNC, in the fine stage, while the last delta lies
 strictly between -2^20 and 2^20 (1/16 turn per frame, 112 Hz at PN420).
 
-5.3 Timing
+5.4 Timing
 ----------
 
 The timing loop uses the Gardner detector on every symbol, because the header
@@ -299,7 +343,7 @@ and starts from zero after a reset or a stop. timing_lock is set at each
 window end in SYNC when the sum of e since the previous window end lies
 strictly between -2^22 and 2^22, and is low outside SYNC.
 
-5.4 Front end losses
+5.5 Front end losses
 --------------------
 
 A pulse of either field of fe_acq_evt while rx_enable is high means that
@@ -360,7 +404,7 @@ sync_lost     SYNC reaches loss_frames misses
 ============= =============================================================
 
 Status: signal_lock is high in CONFIRM and SYNC, frame_sync in SYNC,
-carrier_lock as in 5.2, timing_lock as in 5.3, hdr_mode is the current mode
+carrier_lock as in 5.3, timing_lock as in 5.4, hdr_mode is the current mode
 and carrier_freq the NCO frequency.
 
 8. Not built
@@ -403,6 +447,12 @@ pn420_carrier_at_sync    PN420 at 0 Hz with three confirmations and one
 front_end_loss           FIFO overflow event in sync, then a real gap of
                          1,000 symbols with its sample-gap event
 pn595_lock               PN595 in the header table's format at +80 kHz
+pn945_echo_first_path    PN945, two equal paths 302 symbols apart (phase half
+                         a turn), search peak on the echo and frame timing on
+                         the direct path from the first window
+pn945_echo_first_path_   the same with the search starting between the two
+in_search                paths, so that the direct path of the next frame
+                         passes during the search
 ======================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together
@@ -411,8 +461,12 @@ symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
 for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
 their reset values.
 
-The state machine and the ring writer are checked by their effects (events,
-status and ring tags) and have no model.
+The peaks of the search and of the first window are compared with the
+model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
+in the three tests at +150 kHz, where the single path must keep the first
+window one frame after the search peak. The rest of the state machine and
+the ring writer are checked by their effects (events, status and ring tags)
+and have no model.
 
 10. Measured results
 ====================

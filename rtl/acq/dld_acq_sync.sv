@@ -60,6 +60,9 @@ module dld_acq_sync
   localparam int unsigned DELAY_W = 10;
   localparam int unsigned WINDOW_HALF = 2;
   localparam int unsigned LOSS_SPAN = 64;
+  localparam int unsigned PATH_NUM = 27;
+  localparam int unsigned PATH_SHIFT = 5;
+  localparam int unsigned PATH_REFINE = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -95,6 +98,15 @@ module dld_acq_sync
     return frame_length(mode) - count_t'(4);
   endfunction
 
+  // Largest channel impulse response span, the header length
+  function automatic count_t response_span(dld_hdr_mode_e mode);
+    unique case (mode)
+      HDR_PN420: return count_t'(420);
+      HDR_PN595: return count_t'(595);
+      default:   return count_t'(945);
+    endcase
+  endfunction
+
   function automatic dld_hdr_mode_e next_mode(dld_hdr_mode_e mode);
     unique case (mode)
       HDR_PN420: return HDR_PN595;
@@ -124,6 +136,12 @@ module dld_acq_sync
   logic                      above;
   logic                      window_end;
   logic                      in_window;
+  logic                      search_take;
+  logic                      search_done;
+  logic                      window_take;
+  count_t                    window_best;
+  logic                      first_window;
+  count_t                    confirm_peak;
 
   // Fields of the other submodules
   logic                      unused_cfg;
@@ -142,6 +160,76 @@ module dld_acq_sync
   ) + count_t'(WINDOW_HALF));
   assign window_end = (rel == frame_length(mode) + count_t'(WINDOW_HALF));
   assign window_tick = corr_valid && in_window && window_end && (state == SY_SYNC);
+
+  assign search_done = best_found && (span == peak_span(mode));
+  assign search_take = (state == SY_SEARCH) && corr_valid && !search_done && above &&
+      (corr_mag > best_mag);
+  assign window_take = above && (!best_found || corr_mag > best_mag);
+  assign window_best = window_take ? result_index : best_index;
+
+  // ==========================================================================
+  // First path
+  // ==========================================================================
+  // A 0 dB echo gives two equal peaks, and the later one must not set the
+  // frame timing, so the earliest result of 27/32 of the peak within one
+  // response span before the next header's peak is kept.
+  logic                   path_active;
+  logic                   path_clear;
+  count_t                 path_ref;
+  count_t                 path_rel;
+  logic                   path_early;
+  logic       [SUM_W-1:0] path_floor;
+  logic       [SUM_W+4:0] path_scaled;
+  logic                   path_found;
+  count_t                 path_index;
+  logic       [SUM_W-1:0] path_mag;
+  logic       [      1:0] path_refine;
+
+  assign path_active = ((state == SY_SEARCH) && best_found) ||
+      ((state == SY_CONFIRM) && first_window);
+  assign path_clear = !path_active || search_take || ((state == SY_SEARCH) && fe_loss);
+  assign path_ref = (state == SY_SEARCH) ? best_index : peak_index;
+  assign path_rel = result_index - path_ref;
+  assign path_early = (path_rel >= frame_length(mode) - response_span(mode) + count_t'(1)) &&
+      (path_rel <= frame_length(mode) - count_t'(3));
+  assign path_scaled = (SUM_W + 5)'(PATH_NUM) * (SUM_W + 5)'(best_mag) +
+      (SUM_W + 5)'((1 << PATH_SHIFT) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_floor  <= '0;
+      path_found  <= 1'b0;
+      path_index  <= '0;
+      path_mag    <= '0;
+      path_refine <= '0;
+    end else begin
+      // Floor of the search peak, one cycle after it and kept through the
+      // first window. Results are at least 68 cycles apart.
+      if (state == SY_SEARCH) begin
+        path_floor <= SUM_W'(path_scaled >> PATH_SHIFT);
+      end
+
+      if (path_clear) begin
+        path_found  <= 1'b0;
+        path_refine <= '0;
+      end else if (corr_valid && path_found && (path_refine != '0)) begin
+        path_refine <= path_refine - 2'd1;
+        if (corr_mag > path_mag) begin
+          path_index <= result_index;
+          path_mag   <= corr_mag;
+        end
+      end else if (corr_valid && !path_found && path_early && above &&
+                   (corr_mag >= path_floor)) begin
+        path_found  <= 1'b1;
+        path_index  <= result_index;
+        path_mag    <= corr_mag;
+        path_refine <= 2'(PATH_REFINE);
+      end
+    end
+  end
+
+  // The first window takes the first path once its own peak confirms the frame
+  assign confirm_peak = (first_window && path_found) ? path_index : window_best;
 
   // ==========================================================================
   // Header and carrier state machine
@@ -162,6 +250,7 @@ module dld_acq_sync
       best_re           <= '0;
       best_im           <= '0;
       best_found        <= 1'b0;
+      first_window      <= 1'b0;
       recheck           <= 1'b0;
       span              <= '0;
       confirms          <= '0;
@@ -180,6 +269,7 @@ module dld_acq_sync
     end else if (!enable) begin
       state          <= SY_IDLE;
       result_index   <= '0;
+      first_window   <= 1'b0;
       coarse_start   <= 1'b0;
       carrier_clear  <= 1'b0;
       window_done    <= 1'b0;
@@ -221,8 +311,9 @@ module dld_acq_sync
         SY_SEARCH: begin
           if (corr_valid) begin
             dwell <= dwell + count_t'(1);
-            if (best_found && span == peak_span(mode)) begin
+            if (search_done) begin
               peak_index   <= best_index;
+              first_window <= 1'b1;
               confirms     <= '0;
               coarse_start <= 1'b1;
               best_found   <= 1'b0;
@@ -230,7 +321,7 @@ module dld_acq_sync
               span         <= '0;
               state        <= SY_CONFIRM;
             end else begin
-              if (above && corr_mag > best_mag) begin
+              if (search_take) begin
                 best_mag   <= corr_mag;
                 best_re    <= corr_re;
                 best_im    <= corr_im;
@@ -259,7 +350,7 @@ module dld_acq_sync
         // Peaks one frame apart
         SY_CONFIRM, SY_SYNC: begin
           if (corr_valid && in_window) begin
-            if (above && (!best_found || corr_mag > best_mag)) begin
+            if (window_take) begin
               best_found <= 1'b1;
               best_mag   <= corr_mag;
               best_re    <= corr_re;
@@ -267,18 +358,14 @@ module dld_acq_sync
               best_index <= result_index;
             end
             if (window_end) begin
-              best_found <= 1'b0;
-              best_mag   <= '0;
+              best_found   <= 1'b0;
+              best_mag     <= '0;
+              first_window <= 1'b0;
               if (best_found || above) begin
-                peak_index   <= (above && (!best_found || corr_mag > best_mag)) ?
-                    result_index : best_index;
-                window_done <= 1'b1;
-                window_peak  <= (above && (!best_found || corr_mag > best_mag)) ?
-                    result_index : best_index;
-                window_centered <= ((above && (!best_found || corr_mag > best_mag)) ?
-                    result_index : best_index) == peak_index + frame_length(
-                    mode
-                );
+                peak_index      <= confirm_peak;
+                window_done     <= 1'b1;
+                window_peak     <= confirm_peak;
+                window_centered <= confirm_peak == peak_index + frame_length(mode);
                 misses <= '0;
                 recheck <= 1'b0;
                 if (state == SY_CONFIRM) begin
@@ -289,10 +376,7 @@ module dld_acq_sync
                   end
                 end
                 hdr_schedule <= (state == SY_SYNC) || (confirms + 4'd1 >= cfg_acq.confirm_frames);
-                hdr_schedule_at   <= ((above && (!best_found || corr_mag > best_mag)) ?
-                    result_index : best_index) - peak_offset(
-                    mode
-                );
+                hdr_schedule_at <= confirm_peak - peak_offset(mode);
                 hdr_schedule_lost <= 1'b0;
               end else if (state == SY_CONFIRM && cfg_rx.hdr_auto) begin
                 // PN595 and PN945 share their core, so a header of either

@@ -22,6 +22,13 @@ CYCLES_PER_SAMPLE = 35
 THRESH = 0x4000              # reset value of SEARCH_THRESH
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
+# Two-path runs whose search peak lies on the echo (seen by the model
+# before the coarse carrier step, so independent of the unit's NCO)
+START_AFTER_SEARCH = 3000
+SEED_AFTER_SEARCH = 1
+START_IN_SEARCH = 217
+SEED_IN_SEARCH = 1
+
 
 def signed(value, bits):
     return value - (1 << bits) if value & (1 << (bits - 1)) else value
@@ -124,7 +131,8 @@ class Bench:
             elif name == "alias_ready":
                 record.update(mags=[int(unit.alias_mag[k].value) for k in range(3)])
             elif name == "window_done":
-                record.update(theta=unit.theta_new.value.to_signed(),
+                record.update(peak=int(unit.window_peak.value),
+                              theta=unit.theta_new.value.to_signed(),
                               prev=unit.theta_prev.value.to_signed(),
                               valid=int(unit.theta_new_valid.value),
                               prev_valid=int(unit.theta_prev_valid.value),
@@ -265,6 +273,27 @@ def check_carrier(bench, mode, kp=4, ki=8, avg=4):
     return choice, updates
 
 
+def check_first_window(bench, mode):
+    """Peak of the search and of the first confirmation window against the
+    model, from the unit's own correlation results. Returns both."""
+    assert bench.loads == 1, f"{bench.loads} reference loads"
+    results = [(raw[2].to_unsigned(), raw[4]) for raw in bench.results]
+    search, first = acq_model.search_peaks(results, mode)
+    assert first is not None, "the model found no first window"
+    windows = [r for r in bench.carrier if r["event"] == "window_done"]
+    assert windows, "no window end"
+    assert windows[0]["peak"] == first, \
+        f"first window peak {windows[0]['peak']}, model {first} (search peak {search})"
+    return search, first
+
+
+def path_offset(index, mode, start):
+    """Position of a result relative to the peak of the direct path."""
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    rel = (index + start - acq_model.peak_offset(mode)) % frame_len
+    return rel - frame_len if rel > frame_len // 2 else rel
+
+
 def checker_clean(dut):
     failures = int(dut.u_acq_checker.failures.value)
     assert failures == 0, f"{failures} bound assertion failures"
@@ -375,7 +404,45 @@ async def lock_all_stages(dut, mode, offset, start, frames, seed):
     choice, updates = check_carrier(bench, mode)
     assert choice == 0 and updates >= 1, (choice, updates)
     check_correlator(bench, mode)
+
+    # One path: the first window stays one frame after the search peak
+    search, first = check_first_window(bench, mode)
+    assert first == search + dtmb_stim.FRAME_LEN[mode], (search, first)
+    assert path_offset(first, mode, start) == 0, f"peak {first} is not on the path"
     checker_clean(dut)
+
+
+async def echo_first_path(dut, start, seed):
+    """Two equal paths 302 symbols apart at PN945 (0 dB echo, phase half a
+    turn). The search peak lies on the echo, and the first confirmation
+    window must move the frame timing back to the direct path, bit for bit
+    with the model. The ring headers then start with the direct path."""
+    mode = 2
+    bench = await lock_run(dut, mode, 0.0, start, frames=4.6, seed=seed, echo=(302, -1.0))
+    frames, st = report_lock(bench, mode, start, 0.0)
+    assert st["frame_sync"], st
+    assert not bench.events["sync_lost"], "sync lost"
+    check_correlator(bench, mode)
+    search, first = check_first_window(bench, mode)
+    cocotb.log.info(f"search peak at {path_offset(search, mode, start)}, first window at "
+                    f"{path_offset(first, mode, start)} from the direct path")
+    assert path_offset(search, mode, start) == 302, "the search peak is not on the echo"
+    assert path_offset(first, mode, start) == 0, "frame timing not on the direct path"
+    check_ring(bench, mode, start)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn945_echo_first_path(dut):
+    """Echo peak found first, direct path in the first window."""
+    await echo_first_path(dut, START_AFTER_SEARCH, SEED_AFTER_SEARCH)
+
+
+@cocotb.test()
+async def pn945_echo_first_path_in_search(dut):
+    """The search starts between the two paths, so the direct path of the
+    next frame passes while the search still runs."""
+    await echo_first_path(dut, START_IN_SEARCH, SEED_IN_SEARCH)
 
 
 @cocotb.test()
