@@ -201,12 +201,14 @@ the peak at PN945, up to about 0.49 after the magnitude estimate and noise).
 The lag-1 differential of two overlapping headers also contains products of
 the two copies of the PN core, which are themselves shifts of the sequence
 and give correlation ghosts. For two equal paths 302 symbols apart at PN945
-the largest ghost lies 35 symbols before the direct path and reaches 0.72 to
-0.89 of the peak, depending on the phase between the paths. Where it exceeds
-27/32 of the peak it is taken as the first path, and the header positions
-are then 35 symbols early. At a phase of half a turn between the paths the
-ghost stayed below the fraction and the direct path above it in every frame
-of the unit testbench's runs.
+the largest ghost lies 35 symbols before the direct path, and its size
+depends on the phase between the paths. It stays below 27/32 of the peak at
+a phase of 0 or half a turn, but can exceed it at other phases. It is then
+taken as the first path and the header positions are 35 symbols early, so
+the carrier stages of 5.3 sum the header core out of line. No fraction
+separates such a ghost from the direct path at every phase. In noise the
+direct path can also fall below 27/32 of an echo peak, and the timing then
+stays on the echo.
 
 When CONFIRM_FRAMES is 1, the first window also schedules the first ring
 header. A header start moved back by more than about 290 symbols (PN945) has
@@ -427,33 +429,33 @@ CORDIC angle, the medium estimate, the alias decision, each header phase
 and each fine update are compared with the model (dld_model.acq), with the
 header starts taken from the unit. The tests are listed below.
 
-======================== =====================================================
-Test                     Case
-======================== =====================================================
-table_readback           header table words and the unused fourth mode
-pn420_lock_plus_150khz   PN420 at +150 kHz, registers at reset values, all
-                         three carrier stages to carrier lock
-pn595_lock_plus_150khz   the same at PN595
-pn945_lock_plus_150khz   the same at PN945
-pn420_lock_minus_120khz  PN420 at -120 kHz, frame sync and coarse estimate
-pn420_lock_input_levels  symbol levels of 120 and 1,400 with the reset
-                         threshold
-pn945_auto_search        PN945 found from a search that starts at PN420
-sync_loss                headers stop after lock
-alias_with_echo          0 dB echo at 40 us and a carrier jump of +25 kHz at
-                         the first window end, which the alias test must undo
-pn420_carrier_at_sync    PN420 at 0 Hz with three confirmations and one
-                         medium header, NCO within 100 Hz at sync_found
-front_end_loss           FIFO overflow event in sync, then a real gap of
-                         1,000 symbols with its sample-gap event
-pn595_lock               PN595 in the header table's format at +80 kHz
-pn945_echo_first_path    PN945, two equal paths 302 symbols apart (phase half
-                         a turn), search peak on the echo and frame timing on
-                         the direct path from the first window
-pn945_echo_first_path_   the same with the search starting between the two
-in_search                paths, so that the direct path of the next frame
-                         passes during the search
-======================== =====================================================
+=============================== =====================================================
+Test                            Case
+=============================== =====================================================
+table_readback                  header table words and the unused fourth mode
+pn420_lock_plus_150khz          PN420 at +150 kHz, registers at reset values, all
+                                three carrier stages to carrier lock
+pn595_lock_plus_150khz          the same at PN595
+pn945_lock_plus_150khz          the same at PN945
+pn420_lock_minus_120khz         PN420 at -120 kHz, frame sync and coarse estimate
+pn420_lock_input_levels         symbol levels of 120 and 1,400 with the reset
+                                threshold
+pn945_auto_search               PN945 found from a search that starts at PN420
+sync_loss                       headers stop after lock
+alias_with_echo                 0 dB echo at 40 us and a carrier jump of +25 kHz at
+                                the first window end, which the alias test must undo
+pn420_carrier_at_sync           PN420 at 0 Hz with three confirmations and one
+                                medium header, NCO within 100 Hz at sync_found
+front_end_loss                  FIFO overflow event in sync, then a real gap of
+                                1,000 symbols with its sample-gap event
+pn595_lock                      PN595 in the header table's format at +80 kHz
+pn945_echo_first_path           PN945, two equal paths 302 symbols apart (phase half
+                                a turn), search peak on the echo and frame timing on
+                                the direct path from the first window
+pn945_echo_first_path_in_search the same with the search starting between the two
+                                paths, so that the direct path of the next frame
+                                passes during the search
+=============================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
