@@ -465,8 +465,8 @@ their reset values.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
-in the three tests at +150 kHz, where the single path must keep the first
-window one frame after the search peak. The rest of the state machine and
+in the PN595 and PN945 tests at +150 kHz, where the single path must keep
+the first window one frame after the search peak. The rest of the state machine and
 the ring writer are checked by their effects (events, status and ring tags)
 and have no model.
 
