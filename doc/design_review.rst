@@ -189,7 +189,9 @@ Nothing was run for them. Each case was settled as shown in the table below.
      - Every alias of the medium estimate within +-150 kHz is tested against
        the coherent PN correlation of a stored header, and the strongest is
        kept.
-     - acq.alias_with_echo, with a 0 dB echo at 40 us at PN420.
+     - acq.alias_with_echo, with a 0 dB echo at 40 us at PN420, and
+       top_echo and top_echo_two_iter, which decode the 0 dB echo at 40 us
+       at PN945 at the top level.
    * - SR-4
      - After a deinterleaver restart on a timeout, old AXI responses with the
        same IDs answer new requests, so branches receive other branches'

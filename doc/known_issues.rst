@@ -21,14 +21,6 @@ top-level suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_echo.echo_0db_40us, top_echo_two_iter.echo_40us_two_iter
-     - No packet is correct with a 0 dB echo at 40 us at PN945, with one or
-       two iterations, although every unit boundary matches the model.
-       Acquisition keeps the later of the two equal header peaks, so the
-       frame timing sits on the echo, 302 symbols late. The direct path
-       then lies before the channel estimator's window, which sees only its
-       ghost at lag 209. A run with the echo at -1 dB timed on the direct
-       path and decoded every packet.
    * - top_counters.counters_lock_and_frames
      - After six frames of silence at LOSS_FRAMES = 4, CNT_FRAME_LOST reads
        3 where the acquisition specification marks each missed window lost
@@ -103,7 +95,8 @@ listed in the table below.
        front end and the residual carrier and timing errors, and a complex
        gain fitted per frame recovers at most 0.7 dB, so the loss is not a
        scale or phase error of the whole frame. Its cause is not found. The
-       echo case also carries the acquisition fault of section 1.
+       echo figure was measured before frames were timed on the first path,
+       and make mer was not run again.
    * - Channel estimator correlation within its 72,000-cycle budget at PN945
      - 141,581 cycles (make test-chest)
      - Neither more lanes nor a cancellation that visits only the lags of
@@ -143,6 +136,17 @@ testbench, synthesis or reasoning.
   and not measured. A deeper channel buffer or an abort rule that counts
   the frame's budget is needed. Only lane counts that give an even number
   of chunks are supported.
+* Acquisition, first path: the lag-1 differential correlation turns two
+  overlapping headers into ghosts. With two equal paths 302 symbols apart at
+  PN945, a ghost 35 symbols before the direct path can pass 27/32 of the
+  peak when the phase between the paths is not near 0 or half a turn (4 to
+  10 of 42 frames in NumPy runs made outside the project), and the frame
+  timing is then 35 symbols early. In noise the direct path can fall below
+  27/32 of the echo's peak (1 of 42 frames at half a turn), and the timing
+  stays on the echo. With CONFIRM_FRAMES = 1 a first path more than about
+  290 symbols before the search peak at PN945 is found after its header has
+  left the delay line, so the first frame after sync is not written. A
+  coherent check of each candidate would remove the ghosts.
 * Acquisition: the timing loop and the state machine have no model, and the
   front-end replay compares only the 7 to 13 outputs before the first
   steering change. The timing loop's bandwidth scales with the square of

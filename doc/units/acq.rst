@@ -420,8 +420,8 @@ read by nothing, and the affected outputs are held at zero.
 9. Verification
 ===============
 
-The unit testbench (make test-acq, test-acq_modes and test-acq_events, three
-suites of one test module) drives symbol streams of the team's own
+The unit testbench (make test-acq, test-acq_modes, test-acq_events and
+test-acq_echo, four suites of one test module) drives symbol streams of the team's own
 headers (maximal-length sequences of degree 8 and 9 with the cyclic
 extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
 offsets, and closes the carrier loop by derotating the stimulus with the
@@ -500,6 +500,10 @@ PN945, +40 kHz, search from PN420               5.15      9        2 Hz        m
 PN420, +150 kHz, tuner 100 ppm fast             3.09      9        2 Hz        make test-rx
 PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        make test-rx
 =============================================== ========= ======== =========== ==============
+
+With two equal paths 302 symbols apart at PN945 and no carrier offset, frame
+sync comes after 3.15 frames, or 2.15 when the direct path passes during the
+search, and the frames are timed on the direct path (make test-acq_echo).
 
 In the two runs from tuner samples, the integral term I / 2^12 of the timing
 loop ended at 4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for

@@ -1,6 +1,6 @@
 $(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq,))
 
-# Three suites on one image, so that make -j runs the long lock tests side by
+# Four suites on one image, so that make -j runs the long lock tests side by
 # side: $(call acq_suite,SUITE,TESTS), TESTS a regular expression of names
 define acq_suite
 SUITES           += $(1)
@@ -18,3 +18,4 @@ endef
 $(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz))
 $(eval $(call acq_suite,acq_modes,pn595_lock_plus_150khz|pn945_lock_plus_150khz|pn945_auto_search|pn595_lock))
 $(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss))
+$(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search))

@@ -10,15 +10,15 @@ is 604.8 MHz (80 cycles per symbol).
 Every unit is written and passes its own testbench. At the top level the
 multi-carrier chain decodes 4, 16 and 64QAM at rates 0.4, 0.6 and 0.8,
 32QAM with its codeword phase search and 4QAM-NR, in the PN420, PN595 and
-PN945 header modes, with one or two reconstruction iterations, on AWGN and a
-short two-path channel, with every unit boundary checked bit for bit against
-the reference model. Lock within 30 frames from +-150 kHz and with the tuner
+PN945 header modes, with one or two reconstruction iterations, on AWGN, a
+short two-path channel and a 0 dB echo at 40 us, with every unit boundary
+checked bit for bit against the reference model. Lock within 30 frames from +-150 kHz and with the tuner
 clock 100 ppm off, core and tuner resets alone, a cleared enable, AXI write
 and read errors, stalls and a DRAM that never answers, a codeword that fails
 and a change of constellation and rate pass at the top level. The small
-build runs its own top-level test up to the deinterleaver. The 0 dB echo at
-40 us, the single-carrier path and the targets listed in the known issues do
-not work yet.
+build runs its own top-level test up to the deinterleaver. The
+single-carrier path, a change of header mode, carrier mode or M, and the
+targets listed in the known issues do not work yet.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
