@@ -1,5 +1,6 @@
 -f rtl/dld_small.f
 dv/tb/dld_stream_recorder.sv
 dv/tb/dld_change_recorder.sv
+dv/tb/dld_tb_dram.sv
 dv/tb/dld_tb.sv
 dv/tb/dld_tb_bind.sv
