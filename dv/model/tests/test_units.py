@@ -352,7 +352,8 @@ def test_packetizer_flywheel():
     packets = tx.ts_packets(20, rng)
     sent = [bytes(p) for p in packets]
     stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
-    # One bad sync byte is bridged at a flywheel of 2, two in a row lose sync
+    # One bad sync byte is bridged at a flywheel of 2 and leaves as 0x47, two
+    # in a row lose sync
     for index in (4, 8, 9):
         stream[index * 1504] ^= 1
     packetizer = outer.Packetizer(2)
@@ -360,8 +361,8 @@ def test_packetizer_flywheel():
         packetizer.push(int(bit), False)
     got = [data for data, _ in packetizer.packets]
     assert got[:4] == sent[:4]
-    assert got[4] == bytes([0xC7]) + sent[4][1:]
-    assert got[5:8] == sent[5:8] and got[8][0] == 0xC7
+    assert got[4] == sent[4]
+    assert got[5:8] == sent[5:8] and got[8] == sent[8]
     assert packetizer.sync_lost == 1
     # Sync is found again and the rest leave in order
     resumed = sent.index(got[9])
