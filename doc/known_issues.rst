@@ -188,6 +188,14 @@ testbench, synthesis or reasoning.
   are never raised at the top level. Cover points are reached by
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
+* CI time: in the last clean-clone run of .ci/run, make -j8 test took about
+  21 minutes of wall time and the whole run about 32 minutes, within the
+  half-hour aim only for the tests. That run stopped at make mutants, where
+  M15 survived its named test (order_m1 keeps every branch on chip since
+  short branches stay local). The row now names tdi.order_m2, which kills
+  it, and make mutants was run again on its own. The longest suite is
+  acq_modes (about 21 minutes), because the acquisition image runs in the
+  simulator's slower form for the concurrent assertions of its checkers.
 * Memories: the macro models hold their read data until the next read, and
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
