@@ -14,40 +14,41 @@ top_PERIOD_PS     := 1653
 # ============================================================================
 # Stream tests of many frames, one suite each
 # ============================================================================
-# Each stream test of test_top_long.py is a suite of its own, so that make -j
-# runs them side by side: $(call top_stream,SUITE,TEST,FRAMES)
+# Each stream test is a suite of its own, so that make -j runs them side by
+# side: $(call top_suite,GROUP,MODULE,SUITE,TESTS,FRAMES), TESTS a regular
+# expression of test names of MODULE and GROUP the list the suite joins.
 # The cycle backstop and the time-out follow the number of frames.
-define top_stream
-SUITES            += $(1)
-TOP_LONG          += $(1)
-$(1)_TOP          := dld_tb
-$(1)_IMAGE        := top
-$(1)_MODULE       := test_top_long
-$(1)_FILTER       := \.$(2)\Z
-$(1)_DIR          := dv/top
-$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
-                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
-$(1)_SEED         := 1
-$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
-$(1)_PERIOD_PS    := 1653
+define top_suite
+SUITES            += $(3)
+$(1)              += $(3)
+$(3)_TOP          := dld_tb
+$(3)_IMAGE        := top
+$(3)_MODULE       := $(2)
+$(3)_FILTER       := \.($(4))\Z
+$(3)_DIR          := dv/top
+$(3)_OPTS          = +sample_dir=$(BUILD)/sim/$(3) +record_dir=$(BUILD)/sim/$(3) \
+                     +max_cycles=$(shell echo $$(( ($(5) + 4) * 400000 )))
+$(3)_SEED         := 1
+$(3)_TIMEOUT      := $(shell echo $$(( ($(5) + 4) * 150 )))
+$(3)_PERIOD_PS    := 1653
 endef
 
 # Longest first, so that make -j starts them first
 TOP_LONG :=
-$(eval $(call top_stream,top_lock,lock_at_150khz,34))
-$(eval $(call top_stream,top_ppm_fast,tuner_100ppm_fast,30))
-$(eval $(call top_stream,top_ppm_slow,tuner_100ppm_slow,30))
-$(eval $(call top_stream,top_core_reset,core_reset_mid_traffic,16))
-$(eval $(call top_stream,top_enable,enable_cleared_mid_traffic,16))
-$(eval $(call top_stream,top_tuner_reset,tuner_reset_mid_traffic,18))
-$(eval $(call top_stream,top_stall,axi_long_stall,14))
-$(eval $(call top_stream,top_echo,echo_0db_40us,12))
-$(eval $(call top_stream,top_mode_change,mode_change_mid_stream,12))
-$(eval $(call top_stream,top_codeword_fail,codeword_fails_are_flagged,12))
-$(eval $(call top_stream,top_slverr,axi_write_slverr,12))
-$(eval $(call top_stream,top_two_path,two_path_decode,8))
-$(eval $(call top_stream,top_two_iter,two_iterations_decode,8))
-$(eval $(call top_stream,top_echo_two_iter,echo_40us_two_iter,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_lock,lock_at_150khz,34))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_ppm_fast,tuner_100ppm_fast,30))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_ppm_slow,tuner_100ppm_slow,30))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_core_reset,core_reset_mid_traffic,16))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_enable,enable_cleared_mid_traffic,16))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_tuner_reset,tuner_reset_mid_traffic,18))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_stall,axi_long_stall,14))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_echo,echo_0db_40us,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_mode_change,mode_change_mid_stream,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_codeword_fail,codeword_fails_are_flagged,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_slverr,axi_write_slverr,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_two_path,two_path_decode,8))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_two_iter,two_iterations_decode,8))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_echo_two_iter,echo_40us_two_iter,12))
 
 # All of them at once, with one summary
 .PHONY: test-top_long
@@ -76,28 +77,13 @@ $(eval $(call top_newuser,top_newuser_low,decode_reset_values_low_level))
 # ============================================================================
 # DRAM errors, resets, counters and interrupts, one suite each
 # ============================================================================
-# $(call top_errors,SUITE,TESTS,FRAMES), TESTS a regular expression of names
-define top_errors
-SUITES            += $(1)
-TOP_ERRORS        += $(1)
-$(1)_TOP          := dld_tb
-$(1)_IMAGE        := top
-$(1)_MODULE       := test_top_errors
-$(1)_FILTER       := \.($(2))\Z
-$(1)_DIR          := dv/top
-$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
-                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
-$(1)_SEED         := 1
-$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
-$(1)_PERIOD_PS    := 1653
-endef
 
 TOP_ERRORS :=
-$(eval $(call top_errors,top_dram_hung,dram_never_answers,26))
-$(eval $(call top_errors,top_resets,resets_alone_mid_traffic,24))
-$(eval $(call top_errors,top_counters,counters_lock_and_frames,18))
-$(eval $(call top_errors,top_rd_slverr,axi_read_slverr,12))
-$(eval $(call top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_triple_rate|si_fail_and_tap_overflow,12))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_dram_hung,dram_never_answers,26))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_resets,resets_alone_mid_traffic,24))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_counters,counters_lock_and_frames,18))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_rd_slverr,axi_read_slverr,12))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_triple_rate|si_fail_and_tap_overflow,12))
 
 .PHONY: test-top_errors
 test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)
@@ -106,27 +92,12 @@ test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)
 # ============================================================================
 # Data and header modes, one suite per stream
 # ============================================================================
-# $(call top_modes,SUITE,TEST,FRAMES), with FRAMES the stream's length
-define top_modes
-SUITES            += $(1)
-TOP_MODES         += $(1)
-$(1)_TOP          := dld_tb
-$(1)_IMAGE        := top
-$(1)_MODULE       := test_top_modes
-$(1)_FILTER       := \.$(2)\Z
-$(1)_DIR          := dv/top
-$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
-                     +max_cycles=$(shell echo $$(( ($(3) + 4) * 400000 )))
-$(1)_SEED         := 1
-$(1)_TIMEOUT      := $(shell echo $$(( ($(3) + 4) * 150 )))
-$(1)_PERIOD_PS    := 1653
-endef
 
 TOP_MODES :=
-$(eval $(call top_modes,top_modes_square,square_modes_pn420,16))
-$(eval $(call top_modes,top_modes_qam32,qam32_phase_search_pn595,18))
-$(eval $(call top_modes,top_modes_nr,nr_modes_pn945,16))
-$(eval $(call top_modes,top_modes_qam32_reset,qam32_search_count4_pn595,18))
+$(eval $(call top_suite,TOP_MODES,test_top_modes,top_modes_square,square_modes_pn420,16))
+$(eval $(call top_suite,TOP_MODES,test_top_modes,top_modes_qam32,qam32_phase_search_pn595,18))
+$(eval $(call top_suite,TOP_MODES,test_top_modes,top_modes_nr,nr_modes_pn945,16))
+$(eval $(call top_suite,TOP_MODES,test_top_modes,top_modes_qam32_reset,qam32_search_count4_pn595,18))
 
 .PHONY: test-top_modes
 test-top_modes: $(foreach s,$(TOP_MODES),$(BUILD)/sim/$(s)/results.xml)
