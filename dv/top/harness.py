@@ -122,23 +122,6 @@ def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, 
 DRAM_BYTES = 1 << 24
 
 
-class _ErrorWrite(AxiRamWrite):
-    """A write that raises is answered with SLVERR by the slave model."""
-
-    def __init__(self, *args, every=0, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.every = every
-        self.calls = 0
-        self.errors = 0
-
-    async def _write(self, address, data):
-        self.calls += 1
-        if self.every and self.calls % self.every == 0:
-            self.errors += 1
-            raise IOError("SLVERR on purpose")
-        await super()._write(address, data)
-
-
 class SvDram:
     """The harness's own DRAM model (dv/tb/dld_tb_dram.sv), which runs in the
     simulator rather than in Python. Every Nth write beat or read burst is
@@ -166,22 +149,6 @@ class SvDram:
     @property
     def read_errors_sent(self):
         return int(self.dut.dram_read_errors.value)
-
-
-class ErrorRam(Memory):
-    """AxiRam whose every Nth write operation returns SLVERR and stores nothing."""
-
-    def __init__(self, dut, write_error_every):
-        super().__init__(DRAM_BYTES)
-        bus = AxiBus.from_prefix(dut, "m_axi")
-        self.write_if = _ErrorWrite(bus.write, dut.clk, dut.rst_n, reset_active_level=False,
-                                    mem=self.mem, every=write_error_every)
-        self.read_if = AxiRamRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False,
-                                  mem=self.mem)
-
-    @property
-    def errors_sent(self):
-        return self.write_if.errors
 
 
 class _ErrorRead(AxiRamRead):
@@ -257,7 +224,7 @@ class Bench:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
         # The DRAM model in the simulator is the default. A bus model in Python
-        # (AxiRam or ErrorRam) can be passed instead, at several times the
+        # (AxiRam or ReadErrorRam) can be passed instead, at several times the
         # simulation time.
         dut.dram_seed.value = seed & 0xFFFF_FFFF
         if ram is None:
