@@ -27,8 +27,7 @@ module dld_tb
     // TS consumer control, stall probability in 1/256
     input logic [7:0] ts_stall_level,
 
-    // DRAM model in the harness, or the bus model of the test on the m_axi ports
-    input  logic        dram_internal,
+    // DRAM model of the harness
     input  logic [ 8:0] dram_stall_level,
     input  logic        dram_hold,
     input  logic [31:0] dram_seed,
@@ -36,6 +35,10 @@ module dld_tb
     input  logic [15:0] dram_read_error_every,
     output logic [31:0] dram_write_errors,
     output logic [31:0] dram_read_errors,
+    input  logic        dram_erase_kick,
+    input  logic [ 7:0] dram_erase_attempts,
+    output logic [31:0] dram_erasures,
+    output logic [63:0] dram_erased_cycle,
 
     // Per-test cycle budget, restarted on every edge of watchdog_kick
     input logic [31:0] watchdog_limit,
@@ -52,45 +55,6 @@ module dld_tb
     output logic                  apb_pready,
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pslverr,
-
-    // AXI4 toward the DRAM model
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic                  m_axi_awlock,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic [           3:0] m_axi_awqos,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
-    output logic [  AXI_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [           7:0] m_axi_arlen,
-    output logic [           2:0] m_axi_arsize,
-    output logic [           1:0] m_axi_arburst,
-    output logic                  m_axi_arlock,
-    output logic [           3:0] m_axi_arcache,
-    output logic [           2:0] m_axi_arprot,
-    output logic [           3:0] m_axi_arqos,
-    output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready,
-    input  logic [  AXI_ID_W-1:0] m_axi_rid,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [           1:0] m_axi_rresp,
-    input  logic                  m_axi_rlast,
-    input  logic                  m_axi_rvalid,
-    output logic                  m_axi_rready,
 
     // Captured TS packets
     output logic             ts_pkt_done,
@@ -248,29 +212,45 @@ module dld_tb
   // ==========================================================================
   // DRAM model
   // ==========================================================================
-  logic                  axi_awready;
-  logic                  axi_wready;
-  logic [  AXI_ID_W-1:0] axi_bid;
-  logic [           1:0] axi_bresp;
-  logic                  axi_bvalid;
-  logic                  axi_arready;
-  logic [  AXI_ID_W-1:0] axi_rid;
-  logic [AXI_DATA_W-1:0] axi_rdata;
-  logic [           1:0] axi_rresp;
-  logic                  axi_rlast;
-  logic                  axi_rvalid;
+  // AXI4 between the design and the DRAM model
+  logic [  AXI_ID_W-1:0] m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic                  m_axi_awlock;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic [           3:0] m_axi_awqos;
+  logic                  m_axi_awvalid;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_bready;
+  logic [  AXI_ID_W-1:0] m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [           7:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic                  m_axi_arlock;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic [           3:0] m_axi_arqos;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_rready;
 
-  logic                  dram_awready;
-  logic                  dram_wready;
-  logic [  AXI_ID_W-1:0] dram_bid;
-  logic [           1:0] dram_bresp;
-  logic                  dram_bvalid;
-  logic                  dram_arready;
-  logic [  AXI_ID_W-1:0] dram_rid;
-  logic [AXI_DATA_W-1:0] dram_rdata;
-  logic [           1:0] dram_rresp;
-  logic                  dram_rlast;
-  logic                  dram_rvalid;
+  logic                  m_axi_awready;
+  logic                  m_axi_wready;
+  logic [  AXI_ID_W-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_arready;
+  logic [  AXI_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
 
   dld_tb_dram #(
       .ID_W  (AXI_ID_W),
@@ -278,7 +258,7 @@ module dld_tb
       .DATA_W(AXI_DATA_W)
   ) u_dram (
       .clk              (clk),
-      .rst_n            (rst_n && dram_internal),
+      .rst_n            (rst_n),
       .stall_level      (dram_stall_level),
       .seed             (dram_seed),
       .hold             (dram_hold),
@@ -286,43 +266,36 @@ module dld_tb
       .read_error_every (dram_read_error_every),
       .write_errors     (dram_write_errors),
       .read_errors      (dram_read_errors),
+      .erase_kick       (dram_erase_kick),
+      .erase_attempts   (dram_erase_attempts),
+      .cycle            (core_cycles),
+      .erasures         (dram_erasures),
+      .erased_cycle     (dram_erased_cycle),
       .awid             (m_axi_awid),
       .awaddr           (m_axi_awaddr),
       .awlen            (m_axi_awlen),
-      .awvalid          (m_axi_awvalid && dram_internal),
-      .awready          (dram_awready),
+      .awvalid          (m_axi_awvalid),
+      .awready          (m_axi_awready),
       .wdata            (m_axi_wdata),
       .wlast            (m_axi_wlast),
-      .wvalid           (m_axi_wvalid && dram_internal),
-      .wready           (dram_wready),
-      .bid              (dram_bid),
-      .bresp            (dram_bresp),
-      .bvalid           (dram_bvalid),
+      .wvalid           (m_axi_wvalid),
+      .wready           (m_axi_wready),
+      .bid              (m_axi_bid),
+      .bresp            (m_axi_bresp),
+      .bvalid           (m_axi_bvalid),
       .bready           (m_axi_bready),
       .arid             (m_axi_arid),
       .araddr           (m_axi_araddr),
       .arlen            (m_axi_arlen),
-      .arvalid          (m_axi_arvalid && dram_internal),
-      .arready          (dram_arready),
-      .rid              (dram_rid),
-      .rdata            (dram_rdata),
-      .rresp            (dram_rresp),
-      .rlast            (dram_rlast),
-      .rvalid           (dram_rvalid),
+      .arvalid          (m_axi_arvalid),
+      .arready          (m_axi_arready),
+      .rid              (m_axi_rid),
+      .rdata            (m_axi_rdata),
+      .rresp            (m_axi_rresp),
+      .rlast            (m_axi_rlast),
+      .rvalid           (m_axi_rvalid),
       .rready           (m_axi_rready)
   );
-
-  assign axi_awready = dram_internal ? dram_awready : m_axi_awready;
-  assign axi_wready  = dram_internal ? dram_wready : m_axi_wready;
-  assign axi_bid     = dram_internal ? dram_bid : m_axi_bid;
-  assign axi_bresp   = dram_internal ? dram_bresp : m_axi_bresp;
-  assign axi_bvalid  = dram_internal ? dram_bvalid : m_axi_bvalid;
-  assign axi_arready = dram_internal ? dram_arready : m_axi_arready;
-  assign axi_rid     = dram_internal ? dram_rid : m_axi_rid;
-  assign axi_rdata   = dram_internal ? dram_rdata : m_axi_rdata;
-  assign axi_rresp   = dram_internal ? dram_rresp : m_axi_rresp;
-  assign axi_rlast   = dram_internal ? dram_rlast : m_axi_rlast;
-  assign axi_rvalid  = dram_internal ? dram_rvalid : m_axi_rvalid;
 
   // ==========================================================================
   // Device under test
@@ -357,15 +330,15 @@ module dld_tb
       .m_axi_awprot (m_axi_awprot),
       .m_axi_awqos  (m_axi_awqos),
       .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(axi_awready),
+      .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (axi_wready),
-      .m_axi_bid    (axi_bid),
-      .m_axi_bresp  (axi_bresp),
-      .m_axi_bvalid (axi_bvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -377,12 +350,12 @@ module dld_tb
       .m_axi_arprot (m_axi_arprot),
       .m_axi_arqos  (m_axi_arqos),
       .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(axi_arready),
-      .m_axi_rid    (axi_rid),
-      .m_axi_rdata  (axi_rdata),
-      .m_axi_rresp  (axi_rresp),
-      .m_axi_rlast  (axi_rlast),
-      .m_axi_rvalid (axi_rvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .ts_data      (ts_data),
       .ts_valid     (ts_valid),
@@ -416,11 +389,11 @@ module dld_tb
     checked_q    <= rst_n;
     ts_stalled_q <= ts_valid && !ts_ready;
     ts_held_q    <= {ts_data, ts_start, ts_error};
-    aw_stalled_q <= m_axi_awvalid && !axi_awready;
+    aw_stalled_q <= m_axi_awvalid && !m_axi_awready;
     aw_held_q    <= {m_axi_awaddr, m_axi_awlen, m_axi_awid};
-    ar_stalled_q <= m_axi_arvalid && !axi_arready;
+    ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
     ar_held_q    <= {m_axi_araddr, m_axi_arlen, m_axi_arid};
-    w_stalled_q  <= m_axi_wvalid && !axi_wready;
+    w_stalled_q  <= m_axi_wvalid && !m_axi_wready;
     w_held_q     <= {m_axi_wdata, m_axi_wlast, m_axi_wstrb};
 
     // Outputs quiet in reset

@@ -26,6 +26,14 @@ module dld_tb_dram #(
     output logic [31:0] write_errors,
     output logic [31:0] read_errors,
 
+    // An edge of erase_kick makes the next read burst fail on erase_attempts
+    // tries at its address, after which its cycle is kept in erased_cycle
+    input  logic        erase_kick,
+    input  logic [ 7:0] erase_attempts,
+    input  logic [63:0] cycle,
+    output logic [31:0] erasures,
+    output logic [63:0] erased_cycle,
+
     input  logic [  ID_W-1:0] awid,
     input  logic [ADDR_W-1:0] awaddr,
     input  logic [       7:0] awlen,
@@ -111,10 +119,10 @@ module dld_tb_dram #(
   // ==========================================================================
   // Write path
   // ==========================================================================
-  logic [  ID_W-1:0] aw_id  [DEPTH];
-  logic [ADDR_W-1:0] aw_addr[DEPTH];
-  logic [       7:0] aw_len [DEPTH];
-  logic [QUEUE_LOG2:0] aw_head, aw_tail;
+  logic [  ID_W-1:0] aw_head_id;
+  logic [ADDR_W-1:0] aw_head_addr;
+  logic [       7:0] aw_head_len;
+  logic              aw_pop;
   logic [  ID_W-1:0] b_id  [DEPTH];
   logic [       1:0] b_resp[DEPTH];
   logic [QUEUE_LOG2:0] b_head, b_tail;
@@ -125,14 +133,30 @@ module dld_tb_dram #(
   logic [QUEUE_LOG2:0] aw_count;
   logic [QUEUE_LOG2:0] b_count;
 
-  assign aw_count = aw_tail - aw_head;
-  assign b_count  = b_tail - b_head;
-  assign awready  = rst_n && !stall[0] && aw_count < DEPTH && b_count < DEPTH - 1;
-  assign wready   = rst_n && !stall[2] && aw_count != 0;
+  assign b_count = b_tail - b_head;
+  assign awready = rst_n && !stall[0] && aw_count < DEPTH && b_count < DEPTH - 1;
+  assign wready  = rst_n && !stall[2] && aw_count != 0;
+  assign aw_pop  = wvalid && wready && w_beat == aw_head_len;
+
+  dld_tb_dram_queue #(
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .QUEUE_LOG2(QUEUE_LOG2)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (awvalid && awready),
+      .push_id  (awid),
+      .push_addr(awaddr),
+      .push_len (awlen),
+      .pop      (aw_pop),
+      .head_id  (aw_head_id),
+      .head_addr(aw_head_addr),
+      .head_len (aw_head_len),
+      .count    (aw_count)
+  );
 
   initial begin
-    aw_head       = '0;
-    aw_tail       = '0;
     b_head        = '0;
     b_tail        = '0;
     w_beat        = '0;
@@ -145,27 +169,16 @@ module dld_tb_dram #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_head  <= '0;
-      aw_tail  <= '0;
       b_head   <= '0;
       b_tail   <= '0;
       w_beat   <= '0;
       w_failed <= 1'b0;
       bvalid   <= 1'b0;
     end else begin
-      logic [QUEUE_LOG2-1:0] head;
-      logic                  fail;
-
-      if (awvalid && awready) begin
-        aw_id[aw_tail[QUEUE_LOG2-1:0]]   <= awid;
-        aw_addr[aw_tail[QUEUE_LOG2-1:0]] <= awaddr;
-        aw_len[aw_tail[QUEUE_LOG2-1:0]]  <= awlen;
-        aw_tail                          <= aw_tail + 1'b1;
-      end
+      logic fail;
 
       // A failed beat stores nothing and turns the burst's response to SLVERR
       if (wvalid && wready) begin
-        head = aw_head[QUEUE_LOG2-1:0];
         fail = 1'b0;
         if (write_error_every != 0) begin
           if (w_error_count + 16'd1 >= write_error_every) begin
@@ -176,13 +189,12 @@ module dld_tb_dram #(
             w_error_count <= w_error_count + 16'd1;
           end
         end
-        if (!fail) mem[beat_of(aw_addr[head], w_beat)] <= wdata;
-        if (w_beat == aw_len[head]) begin
+        if (!fail) mem[beat_of(aw_head_addr, w_beat)] <= wdata;
+        if (w_beat == aw_head_len) begin
           if (!wlast) $error("DRAM model: wlast missing at the end of a write burst");
-          b_id[b_tail[QUEUE_LOG2-1:0]]   <= aw_id[head];
+          b_id[b_tail[QUEUE_LOG2-1:0]]   <= aw_head_id;
           b_resp[b_tail[QUEUE_LOG2-1:0]] <= (w_failed || fail) ? RESP_SLVERR : RESP_OKAY;
           b_tail                         <= b_tail + 1'b1;
-          aw_head                        <= aw_head + 1'b1;
           w_beat                         <= '0;
           w_failed                       <= 1'b0;
         end else begin
@@ -192,7 +204,7 @@ module dld_tb_dram #(
         end
       end
 
-      // A response once offered stays until taken
+  // A response once offered stays until taken
       if (bvalid && bready) bvalid <= 1'b0;
       if ((!bvalid || bready) && b_count != 0 && !stall[3] && !hold) begin
         bvalid <= 1'b1;
@@ -206,22 +218,45 @@ module dld_tb_dram #(
   // ==========================================================================
   // Read path
   // ==========================================================================
-  logic [  ID_W-1:0] ar_id  [DEPTH];
-  logic [ADDR_W-1:0] ar_addr[DEPTH];
-  logic [       7:0] ar_len [DEPTH];
-  logic [QUEUE_LOG2:0] ar_head, ar_tail;
+  logic [  ID_W-1:0] ar_head_id;
+  logic [ADDR_W-1:0] ar_head_addr;
+  logic [       7:0] ar_head_len;
+  logic              ar_pop;
+  logic              r_offer;
   logic [       7:0] r_beat;
   logic              r_failed;
   logic [      15:0] r_error_count;
+  logic              erase_kick_q;
+  logic              erase_armed;
+  logic              erase_latched;
+  logic [ADDR_W-1:0] erase_addr;
+  logic [       7:0] erase_tries;
 
   logic [QUEUE_LOG2:0] ar_count;
 
-  assign ar_count = ar_tail - ar_head;
-  assign arready  = rst_n && !stall[1] && ar_count < DEPTH;
+  assign arready = rst_n && !stall[1] && ar_count < DEPTH;
+  assign r_offer = (!rvalid || rready) && ar_count != 0 && !stall[4] && !hold;
+  assign ar_pop  = r_offer && r_beat == ar_head_len;
+
+  dld_tb_dram_queue #(
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .QUEUE_LOG2(QUEUE_LOG2)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (arvalid && arready),
+      .push_id  (arid),
+      .push_addr(araddr),
+      .push_len (arlen),
+      .pop      (ar_pop),
+      .head_id  (ar_head_id),
+      .head_addr(ar_head_addr),
+      .head_len (ar_head_len),
+      .count    (ar_count)
+  );
 
   initial begin
-    ar_head       = '0;
-    ar_tail       = '0;
     r_beat        = '0;
     r_failed      = 1'b0;
     r_error_count = '0;
@@ -230,49 +265,69 @@ module dld_tb_dram #(
     rdata         = '0;
     rresp         = RESP_OKAY;
     rlast         = 1'b0;
+    erase_kick_q  = 1'b0;
+    erase_armed   = 1'b0;
+    erase_latched = 1'b0;
+    erase_addr    = '0;
+    erase_tries   = '0;
+    erasures      = '0;
+    erased_cycle  = '0;
   end
 
   always @(posedge clk) begin
+    erase_kick_q <= erase_kick;
     if (!rst_n) begin
-      ar_head  <= '0;
-      ar_tail  <= '0;
-      r_beat   <= '0;
-      r_failed <= 1'b0;
-      rvalid   <= 1'b0;
+      r_beat        <= '0;
+      r_failed      <= 1'b0;
+      rvalid        <= 1'b0;
+      erase_armed   <= 1'b0;
+      erase_latched <= 1'b0;
     end else begin
-      logic [QUEUE_LOG2-1:0] head;
-      logic                  fail;
+      logic fail;
+      logic erase_hit;
 
-      if (arvalid && arready) begin
-        ar_id[ar_tail[QUEUE_LOG2-1:0]]   <= arid;
-        ar_addr[ar_tail[QUEUE_LOG2-1:0]] <= araddr;
-        ar_len[ar_tail[QUEUE_LOG2-1:0]]  <= arlen;
-        ar_tail                          <= ar_tail + 1'b1;
+      if (erase_kick !== erase_kick_q) begin
+        erase_armed   <= 1'b1;
+        erase_latched <= 1'b0;
+        erase_tries   <= '0;
       end
 
       if (rvalid && rready) rvalid <= 1'b0;
-      if ((!rvalid || rready) && ar_count != 0 && !stall[4] && !hold) begin
-        head = ar_head[QUEUE_LOG2-1:0];
+      if (r_offer) begin
 
-        // The error decision is taken at the first beat of a burst
+        // Error decisions are taken at the first beat of a burst
         fail = r_failed;
-        if (r_beat == 0 && read_error_every != 0) begin
-          if (r_error_count + 16'd1 >= read_error_every) begin
-            r_error_count <= '0;
-            fail = 1'b1;
-            read_errors <= read_errors + 1;
-          end else begin
-            r_error_count <= r_error_count + 16'd1;
+        if (r_beat == 0) begin
+          if (read_error_every != 0) begin
+            if (r_error_count + 16'd1 >= read_error_every) begin
+              r_error_count <= '0;
+              fail = 1'b1;
+            end else begin
+              r_error_count <= r_error_count + 16'd1;
+            end
           end
+
+          erase_hit = erase_armed && (!erase_latched || ar_head_addr == erase_addr);
+          if (erase_hit) begin
+            fail = 1'b1;
+            erase_latched <= 1'b1;
+            erase_addr    <= ar_head_addr;
+            erase_tries   <= erase_tries + 8'd1;
+            if (erase_tries + 8'd1 >= erase_attempts) begin
+              erase_armed  <= 1'b0;
+              erasures     <= erasures + 1;
+              erased_cycle <= cycle;
+            end
+          end
+          if (fail) read_errors <= read_errors + 1;
         end
 
         rvalid <= 1'b1;
-        rid    <= ar_id[head];
+        rid    <= ar_head_id;
         rresp  <= fail ? RESP_SLVERR : RESP_OKAY;
-        rdata  <= fail ? '0 : mem[beat_of(ar_addr[head], r_beat)];
-        rlast  <= r_beat == ar_len[head];
-        if (r_beat == ar_len[head]) begin
-          ar_head  <= ar_head + 1'b1;
+        rdata  <= fail ? '0 : mem[beat_of(ar_head_addr, r_beat)];
+        rlast  <= r_beat == ar_head_len;
+        if (r_beat == ar_head_len) begin
           r_beat   <= '0;
           r_failed <= 1'b0;
         end else begin

@@ -1,6 +1,7 @@
 -f rtl/dld_large.f
 dv/tb/dld_stream_recorder.sv
 dv/tb/dld_change_recorder.sv
+dv/tb/dld_tb_dram_queue.sv
 dv/tb/dld_tb_dram.sv
 dv/tb/dld_tb.sv
 dv/tb/dld_tb_bind.sv

@@ -2,7 +2,6 @@
 # harness.py : bus models, sample files and TS monitor of the top tests
 # ============================================================================
 
-import itertools
 import os
 import pathlib
 import random
@@ -13,9 +12,6 @@ import time
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus
-from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
-from cocotbext.axi.memory import Memory
 
 ROOT = pathlib.Path(os.environ.get("DLD_ROOT", pathlib.Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -123,17 +119,18 @@ DRAM_BYTES = 1 << 24
 
 
 class SvDram:
-    """The harness's own DRAM model (dv/tb/dld_tb_dram.sv), which runs in the
-    simulator rather than in Python. Every Nth write beat or read burst is
-    answered with SLVERR, and a failed write beat stores nothing."""
+    """The harness's DRAM model (dv/tb/dld_tb_dram.sv), which runs in the
+    simulator. Every Nth write beat or read burst is answered with SLVERR,
+    and a failed write beat stores nothing. arm_erasure makes the next read
+    burst fail on every attempt, so that its words are erased."""
 
     def __init__(self, dut, write_error_every=0, read_error_every=0):
         self.dut = dut
-        dut.dram_internal.value = 1
         dut.dram_stall_level.value = 0
         dut.dram_hold.value = 0
         dut.dram_write_error_every.value = write_error_every
         dut.dram_read_error_every.value = read_error_every
+        dut.dram_erase_attempts.value = 0
 
     def set_stalls(self, probability):
         self.dut.dram_hold.value = 0
@@ -141,6 +138,10 @@ class SvDram:
 
     def hold_responses(self):
         self.dut.dram_hold.value = 1
+
+    def arm_erasure(self, attempts):
+        self.dut.dram_erase_attempts.value = attempts
+        self.dut.dram_erase_kick.value = 1 - int(self.dut.dram_erase_kick.value)
 
     @property
     def errors_sent(self):
@@ -150,67 +151,10 @@ class SvDram:
     def read_errors_sent(self):
         return int(self.dut.dram_read_errors.value)
 
-
-class _ErrorRead(AxiRamRead):
-    """Every beat of every Nth read burst answers SLVERR. Once armed, the next
-    burst fails on every attempt up to `attempts`, so its words are erased."""
-
-    def __init__(self, *args, every=0, cycle=None, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.every = every
-        self.cycle = cycle
-        self.beats = 0
-        self.failing = False
-        self.errors = 0
-        self.erase_armed = False
-        self.erase_address = None
-        self.erase_attempts = 0
-        self.erase_limit = 0
-        self.erased_at = []
-
-    def arm_erasure(self, attempts):
-        self.erase_armed = True
-        self.erase_limit = attempts
-
-    def _start_burst(self, address):
-        burst = self.beats // 4
-        if self.erase_armed and self.erase_address is None:
-            self.erase_address = address
-        if self.erase_address == address:
-            self.erase_attempts += 1
-            if self.erase_attempts == self.erase_limit:
-                self.erased_at.append((address, self.cycle()))
-                self.erase_armed = False
-                self.erase_address = None
-            return True
-        return bool(self.every) and burst % self.every == self.every - 1
-
-    async def _read(self, address, length):
-        if self.beats % 4 == 0:
-            self.failing = self._start_burst(address)
-            self.errors += self.failing
-        self.beats += 1
-        if self.failing:
-            raise IOError("SLVERR on purpose")
-        return await super()._read(address, length)
-
-
-class ReadErrorRam(Memory):
-    """AxiRam whose every Nth read burst returns SLVERR on every beat, and
-    which can erase one later burst by failing all its attempts."""
-
-    def __init__(self, dut, read_error_every):
-        super().__init__(DRAM_BYTES)
-        bus = AxiBus.from_prefix(dut, "m_axi")
-        self.write_if = AxiRamWrite(bus.write, dut.clk, dut.rst_n, reset_active_level=False,
-                                    mem=self.mem)
-        self.read_if = _ErrorRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False,
-                                  mem=self.mem, every=read_error_every,
-                                  cycle=lambda: int(dut.core_cycles.value))
-
     @property
-    def errors_sent(self):
-        return self.read_if.errors
+    def erasures(self):
+        """Count of erased bursts and the core cycle of the last one"""
+        return int(self.dut.dram_erasures.value), int(self.dut.dram_erased_cycle.value)
 
 
 # ============================================================================
@@ -223,19 +167,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
-        # The DRAM model in the simulator is the default. A bus model in Python
-        # (AxiRam or ReadErrorRam) can be passed instead, at several times the
-        # simulation time.
         dut.dram_seed.value = seed & 0xFFFF_FFFF
-        if ram is None:
-            ram = SvDram(dut)
-        if not isinstance(ram, SvDram):
-            dut.dram_internal.value = 0
-            dut.dram_hold.value = 0
-            dut.dram_stall_level.value = 0
-            dut.dram_write_error_every.value = 0
-            dut.dram_read_error_every.value = 0
-        self.ram = ram
+        self.ram = ram if ram is not None else SvDram(dut)
         if axi_stall:
             self.set_axi_stalls(axi_stall)
         self.started = time.monotonic()
@@ -252,31 +185,13 @@ class Bench:
         dut.adc_ppm_milli.value = 0
 
     def set_axi_stalls(self, probability):
-        if isinstance(self.ram, SvDram):
-            self.ram.set_stalls(probability)
-            return
-        rng = self.rng
-
-        def pauses():
-            while True:
-                yield rng.random() < probability
-
-        for ch in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
-                   self.ram.write_if.b_channel, self.ram.read_if.ar_channel,
-                   self.ram.read_if.r_channel):
-            ch.set_pause_generator(pauses())
+        self.ram.set_stalls(probability)
 
     def hold_axi_responses(self):
         """B and R are never offered again: a DRAM that never answers. The
-        bus model in Python takes addresses until two responses wait in each
-        queue, and the model in the simulator until its queues of 32 bursts
-        are full, and then they stop taking them too. set_axi_stalls ends the
-        hold."""
-        if isinstance(self.ram, SvDram):
-            self.ram.hold_responses()
-            return
-        for ch in (self.ram.write_if.b_channel, self.ram.read_if.r_channel):
-            ch.set_pause_generator(itertools.repeat(True))
+        model takes addresses until its queues of 32 bursts are full, and
+        then stops taking them too. set_axi_stalls ends the hold."""
+        self.ram.hold_responses()
 
     def arm_watchdog(self, cycles):
         self.dut.watchdog_limit.value = cycles

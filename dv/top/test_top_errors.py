@@ -366,13 +366,13 @@ async def axi_read_slverr(dut):
     CNT_AXI_RD_ERR counts every failed burst and AXI_RD_ERR is raised,
     masked and cleared."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
-    ram = harness.ReadErrorRam(dut, read_error_every=40)
+    ram = harness.SvDram(dut, read_error_every=40)
     failures = []
 
     async def disturb(bench):
         benches.append(bench)
         await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
-        ram.read_if.arm_erasure(1 + RD_RETRIES)
+        ram.arm_erasure(1 + RD_RETRIES)
 
     with timed_stream():
         failures += await guarded_stream(dut, "axi_read_slverr", mode, frames=12, seed=23,
@@ -384,19 +384,20 @@ async def axi_read_slverr(dut):
     start, end = bench.start_cycles, int(dut.core_cycles.value)
 
     counts = await counters.read_all_counters(apb)
-    dut._log.info(f"{ram.errors_sent} read bursts failed, erased at {ram.read_if.erased_at}")
+    erasures, erased_cycle = ram.erasures
+    dut._log.info(f"{ram.read_errors_sent} read bursts failed, {erasures} erased, the last at "
+                  f"cycle {erased_cycle}")
     expect_counts(failures, counts, {"AXI_RD_ERR": ctrl.counter_after("AXI_RD_ERR", 0,
-                                                                      ram.errors_sent),
+                                                                      ram.read_errors_sent),
                                      "AXI_WR_ERR": 0, "AXI_TIMEOUT": 0, "TDI_RESTART": 0,
                                      "CW_DROP": 0}, "read errors")
-    if ram.errors_sent <= 1 + RD_RETRIES:
+    if ram.read_errors_sent <= 1 + RD_RETRIES:
         failures.append("no retried read error was sent")
 
     # The erased burst leaves as 16 zero words
-    if len(ram.read_if.erased_at) != 1:
-        failures.append(f"{len(ram.read_if.erased_at)} bursts erased, expected 1")
+    if erasures != 1:
+        failures.append(f"{erasures} bursts erased, expected 1")
     else:
-        erased_cycle = ram.read_if.erased_at[0][1]
         words = [replay.fields(v, replay.TDI_DEMAP)["sym"]
                  for _, v in replay.read_record("tdi_demap", erased_cycle, end)]
         zero = sum(1 for word in words if word == 0)
