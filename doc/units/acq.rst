@@ -420,8 +420,8 @@ read by nothing, and the affected outputs are held at zero.
 9. Verification
 ===============
 
-The unit testbench (make test-acq, test-acq_modes, test-acq_events and
-test-acq_echo, four suites of one test module) drives symbol streams of the team's own
+The unit testbench (make test-acq, test-acq_pn595, test-acq_pn945,
+test-acq_events and test-acq_echo, five suites of one test module) drives symbol streams of the team's own
 headers (maximal-length sequences of degree 8 and 9 with the cyclic
 extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
 offsets, and closes the carrier loop by derotating the stimulus with the
@@ -489,14 +489,14 @@ Case                                            Frames to Run      NCO error   M
                                                 sync      (frames)
 =============================================== ========= ======== =========== ==============
 PN420, +150 kHz, all carrier stages             3.08      11.5     below 1 Hz  make test-acq
-PN595, +150 kHz, all carrier stages             3.13      11.5     below 1 Hz  make test-acq_modes
-PN945, +150 kHz, all carrier stages             3.15      11.5     below 1 Hz  make test-acq_modes
+PN595, +150 kHz, all carrier stages             3.13      11.5     below 1 Hz  make test-acq_pn595
+PN945, +150 kHz, all carrier stages             3.15      11.5     below 1 Hz  make test-acq_pn945
 PN420, -40 kHz, 0 dB echo at 40 us, +25 kHz     3.08      11.5     9 Hz        make test-acq_events
 jump at first window, all carrier stages
 PN420, +60 kHz, symbol level 120, coarse only   3.08      3.3      174 Hz      make test-acq_events
 PN420, +60 kHz, symbol level 1,400, coarse only 3.08      3.3      614 Hz      make test-acq_events
-PN595, +80 kHz, coarse only                     3.13      3.9      74 Hz       make test-acq_modes
-PN945, +40 kHz, search from PN420               5.15      9        2 Hz        make test-acq_modes
+PN595, +80 kHz, coarse only                     3.13      3.9      74 Hz       make test-acq_pn595
+PN945, +40 kHz, search from PN420               5.15      9        2 Hz        make test-acq_pn945
 PN420, +150 kHz, tuner 100 ppm fast             3.09      9        2 Hz        make test-rx
 PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        make test-rx
 =============================================== ========= ======== =========== ==============

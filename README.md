@@ -100,7 +100,7 @@ are those of the requirements.
 | LDPC, three rate-0.8 codewords of 15 iterations at the table limits | 91,725 cycles | at most 336,000 | make test-ldpc |
 | Front-end input rate, sustained | one sample per 16 cycles or faster | one per 16 | make test-frontend |
 | Frames to lock including SI, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo | 5.7 to 9.7 | at most 30 | make lock |
-| Frames to frame sync at +150 kHz, 25 dB, PN420 / PN595 / PN945 | 3.08 / 3.13 / 3.15 | | make test-acq, test-acq_modes |
+| Frames to frame sync at +150 kHz, 25 dB, PN420 / PN595 / PN945 | 3.08 / 3.13 / 3.15 | | make test-acq, test-acq_pn595, test-acq_pn945 |
 | Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make test-top_ppm_fast, test-top_ppm_slow |
 | Equalized MER, fixed-point model chain against floating point, 25 dB AWGN / 0 dB echo at 40 us | 24.5 against 24.4 dB / 13.5 against 13.0 dB | within 0.5 dB | make models |
 | Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo | 20.6 against 24.5 dB / 18.7 against 22.3 dB / 1.3 against 11.7 dB | within 0.5 dB | make mer |
