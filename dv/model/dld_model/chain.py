@@ -31,6 +31,10 @@ class ChainConfig:
     si_thresh: int = 0x1000
     two_iter: int = 0
     qam: int = tables.QAM_16
+    # With tdi_m set, the slice pass takes each data symbol's constellation
+    # from the history of SI decisions, as the equalizer does in automatic
+    # mode. Without it every data symbol is sliced in qam.
+    tdi_m: int = None
 
 
 class FrameChain:
@@ -48,6 +52,9 @@ class FrameChain:
         self.e_h = 0
         self.iteration_taps = []
         self.window = None
+        self.modes = [int(word) & 0xF for word in tables.si_table(test_m)[256:320]]
+        self.history = eq.ModeHistory()
+        self.frame_qam = None
 
     def frame(self, samples, hdr_start, frame_num):
         """samples: integer (re, im) array of the stream at one sample per
@@ -73,9 +80,11 @@ class FrameChain:
             # Iteration 1 with the H of the previous frame
             words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
             spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
+            qam = cfg.qam
+            if cfg.tdi_m is not None:
+                qam = eq.slice_constellations(self.history, frame_num, cfg.tdi_m, cfg.qam)
             sliced, slice_exp = eq.rmw_slice([tuple(map(int, w)) for w in spectrum], body_exp,
-                                             self.h, self.e_h, step.noise_var, self.perm,
-                                             cfg.qam)
+                                             self.h, self.e_h, step.noise_var, self.perm, qam)
             decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
             self.decisions.read([tuple(map(int, w)) for w in decided], decided_exp,
                                 self.hdr_mode, frame_num)
@@ -117,4 +126,11 @@ class FrameChain:
         found, best = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
                                    self.valid, cfg.si_thresh)
         si = best if found else None
+
+        # Frame mode into the history, the previous one kept on an SI failure
+        if found:
+            self.frame_qam = self.modes[best]
+        elif self.frame_qam is None:
+            self.frame_qam = cfg.qam
+        self.history.decide(frame_num, self.frame_qam)
         return FrameResult(symbols, si, step.taps, step.noise_var, cfr_exp, body_exp)
