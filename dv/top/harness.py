@@ -116,6 +116,28 @@ def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, 
     return sender, i_samples, q_samples
 
 
+def receive(samples, seed, snr_db=25.0, profile="awgn", doppler_hz=0.0):
+    """12-bit samples of a transmitted stream through the channel, with the
+    half-symbol lead of make_stream and its noise generator."""
+    rng = np.random.default_rng(seed + 1000)
+    received = channel.apply(samples, rng, snr_db=snr_db, profile=profile,
+                             doppler_hz=doppler_hz)
+    received = np.concatenate([np.zeros(SAMPLE_DELAY, dtype=complex), received])
+    return tx.quantize(received)
+
+
+def faded_power_db(samples, seed, profile, doppler_hz, length):
+    """Power of the faded multipath sum over each run of `length` samples,
+    in dB against the transmitted power. The fading is drawn from the same
+    generator as in receive, so the figures are those of the played stream."""
+    rng = np.random.default_rng(seed + 1000)
+    faded = channel.multipath(samples, profile, doppler_hz=doppler_hz, rng=rng)
+    runs = samples.size // length
+    sent = np.abs(samples[:runs * length].reshape(runs, length)) ** 2
+    got = np.abs(faded[:runs * length].reshape(runs, length)) ** 2
+    return 10 * np.log10(got.mean(axis=1) / sent.mean(axis=1))
+
+
 # ============================================================================
 # DRAM models
 # ============================================================================

@@ -190,3 +190,16 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# Echo and Doppler channels, one suite per stream
+# ============================================================================
+
+TOP_CHANNELS :=
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn945,echo_40us_modes_pn945,13))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn420,echo_40us_modes_pn420,10))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler,doppler_two_path,10))
+
+.PHONY: test-top_channels
+test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_CHANNELS)
