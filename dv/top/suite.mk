@@ -199,6 +199,7 @@ TOP_CHANNELS :=
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn945,echo_40us_modes_pn945,13))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn420,echo_40us_modes_pn420,10))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler,doppler_two_path,10))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler_fast,doppler_two_path_fast,10))
 
 .PHONY: test-top_channels
 test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)

@@ -24,8 +24,10 @@ LEAD_IN = {0: Segment(QAM_16, RATE_06, 5, counted=False),
            2: Segment(QAM_16, RATE_06, 8, counted=False)}
 TAIL = Segment(QAM_4, RATE_06, 2, counted=False)
 
-# Doppler of a receiver at about 50 km/h on a UHF channel near 650 MHz
-DOPPLER_HZ = 30.0
+# Doppler of a receiver at about 50 and 170 km/h on a UHF channel near
+# 650 MHz
+DOPPLER_SLOW_HZ = 30.0
+DOPPLER_FAST_HZ = 100.0
 
 
 # ============================================================================
@@ -171,5 +173,15 @@ async def doppler_two_path(dut):
     three frames after the lead-in arrives correct."""
     segments = [LEAD_IN[0], Segment(QAM_16, RATE_06, 3), TAIL]
     failures = await run_channel(dut, "doppler_two_path", 0, segments, seed=43,
-                                 profile="two_path", doppler_hz=DOPPLER_HZ)
+                                 profile="two_path", doppler_hz=DOPPLER_SLOW_HZ)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def doppler_two_path_fast(dut):
+    """The stream of doppler_two_path at a Doppler of 100 Hz, where each path
+    turns by up to a third of a radian from one header to the next."""
+    segments = [LEAD_IN[0], Segment(QAM_16, RATE_06, 3), TAIL]
+    failures = await run_channel(dut, "doppler_two_path_fast", 0, segments, seed=43,
+                                 profile="two_path", doppler_hz=DOPPLER_FAST_HZ)
     assert not failures, failures
