@@ -43,6 +43,15 @@ top-level suites were run compiled by make test.
        model and the demapper specification bit for bit. The count must
        restart at a switch and ignore codewords that started before it.
 
+   * - top_echo_modes_pn420.echo_40us_modes_pn420
+     - The required 0 dB echo at 40 us fails at PN420 in 16QAM and 64QAM
+       with two iterations. With the last tap at lag 302 the noise rule of
+       the channel estimator specification falls back to 32 pairs from
+       offset 133, whose first samples carry the previous body's echo, so
+       the noise variance saturates and the MMSE weights shrink every
+       carrier. The design follows the model. The specification needs a
+       noise estimate that holds for paths up to the PN420 guard.
+
 Missed targets
 ==============
 
