@@ -26,7 +26,7 @@ Port                 Dir  Type                Description
 ===================  ===  ==================  ===========================================
 clk                  in   logic               Core clock.
 rst_n                in   logic               Core reset, active low, already synchronized.
-cfg_rx               in   dld_cfg_rx_t        rx_enable and mode.tdi_m are used.
+cfg_rx               in   dld_cfg_rx_t        Only rx_enable is used.
 cfg_tdi              in   dld_cfg_tdi_t       DRAM base, timeout and retry counts.
 fdi_tdi_valid/ready  i/o  logic               Input symbol handshake.
 fdi_tdi_data         in   dld_eq_tdi_t        Symbol, frame_start, mode and disc.
@@ -71,15 +71,19 @@ reset, a restart or an enable. Visits are counted from that symbol: visit n
 i = n mod 52 and its round is r = floor(n / 52). Every frame therefore starts
 at branch 0.
 
-The depth M of the fill is cfg_rx.mode.tdi_m, the committed mode register
-(MODE_ACTIVE.TDI_M), as it stood one cycle before the fill's first symbol is
-accepted. The register is read through a flop because its path into the input
-handshake missed timing. In the receiver it is committed at the frame start
-of acquisition, long before that frame reaches the deinterleaver. The tdi_m field of the input symbols' mode is not used for M. A
-value of 0 is taken as 1 and a value above 720 as 720. The small build uses
-240 whatever the register holds. The register is read in the same way at every
-later input frame start, and a value that differs from the fill's M restarts
-the deinterleaver (section 7.4).
+The depth M of the fill is the tdi_m field of the mode of the fill's first
+symbol, which the equalizer takes from the frame's SI or from the mode
+register (equalizer specification, section 6). A value of 0 is taken as 1 and
+a value above 720 as 720. The small build uses 240 whatever the field holds.
+cfg_rx.mode.tdi_m is not used.
+
+The field is clamped through a flop, because the clamp in front of the input
+handshake missed timing. Every frame start is therefore held for one cycle
+before it can be accepted or checked: tdi_fdi_ready is low in the first cycle
+in which a symbol with frame_start is on offer, and the symbol is looked at
+from the second. A frame costs one extra cycle. At every later input frame
+start the clamped field is compared with the fill's M, and a value that
+differs restarts the deinterleaver (section 7.4).
 
 2.2 Visits
 ----------
@@ -230,8 +234,8 @@ OKAY. BID and RID are not checked.
 ===========
 
 The mode of an input frame is the mode field of its first symbol. A change of
-carrier restarts the deinterleaver (section 7.4), and so does a new M in the
-mode register (section 2.1, large build only). Any other change of mode is put
+carrier restarts the deinterleaver (section 7.4), and so does a new M
+(section 2.1, large build only). Any other change of mode is put
 into a queue
 of pending changes with the number of the input frame that carries it. The
 queue holds 8 changes. Output frame f (counted from 0 at the fill's first
@@ -280,8 +284,8 @@ responses follow each other closely.
 
 The symbol of visit n must have frame_start set exactly when n mod 3,744 = 0.
 The following each restart the deinterleaver: a symbol that breaks this rule,
-a symbol with disc set (other than the first of a fill), a frame start at
-which the mode register gives a new M, a frame start whose mode has a new
+a symbol with disc set (other than the first of a fill), a frame start
+whose mode has a new M, a frame start whose mode has a new
 carrier, and a frame start whose mode change finds the queue of section 6
 full. The offending symbol is not accepted. If it is a frame start it begins the next
 fill once the restart completes. A full queue also pulses modeq_overflow.
@@ -439,10 +443,9 @@ Response error during a restart           Ignored, no event.
 The unit testbench (suite tdi, run by make test-tdi) drives the unit through a
 harness that delays the AXI address channels by a fixed latency in front of
 cocotbext-axi's AxiRam, can force SLVERR on chosen responses and can hold the
-address channels. The harness drives the mode register's M from its cfg_m
-input, or when that is 0 from the M field of the symbol on the input, and
-holds every frame start from cocotb back for its first cycle so that the
-register leads the symbol as in the receiver. The input stream is the output of a reference convolutional
+address channels. The harness drives cfg_rx.mode.tdi_m from its cfg_m
+input, apart from the symbols' M, which the unit must ignore, and holds every
+frame start from cocotb back for its first cycle. The input stream is the output of a reference convolutional
 interleaver fed with numbered symbols, so the output must be the numbered
 symbols in order with their tags. A reference deinterleaver written from
 section 2 checks the same outputs where the test keeps them all. The bound
@@ -494,11 +497,12 @@ rate_m1_latency_1000              M = 1, 1,000-cycle latency. Rate measured back
                                   cycle (section 9.1).
 rate_m2_latency_1000              As rate_m1_latency_1000 at M = 2.
 rate_m3_latency_1000              As rate_m1_latency_1000 at M = 3.
-m_from_mode_register              Frames tagged M = 2 with the register at M = 3
-                                  come out in M = 3 order. A new register value
-                                  at a frame start restarts the deinterleaver.
-m_change_restart                  A frame start with a new M (the harness feeds the
-                                  frame's M to the mode register).
+m_from_frame_mode                 Frames tagged M = 3 with the register at 5 come
+                                  out in M = 3 order. A register change alone
+                                  restarts nothing, and a frame tagged M = 2 with
+                                  a new constellation restarts the deinterleaver
+                                  and opens the new fill in M = 2 order.
+m_change_restart                  A frame start with a new M in its mode.
 enable_cleared_drains             Enable cleared under traffic. Idle is reported
                                   with no burst open, then a new fill.
 reset_mid_traffic                 Reset under traffic with the DRAM model reset too,

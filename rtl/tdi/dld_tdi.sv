@@ -241,7 +241,6 @@ module dld_tdi
       .clk           (clk),
       .rst_n         (rst_n),
       .rx_enable     (cfg_rx.rx_enable),
-      .cfg_m         (cfg_rx.mode.tdi_m),
       .fdi_tdi_valid (fdi_tdi_valid),
       .tdi_fdi_ready (tdi_fdi_ready),
       .in_frame_start(fdi_tdi_data.frame_start),

@@ -13,10 +13,9 @@ module dld_tdi_ctrl
     localparam int unsigned DEPTH_W      = $clog2((BRANCH_COUNT - 1) * M_MAX + 1),
     localparam int unsigned POS_W        = $clog2(FRAME_LEN)
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               rx_enable,
-    input logic [TDI_M_W-1:0] cfg_m,
+    input logic clk,
+    input logic rst_n,
+    input logic rx_enable,
 
     // Input symbol
     input  logic           fdi_tdi_valid,
@@ -58,6 +57,8 @@ module dld_tdi_ctrl
   logic run_fail;
   logic sync_start;
   logic m_changed;
+  logic start_seen;
+  logic start_wait;
 
   // ==========================================================================
   // Control state
@@ -115,23 +116,20 @@ module dld_tdi_ctrl
     assign m_value   = TDI_M_W'(M_MAX);
     assign m51_value = DEPTH_W'((BRANCH_COUNT - 1) * M_MAX);
     assign m_changed = 1'b0;
-
-    logic unused_m;
-
-    assign unused_m = ^cfg_m;
   end else begin : g_var_m
     logic [TDI_M_W-1:0] m_reg;
     logic [TDI_M_W-1:0] in_m;
     logic [TDI_M_W-1:0] in_m_q;
 
-    assign in_m      = (cfg_m == '0) ? TDI_M_W'(1) :
-                       (cfg_m > TDI_M_W'(M_MAX)) ? TDI_M_W'(M_MAX) : cfg_m;
+    assign in_m      = (in_mode.tdi_m == '0) ? TDI_M_W'(1) :
+                       (in_mode.tdi_m > TDI_M_W'(M_MAX)) ? TDI_M_W'(M_MAX) : in_mode.tdi_m;
     assign m_value = m_reg;
     assign m51_value = DEPTH_W'(m_reg) * DEPTH_W'(BRANCH_COUNT - 1);
     assign m_changed = (in_m_q != m_reg);
 
-    // The register value is taken one cycle late, because its clamp in front
-    // of the input ready and the visit decode missed timing.
+    // The frame's M is clamped one cycle late, because the clamp in front of
+    // the input ready and the visit decode missed timing. A frame start is
+    // therefore held one cycle before it is looked at (start_wait).
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_m_q <= TDI_M_W'(1);
@@ -154,31 +152,42 @@ module dld_tdi_ctrl
   logic         disc_restart;
   logic         mode_new;
 
+  // First cycle of a frame start on offer
+  assign start_wait = fdi_tdi_valid && in_frame_start && !start_seen;
+
   assign misaligned = in_frame_start != (cur_pos == '0);
   assign mode_restart   = in_frame_start &&
                           (m_changed || (in_mode.carrier != carrier_reg));
   assign disc_restart = in_disc && !cur_first;
   assign mode_new = in_frame_start && (in_mode != last_mode);
-  assign modeq_overflow = (state == ST_RUN) && fdi_tdi_valid && !misaligned && !mode_restart &&
-                          !disc_restart && mode_new && modeq_full;
-  assign run_fail       = (state == ST_RUN) && fdi_tdi_valid &&
+  assign modeq_overflow = (state == ST_RUN) && fdi_tdi_valid && !start_wait && !misaligned &&
+                          !mode_restart && !disc_restart && mode_new && modeq_full;
+  assign run_fail       = (state == ST_RUN) && fdi_tdi_valid && !start_wait &&
                           (misaligned || mode_restart || disc_restart || modeq_full && mode_new);
 
   assign sync_start = (state == ST_SYNC) && rx_enable && fdi_tdi_valid &&
-                      in_frame_start;
+                      in_frame_start && !start_wait;
 
   // Symbols before the first frame start are taken and dropped. The frame
   // start itself waits one cycle in ST_ARM and is then the first visit.
   always_comb begin
     unique case (state)
       ST_SYNC: tdi_fdi_ready = rx_enable && !in_frame_start;
-      ST_RUN:  tdi_fdi_ready = rx_enable && pre_ok && out_credit && !run_fail;
+      ST_RUN:  tdi_fdi_ready = rx_enable && pre_ok && out_credit && !run_fail && !start_wait;
       default: tdi_fdi_ready = 1'b0;
     endcase
   end
 
   assign accept     = fdi_tdi_valid && tdi_fdi_ready && (state == ST_RUN);
   assign modeq_push = accept && mode_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen <= 1'b0;
+    end else begin
+      start_seen <= fdi_tdi_valid && in_frame_start && !accept;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

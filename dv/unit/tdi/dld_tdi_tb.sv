@@ -156,9 +156,9 @@ module dld_tdi_tb
   always_comb begin
     cfg_rx = '0;
     cfg_rx.rx_enable = rx_enable;
-    // M follows the input frame's own field unless cfg_m is set, so that a
-    // stream keeps one M without a register write per fill
-    cfg_rx.mode.tdi_m = (cfg_m != '0) ? cfg_m : (gen_enable ? gen_mode[9:0] : in_mode[9:0]);
+    // The unit takes M from each frame's mode word, so the register copy is
+    // driven apart from it to show that it is ignored
+    cfg_rx.mode.tdi_m = cfg_m;
     cfg_tdi = '{
         dram_base: dram_base,
         timeout: timeout,

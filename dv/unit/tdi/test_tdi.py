@@ -665,19 +665,20 @@ async def dram_never_answers(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def m_from_mode_register(dut):
-    """M comes from the mode register: frames tagged M = 2 are deinterleaved
-    with the register's M = 3, and a new register value at a frame start
-    restarts the deinterleaver."""
+async def m_from_frame_mode(dut):
+    """M comes from the mode word of each frame, never from the mode register:
+    frames tagged M = 3 are deinterleaved at M = 3 while the register says 5,
+    a register change alone restarts nothing, and a frame tagged M = 2 (with
+    its constellation changed too) restarts the deinterleaver and begins the
+    new fill."""
     bench = Bench(dut, 43)
     await bench.start()
     m = 3
     bench.configure()
-    dut.cfg_m.value = m
+    dut.cfg_m.value = 5
     bench.in_prob = 0.9
     bench.out_prob = 0.8
-    tag = ref.mode_word(2)
-    inputs = [(s, f, tag, d) for s, f, _, d in stream(m, 4)]
+    inputs = list(stream(m, 4))
     bench.feed = iter(inputs)
     want = len(inputs) - ref.delay(m)
     await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs) + 200_000,
@@ -685,15 +686,25 @@ async def m_from_mode_register(dut):
     await bench.wait_outputs(want, 200_000)
     await ClockCycles(dut.clk, 500)
     assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
-    expected_after(m, bench.out, 0, modes=[tag] * 4)
+    expected_after(m, bench.out, 0)
     assert not bench.events, f"unexpected events {dict(bench.events)}"
 
-    # A register change takes effect at the next frame start, as a restart
+    # Register change alone, then a frame of M = 3 and two of M = 2
     dut.cfg_m.value = 4
-    more = [(s, f, tag, d) for s, f, _, d in stream(m, 1)]
+    tag = ref.mode_word(2, qam=4)
+    more = list(stream(m, 5, first=4 * ref.FRAME_LEN))
+    more += [(s + 5 * ref.FRAME_LEN if s != FILL else FILL, f, tag, d)
+             for s, f, _, d in stream(2, 2)]
+    sent = bench.sent
     bench.feed = iter(more)
-    await bench.wait_for(lambda: bench.events["restart"] > 0, 20_000, "restart")
+    await bench.wait_for(lambda: bench.sent == sent + len(more), 40 * len(more) + 200_000,
+                         "second input accepted")
+    await ClockCycles(dut.clk, 2_000)
     assert bench.events["restart"] == 1, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    assert len(segs[0]) == 5 * ref.FRAME_LEN - ref.delay(m), f"{len(segs[0])} outputs at M = 3"
+    check_refill(2, segs[1], 5 * ref.FRAME_LEN, 7 * ref.FRAME_LEN, modes=[tag] * 7)
     bench.checker_clean()
 
 
