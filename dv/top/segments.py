@@ -27,13 +27,18 @@ class Segment:
     first codeword, so that its codewords start away from the frame that the
     receiver realigns on. Codewords that start before frame first_counted of
     the segment are not counted on. A segment with counted False only carries
-    the stream through acquisition or past the deinterleaver delay."""
+    the stream through acquisition or past the deinterleaver delay. M, the
+    header mode and the carrier mode are those of the segment before unless
+    given."""
     qam: int
     rate: int
     frames: int
     counted: bool = True
     lead_bits: int = 0
     first_counted: int = 0
+    tdi_m: int = None
+    hdr_mode: int = None
+    carrier: int = None
 
     @property
     def name(self):
@@ -58,8 +63,13 @@ class SegmentTransmitter(tx.Transmitter):
     def changes(self, base):
         out = {}
         frame = 0
+        mode = base
         for segment in self.plan:
-            out[frame] = dataclasses.replace(base, qam=segment.qam, rate=segment.rate)
+            mode = dataclasses.replace(mode, qam=segment.qam, rate=segment.rate)
+            for name in ("tdi_m", "hdr_mode", "carrier"):
+                if getattr(segment, name) is not None:
+                    mode = dataclasses.replace(mode, **{name: getattr(segment, name)})
+            out[frame] = mode
             frame += segment.frames
         return out
 
@@ -191,20 +201,28 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 # Stream run
 # ============================================================================
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
-                       tdi_m=1, small=False, before_enable=None):
+                       tdi_m=1, small=False, before_enable=None, two_iter=0, during=None):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
     replays end at the deinterleaver input, because at M = 240 no symbol
-    leaves the deinterleaver within a short stream. Returns the bench, the
-    sender, the monitor, the compared counts and the failures."""
+    leaves the deinterleaver within a short stream. Where the header mode
+    changes, the header mode found must be the last one sent, acquisition is
+    not replayed and the frame processing is replayed over the frames
+    announced in the first header mode, because those models take one header
+    mode per run. during(bench, sender) runs beside the stream. Returns the
+    bench, the sender, the monitor, the compared counts and the failures."""
     regs = Registers()
     first = segments[0]
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m)
     bench = Bench(dut, seed=seed)
     sender = SegmentTransmitter(mode, segments, seed)
     frames = sender.frames
-    samples = sender.samples(frames, sender.changes(mode))
+    changes = sender.changes(mode)
+    samples = sender.samples(frames, changes)
+    hdr_modes = sorted({changed.hdr_mode for changed in changes.values()})
+    last_hdr_mode = changes[max(changes)].hdr_mode
+    frame_cycles = max(FRAME_CYCLES[h] for h in hdr_modes)
     rng = np.random.default_rng(seed + 1000)
     received = harness.channel.apply(samples, rng, snr_db=snr_db)
     received = np.concatenate([np.zeros(harness.SAMPLE_DELAY, dtype=complex), received])
@@ -227,11 +245,13 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     if fail_count is not None:
         await bench.apb.write(regs["DLD_REG_DEMAP"],
                               fail_count << regs["DLD_DEMAP_PHASE_FAIL_COUNT_SHIFT"])
-    await configure(bench, regs, mode)
+    await configure(bench, regs, mode, two_iter=two_iter)
     dut.ts_stall_level.value = 32
     cocotb.start_soon(monitor.run())
-    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
+    bench.arm_watchdog(int(1.5 * frames * frame_cycles) + 200_000)
     await bench.play(seed)
+    if during:
+        cocotb.start_soon(during(bench, sender))
     played = int(dut.core_cycles.value)
     locked = []
 
@@ -241,14 +261,15 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
 
     cocotb.start_soon(watch_lock())
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[hdr_mode])
+    await ClockCycles(dut.clk, 2 * frame_cycles)
 
     failures = []
     rx_mode = await bench.apb.read(regs["DLD_REG_RX_MODE"])
     found = (rx_mode & regs["DLD_RX_MODE_HDR_MODE_MASK"]) >> regs["DLD_RX_MODE_HDR_MODE_SHIFT"]
-    dut._log.info(f"header mode found {found}, sent {hdr_mode}")
-    if found != hdr_mode:
-        failures.append(f"RX_MODE.HDR_MODE {found}, the stream is in header mode {hdr_mode}")
+    dut._log.info(f"header mode found {found}, sent {last_hdr_mode}")
+    if found != last_hdr_mode:
+        failures.append(f"RX_MODE.HDR_MODE {found}, the stream ends in header mode "
+                        f"{last_hdr_mode}")
 
     cycles, rate = bench.throughput()
     dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
@@ -281,15 +302,27 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     sample_path = harness.build_dir() / f"samples_{seed}.hex"
     search = fail_count if fail_count is not None else 4
     results = {}
+    chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, qam=first.qam,
+                                       tdi_m=tdi_m)
+    single = len(hdr_modes) == 1
+    announced = None
+    if not single:
+        announced = 0
+        for frame, _ in replay.ring_snapshots(start, end, hdr_mode):
+            if frame["hdr_mode"] != hdr_mode:
+                break
+            announced += 1
     checks = [
         ("front end", lambda: replay.check_frontend(sample_path, start, end, AGC_TARGET,
                                                     AGC_SHIFT, 129)),
-        ("acquisition", lambda: replay.check_acq_ring(start, end, hdr_mode)),
         ("frame ring", lambda: replay.check_fring(start, end)),
         ("channel estimator and header removal",
-         lambda: replay.check_frame_units(start, end, CHAIN_CONFIG, hdr_mode)),
-        ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG, hdr_mode)),
+         lambda: replay.check_frame_units(start, end, chain_config, hdr_mode, announced)),
+        ("frame processing", lambda: replay.check_frames(start, end, chain_config, hdr_mode,
+                                                         announced)),
     ]
+    if single:
+        checks.insert(1, ("acquisition", lambda: replay.check_acq_ring(start, end, hdr_mode)))
     if small:
         checks.append(("deinterleaver", lambda: check_tdi_filling(start, end)))
     else:

@@ -31,6 +31,8 @@ class ChainConfig:
     si_thresh: int = 0x1000
     two_iter: int = 0
     qam: int = tables.QAM_16
+    tdi_m: int = 240
+    auto_mode: int = 1
 
 
 class FrameChain:
@@ -43,6 +45,9 @@ class FrameChain:
         self.perm = tables.permutation()
         self.patterns = [sum(int(b) << i for i, b in enumerate(p)) for p in tables.si_patterns()]
         self.valid = eq.map_valid(tables.si_table(test_m)[256:320])
+        self.mode_map = tables.mode_map(test_m)
+        self.history = eq.ModeHistory()
+        self.active = None
         self.decisions = hdrrm.DecisionBuffer()
         self.h = [(0, 0)] * tables.BODY_LEN
         self.e_h = 0
@@ -73,9 +78,12 @@ class FrameChain:
             # Iteration 1 with the H of the previous frame
             words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
             spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
+            # Each data carrier sliced in the constellation of its own frame
+            qam = cfg.qam
+            if cfg.auto_mode and self.history.entries:
+                qam = eq.slice_constellations(self.history, frame_num, self.active[1], cfg.qam)
             sliced, slice_exp = eq.rmw_slice([tuple(map(int, w)) for w in spectrum], body_exp,
-                                             self.h, self.e_h, step.noise_var, self.perm,
-                                             cfg.qam)
+                                             self.h, self.e_h, step.noise_var, self.perm, qam)
             decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
             self.decisions.read([tuple(map(int, w)) for w in decided], decided_exp,
                                 self.hdr_mode, frame_num)
@@ -117,4 +125,17 @@ class FrameChain:
         found, best = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
                                    self.valid, cfg.si_thresh)
         si = best if found else None
+        self.decide(si, frame_num)
         return FrameResult(symbols, si, step.taps, step.noise_var, cfr_exp, body_exp)
+
+    def decide(self, si, frame_num):
+        """Active mode and constellation history after the SI of a frame. A
+        frame without SI keeps the active mode, or takes the mode register
+        before any frame had one."""
+        cfg = self.config
+        if cfg.auto_mode and si is not None:
+            qam, _, m = self.mode_map[si]
+            self.active = (qam, m)
+        elif not cfg.auto_mode or self.active is None:
+            self.active = (cfg.qam, cfg.tdi_m)
+        self.history.decide(frame_num, self.active[0])

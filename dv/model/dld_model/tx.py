@@ -206,10 +206,11 @@ class Transmitter:
         self.ts_bits = codewords * per_cw
         return symbols[:frames * tables.DATA_LEN]
 
-    def body(self, data, si_pattern):
+    def body(self, data, si_pattern, carrier=None):
         """One 3,780-symbol body in the time domain."""
+        carrier = self.mode.carrier if carrier is None else carrier
         symbols = np.concatenate([tables.si_symbols(si_pattern) / np.sqrt(2), data])
-        if self.mode.carrier == 1:
+        if carrier == 1:
             return symbols
         carriers = np.zeros(tables.BODY_LEN, dtype=complex)
         carriers[self.perm] = symbols
@@ -217,8 +218,11 @@ class Transmitter:
 
     def symbols(self, frames, changes=None):
         """Whole frames at one sample per symbol, unit body power. changes maps
-        a frame number to the data mode that starts there. Codewords restart
-        at each change and the last partial codeword before it is cut."""
+        a frame number to the mode that starts there. Codewords restart at
+        each change and the last partial codeword before it is cut. A new M
+        or carrier mode restarts the interleaver, which drops what it holds
+        and refills with points of the constellation of the frame before. A
+        frame is sent behind a header of its own header mode."""
         changes = dict(changes or {})
         changes[0] = self.mode
         starts = sorted(f for f in changes if f < frames)
@@ -233,18 +237,27 @@ class Transmitter:
         self.packets = np.concatenate(packets)
         data = np.concatenate(data)
 
-        points = constellation.unit_points(self.mode.qam)
-        interleaver = TimeInterleaver(self.mode.tdi_m, fill=lambda n: self.rng.choice(points, n))
-        self.interleaved = interleaver.push(data)
-        header = header_symbols(self.mode.hdr_mode)
+        interleaved = []
+        interleaver = None
+        for frame in range(frames):
+            mode = self.frame_modes[frame]
+            before = self.frame_modes[frame - 1] if frame else self.mode
+            if interleaver is None or (mode.tdi_m, mode.carrier) != (before.tdi_m, before.carrier):
+                points = constellation.unit_points(before.qam)
+                interleaver = TimeInterleaver(mode.tdi_m,
+                                              fill=lambda n, p=points: self.rng.choice(p, n))
+            chunk = data[frame * tables.DATA_LEN:(frame + 1) * tables.DATA_LEN]
+            interleaved.append(interleaver.push(chunk))
+        self.interleaved = np.concatenate(interleaved)
         out = []
         self.bodies = []
         for frame in range(frames):
+            mode = self.frame_modes[frame]
             chunk = self.interleaved[frame * tables.DATA_LEN:(frame + 1) * tables.DATA_LEN]
-            body = self.body(chunk, self.frame_modes[frame].si_pattern)
+            body = self.body(chunk, mode.si_pattern, mode.carrier)
             self.bodies.append(body)
-            out.extend([header, body])
-        out.append(header)
+            out.extend([header_symbols(mode.hdr_mode), body])
+        out.append(header_symbols(self.frame_modes[-1].hdr_mode))
         return np.concatenate(out)
 
     def samples(self, frames, changes=None):

@@ -3,6 +3,7 @@
 # test_chain.py : transmitter, channel, floating-point and fixed-point chains
 # ============================================================================
 
+import dataclasses
 import pathlib
 import sys
 
@@ -10,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import chain, channel, rx_float, tables, tx  # noqa: E402
+from dld_model import chain, channel, eq, rx_float, tables, tdi, tx  # noqa: E402
 
 # Ring level of a unit-power body, in LSB, and the accuracy requirement
 RING_LEVEL = 440
@@ -33,6 +34,62 @@ def test_interleaver_delay():
     for n in range(52 * 51 * m, data.size):
         branch = n % 52
         assert out[n] == data[n - 52 * branch * m]
+
+
+class NumberedTransmitter(tx.Transmitter):
+    """Data symbols numbered from 1 in mapping order."""
+
+    def __init__(self, mode):
+        super().__init__(mode)
+        self.count = 0
+
+    def data_symbols(self, frames, mode=None):
+        size = frames * tables.DATA_LEN
+        self.packets = np.zeros((0, tx.TS_LEN), dtype=np.uint8)
+        self.count += size
+        return np.arange(self.count - size + 1, self.count + 1).astype(complex)
+
+
+def test_interleaver_restart_at_new_m():
+    # M from 1 to 2 at frame 2: a deinterleaver that starts at frame 2 with
+    # the new M returns every symbol mapped from frame 2 on, in order
+    mode = tx.TxMode(tdi_m=1)
+    sender = NumberedTransmitter(mode)
+    sender.symbols(6, {2: dataclasses.replace(mode, tdi_m=2)})
+    after = sender.interleaved[2 * tables.DATA_LEN:]
+    deinterleaver = tdi.Deinterleaver(2)
+    out = [word for sym in after for word in deinterleaver.push(sym)]
+    first = 2 * tables.DATA_LEN + 1
+    assert len(out) == after.size - tdi.delay(2)
+    assert np.array_equal(np.real(out), np.arange(first, first + len(out)))
+
+
+def test_header_mode_change_layout():
+    mode = tx.TxMode(tdi_m=1, hdr_mode=0)
+    sender = tx.Transmitter(mode)
+    symbols = sender.symbols(3, {1: dataclasses.replace(mode, hdr_mode=2)})
+    lengths = [tables.HDR_LEN[0], 3780, tables.HDR_LEN[2], 3780, tables.HDR_LEN[2], 3780,
+               tables.HDR_LEN[2]]
+    assert symbols.size == sum(lengths)
+    start = tables.HDR_LEN[0] + 3780
+    assert np.allclose(symbols[start:start + tables.HDR_LEN[2]], tx.header_symbols(2))
+
+
+def test_slice_history_across_changes():
+    # SI of frame 10 gives 64QAM at M = 2, frame 11 has no SI, frame 12 gives
+    # 16QAM. In frame 12 branch 0 is mapped in frame 12 itself, branch 51 at
+    # visit 0 two frames earlier and at visit 71 one frame earlier.
+    model = chain.FrameChain(0, chain.ChainConfig(two_iter=1, qam=tables.QAM_16))
+    model.decide(tables.mode_pattern(tables.QAM_64, tables.RATE_08, 2), 10)
+    model.decide(None, 11)
+    assert model.active == (tables.QAM_64, 2)
+    model.decide(tables.mode_pattern(tables.QAM_16, tables.RATE_06, 2), 12)
+    assert model.history.entries == [(10, tables.QAM_64), (12, tables.QAM_16)]
+    qams = eq.slice_constellations(model.history, 12, model.active[1], tables.QAM_4)
+    assert qams[0] == tables.QAM_16
+    assert qams[51] == tables.QAM_64
+    assert qams[52 * 71 + 51] == tables.QAM_64
+    assert qams[52 * 71 + 1] == tables.QAM_16
 
 
 def test_frame_layout():
