@@ -104,6 +104,20 @@ test-top_modes: $(foreach s,$(TOP_MODES),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_MODES)
 
 # ============================================================================
+# Mode changes signalled mid-stream, one suite per stream
+# ============================================================================
+
+TOP_MODECHG :=
+$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_hdr,header_mode_change,26))
+$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_carrier,carrier_change,16))
+$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_m,m_change_by_si,14))
+$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_qam,qam_change_two_iter,14))
+
+.PHONY: test-top_modechg
+test-top_modechg: $(foreach s,$(TOP_MODECHG),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_MODECHG)
+
+# ============================================================================
 # Small build at the top level, on an image of its own
 # ============================================================================
 $(eval $(call sim_image,top_small,dv/top/files_small.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
