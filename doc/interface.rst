@@ -238,9 +238,80 @@ information and delivers packets once the time deinterleaver has filled.
 The mode registers are shadowed. A write reaches the shadow copy, which takes
 effect at the next frame boundary, or at once while the receiver is stopped.
 Mode information travels with the data, so every unit applies a change at the
-frame or codeword that it belongs to. The time deinterleaver depth is the exception: the
-deinterleaver reads M from the committed mode register (MODE_ACTIVE.TDI_M) at
-each frame start that it accepts, and a new value restarts it.
+frame or codeword that it belongs to.
+
+Mode changes
+------------
+
+The mode of a frame is its header mode, carrier mode, constellation, code
+rate and interleaver depth M. The SI of frame f gives the mode of the data
+symbols mapped in frame f. The source of each part and the point at which a
+change takes effect are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Part
+     - Source
+     - A change takes effect
+   * - Header mode
+     - Search of all three modes (MODE.HDR_AUTO set) or MODE.HDR_FORCED
+     - At the first frame found after a loss of frame sync.
+   * - Carrier mode
+     - MODE.CARRIER
+     - At the frame start that commits it to MODE_ACTIVE.
+   * - Constellation and rate
+     - SI mode map entry of the frame's SI pattern (CTRL.AUTO_MODE set), or
+       MODE.QAM and MODE.RATE
+     - With the first data symbol mapped in the frame.
+   * - M
+     - TDI_M of the same map entry (CTRL.AUTO_MODE set), or MODE.TDI_M
+     - At the frame's first data symbol into the time deinterleaver.
+
+With CTRL.AUTO_MODE set, a frame whose SI is not found keeps the mode of the
+frame before it, and the frames before the first SI decision since reset take
+MODE_ACTIVE. M is clamped to 1 to 720, and the small build uses 240 whatever
+the map or the register holds. The SI mode map is a loaded table, so an entry
+may give any M in that range (the test tables hold M = 1 and 2 beside 240 and
+720).
+
+A change of constellation or rate needs no restart. The time deinterleaver
+tags each output frame with the mode of the frame it was mapped in, and the
+demapper restarts codeword alignment at the first symbol of the new mode. A
+codeword that is still open there straddles the change. It is dropped and
+counted in CNT_CW_DROP, the next codeword carries a discontinuity and the
+outer decoder discards the open packet (CNT_PKT_DISCARD). A transmitter that
+ends its last codeword at the change loses no packet. With two reconstruction
+iterations, iteration 1 slices every data symbol in the constellation of the
+frame it was mapped in (equalizer specification, section 9.2).
+
+A new M restarts the time deinterleaver at the first data symbol of the frame
+that carries it, and so does a new carrier mode. The restart is that of an
+AXI error: open bursts complete and every response is collected, the
+contents are discarded, CNT_TDI_RESTART counts one and the TDI_RESTART cause
+is raised. The frame that carries the change begins the new fill, and the
+first output, 2,652 x M symbols later, is the first data symbol mapped in
+that frame, with a discontinuity. The symbols of earlier frames still held
+are lost, so their codewords are dropped as partial ones or never start, and
+no packet is delivered from them. The transmitter is expected to restart its
+interleaver at the same frame. RX_MODE.TDI_M shows the M of the last decided
+frame.
+
+The header mode is not carried in the SI. A change on air is followed through
+a loss of frame sync: acquisition misses the header at the expected position
+for ACQ_SEARCH.LOSS_FRAMES frames, counts the loss in CNT_SYNC_LOST and
+searches again. With MODE.HDR_AUTO set, the search steps through PN420,
+PN595 and PN945 and locks on the new mode, and the frame numbers that then
+resume are not consecutive, so the deinterleaver restarts. The frame before
+the change is reconstructed with the following header taken in the old mode,
+and the frames announced while sync is being lost hold no data. The
+codewords with symbols in these frames, which include codewords mapped up to
+ceil(51 M / 72) frames before the change, fail or are dropped, and their
+packets are flagged or not delivered. With MODE.HDR_AUTO clear, the search keeps to
+MODE_ACTIVE.HDR_FORCED, which it reads when the receiver is enabled.
+Software then follows a new header mode by clearing CTRL.RX_ENABLE, waiting
+for STATUS.IDLE, writing MODE.HDR_FORCED and setting CTRL.RX_ENABLE again.
 
 Registers
 =========
@@ -408,6 +479,11 @@ Counter clear in the cycle of its event         The count is left at one.
 Shadow write in the cycle of a frame-boundary   The commit takes the old shadow
 commit                                          value. The new value takes effect
                                                 at the following boundary.
+SI mode and MODE.QAM, RATE or TDI_M for one     With CTRL.AUTO_MODE set the SI
+frame                                           wins and the register is not used.
+New M or carrier mode while AXI bursts are      Open bursts complete and every
+open                                            response is collected before the
+                                                new fill starts.
 Enable cleared with AXI traffic open            Open bursts complete, every
                                                 response is collected, then idle.
 Enable cleared or restart while the DRAM        The drain is abandoned after 16

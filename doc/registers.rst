@@ -103,10 +103,9 @@ Bits     Field       Access  Reset  Description
 =======  ==========  ======  =====  =================================================
 0        RX_ENABLE   RW      0      Receiver runs. Clearing it stops new work, and
                                     STATUS.IDLE reports when every unit has finished.
-1        AUTO_MODE   RW      1      Constellation and rate are taken from the
-                                    system information. When clear, MODE_ACTIVE
-                                    gives them. M always comes from
-                                    MODE_ACTIVE.TDI_M.
+1        AUTO_MODE   RW      1      Constellation, rate and M are taken from
+                                    the system information through the SI mode
+                                    map. When clear, MODE_ACTIVE gives them.
 8        CNT_CLEAR   WO      0      Writing one (with pstrb[1] set) clears every
                                     counter and LDPC_ITER_ACC.
 =======  ==========  ======  =====  =================================================
@@ -135,7 +134,9 @@ Bits     Field        Access  Reset  Description
 9:8      RATE         RW      1      Manual code rate: 0 0.4, 1 0.6, 2 0.8.
 12       TWO_ITER     RW      0      Two reconstruction iterations when set, one
                                      when clear.
-25:16    TDI_M        RW      240    Manual interleaver depth M, 1 to 720.
+25:16    TDI_M        RW      240    Manual interleaver depth M, 1 to 720, used
+                                     while CTRL.AUTO_MODE is clear and before
+                                     the first SI decision.
 =======  ===========  ======  =====  ================================================
 
 MODE_ACTIVE takes the value of MODE at the end of every cycle in which
@@ -145,8 +146,14 @@ part of that commit: MODE_ACTIVE takes the value MODE held before the write,
 and the written value is committed at the next frame start. While the receiver
 is stopped, MODE_ACTIVE follows a write one cycle after it.
 
-The second reconstruction iteration is not built in this release, so
-TWO_ITER resets clear and must be left clear.
+TWO_ITER resets clear, so the receiver runs one reconstruction iteration
+after reset.
+
+A change of any mode field in mid-stream takes effect as given in the
+section on mode changes under Operation. A new CARRIER restarts the
+time deinterleaver at the frame start that commits it. HDR_AUTO and
+HDR_FORCED are read by acquisition only when the receiver is enabled, so a
+new HDR_FORCED needs the receiver stopped and enabled again.
 
 In the small build CARRIER and TDI_M read as zero and ignore writes. The
 configuration bus then carries multi-carrier and M = 240. The small build has
@@ -160,7 +167,8 @@ RX_MODE
 ~~~~~~~
 
 RX_MODE reports the mode in use. Constellation, rate, M and carrier mode come
-from the equalizer's active mode, and the header mode from acquisition. The
+from the equalizer's active mode, which is that of the last frame whose SI
+was decided, and the header mode from acquisition. The
 fields are listed below.
 
 =======  ===========  ======  =====  ================================================

@@ -85,7 +85,8 @@ Bits     Field   Description
 =======  ======  ===================================================
 2:0      QAM     Constellation, coded as MODE.QAM.
 5:4      RATE    Code rate, coded as MODE.RATE.
-25:16    TDI_M   Interleaver depth M.
+25:16    TDI_M   Interleaver depth M, 1 to 720. Any value in that
+                 range may be loaded, and 0 is taken as 1.
 31       VALID   Entry valid.
 =======  ======  ===================================================
 

@@ -235,7 +235,9 @@ made, before the first data symbol leaves. It is valid with every data symbol
 of the frame and carries the previous frame's mode on SI symbols. eq_fdi_disc
 is set on the first data symbol of a frame when it is the first frame since
 reset or since rx_enable was low, or when frame_num is not the previous frame
-number plus one (modulo 2^16).
+number plus one (modulo 2^16). The time deinterleaver takes its depth M from
+the tdi_m field of this mode, so with auto_mode high M follows the SI mode
+map, and a new M restarts it.
 
 6. SI decoding
 ==============
@@ -433,7 +435,10 @@ The points below are known and not addressed in this build.
 * The inverse permutation is right only for a table that is a permutation.
 * The history holds four constellation changes (section 9.2). A change of M
   is not recorded, and the delay of every carrier is worked out with the M
-  of the active mode.
+  of the active mode. At a new M the transmitter and the time deinterleaver
+  both restart, so the carriers whose mapped frame this misplaces are fill
+  symbols of no codeword, and only the decisions of iteration 1 for the
+  first frames after the change are affected.
 * The symbols mapped in the frame in the buffer itself take the previous
   frame's constellation, so in the first frame after a change they are
   sliced in the old one. At M = 240 these are the 72 symbols of branch 0.
