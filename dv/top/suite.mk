@@ -111,7 +111,7 @@ TOP_MODECHG :=
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_hdr,header_mode_change,26))
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_carrier,carrier_change,16))
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_m,m_change_by_si,14))
-$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_qam,qam_change_two_iter,14))
+$(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_qam,qam_change_two_iter,16))
 
 .PHONY: test-top_modechg
 test-top_modechg: $(foreach s,$(TOP_MODECHG),$(BUILD)/sim/$(s)/results.xml)

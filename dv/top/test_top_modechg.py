@@ -42,10 +42,9 @@ async def m_change_by_si(dut):
     through the test entries of the SI mode map, with MODE.TDI_M left at 1.
     The deinterleaver restarts once, its second fill opens with a frame of
     M = 2, RX_MODE.TDI_M reads 2 and CNT_TDI_RESTART 1, every packet that
-    arrives unflagged is correct and in order, and every packet of the two
-    frames before and the three after the change frame's predecessor is
-    correct. The frame before the change is not counted on, because the
-    restart drops what the deinterleaver holds of it."""
+    arrives unflagged is correct and in order, and every packet of frames 5,
+    6 and 8 to 10 is correct. Frame 7 is not counted on, because the restart
+    drops what the deinterleaver holds of it."""
     segments = [LEAD_IN,
                 Segment(QAM_16, RATE_06, 2),
                 Segment(QAM_16, RATE_06, 1, counted=False),
@@ -72,12 +71,14 @@ async def header_mode_change(dut):
     header mode. Frame sync is lost, the automatic search finds PN945 and
     decoding resumes: every unflagged packet is correct and in order, every
     packet of the last three PN945 frames before the tail is correct, and
-    RX_MODE.HDR_MODE and CNT_SYNC_LOST show the new mode and one loss. The
-    frame before the change is not counted on, because its cyclic
-    reconstruction reads the new header as if it were the old one."""
+    RX_MODE.HDR_MODE and CNT_SYNC_LOST show the new mode and one loss, and
+    every packet of frame 5 is correct. Frames 6 and 7 are not counted on:
+    the cyclic reconstruction of frame 7 reads the new header as if it were
+    the old one, and at M = 1 received frame 7 also carries most of the
+    symbols mapped in frame 6."""
     segments = [LEAD_IN,
-                Segment(QAM_16, RATE_06, 2),
-                Segment(QAM_16, RATE_06, 1, counted=False),
+                Segment(QAM_16, RATE_06, 1),
+                Segment(QAM_16, RATE_06, 2, counted=False),
                 Segment(QAM_16, RATE_06, 13, counted=False, hdr_mode=PN945),
                 Segment(QAM_16, RATE_06, 3),
                 Segment(QAM_16, RATE_06, 2, counted=False)]
@@ -93,12 +94,14 @@ async def header_mode_change(dut):
 @cocotb.test()
 async def qam_change_two_iter(dut):
     """Two reconstruction iterations, M = 2, PN420: SI changes 16QAM to 64QAM
-    at frame 7 and 64QAM to 4QAM at frame 9. Around each change a received
+    at frame 9 and 64QAM to 4QAM at frame 11. Lock came after 6.1 frames with
+    two iterations, so the lead-in is two frames longer than the other
+    streams' five. Around each change a received
     frame holds symbols mapped in up to three frames, and iteration 1 must
     slice each in the constellation of its own frame. Every packet of every
     counted frame is correct, and the unit replays, whose model slices the
     same way, match bit for bit, the decision window load included."""
-    segments = [LEAD_IN,
+    segments = [Segment(QAM_16, RATE_06, 7, counted=False),
                 Segment(QAM_16, RATE_06, 2),
                 Segment(QAM_64, RATE_08, 2),
                 Segment(QAM_4, RATE_06, 2),
