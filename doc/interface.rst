@@ -260,7 +260,7 @@ change takes effect are listed in the table below.
      - At the first frame found after a loss of frame sync.
    * - Carrier mode
      - MODE.CARRIER
-     - At the frame start that commits it to MODE_ACTIVE.
+     - From the frame before the one whose header commits it.
    * - Constellation and rate
      - SI mode map entry of the frame's SI pattern (CTRL.AUTO_MODE set), or
        MODE.QAM and MODE.RATE
@@ -268,6 +268,14 @@ change takes effect are listed in the table below.
    * - M
      - TDI_M of the same map entry (CTRL.AUTO_MODE set), or MODE.TDI_M
      - At the frame's first data symbol into the time deinterleaver.
+
+MODE_ACTIVE is committed when header f reaches the frame ring. The
+processing of frame f - 1, whose body ends at header f, starts after that
+commit, so every field read at the start of a frame's processing applies from
+frame f - 1 on. These are CARRIER and TWO_ITER, and QAM, RATE and TDI_M
+while CTRL.AUTO_MODE is clear. To switch at frame g, software writes MODE
+after the processing of frame g - 1 has started and before header g + 1
+arrives, a window of about three quarters of a frame.
 
 With CTRL.AUTO_MODE set, a frame whose SI is not found keeps the mode of the
 frame before it, and the frames before the first SI decision since reset take
@@ -287,8 +295,8 @@ iterations, iteration 1 slices every data symbol in the constellation of the
 frame it was mapped in (equalizer specification, section 9.2).
 
 A new M restarts the time deinterleaver at the first data symbol of the frame
-that carries it, and so does a new carrier mode. The restart is that of an
-AXI error: open bursts complete and every response is collected, the
+that carries it, and so does a new carrier mode. The restart runs as after
+an AXI error. Open bursts complete and every response is collected, the
 contents are discarded, CNT_TDI_RESTART counts one and the TDI_RESTART cause
 is raised. The frame that carries the change begins the new fill, and the
 first output, 2,652 x M symbols later, is the first data symbol mapped in
@@ -299,7 +307,7 @@ interleaver at the same frame. RX_MODE.TDI_M shows the M of the last decided
 frame.
 
 The header mode is not carried in the SI. A change on air is followed through
-a loss of frame sync: acquisition misses the header at the expected position
+a loss of frame sync. Acquisition misses the header at the expected position
 for ACQ_SEARCH.LOSS_FRAMES frames, counts the loss in CNT_SYNC_LOST and
 searches again. With MODE.HDR_AUTO set, the search steps through PN420,
 PN595 and PN945 and locks on the new mode, and the frame numbers that then
@@ -308,10 +316,12 @@ the change is reconstructed with the following header taken in the old mode,
 and the frames announced while sync is being lost hold no data. The
 codewords with symbols in these frames, which include codewords mapped up to
 ceil(51 M / 72) frames before the change, fail or are dropped, and their
-packets are flagged or not delivered. With MODE.HDR_AUTO clear, the search keeps to
-MODE_ACTIVE.HDR_FORCED, which it reads when the receiver is enabled.
-Software then follows a new header mode by clearing CTRL.RX_ENABLE, waiting
-for STATUS.IDLE, writing MODE.HDR_FORCED and setting CTRL.RX_ENABLE again.
+packets are flagged or not delivered.
+
+With MODE.HDR_AUTO clear, the search keeps to MODE_ACTIVE.HDR_FORCED, which
+it reads when the receiver is enabled. Software then follows a new header
+mode by clearing CTRL.RX_ENABLE, waiting for STATUS.IDLE, writing
+MODE.HDR_FORCED and setting CTRL.RX_ENABLE again.
 
 Registers
 =========

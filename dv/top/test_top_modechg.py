@@ -113,10 +113,11 @@ async def qam_change_two_iter(dut):
 
 @cocotb.test()
 async def carrier_change(dut):
-    """MODE.CARRIER is written to single-carrier half a frame before the
-    transmitter changes carrier mode at frame 8, so that it is committed at
-    that frame's start. The deinterleaver restarts and the single-carrier
-    frames that follow must decode, every packet of the three counted ones
+    """MODE.CARRIER is written to single-carrier 8.75 frames into the stream,
+    after frame 7's processing has started and before header 9 commits it, so
+    that frame 8, the first single-carrier frame sent, is the first processed
+    in that mode. The deinterleaver restarts and the single-carrier frames
+    that follow must decode, every packet of the three counted ones
     correct."""
     change = 8
     segments = [LEAD_IN,
@@ -127,7 +128,7 @@ async def carrier_change(dut):
                 Segment(QAM_16, RATE_06, 2, counted=False)]
 
     async def switch(bench, sender):
-        await ClockCycles(dut.clk, int((change - 0.5) * FRAME_CYCLES[PN420]))
+        await ClockCycles(dut.clk, int((change + 0.75) * FRAME_CYCLES[PN420]))
         regs = bench.regs
         value = await bench.apb.read(regs["DLD_REG_MODE"])
         await bench.apb.write(regs["DLD_REG_MODE"], value | 1 << regs["DLD_MODE_CARRIER_SHIFT"])
