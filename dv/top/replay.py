@@ -56,24 +56,6 @@ def _split_at_disc(items):
     return parts if parts[0] else []
 
 
-def _split_at_depth(items):
-    """Lists of items, a new one at every frame start whose M or carrier mode
-    differs from that of the frame start that opened the list."""
-    parts = []
-    opened = None
-    for item in items:
-        if item["frame_start"]:
-            mode = fields(item["mode"], MODE)
-            key = (tdi.fill_depth(mode["tdi_m"]), mode["carrier"])
-            if opened is not None and key != opened:
-                parts.append([])
-            opened = key
-        if not parts:
-            parts.append([])
-        parts[-1].append(item)
-    return parts
-
-
 def check_tdi(first_cycle, last_cycle):
     """Every output of the deinterleaver against the fill model. A
     discontinuity on the input restarts the deinterleaver, and so does a
@@ -83,7 +65,8 @@ def check_tdi(first_cycle, last_cycle):
     mismatches."""
     inputs = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     outputs = [fields(v, TDI_DEMAP) for _, v in read_record("tdi_demap", first_cycle, last_cycle)]
-    fills = [part for fill in _split_at_disc(inputs) for part in _split_at_depth(fill)]
+    fills = [part for fill in _split_at_disc(inputs)
+             for part in tdi.split_at_depth(fill, lambda item: fields(item["mode"], MODE))]
     drained = _split_at_disc(outputs)
     errors = []
     compared = 0

@@ -140,3 +140,23 @@ class TdiModel:
             if number <= frame:
                 mode_out = changed
         return out[0], j % FRAME_LEN == 0, mode_out, j == 0
+
+
+def split_at_depth(items, mode_of):
+    """Input items in lists, a new one at every frame start whose M or carrier
+    mode differs from that of the frame start that opened the list, since
+    each such frame restarts the deinterleaver. mode_of(item) gives the
+    item's mode as a dict with tdi_m and carrier."""
+    parts = []
+    opened = None
+    for item in items:
+        if item["frame_start"]:
+            mode = mode_of(item)
+            key = (fill_depth(mode["tdi_m"]), mode["carrier"])
+            if opened is not None and key != opened:
+                parts.append([])
+            opened = key
+        if not parts:
+            parts.append([])
+        parts[-1].append(item)
+    return parts
