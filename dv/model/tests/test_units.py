@@ -90,6 +90,21 @@ def test_tdi_fill_model():
     assert outputs[3744][2] == mode_a and outputs[2 * 3744][2] == mode_b
 
 
+def test_tdi_fills_at_new_depth():
+    # Frames of M 1, 1, 2 (with a new constellation), 2 clamped from 0 to 1,
+    # then a new carrier: a new fill at each frame start of another M or
+    # carrier, and none at a change of constellation alone
+    modes = [{"tdi_m": 1, "carrier": 0, "qam": 2}, {"tdi_m": 1, "carrier": 0, "qam": 4},
+             {"tdi_m": 2, "carrier": 0, "qam": 1}, {"tdi_m": 0, "carrier": 0, "qam": 1},
+             {"tdi_m": 1, "carrier": 1, "qam": 1}]
+    items = [{"frame_start": 0, "mode": modes[0]}]
+    for mode in modes:
+        items += [{"frame_start": int(n == 0), "mode": mode} for n in range(3)]
+    parts = tdi.split_at_depth(items, lambda item: item["mode"])
+    assert [len(part) for part in parts] == [7, 3, 3, 3]
+    assert [part[0]["mode"] for part in parts[1:]] == modes[2:]
+
+
 def _frame_writes(ring, frame_num, length, lost_at=None, hdr_mode=0):
     for n in range(length):
         tag = {"hdr_start": n == 0, "hdr_mode": hdr_mode, "frame_num": frame_num,
