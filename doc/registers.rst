@@ -151,9 +151,9 @@ after reset.
 
 A change of any mode field in mid-stream takes effect as given in the
 section on mode changes under Operation. A new CARRIER restarts the
-time deinterleaver at the frame start that commits it. HDR_AUTO and
-HDR_FORCED are read by acquisition only when the receiver is enabled, so a
-new HDR_FORCED needs the receiver stopped and enabled again.
+time deinterleaver. Acquisition reads HDR_FORCED only when the receiver is
+enabled, so a new HDR_FORCED takes effect once the receiver has been stopped
+and enabled again.
 
 In the small build CARRIER and TDI_M read as zero and ignore writes. The
 configuration bus then carries multi-carrier and M = 240. The small build has
