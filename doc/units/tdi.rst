@@ -79,7 +79,7 @@ cfg_rx.mode.tdi_m is not used.
 
 The field is clamped through a flop, because the clamp in front of the input
 handshake missed timing. Every frame start is therefore held for one cycle
-before it can be accepted or checked: tdi_fdi_ready is low in the first cycle
+before it can be accepted or checked. tdi_fdi_ready is low in the first cycle
 in which a symbol with frame_start is on offer, and the symbol is looked at
 from the second. A frame costs one extra cycle. At every later input frame
 start the clamped field is compared with the fill's M, and a value that
@@ -444,8 +444,9 @@ The unit testbench (suite tdi, run by make test-tdi) drives the unit through a
 harness that delays the AXI address channels by a fixed latency in front of
 cocotbext-axi's AxiRam, can force SLVERR on chosen responses and can hold the
 address channels. The harness drives cfg_rx.mode.tdi_m from its cfg_m
-input, apart from the symbols' M, which the unit must ignore, and holds every
-frame start from cocotb back for its first cycle. The input stream is the output of a reference convolutional
+input, apart from the M of the symbols, so that a test can show that the
+unit ignores the register copy. It holds every frame start from cocotb back
+for its first cycle. The input stream is the output of a reference convolutional
 interleaver fed with numbered symbols, so the output must be the numbered
 symbols in order with their tags. A reference deinterleaver written from
 section 2 checks the same outputs where the test keeps them all. The bound
