@@ -58,13 +58,15 @@ def _split_at_disc(items):
 
 def check_tdi(first_cycle, last_cycle):
     """Every output of the deinterleaver against the fill model. A
-    discontinuity on the input restarts the deinterleaver, and the first
-    output of each fill carries one, so the model starts again at each and
-    every fill is compared on its own. Returns the number of outputs compared
-    and a list of mismatches."""
+    discontinuity on the input restarts the deinterleaver, and so does a
+    frame of another M or carrier mode. The first output of each fill carries
+    a discontinuity, so the model starts again at each and every fill is
+    compared on its own. Returns the number of outputs compared and a list of
+    mismatches."""
     inputs = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     outputs = [fields(v, TDI_DEMAP) for _, v in read_record("tdi_demap", first_cycle, last_cycle)]
-    fills = _split_at_disc(inputs)
+    fills = [part for fill in _split_at_disc(inputs)
+             for part in tdi.split_at_depth(fill, lambda item: fields(item["mode"], MODE))]
     drained = _split_at_disc(outputs)
     errors = []
     compared = 0
