@@ -1,8 +1,8 @@
 # ============================================================================
 # chain.py : fixed-point receiver model from frame ring to equalized symbols
 # ============================================================================
-"""Frame processing of the multi-carrier job lists with one or two
-iterations: channel estimator, CIR transform, H read, header removal, body
+"""Frame processing of the multi-carrier and single-carrier job lists with
+one or two iterations: channel estimator, CIR transform, H read, header removal, body
 transform and the equalizer in the frequency deinterleaver's order. Frame
 timing is given, so the front end and acquisition are not part of it."""
 
@@ -31,6 +31,7 @@ class ChainConfig:
     si_thresh: int = 0x1000
     two_iter: int = 0
     qam: int = tables.QAM_16
+    carrier: int = 0
 
 
 class FrameChain:
@@ -48,6 +49,7 @@ class FrameChain:
         self.e_h = 0
         self.iteration_taps = []
         self.window = None
+        self.sc_csi = None
 
     def frame(self, samples, hdr_start, frame_num):
         """samples: integer (re, im) array of the stream at one sample per
@@ -73,9 +75,14 @@ class FrameChain:
             # Iteration 1 with the H of the previous frame
             words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
             spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
-            sliced, slice_exp = eq.rmw_slice([tuple(map(int, w)) for w in spectrum], body_exp,
-                                             self.h, self.e_h, step.noise_var, self.perm,
-                                             cfg.qam)
+            spectrum = [tuple(map(int, w)) for w in spectrum]
+            if cfg.carrier:
+                # Single carrier: the decisions are the equalized symbols
+                sliced, slice_exp = eq.rmw_mul_w(spectrum, body_exp, self.h, self.e_h,
+                                                 step.noise_var)
+            else:
+                sliced, slice_exp = eq.rmw_slice(spectrum, body_exp, self.h, self.e_h,
+                                                 step.noise_var, self.perm, cfg.qam)
             decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
             self.decisions.read([tuple(map(int, w)) for w in decided], decided_exp,
                                 self.hdr_mode, frame_num)
@@ -106,14 +113,23 @@ class FrameChain:
         words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
         spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
 
-        # Equalizer in deinterleaved order
-        n_m = eq.noise_mantissa(step.noise_var, e_h)
-        symbols = []
-        for j in range(3780):
-            k = int(self.perm[j])
-            location = int(xform.output_location(k))
-            y = (int(spectrum[location][0]), int(spectrum[location][1]))
-            symbols.append(eq.equalize(y, h[k], n_m, body_exp, e_h))
+        if cfg.carrier:
+            # Multiply by W, inverse, then the symbols in time order
+            spectrum = [tuple(map(int, w)) for w in spectrum]
+            weighted, weighted_exp = eq.rmw_mul_w(spectrum, body_exp, h, e_h, step.noise_var)
+            csi = eq.sc_csi(h, e_h, step.noise_var)
+            time, time_exp = xform.engine_job(weighted, weighted_exp, inverse=True)
+            symbols = eq.ScFrame([tuple(map(int, w)) for w in time], time_exp, csi).syms
+            self.sc_csi = csi
+        else:
+            # Equalizer in deinterleaved order
+            n_m = eq.noise_mantissa(step.noise_var, e_h)
+            symbols = []
+            for j in range(3780):
+                k = int(self.perm[j])
+                location = int(xform.output_location(k))
+                y = (int(spectrum[location][0]), int(spectrum[location][1]))
+                symbols.append(eq.equalize(y, h[k], n_m, body_exp, e_h))
         found, best = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
                                    self.valid, cfg.si_thresh)
         si = best if found else None

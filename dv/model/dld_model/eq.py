@@ -251,6 +251,60 @@ def rmw_mul_w(words, e_y, h, e_h, noise_var):
 
 
 # ============================================================================
+# Single-carrier output
+# ============================================================================
+# A share of 2^18 is a carrier with no signal at all, so the sum over the
+# frame is 3,780 x 2^18 less the MMSE signal share.
+SHARE_BITS    = 18
+SC_SHARE_FULL = BODY_LEN << SHARE_BITS
+SC_UNITY      = (1, 0)
+
+
+def noise_share(h, n_m):
+    """N0 / (|H|^2 + N0) of one carrier in units of 2^-18, from the
+    reciprocal of section 5.2 and the noise mantissa taken to 12 bits."""
+    h_re, h_im = h
+    d = h_re * h_re + h_im * h_im + n_m
+    if d == 0 or n_m == 0:
+        return 0
+    r, p = reciprocal(d)
+    lead = floor_log2(n_m)
+    mantissa = shift(n_m, H_BITS - 1 - lead)
+    return (mantissa * r) >> (p + 22 - SHARE_BITS - lead)
+
+
+def sc_csi(h, e_h, noise_var):
+    """CSI of every symbol of a single-carrier frame, from the MMSE noise
+    shares of all carriers of the H store: floor(log2 S) - floor(log2 A)
+    clamped to 0..15, with A the sum of the shares and S = 3,780 x 2^18 - A."""
+    n_m = noise_mantissa(noise_var, e_h)
+    total = sum(noise_share(h[k], n_m) for k in range(BODY_LEN))
+    if total == 0:
+        return 15
+    signal = SC_SHARE_FULL - total
+    if signal <= 0:
+        return 0
+    return max(0, min(15, floor_log2(signal) - floor_log2(total)))
+
+
+def sc_output(word, e_t, csi):
+    """One time-domain word of the inverse after multiply by W, at exponent
+    e_t, as an equalized symbol. It runs through the carrier arithmetic with
+    H = 1, N0 = 0 and eH = 0, whose gain of 1,066 / 2^14 takes out the
+    sqrt(3,780) of the inverse."""
+    re, im, _ = equalize(word, SC_UNITY, 0, e_t, 0)
+    return re, im, csi
+
+
+class ScFrame:
+    """Symbols of one single-carrier EQ_STEP_OUTPUT in time order."""
+
+    def __init__(self, words, e_t, csi, lost=False):
+        self.syms = [(0, 0, 0) if lost else sc_output(words[n], e_t, csi)
+                     for n in range(BODY_LEN)]
+
+
+# ============================================================================
 # SI decision
 # ============================================================================
 def si_metric(symbols, pattern):

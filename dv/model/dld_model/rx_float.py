@@ -107,8 +107,21 @@ class FloatReceiver:
         return spectrum * weight, response
 
     def deinterleave(self, carriers):
-        symbols = carriers[self.perm]
+        """SI and data symbols of a frame. A single-carrier body is brought
+        back to the time domain and has no frequency interleaver."""
+        if self.mode.carrier:
+            symbols = np.fft.ifft(carriers) * np.sqrt(BODY)
+        else:
+            symbols = carriers[self.perm]
         return symbols[:tables.SI_LEN], symbols[tables.SI_LEN:]
+
+    def body_of(self, decided):
+        """Time-domain body of decided SI and data symbols."""
+        if self.mode.carrier:
+            return decided
+        carriers = np.zeros(BODY, dtype=complex)
+        carriers[self.perm] = decided
+        return np.fft.ifft(carriers) * np.sqrt(BODY)
 
     def slice(self, symbols):
         index = np.argmin(np.abs(symbols[:, None] - self.points[None, :]), axis=1)
@@ -136,10 +149,7 @@ class FloatReceiver:
                     decided = np.concatenate([np.sign(si.real) + 1j * np.sign(si.imag),
                                               self.slice(data)])
                     decided[:tables.SI_LEN] /= np.sqrt(2)
-                    carriers = np.zeros(BODY, dtype=complex)
-                    carriers[self.perm] = decided
-                    reference[base + self.hdr_len:base + self.frame_len] = (
-                        np.fft.ifft(carriers) * np.sqrt(BODY))
+                    reference[base + self.hdr_len:base + self.frame_len] = self.body_of(decided)
             cir = self.threshold(self.decision_estimate(received, reference), noise_var)
             results = []
             for frame in range(frames):

@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import chain, channel, rx_float, tables, tx  # noqa: E402
+from dld_model import chain, channel, constellation, rx_float, tables, tx  # noqa: E402
 
 # Ring level of a unit-power body, in LSB, and the accuracy requirement
 RING_LEVEL = 440
@@ -179,6 +179,72 @@ def test_fixed_chain_echo_40us():
           " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(fixed, reference)))
     for f, (mer, bound) in enumerate(zip(fixed, reference)):
         assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
+
+
+# ============================================================================
+# Single carrier
+# ============================================================================
+def sc_chain(hdr_mode, qam, two_iter, frames, snr_db=25.0, seed=9):
+    """Per frame the fixed-point single-carrier chain's result, its data
+    symbols at unit level and the sent ones, and the float chain's MER with
+    as many iterations (None without noise)."""
+    mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode, carrier=1, qam=qam)
+    sender = tx.Transmitter(mode, seed=seed)
+    symbols = sender.symbols(frames)
+    rng = np.random.default_rng(seed)
+    received = symbols if snr_db is None else channel.awgn(symbols, snr_db, rng, sps=1,
+                                                           symbol_power=1.0)
+    samples = np.clip(np.round(np.stack([received.real, received.imag], axis=1) * RING_LEVEL),
+                      -2048, 2047).astype(int)
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
+    float_mer = [None] * frames
+    if snr_db is not None:
+        _, float_mer = rx_float.FloatReceiver(mode).run(received, frames, 10 ** (-snr_db / 10),
+                                                         iterations=1 + two_iter, sent=sent)
+    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0,
+                               two_iter=two_iter, qam=qam, carrier=1)
+    fixed = chain.FrameChain(hdr_mode, config)
+    out = []
+    for f in range(frames):
+        result = fixed.frame(samples, f * (tables.HDR_LEN[hdr_mode] + tables.BODY_LEN), f)
+        data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
+        out.append((result, data, sent[f], float_mer[f], mode.si_pattern))
+    return out
+
+
+def mer_of(data, sent):
+    return 10 * np.log10(np.mean(np.abs(sent) ** 2) / np.mean(np.abs(data - sent) ** 2))
+
+
+def test_sc_noiseless_exact():
+    # Frame 0 of two iterations slices with an empty H store, so both lists
+    # are checked on frames 1 and 2
+    for hdr_mode, qam, two_iter in ((0, tables.QAM_16, 0), (2, tables.QAM_64, 1)):
+        points = constellation.unit_points(qam)
+        for f, (result, data, sent, _, pattern) in enumerate(
+                sc_chain(hdr_mode, qam, two_iter, 3, snr_db=None)[1:], 1):
+            decided = points[np.argmin(np.abs(data[:, None] - points[None, :]), axis=1)]
+            wrong = int(np.sum(np.abs(decided - sent) > 1e-9))
+            case = f"PN mode {hdr_mode}, {1 + two_iter} iterations, frame {f}"
+            assert result.si_pattern == pattern, f"{case}: SI {result.si_pattern}"
+            assert wrong == 0, f"{case}: {wrong} symbols decided wrong"
+            assert mer_of(data, sent) > 40, f"{case}: MER {mer_of(data, sent):.2f} dB"
+            # Without noise the estimate leaves at most a rounding floor
+            assert {csi for _, _, csi in result.symbols} <= set(range(12, 16)), case
+
+
+def test_sc_mer_against_float():
+    for hdr_mode, qam, two_iter in ((0, tables.QAM_16, 0), (2, tables.QAM_64, 1)):
+        rows = sc_chain(hdr_mode, qam, two_iter, 3)
+        figures = [(mer_of(data, sent), bound) for _, data, sent, bound, _ in rows]
+        print(f"single carrier PN mode {hdr_mode}, {1 + two_iter} iterations, fixed against "
+              "float MER dB: " + " ".join(f"{a:.2f}/{b:.2f}" for a, b in figures))
+        for f, (mer, bound) in enumerate(figures):
+            assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
+        for result, _, _, _, pattern in rows:
+            assert result.si_pattern == pattern
+            # About 25 dB of post-equalizer SNR is CSI 8 (3 dB steps)
+            assert {csi for _, _, csi in result.symbols} == {8}
 
 
 if __name__ == "__main__":

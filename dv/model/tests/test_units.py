@@ -287,6 +287,33 @@ def test_eq_rmw_mul_w_single_carrier():
     assert mer > 40, mer
 
 
+def test_eq_sc_output_and_csi():
+    """Single-carrier output words within one LSB of round(4,096 w 2^e /
+    sqrt(3,780)) below saturation, and the frame CSI against log2 of the
+    post-MMSE SNR, with its limits."""
+    rng = np.random.default_rng(8)
+    for e_t in (-9, -6, -3):
+        for _ in range(200):
+            word = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+            re, im, csi = eq.sc_output(word, e_t, 5)
+            want = np.array(word) * 2.0 ** e_t * 4096 / np.sqrt(3780)
+            want = np.clip(want, -8192, 8191)
+            assert csi == 5 and abs(re - want[0]) <= 1 and abs(im - want[1]) <= 1, (word, e_t)
+
+    h, e_h = _flat_channel(440)
+    h_re, h_im = h[0]
+    power = h_re ** 2 + h_im ** 2
+    for snr_db in (3.0, 12.0, 25.0, 40.0):
+        noise = power / 10 ** (snr_db / 10)
+        noise_var = int(round(noise * 4.0 ** e_h))
+        n_m = eq.noise_mantissa(noise_var, e_h)
+        want = int(np.floor(np.log2(power / n_m)))
+        got = eq.sc_csi(h, e_h, noise_var)
+        assert abs(got - want) <= 1, (snr_db, got, want)
+    assert eq.sc_csi(h, e_h, 0) == 15
+    assert eq.sc_csi([(0, 0)] * 3780, 0, 1000) == 0
+
+
 def test_demap_round_trip():
     for qam in (tables.QAM_4, tables.QAM_16, tables.QAM_64):
         mode = tx.TxMode(qam=qam, rate=tables.RATE_08, tdi_m=1)
