@@ -71,6 +71,7 @@ module dld_eq
   localparam int unsigned K1_MAX = 63;
   localparam int unsigned K2_MAX = 60;
   localparam int unsigned SYM_IDX_W = $clog2(SI_LEN);
+  localparam logic [2*H_W-1:0] SC_UNITY = {H_W'(1), H_W'(0)};
 
   typedef struct packed {
     logic     si;
@@ -316,6 +317,9 @@ module dld_eq
   logic           [ LEAD_W-1:0] noise_lead;
   logic                         noise_zero;
   logic signed    [SHIFT_W-1:0] exp_offset;
+  logic                         single_start;
+  logic                         single;
+  logic           [  CSI_W-1:0] frame_csi;
   logic                         frame_lost;
   logic                         frame_disc;
   logic                         auto_mode;
@@ -351,6 +355,17 @@ module dld_eq
     end
   endfunction
 
+  assign single_start = !SMALL && output_start && !output_active
+                     && (cfg_rx.mode.carrier == CARRIER_SINGLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single <= 1'b0;
+    end else if (output_start && !output_active) begin
+      single <= single_start;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_var      <= '0;
@@ -370,6 +385,14 @@ module dld_eq
         noise_var   <= chest_eq_noise_var;
         noise_shift <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
         exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
+      end
+
+      // A single-carrier output runs the carrier arithmetic with H = 1,
+      // no noise and eH = 0
+      if (single_start) begin
+        noise_var   <= '0;
+        noise_shift <= '0;
+        exp_offset  <= SHIFT_W'(xf_eq_result_exp) + SHIFT_W'(EXP_BIAS);
       end
       if (output_start && !output_active) begin
         frame_lost     <= fseq_eq_frame.lost;
@@ -400,6 +423,9 @@ module dld_eq
   dld_sym_t                   mmse_sym;
   dld_cplx16_t                mmse_wide;
   logic        [MMSE_LAT+1:0] last_pipe;
+  logic        [  LEAD_W-1:0] mmse_denom_lead;
+  logic                       mmse_recip_valid;
+  logic        [        11:0] mmse_recip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,7 +449,7 @@ module dld_eq
     end
     if (carrier_valid_r1) begin
       body_r2 <= body_r1;
-      h_r2    <= h_ram_rdata;
+      h_r2    <= (single && output_active) ? SC_UNITY : h_ram_rdata;
     end
   end
 
@@ -440,7 +466,10 @@ module dld_eq
       .in_h_im   (h_r2[H_W-1:0]),
       .out_valid (mmse_valid),
       .out_sym   (mmse_sym),
-      .out_wide  (mmse_wide)
+      .out_wide  (mmse_wide),
+      .out_denom_lead (mmse_denom_lead),
+      .out_recip_valid(mmse_recip_valid),
+      .out_recip      (mmse_recip)
   );
 
   // Symbol index at the pipeline output
@@ -462,6 +491,9 @@ module dld_eq
     push_entry.first_data = (out_index == BODY_ADDR_W'(SI_LEN));
     push_entry.last       = last_pipe[MMSE_LAT+1];
     push_entry.sym        = frame_lost ? '0 : mmse_sym;
+    if (single && !frame_lost) begin
+      push_entry.sym.csi = frame_csi;
+    end
   end
 
   // ==========================================================================
@@ -638,6 +670,26 @@ module dld_eq
   );
 
   // ==========================================================================
+  // Single-carrier frame CSI
+  // ==========================================================================
+  if (SMALL) begin : g_no_single
+    assign frame_csi = '0;
+  end else begin : g_single
+    dld_eq_sc u_sc (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .pass_start (rmw_start && !rmw_active && (fseq_eq_step == EQ_STEP_MUL_W)),
+        .pass_done  (rmw_done),
+        .noise_mant (noise_mant),
+        .noise_lead (noise_lead),
+        .denom_lead (mmse_denom_lead),
+        .recip_valid(mmse_recip_valid),
+        .recip      (mmse_recip),
+        .frame_csi  (frame_csi)
+    );
+  end
+
+  // ==========================================================================
   // Status
   // ==========================================================================
   always_comb begin
@@ -650,7 +702,7 @@ module dld_eq
                      && (h_rd_valid_pipe == '0) && !fifo_out_valid && !mer_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
+  assign unused_ok = ^{SMALL, fifo_in_ready, mmse_denom_lead, mmse_recip_valid, mmse_recip, fifo_count, si_pattern, si_metric, si_mode.carrier,
                        cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
                        fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
                        xf_eq_rmw_data.addr, xf_eq_rmw_data.exp, xf_eq_rmw_data.last};

@@ -32,7 +32,12 @@ module dld_eq_mmse
     // Equalized symbol out, and the same value saturated to 16 bits
     output logic        out_valid,
     output dld_sym_t    out_sym,
-    output dld_cplx16_t out_wide
+    output dld_cplx16_t out_wide,
+
+    // Denominator's leading one and reciprocal, for the single-carrier CSI
+    output logic [ LEAD_W-1:0] out_denom_lead,
+    output logic               out_recip_valid,
+    output logic [RECIP_W-1:0] out_recip
 );
 
   localparam int unsigned LATENCY = 14;
@@ -467,6 +472,9 @@ module dld_eq_mmse
     end
   end
 
-  assign out_valid = valid_r[LATENCY];
+  assign out_valid       = valid_r[LATENCY];
+  assign out_denom_lead  = denom_lead;
+  assign out_recip_valid = recip_valid;
+  assign out_recip       = recip;
 
 endmodule

@@ -4,7 +4,9 @@
 
 module dld_fdi
   import dld_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input logic        clk,
     input logic        rst_n,
     input dld_cfg_rx_t cfg_rx,
@@ -131,6 +133,7 @@ module dld_fdi
   // Read issue with credits
   // ==========================================================================
   logic                          active;
+  logic                          single;
   logic                          step_start;
   logic           [CREDIT_W-1:0] outstanding;
   logic                          returned;
@@ -144,10 +147,12 @@ module dld_fdi
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active      <= 1'b0;
+      single      <= 1'b0;
       issue_index <= '0;
       frame_num   <= '0;
     end else if (step_start) begin
       active      <= 1'b1;
+      single      <= !SMALL && (cfg_rx.mode.carrier == CARRIER_SINGLE);
       issue_index <= '0;
       frame_num   <= fseq_fdi_frame.frame_num;
     end else if (issue) begin
@@ -190,11 +195,21 @@ module dld_fdi
     end
   end
 
+  // A single-carrier body has no frequency interleaver and leaves the
+  // inverse in time order, so symbol j is read at location j.
+  dld_body_addr_t index_s1;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      index_s1 <= issue_index;
+    end
+  end
+
   assign quotient_prod = PROD_W'(perm_rdata) * PROD_W'(DIV63_MUL);
 
   always_ff @(posedge clk) begin
     if (map_valid[0]) begin
-      carrier_s2 <= perm_rdata;
+      carrier_s2 <= single ? index_s1 : perm_rdata;
       k2_s2      <= quotient_prod[DIV63_SHIFT+:6];
     end
   end
@@ -213,8 +228,12 @@ module dld_fdi
   always_ff @(posedge clk) begin
     if (map_valid[2]) begin
       carrier_s4 <= carrier_s3;
-      fdi_xf_rd_addr <= (BODY_ADDR_W'(k1_s3) << 6) - (BODY_ADDR_W'(k1_s3) << 2)
-                      + BODY_ADDR_W'(k2_s3);
+      if (single) begin
+        fdi_xf_rd_addr <= carrier_s3;
+      end else begin
+        fdi_xf_rd_addr <= (BODY_ADDR_W'(k1_s3) << 6) - (BODY_ADDR_W'(k1_s3) << 2)
+                        + BODY_ADDR_W'(k2_s3);
+      end
     end
   end
 
@@ -309,7 +328,9 @@ module dld_fdi
   );
 
   logic unused_ok;
-  assign unused_ok = ^{cfg_rx, out_count, quotient_prod, remainder_full[BODY_ADDR_W-1:6],
+  assign unused_ok = ^{cfg_rx.rx_enable, cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced,
+                       cfg_rx.two_iter, cfg_rx.mode.qam, cfg_rx.mode.rate, cfg_rx.mode.tdi_m,
+                       out_count, quotient_prod, remainder_full[BODY_ADDR_W-1:6],
                        fseq_fdi_frame.hdr_base, fseq_fdi_frame.next_base,
                        fseq_fdi_frame.hdr_mode, fseq_fdi_frame.lost};
 

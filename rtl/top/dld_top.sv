@@ -476,7 +476,9 @@ module dld_top
     .eq_ctrl_idle        (all_ctrl_idle.eq)
   );
 
-  dld_fdi u_fdi (
+  dld_fdi #(
+    .SMALL (SMALL)
+  ) u_fdi (
     .clk                 (clk),
     .rst_n               (core_rst_n),
     .cfg_rx              (ctrl_all_cfg.rx),
