@@ -5,3 +5,11 @@ eq_MODULE    := test_eq
 eq_DIR       := dv/unit/eq
 eq_SEED      := 11
 eq_TIMEOUT   := 900
+
+SUITES          += eq_sc
+eq_sc_TOP       := tb_eq_fdi
+eq_sc_FILES     := dv/unit/eq/files.f
+eq_sc_MODULE    := test_eq_sc
+eq_sc_DIR       := dv/unit/eq
+eq_sc_SEED      := 12
+eq_sc_TIMEOUT   := 900

@@ -1,0 +1,191 @@
+# ============================================================================
+# test_eq_sc.py : single-carrier equalizer and deinterleaver bypass
+# ============================================================================
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import test_eq as base
+from test_eq import (BODY_LEN, CHANNEL_GAIN, DATA_LEN, DFT_GAIN, QAM_16, QAM_64, RATE_06, SI_LEN,
+                     STEP_MUL_W, STEP_OUTPUT, block_exp, by_address, check_frame, checked,
+                     model, pack_cfg_rx, pack_cplx, pack_mode, run_rmw, run_step, to_int16)
+from dld_model import xform  # noqa: E402
+
+SI_THRESH = 20000
+LEVELS = {QAM_16: np.array([-3, -1, 1, 3]) / np.sqrt(10),
+          QAM_64: np.array([-7, -5, -3, -1, 1, 3, 5, 7]) / np.sqrt(42)}
+
+
+# ----------------------------------------------------------------------------
+# Single-carrier stimulus
+# ----------------------------------------------------------------------------
+def transmit(sc, pattern, snr_db, qam=QAM_16):
+    """Time-domain body of SI then data, and its received spectrum at the
+    level of the body transform, with the noise variance in ring LSB^2."""
+    rng = sc.rng
+    bits = sc.patterns[pattern]
+    body = np.zeros(BODY_LEN, complex)
+    for s in range(SI_LEN):
+        re = -1 if (bits >> (2 * s)) & 1 else 1
+        im = -1 if (bits >> (2 * s + 1)) & 1 else 1
+        body[s] = (re + 1j * im) / np.sqrt(2)
+    levels = LEVELS[qam]
+    body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+    carriers = np.fft.fft(body) / np.sqrt(BODY_LEN)
+    sigma2 = 10 ** (-snr_db / 10)
+    noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(BODY_LEN)
+                                   + 1j * rng.standard_normal(BODY_LEN))
+    y_real = DFT_GAIN * (CHANNEL_GAIN * sc.h_true * carriers + CHANNEL_GAIN * noise)
+    noise_var = int(round(CHANNEL_GAIN ** 2 * sigma2))
+    return body, y_real, noise_var
+
+
+async def load_locations(dut, words, exp):
+    """Word a at location a, as the inverse job leaves the body."""
+    for a, (re, im) in enumerate(words):
+        dut.load_en.value = 1
+        dut.load_addr.value = a
+        dut.load_data.value = pack_cplx(int(re), int(im))
+        await RisingEdge(dut.clk)
+    dut.load_en.value = 0
+    dut.result_exp.value = exp & 0x3F
+    await RisingEdge(dut.clk)
+
+
+async def weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng):
+    """Multiply by W in the unit, checked against the model, then the inverse
+    of the model engine placed in the buffer. Returns the time words, their
+    exponent and the model's frame CSI."""
+    ey = block_exp(y_real)
+    words = by_address(to_int16(y_real, ey))
+    dut.noise_var.value = noise_var
+    expect, expect_exp = model.rmw_mul_w(words, ey, h_store, h_exp, noise_var)
+    returned, _ = await run_rmw(dut, STEP_MUL_W, words, ey, 0.7, 0.7, rng)
+    base.check_rmw(returned, expect, expect_exp, "multiply by W")
+    time, time_exp = xform.engine_job(expect, expect_exp, inverse=True)
+    time = [tuple(map(int, w)) for w in time]
+    await load_locations(dut, time, time_exp)
+    return time, time_exp, model.sc_csi(h_store, h_exp, noise_var)
+
+
+def post_mmse_snr(sc, noise_var):
+    """Unbiased SNR of frequency-domain MMSE, 1 / mean(N0 / (|H|^2 + N0)) - 1."""
+    power = np.abs(CHANNEL_GAIN * sc.h_true) ** 2
+    return 1 / np.mean(noise_var / (power + noise_var)) - 1
+
+
+def mer_db(out, body):
+    z = np.array([o["re"] + 1j * o["im"] for o in out]) / 4096
+    sent = body[SI_LEN:]
+    return 10 * np.log10(np.mean(np.abs(sent) ** 2) / np.mean(np.abs(z - sent) ** 2))
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+@checked
+async def sc_frames_auto_mode(dut):
+    """Single-carrier frames at 25 dB in 16QAM and 64QAM: engine reads in
+    time order with no permutation, symbols and frame CSI bit-exact with the
+    model, SI taken from the first 36 symbols, mode, MER register and MER
+    against the sent symbols."""
+    sc = base.Scenario(31)
+    mode = pack_mode(1, QAM_16, RATE_06, 1)
+    await base.start(dut, pack_cfg_rx(mode=mode), thresh=SI_THRESH)
+    await base.write_tables(dut, sc)
+    h_store, h_exp, _ = await base.load_channel(dut, sc)
+    rng = random.Random(31)
+    for frame, (pattern, qam, ready_prob) in enumerate([(12, QAM_16, 0.5), (40, QAM_64, 0.8)]):
+        sc.mapping[pattern] = {"valid": 1, "qam": qam, "rate": RATE_06, "tdi_m": 1}
+        await base.write_tables(dut, sc)
+        body, y_real, noise_var = transmit(sc, pattern, 25.0, qam)
+        time, time_exp, csi = await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+        expected = model.ScFrame(time, time_exp, csi)
+        reads = []
+        out, events, cycles = await run_step(dut, STEP_OUTPUT, frame_num=3 + frame,
+                                             ready_prob=ready_prob, rng=rng, reads=reads)
+        assert reads == list(range(BODY_LEN)), "engine reads not in time order"
+        found, best = model.si_decide([s[:2] for s in expected.syms[:SI_LEN]], sc.patterns,
+                                      base.valid_bits(sc), SI_THRESH)
+        assert found and best == pattern, f"SI model {found} {best}"
+        assert events == {"si_ok": 1, "si_fail": 0, "frame_done": 1}, events
+        want_mode = base.mode_of(sc, pattern, carrier=1)
+        check_frame(out, expected, 3 + frame, want_mode, disc=(frame == 0))
+        assert int(dut.eq_ctrl_status.value) & 0xFFFF == want_mode
+        await ClockCycles(dut.clk, 16)
+        mer_rtl = (int(dut.eq_ctrl_status.value) >> 17) & 0xFFFF
+        want_mer = model.mer_db_q8([(o["re"], o["im"]) for o in out], qam)
+        assert mer_rtl == want_mer, f"MER register {mer_rtl}, model {want_mer}"
+        mer = mer_db(out, body)
+        sinr = post_mmse_snr(sc, noise_var)
+        dut._log.info(f"frame {frame}: CSI {csi}, {cycles} cycles, MER {mer:.2f} dB, "
+                      f"post-MMSE SNR {10 * np.log10(sinr):.2f} dB")
+        assert abs(csi - np.log2(sinr)) < 1.5, f"frame CSI {csi}, SNR {sinr:.1f}"
+        assert mer > 10 * np.log10(sinr) - 1.0, f"MER {mer:.2f} dB"
+    assert int(dut.eq_ctrl_idle.value) == 1
+
+
+@cocotb.test()
+@checked
+async def sc_csi_from_last_pass(dut):
+    """The CSI of an output comes from the last multiply-by-W pass: a pass at
+    12 dB and then one with no noise give CSI 15, and a pass at 12 dB alone
+    gives the model's value. A lost single-carrier frame leaves erasures."""
+    sc = base.Scenario(32)
+    mode = pack_mode(1, QAM_16, RATE_06, 1)
+    await base.start(dut, pack_cfg_rx(auto=0, mode=mode), thresh=SI_THRESH)
+    await base.write_tables(dut, sc)
+    h_store, h_exp, _ = await base.load_channel(dut, sc)
+    rng = random.Random(32)
+    _, y_real, noise_var = transmit(sc, 5, 12.0)
+    await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+    time, time_exp, csi = await weight_and_invert(dut, h_store, h_exp, y_real, 0, rng)
+    assert csi == 15
+    out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1, rng=rng)
+    check_frame(out, model.ScFrame(time, time_exp, 15), 1, mode, disc=True)
+
+    time, time_exp, csi = await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+    sinr = post_mmse_snr(sc, noise_var)
+    dut._log.info(f"CSI {csi} at 12 dB, post-MMSE SNR {10 * np.log10(sinr):.2f} dB")
+    assert abs(csi - np.log2(sinr)) < 1.5, f"frame CSI {csi}, SNR {sinr:.1f}"
+    out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=2, rng=rng)
+    check_frame(out, model.ScFrame(time, time_exp, csi), 2, mode, disc=False)
+
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=3, lost=True, rng=rng)
+    assert events["si_ok"] == 0 and events["si_fail"] == 0
+    check_frame(out, model.ScFrame(time, time_exp, csi, lost=True), 3, mode, disc=False)
+
+
+@cocotb.test()
+@checked
+async def mc_frame_after_sc(dut):
+    """A multi-carrier frame after a single-carrier one reads through the
+    permutation and equalizes with H again, bit-exact with the model."""
+    sc = base.Scenario(33)
+    tx_pattern = 21
+    sc.mapping[tx_pattern] = {"valid": 1, "qam": QAM_16, "rate": RATE_06, "tdi_m": 1}
+    mode_sc = pack_mode(1, QAM_16, RATE_06, 1)
+    await base.start(dut, pack_cfg_rx(mode=mode_sc), thresh=SI_THRESH)
+    await base.write_tables(dut, sc)
+    h_store, h_exp, _ = await base.load_channel(dut, sc)
+    rng = random.Random(33)
+    _, y_real, noise_var = transmit(sc, tx_pattern, 25.0)
+    await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+    await run_step(dut, STEP_OUTPUT, frame_num=7, rng=rng)
+
+    dut.cfg_rx.value = pack_cfg_rx(mode=pack_mode(0, QAM_16, RATE_06, 1))
+    _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
+    ey = block_exp(y_real)
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await base.load_engine(dut, y_int, ey)
+    expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
+    reads = []
+    out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=8, rng=rng, reads=reads)
+    assert reads == [model.phys_addr(k) for k in sc.perm], "engine read addresses"
+    assert events["si_ok"] == 1
+    check_frame(out, expected, 8, base.mode_of(sc, tx_pattern), disc=False)
