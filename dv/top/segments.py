@@ -191,7 +191,7 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 # Stream run
 # ============================================================================
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
-                       tdi_m=1, small=False, before_enable=None):
+                       tdi_m=1, small=False, before_enable=None, carrier=0, two_iter=0):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
@@ -200,7 +200,9 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     sender, the monitor, the compared counts and the failures."""
     regs = Registers()
     first = segments[0]
-    mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m)
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m,
+                     carrier=carrier)
+    chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, carrier=carrier)
     bench = Bench(dut, seed=seed)
     sender = SegmentTransmitter(mode, segments, seed)
     frames = sender.frames
@@ -227,7 +229,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     if fail_count is not None:
         await bench.apb.write(regs["DLD_REG_DEMAP"],
                               fail_count << regs["DLD_DEMAP_PHASE_FAIL_COUNT_SHIFT"])
-    await configure(bench, regs, mode)
+    await configure(bench, regs, mode, two_iter=two_iter)
     dut.ts_stall_level.value = 32
     cocotb.start_soon(monitor.run())
     bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
@@ -287,8 +289,8 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
         ("acquisition", lambda: replay.check_acq_ring(start, end, hdr_mode)),
         ("frame ring", lambda: replay.check_fring(start, end)),
         ("channel estimator and header removal",
-         lambda: replay.check_frame_units(start, end, CHAIN_CONFIG, hdr_mode)),
-        ("frame processing", lambda: replay.check_frames(start, end, CHAIN_CONFIG, hdr_mode)),
+         lambda: replay.check_frame_units(start, end, chain_config, hdr_mode)),
+        ("frame processing", lambda: replay.check_frames(start, end, chain_config, hdr_mode)),
     ]
     if small:
         checks.append(("deinterleaver", lambda: check_tdi_filling(start, end)))

@@ -101,7 +101,7 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     cocotb.start_soon(mark_tuner_resets(dut))
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     await configure(bench, regs, mode, two_iter=two_iter)
-    chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter)
+    chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, carrier=mode.carrier)
     dut.ts_stall_level.value = ts_stall
     cocotb.start_soon(monitor.run())
     bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[mode.hdr_mode]) + 200_000)

@@ -190,3 +190,15 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# Single-carrier streams, one suite each
+# ============================================================================
+
+TOP_SC :=
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945,sc_pn945_two_iter,11))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420,sc_pn420_one_iter,9))
+
+.PHONY: test-top_sc
+test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_SC)
