@@ -388,7 +388,78 @@ The level and scale at each boundary are given in the table below.
      - 4 bits unsigned
      - floor(log2(P)) - floor(log2(Nm)) with P = Hre^2 + Him^2 of the H
        store, limited to 0 to 15, about one step per 3 dB of abs(H)^2 / N0.
-       15 where Nm is 0, and 0 where H is 0.
+       15 where Nm is 0, and 0 where H is 0. A single-carrier frame carries
+       one CSI for all its symbols (section Single-carrier frames).
+
+Single-carrier frames
+=====================
+
+A single-carrier frame (MODE.CARRIER = 1) has the header and body lengths of
+a multi-carrier frame, and its body holds the same 36 SI symbols in 4QAM and
+3,744 data symbols (DTMB System Baseband Processing Algorithms and
+Implementation, section 1.1, table 1-1). The body is sent as it is, one
+symbol per symbol period, without the inverse transform of the multi-carrier
+body (section 1.1.2 of the same document). The points below are not given by
+the reference documents and are fixed here.
+
+* The SI symbols are the first 36 symbols of the body in time, followed by
+  the data symbols in the order in which they leave the time interleaver.
+  This is the order in which the multi-carrier body is assembled before its
+  frequency interleaver.
+* The frequency interleaver is not applied. It belongs to the multi-carrier
+  body ahead of the 3,780-point inverse transform (same document, chapter 2,
+  the list of transmitter blocks), so a single-carrier frame has nothing to
+  undo. The permutation table is loaded as usual and is not read for such
+  a frame.
+* SI is decoded by the correlation of the equalizer specification,
+  section 6, on the first 36 equalized symbols, and its mode map applies as
+  in a multi-carrier frame.
+
+The body is equalized in the frequency domain through the transform pair:
+the forward job on the reconstructed body, the multiply-by-W pass and the
+inverse job (transform engine specification, section 7.2). The levels that
+differ from those of section Signal levels are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Boundary
+     - Format
+     - Level and scale
+   * - Equalized body (engine buffer after the inverse of W Y)
+     - 16-bit words, result exponent
+     - sqrt(N) times the equalized symbols in time order.
+   * - Equalized symbol (eq_fdi, fdi_tdi)
+     - 14-bit I and Q
+     - 4,096 per unit as for a multi-carrier symbol, symbol j of the body
+       being body sample j.
+   * - CSI (eq_fdi, fdi_tdi)
+     - 4 bits unsigned
+     - One value per frame, floor(log2(S)) - floor(log2(A)) limited to 0 to
+       15, where A is the sum over all carriers of N0 / (abs(H)^2 + N0) and
+       S = N - A, both in units of 2^-18 (equalizer specification,
+       section 9.4). S / A is the unbiased SNR of frequency-domain MMSE, so
+       one step is again about 3 dB.
+   * - Decisions of iteration 2 (engine read by hdrrm)
+     - 16-bit words, result exponent
+     - sqrt(N) times the equalized symbols, unsliced.
+
+In a two-iteration frame the decisions that header removal uses for the
+data echo are the equalized symbols of iteration 1 as they are, without a
+time-domain slicer. A slicer would need the constellation of the frame each
+symbol was mapped in (design review DR-09), which only the equalizer holds,
+and a further pass over the buffer. The unsliced symbols carry the
+equalizer's error into the data echo, so the cleaned header window keeps
+that error convolved with the channel. At 25 dB the error is about as strong
+as the channel noise in the window. This is a reasoned estimate, not a
+measured one.
+
+The carrier mode is taken from MODE_ACTIVE.CARRIER by the frame sequencer
+when it takes a frame, and by the equalizer and the frequency deinterleaver
+with the output step's pulse. It must be changed only while the receiver is
+stopped. The small build has no single-carrier path, and CARRIER reads zero
+(section Registers).
 
 Where requests meet
 ===================

@@ -23,6 +23,12 @@ delivering the frame, it runs three read-modify-write passes over the engine
 buffer for the second iteration and the single-carrier path: slicing,
 multiplying by H and multiplying by W (section 9).
 
+A single-carrier frame is equalized in the frequency domain by the same
+weight. The multiply-by-W pass leaves W Y in the engine buffer, the inverse
+job brings it back to the time domain, and the output step then scales the
+time-domain words to the symbol format with one CSI value for the whole
+frame (section 5.5).
+
 2. Ports
 ========
 
@@ -237,6 +243,43 @@ is set on the first data symbol of a frame when it is the first frame since
 reset or since rx_enable was low, or when frame_num is not the previous frame
 number plus one (modulo 2^16).
 
+5.5 Single-carrier output
+-------------------------
+
+An output step whose pulse finds cfg_rx.mode.carrier at 1 is a
+single-carrier step. The sequencer runs it after the multiply-by-W pass and
+the inverse job (transform engine specification, section 7.2), so the
+engine buffer holds sqrt(3,780) times the equalized symbols in time order at
+the inverse job's exponent eT. dld_fdi then reads location j for symbol j
+(frequency deinterleaver specification, section 4). The step differs from a
+multi-carrier one only in its frame constants and its CSI, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Single-carrier step
+   * - H of every carrier
+     - Hre = 1, Him = 0 in place of the H store word
+   * - Nm
+     - 0
+   * - Exponent fold
+     - s = eT + 9 - p, that is eH taken as 0
+   * - CSI of every symbol
+     - the frame CSI of the last multiply-by-W pass (section 9.4)
+
+With these values the arithmetic of section 5.2 gives D = 1, p = 0, R = 2,048
+and G = 2,132, so each component leaves as
+
+   re = sat14((sat18(w x 2^(eT + 9)) x 2,132 + 2^13) >> 14),
+
+which is round(4,096 w 2^eT / sqrt(3,780)) to within one LSB below
+saturation. SI, the frame mode, the MER and the lost-frame erasures follow
+sections 5.4, 6 and 7 unchanged, so the SI symbols are the first 36 symbols
+of the body in time (interface specification, section Single-carrier
+frames). The carrier mode is sampled with the step pulse only. In the small
+build (SMALL = 1) every output step is a multi-carrier step.
+
 6. SI decoding
 ==============
 
@@ -421,6 +464,25 @@ to Gaussian and often exceeds 2 in magnitude. The buffer then holds Y W at
 the level rule's scale, and an inverse job returns sqrt(3,780) times the
 equalized single-carrier symbols.
 
+The pass also measures the frame CSI of the single-carrier output. For each
+carrier, with D, p and R of section 5.2 and Nm of the pass, the noise share
+N0 / (\|H\|^2 + N0) is formed in units of 2^-18 as
+
+   a = (n x R) >> (p + 4 - q),
+
+where q = floor(log2 Nm) and n is Nm taken to 12 bits with its leading one at
+bit 11 (a left shift, or a right shift with the fraction dropped). a is 0
+when Nm is 0. p is never below q, because Nm is part of D. The shares of all
+3,780 words are summed into A (32 bits), and within two cycles of the pass's
+done pulse the frame CSI becomes
+
+   CSI = clamp(floor(log2 S) - floor(log2 A), 0, 15), S = 3,780 x 2^18 - A,
+
+with CSI = 15 for A = 0 and CSI = 0 for S <= 0. S / A is the unbiased SNR of
+frequency-domain MMSE, so the CSI has the same scale of about one step per
+3 dB as that of a multi-carrier symbol. The frame CSI is reset to 0 and kept
+until the next multiply-by-W pass ends. The small build has no frame CSI.
+
 9.5 Limits
 ----------
 
@@ -528,6 +590,30 @@ Python model written from this specification. The tests are listed below.
      - reset during a slice pass with both engine streams idle in reset,
        H_READ in the first cycle after it, then bit-exact passes with the
        history cleared
+
+The single-carrier tests run on the same testbench as make test-eq_sc. The
+inverse job between the multiply-by-W pass and the output step is taken from
+the engine model. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - sc_frames_auto_mode
+     - 16QAM and 64QAM frames at 25 dB on a three-path channel: multiply by W
+       bit-exact, engine reads in time order, symbols and frame CSI
+       bit-exact, SI from the first 36 symbols, frame mode with carrier 1,
+       MER register, CSI within 1.5 steps of log2 of the post-MMSE SNR and
+       MER within 1 dB of it, with tdi backpressure
+   * - sc_csi_from_last_pass
+     - a pass at 12 dB and then one without noise give CSI 15 on the
+       output, a pass at 12 dB gives the model's CSI within 1.5 steps of the
+       post-MMSE SNR, and a lost single-carrier frame leaves erasures with
+       CSI 0 and no SI event
+   * - mc_frame_after_sc
+     - a multi-carrier frame after a single-carrier one reads through the
+       permutation and is bit-exact with the multi-carrier model
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step

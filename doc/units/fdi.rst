@@ -32,7 +32,7 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - cfg_rx
      - in
      - dld_cfg_rx_t
-     - not used
+     - mode.carrier, sampled with the EQ_STEP_OUTPUT pulse (section 4)
    * - tbl_req, fdi_ctrl_tbl_rdata
      - in, out
      - dld_tbl_req_t, 32 bits
@@ -114,6 +114,14 @@ equals floor(k / 63) for every k below 3,780, then a = 60 (k - 63 q) + q. The
 read for symbol j is issued four cycles after its permutation lookup. Reads
 follow j in increasing order, one per cycle while credits remain.
 
+A single-carrier body has no frequency interleaver (interface
+specification, section Single-carrier frames), and the inverse job leaves it
+in time order. When cfg_rx.mode.carrier is 1 at the step pulse, the unit
+therefore reads symbol j at location a = j and presents k = j on
+fdi_eq_carrier, with the same timing, credits and packing. The permutation
+table is not used for that frame. The parameter SMALL removes the bypass,
+and the small build reads every frame through the permutation.
+
 5. Credits
 ==========
 
@@ -163,7 +171,10 @@ every engine read address against the permutation composed with the output
 map and every data symbol, in order, with tdi ready on a random 50% and 30% of
 cycles. long_tdi_stall holds tdi off for 20,000 cycles in mid-frame and checks that
 no read is issued during the stall and that the frame arrives whole.
-table_readback reads back the permutation entries. The inverse permutation
+table_readback reads back the permutation entries. sc_frames_auto_mode
+(make test-eq_sc) checks that a single-carrier frame is read at locations 0
+to 3,779 in order, and mc_frame_after_sc that the next multi-carrier frame
+reads through the permutation again. The inverse permutation
 is checked through the SI carriers of the slice pass (slice_pass_modes). The bound checker
 asserts the credit limit, read addresses below 3,780, the hold rule toward
 tdi and the table return rule.
