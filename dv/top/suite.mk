@@ -197,7 +197,9 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 
 TOP_SC :=
 $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945,sc_pn945_two_iter,11))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945_one,sc_pn945_one_iter,11))
 $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420,sc_pn420_one_iter,9))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420_two,sc_pn420_two_iter,11))
 
 .PHONY: test-top_sc
 test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)

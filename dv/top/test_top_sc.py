@@ -45,3 +45,33 @@ async def sc_pn945_two_iter(dut):
     *_, failures = await run_segments(dut, "sc_pn945_two_iter", 2, segments, seed=42,
                                       carrier=CARRIER_SINGLE, two_iter=1)
     assert not failures, failures
+
+
+@cocotb.test()
+async def sc_pn420_two_iter(dut):
+    """Single carrier, PN420, two iterations, M = 1 at 25 dB. SI switches the
+    stream from 64QAM to 16QAM, so iteration 2 takes its decisions across a
+    change of constellation. Every packet of the counted frames arrives
+    correct, and every unit boundary matches the model."""
+    # Lock rose 6.1 frames into this stream, later than with one iteration,
+    # so the lead-in is two frames longer
+    segments = [Segment(QAM_64, RATE_06, LEAD_IN_FRAMES[0] + 2, counted=False),
+                Segment(QAM_64, RATE_06, 1),
+                Segment(QAM_16, RATE_06, 1),
+                Segment(QAM_16, RATE_06, TAIL_FRAMES, counted=False)]
+    *_, failures = await run_segments(dut, "sc_pn420_two_iter", 0, segments, seed=43,
+                                      carrier=CARRIER_SINGLE, two_iter=1)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def sc_pn945_one_iter(dut):
+    """Single carrier, PN945, one iteration, M = 1 at 25 dB, all in 16QAM.
+    Every packet of the counted frames arrives correct, and every unit
+    boundary matches the model."""
+    segments = [Segment(QAM_16, RATE_06, LEAD_IN_FRAMES[2], counted=False),
+                Segment(QAM_16, RATE_06, 1),
+                Segment(QAM_16, RATE_06, TAIL_FRAMES, counted=False)]
+    *_, failures = await run_segments(dut, "sc_pn945_one_iter", 2, segments, seed=44,
+                                      carrier=CARRIER_SINGLE)
+    assert not failures, failures

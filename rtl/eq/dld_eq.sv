@@ -63,9 +63,6 @@ module dld_eq
   localparam int unsigned LEAD_W = $clog2(POW_W + 1);
   localparam int unsigned HEXP_W = EXP_W + 1;
   localparam int unsigned SHIFT_W = 8;
-  localparam int unsigned NOISE_W = 16;
-  localparam int unsigned NOISE_FRAC = 0;
-  localparam int unsigned EXP_BIAS = 9;
   localparam int unsigned OUT_DEPTH = 32;
   localparam int unsigned MMSE_LAT = 14;
   localparam int unsigned K1_MAX = 63;
@@ -311,13 +308,10 @@ module dld_eq
   // ==========================================================================
   // OUTPUT: frame constants
   // ==========================================================================
-  logic           [NOISE_W-1:0] noise_var;
-  logic signed    [   HEXP_W:0] noise_shift;
   logic           [  POW_W-1:0] noise_mant;
   logic           [ LEAD_W-1:0] noise_lead;
   logic                         noise_zero;
   logic signed    [SHIFT_W-1:0] exp_offset;
-  logic                         single_start;
   logic                         single;
   logic           [  CSI_W-1:0] frame_csi;
   logic                         frame_lost;
@@ -325,91 +319,30 @@ module dld_eq
   logic                         auto_mode;
   dld_data_mode_t               manual_mode;
   dld_frame_num_t               last_frame_num;
-  logic                         have_frame;
 
-  function automatic logic [POW_W-1:0] shift_noise(input logic [NOISE_W-1:0] value,
-                                                   input logic signed [HEXP_W:0] shift);
-    logic [NOISE_W+POW_W-1:0] wide;
-    if (shift >= 0) begin
-      if (shift >= (HEXP_W + 1)'(POW_W)) begin
-        wide = (value == '0) ? '0 : '1;
-      end else begin
-        wide = (NOISE_W + POW_W)'(value) << shift;
-      end
-    end else begin
-      wide = (NOISE_W + POW_W)'(value) >> (-shift);
-    end
-    if (wide > (NOISE_W + POW_W)'(2 ** POW_W - 1)) begin
-      shift_noise = '1;
-    end else begin
-      shift_noise = POW_W'(wide);
-    end
-  endfunction
-
-  function automatic logic [LEAD_W-1:0] lead_one(input logic [POW_W-1:0] value);
-    lead_one = '0;
-    for (int i = 0; i < POW_W; i++) begin
-      if (value[i]) begin
-        lead_one = LEAD_W'(i);
-      end
-    end
-  endfunction
-
-  assign single_start = !SMALL && output_start && !output_active
-                     && (cfg_rx.mode.carrier == CARRIER_SINGLE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      single <= 1'b0;
-    end else if (output_start && !output_active) begin
-      single <= single_start;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_var      <= '0;
-      noise_shift    <= '0;
-      exp_offset     <= '0;
-      frame_lost     <= 1'b0;
-      frame_disc     <= 1'b0;
-      auto_mode      <= 1'b0;
-      manual_mode    <= '0;
-      last_frame_num <= '0;
-      have_frame     <= 1'b0;
-    end else begin
-      if (!cfg_rx.rx_enable) begin
-        have_frame <= 1'b0;
-      end
-      if ((output_start && !output_active) || (rmw_start && !rmw_active)) begin
-        noise_var   <= chest_eq_noise_var;
-        noise_shift <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
-        exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
-      end
-
-      // A single-carrier output runs the carrier arithmetic with H = 1,
-      // no noise and eH = 0
-      if (single_start) begin
-        noise_var   <= '0;
-        noise_shift <= '0;
-        exp_offset  <= SHIFT_W'(xf_eq_result_exp) + SHIFT_W'(EXP_BIAS);
-      end
-      if (output_start && !output_active) begin
-        frame_lost     <= fseq_eq_frame.lost;
-        frame_disc     <= !have_frame || (fseq_eq_frame.frame_num != last_frame_num + 1'b1);
-        auto_mode      <= cfg_rx.auto_mode;
-        manual_mode    <= cfg_rx.mode;
-        last_frame_num <= fseq_eq_frame.frame_num;
-        have_frame     <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    noise_mant <= shift_noise(noise_var, noise_shift);
-    noise_lead <= lead_one(noise_mant);
-    noise_zero <= (noise_mant == '0);
-  end
+  dld_eq_frame #(
+      .SMALL(SMALL)
+  ) u_frame (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_rx           (cfg_rx),
+      .output_take      (output_start && !output_active),
+      .pass_take        (rmw_start && !rmw_active),
+      .frame            (fseq_eq_frame),
+      .chest_eq_noise_var(chest_eq_noise_var),
+      .xf_eq_result_exp (xf_eq_result_exp),
+      .h_exp            (h_exp),
+      .noise_mant       (noise_mant),
+      .noise_lead       (noise_lead),
+      .noise_zero       (noise_zero),
+      .exp_offset       (exp_offset),
+      .single           (single),
+      .frame_lost       (frame_lost),
+      .frame_disc       (frame_disc),
+      .auto_mode        (auto_mode),
+      .manual_mode      (manual_mode),
+      .last_frame_num   (last_frame_num)
+  );
 
   // ==========================================================================
   // OUTPUT: carrier pipeline
@@ -702,7 +635,8 @@ module dld_eq
                      && (h_rd_valid_pipe == '0) && !fifo_out_valid && !mer_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{SMALL, fifo_in_ready, mmse_denom_lead, mmse_recip_valid, mmse_recip, fifo_count, si_pattern, si_metric, si_mode.carrier,
+  assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
+                       mmse_denom_lead, mmse_recip_valid, mmse_recip,
                        cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
                        fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
                        xf_eq_rmw_data.addr, xf_eq_rmw_data.exp, xf_eq_rmw_data.last};

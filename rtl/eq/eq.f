@@ -5,4 +5,5 @@ rtl/eq/dld_eq_si.sv
 rtl/eq/dld_eq_mer.sv
 rtl/eq/dld_eq_rmw.sv
 rtl/eq/dld_eq_sc.sv
+rtl/eq/dld_eq_frame.sv
 rtl/eq/dld_eq.sv
