@@ -479,6 +479,10 @@ the H it holds from the previous frame.
 16  EQ_STEP_OUTPUT                 fdi
 === ================= ============ ===========
 
+In the single-carrier lists HR_STEP_DEC_READ reads the inverse of the body
+multiplied by W, so header removal takes the equalized symbols unsliced as
+its decisions (interface specification, section Single-carrier frames).
+
 In the small build (SMALL = 1) the single-carrier lists are absent and the
 multi-carrier lists run whatever cfg_rx.mode.carrier holds.
 
