@@ -201,7 +201,8 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 # Stream run
 # ============================================================================
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
-                       tdi_m=1, small=False, before_enable=None, two_iter=0, during=None):
+                       tdi_m=1, small=False, before_enable=None, carrier=0, two_iter=0,
+                       during=None):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
@@ -214,7 +215,8 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     bench, the sender, the monitor, the compared counts and the failures."""
     regs = Registers()
     first = segments[0]
-    mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m)
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m,
+                     carrier=carrier)
     bench = Bench(dut, seed=seed)
     sender = SegmentTransmitter(mode, segments, seed)
     frames = sender.frames
@@ -303,7 +305,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     search = fail_count if fail_count is not None else 4
     results = {}
     chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, qam=first.qam,
-                                       tdi_m=tdi_m)
+                                       tdi_m=tdi_m, carrier=carrier)
     single = len(hdr_modes) == 1
     announced = None
     if not single:

@@ -218,3 +218,17 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler_fast,doppler_
 .PHONY: test-top_channels
 test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_CHANNELS)
+
+# ============================================================================
+# Single-carrier streams, one suite each
+# ============================================================================
+
+TOP_SC :=
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945,sc_pn945_two_iter,11))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945_one,sc_pn945_one_iter,11))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420,sc_pn420_one_iter,9))
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420_two,sc_pn420_two_iter,11))
+
+.PHONY: test-top_sc
+test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_SC)
