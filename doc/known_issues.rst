@@ -116,14 +116,13 @@ Features not built
 
 The features below are not built yet.
 
-* The single-carrier path (its job lists, the multiply-by-W pass in the
-  job list, slicing in the time domain and single-carrier SI).
-* The mode change of the requirement's corner case at the top level: a
-  change of header mode, carrier mode or M signalled by SI. Changes of
-  constellation and rate are tested (top_mode_change, top_modes_square).
-* Slicing with the mode of the frame each symbol was mapped in is built and
-  tested in the equalizer unit, but no top-level test changes the mode with
-  two iterations.
+* The single-carrier decisions of iteration 2 are the equalized symbols
+  unsliced, where the plan slices them in the time domain, so the
+  equalizer's error stays in the cleaned header window. Its effect on the
+  channel estimate was reasoned, not measured.
+* A carrier-mode change at the top level (top_modechg_carrier) decodes
+  every counted packet, but the frame processing replay runs one carrier
+  mode per stream and fails on the single-carrier frames.
 
 Weaknesses
 ==========
@@ -136,9 +135,22 @@ testbench, synthesis or reasoning.
   below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
   at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
   coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
-* Reset values: M resets to 240 and is always taken from MODE.TDI_M, never
-  from the system information, so software must write M when the stream
-  uses another depth. LDPC.RT_ABORT resets set.
+* Reset values: MODE.TDI_M resets to 240 and is used only while
+  CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
+  resets set.
+* Mode commit: MODE_ACTIVE commits when header f reaches the ring, before
+  the processing of frame f-1 starts, so MODE.CARRIER, MODE.TWO_ITER and the
+  manual constellation, rate and M apply from frame f-1, and the safe write
+  window is about three quarters of a frame. MODE.CARRIER is sampled by the
+  sequencer when it takes a frame and by eq and fdi at the output step, so a
+  change while the receiver runs can split a frame between job lists.
+* Mode changes: one frame whose SI is decided wrongly with another M
+  restarts the deinterleaver twice, losing up to 2,652 x M symbols each
+  time. At a header-mode change the frame before the change is
+  reconstructed with the new header read in the old mode, and codewords
+  with symbols in it leave flagged (frames 6 and 7 at M = 1); decoding
+  resumed within about 9 frames at LOSS_FRAMES = 4. With HDR_AUTO clear a
+  header change needs a stop and a new enable.
 * LDPC decoder with the real-time abort set: codewords arrive in the
   equalizer's burst, so at 64QAM rate 0.8 about 1,260 cycles fall to each
   codeword, less than one iteration at the table limits. Found by reasoning
@@ -187,7 +199,7 @@ testbench, synthesis or reasoning.
   tests places a pending phase switch at the decoder's last output beat.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, a frame ring write and release in one cycle,
-  the single-carrier use of the permutation, and TBL_NR writes in the small
+  and TBL_NR writes in the small
   build (the demapper specification ignores them, the control specification
   refuses them, and the design refuses them).
 * Top-level tests: the small build is checked only up to the deinterleaver
@@ -205,6 +217,19 @@ testbench, synthesis or reasoning.
   it, and make mutants was run again on its own. The longest suite is
   acq_modes (about 21 minutes), because the acquisition image runs in the
   simulator's slower form for the concurrent assertions of its checkers.
+* Single carrier: MER is checked only on AWGN in the model, and no
+  single-carrier case runs in make mer or on multipath at the top level.
+  The top-level suites count one or two frames each. The small build's
+  saving from removing the single-carrier logic is not measured, and fdi's
+  bypass is removed by constant folding rather than a generate block.
+* Channel tests: at 100 Hz Doppler every codeword still converges in two
+  iterations, and the Doppler at which decoding fails was not sought. The
+  channel noise is set against the nominal power, so fading puts the
+  effective SNR at about 20 to 23 dB. In the PN945 echo suite lock came
+  after 8.3 frames against a lead-in of 8, so a later lock would fail the
+  test on timing. In the first frame after a constellation change every
+  data symbol mapped in that frame is sliced in the previous constellation
+  (2,418 of 3,744 at M = 1), as the equalizer specification says.
 * Memories: the macro models hold their read data until the next read, and
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
