@@ -6,4 +6,5 @@ rtl/chest/dld_chest_track.sv
 rtl/chest/dld_chest_snr.sv
 rtl/chest/dld_chest_noise.sv
 rtl/chest/dld_chest_feed.sv
+rtl/chest/dld_chest_win.sv
 rtl/chest/dld_chest.sv

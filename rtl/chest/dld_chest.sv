@@ -39,6 +39,7 @@ module dld_chest
   typedef enum logic [3:0] {
     CH_IDLE,
     CH_WIN_FILL,
+    CH_RING_FILL,
     CH_AUTO,
     CH_AUTO_WAIT,
     CH_CORR,
@@ -54,8 +55,6 @@ module dld_chest
   } chest_state_e;
 
   localparam int unsigned OUTSTANDING_W = FEED_OUTSTANDING_W;
-  localparam int unsigned WIN_WORDS = 2 * HDR_MAX_LEN - 1;
-  localparam int unsigned WIN_ADDR_W = 11;
   localparam dld_exp_t CIR_EXP = dld_exp_t'(-3);
 
   chest_state_e                        state;
@@ -63,11 +62,13 @@ module dld_chest
   lag_t                                length;
   logic                                acorr_ready;
   dld_hdr_mode_e                       acorr_mode;
+  logic                                acorr_hit;
+  logic                                ring_fill;
   logic                                flush;
   logic                                step_accept;
   logic                                provisional;
 
-  // Feed sequence shared by the header and ring passes
+  // Ring copy, correlation feed and noise reads
   logic                                feed_take;
   logic            [         STEP_W:0] feed_offset;
   logic            [   NOISE_PAIR_W:0] noise_total;
@@ -88,23 +89,16 @@ module dld_chest
   logic                                hdr_written;
   logic            [        SUM_W-1:0] mag_sum;
   logic                                auto_valid;
-  logic                                ring_valid;
-  logic                                win_mode;
+  logic signed     [     SAMPLE_W-1:0] auto_sample_re;
+  logic                                cleaned;
   logic                                win_valid;
   logic                                win_in_range;
   logic                                win_noise_valid;
   logic                                win_noise_read;
-  logic                                win_take;
-  logic            [   WIN_ADDR_W-1:0] win_count;
-  logic            [   WIN_ADDR_W-1:0] win_last;
+  logic                                win_full;
+  logic            [         STEP_W:0] win_last;
   logic                                win_rd_en;
-  logic            [   WIN_ADDR_W-1:0] win_rd_addr;
-  dld_cplx12_t                         win_wdata;
   dld_cplx12_t                         win_rdata;
-  logic                                noise_in_valid;
-  dld_cplx12_t                         noise_in_data;
-  dld_cplx12_t                         ring_sample;
-  logic signed     [     SAMPLE_W-1:0] auto_sample_re;
   logic                                mag_valid;
   logic            [         CORR_W:0] mag_value;
 
@@ -112,7 +106,7 @@ module dld_chest
   logic            [   NOISE_PAIR_W:0] noise_returned;
   logic                                noise_pipe_busy;
   logic            [             15:0] noise_var;
-  lag_t                                tap_span;
+  logic                                tap_fire;
   noise_win_t                          noise_win;
   logic                                corr_done;
   logic                                snr_finish;
@@ -150,15 +144,6 @@ module dld_chest
   logic            [             15:0] snr_db_q8;
   logic            [   CAND_CNT_W-1:0] tap_count;
 
-  function automatic logic signed [SAMPLE_W-1:0] sat_sample(input logic signed [XF_W-1:0] value);
-    if (value > XF_W'((1 << (SAMPLE_W - 1)) - 1)) begin
-      return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
-    end else if (value < -XF_W'(1 << (SAMPLE_W - 1))) begin
-      return -SAMPLE_W'(1 << (SAMPLE_W - 1));
-    end
-    return value[SAMPLE_W-1:0];
-  endfunction
-
   function automatic logic [CORR_W-1:0] abs_corr(input logic signed [CORR_W-1:0] value);
     return value[CORR_W-1] ? CORR_W'(-value) : CORR_W'(value);
   endfunction
@@ -176,7 +161,7 @@ module dld_chest
       frame           <= '0;
       acorr_ready     <= 1'b0;
       acorr_mode      <= HDR_PN420;
-      win_mode        <= 1'b0;
+      cleaned         <= 1'b0;
       provisional     <= 1'b0;
       chest_fseq_done <= 1'b0;
     end else begin
@@ -191,27 +176,29 @@ module dld_chest
           CH_IDLE: begin
             if (step_accept) begin
               frame       <= fseq_chest_frame;
-              win_mode    <= (fseq_chest_step == CH_STEP_WIN_CORR);
+              cleaned     <= (fseq_chest_step == CH_STEP_WIN_CORR);
               provisional <= (fseq_chest_step == CH_STEP_CORR) && cfg_rx.two_iter;
               case (fseq_chest_step)
-                CH_STEP_CORR: begin
-                  if (acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode)) begin
-                    state <= CH_CORR;
-                  end else begin
-                    state <= CH_AUTO;
-                  end
-                end
+                CH_STEP_CORR:     state <= acorr_hit ? CH_RING_FILL : CH_AUTO;
                 CH_STEP_CFR_LOAD: state <= CH_CFR;
                 CH_STEP_WIN_CORR: state <= CH_WIN_FILL;
-                default: state <= CH_IDLE;
+                default:          state <= CH_IDLE;
               endcase
             end
           end
 
           // Cleaned window from hdrrm, 2 L - 1 samples, taken also while idle
           CH_WIN_FILL: begin
-            if (win_count > win_last) begin
-              state <= (acorr_ready && (acorr_mode == frame.hdr_mode)) ? CH_CORR : CH_AUTO;
+            if (win_full) begin
+              state <= acorr_hit ? CH_CORR : CH_AUTO;
+            end
+          end
+
+          // The same span copied from the ring, so the correlation never
+          // waits on the ring port. The copy runs on during a table build.
+          CH_RING_FILL: begin
+            if (win_full) begin
+              state <= CH_CORR;
             end
           end
 
@@ -221,10 +208,10 @@ module dld_chest
           end
 
           CH_AUTO_WAIT: begin
-            if (!corr_busy && !corr_res_valid) begin
+            if (!corr_busy && !corr_res_valid && !corr_sample_valid) begin
               acorr_ready <= 1'b1;
               acorr_mode  <= frame.hdr_mode;
-              state       <= CH_CORR;
+              state       <= cleaned ? CH_CORR : CH_RING_FILL;
             end
           end
 
@@ -238,31 +225,32 @@ module dld_chest
             end
           end
 
-          CH_NOISE: begin
-            state <= CH_NOISE_WAIT;
-          end
-
-          CH_NOISE_WAIT: begin
-            if ((noise_returned == noise_total) && !noise_pipe_busy) begin
-              state <= CH_NOISE_SCALE;
-            end
-          end
-
-          CH_NOISE_SCALE: begin
-            state <= CH_SNR;
-          end
-
           CH_CANCEL: begin
             if (cancel_done) begin
               state <= CH_TRACK;
             end
           end
 
-          // Noise after the taps, whose last lag places the noise window
+          // Noise after the taps, whose lags place the noise window
           CH_TRACK: begin
             if (track_done) begin
-              state <= (hdr_post(frame.hdr_mode) == '0) ? CH_SNR : CH_NOISE;
+              state <= CH_NOISE;
             end
+          end
+
+          CH_NOISE: begin
+            state <= CH_NOISE_WAIT;
+          end
+
+          // With no window clear of the taps the noise variance is kept
+          CH_NOISE_WAIT: begin
+            if ((noise_returned == noise_total) && !noise_pipe_busy) begin
+              state <= noise_win.valid ? CH_NOISE_SCALE : CH_SNR;
+            end
+          end
+
+          CH_NOISE_SCALE: begin
+            state <= CH_SNR;
           end
 
           CH_SNR: begin
@@ -293,65 +281,74 @@ module dld_chest
   end
 
   // ==========================================================================
-  // Feed sequence and ring requests
+  // Ring copy, correlation feed and noise reads
   // ==========================================================================
   dld_chest_feed u_feed (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .hdr_mode      (frame.hdr_mode),
-      .hdr_base      (frame.hdr_base),
-      .length        (length),
-      .feed_start    ((state == CH_AUTO) || (state == CH_CORR)),
-      .auto_wait     (state == CH_AUTO_WAIT),
-      .corr_wait     (state == CH_CORR_WAIT),
-      .noise_start   (state == CH_NOISE),
-      .noise_wait    (state == CH_NOISE_WAIT),
-      .win_mode      (win_mode),
-      .noise_first   (noise_win.first),
-      .noise_pairs   (noise_win.pairs),
-      .feed_take     (feed_take),
-      .feed_offset   (feed_offset),
-      .noise_offset  (noise_offset),
-      .noise_total   (noise_total),
-      .win_noise_read(win_noise_read),
-      .rd_valid      (chest_fring_rd_valid),
-      .rd_ready      (fring_chest_rd_ready),
-      .rd_addr       (chest_fring_rd_addr),
-      .rd_data_valid (fring_chest_rd_data_valid),
-      .outstanding   (outstanding)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .hdr_mode     (frame.hdr_mode),
+      .hdr_base     (frame.hdr_base),
+      .length       (length),
+      .fill_start   (step_accept && (fseq_chest_step == CH_STEP_CORR)),
+      .fill_wait    (ring_fill),
+      .feed_start   ((state == CH_AUTO) || (state == CH_CORR)),
+      .auto_wait    (state == CH_AUTO_WAIT),
+      .corr_wait    (state == CH_CORR_WAIT),
+      .noise_start  (state == CH_NOISE),
+      .noise_wait   (state == CH_NOISE_WAIT),
+      .noise_first  (noise_win.first),
+      .noise_pairs  (noise_win.pairs),
+      .feed_take    (feed_take),
+      .feed_offset  (feed_offset),
+      .noise_offset (noise_offset),
+      .noise_total  (noise_total),
+      .noise_read   (win_noise_read),
+      .rd_valid     (chest_fring_rd_valid),
+      .rd_ready     (fring_chest_rd_ready),
+      .rd_addr      (chest_fring_rd_addr),
+      .rd_data_valid(fring_chest_rd_data_valid),
+      .outstanding  (outstanding)
   );
 
   // ==========================================================================
   // Correlator
   // ==========================================================================
   assign corr_start = (state == CH_AUTO) || (state == CH_CORR);
-  // Header symbols stand in for ring samples while the table is built
+  assign acorr_hit  = acorr_ready && (acorr_mode == (step_accept ? fseq_chest_frame.hdr_mode :
+                                                                  frame.hdr_mode));
+  assign ring_fill  = !cleaned && ((state == CH_RING_FILL) || (state == CH_AUTO) ||
+                                   (state == CH_AUTO_WAIT));
+
+  // Window words are registered once more ahead of the lanes, because the
+  // register-file read leaves too little of the cycle for a 22-bit add
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      auto_valid      <= 1'b0;
-      auto_sample_re  <= '0;
-      ring_valid      <= 1'b0;
-      ring_sample     <= '0;
-      win_valid       <= 1'b0;
-      win_in_range    <= 1'b0;
-      win_noise_valid <= 1'b0;
+      auto_valid        <= 1'b0;
+      auto_sample_re    <= '0;
+      win_valid         <= 1'b0;
+      win_in_range      <= 1'b0;
+      win_noise_valid   <= 1'b0;
+      corr_sample_valid <= 1'b0;
     end else begin
-      auto_valid <= (state == CH_AUTO_WAIT) && feed_take && !flush;
-      ring_valid <= (state == CH_CORR_WAIT) && fring_chest_rd_data_valid && !win_mode && !flush;
-      win_valid <= (state == CH_CORR_WAIT) && feed_take && win_mode && !flush;
-      win_in_range <= (feed_offset <= (STEP_W + 1)'(win_last));
-      win_noise_valid <= win_noise_read;
-      ring_sample <= fring_chest_rd_data;
-      auto_sample_re <= (feed_offset < (STEP_W + 1)'(length)) ?
-                        (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0;
+      auto_valid        <= (state == CH_AUTO_WAIT) && feed_take && !flush;
+      auto_sample_re    <= (feed_offset < (STEP_W + 1)'(length)) ?
+                           (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0;
+      win_valid         <= (state == CH_CORR_WAIT) && feed_take && !flush;
+      win_in_range      <= (feed_offset <= win_last);
+      win_noise_valid   <= win_noise_read;
+      corr_sample_valid <= (auto_valid || win_valid) && !flush;
     end
   end
 
-  assign corr_sample_valid = (state == CH_AUTO_WAIT) ? auto_valid : (ring_valid || win_valid);
-  assign corr_sample.re = (state == CH_AUTO_WAIT) ? auto_sample_re :
-                             win_mode ? (win_in_range ? win_rdata.re : '0) : ring_sample.re;
-  assign corr_sample.im = (state == CH_AUTO_WAIT) ? '0 : win_mode ? (win_in_range ? win_rdata.im : '0) : ring_sample.im;
+  // Header symbols stand in for window words while the table is built
+  always_ff @(posedge clk) begin
+    if (auto_valid) begin
+      corr_sample <= '{re: auto_sample_re, im: '0};
+    end else begin
+      corr_sample <= win_in_range ? win_rdata : '0;
+    end
+  end
 
   dld_chest_hdr u_hdr (
       .clk        (clk),
@@ -406,34 +403,25 @@ module dld_chest
   // ==========================================================================
   // Noise from the periodic part of the header
   // ==========================================================================
-  // Taps leave in lag order, so the last one sent is the span
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_span  <= '0;
-      noise_win <= '0;
-    end else begin
-      if (track_start) begin
-        tap_span <= '0;
-      end else if (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK)) begin
-        tap_span <= chest_hdrrm_tap.pos;
-      end
-      if (state == CH_NOISE) begin
-        noise_win <= noise_window(frame.hdr_mode, tap_span);
-      end
-    end
-  end
+  assign tap_fire = chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK);
 
   dld_chest_noise u_noise (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (state == CH_NOISE),
-      .in_valid ((state == CH_NOISE_WAIT) && noise_in_valid),
-      .in_data  (noise_in_data),
-      .scale    (state == CH_NOISE_SCALE),
-      .recip    (noise_win.recip),
-      .returned (noise_returned),
-      .pipe_busy(noise_pipe_busy),
-      .noise_var(noise_var)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hdr_mode   (frame.hdr_mode),
+      .length     (length),
+      .cleaned    (cleaned),
+      .track_start(track_start),
+      .tap_fire   (tap_fire),
+      .tap_pos    (chest_hdrrm_tap.pos),
+      .start      (state == CH_NOISE),
+      .in_valid   ((state == CH_NOISE_WAIT) && win_noise_valid),
+      .in_data    (win_rdata),
+      .scale      (state == CH_NOISE_SCALE),
+      .window     (noise_win),
+      .returned   (noise_returned),
+      .pipe_busy  (noise_pipe_busy),
+      .noise_var  (noise_var)
   );
 
   // ==========================================================================
@@ -480,7 +468,8 @@ module dld_chest
   // ==========================================================================
   // Ghost cancellation and tracking
   // ==========================================================================
-  assign corr_done = !corr_busy && !corr_res_valid && !mag_valid && !ring_valid && !win_valid;
+  assign corr_done = !corr_busy && !corr_res_valid && !mag_valid && !win_valid &&
+                     !corr_sample_valid;
   assign cancel_start = (state == CH_CORR_WAIT) && corr_done;
 
   dld_chest_cancel u_cancel (
@@ -541,16 +530,18 @@ module dld_chest
 
   // ==========================================================================
   // SNR from the tap power and the noise variance
-  // The noise variance is written two cycles after CH_NOISE_SCALE, inside the drain delay
-  assign snr_finish = (state == CH_NOISE_SCALE) ||
-                      ((state == CH_TRACK) && track_done && (hdr_post(frame.hdr_mode) == '0));
-
   // ==========================================================================
+  // The noise variance is written two cycles after CH_NOISE_SCALE, inside the
+  // drain delay of the SNR unit
+  assign snr_finish = (state == CH_NOISE_SCALE) ||
+                      ((state == CH_NOISE_WAIT) && (noise_returned == noise_total) &&
+                       !noise_pipe_busy && !noise_win.valid);
+
   dld_chest_snr u_snr (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (track_start || flush),
-      .tap_fire (chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && (state == CH_TRACK)),
+      .tap_fire (tap_fire),
       .tap_re   (chest_hdrrm_tap.re),
       .tap_im   (chest_hdrrm_tap.im),
       .finish   (snr_finish),
@@ -572,48 +563,34 @@ module dld_chest
                                           !chest_fring_rd_valid && !track_busy && !cancel_busy;
 
   // ==========================================================================
-  // Cleaned window for the iteration-2 correlation
+  // Window copy: the cleaned window of iteration 2 or the ring span
   // ==========================================================================
-  // Words on offer while the enable is low are taken and dropped
-  assign chest_hdrrm_win_ready = !cfg_rx.rx_enable ||
-                                 (((state == CH_IDLE) || (state == CH_WIN_FILL)) &&
-                                  (win_count != WIN_ADDR_W'(WIN_WORDS)));
-  assign win_take = hdrrm_chest_win_valid && chest_hdrrm_win_ready;
-  assign win_last = WIN_ADDR_W'({length, 1'b0} - 2'd2);
-  assign win_wdata.re = sat_sample(hdrrm_chest_win_data.re);
-  assign win_wdata.im = sat_sample(hdrrm_chest_win_data.im);
-  assign win_rd_en = ((state == CH_CORR_WAIT) && win_mode && feed_take &&
-                      (feed_offset <= (STEP_W + 1)'(win_last))) || win_noise_read;
-  assign win_rd_addr           = (state == CH_NOISE_WAIT) ? WIN_ADDR_W'(noise_offset) :
-                                                            WIN_ADDR_W'(feed_offset);
-  assign noise_in_valid = win_mode ? win_noise_valid : fring_chest_rd_data_valid;
-  assign noise_in_data = win_mode ? win_rdata : fring_chest_rd_data;
+  // A ring step drops any window words held, which the sequencer never leaves
+  assign win_rd_en = ((state == CH_CORR_WAIT) && feed_take && (feed_offset <= win_last)) ||
+                     win_noise_read;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_count <= '0;
-    end else if (!cfg_rx.rx_enable || ((state == CH_WIN_FILL) && (win_count > win_last))) begin
-      win_count <= '0;
-    end else if (win_take) begin
-      win_count <= win_count + 1'b1;
-    end
-  end
-
-  dld_ram_1r1w_pack #(
-      .WORDS(WIN_WORDS),
-      .WIDTH($bits(dld_cplx12_t)),
-      .SLOTS(8)
-  ) u_win_ram (
-      .clk    (clk),
-      .wr_en  (win_take),
-      .wr_addr(win_count),
-      .wr_data(win_wdata),
-      .rd_en  (win_rd_en),
-      .rd_addr(win_rd_addr),
-      .rd_data(win_rdata)
+  dld_chest_win u_win (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rx_enable    (cfg_rx.rx_enable),
+      .length       (length),
+      .open_window  ((state == CH_IDLE) || (state == CH_WIN_FILL)),
+      .drop         (step_accept && (fseq_chest_step == CH_STEP_CORR)),
+      .release_words(((state == CH_WIN_FILL) || (state == CH_RING_FILL)) && win_full),
+      .ring_fill    (ring_fill),
+      .ring_valid   (fring_chest_rd_data_valid),
+      .ring_data    (fring_chest_rd_data),
+      .win_valid    (hdrrm_chest_win_valid),
+      .win_data     (hdrrm_chest_win_data),
+      .win_ready    (chest_hdrrm_win_ready),
+      .full         (win_full),
+      .last         (win_last),
+      .rd_en        (win_rd_en),
+      .rd_addr      ((state == CH_NOISE_WAIT) ? noise_offset : feed_offset),
+      .rd_data      (win_rdata)
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_rx, frame};
+  assign unused_inputs = ^{cfg_rx, frame, noise_win.recip};
 
 endmodule

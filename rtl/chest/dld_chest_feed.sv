@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_chest_feed.sv : correlation feed sequence and ring requests
+// dld_chest_feed.sv : ring copy, correlation feed and noise pair reads
 // ============================================================================
 
 module dld_chest_feed
@@ -12,19 +12,20 @@ module dld_chest_feed
     input  dld_hdr_mode_e                           hdr_mode,
     input  dld_ring_addr_t                          hdr_base,
     input  lag_t                                    length,
+    input  logic                                    fill_start,
+    input  logic                                    fill_wait,
     input  logic                                    feed_start,
     input  logic                                    auto_wait,
     input  logic                                    corr_wait,
     input  logic                                    noise_start,
     input  logic                                    noise_wait,
-    input  logic                                    win_mode,
     input  lag_t                                    noise_first,
     input  logic           [      NOISE_PAIR_W-1:0] noise_pairs,
     output logic                                    feed_take,
     output logic           [              STEP_W:0] feed_offset,
     output logic           [              STEP_W:0] noise_offset,
     output logic           [        NOISE_PAIR_W:0] noise_total,
-    output logic                                    win_noise_read,
+    output logic                                    noise_read,
     output logic                                    rd_valid,
     input  logic                                    rd_ready,
     output dld_ring_addr_t                          rd_addr,
@@ -41,10 +42,14 @@ module dld_chest_feed
   step_t                  feed_step;
   logic  [   GROUP_W-1:0] feed_group_last;
   logic  [NOISE_PAIR_W:0] noise_req;
-  logic                   req_pending;
+  logic                   fill_active;
+  step_t                  fill_offset;
+  logic                   fill_req;
   logic  [ RING_ADDR_W:0] req_sum;
 
-  // Group g, step t reads header offset 16 g + t
+  // ==========================================================================
+  // Correlation feed: group g, step t takes window offset 16 g + t
+  // ==========================================================================
   always_comb begin
     case (hdr_mode)
       HDR_PN595: feed_group_last = GROUP_W'((HDR595_LEN + LANES - 1) / LANES - 1);
@@ -54,12 +59,7 @@ module dld_chest_feed
   end
 
   assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
-  assign noise_offset = (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
-                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(hdr_mode)) : '0);
-  assign noise_total = {noise_pairs, 1'b0};
-
-  assign feed_take = feed_active &&
-                     (auto_wait || (corr_wait && win_mode) || (corr_wait && (!rd_valid || rd_ready)));
+  assign feed_take   = feed_active && (auto_wait || corr_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,31 +85,50 @@ module dld_chest_feed
     end
   end
 
-  // Ring requests for the correlation and noise passes
-  assign req_pending = !win_mode && ((corr_wait && feed_active) ||
-                                     (noise_wait && (noise_req != noise_total)));
-  assign win_noise_read = win_mode && noise_wait && (noise_req != noise_total) && !flush;
-  assign req_sum = (RING_ADDR_W + 1)'(hdr_base) +
-                   (RING_ADDR_W + 1)'(noise_wait ? noise_offset : feed_offset);
+  // ==========================================================================
+  // Noise pairs from the window copy
+  // ==========================================================================
+  assign noise_offset = (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
+                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(hdr_mode)) : '0);
+  assign noise_total = {noise_pairs, 1'b0};
+  assign noise_read = noise_wait && (noise_req != noise_total) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid  <= 1'b0;
-      rd_addr   <= '0;
       noise_req <= '0;
-    end else begin
-      if (noise_start) begin
-        noise_req <= '0;
-      end
-      if (win_noise_read) begin
-        noise_req <= noise_req + 1'b1;
-      end
-      if (!rd_valid || rd_ready) begin
-        rd_valid <= req_pending && !flush;
-        rd_addr <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
-                                                         RING_ADDR_W'(req_sum);
-        if (req_pending && !flush && noise_wait) begin
-          noise_req <= noise_req + 1'b1;
+    end else if (noise_start) begin
+      noise_req <= '0;
+    end else if (noise_read) begin
+      noise_req <= noise_req + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Ring copy: offsets 0 to 2 L - 2 of header k, in order
+  // ==========================================================================
+  assign fill_req = fill_wait && fill_active;
+  assign req_sum  = (RING_ADDR_W + 1)'(hdr_base) + (RING_ADDR_W + 1)'(fill_offset);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active <= 1'b0;
+      fill_offset <= '0;
+      rd_valid    <= 1'b0;
+      rd_addr     <= '0;
+    end else if (flush) begin
+      fill_active <= 1'b0;
+      rd_valid    <= rd_valid && !rd_ready;
+    end else if (fill_start) begin
+      fill_active <= 1'b1;
+      fill_offset <= '0;
+    end else if (!rd_valid || rd_ready) begin
+      rd_valid <= fill_req;
+      rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
+                                           RING_ADDR_W'(req_sum);
+      if (fill_req) begin
+        fill_offset <= fill_offset + 1'b1;
+        if (fill_offset == {length, 1'b0} - (STEP_W + 1)'(2)) begin
+          fill_active <= 1'b0;
         end
       end
     end

@@ -8,11 +8,17 @@ module dld_chest_noise
 (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  dld_hdr_mode_e                  hdr_mode,
+    input  lag_t                           length,
+    input  logic                           cleaned,
+    input  logic                           track_start,
+    input  logic                           tap_fire,
+    input  lag_t                           tap_pos,
     input  logic                           start,
     input  logic                           in_valid,
     input  dld_cplx12_t                    in_data,
     input  logic                           scale,
-    input  logic       [NOISE_RECIP_W-1:0] recip,
+    output noise_win_t                     window,
     output logic          [NOISE_PAIR_W:0] returned,
     output logic                           pipe_busy,
     output logic          [          15:0] noise_var
@@ -34,6 +40,10 @@ module dld_chest_noise
   logic                          scale_q;
   logic        [     PROD_W-1:0] prod_lo;
   logic        [     PROD_W-1:0] prod_hi;
+  lag_t                          tap_last;
+  lag_t                          tap_early;
+  lag_t                          tap_late;
+  logic                          late_found;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
@@ -56,6 +66,44 @@ module dld_chest_noise
   endfunction
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid;
+
+  // ==========================================================================
+  // Window placement
+  // ==========================================================================
+  // Taps leave in lag order. The ring step needs every tap at or before the
+  // first pair. The cleaned window needs only the taps up to L - N - 1
+  // there, and ends the pairs N + 1 before the first later tap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_last   <= '0;
+      tap_early  <= '0;
+      tap_late   <= '0;
+      late_found <= 1'b0;
+      window     <= '0;
+    end else begin
+      if (track_start) begin
+        tap_last   <= '0;
+        tap_early  <= '0;
+        late_found <= 1'b0;
+      end else if (tap_fire) begin
+        tap_last <= tap_pos;
+        if (tap_pos < length - hdr_core(hdr_mode)) begin
+          tap_early <= tap_pos;
+        end else if (!late_found) begin
+          tap_late   <= tap_pos;
+          late_found <= 1'b1;
+        end
+      end
+      if (start) begin
+        window <= noise_window(hdr_mode, cleaned ? span_t'(tap_early) : span_t'(tap_last),
+                               (cleaned && late_found) ? span_t'(tap_late) : SPAN_NONE);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pair differences and their energy
+  // ==========================================================================
 
   // Pair i: offset P + i, then offset P + N + i
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,8 +159,8 @@ module dld_chest_noise
       // Scale over two cycles: half products, then their sum
       scale_q <= scale;
       if (scale) begin
-        prod_lo <= PROD_W'(sum[15:0]) * PROD_W'(recip);
-        prod_hi <= PROD_W'(sum[31:16]) * PROD_W'(recip);
+        prod_lo <= PROD_W'(sum[15:0]) * PROD_W'(window.recip);
+        prod_hi <= PROD_W'(sum[31:16]) * PROD_W'(window.recip);
       end
       if (scale_q) begin
         noise_var <= sat_noise(prod_hi, prod_lo);

@@ -88,14 +88,6 @@ package dld_chest_pkg;
     endcase
   endfunction
 
-  function automatic lag_t hdr_post(input dld_hdr_mode_e mode);
-    case (mode)
-      HDR_PN595: return lag_t'(0);
-      HDR_PN945: return lag_t'(217);
-      default:   return lag_t'(83);
-    endcase
-  endfunction
-
   // round(2^20 / L)
   function automatic logic [11:0] recip_mean(input dld_hdr_mode_e mode);
     case (mode)
@@ -118,37 +110,58 @@ package dld_chest_pkg;
   // Noise window
   // ==========================================================================
   typedef struct packed {
+    logic                     valid;
     lag_t                     first;
     logic [NOISE_PAIR_W-1:0]  pairs;
     logic [NOISE_RECIP_W-1:0] recip;
   } noise_win_t;
 
-  // The window ends where the header stops being periodic (L - N) and starts
-  // at or after the last tap, so no echo of earlier data or of the header
-  // edge enters a pair. The shortest window is kept when none clears the
-  // last tap. Recip is round(2^16 / (2 pairs)).
-  function automatic noise_win_t noise_window(input dld_hdr_mode_e mode, input lag_t span);
+  typedef logic signed [LAG_W+1:0] span_t;
+
+  localparam span_t SPAN_NONE = span_t'(2 * HDR_MAX_LEN);
+
+  // One entry of the table: W pairs ending at offset last, accepted when
+  // they start at or after the early taps. Recip is round(2^16 / (2 W)).
+  function automatic noise_win_t noise_entry(input span_t last, input span_t early,
+                                             input logic [NOISE_PAIR_W-1:0] pairs,
+                                             input logic [NOISE_RECIP_W-1:0] recip);
+    span_t first;
+    first = last - span_t'(pairs) + span_t'(1);
+    return '{
+        valid: (first >= early),
+        first: first[LAG_W-1:0],
+        pairs: pairs,
+        recip: recip
+    };
+  endfunction
+
+  // Pairs end at L - N - 1, where the header stops being periodic, or N + 1
+  // before the earliest late tap, and start at or after the early taps. The
+  // longest window that fits is taken. None fits when late is below N + 1.
+  function automatic noise_win_t noise_window(input dld_hdr_mode_e mode, input span_t early,
+                                              input span_t late);
+    span_t      last;
+    noise_win_t win;
+    last = span_t'(hdr_len(mode)) - span_t'(hdr_core(mode)) - span_t'(1);
+    if (late - span_t'(hdr_core(mode)) - span_t'(1) < last) begin
+      last = late - span_t'(hdr_core(mode)) - span_t'(1);
+    end
+    win = '0;
     case (mode)
-      HDR_PN595: return '{first: lag_t'(0), pairs: '0, recip: '0};
       HDR_PN945: begin
-        if (span <= lag_t'(217)) begin
-          return '{first: lag_t'(217), pairs: NOISE_PAIR_W'(217), recip: NOISE_RECIP_W'(151)};
-        end else if (span <= lag_t'(306)) begin
-          return '{first: lag_t'(306), pairs: NOISE_PAIR_W'(128), recip: NOISE_RECIP_W'(256)};
-        end else if (span <= lag_t'(370)) begin
-          return '{first: lag_t'(370), pairs: NOISE_PAIR_W'(64), recip: NOISE_RECIP_W'(512)};
-        end
-        return '{first: lag_t'(402), pairs: NOISE_PAIR_W'(32), recip: NOISE_RECIP_W'(1024)};
+        win = noise_entry(last, early, 9'd32, 11'd1024);
+        if (noise_entry(last, early, 9'd64, 11'd512).valid) win = noise_entry(last, early, 9'd64, 11'd512);
+        if (noise_entry(last, early, 9'd128, 11'd256).valid) win = noise_entry(last, early, 9'd128, 11'd256);
+        if (noise_entry(last, early, 9'd217, 11'd151).valid) win = noise_entry(last, early, 9'd217, 11'd151);
       end
-      default: begin
-        if (span <= lag_t'(82)) begin
-          return '{first: lag_t'(82), pairs: NOISE_PAIR_W'(83), recip: NOISE_RECIP_W'(395)};
-        end else if (span <= lag_t'(101)) begin
-          return '{first: lag_t'(101), pairs: NOISE_PAIR_W'(64), recip: NOISE_RECIP_W'(512)};
-        end
-        return '{first: lag_t'(133), pairs: NOISE_PAIR_W'(32), recip: NOISE_RECIP_W'(1024)};
+      HDR_PN420: begin
+        win = noise_entry(last, early, 9'd32, 11'd1024);
+        if (noise_entry(last, early, 9'd64, 11'd512).valid) win = noise_entry(last, early, 9'd64, 11'd512);
+        if (noise_entry(last, early, 9'd83, 11'd395).valid) win = noise_entry(last, early, 9'd83, 11'd395);
       end
+      default: win = '0;
     endcase
+    return win;
   endfunction
 
 endpackage

@@ -27,16 +27,25 @@ NOISE_WINDOWS = {
 }
 
 
-def noise_window(hdr_mode, span):
-    """First offset, pair count and scale of the noise pairs for taps up to
-    lag span. The window ends where the header stops being periodic, and the
-    shortest window is taken when none clears the span."""
+def noise_window(hdr_mode, lags, cleaned=False):
+    """First offset, pair count and scale of the noise pairs for the tap
+    lags, or None when no window is clear of them. In the ring every tap
+    must lie at or before the first pair. In a cleaned window a tap past the
+    periodic part spoils only the pairs whose later sample it reaches, so the
+    window ends N + 1 before the first such tap."""
     length, _, core, _, _, _ = CONSTANTS[hdr_mode]
-    end = length - core
+    end = length - core - 1
+    if cleaned:
+        early = max([lag for lag in lags if lag <= end], default=0)
+        late = [lag for lag in lags if lag > end]
+        if late:
+            end = min(end, min(late) - core - 1)
+    else:
+        early = max(lags)
     for pairs, scale in NOISE_WINDOWS[hdr_mode]:
-        if end - pairs >= span:
-            break
-    return end - pairs, pairs, scale
+        if end - pairs + 1 >= early:
+            return end - pairs + 1, pairs, scale
+    return None
 
 
 def mag(value):
@@ -88,7 +97,7 @@ class ChannelEstimator:
         self.tracked = {}
 
     def correlate(self, ring, hdr_mode, frame_num, thresh_factor, iir_shift,
-                  track_enable, header_bits=None, provisional=False):
+                  track_enable, header_bits=None, provisional=False, cleaned=False):
         """ring(m) gives the complex sample (re, im) at offset m of the frame.
         A provisional step (the first of two iterations) sends its taps but
         leaves the tracked CIR unchanged."""
@@ -161,10 +170,10 @@ class ChannelEstimator:
         if not taps:
             taps = [(0, 0, 0)]
 
-        # Noise from the periodic part behind the last tap
-        if post:
-            span = max(lag for lag, _, _ in taps)
-            first, pairs, scale = noise_window(hdr_mode, span)
+        # Noise from the periodic part clear of the taps, else kept
+        window = noise_window(hdr_mode, [lag for lag, _, _ in taps], cleaned) if post else None
+        if window is not None:
+            first, pairs, scale = window
             energy = 0
             for i in range(pairs):
                 early = ring(first + i)
@@ -188,7 +197,7 @@ class ChannelEstimator:
             return stored[m] if m < len(stored) else (0, 0)
 
         return self.correlate(ring, hdr_mode, frame_num, thresh_factor, iir_shift,
-                              track_enable, header_bits)
+                              track_enable, header_bits, cleaned=True)
 
     def cir_words(self):
         """3,780 load words of the CIR step, exponent -3."""
