@@ -190,3 +190,10 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# Long echo at the end of the PN945 span, one suite per iteration count
+# ============================================================================
+TOP_ECHO945 :=
+$(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945,echo_125us,12))
+$(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945_two_iter,echo_125us_two_iter,12))

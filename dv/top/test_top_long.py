@@ -198,3 +198,24 @@ async def echo_40us_two_iter(dut):
     mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "echo_40us_two_iter", mode, frames=12, seed=13, min_good=6,
                      profile="echo_40us", two_iter=1)
+
+
+# A -6 dB echo 944 symbols late, the last lag of the PN945 span (125 us)
+ECHO_125US = [(0, 0.0, 0.0), (944, -6.0, 0.37)]
+
+
+@cocotb.test()
+async def echo_125us(dut):
+    """PN945 with a -6 dB echo at the last lag of the span, one iteration:
+    no packet error after lock and every unit replay."""
+    mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "echo_125us", mode, frames=12, seed=25, min_good=12,
+                     profile=ECHO_125US)
+
+
+@cocotb.test()
+async def echo_125us_two_iter(dut):
+    """The same echo with two reconstruction iterations."""
+    mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "echo_125us_two_iter", mode, frames=12, seed=25, min_good=12,
+                     profile=ECHO_125US, two_iter=1)
