@@ -6,9 +6,10 @@ Channel estimator (dld_chest)
 =========
 
 dld_chest estimates the channel impulse response (CIR) of each frame from its
-header. On a CH_STEP_CORR step it correlates the received header k, as held in
-the frame ring, with the known header on 16 add/subtract lanes. Header symbols
-are +1+j or -1-j, so the correlation needs no multiplier. The header's cyclic
+header. On a CH_STEP_CORR step it copies the received header k and the first
+L-1 samples after it from the frame ring into its window memory, and
+correlates the copy with the known header on 16 add/subtract lanes. Header
+symbols are +1+j or -1-j, so the correlation needs no multiplier. The header's cyclic
 extensions make its aperiodic autocorrelation large at the PN period (165/420
 at lag 255 for PN420, 434/945 at lag 511 for PN945), so every path also shows
 ghosts there. The unit removes them by successive cancellation of the
@@ -16,7 +17,7 @@ strongest candidates against an autocorrelation table that it computes from
 the loaded header. The surviving taps, at most 128, are tracked across frames
 by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
 The same step estimates the noise variance from the periodic part of the
-header behind the last tap and the SNR from the tap power.
+header where no path disturbs it, and the SNR from the tap power.
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform. On a
@@ -81,9 +82,14 @@ chest_ctrl_idle            out  logic               No step running and no ring 
 3. Correlation step
 ===================
 
-A CH_STEP_CORR step runs the passes of this section in order, except that
-the noise pass of section 3.3 follows the tap stream of section 3.7, because
-its window depends on the last tap. In the formulas
+A CH_STEP_CORR step first copies ring offsets 0 to 2L-2 of frame k, in
+order, into the window memory of section 4, which drops any window words it
+held. The ring is read at most once per cycle and only during the copy, so
+the correlation itself never waits on the ring port. When the table of
+section 3.1 must be rebuilt, the copy runs during the rebuild. The step then
+runs the passes of this section on the copy, in order, except that the noise
+pass of section 3.3 follows the tap stream of section 3.7, because its window
+depends on the tap lags. In the formulas
 b[n] is +1 when header bit n of the current mode is 0 and -1 when it is 1, and
 r[m] is the ring sample at address (hdr_base + m) mod 12,288. Sums and
 products of complex values are taken per component.
@@ -109,30 +115,40 @@ The correlation for lag l = 0 .. L-1 is
     q[l] = sum over n = 0 .. L-1 of r[n + l] b[n]
 
 and is exact in 22 bits per component. Lags are computed 16 at a time. Group
-g (g = 0 .. G-1) reads offsets m = 16 g + t for t = 0 .. L+14 in that order,
-so the ring must hold offsets 0 to 16 (G-1) + L + 14 of the frame (1,903 at
-PN945). Reads for lags at or past L are made and their results dropped. The
-sum of magnitudes S = sum over l of mag(q[l]) is formed as the results are
-written, where mag(x) = abs(Re x) + abs(Im x).
+g (g = 0 .. G-1) takes offsets m = 16 g + t for t = 0 .. L+14 in that order
+from the copy, and offsets past 2L-2 enter as zero. They reach only lags at
+or past L, whose results are dropped. The ring must therefore hold offsets 0
+to 2L-2 of the frame (1,888 at PN945) when the step starts. The sum of
+magnitudes S = sum over l of mag(q[l]) is formed as the results are written,
+where mag(x) = abs(Re x) + abs(Im x).
 
 3.3 Noise variance
 ------------------
 
 The header is periodic with period N over offsets 0 to L-N-1, so the
-received samples r[m] and r[m+N] carry the same header echo wherever m is
-at or past the last tap lag D and below L-N. Their difference is noise
-alone. At PN420 and PN945 the unit reads W pairs ending at offset L-N-1. Pair
-i (i = 0 .. W-1) reads offset F + i and then offset F + N + i, with
-F = L-N-W. The first is subtracted from the second and each component of the
-difference is clamped to plus or minus 2,047. With E the sum over all pairs
-of the squared components,
+samples r[m] and r[m+N] carry the same echo of header k from every path
+whose lag is at most m. Their difference is noise alone when no other echo
+reaches either of them. At PN420 and PN945 the unit reads W pairs ending at
+offset E. Pair i (i = 0 .. W-1) reads offset F + i and then offset F + N + i
+of the copy, with F = E - W + 1. The first is subtracted from the second and
+each component of the difference is clamped to plus or minus 2,047. With S2
+the sum over all pairs of the squared components,
 
-    noise_var = min(65535, floor(E RN / 2^16))
+    noise_var = min(65535, floor(S2 RN / 2^16))
 
 which is the complex noise variance of one received sample in LSB^2 (the sum
-of the I and Q variances). D is the lag of the last tap sent by the step (0
-for the null tap). W is the first entry in the table below whose start F is
-at or past D, or the last entry when none is.
+of the I and Q variances).
+
+The window is placed from the lags of the taps sent by the step (lag 0 for
+the null tap). In the ring a path at lag d also brings the data of body k-1
+into every offset below d, so every tap must lie at or before F. There E is
+L-N-1 and D is the last tap lag. In the cleaned window of section 4 the data
+echoes are removed, and a path at lag d disturbs only the pairs whose later
+sample reaches its header echo, that is F + i < d <= F + i + N. There D is
+the last tap lag at or below L-N-1 (0 when there is none), and E is L-N-1 or,
+when a tap lies past L-N-1, the lag of the first such tap less N + 1,
+whichever is smaller. W is the first entry in the table below with F at or
+past D. When no entry fits, no pairs are read and noise_var keeps its value.
 
 =======  ====  ====  =====
 Header   W     F     RN
@@ -146,11 +162,13 @@ PN945    64    370   512
 PN945    32    402   1,024
 =======  ====  ====  =====
 
-RN is round(2^16 / 2W). The first row of each mode is the post-extension
-paired with the pre-extension. The value is driven on chest_eq_noise_var and
-in the status until the next correlation step at PN420 or PN945. At PN595
-the header has no extension, no pairs are read and noise_var keeps its value
-(zero after reset).
+RN is round(2^16 / 2W), and F is given for E = L-N-1. With no tap past L-N-1
+the first row of each mode pairs the post-extension with the pre-extension.
+For example, taps at lags 0 and 944 at PN945 give no ring window, and in the
+cleaned window E = 432 and the 217 pairs from offset 216. The value is driven
+on chest_eq_noise_var and in the status until a later step estimates it
+again. At PN595 the header has no extension, no pairs are read and noise_var
+keeps its value (zero after reset).
 
 3.4 Threshold and candidates
 ----------------------------
@@ -258,9 +276,9 @@ deliver the window before the step is requested. Word m is the cleaned sample
 at offset m of header k, in sample LSB, and each component is clamped to the
 range -2,048 to 2,047 as it is stored. A CH_STEP_WIN_CORR step waits until
 2L-1 words are held, then runs sections 3.1 to 3.8 with the window in place
-of the ring, so r[m] is window word m for m < 2L-1 and zero beyond, and
+of the ring copy, so r[m] is window word m for m < 2L-1 and zero beyond, and
 releases the held words. No ring read is made. The noise pairs of section 3.3
-are taken from the window too.
+are taken from the window too, placed by the rule of the cleaned window.
 
 The tracked CIR is updated as in section 3.6. Without two iterations a window
 step in the same frame as a correlation step finds the stored frame number
@@ -311,46 +329,59 @@ chest_ctrl_idle rises once no ring read is open and no word is on offer.
 The memories of the unit are listed in the table below. All sit behind the
 RAM wrappers except the captured header, which is 2,880 bits of flops.
 
-=================  =========  ============  ====================================
+=================  =========  ============  ======================================
 Memory             Words      Bits          Contents
-=================  =========  ============  ====================================
+=================  =========  ============  ======================================
 Correlation        945        44            q[l], 22-bit I and Q.
 Autocorrelation    945        12            A[d].
 Candidate list     128        58            Lag and 24-bit residuals (1R1W).
 Tracked CIR        945        48            Tap value and frame number.
 Tap list           128        42            Last tap list for the CIR load.
-Window             1,889      24            Cleaned window, 12-bit I and Q (1R1W).
-=================  =========  ============  ====================================
+Window             1,889      24            Cleaned window or ring copy, 12-bit
+                                            I and Q (1R1W).
+=================  =========  ============  ======================================
 
 9. Cycle budget
 ===============
 
-A correlation step at PN945 takes about 2 x 60 x 960 = 115,200 cycles when
-the autocorrelation table is rebuilt and half of that otherwise, plus ring
-stalls, the noise pass (at most 434 reads), one scan of L cycles per threshold, at
-most 129 sweeps of up to 137 cycles and about 12 cycles per tap for
-tracking. These figures are computed from the pass lengths. This is more
-than the plan's 56,000 cycles, which counted the correlation only.
+The budget of a correlation step is 72,000 cycles, one correlation of 945
+lags by 945 terms on 16 lanes and the cancellation of up to 128 taps. The
+correlation takes G (L + 15) cycles from the copy (57,600 at PN945) and never
+waits on the ring. The copy before it reads 2L-1 ring words, and the table of
+section 3.1, when it is rebuilt, takes another G (L + 15) cycles with the
+copy running alongside. The noise pass reads at most 434 words, each
+threshold takes one scan of L cycles, the cancellation makes at most K + 1
+sweeps of K + 9 cycles for K candidates, and tracking takes about 12 cycles
+per tap. The cancellation alone takes 17,673 cycles at K = 128, so by these
+pass lengths a PN945 step with the table kept stays within the budget up to
+about 85 candidates.
 
-The step lengths logged by make test-chest, with the testbench's ring port
-taking a request in 70% of cycles, are listed in the table below.
+The step lengths logged by make test-chest_span, with the testbench's ring
+port taking a request in 70% of cycles, are listed in the table below. The
+first three steps have two paths (lags 0 and 57). The last has 60 paths and
+their 60 partners one core period later, with the header echo alone in the
+ring.
+
+=====================================  ===============  ===============
+Step                                   Table rebuilt    Table kept
+=====================================  ===============  ===============
+PN420 ring step                        24,177           13,627
+PN595 ring step                        47,049           25,582
+PN945 ring step                        116,681          61,825
+PN945 ring step, 120 candidates        133,011          78,161
+=====================================  ===============  ===============
+
+The table is rebuilt at the first step after a header table write or a
+change of header mode, which in a stream happens only at acquisition. Other
+step lengths logged by make test-chest are given below.
 
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 correlation, table rebuilt       29,286
-PN420 correlation, table kept          17,408
-PN595 correlation, table rebuilt       57,024
-PN945 correlation, table rebuilt       141,585
-PN945 window step, table rebuilt       118,724
+PN945 window step, table rebuilt       119,010
 PN420 window step, window held before  12,427
-CIR load, engine ready 40% of cycles   9,473
+CIR load, engine ready 40% of cycles   9,390
 =====================================  =======
-
-The window step needs no ring read, so it is shorter than the ring
-correlation by the ring stalls. The PN945 window step above takes its words
-during the step, offered in 80% of cycles, and its echo at lag 400 leaves 32
-noise pairs.
 
 10. Limitations
 ===============
@@ -360,11 +391,15 @@ The limitations known at this stage are listed below.
 - The correlation window extends L-1 samples into body k, so lags past zero
   see body data as well as noise. The threshold follows that level, and weak
   late paths can go undetected at high SNR.
-- Paths later than L-N-32 symbols (133 at PN420, 402 at PN945) leave no
-  noise window clear of echoes, and the 32-pair window then reads too high.
+- A ring step with a path later than L-N-32 symbols (133 at PN420, 402 at
+  PN945) finds no noise window and keeps the previous noise variance, which
+  is zero after reset. With one iteration and such a path in every frame the
+  equalizer then works without a noise term, its CSI is 15 on every carrier
+  and the SNR reads 65535. A false tap late in the span has the same effect.
   The shorter windows also make a noisier estimate (a relative standard
-  deviation of about 1/sqrt(2W), 12% at W = 32). A false tap late in the
-  span shortens the window in the same way.
+  deviation of about 1/sqrt(2W), 12% at W = 32).
+- The cleaned window of iteration 2 is only as clean as the decisions of
+  iteration 1. Decision errors in the window raise the noise estimate.
 - The noise variance is not estimated at PN595.
 - With two iterations the taps of iteration 1 are continued from the
   previous window step but are not stored, so a frame whose window step is
