@@ -85,9 +85,8 @@ chest_ctrl_idle            out  logic               No step running and no ring 
 A CH_STEP_CORR step first copies ring offsets 0 to 2L-2 of frame k, in
 order, into the window memory of section 4, which drops any window words it
 held. The ring is read at most once per cycle and only during the copy, so
-the correlation itself never waits on the ring port. When the table of
-section 3.1 must be rebuilt, the copy runs during the rebuild. The step then
-runs the passes of this section on the copy, in order, except that the noise
+the correlation itself never waits on the ring port. The step then runs the
+passes of this section on the copy, in order, except that the noise
 pass of section 3.3 follows the tap stream of section 3.7, because its window
 depends on the tap lags. In the formulas
 b[n] is +1 when header bit n of the current mode is 0 and -1 when it is 1, and
@@ -101,11 +100,13 @@ The table holds, for d = 0 .. L-1,
 
     A[d] = sum over n = 0 .. L-1-d of b[n] b[n+d]
 
-as a 12-bit signed integer. It is built by the correlator with b[m] (and zero
-for m >= L) in place of the received samples, which takes G (L + 15) cycles.
-The table is rebuilt at the first correlation step after any TBL_HDR write and
-whenever the header mode differs from the mode of the table. It then stays
-valid across steps and survives a cleared enable. Reset invalidates it.
+as a 12-bit signed integer. Each lane of the correlator holds a third
+accumulator, which takes b[m] (and zero for m >= L) in the same pass as the
+window sample r[m], so the table is built alongside the correlation of
+section 3.2 and costs no cycle of its own. The table is rebuilt in the first
+correlation or window step after any TBL_HDR write and whenever the header
+mode differs from the mode of the table. It then stays valid across steps and
+survives a cleared enable. Reset invalidates it.
 
 3.2 Correlation
 ---------------
@@ -346,41 +347,38 @@ Window             1,889      24            Cleaned window or ring copy, 12-bit
 
 The budget of a correlation step is 72,000 cycles, one correlation of 945
 lags by 945 terms on 16 lanes and the cancellation of up to 128 taps. The
-correlation takes G (L + 15) cycles from the copy (57,600 at PN945) and never
-waits on the ring. The copy before it reads 2L-1 ring words, and the table of
-section 3.1, when it is rebuilt, takes another G (L + 15) cycles with the
-copy running alongside. The noise pass reads at most 434 words, each
-threshold takes one scan of L cycles, the cancellation makes at most K + 1
-sweeps of K + 9 cycles for K candidates, and tracking takes about 12 cycles
-per tap. The cancellation alone takes 17,673 cycles at K = 128, so by these
-pass lengths a PN945 step with the table kept stays within the budget up to
-about 85 candidates.
+correlation takes G (L + 15) cycles from the copy (57,600 at PN945), never
+waits on the ring and builds the table of section 3.1 in the same pass. The
+copy before it reads 2L-1 ring words. The noise pass reads at most 434 words,
+each threshold takes one scan of L cycles, the cancellation makes at most
+K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
+cycles per tap. The cancellation alone takes 17,673 cycles at K = 128, so by
+these pass lengths a PN945 step stays within the budget up to about 85
+candidates.
 
 The step lengths logged by make test-chest_span, with the testbench's ring
 port taking a request in 70% of cycles, are listed in the table below. The
-first three steps have two paths (lags 0 and 57). The last has 60 paths and
-their 60 partners one core period later, with the header echo alone in the
-ring.
+steps at each header length have two paths (lags 0 and 57). The last step
+has 60 paths and their 60 partners one core period later, with the header
+echo alone in the ring.
 
 =====================================  ===============  ===============
 Step                                   Table rebuilt    Table kept
 =====================================  ===============  ===============
-PN420 ring step                        24,177           13,627
-PN595 ring step                        47,049           25,582
-PN945 ring step                        116,681          61,825
-PN945 ring step, 120 candidates        133,011          78,161
+PN420 ring step                        13,633           13,627
+PN595 ring step                        25,593           25,606
+PN945 ring step                        61,823           61,790
+PN945 ring step, 120 candidates        78,173           78,101
+PN945 window step, echo at lag 944     61,406
 =====================================  ===============  ===============
 
-The table is rebuilt at the first step after a header table write or a
-change of header mode, which in a stream happens only at acquisition. Other
-step lengths logged by make test-chest are given below.
+Other step lengths logged by make test-chest are given below.
 
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN945 window step, table rebuilt       119,010
-PN420 window step, window held before  12,427
-CIR load, engine ready 40% of cycles   9,390
+PN420 window step, window held before  12,428
+CIR load, engine ready 40% of cycles   9,422
 =====================================  =======
 
 10. Limitations

@@ -40,8 +40,6 @@ module dld_chest
     CH_IDLE,
     CH_WIN_FILL,
     CH_RING_FILL,
-    CH_AUTO,
-    CH_AUTO_WAIT,
     CH_CORR,
     CH_CORR_WAIT,
     CH_NOISE,
@@ -63,6 +61,7 @@ module dld_chest
   logic                                acorr_ready;
   dld_hdr_mode_e                       acorr_mode;
   logic                                acorr_hit;
+  logic                                acorr_build;
   logic                                ring_fill;
   logic                                flush;
   logic                                step_accept;
@@ -88,8 +87,9 @@ module dld_chest
   logic                                feed_bit;
   logic                                hdr_written;
   logic            [        SUM_W-1:0] mag_sum;
-  logic                                auto_valid;
-  logic signed     [     SAMPLE_W-1:0] auto_sample_re;
+  logic            [              1:0] hdr_sample;
+  logic            [              1:0] corr_hdr_sample;
+  logic signed     [      ACORR_W-1:0] corr_res_acorr;
   logic                                cleaned;
   logic                                win_valid;
   logic                                win_in_range;
@@ -161,6 +161,7 @@ module dld_chest
       frame           <= '0;
       acorr_ready     <= 1'b0;
       acorr_mode      <= HDR_PN420;
+      acorr_build     <= 1'b0;
       cleaned         <= 1'b0;
       provisional     <= 1'b0;
       chest_fseq_done <= 1'b0;
@@ -176,10 +177,11 @@ module dld_chest
           CH_IDLE: begin
             if (step_accept) begin
               frame       <= fseq_chest_frame;
+              acorr_build <= !acorr_hit;
               cleaned     <= (fseq_chest_step == CH_STEP_WIN_CORR);
               provisional <= (fseq_chest_step == CH_STEP_CORR) && cfg_rx.two_iter;
               case (fseq_chest_step)
-                CH_STEP_CORR:     state <= acorr_hit ? CH_RING_FILL : CH_AUTO;
+                CH_STEP_CORR:     state <= CH_RING_FILL;
                 CH_STEP_CFR_LOAD: state <= CH_CFR;
                 CH_STEP_WIN_CORR: state <= CH_WIN_FILL;
                 default:          state <= CH_IDLE;
@@ -190,28 +192,15 @@ module dld_chest
           // Cleaned window from hdrrm, 2 L - 1 samples, taken also while idle
           CH_WIN_FILL: begin
             if (win_full) begin
-              state <= acorr_hit ? CH_CORR : CH_AUTO;
-            end
-          end
-
-          // The same span copied from the ring, so the correlation never
-          // waits on the ring port. The copy runs on during a table build.
-          CH_RING_FILL: begin
-            if (win_full) begin
               state <= CH_CORR;
             end
           end
 
-          // Header autocorrelation table through the correlator
-          CH_AUTO: begin
-            state <= CH_AUTO_WAIT;
-          end
-
-          CH_AUTO_WAIT: begin
-            if (!corr_busy && !corr_res_valid && !corr_sample_valid) begin
-              acorr_ready <= 1'b1;
-              acorr_mode  <= frame.hdr_mode;
-              state       <= cleaned ? CH_CORR : CH_RING_FILL;
+          // The same span copied from the ring, so the correlation never
+          // waits on the ring port
+          CH_RING_FILL: begin
+            if (win_full) begin
+              state <= CH_CORR;
             end
           end
 
@@ -219,9 +208,14 @@ module dld_chest
             state <= CH_CORR_WAIT;
           end
 
+          // The header autocorrelation table is built in the same pass
           CH_CORR_WAIT: begin
             if (corr_done) begin
               state <= CH_CANCEL;
+              if (acorr_build) begin
+                acorr_ready <= 1'b1;
+                acorr_mode  <= frame.hdr_mode;
+              end
             end
           end
 
@@ -292,8 +286,7 @@ module dld_chest
       .length       (length),
       .fill_start   (step_accept && (fseq_chest_step == CH_STEP_CORR)),
       .fill_wait    (ring_fill),
-      .feed_start   ((state == CH_AUTO) || (state == CH_CORR)),
-      .auto_wait    (state == CH_AUTO_WAIT),
+      .feed_start   (state == CH_CORR),
       .corr_wait    (state == CH_CORR_WAIT),
       .noise_start  (state == CH_NOISE),
       .noise_wait   (state == CH_NOISE_WAIT),
@@ -314,40 +307,33 @@ module dld_chest
   // ==========================================================================
   // Correlator
   // ==========================================================================
-  assign corr_start = (state == CH_AUTO) || (state == CH_CORR);
+  assign corr_start = (state == CH_CORR);
   assign acorr_hit  = acorr_ready && (acorr_mode == (step_accept ? fseq_chest_frame.hdr_mode :
                                                                   frame.hdr_mode));
-  assign ring_fill  = !cleaned && ((state == CH_RING_FILL) || (state == CH_AUTO) ||
-                                   (state == CH_AUTO_WAIT));
+  assign ring_fill = (state == CH_RING_FILL);
 
   // Window words are registered once more ahead of the lanes, because the
   // register-file read leaves too little of the cycle for a 22-bit add
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      auto_valid        <= 1'b0;
-      auto_sample_re    <= '0;
       win_valid         <= 1'b0;
       win_in_range      <= 1'b0;
       win_noise_valid   <= 1'b0;
       corr_sample_valid <= 1'b0;
     end else begin
-      auto_valid        <= (state == CH_AUTO_WAIT) && feed_take && !flush;
-      auto_sample_re    <= (feed_offset < (STEP_W + 1)'(length)) ?
-                           (feed_bit ? -SAMPLE_W'(1) : SAMPLE_W'(1)) : '0;
       win_valid         <= (state == CH_CORR_WAIT) && feed_take && !flush;
       win_in_range      <= (feed_offset <= win_last);
       win_noise_valid   <= win_noise_read;
-      corr_sample_valid <= (auto_valid || win_valid) && !flush;
+      corr_sample_valid <= win_valid && !flush;
     end
   end
 
-  // Header symbols stand in for window words while the table is built
+  // Header symbol at the same offset, +1, -1 or 0 past the header, for the
+  // autocorrelation table
   always_ff @(posedge clk) begin
-    if (auto_valid) begin
-      corr_sample <= '{re: auto_sample_re, im: '0};
-    end else begin
-      corr_sample <= win_in_range ? win_rdata : '0;
-    end
+    hdr_sample      <= (feed_offset < (STEP_W + 1)'(length)) ? (feed_bit ? 2'b11 : 2'b01) : 2'b00;
+    corr_hdr_sample <= hdr_sample;
+    corr_sample     <= win_in_range ? win_rdata : '0;
   end
 
   dld_chest_hdr u_hdr (
@@ -370,11 +356,13 @@ module dld_chest
       .hdr_length  (length),
       .sample_valid(corr_sample_valid),
       .sample      (corr_sample),
+      .hdr_sample  (corr_hdr_sample),
       .hdr_idx     (corr_hdr_idx),
       .hdr_bit     (corr_hdr_bit),
       .res_valid   (corr_res_valid),
       .res_lag     (corr_res_lag),
       .res_data    (corr_res_data),
+      .res_acorr   (corr_res_acorr),
       .busy        (corr_busy)
   );
 
@@ -447,7 +435,7 @@ module dld_chest
       .rd_data(corr_ram_rdata)
   );
 
-  assign acorr_ram_we   = (state == CH_AUTO_WAIT) && corr_res_valid;
+  assign acorr_ram_we   = acorr_build && (state == CH_CORR_WAIT) && corr_res_valid;
   assign acorr_ram_en   = acorr_ram_we || cancel_acorr_rd_en;
   assign acorr_ram_addr = acorr_ram_we ? corr_res_lag : cancel_acorr_rd_addr;
 
@@ -459,7 +447,7 @@ module dld_chest
       .clk    (clk),
       .wr_en  (acorr_ram_we),
       .wr_addr(corr_res_lag),
-      .wr_data(corr_res_data.re[ACORR_W-1:0]),
+      .wr_data(corr_res_acorr),
       .rd_en  (acorr_ram_en && !acorr_ram_we),
       .rd_addr(acorr_ram_addr),
       .rd_data(acorr_ram_rdata)

@@ -6,25 +6,28 @@ module dld_chest_corr
   import dld_pkg::*;
   import dld_chest_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        start,
-    input  logic        flush,
-    input  lag_t        hdr_length,
-    input  logic        sample_valid,
-    input  dld_cplx12_t sample,
-    output lag_t        hdr_idx,
-    input  logic        hdr_bit,
-    output logic        res_valid,
-    output lag_t        res_lag,
-    output corr_t       res_data,
-    output logic        busy
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      start,
+    input  logic                      flush,
+    input  lag_t                      hdr_length,
+    input  logic                      sample_valid,
+    input  dld_cplx12_t               sample,
+    input  logic        [        1:0] hdr_sample,
+    output lag_t                      hdr_idx,
+    input  logic                      hdr_bit,
+    output logic                      res_valid,
+    output lag_t                      res_lag,
+    output corr_t                     res_data,
+    output logic signed [ACORR_W-1:0] res_acorr,
+    output logic                      busy
 );
 
   typedef logic [STEP_W:0] step_t;
 
   logic signed [ CORR_W-1:0] acc_re         [LANES];
   logic signed [ CORR_W-1:0] acc_im         [LANES];
+  logic signed [ACORR_W-1:0] acc_hdr        [LANES];
   logic        [  LANES-2:0] bit_history;
   logic        [  LANES-2:0] valid_history;
   logic        [  LANES-1:0] lane_bit;
@@ -112,24 +115,32 @@ module dld_chest_corr
   end
 
   // Lane accumulators, loaded on the first term of each lag. A subtracted
-  // sample enters inverted with a carry in, so each lane is one adder.
+  // sample enters inverted with a carry in, so each lane is one adder. The
+  // third accumulator takes the header itself, as +1, -1 or 0, and gives the
+  // autocorrelation table in the same pass.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [CORR_W-1:0] base_re;
-    logic signed [CORR_W-1:0] base_im;
-    logic signed [CORR_W-1:0] term_re;
-    logic signed [CORR_W-1:0] term_im;
-    logic                     first_term;
+    logic signed [ CORR_W-1:0] base_re;
+    logic signed [ CORR_W-1:0] base_im;
+    logic signed [ CORR_W-1:0] term_re;
+    logic signed [ CORR_W-1:0] term_im;
+    logic signed [ACORR_W-1:0] base_hdr;
+    logic signed [ACORR_W-1:0] term_hdr;
+    logic                      first_term;
 
     assign first_term = (step == step_t'(lane));
-    assign base_re    = first_term ? '0 : acc_re[lane];
-    assign base_im    = first_term ? '0 : acc_im[lane];
-    assign term_re    = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
-    assign term_im    = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
+    assign base_re = first_term ? '0 : acc_re[lane];
+    assign base_im = first_term ? '0 : acc_im[lane];
+    assign base_hdr = first_term ? '0 : acc_hdr[lane];
+    assign term_re = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
+    assign term_im = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
+    assign term_hdr   = (lane_bit[lane] ? -ACORR_W'(signed'(hdr_sample)) :
+                                          ACORR_W'(signed'(hdr_sample)));
 
     always_ff @(posedge clk) begin
       if (running && sample_valid && lane_valid[lane]) begin
-        acc_re[lane] <= base_re + term_re + CORR_W'(lane_bit[lane]);
-        acc_im[lane] <= base_im + term_im + CORR_W'(lane_bit[lane]);
+        acc_re[lane]  <= base_re + term_re + CORR_W'(lane_bit[lane]);
+        acc_im[lane]  <= base_im + term_im + CORR_W'(lane_bit[lane]);
+        acc_hdr[lane] <= base_hdr + term_hdr;
       end
     end
   end
@@ -156,6 +167,7 @@ module dld_chest_corr
     if (finish_pending) begin
       res_data.re <= acc_re[finish_lane_q];
       res_data.im <= acc_im[finish_lane_q];
+      res_acorr   <= acc_hdr[finish_lane_q];
     end
   end
 

@@ -15,7 +15,6 @@ module dld_chest_feed
     input  logic                                    fill_start,
     input  logic                                    fill_wait,
     input  logic                                    feed_start,
-    input  logic                                    auto_wait,
     input  logic                                    corr_wait,
     input  logic                                    noise_start,
     input  logic                                    noise_wait,
@@ -59,7 +58,7 @@ module dld_chest_feed
   end
 
   assign feed_offset = (STEP_W + 1)'({feed_group, LANE_W'(0)}) + feed_step;
-  assign feed_take   = feed_active && (auto_wait || corr_wait);
+  assign feed_take   = feed_active && corr_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,7 +88,9 @@ module dld_chest_feed
   // Noise pairs from the window copy
   // ==========================================================================
   assign noise_offset = (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
-                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(hdr_mode)) : '0);
+                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(
+      hdr_mode
+  )) : '0);
   assign noise_total = {noise_pairs, 1'b0};
   assign noise_read = noise_wait && (noise_req != noise_total) && !flush;
 
@@ -123,8 +124,7 @@ module dld_chest_feed
       fill_offset <= '0;
     end else if (!rd_valid || rd_ready) begin
       rd_valid <= fill_req;
-      rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
-                                           RING_ADDR_W'(req_sum);
+      rd_addr <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) : RING_ADDR_W'(req_sum);
       if (fill_req) begin
         fill_offset <= fill_offset + 1'b1;
         if (fill_offset == {length, 1'b0} - (STEP_W + 1)'(2)) begin

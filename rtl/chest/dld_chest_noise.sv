@@ -95,8 +95,11 @@ module dld_chest_noise
         end
       end
       if (start) begin
-        window <= noise_window(hdr_mode, cleaned ? span_t'(tap_early) : span_t'(tap_last),
-                               (cleaned && late_found) ? span_t'(tap_late) : SPAN_NONE);
+        window <= noise_window(
+            hdr_mode,
+            cleaned ? span_t'(tap_early) : span_t'(tap_last),
+            (cleaned && late_found) ? span_t'(tap_late) : SPAN_NONE
+        );
       end
     end
   end

@@ -127,12 +127,7 @@ package dld_chest_pkg;
                                              input logic [NOISE_RECIP_W-1:0] recip);
     span_t first;
     first = last - span_t'(pairs) + span_t'(1);
-    return '{
-        valid: (first >= early),
-        first: first[LAG_W-1:0],
-        pairs: pairs,
-        recip: recip
-    };
+    return '{valid: (first >= early), first: first[LAG_W-1:0], pairs: pairs, recip: recip};
   endfunction
 
   // Pairs end at L - N - 1, where the header stops being periodic, or N + 1
@@ -150,14 +145,19 @@ package dld_chest_pkg;
     case (mode)
       HDR_PN945: begin
         win = noise_entry(last, early, 9'd32, 11'd1024);
-        if (noise_entry(last, early, 9'd64, 11'd512).valid) win = noise_entry(last, early, 9'd64, 11'd512);
-        if (noise_entry(last, early, 9'd128, 11'd256).valid) win = noise_entry(last, early, 9'd128, 11'd256);
-        if (noise_entry(last, early, 9'd217, 11'd151).valid) win = noise_entry(last, early, 9'd217, 11'd151);
+        if (noise_entry(last, early, 9'd64, 11'd512).valid)
+          win = noise_entry(last, early, 9'd64, 11'd512);
+        if (noise_entry(last, early, 9'd128, 11'd256).valid)
+          win = noise_entry(last, early, 9'd128, 11'd256);
+        if (noise_entry(last, early, 9'd217, 11'd151).valid)
+          win = noise_entry(last, early, 9'd217, 11'd151);
       end
       HDR_PN420: begin
         win = noise_entry(last, early, 9'd32, 11'd1024);
-        if (noise_entry(last, early, 9'd64, 11'd512).valid) win = noise_entry(last, early, 9'd64, 11'd512);
-        if (noise_entry(last, early, 9'd83, 11'd395).valid) win = noise_entry(last, early, 9'd83, 11'd395);
+        if (noise_entry(last, early, 9'd64, 11'd512).valid)
+          win = noise_entry(last, early, 9'd64, 11'd512);
+        if (noise_entry(last, early, 9'd83, 11'd395).valid)
+          win = noise_entry(last, early, 9'd83, 11'd395);
       end
       default: win = '0;
     endcase

@@ -6,24 +6,24 @@ module dld_chest_win
   import dld_pkg::*;
   import dld_chest_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     rx_enable,
-    input  lag_t                     length,
-    input  logic                     open_window,
-    input  logic                     drop,
-    input  logic                     release_words,
-    input  logic                     ring_fill,
-    input  logic                     ring_valid,
-    input  dld_cplx12_t              ring_data,
-    input  logic                     win_valid,
-    input  dld_cplx16_t              win_data,
-    output logic                     win_ready,
-    output logic                     full,
-    output logic        [  STEP_W:0] last,
-    input  logic                     rd_en,
-    input  logic        [  STEP_W:0] rd_addr,
-    output dld_cplx12_t              rd_data
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   rx_enable,
+    input  lag_t                   length,
+    input  logic                   open_window,
+    input  logic                   drop,
+    input  logic                   release_words,
+    input  logic                   ring_fill,
+    input  logic                   ring_valid,
+    input  dld_cplx12_t            ring_data,
+    input  logic                   win_valid,
+    input  dld_cplx16_t            win_data,
+    output logic                   win_ready,
+    output logic                   full,
+    output logic        [STEP_W:0] last,
+    input  logic                   rd_en,
+    input  logic        [STEP_W:0] rd_addr,
+    output dld_cplx12_t            rd_data
 );
 
   localparam int unsigned WORDS = 2 * HDR_MAX_LEN - 1;
