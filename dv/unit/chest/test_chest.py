@@ -485,11 +485,13 @@ async def enable_cleared_tap_on_offer(dut):
     h.load_ring(frame)
     word = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
     h.step_request = (CH_STEP_CORR, word)
+    # hdrrm stalls from the start, so the first tap stays on offer however
+    # the step is timed
+    h.tap_ready_p = 0.0
     for _ in range(100_000):
         await RisingEdge(dut.clk)
         if int(dut.chest_hdrrm_tap_valid.value):
             break
-    h.tap_ready_p = 0.0
     await ClockCycles(dut.clk, 2)
     assert int(dut.chest_hdrrm_tap_valid.value), "no tap on offer"
     offered = int(dut.chest_hdrrm_tap.value)
