@@ -308,9 +308,8 @@ module dld_chest
   // Correlator
   // ==========================================================================
   assign corr_start = (state == CH_CORR);
-  assign acorr_hit  = acorr_ready && (acorr_mode == (step_accept ? fseq_chest_frame.hdr_mode :
-                                                                  frame.hdr_mode));
-  assign ring_fill = (state == CH_RING_FILL);
+  assign acorr_hit  = acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode);
+  assign ring_fill  = (state == CH_RING_FILL);
 
   // Window words are registered once more ahead of the lanes, because the
   // register-file read leaves too little of the cycle for a 22-bit add
