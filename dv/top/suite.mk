@@ -232,3 +232,10 @@ $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420_two,sc_pn420_two_iter,11
 .PHONY: test-top_sc
 test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_SC)
+
+# ============================================================================
+# Long echo at the end of the PN945 span, one suite per iteration count
+# ============================================================================
+TOP_ECHO945 :=
+$(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945,echo_125us,12))
+$(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945_two_iter,echo_125us_two_iter,12))
