@@ -106,10 +106,12 @@ listed in the table below.
        scale or phase error of the whole frame. Its cause is not found. The
        echo figure was measured before frames were timed on the first path,
        and make mer was not run again.
-   * - Channel estimator correlation within its 72,000-cycle budget at PN945
-     - 141,581 cycles (make test-chest)
-     - Neither more lanes nor a cancellation that visits only the lags of
-       the ghosts has been built.
+   * - Channel estimator step within 72,000 cycles at PN945
+     - 61,823 cycles with two paths, 78,101 with 120 candidates (make
+       test-chest_span)
+     - The successive-cancellation sweeps take K + 1 passes of K + 9 cycles
+       for K candidates, so beyond about 85 candidates the step exceeds
+       its budget.
 
 Features not built
 ==================
@@ -172,13 +174,14 @@ testbench, synthesis or reasoning.
   front-end replay compares only the 7 to 13 outputs before the first
   steering change. The timing loop's bandwidth scales with the square of
   AGC_TARGET. Only the first front-end loss within 1,023 symbols is marked.
-* Channel estimator: the noise window needs the header's periodic part to
-  reach past the last tap. Paths later than 133 symbols at PN420 or 402 at
-  PN945, or a false late tap, leave only the 32-pair window, which reads
-  high, and the shorter windows are noisier (about 12% relative standard
-  deviation at 32 pairs). With two iterations the window step's noise still
-  comes from the header's own pairs. Tap tracking is off at reset because
-  the residual carrier offset turns the taps between frames.
+* Channel estimator: a ring step with a path later than 133 symbols at
+  PN420 or 402 at PN945, or a false late tap, finds no noise window and
+  keeps the previous noise variance. That value is zero after reset, so
+  with one iteration the equalizer then runs without a noise term, CSI is
+  15 and SNR reads 65,535. The cleaned window's estimate of iteration 2
+  rises with decision errors, and the shorter windows are noisier (about
+  12% relative standard deviation at 32 pairs). Tap tracking is off at
+  reset because the residual carrier offset turns the taps between frames.
 * Header removal: the first two-iteration frame after a reset or a cleared
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears
