@@ -190,3 +190,9 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# LDPC real-time budget with the decoder at its reset values
+# ============================================================================
+TOP_REALTIME :=
+$(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime,realtime_budget_64qam,13))
