@@ -59,7 +59,7 @@ Offset   Name             Access  Reset         Content
 0x040    TDI_BASE         RW      0x00000000    Deinterleaver DRAM base
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
 0x048    DEMAP            RW      0x00000004    Codeword phase search
-0x04C    LDPC             RW      0x0000110F    LDPC decoder
+0x04C    LDPC             RW      0x0068110F    LDPC decoder
 0x050    OUTER            RW      0x00000031    BCH and TS sync
 0x054    SNR              RO      0x00000000    SNR and tap count
 0x058    NOISE            RO      0x00000000    Noise variance
@@ -342,6 +342,9 @@ DEMAP     3:0      PHASE_FAIL_COUNT   RW      4      Failed codewords before the
 LDPC      5:0      MAX_ITERS          RW      15     Iteration limit, up to 63.
 LDPC      9:8      OFFSET             RW      1      Min-sum offset.
 LDPC      12       RT_ABORT           RW      1      Stop at the real-time limit.
+LDPC      23:16    RT_BUDGET          RW      104    Cycles a codeword may take before
+                                                     the real-time limit applies, in
+                                                     units of 1,024.
 OUTER     1:0      BCH_T              RW      1      1 selects t = 1 (k = 752), any
                                                      other value t = 2 (k = 742).
 OUTER     6:4      SYNC_FLYWHEEL      RW      3      Missed sync bytes that lose TS

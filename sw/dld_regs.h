@@ -200,6 +200,8 @@
 #define DLD_LDPC_OFFSET_SHIFT                8u
 #define DLD_LDPC_RT_ABORT_MASK               0x00001000u
 #define DLD_LDPC_RT_ABORT_SHIFT              12u
+#define DLD_LDPC_RT_BUDGET_MASK              0x00FF0000u
+#define DLD_LDPC_RT_BUDGET_SHIFT             16u
 
 #define DLD_OUTER_BCH_T_MASK                 0x00000003u
 #define DLD_OUTER_BCH_T_SHIFT                0u

@@ -51,8 +51,9 @@ Port                 Dir  Type                Meaning
 ===================  ===  ==================  ================================================
 clk                  in   logic               Core clock.
 rst_n                in   logic               Core reset, active low, already synchronized.
-cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset and real-time abort,
-                                              sampled when a codeword is taken (section 6).
+cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset, real-time abort and
+                                              budget, sampled when a codeword is taken
+                                              (section 6).
 tbl_req              in   dld_tbl_req_t       Table bus, regions TBL_LDPC0 and TBL_LDPC1.
 ldpc_ctrl_tbl_rdata  out  logic [31:0]        Table read data, zero when not returning.
 demap_ldpc_valid     in   logic               Input beat valid.
@@ -63,7 +64,7 @@ ldpc_demap_cw_fail   out  logic               With cw_done when the word did not
 ldpc_outer_valid     out  logic               Output beat valid.
 outer_ldpc_ready     in   logic               Output beat accepted.
 ldpc_outer_data      out  dld_ldpc_outer_t    Information bits and codeword status.
-ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.3).
+ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.4).
 ldpc_ctrl_status     out  dld_ldpc_status_t   Rates whose table broke a limit (section 4.1).
 ldpc_ctrl_idle       out  logic               Idle (section 9).
 ===================  ===  ==================  ================================================
@@ -263,8 +264,10 @@ and the word is then reported with iters = k:
 1. it converged;
 2. k has reached the iteration limit, cfg_ldpc.max_iters, where 0 is read as 1;
 3. cfg_ldpc.rt_abort was set when the codeword was taken, k is below the
-   limit, and the next codeword is complete in the channel buffer in the
-   cycle of the decision (its last beat accepted at least two cycles earlier).
+   limit, the next codeword is complete in the channel buffer in the cycle
+   of the decision (its last beat accepted at least two cycles earlier), and
+   more than cfg_ldpc.rt_budget x 1,024 cycles have passed since the cycle
+   in which the codeword was taken (sections 6.2 and 6.3).
 
 A word that stops without converging is reported failed. Because of the
 change and zero flags, an iteration in which every layer checked clean when
@@ -281,9 +284,45 @@ at iteration 1 only when its five punctured bits are all 0, because iteration
 -----------------
 
 cfg_ldpc is sampled when the decoder takes a codeword from the channel buffer,
-and the sampled values hold for that codeword.
+and the sampled values hold for that codeword. A codeword is taken in the
+last cycle in which the controller is idle, the cycle before its load starts.
 
-6.3 Events
+6.3 Real-time budget
+--------------------
+
+rt_budget is the share of the frame time that one codeword may take before
+rule 3 can stop it. The equalizer delivers a frame's data symbols in one
+burst, so the next codeword is complete in the channel buffer long before the
+current one has had its share. The APP store and the two channel buffer
+halves then hold three codewords, and the input is held for the next one.
+The hold reaches the demapper, the deinterleaver and the final readout of
+the equalizer, which takes longer, as the interfaces allow. Rule 3 ends a
+codeword only when its share is spent and the next codeword waits.
+
+The budget is checked at iteration ends only, so a codeword can run up to
+one iteration past it. The reset value of 104 (106,496 cycles) is the share
+of a PN420 frame at 64QAM, 336,000 / 3 = 112,000 cycles, less one iteration
+at the table limits at P = 16 and the load. A frame's three codewords then
+stop within the frame, and the burst of the next frame finds the decoder free
+again. The share of each constellation in a PN420 frame is given in the table
+below. Software can raise the budget for a mode with fewer codewords per
+frame. A budget of 0 stops a failing codeword at the first decision after the
+next codeword is complete.
+
+=============  ===================  ====================  ===================
+Constellation  Codewords per frame  Share (cycles, PN420)  Largest rt_budget
+=============  ===================  ====================  ===================
+4QAM-NR        0.5                  672,000               255
+4QAM           1                    336,000               255
+16QAM          2                    168,000               160
+32QAM          2.5                  134,400               127
+64QAM          3                    112,000               104
+=============  ===================  ====================  ===================
+
+The largest rt_budget leaves the same 5,504 cycles for the last iteration
+and the load, and is limited by the 8-bit field.
+
+6.4 Events
 ----------
 
 The events are given in the table below. All are one-cycle pulses in the

@@ -44,6 +44,7 @@ package dld_pkg;
   localparam int unsigned CW_BEATS      = CW_BITS / LLR_PER_BEAT;
   localparam int unsigned INFO_BEAT_W   = 32;
   localparam int unsigned ITER_W        = 6;
+  localparam int unsigned RT_BUDGET_W   = 8;
   localparam int unsigned TS_FIFO_PKTS  = 24;
 
   // APB and table bus
@@ -350,9 +351,10 @@ package dld_pkg;
   } dld_cfg_demap_t;
 
   typedef struct packed {
-    logic [ITER_W-1:0] max_iters;
-    logic [1:0]        offset;
-    logic              rt_abort;
+    logic [RT_BUDGET_W-1:0] rt_budget;      // units of 1,024 cycles
+    logic [ITER_W-1:0]      max_iters;
+    logic [1:0]             offset;
+    logic                   rt_abort;
   } dld_cfg_ldpc_t;
 
   typedef struct packed {

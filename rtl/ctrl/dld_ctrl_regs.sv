@@ -90,7 +90,7 @@ module dld_ctrl_regs
       32'hFFFF_F000,  // TDI_BASE
       32'h00FF_FFFF,  // TDI_ERR
       SMALL ? 32'h0 : 32'h0000_000F,  // DEMAP
-      32'h0000_133F,  // LDPC
+      32'h00FF_133F,  // LDPC
       32'h0000_0073  // OUTER
   };
 
@@ -107,7 +107,7 @@ module dld_ctrl_regs
       32'h0000_0000,
       32'h0033_0400,
       SMALL ? 32'h0 : 32'h0000_0004,
-      32'h0000_110F,
+      32'h0068_110F,
       32'h0000_0031
   };
 
@@ -215,6 +215,7 @@ module dld_ctrl_regs
     ctrl_all_cfg.ldpc.max_iters         = reg_q[RW_LDPC][5:0];
     ctrl_all_cfg.ldpc.offset            = reg_q[RW_LDPC][9:8];
     ctrl_all_cfg.ldpc.rt_abort          = reg_q[RW_LDPC][12];
+    ctrl_all_cfg.ldpc.rt_budget         = reg_q[RW_LDPC][23:16];
 
     ctrl_all_cfg.outer.bch_t            = reg_q[RW_OUTER][1:0];
     ctrl_all_cfg.outer.sync_flywheel    = reg_q[RW_OUTER][6:4];

@@ -68,26 +68,29 @@ module dld_ldpc_ctrl
     ST_DUMP     = 3'd4
   } state_e;
 
-  state_e                 state;
-  dld_rate_e              rate;
-  logic                   disc;
-  logic                   rt_abort;
-  logic      [ COL_W-1:0] col;
-  logic                   rd_valid;
-  logic      [ COL_W-1:0] rd_col;
-  logic                   load_done;
-  logic                   dump_done;
-  logic      [ITER_W-1:0] iters_done;
-  logic                   stop;
-  logic                   stop_rt;
-  logic                   refuse;
-  dld_rate_e              take_rate;
+  localparam int unsigned BUDGET_W = RT_BUDGET_W + RT_BUDGET_SHIFT;
+
+  state_e                   state;
+  dld_rate_e                rate;
+  logic                     disc;
+  logic                     rt_abort;
+  logic      [BUDGET_W-1:0] budget_left;
+  logic      [   COL_W-1:0] col;
+  logic                     rd_valid;
+  logic      [   COL_W-1:0] rd_col;
+  logic                     load_done;
+  logic                     dump_done;
+  logic      [  ITER_W-1:0] iters_done;
+  logic                     stop;
+  logic                     stop_rt;
+  logic                     refuse;
+  dld_rate_e                take_rate;
 
   // ==========================================================================
   // Termination at the end of an iteration
   // ==========================================================================
   assign iters_done = iter_num + 1'b1;
-  assign stop_rt    = rt_abort && cw_ready && (iters_done < iter_limit);
+  assign stop_rt    = rt_abort && cw_ready && (iters_done < iter_limit) && (budget_left == '0);
   assign stop       = !iter_fail || (iters_done >= iter_limit) || stop_rt;
 
   assign load_done  = (state == ST_LOAD) && rd_valid && (rd_col == COL_W'(BLOCK_COLS - 1));
@@ -106,6 +109,7 @@ module dld_ldpc_ctrl
       refuse        <= 1'b0;
       disc          <= 1'b0;
       rt_abort      <= 1'b0;
+      budget_left   <= '0;
       iter_limit    <= ITER_W'(1);
       offset        <= '0;
       col           <= '0;
@@ -125,17 +129,21 @@ module dld_ldpc_ctrl
         ST_IDLE: begin
           col <= '0;
           if (cw_ready && !tbl_check_busy) begin
-            state      <= ST_LOAD;
-            rate       <= take_rate;
-            refuse     <= tbl_rate_bad[take_rate];
-            disc       <= cw_disc;
-            rt_abort   <= cfg_ldpc.rt_abort;
-            offset     <= cfg_ldpc.offset;
-            iter_limit <= (cfg_ldpc.max_iters == '0) ? ITER_W'(1) : cfg_ldpc.max_iters;
+            state       <= ST_LOAD;
+            rate        <= take_rate;
+            refuse      <= tbl_rate_bad[take_rate];
+            disc        <= cw_disc;
+            rt_abort    <= cfg_ldpc.rt_abort;
+            budget_left <= {cfg_ldpc.rt_budget, RT_BUDGET_SHIFT'(0)};
+            offset      <= cfg_ldpc.offset;
+            iter_limit  <= (cfg_ldpc.max_iters == '0) ? ITER_W'(1) : cfg_ldpc.max_iters;
           end
         end
         // A refused codeword is loaded only to be passed on undecoded
         ST_LOAD: begin
+          if (budget_left != '0) begin
+            budget_left <= budget_left - 1'b1;
+          end
           if (load_done && refuse) begin
             state                <= ST_WAIT_OUT;
             out_result.rate      <= rate;
@@ -147,6 +155,9 @@ module dld_ldpc_ctrl
           end
         end
         ST_RUN: begin
+          if (budget_left != '0) begin
+            budget_left <= budget_left - 1'b1;
+          end
           if (iter_end) begin
             if (stop) begin
               state                <= ST_WAIT_OUT;

@@ -32,6 +32,7 @@ package dld_ldpc_pkg;
   localparam int unsigned TBL_LIN_W = 11;
   localparam int unsigned APP_WORD_W = CIRC * APP_W;
   localparam int unsigned CHAN_WORD_W = CIRC * LLR_W;
+  localparam int unsigned RT_BUDGET_SHIFT = 10;
 
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
   localparam logic signed [APP_W-1:0] APP_MAX = 8'sd127;

@@ -19,7 +19,7 @@ RW = {
     "TDI_BASE":    (0x040, 0xFFFF_F000, 0xFFFF_F000, 0x0000_0000),
     "TDI_ERR":     (0x044, 0x00FF_FFFF, 0x00FF_FFFF, 0x0033_0400),
     "DEMAP":       (0x048, 0x0000_000F, 0x0000_0000, 0x0000_0004),
-    "LDPC":        (0x04C, 0x0000_133F, 0x0000_133F, 0x0000_110F),
+    "LDPC":        (0x04C, 0x00FF_133F, 0x00FF_133F, 0x0068_110F),
     "OUTER":       (0x050, 0x0000_0073, 0x0000_0073, 0x0000_0031),
     "IRQ_ENABLE":  (0x01C, 0x01FF_FFFF, 0x01FF_FFFF, 0x0000_0000),
 }
@@ -110,7 +110,7 @@ CFG_FIELDS = [
     ("si_thresh", 16),
     ("dram_base", 20), ("timeout", 16), ("wr_retries", 4), ("rd_retries", 4),
     ("phase_fail_count", 4),
-    ("max_iters", 6), ("offset", 2), ("rt_abort", 1),
+    ("rt_budget", 8), ("max_iters", 6), ("offset", 2), ("rt_abort", 1),
     ("bch_t", 2), ("sync_flywheel", 3),
 ]
 
@@ -156,7 +156,7 @@ def expected_cfg(regs, active, small):
         "rd_retries": bits(regs["TDI_ERR"], 23, 20),
         "phase_fail_count": bits(regs["DEMAP"], 3, 0),
         "max_iters": bits(regs["LDPC"], 5, 0), "offset": bits(regs["LDPC"], 9, 8),
-        "rt_abort": bits(regs["LDPC"], 12, 12),
+        "rt_abort": bits(regs["LDPC"], 12, 12), "rt_budget": bits(regs["LDPC"], 23, 16),
         "bch_t": bits(regs["OUTER"], 1, 0), "sync_flywheel": bits(regs["OUTER"], 6, 4),
     }
 

@@ -1,9 +1,9 @@
 # ============================================================================
 # ldpc.py : layered offset min-sum decoder, fixed point
 # ============================================================================
-"""Bit-exact to the LDPC decoder specification, sections 3, 5 and 6.1 rules 1
-and 2. The real-time abort of rule 3 depends on input timing, so the caller
-decides it through stop_after."""
+"""Bit-exact to the LDPC decoder specification, sections 3, 5 and 6.1. The
+real-time abort of rule 3 depends on input timing, so the caller passes it as
+stop_after, built by realtime_stop from the cycles of that timing."""
 
 import numpy as np
 
@@ -11,6 +11,7 @@ from .ldpc_code import BLOCK_COLS, CIRC
 
 APP_LIMIT = 127
 MSG_LIMIT = 31
+RT_BUDGET_UNIT = 1024
 
 
 def saturate(value, limit=APP_LIMIT):
@@ -101,6 +102,20 @@ def decode_traced(code, llr, max_iters, offset, stop_after=None):
             break
     hard = (app.reshape(-1) < 0).astype(np.uint8)
     return Result(hard, code.info_bits, converged, iteration, naive_iter, trace)
+
+
+def realtime_stop(budget, taken, decisions, next_complete):
+    """stop_after for rule 3 with RT_ABORT set. taken is the cycle in which
+    the codeword was taken, decisions[k - 1] the cycle of the decision after
+    iteration k, and next_complete the cycle in which the last beat of the
+    next codeword was accepted, or None when none follows."""
+
+    def stop_after(iteration):
+        cycle = decisions[iteration - 1]
+        return (next_complete is not None and cycle >= next_complete + 2
+                and cycle - taken > budget * RT_BUDGET_UNIT)
+
+    return stop_after
 
 
 def decode(code, llr, max_iters, offset):

@@ -110,6 +110,23 @@ def test_ldpc_stop_after():
         assert np.array_equal(full.bits, info)
 
 
+def test_ldpc_realtime_stop():
+    # Decisions every 1,000 cycles from cycle 1,500, the word taken at 100
+    decisions = [1_500 + 1_000 * k for k in range(40)]
+    code = ldpc_code.LdpcCode(2)
+    rng = np.random.default_rng(6)
+    llr = ldpc.channel(code.encode(rng.integers(0, 2, code.info_bits).astype(np.uint8)),
+                       -1.0, rng)
+    cases = [(0, 3_000, 3), (0, None, 40), (4, 1_000, 4), (4, 20_000, 20), (2, 1_000, 2)]
+    for budget, complete, iters in cases:
+        rule = ldpc.realtime_stop(budget, 100, decisions, complete)
+        assert [k for k in range(1, 41) if rule(k)][:1] in ([iters], [])
+        assert ldpc.decode_traced(code, llr, 40, 1, stop_after=rule).iters == iters
+    # More than the budget, so a decision exactly at the budget does not stop
+    rule = ldpc.realtime_stop(1, 476, decisions, 0)
+    assert not rule(1) and rule(2)
+
+
 def test_ldpc_crafted_word():
     # The seed of the unit test later_layer_flip
     found = list(ldpc.search([140], offsets=(1,)))
@@ -291,6 +308,7 @@ def test_reset_configuration():
     assert (cfg["agc_shift"], cfg["medium_avg_frames"]) == (14, 1)
     assert (cfg["thresh_factor"], cfg["track_enable"]) == (64, 0)
     assert (cfg["max_iters"], cfg["offset"], cfg["rt_abort"]) == (15, 1, 1)
+    assert cfg["rt_budget"] == 104
     packed = 0
     for name, width in ctrl.CFG_FIELDS:
         packed = (packed << width) | cfg[name]
