@@ -303,21 +303,23 @@ The budget is checked at iteration ends only, so a codeword can run up to
 one iteration past it. The reset value of 104 (106,496 cycles) is the share
 of a PN420 frame at 64QAM, 336,000 / 3 = 112,000 cycles, less one iteration
 at the table limits at P = 16 and the load. A frame's three codewords then
-stop within the frame, and the burst of the next frame finds the decoder free
-again. The share of each constellation in a PN420 frame is given in the table
+stop within the frame time, so the decoder keeps pace with the input. The
+burst of the next frame is held at most until the last codeword of the frame
+before stops, which the slack of the transform engine's job list absorbs.
+The share of each constellation in a PN420 frame is given in the table
 below. Software can raise the budget for a mode with fewer codewords per
 frame. A budget of 0 stops a failing codeword at the first decision after the
 next codeword is complete.
 
-=============  ===================  ====================  ===================
-Constellation  Codewords per frame  Share (cycles, PN420)  Largest rt_budget
-=============  ===================  ====================  ===================
-4QAM-NR        0.5                  672,000               255
-4QAM           1                    336,000               255
-16QAM          2                    168,000               160
-32QAM          2.5                  134,400               127
-64QAM          3                    112,000               104
-=============  ===================  ====================  ===================
+=============  ===================  ==============  =================
+Constellation  Codewords per frame  Share (cycles)  Largest rt_budget
+=============  ===================  ==============  =================
+4QAM-NR        0.5                  672,000         255
+4QAM           1                    336,000         255
+16QAM          2                    168,000         158
+32QAM          2.5                  134,400         125
+64QAM          3                    112,000         104
+=============  ===================  ==============  =================
 
 The largest rt_budget leaves the same 5,504 cycles for the last iteration
 and the load, and is limited by the 8-bit field.
@@ -509,6 +511,18 @@ output_stall_holds_decoder  A nearly stopped output holds the next decoded
 rt_abort                    A failing word stops with rt_abort once the next
                             word is complete, within two iteration times of
                             that word's last beat.
+rt_budget_holds_word        With a budget of 8, a failing word runs on while
+                            the next word waits, and stops at the first
+                            decision past the budget. When the next word
+                            arrives after the budget, the word stops at the
+                            first decision after that. A budget of 0 stops at
+                            the first decision after the next word is complete.
+                            Every word matches the model stopped by rule 3 on
+                            the decision, take and input cycles of the run.
+rt_budget_reset_frame       At the reset budget and a limit of 63 on the 11 x 40
+                            table, three failing words stop on the budget with
+                            rt_abort, the same way as the model, and their
+                            decisions fall within 336,000 cycles.
 partial_dropped             Stray beats and a partial word are dropped.
 reset_mid_decode            Reset during decoding and input, outputs quiet in
                             reset, a beat offered in the first cycle after it

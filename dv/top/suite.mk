@@ -196,3 +196,4 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 # ============================================================================
 TOP_REALTIME :=
 $(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime,realtime_budget_64qam,13))
+$(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime_limit,realtime_limit_64qam,13))

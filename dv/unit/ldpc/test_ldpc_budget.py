@@ -120,7 +120,7 @@ async def rt_budget_holds_word(dut):
 
 @cocotb.test(timeout_time=2 * WATCHDOG_MS, timeout_unit="ms")
 @checked
-async def rt_budget_reset_value_frame(dut):
+async def rt_budget_reset_frame(dut):
     """At the reset budget and a limit of 63 on the 11 x 40 table, three
     failing words that arrive together each stop on the budget, and the three
     decisions fall within the 336,000 cycles of a PN420 frame."""
