@@ -394,24 +394,34 @@ counts other than 32).
 P      Chunks  Cycles      Cell area    Macro bits  Outcome
 =====  ======  ==========  ===========  ==========  =====================
 32     4       91,725      10,412 um2   412,992     chosen
-16     8       176,874     9,842 um2    413,824     fails top_newuser
+16     8       176,874     9,842 um2    413,824     meets the target
 11     12      262,470     9,786 um2    462,848     not run at top level
 8      16      348,066     not run      not run     misses the target
 =====  ======  ==========  ===========  ==========  =====================
 
-P = 32 is kept. P = 16 and P = 11 meet the figure above, which is taken
-with the real-time abort off, but the receiver does not spread codewords over
-a frame. The equalizer delivers a frame's data symbols within about 3,780
-cycles, so at 16QAM a codeword completes in the channel buffer about every
-1,900 cycles (1,872 symbols at about one a cycle). With the real-time abort
-on, which is its reset value, a codeword then gets only that long. At P = 16
-make test-top_newuser (decode_reset_values) saw 2 of 4 codewords aborted and
-6 of 12 packets flagged, and the LDPC replay, which runs without the abort,
-differed from the decoder on all 4 codewords. The lane count can only come down with a deeper channel buffer or
-a smoother codeword rate into the decoder. P = 8 misses even the figure
-above, and lane counts of 9, 10 and 12 give an odd number of chunks, which
-the sign words do not support. At P = 11 the narrow compressed-message, Q and
-sign words would also take 49,024 more macro bits.
+P = 32 is kept in both builds. P = 8 misses the figure above, and lane
+counts of 9, 10 and 12 give an odd number of chunks, which the sign words do
+not support. At P = 11 the narrow compressed-message, Q and sign words would
+also take 49,024 more macro bits.
+
+P = 16 also meets the target at the top level with the real-time budget of
+section 6.3 at its reset value. The results are given in the table below.
+Each suite was run by make test-NAME on the large build's image with
+DLD_LDPC_LANES set to 16 in both file lists. The packets are those of the
+counted frames.
+
+=================== =========  ===============  ==========  ===============
+Suite               Codewords  Iterations each  RT_ABORT    Packets correct
+=================== =========  ===============  ==========  ===============
+top_newuser         4          2 on average     0           12 of 12
+top_realtime        12         4 to 6           0           48 of 48
+top_realtime_limit  12         15               0           not counted
+=================== =========  ===============  ==========  ===============
+
+In every suite each codeword ran the iterations of the model without a time
+limit. The top-level codewords use the team's rate-0.8 table of 213
+circulants, so the 440 circulants of the table limits are measured by the
+unit test alone. P = 16 would take 570 um2 of cell area off the unit.
 
 8. Memories
 ===========
@@ -568,3 +578,9 @@ SymbiYosys file there (tasks prove and cover).
   entry 511 without its flag is not exercised.
 - The suite runs at P = 32 only. The unit has not been through the
   project's synthesis and timing flow.
+- At the reset iteration limit of 15 a codeword stops on the limit long
+  before its budget, so the top-level tests never reach the budget. It binds
+  only with a limit above about 52 iterations at P = 32 (27 at P = 16) on a
+  table at the limits, and only the unit tests stop a codeword on it. The
+  hold of the equalizer's final readout while a codeword spends its whole
+  budget has not been run at the top level.
