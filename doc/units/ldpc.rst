@@ -424,9 +424,9 @@ circulants, so the 440 circulants of the table limits are measured by the
 unit test alone. P = 16 would take 570 um2 of cell area off the unit in the
 large build. The small build alone, synthesized by make synth at P = 16, has
 62,797 um2 of standard-cell area, of which the decoder takes 9,852 um2. That
-is 0.926 of the large build's 67,827 um2 at P = 32 given in the synthesis
-document, so the lane count alone does not bring the small build within its
-area target.
+is 0.926 of the large build's 67,827 um2 at P = 32 given in the Synthesis
+document (section 4.1), so the lane count alone does not bring the small
+build within its area target.
 
 8. Memories
 ===========
