@@ -51,8 +51,9 @@ Port                 Dir  Type                Meaning
 ===================  ===  ==================  ================================================
 clk                  in   logic               Core clock.
 rst_n                in   logic               Core reset, active low, already synchronized.
-cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset and real-time abort,
-                                              sampled when a codeword is taken (section 6).
+cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset, real-time abort and
+                                              budget, sampled when a codeword is taken
+                                              (section 6).
 tbl_req              in   dld_tbl_req_t       Table bus, regions TBL_LDPC0 and TBL_LDPC1.
 ldpc_ctrl_tbl_rdata  out  logic [31:0]        Table read data, zero when not returning.
 demap_ldpc_valid     in   logic               Input beat valid.
@@ -63,7 +64,7 @@ ldpc_demap_cw_fail   out  logic               With cw_done when the word did not
 ldpc_outer_valid     out  logic               Output beat valid.
 outer_ldpc_ready     in   logic               Output beat accepted.
 ldpc_outer_data      out  dld_ldpc_outer_t    Information bits and codeword status.
-ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.3).
+ldpc_ctrl_evt        out  dld_ldpc_evt_t      Event pulses (section 6.4).
 ldpc_ctrl_status     out  dld_ldpc_status_t   Rates whose table broke a limit (section 4.1).
 ldpc_ctrl_idle       out  logic               Idle (section 9).
 ===================  ===  ==================  ================================================
@@ -263,8 +264,10 @@ and the word is then reported with iters = k:
 1. it converged;
 2. k has reached the iteration limit, cfg_ldpc.max_iters, where 0 is read as 1;
 3. cfg_ldpc.rt_abort was set when the codeword was taken, k is below the
-   limit, and the next codeword is complete in the channel buffer in the
-   cycle of the decision (its last beat accepted at least two cycles earlier).
+   limit, the next codeword is complete in the channel buffer in the cycle
+   of the decision (its last beat accepted at least two cycles earlier), and
+   more than cfg_ldpc.rt_budget x 1,024 cycles have passed since the cycle
+   in which the codeword was taken (sections 6.2 and 6.3).
 
 A word that stops without converging is reported failed. Because of the
 change and zero flags, an iteration in which every layer checked clean when
@@ -281,9 +284,47 @@ at iteration 1 only when its five punctured bits are all 0, because iteration
 -----------------
 
 cfg_ldpc is sampled when the decoder takes a codeword from the channel buffer,
-and the sampled values hold for that codeword.
+and the sampled values hold for that codeword. A codeword is taken in the
+last cycle in which the controller is idle, the cycle before its load starts.
 
-6.3 Events
+6.3 Real-time budget
+--------------------
+
+rt_budget is the share of the frame time that one codeword may take before
+rule 3 can stop it. The equalizer delivers a frame's data symbols in one
+burst, so the next codeword is complete in the channel buffer long before the
+current one has had its share. The APP store and the two channel buffer
+halves then hold three codewords, and the input is held for the next one.
+The hold reaches the demapper, the deinterleaver and the final readout of
+the equalizer, which takes longer, as the interfaces allow. Rule 3 ends a
+codeword only when its share is spent and the next codeword waits.
+
+The budget is checked at iteration ends only, so a codeword can run up to
+one iteration past it. The reset value of 104 (106,496 cycles) is the share
+of a PN420 frame at 64QAM, 336,000 / 3 = 112,000 cycles, less one iteration
+at the table limits at P = 16 and the load. A frame's three codewords then
+stop within the frame time, so the decoder keeps pace with the input. The
+burst of the next frame is held at most until the last codeword of the frame
+before stops, which the slack of the transform engine's job list absorbs.
+The share of each constellation in a PN420 frame is given in the table
+below. Software can raise the budget for a mode with fewer codewords per
+frame. A budget of 0 stops a failing codeword at the first decision after the
+next codeword is complete.
+
+=============  ===================  ==============  =================
+Constellation  Codewords per frame  Share (cycles)  Largest rt_budget
+=============  ===================  ==============  =================
+4QAM-NR        0.5                  672,000         255
+4QAM           1                    336,000         255
+16QAM          2                    168,000         158
+32QAM          2.5                  134,400         125
+64QAM          3                    112,000         104
+=============  ===================  ==============  =================
+
+The largest rt_budget leaves the same 5,504 cycles for the last iteration
+and the load, and is limited by the 8-bit field.
+
+6.4 Events
 ----------
 
 The events are given in the table below. All are one-cycle pulses in the
@@ -353,24 +394,39 @@ counts other than 32).
 P      Chunks  Cycles      Cell area    Macro bits  Outcome
 =====  ======  ==========  ===========  ==========  =====================
 32     4       91,725      10,412 um2   412,992     chosen
-16     8       176,874     9,842 um2    413,824     fails top_newuser
+16     8       176,874     9,842 um2    413,824     meets the target
 11     12      262,470     9,786 um2    462,848     not run at top level
 8      16      348,066     not run      not run     misses the target
 =====  ======  ==========  ===========  ==========  =====================
 
-P = 32 is kept. P = 16 and P = 11 meet the figure above, which is taken
-with the real-time abort off, but the receiver does not spread codewords over
-a frame. The equalizer delivers a frame's data symbols within about 3,780
-cycles, so at 16QAM a codeword completes in the channel buffer about every
-1,900 cycles (1,872 symbols at about one a cycle). With the real-time abort
-on, which is its reset value, a codeword then gets only that long. At P = 16
-make test-top_newuser (decode_reset_values) saw 2 of 4 codewords aborted and
-6 of 12 packets flagged, and the LDPC replay, which runs without the abort,
-differed from the decoder on all 4 codewords. The lane count can only come down with a deeper channel buffer or
-a smoother codeword rate into the decoder. P = 8 misses even the figure
-above, and lane counts of 9, 10 and 12 give an odd number of chunks, which
-the sign words do not support. At P = 11 the narrow compressed-message, Q and
-sign words would also take 49,024 more macro bits.
+P = 32 is kept in both builds. P = 8 misses the figure above, and lane
+counts of 9, 10 and 12 give an odd number of chunks, which the sign words do
+not support. At P = 11 the narrow compressed-message, Q and sign words would
+also take 49,024 more macro bits.
+
+P = 16 also meets the target at the top level with the real-time budget of
+section 6.3 at its reset value. The results are given in the table below.
+Each suite was run by make test-NAME on the large build's image with
+DLD_LDPC_LANES set to 16 in both file lists. The packets are those of the
+counted frames.
+
+=================== =========  ===============  ==========  ===============
+Suite               Codewords  Iterations each  RT_ABORT    Packets correct
+=================== =========  ===============  ==========  ===============
+top_newuser         4          2 on average     0           12 of 12
+top_realtime        12         4 to 6           0           48 of 48
+top_realtime_limit  12         15               0           not counted
+=================== =========  ===============  ==========  ===============
+
+In every suite each codeword ran the iterations of the model without a time
+limit. The top-level codewords use the team's rate-0.8 table of 213
+circulants, so the 440 circulants of the table limits are measured by the
+unit test alone. P = 16 would take 570 um2 of cell area off the unit in the
+large build. The small build alone, synthesized by make synth at P = 16, has
+62,797 um2 of standard-cell area, of which the decoder takes 9,852 um2. That
+is 0.926 of the large build's 67,827 um2 at P = 32 given in the Synthesis
+document (section 4.1), so the lane count alone does not bring the small
+build within its area target.
 
 8. Memories
 ===========
@@ -470,6 +526,18 @@ output_stall_holds_decoder  A nearly stopped output holds the next decoded
 rt_abort                    A failing word stops with rt_abort once the next
                             word is complete, within two iteration times of
                             that word's last beat.
+rt_budget_holds_word        With a budget of 8, a failing word runs on while
+                            the next word waits, and stops at the first
+                            decision past the budget. When the next word
+                            arrives after the budget, the word stops at the
+                            first decision after that. A budget of 0 stops at
+                            the first decision after the next word is complete.
+                            Every word matches the model stopped by rule 3 on
+                            the decision, take and input cycles of the run.
+rt_budget_reset_frame       At the reset budget and a limit of 63 on the 11 x 40
+                            table, three failing words stop on the budget with
+                            rt_abort, the same way as the model, and their
+                            decisions fall within 336,000 cycles.
 partial_dropped             Stray beats and a partial word are dropped.
 reset_mid_decode            Reset during decoding and input, outputs quiet in
                             reset, a beat offered in the first cycle after it
@@ -515,3 +583,9 @@ SymbiYosys file there (tasks prove and cover).
   entry 511 without its flag is not exercised.
 - The suite runs at P = 32 only. The unit has not been through the
   project's synthesis and timing flow.
+- At the reset iteration limit of 15 a codeword stops on the limit long
+  before its budget, so the top-level tests never reach the budget. It binds
+  only with a limit above about 52 iterations at P = 32 (27 at P = 16) on a
+  table at the limits, and only the unit tests stop a codeword on it. The
+  hold of the equalizer's final readout while a codeword spends its whole
+  budget has not been run at the top level.

@@ -239,3 +239,10 @@ test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)
 TOP_ECHO945 :=
 $(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945,echo_125us,12))
 $(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945_two_iter,echo_125us_two_iter,12))
+
+# ============================================================================
+# LDPC real-time budget with the decoder at its reset values
+# ============================================================================
+TOP_REALTIME :=
+$(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime,realtime_budget_64qam,13))
+$(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime_limit,realtime_limit_64qam,13))
