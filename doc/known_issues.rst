@@ -69,10 +69,10 @@ listed in the table below.
      - 93.2% (make synth)
      - Everything the small build removes by generate (NR, 32QAM, the
        phase search, variable-M arithmetic) is about 4,600 um2 of 67,800.
-       The rest of each unit is sized by modes both builds keep. The LDPC
-       lanes cannot drop below 32: at 16 lanes the real-time abort cuts
-       codewords that arrive in the equalizer's burst (make test-top_newuser
-       flagged 6 of 12 packets). Every small-build unit but the demapper is
+       The rest of each unit is sized by modes both builds keep. At 16 LDPC
+       lanes with the real-time budget the small build alone is 62,797 um2
+       (make synth, small build only), 0.926 of the large build's figure at
+       32 lanes, so the lane count alone does not close the gap. Every small-build unit but the demapper is
        over its area budget, so make synth fails on the budgets as well.
        Two attempts have been made and the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
@@ -153,12 +153,18 @@ testbench, synthesis or reasoning.
   with symbols in it leave flagged (frames 6 and 7 at M = 1); decoding
   resumed within about 9 frames at LOSS_FRAMES = 4. With HDR_AUTO clear a
   header change needs a stop and a new enable.
-* LDPC decoder with the real-time abort set: codewords arrive in the
-  equalizer's burst, so at 64QAM rate 0.8 about 1,260 cycles fall to each
-  codeword, less than one iteration at the table limits. Found by reasoning
-  and not measured. A deeper channel buffer or an abort rule that counts
-  the frame's budget is needed. Only lane counts that give an even number
-  of chunks are supported.
+* LDPC real-time budget: at the reset iteration limit a codeword stops on
+  the limit long before LDPC.RT_BUDGET, so only the unit tests (make
+  test-ldpc) stop a codeword on the budget. The hold of the equalizer's
+  final readout while a codeword spends its whole budget has not been run
+  at the top level. Only lane counts that give an even number of chunks are
+  supported.
+* LDPC lanes: with the real-time budget, 16 lanes meet the real-time target
+  at the top level (make test-top_newuser, test-top_realtime and
+  test-top_realtime_limit on an image with DLD_LDPC_LANES at 16), and would
+  take about 570 um2 off the decoder. Both builds still take 32 lanes,
+  because the memory shapes, macro bits and throughput figures of the
+  documents were measured at 32 and were not measured again.
 * Acquisition, first path: the lag-1 differential correlation turns two
   overlapping headers into ghosts. With two equal paths 302 symbols apart at
   PN945, a ghost 35 symbols before the direct path can pass 27/32 of the
