@@ -244,8 +244,9 @@ In the large build the unit owns region TBL_NR. Entry c (0 to 255) is word c,
 and bits [15:0] hold NR codeword c. Writes to words 256 and up are ignored and
 their reads return 0. Read data appears on demap_ctrl_tbl_rdata two cycles
 after the request, with bits [31:16] zero, and is 0 otherwise. In the small
-build (SMALL set) the codebook and the NR decoder are removed, writes are
-ignored and the region reads 0.
+build (SMALL set) the codebook and the NR decoder are removed and
+demap_ctrl_tbl_rdata is held at 0. The region does not exist there, so
+control refuses every access to it with PSLVERR and the unit never sees one.
 
 9. Codeword phase search
 ========================
@@ -261,8 +262,27 @@ frame_start set at the midpoint of a codeword the unit realigns there, so
 the half codeword is dropped, cw_dropped and phase_switch pulse together and
 the new codeword starts with that frame and carries disc. A pending switch is
 cancelled by a symbol of a constellation whose codewords do not span frames.
-The small build has no search. Its counter and pending flag are not built
-there, and cfg_demap and the decoder results are unused.
+
+Results of codewords that began before a switch tell nothing of the new
+phase, so they are not counted. The decoder reports every codeword whose last
+symbol the unit has taken, in order, and a dropped part of a codeword is never
+reported. The unit therefore keeps the number of results still due: one more
+when the last symbol of a codeword is taken and one less per result. The
+rules below apply.
+
+* A result that arrives while a switch is pending clears the count and is
+  otherwise ignored.
+* At the symbol that realigns for a switch the count restarts from zero, and
+  the results still due at the end of that cycle are ignored as they arrive.
+* A result and a switch in the same cycle count as a result before the
+  switch.
+
+The count of results due is 3 bits wide. At most three results can be due:
+one for the codeword being decoded, one for a codeword complete in the
+decoder's second channel buffer and one for a codeword held in this unit
+behind the decoder's ready. The small build has no
+search. Its counters and pending flag are not built there, and cfg_demap and
+the decoder results are unused.
 
 10. Verification
 ================
@@ -306,6 +326,11 @@ specification.
      - two failed codewords move the next 32QAM codeword to the next frame
        that starts at a codeword midpoint, with one drop, phase_switch and
        disc
+   * - phase_search_skips_older_codewords
+     - failed results while a switch is pending and results of codewords
+       begun before the switch are not counted, so with phase_fail_count 2 the
+       second 32QAM switch falls three frames after the first, as the model
+       places it
 
 make test-demap_small runs the same tests with SMALL set.
 

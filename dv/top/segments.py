@@ -113,14 +113,13 @@ def good_per_segment(sender, monitor):
 # ============================================================================
 def check_demap_search(first_cycle, last_cycle, fail_count, book=None):
     """Demapper output against the model with the NR codebook loaded. The
-    phase search is driven from the decoder results as recorded at the
-    decoder output: a run of fail_count codewords that did not converge sets
-    the model's pending switch at the cycle of the last beat of the run. The
-    design takes the result when the decoder reports it, which can be earlier
-    than its last output beat, so a switch that falls within that difference
-    of an NR or 32QAM frame start may be placed one frame pair apart."""
+    model's phase search takes the decoder results as recorded at the
+    decoder output, at the cycle of each codeword's last beat. The design
+    takes the result when the decoder reports it, which can be earlier than
+    its last output beat, so a switch that falls within that difference of
+    an NR or 32QAM frame start may be placed one frame pair apart."""
     book = tables.nr_codebook() if book is None else book
-    model = demap.Demapper(book)
+    model = demap.Demapper(book, fail_count=fail_count)
     events = []
     for cycle, value in replay.read_record("ldpc_outer", first_cycle, last_cycle):
         beat = replay.fields(value, replay.LDPC_OUTER)
@@ -128,13 +127,9 @@ def check_demap_search(first_cycle, last_cycle, fail_count, book=None):
             events.append((cycle, 0, beat["converged"]))
     for cycle, value in replay.read_record("tdi_demap", first_cycle, last_cycle):
         events.append((cycle, 1, value))
-    failed = 0
     for _, kind, value in sorted(events, key=lambda event: (event[0], event[1])):
         if kind == 0:
-            failed = 0 if value else failed + 1
-            if fail_count and failed == fail_count:
-                model.framer.switch_pending = True
-                failed = 0
+            model.framer.decoded(not value)
             continue
         item = replay.fields(value, replay.TDI_DEMAP)
         sym = replay.fields(item["sym"], replay.SYM)

@@ -141,7 +141,9 @@ module dld_demap
   // ==========================================================================
   // After phase_fail_count failed codewords in a row, the next NR or 32QAM
   // codeword starts at the next frame that starts at a codeword midpoint,
-  // which moves the codeword boundaries by one frame.
+  // which moves the codeword boundaries by one frame. Results of codewords
+  // that began before that realignment say nothing of the new phase and are
+  // not counted.
   logic phase_realign;
 
   if (SMALL) begin : g_no_phase
@@ -150,16 +152,39 @@ module dld_demap
     assign phase_realign = 1'b0;
     assign unused_phase  = ^{cfg_demap, ldpc_demap_cw_done, ldpc_demap_cw_fail, is_straddling};
   end else begin : g_phase
-    logic [3:0] fail_run;
-    logic       switch_pending;
+    localparam int unsigned DUE_W = 3;
+
+    logic [      3:0] fail_run;
+    logic             switch_pending;
+    logic [DUE_W-1:0] due;
+    logic [DUE_W-1:0] due_next;
+    logic [DUE_W-1:0] stale;
+    logic             cw_ends;
+    logic             phase_switch;
+
+    // Results still due, one for every codeword whose last symbol was taken
+    assign cw_ends  = accept && supported && cw_complete;
+    assign due_next = due + DUE_W'(cw_ends)
+                    - DUE_W'(ldpc_demap_cw_done && (due != '0));
+    assign phase_switch = accept && phase_realign;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fail_run       <= '0;
         switch_pending <= 1'b0;
+        due            <= '0;
+        stale          <= '0;
       end else begin
-        if (ldpc_demap_cw_done) begin
-          if (!ldpc_demap_cw_fail) begin
+        due <= due_next;
+        if (phase_switch) begin
+          fail_run <= '0;
+          stale    <= due_next;
+        end else if (ldpc_demap_cw_done) begin
+          if (stale != '0) begin
+            stale <= stale - DUE_W'(1);
+          end else if (switch_pending) begin
+            fail_run <= '0;
+          end else if (!ldpc_demap_cw_fail) begin
             fail_run <= '0;
           end else if ((cfg_demap.phase_fail_count != '0)
                        && (fail_run + 1'b1 >= cfg_demap.phase_fail_count)) begin

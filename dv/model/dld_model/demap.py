@@ -129,16 +129,20 @@ def nr_llrs(group, book):
 class Framer:
     """Codeword alignment over a symbol stream. With a codebook, 4QAM-NR is
     decoded in groups of eight symbols. Without one it is not built, as in
-    the small build, and small also leaves 32QAM out. Setting switch_pending
-    stands for the decoder's failed codewords reaching the phase search
-    limit."""
+    the small build, and small also leaves 32QAM out. The decoder's results
+    reach the phase search through decoded(), in codeword order. Setting
+    switch_pending directly stands for a run of failed codewords."""
 
-    def __init__(self, book=None, small=False):
+    def __init__(self, book=None, small=False, fail_count=0):
         self.book = book
         self.small = small
+        self.fail_count = fail_count
         self.group = []
         self.switch_pending = False
         self.phase_switches = 0
+        self.fail_run = 0
+        self.due = 0
+        self.stale = 0
         self.in_cw = False
         self.count = 0
         self.qam = None
@@ -161,6 +165,8 @@ class Framer:
                                   or not supported or qam != self.qam or rate != self.rate)
         if self.in_cw and phase:
             self.phase_switches += 1
+            self.fail_run = 0
+            self.stale = self.due
         start = supported and (not self.in_cw or realign)
         if realign:
             self.dropped += 1
@@ -192,6 +198,7 @@ class Framer:
             if split > 0:
                 self.current["llr"] += values[:-split]
                 self.complete.append(self.current)
+                self.due += 1
                 self.current = {"rate": rate, "disc": False, "llr": values[-split:]}
                 self.count = split
                 self.in_cw = True
@@ -200,18 +207,38 @@ class Framer:
             self.count += BITS[qam]
         if self.count == CW_BITS:
             self.complete.append(self.current)
+            self.due += 1
             self.in_cw = False
             self.count = 0
         else:
             self.in_cw = True
 
 
+    def decoded(self, failed):
+        """One decoder result. Results still due at a phase switch belong to
+        codewords that began before it and are not counted, nor is any
+        result while a switch is pending. fail_count 0 turns the search off."""
+        if self.small:
+            return
+        if self.due:
+            self.due -= 1
+        if self.stale:
+            self.stale -= 1
+        elif self.switch_pending or not failed:
+            self.fail_run = 0
+        elif self.fail_count and self.fail_run + 1 >= self.fail_count:
+            self.fail_run = 0
+            self.switch_pending = True
+        elif self.fail_run < 15:
+            self.fail_run += 1
+
+
 class Demapper:
     """Framer with the argument order of the chained model. Complete
     codewords are listed as (rate, disc, 7,488 LLRs)."""
 
-    def __init__(self, book=None):
-        self.framer = Framer(book)
+    def __init__(self, book=None, fail_count=0):
+        self.framer = Framer(book, fail_count=fail_count)
 
     def push(self, re, im, csi, frame_start, qam, rate, disc):
         self.framer.push(re, im, csi, qam, rate, bool(frame_start), bool(disc))

@@ -445,3 +445,55 @@ async def qam32_phase_switch(dut):
         starts = [n for n, s in enumerate(split_codewords(beats)) if s[0]["disc"]]
         assert len(starts) == 2, f"disc on codewords {starts}"
     assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def phase_search_skips_older_codewords(dut):
+    """Failed results of codewords that began before a phase switch are not
+    counted, nor are results while a switch is pending. With
+    phase_fail_count 2 the second switch then waits for two failures of
+    codewords of the new phase, and falls three frames after the first."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    dut.cfg_demap.value = 2
+    rng = random.Random(23)
+    frame = 3744
+    # The last part ends on a whole beat, so that the unit can go idle
+    syms = make_symbols(rng, 6 * frame + 96, QAM_32, RATE_04, frame_start_every=frame)
+    framer = model.Framer(small=small, fail_count=2)
+    switches = []
+    cocotb.start_soon(count_phase_switch(dut, switches))
+    beats, dropped = [], 0
+    marks = []
+
+    # Results after each frame, all failed
+    plan = ((0, 1), (1, 1), (2, 3), (3, 3), (4, 1), (5, 0))
+    for index, fails in plan:
+        part = syms[index * frame:(index + 1) * frame]
+        for s in part:
+            framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"],
+                        s["disc"])
+        more, more_dropped = await stream(dut, part, rng, watchdog=400000)
+        beats += more
+        dropped += more_dropped
+        marks.append((framer.phase_switches, sum(switches)))
+        await report_codewords(dut, (1,) * fails)
+        for _ in range(fails):
+            framer.decoded(True)
+    part = syms[6 * frame:]
+    for s in part:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    more, more_dropped = await stream(dut, part, rng, watchdog=400000)
+    beats += more
+    dropped += more_dropped
+    marks.append((framer.phase_switches, sum(switches)))
+    if framer.in_cw:
+        framer.partial.append(framer.current)
+
+    dut._log.info(f"phase switches after each frame (model, design): {marks}")
+    assert all(want == got for want, got in marks), marks
+    assert dropped == framer.dropped
+    assert check_stream(beats, framer) == len(framer.complete)
+    if not small:
+        assert [want for want, _ in marks] == [0, 0, 0, 1, 1, 1, 2], marks
+    assert assertion_failures(dut) == 0
