@@ -160,8 +160,10 @@ CONFIRM     The window holds results P+F-2 to P+F+2. A window with a result abov
             hdr_auto set moves to the next mode through LOAD, because PN595 and
             PN945 share their core and only the frame period tells them apart.
 SYNC        Windows as in CONFIRM. A window without a peak moves P by F, marks that
-            frame lost and counts a miss. loss_frames consecutive misses pulse
-            sync_lost and return to SEARCH with the NCO frequency cleared.
+            frame lost, pulses frame_lost and counts a miss. loss_frames
+            consecutive misses pulse sync_lost and return to SEARCH with the NCO
+            frequency cleared. The miss that loses sync also pulses frame_lost,
+            so loss_frames misses give exactly loss_frames pulses.
 =========== ===============================================================================
 
 The first window after SEARCH also places the frame timing on the earliest
@@ -360,15 +362,19 @@ after it no longer line up with those before it. The unit reacts as follows.
   until the writer has passed it, and a second pulse within that time marks
   nothing more.
 * In SEARCH the search restarts (span, best result and dwell cleared).
-* In CONFIRM nothing more is needed, because a missed window already returns
-  to SEARCH.
-* In SYNC the next window alone decides: with a peak, sync holds, and
-  without one sync_lost pulses at once, as after loss_frames misses.
+* A sample_gap pulse in CONFIRM or SYNC returns to SEARCH one cycle later
+  with the NCO frequency cleared, and in SYNC it also pulses sync_lost. A
+  sync_found due in that cycle is not given.
+* A fifo_overflow pulse in CONFIRM needs nothing more, because a missed
+  window already returns to SEARCH. In SYNC the next window alone decides:
+  with a peak, sync holds, and without one sync_lost pulses at once, as after
+  loss_frames misses.
 
 A FIFO overflow loses one input sample, a quarter symbol, which the timing
-loop absorbs, so the header is normally found again. A sample gap after a
-tuner reset loses many, so sync is lost at the next window and the search
-starts again.
+loop absorbs, so the header is normally found again. A sample gap follows a
+tuner reset, and the number of samples lost in it is not known to the core.
+Acquisition therefore starts again even when the next header would still
+fall in its window.
 
 6. Ring writer
 ==============
@@ -442,13 +448,18 @@ pn420_lock_minus_120khz         PN420 at -120 kHz, frame sync and coarse estimat
 pn420_lock_input_levels         symbol levels of 120 and 1,400 with the reset
                                 threshold
 pn945_auto_search               PN945 found from a search that starts at PN420
-sync_loss                       headers stop after lock
+sync_loss                       headers stop after lock, one frame_lost pulse
+                                per missed window
 alias_with_echo                 0 dB echo at 40 us and a carrier jump of +25 kHz at
                                 the first window end, which the alias test must undo
 pn420_carrier_at_sync           PN420 at 0 Hz with three confirmations and one
                                 medium header, NCO within 100 Hz at sync_found
 front_end_loss                  FIFO overflow event in sync, then a real gap of
-                                1,000 symbols with its sample-gap event
+                                1,000 symbols with its sample-gap event, which
+                                loses sync at once
+sample_gap_restarts_search      sample-gap event in sync with no symbol lost,
+                                which still loses sync at once, and sync found
+                                again
 pn595_lock                      PN595 in the header table's format at +80 kHz
 pn945_echo_first_path           PN945, two equal paths 302 symbols apart (phase half
                                 a turn), search peak on the echo and frame timing on

@@ -275,6 +275,7 @@ module dld_acq
       .sym_accept       (sym_accept),
       .sym_drop         (sym_drop),
       .fe_loss          (enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap)),
+      .sample_gap       (enable && fe_acq_evt.sample_gap),
       .sym              (queue_sym),
       .corr_valid       (corr_valid),
       .corr_re          (corr_re),

@@ -22,6 +22,7 @@ module dld_acq_sync
     input logic                    sym_accept,
     input logic                    sym_drop,
     input logic                    fe_loss,
+    input logic                    sample_gap,
     input dld_cplx12_t             sym,
     input logic                    corr_valid,
     input logic signed [SUM_W-1:0] corr_re,
@@ -399,9 +400,9 @@ module dld_acq_sync
                 hdr_schedule      <= 1'b1;
                 hdr_schedule_at   <= peak_index + frame_length(mode) - peak_offset(mode);
                 hdr_schedule_lost <= 1'b1;
+                // Left scheduled so its frame counts lost. sync_lost stops the writer.
                 if (recheck || misses + 4'd1 >= cfg_acq.loss_frames) begin
                   evt.sync_lost <= 1'b1;
-                  hdr_schedule  <= 1'b0;
                   carrier_clear <= 1'b1;
                   window_done   <= 1'b0;
                   dwell         <= '0;
@@ -420,6 +421,19 @@ module dld_acq_sync
         recheck <= 1'b1;
       end else if (state != SY_SYNC) begin
         recheck <= 1'b0;
+      end
+
+      // Positions before a tuner reset say nothing about those after it
+      if (sample_gap && (state == SY_CONFIRM || state == SY_SYNC)) begin
+        evt.sync_found <= 1'b0;
+        evt.sync_lost  <= (state == SY_SYNC);
+        hdr_schedule   <= 1'b0;
+        window_done    <= 1'b0;
+        carrier_clear  <= 1'b1;
+        best_found     <= 1'b0;
+        best_mag       <= '0;
+        dwell          <= '0;
+        state          <= SY_SEARCH;
       end
     end
   end

@@ -17,5 +17,5 @@ endef
 
 $(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz))
 $(eval $(call acq_suite,acq_modes,pn595_lock_plus_150khz|pn945_lock_plus_150khz|pn945_auto_search|pn595_lock))
-$(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss))
+$(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss|sample_gap_restarts_search))
 $(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search))

@@ -547,16 +547,20 @@ async def pn595_lock(dut):
 @cocotb.test()
 async def sync_loss(dut):
     """Headers stop after lock: sync_lost after loss_frames missing headers,
-    missing headers mark their frames lost, and writing stops."""
+    missing headers mark their frames lost with one frame_lost pulse each,
+    the last one included, and writing stops."""
     mode, start = 0, 3900
     bench = Bench(dut)
     await bench.start(mode, False, loss=2)
     source = dtmb_stim.FrameSource(mode, 700, 25, 10e3, 4, start=start)
     await bench.drive(source, 3 * 4200)
     assert bench.events["sync_found"], "no frame sync"
+    lost_before = bench.events["frame_lost"]
     source.headers_on = False
     await bench.drive(source, 3 * 4200)
     assert bench.events["sync_lost"], "no sync loss"
+    lost = bench.events["frame_lost"] - lost_before
+    assert lost == 2, f"{lost} frame_lost pulses for 2 missed windows"
     assert not bench.status()["frame_sync"]
     lost_tags = [r for r in bench.ring if r[1] and r[4]]
     assert lost_tags, "missing header not marked lost"
@@ -599,8 +603,8 @@ async def pulse_loss(dut, bit):
 async def front_end_loss(dut):
     """A FIFO overflow event in sync marks the frame in progress lost and
     keeps sync when the next header is where it was expected. A sample gap
-    that really drops 1,000 symbols loses sync at the next window, without
-    waiting for loss_frames missing headers."""
+    that really drops 1,000 symbols loses sync at once, without waiting for
+    a window."""
     mode, start = 0, 3900
     frame_len = dtmb_stim.FRAME_LEN[mode]
     bench = Bench(dut)
@@ -633,6 +637,35 @@ async def front_end_loss(dut):
         source.next()
     await bench.drive(source, frame_len + 600)
     assert bench.events["sync_lost"], "no sync loss after a sample gap"
-    assert bench.events["sync_lost"][0] - gap_at < frame_len + 600
+    assert bench.events["sync_lost"][0] - gap_at <= 2, (bench.events["sync_lost"], gap_at)
     assert not bench.status()["frame_sync"]
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def sample_gap_restarts_search(dut):
+    """A sample-gap event in sync with no symbol lost still loses sync at
+    once, because the gap after a tuner reset has no known length. Writing
+    stops, the frame in progress is marked lost and sync is found again."""
+    mode, start = 0, 3900
+    bench = Bench(dut)
+    await bench.start(mode, False, loss=3)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 20e3, 8, start=start)
+    while not bench.events["sync_found"]:
+        await bench.drive(source, 1)
+    await bench.drive(source, 1000)
+    lost_before = bench.events["frame_lost"]
+    gap_at = bench.sym_count
+    await pulse_loss(dut, 0)
+    await bench.drive(source, 4)
+    assert bench.events["sync_lost"], "sync kept over a sample gap"
+    assert bench.events["sync_lost"][0] - gap_at <= 2, (bench.events["sync_lost"], gap_at)
+    assert not bench.status()["frame_sync"]
+    assert bench.events["frame_lost"] == lost_before + 1, bench.events
+    count = len(bench.ring)
+    await bench.drive(source, 1500)
+    assert len(bench.ring) == count, "ring written after the sample gap"
+    found = len(bench.events["sync_found"])
+    await bench.drive(source, 5 * dtmb_stim.FRAME_LEN[mode])
+    assert len(bench.events["sync_found"]) > found, "sync not found again after the gap"
     checker_clean(dut)
