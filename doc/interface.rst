@@ -56,9 +56,12 @@ rst_n alone            Every core unit returns to its reset state and every
                        rst_n is low, PREADY, every AXI valid and ready output,
                        ts_valid, irq and lock are low. The integrator must reset
                        the interconnect port of the AXI master with rst_n.
-adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap,
-                       raises the sample-gap event and acquisition restarts.
-                       Registers, tables and the AXI master are not reset.
+adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap
+                       and raises the sample-gap event. Acquisition restarts
+                       at once, because the number of samples lost is not
+                       known. Frame sync is lost, which raises the sync-lost
+                       and frame-lost events and lowers lock. Registers,
+                       tables and the AXI master are not reset.
 =====================  =========================================================
 
 The first APB access in the cycle after rst_n is released completes normally
@@ -85,10 +88,15 @@ adc_i      12     in      In-phase sample, two's complement.
 adc_q      12     in      Quadrature sample, two's complement.
 =========  =====  ======  =======================================================
 
-The core accepts one sample every 16 core cycles sustained, which is 25%
-above the nominal rate, so a tuner that runs 100 ppm fast never fills the FIFO.
-A sample that finds the FIFO full is lost, and the loss raises the FIFO
-overflow event. The frame in progress is then declared lost.
+The nominal rate is one sample per 20 core cycles. The core reads the FIFO
+at one sample per 8.5 core cycles at the nominal resampler step, and never
+slower than one per 11.3 cycles or faster than one per 8 cycles as the
+timing loop steers the resampler (front end specification, section 1). It
+therefore meets the required sustained rate of one sample per 16 cycles, and
+a tuner that runs 100 ppm fast never fills the FIFO. A tuner faster than the
+read rate fills the 16-deep FIFO. A sample that finds the FIFO full is lost,
+and the loss raises the FIFO overflow event. The frame in progress is then
+declared lost.
 
 APB4 slave
 ----------

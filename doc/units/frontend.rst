@@ -13,10 +13,29 @@ cosine matched filter with loaded coefficients. The output stream carries 2
 samples per symbol and has no ready.
 
 Each stage holds one sample at a time and passes it on with a valid/ready
-handshake, so the stages work in parallel. The slowest stage (the matched
-filter, 17 cycles per output) and the FIFO read side together sustain one
-input sample every 16 core cycles, because the resampler gives at most one
-output per 1.5 inputs on average.
+handshake, so the stages work in parallel. The matched filter is the slowest
+stage at 17 cycles per output, and the resampler makes one output per s input
+samples, s = 2 + timing_step / 2^24 (1.5 to 2.5). While the FIFO holds
+samples it is therefore read once every 17 / s core cycles on average, but
+never more often than once every 8 cycles, which the AGC and resampler
+stages need per sample.
+
+The read rates that follow are listed below.
+
+=====================  ==================  =========================================
+Resampler step s       Cycles per read     Tuner rate that fills the FIFO
+=====================  ==================  =========================================
+1.5 (fastest output)   11.3                above 1.76 times nominal
+2.0 (nominal)          8.5                 above 2.35 times nominal
+2.5 (slowest output)   8.0 to 8.5          above 2.35 to 2.5 times nominal
+=====================  ==================  =========================================
+
+The nominal tuner rate is one sample per 20 core cycles, so the front end
+meets the sustained rate of one sample per 16 cycles at every step, and a
+tuner 100 ppm fast never fills the FIFO. A tuner that stays faster than the
+read rate fills the FIFO within about 16 / (1 - r / t) samples, with r and t
+the cycles per read and per tuner sample, and every sample after that which
+finds the FIFO full is lost.
 
 2. Ports
 ========
@@ -208,6 +227,8 @@ overflow under a tuner clock 25% faster than the sustained rate and at
 100 ppm fast and slow, each reset alone in mid-traffic with a sample in the
 first cycle after it, a stop in mid-traffic, the phase correction, AGC freeze
 and the table readback latency. The sustained rate of one input every 16
-cycles is measured by its test sustained_rate_16_cycles over 2,500 samples.
+cycles is measured by its test sustained_rate_16_cycles over 2,500 samples,
+and the read rates of section 1 by fifo_read_rate, with the FIFO kept full
+by a tuner at 4 cycles per sample for 10,000 cycles at each step.
 The plan's run of 30 frames with the tuner 100 ppm fast was not made, because
 it takes about ten million core cycles.

@@ -776,9 +776,11 @@ async def short_stream(dut, mode, frames, seed, settings=()):
 
 @cocotb.test()
 async def fifo_overflow_raised(dut):
-    """At the nominal tuner rate no sample is lost. With the tuner clock 40%
-    fast, beyond the core's margin of 25%, samples are lost and counted,
-    and FIFO_OVF is raised, masked and cleared."""
+    """At the nominal tuner rate no sample is lost. With the tuner clock 2.8
+    times its nominal rate, 7.1 core cycles per sample, which is faster than
+    the FIFO is read at any resampler step (8 cycles at the fastest),
+    samples are lost and counted, and FIFO_OVF is raised, masked and
+    cleared."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     bench = await short_stream(dut, mode, frames=2, seed=41)
     regs, apb = bench.regs, bench.apb
@@ -789,17 +791,20 @@ async def fifo_overflow_raised(dut):
     if nominal:
         failures.append(f"CNT_FIFO_OVF {nominal} at the nominal tuner rate")
     played = int(dut.player_count.value)
-    dut.adc_ppm_milli.value = 400_000_000
+    dut.adc_ppm_milli.value = 1_800_000_000
     await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
     dut.adc_ppm_milli.value = 0
     played = int(dut.player_count.value) - played
     await bench.wait_played()
     await ClockCycles(dut.clk, 1000)
 
+    # At 8 to 11.3 cycles per read, 168,000 cycles at 7.1 cycles per sample
+    # lose about 2,500 to 8,700 of about 23,500 samples
     counts = await counters.read_all_counters(apb)
-    dut._log.info(f"{counts['FIFO_OVF']} overflows in {played} samples at 40% fast")
-    if not 0 < counts["FIFO_OVF"] <= played:
-        failures.append(f"CNT_FIFO_OVF {counts['FIFO_OVF']} for {played} samples at 40% fast")
+    dut._log.info(f"{counts['FIFO_OVF']} overflows in {played} samples at 2.8 times the rate")
+    if not 2000 <= counts["FIFO_OVF"] <= played:
+        failures.append(f"CNT_FIFO_OVF {counts['FIFO_OVF']} for {played} samples at 2.8 "
+                        f"times the rate, 2,000 to {played} expected")
     irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
     failures += counters.irq_follows_counters(irq_status, counts)
     failures += await counters.check_irq_mask(dut, apb, regs, "FIFO_OVF")

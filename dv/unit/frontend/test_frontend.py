@@ -404,3 +404,43 @@ async def nco_phase_correction(dut):
     compare(bench.outputs, expected, "phase correction")
     checker_clean(dut)
 
+
+
+# Cycles per FIFO read of the specification, by resampler step: 17 per
+# filter output over the step, and never fewer than 8
+READ_CYCLES = {-(1 << 23): (17 / 1.5 * 0.98, 17 / 1.5 * 1.02),
+               0: (17 / 2 * 0.98, 17 / 2 * 1.02),
+               (1 << 23) - 1: (8.0, 17 / 2)}
+
+
+@cocotb.test()
+async def fifo_read_rate(dut):
+    """With the tuner at 4 core cycles per sample the FIFO stays full, and
+    it is read at the rate that the specification gives: one sample per
+    11.3 cycles at the fastest resampler step and 8.5 at the nominal step,
+    each within 2%, and between 8 and 8.5 at the slowest step."""
+    bench = Bench(dut, 4 * CLK_PS)
+    await bench.start(taps=129)
+    await bench.load_coefs(rrc_coefs(129))
+    rates = {}
+    for step, want in READ_CYCLES.items():
+        bench.set_control(step=step)
+        bench.set_enable(1)
+        driver = cocotb.start_soon(bench.drive(qpsk_stream(random.Random(7), 4000, 700)))
+        await ClockCycles(dut.clk, 2000)
+        pops = 0
+        window = 10000
+        for _ in range(window):
+            await FallingEdge(dut.clk)
+            pops += int(dut.u_cdc.out_valid.value) and int(dut.u_cdc.out_ready.value)
+        driver.cancel()
+        dut.adc_valid.value = 0
+        bench.set_enable(0)
+        await ClockCycles(dut.clk, 200)
+        rates[step] = window / pops
+        dut._log.info(f"step {step}: one read per {rates[step]:.2f} cycles, "
+                      f"{want[0]:.2f} to {want[1]:.2f} specified")
+    for step, (low, high) in READ_CYCLES.items():
+        assert low <= rates[step] <= high, rates
+    assert bench.overflows > 0
+    checker_clean(dut)
