@@ -124,7 +124,10 @@ reset_mid_transfer         Reset during a table read, access right after reset.
 register_header_matches    sw/dld_regs.h compiles with gcc and matches the register map.
 random_traffic             400 random register, table and event operations with the
                            receiver started and stopped, against the model.
+wide_counters_saturate     The 32-bit counters and LDPC_ITER_ACC stop at 0xFFFFFFFF,
+                           from counts deposited near the top in their own registers.
 =========================  =============================================================
 
-Not covered: the saturation of the 32-bit counters and of LDPC_ITER_ACC,
-which would take 2^32 events.
+The 32-bit counts cannot be preloaded through the registers, so
+wide_counters_saturate deposits them in the counters' registers through the
+simulator instead of counting 2^32 events.

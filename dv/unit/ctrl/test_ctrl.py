@@ -683,3 +683,44 @@ async def ldpc_table_status(dut):
     await env.pulse(port, bit)
     await ClockCycles(dut.clk, 2)
     assert await env.read(cm.IRQ_STATUS) == 1 << cm.IRQ.index("LDPC_TBL")
+
+
+@cocotb.test()
+@checked
+async def wide_counters_saturate(dut):
+    """The 32-bit counters and LDPC_ITER_ACC stop at 0xFFFFFFFF. No register
+    can preload them, so each count is deposited three below the top in the
+    counter's own register, and five events then leave it at 0xFFFFFFFF. A
+    write clears it and it counts again from zero. LDPC_ITER_ACC, deposited
+    at 0xFFFFFFF0, stays at 0xFFFFFFFF after two codewords of 63
+    iterations."""
+    env = Env(dut)
+    await env.start()
+    wide = [name for name in cm.COUNTERS if name in cm.WIDE]
+    for n, name in enumerate(wide):
+        port, bit = cm.EVENTS[name]
+        dut.u_stats.g_cnt[n].count_q.value = 0xFFFF_FFFD
+        await RisingEdge(dut.clk)
+        assert await env.read(cm.CNT_BASE + 4 * n) == 0xFFFF_FFFD, name
+        for _ in range(5):
+            await env.pulse(port, bit)
+            await ClockCycles(dut.clk, 1)
+        value = await env.read(cm.CNT_BASE + 4 * n)
+        assert value == 0xFFFF_FFFF, f"CNT_{name} {value:#x} after five events"
+        await env.write(cm.CNT_BASE + 4 * n, 0)
+        await env.pulse(port, bit)
+        await ClockCycles(dut.clk, 1)
+        value = await env.read(cm.CNT_BASE + 4 * n)
+        assert value == 1, f"CNT_{name} {value:#x} after a clear and one event"
+
+    dut.u_stats.iter_acc_q.value = 0xFFFF_FFF0
+    await RisingEdge(dut.clk)
+    for _ in range(2):
+        dut.ldpc_ctrl_evt.value = (1 << 8) | 63
+        await RisingEdge(dut.clk)
+        dut.ldpc_ctrl_evt.value = 0
+        await RisingEdge(dut.clk)
+        value = await env.read(cm.LDPC_ITER_ACC)
+        assert value == 0xFFFF_FFFF, f"LDPC_ITER_ACC {value:#x}"
+    await env.write(cm.LDPC_ITER_ACC, 0)
+    assert await env.read(cm.LDPC_ITER_ACC) == 0
