@@ -190,3 +190,16 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# Interrupt causes from stream disturbances, one suite each
+# ============================================================================
+
+TOP_CAUSES :=
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_ts,ts_consumer_stalls|noise_burst_aborts,29))
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_dram,dram_stall_overruns_ring,16))
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_modeq,mode_changes_fill_queue,16))
+
+.PHONY: test-top_causes
+test-top_causes: $(foreach s,$(TOP_CAUSES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_CAUSES)

@@ -3,7 +3,10 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
+import counters
+from dld_model import ctrl
 from harness import tables
 from segments import Segment, run_segments
 
@@ -20,6 +23,24 @@ LEAD_IN = {0: Segment(QAM_16, RATE_06, 5, counted=False),
            1: Segment(QAM_16, RATE_06, 7, counted=False),
            2: Segment(QAM_16, RATE_06, 8, counted=False)}
 TAIL = Segment(QAM_4, RATE_06, 2, counted=False)
+
+
+async def check_drops(dut, bench, switches):
+    """Each phase switch drops the half codeword in progress. CNT_CW_DROP
+    counts at least one drop per switch of the demapper replay, CW_DROP is
+    pending with it, and on the stopped receiver it is masked and cleared."""
+    apb, regs = bench.apb, bench.regs
+    counts = await counters.read_all_counters(apb)
+    irq = await apb.read(regs["DLD_REG_IRQ_STATUS"])
+    dut._log.info(f"CNT_CW_DROP {counts['CW_DROP']} for {switches} phase switches")
+    failures = counters.irq_follows_counters(irq, counts)
+    if counts["CW_DROP"] < max(1, switches or 0):
+        failures.append(f"CNT_CW_DROP {counts['CW_DROP']} for {switches} phase switches")
+    await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+    await ClockCycles(dut.clk, 50_000)
+    if irq & ctrl.irq_bit("CW_DROP"):
+        failures += await counters.check_irq_mask(dut, apb, regs, "CW_DROP")
+    return failures
 
 
 @cocotb.test()
@@ -43,7 +64,8 @@ async def qam32_phase_search_pn595(dut):
     frames each, then rate 0.6 with its codewords half a codeword late, so
     that the receiver starts out of phase. With PHASE_FAIL_COUNT at 2 the
     search must realign within three frames, and every codeword that starts
-    from there on must decode."""
+    from there on must decode. The half codeword dropped at each switch is
+    counted and raises CW_DROP, which is masked and cleared."""
     half = 7488 // 2
     segments = [LEAD_IN[1],
                 Segment(QAM_32, RATE_04, 2),
@@ -59,6 +81,7 @@ async def qam32_phase_search_pn595(dut):
     dut._log.info(f"phase switches in the demapper replay: {compared.get('phase switches')}")
     if not compared.get("phase switches"):
         failures.append("the demapper replay placed no phase switch")
+    failures += await check_drops(dut, bench, compared.get("phase switches"))
     assert not failures, failures
 
 
