@@ -33,7 +33,7 @@ Resampler step s       Cycles per read     Tuner rate that fills the FIFO
 The nominal tuner rate is one sample per 20 core cycles, so the front end
 meets the sustained rate of one sample per 16 cycles at every step, and a
 tuner 100 ppm fast never fills the FIFO. A tuner that stays faster than the
-read rate fills the FIFO within about 16 / (1 - r / t) samples, with r and t
+read rate fills the FIFO within about 16 / (1 - t / r) samples, with r and t
 the cycles per read and per tuner sample, and every sample after that which
 finds the FIFO full is lost.
 
