@@ -246,3 +246,16 @@ $(eval $(call top_suite,TOP_ECHO945,test_top_long,top_echo945_two_iter,echo_125u
 TOP_REALTIME :=
 $(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime,realtime_budget_64qam,13))
 $(eval $(call top_suite,TOP_REALTIME,test_top_realtime,top_realtime_limit,realtime_limit_64qam,13))
+
+# ============================================================================
+# Interrupt causes from stream disturbances, one suite each
+# ============================================================================
+
+TOP_CAUSES :=
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_ts,ts_consumer_stalls|noise_burst_aborts,29))
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_dram,dram_stall_overruns_ring,16))
+$(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_modeq,mode_changes_fill_queue,16))
+
+.PHONY: test-top_causes
+test-top_causes: $(foreach s,$(TOP_CAUSES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_CAUSES)
