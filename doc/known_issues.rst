@@ -21,36 +21,15 @@ top-level suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_counters.counters_lock_and_frames
-     - After six frames of silence at LOSS_FRAMES = 4, CNT_FRAME_LOST reads
-       3 where the acquisition specification marks each missed window lost
-       (4 expected). The specification and the design must be reconciled.
-   * - top_resets.resets_alone_mid_traffic
-     - Lock holds through an 8-cycle tuner reset and SYNC_LOST is not
-       raised. The interface specification says acquisition restarts,
-       while the acquisition specification lets the next header window
-       decide. The two documents disagree.
-   * - top_events.fifo_overflow_raised
-     - A tuner 40% fast loses no sample, because the front end takes about
-       one sample per 8.5 cycles. The specifications state one per 16, the
-       rate the requirement sets as a minimum, so the test's expectation
-       follows a figure that the design exceeds. The specification must
-       state the rate the FIFO is read at.
-   * - top_modes_qam32.qam32_phase_search_pn595
-     - With PHASE_FAIL_COUNT at 2 the codeword phase search switches a
-       second time on failures of codewords that started before the first
-       switch, so 6 of 15 rate-0.6 packets arrive. The design follows the
-       model and the demapper specification bit for bit. The count must
-       restart at a switch and ignore codewords that started before it.
-
    * - top_echo_modes_pn420.echo_40us_modes_pn420
      - The required 0 dB echo at 40 us fails at PN420 in 16QAM and 64QAM
-       with two iterations. With the last tap at lag 302 the noise rule of
-       the channel estimator specification falls back to 32 pairs from
-       offset 133, whose first samples carry the previous body's echo, so
-       the noise variance saturates and the MMSE weights shrink every
-       carrier. The design follows the model. The specification needs a
-       noise estimate that holds for paths up to the PN420 guard.
+       with two iterations: no packet of the counted frames leaves correct,
+       while every unit boundary matches the model. With a path at lag 302
+       the ring step of the channel estimator finds no noise window (the
+       header of 420 symbols is shorter than the echo span and a window of
+       pairs), so the noise variance keeps its earlier value. The
+       specification needs a noise estimate, or another step, that holds
+       for paths up to the PN420 guard.
 
 Missed targets
 ==============
@@ -203,19 +182,26 @@ testbench, synthesis or reasoning.
   test-tdi), stretching the equalizer's final readout by up to 8,333
   cycles, well within the frame time. The formal model checks the local
   ring only inside the write buffer.
-* Demapper: the small build keeps the 32QAM codeword split and a gearbox
+* Demapper: the count of decoder results still due in the phase search
+  assumes at most three codewords in flight, reasoned from the decoder's
+  two channel buffers, and nothing asserts it. The small build keeps the 32QAM codeword split and a gearbox
   sized 16 where 14 would do. The demapper replay of the top-level mode
   tests places a pending phase switch at the decoder's last output beat.
 * Specifications leave open or disagree on: frame ring samples before the
-  first header after reset, a frame ring write and release in one cycle,
-  and TBL_NR writes in the small
-  build (the demapper specification ignores them, the control specification
-  refuses them, and the design refuses them).
+  first header after reset, and a frame ring write and release in one cycle.
 * Top-level tests: the small build is checked only up to the deinterleaver
   input, because at M = 240 its first output comes after about 170
-  frames. Counters of 32 bits and LDPC_ITER_ACC are never saturated, and
-  the interrupt causes RING_OVR, MODEQ_OVF, CW_DROP, RT_ABORT and TS_DROP
-  are never raised at the top level. Cover points are reached by
+  frames. Counters of 32 bits and LDPC_ITER_ACC are shown saturating only
+  in the control unit test (ctrl.wide_counters_saturate), from counts
+  written into the counter registers through the simulator, because no
+  register can preload them. The shared stream configuration writes LDPC
+  without RT_ABORT, so every stream test but noise_burst_aborts, the
+  real-time suites and the top_newuser suites runs with the real-time abort
+  off. The harness's slowest TS consumer takes one byte in 256 cycles, so a
+  full stop cannot be driven. In the MODEQ_OVF test the restart comes
+  before the deinterleaver's first output, so no packet is checked there. A
+  DRAM holding every channel for two frames at M = 2 overran no ring, and
+  four frames were needed. Cover points are reached by
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
 * CI time: in the last clean-clone run of .ci/run, make -j8 test took about

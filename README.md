@@ -37,7 +37,7 @@ The top-level suites (doc/verification.rst) run them together.
 
 | Unit | Built and tested |
 | --- | --- |
-| frontend | 16-deep asynchronous FIFO with joint two-domain reset, one sample per 16 cycles, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
+| frontend | 16-deep asynchronous FIFO with joint two-domain reset, read at one sample per 8.5 cycles at the nominal resampler step and at least one per 16 at every step, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
 | acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, reaction to front-end losses, ring writer |
 | fring | 12,288-sample frame ring, write priority, two read ports, frame announcements, overrun |
 | chest | Header correlation on 16 lanes, ghost cancellation of the header autocorrelation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from a window behind the last tap, SNR |
