@@ -45,7 +45,8 @@ The findings of the first review are listed in the table below.
        nominal rate after about 5 ms.
      - high
      - The front end accepts one sample every 16 core cycles sustained.
-     - frontend.sustained_rate_16_cycles, frontend.tuner_100ppm_fast and
+     - frontend.sustained_rate_16_cycles, frontend.fifo_read_rate,
+       frontend.tuner_100ppm_fast and
        tuner_100ppm_slow, the rx suite over 6 frames, and top_ppm_fast and
        top_ppm_slow over 30 frames at the top level (144 of 144 packets
        correct each).
@@ -81,9 +82,9 @@ The findings of the first review are listed in the table below.
      - frontend.tuner_reset_alone and frontend.core_reset_alone, with a
        sample in the first cycle after each reset, and
        top_tuner_reset.tuner_reset_mid_traffic, whose replays span the
-       reset. top_resets.resets_alone_mid_traffic fails: lock holds through
-       an 8-cycle tuner reset, where the interface specification says
-       acquisition restarts (listed in the known issues).
+       reset, acq.sample_gap_restarts_search, and
+       top_resets.resets_alone_mid_traffic, where lock falls and
+       acquisition restarts at an 8-cycle tuner reset.
    * - DR-07
      - A core reset alone with AXI traffic in flight leaves responses in the
        interconnect that the master takes as new ones.
@@ -109,8 +110,11 @@ The findings of the first review are listed in the table below.
      - medium
      - The equalizer slices each symbol with the mode of the frame it was
        mapped in.
-     - eq.slice_pass_mode_change, at unit level only. No top-level test
-       changes the mode with two iterations.
+     - eq.slice_pass_mode_change, top_modechg_qam (two iterations at M = 2,
+       16QAM to 64QAM to 4QAM, every counted packet correct and every unit
+       replay bit for bit, the decision window included) and
+       top_echo_modes_pn945. MER and the CIR across the change were not
+       measured separately.
    * - DR-10
      - The coarse carrier estimate cannot be handed to a fine loop of about
        +-800 Hz range.
@@ -252,3 +256,47 @@ settled as shown in the table below.
        measured 1,460,288 macro bits before iteration 2 and the slice pass,
        and 1,518,912 bits in 210 macros with them, a miss listed in the
        known issues.
+
+Findings of the design work
+===========================
+
+The failing cases below were found while the units were designed and run
+together. Each is settled as shown in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - The channel estimator's step took 141,581 cycles at PN945 against its
+       72,000-cycle budget, from ring stalls and a separate table pass.
+     - medium
+     - The ring span is copied into the window memory before the
+       correlation, and the autocorrelation table is built in the same
+       pass.
+     - chest_span.step_cycles_per_mode (61,823 cycles at PN945).
+       chest_span.paired_candidates_pn945 fails at 120 candidates (listed).
+   * - DR-16
+     - A path past lag 402 at PN945 put the previous body's echo into the
+       noise pairs (noise 30,695 to 41,826 against 612 true), and the top
+       level flagged 6 of 13 packets.
+     - high
+     - The noise variance is kept when no window clears every tap, and the
+       cleaned window of iteration 2 ends its pairs N + 1 before the first
+       late tap.
+     - top_echo945, top_echo945_two_iter and chest_span.echo_125us_*.
+       The same case at PN420 (lag 302) still fails, listed.
+   * - DR-17
+     - Codewords arrive in the equalizer's burst, about 1,260 cycles per
+       64QAM rate-0.8 codeword, so the real-time abort stopped 8 of 12
+       codewords after two iterations and 32 of 48 packets were flagged.
+     - high
+     - LDPC.RT_BUDGET: the abort waits for the codeword's share of the
+       frame, and the input is held meanwhile.
+     - top_realtime, top_realtime_limit and the budget tests of make
+       test-ldpc.
