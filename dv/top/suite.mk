@@ -190,3 +190,47 @@ mer: $(foreach s,$(MER_CASES),$(BUILD)/sim/$(s)/results.xml)
 	  if [ -f $(BUILD)/sim/$$s/mer.txt ]; then cat $(BUILD)/sim/$$s/mer.txt; \
 	  else echo "$$s: no figure"; fi; done
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(MER_CASES)
+
+# ============================================================================
+# Frame processing time with frames back to back, outside CI
+# ============================================================================
+# make throughput prints each case's worst frame time against the frame time
+# and fails if one exceeds it. Cases run on the top image, one suite each.
+define top_tput_case
+TPUT_CASES        += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_tput
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=8000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 2400
+$(1)_PERIOD_PS    := 1653
+endef
+
+TPUT_MC :=
+TPUT_SC :=
+$(foreach c,mc1_pn420 mc1_pn595 mc1_pn945 mc2_pn420 mc2_pn595 mc2_pn945,\
+  $(eval $(call top_tput_case,tput_$(c)))$(eval TPUT_MC += tput_$(c)))
+$(foreach c,sc1_pn420 sc1_pn595 sc1_pn945 sc2_pn420 sc2_pn595 sc2_pn945,\
+  $(eval $(call top_tput_case,tput_$(c)))$(eval TPUT_SC += tput_$(c)))
+$(foreach s,$(TPUT_CASES),$(eval $(call sim_compiled,$(s))))
+
+define tput_summary
+	@for s in $(1); do \
+	  if [ -f $(BUILD)/sim/$$s/frame_time.txt ]; then cat $(BUILD)/sim/$$s/frame_time.txt; \
+	  else echo "$$s: no figure"; fi; done
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(1)
+endef
+
+.PHONY: throughput throughput-mc throughput-sc
+throughput: $(foreach s,$(TPUT_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(call tput_summary,$(TPUT_CASES))
+
+throughput-mc: $(foreach s,$(TPUT_MC),$(BUILD)/sim/$(s)/results.xml)
+	$(call tput_summary,$(TPUT_MC))
+
+throughput-sc: $(foreach s,$(TPUT_SC),$(BUILD)/sim/$(s)/results.xml)
+	$(call tput_summary,$(TPUT_SC))

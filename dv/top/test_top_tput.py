@@ -1,0 +1,238 @@
+# ============================================================================
+# test_top_tput.py : frame processing time with frames back to back
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import harness
+from harness import Bench, Registers, tables, tx
+from replay import ACQ_RING, EQ_TDI, RING_FRAME, fields, read_record
+from stream import FRAME_CYCLES, configure
+
+FRAMES = {0: 12, 1: 12, 2: 12}
+MIN_TIMED = 4
+CIR_SPAN = 945
+HDR_NAMES = {0: "PN420", 1: "PN595", 2: "PN945"}
+
+# Every AXI channel of the DRAM model stalls in 99% of cycles, so a beat
+# takes about 100 cycles and the branch write buffers fill while eq reads a
+# frame out. The DRAM still carries a frame's writes and reads in under a
+# frame time, so it slows the readout and loses nothing.
+DRAM_STALL = 0.99
+
+
+# ============================================================================
+# Frame times from the recorded streams
+# ============================================================================
+def ring_ready(first_cycle, last_cycle):
+    """Cycle at which each frame number becomes ready in the ring: the write
+    of the 945th sample of the header that follows it."""
+    ready = {}
+    current, count, previous = None, 0, None
+    for cycle, value in read_record("acq_ring", first_cycle, last_cycle):
+        tag = fields(value, ACQ_RING)
+        if tag["hdr_start"]:
+            previous, current, count = current, tag["frame_num"], 0
+        count += 1
+        if count == CIR_SPAN and previous is not None:
+            ready[previous] = cycle
+    return ready
+
+
+def frame_times(first_cycle, last_cycle):
+    """One row per announced frame, keyed by frame number: ring ready, taken
+    by the sequencer, released, first and last data symbol accepted by the
+    deinterleaver and the number of data symbols."""
+    ready = ring_ready(first_cycle, last_cycle)
+    announced = [(cycle, fields(value, RING_FRAME))
+                 for cycle, value in read_record("fring_fseq", first_cycle, last_cycle)]
+    releases = [cycle for cycle, _ in read_record("fseq_fring_release", first_cycle, last_cycle)]
+    delivered = {}
+    for cycle, value in read_record("fdi_tdi", first_cycle, last_cycle):
+        item = fields(value, EQ_TDI)
+        span = delivered.setdefault(item["frame_num"], [cycle, cycle, 0])
+        span[1] = cycle
+        span[2] += 1
+
+    rows = []
+    for n, (taken, frame) in enumerate(announced):
+        number = frame["frame_num"]
+        first, last, symbols = delivered.get(number, (None, None, 0))
+        rows.append({
+            "frame": number,
+            "lost": frame["lost"],
+            "ready": ready.get(number),
+            "taken": taken,
+            "released": releases[n] if n < len(releases) else None,
+            "first": first,
+            "last": last,
+            "symbols": symbols,
+        })
+    return rows
+
+
+def timed(row):
+    """Derived figures of one whole frame, or None where one is missing."""
+    if row["lost"] or row["symbols"] != tables.DATA_LEN or row["ready"] is None:
+        return None
+    return {
+        "frame_time": row["last"] - row["ready"],
+        "serial_path": row["last"] - row["taken"],
+        "wait": row["taken"] - row["ready"],
+        "delivery": row["last"] - row["first"] + 1,
+    }
+
+
+# ============================================================================
+# One stream per list and header mode
+# ============================================================================
+async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
+    """Plays frames back to back in the given header mode and job list, with
+    the DRAM slow enough that the deinterleaver holds the equalizer back, and
+    times every frame from the ring holding header k+1's CIR span to the
+    last data symbol of frame k accepted by the deinterleaver. Every frame
+    after the first announced one must be whole, and the worst time must not
+    exceed the frame time."""
+    regs = Registers()
+    limit = FRAME_CYCLES[hdr_mode]
+    frames = FRAMES[hdr_mode]
+    mode = tx.TxMode(hdr_mode=hdr_mode, carrier=carrier, qam=tables.QAM_64, rate=tables.RATE_08,
+                     tdi_m=2)
+    bench = Bench(dut, axi_stall=DRAM_STALL, seed=seed)
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed)
+    harness.write_samples(seed, i_samples, q_samples)
+    bench.regs = regs
+    bench.mode = mode
+
+    await bench.reset()
+    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    await configure(bench, regs, mode, two_iter=two_iter)
+    dut.ts_stall_level.value = 32
+    bench.arm_watchdog(int(1.5 * frames * limit) + 200_000)
+    await bench.play(seed)
+    await bench.wait_played()
+    await ClockCycles(dut.clk, 2 * limit)
+    start, end = bench.start_cycles, int(dut.core_cycles.value)
+    cycles, rate = bench.throughput()
+    dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
+
+    # Every announced frame, then the whole ones after the first
+    rows = frame_times(start, end)
+    columns = ("frame", "lost", "ready", "taken", "released", "first", "last", "symbols")
+    figures = ("frame_time", "serial_path", "wait", "delivery")
+    with (harness.build_dir() / "frame_timing.txt").open("w") as log:
+        log.write(" ".join(columns + figures) + "\n")
+        for row in rows:
+            derived = timed(row) or {}
+            log.write(" ".join(str(row[c]) for c in columns) + " "
+                      + " ".join(str(derived.get(f, "-")) for f in figures) + "\n")
+
+    failures = []
+    if len(rows) < 2:
+        failures.append(f"{len(rows)} frames announced")
+    steady = rows[1:]
+    first_whole = timed(rows[0]) if rows else None
+    lost = [row["frame"] for row in steady if row["lost"]]
+    if lost:
+        failures.append(f"frames {lost[:5]} announced lost")
+    numbers = [row["frame"] for row in steady]
+    gaps = [b for a, b in zip(numbers, numbers[1:]) if (b - a) & 0xFFFF != 1]
+    if gaps:
+        failures.append(f"frame numbers skip before {gaps[:5]}")
+
+    # The last frame may still be in work when the run ends
+    whole = [(row, timed(row)) for row in steady]
+    done = [(row, derived) for row, derived in whole if derived is not None]
+    if first_whole is not None:
+        done.insert(0, (rows[0], first_whole))
+    short = [row["frame"] for row, derived in whole[:-1] if derived is None]
+    if short:
+        failures.append(f"frames {short[:5]} not delivered whole")
+    if len(done) < MIN_TIMED:
+        failures.append(f"{len(done)} frames timed, at least {MIN_TIMED} expected")
+
+    summary = f"{name}: no frame timed"
+    if done:
+        worst = max(derived["frame_time"] for _, derived in done)
+        serial = max(derived["serial_path"] for _, derived in done)
+        delivery = max(derived["delivery"] for _, derived in done)
+        summary = (f"{name}: {HDR_NAMES[hdr_mode]}, {len(done)} frames, worst frame time "
+                   f"{worst} of {limit} cycles, worst serial path {serial}, longest "
+                   f"readout {delivery}")
+        if worst > limit:
+            failures.append(f"frame time of {worst} cycles exceeds {limit}")
+        # A readout no longer than its symbols saw no backpressure, so the
+        # run would not show the slow deinterleaver
+        if delivery <= tables.DATA_LEN:
+            failures.append("the deinterleaver never held the readout back")
+    dut._log.info(summary)
+    with (harness.build_dir() / "frame_time.txt").open("w") as log:
+        log.write(summary + "\n")
+    assert not failures, failures
+
+
+# ============================================================================
+# Multi-carrier lists
+# ============================================================================
+@cocotb.test()
+async def tput_mc1_pn420(dut):
+    await throughput_case(dut, "tput_mc1_pn420", 0, 0, 0, seed=71)
+
+
+@cocotb.test()
+async def tput_mc1_pn595(dut):
+    await throughput_case(dut, "tput_mc1_pn595", 1, 0, 0, seed=72)
+
+
+@cocotb.test()
+async def tput_mc1_pn945(dut):
+    await throughput_case(dut, "tput_mc1_pn945", 2, 0, 0, seed=73)
+
+
+@cocotb.test()
+async def tput_mc2_pn420(dut):
+    await throughput_case(dut, "tput_mc2_pn420", 0, 0, 1, seed=74)
+
+
+@cocotb.test()
+async def tput_mc2_pn595(dut):
+    await throughput_case(dut, "tput_mc2_pn595", 1, 0, 1, seed=75)
+
+
+@cocotb.test()
+async def tput_mc2_pn945(dut):
+    await throughput_case(dut, "tput_mc2_pn945", 2, 0, 1, seed=76)
+
+
+# ============================================================================
+# Single-carrier lists
+# ============================================================================
+@cocotb.test()
+async def tput_sc1_pn420(dut):
+    await throughput_case(dut, "tput_sc1_pn420", 0, 1, 0, seed=81)
+
+
+@cocotb.test()
+async def tput_sc1_pn595(dut):
+    await throughput_case(dut, "tput_sc1_pn595", 1, 1, 0, seed=82)
+
+
+@cocotb.test()
+async def tput_sc1_pn945(dut):
+    await throughput_case(dut, "tput_sc1_pn945", 2, 1, 0, seed=83)
+
+
+@cocotb.test()
+async def tput_sc2_pn420(dut):
+    await throughput_case(dut, "tput_sc2_pn420", 0, 1, 1, seed=84)
+
+
+@cocotb.test()
+async def tput_sc2_pn595(dut):
+    await throughput_case(dut, "tput_sc2_pn595", 1, 1, 1, seed=85)
+
+
+@cocotb.test()
+async def tput_sc2_pn945(dut):
+    await throughput_case(dut, "tput_sc2_pn945", 2, 1, 1, seed=86)
