@@ -24,7 +24,8 @@ bind dld_xform dld_xform_checker u_xform_checker (
     .hdrrm_xf_load_data    (hdrrm_xf_load_data),
     .load_source           (load_source),
     .step_open             (u_fseq.wait_client),
-    .step_client           (u_fseq.current_client)
+    .step_client           (u_fseq.current_client),
+    .output_open           (u_fseq.output_open)
 );
 
 bind dld_xf_engine dld_xform_engine_checker u_engine_checker (

@@ -27,7 +27,8 @@ module dld_xform_checker
     input dld_xf_load_t    hdrrm_xf_load_data,
     input dld_xf_client_e  load_source,
     input logic            step_open,
-    input dld_xf_client_e  step_client
+    input dld_xf_client_e  step_client,
+    input logic            output_open
 );
 
   int unsigned fail_count;
@@ -133,7 +134,16 @@ module dld_xform_checker
 
   eq_done_for_open_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eq_fseq_done |-> step_open && step_client == CLIENT_EQ)
+      eq_fseq_done |-> (step_open && step_client == CLIENT_EQ) || output_open)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // Only chest works beside an open readout
+  no_step_beside_readout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_open && $past(output_open) |-> !fseq_eq_step_valid && !fseq_hdrrm_step_valid)
   else begin
     fail_count++;
     $error("%m failed");

@@ -145,12 +145,18 @@ module dld_xf_fseq
   dld_xf_client_e               current_client;
   dld_xf_job_e                  current_job;
   dld_xf_grant_e                current_grant;
-  logic                         current_last;
   logic                         wait_client;
   logic                         wait_job;
   logic                         client_done;
   logic                         step_complete;
   logic                         frame_fire;
+
+  // Readout of the previous frame, still open while the next one starts
+  logic                         output_open;
+  dld_xf_grant_e                output_grant;
+  logic                         output_done;
+  logic                         overlap_ok;
+  logic                         issue_held;
 
   // No frame is taken while reset is asserted
   logic                         out_of_reset;
@@ -186,6 +192,16 @@ module dld_xf_fseq
   assign job_over = job_done || (!cfg_rx.rx_enable && engine_idle && !job_valid);
   assign step_complete = (!wait_client || client_done || abandoned) && (!wait_job || job_over);
 
+  // The last entry of every list is the readout, which holds the engine and
+  // eq until the deinterleaver has taken the frame. The next frame is taken
+  // as soon as the readout is issued, and its steps that touch neither the
+  // engine nor eq (the ring correlation) run beside it. Everything else waits
+  // for the readout to finish.
+  assign output_done = output_open && eq_fseq_done;
+  assign overlap_ok  = (entry.job == JOB_NONE) && (entry.grant == GRANT_NONE)
+                       && (entry.client != CLIENT_EQ);
+  assign issue_held  = output_open && !overlap_ok;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state              <= ST_IDLE;
@@ -193,12 +209,17 @@ module dld_xf_fseq
       current_client     <= CLIENT_NONE;
       current_job        <= JOB_NONE;
       current_grant      <= GRANT_NONE;
-      current_last       <= 1'b0;
       wait_client        <= 1'b0;
       wait_job           <= 1'b0;
+      output_open        <= 1'b0;
+      output_grant       <= GRANT_NONE;
       fseq_fring_release <= 1'b0;
     end else begin
-      fseq_fring_release <= 1'b0;
+      fseq_fring_release <= output_done;
+      if (output_done) begin
+        output_open  <= 1'b0;
+        output_grant <= GRANT_NONE;
+      end
       case (state)
         ST_IDLE: begin
           if (frame_fire) begin
@@ -211,11 +232,19 @@ module dld_xf_fseq
         ST_ISSUE: begin
           if (!cfg_rx.rx_enable) begin
             state <= ST_RELEASE;
+          end else if (issue_held) begin
+            state <= ST_ISSUE;
+          end else if (entry.last) begin
+            output_open    <= 1'b1;
+            output_grant   <= entry.grant;
+            current_client <= CLIENT_NONE;
+            current_job    <= JOB_NONE;
+            current_grant  <= GRANT_NONE;
+            state          <= ST_IDLE;
           end else begin
             current_client <= entry.client;
             current_job    <= entry.job;
             current_grant  <= entry.grant;
-            current_last   <= entry.last;
             wait_client    <= (entry.client != CLIENT_NONE);
             wait_job       <= (entry.job != JOB_NONE);
             state          <= ST_WAIT;
@@ -232,27 +261,26 @@ module dld_xf_fseq
           if (step_complete) begin
             wait_client <= 1'b0;
             wait_job    <= 1'b0;
-            if (current_last) begin
-              state <= ST_RELEASE;
-            end else begin
-              index <= index + 1'b1;
-              state <= ST_ISSUE;
-            end
+            index       <= index + 1'b1;
+            state       <= ST_ISSUE;
           end
         end
 
+        // Releases stay in frame order and one cycle apart
         default: begin
-          fseq_fring_release <= 1'b1;
-          current_client     <= CLIENT_NONE;
-          current_job        <= JOB_NONE;
-          current_grant      <= GRANT_NONE;
-          state              <= ST_IDLE;
+          if (!output_open && !fseq_fring_release) begin
+            fseq_fring_release <= 1'b1;
+            current_client     <= CLIENT_NONE;
+            current_job        <= JOB_NONE;
+            current_grant      <= GRANT_NONE;
+            state              <= ST_IDLE;
+          end
         end
       endcase
     end
   end
 
-  assign fseq_idle = (state == ST_IDLE);
+  assign fseq_idle = (state == ST_IDLE) && !output_open;
 
   // Header and data mode fields belong to other units
   logic unused_cfg;
@@ -273,7 +301,7 @@ module dld_xf_fseq
   // ==========================================================================
   logic issue;
 
-  assign issue = (state == ST_ISSUE) && cfg_rx.rx_enable;
+  assign issue = (state == ST_ISSUE) && cfg_rx.rx_enable && !issue_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,6 +335,6 @@ module dld_xf_fseq
 
   // Load source and read grant follow the open step
   assign load_source = (current_job == JOB_FWD) ? current_client : CLIENT_NONE;
-  assign read_grant  = current_grant;
+  assign read_grant  = output_open ? output_grant : current_grant;
 
 endmodule
