@@ -99,6 +99,7 @@ class Bench:
         self.log = []
         self.errors = []
         self.releases = 0
+        self.release_cycles = []
         self.cycle = 0
         self.job_cycles = []
 
@@ -186,6 +187,7 @@ class Bench:
             await ReadOnly()
             if int(dut.fseq_fring_release.value):
                 self.releases += 1
+                self.release_cycles.append(self.cycle)
 
     async def client(self, name, step_valid, step, done):
         dut = self.dut
@@ -483,5 +485,73 @@ async def reset_mid_frame(dut):
     log = await bench.frame(False, False, frame=0x777, announced=True)
     assert log[:1] == [("chest", CH_CORR)]
     assert log == expected_log(LISTS[("multi", 1)]), log
+    assert not bench.errors, bench.errors[:5]
+    assert checker_failures(dut) == 0, "bound checker assertion failed"
+
+
+@cocotb.test()
+async def readout_overlap(dut):
+    """A second frame offered throughout is taken when the first one's readout
+    is issued. Its ring correlation runs beside the readout, which keeps the
+    fdi grant and reads the first frame's result. Its first engine job waits
+    for the readout's done, and the two releases come in frame order."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    for carrier, iterations in (("multi", 1), ("multi", 2), ("single", 2)):
+        bench.log = []
+        releases = bench.releases
+        first, second = bench.rng.getrandbits(47), bench.rng.getrandbits(47)
+        await FallingEdge(dut.clk)
+        dut.cfg_rx.value = cfg_rx(True, carrier == "single", iterations == 2)
+        dut.fring_fseq_frame.value = first
+        dut.fring_fseq_frame_valid.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.fring_fseq_frame.value = second
+
+        # The second frame is taken once the readout of the first is issued
+        output_cycle = None
+        for _ in range(400000):
+            await ReadOnly()
+            taken = int(dut.fseq_fring_frame_ready.value)
+            if output_cycle is None and ("eq", EQ_OUTPUT) in bench.ordered():
+                output_cycle = bench.cycle
+            await FallingEdge(dut.clk)
+            if taken:
+                break
+        else:
+            raise AssertionError("second frame never taken")
+        dut.fring_fseq_frame_valid.value = 0
+        assert output_cycle is not None, "second frame taken before the readout was issued"
+        assert bench.releases == releases, "first frame released before the second was taken"
+        await ReadOnly()
+        assert int(dut.fseq_all_frame.value) == second
+
+        for _ in range(400000):
+            await FallingEdge(dut.clk)
+            if bench.releases == releases + 2:
+                break
+        else:
+            raise AssertionError("both frames not released within the cycle watchdog")
+        await ClockCycles(dut.clk, 4, rising=False)
+        first_release, second_release = bench.release_cycles[-2:]
+        entries = LISTS[(carrier, iterations)]
+        log = bench.ordered()
+        assert log == expected_log(entries) * 2, f"{carrier} {iterations}: {log}"
+
+        # Steps of the second frame against the first frame's release
+        steps = sorted(bench.log, key=lambda e: (e[0], not e[1]))
+        second_steps = steps[len(expected_log(entries)):]
+        corr_cycle = second_steps[0][0]
+        next_cycle = second_steps[1][0]
+        dut._log.info("%s carrier, %d iteration(s): correlation of the second frame %d "
+                      "cycles before the first frame's release", carrier, iterations,
+                      first_release - corr_cycle)
+        assert second_steps[0][2:] == ("chest", CH_CORR)
+        assert corr_cycle < first_release, "no correlation beside the readout"
+        assert next_cycle > first_release, "engine step before the readout finished"
+        assert second_release > first_release
+        await ReadOnly()
+        assert int(dut.xform_ctrl_idle.value) == 1
     assert not bench.errors, bench.errors[:5]
     assert checker_failures(dut) == 0, "bound checker assertion failed"
