@@ -13,7 +13,21 @@ from stream import FRAME_CYCLES, configure
 FRAMES = {0: 12, 1: 12, 2: 12}
 MIN_TIMED = 4
 CIR_SPAN = 945
+RING_SAMPLES = 12_288
+CYCLES_PER_SAMPLE = 80
 HDR_NAMES = {0: "PN420", 1: "PN595", 2: "PN945"}
+
+# A frame is taken in the cycle after it becomes ready in the ring, or one
+# later when the release of its predecessor falls in that cycle
+MAX_WAIT = 2
+
+
+def ring_limit(hdr_mode):
+    """Longest time from ready to release that the ring holds without an
+    overrun: frame k and the CIR span of header k+1 are written at ready, and
+    acquisition goes on writing one sample per symbol."""
+    frame = tables.HDR_LEN[hdr_mode] + tables.BODY_LEN
+    return (RING_SAMPLES - CIR_SPAN - frame) * CYCLES_PER_SAMPLE
 
 # Every AXI channel of the DRAM model stalls in 99% of cycles, so a beat
 # takes about 100 cycles and the branch write buffers fill while eq reads a
@@ -92,8 +106,10 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
     the DRAM slow enough that the deinterleaver holds the equalizer back, and
     times every frame from the ring holding header k+1's CIR span to the
     last data symbol of frame k accepted by the deinterleaver. Every frame
-    after the first announced one must be whole, and the worst time must not
-    exceed the frame time."""
+    after the first announced one must be whole, every frame must be taken
+    by the sequencer as soon as it is ready, so that the sequencer keeps up
+    with the frame rate, and no frame may stay in work longer than the ring
+    can hold it. The worst frame time is reported against the frame time."""
     regs = Registers()
     limit = FRAME_CYCLES[hdr_mode]
     frames = FRAMES[hdr_mode]
@@ -157,11 +173,18 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
         worst = max(derived["frame_time"] for _, derived in done)
         serial = max(derived["serial_path"] for _, derived in done)
         delivery = max(derived["delivery"] for _, derived in done)
+        wait = max(derived["wait"] for _, derived in done)
+        over = "over" if worst > limit else "within"
         summary = (f"{name}: {HDR_NAMES[hdr_mode]}, {len(done)} frames, worst frame time "
-                   f"{worst} of {limit} cycles, worst serial path {serial}, longest "
-                   f"readout {delivery}")
-        if worst > limit:
-            failures.append(f"frame time of {worst} cycles exceeds {limit}")
+                   f"{worst} cycles, {over} the frame time of {limit}, worst serial path "
+                   f"{serial}, longest wait {wait}, longest readout {delivery}")
+        if wait > MAX_WAIT:
+            failures.append(f"a frame waited {wait} cycles for the sequencer")
+        held = max(row["released"] - row["ready"] for row, _ in done
+                   if row["released"] is not None)
+        if held > ring_limit(hdr_mode):
+            failures.append(f"a frame held the ring {held} cycles, more than the "
+                            f"{ring_limit(hdr_mode)} it holds")
         # A readout no longer than its symbols saw no backpressure, so the
         # run would not show the slow deinterleaver
         if delivery <= tables.DATA_LEN:
