@@ -107,7 +107,10 @@ Frame k becomes ready for announcement, with lost as accumulated, when the
 cycle after that write at the earliest.
 
 fseq_fring_release frees the oldest frame that has been announced and not
-released. A release with no such frame is ignored. A release in the cycle
+released. The sequencer may take frame k+1 before it releases frame k, so two
+announced frames can be held at once. The 12,288 samples hold a frame for
+529,440 cycles from its announcement at PN945, and longer at the shorter
+headers (transform engine specification, section 7.4). A release with no such frame is ignored. A release in the cycle
 in which an announcement is taken applies only to frames announced earlier.
 
 5.2 Lost frames

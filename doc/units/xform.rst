@@ -394,11 +394,21 @@ pulses the client's step_valid with the step code, and in the same cycle
 starts the entry's engine job. The entry is complete when the client has
 pulsed done and the job has finished. A load step selects the client's load
 port for its job. A read step grants the read port to the named reader from
-the step pulse until the step completes. After the last entry the sequencer
-pulses fseq_fring_release and returns to idle.
+the step pulse until the step completes.
 
-Steps run one after the other within a frame and frames run one after the
-other. Nothing overlaps in this build.
+The last entry of every list is EQ_STEP_OUTPUT, the readout of the equalized
+frame to fdi. When it is issued the sequencer returns to idle and can take
+the next frame, while the readout keeps the fdi read grant. The readout
+completes with eq's done, after which the sequencer pulses
+fseq_fring_release for its frame. Until then only entries without an engine
+job, a read grant or an eq step are issued for the next frame. In every list
+this is the leading CH_STEP_CORR, so the ring correlation of frame k+1 runs
+beside the readout of frame k, and the first engine job of frame k+1 waits
+for the readout to complete. Apart from this overlap, steps and frames run
+one after the other.
+
+The clients sample fseq_all_frame with their step pulse, so a frame taken
+during the readout does not change the frame that eq and fdi deliver.
 
 7.2 Job lists
 -------------
@@ -487,7 +497,9 @@ multi-carrier lists run whatever cfg_rx.mode.carrier holds.
 
 With cfg_rx.rx_enable low no frame is taken, and a frame in work starts no new
 entry. The open entry ends as listed below, after which the sequencer pulses
-fseq_fring_release and goes idle.
+fseq_fring_release and goes idle. An open readout of the previous frame runs
+to eq's done and is released first, and the two release pulses are at least
+one cycle apart.
 
 =================================== ==============================================
 Open entry                          End while the enable is low
@@ -502,7 +514,8 @@ inverse job, or a forward job past  runs to its end
 its load
 =================================== ==============================================
 
-xform_ctrl_idle is high when the sequencer is idle and the engine has no job.
+xform_ctrl_idle is high when the sequencer is idle with no readout open and
+the engine has no job.
 After a dropped load the buffer holds the words taken so far, so the next
 transform must start with a load.
 
@@ -513,6 +526,41 @@ is released at the earliest, because the frame ready output waits for one
 registered cycle out of reset. Buffer contents are
 not reset. The block peak restarts at zero, so the first transform after a
 reset must start with a load.
+
+7.4 Frame throughput and ring size
+----------------------------------
+
+Frames arrive back to back, one every 336,000, 350,000 or 378,000 cycles at
+PN420, PN595 and PN945. Frame k becomes ready when the ring holds the CIR span
+of header k+1 and is taken by the sequencer in the next cycle. Its frame time
+runs from that cycle to the last data symbol of frame k taken by tdi. It
+contains the ring correlation, the rest of the job list with the chest and
+hdrrm work of its steps, and the readout, which tdi stretches when its DRAM
+is slow.
+
+The sequencer keeps up with the frames when each one is taken as soon as it
+is ready. This holds when the readout of frame k is issued within one frame
+time of frame k being ready, and the readout completes before the ring
+correlation of frame k+1, which runs beside it. The frame time may therefore
+exceed the frame period by the length of the next frame's correlation without
+any frame waiting.
+
+The ring holds frame k from the first sample of header k until its release.
+When frame k is ready, the frame and the first 945 samples of header k+1 are
+written, and acquisition writes one more sample every 80 cycles after that.
+The 12,288 samples of the ring therefore hold a frame for the times from
+ready to release given below, which is also the longest frame time that
+loses no frame. Within these times at most three frame records are held
+(frames k and k+1, and frame k+2 being written), of the four that the ring
+keeps.
+
+======  =============  =====================================
+Header  Frame samples  Longest time from ready to release
+======  =============  =====================================
+PN420   4,200          571,440 cycles
+PN595   4,375          557,440 cycles
+PN945   4,725          529,440 cycles
+======  =============  =====================================
 
 8. Verification
 ===============
@@ -560,10 +608,20 @@ fseq_small.single_carrier_setting      small build (SMALL = 1): a single-carrier
 fseq.reset_mid_frame                   reset during a read-modify-write pass, ready
                                        outputs low in reset, frame offered through
                                        reset runs the one-iteration list correctly
+fseq.readout_overlap                   a second frame offered throughout is taken
+                                       when the readout is issued, its correlation
+                                       is issued before the first release and its
+                                       first engine job after it, releases in order,
+                                       for three lists
 ====================================== ================================================
 
 8.2 Results
 -----------
+
+The frame times of every job list at the top level, with frames back to
+back and the deinterleaver holding the readout back, are measured by make
+throughput and given in the verification plan (section Results, Frame
+throughput).
 
 The accuracy figures below are measured by make test-xform. The target is
 50 dB on full-scale random input.
@@ -587,10 +645,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,205
-multi-carrier, two          153,003
-single carrier, one         76,470
-single carrier, two         180,329
+multi-carrier, one          49,256
+multi-carrier, two          153,162
+single carrier, one         76,549
+single carrier, two         180,516
 ========================== ==========================
 
 The same test reports the cycles of every engine job from its start to its
@@ -619,10 +677,10 @@ The points below are known and not addressed in this build.
 * Sparse inputs lose precision in the second pass, whose shift assumes the
   worst-case growth. Small inputs are limited by integer quantization: an
   impulse of magnitude near 4 gives about 12 dB in the fixed-point model.
-* Frames and steps do not overlap (section 7.1). The serial path of section
-  8.2 leaves out the work of chest and hdrrm. With their planned budgets the
-  two-iteration lists are expected to exceed the 336,000 cycles of a PN420
-  frame. This has not been measured.
+* Only the ring correlation of the next frame overlaps the readout (section
+  7.1). The correlation itself cannot start before its frame is ready,
+  although header k is in the ring a whole body earlier, so it stays in the
+  frame time.
 * The two-iteration lists slice or multiply by W with the H that eq holds from
   the previous frame. The first frame after a reset therefore uses an H that
   eq has not read since the reset.
