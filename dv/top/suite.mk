@@ -212,7 +212,7 @@ endef
 
 TPUT_MC :=
 TPUT_SC :=
-$(foreach c,mc1_pn420 mc1_pn595 mc1_pn945 mc2_pn420 mc2_pn595 mc2_pn945,\
+$(foreach c,mc1_pn420 mc1_pn595 mc1_pn945 mc2_pn420 mc2_pn595 mc2_pn945 overlap_mc2_pn945 replay_mc2_pn945,\
   $(eval $(call top_tput_case,tput_$(c)))$(eval TPUT_MC += tput_$(c)))
 $(foreach c,sc1_pn420 sc1_pn595 sc1_pn945 sc2_pn420 sc2_pn595 sc2_pn945,\
   $(eval $(call top_tput_case,tput_$(c)))$(eval TPUT_SC += tput_$(c)))

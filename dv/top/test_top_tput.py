@@ -2,13 +2,16 @@
 # test_top_tput.py : frame processing time with frames back to back
 # ============================================================================
 
+import dataclasses
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
 import harness
+import replay
 from harness import Bench, Registers, tables, tx
 from replay import ACQ_RING, EQ_TDI, RING_FRAME, fields, read_record
-from stream import FRAME_CYCLES, configure
+from stream import CHAIN_CONFIG, FRAME_CYCLES, configure
 
 FRAMES = {0: 12, 1: 12, 2: 12}
 MIN_TIMED = 4
@@ -34,6 +37,12 @@ def ring_limit(hdr_mode):
 # frame out. The DRAM still carries a frame's writes and reads in under a
 # frame time, so it slows the readout and loses nothing.
 DRAM_STALL = 0.99
+
+# At 99.5% the readout of the first frame at PN945 with two iterations runs
+# on past the moment the next frame is ready, so the two frames overlap in
+# the sequencer. The deinterleaver then gave no output within the run, which
+# this case does not look at.
+DRAM_STALL_OVERLAP = 0.995
 
 
 # ============================================================================
@@ -101,7 +110,9 @@ def timed(row):
 # ============================================================================
 # One stream per list and header mode
 # ============================================================================
-async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
+async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_stall=DRAM_STALL,
+                          overlap=False, replays=False, qam=tables.QAM_64,
+                          rate=tables.RATE_08):
     """Plays frames back to back in the given header mode and job list, with
     the DRAM slow enough that the deinterleaver holds the equalizer back, and
     times every frame from the ring holding header k+1's CIR span to the
@@ -109,13 +120,16 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
     after the first announced one must be whole, every frame must be taken
     by the sequencer as soon as it is ready, so that the sequencer keeps up
     with the frame rate, and no frame may stay in work longer than the ring
-    can hold it. The worst frame time is reported against the frame time."""
+    can hold it. The worst frame time is reported against the frame time.
+    With overlap set, a frame must be taken while its predecessor is still
+    being read out. With replays set, the frame ring, the channel estimator,
+    header removal and the frame processing are replayed through their
+    models."""
     regs = Registers()
     limit = FRAME_CYCLES[hdr_mode]
     frames = FRAMES[hdr_mode]
-    mode = tx.TxMode(hdr_mode=hdr_mode, carrier=carrier, qam=tables.QAM_64, rate=tables.RATE_08,
-                     tdi_m=2)
-    bench = Bench(dut, axi_stall=DRAM_STALL, seed=seed)
+    mode = tx.TxMode(hdr_mode=hdr_mode, carrier=carrier, qam=qam, rate=rate, tdi_m=2)
+    bench = Bench(dut, axi_stall=dram_stall, seed=seed)
     sender, i_samples, q_samples = harness.make_stream(mode, frames, seed)
     harness.write_samples(seed, i_samples, q_samples)
     bench.regs = regs
@@ -192,6 +206,29 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed):
     dut._log.info(summary)
     with (harness.build_dir() / "frame_time.txt").open("w") as log:
         log.write(summary + "\n")
+
+    # Frames taken before their predecessor's release
+    overlapped = [row["frame"] for row, following in zip(rows, rows[1:])
+                  if row["released"] is not None and following["taken"] < row["released"]]
+    dut._log.info(f"frames taken during the readout of {overlapped}")
+    if overlap and not overlapped:
+        failures.append("no frame was taken during its predecessor's readout")
+
+    # Unit replays
+    if replays:
+        config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter)
+        checks = [
+            ("frame ring", lambda: replay.check_fring(start, end)),
+            ("channel estimator and header removal",
+             lambda: replay.check_frame_units(start, end, config, hdr_mode)),
+            ("frame processing", lambda: replay.check_frames(start, end, config, hdr_mode)),
+        ]
+        for unit, check in checks:
+            compared, errors = check()
+            dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
+            if not compared:
+                failures.append(f"{unit}: nothing to compare")
+            failures += [f"{unit}: {error}" for error in errors[:3]]
     assert not failures, failures
 
 
@@ -226,6 +263,18 @@ async def tput_mc2_pn595(dut):
 @cocotb.test()
 async def tput_mc2_pn945(dut):
     await throughput_case(dut, "tput_mc2_pn945", 2, 0, 1, seed=76)
+
+
+@cocotb.test()
+async def tput_overlap_mc2_pn945(dut):
+    await throughput_case(dut, "tput_overlap_mc2_pn945", 2, 0, 1, seed=77,
+                          dram_stall=DRAM_STALL_OVERLAP, overlap=True, replays=True,
+                          qam=tables.QAM_16, rate=tables.RATE_06)
+
+
+@cocotb.test()
+async def tput_replay_mc2_pn945(dut):
+    await throughput_case(dut, "tput_replay_mc2_pn945", 2, 0, 1, seed=76, replays=True)
 
 
 # ============================================================================
