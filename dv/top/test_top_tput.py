@@ -20,9 +20,9 @@ RING_SAMPLES = 12_288
 CYCLES_PER_SAMPLE = 80
 HDR_NAMES = {0: "PN420", 1: "PN595", 2: "PN945"}
 
-# A frame is taken in the cycle after it becomes ready in the ring, or one
-# later when the release of its predecessor falls in that cycle
-MAX_WAIT = 2
+# The announcement valid rises in the cycle after the write that makes a
+# frame ready, and a sequencer that keeps up takes it in that cycle
+MAX_WAIT = 1
 
 
 def ring_limit(hdr_mode):
@@ -32,10 +32,11 @@ def ring_limit(hdr_mode):
     frame = tables.HDR_LEN[hdr_mode] + tables.BODY_LEN
     return (RING_SAMPLES - CIR_SPAN - frame) * CYCLES_PER_SAMPLE
 
+
 # Every AXI channel of the DRAM model stalls in 99% of cycles, so a beat
 # takes about 100 cycles and the branch write buffers fill while eq reads a
 # frame out. The DRAM still carries a frame's writes and reads in under a
-# frame time, so it slows the readout and loses nothing.
+# frame time.
 DRAM_STALL = 0.99
 
 # At 99.5% the readout of the first frame at PN945 with two iterations runs
@@ -144,8 +145,8 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
     await bench.wait_played()
     await ClockCycles(dut.clk, 2 * limit)
     start, end = bench.start_cycles, int(dut.core_cycles.value)
-    cycles, rate = bench.throughput()
-    dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")
+    cycles, speed = bench.throughput()
+    dut._log.info(f"{cycles} core cycles at {speed:.0f} cycles per second")
 
     # Every announced frame, then the whole ones after the first
     rows = frame_times(start, end)
