@@ -31,6 +31,16 @@ top-level suites were run compiled by make test.
        specification needs a noise estimate, or another step, that holds
        for paths up to the PN420 guard.
 
+   * - top_causes_ts.noise_burst_aborts
+     - A noise burst 20 dB above the signal over four bodies, with the
+       real-time abort on. During the burst the SI passes its reset
+       threshold (SI_THRESH 0x100, an absolute correlation) with wrong
+       modes, so M changes by SI and the deinterleaver restarts twice. The
+       packets around the burst are discarded rather than flagged, where the
+       test expects flagged packets. An SI threshold relative to the
+       symbols' energy, or a change of M only after a repeated decision,
+       would avoid it.
+
 Missed targets
 ==============
 
@@ -85,6 +95,19 @@ listed in the table below.
        scale or phase error of the whole frame. Its cause is not found. The
        echo figure was measured before frames were timed on the first path,
        and make mer was not run again.
+   * - Frame processing of one frame within one frame time
+     - Single carrier, two iterations, PN945: 384,595 cycles against
+       378,000 on the frame that rebuilds the autocorrelation table (make
+       throughput)
+     - The next frame's ring correlation runs beside the readout, so no
+       frame waits and the throughput holds, but that frame's latency
+       exceeds the frame time. Every other list and header mode fits, the
+       worst multi-carrier figure being 354,825 (two iterations, PN945).
+       The cases stall the DRAM in 99% of cycles. Backpressure from the
+       LDPC decoder and the TS port at M = 1 is not covered, and a readout
+       of the length seen in the PN945 echo suite with one iteration
+       (88,438 cycles) would exceed what the overlap hides with two
+       iterations.
    * - Channel estimator step within 72,000 cycles at PN945
      - 61,823 cycles with two paths, 78,101 with 120 candidates (make
        test-chest_span)
@@ -125,7 +148,8 @@ testbench, synthesis or reasoning.
   window is about three quarters of a frame. MODE.CARRIER is sampled by the
   sequencer when it takes a frame and by eq and fdi at the output step, so a
   change while the receiver runs can split a frame between job lists.
-* Mode changes: one frame whose SI is decided wrongly with another M
+* Mode changes: the SI threshold is an absolute correlation, so noise far
+  above the signal passes it with random modes. One frame whose SI is decided wrongly with another M
   restarts the deinterleaver twice, losing up to 2,652 x M symbols each
   time. At a header-mode change the frame before the change is
   reconstructed with the new header read in the old mode, and codewords
