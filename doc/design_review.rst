@@ -152,8 +152,14 @@ The findings of the first review are listed in the table below.
        fseq.job_lists and the chest suite log per-job and per-step cycles.
        top_counters.counters_lock_and_frames measures the serial path of a
        PN420 frame with one iteration at the top level (about 72,000
-       cycles, at most 85,452). Two iterations and PN945 are not measured
-       at the top level.
+       cycles, at most 85,452). make throughput times every list at PN420,
+       PN595 and PN945 with frames back to back and the DRAM stalled in 99%
+       of cycles: the worst frame times are 190,876 and 354,825 cycles
+       (multi-carrier, one and two iterations) and 218,107 and 384,595
+       (single carrier), all at PN945 on the frame that rebuilds the
+       autocorrelation table. The sequencer takes the next frame when the
+       readout is issued and runs its ring correlation beside it, so no
+       frame waited. The single-carrier figure exceeds 378,000 (listed).
 
 Cases from the second review
 ============================
