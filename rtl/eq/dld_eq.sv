@@ -65,8 +65,6 @@ module dld_eq
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned OUT_DEPTH = 32;
   localparam int unsigned MMSE_LAT = 14;
-  localparam int unsigned K1_MAX = 63;
-  localparam int unsigned K2_MAX = 60;
   localparam int unsigned SYM_IDX_W = $clog2(SI_LEN);
   localparam logic [2*H_W-1:0] SC_UNITY = {H_W'(1), H_W'(0)};
 
@@ -106,204 +104,31 @@ module dld_eq
   end
 
   // ==========================================================================
-  // H_READ: engine output order into the carrier-indexed H store
+  // H_READ and the H store
   // ==========================================================================
-  // Two sweeps over the engine buffer. The scan sweep finds the peak of the
-  // CFR words and the write sweep stores them shifted by the store shift.
-  // Physical address 60 k1 + k2 holds carrier k1 + 63 k2, so the carrier
-  // index follows from two counters.
-  typedef enum logic [1:0] {
-    H_IDLE,
-    H_SCAN,
-    H_WAIT,
-    H_WRITE
-  } h_phase_e;
+  logic signed [HEXP_W-1:0] h_exp;
+  logic        [ 2*H_W-1:0] h_ram_rdata;
+  logic                     h_read_busy;
 
-  localparam int unsigned H_WAIT_CYCLES = XF_RD_LAT + 2;
-  localparam int unsigned H_WAIT_W = $clog2(H_WAIT_CYCLES + 1);
-  localparam int unsigned H_SHIFT_W = $clog2(XF_W - H_W + 2);
-
-  h_phase_e                       h_phase;
-  logic           [          5:0] read_k1;
-  logic           [          5:0] read_k2;
-  dld_body_addr_t                 read_addr;
-  dld_body_addr_t                 read_carrier;
-  logic                           read_last;
-  logic                           read_issue;
-  logic           [ H_WAIT_W-1:0] h_wait_count;
-  logic           [XF_RD_LAT-1:0] h_rd_valid_pipe;
-  logic           [XF_RD_LAT-1:0] h_rd_write_pipe;
-  logic           [XF_RD_LAT-1:0] h_wr_last_pipe;
-  dld_body_addr_t                 h_wr_carrier_pipe[XF_RD_LAT];
-  logic           [     XF_W-1:0] h_peak;
-  logic           [H_SHIFT_W-1:0] h_shift;
-  logic signed    [    EXP_W-1:0] cfr_exp;
-  logic signed    [   HEXP_W-1:0] h_exp;
-
-  assign h_read_active = (h_phase != H_IDLE);
-  assign read_issue    = (h_phase == H_SCAN) || (h_phase == H_WRITE);
-  assign read_last     = (read_k1 == 6'(K1_MAX - 1)) && (read_k2 == 6'(K2_MAX - 1));
-
-  function automatic logic [XF_W-1:0] fold(input logic signed [XF_W-1:0] value);
-    fold = value[XF_W-1] ? ~value : value;
-  endfunction
-
-  // Store shift from the bit length of the peak
-  function automatic logic [H_SHIFT_W-1:0] store_shift(input logic [XF_W-1:0] peak);
-    store_shift = '0;
-    for (int b = H_W - 1; b < XF_W; b++) begin
-      if (peak[b]) begin
-        store_shift = H_SHIFT_W'(b - (H_W - 2));
-      end
-    end
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h_phase      <= H_IDLE;
-      read_k1      <= '0;
-      read_k2      <= '0;
-      read_addr    <= '0;
-      read_carrier <= '0;
-      h_wait_count <= '0;
-      cfr_exp      <= '0;
-      h_shift      <= '0;
-      h_exp        <= '0;
-    end else begin
-      case (h_phase)
-        H_IDLE: begin
-          if (h_read_start) begin
-            h_phase <= H_SCAN;
-            cfr_exp <= xf_eq_result_exp;
-          end
-        end
-        H_WAIT: begin
-          if (h_wait_count == '0) begin
-            h_phase <= H_WRITE;
-            h_shift <= store_shift(h_peak);
-            h_exp   <= HEXP_W'(cfr_exp) + HEXP_W'(store_shift(h_peak));
-          end else begin
-            h_wait_count <= h_wait_count - 1'b1;
-          end
-        end
-        default: begin
-          if (read_last) begin
-            h_phase      <= (h_phase == H_SCAN) ? H_WAIT : H_IDLE;
-            h_wait_count <= H_WAIT_W'(H_WAIT_CYCLES - 1);
-          end
-        end
-      endcase
-
-      // Address and carrier counters
-      if (!read_issue) begin
-        read_k1      <= '0;
-        read_k2      <= '0;
-        read_addr    <= '0;
-        read_carrier <= '0;
-      end else if (read_last) begin
-        read_k1      <= '0;
-        read_k2      <= '0;
-        read_addr    <= '0;
-        read_carrier <= '0;
-      end else if (read_k2 == 6'(K2_MAX - 1)) begin
-        read_addr    <= read_addr + 1'b1;
-        read_k2      <= '0;
-        read_k1      <= read_k1 + 1'b1;
-        read_carrier <= BODY_ADDR_W'(read_k1) + 1'b1;
-      end else begin
-        read_addr    <= read_addr + 1'b1;
-        read_k2      <= read_k2 + 1'b1;
-        read_carrier <= read_carrier + BODY_ADDR_W'(K1_MAX);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h_rd_valid_pipe <= '0;
-      h_rd_write_pipe <= '0;
-      h_wr_last_pipe  <= '0;
-    end else begin
-      h_rd_valid_pipe <= {h_rd_valid_pipe[XF_RD_LAT-2:0], read_issue};
-      h_rd_write_pipe <= {h_rd_write_pipe[XF_RD_LAT-2:0], h_phase == H_WRITE};
-      h_wr_last_pipe  <= {h_wr_last_pipe[XF_RD_LAT-2:0], (h_phase == H_WRITE) && read_last};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    h_wr_carrier_pipe[0] <= read_carrier;
-    for (int s = 1; s < XF_RD_LAT; s++) begin
-      h_wr_carrier_pipe[s] <= h_wr_carrier_pipe[s-1];
-    end
-  end
-
-  // Peak of the scan sweep
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h_peak <= '0;
-    end else if (h_read_start && (h_phase == H_IDLE)) begin
-      h_peak <= '0;
-    end else if (h_rd_valid_pipe[XF_RD_LAT-1] && !h_rd_write_pipe[XF_RD_LAT-1]) begin
-      h_peak <= h_peak | fold(xf_eq_rd_data.re) | fold(xf_eq_rd_data.im);
-    end
-  end
-
-  assign h_read_done = h_wr_last_pipe[XF_RD_LAT-1];
-
-  function automatic logic signed [H_W-1:0] round_h(input logic signed [XF_W-1:0] value,
-                                                    input logic [H_SHIFT_W-1:0] shift);
-    logic signed [XF_W:0] sum;
-    sum = ((XF_W + 1)'(value) + (XF_W + 1)'((1 << shift) >> 1)) >>> shift;
-    if (sum > (XF_W + 1)'(2 ** (H_W - 1) - 1)) begin
-      round_h = H_W'(2 ** (H_W - 1) - 1);
-    end else begin
-      round_h = H_W'(sum);
-    end
-  endfunction
-
-  // ==========================================================================
-  // H store
-  // ==========================================================================
-  logic                       h_ram_en;
-  logic                       h_ram_we;
-  dld_body_addr_t             h_ram_addr;
-  logic           [2*H_W-1:0] h_ram_wdata;
-  logic           [2*H_W-1:0] h_ram_rdata;
-
-  always_comb begin
-    h_ram_we = h_rd_valid_pipe[XF_RD_LAT-1] && h_rd_write_pipe[XF_RD_LAT-1];
-    h_ram_en = h_ram_we || fdi_eq_valid || rmw_take;
-    if (h_ram_we) begin
-      h_ram_addr = h_wr_carrier_pipe[XF_RD_LAT-1];
-    end else if (rmw_active) begin
-      h_ram_addr = rmw_carrier;
-    end else begin
-      h_ram_addr = fdi_eq_carrier;
-    end
-  end
-
-  assign h_ram_wdata = {round_h(xf_eq_rd_data.re, h_shift), round_h(xf_eq_rd_data.im, h_shift)};
-
-  // Packed 8 words to a masked register-file row. A write leaves the
-  // read data unchanged, as on a one-port RAM.
-  dld_ram_1r1w_pack #(
-      .WORDS(BODY_LEN),
-      .WIDTH(2 * H_W),
-      .SLOTS(8)
-  ) u_h_ram (
-      .clk    (clk),
-      .wr_en  (h_ram_en && h_ram_we),
-      .wr_addr(h_ram_addr),
-      .wr_data(h_ram_wdata),
-      .rd_en  (h_ram_en && !h_ram_we),
-      .rd_addr(h_ram_addr),
-      .rd_data(h_ram_rdata)
+  dld_eq_hstore u_hstore (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .h_read_start    (h_read_start),
+      .h_read_active   (h_read_active),
+      .h_read_done     (h_read_done),
+      .h_read_busy     (h_read_busy),
+      .h_exp           (h_exp),
+      .eq_xf_rd_en     (eq_xf_rd_en),
+      .eq_xf_rd_addr   (eq_xf_rd_addr),
+      .xf_eq_rd_data   (xf_eq_rd_data),
+      .xf_eq_result_exp(xf_eq_result_exp),
+      .fdi_eq_valid    (fdi_eq_valid),
+      .fdi_eq_carrier  (fdi_eq_carrier),
+      .rmw_active      (rmw_active),
+      .rmw_take        (rmw_take),
+      .rmw_carrier     (rmw_carrier),
+      .h_ram_rdata     (h_ram_rdata)
   );
-
-  always_comb begin
-    eq_xf_rd_en   = read_issue;
-    eq_xf_rd_addr = read_addr;
-  end
 
   // ==========================================================================
   // OUTPUT: frame constants
@@ -328,6 +153,7 @@ module dld_eq
       .cfg_rx           (cfg_rx),
       .output_take      (output_start && !output_active),
       .pass_take        (rmw_start && !rmw_active),
+      .pass_slice       (fseq_eq_step == EQ_STEP_SLICE),
       .frame            (fseq_eq_frame),
       .chest_eq_noise_var(chest_eq_noise_var),
       .xf_eq_result_exp (xf_eq_result_exp),
@@ -382,7 +208,7 @@ module dld_eq
     end
     if (carrier_valid_r1) begin
       body_r2 <= body_r1;
-      h_r2    <= (single && output_active) ? SC_UNITY : h_ram_rdata;
+      h_r2    <= single ? SC_UNITY : h_ram_rdata;
     end
   end
 
@@ -571,6 +397,7 @@ module dld_eq
       .rst_n                (rst_n),
       .pass_start           (rmw_start && !rmw_active),
       .pass_step            (fseq_eq_step),
+      .pass_single          (!SMALL && (cfg_rx.mode.carrier == CARRIER_SINGLE)),
       .pass_qam             (cfg_rx.mode.qam),
       .pass_auto            (cfg_rx.auto_mode),
       .pass_frame           (fseq_eq_frame.frame_num),
@@ -590,6 +417,7 @@ module dld_eq
       .eq_xf_rmw_data       (eq_xf_rmw_data),
       .word_take            (rmw_take),
       .word_carrier         (rmw_carrier),
+      .word_addr            (xf_eq_rmw_data.addr),
       .eq_fdi_pos_rd_en     (eq_fdi_pos_rd_en),
       .eq_fdi_pos_rd_carrier(eq_fdi_pos_rd_carrier),
       .fdi_eq_pos           (fdi_eq_pos),
@@ -632,13 +460,13 @@ module dld_eq
   end
 
   assign eq_ctrl_idle = !h_read_active && !output_active && !rmw_active && !si_busy
-                     && (h_rd_valid_pipe == '0) && !fifo_out_valid && !mer_busy;
+                     && !h_read_busy && !fifo_out_valid && !mer_busy;
 
   logic unused_ok;
   assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
                        mmse_denom_lead, mmse_recip_valid, mmse_recip,
                        cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
                        fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
-                       xf_eq_rmw_data.addr, xf_eq_rmw_data.exp, xf_eq_rmw_data.last};
+                       xf_eq_rmw_data.exp, xf_eq_rmw_data.last};
 
 endmodule

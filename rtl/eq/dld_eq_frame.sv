@@ -20,6 +20,7 @@ module dld_eq_frame
     input dld_cfg_rx_t                     cfg_rx,
     input logic                            output_take,
     input logic                            pass_take,
+    input logic                            pass_slice,
     input dld_ring_frame_t                 frame,
     input logic            [  NOISE_W-1:0] chest_eq_noise_var,
     input dld_exp_t                        xf_eq_result_exp,
@@ -77,14 +78,15 @@ module dld_eq_frame
   endfunction
 
   // ==========================================================================
-  // Carrier mode of the output step
+  // Carrier mode of the output step and the slice pass
   // ==========================================================================
-  assign single_take = !SMALL && output_take && (cfg_rx.mode.carrier == CARRIER_SINGLE);
+  assign single_take = !SMALL && (output_take || (pass_take && pass_slice))
+                    && (cfg_rx.mode.carrier == CARRIER_SINGLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       single <= 1'b0;
-    end else if (output_take) begin
+    end else if (output_take || pass_take) begin
       single <= single_take;
     end
   end
@@ -113,8 +115,8 @@ module dld_eq_frame
         exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
       end
 
-      // A single-carrier output runs the carrier arithmetic with H = 1,
-      // no noise and eH = 0
+      // A single-carrier output or slice pass runs the carrier arithmetic
+      // with H = 1, no noise and eH = 0
       if (single_take) begin
         noise_var   <= '0;
         noise_shift <= '0;

@@ -15,6 +15,7 @@ module dld_eq_rmw
     // Pass control
     input  logic                        pass_start,
     input  dld_eq_step_e                pass_step,
+    input  logic                        pass_single,
     input  dld_qam_e                    pass_qam,
     input  logic                        pass_auto,
     input  dld_frame_num_t              pass_frame,
@@ -40,6 +41,7 @@ module dld_eq_rmw
     // Taken word toward the H store and the carrier pipeline
     output logic           word_take,
     output dld_body_addr_t word_carrier,
+    input  dld_body_addr_t word_addr,
 
     // Inverse permutation
     output logic           eq_fdi_pos_rd_en,
@@ -67,6 +69,7 @@ module dld_eq_rmw
   localparam int unsigned PROD_W = XF_W + H_W;
   localparam int unsigned SUM_W = PROD_W + 1;
   localparam dld_exp_t SYMBOL_EXP = -EXP_W'(12);
+  localparam dld_exp_t DECISION_EXP = -EXP_W'(8);
   localparam dld_body_addr_t LAST_ADDR = BODY_ADDR_W'(BODY_LEN - 1);
 
   localparam int unsigned LEVEL_4 = 2896;
@@ -81,6 +84,15 @@ module dld_eq_rmw
   localparam int unsigned DECISION_64_4 = 2528;
   localparam int unsigned DECISION_64_6 = 3792;
 
+  // Time-domain levels of a single-carrier slice, round(level x 4,096 / 1,066)
+  localparam int unsigned TIME_4 = 11128;
+  localparam int unsigned TIME_16_INNER = 4976;
+  localparam int unsigned TIME_16_OUTER = 14928;
+  localparam int unsigned TIME_64_1 = 2428;
+  localparam int unsigned TIME_64_3 = 7285;
+  localparam int unsigned TIME_64_5 = 12142;
+  localparam int unsigned TIME_64_7 = 16999;
+
   dld_eq_step_e                   rmw_step;
   dld_qam_e                       slice_qam;
   dld_exp_t                       rmw_exp;
@@ -91,6 +103,7 @@ module dld_eq_rmw
   logic                           rmw_pop;
   logic                           rmw_slice;
   logic                           rmw_mul_h;
+  logic                           slice_time;
 
   assign rmw_slice       = (rmw_step == EQ_STEP_SLICE);
   assign rmw_mul_h       = (rmw_step == EQ_STEP_MUL_H);
@@ -104,12 +117,16 @@ module dld_eq_rmw
       rmw_step    <= EQ_STEP_SLICE;
       slice_qam   <= QAM_4;
       rmw_exp     <= '0;
+      slice_time  <= 1'b0;
     end else if (pass_start) begin
       pass_active <= 1'b1;
       rmw_step    <= pass_step;
       slice_qam   <= pass_qam;
+      slice_time  <= pass_single && (pass_step == EQ_STEP_SLICE);
       if (pass_step == EQ_STEP_MUL_H) begin
         rmw_exp <= EXP_W'(HEXP_W'(buffer_exp) + h_exp + HEXP_W'(MUL_H_SHIFT));
+      end else if (pass_single && (pass_step == EQ_STEP_SLICE)) begin
+        rmw_exp <= DECISION_EXP;
       end else begin
         rmw_exp <= SYMBOL_EXP;
       end
@@ -150,16 +167,24 @@ module dld_eq_rmw
     end
   end
 
-  // SI test through the inverse permutation, aligned with the MMSE output
+  // Body position of each word, aligned with the MMSE output. A
+  // multi-carrier slice takes it through the inverse permutation, and a
+  // single-carrier slice runs on the inverse, which is in time order.
   logic                si_r2;
   logic [MMSE_LAT-1:0] si_pipe;
+  dld_body_addr_t      time_r1;
+  dld_body_addr_t      position_r1;
 
-  assign eq_fdi_pos_rd_en      = word_take && rmw_slice;
+  assign eq_fdi_pos_rd_en      = word_take && rmw_slice && !slice_time;
   assign eq_fdi_pos_rd_carrier = word_carrier;
+  assign position_r1           = slice_time ? time_r1 : fdi_eq_pos;
 
   always_ff @(posedge clk) begin
+    if (word_take) begin
+      time_r1 <= word_addr;
+    end
     if (carrier_valid_r1) begin
-      si_r2 <= (fdi_eq_pos < BODY_ADDR_W'(SI_LEN));
+      si_r2 <= (position_r1 < BODY_ADDR_W'(SI_LEN));
     end
     si_pipe <= {si_pipe[MMSE_LAT-2:0], si_r2};
   end
@@ -265,7 +290,7 @@ module dld_eq_rmw
 
   always_ff @(posedge clk) begin
     if (carrier_valid_r1) begin
-      index_r2 <= fdi_eq_pos - INDEX_W'(SI_LEN);
+      index_r2 <= position_r1 - INDEX_W'(SI_LEN);
     end
     index_r3     <= index_r2;
     visit_r3     <= VISIT_W'(visit_prod >> DIV52_SHIFT);
@@ -304,25 +329,28 @@ module dld_eq_rmw
   // Slicer
   // ==========================================================================
   function automatic logic signed [XF_W-1:0] slice_axis(input logic signed [SYM_IQ_W-1:0] value,
-                                                        input dld_qam_e qam);
+                                                        input dld_qam_e qam, input logic in_time);
     logic [SYM_IQ_W-1:0] magnitude;
     logic [    XF_W-1:0] level;
     magnitude = value[SYM_IQ_W-1] ? SYM_IQ_W'(-value) : SYM_IQ_W'(value);
     case (qam)
-      QAM_4:   level = XF_W'(LEVEL_4);
+      QAM_4:   level = in_time ? XF_W'(TIME_4) : XF_W'(LEVEL_4);
       QAM_16: begin
-        level = (magnitude >= SYM_IQ_W'(DECISION_16)) ? XF_W'(LEVEL_16_OUTER)
-                                                       : XF_W'(LEVEL_16_INNER);
+        if (magnitude >= SYM_IQ_W'(DECISION_16)) begin
+          level = in_time ? XF_W'(TIME_16_OUTER) : XF_W'(LEVEL_16_OUTER);
+        end else begin
+          level = in_time ? XF_W'(TIME_16_INNER) : XF_W'(LEVEL_16_INNER);
+        end
       end
       QAM_64: begin
         if (magnitude >= SYM_IQ_W'(DECISION_64_6)) begin
-          level = XF_W'(LEVEL_64_7);
+          level = in_time ? XF_W'(TIME_64_7) : XF_W'(LEVEL_64_7);
         end else if (magnitude >= SYM_IQ_W'(DECISION_64_4)) begin
-          level = XF_W'(LEVEL_64_5);
+          level = in_time ? XF_W'(TIME_64_5) : XF_W'(LEVEL_64_5);
         end else if (magnitude >= SYM_IQ_W'(DECISION_64_2)) begin
-          level = XF_W'(LEVEL_64_3);
+          level = in_time ? XF_W'(TIME_64_3) : XF_W'(LEVEL_64_3);
         end else begin
-          level = XF_W'(LEVEL_64_1);
+          level = in_time ? XF_W'(TIME_64_1) : XF_W'(LEVEL_64_1);
         end
       end
       default: level = '0;
@@ -452,8 +480,8 @@ module dld_eq_rmw
       result.re <= saturate_product(sum_re);
       result.im <= saturate_product(sum_im);
     end else if (rmw_slice) begin
-      result.re <= slice_axis(mmse_sym.re, carrier_qam);
-      result.im <= slice_axis(mmse_sym.im, carrier_qam);
+      result.re <= slice_axis(mmse_sym.re, carrier_qam, slice_time);
+      result.im <= slice_axis(mmse_sym.im, carrier_qam, slice_time);
     end else begin
       result <= mmse_wide;
     end

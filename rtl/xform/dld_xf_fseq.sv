@@ -107,17 +107,18 @@ module dld_xf_fseq
       6'd27:   return make(CLIENT_HDRRM, HR_STEP_BODY_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
       6'd28:   return make(CLIENT_EQ, EQ_STEP_MUL_W, JOB_RMW, GRANT_NONE, 1'b0);
       6'd29:   return make(CLIENT_NONE, 3'd0, JOB_INV, GRANT_NONE, 1'b0);
-      6'd30:   return make(CLIENT_HDRRM, HR_STEP_DEC_READ, JOB_NONE, GRANT_HDRRM, 1'b0);
-      6'd31:   return make(CLIENT_HDRRM, HR_STEP_WIN_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
-      6'd32:   return make(CLIENT_EQ, EQ_STEP_MUL_H, JOB_RMW, GRANT_NONE, 1'b0);
-      6'd33:   return make(CLIENT_NONE, 3'd0, JOB_INV, GRANT_NONE, 1'b0);
-      6'd34:   return make(CLIENT_HDRRM, HR_STEP_ECHO_READ, JOB_NONE, GRANT_HDRRM, 1'b0);
-      6'd35:   return make(CLIENT_CHEST, CH_STEP_WIN_CORR, JOB_NONE, GRANT_NONE, 1'b0);
-      6'd36:   return make(CLIENT_CHEST, CH_STEP_CFR_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
-      6'd37:   return make(CLIENT_EQ, EQ_STEP_H_READ, JOB_NONE, GRANT_EQ, 1'b0);
-      6'd38:   return make(CLIENT_HDRRM, HR_STEP_BODY_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
-      6'd39:   return make(CLIENT_EQ, EQ_STEP_MUL_W, JOB_RMW, GRANT_NONE, 1'b0);
-      6'd40:   return make(CLIENT_NONE, 3'd0, JOB_INV, GRANT_NONE, 1'b0);
+      6'd30:   return make(CLIENT_EQ, EQ_STEP_SLICE, JOB_RMW, GRANT_NONE, 1'b0);
+      6'd31:   return make(CLIENT_HDRRM, HR_STEP_DEC_READ, JOB_NONE, GRANT_HDRRM, 1'b0);
+      6'd32:   return make(CLIENT_HDRRM, HR_STEP_WIN_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
+      6'd33:   return make(CLIENT_EQ, EQ_STEP_MUL_H, JOB_RMW, GRANT_NONE, 1'b0);
+      6'd34:   return make(CLIENT_NONE, 3'd0, JOB_INV, GRANT_NONE, 1'b0);
+      6'd35:   return make(CLIENT_HDRRM, HR_STEP_ECHO_READ, JOB_NONE, GRANT_HDRRM, 1'b0);
+      6'd36:   return make(CLIENT_CHEST, CH_STEP_WIN_CORR, JOB_NONE, GRANT_NONE, 1'b0);
+      6'd37:   return make(CLIENT_CHEST, CH_STEP_CFR_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
+      6'd38:   return make(CLIENT_EQ, EQ_STEP_H_READ, JOB_NONE, GRANT_EQ, 1'b0);
+      6'd39:   return make(CLIENT_HDRRM, HR_STEP_BODY_LOAD, JOB_FWD, GRANT_NONE, 1'b0);
+      6'd40:   return make(CLIENT_EQ, EQ_STEP_MUL_W, JOB_RMW, GRANT_NONE, 1'b0);
+      6'd41:   return make(CLIENT_NONE, 3'd0, JOB_INV, GRANT_NONE, 1'b0);
       default: return make(CLIENT_EQ, EQ_STEP_OUTPUT, JOB_NONE, GRANT_FDI, 1'b1);
     endcase
   endfunction

@@ -81,19 +81,22 @@ class FrameChain:
             words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
             spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
             spectrum = [tuple(map(int, w)) for w in spectrum]
+            qam = cfg.qam
+            if cfg.auto_mode and self.history.entries:
+                qam = eq.slice_constellations(self.history, frame_num, self.active[1], cfg.qam)
             if cfg.carrier:
-                # Single carrier: the decisions are the equalized symbols
-                sliced, slice_exp = eq.rmw_mul_w(spectrum, body_exp, self.h, self.e_h,
-                                                 step.noise_var)
+                # Single carrier: multiply by W, inverse, then each symbol sliced
+                # in the constellation of its own frame
+                weighted, weighted_exp = eq.rmw_mul_w(spectrum, body_exp, self.h, self.e_h,
+                                                      step.noise_var)
+                time, time_exp = xform.engine_job(weighted, weighted_exp, inverse=True)
+                decided, decided_exp = eq.rmw_slice_time([tuple(map(int, w)) for w in time],
+                                                         time_exp, qam)
             else:
                 # Each data carrier sliced in the constellation of its own frame
-                qam = cfg.qam
-                if cfg.auto_mode and self.history.entries:
-                    qam = eq.slice_constellations(self.history, frame_num, self.active[1],
-                                                  cfg.qam)
                 sliced, slice_exp = eq.rmw_slice(spectrum, body_exp, self.h, self.e_h,
                                                  step.noise_var, self.perm, qam)
-            decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
+                decided, decided_exp = xform.engine_job(sliced, slice_exp, inverse=True)
             self.decisions.read([tuple(map(int, w)) for w in decided], decided_exp,
                                 self.hdr_mode, frame_num)
 

@@ -173,6 +173,41 @@ def rmw_slice(words, e_y, h, e_h, noise_var, perm, qam):
     return out, RMW_SYMBOL_EXP
 
 
+# The single-carrier slice runs on the inverse, in time order. Each word
+# passes the carrier arithmetic with H = 1, N0 = 0 and eH = 0, as in
+# sc_output, and its decision returns at the scale of the word, which is the
+# level times 2^12 / 1,066 at exponent -8.
+RMW_DECISION_EXP = -8
+TIME_GAIN_NUM    = 1 << 12
+
+
+def time_level(level):
+    """round(level x 4,096 / 1,066) with the sign of level."""
+    magnitude = (abs(level) * 2 * TIME_GAIN_NUM + GAIN_NUM) // (2 * GAIN_NUM)
+    return magnitude if level >= 0 else -magnitude
+
+
+def rmw_slice_time(words, e_t, qam):
+    """EQ_STEP_SLICE of a single-carrier frame: symbol n at location n, the
+    SI symbols (n below 36) in 4QAM and the others as rmw_slice takes qam.
+    Returns (words, -8)."""
+    out = []
+    for n in range(BODY_LEN):
+        re, im, _ = equalize(words[n], SC_UNITY, 0, e_t, 0)
+        if n < SI_LEN:
+            constellation = 1
+        elif isinstance(qam, int):
+            constellation = qam
+        else:
+            constellation = qam[n - SI_LEN]
+        if constellation in LEVELS:
+            out.append((time_level(slice_axis(re, constellation)),
+                        time_level(slice_axis(im, constellation))))
+        else:
+            out.append((0, 0))
+    return out, RMW_DECISION_EXP
+
+
 # ============================================================================
 # Constellation of each data symbol in the slice pass (DR-09)
 # ============================================================================

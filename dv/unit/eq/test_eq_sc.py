@@ -9,9 +9,10 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import test_eq as base
-from test_eq import (BODY_LEN, CHANNEL_GAIN, DATA_LEN, DFT_GAIN, QAM_16, QAM_64, RATE_06, SI_LEN,
-                     STEP_MUL_W, STEP_OUTPUT, block_exp, by_address, check_frame, checked,
-                     model, pack_cfg_rx, pack_cplx, pack_mode, run_rmw, run_step, to_int16)
+from test_eq import (BODY_LEN, CHANNEL_GAIN, DATA_LEN, DFT_GAIN, QAM_4, QAM_16, QAM_32, QAM_64,
+                     RATE_06, SI_LEN, STEP_MUL_W, STEP_OUTPUT, STEP_SLICE, block_exp, by_address,
+                     check_frame, checked, model, pack_cfg_rx, pack_cplx, pack_mode, run_rmw,
+                     run_step, to_int16)
 from dld_model import xform  # noqa: E402
 
 SI_THRESH = 20000
@@ -189,3 +190,112 @@ async def mc_frame_after_sc(dut):
     assert reads == [model.phys_addr(k) for k in sc.perm], "engine read addresses"
     assert events["si_ok"] == 1
     check_frame(out, expected, 8, base.mode_of(sc, tx_pattern), disc=False)
+
+
+async def count_position_reads(dut, counter):
+    while True:
+        await RisingEdge(dut.clk)
+        counter[0] += int(dut.eq_fdi_pos_rd_en.value)
+
+
+def symbol_errors(decided, body, qam):
+    """Data symbols whose decision is not the sent point, from the time-domain
+    levels of the slice."""
+    scale = model.time_level(4096)
+    errors = 0
+    for n in range(SI_LEN, BODY_LEN):
+        re, im = decided[n]
+        point = complex(re, im) / scale
+        errors += int(abs(point - body[n]) > 0.01)
+    return errors
+
+
+def decision_gain(time, time_exp, decided, decided_exp):
+    """Least-squares gain from the decisions to the words they replace."""
+    words = np.array([complex(*w) for w in time]) * 2.0 ** time_exp
+    points = np.array([complex(*w) for w in decided]) * 2.0 ** decided_exp
+    return float(np.real(np.vdot(points, words)) / np.vdot(points, points).real)
+
+
+@cocotb.test()
+@checked
+async def sc_slice_pass(dut):
+    """EQ_STEP_SLICE of single-carrier frames runs on the inverse in time
+    order: symbol n at location n, no carrier arithmetic with H, SI symbols in
+    4QAM, exponent -8 and the time-domain levels, bit-exact with the model in
+    4, 16, 32 and 64QAM of the manual mode with both streams stalling. No
+    position is read from the deinterleaver. At 25 dB every 16QAM data
+    symbol and all but 1% of the 64QAM ones are sliced to the point that was
+    sent, and the decisions keep the scale of the words within 5%."""
+    sc = base.Scenario(34)
+    await base.start(dut, pack_cfg_rx(auto=0, mode=pack_mode(1, QAM_16, RATE_06, 1)),
+                     thresh=SI_THRESH)
+    await base.write_tables(dut, sc)
+    h_store, h_exp, _ = await base.load_channel(dut, sc)
+    rng = random.Random(34)
+    reads = [0]
+    monitor = cocotb.start_soon(count_position_reads(dut, reads))
+    cases = [(QAM_16, 0.7, 0.6), (QAM_64, 0.5, 0.8), (QAM_4, 1.0, 0.4), (QAM_32, 0.8, 0.8)]
+    for qam, valid_prob, ready_prob in cases:
+        dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(1, qam, RATE_06, 1))
+        sent_qam = qam if qam in LEVELS else QAM_16
+        body, y_real, noise_var = transmit(sc, 9, 25.0, sent_qam)
+        time, time_exp, _ = await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+        expect, expect_exp = model.rmw_slice_time(time, time_exp, qam)
+        assert expect_exp == -8
+        before = reads[0]
+        returned, cycles = await run_rmw(dut, STEP_SLICE, time, time_exp, valid_prob,
+                                         ready_prob, rng)
+        base.check_rmw(returned, expect, expect_exp, f"time slice qam {qam}")
+        assert reads[0] == before, "deinterleaver positions read in a single-carrier slice"
+        decided = [(re, im) for _, re, im, _, _ in returned]
+        for n in range(SI_LEN):
+            assert abs(complex(*decided[n]) / model.time_level(4096) - body[n]) < 0.01, \
+                f"SI symbol {n} sliced to {decided[n]}"
+        if qam in LEVELS:
+            errors = symbol_errors(decided, body, qam)
+            dut._log.info("time slice qam %d: %d cycles, %d symbol errors", qam, cycles, errors)
+            # 64QAM at the post-MMSE SNR of this channel leaves a few errors
+            limit = 0 if qam == QAM_16 else DATA_LEN // 100
+            assert errors <= limit, f"{errors} symbol errors at 25 dB"
+            gain = decision_gain(time, time_exp, decided, expect_exp)
+            assert abs(gain - 1) < 0.05, f"decisions at {gain:.3f} of the word scale"
+        else:
+            assert all(w == (0, 0) for w in decided[SI_LEN:]), "32QAM data not zero"
+    monitor.kill()
+    assert int(dut.eq_ctrl_idle.value) == 1
+
+
+@cocotb.test()
+@checked
+async def sc_slice_mode_change(dut):
+    """DR-09 in single-carrier mode: after constellation changes every data
+    symbol of the time slice takes the constellation of the frame it was
+    mapped in, from its time index and branch (M = 3). A multiply by W
+    between slices still uses H."""
+    sc = base.Scenario(35)
+    plan = [(10, 5, QAM_16), (11, 6, QAM_64), (12, 7, QAM_4)]
+    for _, pattern, qam in plan:
+        sc.mapping[pattern] = {"valid": 1, "qam": qam, "rate": RATE_06, "tdi_m": 3}
+    await base.start(dut, pack_cfg_rx(auto=1, mode=pack_mode(1, QAM_16, RATE_06, 240)),
+                     thresh=SI_THRESH)
+    await base.write_tables(dut, sc)
+    h_store, h_exp, _ = await base.load_channel(dut, sc)
+    history = model.ModeHistory()
+    rng = random.Random(35)
+    for number, (frame_num, pattern, qam) in enumerate(plan):
+        body, y_real, noise_var = transmit(sc, pattern, 25.0, qam if qam != QAM_4 else QAM_16)
+        time, time_exp, _ = await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
+        _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, rng=rng)
+        assert events["si_ok"] == 1
+        history.decide(frame_num, qam)
+
+        received = frame_num + 1
+        modes = model.slice_constellations(history, received, 3, QAM_16)
+        expect, expect_exp = model.rmw_slice_time(time, time_exp, modes)
+        returned, _ = await run_rmw(dut, STEP_SLICE, time, time_exp, 0.7, 0.7, rng,
+                                    frame_num=received)
+        base.check_rmw(returned, expect, expect_exp, f"time slice of frame {received}")
+        counts = {q: modes.count(q) for q in set(modes)}
+        dut._log.info("time slice of frame %d: symbols per constellation %s", received, counts)
+        assert len(counts) == number + 1, counts

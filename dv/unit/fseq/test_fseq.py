@@ -43,8 +43,8 @@ LISTS = {
     ("multi", 2): [CORR, BODY, SLICE, INVERSE, DEC_READ, WINDOW, MUL_H, INVERSE, ECHO_READ,
                    WIN_CORR, CFR, H_READ, BODY, OUTPUT],
     ("single", 1): [CORR, CFR, H_READ, BODY, MUL_W, INVERSE, OUTPUT],
-    ("single", 2): [CORR, BODY, MUL_W, INVERSE, DEC_READ, WINDOW, MUL_H, INVERSE, ECHO_READ,
-                    WIN_CORR, CFR, H_READ, BODY, MUL_W, INVERSE, OUTPUT],
+    ("single", 2): [CORR, BODY, MUL_W, INVERSE, SLICE, DEC_READ, WINDOW, MUL_H, INVERSE,
+                    ECHO_READ, WIN_CORR, CFR, H_READ, BODY, MUL_W, INVERSE, OUTPUT],
 }
 
 READ_STEPS = {("eq", EQ_H_READ): "eq", ("hdrrm", HR_DEC_READ): "hdrrm",
