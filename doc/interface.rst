@@ -523,18 +523,16 @@ differ from those of section Signal levels are given in the table below.
        section 9.4). S / A is the unbiased SNR of frequency-domain MMSE, so
        one step is again about 3 dB.
    * - Decisions of iteration 2 (engine read by hdrrm)
-     - 16-bit words, result exponent
-     - sqrt(N) times the equalized symbols, unsliced.
+     - 16-bit words, exponent -8
+     - sqrt(N) times the sliced symbols in time order.
 
 In a two-iteration frame the decisions that header removal uses for the
-data echo are the equalized symbols of iteration 1 as they are, without a
-time-domain slicer. A slicer would need the constellation of the frame each
-symbol was mapped in (design review DR-09), which only the equalizer holds,
-and a further pass over the buffer. The unsliced symbols carry the
-equalizer's error into the data echo, so the cleaned header window keeps
-that error convolved with the channel. At 25 dB the error is about as strong
-as the channel noise in the window. This is a reasoned estimate, not a
-measured one.
+data echo are the equalized symbols of iteration 1 sliced in the time
+domain, by a slice pass over the inverse of the body multiplied by W. The
+36 SI symbols are sliced in 4QAM. Each data symbol is sliced in the
+constellation of the frame it was mapped in (design review DR-09), and a
+symbol of a constellation without a slicer (32QAM, 4QAM-NR) gives a decision
+of 0 (equalizer specification, section 9.2).
 
 The carrier mode is taken from MODE_ACTIVE.CARRIER by the frame sequencer
 when it takes a frame, and by the equalizer and the frequency deinterleaver

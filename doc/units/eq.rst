@@ -27,7 +27,8 @@ A single-carrier frame is equalized in the frequency domain by the same
 weight. The multiply-by-W pass leaves W Y in the engine buffer, the inverse
 job brings it back to the time domain, and the output step then scales the
 time-domain words to the symbol format with one CSI value for the whole
-frame (section 5.5).
+frame (section 5.5). In iteration 1 of a two-iteration frame a slice pass
+over the time-domain words gives header removal its decisions (section 9.2).
 
 2. Ports
 ========
@@ -382,7 +383,8 @@ eq_fseq_done pulses the cycle after the word with last set is taken.
 
 Every pass reads the word at physical address a as carrier
 k = floor(a / 60) + 63 (a mod 60), with H[k] from the H store and eH from
-the last H_READ. The words share the carrier pipeline of section 5.3, which
+the last H_READ. The single-carrier slice pass is the exception and reads
+address a as body symbol a (section 9.2). The words share the carrier pipeline of section 5.3, which
 cannot stall. A word is therefore taken only while fewer than 16 words are
 in the pipeline or in the 16-word return buffer, so the buffer never
 overflows and either stream may stall at any time. Without stalls the unit
@@ -399,9 +401,12 @@ is taken to the 6 bits of dld_exp_t, so a multiply by H whose e + eH exceeds
    * - Step
      - Returned word
      - Result exponent
-   * - EQ_STEP_SLICE
+   * - EQ_STEP_SLICE, multi-carrier
      - equalized and sliced carrier (section 9.2)
      - -12
+   * - EQ_STEP_SLICE, single carrier
+     - sliced time-domain symbol (section 9.2)
+     - -8
    * - EQ_STEP_MUL_H
      - word times Hm (section 9.3)
      - e + eH + 12
@@ -445,6 +450,40 @@ With auto_mode low, or with an empty history, every data carrier is sliced in
 cfg_rx.mode.qam. The bound of four changes is a limit of this build: a
 carrier mapped before the oldest kept change is sliced in the constellation
 of that change.
+
+A slice pass whose pulse finds cfg_rx.mode.carrier at 1 is a single-carrier
+slice. The sequencer runs it on the inverse of the body multiplied by W
+(transform engine specification, section 7.2), so address a holds
+sqrt(3,780) times body symbol a at the buffer exponent e. Each word passes
+the arithmetic of section 5.2 with the constants of section 5.5 (H = 1,
+Nm = 0, eH = 0, exponent fold e + 9), which gives the 14-bit symbol of the
+output step. No H store word or inverse permutation is read. Symbol a is an
+SI symbol for a below 36 and is sliced in 4QAM. Data symbol d = a - 36 takes
+its constellation from the history exactly as a data carrier does. Each
+axis is sliced as above, and the level L found is returned as the
+time-domain level round(L x 4,096 / 1,066) with the sign of the symbol, at
+result exponent -8. The time-domain levels are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constellation
+     - Level magnitudes
+     - Time-domain level magnitudes
+   * - 4QAM
+     - 2,896
+     - 11,128
+   * - 16QAM
+     - 1,295, 3,885
+     - 4,976, 14,928
+   * - 64QAM
+     - 632, 1,896, 3,160, 4,424
+     - 2,428, 7,285, 12,142, 16,999
+
+The gain G = 2,132 of section 5.5 is 1,066 x 2^-13, so a returned word at
+exponent -8 has the scale of the word it replaces to within the rounding of
+the level. A constellation without a slicer (32QAM, 4QAM-NR) returns 0, as
+in a multi-carrier slice. The small build has no single-carrier slice.
 
 9.3 EQ_STEP_MUL_H
 -----------------
@@ -504,6 +543,9 @@ The points below are known and not addressed in this build.
 * The symbols mapped in the frame in the buffer itself take the previous
   frame's constellation, so in the first frame after a change they are
   sliced in the old one. At M = 240 these are the 72 symbols of branch 0.
+* A slice in 32QAM or 4QAM-NR returns 0, so in these constellations
+  iteration 2 cancels no data echo and repeats the estimate of iteration 1.
+  This holds in both carrier modes.
 
 10. Events, status, reset and enable
 ====================================
@@ -619,6 +661,15 @@ the engine model. The tests are listed below.
    * - mc_frame_after_sc
      - a multi-carrier frame after a single-carrier one reads through the
        permutation and is bit-exact with the multi-carrier model
+   * - sc_slice_pass
+     - single-carrier slice bit-exact in 4, 16, 32 and 64QAM of the manual
+       mode with both streams stalling, exponent -8, no position read, SI
+       symbols decided right, no 16QAM and under 1% 64QAM symbol errors at
+       25 dB, and decisions within 5% of the scale of the words
+   * - sc_slice_mode_change
+     - DR-09 in single-carrier mode: after one, two and three constellation
+       changes each data symbol of the slice takes the constellation of the
+       frame it was mapped in
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step

@@ -128,10 +128,9 @@ level.
 
 HR_STEP_DEC_READ reads the engine buffer after the inverse of the sliced
 body, which holds the decisions in time order. In a single-carrier frame the
-buffer holds the inverse of the body multiplied by W, that is the equalized
-symbols themselves, and the unit stores them unsliced by the same rule
-(interface specification, section Single-carrier frames). The step does not
-depend on the carrier mode. The unit reads addresses 0 to
+buffer holds the equalized symbols sliced in the time domain (equalizer
+specification, section 9.2), and the unit stores them by the same rule. The
+step does not depend on the carrier mode. The unit reads addresses 0 to
 S-1 (the head of body k) and then 3,780-S to 3,779 (its tail), one per cycle.
 Each word w of the job's exponent e is stored as
 

@@ -465,23 +465,25 @@ the H it holds from the previous frame.
 2   HR_STEP_BODY_LOAD load, FWD
 3   EQ_STEP_MUL_W     RMW
 4   (none)            INV
-5   HR_STEP_DEC_READ               hdrrm
-6   HR_STEP_WIN_LOAD  load, FWD
-7   EQ_STEP_MUL_H     RMW
-8   (none)            INV
-9   HR_STEP_ECHO_READ              hdrrm
-10  CH_STEP_WIN_CORR
-11  CH_STEP_CFR_LOAD  load, FWD
-12  EQ_STEP_H_READ                 eq
-13  HR_STEP_BODY_LOAD load, FWD
-14  EQ_STEP_MUL_W     RMW
-15  (none)            INV
-16  EQ_STEP_OUTPUT                 fdi
+5   EQ_STEP_SLICE     RMW
+6   HR_STEP_DEC_READ               hdrrm
+7   HR_STEP_WIN_LOAD  load, FWD
+8   EQ_STEP_MUL_H     RMW
+9   (none)            INV
+10  HR_STEP_ECHO_READ              hdrrm
+11  CH_STEP_WIN_CORR
+12  CH_STEP_CFR_LOAD  load, FWD
+13  EQ_STEP_H_READ                 eq
+14  HR_STEP_BODY_LOAD load, FWD
+15  EQ_STEP_MUL_W     RMW
+16  (none)            INV
+17  EQ_STEP_OUTPUT                 fdi
 === ================= ============ ===========
 
-In the single-carrier lists HR_STEP_DEC_READ reads the inverse of the body
-multiplied by W, so header removal takes the equalized symbols unsliced as
-its decisions (interface specification, section Single-carrier frames).
+In the single-carrier two-iteration list the slice pass runs on the inverse
+of the body multiplied by W, so header removal takes the equalized symbols
+sliced in the time domain as its decisions (equalizer specification,
+section 9.2).
 
 In the small build (SMALL = 1) the single-carrier lists are absent and the
 multi-carrier lists run whatever cfg_rx.mode.carrier holds.

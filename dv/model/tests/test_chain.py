@@ -241,13 +241,15 @@ def test_fixed_chain_echo_40us():
 # ============================================================================
 # Single carrier
 # ============================================================================
-def sc_chain(hdr_mode, qam, two_iter, frames, snr_db=25.0, seed=9):
+def sc_chain(hdr_mode, qam, two_iter, frames, snr_db=25.0, seed=9, profile=None):
     """Per frame the fixed-point single-carrier chain's result, its data
     symbols at unit level and the sent ones, and the float chain's MER with
     as many iterations (None without noise)."""
     mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode, carrier=1, qam=qam)
     sender = tx.Transmitter(mode, seed=seed)
     symbols = sender.symbols(frames)
+    if profile is not None:
+        symbols = channel.multipath(symbols, profile, sps=1)
     rng = np.random.default_rng(seed)
     received = symbols if snr_db is None else channel.awgn(symbols, snr_db, rng, sps=1,
                                                            symbol_power=1.0)
@@ -303,6 +305,22 @@ def test_sc_mer_against_float():
             assert result.si_pattern == pattern
             # About 25 dB of post-equalizer SNR is CSI 8 (3 dB steps)
             assert {csi for _, _, csi in result.symbols} == {8}
+
+
+def test_sc_two_iterations_echo_40us():
+    # As in multi-carrier mode the comparison starts at frame 2
+    frames = 4
+    figures = {}
+    for two_iter in (0, 1):
+        rows = sc_chain(2, tables.QAM_16, two_iter, frames, seed=7, profile="echo_40us")
+        figures[two_iter] = [(mer_of(data, sent), bound) for _, data, sent, bound, _ in rows]
+        print(f"single carrier echo_40us PN945, {1 + two_iter} iterations, fixed against "
+              "float MER dB: " + " ".join(f"{a:.2f}/{b:.2f}" for a, b in figures[two_iter]))
+    one = [mer for mer, _ in figures[0]]
+    two = [mer for mer, _ in figures[1]]
+    assert np.mean(two[2:]) > np.mean(one[2:]), (one, two)
+    for f, (mer, bound) in enumerate(figures[1][2:], 2):
+        assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
 
 
 if __name__ == "__main__":

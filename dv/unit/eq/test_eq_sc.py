@@ -260,7 +260,7 @@ async def sc_slice_pass(dut):
             assert errors <= limit, f"{errors} symbol errors at 25 dB"
             gain = decision_gain(time, time_exp, decided, expect_exp)
             assert abs(gain - 1) < 0.05, f"decisions at {gain:.3f} of the word scale"
-        else:
+        elif qam not in model.LEVELS:
             assert all(w == (0, 0) for w in decided[SI_LEN:]), "32QAM data not zero"
     monitor.kill()
     assert int(dut.eq_ctrl_idle.value) == 1
