@@ -593,10 +593,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,205
-multi-carrier, two          153,003
-single carrier, one         76,470
-single carrier, two         180,329
+multi-carrier, one          49,257
+multi-carrier, two          153,163
+single carrier, one         76,550
+single carrier, two         188,256
 ========================== ==========================
 
 The same test reports the cycles of every engine job from its start to its
@@ -607,9 +607,9 @@ word in 70% of cycles.
 ============================================ ==================
 Job                                          Cycles
 ============================================ ==================
-forward with load (load at 80% of cycles)    24,447 to 24,549
-read-modify-write pass                       7,736 to 7,801
-inverse without load                         19,538
+forward with load (load at 80% of cycles)    24,473 to 24,572
+read-modify-write pass                       7,729 to 7,801
+inverse without load                         19,566
 ============================================ ==================
 
 9. Limitations
