@@ -224,9 +224,11 @@ async def sc_slice_pass(dut):
     order: symbol n at location n, no carrier arithmetic with H, SI symbols in
     4QAM, exponent -8 and the time-domain levels, bit-exact with the model in
     4, 16, 32 and 64QAM of the manual mode with both streams stalling. No
-    position is read from the deinterleaver. At 25 dB every 16QAM data
-    symbol and all but 1% of the 64QAM ones are sliced to the point that was
-    sent, and the decisions keep the scale of the words within 5%."""
+    position is read from the deinterleaver, while a multi-carrier slice of
+    the same words reads all 3,780 and matches its own model. At 25 dB every
+    16QAM data symbol and all but 1% of the 64QAM ones are sliced to the
+    point that was sent, and the decisions keep the scale of the words within
+    5%."""
     sc = base.Scenario(34)
     await base.start(dut, pack_cfg_rx(auto=0, mode=pack_mode(1, QAM_16, RATE_06, 1)),
                      thresh=SI_THRESH)
@@ -262,6 +264,15 @@ async def sc_slice_pass(dut):
             assert abs(gain - 1) < 0.05, f"decisions at {gain:.3f} of the word scale"
         elif qam not in model.LEVELS:
             assert all(w == (0, 0) for w in decided[SI_LEN:]), "32QAM data not zero"
+
+    # the same words as a multi-carrier slice read every position
+    dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(0, QAM_16, RATE_06, 1))
+    expect, expect_exp = model.rmw_slice(time, time_exp, h_store, h_exp, noise_var, sc.perm,
+                                         QAM_16)
+    before = reads[0]
+    returned, _ = await run_rmw(dut, STEP_SLICE, time, time_exp, 0.8, 0.8, rng)
+    base.check_rmw(returned, expect, expect_exp, "multi-carrier slice after a time slice")
+    assert reads[0] - before == BODY_LEN, f"{reads[0] - before} positions read"
     monitor.kill()
     assert int(dut.eq_ctrl_idle.value) == 1
 
