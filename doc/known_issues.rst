@@ -120,10 +120,6 @@ Features not built
 
 The features below are not built yet.
 
-* The single-carrier decisions of iteration 2 are the equalized symbols
-  unsliced, where the plan slices them in the time domain, so the
-  equalizer's error stays in the cleaned header window. Its effect on the
-  channel estimate was reasoned, not measured.
 * A carrier-mode change at the top level (top_modechg_carrier) decodes
   every counted packet, but the frame processing replay runs one carrier
   mode per stream and fails on the single-carrier frames.
@@ -195,7 +191,12 @@ testbench, synthesis or reasoning.
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears
   is taken only because the engine's load ready is high in that cycle.
-* Equalizer: the multiply-by-H result exponent wraps once the buffer and H
+* Equalizer: a slice in 32QAM or 4QAM-NR returns 0 in both carrier modes,
+  so iteration 2 cancels no data echo in these constellations. The
+  single-carrier slice pass adds about 7,800 engine cycles to the
+  single-carrier two-iteration list (188,256 cycles, make test-fseq), and
+  its MER gain on the 0 dB 40 us echo at PN945 is below 0.1 dB in the
+  model. The multiply-by-H result exponent wraps once the buffer and H
   exponents sum past 19, with no saturation. The history holds four
   constellation changes and no change of M. Symbols mapped in the frame
   being sliced take the previous frame's constellation (72 symbols at M =
