@@ -9,16 +9,20 @@ is 604.8 MHz (80 cycles per symbol).
 
 Every unit is written and passes its own testbench. At the top level the
 multi-carrier chain decodes 4, 16 and 64QAM at rates 0.4, 0.6 and 0.8,
-32QAM with its codeword phase search and 4QAM-NR, in the PN420, PN595 and
-PN945 header modes, with one or two reconstruction iterations, on AWGN, a
-short two-path channel and a 0 dB echo at 40 us, with every unit boundary
-checked bit for bit against the reference model. Lock within 30 frames from +-150 kHz and with the tuner
-clock 100 ppm off, core and tuner resets alone, a cleared enable, AXI write
-and read errors, stalls and a DRAM that never answers, a codeword that fails
-and a change of constellation and rate pass at the top level. The small
-build runs its own top-level test up to the deinterleaver. The
-single-carrier path, a change of header mode, carrier mode or M, and the
-targets listed in the known issues do not work yet.
+32QAM with its codeword phase search and 4QAM-NR, and the single-carrier
+chain decodes 16 and 64QAM, in the PN420, PN595 and PN945 header modes, with
+one or two reconstruction iterations, on AWGN, a short two-path channel
+with and without Doppler, a 0 dB echo at 40 us at PN945 and a -6 dB echo at
+the end of the PN945 span, with every unit boundary checked bit for bit
+against the reference model. Lock within 30 frames from +-150 kHz and with
+the tuner clock 100 ppm off, changes of constellation, rate, M and header
+mode signalled in mid-stream, core and tuner resets alone, a cleared
+enable, AXI write and read errors, stalls and a DRAM that never answers, a
+codeword that fails, the LDPC real-time budget at 64QAM rate 0.8 and every
+interrupt cause pass at the top level. The small build runs its own
+top-level test up to the deinterleaver. The 0 dB echo at 40 us at PN420,
+the replay across a carrier-mode change and the targets listed in the known
+issues do not work yet.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
@@ -38,15 +42,15 @@ The top-level suites (doc/verification.rst) run them together.
 | Unit | Built and tested |
 | --- | --- |
 | frontend | 16-deep asynchronous FIFO with joint two-domain reset, read at one sample per 8.5 cycles at the nominal resampler step and at least one per 16 at every step, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
-| acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, reaction to front-end losses, ring writer |
+| acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, restart at a front-end loss or sample gap, ring writer |
 | fring | 12,288-sample frame ring, write priority, two read ports, frame announcements, overrun |
-| chest | Header correlation on 16 lanes, ghost cancellation of the header autocorrelation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from a window behind the last tap, SNR |
+| chest | Header span copied from the ring, correlation on 16 lanes with the autocorrelation table built in the same pass, ghost cancellation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from header pairs clear of every path, SNR |
 | hdrrm | Header echo synthesis, head correction and tail restoration, iteration 2 (decision memory, decision window, data echo and cleaned header window) |
-| xform | One in-place 3,780-point engine, forward and inverse, Winograd kernels of 3, 4, 5, 7 and 9, block floating point, read-modify-write passes, frame sequencer for both carrier modes |
-| eq, fdi | MMSE with CSI and exponent folding, H store scaled to the CFR peak, slice, multiply-by-H and multiply-by-W passes with the pass exponent returned to the engine, slicing with the mode of the frame each symbol was mapped in, SI decoding over 64 patterns, MER, loaded frequency deinterleaving and its inverse |
-| tdi | 52-branch convolutional deinterleaver in DRAM, M from 1 to 720, branches of up to 63 words held on chip, 16 reads and 16 writes outstanding, error retry, exact per-burst age timeout, bounded drain and hung-DRAM report, clean restart |
-| demap | CSI-weighted max-log LLRs for 4, 16, 32 and 64QAM, 4QAM-NR over 256 loaded codewords, codewords that straddle symbols and frames, codeword phase search |
-| ldpc | Layered offset min-sum QC-LDPC decoder, P = 32 set per build, loaded shift tables for three rates checked against the limits and for repeated columns, zero-syndrome termination with the stable-decision rule, real-time abort |
+| xform | One in-place 3,780-point engine, forward and inverse, Winograd kernels of 3, 4, 5, 7 and 9, block floating point, read-modify-write passes, frame sequencer for both carrier modes that takes the next frame's correlation beside the final readout |
+| eq, fdi | MMSE with CSI and exponent folding, H store scaled to the CFR peak, slice, multiply-by-H and multiply-by-W passes with the pass exponent returned to the engine, slicing with the mode of the frame each symbol was mapped in, single-carrier output and time-domain slice with a per-frame CSI, SI decoding over 64 patterns, MER, loaded frequency deinterleaving and its inverse, time-order bypass for single carrier |
+| tdi | 52-branch convolutional deinterleaver in DRAM, M from 1 to 720 taken from each frame's mode (the SI in automatic mode) with a restart at a new M, branches of up to 63 words held on chip, 16 reads and 16 writes outstanding, error retry, exact per-burst age timeout, bounded drain and hung-DRAM report, clean restart |
+| demap | CSI-weighted max-log LLRs for 4, 16, 32 and 64QAM, 4QAM-NR over 256 loaded codewords, codewords that straddle symbols and frames, codeword phase search whose count restarts at a switch |
+| ldpc | Layered offset min-sum QC-LDPC decoder, P = 32 set per build, loaded shift tables for three rates checked against the limits and for repeated columns, zero-syndrome termination with the stable-decision rule, real-time abort after a per-codeword cycle budget |
 | outer | BCH t = 1 or 2 with loaded polynomials, realignment at every codeword start, failed words left uncorrected, descrambler, TS sync with flywheel and 0x47 on every packet, 24-packet output FIFO |
 | ctrl | APB4 register file, shadowed mode registers, table windows, interrupt, counters, small-build refusal of absent constellations |
 
@@ -105,6 +109,9 @@ are those of the requirements.
 | Equalized MER, fixed-point model chain against floating point, 25 dB AWGN / 0 dB echo at 40 us | 24.5 against 24.4 dB / 13.5 against 13.0 dB | within 0.5 dB | make models |
 | Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo | 20.6 against 24.5 dB / 18.7 against 22.3 dB / 1.3 against 11.7 dB | within 0.5 dB | make mer |
 | Serial path of one PN420 frame, one iteration | about 72,000 cycles | at most 336,000 | make test-top_counters |
+| Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 190,876 / 354,825 / 218,107 / 384,595 cycles | at most 378,000 | make throughput |
+| Channel estimator step at PN945, two paths | 61,823 cycles | at most 72,000 | make test-chest_span |
+| LDPC at the top level, 64QAM rate 0.8, PN420, 21.5 dB, reset values | 48 of 48 packets, no codeword aborted | | make test-top_realtime |
 | Small / large standard-cell area | 93.2% | at most 75% | make synth |
 | Standard-cell area, large build, memories in flops included | 67,827 um2 | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.52 Mbit in 210 macros | at most 1.5 Mbit | make synth |
