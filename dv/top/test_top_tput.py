@@ -217,7 +217,8 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
 
     # Unit replays
     if replays:
-        config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter)
+        config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, qam=qam, carrier=carrier,
+                                     tdi_m=mode.tdi_m)
         checks = [
             ("frame ring", lambda: replay.check_fring(start, end)),
             ("channel estimator and header removal",
