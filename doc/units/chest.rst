@@ -141,15 +141,22 @@ which is the complex noise variance of one received sample in LSB^2 (the sum
 of the I and Q variances).
 
 The window is placed from the lags of the taps sent by the step (lag 0 for
-the null tap). In the ring a path at lag d also brings the data of body k-1
-into every offset below d, so every tap must lie at or before F. There E is
-L-N-1 and D is the last tap lag. In the cleaned window of section 4 the data
-echoes are removed, and a path at lag d disturbs only the pairs whose later
-sample reaches its header echo, that is F + i < d <= F + i + N. There D is
-the last tap lag at or below L-N-1 (0 when there is none), and E is L-N-1 or,
-when a tap lies past L-N-1, the lag of the first such tap less N + 1,
-whichever is smaller. W is the first entry in the table below with F at or
-past D. When no entry fits, no pairs are read and noise_var keeps its value.
+the null tap). The first of the three rules below that fits is used, and
+when none fits no sample is read and noise_var keeps its value.
+
+1. Pairs clear of every data echo. A path at lag d brings the data of body
+   k-1 into every offset below d, so every tap must lie at or before F. Here
+   E is L-N-1 and D is the last tap lag.
+2. The header residual of section 3.3.1, when the last tap lies at or
+   before offset L-32.
+3. In the cleaned window of section 4 only, pairs that reach no header echo.
+   The data echoes are removed there, so a path at lag d disturbs only the
+   pairs whose later sample reaches its header echo, that is
+   F + i < d <= F + i + N. Here D is the last tap lag at or below L-N-1 (0
+   when there is none), and E is L-N-1 or, when a tap lies past L-N-1, the
+   lag of the first such tap less N + 1, whichever is smaller.
+
+For the pairs, W is the first entry in the table below with F at or past D.
 
 =======  ====  ====  =====
 Header   W     F     RN
@@ -165,11 +172,48 @@ PN945    32    402   1,024
 
 RN is round(2^16 / 2W), and F is given for E = L-N-1. With no tap past L-N-1
 the first row of each mode pairs the post-extension with the pre-extension.
-For example, taps at lags 0 and 944 at PN945 give no ring window, and in the
-cleaned window E = 432 and the 217 pairs from offset 216. The value is driven
-on chest_eq_noise_var and in the status until a later step estimates it
+For example, taps at lags 0 and 944 at PN945 leave no pairs clear of the
+data echo and no residual window, so the ring step keeps noise_var, and in
+the cleaned window E = 432 and the 217 pairs from offset 216. The value is
+driven on chest_eq_noise_var and in the status until a later step estimates it
 again. At PN595 the header has no extension, no pairs are read and noise_var
 keeps its value (zero after reset).
+
+3.3.1 Header residual
+~~~~~~~~~~~~~~~~~~~~~
+
+At offsets from the last tap lag D to L-1 the copy holds the echo of header
+k from every path and noise, but no data. At PN420 this is the only part of
+the header free of data when a path lies past the periodic part, because the
+previous body then reaches every pair. The unit reads the W samples at
+offsets L-W to L-1, with W the first entry in the table below for which L-W
+is at or past D, and subtracts the header echo of the taps as sent,
+
+    e[m] = sum over taps of s (re - im, re + im), s = b[m - lag]
+
+in 1/8 LSB, which is exact in 25 bits per component. Each component of the
+residual floor((8 r[m] - e[m] + 4) / 8) is clamped to plus or minus 2,047,
+and with S2 the sum of the squared components over the W samples,
+
+    noise_var = min(65535, floor(S2 RN / 2^16))
+
+=======  ====  =====  =====
+Header   W     L-W    RN
+=======  ====  =====  =====
+PN420    64    356    1,024
+PN420    32    388    2,048
+PN945    128   817    512
+PN945    64    881    1,024
+PN945    32    913    2,048
+=======  ====  =====  =====
+
+RN is round(2^16 / W). For each sample the unit reads every tap from the tap
+list memory of section 8 and the header bit at m - lag, then the sample, so
+the pass takes about W (K + 3) cycles for K taps. The residual also holds
+the error of the taps. In the ring step the body data in the correlation
+window disturbs the taps, so the estimate there runs high. With a 0 dB echo
+at lag 302 at PN420 and 25 dB SNR, make test-chest
+(zero_db_echo_40us_pn420) reads 2,425 against a noise variance of 1,012.
 
 3.4 Threshold and candidates
 ----------------------------
@@ -337,7 +381,8 @@ Correlation        945        44            q[l], 22-bit I and Q.
 Autocorrelation    945        12            A[d].
 Candidate list     128        58            Lag and 24-bit residuals (1R1W).
 Tracked CIR        945        48            Tap value and frame number.
-Tap list           128        42            Last tap list for the CIR load.
+Tap list           128        42            Last tap list for the CIR load and
+                                            the header residual.
 Window             1,889      24            Cleaned window or ring copy, 12-bit
                                             I and Q (1R1W).
 =================  =========  ============  ======================================
@@ -349,7 +394,8 @@ The budget of a correlation step is 72,000 cycles, one correlation of 945
 lags by 945 terms on 16 lanes and the cancellation of up to 128 taps. The
 correlation takes G (L + 15) cycles from the copy (57,600 at PN945), never
 waits on the ring and builds the table of section 3.1 in the same pass. The
-copy before it reads 2L-1 ring words. The noise pass reads at most 434 words,
+copy before it reads 2L-1 ring words. The noise pass reads at most 434 words
+from pairs, or W words and W K tap list words from the header residual,
 each threshold takes one scan of L cycles, the cancellation makes at most
 K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
 cycles per tap. The cancellation alone takes 17,673 cycles at K = 128, so by
@@ -389,15 +435,20 @@ The limitations known at this stage are listed below.
 - The correlation window extends L-1 samples into body k, so lags past zero
   see body data as well as noise. The threshold follows that level, and weak
   late paths can go undetected at high SNR.
-- A ring step with a path later than L-N-32 symbols (133 at PN420, 402 at
-  PN945) finds no noise window and keeps the previous noise variance, which
-  is zero after reset. With one iteration and such a path in every frame the
-  equalizer then works without a noise term, its CSI is 15 on every carrier
-  and the SNR reads 65535. A false tap late in the span has the same effect.
-  The shorter windows also make a noisier estimate (a relative standard
-  deviation of about 1/sqrt(2W), 12% at W = 32).
+- A step whose last tap lies past L-32 (388 at PN420, 913 at PN945) and
+  past the pair windows finds no noise window. The ring step then keeps the
+  previous noise variance, which is zero after reset. With one iteration and
+  such a path in every frame the equalizer then works without a noise term,
+  its CSI is 15 on every carrier and the SNR reads 65535. A false tap late in
+  the span has the same effect. The shorter windows also make a noisier
+  estimate (a relative standard deviation of about 1/sqrt(2W) for pairs and
+  1/sqrt(W) for the residual, so 12% for 32 pairs and 18% for 32
+  residual samples).
 - The cleaned window of iteration 2 is only as clean as the decisions of
-  iteration 1. Decision errors in the window raise the noise estimate.
+  iteration 1. Decision errors raise the noise estimate of the cleaned
+  pairs, which are therefore the last rule of section 3.3. With a 0 dB echo
+  at lag 302 at PN420 those pairs reach the previous body, and the 64QAM
+  decision errors at 25 dB would raise the estimate far above the noise.
 - The noise variance is not estimated at PN595.
 - With two iterations the taps of iteration 1 are continued from the
   previous window step but are not stored, so a frame whose window step is

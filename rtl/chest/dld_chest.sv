@@ -108,6 +108,11 @@ module dld_chest
   logic            [             15:0] noise_var;
   logic                                tap_fire;
   noise_win_t                          noise_win;
+  logic                                noise_list_rd_en;
+  logic            [   CAND_IDX_W-1:0] noise_list_rd_addr;
+  tap_entry_t                          noise_list_rd_data;
+  lag_t                                noise_hdr_idx;
+  logic                                noise_allow;
   logic                                corr_done;
   logic                                snr_finish;
 
@@ -292,6 +297,8 @@ module dld_chest
       .noise_wait   (state == CH_NOISE_WAIT),
       .noise_first  (noise_win.first),
       .noise_pairs  (noise_win.pairs),
+      .noise_residual(noise_win.residual),
+      .noise_allow  (noise_allow),
       .feed_take    (feed_take),
       .feed_offset  (feed_offset),
       .noise_offset (noise_offset),
@@ -342,7 +349,7 @@ module dld_chest
       .mode       (frame.hdr_mode),
       .idx_a      (corr_hdr_idx),
       .bit_a      (corr_hdr_bit),
-      .idx_b      (feed_offset[LAG_W-1:0]),
+      .idx_b      ((state == CH_NOISE_WAIT) ? noise_hdr_idx : feed_offset[LAG_W-1:0]),
       .bit_b      (feed_bit),
       .hdr_written(hdr_written)
   );
@@ -402,6 +409,14 @@ module dld_chest
       .tap_fire   (tap_fire),
       .tap_pos    (chest_hdrrm_tap.pos),
       .start      (state == CH_NOISE),
+      .run        (state == CH_NOISE_WAIT),
+      .tap_count  (tap_count),
+      .list_rd_en (noise_list_rd_en),
+      .list_rd_addr(noise_list_rd_addr),
+      .list_rd_data(noise_list_rd_data),
+      .hdr_idx    (noise_hdr_idx),
+      .hdr_bit    (feed_bit),
+      .read_allow (noise_allow),
       .in_valid   ((state == CH_NOISE_WAIT) && win_noise_valid),
       .in_data    (win_rdata),
       .scale      (state == CH_NOISE_SCALE),
@@ -511,6 +526,9 @@ module dld_chest
       .load_ready   (xf_chest_load_ready),
       .load_data    (chest_xf_load_data),
       .tap_count    (tap_count),
+      .noise_rd_en  (noise_list_rd_en),
+      .noise_rd_addr(noise_list_rd_addr),
+      .noise_rd_data(noise_list_rd_data),
       .done         (track_done),
       .busy         (track_busy)
   );

@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_chest_feed.sv : ring copy, correlation feed and noise pair reads
+// dld_chest_feed.sv : ring copy, correlation feed and noise reads
 // ============================================================================
 
 module dld_chest_feed
@@ -20,6 +20,8 @@ module dld_chest_feed
     input  logic                                    noise_wait,
     input  lag_t                                    noise_first,
     input  logic           [      NOISE_PAIR_W-1:0] noise_pairs,
+    input  logic                                    noise_residual,
+    input  logic                                    noise_allow,
     output logic                                    feed_take,
     output logic           [              STEP_W:0] feed_offset,
     output logic           [              STEP_W:0] noise_offset,
@@ -87,12 +89,13 @@ module dld_chest_feed
   // ==========================================================================
   // Noise pairs from the window copy
   // ==========================================================================
-  assign noise_offset = (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
-                        (noise_req[0] ? (STEP_W + 1)'(hdr_core(
-      hdr_mode
-  )) : '0);
-  assign noise_total = {noise_pairs, 1'b0};
-  assign noise_read = noise_wait && (noise_req != noise_total) && !flush;
+  // Residual samples are read once each, in order
+  assign noise_offset = noise_residual ?
+      (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req) :
+      (STEP_W + 1)'(noise_first) + (STEP_W + 1)'(noise_req[NOISE_PAIR_W:1]) +
+      (noise_req[0] ? (STEP_W + 1)'(hdr_core(hdr_mode)) : '0);
+  assign noise_total = noise_residual ? (NOISE_PAIR_W + 1)'(noise_pairs) : {noise_pairs, 1'b0};
+  assign noise_read = noise_wait && noise_allow && (noise_req != noise_total) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// dld_chest_noise.sv : noise variance from the periodic header
+// dld_chest_noise.sv : noise variance from the header
 // ============================================================================
 
 module dld_chest_noise
@@ -15,6 +15,14 @@ module dld_chest_noise
     input  logic                           tap_fire,
     input  lag_t                           tap_pos,
     input  logic                           start,
+    input  logic                           run,
+    input  logic          [CAND_CNT_W-1:0] tap_count,
+    output logic                           list_rd_en,
+    output logic          [CAND_IDX_W-1:0] list_rd_addr,
+    input  tap_entry_t                     list_rd_data,
+    output lag_t                           hdr_idx,
+    input  logic                           hdr_bit,
+    output logic                           read_allow,
     input  logic                           in_valid,
     input  dld_cplx12_t                    in_data,
     input  logic                           scale,
@@ -44,6 +52,18 @@ module dld_chest_noise
   lag_t                          tap_early;
   lag_t                          tap_late;
   logic                          late_found;
+  noise_win_t                    ring_win;
+  noise_win_t                    residual_win;
+  logic                          list_valid;
+  logic                          echo_done;
+  logic                          echo_wait;
+  logic        [ CAND_CNT_W-1:0] echo_tap;
+  lag_t                          echo_count;
+  lag_t                          echo_offset;
+  logic signed [     ECHO_W-1:0] echo_re;
+  logic signed [     ECHO_W-1:0] echo_im;
+  logic signed [   TAP_W:0]      tap_diff;
+  logic signed [   TAP_W:0]      tap_sum;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
@@ -63,6 +83,21 @@ module dld_chest_noise
     logic [PROD_W:0] scaled;
     scaled = (PROD_W + 1)'(high) + (PROD_W + 1)'(low >> 16);
     return (scaled > (PROD_W + 1)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  endfunction
+
+  // (8 r - e + 4) >> 3, limited like a pair difference
+  function automatic logic signed [DIFF_W-1:0] sat_residual(
+      input logic signed [SAMPLE_W-1:0] sample, input logic signed [ECHO_W-1:0] echo);
+    logic signed [ECHO_W+1:0] scaled;
+    logic signed [ECHO_W-2:0] diff;
+    scaled = ((ECHO_W + 2)'(sample) <<< 3) - (ECHO_W + 2)'(echo) + (ECHO_W + 2)'(4);
+    diff = (ECHO_W - 1)'(scaled >>> 3);
+    if (diff > (ECHO_W - 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end else if (diff < -(ECHO_W - 1)'((1 << (DIFF_W - 1)) - 1)) begin
+      return -DIFF_W'((1 << (DIFF_W - 1)) - 1);
+    end
+    return diff[DIFF_W-1:0];
   endfunction
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid;
@@ -95,11 +130,75 @@ module dld_chest_noise
         end
       end
       if (start) begin
-        window <= noise_window(
-            hdr_mode,
-            cleaned ? span_t'(tap_early) : span_t'(tap_last),
-            (cleaned && late_found) ? span_t'(tap_late) : SPAN_NONE
-        );
+        if (ring_win.valid) begin
+          window <= ring_win;
+        end else if (residual_win.valid) begin
+          window <= residual_win;
+        end else if (cleaned) begin
+          window <= noise_window(
+              hdr_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
+          );
+        end else begin
+          window <= ring_win;
+        end
+      end
+    end
+  end
+
+  // Pairs clear of every data echo come first, then the header residual
+  // past the last tap, then the pairs of the cleaned window
+  assign ring_win     = noise_window(hdr_mode, span_t'(tap_last), SPAN_NONE);
+  assign residual_win = residual_window(hdr_mode, span_t'(tap_last));
+
+  // ==========================================================================
+  // Header echo of the taps at each residual sample
+  // ==========================================================================
+  // Every tap is read from the tap list for each sample, and the sample is
+  // requested once its echo is complete
+  assign echo_done    = (echo_tap == tap_count);
+  assign echo_offset  = window.first + echo_count;
+  assign list_rd_en   = run && window.residual && !echo_done;
+  assign list_rd_addr = echo_tap[CAND_IDX_W-1:0];
+  assign hdr_idx      = echo_offset - list_rd_data.pos;
+  assign read_allow   = !window.residual ||
+                        (run && echo_done && !echo_wait && !list_valid);
+  assign tap_diff     = (TAP_W + 1)'(list_rd_data.re) - (TAP_W + 1)'(list_rd_data.im);
+  assign tap_sum      = (TAP_W + 1)'(list_rd_data.re) + (TAP_W + 1)'(list_rd_data.im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_valid <= 1'b0;
+      echo_wait  <= 1'b0;
+      echo_tap   <= '0;
+      echo_count <= '0;
+      echo_re    <= '0;
+      echo_im    <= '0;
+    end else if (!run) begin
+      list_valid <= 1'b0;
+      echo_wait  <= 1'b0;
+      echo_tap   <= '0;
+      echo_count <= '0;
+      echo_re    <= '0;
+      echo_im    <= '0;
+    end else begin
+      list_valid <= list_rd_en;
+      if (list_rd_en) begin
+        echo_tap <= echo_tap + 1'b1;
+      end
+      if (list_valid) begin
+        echo_re <= hdr_bit ? echo_re - ECHO_W'(tap_diff) : echo_re + ECHO_W'(tap_diff);
+        echo_im <= hdr_bit ? echo_im - ECHO_W'(tap_sum) : echo_im + ECHO_W'(tap_sum);
+      end
+      if (read_allow && window.residual) begin
+        echo_wait <= 1'b1;
+      end
+      // Sample taken: clear the echo for the next offset
+      if (in_valid) begin
+        echo_wait  <= 1'b0;
+        echo_tap   <= '0;
+        echo_count <= echo_count + 1'b1;
+        echo_re    <= '0;
+        echo_im    <= '0;
       end
     end
   end
@@ -136,7 +235,12 @@ module dld_chest_noise
       returned   <= '0;
     end else begin
       diff_valid <= 1'b0;
-      if (in_valid) begin
+      if (in_valid && window.residual) begin
+        returned   <= returned + 1'b1;
+        diff_valid <= 1'b1;
+        diff_re    <= sat_residual(in_data.re, echo_re);
+        diff_im    <= sat_residual(in_data.im, echo_im);
+      end else if (in_valid) begin
         returned   <= returned + 1'b1;
         first_seen <= !first_seen;
         if (!first_seen) begin

@@ -26,7 +26,8 @@ package dld_chest_pkg;
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned NOISE_SUM_W = 32;
   localparam int unsigned NOISE_PAIR_W = 9;
-  localparam int unsigned NOISE_RECIP_W = 11;
+  localparam int unsigned NOISE_RECIP_W = 12;
+  localparam int unsigned ECHO_W = TAP_W + CAND_IDX_W + 2;
   localparam int unsigned FEED_OUTSTANDING_W = 6;
   localparam int unsigned HDR_WORDS = 30;
   localparam int unsigned HDR_MODES = 3;
@@ -114,6 +115,7 @@ package dld_chest_pkg;
     lag_t                     first;
     logic [NOISE_PAIR_W-1:0]  pairs;
     logic [NOISE_RECIP_W-1:0] recip;
+    logic                     residual;
   } noise_win_t;
 
   typedef logic signed [LAG_W+1:0] span_t;
@@ -127,7 +129,8 @@ package dld_chest_pkg;
                                              input logic [NOISE_RECIP_W-1:0] recip);
     span_t first;
     first = last - span_t'(pairs) + span_t'(1);
-    return '{valid: (first >= early), first: first[LAG_W-1:0], pairs: pairs, recip: recip};
+    return '{valid: (first >= early), first: first[LAG_W-1:0], pairs: pairs, recip: recip,
+             residual: 1'b0};
   endfunction
 
   // Pairs end at L - N - 1, where the header stops being periodic, or N + 1
@@ -144,20 +147,53 @@ package dld_chest_pkg;
     win = '0;
     case (mode)
       HDR_PN945: begin
-        win = noise_entry(last, early, 9'd32, 11'd1024);
-        if (noise_entry(last, early, 9'd64, 11'd512).valid)
-          win = noise_entry(last, early, 9'd64, 11'd512);
-        if (noise_entry(last, early, 9'd128, 11'd256).valid)
-          win = noise_entry(last, early, 9'd128, 11'd256);
-        if (noise_entry(last, early, 9'd217, 11'd151).valid)
-          win = noise_entry(last, early, 9'd217, 11'd151);
+        win = noise_entry(last, early, 9'd32, 12'd1024);
+        if (noise_entry(last, early, 9'd64, 12'd512).valid)
+          win = noise_entry(last, early, 9'd64, 12'd512);
+        if (noise_entry(last, early, 9'd128, 12'd256).valid)
+          win = noise_entry(last, early, 9'd128, 12'd256);
+        if (noise_entry(last, early, 9'd217, 12'd151).valid)
+          win = noise_entry(last, early, 9'd217, 12'd151);
       end
       HDR_PN420: begin
-        win = noise_entry(last, early, 9'd32, 11'd1024);
-        if (noise_entry(last, early, 9'd64, 11'd512).valid)
-          win = noise_entry(last, early, 9'd64, 11'd512);
-        if (noise_entry(last, early, 9'd83, 11'd395).valid)
-          win = noise_entry(last, early, 9'd83, 11'd395);
+        win = noise_entry(last, early, 9'd32, 12'd1024);
+        if (noise_entry(last, early, 9'd64, 12'd512).valid)
+          win = noise_entry(last, early, 9'd64, 12'd512);
+        if (noise_entry(last, early, 9'd83, 12'd395).valid)
+          win = noise_entry(last, early, 9'd83, 12'd395);
+      end
+      default: win = '0;
+    endcase
+    return win;
+  endfunction
+
+  // W single samples ending at offset L - 1, accepted when they start at or
+  // after the last tap. Recip is round(2^16 / W).
+  function automatic noise_win_t residual_entry(input dld_hdr_mode_e mode, input span_t last_tap,
+                                                input logic [NOISE_PAIR_W-1:0] count,
+                                                input logic [NOISE_RECIP_W-1:0] recip);
+    span_t first;
+    first = span_t'(hdr_len(mode)) - span_t'(count);
+    return '{valid: (first >= last_tap), first: first[LAG_W-1:0], pairs: count, recip: recip,
+             residual: 1'b1};
+  endfunction
+
+  // The longest residual window past the last tap
+  function automatic noise_win_t residual_window(input dld_hdr_mode_e mode, input span_t last_tap);
+    noise_win_t win;
+    win = '0;
+    case (mode)
+      HDR_PN945: begin
+        win = residual_entry(mode, last_tap, 9'd32, 12'd2048);
+        if (residual_entry(mode, last_tap, 9'd64, 12'd1024).valid)
+          win = residual_entry(mode, last_tap, 9'd64, 12'd1024);
+        if (residual_entry(mode, last_tap, 9'd128, 12'd512).valid)
+          win = residual_entry(mode, last_tap, 9'd128, 12'd512);
+      end
+      HDR_PN420: begin
+        win = residual_entry(mode, last_tap, 9'd32, 12'd2048);
+        if (residual_entry(mode, last_tap, 9'd64, 12'd1024).valid)
+          win = residual_entry(mode, last_tap, 9'd64, 12'd1024);
       end
       default: win = '0;
     endcase

@@ -29,6 +29,9 @@ module dld_chest_track
     input  logic                            load_ready,
     output dld_xf_load_t                    load_data,
     output logic           [CAND_CNT_W-1:0] tap_count,
+    input  logic                            noise_rd_en,
+    input  logic           [CAND_IDX_W-1:0] noise_rd_addr,
+    output tap_entry_t                      noise_rd_data,
     output logic                            done,
     output logic                            busy
 );
@@ -303,9 +306,12 @@ module dld_chest_track
   );
 
   assign list_we = (state == TR_UPDATE);
-  assign list_en = list_we || (state == TR_CFR_PREFETCH) || (cfr_advance && cfr_hit);
+  assign list_en = list_we || (state == TR_CFR_PREFETCH) || (cfr_advance && cfr_hit) ||
+                   noise_rd_en;
   assign list_addr  = list_we ? sent[CAND_IDX_W-1:0] :
-                      (state == TR_CFR_PREFETCH) ? '0 : CAND_IDX_W'(list_rd_ptr + 1'b1);
+                      (state == TR_CFR_PREFETCH) ? '0 :
+                      noise_rd_en ? noise_rd_addr : CAND_IDX_W'(list_rd_ptr + 1'b1);
+  assign noise_rd_data = list_rdata;
   assign list_wdata = '{pos: tap_lag, re: out_re_q, im: out_im_q};
 
   dld_ram_sp #(

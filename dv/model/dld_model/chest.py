@@ -27,6 +27,33 @@ NOISE_WINDOWS = {
 }
 
 
+# Residual samples at the end of the header, with round(2^16 / W)
+RESIDUAL_WINDOWS = {
+    0: ((64, 1024), (32, 2048)),
+    2: ((128, 512), (64, 1024), (32, 2048)),
+}
+
+
+def residual_window(hdr_mode, lags):
+    """First offset, sample count and scale of the header residual, or None
+    when the last tap leaves fewer than 32 samples before offset L."""
+    length = CONSTANTS[hdr_mode][0]
+    for count, scale in RESIDUAL_WINDOWS.get(hdr_mode, ()):
+        if length - count >= max(lags):
+            return length - count, count, scale
+    return None
+
+
+def header_echo(taps, offset, bits):
+    """Echo of the header at an offset past every tap lag, in 1/8 LSB."""
+    e_re = e_im = 0
+    for lag, re, im in taps:
+        sign = -1 if bits[offset - lag] else 1
+        e_re += sign * (re - im)
+        e_im += sign * (re + im)
+    return e_re, e_im
+
+
 def noise_window(hdr_mode, lags, cleaned=False):
     """First offset, pair count and scale of the noise pairs for the tap
     lags, or None when no window is clear of them. In the ring every tap
@@ -170,9 +197,24 @@ class ChannelEstimator:
         if not taps:
             taps = [(0, 0, 0)]
 
-        # Noise from the periodic part clear of the taps, else kept
-        window = noise_window(hdr_mode, [lag for lag, _, _ in taps], cleaned) if post else None
-        if window is not None:
+        # Noise from the periodic part clear of every data echo, else from
+        # the header residual past the last tap, else from the cleaned pairs
+        lags = [lag for lag, _, _ in taps]
+        window = noise_window(hdr_mode, lags) if post else None
+        residual = residual_window(hdr_mode, lags) if window is None else None
+        if window is None and residual is None and cleaned and post:
+            window = noise_window(hdr_mode, lags, cleaned=True)
+        if residual is not None:
+            first, count, scale = residual
+            energy = 0
+            for m in range(first, first + count):
+                sample = ring(m)
+                echo = header_echo(taps, m, bits)
+                for c in (0, 1):
+                    diff = clamp((8 * sample[c] - echo[c] + 4) >> 3, 2047)
+                    energy += diff * diff
+            self.noise_var = min(65535, (energy * scale) >> 16)
+        elif window is not None:
             first, pairs, scale = window
             energy = 0
             for i in range(pairs):

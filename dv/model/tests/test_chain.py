@@ -188,11 +188,15 @@ def test_fixed_chain_dense():
     check_fixed_chain("dense")
 
 
-def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_float=False):
+def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_float=False,
+              qam=None, noise=None):
     """MER in dB per frame of the fixed-point chain with one or two
     iterations, against the sent data symbols. With with_float set, also
-    the MER of the floating-point chain with as many iterations."""
+    the MER of the floating-point chain with as many iterations. The noise
+    variance of each frame is appended to the list noise when one is given."""
     mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode)
+    if qam is not None:
+        mode = dataclasses.replace(mode, qam=qam)
     sender = tx.Transmitter(mode, seed=seed)
     symbols = sender.symbols(frames)
     rng = np.random.default_rng(seed)
@@ -207,6 +211,8 @@ def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_flo
     mers = []
     for f in range(frames):
         result = fixed.frame(samples, f * (tables.HDR_LEN[hdr_mode] + tables.BODY_LEN), f)
+        if noise is not None:
+            noise.append(result.noise_var)
         data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
         mers.append(10 * np.log10(np.mean(np.abs(sent[f]) ** 2) /
                                   np.mean(np.abs(data - sent[f]) ** 2)))
@@ -234,6 +240,19 @@ def test_fixed_chain_echo_40us():
     fixed, reference = chain_mer("echo_40us", 2, 1, 4, with_float=True)
     print("echo_40us PN945 two iterations, fixed against float MER dB: " +
           " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(fixed, reference)))
+    for f, (mer, bound) in enumerate(zip(fixed, reference)):
+        assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
+
+
+def test_fixed_chain_echo_40us_pn420():
+    # The echo lies past the PN420 periodic part, so every noise pair of the
+    # cleaned window also carries the previous body's decision error, and the
+    # noise comes from the header residual past the echo instead
+    noise = []
+    fixed, reference = chain_mer("echo_40us", 0, 1, 5, with_float=True, qam=tables.QAM_64,
+                                 noise=noise)
+    print("echo_40us PN420 64QAM two iterations, fixed against float MER dB and noise_var: " +
+          " ".join(f"{a:.2f}/{b:.2f}/{n}" for a, b, n in zip(fixed, reference, noise)))
     for f, (mer, bound) in enumerate(zip(fixed, reference)):
         assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
 

@@ -298,6 +298,44 @@ async def zero_db_echo_40us_pn945(dut):
 
 
 
+@cocotb.test()
+async def zero_db_echo_40us_pn420(dut):
+    """A 0 dB echo at 302 at PN420, past the periodic part: both taps, the
+    noise from the header residual within 30 % and exact with the model."""
+    h = ChestHarness(dut, seed=25)
+    await h.start()
+    await h.load_header(0)
+    frame = fr.Frame(0, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=17)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, model=ChannelEstimator())
+    # The previous body fills 302 of the 420 terms at every lag, so the ring
+    # taps are allowed 10 % here
+    check_taps(taps, frame, tolerance=0.1)
+    dut._log.info(f"noise_var {h.status()['noise_var']}, expected {2 * NOISE_STD ** 2:.0f}")
+    check_noise(h)
+    h.check_checker()
+
+
+@cocotb.test()
+async def late_echo_keeps_noise_pn420(dut):
+    """A path at 400 leaves fewer than 32 residual samples at PN420, so the
+    noise variance of the step before is kept."""
+    h = ChestHarness(dut, seed=26)
+    await h.start()
+    await h.load_header(0)
+    model = ChannelEstimator()
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=18)
+    h.load_ring(frame)
+    await corr_frame(h, frame, frame_num=1, model=model)
+    before = h.status()["noise_var"]
+    frame = fr.Frame(0, [(0, 0.7), (400, -0.7)], NOISE_STD, seed=19)
+    h.load_ring(frame)
+    taps = await corr_frame(h, frame, frame_num=2, model=model)
+    assert 400 in [t["pos"] for t in taps]
+    assert h.status()["noise_var"] == before
+    h.check_checker()
+
+
 class CleanWindow:
     """Header k echo alone (no body data) at offsets 0 .. 2 L - 2, with noise."""
 
@@ -360,6 +398,28 @@ async def window_echo_40us_pn945(dut):
     await h.start()
     await h.load_header(2)
     window = CleanWindow(2, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=16)
+    model = ChannelEstimator()
+    h.win_queue.extend(window.words())
+    await h.step(CH_STEP_WIN_CORR, window, 4)
+    taps = h.tap_lists[-1]
+    expected, _ = model_step(model, window, 4, *h.cfg)
+    assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
+    assert h.status()["noise_var"] == model.noise_var
+    assert h.status()["snr"] == model.snr
+    check_taps(taps, window, tolerance=0.02)
+    check_noise(h)
+    h.check_checker()
+
+
+@cocotb.test()
+async def window_echo_40us_pn420(dut):
+    """Iteration-2 window at PN420 with the 0 dB echo at 302: the noise comes
+    from the header residual past the echo, within 30 % and exact with the
+    model."""
+    h = ChestHarness(dut, seed=27)
+    await h.start()
+    await h.load_header(0)
+    window = CleanWindow(0, [(0, 0.7), (302, 0.7j)], NOISE_STD, seed=20)
     model = ChannelEstimator()
     h.win_queue.extend(window.words())
     await h.step(CH_STEP_WIN_CORR, window, 4)
