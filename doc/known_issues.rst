@@ -22,15 +22,16 @@ top-level suites were run compiled by make test.
    * - Test
      - Reason
    * - top_echo_modes_pn420.echo_40us_modes_pn420
-     - The required 0 dB echo at 40 us fails at PN420 in 16QAM and 64QAM
-       with two iterations: no packet of the counted frames leaves correct,
-       while every unit boundary matches the model. With a path at lag 302
-       the ring step of the channel estimator finds no noise window (the
-       header of 420 symbols is shorter than the echo span and a window of
-       pairs), so the noise variance keeps its earlier value. The
-       specification needs a noise estimate, or another step, that holds
-       for paths up to the PN420 guard.
-
+     - The required 0 dB echo at 40 us at PN420 with two iterations decodes
+       every 64QAM packet, but the first 16QAM frame after lock loses 4 of
+       6 packets. Acquisition turns the carrier phase by about 62 degrees
+       between frames 4 and 5, just after lock, and iteration 1 and the
+       cleaned window use the previous frame's H, so the window step's taps
+       are off. Every unit boundary matches the model.
+   * - chest.zero_db_echo_40us_pn420
+     - The header-residual noise estimate of the ring step runs high when
+       the taps carry error from body data in the correlation: 2,425
+       against 1,012 at PN420 with a 0 dB echo at lag 302.
    * - top_causes_ts.noise_burst_aborts
      - A noise burst 20 dB above the signal over four bodies, with the
        real-time abort on. During the burst the SI passes its reset
