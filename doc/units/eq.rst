@@ -295,7 +295,14 @@ SI symbol s (0 to 35) is the equalized symbol of body index s. Pattern p holds
 with the minus sign where the pattern bit is 1. Only patterns whose mode map
 entry has its valid bit set take part. The best pattern is the one with the
 largest C_p, the lowest p on a tie. The frame's SI is found when a valid
-pattern exists and C_best >= 4 x si_thresh.
+pattern exists, C_best >= 4 x si_thresh and 2 C_best >= A, where
+
+   A = sum over s of abs(re_s) + abs(im_s).
+
+The second condition is scale-free. Clean SI symbols give C_best close to A,
+while noise alone gives about a third of A for the best of 64 patterns, so a
+noise burst far above the signal, which passes any fixed threshold, does not
+change the frame mode (and with it M).
 
 The correlator starts when SI symbol 35 leaves the carrier pipeline, handles
 one pattern every four cycles and decides about 260 cycles after the start. The

@@ -188,6 +188,43 @@ module dld_eq_si
     end
   end
 
+  // Magnitude sum of the frame's SI symbols, taken with the last one
+  logic signed [SYM_IQ_W:0] wide_re;
+  logic signed [SYM_IQ_W:0] wide_im;
+  logic        [SYM_IQ_W:0] abs_re;
+  logic        [SYM_IQ_W:0] abs_im;
+  logic                     abs_valid;
+  logic                     abs_last;
+  logic [METRIC_W-1:0]      mag_sum;
+  logic [METRIC_W-1:0]      mag_total;
+  logic [METRIC_W-1:0]      mag_next;
+
+  assign wide_re  = (SYM_IQ_W + 1)'(sym_re);
+  assign wide_im  = (SYM_IQ_W + 1)'(sym_im);
+  assign mag_next = mag_sum + METRIC_W'(abs_re) + METRIC_W'(abs_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abs_valid <= 1'b0;
+      abs_last  <= 1'b0;
+      abs_re    <= '0;
+      abs_im    <= '0;
+      mag_sum   <= '0;
+      mag_total <= '0;
+    end else begin
+      abs_valid <= sym_valid;
+      abs_last  <= sym_valid && (sym_index == SYM_IDX_W'(SI_LEN - 1));
+      if (sym_valid) begin
+        abs_re <= wide_re[SYM_IQ_W] ? -wide_re : wide_re;
+        abs_im <= wide_im[SYM_IQ_W] ? -wide_im : wide_im;
+      end
+      if (abs_valid) begin
+        mag_sum   <= abs_last ? '0 : mag_next;
+        mag_total <= abs_last ? mag_next : mag_total;
+      end
+    end
+  end
+
   // ==========================================================================
   // Correlation sequencer
   // ==========================================================================
@@ -365,7 +402,10 @@ module dld_eq_si
   end
 
   assign done  = decide;
-  assign found = best_valid && (best_metric >= $signed({4'd0, thresh, 2'b00}));
+  // A noise burst passes any fixed threshold, so the metric must also reach
+  // half the magnitude sum, which noise alone stays well below
+  assign found = best_valid && (best_metric >= $signed({4'd0, thresh, 2'b00}))
+               && ($signed({best_metric, 1'b0}) >= $signed({1'b0, mag_total}));
   assign busy  = running || a_valid || t_valid || b_valid || c_valid || decide;
 
 endmodule

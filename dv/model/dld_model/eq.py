@@ -353,7 +353,8 @@ def si_metric(symbols, pattern):
 def si_decide(si_symbols, patterns, valid, si_thresh):
     """(found, best) from 36 (re, im) symbols, 72-bit pattern integers and
     the valid bits of the mode map. best is None without a valid pattern,
-    and the lowest index wins a tie."""
+    and the lowest index wins a tie. The best metric must reach 4 si_thresh
+    and half the sum of the symbols' magnitudes."""
     best = None
     best_metric = None
     for p, pattern in enumerate(patterns):
@@ -364,7 +365,8 @@ def si_decide(si_symbols, patterns, valid, si_thresh):
             best, best_metric = p, metric
     if best is None:
         return False, None
-    return best_metric >= 4 * si_thresh, best
+    magnitude = sum(abs(re) + abs(im) for re, im in si_symbols)
+    return best_metric >= 4 * si_thresh and 2 * best_metric >= magnitude, best
 
 
 def map_valid(map_words):

@@ -457,22 +457,25 @@ async def small_cfr_words(dut):
 @cocotb.test()
 @checked
 async def si_fail_and_manual(dut):
-    """Below threshold: si_fail and previous mode kept. Manual mode ignores SI."""
+    """Below threshold: si_fail and previous mode kept. Manual mode ignores SI.
+    Noise 20 dB above the signal passes the lowest threshold but stays below
+    half the magnitude sum, so it fails too."""
     sc = Scenario(4)
     await start(dut, pack_cfg_rx(mode=MANUAL_MODE), thresh=20000)
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     plan = [
-        # (threshold, auto, pattern, expect found, expected mode)
-        (0xFFFF, 1, 12, False, MANUAL_MODE),
-        (20000, 1, 12, True, mode_of(sc, 12)),
-        (0xFFFF, 1, 20, False, mode_of(sc, 12)),
-        (20000, 0, 20, True, MANUAL_MODE),
+        # (threshold, auto, pattern, expect found, expected mode, SNR in dB)
+        (0xFFFF, 1, 12, False, MANUAL_MODE, 25),
+        (20000, 1, 12, True, mode_of(sc, 12), 25),
+        (0xFFFF, 1, 20, False, mode_of(sc, 12), 25),
+        (1, 1, 20, False, mode_of(sc, 12), -20),
+        (20000, 0, 20, True, MANUAL_MODE, 25),
     ]
-    for n, (thresh, auto, pattern, found, mode) in enumerate(plan):
+    for n, (thresh, auto, pattern, found, mode, snr_db) in enumerate(plan):
         dut.cfg_eq.value = thresh
         dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=MANUAL_MODE)
-        _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
+        _, y_real, noise_var = sc.transmit(pattern, snr_db=snr_db)
         ey = block_exp(y_real)
         y_int = to_int16(y_real, ey)
         dut.noise_var.value = noise_var
