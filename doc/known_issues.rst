@@ -180,14 +180,17 @@ testbench, synthesis or reasoning.
   front-end replay compares only the 7 to 13 outputs before the first
   steering change. The timing loop's bandwidth scales with the square of
   AGC_TARGET. Only the first front-end loss within 1,023 symbols is marked.
-* Channel estimator: a ring step with a path later than 133 symbols at
-  PN420 or 402 at PN945, or a false late tap, finds no noise window and
-  keeps the previous noise variance. That value is zero after reset, so
-  with one iteration the equalizer then runs without a noise term, CSI is
-  15 and SNR reads 65,535. The cleaned window's estimate of iteration 2
-  rises with decision errors, and the shorter windows are noisier (about
-  12% relative standard deviation at 32 pairs). Tap tracking is off at
-  reset because the residual carrier offset turns the taps between frames.
+* Channel estimator: when no header pairs lie clear of every data echo,
+  the noise comes from the last W header samples less the header echo
+  synthesized from the taps, which reads high when the taps carry error
+  from body data (listed above). When no window fits at all the noise
+  variance keeps its value, which is zero after reset. That residual pass
+  reads every tap for each sample, about W(K + 3) cycles for K taps (up to
+  about 8,400 at K = 128), and its echo accumulate path (tap read, lag
+  subtract, header-bit lookup and 25-bit add in one cycle) has not been
+  through synthesis. The shorter pair windows are noisier (about 12%
+  relative standard deviation at 32 pairs). Tap tracking is off at reset
+  because the residual carrier offset turns the taps between frames.
 * Header removal: the first two-iteration frame after a reset or a cleared
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears
