@@ -258,9 +258,9 @@ change takes effect are listed in the table below.
    * - Header mode
      - Search of all three modes (MODE.HDR_AUTO set) or MODE.HDR_FORCED
      - At the first frame found after a loss of frame sync.
-   * - Carrier mode
-     - MODE.CARRIER
-     - From the frame before the one whose header commits it.
+   * - Carrier mode and reconstruction iterations
+     - MODE.CARRIER and MODE.TWO_ITER
+     - From the frame whose header commits it.
    * - Constellation and rate
      - SI mode map entry of the frame's SI pattern (CTRL.AUTO_MODE set), or
        MODE.QAM and MODE.RATE
@@ -269,17 +269,22 @@ change takes effect are listed in the table below.
      - TDI_M of the same map entry (CTRL.AUTO_MODE set), or MODE.TDI_M
      - At the frame's first data symbol into the time deinterleaver.
 
-MODE_ACTIVE is committed when header f reaches the frame ring. The
-processing of frame f - 1, whose body ends at header f, starts after that
-commit, so every field read at the start of a frame's processing applies from
-frame f - 1 on. These are CARRIER and TWO_ITER, and QAM, RATE and TDI_M
-while CTRL.AUTO_MODE is clear. To switch at frame g, software writes MODE
-after the processing of frame g - 1 has started and before header g + 1
-arrives, a window of about three quarters of a frame.
+MODE_ACTIVE is committed in the cycle in which the first symbol of header f
+is written to the frame ring. Acquisition tags that header with the committed
+CARRIER, TWO_ITER, QAM, RATE and TDI_M, and the tag goes with the frame's
+announcement to the frame sequencer, the channel estimator, header removal,
+the equalizer and the frequency deinterleaver. Each of them reads these
+fields for frame f from the tag and never from MODE_ACTIVE, so frame f is
+processed whole in the mode committed at header f, whatever is written while
+it is processed. The ring writer delays the stream by 1,023 symbols, so
+header f is written about a quarter of a PN420 frame after it was received.
+To switch at frame g, software writes MODE after header g - 1 has been
+written to the ring and before header g is, a window of one frame. A write
+in the middle of received frame g - 1 is inside it in every header mode.
 
 With CTRL.AUTO_MODE set, a frame whose SI is not found keeps the mode of the
 frame before it, and the frames before the first SI decision since reset take
-MODE_ACTIVE. M is clamped to 1 to 720, and the small build uses 240 whatever
+the QAM, RATE and TDI_M of their own tag. M is clamped to 1 to 720, and the small build uses 240 whatever
 the map or the register holds. The SI mode map is a loaded table, so an entry
 may give any M in that range (the test tables hold M = 1 and 2 beside 240 and
 720).
@@ -536,11 +541,12 @@ that error convolved with the channel. At 25 dB the error is about as strong
 as the channel noise in the window. This is a reasoned estimate, not a
 measured one.
 
-The carrier mode is taken from MODE_ACTIVE.CARRIER by the frame sequencer
-when it takes a frame, and by the equalizer and the frequency deinterleaver
-with the output step's pulse. It must be changed only while the receiver is
-stopped. The small build has no single-carrier path, and CARRIER reads zero
-(section Registers).
+The carrier mode of a frame is taken from its tag by the frame sequencer,
+which picks the job list, and by the equalizer and the frequency
+deinterleaver at the output step, so a frame is never split between the two
+job lists. A change while the receiver runs takes effect as given in section
+Mode changes. The small build has no single-carrier path, and CARRIER reads
+zero (section Registers).
 
 Where requests meet
 ===================

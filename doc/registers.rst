@@ -141,10 +141,14 @@ Bits     Field        Access  Reset  Description
 
 MODE_ACTIVE takes the value of MODE at the end of every cycle in which
 CTRL.RX_ENABLE is clear, and in the cycle of each frame start from acquisition
-while the receiver runs. A write to MODE in the cycle of a frame start is not
-part of that commit: MODE_ACTIVE takes the value MODE held before the write,
-and the written value is committed at the next frame start. While the receiver
-is stopped, MODE_ACTIVE follows a write one cycle after it.
+while the receiver runs. A frame start is the cycle in which the first symbol
+of a frame header is written to the frame ring. The CARRIER, QAM, RATE, TDI_M
+and TWO_ITER committed there apply to that header's frame in every unit, from
+its first processing step to its last, and never to an earlier frame. A write
+to MODE in the cycle of a frame start is not part of that commit: MODE_ACTIVE
+takes the value MODE held before the write, and the written value is committed
+at the next frame start. While the receiver is stopped, MODE_ACTIVE follows a
+write one cycle after it.
 
 TWO_ITER resets clear, so the receiver runs one reconstruction iteration
 after reset.

@@ -34,7 +34,7 @@ Port                 Dir    Type               Meaning
 ==================== ====== ================== ==============================================
 clk                  in     logic              core clock
 rst_n                in     logic              core reset, synchronized, active low
-cfg_rx               in     dld_cfg_rx_t       rx_enable, hdr_auto, hdr_forced
+cfg_rx               in     dld_cfg_rx_t       rx_enable, hdr_auto, hdr_forced, two_iter, mode
 cfg_acq              in     dld_cfg_acq_t      search_thresh, confirm_frames, loss_frames,
                                                carrier_kp_shift, timing_kp_shift,
                                                timing_ki_shift (other fields unused)
@@ -387,7 +387,14 @@ hdr_mode    current mode
 frame_num   0 for the first frame after sync_found, then one more per header
 lost        1 for a frame whose header window was missed or in which a
             symbol was dropped
+mode        cfg_rx.mode in the cycle of the write
+two_iter    cfg_rx.two_iter in the cycle of the write
 =========== ==================================================================
+
+The mode and two_iter fields are not registered. The header's first symbol
+is written in the cycle of frame_start, in which control already drives the
+newly committed mode on cfg_rx, so the header carries the mode that its own
+frame start commits. The frame ring reads them on that symbol only.
 
 7. Events and status
 ====================

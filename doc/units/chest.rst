@@ -50,12 +50,12 @@ Port                       Dir  Type                Meaning
 =========================  ===  ==================  ==============================================
 clk                        in   logic               Core clock.
 rst_n                      in   logic               Core reset, active low, already synchronized.
-cfg_rx                     in   dld_cfg_rx_t        rx_enable and two_iter.
+cfg_rx                     in   dld_cfg_rx_t        rx_enable.
 cfg_chest                  in   dld_cfg_chest_t     thresh_factor, iir_shift, track_enable.
 tbl_req                    in   dld_tbl_req_t       Table bus; TBL_HDR writes are captured.
 fseq_chest_step_valid      in   logic               One-cycle step request.
 fseq_chest_step            in   dld_ch_step_e       Step code.
-fseq_chest_frame           in   dld_ring_frame_t    Frame k: hdr_base, hdr_mode, frame_num.
+fseq_chest_frame           in   dld_ring_frame_t    Frame k: hdr_base, hdr_mode, frame_num, two_iter.
 chest_fseq_done            out  logic               One-cycle pulse when a step is complete.
 chest_fring_rd_valid       out  logic               Ring read request.
 fring_chest_rd_ready       in   logic               Ring read request taken.
@@ -216,7 +216,7 @@ that are not picked in a frame keep their stored values, which are continued
 only if picked again in the very next frame. All valid bits are cleared at
 reset and while rx_enable is low.
 
-A correlation step taken while cfg_rx.two_iter is set is provisional. Its
+A correlation step whose frame tag has two_iter set is provisional. Its
 taps are formed and sent as above, but nothing is stored and no valid bit
 changes. The window step of the same frame then finds the values that the
 previous frame's window step stored, with frame number frame_num - 1, and

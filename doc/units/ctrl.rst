@@ -43,6 +43,12 @@ lock                    out   logic                 Frame sync and SI lock.
 
 The parameter SMALL selects the small build (section 6).
 
+The mode fields of ctrl_all_cfg.rx (carrier, qam, rate, tdi_m and two_iter)
+show the value being committed already in the cycle of
+acq_ctrl_evt.frame_start, one cycle before MODE_ACTIVE reads it. Acquisition
+tags the header written in that cycle from the bus. hdr_auto and
+hdr_forced follow MODE_ACTIVE.
+
 3. APB transfers
 ================
 

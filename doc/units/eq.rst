@@ -45,7 +45,8 @@ stream follows the project's valid/ready rules.
    * - cfg_rx
      - in
      - dld_cfg_rx_t
-     - rx_enable, auto_mode and the manual mode are used
+     - rx_enable and auto_mode are used. The manual mode comes in the
+       frame tag of fseq_eq_frame
    * - cfg_eq
      - in
      - dld_cfg_eq_t
@@ -179,8 +180,8 @@ next EQ_STEP_OUTPUT.
 5.1 Frame constants
 -------------------
 
-On the step pulse the unit samples eY, noise_var, fseq_eq_frame (frame_num and
-lost), cfg_rx.auto_mode and cfg_rx.mode. Two cycles later it holds the noise
+On the step pulse the unit samples eY, noise_var, fseq_eq_frame (frame_num,
+lost and the mode tag) and cfg_rx.auto_mode. Two cycles later it holds the noise
 mantissa
 
    Nm = min(noise_var x 2^(-2 eH), 2^24 - 1),
@@ -248,7 +249,7 @@ map, and a new M restarts it.
 5.5 Single-carrier output
 -------------------------
 
-An output step whose pulse finds cfg_rx.mode.carrier at 1 is a
+An output step whose frame is tagged with mode.carrier at 1 is a
 single-carrier step. The sequencer runs it after the multiply-by-W pass and
 the inverse job (transform engine specification, section 7.2), so the
 engine buffer holds sqrt(3,780) times the equalized symbols in time order at
@@ -279,7 +280,7 @@ which is round(4,096 w 2^eT / sqrt(3,780)) to within one LSB below
 saturation. SI, the frame mode, the MER and the lost-frame erasures follow
 sections 5.4, 6 and 7 unchanged, so the SI symbols are the first 36 symbols
 of the body in time (interface specification, section Single-carrier
-frames). The carrier mode is sampled with the step pulse only. In the small
+frames). The carrier mode is sampled from the tag with the step pulse only. In the small
 build (SMALL = 1) every output step is a multi-carrier step.
 
 6. SI decoding
@@ -310,15 +311,15 @@ frame mode is then chosen as follows.
    * - 1
      - yes
      - qam, rate and tdi_m of the best pattern's map entry, carrier from
-       cfg_rx.mode
+       the frame's tag
      - si_ok
    * - 1
      - no
-     - the previous frame's mode, or cfg_rx.mode when there is none since reset
+     - the previous frame's mode, or the frame's tag when there is none since reset
      - si_fail
    * - 0
      - yes or no
-     - cfg_rx.mode
+     - the frame's tag
      - si_ok or si_fail
 
 A lost frame skips SI decoding, raises neither event and keeps the previous
@@ -442,7 +443,7 @@ such as every symbol on branch 0) take the newest entry. The history is cleared 
 while rx_enable is low outside a pass.
 
 With auto_mode low, or with an empty history, every data carrier is sliced in
-cfg_rx.mode.qam. The bound of four changes is a limit of this build: a
+the mode.qam tagged on the frame in the buffer. The bound of four changes is a limit of this build: a
 carrier mapped before the oldest kept change is sliced in the constellation
 of that change.
 

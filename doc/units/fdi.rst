@@ -32,7 +32,8 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - cfg_rx
      - in
      - dld_cfg_rx_t
-     - mode.carrier, sampled with the EQ_STEP_OUTPUT pulse (section 4)
+     - not used. mode.carrier comes in the tag of fseq_fdi_frame, sampled
+       with the EQ_STEP_OUTPUT pulse (section 4)
    * - tbl_req, fdi_ctrl_tbl_rdata
      - in, out
      - dld_tbl_req_t, 32 bits
@@ -116,7 +117,7 @@ follow j in increasing order, one per cycle while credits remain.
 
 A single-carrier body has no frequency interleaver (interface
 specification, section Single-carrier frames), and the inverse job leaves it
-in time order. When cfg_rx.mode.carrier is 1 at the step pulse, the unit
+in time order. When the frame's tag has mode.carrier at 1 at the step pulse, the unit
 therefore reads symbol j at location a = j and presents k = j on
 fdi_eq_carrier, with the same timing, credits and packing. The permutation
 table is not used for that frame. The parameter SMALL removes the bypass,

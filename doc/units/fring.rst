@@ -53,9 +53,10 @@ after reset or a stop, wrapping from 12,287 to 0. A sample that is not
 written (see section 5) does not advance the write address.
 
 A sample whose tag has hdr_start set opens a new frame record with its base
-at the current write address and with hdr_mode, frame_num and lost taken from
-that tag. Every later sample of the frame ORs its tag.lost into the record.
-The tag fields hdr_mode and frame_num are read only on the hdr_start sample.
+at the current write address and with hdr_mode, frame_num, lost, mode and
+two_iter taken from that tag. Every later sample of the frame ORs its
+tag.lost into the record. The other tag fields are read only on the
+hdr_start sample.
 
 4. Reads
 ========
@@ -100,6 +101,8 @@ next_base   ring address of the first symbol of header k+1 (see 5.2 for lost fra
 hdr_mode    tag.hdr_mode of header k
 frame_num   tag.frame_num of header k
 lost        1 when the frame must not be processed
+mode        tag.mode of header k (carrier, qam, rate, tdi_m)
+two_iter    tag.two_iter of header k
 =========== ====================================================================
 
 Frame k becomes ready for announcement, with lost as accumulated, when the

@@ -56,7 +56,7 @@ Port                     Dir  Type              Meaning
 ======================== ==== ================= ===========================================
 clk                      in   logic             core clock
 rst_n                    in   logic             core reset, synchronized, active low
-cfg_rx                   in   dld_cfg_rx_t      rx_enable, two_iter, mode.carrier
+cfg_rx                   in   dld_cfg_rx_t      rx_enable
 fring_fseq_frame_valid   in   logic             frame announcement valid
 fseq_fring_frame_ready   out  logic             frame taken
 fring_fseq_frame         in   dld_ring_frame_t  frame announcement
@@ -388,8 +388,8 @@ readable result.
 -----------------
 
 The sequencer takes a frame announcement when it is idle and cfg_rx.rx_enable
-is high, copies it to fseq_all_frame and selects the job list by
-cfg_rx.mode.carrier and cfg_rx.two_iter at that moment. For each entry it
+is high, copies it to fseq_all_frame and selects the job list by the
+mode.carrier and two_iter of the announcement's tag. For each entry it
 pulses the client's step_valid with the step code, and in the same cycle
 starts the entry's engine job. The entry is complete when the client has
 pulsed done and the job has finished. A load step selects the client's load
@@ -484,7 +484,7 @@ multiplied by W, so header removal takes the equalized symbols unsliced as
 its decisions (interface specification, section Single-carrier frames).
 
 In the small build (SMALL = 1) the single-carrier lists are absent and the
-multi-carrier lists run whatever cfg_rx.mode.carrier holds.
+multi-carrier lists run whatever the tag's mode.carrier holds.
 
 7.3 Enable cleared and reset
 ----------------------------

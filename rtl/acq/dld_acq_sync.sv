@@ -146,7 +146,7 @@ module dld_acq_sync
   // Fields of the other submodules
   logic                      unused_cfg;
 
-  assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.two_iter, cfg_rx.auto_mode, cfg_rx.mode,
+  assign unused_cfg = ^{cfg_rx.rx_enable, cfg_rx.auto_mode,
                         cfg_acq.search_thresh, cfg_acq.carrier_kp_shift, cfg_acq.carrier_ki_shift,
                         cfg_acq.medium_avg_frames, cfg_acq.timing_kp_shift,
                         cfg_acq.timing_ki_shift};
@@ -449,6 +449,8 @@ module dld_acq_sync
   logic                         loss_now;
   logic                         lag_read;
   logic           [DELAY_W-1:0] lag_addr;
+  dld_acq_ring_t                ring_data;
+  logic                         unused_ring_mode;
 
   // Eight symbols per register-file row. The read one symbol ahead of the
   // write may share its row and then takes the old row, which still holds
@@ -510,7 +512,7 @@ module dld_acq_sync
       loss_at          <= '0;
       frame_num        <= '0;
       acq_ring_valid   <= 1'b0;
-      acq_ring_data    <= '0;
+      ring_data        <= '0;
       evt.frame_start  <= 1'b0;
       evt.frame_lost   <= 1'b0;
       evt.ring_overrun <= 1'b0;
@@ -549,12 +551,12 @@ module dld_acq_sync
 
       // Ring samples with their tags
       acq_ring_valid <= delayed_valid && (writing || hdr_now) && !evt.sync_lost;
-      acq_ring_data.sample <= delayed;
-      acq_ring_data.tag.hdr_start <= hdr_now;
-      acq_ring_data.tag.hdr_mode <= mode;
-      acq_ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
+      ring_data.sample <= delayed;
+      ring_data.tag.hdr_start <= hdr_now;
+      ring_data.tag.hdr_mode <= mode;
+      ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
           (hdr_now ? '0 : frame_num);
-      acq_ring_data.tag.lost <= (hdr_now ? hdr_lost : frame_lost_flag) || loss_now;
+      ring_data.tag.lost <= (hdr_now ? hdr_lost : frame_lost_flag) || loss_now;
       if (hdr_now) begin
         frame_num       <= writing ? frame_num + 1'b1 : '0;
         frame_lost_flag <= hdr_lost || loss_now;
@@ -576,6 +578,16 @@ module dld_acq_sync
           (hdr_schedule && hdr_schedule_lost);
     end
   end
+
+  // The mode is added in the write cycle, where evt.frame_start commits it
+  // on the configuration bus. Only the header's copy is used.
+  always_comb begin
+    acq_ring_data              = ring_data;
+    acq_ring_data.tag.mode     = cfg_rx.mode;
+    acq_ring_data.tag.two_iter = cfg_rx.two_iter;
+  end
+
+  assign unused_ring_mode = ^{ring_data.tag.mode, ring_data.tag.two_iter};
 
   // ==========================================================================
   // Status

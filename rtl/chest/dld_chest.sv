@@ -192,7 +192,7 @@ module dld_chest
             if (step_accept) begin
               frame       <= fseq_chest_frame;
               win_mode    <= (fseq_chest_step == CH_STEP_WIN_CORR);
-              provisional <= (fseq_chest_step == CH_STEP_CORR) && cfg_rx.two_iter;
+              provisional <= (fseq_chest_step == CH_STEP_CORR) && fseq_chest_frame.two_iter;
               case (fseq_chest_step)
                 CH_STEP_CORR: begin
                   if (acorr_ready && (acorr_mode == fseq_chest_frame.hdr_mode)) begin

@@ -132,7 +132,10 @@ package dld_pkg;
   // ==========================================================================
   // Acquisition to frame ring (1 sample per symbol)
   // ==========================================================================
+  // The mode fields hold the committed mode and are valid with hdr_start.
   typedef struct packed {
+    logic           two_iter;
+    dld_data_mode_t mode;
     logic           hdr_start;   // first symbol of a frame header
     dld_hdr_mode_e  hdr_mode;
     dld_frame_num_t frame_num;
@@ -146,6 +149,8 @@ package dld_pkg;
 
   // Frame ring announcement: frame k ready once header k+1 holds a CIR span
   typedef struct packed {
+    logic           two_iter;    // mode committed at header k
+    dld_data_mode_t mode;
     dld_ring_addr_t hdr_base;    // ring address of header k's first symbol
     dld_ring_addr_t next_base;   // ring address of header k+1's first symbol
     dld_hdr_mode_e  hdr_mode;

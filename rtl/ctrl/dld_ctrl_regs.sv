@@ -113,6 +113,8 @@ module dld_ctrl_regs
 
   logic [31:0] reg_q         [RW_NUM];
   logic [31:0] mode_active_q;
+  logic [31:0] mode_committed;
+  logic        unused_committed;
   logic [31:0] byte_mask;
   logic        rx_enable;
   logic        rx_stopped;
@@ -170,6 +172,13 @@ module dld_ctrl_regs
     end
   end
 
+  // The bus shows a commit in its own cycle because acquisition tags the
+  // header written in that cycle with the mode from the bus.
+  assign mode_committed = acq_frame_start ? reg_q[RW_MODE] : mode_active_q;
+
+  assign unused_committed = ^{mode_committed[31:26], mode_committed[15:13], mode_committed[11:10],
+                              mode_committed[7], mode_committed[3:1]};
+
   // ==========================================================================
   // Configuration bus
   // ==========================================================================
@@ -180,11 +189,11 @@ module dld_ctrl_regs
     ctrl_all_cfg.rx.auto_mode           = reg_q[RW_CTRL][1];
     ctrl_all_cfg.rx.hdr_auto            = mode_active_q[1];
     ctrl_all_cfg.rx.hdr_forced          = dld_hdr_mode_e'(mode_active_q[3:2]);
-    ctrl_all_cfg.rx.two_iter            = mode_active_q[12];
-    ctrl_all_cfg.rx.mode.carrier        = dld_carrier_e'(mode_active_q[0]);
-    ctrl_all_cfg.rx.mode.qam            = dld_qam_e'(mode_active_q[6:4]);
-    ctrl_all_cfg.rx.mode.rate           = dld_rate_e'(mode_active_q[9:8]);
-    ctrl_all_cfg.rx.mode.tdi_m          = SMALL ? dld_tdi_m_t'(TDI_M_SMALL) : mode_active_q[25:16];
+    ctrl_all_cfg.rx.two_iter            = mode_committed[12];
+    ctrl_all_cfg.rx.mode.carrier        = dld_carrier_e'(mode_committed[0]);
+    ctrl_all_cfg.rx.mode.qam            = dld_qam_e'(mode_committed[6:4]);
+    ctrl_all_cfg.rx.mode.rate           = dld_rate_e'(mode_committed[9:8]);
+    ctrl_all_cfg.rx.mode.tdi_m          = SMALL ? dld_tdi_m_t'(TDI_M_SMALL) : mode_committed[25:16];
 
     ctrl_all_cfg.fe.agc_target          = reg_q[RW_FE_AGC][11:0];
     ctrl_all_cfg.fe.agc_shift           = reg_q[RW_FE_AGC][15:12];

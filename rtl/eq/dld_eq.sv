@@ -571,7 +571,7 @@ module dld_eq
       .rst_n                (rst_n),
       .pass_start           (rmw_start && !rmw_active),
       .pass_step            (fseq_eq_step),
-      .pass_qam             (cfg_rx.mode.qam),
+      .pass_qam             (fseq_eq_frame.mode.qam),
       .pass_auto            (cfg_rx.auto_mode),
       .pass_frame           (fseq_eq_frame.frame_num),
       .pass_tdi_m           (active_mode.tdi_m),

@@ -79,7 +79,7 @@ module dld_eq_frame
   // ==========================================================================
   // Carrier mode of the output step
   // ==========================================================================
-  assign single_take = !SMALL && output_take && (cfg_rx.mode.carrier == CARRIER_SINGLE);
+  assign single_take = !SMALL && output_take && (frame.mode.carrier == CARRIER_SINGLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +124,7 @@ module dld_eq_frame
         frame_lost     <= frame.lost;
         frame_disc     <= !have_frame || (frame.frame_num != last_frame_num + 1'b1);
         auto_mode      <= cfg_rx.auto_mode;
-        manual_mode    <= cfg_rx.mode;
+        manual_mode    <= frame.mode;
         last_frame_num <= frame.frame_num;
         have_frame     <= 1'b1;
       end
@@ -138,7 +138,7 @@ module dld_eq_frame
   end
 
   logic unused_ok;
-  assign unused_ok = ^{cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter, frame.hdr_base,
-                       frame.next_base, frame.hdr_mode};
+  assign unused_ok = ^{cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter, cfg_rx.mode,
+                       frame.two_iter, frame.hdr_base, frame.next_base, frame.hdr_mode};
 
 endmodule

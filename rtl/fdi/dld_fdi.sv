@@ -152,7 +152,7 @@ module dld_fdi
       frame_num   <= '0;
     end else if (step_start) begin
       active      <= 1'b1;
-      single      <= !SMALL && (cfg_rx.mode.carrier == CARRIER_SINGLE);
+      single      <= !SMALL && (fseq_fdi_frame.mode.carrier == CARRIER_SINGLE);
       issue_index <= '0;
       frame_num   <= fseq_fdi_frame.frame_num;
     end else if (issue) begin
@@ -329,7 +329,8 @@ module dld_fdi
 
   logic unused_ok;
   assign unused_ok = ^{cfg_rx.rx_enable, cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced,
-                       cfg_rx.two_iter, cfg_rx.mode.qam, cfg_rx.mode.rate, cfg_rx.mode.tdi_m,
+                       cfg_rx.two_iter, cfg_rx.mode, fseq_fdi_frame.two_iter,
+                       fseq_fdi_frame.mode.qam, fseq_fdi_frame.mode.rate, fseq_fdi_frame.mode.tdi_m,
                        out_count, quotient_prod, remainder_full[BODY_ADDR_W-1:6],
                        fseq_fdi_frame.hdr_base, fseq_fdi_frame.next_base,
                        fseq_fdi_frame.hdr_mode, fseq_fdi_frame.lost};

@@ -47,6 +47,8 @@ module dld_fring
   typedef logic [REC_IDX_W-1:0] rec_idx_t;
 
   typedef struct packed {
+    logic           two_iter;
+    dld_data_mode_t data_mode;
     dld_ring_addr_t base;
     dld_ring_addr_t next_base;
     dld_hdr_mode_e  mode;
@@ -127,6 +129,8 @@ module dld_fring
   assign release_fire = fseq_fring_release && (rec_release_ptr != rec_announce_ptr);
 
   always_comb begin
+    fring_fseq_frame.two_iter  = records[announce_idx].two_iter;
+    fring_fseq_frame.mode      = records[announce_idx].data_mode;
     fring_fseq_frame.hdr_base  = records[announce_idx].base;
     fring_fseq_frame.next_base = records[announce_idx].next_base;
     fring_fseq_frame.hdr_mode  = records[announce_idx].mode;
@@ -200,6 +204,8 @@ module dld_fring
       if (push_ok) begin
         records[push_idx].base      <= wr_addr;
         records[push_idx].next_base <= '0;
+        records[push_idx].two_iter  <= acq_ring_data.tag.two_iter;
+        records[push_idx].data_mode <= acq_ring_data.tag.mode;
         records[push_idx].mode      <= acq_ring_data.tag.hdr_mode;
         records[push_idx].num       <= acq_ring_data.tag.frame_num;
         records[push_idx].lost      <= acq_ring_data.tag.lost;

@@ -523,7 +523,7 @@ module dld_hdrrm_iter
 
   // Credits keep every FIFO from refusing a word
   logic unused_inputs;
-  assign unused_inputs = ^{frame.next_base, frame.lost, load_in_ready, echo_in_ready,
-                           ring_in_ready};
+  assign unused_inputs = ^{frame.two_iter, frame.mode, frame.next_base, frame.lost, load_in_ready,
+                           echo_in_ready, ring_in_ready};
 
 endmodule

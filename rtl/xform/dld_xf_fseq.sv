@@ -202,7 +202,7 @@ module dld_xf_fseq
       case (state)
         ST_IDLE: begin
           if (frame_fire) begin
-            index <= list_base(cfg_rx.mode.carrier, cfg_rx.two_iter);
+            index <= list_base(fring_fseq_frame.mode.carrier, fring_fseq_frame.two_iter);
             state <= ST_ISSUE;
           end
         end
@@ -254,10 +254,11 @@ module dld_xf_fseq
 
   assign fseq_idle = (state == ST_IDLE);
 
-  // Header and data mode fields belong to other units
+  // The lists follow the mode tagged on the frame, never the bus
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced};
+  assign unused_cfg = ^{cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
+                        cfg_rx.mode};
 
   // Frame held for the clients
   always_ff @(posedge clk or negedge rst_n) begin

@@ -107,7 +107,7 @@ class Bench:
             await RisingEdge(dut.acq_ring_valid)
             await FallingEdge(dut.clk)
             v = int(dut.acq_ring_data.value)
-            sample = (signed(v >> 32, 12), signed((v >> 20) & 0xFFF, 12))
+            sample = (signed(v >> 49, 12), signed((v >> 37) & 0xFFF, 12))
             self.ring.append((sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1))
 
     async def carrier_monitor(self, name):

@@ -78,7 +78,9 @@ class ChestHarness:
             dut.fring_chest_rd_ready.value = int(ring_ready)
             dut.hdrrm_chest_tap_ready.value = int(tap_ready)
             dut.xf_chest_load_ready.value = int(load_ready)
-            dut.cfg_rx.value = fr.cfg_rx(self.enable) | (self.two_iter << fr.CFG_TWO_ITER_BIT)
+            # The iteration count comes with the frame, and the bus holds the
+            # other one to show that it is not read
+            dut.cfg_rx.value = fr.cfg_rx(self.enable) | ((1 - self.two_iter) << fr.CFG_TWO_ITER_BIT)
             if self.pending and self.pending[0][0] <= self.cycle:
                 _, addr = self.pending.popleft()
                 dut.fring_chest_rd_data_valid.value = 1
@@ -98,7 +100,7 @@ class ChestHarness:
                 self.step_request = None
                 dut.fseq_chest_step_valid.value = 1
                 dut.fseq_chest_step.value = step
-                dut.fseq_chest_frame.value = frame_word
+                dut.fseq_chest_frame.value = frame_word | (self.two_iter << fr.FRAME_TWO_ITER_BIT)
             else:
                 dut.fseq_chest_step_valid.value = 0
 

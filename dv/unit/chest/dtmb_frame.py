@@ -120,6 +120,7 @@ def signed(value, width):
 
 
 CFG_TWO_ITER_BIT = 16
+FRAME_TWO_ITER_BIT = 63
 
 
 def cfg_rx(enable):

@@ -233,7 +233,17 @@ async def shadow_commit(dut):
     await env.write(cm.RW["MODE"][0], first)
     await ClockCycles(dut.clk, 5)
     assert await env.read(cm.MODE_ACTIVE) == old
-    await env.pulse("acq_ctrl_evt", 4)
+
+    # The frame start cycle itself already carries the committed fields on
+    # the bus, for the header tag that acquisition writes in that cycle
+    dut.acq_ctrl_evt.value = 1 << 4
+    await ReadOnly()
+    during = env.cfg()
+    want = cm.expected_cfg({name: rw_reset(name, small) for name in cm.RW}, first, small)
+    for field in ("carrier", "qam", "rate", "two_iter", "tdi_m"):
+        assert during[field] == want[field], f"{field} {during[field]} in the commit cycle"
+    await RisingEdge(dut.clk)
+    dut.acq_ctrl_evt.value = 0
     assert await env.read(cm.MODE_ACTIVE) == first
     cfg = env.cfg()
     assert cfg["qam"] == 4 and cfg["rate"] == 2 and cfg["hdr_forced"] == 0

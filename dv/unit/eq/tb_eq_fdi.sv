@@ -75,6 +75,23 @@ module tb_eq_fdi
   assign xf_rd_data = read_pipe[XF_RD_LAT-1];
 
   // ==========================================================================
+  // Frame tag
+  // ==========================================================================
+  // The testbench drives each frame's mode on cfg_rx. The units get it in the
+  // frame tag only, with the bus fields cleared.
+  dld_ring_frame_t frame_tagged;
+  dld_cfg_rx_t     cfg_units;
+
+  always_comb begin
+    frame_tagged          = frame;
+    frame_tagged.mode     = cfg_rx.mode;
+    frame_tagged.two_iter = cfg_rx.two_iter;
+    cfg_units             = cfg_rx;
+    cfg_units.mode        = '0;
+    cfg_units.two_iter    = 1'b0;
+  end
+
+  // ==========================================================================
   // Units under test
   // ==========================================================================
   logic           eq_fdi_pos_rd_en;
@@ -94,13 +111,13 @@ module tb_eq_fdi
   ) u_eq (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_rx               (cfg_rx),
+      .cfg_rx               (cfg_units),
       .cfg_eq               (cfg_eq),
       .tbl_req              (tbl_req),
       .eq_ctrl_tbl_rdata    (eq_ctrl_tbl_rdata),
       .fseq_eq_step_valid   (step_valid),
       .fseq_eq_step         (step),
-      .fseq_eq_frame        (frame),
+      .fseq_eq_frame        (frame_tagged),
       .eq_fseq_done         (eq_fseq_done),
       .eq_xf_rd_en          (eq_xf_rd_en),
       .eq_xf_rd_addr        (eq_xf_rd_addr),
@@ -132,12 +149,12 @@ module tb_eq_fdi
   dld_fdi u_fdi (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_rx               (cfg_rx),
+      .cfg_rx               (cfg_units),
       .tbl_req              (tbl_req),
       .fdi_ctrl_tbl_rdata   (fdi_ctrl_tbl_rdata),
       .fseq_fdi_step_valid  (step_valid),
       .fseq_fdi_step        (step),
-      .fseq_fdi_frame       (frame),
+      .fseq_fdi_frame       (frame_tagged),
       .fdi_xf_rd_en         (fdi_xf_rd_en),
       .fdi_xf_rd_addr       (fdi_xf_rd_addr),
       .eq_fdi_pos_rd_en     (eq_fdi_pos_rd_en),

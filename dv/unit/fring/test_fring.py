@@ -18,8 +18,10 @@ from dld_model.fring import CIR_SPAN, RING_WORDS, RingModel  # noqa: E402
 CLOCK_NS = 2
 
 
-def pack_acq(sample, hdr_start, mode, num, lost):
-    return (sample << 20) | (hdr_start << 19) | (mode << 17) | (num << 1) | lost
+def pack_acq(sample, hdr_start, mode, num, lost, frame_mode):
+    two_iter, data_mode = frame_mode
+    return ((sample << 37) | (two_iter << 36) | (data_mode << 20) | (hdr_start << 19)
+            | (mode << 17) | (num << 1) | lost)
 
 
 def unpack_frame(value):
@@ -29,6 +31,7 @@ def unpack_frame(value):
         (value >> 17) & 0x3,
         (value >> 1) & 0xFFFF,
         value & 1,
+        ((value >> 63) & 1, (value >> 47) & 0xFFFF),
     )
 
 
@@ -57,7 +60,10 @@ class FrameWriter:
             return None
         hdr = int(self.pos == 0)
         lost = int((self.num, self.pos) in self.lost_at)
-        item = (self.rng.getrandbits(24), hdr, self.mode, self.num, lost)
+        # Every sample has its own random frame mode, and only the header's
+        # copy may reach the announcement
+        frame_mode = (self.rng.getrandbits(1), self.rng.getrandbits(16))
+        item = (self.rng.getrandbits(24), hdr, self.mode, self.num, lost, frame_mode)
         self.pos += 1
         if self.pos >= self.short.get(self.num, self.length):
             step = 5 if self.num in self.jump_after else 1

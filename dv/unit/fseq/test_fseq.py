@@ -68,6 +68,12 @@ def cfg_rx(enable, single, two_iter):
     return (int(enable) << 21) | (int(two_iter) << 16) | (int(single) << 15)
 
 
+def frame_word(low, single, two_iter):
+    """Announcement with the carrier mode and iteration count in its tag
+    above the 47 bits of base, next base, header mode, number and lost."""
+    return (int(two_iter) << 63) | (int(single) << 62) | (low & ((1 << 47) - 1))
+
+
 def modify(word):
     re, im = word
     return (s16(re // 2 + 3), s16(-(im // 2)))
@@ -316,13 +322,13 @@ class Bench:
     async def frame(self, single, two_iter, frame=None, announced=False, limit=400000):
         """Announce one frame, unless it was just taken, and run it to its release."""
         dut = self.dut
-        if frame is None:
-            frame = self.rng.getrandbits(47)
+        frame = frame_word(self.rng.getrandbits(47) if frame is None else frame, single, two_iter)
         self.log = []
         releases = self.releases
         if not announced:
             await FallingEdge(dut.clk)
-            dut.cfg_rx.value = cfg_rx(True, single, two_iter)
+            # The bus holds the other mode, which the lists must not follow
+            dut.cfg_rx.value = cfg_rx(True, not single, not two_iter)
             dut.fring_fseq_frame.value = frame
             dut.fring_fseq_frame_valid.value = 1
             while True:
@@ -405,7 +411,7 @@ async def enable_cleared(dut):
         bench.log = []
         await FallingEdge(dut.clk)
         dut.cfg_rx.value = cfg_rx(True, False, True)
-        dut.fring_fseq_frame.value = number
+        dut.fring_fseq_frame.value = frame_word(number, False, True)
         dut.fring_fseq_frame_valid.value = 1
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
