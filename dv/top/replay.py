@@ -171,10 +171,10 @@ def check_ldpc(first_cycle, last_cycle, max_iters, offset, dense_08=False):
 # ============================================================================
 # Frame ring
 # ============================================================================
-ACQ_RING = [("re", 12), ("im", 12), ("hdr_start", 1), ("hdr_mode", 2), ("frame_num", 16),
-            ("lost", 1)]
-RING_FRAME = [("hdr_base", 14), ("next_base", 14), ("hdr_mode", 2), ("frame_num", 16),
-              ("lost", 1)]
+ACQ_RING = [("re", 12), ("im", 12), ("two_iter", 1), ("mode", 16), ("hdr_start", 1),
+            ("hdr_mode", 2), ("frame_num", 16), ("lost", 1)]
+RING_FRAME = [("two_iter", 1), ("mode", 16), ("hdr_base", 14), ("next_base", 14),
+              ("hdr_mode", 2), ("frame_num", 16), ("lost", 1)]
 
 
 def check_fring(first_cycle, last_cycle):
@@ -192,7 +192,8 @@ def check_fring(first_cycle, last_cycle):
             ring.write((item["re"], item["im"]), item)
     got = [tuple(fields(v, RING_FRAME).values())
            for _, v in read_record("fring_fseq", first_cycle, last_cycle)]
-    want = [(base, nxt, mode, num, int(lost)) for base, nxt, mode, num, lost in ring.announcements]
+    want = [(two_iter, word, base, nxt, mode, num, int(lost))
+            for base, nxt, mode, num, lost, (two_iter, word) in ring.announcements]
     errors = [f"announcement {n}: got {g}, expected {w}"
               for n, (g, w) in enumerate(zip(got, want)) if g != w][:10]
     if len(got) > len(want):
@@ -437,7 +438,7 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
                 errors.append(f"frame {index}: lost, but {bad} of 3,744 symbols are not erasures")
             compared += 3744
             continue
-        result = model.frame(np.array(samples), 0, frame["frame_num"])
+        result = model.frame(np.array(samples), 0, frame["frame_num"], frame_mode(frame))
         bad = 0
         for item, want in zip(got, result.symbols[36:]):
             sym = fields(item["sym"], SYM)
@@ -447,6 +448,11 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
         if bad:
             errors.append(f"frame {index}: {bad} of 3,744 data symbols differ from the model")
     return compared, errors
+
+
+def frame_mode(frame):
+    """Mode tagged on an announced frame, as the chain model takes it."""
+    return dict(fields(frame["mode"], MODE), two_iter=frame["two_iter"])
 
 
 def ring_snapshots(first_cycle, last_cycle, hdr_mode):

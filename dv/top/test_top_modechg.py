@@ -113,12 +113,15 @@ async def qam_change_two_iter(dut):
 
 @cocotb.test()
 async def carrier_change(dut):
-    """MODE.CARRIER is written to single-carrier 8.75 frames into the stream,
-    after frame 7's processing has started and before header 9 commits it, so
-    that frame 8, the first single-carrier frame sent, is the first processed
-    in that mode. The deinterleaver restarts and the single-carrier frames
-    that follow must decode, every packet of the three counted ones
-    correct."""
+    """MODE.CARRIER is written to single-carrier 7.5 frames into a PN420
+    16QAM rate 0.6 stream at M = 1, between the arrivals of headers 7 and 8
+    at the frame ring, so header 8 commits it and frame 8, the first
+    single-carrier frame sent, is the first processed in that mode. Every
+    header written to the ring before the one of frame 8 is tagged
+    multi-carrier and every one from it on single-carrier, every packet of
+    frames 5 and 6 and of the three counted single-carrier frames is
+    correct, and the frame processing replay compares the frames on both
+    sides of the change, each in the mode tagged on it."""
     change = 8
     segments = [LEAD_IN,
                 Segment(QAM_16, RATE_06, 2),
@@ -126,13 +129,30 @@ async def carrier_change(dut):
                 Segment(QAM_16, RATE_06, 3, counted=False, carrier=1),
                 Segment(QAM_16, RATE_06, 3, carrier=1),
                 Segment(QAM_16, RATE_06, 2, counted=False)]
+    played = []
 
     async def switch(bench, sender):
-        await ClockCycles(dut.clk, int((change + 0.75) * FRAME_CYCLES[PN420]))
+        played.append(int(dut.core_cycles.value))
+        await ClockCycles(dut.clk, int((change - 0.5) * FRAME_CYCLES[PN420]))
         regs = bench.regs
         value = await bench.apb.read(regs["DLD_REG_MODE"])
         await bench.apb.write(regs["DLD_REG_MODE"], value | 1 << regs["DLD_MODE_CARRIER_SHIFT"])
 
-    *_, failures = await run_segments(dut, "carrier_change", PN420, segments, seed=64, tdi_m=1,
-                                      during=switch)
+    bench, *_, failures = await run_segments(dut, "carrier_change", PN420, segments, seed=64,
+                                             tdi_m=1, during=switch)
+
+    # Carrier mode of each header written to the ring, by the sent frame
+    # whose time it was written in. Acquisition delays the ring by 1,023
+    # symbols, well under a frame.
+    headers = [(cycle, replay.fields(value, replay.ACQ_RING))
+               for cycle, value in replay.read_record("acq_ring", bench.start_cycles)]
+    tagged = [((cycle - played[0]) // FRAME_CYCLES[PN420],
+               replay.fields(item["mode"], replay.MODE)["carrier"])
+              for cycle, item in headers if item["hdr_start"]]
+    dut._log.info(f"headers as (sent frame, carrier): {tagged}")
+    wrong = [(frame, carrier) for frame, carrier in tagged if carrier != int(frame >= change)]
+    if not tagged:
+        failures.append("no header was written to the frame ring")
+    if wrong:
+        failures.append(f"headers tagged with the wrong carrier mode: {wrong[:4]}")
     assert not failures, failures

@@ -56,10 +56,16 @@ class FrameChain:
         self.window = None
         self.sc_csi = None
 
-    def frame(self, samples, hdr_start, frame_num):
+    def frame(self, samples, hdr_start, frame_num, frame_mode=None):
         """samples: integer (re, im) array of the stream at one sample per
-        symbol. Header k starts at hdr_start."""
+        symbol. Header k starts at hdr_start. frame_mode, a dict of carrier,
+        two_iter, qam, rate and tdi_m, is the mode tagged on the frame and
+        replaces those fields of the configuration for this frame only."""
         cfg = self.config
+        if frame_mode is not None:
+            cfg = dataclasses.replace(cfg, carrier=frame_mode["carrier"],
+                                      two_iter=frame_mode["two_iter"], qam=frame_mode["qam"],
+                                      tdi_m=frame_mode["tdi_m"])
 
         def ring(m):
             return int(samples[hdr_start + m][0]), int(samples[hdr_start + m][1])
@@ -143,14 +149,14 @@ class FrameChain:
         found, best = eq.si_decide([(re, im) for re, im, _ in symbols[:36]], self.patterns,
                                    self.valid, cfg.si_thresh)
         si = best if found else None
-        self.decide(si, frame_num)
+        self.decide(si, frame_num, cfg)
         return FrameResult(symbols, si, step.taps, step.noise_var, cfr_exp, body_exp)
 
-    def decide(self, si, frame_num):
+    def decide(self, si, frame_num, cfg=None):
         """Active mode and constellation history after the SI of a frame. A
         frame without SI keeps the active mode, or takes the mode register
         before any frame had one."""
-        cfg = self.config
+        cfg = cfg or self.config
         if cfg.auto_mode and si is not None:
             qam, _, m = self.mode_map[si]
             self.active = (qam, m)

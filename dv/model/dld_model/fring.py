@@ -13,16 +13,19 @@ MAX_RECORDS = RECORDS
 
 
 class Record:
-    def __init__(self, base, mode, num, lost):
+    def __init__(self, base, mode, num, lost, frame_mode=(0, 0)):
         self.base = base
         self.next_base = 0
         self.mode = mode
         self.num = num
         self.lost = lost
+        self.frame_mode = frame_mode
         self.done = False
 
     def announcement(self):
-        return (self.base, self.next_base, self.mode, self.num, int(self.lost))
+        """(base, next base, header mode, number, lost, (two_iter, data
+        mode word)), the last as tagged on the frame's first header symbol."""
+        return (self.base, self.next_base, self.mode, self.num, int(self.lost), self.frame_mode)
 
 
 class RingModel:
@@ -50,8 +53,9 @@ class RingModel:
     def ring_full(self):
         return bool(self.records) and self.wr == self.records[0].base
 
-    def write(self, sample, hdr_start, mode, num, lost):
-        """Returns (written, overrun)."""
+    def write(self, sample, hdr_start, mode, num, lost, frame_mode=(0, 0)):
+        """Returns (written, overrun). frame_mode is (two_iter, data mode
+        word) and is taken only with hdr_start."""
         full = self.ring_full()
         prev = self._prev()
         if hdr_start:
@@ -69,7 +73,7 @@ class RingModel:
             if refused:
                 self.cur = None
                 return False, True
-            rec = Record(self.wr, mode, num, lost)
+            rec = Record(self.wr, mode, num, lost, frame_mode)
             self.records.append(rec)
             self.cur = rec
             self.stopped = False
@@ -131,7 +135,8 @@ class RamImage:
 class FrameRing:
     """RingModel with every announcement taken as soon as it is offered. A
     write is (sample, tag) with tag a dict of hdr_start, hdr_mode, frame_num
-    and lost. overruns lists the write indices that overran."""
+    and lost, and optionally two_iter and mode. overruns lists the write
+    indices that overran."""
 
     def __init__(self):
         self.ring = RingModel()
@@ -149,15 +154,16 @@ class FrameRing:
             offered = self.ring.pending()
             if offered is None:
                 return
-            base, next_base, mode, num, lost = offered
-            self.announcements.append((base, next_base, mode, num, bool(lost)))
+            base, next_base, mode, num, lost, frame_mode = offered
+            self.announcements.append((base, next_base, mode, num, bool(lost), frame_mode))
             self.ring.announce_taken()
 
     def write(self, sample, tag):
         index = self.events
         self.events += 1
+        frame_mode = (tag.get("two_iter", 0), tag.get("mode", 0))
         _, overrun = self.ring.write(sample, bool(tag["hdr_start"]), tag["hdr_mode"],
-                                     tag["frame_num"], bool(tag["lost"]))
+                                     tag["frame_num"], bool(tag["lost"]), frame_mode)
         if overrun:
             self.overruns.append(index)
         self._take()

@@ -204,7 +204,7 @@ def test_ring_handshake():
         ring.write(n, n in (0, 4200), 0, int(n >= 4200), False)
     assert ring.pending() is None
     ring.write(0, False, 0, 1, False)
-    assert ring.pending() == (0, 4200, 0, 0, 0)
+    assert ring.pending() == (0, 4200, 0, 0, 0, (0, 0))
     ring.announce_taken()
     assert ring.pending() is None
     ring.release()
@@ -220,7 +220,7 @@ def test_ring_refused_header_closes_stopped_frame():
     # frame 3 closes it, with the write address as its end.
     ring.write(0, {"hdr_start": 1, "hdr_mode": 0, "frame_num": 3, "lost": 0})
     assert ring.overruns == [12288, 12600]
-    assert ring.announcements[-1] == (8400, 0, 0, 2, True)
+    assert ring.announcements[-1] == (8400, 0, 0, 2, True, (0, 0))
     assert ring.ram[4200] == 0 and ring.ram[12287] == 12287 - 8400
 
 

@@ -118,21 +118,35 @@ def test_fring_records():
     for k in range(3):
         _frame_writes(ring, k, frame)
     # Frames 0 and 1 are announced once frame k+1 holds 945 samples
-    assert ring.announcements == [(0, 4200, 0, 0, False), (4200, 8400, 0, 1, False)]
+    assert ring.announcements == [(0, 4200, 0, 0, False, (0, 0)), (4200, 8400, 0, 1, False, (0, 0))]
     assert ring.read(4200) == 1 << 16 and ring.read(12288 + 5) == 5
 
     # Without releases frame 2 is stopped where the ring wraps onto frame 0,
     # and the refused header of frame 3 closes it as lost
     _frame_writes(ring, 3, frame)
     assert ring.overruns == [12288, 12600]
-    assert ring.announcements[2:] == [(8400, 0, 0, 2, True)]
+    assert ring.announcements[2:] == [(8400, 0, 0, 2, True, (0, 0))]
     assert ring.release() and ring.release() and ring.release() and not ring.release()
 
     # A gap after frame 7 announces frame 7 as lost
     _frame_writes(ring, 7, 1000)
     assert len(ring.announcements) == 3
     _frame_writes(ring, 9, 1000)
-    assert ring.announcements[-1] == (0, 1000, 0, 7, True)
+    assert ring.announcements[-1] == (0, 1000, 0, 7, True, (0, 0))
+
+
+def test_fring_frame_mode_from_header():
+    # Each frame keeps the mode tagged on its header symbol, and the tag on
+    # body symbols is not looked at
+    ring = fring.FrameRing()
+    for k, frame_mode in enumerate([(0, 0x2401), (1, 0xA401), (0, 0x2401)]):
+        for n in range(4200):
+            tag = {"hdr_start": n == 0, "hdr_mode": 0, "frame_num": k, "lost": 0,
+                   "two_iter": frame_mode[0] if n == 0 else 1 - frame_mode[0],
+                   "mode": frame_mode[1] if n == 0 else 0x7FFF}
+            ring.write(n, tag)
+        ring.release()
+    assert [a[5] for a in ring.announcements] == [(0, 0x2401), (1, 0xA401)]
 
 
 def test_frontend_against_symbols():
