@@ -184,7 +184,7 @@ module dld_chest
               frame       <= fseq_chest_frame;
               acorr_build <= !acorr_hit;
               cleaned     <= (fseq_chest_step == CH_STEP_WIN_CORR);
-              provisional <= (fseq_chest_step == CH_STEP_CORR) && cfg_rx.two_iter;
+              provisional <= (fseq_chest_step == CH_STEP_CORR) && fseq_chest_frame.two_iter;
               case (fseq_chest_step)
                 CH_STEP_CORR:     state <= CH_RING_FILL;
                 CH_STEP_CFR_LOAD: state <= CH_CFR;
