@@ -119,11 +119,8 @@ listed in the table below.
 Features not built
 ==================
 
-The features below are not built yet.
-
-* A carrier-mode change at the top level (top_modechg_carrier) decodes
-  every counted packet, but the frame processing replay runs one carrier
-  mode per stream and fails on the single-carrier frames.
+Every feature of the requirements is built. The targets they miss and their
+failing tests are listed above.
 
 Weaknesses
 ==========
@@ -139,12 +136,13 @@ testbench, synthesis or reasoning.
 * Reset values: MODE.TDI_M resets to 240 and is used only while
   CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
   resets set.
-* Mode commit: MODE_ACTIVE commits when header f reaches the ring, before
-  the processing of frame f-1 starts, so MODE.CARRIER, MODE.TWO_ITER and the
-  manual constellation, rate and M apply from frame f-1, and the safe write
-  window is about three quarters of a frame. MODE.CARRIER is sampled by the
-  sequencer when it takes a frame and by eq and fdi at the output step, so a
-  change while the receiver runs can split a frame between job lists.
+* Mode commit: each frame carries the mode committed at its header in its
+  frame tag, and software has no frame-boundary indication of its own, so
+  it must count from the stream to time a write inside the one-frame
+  window. The top-level carrier-change test maps headers to sent frames by
+  their write cycle, which assumes a ring delay under one frame (reasoned,
+  not measured). The acquisition unit test drives a zero mode, so the tag's
+  mode path is checked only by the frame ring unit test and the top level.
 * Mode changes: the SI threshold is an absolute correlation, so noise far
   above the signal passes it with random modes. One frame whose SI is decided wrongly with another M
   restarts the deinterleaver twice, losing up to 2,652 x M symbols each
