@@ -306,3 +306,24 @@ together. Each is settled as shown in the table below.
        frame, and the input is held meanwhile.
      - top_realtime, top_realtime_limit and the budget tests of make
        test-ldpc.
+   * - DR-18
+     - MODE.CARRIER written at 7.5 frames applied from frame 7, because
+       MODE_ACTIVE committed at header f before the processing of frame f-1
+       and the carrier mode was sampled at several points.
+     - high
+     - The committed mode travels in the frame tag from the ring writer to
+       every unit.
+     - top_modechg_carrier, and the fring, fseq, chest and ctrl unit tests
+       with the configuration bus set against the tag.
+   * - DR-19
+     - A noise burst 20 dB above the signal passed the SI's absolute
+       threshold with random modes, so M changed by SI, the deinterleaver
+       restarted twice and the packets around the burst were discarded
+       rather than flagged (top_codeword_fail and noise_burst_aborts).
+     - high
+     - The SI is decided only when its metric also reaches half the
+       magnitude sum of the 36 SI symbols, which noise alone stays well
+       below.
+     - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
+       top_causes_ts.noise_burst_aborts.
+
