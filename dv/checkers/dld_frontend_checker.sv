@@ -9,8 +9,11 @@ module dld_frontend_checker
     input logic        dsp_rst_n,
     input logic        enable,
     input logic        agc_valid,
-    input logic        farrow_in_ready,
+    input logic        halfband_in_ready,
     input dld_cplx12_t agc_sample,
+    input logic        halfband_valid,
+    input logic        farrow_in_ready,
+    input dld_cplx12_t halfband_sample,
     input logic        farrow_valid,
     input logic        nco_in_ready,
     input dld_cplx12_t farrow_sample,
@@ -29,12 +32,22 @@ module dld_frontend_checker
   // ==========================================================================
   agc_held :
   assert property (@(posedge clk) disable iff (!dsp_rst_n || !enable)
-    agc_valid && !farrow_in_ready |=> !enable || (agc_valid && $stable(
+    agc_valid && !halfband_in_ready |=> !enable || (agc_valid && $stable(
       agc_sample
   )))
   else begin
     failures++;
     $error("agc_held");
+  end
+
+  halfband_held :
+  assert property (@(posedge clk) disable iff (!dsp_rst_n || !enable)
+    halfband_valid && !farrow_in_ready |=> !enable || (halfband_valid && $stable(
+      halfband_sample
+  )))
+  else begin
+    failures++;
+    $error("halfband_held");
   end
 
   farrow_held :

@@ -72,7 +72,7 @@ module dld_frontend
   // Gain control
   // ==========================================================================
   logic        agc_valid;
-  logic        farrow_in_ready;
+  logic        halfband_in_ready;
   dld_cplx12_t agc_sample;
   logic        agc_busy;
 
@@ -87,10 +87,33 @@ module dld_frontend
       .in_ready  (agc_in_ready),
       .in_sample (cdc_sample),
       .out_valid (agc_valid),
-      .out_ready (farrow_in_ready),
+      .out_ready (halfband_in_ready),
       .out_sample(agc_sample),
       .gain      (fe_ctrl_agc_gain),
       .busy      (agc_busy)
+  );
+
+  // ==========================================================================
+  // Half-band prefilter
+  // ==========================================================================
+  // The resampler halves the rate with no filter of its own, so noise beyond
+  // one symbol rate would fold into the signal band and cost 3 dB of SNR.
+  logic        halfband_valid;
+  logic        farrow_in_ready;
+  dld_cplx12_t halfband_sample;
+  logic        halfband_busy;
+
+  dld_fe_halfband u_halfband (
+      .clk       (clk),
+      .rst_n     (dsp_rst_n),
+      .enable    (enable),
+      .in_valid  (agc_valid),
+      .in_ready  (halfband_in_ready),
+      .in_sample (agc_sample),
+      .out_valid (halfband_valid),
+      .out_ready (farrow_in_ready),
+      .out_sample(halfband_sample),
+      .busy      (halfband_busy)
   );
 
   // ==========================================================================
@@ -112,9 +135,9 @@ module dld_frontend
       .rst_n      (dsp_rst_n),
       .enable     (enable),
       .timing_step(acq_fe_ctl.timing_step),
-      .in_valid   (agc_valid),
+      .in_valid   (halfband_valid),
       .in_ready   (farrow_in_ready),
-      .in_sample  (agc_sample),
+      .in_sample  (halfband_sample),
       .out_valid  (farrow_valid),
       .out_ready  (nco_in_ready),
       .out_sample (farrow_sample),
@@ -177,6 +200,6 @@ module dld_frontend
   // Acquisition sees the same loss events as control
   assign fe_acq_evt   = fe_ctrl_evt;
 
-  assign fe_ctrl_idle = !enable && !(agc_busy || farrow_busy || nco_busy || rrc_busy);
+  assign fe_ctrl_idle = !enable && !(agc_busy || halfband_busy || farrow_busy || nco_busy || rrc_busy);
 
 endmodule

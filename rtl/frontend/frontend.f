@@ -1,5 +1,6 @@
 rtl/frontend/dld_fe_cdc.sv
 rtl/frontend/dld_fe_agc.sv
+rtl/frontend/dld_fe_halfband.sv
 rtl/frontend/dld_fe_farrow.sv
 rtl/frontend/dld_fe_sin_rom.sv
 rtl/frontend/dld_fe_nco.sv

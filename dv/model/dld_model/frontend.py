@@ -1,5 +1,5 @@
 # ============================================================================
-# frontend.py : AGC, Farrow resampler, derotator and matched filter
+# frontend.py : AGC, half-band, Farrow resampler, derotator and filter
 # ============================================================================
 """Bit-exact to the front end specification, section 4. The FIFO is not
 modelled: its output is the input sample sequence. Loop steering from
@@ -42,6 +42,30 @@ class Agc:
         if not freeze:
             self.accumulator = max(0, min((1 << 20) - 1, self.accumulator + step))
         return y_i, y_q
+
+
+# ============================================================================
+# Half-band prefilter
+# ============================================================================
+# Coefficients of taps 0 and 10, 2 and 8, 4 and 6, and the centre tap 5,
+# over 128. The odd taps other than the centre are zero.
+HALF_BAND = (2, -9, 39, 64)
+
+
+class HalfBand:
+
+    def __init__(self):
+        self.line = [(0, 0)] * 11             # line[-1] newest
+
+    def step(self, i, q):
+        self.line = self.line[1:] + [(i, q)]
+        out = []
+        for rail in (0, 1):
+            x = [sample[rail] for sample in self.line]
+            acc = (HALF_BAND[0] * (x[0] + x[10]) + HALF_BAND[1] * (x[2] + x[8])
+                   + HALF_BAND[2] * (x[4] + x[6]) + HALF_BAND[3] * x[5])
+            out.append(sat12((acc + 64) >> 7))
+        return tuple(out)
 
 
 # ============================================================================
@@ -137,12 +161,13 @@ def run(samples, coefficients, agc_target, agc_shift, taps=129, timing_step=0,
         nco_freq=0, agc_freeze=False):
     """Output samples (I, Q, on_time) at 2 per symbol for input (I, Q) pairs."""
     agc = Agc(agc_target, agc_shift)
+    half_band = HalfBand()
     farrow = Farrow()
     derotator = Derotator()
     mf = MatchedFilter(coefficients, taps)
     out = []
     for i, q in samples:
-        sample = agc.step(int(i), int(q), agc_freeze)
+        sample = half_band.step(*agc.step(int(i), int(q), agc_freeze))
         resampled = farrow.step(sample, timing_step)
         if resampled is None:
             continue
@@ -160,6 +185,12 @@ def agc(samples, target, shift):
     """AGC outputs (I, Q) for input (I, Q) pairs."""
     stage = Agc(target, shift)
     return [stage.step(int(i), int(q)) for i, q in samples]
+
+
+def half_band(samples):
+    """Half-band prefilter outputs (I, Q), one per input."""
+    stage = HalfBand()
+    return [stage.step(i, q) for i, q in samples]
 
 
 def farrow(samples, timing_step):
@@ -187,7 +218,8 @@ def rrc(samples, coefficients, taps):
 
 def chain_outputs(samples, target, shift, timing_step, freq, coefficients, taps):
     """The whole chain as ((I, Q), on_time), stage by stage."""
-    return rrc(nco(farrow(agc(samples, target, shift), timing_step), freq), coefficients, taps)
+    return rrc(nco(farrow(half_band(agc(samples, target, shift)), timing_step), freq),
+               coefficients, taps)
 
 
 def rrc_coefs(taps, scale=0.45):

@@ -123,12 +123,14 @@ def test_fring_records():
 def test_frontend_against_symbols():
     sender = tx.Transmitter(tx.TxMode(tdi_m=1))
     symbols = sender.symbols(1)[:3000]
-    i, q = tx.quantize(tx.shape(symbols))
+    # One sample of lead-in puts the on-time outputs on symbol instants
+    i, q = tx.quantize(np.concatenate([np.zeros(1), tx.shape(symbols)]))
     out = frontend.run(list(zip(i, q)), tx.rrc_table(), agc_target=800, agc_shift=12,
                        agc_freeze=True)
-    assert len(out) == len(i) // 2
-    # Every second output is at the symbol instant, 32 symbols late
-    y = np.array([a + 1j * b for a, b, _ in out])[1::2][532:2532]
+    assert len(out) == (len(i) + 1) // 2
+    # Every second output is at the symbol instant, 34 symbols late: 32 in
+    # the matched filter and the rest in the half-band prefilter
+    y = np.array([a + 1j * b for a, b, _ in out])[0::2][534:2534]
     s = symbols[500:2500]
     gain = np.vdot(s, y) / np.vdot(s, s)
     error = np.mean(np.abs(y - gain * s) ** 2) / np.mean(np.abs(gain * s) ** 2)

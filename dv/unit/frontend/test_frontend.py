@@ -2,6 +2,7 @@
 # test_frontend.py : front end against its reference model
 # ============================================================================
 
+import math
 import pathlib
 import random
 import sys
@@ -306,7 +307,8 @@ async def agc_freeze_holds_gain(dut):
     await bench.drive(samples)
     await ClockCycles(dut.clk, 400)
     assert int(dut.fe_ctrl_agc_gain.value) == 256
-    expected = frontend.rrc(frontend.nco(frontend.farrow(samples, -300000), 2000000), coefs, 65)
+    expected = frontend.rrc(frontend.nco(frontend.farrow(frontend.half_band(samples), -300000),
+                                         2000000), coefs, 65)
     compare(bench.outputs, expected, "frozen AGC")
     checker_clean(dut)
 
@@ -399,8 +401,46 @@ async def nco_phase_correction(dut):
     await bench.drive(samples)
     await ClockCycles(dut.clk, 400)
     start = sum(corrections) & 0xFFFFFF
-    shaped = frontend.farrow(frontend.agc(samples, TARGET, AGC_SHIFT), 0)
+    shaped = frontend.farrow(frontend.half_band(frontend.agc(samples, TARGET, AGC_SHIFT)), 0)
     expected = frontend.rrc(frontend.nco(shaped, freq, start), coefs, 65)
     compare(bench.outputs, expected, "phase correction")
     checker_clean(dut)
 
+
+
+
+def tone(cycles_per_sample, count):
+    return [(int(round(1000 * math.cos(2 * math.pi * cycles_per_sample * n))),
+             int(round(1000 * math.sin(2 * math.pi * cycles_per_sample * n)))) for n in range(count)]
+
+
+def rms(outputs):
+    values = [complex(*sample) for sample, on_time in outputs if on_time]
+    return math.sqrt(sum(abs(v) ** 2 for v in values) / len(values))
+
+
+@cocotb.test()
+async def noise_band_folds_out(dut):
+    """A tone at 1.6 symbol rates, which the resampler folds onto -0.4, must
+    leave at least 35 dB below a tone of the same level at 0.4 symbol rates.
+    The AGC is frozen at unity and the filters fill before each measurement."""
+    bench = Bench(dut, 20 * CLK_PS)
+    coefs = rrc_coefs(129)
+    await bench.start(taps=129)
+    bench.set_control(freeze=1)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    samples = tone(0.1, 1400) + tone(0.4, 1400)
+    await bench.drive(samples)
+    await ClockCycles(dut.clk, 400)
+    expected = frontend.rrc(frontend.nco(frontend.farrow(frontend.half_band(samples), 0), 0),
+                            coefs, 129)
+    compare(bench.outputs, expected, "tones")
+    checker_clean(dut)
+
+    wanted = rms(bench.outputs[200:650])
+    folded = rms(bench.outputs[900:1350])
+    rejection = 20 * math.log10(wanted / max(folded, 1e-3))
+    dut._log.info(f"in-band tone {wanted:.1f} LSB rms, folded tone {folded:.1f} LSB rms, "
+                  f"rejection {rejection:.1f} dB")
+    assert rejection >= 35, f"folded tone only {rejection:.1f} dB down"
