@@ -235,6 +235,7 @@ module dld_acq
   logic signed [     23:0] timing_step;
   logic                    window_tick;
   logic                    timing_lock;
+  logic                    agc_freeze;
 
   dld_acq_corr #(
       .WINDOW(WINDOW),
@@ -330,7 +331,8 @@ module dld_acq
       .lag_current      (lag_current),
       .lag_old          (lag_old),
       .nco_freq         (nco_freq),
-      .carrier_lock     (carrier_lock)
+      .carrier_lock     (carrier_lock),
+      .agc_freeze       (agc_freeze)
   );
 
   // ==========================================================================
@@ -350,12 +352,12 @@ module dld_acq
       .timing_lock (timing_lock)
   );
 
-  // The phase correction and AGC freeze are not used
+  // The phase correction is not used
   assign acq_fe_ctl.nco_freq        = nco_freq;
   assign acq_fe_ctl.nco_phase       = '0;
   assign acq_fe_ctl.nco_phase_valid = 1'b0;
   assign acq_fe_ctl.timing_step     = timing_step;
-  assign acq_fe_ctl.agc_freeze      = 1'b0;
+  assign acq_fe_ctl.agc_freeze      = agc_freeze;
 
   assign acq_ctrl_idle              = !enable && !corr_busy;
   assign unused_corr_thresh         = ^corr_thresh;

@@ -36,7 +36,8 @@ module dld_acq_carrier
     input dld_cplx12_t               lag_old,
 
     output logic signed [23:0] nco_freq,
-    output logic               carrier_lock
+    output logic               carrier_lock,
+    output logic               agc_freeze
 );
 
   localparam int unsigned ACC_W = 40;
@@ -154,6 +155,35 @@ module dld_acq_carrier
         pending_valid <= 1'b0;
         hdr_start     <= pending_valid ? hdr_pending : hdr_start + frame_length(mode);
       end
+    end
+  end
+
+  // ==========================================================================
+  // AGC hold over headers
+  // ==========================================================================
+  // The header lies 3 dB above the body and would pull the gain down inside
+  // every frame, so the AGC holds from AGC_LEAD symbols before each expected
+  // header for the header length and AGC_TAIL more. The AGC sees a sample 34
+  // symbols before acquisition does (matched filter and half-band), and the
+  // remaining 8 symbols at each end are margin.
+  localparam count_t AGC_LEAD = count_t'(42);
+  localparam count_t AGC_TAIL = count_t'(16);
+
+  count_t hold_left;
+  logic   hold_start;
+
+  assign hold_start = lag_valid && hdr_valid && (lag_index + AGC_LEAD == hdr_start);
+  assign agc_freeze = (hold_left != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left <= '0;
+    end else if (!enable || carrier_clear) begin
+      hold_left <= '0;
+    end else if (hold_start) begin
+      hold_left <= header_length(mode) + AGC_TAIL;
+    end else if (lag_valid && agc_freeze) begin
+      hold_left <= hold_left - count_t'(1);
     end
   end
 
