@@ -28,7 +28,7 @@ TS_LEN = 188
 TBL_HDR, TBL_RRC, TBL_SI = 1, 2, 3
 TBL_PERM0, TBL_NR, TBL_LDPC0, TBL_OUTER = 4, 8, 9, 11
 UNMAPPED_REGION = 12
-SAMPLE_DELAY = 2
+SAMPLE_DELAY = 1
 
 
 def build_dir():
@@ -104,8 +104,8 @@ def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, 
     rng = np.random.default_rng(seed + 1000)
     received = channel.apply(samples, rng, snr_db=snr_db, profile=profile,
                              offset_hz=offset_hz, ppm=ppm, doppler_hz=doppler_hz)
-    # The stream starts half a symbol late, so that the on-time outputs of the
-    # front end fall on symbol instants while its timing loop is not built.
+    # The stream starts one sample late, so that with the front end's own
+    # delay the on-time outputs fall on symbol instants from the start.
     received = np.concatenate([np.zeros(SAMPLE_DELAY, dtype=complex), received])
     if burst is not None:
         first, count, power = burst

@@ -182,6 +182,8 @@ MER_CASES :=
 $(eval $(call top_mer_case,mer_awgn))
 $(eval $(call top_mer_case,mer_two_path))
 $(eval $(call top_mer_case,mer_echo_0db_40us))
+$(eval $(call top_mer_case,mer_long_pn945))
+$(eval $(call top_mer_case,mer_doppler_20hz))
 $(foreach s,$(MER_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: mer

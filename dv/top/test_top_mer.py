@@ -8,10 +8,10 @@ from cocotb.triggers import ClockCycles
 
 import harness
 import replay
-from harness import Bench, Registers, tables, tx
+from harness import Bench, Registers, channel, tables, tx
 from stream import FRAME_CYCLES, configure
 
-import bounds  # noqa: E402, found through the model path that harness adds
+from dld_model import rx_float  # noqa: E402, found through the model path that harness adds
 
 SNR_DB = 25.0
 FRAMES = 10
@@ -41,17 +41,34 @@ def delivered_frames(first_cycle, last_cycle):
     return frames
 
 
-async def mer_case(dut, name, profile, hdr_mode, seed):
+def float_mer(mode, profile, seed, doppler_hz):
+    """Mean MER of the floating-point chain over the first frames of the very
+    channel output that the stream is quantized from, after an ideal matched
+    filter at four samples per symbol."""
+    sender = tx.Transmitter(mode, seed=seed)
+    samples = sender.samples(FRAMES)
+    rng = np.random.default_rng(seed + 1000)
+    received = channel.apply(samples, rng, snr_db=SNR_DB, profile=profile, doppler_hz=doppler_hz)
+    symbols = rx_float.matched_filter(received)
+    sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
+            for f in range(FLOAT_FRAMES)]
+    _, mer = rx_float.FloatReceiver(mode).run(symbols, FLOAT_FRAMES, 10 ** (-SNR_DB / 10),
+                                               sent=sent)
+    return float(np.mean(mer))
+
+
+async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0):
     """Plays a 16QAM rate 0.6 stream at 25 dB through the profile and takes
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
     highest MER, since the receiver numbers frames from its own first header.
     The mean must come within 0.5 dB of the floating-point chain's mean over
-    four frames of the same channel, seed and SNR."""
+    the first four frames of the same channel output."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     bench = Bench(dut, seed=seed)
-    sender, i_samples, q_samples = harness.make_stream(mode, FRAMES, seed, SNR_DB, profile)
+    sender, i_samples, q_samples = harness.make_stream(mode, FRAMES, seed, SNR_DB, profile,
+                                                       doppler_hz=doppler_hz)
     harness.write_samples(seed, i_samples, q_samples)
     bench.regs = regs
     bench.mode = mode
@@ -70,7 +87,7 @@ async def mer_case(dut, name, profile, hdr_mode, seed):
     assert frames, "no whole frame reached the deinterleaver"
     measured = [max(frame_mer(frame, reference) for reference in sent) for frame in frames]
     mer = float(np.mean(measured))
-    bound = bounds.measure(profile, hdr_mode, SNR_DB, FLOAT_FRAMES, seed)
+    bound = float_mer(mode, profile, seed, doppler_hz)
     figure = (f"{name} {mer:.2f} dB over {len(frames)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
     dut._log.info(figure + f", per frame {', '.join(f'{m:.2f}' for m in measured)}")
@@ -91,3 +108,13 @@ async def mer_two_path(dut):
 @cocotb.test()
 async def mer_echo_0db_40us(dut):
     await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 0, 73)
+
+
+@cocotb.test()
+async def mer_long_pn945(dut):
+    await mer_case(dut, "mer_long_pn945", "long", 2, 74)
+
+
+@cocotb.test()
+async def mer_doppler_20hz(dut):
+    await mer_case(dut, "mer_doppler_20hz", "two_path", 0, 75, doppler_hz=20.0)
