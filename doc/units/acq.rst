@@ -22,6 +22,7 @@ listed in section 8.
 * medium carrier stage from the cyclic-extension pairs, with its alias test
 * second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
+* AGC hold over every expected header
 * ring writer with frame tags, frame numbers since lock and lost marks
 
 2. Ports
@@ -44,7 +45,8 @@ fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
 fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
                                                sample_gap)
-acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency and resampler step, other fields zero
+acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency, resampler step and AGC hold,
+                                               other fields zero
 acq_ring_valid       out    logic              one ring sample, no ready
 acq_ring_data        out    dld_acq_ring_t     sample and frame tag
 fring_acq_overrun    in     logic              frame ring overrun pulse
@@ -344,6 +346,17 @@ then arrive one symbol early or late. The loop runs whenever rx_enable is high
 and starts from zero after a reset or a stop. timing_lock is set at each
 window end in SYNC when the sum of e since the previous window end lies
 strictly between -2^22 and 2^22, and is low outside SYNC.
+
+AGC hold. The header lies 3 dB above the body, and an AGC that follows it
+lowers the gain by several percent inside every frame, an amplitude
+modulation of the body that no per-frame gain removes (about 33 dB below the
+signal at agc_shift 14). acq_fe_ctl.agc_freeze is therefore set from the
+symbol 42 positions ahead of each expected header start h (from the first
+window end in CONFIRM or SYNC) and held for N + 16 symbols. The AGC sees a
+sample 34 symbols before acquisition does, through the matched filter and
+the half-band filter, so the hold covers every header sample at the AGC
+with 8 symbols of margin at each end. A return to SEARCH or a stop clears
+the hold.
 
 5.5 Front end losses
 --------------------

@@ -7,8 +7,8 @@ Front end (dld_frontend)
 
 The front end carries tuner samples into the core clock and conditions them
 for acquisition. Samples cross through a 16-deep asynchronous FIFO, are
-scaled by the AGC, resampled from 4 to 2 samples per symbol by a cubic Farrow
-interpolator, derotated by an NCO and filtered by a symmetric root-raised-
+scaled by the AGC, low-pass filtered by a fixed half-band filter, resampled
+from 4 to 2 samples per symbol by a cubic Farrow interpolator, derotated by an NCO and filtered by a symmetric root-raised-
 cosine matched filter with loaded coefficients. The output stream carries 2
 samples per symbol and has no ready.
 
@@ -64,7 +64,7 @@ progress lost on that pulse.
 Both FIFO sides are reset by the AND of rst_n and adc_rst_n, asserted at once
 and released through a dld_rst_sync in each clock domain. Both pointers
 therefore restart from zero together whichever reset is asserted. The
-datapath behind the FIFO (AGC, resampler, NCO and matched filter) uses the
+datapath behind the FIFO (AGC, half-band, resampler, NCO and matched filter) uses the
 core-side copy of this joint reset. The coefficient table and the
 sample_gap logic use rst_n alone.
 
@@ -102,13 +102,35 @@ fe_ctrl_agc_gain. For each input sample (I, Q) the steps are:
 3. e = agc_target - m, then step = floor(e * 256 / 2^agc_shift).
 4. Unless acq_fe_ctl.agc_freeze is high, G = clamp(G + step, 0, 2^20 - 1).
 
-The sample (yI, yQ) goes on to the resampler. The gain update of step 4
-applies from the next sample on.
+The sample (yI, yQ) goes on to the half-band filter. The gain update of
+step 4 applies from the next sample on. Acquisition holds the gain over each
+expected header (acquisition specification, section 5.4).
 
-4.2 Resampler
+4.2 Half-band filter
+--------------------
+
+The resampler halves the sample rate without filtering, so noise between one
+and two symbol rates would fold into the signal band and lower the SNR by
+3 dB. A fixed 11-tap half-band filter at the input rate removes it first. It
+keeps the last 11 AGC outputs, x[0] the newest, reset to zero and cleared on
+a stop, and computes per rail
+
+::
+
+   s = 2 (x[0] + x[10]) - 9 (x[2] + x[8]) + 39 (x[4] + x[6]) + 64 x[5]
+   y = sat12(floor((s + 64) / 128))
+
+for every input. The taps are shifts and adds, and the filter has no
+multiplier. Its gain is 1 at DC, within 0.03 dB of it up to 0.525 symbol
+rates, and at least 41 dB below it from 1.475 symbol rates to the input
+Nyquist frequency. Its delay is 5 input samples (1.25 symbols), so an input
+that starts one sample after a symbol instant gives on-time outputs on
+symbol instants when timing_step is zero.
+
+4.3 Resampler
 -------------
 
-The resampler keeps the last four AGC outputs, x[n] the newest, and a signed
+The resampler keeps the last four half-band outputs, x[n] the newest, and a signed
 27-bit offset R in units of 2^-24 input samples, reset to 2^24. For each
 input sample:
 
@@ -133,7 +155,7 @@ The on_time flag of the first output after reset or a stop is 1 and
 alternates from then on. The step is 2 + timing_step / 2^24 input samples,
 so an output is made for between 0 and 1 of every input.
 
-4.3 Derotator
+4.4 Derotator
 -------------
 
 The NCO holds a 24-bit phase P (2^24 is one turn), reset to 0. In every cycle
@@ -163,7 +185,7 @@ The output is the input rotated by minus the phase:
 
 The on_time flag passes through.
 
-4.4 Matched filter
+4.5 Matched filter
 ------------------
 
 The filter keeps the last 129 derotated samples, x[k] the newest, and
@@ -180,7 +202,7 @@ the tap count, so the first 64 outputs after a reset or a stop include the
 zeros that fill the delay line. The output on_time flag is that of input k,
 which equals that of sample k-64 because the flag alternates.
 
-4.5 Coefficient table
+4.6 Coefficient table
 ---------------------
 
 Region TBL_RRC word n (0 to 64) holds c[n] in bits [15:0] (1.15 format).

@@ -15,7 +15,7 @@ $(1)_TIMEOUT     := 2400
 $(1)_PERIOD_PS   := 1654
 endef
 
-$(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz))
+$(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz|agc_hold_over_headers))
 $(eval $(call acq_suite,acq_modes,pn595_lock_plus_150khz|pn945_lock_plus_150khz|pn945_auto_search|pn595_lock))
 $(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss))
 $(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search))

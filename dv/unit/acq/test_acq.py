@@ -49,6 +49,7 @@ class Bench:
         self.loads = 0
         self.carrier = []        # carrier stage events in order
         self.phase = 0           # NCO phase of the derotation, kept across drive calls
+        self.holds = []          # [first symbol, end symbol] of every AGC hold
 
     async def start(self, mode, auto, confirm=2, loss=3, kp=4, ki=8, avg=4, thresh=THRESH,
                     clock=True):
@@ -76,6 +77,7 @@ class Bench:
         cocotb.start_soon(self.event_monitor())
         cocotb.start_soon(self.corr_monitor())
         cocotb.start_soon(self.load_monitor())
+        cocotb.start_soon(self.hold_monitor())
         for name in ("cordic_start", "cordic_done", "alias_ready", "window_done"):
             cocotb.start_soon(self.carrier_monitor(name))
         # The first reference load ends before the first symbol arrives
@@ -159,6 +161,19 @@ class Bench:
             await RisingEdge(dut.ref_load)
             self.results = []
             self.loads += 1
+
+    async def hold_monitor(self):
+        """Symbol counts at which agc_freeze rises and falls."""
+        dut = self.dut
+        held = 0
+        while True:
+            await FallingEdge(dut.clk)
+            now = int(dut.acq_fe_ctl.value) & 1
+            if now and not held:
+                self.holds.append([self.sym_count, None])
+            elif held and not now:
+                self.holds[-1][1] = self.sym_count
+            held = now
 
     async def event_monitor(self):
         dut = self.dut
@@ -635,4 +650,32 @@ async def front_end_loss(dut):
     assert bench.events["sync_lost"], "no sync loss after a sample gap"
     assert bench.events["sync_lost"][0] - gap_at < frame_len + 600
     assert not bench.status()["frame_sync"]
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def agc_hold_over_headers(dut):
+    """After the first window end every expected header holds the AGC once,
+    for exactly the header length and 16 symbols, starting 42 symbols ahead
+    of the header at the acquisition input (the front end delay of 34 and
+    8 of margin). A few symbols of queue lie between the test's count and
+    the unit, so the start may come up to 6 symbols late in that count."""
+    mode, start = 0, 1800
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    bench = Bench(dut)
+    await bench.start(mode, False, confirm=3, loss=4, avg=1)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 0.0, 12, start=start)
+    await bench.drive(source, 6 * frame_len)
+    await ClockCycles(dut.clk, 200)
+    assert bench.status()["frame_sync"], bench.status()
+    closed = [hold for hold in bench.holds if hold[1] is not None]
+    assert len(closed) >= 4, f"only {len(closed)} AGC holds: {bench.holds}"
+    for first, end in closed:
+        header = first + 42 + (-(first + 42 + start)) % frame_len
+        if header - first > 42 + frame_len // 2:
+            header -= frame_len
+        lead = header - first
+        cocotb.log.info(f"AGC hold from symbol {first} to {end}, header at {header}")
+        assert 36 <= lead <= 42, f"hold starts {lead} symbols ahead of the header at {header}"
+        assert end - first == 420 + 16, f"hold of {end - first} symbols from symbol {first}"
     checker_clean(dut)
