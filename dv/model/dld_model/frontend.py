@@ -158,16 +158,18 @@ class MatchedFilter:
 # Chain
 # ============================================================================
 def run(samples, coefficients, agc_target, agc_shift, taps=129, timing_step=0,
-        nco_freq=0, agc_freeze=False):
-    """Output samples (I, Q, on_time) at 2 per symbol for input (I, Q) pairs."""
+        nco_freq=0, agc_freeze=False, agc_hold=None):
+    """Output samples (I, Q, on_time) at 2 per symbol for input (I, Q) pairs.
+    agc_hold, where given, is the freeze flag of every input sample."""
     agc = Agc(agc_target, agc_shift)
     half_band = HalfBand()
     farrow = Farrow()
     derotator = Derotator()
     mf = MatchedFilter(coefficients, taps)
     out = []
-    for i, q in samples:
-        sample = half_band.step(*agc.step(int(i), int(q), agc_freeze))
+    for n, (i, q) in enumerate(samples):
+        freeze = agc_freeze if agc_hold is None else bool(agc_hold[n])
+        sample = half_band.step(*agc.step(int(i), int(q), freeze))
         resampled = farrow.step(sample, timing_step)
         if resampled is None:
             continue

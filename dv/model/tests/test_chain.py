@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import chain, channel, rx_float, tables, tx  # noqa: E402
+from dld_model import chain, channel, frontend, rx_float, tables, tx  # noqa: E402
 
 # Ring level of a unit-power body, in LSB, and the accuracy requirement
 RING_LEVEL = 440
@@ -129,6 +129,39 @@ def test_fixed_chain_two_path():
 
 def test_fixed_chain_dense():
     check_fixed_chain("dense")
+
+
+def test_front_end_chain_awgn():
+    # The stream of the top-level tests, one sample late, through the front
+    # end with no steering and the AGC held over headers as acquisition
+    # holds it, then the fixed-point chain from the on-time outputs
+    frames, snr_db, seed = 4, 25.0, 71
+    mode = tx.TxMode(tdi_m=1)
+    sender = tx.Transmitter(mode, seed=seed)
+    clean = sender.samples(frames + 1)
+    received = channel.apply(clean, np.random.default_rng(seed + 1000), snr_db=snr_db)
+    i, q = tx.quantize(np.concatenate([np.zeros(1, dtype=complex), received]))
+    frame = tables.HDR_LEN[mode.hdr_mode] + tables.BODY_LEN
+    symbol = (np.arange(i.size) - 1) // tx.SPS
+    position = (symbol + 8) % frame
+    hold = position < tables.HDR_LEN[mode.hdr_mode] + 16
+    out = frontend.run(list(zip(i.tolist(), q.tolist())), tx.rrc_table(), 512, 14, agc_hold=hold)
+    ring = np.array([(a, b) for a, b, on_time in out if on_time])[34:]
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames + 1)]
+    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0)
+    fixed = chain.FrameChain(mode.hdr_mode, config)
+    mers = []
+    for f in range(frames):
+        result = fixed.frame(ring, f * frame, f)
+        data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
+        mers.append(10 * np.log10(np.mean(np.abs(sent[f]) ** 2)
+                                  / np.mean(np.abs(data - sent[f]) ** 2)))
+    _, float_mer = rx_float.FloatReceiver(mode).run(rx_float.matched_filter(received), frames,
+                                                     10 ** (-snr_db / 10), sent=sent[:frames])
+    print("front end and fixed chain against float MER dB: " +
+          " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(mers, float_mer)))
+    # Frame 0 meets the AGC from its reset gain
+    assert np.mean(mers[1:]) > np.mean(float_mer[1:]) - MER_MARGIN_DB, (mers, list(float_mer))
 
 
 def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_float=False):
