@@ -38,27 +38,27 @@ module dld_fe_halfband
   } pairs_t;
 
   typedef struct packed {
-    logic signed [ACC_W-1:0] wings;
-    logic signed [ACC_W-1:0] centre_part;
+    logic signed [ACC_W-1:0] outer_part;
+    logic signed [ACC_W-1:0] inner_part;
   } parts_t;
 
   // Coefficients 2, -9, 39 and 64 over 128, taken as shifts and adds
   function automatic parts_t weigh(pairs_t pairs, logic signed [SAMPLE_W-1:0] centre);
     parts_t                  parts;
-    logic   signed [ACC_W-1:0] outer;
-    logic   signed [ACC_W-1:0] middle;
-    logic   signed [ACC_W-1:0] inner;
-    outer      = ACC_W'(pairs.outer);
-    middle     = ACC_W'(pairs.middle);
-    inner      = ACC_W'(pairs.inner);
-    parts.wings = (outer <<< 1) - (middle <<< 3) - middle;
-    parts.centre_part = (inner <<< 5) + (inner <<< 3) - inner + (ACC_W'(centre) <<< 6);
+    logic signed [ACC_W-1:0] outer;
+    logic signed [ACC_W-1:0] middle;
+    logic signed [ACC_W-1:0] inner;
+    outer            = ACC_W'(pairs.outer);
+    middle           = ACC_W'(pairs.middle);
+    inner            = ACC_W'(pairs.inner);
+    parts.outer_part = (outer <<< 1) - (middle <<< 3) - middle;
+    parts.inner_part = (inner <<< 5) + (inner <<< 3) - inner + (ACC_W'(centre) <<< 6);
     return parts;
   endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] round_sat(parts_t parts);
     logic signed [ACC_W-1:0] total;
-    total = (parts.wings + parts.centre_part + ACC_W'(64)) >>> 7;
+    total = (parts.outer_part + parts.inner_part + ACC_W'(64)) >>> 7;
     if (total > ACC_W'(2047)) begin
       return SAMPLE_W'(2047);
     end else if (total < -ACC_W'(2048)) begin
@@ -68,7 +68,7 @@ module dld_fe_halfband
   endfunction
 
   halfband_state_e state;
-  dld_cplx12_t     line      [TAPS];
+  dld_cplx12_t     line     [TAPS];
   pairs_t          pairs_re;
   pairs_t          pairs_im;
   parts_t          parts_re;

@@ -198,7 +198,7 @@ module dld_frontend
   );
 
   // Acquisition sees the same loss events as control
-  assign fe_acq_evt   = fe_ctrl_evt;
+  assign fe_acq_evt = fe_ctrl_evt;
 
   assign fe_ctrl_idle = !enable && !(agc_busy || halfband_busy || farrow_busy || nco_busy || rrc_busy);
 
