@@ -53,17 +53,18 @@ def float_mer(mode, profile, seed, doppler_hz):
     sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
             for f in range(FLOAT_FRAMES)]
     _, mer = rx_float.FloatReceiver(mode).run(symbols, FLOAT_FRAMES, 10 ** (-SNR_DB / 10),
-                                               sent=sent)
+                                               iterations=2, sent=sent)
     return float(np.mean(mer))
 
 
-async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0):
+async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=0):
     """Plays a 16QAM rate 0.6 stream at 25 dB through the profile and takes
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
     highest MER, since the receiver numbers frames from its own first header.
     The mean must come within 0.5 dB of the floating-point chain's mean over
-    the first four frames of the same channel output."""
+    the first four frames of the same channel output, with two iterations
+    whatever the receiver is set to."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     bench = Bench(dut, seed=seed)
@@ -75,7 +76,7 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0):
 
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
-    await configure(bench, regs, mode)
+    await configure(bench, regs, mode, two_iter=two_iter)
     bench.arm_watchdog(int(1.5 * FRAMES * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
@@ -107,7 +108,9 @@ async def mer_two_path(dut):
 
 @cocotb.test()
 async def mer_echo_0db_40us(dut):
-    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 0, 73)
+    # The echo lies past the PN420 core, so the case runs at PN945 as the
+    # stream tests do, with the second reconstruction iteration
+    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1)
 
 
 @cocotb.test()
