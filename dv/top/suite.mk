@@ -172,9 +172,9 @@ $(1)_MODULE       := test_top_mer
 $(1)_FILTER       := \.$(1)\Z
 $(1)_DIR          := dv/top
 $(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
-                     +max_cycles=6000000
+                     +max_cycles=8000000
 $(1)_SEED         := 1
-$(1)_TIMEOUT      := 2400
+$(1)_TIMEOUT      := 3000
 $(1)_PERIOD_PS    := 1653
 endef
 

@@ -41,12 +41,12 @@ def delivered_frames(first_cycle, last_cycle):
     return frames
 
 
-def float_mer(mode, profile, seed, doppler_hz):
+def float_mer(mode, profile, seed, doppler_hz, frames):
     """Mean MER of the floating-point chain over the first frames of the very
     channel output that the stream is quantized from, after an ideal matched
     filter at four samples per symbol."""
     sender = tx.Transmitter(mode, seed=seed)
-    samples = sender.samples(FRAMES)
+    samples = sender.samples(frames)
     rng = np.random.default_rng(seed + 1000)
     received = channel.apply(samples, rng, snr_db=SNR_DB, profile=profile, doppler_hz=doppler_hz)
     symbols = rx_float.matched_filter(received)
@@ -57,7 +57,8 @@ def float_mer(mode, profile, seed, doppler_hz):
     return float(np.mean(mer))
 
 
-async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=0):
+async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=0,
+                   frames=FRAMES):
     """Plays a 16QAM rate 0.6 stream at 25 dB through the profile and takes
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
@@ -68,7 +69,7 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
     regs = Registers()
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     bench = Bench(dut, seed=seed)
-    sender, i_samples, q_samples = harness.make_stream(mode, FRAMES, seed, SNR_DB, profile,
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, SNR_DB, profile,
                                                        doppler_hz=doppler_hz)
     harness.write_samples(seed, i_samples, q_samples)
     bench.regs = regs
@@ -77,18 +78,18 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     await configure(bench, regs, mode, two_iter=two_iter)
-    bench.arm_watchdog(int(1.5 * FRAMES * FRAME_CYCLES[hdr_mode]) + 200_000)
+    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
     await ClockCycles(dut.clk, FRAME_CYCLES[hdr_mode])
 
     sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
-            for f in range(FRAMES)]
+            for f in range(frames)]
     frames = delivered_frames(bench.start_cycles, int(dut.core_cycles.value))
     assert frames, "no whole frame reached the deinterleaver"
     measured = [max(frame_mer(frame, reference) for reference in sent) for frame in frames]
     mer = float(np.mean(measured))
-    bound = float_mer(mode, profile, seed, doppler_hz)
+    bound = float_mer(mode, profile, seed, doppler_hz, frames)
     figure = (f"{name} {mer:.2f} dB over {len(frames)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
     dut._log.info(figure + f", per frame {', '.join(f'{m:.2f}' for m in measured)}")
@@ -109,8 +110,10 @@ async def mer_two_path(dut):
 @cocotb.test()
 async def mer_echo_0db_40us(dut):
     # The echo lies past the PN420 core, so the case runs at PN945 as the
-    # stream tests do, with the second reconstruction iteration
-    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1)
+    # stream tests do, with the second reconstruction iteration. Lock takes
+    # longer there, and the second iteration needs two frames of decisions,
+    # so more frames are played.
+    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1, frames=14)
 
 
 @cocotb.test()
