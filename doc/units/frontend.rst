@@ -121,7 +121,7 @@ a stop, and computes per rail
    y = sat12(floor((s + 64) / 128))
 
 for every input. The taps are shifts and adds, and the filter has no
-multiplier. Its gain is 1 at DC, within 0.03 dB of it up to 0.525 symbol
+multiplier. Its gain is 1 at DC, within 0.1 dB of it up to 0.525 symbol
 rates, and at least 41 dB below it from 1.475 symbol rates to the input
 Nyquist frequency. Its delay is 5 input samples (1.25 symbols), so an input
 that starts one sample after a symbol instant gives on-time outputs on
