@@ -58,7 +58,7 @@ def float_mer(mode, profile, seed, doppler_hz, frames):
 
 
 async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=0,
-                   frames=FRAMES):
+                   played=FRAMES):
     """Plays a 16QAM rate 0.6 stream at 25 dB through the profile and takes
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
@@ -69,7 +69,7 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
     regs = Registers()
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     bench = Bench(dut, seed=seed)
-    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed, SNR_DB, profile,
+    sender, i_samples, q_samples = harness.make_stream(mode, played, seed, SNR_DB, profile,
                                                        doppler_hz=doppler_hz)
     harness.write_samples(seed, i_samples, q_samples)
     bench.regs = regs
@@ -78,18 +78,18 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     await configure(bench, regs, mode, two_iter=two_iter)
-    bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[hdr_mode]) + 200_000)
+    bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
     await ClockCycles(dut.clk, FRAME_CYCLES[hdr_mode])
 
     sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
-            for f in range(frames)]
+            for f in range(played)]
     frames = delivered_frames(bench.start_cycles, int(dut.core_cycles.value))
     assert frames, "no whole frame reached the deinterleaver"
     measured = [max(frame_mer(frame, reference) for reference in sent) for frame in frames]
     mer = float(np.mean(measured))
-    bound = float_mer(mode, profile, seed, doppler_hz, frames)
+    bound = float_mer(mode, profile, seed, doppler_hz, played)
     figure = (f"{name} {mer:.2f} dB over {len(frames)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
     dut._log.info(figure + f", per frame {', '.join(f'{m:.2f}' for m in measured)}")
@@ -113,7 +113,7 @@ async def mer_echo_0db_40us(dut):
     # stream tests do, with the second reconstruction iteration. Lock takes
     # longer there, and the second iteration needs two frames of decisions,
     # so more frames are played.
-    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1, frames=14)
+    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1, played=14)
 
 
 @cocotb.test()
