@@ -186,9 +186,9 @@ $(1)_MODULE       := test_top_mer
 $(1)_FILTER       := \.$(1)\Z
 $(1)_DIR          := dv/top
 $(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
-                     +max_cycles=6000000
+                     +max_cycles=8000000
 $(1)_SEED         := 1
-$(1)_TIMEOUT      := 2400
+$(1)_TIMEOUT      := 3000
 $(1)_PERIOD_PS    := 1653
 endef
 
@@ -196,6 +196,8 @@ MER_CASES :=
 $(eval $(call top_mer_case,mer_awgn))
 $(eval $(call top_mer_case,mer_two_path))
 $(eval $(call top_mer_case,mer_echo_0db_40us))
+$(eval $(call top_mer_case,mer_long_pn945))
+$(eval $(call top_mer_case,mer_doppler_20hz))
 $(foreach s,$(MER_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: mer
