@@ -476,6 +476,7 @@ async def si_fail_and_manual(dut):
         dut.cfg_eq.value = thresh
         dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=MANUAL_MODE)
         _, y_real, noise_var = sc.transmit(pattern, snr_db=snr_db)
+        noise_var = min(noise_var, 0xFFFF)
         ey = block_exp(y_real)
         y_int = to_int16(y_real, ey)
         dut.noise_var.value = noise_var
