@@ -107,7 +107,7 @@ are those of the requirements.
 | Frames to frame sync at +150 kHz, 25 dB, PN420 / PN595 / PN945 | 3.08 / 3.13 / 3.15 | | make test-acq, test-acq_pn595, test-acq_pn945 |
 | Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make test-top_ppm_fast, test-top_ppm_slow |
 | Equalized MER, fixed-point model chain against floating point, 25 dB AWGN / 0 dB echo at 40 us | 24.5 against 24.4 dB / 13.5 against 13.0 dB | within 0.5 dB | make models |
-| Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo | 20.6 against 24.5 dB / 18.7 against 22.3 dB / 1.3 against 11.7 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo at 40 us (PN945, two iterations) / long PN945 echo | 24.40 against 24.52 dB / 21.99 against 22.34 dB / 12.40 against 13.60 dB / 9.54 against 17.92 dB | within 0.5 dB | make mer |
 | Serial path of one PN420 frame, one iteration | about 72,000 cycles | at most 336,000 | make test-top_counters |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 190,876 / 354,825 / 218,107 / 384,595 cycles | at most 378,000 | make throughput |
 | Channel estimator step at PN945, two paths | 61,823 cycles | at most 72,000 | make test-chest_span |
