@@ -41,8 +41,8 @@ The top-level suites (doc/verification.rst) run them together.
 
 | Unit | Built and tested |
 | --- | --- |
-| frontend | 16-deep asynchronous FIFO with joint two-domain reset, read at one sample per 8.5 cycles at the nominal resampler step and at least one per 16 at every step, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
-| acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, restart at a front-end loss or sample gap, ring writer |
+| frontend | 16-deep asynchronous FIFO with joint two-domain reset, read at one sample per 8.5 cycles at the nominal resampler step and at least one per 16 at every step, multiplier-free half-band filter ahead of the resampler, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
+| acq | Lag-1 differential header search in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path, frame sync and loss, coarse, medium and fine carrier stages with the alias test, timing loop, AGC held over each expected header, restart at a front-end loss or sample gap, ring writer with each frame's committed mode in its tag |
 | fring | 12,288-sample frame ring, write priority, two read ports, frame announcements, overrun |
 | chest | Header span copied from the ring, correlation on 16 lanes with the autocorrelation table built in the same pass, ghost cancellation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from header pairs clear of every path, SNR |
 | hdrrm | Header echo synthesis, head correction and tail restoration, iteration 2 (decision memory, decision window, data echo and cleaned header window) |
