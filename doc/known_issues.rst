@@ -42,6 +42,21 @@ top-level suites were run compiled by make test.
        symbols' energy, or a change of M only after a repeated decision,
        would avoid it.
 
+   * - frontend.fifo_read_rate
+     - With the half-band filter ahead of the resampler the FIFO is read
+       once every 7.6 cycles at the slowest resampler step, faster than the
+       one per 8 that the front-end specification states. Reading faster
+       costs nothing, but the stated rate must be restated.
+   * - top_codeword_fail.codeword_fails_are_flagged
+     - A noise burst 20 dB above the signal over one body. The SI now fails
+       and the failing codewords leave flagged (6 flagged, no wrong
+       packet), but after the burst acquisition places the next two headers
+       one symbol early (4,199 symbols apart) and the frame processing of
+       the frame after the lost one then differs from the model, so only 6
+       of 12 packets arrive correct. The timing step appeared with the
+       half-band filter and the AGC hold over headers, and its cause was
+       not found.
+
 Missed targets
 ==============
 

@@ -506,9 +506,11 @@ async def readout_overlap(dut):
     for carrier, iterations in (("multi", 1), ("multi", 2), ("single", 2)):
         bench.log = []
         releases = bench.releases
-        first, second = bench.rng.getrandbits(47), bench.rng.getrandbits(47)
+        single, two_iter = carrier == "single", iterations == 2
+        first = frame_word(bench.rng.getrandbits(47), single, two_iter)
+        second = frame_word(bench.rng.getrandbits(47), single, two_iter)
         await FallingEdge(dut.clk)
-        dut.cfg_rx.value = cfg_rx(True, carrier == "single", iterations == 2)
+        dut.cfg_rx.value = cfg_rx(True, not single, not two_iter)
         dut.fring_fseq_frame.value = first
         dut.fring_fseq_frame_valid.value = 1
         await RisingEdge(dut.clk)
