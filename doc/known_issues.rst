@@ -53,9 +53,9 @@ top-level suites were run compiled by make test.
        packet), but after the burst acquisition places the next two headers
        one symbol early (4,199 symbols apart) and the frame processing of
        the frame after the lost one then differs from the model, so only 6
-       of 12 packets arrive correct. The timing step appeared with the
-       half-band filter and the AGC hold over headers, and its cause was
-       not found.
+       of 12 packets arrive correct. The cause of the timing step was not
+       found, and whether it predates the half-band filter and the AGC hold
+       over headers was not checked.
 
 Missed targets
 ==============
