@@ -57,6 +57,14 @@ top-level suites were run compiled by make test.
        found, and whether it predates the half-band filter and the AGC hold
        over headers was not checked.
 
+   * - top_counters.counters_lock_and_frames
+     - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
+       so lock falls 1.69 frames into the silence, on SI lock, where the
+       test expects 3 to 4.5 frames, on frame sync. The SI has needed half
+       the magnitude sum of its symbols since the noise-burst fix. Which
+       frame failed, and whether lock should fall there, was not looked
+       into.
+
 Missed targets
 ==============
 
