@@ -88,11 +88,12 @@ adc_i      12     in      In-phase sample, two's complement.
 adc_q      12     in      Quadrature sample, two's complement.
 =========  =====  ======  =======================================================
 
-The nominal rate is one sample per 20 core cycles. The core reads the FIFO
-at one sample per 8.5 core cycles at the nominal resampler step, and never
-slower than one per 11.3 cycles or faster than one per 8 cycles as the
-timing loop steers the resampler (front end specification, section 1). It
-therefore meets the required sustained rate of one sample per 16 cycles, and
+The nominal rate is one sample per 20 core cycles. While the FIFO holds
+samples the core reads it at one sample per 8.5 core cycles on average at
+the nominal resampler step, and between one per 7.6 and one per 11.3
+cycles as the timing loop steers the resampler (front end specification,
+section 1). Two reads are never closer than 7 cycles. The core therefore
+meets the required sustained rate of one sample per 16 cycles, and
 a tuner that runs 100 ppm fast never fills the FIFO. A tuner faster than the
 read rate fills the 16-deep FIFO. A sample that finds the FIFO full is lost,
 and the loss raises the FIFO overflow event. The frame in progress is then

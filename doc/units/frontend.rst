@@ -13,21 +13,35 @@ cosine matched filter with loaded coefficients. The output stream carries 2
 samples per symbol and has no ready.
 
 Each stage holds one sample at a time and passes it on with a valid/ready
-handshake, so the stages work in parallel. The matched filter is the slowest
-stage at 17 cycles per output, and the resampler makes one output per s input
-samples, s = 2 + timing_step / 2^24 (1.5 to 2.5). While the FIFO holds
-samples it is therefore read once every 17 / s core cycles on average, but
-never more often than once every 8 cycles, which the AGC and resampler
-stages need per sample.
+handshake, so the stages work in parallel. The matched filter takes 17
+cycles per output, and the resampler makes one output per s input samples,
+s = 2 + timing_step / 2^24 (1.5 to 2.5). While the FIFO holds samples the
+matched filter therefore paces the reads at one per 17 / s core cycles on
+average, as long as the stages ahead of it keep up.
 
-The read rates that follow are listed below.
+At slow output steps the stages ahead of the resampler set the rate
+instead. The AGC takes 7 cycles per sample, so two reads are never closer
+than 7 cycles. The half-band filter takes 4 cycles, and an input sample
+that yields a resampler output holds the resampler for 11 cycles instead
+of 1. During that time the half-band filter and the AGC can each complete
+one more sample and must then wait with it, so every resampler output
+costs the stages ahead 6 s + 4 cycles. The FIFO is therefore read on
+average once every
+
+   max(17 / s, 6 + 4 / s) core cycles.
+
+The second term governs above s = 13 / 6 (about 2.17), and at s = 2.5 the
+FIFO is read once every 7.6 cycles. A faster read costs nothing, because
+a read waits for the FIFO to hold a sample.
+
+The read rates at three steps are listed below.
 
 =====================  ==================  =========================================
 Resampler step s       Cycles per read     Tuner rate that fills the FIFO
 =====================  ==================  =========================================
-1.5 (fastest output)   11.3                above 1.76 times nominal
-2.0 (nominal)          8.5                 above 2.35 times nominal
-2.5 (slowest output)   8.0 to 8.5          above 2.35 to 2.5 times nominal
+1.5 (fastest output)   11.33               above 1.76 times nominal
+2.0 (nominal)          8.50                above 2.35 times nominal
+2.5 (slowest output)   7.60                above 2.63 times nominal
 =====================  ==================  =========================================
 
 The nominal tuner rate is one sample per 20 core cycles, so the front end

@@ -408,42 +408,59 @@ async def nco_phase_correction(dut):
 
 
 
-# Cycles per FIFO read of the specification, by resampler step: 17 per
-# filter output over the step, and never fewer than 8
-READ_CYCLES = {-(1 << 23): (17 / 1.5 * 0.98, 17 / 1.5 * 1.02),
-               0: (17 / 2 * 0.98, 17 / 2 * 1.02),
-               (1 << 23) - 1: (8.0, 17 / 2)}
+# Cycles per FIFO read of the specification, by resampler step
+def read_cycles(step):
+    s = 2 + step / (1 << 24)
+    return max(17 / s, 6 + 4 / s)
+
+
+READ_STEPS = (-(1 << 23), 0, (1 << 23) - 1)
+READ_TOLERANCE = 0.02
+READ_MIN_GAP = 7
 
 
 @cocotb.test()
 async def fifo_read_rate(dut):
     """With the tuner at 4 core cycles per sample the FIFO stays full, and
-    it is read at the rate that the specification gives: one sample per
-    11.3 cycles at the fastest resampler step and 8.5 at the nominal step,
-    each within 2%, and between 8 and 8.5 at the slowest step."""
+    it is read at the average rate that the specification gives, within 2%,
+    at the fastest, nominal and slowest resampler steps. No two reads come
+    closer than 7 cycles, and none of the rates is below the sustained one
+    sample per 16 cycles."""
     bench = Bench(dut, 4 * CLK_PS)
     await bench.start(taps=129)
     await bench.load_coefs(rrc_coefs(129))
     rates = {}
-    for step, want in READ_CYCLES.items():
+    gaps = {}
+    for step in READ_STEPS:
         bench.set_control(step=step)
         bench.set_enable(1)
         driver = cocotb.start_soon(bench.drive(qpsk_stream(random.Random(7), 4000, 700)))
         await ClockCycles(dut.clk, 2000)
         pops = 0
         window = 10000
-        for _ in range(window):
+        last = None
+        shortest = window
+        for cycle in range(window):
             await FallingEdge(dut.clk)
-            pops += int(dut.u_cdc.out_valid.value) and int(dut.u_cdc.out_ready.value)
+            if int(dut.u_cdc.out_valid.value) and int(dut.u_cdc.out_ready.value):
+                pops += 1
+                if last is not None:
+                    shortest = min(shortest, cycle - last)
+                last = cycle
         driver.cancel()
         dut.adc_valid.value = 0
         bench.set_enable(0)
         await ClockCycles(dut.clk, 200)
+        assert pops > 1, f"step {step}: no reads in the window"
         rates[step] = window / pops
+        gaps[step] = shortest
         dut._log.info(f"step {step}: one read per {rates[step]:.2f} cycles, "
-                      f"{want[0]:.2f} to {want[1]:.2f} specified")
-    for step, (low, high) in READ_CYCLES.items():
-        assert low <= rates[step] <= high, rates
+                      f"{read_cycles(step):.2f} specified, shortest gap {shortest}")
+    for step in READ_STEPS:
+        want = read_cycles(step)
+        assert abs(rates[step] - want) <= READ_TOLERANCE * want, rates
+        assert gaps[step] >= READ_MIN_GAP, gaps
+        assert rates[step] <= 16, rates
     assert bench.overflows > 0
     checker_clean(dut)
 
