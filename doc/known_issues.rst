@@ -42,11 +42,6 @@ top-level suites were run compiled by make test.
        symbols' energy, or a change of M only after a repeated decision,
        would avoid it.
 
-   * - frontend.fifo_read_rate
-     - With the half-band filter ahead of the resampler the FIFO is read
-       once every 7.6 cycles at the slowest resampler step, faster than the
-       one per 8 that the front-end specification states. Reading faster
-       costs nothing, but the stated rate must be restated.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
        and the failing codewords leave flagged (6 flagged, no wrong
@@ -190,6 +185,10 @@ testbench, synthesis or reasoning.
   290 symbols before the search peak at PN945 is found after its header has
   left the delay line, so the first frame after sync is not written. A
   coherent check of each candidate would remove the ghosts.
+* Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
+  cycle model of the handshakes ahead of the resampler, checked at 17 steps
+  of that model and 3 of the unit test, and not at the crossover near
+  s = 2.17. It relies on the NCO taking each resampler output at once.
 * Acquisition: the timing loop's gain scales with the square of
   AGC_TARGET. On the long PN945 echo its integrator wanders up to about 0.1
   symbol per 8,400 outputs, and the medium carrier stage left a -1 kHz
