@@ -60,6 +60,13 @@ top-level suites were run compiled by make test.
        frame failed, and whether lock should fall there, was not looked
        into.
 
+   * - top_echo945_two_iter.echo_125us_two_iter
+     - With the -6 dB echo at lag 944 and two iterations, one codeword fails
+       after the first correct packet and its 3 packets leave flagged (21
+       of 24 correct), while every unit boundary matches the model. On this
+       channel the chain's MER is about 8 dB short of floating point (make
+       mer), so the margin is thin. The one-iteration case passes.
+
 Missed targets
 ==============
 

@@ -16,17 +16,17 @@ from harness import tables
 from dld_model import ldpc, ldpc_code
 from segments import Segment, run_segments
 
-# At 21.5 dB the codewords take several iterations of the fixed-point
+# At 18.5 dB the codewords take several iterations of the fixed-point
 # decoder, and the floating-point decoder still converges on each within the
 # iteration limit. The test checks the second, so a change of the channel
 # model that breaks the choice fails here.
-SNR_DB = 21.5
+SNR_DB = 18.5
 FLOAT_ITERS = 15
 MIN_BUSY_ITERS = 3
 
-# At 18.5 dB the codewords of the stream do not converge, so each runs to the
+# At 15.5 dB the codewords of the stream do not converge, so each runs to the
 # iteration limit.
-SNR_LIMIT_DB = 18.5
+SNR_LIMIT_DB = 15.5
 MIN_AT_LIMIT = 9
 
 # A 16QAM lead-in carries the stream through acquisition and the first
