@@ -12,17 +12,18 @@ multi-carrier chain decodes 4, 16 and 64QAM at rates 0.4, 0.6 and 0.8,
 32QAM with its codeword phase search and 4QAM-NR, and the single-carrier
 chain decodes 16 and 64QAM, in the PN420, PN595 and PN945 header modes, with
 one or two reconstruction iterations, on AWGN, a short two-path channel
-with and without Doppler, a 0 dB echo at 40 us at PN945 and a -6 dB echo at
-the end of the PN945 span, with every unit boundary checked bit for bit
+with and without Doppler, a 0 dB echo at 40 us at PN945 and (with one
+iteration) a -6 dB echo at the end of the PN945 span, with every unit
+boundary checked bit for bit
 against the reference model. Lock within 30 frames from +-150 kHz and with
 the tuner clock 100 ppm off, changes of constellation, rate, M and header
 mode signalled in mid-stream, core and tuner resets alone, a cleared
 enable, AXI write and read errors, stalls and a DRAM that never answers, a
-codeword that fails, the LDPC real-time budget at 64QAM rate 0.8 and every
+codeword that fails (the stream test of it is listed in the known issues), the LDPC real-time budget at 64QAM rate 0.8 and every
 interrupt cause pass at the top level. The small build runs its own
 top-level test up to the deinterleaver. The 0 dB echo at 40 us at PN420,
-the replay across a carrier-mode change and the targets listed in the known
-issues do not work yet.
+the long PN945 echo with two iterations, and the failing tests and targets
+listed in the known issues do not work yet.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
