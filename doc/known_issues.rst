@@ -33,15 +33,14 @@ top-level suites were run compiled by make test.
        the taps carry error from body data in the correlation: 2,425
        against 1,012 at PN420 with a 0 dB echo at lag 302.
    * - top_causes_ts.noise_burst_aborts
-     - A noise burst 20 dB above the signal over four bodies, with the
-       real-time abort on. During the burst the SI passes its reset
-       threshold (SI_THRESH 0x100, an absolute correlation) with wrong
-       modes, so M changes by SI and the deinterleaver restarts twice. The
-       packets around the burst are discarded rather than flagged, where the
-       test expects flagged packets. An SI threshold relative to the
-       symbols' energy, or a change of M only after a repeated decision,
-       would avoid it.
-
+     - A noise burst 20 dB above the signal over one body, with the
+       real-time abort on and a budget of zero (the abort as soon as the
+       next codeword is complete). The SI now fails during the burst and no
+       deinterleaver restart follows, but four TS packets after the burst
+       leave unflagged and differ from the sent ones (CW_FAIL 7, RT_ABORT
+       4, BCH_FAIL 5). The same stream with the abort off leaves only
+       flagged packets. The cause was not found; it breaks the rule that a
+       failing codeword leaves every packet of it flagged.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
        and the failing codewords leave flagged (6 flagged, no wrong
