@@ -8,6 +8,7 @@ import random
 import sys
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
@@ -679,3 +680,48 @@ async def failed_word_uncorrected(dut):
     assert flagged, "the failed word flagged no packet"
     # The flagged packets differ from the sent ones only where errors were received
     assert any(data not in set(pkts) for data in flagged)
+
+
+@cocotb.test()
+@checked
+async def payload_sync_false_lock(dut):
+    """Every codeword decodes, but the stream starts one byte into a packet
+    and the payload holds 0x47 at the same bit offset in two packets in a
+    row. The hunt meets that pattern ahead of the true sync byte and locks
+    on it, and the flywheel then bridges two wrong sync bytes. No unflagged
+    packet may differ from the sent ones."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    rng = random.Random(66)
+    rate = 2
+    k = m.k_of(h.t)
+    count = k * m.WORDS_PER_CW[rate] * 3 // (8 * m.PKT) + 2
+    pkts = m.make_packets(rng, count)
+
+    # Hidden sync pattern at bit 37 of packets 0 and 1, off the byte grid
+    bits = m.ts_bitstream(pkts)
+    offset = 37
+    for p in (0, 1):
+        at = p * 8 * m.PKT + offset
+        bits[at:at + 8] = [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
+    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
+            for p in range(count)]
+    stream = bits[8:]
+    window = 0
+    for n, bit in enumerate(stream):
+        window = ((window << 1) | bit) & 0xFF
+        if n >= 7 and window == m.SYNC:
+            break
+    assert n == offset - 1, "another 0x47 pattern lies ahead of the hidden one"
+
+    cws = m.build_codewords(stream, rate, h.t, h.g, h.poly, h.seed, 3)
+    model = h.model()
+    for words in cws:
+        model.codeword(words, True)
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "false lock")
+    assert h.events["bch_fail"] == 0
+    sent = set(pkts)
+    wrong = [i for i, (data, e) in enumerate(h.received) if not e and data not in sent]
+    assert not wrong, f"packets {wrong} unflagged and not sent"
