@@ -32,15 +32,19 @@ top-level suites were run compiled by make test.
      - The header-residual noise estimate of the ring step runs high when
        the taps carry error from body data in the correlation: 2,425
        against 1,012 at PN420 with a 0 dB echo at lag 302.
-   * - top_causes_ts.noise_burst_aborts
-     - A noise burst 20 dB above the signal over one body, with the
-       real-time abort on and a budget of zero (the abort as soon as the
-       next codeword is complete). The SI now fails during the burst and no
-       deinterleaver restart follows, but four TS packets after the burst
-       leave unflagged and differ from the sent ones (CW_FAIL 7, RT_ABORT
-       4, BCH_FAIL 5). The same stream with the abort off leaves only
-       flagged packets. The cause was not found; it breaks the rule that a
-       failing codeword leaves every packet of it flagged.
+   * - top_causes_ts.noise_burst_aborts and outer.payload_sync_false_lock
+     - After a noise burst the TS sync search hunts through clean decoded
+       words, locks on a 0x47 pattern in the payload 70 bits off the packet
+       start that repeats one packet later, and the flywheel bridges two
+       wrong sync bytes, so four misframed packets leave unflagged. Every
+       failed codeword's packets are flagged, and the decoder and outer
+       decoder match their models. The sync rule confirms a lock with one
+       sync byte and bridges wrong sync bytes without a flag, so each false
+       start while hunting locks with a chance of 1/256. The outer unit
+       test reproduces it with a planted pattern. Flagging bridged packets
+       or confirming a lock over more sync bytes would need the
+       specification's rule that ts_error follows only codeword failure to
+       change.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
        and the failing codewords leave flagged (6 flagged, no wrong
