@@ -418,6 +418,11 @@ top_realtime        12         4 to 6           0           48 of 48
 top_realtime_limit  12         15               0           not counted
 =================== =========  ===============  ==========  ===============
 
+These runs were made at 21.5 and 18.5 dB, before the front end gained its
+half-band filter. The suites now run 3 dB lower, where at 32 lanes the
+codewords of top_realtime take 3 or 4 iterations, and they were not run
+again at 16 lanes.
+
 In every suite each codeword ran the iterations of the model without a time
 limit. The top-level codewords use the team's rate-0.8 table of 213
 circulants, so the 440 circulants of the table limits are measured by the

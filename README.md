@@ -112,7 +112,7 @@ are those of the requirements.
 | Serial path of one PN420 frame, one iteration | about 72,000 cycles | at most 336,000 | make test-top_counters |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 190,876 / 354,825 / 218,107 / 384,595 cycles | at most 378,000 | make throughput |
 | Channel estimator step at PN945, two paths | 61,823 cycles | at most 72,000 | make test-chest_span |
-| LDPC at the top level, 64QAM rate 0.8, PN420, 21.5 dB, reset values | 48 of 48 packets, no codeword aborted | | make test-top_realtime |
+| LDPC at the top level, 64QAM rate 0.8, PN420, 18.5 dB, reset values | 48 of 48 packets, no codeword aborted | | make test-top_realtime |
 | Small / large standard-cell area | 93.2% | at most 75% | make synth |
 | Standard-cell area, large build, memories in flops included | 67,827 um2 | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.52 Mbit in 210 macros | at most 1.5 Mbit | make synth |
