@@ -70,6 +70,14 @@ top-level suites were run compiled by make test.
        channel the chain's MER is about 8 dB short of floating point (make
        mer), so the margin is thin. The one-iteration case passes.
 
+   * - rx.lock_100ppm_fast_plus_150khz
+     - The receiver unit test with the tuner 100 ppm fast at +150 kHz ends
+       without timing lock. It first failed in the run after the front end
+       gained its half-band filter and acquisition its AGC hold over
+       headers, together with other changes to acquisition. The top-level
+       suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
+       into.
+
 Missed targets
 ==============
 
