@@ -102,15 +102,14 @@ listed in the table below.
        over its area budget, so make synth fails on the budgets as well.
        Two attempts have been made and the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -170.6 ps large, -217.4 ps small (make synth)
-     - After three rounds of pipelining the failing paths are header
-       removal's echo amount of iteration 2, the equalizer's
-       multiply-by-H partial products, the engine's twiddle and 5-point
-       products, the 12 x 12 products of the acquisition correlator, the
-       Farrow and NCO products, the channel estimator's noise and tracking
-       products, and in the small build the LDPC scheduler's next-circulant
-       mask. A unit's worst slack moves by up to 150 ps from run to run,
-       and no place and route run exists yet.
+     - -105.2 ps large, -164.3 ps small (make synth)
+     - After three rounds of pipelining the worst paths of the last run
+       are the engine's twiddle lookup and products, header removal's data
+       products of iteration 2, the NCO products, the channel estimator's
+       noise and tracking products, the equalizer's multiply-by-H partial
+       products and the acquisition timing and carrier products. A unit's
+       worst slack moves by up to 150 ps from run to run, and no place and
+       route run exists yet.
    * - On-chip SRAM at most 1.5 Mbit in the large build
      - 1,518,912 macro bits in 210 macros (make synth)
      - The memories were repacked twice and fit at 1,460,288 bits before

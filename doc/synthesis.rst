@@ -129,8 +129,8 @@ wire loads estimated from the area, before any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 67,827
-     - 63,230
+     - 68,777
+     - 64,075
      -
      - make synth
    * - small / large area
@@ -139,38 +139,41 @@ wire loads estimated from the area, before any repair by the router.
      - at most 0.75
      - make synth
    * - cells
-     - 457,340
-     - 425,775
+     - 463,176
+     - 431,938
      -
      - make synth
    * - flops
-     - 97,141
-     - 89,765
+     - 98,421
+     - 90,766
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -170.6
-     - -217.4
+     - -105.2
+     - -164.3
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,765.4
-     - 25,773.3
+     - 25,758.9
+     - 25,843.5
      - 0
      - make synth
    * - total negative slack (ps)
-     - -8,876
-     - -20,664
+     - -6,258
+     - -13,258
      - 0
      - make synth
    * - failing endpoints
-     - 184
-     - 544
+     - 239
+     - 377
      - 0
      - make synth
 
-The small build misses the area target by 12,360 um2, which is 18.2% of the
-large build. The area of each unit instance is given in the table below.
+The small build misses the area target by 12,492 um2, which is 18.2% of the
+large build. The tables from here on were measured in the run before the
+single-carrier path, the mode tag, the half-band filter and the real-time
+budget were added, and were not measured again. The area of each unit
+instance is given in the table below.
 Only dld_demap, dld_tdi, dld_ctrl and dld_fdi shrink by more than 1%, and all
 the logic that the small build removes is 4,596 um2, or 6.8% of the large
 build.

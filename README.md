@@ -114,9 +114,9 @@ are those of the requirements.
 | Channel estimator step at PN945, two paths | 61,823 cycles | at most 72,000 | make test-chest_span |
 | LDPC at the top level, 64QAM rate 0.8, PN420, 18.5 dB, reset values | 48 of 48 packets, no codeword aborted | | make test-top_realtime |
 | Small / large standard-cell area | 93.2% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 67,827 um2 | | make synth |
+| Standard-cell area, large build, memories in flops included | 68,777 um2 | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.52 Mbit in 210 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, large / small | -171 / -217 ps | 0 | make synth |
+| Worst setup slack at the slow corner before layout, large / small | -105 / -164 ps | 0 | make synth |
 | Top-level simulation speed, compiled | 14,600 to 53,000 core cycles per second | | make test-top_newuser, make test-top_two_path |
 
 The missed figures are listed in the known issues.
