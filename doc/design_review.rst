@@ -154,12 +154,11 @@ The findings of the first review are listed in the table below.
        PN420 frame with one iteration at the top level (about 72,000
        cycles, at most 85,452). make throughput times every list at PN420,
        PN595 and PN945 with frames back to back and the DRAM stalled in 99%
-       of cycles: the worst frame times are 190,876 and 354,825 cycles
-       (multi-carrier, one and two iterations) and 218,107 and 384,595
-       (single carrier), all at PN945 on the frame that rebuilds the
-       autocorrelation table. The sequencer takes the next frame when the
-       readout is issued and runs its ring correlation beside it, so no
-       frame waited. The single-carrier figure exceeds 378,000 (listed).
+       of cycles: the worst frame times are 148,548 and 309,720 cycles
+       (multi-carrier, one and two iterations) and 177,081 and 349,511
+       (single carrier), all at PN945, within its 378,000. The sequencer
+       can take the next frame when the readout is issued and run its ring
+       correlation beside it (fseq.readout_overlap).
 
 Cases from the second review
 ============================

@@ -78,6 +78,12 @@ top-level suites were run compiled by make test.
        suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
        into.
 
+   * - tput_overlap_mc2_pn945 (make throughput, outside CI)
+     - Frames at PN945 with two iterations now finish within the frame
+       time even with the DRAM stalled in 99.5% of cycles, so no frame is
+       taken during its predecessor's readout and the case's premise no
+       longer holds. The overlap itself is tested by fseq.readout_overlap.
+
 Missed targets
 ==============
 
@@ -268,13 +274,11 @@ testbench, synthesis or reasoning.
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
 * CI time: in the last clean-clone run of .ci/run, make -j8 test took about
-  21 minutes of wall time and the whole run about 32 minutes, within the
-  half-hour aim only for the tests. That run stopped at make mutants, where
-  M15 survived its named test (order_m1 keeps every branch on chip since
-  short branches stay local). The row now names tdi.order_m2, which kills
-  it, and make mutants was run again on its own. The longest suite is
-  acq_modes (about 21 minutes), because the acquisition image runs in the
-  simulator's slower form for the concurrent assertions of its checkers.
+  32 minutes of wall time (266 passed, 9 listed failures), above the
+  half-hour aim, on a machine that was also running a synthesis job at the
+  start. The longest suites are the acquisition and receiver suites, which
+  run in the simulator's slower form for the concurrent assertions of their
+  checkers, and they finish last.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each. The small build's

@@ -110,7 +110,7 @@ are those of the requirements.
 | Equalized MER, fixed-point model chain against floating point, 25 dB AWGN / 0 dB echo at 40 us | 24.5 against 24.4 dB / 13.5 against 13.0 dB | within 0.5 dB | make models |
 | Equalized MER at the top level against floating point, 25 dB AWGN / two-path / 0 dB echo at 40 us (PN945, two iterations) / long PN945 echo | 24.40 against 24.52 dB / 21.99 against 22.34 dB / 12.40 against 13.60 dB / 9.54 against 17.92 dB | within 0.5 dB | make mer |
 | Serial path of one PN420 frame, one iteration | about 72,000 cycles | at most 336,000 | make test-top_counters |
-| Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 190,876 / 354,825 / 218,107 / 384,595 cycles | at most 378,000 | make throughput |
+| Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 148,548 / 309,720 / 177,081 / 349,511 cycles | at most 378,000 | make throughput |
 | Channel estimator step at PN945, two paths | 61,823 cycles | at most 72,000 | make test-chest_span |
 | LDPC at the top level, 64QAM rate 0.8, PN420, 18.5 dB, reset values | 48 of 48 packets, no codeword aborted | | make test-top_realtime |
 | Small / large standard-cell area | 93.2% | at most 75% | make synth |
