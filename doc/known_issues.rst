@@ -226,10 +226,10 @@ testbench, synthesis or reasoning.
   from body data (listed above). When no window fits at all the noise
   variance keeps its value, which is zero after reset. That residual pass
   reads every tap for each sample, about W(K + 3) cycles for K taps (up to
-  about 8,400 at K = 128). Its echo accumulate path (tap read, lag
-  subtract, header-bit lookup and 25-bit add in one cycle) meets timing in
-  the last synthesis run, where the unit's worst path is the noise product
-  (-68.7 ps, make synth). The shorter pair windows are noisier (about 12%
+  about 8,400 at K = 128). In the last synthesis run the unit's worst path
+  is the noise product (-68.7 ps, make synth). Whether the echo accumulate
+  path (tap read, lag subtract, header-bit lookup and 25-bit add in one
+  cycle) is among the unit's 25 failing endpoints was not checked. The shorter pair windows are noisier (about 12%
   relative standard deviation at 32 pairs). Tap tracking is off at reset
   because the residual carrier offset turns the taps between frames.
 * Header removal: the first two-iteration frame after a reset or a cleared
