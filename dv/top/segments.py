@@ -197,7 +197,7 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 # ============================================================================
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
                        tdi_m=1, small=False, before_enable=None, carrier=0, two_iter=0,
-                       during=None):
+                       during=None, profile="awgn", doppler_hz=0.0):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
@@ -206,8 +206,10 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     changes, the header mode found must be the last one sent, acquisition is
     not replayed and the frame processing is replayed over the frames
     announced in the first header mode, because those models take one header
-    mode per run. during(bench, sender) runs beside the stream. Returns the
-    bench, the sender, the monitor, the compared counts and the failures."""
+    mode per run. during(bench, sender) runs beside the stream. The stream
+    passes through the channel profile, each path fading at doppler_hz.
+    Returns the bench, the sender, the monitor, the compared counts and the
+    failures."""
     regs = Registers()
     first = segments[0]
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m,
@@ -220,11 +222,12 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     hdr_modes = sorted({changed.hdr_mode for changed in changes.values()})
     last_hdr_mode = changes[max(changes)].hdr_mode
     frame_cycles = max(FRAME_CYCLES[h] for h in hdr_modes)
-    rng = np.random.default_rng(seed + 1000)
-    received = harness.channel.apply(samples, rng, snr_db=snr_db)
-    received = np.concatenate([np.zeros(harness.SAMPLE_DELAY, dtype=complex), received])
-    i_samples, q_samples = tx.quantize(received)
+    i_samples, q_samples = harness.receive(samples, seed, snr_db, profile, doppler_hz)
     harness.write_samples(seed, i_samples, q_samples)
+    if doppler_hz:
+        frame_samples = tx.SPS * (tables.HDR_LEN[hdr_mode] + tables.BODY_LEN)
+        power = harness.faded_power_db(samples, seed, profile, doppler_hz, frame_samples)
+        dut._log.info("faded power per frame (dB): " + " ".join(f"{p:.1f}" for p in power))
     monitor = TsMonitor(dut, sender.packets, allow_gaps=True)
     bench.regs = regs
     bench.mode = mode
