@@ -188,43 +188,6 @@ module dld_eq_si
     end
   end
 
-  // Magnitude sum of the frame's SI symbols, taken with the last one
-  logic signed [SYM_IQ_W:0] wide_re;
-  logic signed [SYM_IQ_W:0] wide_im;
-  logic        [SYM_IQ_W:0] abs_re;
-  logic        [SYM_IQ_W:0] abs_im;
-  logic                     abs_valid;
-  logic                     abs_last;
-  logic [METRIC_W-1:0]      mag_sum;
-  logic [METRIC_W-1:0]      mag_total;
-  logic [METRIC_W-1:0]      mag_next;
-
-  assign wide_re  = (SYM_IQ_W + 1)'(sym_re);
-  assign wide_im  = (SYM_IQ_W + 1)'(sym_im);
-  assign mag_next = mag_sum + METRIC_W'(abs_re) + METRIC_W'(abs_im);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abs_valid <= 1'b0;
-      abs_last  <= 1'b0;
-      abs_re    <= '0;
-      abs_im    <= '0;
-      mag_sum   <= '0;
-      mag_total <= '0;
-    end else begin
-      abs_valid <= sym_valid;
-      abs_last  <= sym_valid && (sym_index == SYM_IDX_W'(SI_LEN - 1));
-      if (sym_valid) begin
-        abs_re <= wide_re[SYM_IQ_W] ? -wide_re : wide_re;
-        abs_im <= wide_im[SYM_IQ_W] ? -wide_im : wide_im;
-      end
-      if (abs_valid) begin
-        mag_sum   <= abs_last ? '0 : mag_next;
-        mag_total <= abs_last ? mag_next : mag_total;
-      end
-    end
-  end
-
   // ==========================================================================
   // Correlation sequencer
   // ==========================================================================
@@ -254,6 +217,43 @@ module dld_eq_si
         if (run_pattern == PAT_IDX_W'(PATTERNS - 1)) begin
           running <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Magnitude sum of the frame's SI symbols, taken with the last one
+  logic signed [SYM_IQ_W:0] wide_re;
+  logic signed [SYM_IQ_W:0] wide_im;
+  logic        [SYM_IQ_W:0] abs_re;
+  logic        [SYM_IQ_W:0] abs_im;
+  logic                     abs_valid;
+  logic                     abs_last;
+  logic [METRIC_W-1:0]      mag_sum;
+  logic [METRIC_W-1:0]      mag_total;
+  logic [METRIC_W-1:0]      mag_next;
+
+  assign wide_re  = (SYM_IQ_W + 1)'(sym_re);
+  assign wide_im  = (SYM_IQ_W + 1)'(sym_im);
+  assign mag_next = mag_sum + METRIC_W'(abs_re) + METRIC_W'(abs_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abs_valid <= 1'b0;
+      abs_last  <= 1'b0;
+      abs_re    <= '0;
+      abs_im    <= '0;
+      mag_sum   <= '0;
+      mag_total <= '0;
+    end else begin
+      abs_valid <= sym_valid;
+      abs_last  <= start;
+      if (sym_valid) begin
+        abs_re <= wide_re[SYM_IQ_W] ? -wide_re : wide_re;
+        abs_im <= wide_im[SYM_IQ_W] ? -wide_im : wide_im;
+      end
+      if (abs_valid) begin
+        mag_sum   <= abs_last ? '0 : mag_next;
+        mag_total <= abs_last ? mag_next : mag_total;
       end
     end
   end
