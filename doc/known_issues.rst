@@ -22,12 +22,15 @@ top-level suites were run compiled by make test.
    * - Test
      - Reason
    * - top_echo_modes_pn420.echo_40us_modes_pn420
-     - The required 0 dB echo at 40 us at PN420 with two iterations decodes
-       every 64QAM packet, but the first 16QAM frame after lock loses 4 of
-       6 packets. Acquisition turns the carrier phase by about 62 degrees
-       between frames 4 and 5, just after lock, and iteration 1 and the
-       cleaned window use the previous frame's H, so the window step's taps
-       are off. Every unit boundary matches the model.
+     - The required 0 dB echo at 40 us at PN420 with two iterations: 0 of
+       6 16QAM and 16 of 18 64QAM packets of the counted frames arrive
+       correct (make test-top_echo_modes_pn420), while every unit boundary
+       matches the model. Before the front end gained its half-band filter
+       the same stream decoded every 64QAM packet and 2 of 6 16QAM ones,
+       and the 16QAM loss was traced to a carrier phase step of about 62
+       degrees between frames 4 and 5, just after lock, which iteration 1
+       and the cleaned window follow with the previous frame's H. The
+       present loss was not analysed again.
    * - chest.zero_db_echo_40us_pn420
      - The header-residual noise estimate of the ring step runs high when
        the taps carry error from body data in the correlation: 2,425
