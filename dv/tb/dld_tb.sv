@@ -24,8 +24,12 @@ module dld_tb
     // Tuner clock offset from nominal in units of 0.001 ppm, positive is fast
     input logic signed [31:0] adc_ppm_milli,
 
-    // TS consumer control, stall probability in 1/256
-    input logic [7:0] ts_stall_level,
+    // TS consumer control, stall probability in 1/256. An edge of
+    // ts_stop_kick holds ts_ready low for ts_stop_cycles core cycles.
+    input  logic [ 7:0] ts_stall_level,
+    input  logic [31:0] ts_stop_cycles,
+    input  logic        ts_stop_kick,
+    output logic        ts_stopped,
 
     // DRAM model of the harness
     input  logic [ 8:0] dram_stall_level,
@@ -39,6 +43,48 @@ module dld_tb
     input  logic [ 7:0] dram_erase_attempts,
     output logic [31:0] dram_erasures,
     output logic [63:0] dram_erased_cycle,
+
+    // With dram_external high the AXI port goes to the ram_axi ports, where
+    // a bus model in the test answers, and the DRAM model above sees no request
+    input logic dram_external,
+
+    output logic [  AXI_ID_W-1:0] ram_axi_awid,
+    output logic [AXI_ADDR_W-1:0] ram_axi_awaddr,
+    output logic [           7:0] ram_axi_awlen,
+    output logic [           2:0] ram_axi_awsize,
+    output logic [           1:0] ram_axi_awburst,
+    output logic                  ram_axi_awlock,
+    output logic [           3:0] ram_axi_awcache,
+    output logic [           2:0] ram_axi_awprot,
+    output logic [           3:0] ram_axi_awqos,
+    output logic                  ram_axi_awvalid,
+    input  logic                  ram_axi_awready,
+    output logic [AXI_DATA_W-1:0] ram_axi_wdata,
+    output logic [AXI_STRB_W-1:0] ram_axi_wstrb,
+    output logic                  ram_axi_wlast,
+    output logic                  ram_axi_wvalid,
+    input  logic                  ram_axi_wready,
+    input  logic [  AXI_ID_W-1:0] ram_axi_bid,
+    input  logic [           1:0] ram_axi_bresp,
+    input  logic                  ram_axi_bvalid,
+    output logic                  ram_axi_bready,
+    output logic [  AXI_ID_W-1:0] ram_axi_arid,
+    output logic [AXI_ADDR_W-1:0] ram_axi_araddr,
+    output logic [           7:0] ram_axi_arlen,
+    output logic [           2:0] ram_axi_arsize,
+    output logic [           1:0] ram_axi_arburst,
+    output logic                  ram_axi_arlock,
+    output logic [           3:0] ram_axi_arcache,
+    output logic [           2:0] ram_axi_arprot,
+    output logic [           3:0] ram_axi_arqos,
+    output logic                  ram_axi_arvalid,
+    input  logic                  ram_axi_arready,
+    input  logic [  AXI_ID_W-1:0] ram_axi_rid,
+    input  logic [AXI_DATA_W-1:0] ram_axi_rdata,
+    input  logic [           1:0] ram_axi_rresp,
+    input  logic                  ram_axi_rlast,
+    input  logic                  ram_axi_rvalid,
+    output logic                  ram_axi_rready,
 
     // Per-test cycle budget, restarted on every edge of watchdog_kick
     input logic [31:0] watchdog_limit,
@@ -185,7 +231,23 @@ module dld_tb
 
   always @(posedge clk) stall_draw <= 8'($urandom);
 
-  assign ts_ready = rst_n && (stall_draw >= ts_stall_level);
+  // Stopped consumer
+  logic [31:0] ts_stop_count;
+  logic        ts_stop_kick_q;
+
+  initial begin
+    ts_stop_count  = '0;
+    ts_stop_kick_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    ts_stop_kick_q <= ts_stop_kick;
+    if (ts_stop_kick !== ts_stop_kick_q) ts_stop_count <= ts_stop_cycles;
+    else if (ts_stop_count != 0) ts_stop_count <= ts_stop_count - 1;
+  end
+
+  assign ts_stopped = ts_stop_count != 0;
+  assign ts_ready   = rst_n && !ts_stopped && (stall_draw >= ts_stall_level);
 
   // Bytes are gathered per packet so that the test wakes once per packet
   always @(posedge clk) begin
@@ -252,6 +314,59 @@ module dld_tb
   logic                  m_axi_rlast;
   logic                  m_axi_rvalid;
 
+  // Answers of the harness's DRAM model
+  logic                  sv_axi_awready;
+  logic                  sv_axi_wready;
+  logic [  AXI_ID_W-1:0] sv_axi_bid;
+  logic [           1:0] sv_axi_bresp;
+  logic                  sv_axi_bvalid;
+  logic                  sv_axi_arready;
+  logic [  AXI_ID_W-1:0] sv_axi_rid;
+  logic [AXI_DATA_W-1:0] sv_axi_rdata;
+  logic [           1:0] sv_axi_rresp;
+  logic                  sv_axi_rlast;
+  logic                  sv_axi_rvalid;
+
+  // Route to the bus model of the test
+  assign ram_axi_awid    = m_axi_awid;
+  assign ram_axi_awaddr  = m_axi_awaddr;
+  assign ram_axi_awlen   = m_axi_awlen;
+  assign ram_axi_awsize  = m_axi_awsize;
+  assign ram_axi_awburst = m_axi_awburst;
+  assign ram_axi_awlock  = m_axi_awlock;
+  assign ram_axi_awcache = m_axi_awcache;
+  assign ram_axi_awprot  = m_axi_awprot;
+  assign ram_axi_awqos   = m_axi_awqos;
+  assign ram_axi_awvalid = dram_external && m_axi_awvalid;
+  assign ram_axi_wdata   = m_axi_wdata;
+  assign ram_axi_wstrb   = m_axi_wstrb;
+  assign ram_axi_wlast   = m_axi_wlast;
+  assign ram_axi_wvalid  = dram_external && m_axi_wvalid;
+  assign ram_axi_bready  = dram_external && m_axi_bready;
+  assign ram_axi_arid    = m_axi_arid;
+  assign ram_axi_araddr  = m_axi_araddr;
+  assign ram_axi_arlen   = m_axi_arlen;
+  assign ram_axi_arsize  = m_axi_arsize;
+  assign ram_axi_arburst = m_axi_arburst;
+  assign ram_axi_arlock  = m_axi_arlock;
+  assign ram_axi_arcache = m_axi_arcache;
+  assign ram_axi_arprot  = m_axi_arprot;
+  assign ram_axi_arqos   = m_axi_arqos;
+  assign ram_axi_arvalid = dram_external && m_axi_arvalid;
+  assign ram_axi_rready  = dram_external && m_axi_rready;
+
+  assign m_axi_awready   = dram_external ? ram_axi_awready : sv_axi_awready;
+  assign m_axi_wready    = dram_external ? ram_axi_wready : sv_axi_wready;
+  assign m_axi_bid       = dram_external ? ram_axi_bid : sv_axi_bid;
+  assign m_axi_bresp     = dram_external ? ram_axi_bresp : sv_axi_bresp;
+  assign m_axi_bvalid    = dram_external ? ram_axi_bvalid : sv_axi_bvalid;
+  assign m_axi_arready   = dram_external ? ram_axi_arready : sv_axi_arready;
+  assign m_axi_rid       = dram_external ? ram_axi_rid : sv_axi_rid;
+  assign m_axi_rdata     = dram_external ? ram_axi_rdata : sv_axi_rdata;
+  assign m_axi_rresp     = dram_external ? ram_axi_rresp : sv_axi_rresp;
+  assign m_axi_rlast     = dram_external ? ram_axi_rlast : sv_axi_rlast;
+  assign m_axi_rvalid    = dram_external ? ram_axi_rvalid : sv_axi_rvalid;
+
   dld_tb_dram #(
       .ID_W  (AXI_ID_W),
       .ADDR_W(AXI_ADDR_W),
@@ -274,27 +389,27 @@ module dld_tb
       .awid             (m_axi_awid),
       .awaddr           (m_axi_awaddr),
       .awlen            (m_axi_awlen),
-      .awvalid          (m_axi_awvalid),
-      .awready          (m_axi_awready),
+      .awvalid          (!dram_external && m_axi_awvalid),
+      .awready          (sv_axi_awready),
       .wdata            (m_axi_wdata),
       .wlast            (m_axi_wlast),
-      .wvalid           (m_axi_wvalid),
-      .wready           (m_axi_wready),
-      .bid              (m_axi_bid),
-      .bresp            (m_axi_bresp),
-      .bvalid           (m_axi_bvalid),
-      .bready           (m_axi_bready),
+      .wvalid           (!dram_external && m_axi_wvalid),
+      .wready           (sv_axi_wready),
+      .bid              (sv_axi_bid),
+      .bresp            (sv_axi_bresp),
+      .bvalid           (sv_axi_bvalid),
+      .bready           (!dram_external && m_axi_bready),
       .arid             (m_axi_arid),
       .araddr           (m_axi_araddr),
       .arlen            (m_axi_arlen),
-      .arvalid          (m_axi_arvalid),
-      .arready          (m_axi_arready),
-      .rid              (m_axi_rid),
-      .rdata            (m_axi_rdata),
-      .rresp            (m_axi_rresp),
-      .rlast            (m_axi_rlast),
-      .rvalid           (m_axi_rvalid),
-      .rready           (m_axi_rready)
+      .arvalid          (!dram_external && m_axi_arvalid),
+      .arready          (sv_axi_arready),
+      .rid              (sv_axi_rid),
+      .rdata            (sv_axi_rdata),
+      .rresp            (sv_axi_rresp),
+      .rlast            (sv_axi_rlast),
+      .rvalid           (sv_axi_rvalid),
+      .rready           (!dram_external && m_axi_rready)
   );
 
   // ==========================================================================

@@ -12,6 +12,7 @@ import time
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus, AxiRam
 
 ROOT = pathlib.Path(os.environ.get("DLD_ROOT", pathlib.Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -112,12 +113,13 @@ def make_stream(mode, frames, seed, snr_db=25.0, profile="awgn", offset_hz=0.0, 
     return sender, i_samples, q_samples
 
 
-def receive(samples, seed, snr_db=25.0, profile="awgn", doppler_hz=0.0):
+def receive(samples, seed, snr_db=25.0, profile="awgn", doppler_hz=0.0, steps=()):
     """12-bit samples of a transmitted stream through the channel, with the
-    half-symbol lead of make_stream and its noise generator."""
+    half-symbol lead of make_stream and its noise generator. steps are the
+    channel's carrier steps."""
     rng = np.random.default_rng(seed + 1000)
     received = channel.apply(samples, rng, snr_db=snr_db, profile=profile,
-                             doppler_hz=doppler_hz)
+                             doppler_hz=doppler_hz, steps=steps)
     received = np.concatenate([np.zeros(SAMPLE_DELAY, dtype=complex), received])
     return tx.quantize(received)
 
@@ -148,6 +150,7 @@ class SvDram:
 
     def __init__(self, dut, write_error_every=0, read_error_every=0):
         self.dut = dut
+        dut.dram_external.value = 0
         dut.dram_stall_level.value = 0
         dut.dram_hold.value = 0
         dut.dram_write_error_every.value = write_error_every
@@ -179,6 +182,44 @@ class SvDram:
         return int(self.dut.dram_erasures.value), int(self.dut.dram_erased_cycle.value)
 
 
+def random_pauses(probability, seed):
+    """Pause generator of cocotbext-axi: paused in each cycle with the given
+    probability, drawn independently."""
+    rng = random.Random(seed)
+    while True:
+        yield rng.random() < probability
+
+
+class AxiRamDram:
+    """cocotbext-axi's AxiRam as the DRAM, on the harness's ram_axi ports. Each
+    of the five channels pauses at random from its own pause generator. The
+    RAM is reset with rst_n, the AXI port's reset."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.seed = seed
+        dut.dram_external.value = 1
+        dut.dram_stall_level.value = 0
+        dut.dram_hold.value = 0
+        dut.dram_write_error_every.value = 0
+        dut.dram_read_error_every.value = 0
+        dut.dram_erase_attempts.value = 0
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "ram_axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=DRAM_BYTES)
+
+    def channels(self):
+        write, read = self.ram.write_if, self.ram.read_if
+        return [write.aw_channel, write.w_channel, write.b_channel, read.ar_channel,
+                read.r_channel]
+
+    def set_stalls(self, probability):
+        for n, channel in enumerate(self.channels()):
+            if probability:
+                channel.set_pause_generator(random_pauses(probability, self.seed * 8 + n))
+            else:
+                channel.clear_pause_generator()
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -202,6 +243,8 @@ class Bench:
         dut.player_file.value = 0
         dut.player_run.value = 0
         dut.ts_stall_level.value = 0
+        dut.ts_stop_cycles.value = 0
+        dut.ts_stop_kick.value = 0
         dut.watchdog_limit.value = 0
         dut.watchdog_kick.value = 0
         dut.adc_ppm_milli.value = 0
@@ -214,6 +257,12 @@ class Bench:
         model takes addresses until its queues of 32 bursts are full, and
         then stops taking them too. set_axi_stalls ends the hold."""
         self.ram.hold_responses()
+
+    def stop_ts(self, cycles):
+        """ts_ready held low for the given number of core cycles from the next
+        one, whatever the stall level."""
+        self.dut.ts_stop_cycles.value = cycles
+        self.dut.ts_stop_kick.value = 1 - int(self.dut.ts_stop_kick.value)
 
     def arm_watchdog(self, cycles):
         self.dut.watchdog_limit.value = cycles

@@ -9,6 +9,7 @@ public_flat_rw -module "dld_tb" -var "watchdog_*"
 public_flat_rw -module "dld_tb" -var "apb_*"
 public_flat_rw -module "dld_tb" -var "m_axi_*"
 public_flat_rw -module "dld_tb" -var "dram_*"
+public_flat_rw -module "dld_tb" -var "ram_axi_*"
 public_flat_rw -module "dld_tb" -var "irq"
 public_flat_rw -module "dld_tb" -var "lock"
 public_flat_rw -module "dld_tb" -var "core_cycles"
