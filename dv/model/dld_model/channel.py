@@ -67,6 +67,16 @@ def carrier_offset(signal, offset_hz, sample_rate=SAMPLE_RATE, phase=0.0):
     return signal * np.exp(1j * (2 * np.pi * offset_hz * n / sample_rate + phase))
 
 
+def carrier_steps(signal, steps, sample_rate=SAMPLE_RATE):
+    """Steps of carrier phase and frequency, each (first sample, phase step
+    in radians, frequency step in Hz) and held from its first sample on."""
+    n = np.arange(signal.size)
+    phase = np.zeros(signal.size)
+    for first, phase_step, freq_step in steps:
+        phase[first:] += phase_step + 2 * np.pi * freq_step * (n[first:] - first) / sample_rate
+    return signal * np.exp(1j * phase)
+
+
 def clock_offset(signal, ppm, taps=16):
     """Resample as seen by a tuner clock ppm fast (positive) or slow.
     A fast tuner takes more samples of the same signal."""
@@ -85,14 +95,17 @@ def clock_offset(signal, ppm, taps=16):
 
 
 def apply(signal, rng, snr_db=None, profile="awgn", offset_hz=0.0, ppm=0.0,
-          doppler_hz=0.0, symbol_power=1.0):
+          doppler_hz=0.0, symbol_power=1.0, steps=()):
     """Channel of a transmitter whose body has the given symbol power, so that
-    snr_db is the Es/N0 of the data symbols."""
+    snr_db is the Es/N0 of the data symbols. steps are carrier steps on top
+    of the offset, at samples of the tuner's clock."""
     out = multipath(signal, profile, doppler_hz=doppler_hz, rng=rng)
     if ppm:
         out = clock_offset(out, ppm)
     if offset_hz:
         out = carrier_offset(out, offset_hz)
+    if steps:
+        out = carrier_steps(out, steps)
     if snr_db is not None:
         out = awgn(out, snr_db, rng, symbol_power=symbol_power)
     return out
