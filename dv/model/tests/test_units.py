@@ -442,6 +442,16 @@ def test_xform_engine_fixed():
     assert xform.twiddle(0) == (16384, 0)
 
 
+
+def test_channel_carrier_steps():
+    signal = np.ones(4000, dtype=complex)
+    out = channel.carrier_steps(signal, [(1000, np.pi / 3, 0.0), (2000, 0.0, 100.0)])
+    assert np.allclose(out[:1000], 1)
+    assert np.allclose(np.angle(out[1000:2000]), np.pi / 3)
+    turn = 2 * np.pi * 100.0 / channel.SAMPLE_RATE
+    assert np.allclose(np.angle(out[2001] / out[2000]), turn)
+    assert np.allclose(np.angle(out[3999] / out[2000]), 1999 * turn)
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
