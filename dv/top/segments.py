@@ -55,10 +55,17 @@ class SegmentTransmitter(tx.Transmitter):
     random coded bits, so the packets that it carries are exactly those of
     its codewords."""
 
-    def __init__(self, mode, segments, seed):
+    def __init__(self, mode, segments, seed, si_override=None):
         super().__init__(mode, seed)
         self.plan = segments
         self.segments = []
+        self.si_override = si_override or {}
+
+    def body(self, data, si_pattern, carrier=None):
+        """A frame listed in si_override is sent with the SI pattern given
+        there in place of its own mode's."""
+        frame = len(self.bodies)
+        return super().body(data, self.si_override.get(frame, si_pattern), carrier)
 
     def changes(self, base):
         out = {}
@@ -197,7 +204,8 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 # ============================================================================
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
                        tdi_m=1, small=False, before_enable=None, carrier=0, two_iter=0,
-                       during=None, profile="awgn", doppler_hz=0.0):
+                       during=None, profile="awgn", doppler_hz=0.0, steps=(),
+                       si_override=None):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
@@ -207,22 +215,23 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     not replayed and the frame processing is replayed over the frames
     announced in the first header mode, because those models take one header
     mode per run. during(bench, sender) runs beside the stream. The stream
-    passes through the channel profile, each path fading at doppler_hz.
-    Returns the bench, the sender, the monitor, the compared counts and the
+    passes through the channel profile, each path fading at doppler_hz, and
+    takes the channel's carrier steps. si_override maps a frame to the SI
+    pattern sent in it in place of its own mode's. Returns the bench, the sender, the monitor, the compared counts and the
     failures."""
     regs = Registers()
     first = segments[0]
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m,
                      carrier=carrier)
     bench = Bench(dut, seed=seed)
-    sender = SegmentTransmitter(mode, segments, seed)
+    sender = SegmentTransmitter(mode, segments, seed, si_override)
     frames = sender.frames
     changes = sender.changes(mode)
     samples = sender.samples(frames, changes)
     hdr_modes = sorted({changed.hdr_mode for changed in changes.values()})
     last_hdr_mode = changes[max(changes)].hdr_mode
     frame_cycles = max(FRAME_CYCLES[h] for h in hdr_modes)
-    i_samples, q_samples = harness.receive(samples, seed, snr_db, profile, doppler_hz)
+    i_samples, q_samples = harness.receive(samples, seed, snr_db, profile, doppler_hz, steps)
     harness.write_samples(seed, i_samples, q_samples)
     if doppler_hz:
         frame_samples = tx.SPS * (tables.HDR_LEN[hdr_mode] + tables.BODY_LEN)
