@@ -84,6 +84,8 @@ $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_resets,resets_alone_mid_t
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_counters,counters_lock_and_frames,18))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_rd_slverr,axi_read_slverr,12))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_triple_rate|si_fail_and_tap_overflow,12))
+# Two streams of 10 frames, on the harness's DRAM model and on AxiRam
+$(eval $(call top_suite,TOP_ERRORS,test_top_backpressure,top_dram_axiram,dram_sv_model|dram_axiram,20))
 
 .PHONY: test-top_errors
 test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)
@@ -112,6 +114,8 @@ $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_hdr,header_mode
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_carrier,carrier_change,16))
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_m,m_change_by_si,14))
 $(eval $(call top_suite,TOP_MODECHG,test_top_modechg,top_modechg_qam,qam_change_two_iter,16))
+# Lock, a frame with a wrong SI, a change of M two frames later and the M = 2 fill
+$(eval $(call top_suite,TOP_MODECHG,test_top_si,top_si_wrong,si_wrong_one_frame,14))
 
 .PHONY: test-top_modechg
 test-top_modechg: $(foreach s,$(TOP_MODECHG),$(BUILD)/sim/$(s)/results.xml)
@@ -216,6 +220,10 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn945,echo
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn420,echo_40us_modes_pn420,10))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler,doppler_two_path,10))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler_fast,doppler_two_path_fast,10))
+# Lock, the three frames around the two carrier steps and the tail
+$(eval $(call top_suite,TOP_CHANNELS,test_top_carrier,top_phase_step,phase_step_offset_after_lock,11))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_qam32_two_iter,echo_40us_qam32_two_iter,12))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_nr_two_iter,echo_40us_nr_two_iter,12))
 
 .PHONY: test-top_channels
 test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)
@@ -230,6 +238,8 @@ $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945,sc_pn945_two_iter,11))
 $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn945_one,sc_pn945_one_iter,11))
 $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420,sc_pn420_one_iter,9))
 $(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn420_two,sc_pn420_two_iter,11))
+# PN595 lock, then 4QAM, 4QAM-NR and the 32QAM phase search in one stream
+$(eval $(call top_suite,TOP_SC,test_top_sc,top_sc_pn595_modes,sc_pn595_modes,17))
 
 .PHONY: test-top_sc
 test-top_sc: $(foreach s,$(TOP_SC),$(BUILD)/sim/$(s)/results.xml)
@@ -257,6 +267,8 @@ TOP_CAUSES :=
 $(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_ts,ts_consumer_stalls|noise_burst_aborts,29))
 $(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_dram,dram_stall_overruns_ring,16))
 $(eval $(call top_suite,TOP_CAUSES,test_top_causes,top_causes_modeq,mode_changes_fill_queue,16))
+# Lock, three frames stopped and the frames that drain the FIFO after it
+$(eval $(call top_suite,TOP_CAUSES,test_top_backpressure,top_ts_stopped,ts_consumer_stopped,13))
 
 .PHONY: test-top_causes
 test-top_causes: $(foreach s,$(TOP_CAUSES),$(BUILD)/sim/$(s)/results.xml)

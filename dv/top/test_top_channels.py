@@ -7,7 +7,8 @@ import cocotb
 from harness import tables
 from segments import Segment, run_segments
 
-QAM_4, QAM_16, QAM_64 = tables.QAM_4, tables.QAM_16, tables.QAM_64
+QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = (tables.QAM_4NR, tables.QAM_4, tables.QAM_16,
+                                          tables.QAM_32, tables.QAM_64)
 RATE_06 = tables.RATE_06
 
 # Lead-in frames that carry a stream through acquisition, as in the mode
@@ -87,4 +88,27 @@ async def doppler_two_path_fast(dut):
     segments = [LEAD_IN[0], Segment(QAM_16, RATE_06, 3), TAIL]
     failures = await run_channel(dut, "doppler_two_path_fast", 0, segments, seed=43,
                                  profile="two_path", doppler_hz=DOPPLER_FAST_HZ)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def echo_40us_qam32_two_iter(dut):
+    """PN945, a 0 dB echo at 302 symbols, two reconstruction iterations, 25
+    dB: 32QAM rate 0.6 for two frames, five codewords from the first
+    frame's start, so iteration 2 takes 32QAM decisions. Every packet of
+    those frames arrives correct and every unit boundary matches the
+    model."""
+    segments = [LEAD_IN[2], Segment(QAM_32, RATE_06, 2), TAIL]
+    failures = await run_channel(dut, "echo_40us_qam32_two_iter", 2, segments, seed=46,
+                                 profile="echo_40us", two_iter=1)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def echo_40us_nr_two_iter(dut):
+    """The channel of echo_40us_qam32_two_iter with 4QAM-NR rate 0.6 for one
+    codeword over two frames, so iteration 2 takes 4QAM-NR decisions."""
+    segments = [LEAD_IN[2], Segment(QAM_4NR, RATE_06, 2), TAIL]
+    failures = await run_channel(dut, "echo_40us_nr_two_iter", 2, segments, seed=47,
+                                 profile="echo_40us", two_iter=1)
     assert not failures, failures

@@ -5,13 +5,13 @@
 import dataclasses
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import harness
 import replay
 from harness import Bench, Registers, tables, tx
 from replay import ACQ_RING, EQ_TDI, RING_FRAME, fields, read_record
-from stream import CHAIN_CONFIG, FRAME_CYCLES, configure
+from stream import CHAIN_CONFIG, FRAME_CYCLES, configure, run_stream
 
 FRAMES = {0: 12, 1: 12, 2: 12}
 MIN_TIMED = 4
@@ -38,13 +38,6 @@ def ring_limit(hdr_mode):
 # frame out. The DRAM still carries a frame's writes and reads in under a
 # frame time.
 DRAM_STALL = 0.99
-
-# At 99.5% the readout of the first frame at PN945 with two iterations runs
-# on past the moment the next frame is ready, so the two frames overlap in
-# the sequencer. The deinterleaver then gave no output within the run, which
-# this case does not look at.
-DRAM_STALL_OVERLAP = 0.995
-
 
 # ============================================================================
 # Frame times from the recorded streams
@@ -112,8 +105,7 @@ def timed(row):
 # One stream per list and header mode
 # ============================================================================
 async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_stall=DRAM_STALL,
-                          overlap=False, replays=False, qam=tables.QAM_64,
-                          rate=tables.RATE_08):
+                          replays=False, qam=tables.QAM_64, rate=tables.RATE_08):
     """Plays frames back to back in the given header mode and job list, with
     the DRAM slow enough that the deinterleaver holds the equalizer back, and
     times every frame from the ring holding header k+1's CIR span to the
@@ -122,8 +114,7 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
     by the sequencer as soon as it is ready, so that the sequencer keeps up
     with the frame rate, and no frame may stay in work longer than the ring
     can hold it. The worst frame time is reported against the frame time.
-    With overlap set, a frame must be taken while its predecessor is still
-    being read out. With replays set, the frame ring, the channel estimator,
+    With replays set, the frame ring, the channel estimator,
     header removal and the frame processing are replayed through their
     models."""
     regs = Registers()
@@ -208,13 +199,6 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
     with (harness.build_dir() / "frame_time.txt").open("w") as log:
         log.write(summary + "\n")
 
-    # Frames taken before their predecessor's release
-    overlapped = [row["frame"] for row, following in zip(rows, rows[1:])
-                  if row["released"] is not None and following["taken"] < row["released"]]
-    dut._log.info(f"frames taken during the readout of {overlapped}")
-    if overlap and not overlapped:
-        failures.append("no frame was taken during its predecessor's readout")
-
     # Unit replays
     if replays:
         config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, qam=qam, carrier=carrier,
@@ -268,13 +252,6 @@ async def tput_mc2_pn945(dut):
 
 
 @cocotb.test()
-async def tput_overlap_mc2_pn945(dut):
-    await throughput_case(dut, "tput_overlap_mc2_pn945", 2, 0, 1, seed=77,
-                          dram_stall=DRAM_STALL_OVERLAP, overlap=True, replays=True,
-                          qam=tables.QAM_16, rate=tables.RATE_06)
-
-
-@cocotb.test()
 async def tput_replay_mc2_pn945(dut):
     await throughput_case(dut, "tput_replay_mc2_pn945", 2, 0, 1, seed=76, replays=True)
 
@@ -310,3 +287,118 @@ async def tput_sc2_pn595(dut):
 @cocotb.test()
 async def tput_sc2_pn945(dut):
     await throughput_case(dut, "tput_sc2_pn945", 2, 1, 1, seed=86)
+
+
+# ============================================================================
+# Frame taken during its predecessor's readout
+# ============================================================================
+# The DRAM answers nothing from the first data symbol of a frame's final
+# readout until this long after the next frame is ready, so that readout is
+# held past the moment the sequencer may take the next frame. The ring holds
+# a PN945 frame for 529,440 cycles from ready, which the hold stays within.
+OVERLAP_MARGIN = 40_000
+POLL_CYCLES = 2_000
+
+
+async def readout_start(dut, after_cycle):
+    """Waits for the first data symbol of a frame that the deinterleaver
+    accepts after a core cycle, read from the harness's record of that
+    boundary, and returns its cycle and frame number."""
+    path = harness.build_dir() / "fdi_tdi.txt"
+    offset = 0
+    while True:
+        await ClockCycles(dut.clk, POLL_CYCLES)
+        with path.open() as record:
+            record.seek(offset)
+            lines = record.readlines()
+        if lines and not lines[-1].endswith("\n"):
+            lines.pop()
+        offset += sum(len(line) for line in lines)
+        for line in lines:
+            cycle, value = line.split()
+            item = fields(int(value, 16), EQ_TDI)
+            if int(cycle) > after_cycle and item["frame_start"]:
+                return int(cycle), item["frame_num"]
+
+
+@cocotb.test()
+async def tput_overlap_mc2_pn945(dut):
+    """Multi-carrier PN945 with two iterations, 16QAM rate 0.6 at M = 2 with
+    the AXI timeout off. Once frames are decoded, the DRAM holds every
+    response from the first data symbol of the second frame read out after
+    lock until 40,000 cycles after the next frame is ready in the ring. The
+    deinterleaver holds the readout back, and the sequencer must take the
+    next frame while that readout is still open: the frame is announced to
+    the sequencer before its predecessor's ring release and before that
+    predecessor's last data symbol is accepted. No frame is lost, no packet
+    is missing or flagged, and every unit boundary matches the model."""
+    hdr_mode = 2
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
+    held = {}
+
+    async def hold_readout(bench):
+        regs = bench.regs
+        await bench.apb.write(regs["DLD_REG_TDI_ERR"],
+                              3 << regs["DLD_TDI_ERR_WR_RETRIES_SHIFT"]
+                              | 3 << regs["DLD_TDI_ERR_RD_RETRIES_SHIFT"])
+        await RisingEdge(dut.lock)
+        cycle, _ = await readout_start(dut, int(dut.core_cycles.value))
+        cycle, frame = await readout_start(dut, cycle)
+        ready = ring_ready(bench.start_cycles, int(dut.core_cycles.value))
+        if frame not in ready:
+            return
+        release = ready[frame] + FRAME_CYCLES[hdr_mode] + OVERLAP_MARGIN
+        bench.hold_axi_responses()
+        await ClockCycles(dut.clk, max(1, release - int(dut.core_cycles.value)))
+        bench.set_axi_stalls(0.2)
+        held.update(frame=frame, start=cycle, end=int(dut.core_cycles.value))
+
+    bench, monitor = await run_stream(dut, "tput_overlap_mc2_pn945", mode, frames=13, seed=77,
+                                      min_good=12, disturb=hold_readout, two_iter=1)
+    end = int(dut.core_cycles.value)
+    failures = []
+    dut._log.info(f"DRAM held {held}")
+    if not held:
+        failures.append("the readout of a frame after lock was never held")
+
+    rows = {row["frame"]: row for row in frame_times(bench.start_cycles, end)}
+    overlap = None
+    if held:
+        row, following = rows.get(held["frame"]), rows.get((held["frame"] + 1) & 0xFFFF)
+        if row is None or following is None or row["released"] is None:
+            failures.append(f"frame {held['frame']} or its successor was not taken and "
+                            f"released")
+        else:
+            overlap = following["taken"] < min(row["released"], row["last"])
+            summary = (f"tput_overlap_mc2_pn945: frame {following['frame']} taken at "
+                       f"{following['taken']}, frame {row['frame']} read out from "
+                       f"{row['first']} to {row['last']} and released at {row['released']}")
+            dut._log.info(summary)
+            with (harness.build_dir() / "frame_time.txt").open("w") as log:
+                log.write(summary + "\n")
+            if not overlap:
+                failures.append(f"frame {following['frame']} was taken at {following['taken']}, "
+                                f"after frame {row['frame']} was read out and released")
+            if row["symbols"] != tables.DATA_LEN:
+                failures.append(f"frame {row['frame']} delivered {row['symbols']} data symbols")
+    lost = [number for number, row in rows.items() if row["lost"]]
+    if lost:
+        failures.append(f"frames {lost[:5]} announced lost")
+
+    # From the first packet that was sent, none flagged and none missing
+    indices = [monitor.lookup.get(data) for data, _ in monitor.seen]
+    first = next((n for n, index in enumerate(indices) if index is not None), len(indices))
+    flagged = sum(error for _, error in monitor.seen[first:])
+    broken = [n for n in range(first + 1, len(indices))
+              if indices[n] is None or indices[n] != indices[n - 1] + 1]
+    if flagged or broken:
+        failures.append(f"{flagged} packets flagged and the sequence broken at packets "
+                        f"{broken[:5]} after the first correct one")
+    checks = [("deinterleaver", lambda: replay.check_tdi(bench.start_cycles, end))]
+    for unit, check in checks:
+        compared, errors = check()
+        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
+        if not compared:
+            failures.append(f"{unit}: nothing to compare")
+        failures += [f"{unit}: {error}" for error in errors[:3]]
+    assert not failures, failures
