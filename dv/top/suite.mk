@@ -221,7 +221,7 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_modes_pn420,echo
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler,doppler_two_path,10))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler_fast,doppler_two_path_fast,10))
 # Lock, the three frames around the two carrier steps and the tail
-$(eval $(call top_suite,TOP_CHANNELS,test_top_carrier,top_phase_step,phase_step_offset_after_lock,11))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_carrier,top_phase_step,phase_step_after_lock,11))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_qam32_two_iter,echo_40us_qam32_two_iter,12))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_nr_two_iter,echo_40us_nr_two_iter,12))
 

@@ -15,7 +15,7 @@ FRAME_SAMPLES = 4 * (tables.HDR_LEN[PN420] + tables.BODY_LEN)
 
 
 @cocotb.test()
-async def phase_step_offset_after_lock(dut):
+async def phase_step_after_lock(dut):
     """Multi-carrier 16QAM rate 0.6 PN420, M = 1, 25 dB. After lock the
     carrier steps by 100 Hz at the header of frame 6, which the receiver
     has to track as a residual offset, and its phase steps by 60 degrees
@@ -26,6 +26,6 @@ async def phase_step_offset_after_lock(dut):
     segments = [Segment(QAM_16, RATE_06, 6, counted=False),
                 Segment(QAM_16, RATE_06, 3),
                 Segment(QAM_16, RATE_06, 2, counted=False)]
-    *_, failures = await run_segments(dut, "phase_step_offset_after_lock", PN420, segments,
+    *_, failures = await run_segments(dut, "phase_step_after_lock", PN420, segments,
                                       seed=66, steps=steps)
     assert not failures, failures
