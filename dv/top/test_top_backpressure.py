@@ -19,10 +19,11 @@ PACKETS_PER_FRAME_64QAM_08 = 12
 # Stopped TS consumer
 # ============================================================================
 def gaps(indices):
-    """(position in the list, first missing index, count) of every gap in a
-    rising run of sent-packet indices."""
-    return [(n + 1, a + 1, b - a - 1) for n, (a, b) in enumerate(zip(indices, indices[1:]))
-            if b != a + 1]
+    """(position, first missing index, count) of every break in the sent-packet
+    indices of the packets seen, None for a packet never sent. The position
+    is that of the first packet seen after the break."""
+    known = [(n, index) for n, index in enumerate(indices) if index is not None]
+    return [(n, a + 1, b - a - 1) for (_, a), (n, b) in zip(known, known[1:]) if b != a + 1]
 
 
 def match_with_drops(seen, predicted, position, count):
@@ -74,7 +75,7 @@ async def ts_consumer_stopped(dut):
     end = int(dut.core_cycles.value)
 
     indices = [monitor.lookup.get(data) for data, _ in monitor.seen]
-    runs = gaps([n for n in indices if n is not None])
+    runs = gaps(indices)
     dut._log.info(f"stopped at cycle {stopped_at} after {before} packets, resumed at "
                   f"{resumed_at}, {during} packets while stopped, gaps (position, first, "
                   f"count) {runs}, CNT_TS_DROP {counts['TS_DROP']}")

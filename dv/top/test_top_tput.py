@@ -337,10 +337,6 @@ async def tput_overlap_mc2_pn945(dut):
     held = {}
 
     async def hold_readout(bench):
-        regs = bench.regs
-        await bench.apb.write(regs["DLD_REG_TDI_ERR"],
-                              3 << regs["DLD_TDI_ERR_WR_RETRIES_SHIFT"]
-                              | 3 << regs["DLD_TDI_ERR_RD_RETRIES_SHIFT"])
         await RisingEdge(dut.lock)
         cycle, _ = await readout_start(dut, int(dut.core_cycles.value))
         cycle, frame = await readout_start(dut, cycle)
@@ -353,8 +349,16 @@ async def tput_overlap_mc2_pn945(dut):
         bench.set_axi_stalls(0.2)
         held.update(frame=frame, start=cycle, end=int(dut.core_cycles.value))
 
+    # The hold runs beside the stream, which may end its playing first
+    async def disturb(bench):
+        regs = bench.regs
+        await bench.apb.write(regs["DLD_REG_TDI_ERR"],
+                              3 << regs["DLD_TDI_ERR_WR_RETRIES_SHIFT"]
+                              | 3 << regs["DLD_TDI_ERR_RD_RETRIES_SHIFT"])
+        cocotb.start_soon(hold_readout(bench))
+
     bench, monitor = await run_stream(dut, "tput_overlap_mc2_pn945", mode, frames=13, seed=77,
-                                      min_good=12, disturb=hold_readout, two_iter=1)
+                                      min_good=12, disturb=disturb, two_iter=1)
     end = int(dut.core_cycles.value)
     failures = []
     dut._log.info(f"DRAM held {held}")
