@@ -62,15 +62,17 @@ def check_tdi(first_cycle, last_cycle):
     frame of another M or carrier mode. The first output of each fill carries
     a discontinuity, so the model starts again at each and every fill is
     compared on its own. Returns the number of outputs compared and a list of
-    mismatches."""
+    mismatches. A fill that ends before the model gives its first output
+    has no output discontinuity of its own, so it takes no output run."""
     inputs = [fields(v, EQ_TDI) for _, v in read_record("fdi_tdi", first_cycle, last_cycle)]
     outputs = [fields(v, TDI_DEMAP) for _, v in read_record("tdi_demap", first_cycle, last_cycle)]
     fills = [part for fill in _split_at_disc(inputs)
              for part in tdi.split_at_depth(fill, lambda item: fields(item["mode"], MODE))]
     drained = _split_at_disc(outputs)
+    taken = 0
     errors = []
     compared = 0
-    for fill, (fill_inputs, fill_outputs) in enumerate(zip(fills, drained + [[]] * len(fills))):
+    for fill, fill_inputs in enumerate(fills):
         label = f"fill {fill}, " if len(fills) > 1 else ""
         start = next((n for n, item in enumerate(fill_inputs) if item["frame_start"]), None)
         if start is None:
@@ -82,6 +84,10 @@ def check_tdi(first_cycle, last_cycle):
             out = model.push(item["sym"], fields(item["mode"], MODE))
             if out is not None:
                 expected.append(out)
+        if not expected:
+            continue
+        fill_outputs = drained[taken] if taken < len(drained) else []
+        taken += 1
         for n, (got, want) in enumerate(zip(fill_outputs, expected)):
             word, frame_start, mode, disc = want
             if (got["sym"], got["frame_start"], fields(got["mode"], MODE), got["disc"]) != (
@@ -93,8 +99,8 @@ def check_tdi(first_cycle, last_cycle):
         if len(fill_outputs) > len(expected):
             errors.append(f"{label}{len(fill_outputs) - len(expected)} outputs more than the model gives")
         compared += min(len(fill_outputs), len(expected))
-    if len(drained) > len(fills):
-        errors.append(f"{len(drained) - len(fills)} output discontinuities without an input one")
+    if len(drained) > taken:
+        errors.append(f"{len(drained) - taken} output runs without a fill that gives them")
     return compared, errors
 
 
