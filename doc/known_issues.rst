@@ -81,11 +81,25 @@ top-level suites were run compiled by make test.
        suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
        into.
 
-   * - tput_overlap_mc2_pn945 (make throughput, outside CI)
-     - Frames at PN945 with two iterations now finish within the frame
-       time even with the DRAM stalled in 99.5% of cycles, so no frame is
-       taken during its predecessor's readout and the case's premise no
-       longer holds. The overlap itself is tested by fseq.readout_overlap.
+   * - top_phase_step.phase_step_after_lock
+     - Multi-carrier 16QAM rate 0.6 PN420. A 100 Hz carrier step at the
+       header of frame 6 and a 60 degree phase step between frames 6 and 7,
+       both after lock, drop the MER at the deinterleaver input from 23 dB
+       to 9.8 dB in frame 6 and 9.2 dB in frame 7 (19.6 and 23.9 dB in the
+       two frames after), so 2 of the 18 packets of frames 6 to 8 arrive
+       correct and 4 flagged (make test-top_phase_step). Every unit
+       boundary matches the model, so the specified carrier handling, not
+       the RTL, loses the frames. Phase handling in the frame processing is
+       being added.
+   * - top_si_wrong.si_wrong_one_frame
+     - One frame sent with the SI pattern of another M. EQ.SI_M_CONFIRM,
+       which takes a new M only after it has been decided in consecutive
+       frames, is not built (EQ reads 0x00000100), so the frame restarts
+       the deinterleaver at M = 2 and the next one at M = 1 again:
+       CNT_TDI_RESTART reads 2 where 0 is expected, 3 at the end where 1 is,
+       and the 12 packets of frames 5 and 6 are lost (make
+       test-top_si_wrong). The deinterleaver and every other replay agree
+       with the design.
 
 Missed targets
 ==============
