@@ -222,6 +222,7 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler,doppler_two_p
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_doppler_fast,doppler_two_path_fast,10))
 # Lock, the three frames around the two carrier steps and the tail
 $(eval $(call top_suite,TOP_CHANNELS,test_top_carrier,top_phase_step,phase_step_after_lock,11))
+# Eight PN945 frames to lock, two counted and the tail
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_qam32_two_iter,echo_40us_qam32_two_iter,12))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_nr_two_iter,echo_40us_nr_two_iter,12))
 
