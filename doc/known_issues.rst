@@ -91,8 +91,8 @@ top-level suites were run compiled by make test.
        boundary matches the model, so the specified carrier handling, not
        the RTL, loses the frames. Run by hand with each step alone, the
        100 Hz step lost no packet and the phase step lost all 18, frame 6
-       included, whose tail is restored from the region of the stepped
-       header 7. Phase handling in the frame processing is being added.
+       included (its tail is restored from the region of the stepped
+       header 7, which was not traced further). Phase handling in the frame processing is being added.
    * - top_si_wrong.si_wrong_one_frame
      - One frame sent with the SI pattern of another M. EQ.SI_M_CONFIRM,
        which takes a new M only after it has been decided in consecutive
