@@ -326,3 +326,17 @@ together. Each is settled as shown in the table below.
      - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
        top_causes_ts.noise_burst_aborts.
 
+   * - DR-20
+     - After a noise burst the TS sync search hunted through decoded words,
+       met a 0x47 pattern in the payload 70 bits off the packet start that
+       repeated one packet later, locked on it with one confirming sync
+       byte, and the flywheel bridged two wrong sync bytes of decoded words,
+       so four misframed packets left unflagged.
+     - high
+     - A lock is confirmed over OUTER.TS_CONFIRM sync bytes in a row (three
+       at reset) and its packets are held in the FIFO until then. A wrong
+       sync byte in decoded BCH words loses sync at once, and the flywheel
+       bridges only sync bytes of failed words.
+     - outer.payload_sync_false_lock, outer.false_start_rejected_within_confirm,
+       outer.clean_wrong_sync_byte_drops_lock and
+       top_causes_ts.noise_burst_aborts.

@@ -215,10 +215,22 @@ ts_ready  1      in      Consumer accepts the byte.
 
 Every packet is complete and in order. ts_error is set exactly when a BCH
 codeword that carries any byte of the packet was uncorrectable or the LDPC
-codeword that carries it did not converge. The packetizer keeps sync with a
-flywheel, so a packet whose sync byte was received wrong but bridged by the
-flywheel still starts with 0x47, and its ts_error follows the same rule. The
-output FIFO holds 24 packets.
+codeword that carries it did not converge. The output FIFO holds 24 packets.
+
+The packetizer finds the packet grid by its 0x47 sync bytes and confirms a
+lock after OUTER.TS_CONFIRM sync bytes in a row on the grid (three at
+reset). The packets of the confirmation window are held in the output FIFO
+and leave once the lock is confirmed, so the first packet of a lock reaches
+the port after the codeword that carries the confirming sync byte has been
+decoded, and no packet leaves from a start that is rejected. Once locked, a
+sync byte received wrong in an uncorrectable BCH codeword is bridged by a
+flywheel of OUTER.SYNC_FLYWHEEL missed bytes, so the packet still starts with
+0x47 and its ts_error follows the rule above. A wrong sync byte in BCH
+codewords that decoded means that the grid is wrong, and sync is lost at
+once. Every loss of TS sync raises the TS_SYNC_LOST cause, and the search
+starts again at the wrong byte. The search follows one start at a time and
+rejects a false one only a packet later, so it can take several packets
+before the next lock.
 When the consumer stalls so long that a whole packet cannot be stored, whole
 packets are dropped and counted, never part of one. After a discontinuity
 (a lost frame, a deinterleaver restart, or a codeword dropped at a mode change)

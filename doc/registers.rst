@@ -60,7 +60,7 @@ Offset   Name             Access  Reset         Content
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
 0x048    DEMAP            RW      0x00000004    Codeword phase search
 0x04C    LDPC             RW      0x0068110F    LDPC decoder
-0x050    OUTER            RW      0x00000031    BCH and TS sync
+0x050    OUTER            RW      0x00000331    BCH and TS sync
 0x054    SNR              RO      0x00000000    SNR and tap count
 0x058    NOISE            RO      0x00000000    Noise variance
 0x05C    MER              RO      0x00000000    MER
@@ -361,6 +361,9 @@ OUTER     1:0      BCH_T              RW      1      1 selects t = 1 (k = 752), 
                                                      other value t = 2 (k = 742).
 OUTER     6:4      SYNC_FLYWHEEL      RW      3      Missed sync bytes that lose TS
                                                      sync (0 counts as 1).
+OUTER     10:8     TS_CONFIRM         RW      3      Consecutive sync bytes on the
+                                                     packet grid that confirm a TS
+                                                     lock (0 and 1 count as 2).
 ========  =======  =================  ======  =====  ==================================
 
 DEMAP reads as zero and ignores writes in the small build, which has no

@@ -207,6 +207,8 @@
 #define DLD_OUTER_BCH_T_SHIFT                0u
 #define DLD_OUTER_SYNC_FLYWHEEL_MASK         0x00000070u
 #define DLD_OUTER_SYNC_FLYWHEEL_SHIFT        4u
+#define DLD_OUTER_TS_CONFIRM_MASK            0x00000700u
+#define DLD_OUTER_TS_CONFIRM_SHIFT           8u
 
 #define DLD_SNR_SNR_DB_MASK                  0x0000FFFFu
 #define DLD_SNR_SNR_DB_SHIFT                 0u

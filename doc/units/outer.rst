@@ -39,7 +39,7 @@ Port                    Dir   Type              Meaning
 clk                     in    logic             Core clock.
 rst_n                   in    logic             Core reset, active low, synchronized.
 cfg_rx                  in    dld_cfg_rx_t      Only rx_enable is used.
-cfg_outer               in    dld_cfg_outer_t   bch_t and sync_flywheel.
+cfg_outer               in    dld_cfg_outer_t   bch_t, sync_flywheel and ts_confirm.
 tbl_req                 in    dld_tbl_req_t     Table bus, region TBL_OUTER.
 outer_ctrl_tbl_rdata    out   logic [31:0]      Table read data.
 ldpc_outer_valid        in    logic             Input beat valid.
@@ -206,42 +206,72 @@ discontinuity or a stop.
 
 * HUNT: after each bit, the last eight bits are compared with 0x47, once eight
   bits have arrived since the state was entered from reset, a discontinuity or
-  a stop. On a match a packet starts with that byte as byte 0, unconfirmed.
-* PACKET: the next 187 bytes complete the packet. A confirmed packet is then
-  committed. An unconfirmed packet waits for the next byte.
+  a stop. On a match a packet starts with that byte as byte 0, the lock is
+  not confirmed and the confirmation count is set to one.
+* PACKET: the next 187 bytes complete the packet. A packet of a confirmed
+  lock is then committed. A packet of a lock not yet confirmed is held.
 * SYNC BYTE: the byte after a packet is compared with 0x47.
 
-The outcome of the SYNC BYTE comparison is given below. F is
-cfg_outer.sync_flywheel, with 0 taken as 1.
+In the outcome of the SYNC BYTE comparison, given below, C is
+cfg_outer.ts_confirm with 0 and 1 taken as 2, and F is
+cfg_outer.sync_flywheel with 0 taken as 1. A sync byte comes from a failed
+word when any of its eight bits belongs to a BCH word that failed (section
+4.6). The convergence of the LDPC codeword does not count here, because it is
+known only with the last beat of the codeword.
 
-============  ===========  ================================================================
-Packet        Byte         Outcome
-============  ===========  ================================================================
-unconfirmed   0x47         The waiting packet is committed, sync is locked, the miss count
-                           is cleared and a new packet starts with this byte.
-unconfirmed   other        The waiting packet is thrown away without an event and the state
-                           returns to HUNT, with this byte in the comparison window.
-locked        0x47         The miss count is cleared and a new packet starts.
-locked        other        When the miss count plus one reaches F, ts_sync_lost is pulsed,
-                           the miss count is cleared and the state returns to HUNT.
-                           Otherwise the miss count is incremented and a new packet starts
-                           with this byte as byte 0, which is stored as 0x47.
-============  ===========  ================================================================
+=============  =======================  ================================================
+Lock           Byte                     Outcome
+=============  =======================  ================================================
+not confirmed  0x47                     The confirmation count is incremented. When it
+                                        reaches C, every held packet is committed in
+                                        order, the lock is confirmed and the miss count
+                                        is cleared. A new packet starts with this byte.
+not confirmed  other                    Every held packet is freed without an event, and
+                                        the state returns to HUNT with this byte in the
+                                        comparison window.
+confirmed      0x47                     The miss count is cleared and a new packet
+                                        starts.
+confirmed      other, no bit from a     ts_sync_lost is pulsed, the miss count is
+               failed word              cleared and the state returns to HUNT with this
+                                        byte in the comparison window.
+confirmed      other, from a failed     When the miss count plus one reaches F, as in
+               word                     the row above. Otherwise the miss count is
+                                        incremented and a new packet starts with this
+                                        byte as byte 0, which is stored as 0x47.
+=============  =======================  ================================================
 
-Every packet therefore leaves the TS port with 0x47 as byte 0, also when the
-flywheel bridged a sync byte that was received wrong. The bits of the
-replaced byte still count for the packet's error flag (section 6.4), so a
-packet whose sync byte came from a failed word is flagged.
+A lock therefore rests on C sync bytes in a row at a distance of 188 bytes,
+and at most C - 1 packets are held. The first packet of a lock is released
+(section 6.4) with the codeword in which the C-th sync byte was seen, and no
+packet leaves from a start that is not confirmed. A 0x47 pattern in the
+payload that repeats at the packet distance C times locks falsely, and the
+lock then falls at the first grid position without it in words that decoded.
+
+A decoded word delivers the bits that were sent, so a wrong sync byte there
+means that the packet grid is wrong, and the flywheel bridges only sync
+bytes that a failed word may have changed. Every packet leaves the TS port
+with 0x47 as byte 0, also when the flywheel bridged a sync byte that was
+received wrong. The bits of the replaced byte still count for the packet's
+error flag (section 6.4), and they come from a failed word, so the packet is
+flagged.
+
+The hunt follows one start at a time. A false start is rejected only at the
+next grid position, 188 bytes later, and the search goes on from there, so
+it can pass over true sync bytes in that time.
 
 6.3 Packet slots
 ----------------
 
 The FIFO holds 24 packet slots. A slot is allocated from the start of its
-packet until its last word has been read out of the FIFO RAM towards the port.
-A packet that starts while all 24 slots are allocated (slots freed in that
-cycle do not count) is dropped whole: none of its bytes is stored, and at the
-point where it would be committed ts_drop is pulsed. A partial packet is never
-stored or delivered.
+packet until its last word has been read out of the FIFO RAM towards the port,
+and a held packet keeps its slot until it is committed or freed. A packet
+that starts while all 24 slots are allocated (slots freed in that cycle do
+not count) is dropped whole: none of its bytes is stored, and ts_drop is
+pulsed at the point where it would be committed. For a held packet that point
+is the confirmation of its lock, and the pulses of the held packets dropped
+follow in consecutive cycles from the cycle after it, one per packet. A held
+packet that is freed gives no event, whether it was stored or not. A partial
+packet is never stored or delivered.
 
 6.4 Error flag
 --------------
@@ -277,9 +307,10 @@ for one byte per cycle because at most one write occurs in 32 cycles.
 ================================
 
 A codeword with disc set restarts sync at its first bit. An open packet (in
-PACKET, or an unconfirmed packet waiting in SYNC BYTE) is discarded with one
-pkt_discard pulse, the comparison window and miss count are cleared and the
-state becomes HUNT. Bits from before the discontinuity never join a packet
+PACKET, or held packets waiting in SYNC BYTE) is discarded with one
+pkt_discard pulse, whatever the number of held packets, every held packet is
+freed, the comparison window, confirmation count and miss count are cleared
+and the state becomes HUNT. Bits from before the discontinuity never join a packet
 with bits from after it. Packets already committed are not affected.
 
 When cfg_rx.rx_enable is cleared, no new codeword is taken (section 3). The
@@ -318,7 +349,7 @@ pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
 ts_drop         A packet was dropped because every slot was allocated.
-ts_sync_lost    TS sync was lost after F missed sync bytes.
+ts_sync_lost    TS sync was lost at a wrong sync byte (section 6.2).
 ==============  =============================================================
 
 11. Timing
@@ -353,39 +384,47 @@ test fails when one of them fires.
 
 The tests are listed below.
 
-=================================  ================================================================
-Test                               Checks
-=================================  ================================================================
-bch_t2_errors                      t = 2, 0 to 3 errors per word, packets, flags and BCH events.
-bch_t1_errors                      t = 1 with another descrambler polynomial and seed.
-table_readback                     TBL_OUTER words, and zero on unused words and idle cycles.
-backpressure_rate06                Rate 0.6 (packets across codewords) under random ts_ready.
-slow_consumer_two_frames           Six rate-0.8 codewords back to back, a byte every 120 cycles: no
-                                   drop and every packet. Input time of three codewords.
-disc_discards_open_packet          A dropped codeword at t = 2 and rate 0.6: one discard, no
-                                   spliced packet.
-short_codeword_realigned           A codeword of two words and 300 bits: the open word is dropped
-                                   at the next cw_start, one discard, the following codewords
-                                   decode without error and no packet is spliced.
-failed_word_uncorrected            Three errors for which the search finds one root of two: the
-                                   word fails once and its packets carry the received bits.
-failed_codeword_flagged            A non-converged codeword flags exactly the packets it carries.
-reset_mid_traffic                  Reset during a codeword, no ready or ts_valid in reset, then a
-                                   clean stream.
-stop_discards_and_idles            Enable cleared after a codeword: discard, idle, FIFO drains.
-full_fifo_drops_whole_packets      Consumer stalled: 24 packets kept, the rest dropped whole.
-flywheel_loses_and_regains_sync    Flywheel of two: one bad sync byte bridged, two in a row lose
-                                   sync.
-flywheel_restores_sync_byte        A sync byte hit by errors in a failed word is bridged: the
-                                   packet leaves with 0x47 and flagged, the next one unflagged.
-random_mix                         Ten codewords of random rate, errors, convergence and drops
-                                   (disc), under random ts_ready.
-generator_check_fails_words        bch_t = 3 decodes as t = 2, and a generator that does not match
-                                   the field fails every word and flags its packets.
-generator_fail_uncorrected         Words with one or two errors that fail only the generator
-                                   check leave with their received bits, not counted corrected.
-stop_inside_codeword               Enable cleared while a codeword enters: taken whole, the next
-                                   waits, idle, then taken after the restart.
-=================================  ================================================================
+====================================  ================================================================
+Test                                  Checks
+====================================  ================================================================
+bch_t2_errors                         t = 2, 0 to 3 errors per word, packets, flags and BCH events.
+bch_t1_errors                         t = 1 with another descrambler polynomial and seed.
+table_readback                        TBL_OUTER words, and zero on unused words and idle cycles.
+backpressure_rate06                   Rate 0.6 (packets across codewords) under random ts_ready.
+slow_consumer_two_frames              Six rate-0.8 codewords back to back, a byte every 120 cycles: no
+                                      drop and every packet. Input time of three codewords.
+disc_discards_open_packet             A dropped codeword at t = 2 and rate 0.6: one discard, no
+                                      spliced packet.
+short_codeword_realigned              A codeword of two words and 300 bits: the open word is dropped
+                                      at the next cw_start, one discard, the following codewords
+                                      decode without error and no packet is spliced.
+failed_word_uncorrected               Three errors for which the search finds one root of two: the
+                                      word fails once and its packets carry the received bits.
+failed_codeword_flagged               A non-converged codeword flags exactly the packets it carries.
+reset_mid_traffic                     Reset during a codeword, no ready or ts_valid in reset, then a
+                                      clean stream.
+stop_discards_and_idles               Enable cleared after a codeword: discard, idle, FIFO drains.
+full_fifo_drops_whole_packets         Consumer stalled: 24 packets kept, the rest dropped whole.
+flywheel_loses_and_regains_sync       Flywheel of two: one sync byte received wrong in a failed word
+                                      bridged, two in a row lose sync, sync found again.
+clean_wrong_sync_byte_drops_lock      A wrong sync byte in decoded words loses sync at once, and
+                                      only sent packets leave after the new lock.
+payload_sync_false_lock               The stream starts one byte into a packet with a 0x47 pattern
+                                      in the payload of two packets in a row: no unflagged packet
+                                      that was not sent.
+false_start_rejected_within_confirm   TS_CONFIRM of five and the pattern in four packets in a row:
+                                      the start is rejected at the fifth position, only sent
+                                      packets leave, in order.
+flywheel_restores_sync_byte           A sync byte hit by errors in a failed word is bridged: the
+                                      packet leaves with 0x47 and flagged, the next one unflagged.
+random_mix                            Ten codewords of random rate, errors, convergence and drops
+                                      (disc), under random ts_ready.
+generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generator that does not match
+                                      the field fails every word and flags its packets.
+generator_fail_uncorrected            Words with one or two errors that fail only the generator
+                                      check leave with their received bits, not counted corrected.
+stop_inside_codeword                  Enable cleared while a codeword enters: taken whole, the next
+                                      waits, idle, then taken after the restart.
+====================================  ================================================================
 
 Not covered by these tests: bch_t = 0.

@@ -17,6 +17,7 @@ LDPC_MAX_ITERS = 15
 LDPC_OFFSET = 1
 TDI_BASE = 0x0010_0000
 TS_FLYWHEEL = 3
+TS_CONFIRM = 3
 AGC_TARGET = 512
 
 # The AGC must be slow against a header, or it pulls the header down to the
@@ -66,7 +67,8 @@ async def configure(bench, regs, mode, two_iter=0):
                     | LDPC_OFFSET << regs["DLD_LDPC_OFFSET_SHIFT"])
     await apb.write(regs["DLD_REG_OUTER"],
                     (1 if mode.bch_t == 1 else 2) << regs["DLD_OUTER_BCH_T_SHIFT"]
-                    | TS_FLYWHEEL << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"])
+                    | TS_FLYWHEEL << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"]
+                    | TS_CONFIRM << regs["DLD_OUTER_TS_CONFIRM_SHIFT"])
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
                     | regs["DLD_CTRL_AUTO_MODE_MASK"])
 

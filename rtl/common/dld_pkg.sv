@@ -363,6 +363,7 @@ package dld_pkg;
   } dld_cfg_ldpc_t;
 
   typedef struct packed {
+    logic [2:0]  ts_confirm;
     logic [1:0]  bch_t;                     // 1 or 2
     logic [2:0]  sync_flywheel;
   } dld_cfg_outer_t;

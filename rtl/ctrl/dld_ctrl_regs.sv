@@ -91,7 +91,7 @@ module dld_ctrl_regs
       32'h00FF_FFFF,  // TDI_ERR
       SMALL ? 32'h0 : 32'h0000_000F,  // DEMAP
       32'h00FF_133F,  // LDPC
-      32'h0000_0073  // OUTER
+      32'h0000_0773  // OUTER
   };
 
   localparam logic [31:0] RW_RESET[RW_NUM] = '{
@@ -108,7 +108,7 @@ module dld_ctrl_regs
       32'h0033_0400,
       SMALL ? 32'h0 : 32'h0000_0004,
       32'h0068_110F,
-      32'h0000_0031
+      32'h0000_0331
   };
 
   logic [31:0] reg_q         [RW_NUM];
@@ -228,6 +228,7 @@ module dld_ctrl_regs
 
     ctrl_all_cfg.outer.bch_t            = reg_q[RW_OUTER][1:0];
     ctrl_all_cfg.outer.sync_flywheel    = reg_q[RW_OUTER][6:4];
+    ctrl_all_cfg.outer.ts_confirm       = reg_q[RW_OUTER][10:8];
   end
 
   // ==========================================================================

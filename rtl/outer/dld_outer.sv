@@ -178,6 +178,7 @@ module dld_outer
       .rst_n              (rst_n),
       .rx_enable          (cfg_rx.rx_enable),
       .sync_flywheel      (cfg_outer.sync_flywheel),
+      .ts_confirm         (cfg_outer.ts_confirm),
       .scr_poly           (scr_poly_q),
       .scr_seed           (scr_seed_q),
       .upstream_idle      (syn_idle && chien_idle),

@@ -10,6 +10,7 @@ module dld_outer_pkt
     input logic             rst_n,
     input logic             rx_enable,
     input logic [      2:0] sync_flywheel,
+    input logic [      2:0] ts_confirm,
     input logic [SCR_W-1:0] scr_poly,
     input logic [SCR_W-1:0] scr_seed,
     input logic             upstream_idle,
@@ -108,12 +109,27 @@ module dld_outer_pkt
   logic        [         23:0] wbuf_d;
   logic        [          2:0] misses_q;
   logic        [          2:0] misses_d;
-  logic        [TS_SLOT_W-1:0] wr_slot_q;
-  logic        [TS_SLOT_W-1:0] wr_slot_d;
+  logic        [          2:0] confirm_q;
+  logic        [          2:0] confirm_d;
+  logic                        sync_fail_q;
+  logic                        sync_fail_d;
+  logic        [TS_SLOT_W-1:0] commit_slot_q;
+  logic        [TS_SLOT_W-1:0] commit_slot_d;
+  logic        [TS_SLOT_W-1:0] next_slot_q;
+  logic        [TS_SLOT_W-1:0] next_slot_d;
+  logic        [TS_SLOT_W-1:0] open_slot_q;
+  logic        [TS_SLOT_W-1:0] open_slot_d;
+  logic        [          2:0] held_q;
+  logic        [          2:0] held_d;
+  logic        [          2:0] unstored_q;
+  logic        [          2:0] unstored_d;
+  logic        [          2:0] drop_due_q;
+  logic        [          2:0] drop_due_d;
   logic        [ TS_CNT_W-1:0] alloc_q;
   logic        [ TS_CNT_W-1:0] alloc_d;
+  logic        [ TS_CNT_W-1:0] alloc_base;
   logic                        alloc_up;
-  logic                        alloc_down;
+  logic                        alloc_release;
   logic        [ TS_CNT_W-1:0] pend_q;
   logic        [ TS_CNT_W-1:0] pend_d;
   logic        [ TS_SLOTS-1:0] err_q;
@@ -143,6 +159,8 @@ module dld_outer_pkt
   logic        [          5:0] wr_word_d;
   logic        [          5:0] wr_word_q;
   logic        [         31:0] wr_data_d;
+  logic        [          2:0] confirm_need;
+  logic        [          2:0] flywheel;
 
   function automatic logic [TS_SLOT_W-1:0] slot_inc(input logic [TS_SLOT_W-1:0] slot);
     return (slot == TS_SLOT_W'(TS_SLOTS - 1)) ? '0 : slot + 1'b1;
@@ -154,17 +172,15 @@ module dld_outer_pkt
 
   assign mark_onehot = TS_SLOTS'(1) << mark_slot_q;
 
-  // Slot count: the candidates come from the register, the decisions only select
-  always_comb begin
-    case ({
-      alloc_up, alloc_down, out_pkt_slot_free
-    })
-      3'b100: alloc_d = alloc_q + 1'b1;
-      3'b010, 3'b001: alloc_d = alloc_q - 1'b1;
-      3'b011: alloc_d = alloc_q - TS_CNT_W'(2);
-      default: alloc_d = alloc_q;
-    endcase
-  end
+  // Slot count. Held packets are released only where no packet starts, so
+  // the late start decision is one increment after the release.
+  assign alloc_base = alloc_q - (alloc_release ? TS_CNT_W'(held_q) : '0) -
+                      TS_CNT_W'(out_pkt_slot_free);
+  assign alloc_d    = alloc_base + TS_CNT_W'(alloc_up);
+
+  // A lock takes at least two sync bytes, a loss at least one miss
+  assign confirm_need = (ts_confirm < 3'd2) ? 3'd2 : ts_confirm;
+  assign flywheel     = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
 
   // A stop is seen one cycle late. With the receiver stopped and the upstream
   // stages empty no codeword can start, so the stages are still empty then.
@@ -177,14 +193,14 @@ module dld_outer_pkt
   end
 
   always_comb begin
-    logic                 open_packet;
-    logic                 byte_done;
-    logic                 start_packet;
-    logic                 keep_byte;
-    logic                 spans_bad;
-    logic [          7:0] byte_value;
+    logic open_packet;
+    logic byte_done;
+    logic start_packet;
+    logic keep_byte;
+    logic spans_bad;
+    logic restart;
+    logic [7:0] byte_value;
     logic [TS_SLOT_W-1:0] slot;
-    logic [          2:0] flywheel;
 
     state_d           = state_q;
     locked_d          = locked_q;
@@ -195,9 +211,16 @@ module dld_outer_pkt
     byte_idx_d        = byte_idx_q;
     wbuf_d            = wbuf_q;
     misses_d          = misses_q;
-    wr_slot_d         = wr_slot_q;
+    confirm_d         = confirm_q;
+    sync_fail_d       = sync_fail_q;
+    commit_slot_d     = commit_slot_q;
+    next_slot_d       = next_slot_q;
+    open_slot_d       = open_slot_q;
+    held_d            = held_q;
+    unstored_d        = unstored_q;
+    drop_due_d        = (drop_due_q != '0) ? drop_due_q - 3'd1 : '0;
     alloc_up          = 1'b0;
-    alloc_down        = 1'b0;
+    alloc_release     = 1'b0;
     pend_d            = pend_q;
     err_d             = err_q;
     word_mask_d       = word_mask_q;
@@ -217,16 +240,16 @@ module dld_outer_pkt
     pkt_bch_fail      = 1'b0;
     pkt_bch_corrected = 1'b0;
     pkt_discard       = 1'b0;
-    pkt_ts_drop       = 1'b0;
+    pkt_ts_drop       = (drop_due_q != '0);
     pkt_ts_sync_lost  = 1'b0;
 
     open_packet       = (state_q == SYNC_PACKET) || ((state_q == SYNC_BYTE) && !locked_q);
     byte_done         = 1'b0;
     start_packet      = 1'b0;
     keep_byte         = 1'b0;
+    restart           = 1'b0;
     byte_value        = '0;
-    slot              = wr_slot_q;
-    flywheel          = (sync_flywheel == '0) ? 3'd1 : sync_flywheel;
+    slot              = open_slot_q;
     spans_bad         = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
 
     // A stored byte marks its slot one cycle later. A word or codeword end
@@ -245,13 +268,8 @@ module dld_outer_pkt
     if ((v && b.disc) || (stop_q && (state_q != SYNC_HUNT))) begin
       if (open_packet) begin
         pkt_discard = 1'b1;
-        if (stored_q) begin
-          alloc_down = 1'b1;
-        end
       end
-      state_d   = SYNC_HUNT;
-      locked_d  = 1'b0;
-      misses_d  = '0;
+      restart   = 1'b1;
       fill_d    = '0;
       shift_d   = '0;
       bit_cnt_d = '0;
@@ -264,11 +282,11 @@ module dld_outer_pkt
       bit_cnt_d = bit_cnt_d + 3'd1;
       byte_done = (bit_cnt_d == '0);
 
-      case (state_d)
+      case (restart ? SYNC_HUNT : state_q)
         SYNC_HUNT: begin
           if ((fill_d == 4'd8) && (shift_d == TS_SYNC)) begin
             start_packet = 1'b1;
-            locked_d     = 1'b0;
+            confirm_d    = 3'd1;
             bit_cnt_d    = '0;
           end
         end
@@ -277,11 +295,13 @@ module dld_outer_pkt
           if (byte_done) begin
             keep_byte = stored_q;
             if (byte_idx_q == 8'(TS_PKT_BYTES - 1)) begin
-              state_d = SYNC_BYTE;
+              state_d     = SYNC_BYTE;
+              sync_fail_d = 1'b0;
               if (locked_q) begin
+                commit_slot_d = next_slot_q;
+                held_d        = '0;
                 if (stored_q) begin
-                  wr_slot_d = slot_inc(wr_slot_q);
-                  pend_d    = pend_d + 1'b1;
+                  pend_d = pend_d + 1'b1;
                 end else begin
                   pkt_ts_drop = 1'b1;
                 end
@@ -291,32 +311,32 @@ module dld_outer_pkt
         end
 
         default: begin
+          sync_fail_d = sync_fail_q || b.word_fail;
           if (byte_done && !locked_q) begin
-            if (shift_d == TS_SYNC) begin
-              if (stored_q) begin
-                wr_slot_d = slot_inc(wr_slot_q);
-                pend_d    = pend_d + 1'b1;
-              end else begin
-                pkt_ts_drop = 1'b1;
-              end
-              locked_d     = 1'b1;
-              misses_d     = '0;
-              start_packet = 1'b1;
+            if (shift_d != TS_SYNC) begin
+              restart = 1'b1;
+            end else if ({1'b0, confirm_q} + 4'd1 >= {1'b0, confirm_need}) begin
+              // Lock confirmed: every held packet is committed in order
+              commit_slot_d = next_slot_q;
+              pend_d        = pend_d + TS_CNT_W'(held_q);
+              held_d        = '0;
+              drop_due_d    = unstored_q;
+              unstored_d    = '0;
+              locked_d      = 1'b1;
+              misses_d      = '0;
+              start_packet  = 1'b1;
             end else begin
-              if (stored_q) begin
-                alloc_down = 1'b1;
-              end
-              state_d = SYNC_HUNT;
+              confirm_d    = confirm_q + 3'd1;
+              start_packet = 1'b1;
             end
           end else if (byte_done) begin
             if (shift_d == TS_SYNC) begin
               misses_d     = '0;
               start_packet = 1'b1;
-            end else if (misses_q + 3'd1 >= flywheel) begin
+            end else if (!sync_fail_d || (misses_q + 3'd1 >= flywheel)) begin
+              // A wrong sync byte from words that decoded is misframing
               pkt_ts_sync_lost = 1'b1;
-              misses_d         = '0;
-              locked_d         = 1'b0;
-              state_d          = SYNC_HUNT;
+              restart          = 1'b1;
             end else begin
               misses_d     = misses_q + 3'd1;
               start_packet = 1'b1;
@@ -327,14 +347,19 @@ module dld_outer_pkt
 
       // A new packet takes the next slot if one is free, or is dropped whole
       if (start_packet) begin
-        state_d    = SYNC_PACKET;
-        byte_idx_d = '0;
-        slot       = wr_slot_d;
-        stored_d   = (alloc_q < TS_CNT_W'(TS_SLOTS));
-        keep_byte  = stored_d;
+        state_d     = SYNC_PACKET;
+        byte_idx_d  = '0;
+        slot        = next_slot_q;
+        open_slot_d = next_slot_q;
+        stored_d    = (alloc_q < TS_CNT_W'(TS_SLOTS));
+        keep_byte   = stored_d;
         if (stored_d) begin
           alloc_up    = 1'b1;
           mark_open_d = 1'b1;
+          next_slot_d = slot_inc(next_slot_q);
+          held_d      = held_d + 3'd1;
+        end else if (!locked_d) begin
+          unstored_d = unstored_d + 3'd1;
         end
       end
 
@@ -360,6 +385,18 @@ module dld_outer_pkt
       if (start_packet || (byte_done && (state_q == SYNC_PACKET))) begin
         byte_idx_d = byte_idx_d + 8'd1;
       end
+    end
+
+    // Held packets are freed and the hunt starts from the present window
+    if (restart) begin
+      alloc_release = 1'b1;
+      next_slot_d   = commit_slot_q;
+      held_d        = '0;
+      unstored_d    = '0;
+      state_d       = SYNC_HUNT;
+      locked_d      = 1'b0;
+      misses_d      = '0;
+      confirm_d     = '0;
     end
 
     // Status of a finished BCH word and LDPC codeword
@@ -394,7 +431,14 @@ module dld_outer_pkt
       byte_idx_q          <= '0;
       wbuf_q              <= '0;
       misses_q            <= '0;
-      wr_slot_q           <= '0;
+      confirm_q           <= '0;
+      sync_fail_q         <= 1'b0;
+      commit_slot_q       <= '0;
+      next_slot_q         <= '0;
+      open_slot_q         <= '0;
+      held_q              <= '0;
+      unstored_q          <= '0;
+      drop_due_q          <= '0;
       alloc_q             <= '0;
       pend_q              <= '0;
       err_q               <= '0;
@@ -421,7 +465,14 @@ module dld_outer_pkt
       byte_idx_q          <= byte_idx_d;
       wbuf_q              <= wbuf_d;
       misses_q            <= misses_d;
-      wr_slot_q           <= wr_slot_d;
+      confirm_q           <= confirm_d;
+      sync_fail_q         <= sync_fail_d;
+      commit_slot_q       <= commit_slot_d;
+      next_slot_q         <= next_slot_d;
+      open_slot_q         <= open_slot_d;
+      held_q              <= held_d;
+      unstored_q          <= unstored_d;
+      drop_due_q          <= drop_due_d;
       alloc_q             <= alloc_d;
       pend_q              <= pend_d;
       err_q               <= err_d;
@@ -444,6 +495,6 @@ module dld_outer_pkt
   // The slot multiply is left to the write cycle to keep it off the sync path
   assign pkt_out_wr_addr = slot_base(wr_word_slot_q) + TS_ADDR_W'(wr_word_q);
   assign pkt_out_error   = err_q;
-  assign pkt_idle        = (state_q == SYNC_HUNT) && !v && !pkt_out_wr_en;
+  assign pkt_idle        = (state_q == SYNC_HUNT) && !v && !pkt_out_wr_en && (drop_due_q == '0);
 
 endmodule

@@ -20,7 +20,7 @@ RW = {
     "TDI_ERR":     (0x044, 0x00FF_FFFF, 0x00FF_FFFF, 0x0033_0400),
     "DEMAP":       (0x048, 0x0000_000F, 0x0000_0000, 0x0000_0004),
     "LDPC":        (0x04C, 0x00FF_133F, 0x00FF_133F, 0x0068_110F),
-    "OUTER":       (0x050, 0x0000_0073, 0x0000_0073, 0x0000_0031),
+    "OUTER":       (0x050, 0x0000_0773, 0x0000_0773, 0x0000_0331),
     "IRQ_ENABLE":  (0x01C, 0x01FF_FFFF, 0x01FF_FFFF, 0x0000_0000),
 }
 
@@ -111,7 +111,7 @@ CFG_FIELDS = [
     ("dram_base", 20), ("timeout", 16), ("wr_retries", 4), ("rd_retries", 4),
     ("phase_fail_count", 4),
     ("rt_budget", 8), ("max_iters", 6), ("offset", 2), ("rt_abort", 1),
-    ("bch_t", 2), ("sync_flywheel", 3),
+    ("ts_confirm", 3), ("bch_t", 2), ("sync_flywheel", 3),
 ]
 
 
@@ -158,6 +158,7 @@ def expected_cfg(regs, active, small):
         "max_iters": bits(regs["LDPC"], 5, 0), "offset": bits(regs["LDPC"], 9, 8),
         "rt_abort": bits(regs["LDPC"], 12, 12), "rt_budget": bits(regs["LDPC"], 23, 16),
         "bch_t": bits(regs["OUTER"], 1, 0), "sync_flywheel": bits(regs["OUTER"], 6, 4),
+        "ts_confirm": bits(regs["OUTER"], 10, 8),
     }
 
 

@@ -254,12 +254,14 @@ def info_bits_per_codeword(rate):
 # Packetizer
 # ============================================================================
 class Packetizer:
-    """TS sync search, flywheel and packet flags of section 6, with a
-    consumer that never lets the FIFO fill. Bits are pushed with the status
-    of their words (True when failed)."""
+    """TS sync search, lock confirmation, flywheel and packet flags of
+    section 6, with a consumer that never lets the FIFO fill. Bits are
+    pushed with the status of their BCH word and LDPC codeword (failed when
+    True) and with that of the BCH word alone."""
 
-    def __init__(self, flywheel):
+    def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
+        self.confirm = max(2, confirm)
         self.packets = []            # (bytes, flag) in commit order
         self.discarded = 0
         self.sync_lost = 0
@@ -274,11 +276,12 @@ class Packetizer:
         self.miss = 0
         self.current = None          # list of bits of the open packet
         self.flag = False
-        self.waiting = None          # unconfirmed packet waiting for its sync byte
+        self.held = []               # packets of a lock not yet confirmed
+        self.sync_seen = 0
 
     def restart(self):
         """A discontinuity or a stop: the open packet is discarded."""
-        if self.current is not None or self.waiting is not None:
+        if self.current is not None or self.held:
             self.discarded += 1
         self._hunt()
 
@@ -292,12 +295,14 @@ class Packetizer:
     def _commit(self, bits, flag):
         self.packets.append((bytes(np.packbits(np.array(bits, dtype=np.uint8))), int(flag)))
 
-    def push(self, bit, failed):
+    def push(self, bit, failed, word_failed=None):
+        word_failed = failed if word_failed is None else word_failed
         if self.state == "hunt":
             self.window = ((self.window << 1) | bit) & 0xFF
             self.count += 1
             self.hunt_flags = (self.hunt_flags + [failed])[-8:]
             if self.count >= 8 and self.window == SYNC:
+                self.sync_seen = 1
                 self._start(any(self.hunt_flags))
             return
 
@@ -308,33 +313,39 @@ class Packetizer:
                 if self.locked:
                     self._commit(self.current, self.flag)
                 else:
-                    self.waiting = (self.current, self.flag)
+                    self.held.append((self.current, self.flag))
                 self.state = "sync"
                 self.current = None
                 self.sync_bits = []
                 self.sync_flags = []
+                self.sync_word_failed = False
             return
 
         # Sync byte. Back in HUNT the window keeps the status of each bit.
         self.sync_bits.append(bit)
         self.sync_flags.append(failed)
+        self.sync_word_failed |= bool(word_failed)
         if len(self.sync_bits) < 8:
             return
         byte = int("".join(str(b) for b in self.sync_bits), 2)
         flags = self.sync_flags
         if not self.locked:
-            if byte == SYNC:
-                self._commit(*self.waiting)
-                self.waiting = None
+            if byte != SYNC:
+                self._hunt(window=byte, count=8, flags=flags)
+                return
+            self.sync_seen += 1
+            if self.sync_seen >= self.confirm:
+                for packet in self.held:
+                    self._commit(*packet)
+                self.held = []
                 self.locked = True
                 self.miss = 0
-                self._start(any(flags))
-            else:
-                self._hunt(window=byte, count=8, flags=flags)
+            self._start(any(flags))
         elif byte == SYNC:
             self.miss = 0
             self._start(any(flags))
-        elif self.miss + 1 >= self.flywheel:
+        elif not self.sync_word_failed or self.miss + 1 >= self.flywheel:
+            # A wrong sync byte of decoded BCH words means misframing
             self.sync_lost += 1
             self._hunt(window=byte, count=8, flags=flags)
         else:
@@ -350,14 +361,14 @@ class RxModel:
     words with their converged and disc flags. packets lists (bytes, error).
     check_gen is the loaded BCH_GEN where it differs from the generator."""
 
-    def __init__(self, gf, g, t, poly, seed, flywheel, check_gen=None):
+    def __init__(self, gf, g, t, poly, seed, flywheel, check_gen=None, confirm=3):
         self.check_gen = g if check_gen is None else check_gen
         self.field = gf
         self.t = t
         self.poly = poly
         self.seed = seed
         self.bounded = BoundedDecoder(g, t)
-        self.packetizer = Packetizer(flywheel)
+        self.packetizer = Packetizer(flywheel, confirm)
         self.bch_fail = 0
         self.bch_corrected = 0
 
@@ -398,17 +409,18 @@ class RxModel:
                 self.bch_fail += 1
             bad = (not ok) or (not converged)
             for j in range(k):
-                self.packetizer.push(out[j] ^ z[zi], bad)
+                self.packetizer.push(out[j] ^ z[zi], bad, not ok)
                 zi += 1
 
     def stop(self):
         self.packetizer.restart()
 
 
-def outer_stream(codewords, t, flywheel=3):
+def outer_stream(codewords, t, flywheel=3, confirm=3):
     """Packets and flags for LDPC output codewords given as dicts of bits,
     rate, converged and disc, in order, with the loaded tables."""
-    model = RxModel(field(), tables.bch_generator(t), t, *loaded_scrambler(), flywheel)
+    model = RxModel(field(), tables.bch_generator(t), t, *loaded_scrambler(), flywheel,
+                    confirm=confirm)
     for word in codewords:
         bits = [int(b) for b in word["bits"]]
         blocks = [bits[b * N:(b + 1) * N] for b in range(tx.bch_per_codeword(word["rate"]))]

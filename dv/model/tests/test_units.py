@@ -407,16 +407,18 @@ def test_chest_two_path():
 
 def test_packetizer_flywheel():
     rng = np.random.default_rng(8)
-    packets = tx.ts_packets(20, rng)
+    packets = tx.ts_packets(30, rng)
     sent = [bytes(p) for p in packets]
     stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
-    # One bad sync byte is bridged at a flywheel of 2 and leaves as 0x47, two
-    # in a row lose sync
+    # One bad sync byte of a failed word is bridged at a flywheel of 2 and
+    # leaves as 0x47, two in a row lose sync
+    failed = np.zeros(stream.size, dtype=bool)
     for index in (4, 8, 9):
         stream[index * 1504] ^= 1
+        failed[index * 1504:index * 1504 + 8] = True
     packetizer = outer.Packetizer(2)
-    for bit in stream:
-        packetizer.push(int(bit), False)
+    for bit, bad in zip(stream, failed):
+        packetizer.push(int(bit), bool(bad))
     got = [data for data, _ in packetizer.packets]
     assert got[:4] == sent[:4]
     assert got[4] == sent[4]
@@ -425,6 +427,28 @@ def test_packetizer_flywheel():
     # Sync is found again and the rest leave in order
     resumed = sent.index(got[9])
     assert resumed > 9 and got[9:] == sent[resumed:resumed + len(got) - 9]
+
+
+def test_packetizer_confirm():
+    rng = np.random.default_rng(9)
+    packets = tx.ts_packets(24, rng)
+    sent = [bytes(p) for p in packets]
+    stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
+    # A wrong sync byte of decoded words loses sync at once
+    stream[6 * 1504] ^= 1
+    packetizer = outer.Packetizer(3, confirm=3)
+    for bit in stream:
+        packetizer.push(int(bit), False)
+    got = [data for data, _ in packetizer.packets]
+    assert got[:6] == sent[:6] and packetizer.sync_lost == 1
+    resumed = sent.index(got[6])
+    assert resumed > 6 and got[6:] == sent[resumed:resumed + len(got) - 6]
+
+    # Nothing leaves from a stream shorter than the confirmation window
+    short = outer.Packetizer(3, confirm=4)
+    for bit in tx.bytes_to_bits(packets[:3].reshape(-1)):
+        short.push(int(bit), False)
+    assert short.packets == [] and len(short.held) == 3
 
 
 def test_xform_engine_fixed():

@@ -36,10 +36,11 @@ def beat_value(bits, nbits, cw_start, cw_last, rate, converged, disc):
 
 
 class Harness:
-    def __init__(self, dut, t=2, flywheel=3, poly=SCR_POLY, seed=SCR_SEED):
+    def __init__(self, dut, t=2, flywheel=3, poly=SCR_POLY, seed=SCR_SEED, confirm=3):
         self.dut = dut
         self.t = t
         self.flywheel = flywheel
+        self.confirm = confirm
         self.poly = poly
         self.seed = seed
         self.field = m.Field(m.FIELD_POLY)
@@ -57,7 +58,8 @@ class Harness:
     def cfg(self):
         self.dut.cfg_rx.value = self.rx_enable << 21
         t_field = self.t_field if self.t_field is not None else self.t
-        self.dut.cfg_outer.value = ((t_field & 3) << 3) | (self.flywheel & 7)
+        self.dut.cfg_outer.value = (((self.confirm & 7) << 5) | ((t_field & 3) << 3)
+                                    | (self.flywheel & 7))
 
     async def start(self):
         dut = self.dut
@@ -172,7 +174,7 @@ class Harness:
 
     def model(self):
         return m.RxModel(self.field, self.g, self.t, self.poly, self.seed, self.flywheel,
-                         check_gen=self.gen_loaded)
+                         check_gen=self.gen_loaded, confirm=self.confirm)
 
 
 # ============================================================================
@@ -190,9 +192,30 @@ def compare(h, model, label):
     assert h.events["pkt_error"] == sum(1 for _, e in exp if e)
 
 
-async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5, bad_sync=()):
+def fail_sync_bytes(h, cws, rate, packets):
+    """Inverts the sync byte of each given packet in the received words and
+    adds parity errors until every word that holds one of its bits fails."""
+    k = m.k_of(h.t)
+    per_cw = m.WORDS_PER_CW[rate]
+    for n in packets:
+        touched = set()
+        for bit in range(n * 8 * m.PKT, n * 8 * m.PKT + 8):
+            word, offset = divmod(bit, k)
+            cw, index = divmod(word, per_cw)
+            cws[cw][index][offset] ^= 1
+            touched.add((cw, index))
+        for cw, index in touched:
+            extra = k
+            while m.chien_decode(h.field, cws[cw][index], h.t)[1]:
+                cws[cw][index][extra] ^= 1
+                extra += 1
+
+
+async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5, bad_sync=(),
+                     failed_sync=()):
     """Send n_cw codewords of a continuous TS stream; errors[c][w] bit flips,
-    bad_sync the packets whose sync byte is replaced."""
+    bad_sync the packets whose sync byte is sent as 0xB8, failed_sync the
+    packets whose sync byte is received inverted in failed words."""
     rng = random.Random(seed)
     k = m.k_of(h.t)
     info = k * m.WORDS_PER_CW[rate] * n_cw
@@ -200,6 +223,7 @@ async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5, bad_syn
     for n in bad_sync:
         pkts[n] = bytes([0xB8]) + pkts[n][1:]
     cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    fail_sync_bytes(h, cws, rate, failed_sync)
     model = h.model()
     for c, words in enumerate(cws):
         if errors:
@@ -207,6 +231,7 @@ async def run_stream(h, rate, n_cw, errors=None, converged=None, seed=5, bad_syn
         conv = True if converged is None else converged[c]
         model.codeword(words, conv)
         await h.send_codeword(words, rate, conv)
+    h.sent = pkts
     return model
 
 
@@ -424,15 +449,39 @@ async def full_fifo_drops_whole_packets(dut):
 @cocotb.test()
 @checked
 async def flywheel_loses_and_regains_sync(dut):
-    """Flywheel of two: one bad sync byte is bridged, two in a row lose sync,
-    and sync is found again."""
+    """Flywheel of two: one sync byte received wrong in a failed word is
+    bridged, two in a row lose sync, and sync is found again."""
     h = Harness(dut, flywheel=2)
     await h.start()
-    model = await run_stream(h, 2, 4, seed=23, bad_sync=(4, 9, 10))
+    model = await run_stream(h, 2, 5, seed=23, failed_sync=(4, 9, 10))
     await h.drain(len(model.packets))
     compare(h, model, "flywheel")
     assert model.sync_lost == 1
     assert h.events["ts_sync_lost"] == 1
+    assert h.events["bch_fail"] >= 3
+    indices = [h.sent.index(data) for data, _ in h.received]
+    assert 4 in indices, "the bridged packet is missing"
+    assert max(indices) > 10, "sync not found again"
+
+
+@cocotb.test()
+@checked
+async def clean_wrong_sync_byte_drops_lock(dut):
+    """A wrong sync byte in words that decoded is misframing: the lock drops
+    at that byte, without the flywheel, and the hunt starts again. Packets
+    found after the new lock leave once it is confirmed."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    model = await run_stream(h, 2, 4, seed=23, bad_sync=(4,))
+    await h.drain(len(model.packets))
+    compare(h, model, "clean wrong sync byte")
+    assert model.sync_lost == 1 and h.events["ts_sync_lost"] == 1
+    assert h.events["bch_fail"] == 0
+    sent = set(h.sent)
+    assert all(data in sent and not e for data, e in h.received)
+    indices = [h.sent.index(data) for data, _ in h.received]
+    assert indices[:4] == [0, 1, 2, 3] and 4 not in indices
+    assert indices[4:] == list(range(indices[4], indices[4] + len(indices) - 4))
 
 
 @cocotb.test()
@@ -725,3 +774,62 @@ async def payload_sync_false_lock(dut):
     sent = set(pkts)
     wrong = [i for i, (data, e) in enumerate(h.received) if not e and data not in sent]
     assert not wrong, f"packets {wrong} unflagged and not sent"
+
+
+@cocotb.test()
+@checked
+async def false_start_rejected_within_confirm(dut):
+    """TS_CONFIRM of five. The stream starts one byte into a packet and the
+    payload holds 0x47 at the same bit offset in four packets in a row, so
+    the hunt meets it ahead of the true sync byte and finds it again at four
+    sync byte positions. The fifth misses, the held packets are freed, and
+    the lock found later on the true sync bytes delivers only sent packets,
+    in order and unflagged."""
+    h = Harness(dut, flywheel=3, confirm=5)
+    await h.start()
+    rng = random.Random(68)
+    rate = 2
+    count = m.k_of(h.t) * m.WORDS_PER_CW[rate] * 6 // (8 * m.PKT) + 2
+    pkts = m.make_packets(rng, count)
+
+    # Hidden sync pattern at bit 53 of packets 0 to 3, off the byte grid
+    bits = m.ts_bitstream(pkts)
+    offset = 53
+    for p in range(4):
+        at = p * 8 * m.PKT + offset
+        bits[at:at + 8] = [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
+    at = 4 * 8 * m.PKT + offset
+    assert bits[at:at + 8] != [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
+    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
+            for p in range(count)]
+    stream = bits[8:]
+    window = 0
+    for n, bit in enumerate(stream):
+        window = ((window << 1) | bit) & 0xFF
+        if n >= 7 and window == m.SYNC:
+            break
+    assert n == offset - 1, "another 0x47 pattern lies ahead of the hidden one"
+
+    cws = m.build_codewords(stream, rate, h.t, h.g, h.poly, h.seed, 6)
+    model = h.model()
+    for words in cws:
+        model.codeword(words, True)
+        await h.send_codeword(words, rate, True)
+    await h.drain(len(model.packets), limit=400000)
+    compare(h, model, "false start")
+    assert h.events["bch_fail"] == 0 and h.events["ts_sync_lost"] == 0
+    sent = set(pkts)
+    assert all(data in sent and not e for data, e in h.received)
+    indices = [pkts.index(data) for data, _ in h.received]
+    dut._log.info(f"packets {indices[0] if indices else None} to "
+                  f"{indices[-1] if indices else None} delivered")
+    assert indices and indices[0] >= 5, "a packet of the false grid or before it left"
+    assert indices == list(range(indices[0], indices[0] + len(indices)))
+    assert len(indices) >= 8
+
+    # With a count of four the same stream locks on the false grid
+    weak = m.RxModel(h.field, h.g, h.t, h.poly, h.seed, 3, confirm=4)
+    for words in cws:
+        weak.codeword(words, True)
+    assert any(data not in sent for data, _ in weak.packets), "the pattern never locks"
+
