@@ -35,19 +35,6 @@ top-level suites were run compiled by make test.
      - The header-residual noise estimate of the ring step runs high when
        the taps carry error from body data in the correlation: 2,425
        against 1,012 at PN420 with a 0 dB echo at lag 302.
-   * - top_causes_ts.noise_burst_aborts and outer.payload_sync_false_lock
-     - After a noise burst the TS sync search hunts through clean decoded
-       words, locks on a 0x47 pattern in the payload 70 bits off the packet
-       start that repeats one packet later, and the flywheel bridges two
-       wrong sync bytes, so four misframed packets leave unflagged. Every
-       failed codeword's packets are flagged, and the decoder and outer
-       decoder match their models. The sync rule confirms a lock with one
-       sync byte and bridges wrong sync bytes without a flag, so each false
-       start while hunting locks with a chance of 1/256. The outer unit
-       test reproduces it with a planted pattern. Flagging bridged packets
-       or confirming a lock over more sync bytes would need the
-       specification's rule that ts_error follows only codeword failure to
-       change.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
        and the failing codewords leave flagged (6 flagged, no wrong
@@ -211,6 +198,15 @@ testbench, synthesis or reasoning.
   290 symbols before the search peak at PN945 is found after its header has
   left the delay line, so the first frame after sync is not written. A
   coherent check of each candidate would remove the ghosts.
+* TS sync: the search follows one start at a time and rejects a false start
+  only at the next grid position, 188 bytes later, so a hunt through
+  decoded payload can pass over several true sync bytes. In
+  outer.false_start_rejected_within_confirm the first packet of the new
+  lock is the seventh after the rejection. A 0x47 pattern in decoded
+  payload that repeats at the packet distance OUTER.TS_CONFIRM times still
+  locks falsely, and its packets leave unflagged up to the first grid
+  position without it. In random payload that is a chance of 256^-(C-1)
+  for each false start (reasoned, not measured).
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near
