@@ -18,6 +18,7 @@ bind dld_outer dld_outer_checker u_outer_checker (
     .syn_cut         (u_syn.cut),
     .syn_word_start  (u_syn.word_start),
     .syn_word_end    (u_syn.word_end),
+    .syn_bank_q      (u_syn.bank_q),
     .alloc_q         (u_pkt.alloc_q),
     .visible_q       (u_tsout.visible_q)
 );

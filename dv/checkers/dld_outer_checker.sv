@@ -21,6 +21,7 @@ module dld_outer_checker
     input logic                           syn_cut,
     input logic                           syn_word_start,
     input logic                           syn_word_end,
+    input logic            [  BANK_W-1:0] syn_bank_q,
     input logic            [TS_CNT_W-1:0] alloc_q,
     input logic            [TS_CNT_W-1:0] visible_q
 );
@@ -72,6 +73,14 @@ module dld_outer_checker
   word_cut_at_cw_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     syn_cut |-> syn_cw_first_bit && !syn_word_start && !syn_step)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // The bank counter wraps at the last bank
+  syn_bank_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_bank_q < BANK_W'(BANKS))
   else begin
     fail_count++;
     $error("%m failed");

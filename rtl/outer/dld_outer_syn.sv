@@ -126,9 +126,11 @@ module dld_outer_syn
 
   assign bank_bit = BANKS'(1) << bank_q;
 
-  // Position 0 waits for a free bank, the last position for the Chien stage
+  // Position 0 waits for a free bank, the last position for the Chien stage.
+  // The bank is tested through its one-hot bit, because bank_q can encode a
+  // fourth bank that does not exist.
   assign step = beat_valid_q && !cut &&
-                (!word_start || !bank_busy_q[bank_q]) &&
+                (!word_start || ((bank_busy_q & bank_bit) == '0)) &&
                 (!word_end || chien_syn_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
