@@ -405,6 +405,10 @@ reset_mid_traffic                     Reset during a codeword, no ready or ts_va
                                       clean stream.
 stop_discards_and_idles               Enable cleared after a codeword: discard, idle, FIFO drains.
 full_fifo_drops_whole_packets         Consumer stalled: 24 packets kept, the rest dropped whole.
+long_stall_drops_whole_packets        Consumer stalled over twelve codewords, then taking bytes while
+                                      the stream goes on: the first 24 packets and every packet after
+                                      the stall leave complete, in order and flagged as the model
+                                      gives, and the rest are dropped whole and counted.
 flywheel_loses_and_regains_sync       Flywheel of two: one sync byte received wrong in a failed word
                                       bridged, two in a row lose sync, sync found again.
 clean_wrong_sync_byte_drops_lock      A wrong sync byte in decoded words loses sync at once, and

@@ -833,3 +833,42 @@ async def false_start_rejected_within_confirm(dut):
         weak.codeword(words, True)
     assert any(data not in sent for data, _ in weak.packets), "the pattern never locks"
 
+
+@cocotb.test()
+@checked
+async def long_stall_drops_whole_packets(dut):
+    """ts_ready held low over twelve rate-0.8 codewords, about 46 packets,
+    then high while the stream goes on with a codeword that does not
+    converge. The 24 packets stored first leave complete and in order, every
+    packet that started with all slots allocated is dropped whole and
+    counted, and the stream resumes with the next packet stored, flags as
+    the model gives them."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "stalled"
+    rate = 2
+    rng = random.Random(71)
+    k = m.k_of(h.t)
+    n_cw = 16
+    pkts = m.make_packets(rng, k * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 12:
+            assert not h.received and int(dut.ts_valid.value)
+            h.ready_mode = "always"
+        converged = c != 14
+        model.codeword(words, converged)
+        await h.send_codeword(words, rate, converged)
+    expected = model.packets
+    dropped = h.events["ts_drop"]
+    await h.drain(len(expected) - dropped, limit=300000)
+    dropped = h.events["ts_drop"]
+    got = h.received
+    dut._log.info(f"{len(got)} packets delivered, {dropped} dropped of {len(expected)}")
+    assert dropped >= 15, "too few packets dropped for the stall"
+    assert len(got) + dropped == len(expected)
+    assert got[:24] == [(data, bool(e)) for data, e in expected[:24]]
+    assert got[24:] == [(data, bool(e)) for data, e in expected[24 + dropped:]]
+    assert any(e for _, e in got[24:]) and not all(e for _, e in got[24:])
+    assert h.events["pkt_out"] == len(got)
