@@ -227,8 +227,9 @@ sync byte received wrong in an uncorrectable BCH codeword is bridged by a
 flywheel of OUTER.SYNC_FLYWHEEL missed bytes, so the packet still starts with
 0x47 and its ts_error follows the rule above. A wrong sync byte in BCH
 codewords that decoded means that the grid is wrong, and sync is lost at
-once. Every loss of TS sync raises the TS_SYNC_LOST cause, and the search
-starts again at the wrong byte. The search follows one start at a time and
+once. A loss of sync at a wrong sync byte raises the TS_SYNC_LOST cause, and
+the search starts again at that byte. A start that is not confirmed is
+dropped without an event. The search follows one start at a time and
 rejects a false one only a packet later, so it can take several packets
 before the next lock.
 When the consumer stalls so long that a whole packet cannot be stored, whole
