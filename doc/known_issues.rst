@@ -37,13 +37,19 @@ top-level suites were run compiled by make test.
        against 1,012 at PN420 with a 0 dB echo at lag 302.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
-       and the failing codewords leave flagged (6 flagged, no wrong
+       and the failing codewords leave flagged (4 flagged, no wrong
        packet), but after the burst acquisition places the next two headers
        one symbol early (4,199 symbols apart) and the frame processing of
        the frame after the lost one then differs from the model, so only 6
-       of 12 packets arrive correct. The cause of the timing step was not
+       of 10 packets arrive correct. The cause of the timing step was not
        found, and whether it predates the half-band filter and the AGC hold
-       over headers was not checked.
+       over headers was not checked. Before the TS lock was confirmed over
+       several sync bytes, 12 packets with 6 flagged arrived. The two
+       flagged ones now lost carry wrong sync bytes in BCH words that
+       decoded within LDPC codewords that did not converge, so TS sync is
+       lost there rather than bridged (the outer decoder model gives 12 and
+       10 packets from the same recorded decoder output under the two
+       rules).
 
    * - top_counters.counters_lock_and_frames
      - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
@@ -206,7 +212,12 @@ testbench, synthesis or reasoning.
   payload that repeats at the packet distance OUTER.TS_CONFIRM times still
   locks falsely, and its packets leave unflagged up to the first grid
   position without it. In random payload that is a chance of 256^-(C-1)
-  for each false start (reasoned, not measured).
+  for each false start (reasoned, not measured). The convergence of an
+  LDPC codeword reaches the packetizer only with its last word, so the
+  flywheel judges a sync byte by its BCH word alone, and a wrong sync byte
+  in a BCH word that decoded within an LDPC codeword that did not converge
+  loses sync. The packets up to the next lock are then lost instead of
+  delivered flagged (two packets in top_codeword_fail).
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near
