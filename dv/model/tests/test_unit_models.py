@@ -187,7 +187,7 @@ def test_packet_flag_after_sync_miss():
     bits += byte_bits(0x04) + [0, 1, 1, 1]
     bits += [rng.randrange(2) for _ in range(187 * 8)] + byte_bits(outer.SYNC) + [0] * 8
     failed = [n == miss for n in range(len(bits))]
-    packetizer = outer.Packetizer(3)
+    packetizer = outer.Packetizer(3, confirm=2)
     for bit, flag in zip(bits, failed):
         packetizer.push(bit, flag)
     assert len(packetizer.packets) == 1
