@@ -334,9 +334,12 @@ together. Each is settled as shown in the table below.
        so four misframed packets left unflagged.
      - high
      - A lock is confirmed over OUTER.TS_CONFIRM sync bytes in a row (three
-       at reset) and its packets are held in the FIFO until then. A wrong
-       sync byte in decoded BCH words loses sync at once, and the flywheel
-       bridges only sync bytes of failed words.
+       at reset) and its packets are held in the FIFO until then. The
+       flywheel bridges only sync bytes of failed BCH or LDPC codewords. A
+       wrong sync byte in decoded BCH words is settled at the end of its
+       LDPC codeword, with the packets since it held, and loses sync if
+       that codeword converged.
      - outer.payload_sync_false_lock, outer.false_start_rejected_within_confirm,
-       outer.clean_wrong_sync_byte_drops_lock and
+       outer.clean_wrong_sync_byte_drops_lock,
+       outer.unconverged_sync_byte_bridged and
        top_causes_ts.noise_burst_aborts.

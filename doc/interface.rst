@@ -223,13 +223,15 @@ reset). The packets of the confirmation window are held in the output FIFO
 and leave once the lock is confirmed, so the first packet of a lock reaches
 the port after the codeword that carries the confirming sync byte has been
 decoded, and no packet leaves from a start that is rejected. Once locked, a
-sync byte received wrong in an uncorrectable BCH codeword is bridged by a
-flywheel of OUTER.SYNC_FLYWHEEL missed bytes, so the packet still starts with
-0x47 and its ts_error follows the rule above. A wrong sync byte in BCH
-codewords that decoded means that the grid is wrong, and sync is lost at
-once. A loss of sync at a wrong sync byte raises the TS_SYNC_LOST cause, and
-the search starts again at that byte. A start that is not confirmed is
-dropped without an event. The search follows one start at a time and
+sync byte received wrong in a failed codeword is bridged by a flywheel of
+OUTER.SYNC_FLYWHEEL missed bytes, so the packet still starts with 0x47 and
+its ts_error follows the rule above. A wrong sync byte in BCH codewords that
+decoded, within an LDPC codeword that converged, means that the grid is
+wrong. Because convergence is known only at the end of the LDPC codeword,
+the packets from such a byte on are held until then, and sync is lost there
+if the codeword converged. Every loss of sync at a wrong sync byte raises
+the TS_SYNC_LOST cause. A start that is not confirmed is dropped without an
+event. The search follows one start at a time and
 rejects a false one only a packet later, so it can take several packets
 before the next lock.
 When the consumer stalls so long that a whole packet cannot be stored, whole

@@ -212,12 +212,7 @@ testbench, synthesis or reasoning.
   payload that repeats at the packet distance OUTER.TS_CONFIRM times still
   locks falsely, and its packets leave unflagged up to the first grid
   position without it. In random payload that is a chance of 256^-(C-1)
-  for each false start (reasoned, not measured). The convergence of an
-  LDPC codeword reaches the packetizer only with its last word, so the
-  flywheel judges a sync byte by its BCH word alone, and a wrong sync byte
-  in a BCH word that decoded within an LDPC codeword that did not converge
-  loses sync. The packets up to the next lock are then lost instead of
-  delivered flagged (two packets in top_codeword_fail).
+  for each false start (reasoned, not measured).
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near

@@ -214,46 +214,59 @@ discontinuity or a stop.
 
 In the outcome of the SYNC BYTE comparison, given below, C is
 cfg_outer.ts_confirm with 0 and 1 taken as 2, and F is
-cfg_outer.sync_flywheel with 0 taken as 1. A sync byte comes from a failed
-word when any of its eight bits belongs to a BCH word that failed (section
-4.6). The convergence of the LDPC codeword does not count here, because it is
-known only with the last beat of the codeword.
+cfg_outer.sync_flywheel with 0 taken as 1.
 
-=============  =======================  ================================================
-Lock           Byte                     Outcome
-=============  =======================  ================================================
-not confirmed  0x47                     The confirmation count is incremented. When it
-                                        reaches C, every held packet is committed in
-                                        order, the lock is confirmed and the miss count
-                                        is cleared. A new packet starts with this byte.
-not confirmed  other                    Every held packet is freed without an event, and
-                                        the state returns to HUNT with this byte in the
-                                        comparison window.
-confirmed      0x47                     The miss count is cleared and a new packet
-                                        starts.
-confirmed      other, no bit from a     ts_sync_lost is pulsed, the miss count is
-               failed word              cleared and the state returns to HUNT with this
-                                        byte in the comparison window.
-confirmed      other, from a failed     When the miss count plus one reaches F, as in
-               word                     the row above. Otherwise the miss count is
-                                        incremented and a new packet starts with this
-                                        byte as byte 0, which is stored as 0x47.
-=============  =======================  ================================================
+=============  =======  ====================================================
+Lock           Byte     Outcome
+=============  =======  ====================================================
+not confirmed  0x47     The confirmation count is incremented. When it
+                        reaches C, every held packet is committed in order,
+                        the lock is confirmed and the miss count is cleared.
+                        A new packet starts with this byte.
+not confirmed  other    Every held packet is freed without an event, and the
+                        state returns to HUNT with this byte in the
+                        comparison window.
+confirmed      0x47     The miss count is cleared and a new packet starts.
+confirmed      other    When the miss count plus one reaches F, ts_sync_lost
+                        is pulsed, the miss count is cleared and the state
+                        returns to HUNT with this byte in the comparison
+                        window. Otherwise the miss count is incremented and a
+                        new packet starts with this byte as byte 0, which is
+                        stored as 0x47. The byte is then bridged, at once
+                        when it comes from a failed word, or else
+                        provisionally.
+=============  =======  ====================================================
 
 A lock therefore rests on C sync bytes in a row at a distance of 188 bytes,
-and at most C - 1 packets are held. The first packet of a lock is released
-(section 6.4) with the codeword in which the C-th sync byte was seen, and no
-packet leaves from a start that is not confirmed. A 0x47 pattern in the
-payload that repeats at the packet distance C times locks falsely, and the
-lock then falls at the first grid position without it in words that decoded.
+and at most C - 1 packets are held for it. The first packet of a lock is
+released (section 6.4) with the codeword in which the C-th sync byte was
+seen, and no packet leaves from a start that is not confirmed. A 0x47
+pattern in decoded payload that repeats at the packet distance C times locks
+falsely, and the lock then falls at the first grid position without it.
 
-A decoded word delivers the bits that were sent, so a wrong sync byte there
-means that the packet grid is wrong, and the flywheel bridges only sync
-bytes that a failed word may have changed. Every packet leaves the TS port
-with 0x47 as byte 0, also when the flywheel bridged a sync byte that was
-received wrong. The bits of the replaced byte still count for the packet's
-error flag (section 6.4), and they come from a failed word, so the packet is
-flagged.
+A sync byte comes from a failed word when any of its bits belongs to a BCH
+word that failed (section 4.6), or to an LDPC codeword that ended without
+converging before the byte was complete. A BCH word that decoded within a
+codeword that converged holds the bits that were sent, so a wrong sync byte
+there means that the packet grid is wrong. The convergence of a codeword is
+known only at its end (section 3), so a wrong sync byte that does not come
+from a failed word is settled at the end of the LDPC codeword that holds its
+last bit. Until then every packet that completes is held, as during a
+confirmation. At that end:
+
+* if the codeword did not converge, the held packets are committed in order
+  and sync goes on,
+* if it converged, ts_sync_lost is pulsed, the held packets and the open
+  one are freed without another event, and the state returns to HUNT with
+  the comparison window cleared.
+
+A codeword whose last word is dropped (section 3) has no end here, and the
+discontinuity that follows it discards the held packets.
+
+Every packet leaves the TS port with 0x47 as byte 0, also when the flywheel
+bridged a sync byte that was received wrong. The bits of the replaced byte
+still count for the packet's error flag (section 6.4), and they come from a
+failed word or codeword, so the packet is flagged.
 
 The hunt follows one start at a time. A false start is rejected only at the
 next grid position, 188 bytes later, and the search goes on from there, so
@@ -268,8 +281,9 @@ and a held packet keeps its slot until it is committed or freed. A packet
 that starts while all 24 slots are allocated (slots freed in that cycle do
 not count) is dropped whole: none of its bytes is stored, and ts_drop is
 pulsed at the point where it would be committed. For a held packet that point
-is the confirmation of its lock, and the pulses of the held packets dropped
-follow in consecutive cycles from the cycle after it, one per packet. A held
+is the confirmation of its lock or the end of the codeword that settles a
+bridged sync byte, and the pulses of the held packets dropped follow in
+consecutive cycles from the cycle after it, one per packet. A held
 packet that is freed gives no event, whether it was stored or not. A partial
 packet is never stored or delivered.
 
@@ -349,7 +363,7 @@ pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
 ts_drop         A packet was dropped because every slot was allocated.
-ts_sync_lost    TS sync was lost at a wrong sync byte (section 6.2).
+ts_sync_lost    TS sync was lost (section 6.2).
 ==============  =============================================================
 
 11. Timing
@@ -411,8 +425,11 @@ long_stall_drops_whole_packets        Consumer stalled over twelve codewords, th
                                       gives, and the rest are dropped whole and counted.
 flywheel_loses_and_regains_sync       Flywheel of two: one sync byte received wrong in a failed word
                                       bridged, two in a row lose sync, sync found again.
-clean_wrong_sync_byte_drops_lock      A wrong sync byte in decoded words loses sync at once, and
-                                      only sent packets leave after the new lock.
+clean_wrong_sync_byte_drops_lock      A wrong sync byte in decoded words of a codeword that converged
+                                      loses sync at the codeword end, and only sent packets leave
+                                      after the new lock.
+unconverged_sync_byte_bridged         The same byte in a codeword that did not converge is bridged:
+                                      sync holds and every packet is the next one sent.
 payload_sync_false_lock               The stream starts one byte into a packet with a 0x47 pattern
                                       in the payload of two packets in a row: no unflagged packet
                                       that was not sent.

@@ -20,5 +20,8 @@ bind dld_outer dld_outer_checker u_outer_checker (
     .syn_word_end    (u_syn.word_end),
     .syn_bank_q      (u_syn.bank_q),
     .alloc_q         (u_pkt.alloc_q),
+    .held_q          (u_pkt.held_q),
+    .locked_q        (u_pkt.locked_q),
+    .suspect_q       (u_pkt.suspect_q),
     .visible_q       (u_tsout.visible_q)
 );

@@ -23,6 +23,9 @@ module dld_outer_checker
     input logic                           syn_word_end,
     input logic            [  BANK_W-1:0] syn_bank_q,
     input logic            [TS_CNT_W-1:0] alloc_q,
+    input logic            [         2:0] held_q,
+    input logic                           locked_q,
+    input logic                           suspect_q,
     input logic            [TS_CNT_W-1:0] visible_q
 );
 
@@ -104,6 +107,16 @@ module dld_outer_checker
   // ==========================================================================
   fifo_alloc_bound :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_q <= TS_CNT_W'(TS_SLOTS))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // Held packets keep their slots, and a locked packetizer holds only its
+  // open packet unless a bridged sync byte awaits its codeword's end
+  fifo_held_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (TS_CNT_W'(held_q) <= alloc_q) && (!locked_q || suspect_q || (held_q <= 3'd1)))
   else begin
     fail_count++;
     $error("%m failed");

@@ -113,6 +113,8 @@ module dld_outer_pkt
   logic        [          2:0] confirm_d;
   logic                        sync_fail_q;
   logic                        sync_fail_d;
+  logic                        suspect_q;
+  logic                        suspect_d;
   logic        [TS_SLOT_W-1:0] commit_slot_q;
   logic        [TS_SLOT_W-1:0] commit_slot_d;
   logic        [TS_SLOT_W-1:0] next_slot_q;
@@ -199,6 +201,8 @@ module dld_outer_pkt
     logic keep_byte;
     logic spans_bad;
     logic restart;
+    logic open_held;
+    logic open_unstored;
     logic [7:0] byte_value;
     logic [TS_SLOT_W-1:0] slot;
 
@@ -213,6 +217,7 @@ module dld_outer_pkt
     misses_d          = misses_q;
     confirm_d         = confirm_q;
     sync_fail_d       = sync_fail_q;
+    suspect_d         = suspect_q;
     commit_slot_d     = commit_slot_q;
     next_slot_d       = next_slot_q;
     open_slot_d       = open_slot_q;
@@ -243,11 +248,14 @@ module dld_outer_pkt
     pkt_ts_drop       = (drop_due_q != '0);
     pkt_ts_sync_lost  = 1'b0;
 
-    open_packet       = (state_q == SYNC_PACKET) || ((state_q == SYNC_BYTE) && !locked_q);
+    open_packet       = (state_q == SYNC_PACKET) ||
+                        ((state_q == SYNC_BYTE) && (!locked_q || suspect_q));
     byte_done         = 1'b0;
     start_packet      = 1'b0;
     keep_byte         = 1'b0;
     restart           = 1'b0;
+    open_held         = (state_q == SYNC_PACKET) && stored_q;
+    open_unstored     = (state_q == SYNC_PACKET) && !stored_q;
     byte_value        = '0;
     slot              = open_slot_q;
     spans_bad         = b.head && (prev_word_bad_q || (b.cw_first && prev_cw_bad_q));
@@ -297,7 +305,7 @@ module dld_outer_pkt
             if (byte_idx_q == 8'(TS_PKT_BYTES - 1)) begin
               state_d     = SYNC_BYTE;
               sync_fail_d = 1'b0;
-              if (locked_q) begin
+              if (locked_q && !suspect_q) begin
                 commit_slot_d = next_slot_q;
                 held_d        = '0;
                 if (stored_q) begin
@@ -333,13 +341,17 @@ module dld_outer_pkt
             if (shift_d == TS_SYNC) begin
               misses_d     = '0;
               start_packet = 1'b1;
-            end else if (!sync_fail_d || (misses_q + 3'd1 >= flywheel)) begin
-              // A wrong sync byte from words that decoded is misframing
+            end else if (misses_q + 3'd1 >= flywheel) begin
               pkt_ts_sync_lost = 1'b1;
               restart          = 1'b1;
             end else begin
+              // A wrong sync byte from words that decoded is bridged only
+              // until its LDPC codeword ends, whose convergence settles it
               misses_d     = misses_q + 3'd1;
               start_packet = 1'b1;
+              if (!sync_fail_d) begin
+                suspect_d = 1'b1;
+              end
             end
           end
         end
@@ -358,7 +370,7 @@ module dld_outer_pkt
           mark_open_d = 1'b1;
           next_slot_d = slot_inc(next_slot_q);
           held_d      = held_d + 3'd1;
-        end else if (!locked_d) begin
+        end else if (!locked_d || suspect_d) begin
           unstored_d = unstored_d + 3'd1;
         end
       end
@@ -387,6 +399,31 @@ module dld_outer_pkt
       end
     end
 
+    // A codeword end settles a bridged sync byte of decoded words. In a
+    // codeword that converged the grid is wrong, so the held packets are
+    // freed and the hunt starts afresh. Otherwise they are committed.
+    if (v && b.word_end && b.cw_last) begin
+      if ((state_q == SYNC_BYTE) && (bit_cnt_q != '0) && b.cw_bad) begin
+        sync_fail_d = 1'b1;
+      end
+      if (suspect_q) begin
+        suspect_d = 1'b0;
+        if (b.cw_bad) begin
+          commit_slot_d = open_held ? open_slot_q : next_slot_q;
+          pend_d        = pend_d + TS_CNT_W'(held_q - 3'(open_held));
+          held_d        = 3'(open_held);
+          drop_due_d    = unstored_q - 3'(open_unstored);
+          unstored_d    = '0;
+        end else begin
+          pkt_ts_sync_lost = 1'b1;
+          restart          = 1'b1;
+          fill_d           = '0;
+          shift_d          = '0;
+          bit_cnt_d        = '0;
+        end
+      end
+    end
+
     // Held packets are freed and the hunt starts from the present window
     if (restart) begin
       alloc_release = 1'b1;
@@ -397,6 +434,7 @@ module dld_outer_pkt
       locked_d      = 1'b0;
       misses_d      = '0;
       confirm_d     = '0;
+      suspect_d     = 1'b0;
     end
 
     // Status of a finished BCH word and LDPC codeword
@@ -433,6 +471,7 @@ module dld_outer_pkt
       misses_q            <= '0;
       confirm_q           <= '0;
       sync_fail_q         <= 1'b0;
+      suspect_q           <= 1'b0;
       commit_slot_q       <= '0;
       next_slot_q         <= '0;
       open_slot_q         <= '0;
@@ -467,6 +506,7 @@ module dld_outer_pkt
       misses_q            <= misses_d;
       confirm_q           <= confirm_d;
       sync_fail_q         <= sync_fail_d;
+      suspect_q           <= suspect_d;
       commit_slot_q       <= commit_slot_d;
       next_slot_q         <= next_slot_d;
       open_slot_q         <= open_slot_d;

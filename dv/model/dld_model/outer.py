@@ -257,7 +257,8 @@ class Packetizer:
     """TS sync search, lock confirmation, flywheel and packet flags of
     section 6, with a consumer that never lets the FIFO fill. Bits are
     pushed with the status of their BCH word and LDPC codeword (failed when
-    True) and with that of the BCH word alone."""
+    True) and with that of the BCH word alone, and codeword_end follows the
+    last bit of every LDPC codeword whose end reaches the packetizer."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
@@ -278,6 +279,7 @@ class Packetizer:
         self.flag = False
         self.held = []               # packets of a lock not yet confirmed
         self.sync_seen = 0
+        self.suspect = False         # a bridged sync byte of decoded words
 
     def restart(self):
         """A discontinuity or a stop: the open packet is discarded."""
@@ -310,7 +312,7 @@ class Packetizer:
             self.current.append(bit)
             self.flag |= failed
             if len(self.current) == PACKET_BITS:
-                if self.locked:
+                if self.locked and not self.suspect:
                     self._commit(self.current, self.flag)
                 else:
                     self.held.append((self.current, self.flag))
@@ -344,13 +346,31 @@ class Packetizer:
         elif byte == SYNC:
             self.miss = 0
             self._start(any(flags))
-        elif not self.sync_word_failed or self.miss + 1 >= self.flywheel:
-            # A wrong sync byte of decoded BCH words means misframing
+        elif self.miss + 1 >= self.flywheel:
             self.sync_lost += 1
             self._hunt(window=byte, count=8, flags=flags)
         else:
+            # A wrong sync byte of decoded BCH words is settled at the end of
+            # its LDPC codeword, and its packets are held until then
             self.miss += 1
+            self.suspect |= not self.sync_word_failed
             self._start(any(flags))
+
+    def codeword_end(self, converged):
+        """End of an LDPC codeword, after its last information bit."""
+        if self.state == "sync" and self.sync_bits and not converged:
+            self.sync_word_failed = True
+        if not self.suspect:
+            return
+        self.suspect = False
+        if converged:
+            # The packet grid is wrong
+            self.sync_lost += 1
+            self._hunt()
+        else:
+            for packet in self.held:
+                self._commit(*packet)
+            self.held = []
 
 
 # ============================================================================
@@ -388,7 +408,9 @@ class RxModel:
     def sync_lost(self):
         return self.packetizer.sync_lost
 
-    def codeword(self, words, converged=True, disc=False):
+    def codeword(self, words, converged=True, disc=False, whole=True):
+        """whole is False for a codeword whose last word was cut off, so that
+        its end never reaches the packetizer."""
         if disc:
             self.packetizer.restart()
         k = k_of(self.t)
@@ -411,6 +433,8 @@ class RxModel:
             for j in range(k):
                 self.packetizer.push(out[j] ^ z[zi], bad, not ok)
                 zi += 1
+        if whole:
+            self.packetizer.codeword_end(converged)
 
     def stop(self):
         self.packetizer.restart()

@@ -434,15 +434,29 @@ def test_packetizer_confirm():
     packets = tx.ts_packets(24, rng)
     sent = [bytes(p) for p in packets]
     stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
-    # A wrong sync byte of decoded words loses sync at once
+    # A wrong sync byte of decoded words in a codeword that converged loses
+    # sync at the end of that codeword, of three packets here, and the
+    # packets held since the byte are freed
     stream[6 * 1504] ^= 1
     packetizer = outer.Packetizer(3, confirm=3)
-    for bit in stream:
+    for n, bit in enumerate(stream):
         packetizer.push(int(bit), False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            packetizer.codeword_end(True)
     got = [data for data, _ in packetizer.packets]
     assert got[:6] == sent[:6] and packetizer.sync_lost == 1
     resumed = sent.index(got[6])
-    assert resumed > 6 and got[6:] == sent[resumed:resumed + len(got) - 6]
+    assert resumed >= 9 and got[6:] == sent[resumed:resumed + len(got) - 6]
+
+    # In a codeword that did not converge the same byte is bridged
+    bridged = outer.Packetizer(3, confirm=3)
+    for n, bit in enumerate(stream):
+        bridged.push(int(bit), 6 * 1504 <= n < 9 * 1504, False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            bridged.codeword_end(not 6 * 1504 <= n < 9 * 1504)
+    got = [(data, flag) for data, flag in bridged.packets]
+    assert bridged.sync_lost == 0 and [data for data, _ in got] == sent
+    assert [flag for _, flag in got] == [0] * 6 + [1] * 3 + [0] * 15
 
     # Nothing leaves from a stream shorter than the confirmation window
     short = outer.Packetizer(3, confirm=4)

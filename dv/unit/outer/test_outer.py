@@ -486,6 +486,27 @@ async def clean_wrong_sync_byte_drops_lock(dut):
 
 @cocotb.test()
 @checked
+async def unconverged_sync_byte_bridged(dut):
+    """A wrong sync byte in BCH words that decoded, inside an LDPC codeword
+    that did not converge, is bridged when that codeword ends: sync holds,
+    the packet leaves with 0x47 and flagged, and every packet is the next one
+    sent."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    model = await run_stream(h, 2, 4, seed=23, bad_sync=(4,),
+                             converged=[True, False, True, True])
+    await h.drain(len(model.packets))
+    compare(h, model, "unconverged sync byte")
+    assert model.sync_lost == 0 and h.events["ts_sync_lost"] == 0
+    assert h.events["bch_fail"] == 0
+    assert len(h.received) == 15
+    for n, (data, flag) in enumerate(h.received):
+        assert data[1:] == h.sent[n][1:], f"packet {n} differs from the one sent"
+    assert h.received[4][1] and not h.received[8][1]
+
+
+@cocotb.test()
+@checked
 async def flywheel_restores_sync_byte(dut):
     """A sync byte hit by an error in a failed word is bridged by the
     flywheel: the packet still leaves with 0x47 and carries the error flag,
@@ -678,7 +699,7 @@ async def short_codeword_realigned(dut):
         if c == 2:
             # Two whole words and 300 bits of a third, then the next start
             short = words[:2] + [words[2][:300]]
-            model.codeword(words[:2], True)
+            model.codeword(words[:2], True, whole=False)
             await h.send_codeword(short, rate, True)
             continue
         model.codeword(words, True, disc=(c == 3))
