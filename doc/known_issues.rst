@@ -37,19 +37,13 @@ top-level suites were run compiled by make test.
        against 1,012 at PN420 with a 0 dB echo at lag 302.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
-       and the failing codewords leave flagged (4 flagged, no wrong
+       and the failing codewords leave flagged (6 flagged, no wrong
        packet), but after the burst acquisition places the next two headers
        one symbol early (4,199 symbols apart) and the frame processing of
        the frame after the lost one then differs from the model, so only 6
-       of 10 packets arrive correct. The cause of the timing step was not
+       of 12 packets arrive correct. The cause of the timing step was not
        found, and whether it predates the half-band filter and the AGC hold
-       over headers was not checked. Before the TS lock was confirmed over
-       several sync bytes, 12 packets with 6 flagged arrived. The two
-       flagged ones now lost carry wrong sync bytes in BCH words that
-       decoded within LDPC codewords that did not converge, so TS sync is
-       lost there rather than bridged (the outer decoder model gives 12 and
-       10 packets from the same recorded decoder output under the two
-       rules).
+       over headers was not checked.
 
    * - top_counters.counters_lock_and_frames
      - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
