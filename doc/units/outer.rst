@@ -423,6 +423,9 @@ long_stall_drops_whole_packets        Consumer stalled over twelve codewords, th
                                       the stream goes on: the first 24 packets and every packet after
                                       the stall leave complete, in order and flagged as the model
                                       gives, and the rest are dropped whole and counted.
+held_packets_dropped_at_confirmation  Consumer stalled with every slot taken and a discontinuity:
+                                      the packets held for the new lock are dropped whole at its
+                                      confirmation, each counted once, and the stream resumes.
 flywheel_loses_and_regains_sync       Flywheel of two: one sync byte received wrong in a failed word
                                       bridged, two in a row lose sync, sync found again.
 clean_wrong_sync_byte_drops_lock      A wrong sync byte in decoded words of a codeword that converged

@@ -893,3 +893,41 @@ async def long_stall_drops_whole_packets(dut):
     assert got[24:] == [(data, bool(e)) for data, e in expected[24 + dropped:]]
     assert any(e for _, e in got[24:]) and not all(e for _, e in got[24:])
     assert h.events["pkt_out"] == len(got)
+
+
+@cocotb.test()
+@checked
+async def held_packets_dropped_at_confirmation(dut):
+    """Consumer stalled with all 24 slots taken, a codeword lost upstream and
+    the next one marked disc, so sync is found and confirmed again while no
+    slot is free. The packets held for that lock are dropped whole at the
+    confirmation, each counted once, and the stream resumes in order once
+    the consumer takes bytes again."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_mode = "stalled"
+    rate = 2
+    rng = random.Random(73)
+    k = m.k_of(h.t)
+    n_cw = 13
+    pkts = m.make_packets(rng, k * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 7:
+            before = len(model.packets)
+            continue
+        if c == 10:
+            h.ready_mode = "always"
+        model.codeword(words, True, c == 8)
+        await h.send_codeword(words, rate, True, c == 8)
+    expected = model.packets
+    await h.drain(len(expected) - h.events["ts_drop"], limit=300000)
+    dropped = h.events["ts_drop"]
+    got = h.received
+    dut._log.info(f"{len(got)} packets delivered, {dropped} dropped of {len(expected)}")
+    assert dropped > before - 24 + 1, "no held packet was dropped at the confirmation"
+    assert len(got) + dropped == len(expected)
+    assert got[:24] == [(data, bool(e)) for data, e in expected[:24]]
+    assert got[24:] == [(data, bool(e)) for data, e in expected[24 + dropped:]]
+    assert h.events["pkt_discard"] == 1
