@@ -407,16 +407,18 @@ def test_chest_two_path():
 
 def test_packetizer_flywheel():
     rng = np.random.default_rng(8)
-    packets = tx.ts_packets(20, rng)
+    packets = tx.ts_packets(30, rng)
     sent = [bytes(p) for p in packets]
     stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
-    # One bad sync byte is bridged at a flywheel of 2 and leaves as 0x47, two
-    # in a row lose sync
+    # One bad sync byte of a failed word is bridged at a flywheel of 2 and
+    # leaves as 0x47, two in a row lose sync
+    failed = np.zeros(stream.size, dtype=bool)
     for index in (4, 8, 9):
         stream[index * 1504] ^= 1
+        failed[index * 1504:index * 1504 + 8] = True
     packetizer = outer.Packetizer(2)
-    for bit in stream:
-        packetizer.push(int(bit), False)
+    for bit, bad in zip(stream, failed):
+        packetizer.push(int(bit), bool(bad))
     got = [data for data, _ in packetizer.packets]
     assert got[:4] == sent[:4]
     assert got[4] == sent[4]
@@ -425,6 +427,42 @@ def test_packetizer_flywheel():
     # Sync is found again and the rest leave in order
     resumed = sent.index(got[9])
     assert resumed > 9 and got[9:] == sent[resumed:resumed + len(got) - 9]
+
+
+def test_packetizer_confirm():
+    rng = np.random.default_rng(9)
+    packets = tx.ts_packets(24, rng)
+    sent = [bytes(p) for p in packets]
+    stream = tx.bytes_to_bits(packets.reshape(-1)).copy()
+    # A wrong sync byte of decoded words in a codeword that converged loses
+    # sync at the end of that codeword, of three packets here, and the
+    # packets held since the byte are freed
+    stream[6 * 1504] ^= 1
+    packetizer = outer.Packetizer(3, confirm=3)
+    for n, bit in enumerate(stream):
+        packetizer.push(int(bit), False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            packetizer.codeword_end(True)
+    got = [data for data, _ in packetizer.packets]
+    assert got[:6] == sent[:6] and packetizer.sync_lost == 1
+    resumed = sent.index(got[6])
+    assert resumed >= 9 and got[6:] == sent[resumed:resumed + len(got) - 6]
+
+    # In a codeword that did not converge the same byte is bridged
+    bridged = outer.Packetizer(3, confirm=3)
+    for n, bit in enumerate(stream):
+        bridged.push(int(bit), 6 * 1504 <= n < 9 * 1504, False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            bridged.codeword_end(not 6 * 1504 <= n < 9 * 1504)
+    got = [(data, flag) for data, flag in bridged.packets]
+    assert bridged.sync_lost == 0 and [data for data, _ in got] == sent
+    assert [flag for _, flag in got] == [0] * 6 + [1] * 3 + [0] * 15
+
+    # Nothing leaves from a stream shorter than the confirmation window
+    short = outer.Packetizer(3, confirm=4)
+    for bit in tx.bytes_to_bits(packets[:3].reshape(-1)):
+        short.push(int(bit), False)
+    assert short.packets == [] and len(short.held) == 3
 
 
 def test_xform_engine_fixed():
