@@ -17,7 +17,10 @@ strongest candidates against an autocorrelation table that it computes from
 the loaded header. The surviving taps, at most 128, are tracked across frames
 by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
 The same step estimates the noise variance from the periodic part of the
-header where no path disturbs it, and the SNR from the tap power.
+header where no path disturbs it, and the SNR from the tap power. In a
+two-iteration frame it also measures the common phase that the channel has
+turned through since the previous frame, which hdrrm removes from iteration
+1 (section 3.9).
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform. On a
@@ -66,6 +69,7 @@ fring_chest_rd_data        in   dld_cplx12_t        Received sample.
 chest_hdrrm_tap_valid      out  logic               Tap valid.
 hdrrm_chest_tap_ready      in   logic               Tap taken.
 chest_hdrrm_tap            out  dld_tap_t           Tap lag, value and last flag.
+chest_hdrrm_phase          out  dld_cplx12_t        Common phase, 1,024 per unit (section 3.9).
 hdrrm_chest_win_valid      in   logic               Iteration-2 window word valid.
 chest_hdrrm_win_ready      out  logic               Window word taken (section 4).
 hdrrm_chest_win_data       in   dld_cplx16_t        Window word, in sample LSB.
@@ -311,6 +315,43 @@ when noise_var is zero. The linear mantissa errs by up to 0.086 in each log2,
 so the result can be off by up to 0.52 dB. The step completes, with
 chest_fseq_done, once the SNR is written, about eight cycles after the last
 tap is taken.
+
+3.9 Common phase
+----------------
+
+Iteration 1 of a two-iteration frame equalizes with the H of the taps that
+the previous frame stored, so a carrier phase step or a residual carrier
+offset between the two frames turns the whole iteration, its decisions and
+the data echo of the cleaned window. A provisional step therefore measures
+that turn. Over every picked lag whose tracked value is valid with frame
+number frame_num - 1, with n the new value of section 3.6 before the IIR and
+o the stored value, each component first shifted right arithmetically by 4,
+
+    C = sum of n conj(o)
+
+which is exact in 34 bits per component. The common phase p is the unit
+phasor of C, 1,024 per unit in 12-bit I and Q, formed by the steps below.
+All shifts are arithmetic.
+
+1. C = 0 gives p = (1,024, 0).
+2. Both components of C are shifted right by the smallest s that leaves the
+   larger magnitude below 2^14, giving (x, y). When x is negative, x and y
+   are negated and the start vector (u, v) is (-9,947, 0), otherwise
+   (9,947, 0).
+3. Twelve steps i = 0 .. 11 are made. When y >= 0, x, y = x + (y >> i),
+   y - (x >> i) and u, v = u - (v >> i), v + (u >> i). Otherwise the signs
+   of the four shifted terms are reversed.
+4. p = ((u + 8) >> 4, (v + 8) >> 4). A result with a positive real part
+   and an imaginary part from -31 to 31 is replaced by (1,024, 0), so that
+   estimation noise turns nothing.
+
+9,947 is round(2^14 / K) with K the gain of the twelve steps, so abs(p) is
+1,024 within 2. The phase is driven on chest_hdrrm_phase from the end of the
+step until the next provisional step and is (1,024, 0) after reset. Other
+steps leave it unchanged. The four products of each continued tap share one
+12-bit multiplier, and the twelve steps add about 15 cycles to the step.
+Header removal applies the phase (header removal specification, section
+4.4), and its own phase of header k+1 is formed by the same steps.
 
 4. Window correlation step
 ==========================

@@ -25,6 +25,12 @@ at (next_base + n) mod 12,288. The echo e is synthesized on 8 add/subtract
 lanes from the sparse tap list of dld_chest and held in the echo RAM while
 the body streams.
 
+The header k+1 region is received one frame after header k, whose taps give
+e. A carrier phase step or a residual carrier offset between the two would
+leave e uncancelled there and turn the restored tail against the head, so
+the unit first measures the phase of that region against e and turns y_h
+back by it (section 4.2).
+
 With two iterations the unit also keeps the time-domain decisions of
 iteration 1 and builds the cleaned header window from which dld_chest
 re-estimates the channel (section 5). The body is then loaded again with the
@@ -55,6 +61,7 @@ fring_hdrrm_rd_data        in   dld_cplx12_t      Received sample.
 chest_hdrrm_tap_valid      in   logic             Tap valid.
 hdrrm_chest_tap_ready      out  logic             Tap taken.
 chest_hdrrm_tap            in   dld_tap_t         Tap lag, value and last flag.
+chest_hdrrm_phase          in   dld_cplx12_t      Common phase of chest, 1,024 per unit.
 hdrrm_chest_win_valid      out  logic             Cleaned window word valid.
 chest_hdrrm_win_ready      in   logic             Window word taken.
 hdrrm_chest_win_data       out  dld_cplx16_t      Cleaned window word, ring LSB.
@@ -98,21 +105,62 @@ at n >= L are computed and never read. Synthesis takes about
 ceil(L/8) x (number of taps) + 6 cycles, which is about 15,240 cycles for 128 taps
 at PN945.
 
-4.2 Body stream
+4.2 Phase of header k+1
+-----------------------
+
+After synthesis the unit reads y_h[n] for n = 0 .. L-1 and forms
+
+    C = sum over n of y_h[n] conj(e[n] >> 6)
+
+with the shift arithmetic per component, exact in 36 bits per component.
+The phase q of header k+1 is the unit phasor of C by the steps of the
+channel estimator specification (section 3.9), dead zone included. The body
+of k+1 also reaches y_h[n] for n below the last tap lag, and it enters C as
+noise. The pass reads L ring words and takes about L + 20 cycles.
+
+4.3 Body stream
 ---------------
 
-After synthesis the unit reads, for n = 0 .. 3,779, y_b[n] and then, while
-n < L, y_h[n]. It keeps at most 7 reads open or buffered, so ring data never
-waits. Word n is formed in 1/8 LSB as
+The unit then reads, for n = 0 .. 3,779, y_b[n] and, while n < L, y_h[n].
+It keeps at most 7 reads open or buffered, so ring data never waits. Word n
+is formed in 1/8 LSB as
 
-    z = 8 y_b[n] + 8 y_h[n] - e[n]   for n < L
-    z = 8 y_b[n]                     otherwise
+    t   = (y_h[n] conj(q) + 64) >> 7
+    z   = 8 y_b[n] + t - e[n]   for n < L
+    z   = 8 y_b[n]              otherwise
+    w   = clamp(floor((z + 1) / 2), 32767)
 
-and sent as clamp(floor((z + 1) / 2), 32767) per component, so the word is in
-1/4 ring LSB and hdrrm_xf_load_exp is -2, which keeps the body at the ring
-level of the level rule. Last is set on word 3,779. The step
-completes, with hdrrm_fseq_done, when the last word is taken. The load port
-honours backpressure at every word.
+per component, where the product is taken per component as (re re + im im,
+im re - re im) and the shift is arithmetic. The word w is in 1/4 ring LSB,
+and hdrrm_xf_load_exp is -2, which keeps the body at the ring level of the
+level rule. With q = (1,024, 0) the tail term is exactly 8 y_h[n]. Last is
+set on word 3,779. The step completes, with hdrrm_fseq_done, when the last
+word is taken. The load port honours backpressure at every word.
+
+4.4 Turn of the loads
+---------------------
+
+The first body load of a two-iteration frame is equalized with the H of the
+previous frame, so it is turned back by the common phase p that dld_chest
+measured in the provisional step of the same frame (channel estimator
+specification, section 3.9), and the decision window of the frame is turned
+forward by p so that its data echo matches the received window. A body load
+is the first of its frame when two_iter is set in its frame tag and no
+HR_STEP_DEC_READ step has been accepted since the last body load. The unit
+samples chest_hdrrm_phase when it accepts that step and keeps the value for
+the window load. Each word w of a turned load leaves as
+
+    (clamp((w_re p_re + w_im p_im + 512) >> 10, 32767),
+     clamp((w_im p_re - w_re p_im + 512) >> 10, 32767))
+
+for the body (w conj(p)), and as
+
+    (clamp((w_re p_re - w_im p_im + 512) >> 10, 32767),
+     clamp((w_re p_im + w_im p_re + 512) >> 10, 32767))
+
+for the window (w p). Other loads leave unturned. Every load word passes a
+five-stage pipeline, in which each product stage holds one multiply per
+product, and the step completes when its last word has left it.
 
 5. Iteration 2
 ==============
@@ -185,8 +233,10 @@ takes them while it is idle, so the window needs no buffer in either unit.
 ==========================
 
 A step request is accepted only when the unit is idle and rx_enable is set.
-Other requests are ignored. Reset returns the unit to idle and drops the tap
-list and the tags of both tail banks.
+Other requests are ignored. Reset returns the unit to idle, drops the tap
+list and the tags of both tail banks, and sets the kept common phase to
+(1,024, 0). A cleared rx_enable makes the next body load the first of its
+frame.
 
 When rx_enable falls during a step the step is abandoned without a done
 pulse. Ring reads already taken are awaited and dropped, and the sample

@@ -561,7 +561,8 @@ def _check_frame_units_two_iter(snapshots, tap_lists, cir_loads, body_loads, con
                               f"model {model.iteration_taps[step][:3]}...")
         if words_of(cir_loads[index]) != model.estimator.cir_words():
             errors.append(f"frame {index}: CIR load differs from the model")
-        expected = [hdrrm.body_words(body, following, model.iteration_taps[0], hdr_mode),
+        expected = [hdrrm.body_words(body, following, model.iteration_taps[0], hdr_mode,
+                                     phase=model.estimator.phase),
                     [tuple(map(int, w)) for w in model.window],
                     hdrrm.body_words(body, following, model.iteration_taps[1], hdr_mode)]
         for load, name in enumerate(("iteration-1 body", "decision window", "iteration-2 body")):

@@ -29,6 +29,7 @@ module dld_chest_track
     input  logic                            load_ready,
     output dld_xf_load_t                    load_data,
     output logic           [CAND_CNT_W-1:0] tap_count,
+    output dld_cplx12_t                     phase,
     input  logic                            noise_rd_en,
     input  logic           [CAND_IDX_W-1:0] noise_rd_addr,
     output tap_entry_t                      noise_rd_data,
@@ -48,11 +49,16 @@ module dld_chest_track
     TR_UPDATE,
     TR_SEND,
     TR_NULL,
+    TR_PHASE,
+    TR_PHASE_WAIT,
     TR_CFR_PREFETCH,
     TR_CFR
   } track_state_e;
 
   localparam dld_body_addr_t BODY_LAST = dld_body_addr_t'(BODY_LEN - 1);
+  localparam int unsigned PHASE_TAP_SHIFT = 4;
+  localparam int unsigned PHASE_OP_W = TAP_W - PHASE_TAP_SHIFT;
+  localparam int unsigned PHASE_SUM_W = 34;
 
   track_state_e                      state;
   logic           [  CAND_CNT_W-1:0] find_idx;
@@ -72,6 +78,22 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic           [(1 << LAG_W)-1:0] history_valid;
   dld_frame_num_t                    frame_prev;
+  logic                              history_hit;
+
+  // Common phase: sum of new x conj(old) over continued lags
+  logic signed    [  PHASE_OP_W-1:0] mac_new_re;
+  logic signed    [  PHASE_OP_W-1:0] mac_new_im;
+  logic signed    [  PHASE_OP_W-1:0] mac_old_re;
+  logic signed    [  PHASE_OP_W-1:0] mac_old_im;
+  logic           [             2:0] mac_count;
+  logic signed    [  PHASE_OP_W-1:0] mac_a;
+  logic signed    [  PHASE_OP_W-1:0] mac_b;
+  logic signed    [2*PHASE_OP_W-1:0] mac_product;
+  logic           [             2:0] mac_term;
+  logic signed    [ PHASE_SUM_W-1:0] phase_sum_re;
+  logic signed    [ PHASE_SUM_W-1:0] phase_sum_im;
+  logic                              phasor_done;
+  logic                              mac_idle;
 
   // Tracked CIR RAM
   logic                              trk_en;
@@ -127,8 +149,8 @@ module dld_chest_track
 
   assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
-  assign continuous = cfg_chest.track_enable && history_valid[tap_lag] &&
-                      (trk_rdata.frame == frame_prev);
+  assign history_hit = history_valid[tap_lag] && (trk_rdata.frame == frame_prev);
+  assign continuous = cfg_chest.track_enable && history_hit;
 
   // Tap from the residual: (1 - j) * coef / 2
   assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
@@ -183,8 +205,7 @@ module dld_chest_track
 
           TR_FIND: begin
             if (find_idx == cand_count) begin
-              state <= TR_IDLE;
-              done  <= 1'b1;
+              state <= TR_PHASE;
             end else if (cand_picked[find_idx[CAND_IDX_W-1:0]]) begin
               state <= TR_READ;
             end else begin
@@ -241,8 +262,7 @@ module dld_chest_track
               find_idx  <= find_idx + 1'b1;
               if (tap_data.last) begin
                 tap_count <= sent + 1'b1;
-                state     <= TR_IDLE;
-                done      <= 1'b1;
+                state     <= TR_PHASE;
               end else begin
                 state <= TR_FIND;
               end
@@ -257,8 +277,24 @@ module dld_chest_track
             end else if (tap_ready) begin
               tap_valid <= 1'b0;
               tap_count <= '0;
-              state     <= TR_IDLE;
-              done      <= 1'b1;
+              state     <= TR_PHASE;
+            end
+          end
+
+          // Only a provisional step measures the common phase
+          TR_PHASE: begin
+            if (!provisional) begin
+              state <= TR_IDLE;
+              done  <= 1'b1;
+            end else if (mac_idle) begin
+              state <= TR_PHASE_WAIT;
+            end
+          end
+
+          TR_PHASE_WAIT: begin
+            if (phasor_done) begin
+              state <= TR_IDLE;
+              done  <= 1'b1;
             end
           end
 
@@ -277,6 +313,70 @@ module dld_chest_track
       end
     end
   end
+
+  // ==========================================================================
+  // Common phase: four products per continued tap on one multiplier
+  // ==========================================================================
+  assign mac_idle = (mac_count == '0) && (mac_term == '0);
+
+  always_comb begin
+    case (mac_count)
+      3'd4:    begin mac_a = mac_new_re; mac_b = mac_old_re; end
+      3'd3:    begin mac_a = mac_new_im; mac_b = mac_old_im; end
+      3'd2:    begin mac_a = mac_new_im; mac_b = mac_old_re; end
+      default: begin mac_a = mac_new_re; mac_b = mac_old_im; end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_new_re   <= '0;
+      mac_new_im   <= '0;
+      mac_old_re   <= '0;
+      mac_old_im   <= '0;
+      mac_count    <= '0;
+      mac_product  <= '0;
+      mac_term     <= '0;
+      phase_sum_re <= '0;
+      phase_sum_im <= '0;
+    end else if (track_start || flush) begin
+      mac_count    <= '0;
+      mac_term     <= '0;
+      phase_sum_re <= '0;
+      phase_sum_im <= '0;
+    end else begin
+      if ((state == TR_IIR) && provisional && history_hit) begin
+        mac_new_re <= PHASE_OP_W'(tap_new_re >>> PHASE_TAP_SHIFT);
+        mac_new_im <= PHASE_OP_W'(tap_new_im >>> PHASE_TAP_SHIFT);
+        mac_old_re <= PHASE_OP_W'(trk_rdata.re >>> PHASE_TAP_SHIFT);
+        mac_old_im <= PHASE_OP_W'(trk_rdata.im >>> PHASE_TAP_SHIFT);
+        mac_count  <= 3'd4;
+      end else if (mac_count != '0) begin
+        mac_count <= mac_count - 1'b1;
+      end
+      mac_term    <= mac_count;
+      mac_product <= mac_a * mac_b;
+      case (mac_term)
+        3'd4, 3'd3: phase_sum_re <= phase_sum_re + PHASE_SUM_W'(mac_product);
+        3'd2:       phase_sum_im <= phase_sum_im + PHASE_SUM_W'(mac_product);
+        3'd1:       phase_sum_im <= phase_sum_im - PHASE_SUM_W'(mac_product);
+        default:    ;
+      endcase
+    end
+  end
+
+  dld_phasor #(
+      .SUM_W(PHASE_SUM_W)
+  ) u_phasor (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   ((state == TR_PHASE) && provisional && mac_idle && !flush),
+      .sum_re  (phase_sum_re),
+      .sum_im  (phase_sum_im),
+      .phase_re(phase.re),
+      .phase_im(phase.im),
+      .done    (phasor_done)
+  );
 
   assign cand_rd_en   = (state == TR_FIND) && (find_idx != cand_count) &&
                         cand_picked[find_idx[CAND_IDX_W-1:0]];

@@ -23,3 +23,4 @@ rtl/common/dld_ram_1r1w_pack.sv
 rtl/common/dld_sync.sv
 rtl/common/dld_rst_sync.sv
 rtl/common/dld_fifo.sv
+rtl/common/dld_phasor.sv

@@ -22,6 +22,7 @@ module dld_hdrrm
     input  logic            chest_hdrrm_tap_valid,
     output logic            hdrrm_chest_tap_ready,
     input  dld_tap_t        chest_hdrrm_tap,
+    input  dld_cplx12_t     chest_hdrrm_phase,
     output logic            hdrrm_chest_win_valid,
     input  logic            chest_hdrrm_win_ready,
     output dld_cplx16_t     hdrrm_chest_win_data,
@@ -36,12 +37,15 @@ module dld_hdrrm
     output logic            hdrrm_ctrl_idle
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HR_IDLE,
     HR_WAIT_TAPS,
     HR_ECHO,
+    HR_NEXT,
+    HR_NEXT_PHASE,
     HR_STREAM,
     HR_ITER,
+    HR_DRAIN,
     HR_FLUSH
   } hdrrm_state_e;
 
@@ -52,6 +56,7 @@ module dld_hdrrm
   localparam dld_exp_t WIN_EXP = dld_exp_t'(DEC_EXP);
   localparam dld_body_addr_t BODY_LAST = dld_body_addr_t'(BODY_LEN - 1);
   localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
+  localparam dld_cplx12_t TURN_NONE = '{re: 12'sd1024, im: '0};
 
   hdrrm_state_e                        state;
   dld_ring_frame_t                     frame;
@@ -83,8 +88,37 @@ module dld_hdrrm
   logic                                echo_loaded;
   logic                                echo_rd_pending;
 
+  // Common phases and the load turn
+  dld_cplx12_t                         common_phase;
+  dld_cplx12_t                         next_phase;
+  dld_cplx12_t                         load_turn;
+  logic                                second_pending;
+  logic                                load_window;
+  logic                                next_start;
+  logic                                next_done;
+  logic                                next_fire;
+  logic                                next_last;
+
+  // Load pipeline
+  logic                                rot_in_valid;
+  logic                                rot_in_ready;
+  logic signed     [          Z_W-1:0] rot_a_re;
+  logic signed     [          Z_W-1:0] rot_a_im;
+  dld_cplx12_t                         rot_tail;
+  dld_cplx12_t                         rot_turn;
+  logic                                rot_acc;
+  logic                                rot_last;
+  logic signed     [  PHASE_ACC_W-1:0] rot_sum_re;
+  logic signed     [  PHASE_ACC_W-1:0] rot_sum_im;
+  logic                                rot_acc_busy;
+  logic                                rot_out_valid;
+  dld_xf_load_t                        rot_out_data;
+  logic                                rot_busy;
+  dld_cplx12_t                         echo_turn;
+
   // Ring requests: body word n, then header k+1 word n while n < L
   dld_body_addr_t                      req_word;
+  logic                                req_next;
   logic                                req_second;
   logic                                req_active;
   logic                                req_load;
@@ -109,7 +143,6 @@ module dld_hdrrm
   logic signed     [          Z_W-1:0] z_re;
   logic signed     [          Z_W-1:0] z_im;
   logic                                body_load_valid;
-  dld_xf_load_t                        body_load_data;
   logic                                body_rd_valid;
   dld_ring_addr_t                      body_rd_addr;
 
@@ -121,17 +154,6 @@ module dld_hdrrm
   dld_ring_addr_t                      iter_rd_addr;
   logic                                iter_load_valid;
   dld_xf_load_t                        iter_load_data;
-
-  function automatic logic signed [XF_W-1:0] to_word(input logic signed [Z_W-1:0] value);
-    logic signed [Z_W-1:0] rounded;
-    rounded = (value + Z_W'(1)) >>> 1;
-    if (rounded > Z_W'((1 << (XF_W - 1)) - 1)) begin
-      return XF_W'((1 << (XF_W - 1)) - 1);
-    end else if (rounded < -Z_W'((1 << (XF_W - 1)) - 1)) begin
-      return -XF_W'((1 << (XF_W - 1)) - 1);
-    end
-    return rounded[XF_W-1:0];
-  endfunction
 
   assign flush = !cfg_rx.rx_enable && (state != HR_IDLE) && (state != HR_FLUSH);
   assign length = hdr_len(frame.hdr_mode);
@@ -172,12 +194,24 @@ module dld_hdrrm
 
           HR_ECHO: begin
             if (echo_done) begin
+              state <= HR_NEXT;
+            end
+          end
+
+          HR_NEXT: begin
+            if (next_start) begin
+              state <= HR_NEXT_PHASE;
+            end
+          end
+
+          HR_NEXT_PHASE: begin
+            if (next_done) begin
               state <= HR_STREAM;
             end
           end
 
           HR_STREAM: begin
-            if (body_load_valid && xf_hdrrm_load_ready && body_load_data.last) begin
+            if (rot_out_valid && xf_hdrrm_load_ready && rot_out_data.last) begin
               state           <= HR_IDLE;
               hdrrm_fseq_done <= 1'b1;
             end
@@ -185,6 +219,13 @@ module dld_hdrrm
 
           HR_ITER: begin
             if (iter_done) begin
+              state <= HR_DRAIN;
+            end
+          end
+
+          // The last window word may still be in the load pipeline
+          HR_DRAIN: begin
+            if (!rot_busy) begin
               state           <= HR_IDLE;
               hdrrm_fseq_done <= 1'b1;
             end
@@ -193,8 +234,7 @@ module dld_hdrrm
           // Enable cleared: wait for ring reads already issued and for the
           // load or window word on offer to be taken
           HR_FLUSH: begin
-            if ((outstanding == '0) && !hdrrm_fring_rd_valid && !hdrrm_xf_load_valid &&
-                !iter_busy) begin
+            if ((outstanding == '0) && !hdrrm_fring_rd_valid && !rot_busy && !iter_busy) begin
               state <= HR_IDLE;
             end
           end
@@ -202,6 +242,40 @@ module dld_hdrrm
           default: state <= HR_IDLE;
         endcase
       end
+    end
+  end
+
+  // ==========================================================================
+  // Load turn: the first body load of a two-iteration frame is turned back
+  // by the common phase of chest, and its decision window forward
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      common_phase   <= TURN_NONE;
+      load_turn      <= TURN_NONE;
+      second_pending <= 1'b0;
+      load_window    <= 1'b0;
+    end else if (!cfg_rx.rx_enable) begin
+      second_pending <= 1'b0;
+    end else if (step_accept) begin
+      load_window <= (fseq_hdrrm_step == HR_STEP_WIN_LOAD);
+      case (fseq_hdrrm_step)
+        HR_STEP_BODY_LOAD: begin
+          second_pending <= 1'b0;
+          if (fseq_hdrrm_frame.two_iter && !second_pending) begin
+            common_phase <= chest_hdrrm_phase;
+            load_turn    <= '{re: chest_hdrrm_phase.re, im: -chest_hdrrm_phase.im};
+          end else begin
+            load_turn <= TURN_NONE;
+          end
+        end
+        HR_STEP_DEC_READ: begin
+          second_pending <= 1'b1;
+          load_turn      <= TURN_NONE;
+        end
+        HR_STEP_WIN_LOAD: load_turn <= common_phase;
+        default:          load_turn <= TURN_NONE;
+      endcase
     end
   end
 
@@ -303,14 +377,22 @@ module dld_hdrrm
       req_word      <= '0;
       req_second    <= 1'b0;
       req_active    <= 1'b0;
+      req_next      <= 1'b0;
     end else if (flush) begin
       body_rd_valid <= body_rd_valid && !fring_hdrrm_rd_ready;
       req_active    <= 1'b0;
     end else begin
+      // Header k+1 region alone for the common phase, then the body
       if (echo_done) begin
         req_active <= 1'b1;
         req_word   <= '0;
+        req_second <= 1'b1;
+        req_next   <= 1'b1;
+      end else if (next_done) begin
+        req_active <= 1'b1;
+        req_word   <= '0;
         req_second <= 1'b0;
+        req_next   <= 1'b0;
       end
       if (req_load) begin
         if (req_active && ((32'(outstanding) + 32'(fifo_count) +
@@ -318,7 +400,12 @@ module dld_hdrrm
           body_rd_valid <= 1'b1;
           body_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
                                                     RING_ADDR_W'(req_sum);
-          if (!req_second && (req_word < dld_body_addr_t'(length))) begin
+          if (req_next) begin
+            req_word <= req_word + 1'b1;
+            if (req_word == dld_body_addr_t'(length) - 1'b1) begin
+              req_active <= 1'b0;
+            end
+          end else if (!req_second && (req_word < dld_body_addr_t'(length))) begin
             req_second <= 1'b1;
           end else begin
             req_second <= 1'b0;
@@ -350,7 +437,7 @@ module dld_hdrrm
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (state == HR_FLUSH),
-      .in_valid (fring_hdrrm_rd_data_valid && (state == HR_STREAM)),
+      .in_valid (fring_hdrrm_rd_data_valid && ((state == HR_STREAM) || (state == HR_NEXT))),
       .in_ready (fifo_in_ready),
       .in_data  (fring_hdrrm_rd_data),
       .out_valid(fifo_out_valid),
@@ -364,22 +451,43 @@ module dld_hdrrm
   // ==========================================================================
   assign in_head = (out_word < dld_body_addr_t'(length));
   assign echo_ready = echo_loaded && (echo_loaded_group == GROUP_W'(out_word >> 3));
-  assign echo_rd_en = (state == HR_STREAM) && in_head && !echo_ready && !echo_rd_pending;
+  assign echo_rd_en = ((state == HR_STREAM) || (state == HR_NEXT)) && in_head && !echo_ready &&
+                      !echo_rd_pending;
   assign echo_rd_addr = GROUP_W'(out_word >> 3);
   assign echo_lane = echo_rd_data[out_word[LANE_IDX_W-1:0]];
-  assign out_free = !body_load_valid || xf_hdrrm_load_ready;
+  assign out_free = rot_in_ready;
   assign word_ready = (state == HR_STREAM) && fifo_out_valid && out_free &&
                       (!in_head || (have_body && echo_ready));
   assign word_fire = word_ready;
-  assign fifo_pop   = (state == HR_STREAM) && fifo_out_valid &&
-                      ((in_head && !have_body) || word_ready);
+  assign next_fire = (state == HR_NEXT) && in_head && fifo_out_valid && echo_ready && rot_in_ready;
+  assign fifo_pop   = next_fire || ((state == HR_STREAM) && fifo_out_valid &&
+                                    ((in_head && !have_body) || word_ready));
+
+  // Common phase of the header k+1 region once its last product is summed
+  assign next_last  = (state == HR_NEXT) && !in_head;
+  assign next_start = next_last && !rot_acc_busy && !flush;
+  assign echo_turn  = '{re: SAMPLE_W'(echo_lane.re >>> NEXT_ECHO_SHIFT),
+                       im: SAMPLE_W'(echo_lane.im >>> NEXT_ECHO_SHIFT)};
+
+  dld_phasor #(
+      .SUM_W(PHASE_ACC_W)
+  ) u_next_phasor (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (next_start),
+      .sum_re  (rot_sum_re),
+      .sum_im  (rot_sum_im),
+      .phase_re(next_phase.re),
+      .phase_im(next_phase.im),
+      .done    (next_done)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       echo_loaded       <= 1'b0;
       echo_loaded_group <= '0;
       echo_rd_pending   <= 1'b0;
-    end else if (state != HR_STREAM) begin
+    end else if ((state != HR_STREAM) && (state != HR_NEXT)) begin
       echo_loaded     <= 1'b0;
       echo_rd_pending <= 1'b0;
     end else begin
@@ -391,45 +499,95 @@ module dld_hdrrm
     end
   end
 
+  // The header k+1 sample joins in the pipeline, turned back by its phase
   always_comb begin
     if (in_head) begin
-      z_re = (Z_W'(body_sample.re) <<< 3) + (Z_W'(fifo_out_data.re) <<< 3) - Z_W'(echo_lane.re);
-      z_im = (Z_W'(body_sample.im) <<< 3) + (Z_W'(fifo_out_data.im) <<< 3) - Z_W'(echo_lane.im);
+      z_re = (Z_W'(body_sample.re) <<< 3) - Z_W'(echo_lane.re);
+      z_im = (Z_W'(body_sample.im) <<< 3) - Z_W'(echo_lane.im);
     end else begin
       z_re = Z_W'(fifo_out_data.re) <<< 3;
       z_im = Z_W'(fifo_out_data.im) <<< 3;
     end
   end
 
-  // A word on offer stays until it is taken, also after the enable falls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_word        <= '0;
-      have_body       <= 1'b0;
-      body_sample     <= '0;
-      body_load_valid <= 1'b0;
-      body_load_data  <= '0;
-    end else if (flush || (state != HR_STREAM)) begin
-      out_word        <= '0;
-      have_body       <= 1'b0;
-      body_load_valid <= body_load_valid && !xf_hdrrm_load_ready;
+      out_word    <= '0;
+      have_body   <= 1'b0;
+      body_sample <= '0;
+    end else if (flush || ((state != HR_STREAM) && (state != HR_NEXT))) begin
+      out_word  <= '0;
+      have_body <= 1'b0;
+    end else if (state == HR_NEXT) begin
+      if (next_fire) begin
+        out_word <= out_word + 1'b1;
+      end
     end else begin
       if (fifo_pop && in_head && !have_body) begin
         have_body   <= 1'b1;
         body_sample <= fifo_out_data;
       end
       if (word_fire) begin
-        have_body              <= 1'b0;
-        body_load_valid        <= 1'b1;
-        body_load_data.data.re <= to_word(z_re);
-        body_load_data.data.im <= to_word(z_im);
-        body_load_data.last    <= (out_word == BODY_LAST);
-        out_word               <= out_word + 1'b1;
-      end else if (xf_hdrrm_load_ready) begin
-        body_load_valid <= 1'b0;
+        have_body <= 1'b0;
+        out_word  <= out_word + 1'b1;
       end
     end
   end
+
+  assign body_load_valid = word_fire;
+
+  // ==========================================================================
+  // Load pipeline: body words, header k+1 products and window words
+  // ==========================================================================
+  always_comb begin
+    rot_in_valid = 1'b0;
+    rot_a_re     = '0;
+    rot_a_im     = '0;
+    rot_tail     = '0;
+    rot_turn     = next_phase;
+    rot_acc      = 1'b0;
+    rot_last     = 1'b0;
+    if (next_fire) begin
+      rot_in_valid = 1'b1;
+      rot_tail     = fifo_out_data;
+      rot_turn     = echo_turn;
+      rot_acc      = 1'b1;
+    end else if (word_fire) begin
+      rot_in_valid = 1'b1;
+      rot_a_re     = z_re;
+      rot_a_im     = z_im;
+      rot_tail     = in_head ? fifo_out_data : '0;
+      rot_last     = (out_word == BODY_LAST);
+    end else if (iter_load_valid) begin
+      rot_in_valid = 1'b1;
+      rot_a_re     = Z_W'(iter_load_data.data.re) <<< 1;
+      rot_a_im     = Z_W'(iter_load_data.data.im) <<< 1;
+      rot_last     = iter_load_data.last;
+    end
+  end
+
+  dld_hdrrm_rot u_rot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush || (state == HR_FLUSH)),
+      .acc_clear(echo_done),
+      .in_valid (rot_in_valid),
+      .in_ready (rot_in_ready),
+      .in_a_re  (rot_a_re),
+      .in_a_im  (rot_a_im),
+      .in_tail  (rot_tail),
+      .in_turn  (rot_turn),
+      .in_acc   (rot_acc),
+      .in_last  (rot_last),
+      .out_turn (load_turn),
+      .sum_re   (rot_sum_re),
+      .sum_im   (rot_sum_im),
+      .acc_busy (rot_acc_busy),
+      .out_valid(rot_out_valid),
+      .out_ready(xf_hdrrm_load_ready),
+      .out_data (rot_out_data),
+      .busy     (rot_busy)
+  );
 
   // ==========================================================================
   // Iteration 2: decision read, window load and data echo
@@ -453,7 +611,7 @@ module dld_hdrrm
       .ring_data       (fring_hdrrm_rd_data),
       .ring_outstanding(outstanding),
       .load_valid      (iter_load_valid),
-      .load_ready      (xf_hdrrm_load_ready),
+      .load_ready      (rot_in_ready),
       .load_data       (iter_load_data),
       .win_valid       (hdrrm_chest_win_valid),
       .win_ready       (chest_hdrrm_win_ready),
@@ -468,14 +626,13 @@ module dld_hdrrm
   // Only one step runs at a time, so at most one source is active
   assign hdrrm_fring_rd_valid = body_rd_valid || iter_rd_valid;
   assign hdrrm_fring_rd_addr = iter_rd_valid ? iter_rd_addr : body_rd_addr;
-  assign hdrrm_xf_load_valid = body_load_valid || iter_load_valid;
-  assign hdrrm_xf_load_data = iter_load_valid ? iter_load_data : body_load_data;
-  assign hdrrm_xf_load_exp = iter_load_valid ? WIN_EXP : BODY_EXP;
+  assign hdrrm_xf_load_valid = rot_out_valid;
+  assign hdrrm_xf_load_data = rot_out_data;
+  assign hdrrm_xf_load_exp = load_window ? WIN_EXP : BODY_EXP;
   assign hdrrm_ctrl_idle      = (state == HR_IDLE) && (outstanding == '0) &&
-                                !hdrrm_fring_rd_valid && !hdrrm_xf_load_valid && !echo_busy &&
-                                !iter_busy;
+                                !hdrrm_fring_rd_valid && !rot_busy && !echo_busy && !iter_busy;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_rx, fifo_in_ready, frame};
+  assign unused_inputs = ^{cfg_rx, fifo_in_ready, frame, body_load_valid};
 
 endmodule

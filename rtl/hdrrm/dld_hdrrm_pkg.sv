@@ -22,6 +22,8 @@ package dld_hdrrm_pkg;
   localparam int unsigned HDR_WORDS = 30;
   localparam int unsigned HDR_MODES = 3;
   localparam int unsigned Z_W = SAMPLE_W + 7;
+  localparam int unsigned PHASE_ACC_W = 36;
+  localparam int unsigned NEXT_ECHO_SHIFT = 6;
 
   // ==========================================================================
   // Iteration 2: decisions of exponent -3, data echo scale 2^32 / N^1.5

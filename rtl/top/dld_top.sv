@@ -184,6 +184,7 @@ module dld_top
   logic              chest_hdrrm_tap_valid;
   logic              hdrrm_chest_tap_ready;
   dld_tap_t          chest_hdrrm_tap;
+  dld_cplx12_t       chest_hdrrm_phase;
   logic [15:0]       chest_eq_noise_var;
   logic              hdrrm_chest_win_valid;
   logic              chest_hdrrm_win_ready;
@@ -338,6 +339,7 @@ module dld_top
     .chest_hdrrm_tap_valid     (chest_hdrrm_tap_valid),
     .hdrrm_chest_tap_ready     (hdrrm_chest_tap_ready),
     .chest_hdrrm_tap           (chest_hdrrm_tap),
+    .chest_hdrrm_phase         (chest_hdrrm_phase),
     .hdrrm_chest_win_valid     (hdrrm_chest_win_valid),
     .chest_hdrrm_win_ready     (chest_hdrrm_win_ready),
     .hdrrm_chest_win_data      (hdrrm_chest_win_data),
@@ -371,6 +373,7 @@ module dld_top
     .chest_hdrrm_tap_valid     (chest_hdrrm_tap_valid),
     .hdrrm_chest_tap_ready     (hdrrm_chest_tap_ready),
     .chest_hdrrm_tap           (chest_hdrrm_tap),
+    .chest_hdrrm_phase         (chest_hdrrm_phase),
     .hdrrm_chest_win_valid     (hdrrm_chest_win_valid),
     .chest_hdrrm_win_ready     (chest_hdrrm_win_ready),
     .hdrrm_chest_win_data      (hdrrm_chest_win_data),

@@ -84,7 +84,8 @@ class FrameChain:
 
         if cfg.two_iter:
             # Iteration 1 with the H of the previous frame
-            words = hdrrm.body_words(body, following, step.taps, self.hdr_mode)
+            phase = self.estimator.phase
+            words = hdrrm.body_words(body, following, step.taps, self.hdr_mode, phase=phase)
             spectrum, body_exp = xform.engine_job(words, hdrrm.LOAD_EXP)
             spectrum = [tuple(map(int, w)) for w in spectrum]
             qam = cfg.qam
@@ -107,7 +108,7 @@ class FrameChain:
                                 self.hdr_mode, frame_num)
 
             # Data echo of the decision window, then the cleaned window
-            window = self.decisions.window(self.hdr_mode, frame_num)
+            window = self.decisions.window(self.hdr_mode, frame_num, phase)
             self.window = window
             spectrum, window_exp = xform.engine_job(window, hdrrm.WIN_EXP)
             product, product_exp = eq.rmw_mul_h([tuple(map(int, w)) for w in spectrum],

@@ -87,6 +87,58 @@ def norm(value, rt):
     return tuple(clamp((x * rt + (1 << 15)) >> 16, 65535) for x in value)
 
 
+# Common phase: taps taken to 12 bits, CORDIC of 12 micro-rotations on the
+# sum normalized to 14 bits, phasor of 1,024 per unit
+PHASE_ONE        = 1024
+PHASE_TAP_SHIFT  = 4
+PHASE_NORM_BITS  = 14
+PHASE_ITERATIONS = 12
+PHASE_GUARD      = 4
+PHASE_START      = 9947      # round(2^4 x 1024 / K12), K12 the CORDIC gain
+PHASE_DEAD       = 32        # below about 1.8 degrees no turn is made
+
+
+def common_phase(pairs):
+    """Unit phasor of sum(new x conj(old)) over (new, old) tap pairs, with
+    each tap component shifted right by PHASE_TAP_SHIFT first."""
+    c_re = c_im = 0
+    for (n_re, n_im), (o_re, o_im) in pairs:
+        n_re, n_im = n_re >> PHASE_TAP_SHIFT, n_im >> PHASE_TAP_SHIFT
+        o_re, o_im = o_re >> PHASE_TAP_SHIFT, o_im >> PHASE_TAP_SHIFT
+        c_re += n_re * o_re + n_im * o_im
+        c_im += n_im * o_re - n_re * o_im
+    return phasor(c_re, c_im)
+
+
+def phasor(c_re, c_im):
+    """CORDIC vectoring of (c_re, c_im), with the same micro-rotations applied
+    the other way to a start vector, so the result is 1,024 exp(j arg c). A
+    phase within the dead zone gives exactly (1,024, 0), so that estimation
+    noise turns nothing."""
+    if c_re == 0 and c_im == 0:
+        return PHASE_ONE, 0
+    shift = max(0, max(abs(c_re), abs(c_im)).bit_length() - PHASE_NORM_BITS)
+    x, y = c_re >> shift, c_im >> shift
+    if x < 0:
+        x, y = -x, -y
+        o_re = -PHASE_START
+    else:
+        o_re = PHASE_START
+    o_im = 0
+    for i in range(PHASE_ITERATIONS):
+        if y >= 0:
+            x, y = x + (y >> i), y - (x >> i)
+            o_re, o_im = o_re - (o_im >> i), o_im + (o_re >> i)
+        else:
+            x, y = x - (y >> i), y + (x >> i)
+            o_re, o_im = o_re + (o_im >> i), o_im - (o_re >> i)
+    half = 1 << (PHASE_GUARD - 1)
+    p_re, p_im = (o_re + half) >> PHASE_GUARD, (o_im + half) >> PHASE_GUARD
+    if p_re > 0 and abs(p_im) < PHASE_DEAD:
+        return PHASE_ONE, 0
+    return p_re, p_im
+
+
 def log2_q8(value):
     """log2 in 8.8 format with a linear mantissa."""
     msb = value.bit_length() - 1
@@ -119,6 +171,7 @@ class ChannelEstimator:
         self.noise_var = 0
         self.snr = 0
         self.last_taps = [(0, 0, 0)]
+        self.phase = (PHASE_ONE, 0)
 
     def stop(self):
         self.tracked = {}
@@ -181,13 +234,17 @@ class ChannelEstimator:
 
         # Tap values and tracking
         taps = []
+        pairs = []
         for i, lag in enumerate(candidates):
             if not picked[i]:
                 continue
             a_re, a_im = norm(residual[i], rt)
             new = (clamp((a_re + a_im) >> 1, 32767), clamp((a_im - a_re) >> 1, 32767))
             old = self.tracked.get(lag)
-            if track_enable and old is not None and old[2] == (frame_num - 1) & 0xFFFF:
+            continued = old is not None and old[2] == (frame_num - 1) & 0xFFFF
+            if continued:
+                pairs.append((new, old[:2]))
+            if track_enable and continued:
                 out = tuple(old[c] + ((new[c] - old[c]) >> iir_shift) for c in (0, 1))
             else:
                 out = new
@@ -196,6 +253,8 @@ class ChannelEstimator:
             taps.append((lag, out[0], out[1]))
         if not taps:
             taps = [(0, 0, 0)]
+        if provisional:
+            self.phase = common_phase(pairs)
 
         # Noise from the periodic part clear of every data echo, else from
         # the header residual past the last tap, else from the cleaned pairs

@@ -28,17 +28,59 @@ def echo(taps, hdr_mode, header_bits=None):
     return out
 
 
-def body_words(body, following, taps, hdr_mode, header_bits=None):
+PHASE_SHIFT = 10
+
+
+def rotate(word, phase):
+    """word x phase / 1,024, rounded half up and clamped to 16 bits."""
+    p_re, p_im = phase
+    half = 1 << (PHASE_SHIFT - 1)
+    re = (word[0] * p_re - word[1] * p_im + half) >> PHASE_SHIFT
+    im = (word[0] * p_im + word[1] * p_re + half) >> PHASE_SHIFT
+    return clamp(re, 32767), clamp(im, 32767)
+
+
+NEXT_ECHO_SHIFT = 6
+
+
+def next_phase(following, e):
+    """Common phase of the header k+1 region against the header echo of the
+    taps, from sum(y_h[n] x conj(e[n] >> 6)) over n < L."""
+    from .chest import phasor
+    c_re = c_im = 0
+    for (f_re, f_im), (e_re, e_im) in zip(following, e):
+        e_re, e_im = e_re >> NEXT_ECHO_SHIFT, e_im >> NEXT_ECHO_SHIFT
+        c_re += f_re * e_re + f_im * e_im
+        c_im += f_im * e_re - f_re * e_im
+    return phasor(c_re, c_im)
+
+
+def turn_back(sample, phase):
+    """8 x sample x conj(phase) / 1,024 in 1/8 LSB, rounded half up."""
+    p_re, p_im = phase
+    half = 1 << (PHASE_SHIFT - 4)
+    re = (sample[0] * p_re + sample[1] * p_im + half) >> (PHASE_SHIFT - 3)
+    im = (sample[1] * p_re - sample[0] * p_im + half) >> (PHASE_SHIFT - 3)
+    return re, im
+
+
+def body_words(body, following, taps, hdr_mode, header_bits=None, phase=None):
     """3,780 load words in 1/4 LSB (exponent -2). body[n] is y_b[n] and
-    following[n] is y_h[n], both (re, im) 12-bit samples."""
+    following[n] is y_h[n], both (re, im) 12-bit samples. In the first load
+    of a two-iteration frame each word is turned back by the common phase."""
     e = echo(taps, hdr_mode, header_bits)
     length = len(e)
+    after = next_phase(following[:length], e)
     words = []
     for n in range(3780):
         z = [8 * body[n][c] for c in (0, 1)]
         if n < length:
-            z = [z[c] + 8 * following[n][c] - e[n][c] for c in (0, 1)]
-        words.append(tuple(clamp((v + 1) >> 1, 32767) for v in z))
+            tail = turn_back(following[n], after)
+            z = [z[c] + tail[c] - e[n][c] for c in (0, 1)]
+        word = tuple(clamp((v + 1) >> 1, 32767) for v in z)
+        if phase is not None:
+            word = rotate(word, (phase[0], -phase[1]))
+        words.append(word)
     return words
 
 
@@ -84,16 +126,19 @@ def decision_read(words, exponent, hdr_mode):
     return head, tail
 
 
-def window_words(head, tail, hdr_mode):
+def window_words(head, tail, hdr_mode, phase=None):
     """HR_STEP_WIN_LOAD: 3,780 words of exponent WIN_EXP. The previous body's
-    tail, header k as zeros, the current body's head, then zeros. tail is
-    None when the previous frame left no decisions."""
+    tail, header k as zeros, the current body's head, then zeros, each turned
+    by the common phase. tail is None when the previous frame left no
+    decisions."""
     span = decision_span(hdr_mode)
     length = span + 1
     words = [(0, 0)] * BODY_LEN
     if tail is not None:
         words[:span] = tail
     words[span + length:2 * span + length] = head
+    if phase is not None:
+        words = [rotate(word, phase) for word in words]
     return words
 
 
@@ -133,10 +178,10 @@ class DecisionBuffer:
         self.previous = self.current
         self.current = (frame_num & 0xFFFF, hdr_mode, tail)
 
-    def window(self, hdr_mode, frame_num):
+    def window(self, hdr_mode, frame_num, phase=None):
         tail = None
         if self.previous is not None:
             number, mode, words = self.previous
             if number == (frame_num - 1) & 0xFFFF and mode == hdr_mode:
                 tail = words
-        return window_words(self.head, tail, hdr_mode)
+        return window_words(self.head, tail, hdr_mode, phase)

@@ -491,6 +491,9 @@ async def provisional_step(h, frame, frame_num, model):
     step = model.correlate(ring, frame.mode, frame_num, *h.cfg,
                            header_bits=fr.header_bits(frame.mode), provisional=True)
     assert taps == step.taps, f"taps {taps} against model {step.taps}"
+    phase = int(h.dut.chest_hdrrm_phase.value)
+    got = (fr.signed(phase >> 12, 12), fr.signed(phase, 12))
+    assert got == model.phase, f"common phase {got} against model {model.phase}"
     return taps
 
 
@@ -530,6 +533,38 @@ async def two_iterations_tracking(dut):
         if frame_num == 6:
             assert taps[1] == restart[1], "the returning tap at 30 must restart"
             assert taps[2] != restart[2], "the tap at 77 must continue"
+    h.check_checker()
+
+
+@cocotb.test()
+async def common_phase_step(dut):
+    """Two iterations at PN420 with tracking off and a carrier phase step of
+    62 degrees between frames 8 and 9: the ring step of frame 9 measures the
+    step against the taps that the window step of frame 8 stored, a frame
+    whose taps were not stored the frame before gives no turn, and the
+    window step leaves the phase alone. Exact with the model."""
+    h = ChestHarness(dut, seed=33)
+    h.two_iter = 1
+    await h.start()
+    await h.load_header(0)
+    h.set_cfg(thresh_factor=64, iir_shift=3, track_enable=0)
+    model = ChannelEstimator()
+    paths = [(0, 0.7), (30, -0.5j), (302, 0.5)]
+    turns = {8: 0.0, 9: 62.0, 11: 62.0}
+    for frame_num, degrees in turns.items():
+        turned = [(d, v * np.exp(1j * np.deg2rad(degrees))) for d, v in paths]
+        frame = fr.Frame(0, turned, NOISE_STD, seed=70 + frame_num)
+        h.load_ring(frame)
+        await provisional_step(h, frame, frame_num, model)
+        measured = np.degrees(np.angle(complex(*model.phase)))
+        if frame_num == 9:
+            assert abs(measured - 62.0) < 3.0, f"frame 9: measured {measured:.1f} degrees"
+        else:
+            assert model.phase == (1024, 0), f"frame {frame_num}: phase {model.phase}"
+        window = CleanWindow(0, turned, NOISE_STD, seed=80 + frame_num)
+        await window_step(h, window, frame_num, model, early=True)
+        phase = int(dut.chest_hdrrm_phase.value)
+        assert (fr.signed(phase >> 12, 12), fr.signed(phase, 12)) == model.phase
     h.check_checker()
 
 

@@ -28,7 +28,7 @@ NOISE_STD = 400 / 10 ** (25 / 20)
 # ============================================================================
 # Reference model on the frame's ring contents
 # ============================================================================
-def model_body(frame, taps):
+def model_body(frame, taps, phase=None):
     """Body load words of the reference model, as integers (re, im)."""
     def sample(address):
         address %= fr.RING_SIZE
@@ -37,7 +37,7 @@ def model_body(frame, taps):
     body = [sample(frame.hdr_base + frame.length + n) for n in range(fr.BODY_LEN)]
     following = [sample(frame.next_base + n) for n in range(frame.length)]
     return hdrrm.body_words(body, following, taps, frame.mode,
-                            header_bits=fr.header_bits(frame.mode))
+                            header_bits=fr.header_bits(frame.mode), phase=phase)
 
 
 def quantized_taps(frame):
@@ -71,6 +71,8 @@ class HdrrmHarness:
         self.win_ready_p = 0.7
         self.windows = []
         self.load_exps = []
+        self.two_iter = 0
+        self.phase = (1024, 0)
 
     async def start(self):
         dut = self.dut
@@ -116,6 +118,7 @@ class HdrrmHarness:
             else:
                 dut.xf_hdrrm_rd_data.value = self.rng.getrandbits(32)
             dut.tbl_req.value = self.tbl_queue.popleft() if self.tbl_queue else 0
+            dut.chest_hdrrm_phase.value = (fr.s(self.phase[0], 12) << 12) | fr.s(self.phase[1], 12)
             if self.step_request is not None:
                 dut.fseq_hdrrm_step_valid.value = 1
                 dut.fseq_hdrrm_step.value = self.step_code
@@ -168,7 +171,8 @@ class HdrrmHarness:
         self.load_exps = []
         self.windows = []
         self.step_code = code
-        self.step_request = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
+        self.step_request = (fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
+                             | (self.two_iter << fr.FRAME_TWO_ITER_BIT))
         for _ in range(timeout):
             await RisingEdge(self.dut.clk)
             if self.done_count > before:
@@ -418,6 +422,60 @@ async def iteration2_pn945_long_echo(dut):
     await h.body_load(frame, frame_num=7)
     check_words(h.loads, model_body(frame, refined))
     assert all(e == -2 for e in h.load_exps[-1:])
+    check_checker(dut)
+
+
+@cocotb.test()
+async def common_phase_turns(dut):
+    """A two-iteration frame at PN420 with a 0 dB echo at 302 after a carrier
+    phase step: chest offers a common phase of 62 degrees, so the first body
+    load is turned back by it and the decision window forward, while the
+    second body load is not turned. The header k+1 region lies a further 40
+    degrees on, which every body load measures and turns back before it
+    restores the tail, so the second load is cyclic within the noise.
+    Bit-exact with the model at every step."""
+    h = HdrrmHarness(dut, seed=47, load_ready=0.6)
+    h.two_iter = 1
+    h.phase = (481, 904)
+    await h.start()
+    await h.load_header(0)
+    rng = np.random.default_rng(47)
+    frame = fr.Frame(0, [(0, 0.707), (302, -0.707)], NOISE_STD, seed=48)
+    turn = np.exp(1j * np.deg2rad(40.0))
+    for n in range(frame.length):
+        address = (frame.next_base + n) % fr.RING_SIZE
+        value = complex(frame.ring_re[address], frame.ring_im[address]) * turn
+        frame.ring_re[address] = int(np.clip(np.round(value.real), -2048, 2047))
+        frame.ring_im[address] = int(np.clip(np.round(value.imag), -2048, 2047))
+    buffer = hdrrm.DecisionBuffer()
+    taps = quantized_taps(frame)
+    echo = hdrrm.echo(taps, 0, header_bits=fr.header_bits(0))
+    following = [(int(frame.ring_re[(frame.next_base + n) % fr.RING_SIZE]),
+                  int(frame.ring_im[(frame.next_base + n) % fr.RING_SIZE]))
+                 for n in range(frame.length)]
+    measured = np.degrees(np.angle(complex(*hdrrm.next_phase(following, echo))))
+    assert abs(measured - 40.0) < 3.0, f"header k+1 measured at {measured:.1f} degrees"
+
+    # Frame 6 ends with its second body load, which is not turned
+    words, exponent = decided_body(rng)
+    await decision_read(h, buffer, frame, 6, words, exponent)
+    h.send_taps(taps)
+    await h.body_load(frame, frame_num=6)
+    check_words(h.loads, model_body(frame, taps))
+
+    h.send_taps(taps)
+    await h.body_load(frame, frame_num=7)
+    check_words(h.loads, model_body(frame, taps, phase=h.phase))
+
+    words, exponent = decided_body(rng)
+    await decision_read(h, buffer, frame, 7, words, exponent)
+    await h.step(HR_STEP_WIN_LOAD, frame, 7)
+    check_window_load(h, buffer.window(0, 7, h.phase))
+
+    h.send_taps(taps)
+    await h.body_load(frame, frame_num=7)
+    check_words(h.loads, model_body(frame, taps))
+    check_cyclic(h.loads, frame, 6 * NOISE_STD)
     check_checker(dut)
 
 
