@@ -213,11 +213,23 @@ PN945    32    913    2,048
 
 RN is round(2^16 / W). For each sample the unit reads every tap from the tap
 list memory of section 8 and the header bit at m - lag, then the sample, so
-the pass takes about W (K + 3) cycles for K taps. The residual also holds
-the error of the taps. In the ring step the body data in the correlation
-window disturbs the taps, so the estimate there runs high. With a 0 dB echo
-at lag 302 at PN420 and 25 dB SNR, make test-chest
-(zero_db_echo_40us_pn420) reads 2,425 against a noise variance of 1,012.
+the pass takes about W (K + 3) cycles for K taps.
+
+The residual also holds the error of the taps, which in the ring step comes
+mostly from the body data in the correlation window. The error of a tap adds
+its header sequence to the residual, so with 1 to 8 taps that part is
+projected out. For each tap j, with d[m] the clamped residual,
+
+    c_j = sum over the W samples of d[m] s, s = b[m - lag_j]
+
+per component, and S2 is replaced by max(0, S2 - (P >> log2(W))), where P is
+the sum over the taps of c_re^2 + c_im^2. The sums are exact. The removal
+also takes K of the 2W noise terms, so the estimate is low by about K / W.
+With more than 8 taps the residual is used as it is. The squares take three
+10-bit partial products each on one multiplier, about 6 K + 4 cycles at the
+end of the pass. With a 0 dB echo at lag 302 at PN420 and 25 dB SNR, make
+test-chest (zero_db_echo_40us_pn420) reads 823 against a noise variance of
+1,012, where the residual alone read 2,425.
 
 3.4 Threshold and candidates
 ----------------------------

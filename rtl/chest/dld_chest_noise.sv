@@ -33,6 +33,10 @@ module dld_chest_noise
 );
 
   localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
+  localparam int unsigned PROJ_TAPS = 8;
+  localparam int unsigned PROJ_W = DIFF_W + 8;
+  localparam int unsigned PROJ_HALF = 10;
+  localparam int unsigned POWER_W = 2 * PROJ_W + 4;
 
   logic                          first_seen;
   dld_cplx12_t                   first;
@@ -64,6 +68,27 @@ module dld_chest_noise
   logic signed [     ECHO_W-1:0] echo_im;
   logic signed [   TAP_W:0]      tap_diff;
   logic signed [   TAP_W:0]      tap_sum;
+
+  // Residual along each tap's header sequence
+  logic                          proj_on;
+  logic        [ CAND_IDX_W-1:0] list_idx;
+  logic        [  PROJ_TAPS-1:0] proj_sign;
+  logic signed [     PROJ_W-1:0] proj_re        [PROJ_TAPS];
+  logic signed [     PROJ_W-1:0] proj_im        [PROJ_TAPS];
+  logic                          proj_run;
+  logic                          proj_done;
+  logic        [            5:0] proj_step;
+  logic        [            5:0] proj_last;
+  logic signed [     PROJ_W-1:0] proj_value;
+  logic        [     PROJ_W-1:0] proj_mag;
+  logic        [  PROJ_HALF-1:0] proj_a;
+  logic        [  PROJ_HALF-1:0] proj_b;
+  logic        [2*PROJ_HALF-1:0] proj_product;
+  logic        [            1:0] proj_part;
+  logic                          proj_product_valid;
+  logic        [    POWER_W-1:0] proj_power;
+  logic        [    POWER_W-1:0] proj_scaled;
+  logic        [NOISE_SUM_W-1:0] sum_final;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
@@ -100,7 +125,8 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  assign pipe_busy = diff_valid || sq_valid || pair_valid;
+  assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_product_valid ||
+                     (proj_on && (returned == (NOISE_PAIR_W + 1)'(window.pairs)) && !proj_done);
 
   // ==========================================================================
   // Window placement
@@ -167,6 +193,8 @@ module dld_chest_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      list_idx   <= '0;
+      proj_sign  <= '0;
       list_valid <= 1'b0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
@@ -184,6 +212,10 @@ module dld_chest_noise
       list_valid <= list_rd_en;
       if (list_rd_en) begin
         echo_tap <= echo_tap + 1'b1;
+        list_idx <= echo_tap[CAND_IDX_W-1:0];
+      end
+      if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
+        proj_sign[list_idx[2:0]] <= hdr_bit;
       end
       if (list_valid) begin
         echo_re <= hdr_bit ? echo_re - ECHO_W'(tap_diff) : echo_re + ECHO_W'(tap_diff);
@@ -266,11 +298,114 @@ module dld_chest_noise
       // Scale over two cycles: half products, then their sum
       scale_q <= scale;
       if (scale) begin
-        prod_lo <= PROD_W'(sum[15:0]) * PROD_W'(window.recip);
-        prod_hi <= PROD_W'(sum[31:16]) * PROD_W'(window.recip);
+        prod_lo <= PROD_W'(sum_final[15:0]) * PROD_W'(window.recip);
+        prod_hi <= PROD_W'(sum_final[31:16]) * PROD_W'(window.recip);
       end
       if (scale_q) begin
         noise_var <= sat_noise(prod_hi, prod_lo);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Projection of the residual on the header sequence of each tap
+  // ==========================================================================
+  // The error that body data leaves in a tap lies along that tap's header
+  // sequence, so its share of the energy is removed: with c the residual
+  // summed with the header signs of one tap, sum |c|^2 / W leaves the sum.
+  assign proj_on = window.residual && (tap_count != '0) &&
+                   (tap_count <= CAND_CNT_W'(PROJ_TAPS));
+  assign proj_last = 6'(2 * tap_count - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < PROJ_TAPS; t++) begin
+        proj_re[t] <= '0;
+        proj_im[t] <= '0;
+      end
+    end else if (start) begin
+      for (int t = 0; t < PROJ_TAPS; t++) begin
+        proj_re[t] <= '0;
+        proj_im[t] <= '0;
+      end
+    end else if (diff_valid && window.residual) begin
+      for (int t = 0; t < PROJ_TAPS; t++) begin
+        proj_re[t] <= proj_sign[t] ? proj_re[t] - PROJ_W'(diff_re) : proj_re[t] + PROJ_W'(diff_re);
+        proj_im[t] <= proj_sign[t] ? proj_im[t] - PROJ_W'(diff_im) : proj_im[t] + PROJ_W'(diff_im);
+      end
+    end
+  end
+
+  // Each square from three partial products of 10-bit halves on one multiplier
+  assign proj_value = proj_step[0] ? proj_im[proj_step[3:1]] : proj_re[proj_step[3:1]];
+  assign proj_mag   = proj_value[PROJ_W-1] ? PROJ_W'(-proj_value) : PROJ_W'(proj_value);
+
+  always_comb begin
+    case (proj_part)
+      2'd0:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_W-1:PROJ_HALF]; end
+      2'd1:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_HALF-1:0]; end
+      default: begin proj_a = proj_mag[PROJ_HALF-1:0];      proj_b = proj_mag[PROJ_HALF-1:0]; end
+    endcase
+  end
+
+  always_comb begin
+    case (window.pairs)
+      9'd128:  proj_scaled = proj_power >> 7;
+      9'd64:   proj_scaled = proj_power >> 6;
+      default: proj_scaled = proj_power >> 5;
+    endcase
+    sum_final = sum;
+    if (proj_on) begin
+      sum_final = (POWER_W'(sum) > proj_scaled) ? NOISE_SUM_W'(POWER_W'(sum) - proj_scaled) : '0;
+    end
+  end
+
+  logic [1:0] proj_part_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proj_run           <= 1'b0;
+      proj_done          <= 1'b0;
+      proj_step          <= '0;
+      proj_part          <= '0;
+      proj_part_q        <= '0;
+      proj_product       <= '0;
+      proj_product_valid <= 1'b0;
+      proj_power         <= '0;
+    end else if (start) begin
+      proj_run           <= 1'b0;
+      proj_done          <= 1'b0;
+      proj_step          <= '0;
+      proj_part          <= '0;
+      proj_product_valid <= 1'b0;
+      proj_power         <= '0;
+    end else begin
+      if (proj_on && !proj_run && !proj_done && !diff_valid && !sq_valid && !pair_valid &&
+          (returned == (NOISE_PAIR_W + 1)'(window.pairs))) begin
+        proj_run  <= 1'b1;
+        proj_step <= '0;
+        proj_part <= '0;
+      end else if (proj_run) begin
+        if (proj_part == 2'd2) begin
+          proj_part <= '0;
+          proj_step <= proj_step + 1'b1;
+          if (proj_step == proj_last) begin
+            proj_run  <= 1'b0;
+            proj_done <= 1'b1;
+          end
+        end else begin
+          proj_part <= proj_part + 1'b1;
+        end
+      end
+      proj_product_valid <= proj_run;
+      proj_part_q        <= proj_part;
+      proj_product       <= proj_a * proj_b;
+      if (proj_product_valid) begin
+        case (proj_part_q)
+          2'd0:    proj_power <= proj_power + (POWER_W'(proj_product) << (2 * PROJ_HALF));
+          2'd1:    proj_power <= proj_power + (POWER_W'(proj_product) << (PROJ_HALF + 1));
+          default: proj_power <= proj_power + POWER_W'(proj_product);
+        endcase
       end
     end
   end

@@ -16,6 +16,7 @@ CONSTANTS = {
     2: (945, 217, 511, 217, 1110, 555),
 }
 MAX_CANDIDATES = 128
+PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
 
 
@@ -251,6 +252,7 @@ class ChannelEstimator:
             if not provisional:
                 self.tracked[lag] = (out[0], out[1], frame_num)
             taps.append((lag, out[0], out[1]))
+        sent = len(taps)
         if not taps:
             taps = [(0, 0, 0)]
         if provisional:
@@ -266,12 +268,21 @@ class ChannelEstimator:
         if residual is not None:
             first, count, scale = residual
             energy = 0
+            project = 0 < sent <= PROJECT_TAPS
+            along = [[0, 0] for _ in taps]
             for m in range(first, first + count):
                 sample = ring(m)
                 echo = header_echo(taps, m, bits)
                 for c in (0, 1):
                     diff = clamp((8 * sample[c] - echo[c] + 4) >> 3, 2047)
                     energy += diff * diff
+                    for t, (lag, _, _) in enumerate(taps):
+                        along[t][c] += -diff if bits[m - lag] else diff
+            # The error of each tap lies along its own header sequence, so
+            # that part of the residual is removed
+            if project:
+                power = sum(a * a + b * b for a, b in along)
+                energy = max(0, energy - (power >> (count.bit_length() - 1)))
             self.noise_var = min(65535, (energy * scale) >> 16)
         elif window is not None:
             first, pairs, scale = window
