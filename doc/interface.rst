@@ -419,6 +419,10 @@ The level and scale at each boundary are given in the table below.
    * - CIR tap (chest_hdrrm_tap)
      - 16-bit I and Q
      - 8 h, that is 1/8 ring LSB per unit.
+   * - Common phase (chest_hdrrm_phase)
+     - 12-bit I and Q
+     - A unit phasor at 1,024, the turn of the channel since the taps of the
+       previous frame (channel estimator specification, section 3.9).
    * - CIR load (chest_xf_load)
      - 16-bit words, exponent -3
      - Word n is the tap at lag n, so its value is h in ring LSB.
