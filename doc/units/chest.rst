@@ -8,7 +8,7 @@ Channel estimator (dld_chest)
 dld_chest estimates the channel impulse response (CIR) of each frame from its
 header. On a CH_STEP_CORR step it copies the received header k and the first
 L-1 samples after it from the frame ring into its window memory, and
-correlates the copy with the known header on 16 add/subtract lanes. Header
+correlates the copy with the known header on 32 add/subtract lanes. Header
 symbols are +1+j or -1-j, so the correlation needs no multiplier. The header's cyclic
 extensions make its aperiodic autocorrelation large at the PN period (165/420
 at lag 255 for PN420, 434/945 at lag 511 for PN945), so every path also shows
@@ -35,13 +35,13 @@ constants used throughout are listed in the table below.
 ========  =====  ===========  =========  ============  ====  ====  ====
 Mode      L      Pre (P)      Core (N)   Post          RM    RT    G
 ========  =====  ===========  =========  ============  ====  ====  ====
-PN420     420    82           255        83            2497  1248  27
-PN595     595    0            595        0             1762  881   38
-PN945     945    217          511        217           1110  555   60
+PN420     420    82           255        83            2497  1248  14
+PN595     595    0            595        0             1762  881   19
+PN945     945    217          511        217           1110  555   30
 ========  =====  ===========  =========  ============  ====  ====  ====
 
 RM is round(2^20 / L), RT is round(2^19 / L) and
-G = ceil(L / 16) is the number of lane groups.
+G = ceil(L / 32) is the number of lane groups.
 
 2. Ports
 ========
@@ -119,8 +119,8 @@ The correlation for lag l = 0 .. L-1 is
 
     q[l] = sum over n = 0 .. L-1 of r[n + l] b[n]
 
-and is exact in 22 bits per component. Lags are computed 16 at a time. Group
-g (g = 0 .. G-1) takes offsets m = 16 g + t for t = 0 .. L+14 in that order
+and is exact in 22 bits per component. Lags are computed 32 at a time. Group
+g (g = 0 .. G-1) takes offsets m = 32 g + t for t = 0 .. L+30 in that order
 from the copy, and offsets past 2L-2 enter as zero. They reach only lags at
 or past L, whose results are dropped. The ring must therefore hold offsets 0
 to 2L-2 of the frame (1,888 at PN945) when the step starts. The sum of
@@ -444,16 +444,19 @@ Window             1,889      24            Cleaned window or ring copy, 12-bit
 ===============
 
 The budget of a correlation step is 72,000 cycles, one correlation of 945
-lags by 945 terms on 16 lanes and the cancellation of up to 128 taps. The
-correlation takes G (L + 15) cycles from the copy (57,600 at PN945), never
+lags by 945 terms and the cancellation of up to 128 taps. The
+correlation takes G (L + 31) cycles from the copy (29,280 at PN945), never
 waits on the ring and builds the table of section 3.1 in the same pass. The
 copy before it reads 2L-1 ring words. The noise pass reads at most 434 words
 from pairs, or W words and W K tap list words from the header residual,
 each threshold takes one scan of L cycles, the cancellation makes at most
 K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
-cycles per tap. The cancellation alone takes 17,673 cycles at K = 128, so by
-these pass lengths a PN945 step stays within the budget up to about 85
-candidates.
+cycles per tap. The cancellation alone takes 17,673 cycles at K = 128. The
+correlator has 32 lanes so that a PN945 step stays within the budget for
+every candidate count the list accepts. By these pass lengths a step with
+128 candidates and the longest header residual (W = 128, 16,768 cycles)
+takes about 69,000 cycles with the ring port taking a request in 70% of
+cycles, and each doubling of the threshold adds one scan of L cycles.
 
 The step lengths logged by make test-chest_span, with the testbench's ring
 port taking a request in 70% of cycles, are listed in the table below. The
@@ -464,11 +467,11 @@ echo alone in the ring.
 =====================================  ===============  ===============
 Step                                   Table rebuilt    Table kept
 =====================================  ===============  ===============
-PN420 ring step                        13,633           13,627
-PN595 ring step                        25,593           25,606
-PN945 ring step                        61,823           61,790
-PN945 ring step, 120 candidates        78,173           78,101
-PN945 window step, echo at lag 944     61,406
+PN420 ring step                        8,204            8,226
+PN595 ring step                        14,278           14,257
+PN945 ring step                        33,460           33,520
+PN945 ring step, 120 candidates        49,818           49,827
+PN945 window step, echo at lag 944     33,088
 =====================================  ===============  ===============
 
 Other step lengths logged by make test-chest are given below.

@@ -51,7 +51,7 @@ module dld_chest_corr
 
   // Sequence position
   assign step_last   = step_t'(hdr_length) + step_t'(LANES - 2);
-  assign group_last  = ({group, LANE_W'(LANES - 1)} >= STEP_W'(hdr_length - 1'b1));
+  assign group_last  = ({group, LANE_W'(LANES - 1)} >= (GROUP_W + LANE_W)'(hdr_length - 1'b1));
   assign step_in_hdr = (step < step_t'(hdr_length));
   assign group_end   = (step == step_last);
   // Header bit of the next step looked up a cycle ahead

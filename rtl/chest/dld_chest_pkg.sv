@@ -9,8 +9,8 @@ package dld_chest_pkg;
   // ==========================================================================
   // Widths
   // ==========================================================================
-  localparam int unsigned LANES = 16;
-  localparam int unsigned LANE_W = 4;
+  localparam int unsigned LANES = 32;
+  localparam int unsigned LANE_W = 5;
   localparam int unsigned LAG_W = 10;
   localparam int unsigned CORR_W = 22;
   localparam int unsigned RES_W = 24;

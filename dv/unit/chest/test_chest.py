@@ -233,7 +233,8 @@ async def enable_cleared_mid_step(dut):
     h.load_ring(frame)
     word = fr.ring_frame(frame.hdr_base, frame.next_base, 0, 1)
     h.step_request = (CH_STEP_CORR, word)
-    await ClockCycles(dut.clk, 9000)
+    # Inside the correlation, which ends after about 7,500 cycles at PN420
+    await ClockCycles(dut.clk, 4000)
     h.enable = 0
     for _ in range(200):
         await RisingEdge(dut.clk)
