@@ -17,7 +17,7 @@ SUITES :=
 # The top-level suites come first, so that make -j starts the longest ones first
 include $(wildcard dv/top/suite.mk) $(sort $(wildcard dv/unit/*/suite.mk))
 
-.PHONY: all lint test speed coverage elab models bounds mutants mutant-proofs clean
+.PHONY: all lint test speed coverage elab models bounds mer-stages mutants mutant-proofs clean
 
 .DEFAULT_GOAL := all
 
@@ -76,6 +76,9 @@ models:
 
 bounds:
 	$(PYTHON) dv/model/bounds.py
+
+mer-stages:
+	$(PYTHON) dv/model/mer_stages.py
 
 # ============================================================================
 # Mutants: each row of dv/mutants/mutants.tsv against its catching test, and
