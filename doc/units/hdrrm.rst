@@ -116,7 +116,8 @@ with the shift arithmetic per component, exact in 36 bits per component.
 The phase q of header k+1 is the unit phasor of C by the steps of the
 channel estimator specification (section 3.9), dead zone included. The body
 of k+1 also reaches y_h[n] for n below the last tap lag, and it enters C as
-noise. The pass reads L ring words and takes about L + 20 cycles.
+noise. The pass reads L ring words and takes about L + 20 cycles when the
+ring takes a request every cycle.
 
 4.3 Body stream
 ---------------
