@@ -325,4 +325,36 @@ together. Each is settled as shown in the table below.
        below.
      - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
        top_causes_ts.noise_burst_aborts.
-
+   * - DR-20
+     - A carrier phase step of about 60 degrees between two frames just after
+       lock turned iteration 1, which equalizes with the previous frame's H,
+       and the tail restored from the next header region, so the decisions
+       and the cleaned window of iteration 2 failed (top_echo_modes_pn420, 0
+       of 6 16QAM packets).
+     - high
+     - The channel estimator measures the common phase of each provisional
+       step against the taps that the previous frame stored. Header removal
+       turns the first body load back by it and the decision window forward,
+       and turns the header k+1 region back by its own measured phase before
+       it restores the tail.
+     - chest.common_phase_step, hdrrm.common_phase_turns and
+       top_echo_modes_pn420, whose counted codewords now all converge (the
+       packet loss that remains is listed).
+   * - DR-21
+     - The header residual of the ring step counted the error that body data
+       leaves in the taps as noise, 2,425 against 1,012 at PN420 with a 0 dB
+       echo at lag 302.
+     - medium
+     - With one to eight taps the part of the residual along each tap's
+       header sequence is removed before the energy is scaled.
+     - chest.zero_db_echo_40us_pn420.
+   * - DR-22
+     - The cancellation grows with the square of the candidate count, so a
+       PN945 step with 120 candidates took 78,101 cycles against the
+       72,000-cycle budget.
+     - medium
+     - The correlator has 32 lanes, which halves the correlation at PN945 to
+       29,280 cycles, so a step with the full list of 128 candidates and the
+       longest header residual stays within the budget.
+     - chest_span.paired_candidates_pn945 (49,827 cycles) and the cycle
+       budget of the channel estimator specification.

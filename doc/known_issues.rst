@@ -22,19 +22,22 @@ top-level suites were run compiled by make test.
    * - Test
      - Reason
    * - top_echo_modes_pn420.echo_40us_modes_pn420
-     - The required 0 dB echo at 40 us at PN420 with two iterations: 0 of
-       6 16QAM and 16 of 18 64QAM packets of the counted frames arrive
-       correct (make test-top_echo_modes_pn420), while every unit boundary
-       matches the model. Before the front end gained its half-band filter
-       the same stream decoded every 64QAM packet and 2 of 6 16QAM ones,
-       and the 16QAM loss was traced to a carrier phase step of about 62
-       degrees between frames 4 and 5, just after lock, which iteration 1
-       and the cleaned window follow with the previous frame's H. The
-       present loss was not analysed again.
-   * - chest.zero_db_echo_40us_pn420
-     - The header-residual noise estimate of the ring step runs high when
-       the taps carry error from body data in the correlation: 2,425
-       against 1,012 at PN420 with a 0 dB echo at lag 302.
+     - The required 0 dB echo at 40 us at PN420 with two iterations: every
+       LDPC codeword of the counted frames now converges, and 18 of 18
+       64QAM packets arrive correct, but only 2 of 6 16QAM ones (make
+       test-top_echo_modes_pn420, with the common phase and before the
+       projected noise estimate and the 32 correlator lanes). The four
+       codewords before them, of the frames just after lock, fail: the
+       first frame has no H for iteration 1, and the next lies between two
+       headers each turned by about 60 degrees while acquisition's fine loop
+       settles. With both turns removed that frame still reaches only 8.5
+       dB in a model replay of the recorded ring, against 16.9 dB for the
+       counted frame, and its remaining loss was not traced.
+       The TS sync search then starts in the garbage of those codewords,
+       one packet leaves flagged and three leave misframed and unflagged,
+       as in the sync weakness of noise_burst_aborts. The carrier phase
+       step of about 60 degrees between the headers of frames 4 and 5 is
+       removed by the frame processing.
    * - top_causes_ts.noise_burst_aborts and outer.payload_sync_false_lock
      - After a noise burst the TS sync search hunts through clean decoded
        words, locks on a 0x47 pattern in the payload 70 bits off the packet
@@ -134,24 +137,25 @@ listed in the table below.
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
        iterations) gives 12.40 against 13.60, the long PN945 echo 9.54
        against 17.92. Doppler at 20 Hz gives 21.65 against 20.45 on
-       different fades. Model chain: 6.5 dB short on the dense channel
-       (make models).
+       different fades. Model chain from ideal samples (make mer-stages):
+       dense 9.68 against 16.74, every other channel within 0.5 dB.
      - The front end now filters the input with a half-band ahead of the
        resampler and acquisition holds the AGC over each header, which
        closed the AWGN and two-path gaps (3 dB of folded noise and about
-       0.6 dB of AGC pumping). On the long PN945 echo the loss lies in the
-       frame processing: the model chain from ideal samples gives 11.2 to
-       12.2 dB against 15.6 to 16.1. On the 0 dB echo the first two frames
-       after lock are about 2.5 dB low while the second iteration starts.
-       The Doppler figure compares different fades and is not like for
-       like. At a tap threshold factor of 64 the -15 dB path at lag 71 of
-       the dense profile is missed.
-   * - Channel estimator step within 72,000 cycles at PN945
-     - 61,823 cycles with two paths, 78,101 with 120 candidates (make
-       test-chest_span)
-     - The successive-cancellation sweeps take K + 1 passes of K + 9 cycles
-       for K candidates, so beyond about 85 candidates the step exceeds
-       its budget.
+       0.6 dB of AGC pumping). From ideal samples the model chain matches
+       the floating-point chain on the long PN945 echo (17.88 against 17.48)
+       and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
+       these channels lies ahead of the frame processing or in the frames
+       after lock. The top-level figures were measured before the common
+       phase and the projected noise estimate, and the run of the long echo
+       after them is given in the verification plan where it finished. On
+       the dense profile the whole gap is the tap threshold: at a factor of
+       4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
+       the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
+       reset value and the tests' configuration were not changed. The
+       floating-point chain averages its estimate over the whole run and
+       thresholds on the true noise, so it is a bound, not the same
+       algorithm.
 
 Features not built
 ==================
@@ -165,11 +169,17 @@ Weaknesses
 The weaknesses below were found by the unit testbenches, the top-level
 testbench, synthesis or reasoning.
 
-* Carrier: the frame processing has no carrier correction of its own, so the
-  decode holds only while the residual offset that acquisition leaves stays
-  below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
-  at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
-  coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
+* Carrier: the frame processing removes the common phase between
+  consecutive headers (a phase step or the turn of a residual offset) from
+  iteration 1 and from the restored tail, but not the turn within a body.
+  On the 0 dB echo at PN420 with two iterations (16QAM, make mer-stages) a
+  62-degree step costs nothing (13.52 against 13.50 dB), while a residual
+  offset of 50 Hz gives 12.33 dB and one of 100 Hz 9.96 dB, where 16QAM
+  fails (8.5 dB at 100 Hz before the change). The body phase is taken from header k
+  alone, because a step and an offset look alike at the next header, and a
+  turn ramped across the body would need a phase generator per sample. The
+  medium and alias stages can recover a coarse error of at most 44 kHz at
+  PN420 and 22 kHz at PN595 and PN945.
 * Reset values: MODE.TDI_M resets to 240 and is used only while
   CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
   resets set.
@@ -225,8 +235,10 @@ testbench, synthesis or reasoning.
   steering change. Only the first front-end loss within 1,023 symbols is marked.
 * Channel estimator: when no header pairs lie clear of every data echo,
   the noise comes from the last W header samples less the header echo
-  synthesized from the taps, which reads high when the taps carry error
-  from body data (listed above). When no window fits at all the noise
+  synthesized from the taps. With one to eight taps the error of the taps
+  is projected out, which leaves the estimate low by about K / W. With more
+  than eight taps the residual still counts the taps' error from body data
+  as noise. When no window fits at all the noise
   variance keeps its value, which is zero after reset. That residual pass
   reads every tap for each sample, about W(K + 3) cycles for K taps (up to
   about 8,400 at K = 128). In the last synthesis run the unit's worst path
