@@ -479,8 +479,8 @@ Other step lengths logged by make test-chest are given below.
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 window step, window held before  12,428
-CIR load, engine ready 40% of cycles   9,422
+PN420 window step, window held before  7,001
+CIR load, engine ready 40% of cycles   9,341
 =====================================  =======
 
 10. Limitations
