@@ -506,10 +506,11 @@ The limitations known at this stage are listed below.
   at lag 302 at PN420 those pairs reach the previous body, and the 64QAM
   decision errors at 25 dB would raise the estimate far above the noise.
 - Iteration 1 and the data echo of the cleaned window use the H of the
-  previous frame. A common phase step between two frames, such as the fine
-  carrier loop of acquisition makes just after lock, then spoils the
-  decisions and the cleaned window, and the window step gives worse taps and
-  a higher noise estimate than the ring step of the same frame.
+  previous frame, turned by the common phase of section 3.9. A change of the
+  channel other than a common turn, or a frame whose previous taps were not
+  stored, still spoils the decisions and the cleaned window, and the window
+  step then gives worse taps and a higher noise estimate than the ring step
+  of the same frame. The turn within a body is not removed.
 - The noise variance is not estimated at PN595.
 - With two iterations the taps of iteration 1 are continued from the
   previous window step but are not stored, so a frame whose window step is
