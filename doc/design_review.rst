@@ -337,7 +337,9 @@ together. Each is settled as shown in the table below.
        turns the first body load back by it and the decision window forward,
        and turns the header k+1 region back by its own measured phase before
        it restores the tail.
-     - chest.common_phase_step, hdrrm.common_phase_turns and
+     - chest.common_phase_step, hdrrm.common_phase_turns, make models
+       (test_phase_step_echo_40us_pn420, which the chain without the remedy
+       fails at 3.89 and 9.65 dB against 13.05 and 13.51) and
        top_echo_modes_pn420, whose counted codewords now all converge (the
        packet loss that remains is listed).
    * - DR-21

@@ -290,6 +290,39 @@ def test_fixed_chain_echo_40us_pn420():
         assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
 
 
+def test_phase_step_echo_40us_pn420():
+    # A carrier phase step of 62 degrees at the start of header 2 reaches the
+    # tail restored into body 1 and iteration 1 of frame 2, so frames 1 to 3
+    # must each stay within 0.5 dB of the same stream without the step
+    mode = tx.TxMode(tdi_m=1, hdr_mode=0)
+    sender = tx.Transmitter(mode, seed=7)
+    symbols = sender.symbols(4)
+    rng = np.random.default_rng(7)
+    received = channel.awgn(channel.multipath(symbols, "echo_40us", sps=1), 25.0, rng, sps=1,
+                            symbol_power=1.0)
+    length = tables.HDR_LEN[0] + tables.BODY_LEN
+    sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(4)]
+    step = np.where(np.arange(received.size) >= 2 * length, np.exp(1j * np.deg2rad(62.0)), 1.0)
+    figures = []
+    for stream in (received, received * step):
+        samples = np.clip(np.round(np.stack([stream.real, stream.imag], axis=1) * RING_LEVEL),
+                          -2048, 2047).astype(int)
+        config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0, two_iter=1,
+                                   qam=mode.qam)
+        fixed = chain.FrameChain(0, config)
+        mers = []
+        for f in range(4):
+            result = fixed.frame(samples, f * length, f)
+            data = np.array([re + 1j * im for re, im, _ in result.symbols[tables.SI_LEN:]]) / 4096
+            mers.append(10 * np.log10(np.mean(np.abs(sent[f]) ** 2) /
+                                      np.mean(np.abs(data - sent[f]) ** 2)))
+        figures.append(mers)
+    print("echo_40us PN420 two iterations, MER dB without and with a 62-degree step: " +
+          " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(*figures)))
+    for f in (1, 2, 3):
+        assert figures[1][f] > figures[0][f] - MER_MARGIN_DB, (f, figures)
+
+
 # ============================================================================
 # Single carrier
 # ============================================================================
