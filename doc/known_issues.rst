@@ -23,21 +23,19 @@ top-level suites were run compiled by make test.
      - Reason
    * - top_echo_modes_pn420.echo_40us_modes_pn420
      - The required 0 dB echo at 40 us at PN420 with two iterations: every
-       LDPC codeword of the counted frames now converges, and 18 of 18
-       64QAM packets arrive correct, but only 2 of 6 16QAM ones (make
-       test-top_echo_modes_pn420, with the common phase and before the
-       projected noise estimate and the 32 correlator lanes). The four
-       codewords before them, of the frames just after lock, fail: the
-       first frame has no H for iteration 1, and the next lies between two
-       headers each turned by about 60 degrees while acquisition's fine loop
-       settles. With both turns removed that frame still reaches only 8.5
-       dB in a model replay of the recorded ring, against 16.9 dB for the
-       counted frame, and its remaining loss was not traced.
-       The TS sync search then starts in the garbage of those codewords,
-       one packet leaves flagged and three leave misframed and unflagged,
-       as in the sync weakness of noise_burst_aborts. The carrier phase
-       step of about 60 degrees between the headers of frames 4 and 5 is
-       removed by the frame processing.
+       LDPC codeword of the counted frames converges and every packet that
+       leaves is correct (20 of 20, none flagged), with 18 of 18 64QAM
+       packets, but only 2 of the 6 16QAM ones arrive (make
+       test-top_echo_modes_pn420, every unit boundary matching the model).
+       The four codewords before them, of the frames just after lock, fail,
+       and the TS sync search that starts in their output locks only two
+       packets into the counted frame. The first frame after lock has no H
+       for iteration 1, and the next lies between two headers each turned
+       by about 60 degrees while acquisition's fine loop settles. With both
+       turns removed that frame still reaches only 8.5 dB in a model replay
+       of the recorded ring, against 16.9 dB for the counted frame, and its
+       remaining loss was not traced. The carrier phase steps themselves
+       are removed by the frame processing.
    * - top_causes_ts.noise_burst_aborts and outer.payload_sync_false_lock
      - After a noise burst the TS sync search hunts through clean decoded
        words, locks on a 0x47 pattern in the payload 70 bits off the packet
@@ -72,9 +70,15 @@ top-level suites were run compiled by make test.
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
-       of 24 correct), while every unit boundary matches the model. On this
-       channel the chain's MER is about 8 dB short of floating point (make
-       mer), so the margin is thin. The one-iteration case passes.
+       of 24 correct, make test-top_echo945_two_iter), while every unit
+       boundary matches the model. The echo leaves no noise window in the
+       ring, so the noise comes from the pairs of the cleaned window, which
+       hold the decision errors of iteration 1. In the first frames after
+       lock they read 46,318, 44,042, 5,525 and 5,353 against 870 once the
+       decisions settle (model replay of the recorded ring), and the MMSE
+       weights of those frames are regularized far too much (12.7 dB
+       against 17.7 to 20.0 dB by their own decisions). The one-iteration
+       case passes.
 
    * - rx.lock_100ppm_fast_plus_150khz
      - The receiver unit test with the tuner 100 ppm fast at +150 kHz ends
@@ -135,8 +139,10 @@ listed in the table below.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
-       iterations) gives 12.40 against 13.60, the long PN945 echo 9.54
-       against 17.92. Doppler at 20 Hz gives 21.65 against 20.45 on
+       iterations) gives 12.40 against 13.60 (not run again). The long
+       PN945 echo gives 14.35 against 17.92 (12.86, 13.08 and 17.12 per
+       frame), where it gave 9.54 before the common phase and the 32
+       correlator lanes. Doppler at 20 Hz gives 21.65 against 20.45 on
        different fades. Model chain from ideal samples (make mer-stages):
        dense 9.68 against 16.74, every other channel within 0.5 dB.
      - The front end now filters the input with a half-band ahead of the
@@ -146,9 +152,9 @@ listed in the table below.
        the floating-point chain on the long PN945 echo (17.88 against 17.48)
        and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
        these channels lies ahead of the frame processing or in the frames
-       after lock. The top-level figures were measured before the common
-       phase and the projected noise estimate, and the run of the long echo
-       after them is given in the verification plan where it finished. On
+       after lock. On the long echo the first two frames lose most: their
+       noise comes from the cleaned window, which holds the decision
+       errors of iteration 1 (listed with top_echo945_two_iter). On
        the dense profile the whole gap is the tap threshold: at a factor of
        4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
        the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
