@@ -22,19 +22,20 @@ top-level suites were run compiled by make test.
    * - Test
      - Reason
    * - top_echo_modes_pn420.echo_40us_modes_pn420
-     - The required 0 dB echo at 40 us at PN420 with two iterations: 0 of
-       6 16QAM and 16 of 18 64QAM packets of the counted frames arrive
-       correct (make test-top_echo_modes_pn420), while every unit boundary
-       matches the model. Before the front end gained its half-band filter
-       the same stream decoded every 64QAM packet and 2 of 6 16QAM ones,
-       and the 16QAM loss was traced to a carrier phase step of about 62
-       degrees between frames 4 and 5, just after lock, which iteration 1
-       and the cleaned window follow with the previous frame's H. The
-       present loss was not analysed again.
-   * - chest.zero_db_echo_40us_pn420
-     - The header-residual noise estimate of the ring step runs high when
-       the taps carry error from body data in the correlation: 2,425
-       against 1,012 at PN420 with a 0 dB echo at lag 302.
+     - The required 0 dB echo at 40 us at PN420 with two iterations: every
+       LDPC codeword of the counted frames converges and every packet that
+       leaves is correct (20 of 20, none flagged), with 18 of 18 64QAM
+       packets, but only 2 of the 6 16QAM ones arrive (make
+       test-top_echo_modes_pn420, every unit boundary matching the model).
+       The four codewords before them, of the frames just after lock, fail,
+       and the TS sync search that starts in their output locks only two
+       packets into the counted frame. The first frame after lock has no H
+       for iteration 1, and the next lies between two headers each turned
+       by about 60 degrees while acquisition's fine loop settles. With both
+       turns removed that frame still reaches only 8.5 dB in a model replay
+       of the recorded ring, against 16.9 dB for the counted frame, and its
+       remaining loss was not traced. The carrier phase steps themselves
+       are removed by the frame processing.
    * - top_codeword_fail.codeword_fails_are_flagged
      - A noise burst 20 dB above the signal over one body. The SI now fails
        and the failing codewords leave flagged (6 flagged, no wrong
@@ -56,9 +57,15 @@ top-level suites were run compiled by make test.
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
-       of 24 correct), while every unit boundary matches the model. On this
-       channel the chain's MER is about 8 dB short of floating point (make
-       mer), so the margin is thin. The one-iteration case passes.
+       of 24 correct, make test-top_echo945_two_iter), while every unit
+       boundary matches the model. The echo leaves no noise window in the
+       ring, so the noise comes from the pairs of the cleaned window, which
+       hold the decision errors of iteration 1. In the first frames after
+       lock they read 46,318, 44,042, 5,525 and 5,353 against 870 once the
+       decisions settle (model replay of the recorded ring), and the MMSE
+       weights of those frames are regularized far too much (12.7 dB
+       against 17.7 to 20.0 dB by their own decisions). The one-iteration
+       case passes.
 
    * - rx.lock_100ppm_fast_plus_150khz
      - The receiver unit test with the tuner 100 ppm fast at +150 kHz ends
@@ -135,26 +142,29 @@ listed in the table below.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
-       iterations) gives 12.40 against 13.60, the long PN945 echo 9.54
-       against 17.92. Doppler at 20 Hz gives 21.65 against 20.45 on
-       different fades. Model chain: 6.5 dB short on the dense channel
-       (make models).
+       iterations) gives 12.40 against 13.60 (not run again). The long
+       PN945 echo gives 14.35 against 17.92 (12.86, 13.08 and 17.12 per
+       frame), where it gave 9.54 before the common phase and the 32
+       correlator lanes. Doppler at 20 Hz gives 21.65 against 20.45 on
+       different fades. Model chain from ideal samples (make mer-stages):
+       dense 9.68 against 16.74, every other channel within 0.5 dB.
      - The front end now filters the input with a half-band ahead of the
        resampler and acquisition holds the AGC over each header, which
        closed the AWGN and two-path gaps (3 dB of folded noise and about
-       0.6 dB of AGC pumping). On the long PN945 echo the loss lies in the
-       frame processing: the model chain from ideal samples gives 11.2 to
-       12.2 dB against 15.6 to 16.1. On the 0 dB echo the first two frames
-       after lock are about 2.5 dB low while the second iteration starts.
-       The Doppler figure compares different fades and is not like for
-       like. At a tap threshold factor of 64 the -15 dB path at lag 71 of
-       the dense profile is missed.
-   * - Channel estimator step within 72,000 cycles at PN945
-     - 61,823 cycles with two paths, 78,101 with 120 candidates (make
-       test-chest_span)
-     - The successive-cancellation sweeps take K + 1 passes of K + 9 cycles
-       for K candidates, so beyond about 85 candidates the step exceeds
-       its budget.
+       0.6 dB of AGC pumping). From ideal samples the model chain matches
+       the floating-point chain on the long PN945 echo (17.88 against 17.48)
+       and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
+       these channels lies ahead of the frame processing or in the frames
+       after lock. On the long echo the first two frames lose most: their
+       noise comes from the cleaned window, which holds the decision
+       errors of iteration 1 (listed with top_echo945_two_iter). On
+       the dense profile the whole gap is the tap threshold: at a factor of
+       4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
+       the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
+       reset value and the tests' configuration were not changed. The
+       floating-point chain averages its estimate over the whole run and
+       thresholds on the true noise, so it is a bound, not the same
+       algorithm.
 
 Features not built
 ==================
@@ -168,11 +178,17 @@ Weaknesses
 The weaknesses below were found by the unit testbenches, the top-level
 testbench, synthesis or reasoning.
 
-* Carrier: the frame processing has no carrier correction of its own, so the
-  decode holds only while the residual offset that acquisition leaves stays
-  below about 100 Hz. A model run gives an MER of 13.6 dB at 75 Hz and 7.9 dB
-  at 150 Hz, where 16QAM fails. The medium and alias stages can recover a
-  coarse error of at most 44 kHz at PN420 and 22 kHz at PN595 and PN945.
+* Carrier: the frame processing removes the common phase between
+  consecutive headers (a phase step or the turn of a residual offset) from
+  iteration 1 and from the restored tail, but not the turn within a body.
+  On the 0 dB echo at PN420 with two iterations (16QAM, make mer-stages) a
+  62-degree step costs nothing (13.52 against 13.50 dB), while a residual
+  offset of 50 Hz gives 12.33 dB and one of 100 Hz 9.96 dB, where 16QAM
+  fails (8.5 dB at 100 Hz before the change). The body phase is taken from header k
+  alone, because a step and an offset look alike at the next header, and a
+  turn ramped across the body would need a phase generator per sample. The
+  medium and alias stages can recover a coarse error of at most 44 kHz at
+  PN420 and 22 kHz at PN595 and PN945.
 * Reset values: MODE.TDI_M resets to 240 and is used only while
   CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
   resets set.
@@ -237,8 +253,10 @@ testbench, synthesis or reasoning.
   steering change. Only the first front-end loss within 1,023 symbols is marked.
 * Channel estimator: when no header pairs lie clear of every data echo,
   the noise comes from the last W header samples less the header echo
-  synthesized from the taps, which reads high when the taps carry error
-  from body data (listed above). When no window fits at all the noise
+  synthesized from the taps. With one to eight taps the error of the taps
+  is projected out, which leaves the estimate low by about K / W. With more
+  than eight taps the residual still counts the taps' error from body data
+  as noise. When no window fits at all the noise
   variance keeps its value, which is zero after reset. That residual pass
   reads every tap for each sample, about W(K + 3) cycles for K taps (up to
   about 8,400 at K = 128). In the last synthesis run the unit's worst path

@@ -8,7 +8,7 @@ Channel estimator (dld_chest)
 dld_chest estimates the channel impulse response (CIR) of each frame from its
 header. On a CH_STEP_CORR step it copies the received header k and the first
 L-1 samples after it from the frame ring into its window memory, and
-correlates the copy with the known header on 16 add/subtract lanes. Header
+correlates the copy with the known header on 32 add/subtract lanes. Header
 symbols are +1+j or -1-j, so the correlation needs no multiplier. The header's cyclic
 extensions make its aperiodic autocorrelation large at the PN period (165/420
 at lag 255 for PN420, 434/945 at lag 511 for PN945), so every path also shows
@@ -17,7 +17,10 @@ strongest candidates against an autocorrelation table that it computes from
 the loaded header. The surviving taps, at most 128, are tracked across frames
 by a first-order IIR filter per lag and leave toward hdrrm as a tap stream.
 The same step estimates the noise variance from the periodic part of the
-header where no path disturbs it, and the SNR from the tap power.
+header where no path disturbs it, and the SNR from the tap power. In a
+two-iteration frame it also measures the common phase that the channel has
+turned through since the previous frame, which hdrrm removes from iteration
+1 (section 3.9).
 
 On a CH_STEP_CFR_LOAD step the unit streams the current tap list into the
 transform engine as a 3,780-word CIR for the CFR transform. On a
@@ -32,13 +35,13 @@ constants used throughout are listed in the table below.
 ========  =====  ===========  =========  ============  ====  ====  ====
 Mode      L      Pre (P)      Core (N)   Post          RM    RT    G
 ========  =====  ===========  =========  ============  ====  ====  ====
-PN420     420    82           255        83            2497  1248  27
-PN595     595    0            595        0             1762  881   38
-PN945     945    217          511        217           1110  555   60
+PN420     420    82           255        83            2497  1248  14
+PN595     595    0            595        0             1762  881   19
+PN945     945    217          511        217           1110  555   30
 ========  =====  ===========  =========  ============  ====  ====  ====
 
 RM is round(2^20 / L), RT is round(2^19 / L) and
-G = ceil(L / 16) is the number of lane groups.
+G = ceil(L / 32) is the number of lane groups.
 
 2. Ports
 ========
@@ -66,6 +69,7 @@ fring_chest_rd_data        in   dld_cplx12_t        Received sample.
 chest_hdrrm_tap_valid      out  logic               Tap valid.
 hdrrm_chest_tap_ready      in   logic               Tap taken.
 chest_hdrrm_tap            out  dld_tap_t           Tap lag, value and last flag.
+chest_hdrrm_phase          out  dld_cplx12_t        Common phase, 1,024 per unit (section 3.9).
 hdrrm_chest_win_valid      in   logic               Iteration-2 window word valid.
 chest_hdrrm_win_ready      out  logic               Window word taken (section 4).
 hdrrm_chest_win_data       in   dld_cplx16_t        Window word, in sample LSB.
@@ -115,8 +119,8 @@ The correlation for lag l = 0 .. L-1 is
 
     q[l] = sum over n = 0 .. L-1 of r[n + l] b[n]
 
-and is exact in 22 bits per component. Lags are computed 16 at a time. Group
-g (g = 0 .. G-1) takes offsets m = 16 g + t for t = 0 .. L+14 in that order
+and is exact in 22 bits per component. Lags are computed 32 at a time. Group
+g (g = 0 .. G-1) takes offsets m = 32 g + t for t = 0 .. L+30 in that order
 from the copy, and offsets past 2L-2 enter as zero. They reach only lags at
 or past L, whose results are dropped. The ring must therefore hold offsets 0
 to 2L-2 of the frame (1,888 at PN945) when the step starts. The sum of
@@ -209,11 +213,23 @@ PN945    32    913    2,048
 
 RN is round(2^16 / W). For each sample the unit reads every tap from the tap
 list memory of section 8 and the header bit at m - lag, then the sample, so
-the pass takes about W (K + 3) cycles for K taps. The residual also holds
-the error of the taps. In the ring step the body data in the correlation
-window disturbs the taps, so the estimate there runs high. With a 0 dB echo
-at lag 302 at PN420 and 25 dB SNR, make test-chest
-(zero_db_echo_40us_pn420) reads 2,425 against a noise variance of 1,012.
+the pass takes about W (K + 3) cycles for K taps.
+
+The residual also holds the error of the taps, which in the ring step comes
+mostly from the body data in the correlation window. The error of a tap adds
+its header sequence to the residual, so with 1 to 8 taps that part is
+projected out. For each tap j, with d[m] the clamped residual,
+
+    c_j = sum over the W samples of d[m] s, s = b[m - lag_j]
+
+per component, and S2 is replaced by max(0, S2 - (P >> log2(W))), where P is
+the sum over the taps of c_re^2 + c_im^2. The sums are exact. The removal
+also takes K of the 2W noise terms, so the estimate is low by about K / W.
+With more than 8 taps the residual is used as it is. The squares take three
+10-bit partial products each on one multiplier, about 6 K + 4 cycles at the
+end of the pass. With a 0 dB echo at lag 302 at PN420 and 25 dB SNR, make
+test-chest (zero_db_echo_40us_pn420) reads 823 against a noise variance of
+1,012, where the residual alone read 2,425.
 
 3.4 Threshold and candidates
 ----------------------------
@@ -312,6 +328,43 @@ so the result can be off by up to 0.52 dB. The step completes, with
 chest_fseq_done, once the SNR is written, about eight cycles after the last
 tap is taken.
 
+3.9 Common phase
+----------------
+
+Iteration 1 of a two-iteration frame equalizes with the H of the taps that
+the previous frame stored, so a carrier phase step or a residual carrier
+offset between the two frames turns the whole iteration, its decisions and
+the data echo of the cleaned window. A provisional step therefore measures
+that turn. Over every picked lag whose tracked value is valid with frame
+number frame_num - 1, with n the new value of section 3.6 before the IIR and
+o the stored value, each component first shifted right arithmetically by 4,
+
+    C = sum of n conj(o)
+
+which is exact in 34 bits per component. The common phase p is the unit
+phasor of C, 1,024 per unit in 12-bit I and Q, formed by the steps below.
+All shifts are arithmetic.
+
+1. C = 0 gives p = (1,024, 0).
+2. Both components of C are shifted right by the smallest s that leaves the
+   larger magnitude below 2^14, giving (x, y). When x is negative, x and y
+   are negated and the start vector (u, v) is (-9,947, 0), otherwise
+   (9,947, 0).
+3. Twelve steps i = 0 .. 11 are made. When y >= 0, x, y = x + (y >> i),
+   y - (x >> i) and u, v = u - (v >> i), v + (u >> i). Otherwise the signs
+   of the four shifted terms are reversed.
+4. p = ((u + 8) >> 4, (v + 8) >> 4). A result with a positive real part
+   and an imaginary part from -31 to 31 is replaced by (1,024, 0), so that
+   estimation noise turns nothing.
+
+9,947 is round(2^14 / K) with K the gain of the twelve steps, so abs(p) is
+1,024 within 2. The phase is driven on chest_hdrrm_phase from the end of the
+step until the next provisional step and is (1,024, 0) after reset. Other
+steps leave it unchanged. The four products of each continued tap share one
+12-bit multiplier, and the twelve steps add about 15 cycles to the step.
+Header removal applies the phase (header removal specification, section
+4.4), and its own phase of header k+1 is formed by the same steps.
+
 4. Window correlation step
 ==========================
 
@@ -391,16 +444,19 @@ Window             1,889      24            Cleaned window or ring copy, 12-bit
 ===============
 
 The budget of a correlation step is 72,000 cycles, one correlation of 945
-lags by 945 terms on 16 lanes and the cancellation of up to 128 taps. The
-correlation takes G (L + 15) cycles from the copy (57,600 at PN945), never
+lags by 945 terms and the cancellation of up to 128 taps. The
+correlation takes G (L + 31) cycles from the copy (29,280 at PN945), never
 waits on the ring and builds the table of section 3.1 in the same pass. The
 copy before it reads 2L-1 ring words. The noise pass reads at most 434 words
 from pairs, or W words and W K tap list words from the header residual,
 each threshold takes one scan of L cycles, the cancellation makes at most
 K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
-cycles per tap. The cancellation alone takes 17,673 cycles at K = 128, so by
-these pass lengths a PN945 step stays within the budget up to about 85
-candidates.
+cycles per tap. The cancellation alone takes 17,673 cycles at K = 128. The
+correlator has 32 lanes so that a PN945 step stays within the budget for
+every candidate count the list accepts. By these pass lengths a step with
+128 candidates and the longest header residual (W = 128, 16,768 cycles)
+takes about 69,000 cycles with the ring port taking a request in 70% of
+cycles, and each doubling of the threshold adds one scan of L cycles.
 
 The step lengths logged by make test-chest_span, with the testbench's ring
 port taking a request in 70% of cycles, are listed in the table below. The
@@ -411,11 +467,11 @@ echo alone in the ring.
 =====================================  ===============  ===============
 Step                                   Table rebuilt    Table kept
 =====================================  ===============  ===============
-PN420 ring step                        13,633           13,627
-PN595 ring step                        25,593           25,606
-PN945 ring step                        61,823           61,790
-PN945 ring step, 120 candidates        78,173           78,101
-PN945 window step, echo at lag 944     61,406
+PN420 ring step                        8,204            8,226
+PN595 ring step                        14,278           14,257
+PN945 ring step                        33,460           33,520
+PN945 ring step, 120 candidates        49,818           49,827
+PN945 window step, echo at lag 944     33,088
 =====================================  ===============  ===============
 
 Other step lengths logged by make test-chest are given below.
@@ -423,8 +479,8 @@ Other step lengths logged by make test-chest are given below.
 =====================================  =======
 Step                                   Cycles
 =====================================  =======
-PN420 window step, window held before  12,428
-CIR load, engine ready 40% of cycles   9,422
+PN420 window step, window held before  7,001
+CIR load, engine ready 40% of cycles   9,341
 =====================================  =======
 
 10. Limitations
@@ -450,10 +506,11 @@ The limitations known at this stage are listed below.
   at lag 302 at PN420 those pairs reach the previous body, and the 64QAM
   decision errors at 25 dB would raise the estimate far above the noise.
 - Iteration 1 and the data echo of the cleaned window use the H of the
-  previous frame. A common phase step between two frames, such as the fine
-  carrier loop of acquisition makes just after lock, then spoils the
-  decisions and the cleaned window, and the window step gives worse taps and
-  a higher noise estimate than the ring step of the same frame.
+  previous frame, turned by the common phase of section 3.9. A change of the
+  channel other than a common turn, or a frame whose previous taps were not
+  stored, still spoils the decisions and the cleaned window, and the window
+  step then gives worse taps and a higher noise estimate than the ring step
+  of the same frame. The turn within a body is not removed.
 - The noise variance is not estimated at PN595.
 - With two iterations the taps of iteration 1 are continued from the
   previous window step but are not stored, so a frame whose window step is
