@@ -326,3 +326,31 @@ together. Each is settled as shown in the table below.
      - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
        top_causes_ts.noise_burst_aborts.
 
+   * - DR-20
+     - One frame whose SI is decided with another M, as a noise burst that
+       passes both SI conditions can give, restarts the deinterleaver twice,
+       once to the wrong M and once back, and loses up to 2,652 x M symbols
+       each time.
+     - medium
+     - A new M is taken only once EQ.SI_M_CONFIRM frames in a row have given
+       it (reset value 2), while the constellation and rate follow each
+       frame's SI. A real change of M then costs one more frame.
+     - eq_rules.si_m_confirm and top_modechg_m.
+   * - DR-21
+     - The iteration-1 slice returned 0 in 32QAM and 4QAM-NR in both carrier
+       modes, so iteration 2 cancelled no data echo and the 0 dB echo at
+       40 us got no second iteration in these constellations.
+     - medium
+     - The slice decides the 32QAM cross and slices 4QAM-NR symbols as 4QAM,
+       in the slice pass of both carrier modes.
+     - eq_rules.slice_pass_cross_and_nr, eq_sc.sc_slice_pass,
+       top_echo_two_iter_qam32 and top_echo_two_iter_nr.
+   * - DR-22
+     - The result exponent of a multiply by H wrapped once the window and H
+       exponents summed past 19, so the data echo of iteration 2 took a
+       wrong scale with no flag.
+     - medium
+     - The result exponent saturates to the range of the exponent field, and
+       the words are shifted by the difference, so their value is kept
+       (equalizer specification, section 9.3).
+     - eq_rules.mul_h_exponent_limits.

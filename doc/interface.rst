@@ -308,17 +308,22 @@ ends its last codeword at the change loses no packet. With two reconstruction
 iterations, iteration 1 slices every data symbol in the constellation of the
 frame it was mapped in (equalizer specification, section 9.2).
 
-A new M restarts the time deinterleaver at the first data symbol of the frame
-that carries it, and so does a new carrier mode. The restart runs as after
-an AXI error. Open bursts complete and every response is collected, the
+A new M restarts the time deinterleaver, and so does a new carrier mode. A
+new carrier mode is taken at the first data symbol of the frame that carries
+it. A new M found by the SI is taken only in the EQ.SI_M_CONFIRM-th frame in
+a row whose SI gives it, so that one wrongly decided SI never restarts the
+deinterleaver, while the constellation and rate follow the SI of every
+frame (equalizer specification, section 6.1). The restart runs as after an
+AXI error. Open bursts complete and every response is collected, the
 contents are discarded, CNT_TDI_RESTART counts one and the TDI_RESTART cause
-is raised. The frame that carries the change begins the new fill, and the
+is raised. The frame that takes the change begins the new fill, and the
 first output, 2,652 x M symbols later, is the first data symbol mapped in
 that frame, with a discontinuity. The symbols of earlier frames still held
 are lost, so their codewords are dropped as partial ones or never start, and
 no packet is delivered from them. The transmitter is expected to restart its
-interleaver at the same frame. RX_MODE.TDI_M shows the M of the last decided
-frame.
+interleaver at the first frame of the new M, so at the reset value of
+EQ.SI_M_CONFIRM the data mapped in that frame is lost as well. RX_MODE.TDI_M
+shows the M in use.
 
 The header mode is not carried in the SI. A change on air is followed through
 a loss of frame sync. Acquisition misses the header at the expected position

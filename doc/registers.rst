@@ -55,7 +55,7 @@ Offset   Name             Access  Reset         Content
 0x030    ACQ_CARRIER      RW      0x00000084    Carrier loop gains
 0x034    ACQ_TIMING       RW      0x000000A6    Timing loop gains
 0x038    CHEST            RW      0x00000340    Channel estimator
-0x03C    EQ               RW      0x00000100    SI decision threshold
+0x03C    EQ               RW      0x00020100    SI threshold and M confirmation
 0x040    TDI_BASE         RW      0x00000000    Deinterleaver DRAM base
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
 0x048    DEMAP            RW      0x00000004    Codeword phase search
@@ -323,7 +323,17 @@ CHEST     7:0      THRESH_FACTOR   RW      64      Tap threshold over the noise 
 CHEST     11:8     IIR_SHIFT       RW      3       Tap tracking IIR shift.
 CHEST     12       TRACK_ENABLE    RW      0       Tap tracking across frames.
 EQ        15:0     SI_THRESH       RW      0x0100  Minimum SI correlation.
+EQ        17:16    SI_M_CONFIRM    RW      2       Frames in a row to confirm a new M.
 ========  =======  ==============  ======  ======  ===================================
+
+SI_M_CONFIRM is the number of frames in a row whose SI must give a new M
+before the receiver takes it, which guards the deinterleaver against one
+wrongly decided SI. The constellation and rate follow the SI of each frame.
+The values 0 and 1 take a new M in the first frame whose SI gives it, and
+the first M found after a reset or an enable is always taken at once. With
+the reset value a real change of M costs the frame before the one in which
+it is taken. The field has no effect in the small build, whose M is 240
+(equalizer specification, section 6.1).
 
 TDI_BASE and TDI_ERR
 ~~~~~~~~~~~~~~~~~~~~

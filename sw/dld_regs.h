@@ -180,6 +180,8 @@
 
 #define DLD_EQ_SI_THRESH_MASK                0x0000FFFFu
 #define DLD_EQ_SI_THRESH_SHIFT               0u
+#define DLD_EQ_SI_M_CONFIRM_MASK             0x00030000u
+#define DLD_EQ_SI_M_CONFIRM_SHIFT            16u
 
 #define DLD_TDI_BASE_DRAM_BASE_MASK          0xFFFFF000u
 #define DLD_TDI_BASE_DRAM_BASE_SHIFT         12u

@@ -51,7 +51,7 @@ stream follows the project's valid/ready rules.
    * - cfg_eq
      - in
      - dld_cfg_eq_t
-     - si_thresh
+     - si_thresh and si_m_confirm
    * - tbl_req, eq_ctrl_tbl_rdata
      - in, out
      - dld_tbl_req_t, 32 bits
@@ -245,7 +245,7 @@ is set on the first data symbol of a frame when it is the first frame since
 reset or since rx_enable was low, or when frame_num is not the previous frame
 number plus one (modulo 2^16). The time deinterleaver takes its depth M from
 the tdi_m field of this mode, so with auto_mode high M follows the SI mode
-map, and a new M restarts it.
+map once confirmed (section 6.1), and a new M restarts it.
 
 5.5 Single-carrier output
 -------------------------
@@ -318,8 +318,8 @@ frame mode is then chosen as follows.
      - Event
    * - 1
      - yes
-     - qam, rate and tdi_m of the best pattern's map entry, carrier from
-       the frame's tag
+     - qam and rate of the best pattern's map entry, tdi_m as in section
+       6.1, carrier from the frame's tag
      - si_ok
    * - 1
      - no
@@ -332,6 +332,29 @@ frame mode is then chosen as follows.
 
 A lost frame skips SI decoding, raises neither event and keeps the previous
 mode.
+
+6.1 Confirmation of M
+---------------------
+
+A new M restarts the time deinterleaver and discards everything it holds,
+so one wrongly decided SI must not change it. The constellation and rate
+follow the SI of each frame, while a new M is taken only once it has been
+confirmed. With cfg_eq.si_m_confirm = C, a frame whose SI is found gives its
+frame mode the tdi_m of its map entry when any of the following holds:
+
+- no SI has been found since reset or since rx_enable was low, so the first
+  M is taken at once,
+- the entry's tdi_m equals that of the active mode,
+- the entry's tdi_m has been found in R frames in a row, this one included,
+  with R >= C. C = 0 and C = 1 both take a new M at once.
+
+Otherwise the frame keeps the active mode's tdi_m. The run R counts decided
+frames whose SI gives the same new tdi_m. It saturates at 3 and restarts
+from 1 at a frame whose SI gives another new value. It is cleared by a
+frame whose SI gives the active tdi_m, a frame whose SI is not found, a lost
+frame, a decision with auto_mode low, reset and rx_enable low. At the reset
+value C = 2 a real change of M is taken in the second frame that carries
+it, and the frame before is deinterleaved with the old M and lost.
 
 7. MER
 ======
@@ -400,8 +423,7 @@ takes about 16 words in every 19 cycles, more than the engine's one word per
 two cycles.
 
 The passes and their result exponents are listed below. The result exponent
-is taken to the 6 bits of dld_exp_t, so a multiply by H whose e + eH exceeds
-19 wraps (section 9.5).
+of a multiply by H saturates to the range of dld_exp_t (section 9.3).
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +439,7 @@ is taken to the 6 bits of dld_exp_t, so a multiply by H whose e + eH exceeds
      - -8
    * - EQ_STEP_MUL_H
      - word times Hm (section 9.3)
-     - e + eH + 12
+     - e + eH + 12, saturated to [-32, 31]
    * - EQ_STEP_MUL_W
      - equalized carrier, 16 bits (section 9.4)
      - -12
@@ -425,11 +447,20 @@ is taken to the 6 bits of dld_exp_t, so a multiply by H whose e + eH exceeds
 9.2 EQ_STEP_SLICE
 -----------------
 
-Each word is equalized as in section 5.2 and each axis is sliced to the
-nearest level magnitude of section 7 with the sign of the equalized value. A
-constellation without a slicer (32QAM, 4QAM-NR) returns 0. The result is the
-decided carrier at 4,096 per unit, so an inverse job then returns sqrt(3,780)
-times the decided body.
+Each word is equalized as in section 5.2 and sliced to the nearest point of
+its constellation. In 4, 16 and 64QAM each axis is sliced to the nearest
+level magnitude of section 7 with the sign of the equalized value. 4QAM-NR
+symbols are 4QAM points and are sliced as 4QAM. An undefined constellation
+code returns 0. The result is the decided carrier at 4,096 per unit, so an
+inverse job then returns sqrt(3,780) times the decided body.
+
+32QAM is the cross of the demapper specification (section 3), with the axis
+unit taken as 916. Each axis magnitude gives the level 916 below 1,832,
+2,748 below 3,664 and 4,580 otherwise. Where both axes give 4,580, which is
+a removed corner, the axis with the smaller magnitude takes 2,748 instead
+(Q when the magnitudes are equal), which is the nearest point of the cross.
+The signs are those of the equalized value. The small build has no 32QAM
+slicer.
 
 The constellation of a carrier depends on its position j in the frame, which
 the unit reads from the inverse permutation held by dld_fdi (frequency
@@ -487,22 +518,29 @@ result exponent -8. The time-domain levels are listed below.
    * - 64QAM
      - 632, 1,896, 3,160, 4,424
      - 2,428, 7,285, 12,142, 16,999
+   * - 32QAM
+     - 916, 2,748, 4,580
+     - 3,520, 10,559, 17,598
 
-The gain G = 2,132 of section 5.5 is 1,066 x 2^-13, so a returned word at
-exponent -8 has the scale of the word it replaces to within the rounding of
-the level. A constellation without a slicer (32QAM, 4QAM-NR) returns 0, as
-in a multi-carrier slice. The small build has no single-carrier slice.
+4QAM-NR takes the 4QAM levels. The gain G = 2,132 of section 5.5 is
+1,066 x 2^-13, so a returned word at exponent -8 has the scale of the word it
+replaces to within the rounding of the level. The small build has no
+single-carrier slice.
 
 9.3 EQ_STEP_MUL_H
 -----------------
 
 Each word w is multiplied by Hm of its carrier, exactly, then rounded and
-saturated to 16 bits per component:
+saturated to 16 bits per component. With the exact exponent x = e + eH + 12,
+the result exponent r = min(max(x, -32), 31) and the shift t = 12 + r - x,
 
-   re = sat16((wre Hre - wim Him + 2^11) >> 12),
-   im = sat16((wre Him + wim Hre + 2^11) >> 12).
+   re = sat16(round(wre Hre - wim Him, t)),
+   im = sat16(round(wre Him + wim Hre, t)),
 
-The value of a returned word is then the product of the values of w and H.
+where round(v, t) = (v + 2^(t-1)) >> t for t > 0 and v x 2^(-t) otherwise.
+Inside the range t = 12. The value of a returned word is the product of the
+values of w and H, to within the rounding, except where the result exponent
+saturates at 31 and the words saturate at 16 bits. The exponent never wraps.
 
 9.4 EQ_STEP_MUL_W
 -----------------
@@ -537,10 +575,9 @@ until the next multiply-by-W pass ends. The small build has no frame CSI.
 
 The points below are known and not addressed in this build.
 
-* The result exponent of a multiply by H is e + eH + 12 taken to six bits.
-  With a window exponent e near 10 and eH near 10 it exceeds 31 and wraps.
-  The test of section 11 stays inside the range. The engine does not
-  saturate exponents either (transform engine specification, section 3.1).
+* A multiply by H whose exact exponent exceeds 31 returns words that
+  saturate at 16 bits (section 9.3). The engine does not saturate exponents
+  (transform engine specification, section 3.1).
 * The inverse permutation is right only for a table that is a permutation.
 * The history holds four constellation changes (section 9.2). A change of M
   is not recorded, and the delay of every carrier is worked out with the M
@@ -551,9 +588,6 @@ The points below are known and not addressed in this build.
 * The symbols mapped in the frame in the buffer itself take the previous
   frame's constellation, so in the first frame after a change they are
   sliced in the old one. At M = 240 these are the 72 symbols of branch 0.
-* A slice in 32QAM or 4QAM-NR returns 0, so in these constellations
-  iteration 2 cancels no data echo and repeats the estimate of iteration 1.
-  This holds in both carrier modes.
 
 10. Events, status, reset and enable
 ====================================
@@ -627,8 +661,9 @@ Python model written from this specification. The tests are listed below.
      - rx_enable cleared during an output step, the step completes, idle is
        reported and the next frame carries disc
    * - slice_pass_modes
-     - slice pass bit-exact with the model in 4, 16, 32 and 64QAM of the
-       manual mode, SI carriers in 4QAM, both streams stalling and not
+     - slice pass bit-exact with the model in 4, 16, 32, 64QAM and 4QAM-NR
+       of the manual mode, SI carriers in 4QAM, both streams stalling and
+       not
    * - slice_pass_auto_mode
      - in automatic mode the slice takes the decided constellation, not the
        register's
@@ -670,14 +705,37 @@ the engine model. The tests are listed below.
      - a multi-carrier frame after a single-carrier one reads through the
        permutation and is bit-exact with the multi-carrier model
    * - sc_slice_pass
-     - single-carrier slice bit-exact in 4, 16, 32 and 64QAM of the manual
-       mode with both streams stalling, exponent -8, no position read, SI
-       symbols decided right, no 16QAM and under 1% 64QAM symbol errors at
-       25 dB, and decisions within 5% of the scale of the words
+     - single-carrier slice bit-exact in 4, 16, 32, 64QAM and 4QAM-NR of
+       the manual mode with both streams stalling, exponent -8, no position
+       read, SI symbols decided right, no 4QAM, 4QAM-NR or 16QAM and under
+       1% 32QAM and 64QAM symbol errors at 25 dB, and decisions within 5% of
+       the scale of the words
    * - sc_slice_mode_change
      - DR-09 in single-carrier mode: after one, two and three constellation
        changes each data symbol of the slice takes the constellation of the
        frame it was mapped in
+
+The tests of the 32QAM and 4QAM-NR slice, the exponent limit of the
+multiply by H and the confirmation of M run on the same testbench as make
+test-eq_rules and are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - slice_pass_cross_and_nr
+     - 32QAM and 4QAM-NR data at 25 dB sliced bit-exact and to the points
+       sent (under 1% errors in 32QAM, none in 4QAM-NR), and the corners of
+       the cross
+   * - mul_h_exponent_limits
+     - exact exponents above 31 and below -32 saturate the result exponent,
+       bit-exact, with the words scaled to keep their value
+   * - si_m_confirm
+     - one frame's SI with another M keeps M while the constellation and
+       rate follow it, a failed SI, a lost frame or the old M breaks the
+       run, two frames in a row take the new M, the first M is taken at
+       once, and with the field at 0 each new M is taken at once
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step

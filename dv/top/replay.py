@@ -433,6 +433,7 @@ def check_frames(first_cycle, last_cycle, config, hdr_mode, frames=None):
         if len(got) < 3744:
             break
         if frame["lost"]:
+            model.lost()
             bad = sum(1 for item in got if item["sym"])
             if bad:
                 errors.append(f"frame {index}: lost, but {bad} of 3,744 symbols are not erasures")

@@ -49,6 +49,8 @@ $(eval $(call top_suite,TOP_LONG,test_top_long,top_slverr,axi_write_slverr,12))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_two_path,two_path_decode,8))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_two_iter,two_iterations_decode,8))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_echo_two_iter,echo_40us_two_iter,12))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_echo_two_iter_qam32,echo_40us_two_iter_qam32,16))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_echo_two_iter_nr,echo_40us_two_iter_nr,16))
 
 # All of them at once, with one summary
 .PHONY: test-top_long

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import harness
 from harness import tables, tx
+from segments import Segment, run_segments
 from stream import FRAME_CYCLES, configure, run_stream
 
 
@@ -198,6 +199,35 @@ async def echo_40us_two_iter(dut):
     mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "echo_40us_two_iter", mode, frames=12, seed=13, min_good=6,
                      profile="echo_40us", two_iter=1)
+
+
+# Lead-in of the two-iteration echo streams in the constellations that span
+# frames. The 16QAM stream locked after 8.3 frames, so two more frames pass
+# before the counted segment starts. None of these frames is counted on.
+ECHO_LEAD_IN = Segment(tables.QAM_16, tables.RATE_06, 10, counted=False)
+ECHO_TAIL = Segment(tables.QAM_4, tables.RATE_06, 2, counted=False)
+
+
+@cocotb.test()
+async def echo_40us_two_iter_qam32(dut):
+    """The 0 dB echo at 302 symbols at PN945 with two iterations in 32QAM
+    rate 0.4, whose iteration 1 slices the cross constellation: every packet
+    of the four 32QAM frames arrives correct and every unit replay matches."""
+    segments = [ECHO_LEAD_IN, Segment(tables.QAM_32, tables.RATE_04, 4), ECHO_TAIL]
+    *_, failures = await run_segments(dut, "echo_40us_two_iter_qam32", 2, segments, seed=14,
+                                      profile="echo_40us", two_iter=1)
+    assert not failures, failures
+
+
+@cocotb.test()
+async def echo_40us_two_iter_nr(dut):
+    """The same echo with two iterations in 4QAM-NR rate 0.8, whose
+    iteration 1 slices the 4QAM points: every packet of the four NR frames
+    arrives correct and every unit replay matches."""
+    segments = [ECHO_LEAD_IN, Segment(tables.QAM_4NR, tables.RATE_08, 4), ECHO_TAIL]
+    *_, failures = await run_segments(dut, "echo_40us_two_iter_nr", 2, segments, seed=15,
+                                      profile="echo_40us", two_iter=1)
+    assert not failures, failures
 
 
 # A -6 dB echo 944 symbols late, the last lag of the PN945 span (125 us)

@@ -40,15 +40,17 @@ def restarts_seen():
 async def m_change_by_si(dut):
     """SI changes M from 1 to 2 at frame 8 of a 16QAM rate 0.6 PN420 stream,
     through the test entries of the SI mode map, with MODE.TDI_M left at 1.
-    The deinterleaver restarts once, its second fill opens with a frame of
-    M = 2, RX_MODE.TDI_M reads 2 and CNT_TDI_RESTART 1, every packet that
-    arrives unflagged is correct and in order, and every packet of frames 5,
-    6 and 8 to 10 is correct. Frame 7 is not counted on, because the restart
-    drops what the deinterleaver holds of it."""
+    With EQ.SI_M_CONFIRM at its reset value of 2 the new M is taken at frame
+    9, the second frame whose SI gives it. The deinterleaver restarts once,
+    its second fill opens with a frame of M = 2, RX_MODE.TDI_M reads 2 and
+    CNT_TDI_RESTART 1, every packet that arrives unflagged is correct and in
+    order, and every packet of frames 5, 6, 9 and 10 is correct. Frame 7 is
+    not counted on, because the restart drops what the deinterleaver holds of
+    it, and neither is frame 8, which is deinterleaved with the old M."""
     segments = [LEAD_IN,
                 Segment(QAM_16, RATE_06, 2),
                 Segment(QAM_16, RATE_06, 1, counted=False),
-                Segment(QAM_16, RATE_06, 3, tdi_m=2),
+                Segment(QAM_16, RATE_06, 3, tdi_m=2, first_counted=1),
                 Segment(QAM_16, RATE_06, 3, counted=False)]
     bench, *_, failures = await run_segments(dut, "m_change_by_si", PN420, segments, seed=61,
                                              tdi_m=1)

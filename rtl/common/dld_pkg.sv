@@ -341,6 +341,7 @@ package dld_pkg;
   } dld_cfg_chest_t;
 
   typedef struct packed {
+    logic [1:0]  si_m_confirm;
     logic [15:0] si_thresh;
   } dld_cfg_eq_t;
 

@@ -86,7 +86,7 @@ module dld_ctrl_regs
       32'h0000_00FF,  // ACQ_CARRIER
       32'h0000_00FF,  // ACQ_TIMING
       32'h0000_1FFF,  // CHEST
-      32'h0000_FFFF,  // EQ
+      32'h0003_FFFF,  // EQ
       32'hFFFF_F000,  // TDI_BASE
       32'h00FF_FFFF,  // TDI_ERR
       SMALL ? 32'h0 : 32'h0000_000F,  // DEMAP
@@ -103,7 +103,7 @@ module dld_ctrl_regs
       32'h0000_0084,
       32'h0000_00A6,
       32'h0000_0340,
-      32'h0000_0100,
+      32'h0002_0100,
       32'h0000_0000,
       32'h0033_0400,
       SMALL ? 32'h0 : 32'h0000_0004,
@@ -213,6 +213,7 @@ module dld_ctrl_regs
     ctrl_all_cfg.chest.track_enable     = reg_q[RW_CHEST][12];
 
     ctrl_all_cfg.eq.si_thresh           = reg_q[RW_EQ][15:0];
+    ctrl_all_cfg.eq.si_m_confirm        = reg_q[RW_EQ][17:16];
 
     ctrl_all_cfg.tdi.dram_base          = reg_q[RW_TDI_BASE][31:12];
     ctrl_all_cfg.tdi.timeout            = reg_q[RW_TDI_ERR][15:0];

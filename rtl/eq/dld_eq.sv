@@ -288,15 +288,55 @@ module dld_eq
       .best_mode   (si_mode)
   );
 
+  // A new M restarts the deinterleaver, so one wrongly decided SI must not
+  // change it. M follows the SI only once si_m_confirm decided frames in a
+  // row have given the same new value. The first M since reset or enable is
+  // taken at once.
+  logic       m_known;
+  dld_tdi_m_t m_candidate;
+  logic [1:0] m_run;
+  logic [1:0] m_run_next;
+  logic       m_take;
+
+  assign m_run_next = ((m_run != '0) && (si_mode.tdi_m == m_candidate))
+                    ? ((m_run == '1) ? m_run : m_run + 2'd1) : 2'd1;
+  assign m_take     = !m_known || (si_mode.tdi_m == active_mode.tdi_m)
+                   || (m_run_next >= cfg_eq.si_m_confirm);
+
   always_comb begin
     frame_mode = manual_mode;
     if (auto_mode) begin
       if (si_found) begin
         frame_mode.qam   = si_mode.qam;
         frame_mode.rate  = si_mode.rate;
-        frame_mode.tdi_m = si_mode.tdi_m;
+        frame_mode.tdi_m = m_take ? si_mode.tdi_m : active_mode.tdi_m;
       end else if (active_valid) begin
         frame_mode = active_mode;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_known     <= 1'b0;
+      m_candidate <= '0;
+      m_run       <= '0;
+    end else if (!cfg_rx.rx_enable) begin
+      m_known <= 1'b0;
+      m_run   <= '0;
+    end else if (output_start && !output_active && fseq_eq_frame.lost) begin
+      m_run <= '0;
+    end else if (si_done) begin
+      if (!auto_mode || !si_found || m_take) begin
+        m_run <= '0;
+      end else begin
+        m_candidate <= si_mode.tdi_m;
+        m_run       <= m_run_next;
+      end
+      if (!auto_mode) begin
+        m_known <= 1'b0;
+      end else if (si_found) begin
+        m_known <= 1'b1;
       end
     end
   end
@@ -392,7 +432,9 @@ module dld_eq
   // ==========================================================================
   // Read-modify-write passes
   // ==========================================================================
-  dld_eq_rmw u_rmw (
+  dld_eq_rmw #(
+      .SMALL(SMALL)
+  ) u_rmw (
       .clk                  (clk),
       .rst_n                (rst_n),
       .pass_start           (rmw_start && !rmw_active),

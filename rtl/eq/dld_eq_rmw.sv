@@ -5,6 +5,7 @@
 module dld_eq_rmw
   import dld_pkg::*;
 #(
+    parameter bit SMALL = 1'b0,
     localparam int unsigned H_W      = 12,
     localparam int unsigned HEXP_W   = EXP_W + 1,
     localparam int unsigned MMSE_LAT = 14
@@ -72,27 +73,6 @@ module dld_eq_rmw
   localparam dld_exp_t DECISION_EXP = -EXP_W'(8);
   localparam dld_body_addr_t LAST_ADDR = BODY_ADDR_W'(BODY_LEN - 1);
 
-  localparam int unsigned LEVEL_4 = 2896;
-  localparam int unsigned LEVEL_16_INNER = 1295;
-  localparam int unsigned LEVEL_16_OUTER = 3885;
-  localparam int unsigned DECISION_16 = 2590;
-  localparam int unsigned LEVEL_64_1 = 632;
-  localparam int unsigned LEVEL_64_3 = 1896;
-  localparam int unsigned LEVEL_64_5 = 3160;
-  localparam int unsigned LEVEL_64_7 = 4424;
-  localparam int unsigned DECISION_64_2 = 1264;
-  localparam int unsigned DECISION_64_4 = 2528;
-  localparam int unsigned DECISION_64_6 = 3792;
-
-  // Time-domain levels of a single-carrier slice, round(level x 4,096 / 1,066)
-  localparam int unsigned TIME_4 = 11128;
-  localparam int unsigned TIME_16_INNER = 4976;
-  localparam int unsigned TIME_16_OUTER = 14928;
-  localparam int unsigned TIME_64_1 = 2428;
-  localparam int unsigned TIME_64_3 = 7285;
-  localparam int unsigned TIME_64_5 = 12142;
-  localparam int unsigned TIME_64_7 = 16999;
-
   dld_eq_step_e                   rmw_step;
   dld_qam_e                       slice_qam;
   dld_exp_t                       rmw_exp;
@@ -110,21 +90,66 @@ module dld_eq_rmw
   assign eq_xf_rmw_ready = pass_active && (rmw_used < RMW_CNT_W'(RMW_DEPTH));
   assign word_take       = xf_eq_rmw_valid && eq_xf_rmw_ready;
 
+  // The result exponent of a multiply by H saturates to the range of
+  // dld_exp_t, and the product is shifted by the difference to keep its
+  // value. Shifts beyond these limits give the same words.
+  localparam int unsigned WIDE_EXP_W = HEXP_W + 2;
+  localparam int unsigned AMOUNT_W = WIDE_EXP_W + 1;
+  localparam int signed AMOUNT_MIN = -16;
+  localparam int signed AMOUNT_MAX = 29;
+  localparam int signed EXP_MAX = 2 ** (EXP_W - 1) - 1;
+  localparam int signed EXP_MIN = -(2 ** (EXP_W - 1));
+  localparam int unsigned SHIFTED_W = SUM_W - AMOUNT_MIN;
+
+  logic signed [WIDE_EXP_W-1:0] exact_exp;
+  dld_exp_t                     mul_h_exp;
+  logic signed [  AMOUNT_W-1:0] amount_full;
+  logic signed [           6:0] amount_next;
+  logic                         mul_h_right;
+  logic        [           4:0] mul_h_right_shift;
+  logic        [           4:0] mul_h_left_shift;
+
+  assign exact_exp = WIDE_EXP_W'(buffer_exp) + WIDE_EXP_W'(h_exp) + WIDE_EXP_W'(MUL_H_SHIFT);
+
+  always_comb begin
+    if (exact_exp > WIDE_EXP_W'(EXP_MAX)) begin
+      mul_h_exp = dld_exp_t'(EXP_MAX);
+    end else if (exact_exp < WIDE_EXP_W'(EXP_MIN)) begin
+      mul_h_exp = dld_exp_t'(EXP_MIN);
+    end else begin
+      mul_h_exp = dld_exp_t'(exact_exp);
+    end
+    amount_full = AMOUNT_W'(MUL_H_SHIFT) + AMOUNT_W'(mul_h_exp) - AMOUNT_W'(exact_exp);
+    if (amount_full > AMOUNT_W'(AMOUNT_MAX)) begin
+      amount_next = 7'(AMOUNT_MAX);
+    end else if (amount_full < AMOUNT_W'(AMOUNT_MIN)) begin
+      amount_next = 7'(AMOUNT_MIN);
+    end else begin
+      amount_next = 7'(amount_full);
+    end
+  end
+
   // Pass constants
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_active <= 1'b0;
-      rmw_step    <= EQ_STEP_SLICE;
-      slice_qam   <= QAM_4;
-      rmw_exp     <= '0;
-      slice_time  <= 1'b0;
+      pass_active  <= 1'b0;
+      rmw_step     <= EQ_STEP_SLICE;
+      slice_qam    <= QAM_4;
+      rmw_exp      <= '0;
+      slice_time   <= 1'b0;
+      mul_h_right       <= 1'b1;
+      mul_h_right_shift <= 5'(MUL_H_SHIFT - 1);
+      mul_h_left_shift  <= '0;
     end else if (pass_start) begin
-      pass_active <= 1'b1;
-      rmw_step    <= pass_step;
-      slice_qam   <= pass_qam;
-      slice_time  <= pass_single && (pass_step == EQ_STEP_SLICE);
+      pass_active  <= 1'b1;
+      rmw_step     <= pass_step;
+      slice_qam    <= pass_qam;
+      slice_time   <= pass_single && (pass_step == EQ_STEP_SLICE);
+      mul_h_right       <= (amount_next > 0);
+      mul_h_right_shift <= (amount_next > 0) ? 5'(amount_next - 7'sd1) : '0;
+      mul_h_left_shift  <= (amount_next > 0) ? '0 : 5'(-amount_next);
       if (pass_step == EQ_STEP_MUL_H) begin
-        rmw_exp <= EXP_W'(HEXP_W'(buffer_exp) + h_exp + HEXP_W'(MUL_H_SHIFT));
+        rmw_exp <= mul_h_exp;
       end else if (pass_single && (pass_step == EQ_STEP_SLICE)) begin
         rmw_exp <= DECISION_EXP;
       end else begin
@@ -326,47 +351,19 @@ module dld_eq_rmw
   end
 
   // ==========================================================================
-  // Slicer
-  // ==========================================================================
-  function automatic logic signed [XF_W-1:0] slice_axis(input logic signed [SYM_IQ_W-1:0] value,
-                                                        input dld_qam_e qam, input logic in_time);
-    logic [SYM_IQ_W-1:0] magnitude;
-    logic [    XF_W-1:0] level;
-    magnitude = value[SYM_IQ_W-1] ? SYM_IQ_W'(-value) : SYM_IQ_W'(value);
-    case (qam)
-      QAM_4:   level = in_time ? XF_W'(TIME_4) : XF_W'(LEVEL_4);
-      QAM_16: begin
-        if (magnitude >= SYM_IQ_W'(DECISION_16)) begin
-          level = in_time ? XF_W'(TIME_16_OUTER) : XF_W'(LEVEL_16_OUTER);
-        end else begin
-          level = in_time ? XF_W'(TIME_16_INNER) : XF_W'(LEVEL_16_INNER);
-        end
-      end
-      QAM_64: begin
-        if (magnitude >= SYM_IQ_W'(DECISION_64_6)) begin
-          level = in_time ? XF_W'(TIME_64_7) : XF_W'(LEVEL_64_7);
-        end else if (magnitude >= SYM_IQ_W'(DECISION_64_4)) begin
-          level = in_time ? XF_W'(TIME_64_5) : XF_W'(LEVEL_64_5);
-        end else if (magnitude >= SYM_IQ_W'(DECISION_64_2)) begin
-          level = in_time ? XF_W'(TIME_64_3) : XF_W'(LEVEL_64_3);
-        end else begin
-          level = in_time ? XF_W'(TIME_64_1) : XF_W'(LEVEL_64_1);
-        end
-      end
-      default: level = '0;
-    endcase
-    return value[SYM_IQ_W-1] ? -$signed(level) : $signed(level);
-  endfunction
-
-  // ==========================================================================
   // Multiply by H
   // ==========================================================================
   // The operands are registered here first, because the H word also feeds the
-  // MMSE products. H is split into three 4-bit digits, and the twelve partial
-  // products of a complex product are summed in one stage.
-  localparam int unsigned DIGIT_W = 4;
+  // MMSE products. H is split into four 3-bit digits, and each real product
+  // is summed from its digit products in two stages of two-operand adds,
+  // because one stage of 4-bit digits and one twelve-term sum both missed
+  // the clock. The rounding of a shift by t > 0 is taken as a shift by t - 1,
+  // an increment and a shift by one, so no stage adds three operands.
+  localparam int unsigned DIGIT_W = 3;
   localparam int unsigned DIGITS = H_W / DIGIT_W;
   localparam int unsigned PART_W = XF_W + DIGIT_W + 1;
+  localparam int unsigned PAIR_W = PART_W + DIGIT_W + 1;
+  localparam int unsigned CLAMP_W = XF_W + 2;
 
   typedef enum int unsigned {
     RE_RE = 0,
@@ -375,14 +372,18 @@ module dld_eq_rmw
     IM_RE = 3
   } product_e;
 
-  logic signed [ SUM_W-1:0] sum_re;
-  logic signed [ SUM_W-1:0] sum_im;
-  logic        [       2:0] mul_valid;
-  logic                     mul_in;
-  dld_cplx16_t              mul_body_r3;
-  logic signed [   H_W-1:0] mul_h_re_r3;
-  logic signed [   H_W-1:0] mul_h_im_r3;
-  logic signed [PART_W-1:0] part_r4     [4][DIGITS];
+  logic                       mul_in;
+  logic        [         5:0] mul_valid;
+  dld_cplx16_t                mul_body_r3;
+  logic signed [     H_W-1:0] mul_h_re_r3;
+  logic signed [     H_W-1:0] mul_h_im_r3;
+  logic signed [  PART_W-1:0] part_r4       [4][DIGITS];
+  logic signed [  PAIR_W-1:0] pair_r5       [4][2];
+  logic signed [   SUM_W-1:0] product_r6    [4];
+  logic signed [   SUM_W-1:0] sum_re_r7;
+  logic signed [   SUM_W-1:0] sum_im_r7;
+  logic signed [ CLAMP_W-1:0] scaled_re_r8;
+  logic signed [ CLAMP_W-1:0] scaled_im_r8;
 
   assign mul_in = carrier_valid_r2 && pass_active && rmw_mul_h;
 
@@ -398,14 +399,35 @@ module dld_eq_rmw
     return PART_W'(a) * PART_W'(value);
   endfunction
 
-  // Sum of the digit products of one real product, at full width
-  function automatic logic signed [SUM_W-1:0] gather(input logic signed [PART_W-1:0] parts[DIGITS]);
-    logic signed [SUM_W-1:0] total;
-    total = '0;
-    for (int d = 0; d < DIGITS; d++) begin
-      total = total + (SUM_W'(parts[d]) <<< (d * DIGIT_W));
+  // Sum shifted right by t - 1 for t > 0, or left by -t, clamped to 18 bits.
+  // The clamp keeps every saturation of the final 16 bits. Overflow is found
+  // from the bits above the result, so no stage compares wide values.
+  function automatic logic signed [CLAMP_W-1:0] clamp_wide(
+      input logic signed [SHIFTED_W-1:0] value);
+    logic negative;
+    logic above;
+    negative = value[SHIFTED_W-1];
+    above    = negative ? !(&value[SHIFTED_W-2:CLAMP_W-1]) : (|value[SHIFTED_W-2:CLAMP_W-1]);
+    if (above) begin
+      return negative ? {1'b1, {(CLAMP_W - 1) {1'b0}}} : {1'b0, {(CLAMP_W - 1) {1'b1}}};
     end
-    return total;
+    return value[CLAMP_W-1:0];
+  endfunction
+
+  // Last rounding step and saturation to 16 bits
+  function automatic logic signed [XF_W-1:0] saturate_product(
+      input logic signed [CLAMP_W-1:0] scaled, input logic round_step);
+    logic signed [CLAMP_W:0] value;
+    logic                    negative;
+    logic                    above;
+    value    = round_step ? ((CLAMP_W + 1)'(scaled) + (CLAMP_W + 1)'(1)) >>> 1
+                          : (CLAMP_W + 1)'(scaled);
+    negative = value[CLAMP_W];
+    above    = negative ? !(&value[CLAMP_W-1:XF_W-1]) : (|value[CLAMP_W-1:XF_W-1]);
+    if (above) begin
+      return negative ? {1'b1, {(XF_W - 1) {1'b0}}} : {1'b0, {(XF_W - 1) {1'b1}}};
+    end
+    return value[XF_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -423,8 +445,26 @@ module dld_eq_rmw
       end
     end
     if (mul_valid[1]) begin
-      sum_re <= gather(part_r4[RE_RE]) - gather(part_r4[IM_IM]) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
-      sum_im <= gather(part_r4[RE_IM]) + gather(part_r4[IM_RE]) + SUM_W'(2 ** (MUL_H_SHIFT - 1));
+      for (int p = 0; p < 4; p++) begin
+        for (int h = 0; h < 2; h++) begin
+          pair_r5[p][h] <= PAIR_W'(part_r4[p][2*h]) + (PAIR_W'(part_r4[p][2*h+1]) <<< DIGIT_W);
+        end
+      end
+    end
+    if (mul_valid[2]) begin
+      for (int p = 0; p < 4; p++) begin
+        product_r6[p] <= SUM_W'(pair_r5[p][0]) + (SUM_W'(pair_r5[p][1]) <<< (2 * DIGIT_W));
+      end
+    end
+    if (mul_valid[3]) begin
+      sum_re_r7 <= product_r6[RE_RE] - product_r6[IM_IM];
+      sum_im_r7 <= product_r6[RE_IM] + product_r6[IM_RE];
+    end
+    if (mul_valid[4]) begin
+      scaled_re_r8 <= clamp_wide(mul_h_right ? SHIFTED_W'(sum_re_r7 >>> mul_h_right_shift)
+                                             : SHIFTED_W'(sum_re_r7) <<< mul_h_left_shift);
+      scaled_im_r8 <= clamp_wide(mul_h_right ? SHIFTED_W'(sum_im_r7 >>> mul_h_right_shift)
+                                             : SHIFTED_W'(sum_im_r7) <<< mul_h_left_shift);
     end
   end
 
@@ -432,20 +472,9 @@ module dld_eq_rmw
     if (!rst_n) begin
       mul_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[1:0], mul_in};
+      mul_valid <= {mul_valid[4:0], mul_in};
     end
   end
-
-  function automatic logic signed [XF_W-1:0] saturate_product(input logic signed [SUM_W-1:0] sum);
-    logic signed [SUM_W-MUL_H_SHIFT-1:0] shifted;
-    shifted = (SUM_W - MUL_H_SHIFT)'(sum >>> MUL_H_SHIFT);
-    if (shifted > (SUM_W - MUL_H_SHIFT)'(2 ** (XF_W - 1) - 1)) begin
-      return XF_W'(2 ** (XF_W - 1) - 1);
-    end else if (shifted < -(SUM_W - MUL_H_SHIFT)'(2 ** (XF_W - 1))) begin
-      return XF_W'(-(2 ** (XF_W - 1)));
-    end
-    return XF_W'(shifted);
-  endfunction
 
   // ==========================================================================
   // Result and return buffer
@@ -456,6 +485,7 @@ module dld_eq_rmw
   logic                        return_ready;
   dld_cplx16_t                 return_data;
   logic        [RMW_CNT_W-1:0] return_count;
+  dld_cplx16_t                 decision;
 
   always_comb begin
     if (si_pipe[MMSE_LAT-1]) begin
@@ -467,21 +497,31 @@ module dld_eq_rmw
     end
   end
 
+  dld_eq_slice #(
+      .SMALL(SMALL)
+  ) u_slice (
+      .sym_re  (mmse_sym.re),
+      .sym_im  (mmse_sym.im),
+      .qam     (carrier_qam),
+      .in_time (slice_time),
+      .level_re(decision.re),
+      .level_im(decision.im)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
-      result_valid <= pass_active && (rmw_mul_h ? mul_valid[2] : mmse_valid);
+      result_valid <= pass_active && (rmw_mul_h ? mul_valid[5] : mmse_valid);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rmw_mul_h) begin
-      result.re <= saturate_product(sum_re);
-      result.im <= saturate_product(sum_im);
+      result.re <= saturate_product(scaled_re_r8, mul_h_right);
+      result.im <= saturate_product(scaled_im_r8, mul_h_right);
     end else if (rmw_slice) begin
-      result.re <= slice_axis(mmse_sym.re, carrier_qam, slice_time);
-      result.im <= slice_axis(mmse_sym.im, carrier_qam, slice_time);
+      result <= decision;
     end else begin
       result <= mmse_wide;
     end

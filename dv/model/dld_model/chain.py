@@ -34,6 +34,7 @@ class ChainConfig:
     tdi_m: int = 240
     auto_mode: int = 1
     carrier: int = 0
+    si_m_confirm: int = 2
 
 
 class FrameChain:
@@ -48,6 +49,7 @@ class FrameChain:
         self.valid = eq.map_valid(tables.si_table(test_m)[256:320])
         self.mode_map = tables.mode_map(test_m)
         self.history = eq.ModeHistory()
+        self.mode = eq.FrameMode(self.config.si_m_confirm)
         self.active = None
         self.decisions = hdrrm.DecisionBuffer()
         self.h = [(0, 0)] * tables.BODY_LEN
@@ -158,11 +160,13 @@ class FrameChain:
     def decide(self, si, frame_num, cfg=None):
         """Active mode and constellation history after the SI of a frame. A
         frame without SI keeps the active mode, or takes the mode register
-        before any frame had one."""
+        before any frame had one. A new M waits for its confirmation."""
         cfg = cfg or self.config
-        if cfg.auto_mode and si is not None:
-            qam, _, m = self.mode_map[si]
-            self.active = (qam, m)
-        elif not cfg.auto_mode or self.active is None:
-            self.active = (cfg.qam, cfg.tdi_m)
-        self.history.decide(frame_num, self.active[0])
+        si_mode = self.mode_map[si] if si is not None else None
+        qam, _, m = self.mode.decide(si_mode, cfg.auto_mode, (cfg.qam, None, cfg.tdi_m))
+        self.active = (qam, m)
+        self.history.decide(frame_num, qam)
+
+    def lost(self):
+        """A lost frame: no SI decision, and a run of M confirmations ends."""
+        self.mode.lost()

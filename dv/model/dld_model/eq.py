@@ -136,6 +136,8 @@ class Frame:
 # location, with the result exponent that the pass gives the buffer.
 RMW_SYMBOL_EXP = -12
 MUL_H_SHIFT    = 12
+EXP_MIN        = -32
+EXP_MAX        = 31
 
 
 def saturate16(value):
@@ -153,7 +155,7 @@ def rmw_slice(words, e_y, h, e_h, noise_var, perm, qam):
     """EQ_STEP_SLICE: every carrier equalized and sliced, the SI carriers
     (deinterleaved index below 36) in 4QAM and the others in qam, which is
     one constellation code or a list of one per data symbol (index j - 36).
-    A constellation without a slicer gives 0. Returns (words, -12)."""
+    An undefined constellation code gives 0. Returns (words, -12)."""
     n_m = noise_mantissa(noise_var, e_h)
     position = inverse_permutation(perm)
     out = []
@@ -166,10 +168,7 @@ def rmw_slice(words, e_y, h, e_h, noise_var, perm, qam):
             constellation = qam
         else:
             constellation = qam[position[k] - SI_LEN]
-        if constellation in LEVELS:
-            out.append((slice_axis(re, constellation), slice_axis(im, constellation)))
-        else:
-            out.append((0, 0))
+        out.append(slice_symbol(re, im, constellation))
     return out, RMW_SYMBOL_EXP
 
 
@@ -200,11 +199,8 @@ def rmw_slice_time(words, e_t, qam):
             constellation = qam
         else:
             constellation = qam[n - SI_LEN]
-        if constellation in LEVELS:
-            out.append((time_level(slice_axis(re, constellation)),
-                        time_level(slice_axis(im, constellation))))
-        else:
-            out.append((0, 0))
+        level_re, level_im = slice_symbol(re, im, constellation)
+        out.append((time_level(level_re), time_level(level_im)))
     return out, RMW_DECISION_EXP
 
 
@@ -246,6 +242,54 @@ class ModeHistory:
         return self.entries[0][1]
 
 
+class FrameMode:
+    """Frame mode of each decided frame (section 6). qam and rate follow the
+    frame's own SI, and a new M is taken only once the SI of confirm
+    decided frames in a row has given it (SI_M_CONFIRM, 0 taken as 1). The
+    first M found since reset or enable is taken at once. Modes are
+    (qam, rate, tdi_m) tuples."""
+
+    def __init__(self, confirm=2):
+        self.confirm = confirm
+        self.active = None
+        self.m_known = False
+        self.candidate = None
+        self.run = 0
+
+    def decide(self, si_mode, auto, tag):
+        """Mode of a frame from its SI entry (None when not found), the
+        auto_mode bit and the frame's tag."""
+        if not auto:
+            self.m_known = False
+            self.run = 0
+            self.active = tag
+        elif si_mode is not None:
+            qam, rate, m = si_mode
+            run = min(self.run + 1, 3) if self.run and m == self.candidate else 1
+            if not self.m_known or m == self.active[2] or run >= max(self.confirm, 1):
+                self.m_known = True
+                self.run = 0
+            else:
+                self.candidate = m
+                self.run = run
+                m = self.active[2]
+            self.active = (qam, rate, m)
+        else:
+            self.run = 0
+            if self.active is None:
+                self.active = tag
+        return self.active
+
+    def lost(self):
+        """A lost frame skips SI decoding and breaks a run."""
+        self.run = 0
+
+    def disable(self):
+        """rx_enable low."""
+        self.m_known = False
+        self.run = 0
+
+
 def slice_constellations(history, frame_num, tdi_m, fallback):
     """Constellation of each data symbol of received frame frame_num: that of
     the frame it was mapped in, from the history, or fallback while the
@@ -258,17 +302,29 @@ def slice_constellations(history, frame_num, tdi_m, fallback):
 
 def rmw_mul_h(words, e_in, h, e_h):
     """EQ_STEP_MUL_H: every word times H of its carrier, rounded by 2^12 and
-    saturated to 16 bits. Returns (words, e_in + eH + 12)."""
-    half = 1 << (MUL_H_SHIFT - 1)
+    saturated to 16 bits. The result exponent e_in + eH + 12 saturates to
+    the range of dld_exp_t, and the words are shifted by the difference, so
+    their value stays the product. Returns (words, exponent)."""
+    exact = e_in + e_h + MUL_H_SHIFT
+    exponent = max(EXP_MIN, min(EXP_MAX, exact))
+    amount = MUL_H_SHIFT + exponent - exact
     out = []
     for location in range(BODY_LEN):
         k = int(xform.location_carrier(location))
         w_re, w_im = words[location]
         h_re, h_im = h[k]
-        re = (w_re * h_re - w_im * h_im + half) >> MUL_H_SHIFT
-        im = (w_re * h_im + w_im * h_re + half) >> MUL_H_SHIFT
+        re = round_shift(w_re * h_re - w_im * h_im, amount)
+        im = round_shift(w_re * h_im + w_im * h_re, amount)
         out.append((saturate16(re), saturate16(im)))
-    return out, e_in + e_h + MUL_H_SHIFT
+    return out, exponent
+
+
+def round_shift(value, amount):
+    """value / 2^amount rounded half up, or value x 2^-amount for amount
+    of zero or less."""
+    if amount <= 0:
+        return value << -amount
+    return (value + (1 << (amount - 1))) >> amount
 
 
 def rmw_mul_w(words, e_y, h, e_h, noise_var):
@@ -388,6 +444,37 @@ def slice_axis(value, qam):
         if magnitude >= decision:
             level = outer
     return level if value >= 0 else -level
+
+
+# 32QAM cross: axis levels 1, 3 and 5 times 916, decisions at 2 and 4 times
+CROSS_LEVELS    = (916, 2748, 4580)
+CROSS_DECISIONS = (1832, 3664)
+QAM_4NR, QAM_32 = 0, 3
+
+
+def slice_cross(re, im):
+    """Nearest 32QAM point. Where both axes pass the outer decision, the
+    point (5, 3) or (3, 5) is taken, the outer level on the larger
+    magnitude and on I at a tie."""
+    index = []
+    for value in (re, im):
+        index.append(sum(1 for decision in CROSS_DECISIONS if abs(value) >= decision))
+    if index == [2, 2]:
+        index = [2, 1] if abs(re) >= abs(im) else [1, 2]
+    levels = [CROSS_LEVELS[n] for n in index]
+    return (levels[0] if re >= 0 else -levels[0], levels[1] if im >= 0 else -levels[1])
+
+
+def slice_symbol(re, im, qam):
+    """Decision of one equalized symbol in a slice pass. 4QAM-NR symbols are
+    4QAM points, and an undefined constellation code gives 0."""
+    if qam == QAM_4NR:
+        qam = 1
+    if qam == QAM_32:
+        return slice_cross(re, im)
+    if qam in LEVELS:
+        return slice_axis(re, qam), slice_axis(im, qam)
+    return 0, 0
 
 
 def mer_db_q8(symbols, qam):

@@ -288,6 +288,41 @@ def test_eq_rmw_slice():
         assert abs(re - want.real) < 2 and abs(im - want.imag) < 2, (location, re, im, want)
 
 
+def test_eq_rmw_slice_cross_and_nr():
+    """Noiseless 32QAM and 4QAM-NR frames slice to their own symbols."""
+    for qam in (tables.QAM_32, tables.QAM_4NR):
+        mode = tx.TxMode(tdi_m=1, qam=qam, rate=tables.RATE_08)
+        sender = tx.Transmitter(mode, seed=3)
+        sender.symbols(2)
+        gain = 440 * np.exp(-0.7j)
+        spectrum = np.fft.fft(gain * sender.bodies[0])
+        h, e_h = _flat_channel(gain)
+        words, e_y = _engine_words(spectrum)
+        perm = tables.permutation()
+        out, _ = eq.rmw_slice(words, e_y, h, e_h, 0, perm, qam)
+        carriers = np.fft.fft(sender.bodies[0]) / np.sqrt(3780)
+        for location, (re, im) in enumerate(out):
+            want = carriers[int(xform.location_carrier(location))] * 4096
+            assert abs(re - want.real) < 2 and abs(im - want.imag) < 2, (qam, location, re, im)
+
+
+def test_eq_rmw_mul_h_exponent_limits():
+    """The result exponent saturates at 31 and -32, and the words keep the
+    value of the product where it fits."""
+    rng = np.random.default_rng(8)
+    h = [(int(a), int(b)) for a, b in rng.integers(-2048, 2048, (3780, 2))]
+    words = [(int(a), int(b)) for a, b in rng.integers(-64, 64, (3780, 2))]
+    for e_in, e_h, want_exp in ((25, 10, 31), (-30, -20, -32)):
+        out, exponent = eq.rmw_mul_h(words, e_in, h, e_h)
+        assert exponent == want_exp
+        scale = 2.0 ** (exponent - e_in - e_h)
+        for location in range(3780):
+            k = int(xform.location_carrier(location))
+            want = complex(*words[location]) * complex(*h[k]) / scale
+            if max(abs(want.real), abs(want.imag)) < 32767:
+                assert abs(complex(*out[location]) - want) < 1.5, (e_in, location)
+
+
 def test_eq_rmw_mul_h():
     """Each word times H of its carrier, within one output LSB."""
     rng = np.random.default_rng(6)

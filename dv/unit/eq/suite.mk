@@ -13,3 +13,11 @@ eq_sc_MODULE    := test_eq_sc
 eq_sc_DIR       := dv/unit/eq
 eq_sc_SEED      := 12
 eq_sc_TIMEOUT   := 900
+
+SUITES             += eq_rules
+eq_rules_TOP       := tb_eq_fdi
+eq_rules_FILES     := dv/unit/eq/files.f
+eq_rules_MODULE    := test_eq_rules
+eq_rules_DIR       := dv/unit/eq
+eq_rules_SEED      := 13
+eq_rules_TIMEOUT   := 900

@@ -12,6 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
+from dld_model import constellation  # noqa: E402
 from dld_model import eq as model  # noqa: E402
 
 BODY_LEN = model.BODY_LEN
@@ -25,7 +26,7 @@ STEP_MUL_W = 3
 STEP_OUTPUT = 4
 TBL_SI = 3
 TBL_PERM0 = 4
-QAM_4, QAM_16, QAM_32, QAM_64 = 1, 2, 3, 4
+QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = 0, 1, 2, 3, 4
 RATE_06, RATE_08 = 1, 2
 CHANNEL_GAIN = 400.0
 DFT_GAIN = np.sqrt(BODY_LEN)
@@ -115,7 +116,9 @@ class Scenario:
         k = np.arange(BODY_LEN)
         self.h_true = sum(a * np.exp(-2j * np.pi * k * n / BODY_LEN) for n, a in taps.items())
 
-    def transmit(self, pattern, snr_db):
+    def transmit(self, pattern, snr_db, qam=QAM_16):
+        """Body of SI and data symbols of qam, its received spectrum and the
+        noise variance in ring LSB^2."""
         rng = self.rng
         bits = self.patterns[pattern]
         body = np.zeros(BODY_LEN, complex)
@@ -123,8 +126,11 @@ class Scenario:
             re = -1 if (bits >> (2 * s)) & 1 else 1
             im = -1 if (bits >> (2 * s + 1)) & 1 else 1
             body[s] = (re + 1j * im) / np.sqrt(2)
-        levels = np.array([-3, -1, 1, 3]) / np.sqrt(10)
-        body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+        if qam == QAM_16:
+            levels = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+            body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+        else:
+            body[SI_LEN:] = rng.choice(constellation.unit_points(qam), DATA_LEN)
         x = np.zeros(BODY_LEN, complex)
         x[self.perm] = body
         sigma2 = 10 ** (-snr_db / 10)
@@ -812,13 +818,14 @@ async def rmw_setup(dut, seed, cfg_rx):
 @cocotb.test()
 @checked
 async def slice_pass_modes(dut):
-    """EQ_STEP_SLICE bit-exact with the model in 4, 16, 32 and 64QAM of the
-    manual mode, SI carriers in 4QAM through the inverse permutation, with the
-    engine stalling on both streams, and once without stalls."""
+    """EQ_STEP_SLICE bit-exact with the model in 4, 16, 32, 64QAM and
+    4QAM-NR of the manual mode, SI carriers in 4QAM through the inverse
+    permutation, with the engine stalling on both streams, and once without
+    stalls."""
     sc, h_store, h_exp = await rmw_setup(dut, 21, pack_cfg_rx(auto=0, mode=MANUAL_MODE))
     rng = random.Random(21)
     cases = [(QAM_16, 0.7, 0.6), (QAM_64, 0.5, 0.8), (QAM_4, 1.0, 0.4), (QAM_32, 0.8, 0.8),
-             (QAM_16, 1.0, 1.0)]
+             (QAM_4NR, 0.9, 0.7), (QAM_16, 1.0, 1.0)]
     for qam, valid_prob, ready_prob in cases:
         dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(0, qam, RATE_06, 240))
         _, y_real, noise_var = sc.transmit(rng.randrange(64), snr_db=20)
@@ -1021,3 +1028,4 @@ async def reset_mid_pass(dut):
     returned, _ = await run_rmw(dut, STEP_SLICE, words, ey, 0.7, 0.7, rng, frame_num=32)
     check_rmw(returned, expect, expect_exp, "slice after reset")
     assert int(dut.eq_ctrl_idle.value) == 1
+

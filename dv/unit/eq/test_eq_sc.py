@@ -9,11 +9,12 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import test_eq as base
-from test_eq import (BODY_LEN, CHANNEL_GAIN, DATA_LEN, DFT_GAIN, QAM_4, QAM_16, QAM_32, QAM_64,
+from test_eq import (BODY_LEN, CHANNEL_GAIN, DATA_LEN, DFT_GAIN, QAM_4, QAM_4NR, QAM_16, QAM_32,
+                     QAM_64,
                      RATE_06, SI_LEN, STEP_MUL_W, STEP_OUTPUT, STEP_SLICE, block_exp, by_address,
                      check_frame, checked, model, pack_cfg_rx, pack_cplx, pack_mode, run_rmw,
                      run_step, to_int16)
-from dld_model import xform  # noqa: E402
+from dld_model import constellation, xform  # noqa: E402
 
 SI_THRESH = 20000
 LEVELS = {QAM_16: np.array([-3, -1, 1, 3]) / np.sqrt(10),
@@ -33,8 +34,11 @@ def transmit(sc, pattern, snr_db, qam=QAM_16):
         re = -1 if (bits >> (2 * s)) & 1 else 1
         im = -1 if (bits >> (2 * s + 1)) & 1 else 1
         body[s] = (re + 1j * im) / np.sqrt(2)
-    levels = LEVELS[qam]
-    body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+    if qam in LEVELS:
+        levels = LEVELS[qam]
+        body[SI_LEN:] = rng.choice(levels, DATA_LEN) + 1j * rng.choice(levels, DATA_LEN)
+    else:
+        body[SI_LEN:] = rng.choice(constellation.unit_points(qam), DATA_LEN)
     carriers = np.fft.fft(body) / np.sqrt(BODY_LEN)
     sigma2 = 10 ** (-snr_db / 10)
     noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(BODY_LEN)
@@ -223,12 +227,12 @@ async def sc_slice_pass(dut):
     """EQ_STEP_SLICE of single-carrier frames runs on the inverse in time
     order: symbol n at location n, no carrier arithmetic with H, SI symbols in
     4QAM, exponent -8 and the time-domain levels, bit-exact with the model in
-    4, 16, 32 and 64QAM of the manual mode with both streams stalling. No
-    position is read from the deinterleaver, while a multi-carrier slice of
-    the same words reads all 3,780 and matches its own model. At 25 dB every
-    16QAM data symbol and all but 1% of the 64QAM ones are sliced to the
-    point that was sent, and the decisions keep the scale of the words within
-    5%."""
+    4, 16, 32, 64QAM and 4QAM-NR of the manual mode with both streams
+    stalling. No position is read from the deinterleaver, while a
+    multi-carrier slice of the same words reads all 3,780 and matches its own
+    model. At 25 dB every 4QAM, 4QAM-NR and 16QAM data symbol and all but 1%
+    of the 32QAM and 64QAM ones are sliced to the point that was sent, and
+    the decisions keep the scale of the words within 5%."""
     sc = base.Scenario(34)
     await base.start(dut, pack_cfg_rx(auto=0, mode=pack_mode(1, QAM_16, RATE_06, 1)),
                      thresh=SI_THRESH)
@@ -237,11 +241,11 @@ async def sc_slice_pass(dut):
     rng = random.Random(34)
     reads = [0]
     monitor = cocotb.start_soon(count_position_reads(dut, reads))
-    cases = [(QAM_16, 0.7, 0.6), (QAM_64, 0.5, 0.8), (QAM_4, 1.0, 0.4), (QAM_32, 0.8, 0.8)]
+    cases = [(QAM_16, 0.7, 0.6), (QAM_64, 0.5, 0.8), (QAM_4, 1.0, 0.4), (QAM_32, 0.8, 0.8),
+             (QAM_4NR, 0.9, 0.7)]
     for qam, valid_prob, ready_prob in cases:
         dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(1, qam, RATE_06, 1))
-        sent_qam = qam if qam in LEVELS else QAM_16
-        body, y_real, noise_var = transmit(sc, 9, 25.0, sent_qam)
+        body, y_real, noise_var = transmit(sc, 9, 25.0, qam)
         time, time_exp, _ = await weight_and_invert(dut, h_store, h_exp, y_real, noise_var, rng)
         expect, expect_exp = model.rmw_slice_time(time, time_exp, qam)
         assert expect_exp == -8
@@ -254,16 +258,13 @@ async def sc_slice_pass(dut):
         for n in range(SI_LEN):
             assert abs(complex(*decided[n]) / model.time_level(4096) - body[n]) < 0.01, \
                 f"SI symbol {n} sliced to {decided[n]}"
-        if qam in LEVELS:
-            errors = symbol_errors(decided, body, qam)
-            dut._log.info("time slice qam %d: %d cycles, %d symbol errors", qam, cycles, errors)
-            # 64QAM at the post-MMSE SNR of this channel leaves a few errors
-            limit = 0 if qam == QAM_16 else DATA_LEN // 100
-            assert errors <= limit, f"{errors} symbol errors at 25 dB"
-            gain = decision_gain(time, time_exp, decided, expect_exp)
-            assert abs(gain - 1) < 0.05, f"decisions at {gain:.3f} of the word scale"
-        elif qam not in model.LEVELS:
-            assert all(w == (0, 0) for w in decided[SI_LEN:]), "32QAM data not zero"
+        errors = symbol_errors(decided, body, qam)
+        dut._log.info("time slice qam %d: %d cycles, %d symbol errors", qam, cycles, errors)
+        # 32QAM and 64QAM at the post-MMSE SNR of this channel leave a few errors
+        limit = DATA_LEN // 100 if qam in (QAM_32, QAM_64) else 0
+        assert errors <= limit, f"{errors} symbol errors at 25 dB"
+        gain = decision_gain(time, time_exp, decided, expect_exp)
+        assert abs(gain - 1) < 0.05, f"decisions at {gain:.3f} of the word scale"
 
     # the same words as a multi-carrier slice read every position
     dut.cfg_rx.value = pack_cfg_rx(auto=0, mode=pack_mode(0, QAM_16, RATE_06, 1))
