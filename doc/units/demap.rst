@@ -335,4 +335,9 @@ specification.
 make test-demap_small runs the same tests with SMALL set.
 
 The bound checker asserts the hold rule toward ldpc, ready low in reset, the
-gearbox bound, that no LLR is -32 on lane 0, and no beat while idle.
+gearbox bound, that no LLR is -32 on lane 0, and no beat while idle. In the
+large build it also asserts the unit's share of the bound of section 9: the
+results due never exceed by more than one the codewords whose last beat has
+left and whose result has not yet come. The decoder's two channel buffers
+bound the latter to two. The unit testbench reports results of its own
+choosing, so the decoder's half of the bound is not checked by it.
