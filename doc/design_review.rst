@@ -338,8 +338,8 @@ together. Each is settled as shown in the table below.
      - eq_rules.si_m_confirm and top_modechg_m.
    * - DR-21
      - The iteration-1 slice returned 0 in 32QAM and 4QAM-NR in both carrier
-       modes, so iteration 2 cancelled no data echo and the 0 dB echo at
-       40 us got no second iteration in these constellations.
+       modes, so iteration 2 cancelled no data echo and repeated the
+       estimate of iteration 1 in these constellations.
      - medium
      - The slice decides the 32QAM cross and slices 4QAM-NR symbols as 4QAM,
        in the slice pass of both carrier modes.
