@@ -94,7 +94,7 @@ module dld_demap_checker
     end
 
     a_results_due_bound :
-    assert property (dld_demap.g_phase.due <= 3'(passed_due) + 3'd1)
+    assert property (4'(dld_demap.g_phase.due) <= passed_due + 4'd1)
     else begin
       $error("%m: %s failed", "a_results_due_bound");
       failures++;
