@@ -118,7 +118,9 @@ listed in the table below.
        noise and tracking products, the equalizer's multiply-by-H partial
        products and the acquisition timing and carrier products. A unit's
        worst slack moves by up to 150 ps from run to run, and no place and
-       route run exists yet.
+       route run exists yet. The equalizer's multiply by H has since been
+       pipelined into two-operand stages, and make synth was not run again
+       after that.
    * - On-chip SRAM at most 1.5 Mbit in the large build
      - 1,518,912 macro bits in 210 macros (make synth)
      - The memories were repacked twice and fit at 1,460,288 bits before
@@ -180,14 +182,18 @@ testbench, synthesis or reasoning.
   their write cycle, which assumes a ring delay under one frame (reasoned,
   not measured). The acquisition unit test drives a zero mode, so the tag's
   mode path is checked only by the frame ring unit test and the top level.
-* Mode changes: the SI threshold is an absolute correlation, so noise far
-  above the signal passes it with random modes. One frame whose SI is decided wrongly with another M
-  restarts the deinterleaver twice, losing up to 2,652 x M symbols each
-  time. At a header-mode change the frame before the change is
-  reconstructed with the new header read in the old mode, and codewords
-  with symbols in it leave flagged (frames 6 and 7 at M = 1); decoding
-  resumed within about 9 frames at LOSS_FRAMES = 4. With HDR_AUTO clear a
-  header change needs a stop and a new enable.
+* Mode changes: a new M found by the SI is taken only once EQ.SI_M_CONFIRM
+  frames in a row have given it, so at the reset value of 2 a real change of
+  M loses the data mapped in its first frame as well (top_modechg_m counts
+  from the second frame). One frame whose SI is decided with another M is
+  shown to keep M only in the equalizer unit test (eq_rules.si_m_confirm),
+  and no top-level stream forces it yet. Two frames in a row decided wrongly
+  with the same new M still restart the deinterleaver. At a header-mode
+  change the frame before the change is reconstructed with the new header
+  read in the old mode, and codewords with symbols in it leave flagged
+  (frames 6 and 7 at M = 1); decoding resumed within about 9 frames at
+  LOSS_FRAMES = 4. With HDR_AUTO clear a header change needs a stop and a
+  new enable.
 * LDPC real-time budget: at the reset iteration limit a codeword stops on
   the limit long before LDPC.RT_BUDGET, so only the unit tests (make
   test-ldpc) stop a codeword on the budget. The hold of the equalizer's
@@ -239,27 +245,30 @@ testbench, synthesis or reasoning.
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears
   is taken only because the engine's load ready is high in that cycle.
-* Equalizer: a slice in 32QAM or 4QAM-NR returns 0 in both carrier modes,
-  so iteration 2 cancels no data echo in these constellations. The
-  single-carrier slice pass adds about 7,800 engine cycles to the
-  single-carrier two-iteration list (188,256 cycles, make test-fseq), and
-  its MER gain on the 0 dB 40 us echo at PN945 is below 0.1 dB in the
-  model. The multiply-by-H result exponent wraps once the buffer and H
-  exponents sum past 19, with no saturation. The history holds four
-  constellation changes and no change of M. Symbols mapped in the frame
-  being sliced take the previous frame's constellation (72 symbols at M =
-  240 on the first frame after a change). The inverse permutation is right
-  only for a table that is a true permutation.
+* Equalizer: the single-carrier slice pass adds about 7,800 engine cycles to
+  the single-carrier two-iteration list (188,256 cycles, make test-fseq),
+  and its MER gain on the 0 dB 40 us echo at PN945 is below 0.1 dB in the
+  model. A multiply by H whose exact exponent passes 31 keeps exponent 31
+  and saturates its words at 16 bits. The history holds four constellation
+  changes and no change of M. Symbols mapped in the frame being sliced take
+  the previous frame's constellation (72 symbols at M = 240 on the first
+  frame after a change). The inverse permutation is right only for a table
+  that is a true permutation.
 * Deinterleaver: at a 1,000-cycle DRAM latency a frame offered one symbol
   per cycle takes 9,659 cycles at M = 2 and 12,113 at M = 3 (make
   test-tdi), stretching the equalizer's final readout by up to 8,333
   cycles, well within the frame time. The formal model checks the local
   ring only inside the write buffer.
 * Demapper: the count of decoder results still due in the phase search
-  assumes at most three codewords in flight, reasoned from the decoder's
-  two channel buffers, and nothing asserts it. The small build keeps the 32QAM codeword split and a gearbox
-  sized 16 where 14 would do. The demapper replay of the top-level mode
-  tests places a pending phase switch at the decoder's last output beat.
+  assumes at most three codewords in flight. The bound checker asserts the
+  demapper's share of that bound (at most one codeword complete in the unit
+  and not yet passed on), which holds in make test-demap. The decoder's
+  share, at most two codewords passed on and not reported, is not asserted
+  in any suite, because the demapper testbench reports results of its own
+  choosing and the top-level image binds no unit checker. The small build
+  keeps the 32QAM codeword split and a gearbox sized 16 where 14 would do.
+  The demapper replay of the top-level mode tests places a pending phase
+  switch at the decoder's last output beat.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, and a frame ring write and release in one cycle.
 * Top-level tests: the small build is checked only up to the deinterleaver
