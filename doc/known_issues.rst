@@ -265,10 +265,13 @@ testbench, synthesis or reasoning.
   and not yet passed on), which holds in make test-demap. The decoder's
   share, at most two codewords passed on and not reported, is not asserted
   in any suite, because the demapper testbench reports results of its own
-  choosing and the top-level image binds no unit checker. The small build
-  keeps the 32QAM codeword split and a gearbox sized 16 where 14 would do.
-  The demapper replay of the top-level mode tests places a pending phase
-  switch at the decoder's last output beat.
+  choosing and the top-level image binds no unit checker. A single run of
+  the top_modes_qam32 stream on an image built by hand with the checker and
+  a full-bound assertion bound, outside the make targets, held the bound,
+  and the count reached three, its limit. The small build keeps the 32QAM
+  codeword split and a gearbox sized 16 where 14 would do. The demapper
+  replay of the top-level mode tests places a pending phase switch at the
+  decoder's last output beat.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, and a frame ring write and release in one cycle.
 * Top-level tests: the small build is checked only up to the deinterleaver
