@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import harness
 from harness import tables, tx
+from segments import Segment, run_segments
 from stream import FRAME_CYCLES, configure, run_stream
 
 
@@ -198,6 +199,13 @@ async def echo_40us_two_iter(dut):
     mode = tx.TxMode(hdr_mode=2, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "echo_40us_two_iter", mode, frames=12, seed=13, min_good=6,
                      profile="echo_40us", two_iter=1)
+
+
+# Lead-in of the two-iteration echo streams in the constellations that span
+# frames. The 16QAM stream locked after 8.3 frames, so two more frames pass
+# before the counted segment starts. None of these frames is counted on.
+ECHO_LEAD_IN = Segment(tables.QAM_16, tables.RATE_06, 10, counted=False)
+ECHO_TAIL = Segment(tables.QAM_4, tables.RATE_06, 2, counted=False)
 
 
 # A -6 dB echo 944 symbols late, the last lag of the PN945 span (125 us)
