@@ -16,6 +16,7 @@ include model/model.mk
 SUITES :=
 # The top-level suites come first, so that make -j starts the longest ones first
 include $(wildcard dv/top/suite.mk) $(sort $(wildcard dv/unit/*/suite.mk))
+include formal/formal.mk
 
 .PHONY: all lint test speed coverage elab models bounds mutants mutant-proofs clean
 

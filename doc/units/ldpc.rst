@@ -571,8 +571,7 @@ formal/ldpc proves the same hazard property on the scheduler alone with an
 unbounded proof (abc pdr). Read and write requests are free, except that a
 layer reads a column at most once and a write names a column that a finished
 layer read. Its cover task reaches a stall
-and the grant that ends it. The proof is run from formal/ldpc with the
-SymbiYosys file there (tasks prove and cover).
+and the grant that ends it. make formal runs both tasks (prove and cover).
 
 11. Known limitations
 =====================

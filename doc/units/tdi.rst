@@ -523,13 +523,14 @@ task's range. The assertions are the following:
 * output j carries the mark exactly when j is the marked position;
 * output j leaves only after input j + (B - 1) x B x M was taken;
 * frame_start and disc are set as in section 2.3;
+* no DRAM beat is written again before it was read back;
 * no restart happens;
 * in the tasks with a prompt DRAM and no stalls, the input never waits 24
   cycles or more.
 
 The DRAM model takes one write and one read at a time and never answers with
 an error. Errors, restarts, enable and reset after the first are not part of
-the formal model. The proofs are bounded.
+the formal model. The proofs are bounded. make formal runs every task.
 
 The tasks are listed in the table below. Depths are in cycles from the start
 of reset, which lasts 3 cycles.

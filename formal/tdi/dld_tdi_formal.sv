@@ -268,6 +268,29 @@ module dld_tdi_formal
   end
 
   // ==========================================================================
+  // Ownership of DRAM beats: set by a write, cleared by a read
+  // ==========================================================================
+  logic [MEM_BEATS-1:0] unread;
+  logic                 w_fire;
+  logic                 r_fire;
+
+  assign w_fire = wvalid && wready;
+  assign r_fire = rvalid && rready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unread <= '0;
+    end else begin
+      if (r_fire) begin
+        unread[r_beat] <= 1'b0;
+      end
+      if (w_fire) begin
+        unread[w_beat] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Input wait count
   // ==========================================================================
   logic [5:0] in_wait;
@@ -313,6 +336,11 @@ module dld_tdi_formal
       // waits longer than a DRAM round trip and the visit pipeline
       if (!DRAM_DELAYS && !FLOW_STALLS) begin
         assert (in_wait < 6'd24);
+      end
+
+      // The writer never overwrites a beat that the reader has not taken
+      if (w_fire) begin
+        assert (!unread[w_beat] || (r_fire && (r_beat == w_beat)));
       end
 
       // Responses are never lost: no restart without a fault

@@ -1,3 +1,7 @@
+# ============================================================================
+# tdi.sby : deinterleaver ordering and ownership at reduced sizes
+# ============================================================================
+
 [tasks]
 bmc_b4_stalls bmc b4s
 bmc_b4 bmc b4
@@ -15,8 +19,10 @@ cover_b4: depth 64
 cover_b2: depth 48
 
 [engines]
+# btormc writes the cover traces, because smtbmc had not written the cover_b4
+# trace after 30 minutes
 bmc: abc bmc3
-cover: smtbmc bitwuzla
+cover: btor btormc
 
 [script]
 b4s: read_slang --top dld_tdi_formal -G BRANCH_COUNT=4 -G M_MAX=3 dld_pkg.sv dld_ram_sp.sv dld_ram_1r1w.sv dld_ram_1r1w_mask.sv dld_fifo.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_wr.sv dld_tdi_rd.sv dld_tdi_age.sv dld_tdi_watch.sv dld_tdi_tag.sv dld_tdi_visit.sv dld_tdi_ctrl.sv dld_tdi_buf.sv dld_tdi.sv dld_tdi_formal.sv

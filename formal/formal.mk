@@ -1,0 +1,13 @@
+# ============================================================================
+# formal.mk : every SymbiYosys task, one line each
+# ============================================================================
+
+# A task that has not ended at the limit is stopped and fails
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS    ?= 8
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) formal/run.py --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(FORMAL_JOBS)
