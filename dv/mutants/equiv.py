@@ -97,7 +97,7 @@ def read_design(work, proof, files, name):
         f"hierarchy -top {top}",
         "proc",
         "flatten",
-        *[f"expose -evert t:{name}" for name in cut_list(proof)],
+        *[command for name in cut_list(proof) for command in cut_commands(name)],
         "opt_clean",
         "memory_map",
         "opt_clean",
@@ -144,13 +144,36 @@ def cut_list(proof):
     return [name for name in proof["cut"].split(",") if name]
 
 
+# Multipliers are cut at their pins: each product becomes an input that both
+# copies share, and each operand an output compared in every cycle. The
+# operands and products are given public names first, because expose skips
+# private wires and an operand left out would make the cut unsound.
+MUL_CUT = [
+    "select -set operands t:$mul %x:+$mul[A,B] t:$mul %d",
+    "rename -enumerate -pattern mul_cut_%_operand @operands",
+    "select -set products t:$mul %x:+$mul[Y] t:$mul %d",
+    "rename -enumerate -pattern mul_cut_%_product @products",
+    "select -set operands t:$mul %x:+$mul[A,B] t:$mul %d",
+    "select -set products t:$mul %x:+$mul[Y] t:$mul %d",
+    "expose @operands",
+    "expose -cut @products",
+    "delete t:$mul",
+]
+
+
+def cut_commands(name):
+    """Yosys commands that cut out a RAM wrapper or, for $mul, the
+    multipliers."""
+    return MUL_CUT if name == "$mul" else [f"expose -evert t:{name}"]
+
+
 def ram_conditions(registers, ports, proof):
     """Compare conditions of the pins of every cut RAM."""
     conditions = {}
     names = set(ports) | set(registers)
     for name in names:
         instance, _, pin = name.rpartition(".")
-        for wrapper in cut_list(proof):
+        for wrapper in [name for name in cut_list(proof) if name in RAM_PINS]:
             pins = {f"{instance}.{other}" for other in RAM_PINS[wrapper]}
             if instance and pin in RAM_PINS[wrapper] and pins <= names:
                 condition = RAM_PINS[wrapper][pin]
