@@ -62,3 +62,17 @@ bind dld_tdi dld_tdi_checker #(
     .rd_done_branch   (6'(rd_done_branch)),
     .rd_beat_last     (int'(u_rd.r_beat_index) == BURST_BEATS - 1)
 );
+
+bind dld_tdi dld_tdi_order_checker #(
+    .BRANCH_COUNT(BRANCH_COUNT),
+    .FRAME_LEN   (FRAME_LEN)
+) u_order_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state          (state),
+    .accept         (u_ctrl.accept),
+    .m_value        (u_ctrl.m_value),
+    .tdi_demap_valid(tdi_demap_valid),
+    .demap_tdi_ready(demap_tdi_ready),
+    .tdi_demap_data (tdi_demap_data)
+);

@@ -3,4 +3,5 @@
 dv/unit/tdi/dld_tdi_tb_delay.sv
 dv/unit/tdi/dld_tdi_tb.sv
 dv/checkers/dld_tdi_checker.sv
+dv/checkers/dld_tdi_order_checker.sv
 dv/checkers/dld_tdi_bind.sv

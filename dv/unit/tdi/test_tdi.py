@@ -192,6 +192,8 @@ class Bench:
     def checker_clean(self):
         fails = int(self.dut.u_dut.u_checker.fail_count.value)
         assert fails == 0, f"{fails} assertion failures in the bound checker"
+        fails = int(self.dut.u_dut.u_order_checker.fail_count.value)
+        assert fails == 0, f"{fails} assertion failures in the order checker"
 
     async def wait_for(self, cond, limit, what):
         start = self.cycle
