@@ -300,49 +300,16 @@ testbench, synthesis or reasoning.
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
   not timed.
-* Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
-  64 and did not finish writing its trace within 30 minutes.
-
-Mutants
-=======
-
-Thirty one-line RTL faults were drawn once across the units and committed in
-dv/mutants/mutants.tsv before any run. M23 left the table because its line
-was rewritten when the acquisition gained its medium stage, and two rows
-(M31, M32) were drawn in its place by the same script. make mutants runs
-every row that names a catching test, four rows at a time, and then runs the
-equivalence checks of the rows marked equiv, together with their control
-faults (dv/mutants/README.rst describes both). An error line of the simulator
-during a run counts as a failure, as it does in make test.
-
-The state of each row is given in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Rows
-     - State
-   * - M01 to M16, M19, M20, M22, M25, M28 to M31
-     - Killed by the test named in their row, or by the whole suite (M08).
-       M31 is killed by a bound checker of the reciprocal's latency from
-       reset.
-   * - M17, M21, M32
-     - Proved equal to the RTL by k-induction on a miter of both copies,
-       unbounded from reset. The register that each changes is written
-       before it is read.
-   * - M18
-     - Proved equal to the RTL by eqy.
-   * - M24, M26
-     - Equal to the RTL for 40 cycles from reset only. Their k-induction did
-       not finish within 30 minutes. A first sample that arrives late after
-       reset is not covered.
-   * - M27
-     - Waived. The default arm of the twiddle table is reached only for an
-       exponent of 3,780 or more. The pass keeps it at 3,658 or less only
-       while its configuration stays fixed for the whole pass, which the
-       engine guarantees. A proof needs the engine with its 3,780-word RAM
-       and was not attempted.
+* Formal: the deinterleaver proofs are bounded (30 to 110 cycles from reset)
+  and run at 2 or 4 branches with M up to 9 or 3, so M above 9 is checked by
+  simulation only. Its rules that no restart happens and that the input
+  waits under 24 cycles hold only with a DRAM that never errs or stalls, and
+  have no concurrent SVA counterpart, because the unit tests stall the DRAM
+  and answer with errors on purpose.
+* Mutants: M27 is waived. The default arm of the twiddle table that it
+  changes is reached only for an exponent of 3,780 or more, which the pass
+  avoids only while its configuration stays fixed for the whole pass. A
+  proof needs the engine with its 3,780-word RAM and was not attempted.
 
 Checks not yet run
 ==================
