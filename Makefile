@@ -16,6 +16,7 @@ include model/model.mk
 SUITES :=
 # The top-level suites come first, so that make -j starts the longest ones first
 include $(wildcard dv/top/suite.mk) $(sort $(wildcard dv/unit/*/suite.mk))
+include dv/coverage.mk
 include formal/formal.mk
 
 .PHONY: all lint test speed coverage elab models bounds mutants mutant-proofs clean
@@ -48,23 +49,6 @@ test-%: $(BUILD)/sim/%/results.xml
 speed:
 	@$(PYTHON) dv/report.py --speed --build $(BUILD)/sim \
 	  $(foreach s,$(SUITES),$(s)$(if $($(s)_PERIOD_PS),=$($(s)_PERIOD_PS)))
-
-# ============================================================================
-# Coverage: line and branch coverage of one compiled suite, outside CI
-# ============================================================================
-# The suite's image is built in plain Verilator with line coverage, whose
-# points include both arms of every branch.
-COVERAGE_SUITE ?= top
-COVERAGE_BUILD := $(BUILD)/coverage
-
-coverage:
-	rm -rf $(COVERAGE_BUILD)
-	$(MAKE) BUILD=$(COVERAGE_BUILD) VERILATE=verilator VERILATE_ADD=--coverage-line \
-	  SIM_PLUSARGS=+verilator+coverage+file+$(COVERAGE_BUILD)/coverage.dat \
-	  test-$(COVERAGE_SUITE)
-	test -s $(COVERAGE_BUILD)/coverage.dat
-	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 \
-	  $(COVERAGE_BUILD)/coverage.dat | tee $(COVERAGE_BUILD)/summary.txt
 
 # ============================================================================
 # Models: self-checks of the reference model, and the accuracy bounds

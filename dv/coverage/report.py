@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : merge coverage data, report lines, branches and cover points
+# ============================================================================
+"""Merges the coverage data of the named suites with verilator_coverage,
+counts the line and branch points of the RTL under rtl/, takes out the points
+of exclusions.tsv, and lists every cover point of cover_points.tsv with its
+count. It fails when a suite left no data, when either figure is below its
+target, when an exclusion matches no point, or when a cover point was not
+reached and is not listed as open in cover_points.tsv."""
+
+import argparse
+import collections
+import pathlib
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TARGET = 90.0
+
+# Decision arms among the line points
+ARMS = {"if", "else", "elsif", "case"}
+
+
+def read_points(path):
+    """Points of a coverage file, summed over instances."""
+    points = collections.Counter()
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        body, _, count = line[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
+               fields.get("t", ""), fields.get("o", ""), fields.get("h", ""))
+        points[key] += int(count)
+    return points
+
+
+def rtl_file(name):
+    path = pathlib.Path(name)
+    if path.is_absolute():
+        try:
+            path = path.resolve().relative_to(ROOT)
+        except ValueError:
+            return None
+    return str(path) if path.parts and path.parts[0] == "rtl" else None
+
+
+def read_table(path):
+    lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:]]
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", required=True)
+    ap.add_argument("suites", nargs="+")
+    args = ap.parse_args()
+    build = pathlib.Path(args.build)
+    failures = []
+
+    # Merge
+    files = []
+    for suite in args.suites:
+        data = build / "sim" / suite / "coverage.dat"
+        if data.exists() and data.stat().st_size:
+            files.append(str(data))
+        else:
+            failures.append(f"suite {suite} left no coverage data")
+    if not files:
+        print("coverage: no data")
+        return 1
+    merged = build / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *files], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"),
+                    "--annotate-min", "1", str(merged)], check=True, capture_output=True)
+    points = read_points(merged)
+
+    # Line and branch points of the RTL, per source location
+    lines = collections.Counter()
+    kinds = {}
+    for (name, line, column, kind, comment, _), count in points.items():
+        path = rtl_file(name)
+        if path is None or kind not in ("line", "branch"):
+            continue
+        key = (path, line, column, comment)
+        lines[key] += count
+        kinds[key] = "branch" if kind == "branch" or comment in ARMS else "line"
+
+    # Exclusions by file and line range
+    excluded = set()
+    for row in read_table(HERE / "exclusions.tsv"):
+        first, _, last = row["lines"].partition("-")
+        span = range(int(first), int(last or first) + 1)
+        hits = {key for key in lines if key[0] == row["file"] and key[1] in span}
+        if not hits:
+            failures.append(f"exclusion {row['file']}:{row['lines']} matches no point")
+        excluded |= hits
+
+    # Figures
+    report = []
+    for label, wanted in (("line", {"line", "branch"}), ("branch", {"branch"})):
+        keys = [k for k in lines if kinds[k] in wanted and k not in excluded]
+        hit = sum(1 for k in keys if lines[k])
+        percent = 100.0 * hit / len(keys) if keys else 0.0
+        report.append(f"coverage {label:<7} {hit:6d} of {len(keys):6d} points  {percent:5.1f}%"
+                      f"  (target {TARGET:.0f}%)")
+        if percent < TARGET:
+            failures.append(f"{label} coverage {percent:.1f}% is below {TARGET:.0f}%")
+
+    # Per file, the least covered first
+    per_file = collections.defaultdict(lambda: [0, 0])
+    for key, count in lines.items():
+        if key not in excluded:
+            per_file[key[0]][0] += bool(count)
+            per_file[key[0]][1] += 1
+    table = sorted(per_file.items(), key=lambda item: item[1][0] / item[1][1])
+    with open(build / "files.txt", "w") as out:
+        for path, (hit, total) in table:
+            out.write(f"{100.0 * hit / total:5.1f}%  {hit:5d}/{total:<5d}  {path}\n")
+    with open(build / "missed.txt", "w") as out:
+        for key in sorted(k for k in lines if not lines[k] and k not in excluded):
+            out.write(f"{key[0]}:{key[1]}  {kinds[key]}  {key[3]}\n")
+
+    # Cover points of the test plan
+    user = collections.Counter()
+    for (name, line, column, kind, comment, hier), count in points.items():
+        if kind == "user":
+            user[hier] += count
+    for row in read_table(HERE / "cover_points.tsv"):
+        matches = [h for h in user if h.endswith(row["point"])]
+        count = sum(user[h] for h in matches)
+        if not matches:
+            state = "not built"
+            failures.append(f"cover point {row['point']} is not in the data")
+        elif count:
+            state = "hit"
+        elif row["open"] != "-":
+            state = "open"
+        else:
+            state = "missed"
+            failures.append(f"cover point {row['point']} was not reached")
+        report.append(f"cover {row['point']:<36} {count:9d}  {state}")
+
+    print("\n".join(report))
+    for failure in failures:
+        print(f"coverage: FAIL {failure}")
+    print(f"coverage: {'FAIL' if failures else 'PASS'}, per-file figures in {build / 'files.txt'}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
