@@ -4,9 +4,12 @@
 
 # Suites run for coverage. The top-level suites share one image with the
 # cover points bound in, and every unit suite gets an image of its own.
-COVERAGE_TOP_SUITES  ?= top top_modes_square top_modes_qam32 top_modes_nr top_mode_change \
-                        top_codeword_fail top_resets
-COVERAGE_UNIT_SUITES ?= ctrl outer demap ldpc tdi fring frontend fseq
+# top_short is the top suite without its stream test, because one stream on
+# the instrumented image takes more CPU time than the whole budget. The
+# streams that reach the cover points are run by naming them, for example
+# COVERAGE_TOP_SUITES="top top_modes_qam32 top_modes_nr top_resets".
+COVERAGE_TOP_SUITES  ?= top_short
+COVERAGE_UNIT_SUITES ?= ctrl outer demap fring frontend fseq ldpc tdi
 COVERAGE_SUITES      := $(COVERAGE_TOP_SUITES) $(COVERAGE_UNIT_SUITES)
 COVERAGE_BUILD       := $(BUILD)/coverage
 COVERAGE_JOBS        ?= 8
@@ -26,6 +29,16 @@ SIM_PLUSARGS  = +verilator+coverage+file+$$(@D)/coverage.dat
 
 $(eval $(call sim_image,cov_top,dv/coverage/files_top.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
 $(eval $(call sim_image,cov_top_small,dv/coverage/files_top_small.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+
+SUITES             += top_short
+top_short_TOP      := dld_tb
+top_short_MODULE   := test_top
+top_short_FILTER   := \.(outputs_quiet_in_reset|apb_unmapped_first_cycle|status_reset_value|table_readback|table_access_refused)\Z
+top_short_DIR      := dv/top
+top_short_OPTS      = +sample_dir=$(BUILD)/sim/top_short +record_dir=$(BUILD)/sim/top_short \
+                      +max_cycles=8000000
+top_short_SEED     := 1
+top_short_TIMEOUT  := 1500
 
 $(foreach s,$(filter-out top_small,$(COVERAGE_TOP_SUITES)),$(eval $(s)_IMAGE := cov_top))
 $(foreach s,$(filter top_small,$(COVERAGE_TOP_SUITES)),$(eval $(s)_IMAGE := cov_top_small))

@@ -58,14 +58,53 @@ module dld_top_cover
   // ==========================================================================
   // Codewords of every constellation and rate
   // ==========================================================================
-  for (genvar q = 0; q < 5; q++) begin : g_qam
-    for (genvar r = 0; r < 3; r++) begin : g_rate
-      c_codeword :
-      cover property (@(posedge clk) disable iff (!rst_n)
-                      demap_cw_end && (demap_cw_qam == dld_qam_e'(q)) &&
-                      (demap_cw_rate == dld_rate_e'(r)));
-    end
-  end
+  // Verilator merges the cover points of a generate loop into one, so each
+  // pair is written out
+  c_cw_qam4nr_r04 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4NR) && (demap_cw_rate == RATE_04));
+  c_cw_qam4nr_r06 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4NR) && (demap_cw_rate == RATE_06));
+  c_cw_qam4nr_r08 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4NR) && (demap_cw_rate == RATE_08));
+  c_cw_qam4_r04 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4) && (demap_cw_rate == RATE_04));
+  c_cw_qam4_r06 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4) && (demap_cw_rate == RATE_06));
+  c_cw_qam4_r08 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_4) && (demap_cw_rate == RATE_08));
+  c_cw_qam16_r04 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_16) && (demap_cw_rate == RATE_04));
+  c_cw_qam16_r06 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_16) && (demap_cw_rate == RATE_06));
+  c_cw_qam16_r08 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_16) && (demap_cw_rate == RATE_08));
+  c_cw_qam32_r04 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_32) && (demap_cw_rate == RATE_04));
+  c_cw_qam32_r06 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_32) && (demap_cw_rate == RATE_06));
+  c_cw_qam32_r08 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_32) && (demap_cw_rate == RATE_08));
+  c_cw_qam64_r04 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_64) && (demap_cw_rate == RATE_04));
+  c_cw_qam64_r06 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_64) && (demap_cw_rate == RATE_06));
+  c_cw_qam64_r08 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  demap_cw_end && (demap_cw_qam == QAM_64) && (demap_cw_rate == RATE_08));
 
   c_ldpc_converged :
   cover property (@(posedge clk) disable iff (!rst_n) ldpc_evt.cw_done && !ldpc_evt.cw_fail);

@@ -12,6 +12,7 @@ reached and is not listed as open in cover_points.tsv."""
 import argparse
 import collections
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -45,6 +46,23 @@ def rtl_file(name):
         except ValueError:
             return None
     return str(path) if path.parts and path.parts[0] == "rtl" else None
+
+
+def build_files():
+    """RTL files named by the file lists of both builds."""
+    files = set()
+
+    def read_list(path):
+        for line in (ROOT / path).read_text().splitlines():
+            line = line.strip()
+            if line.startswith("-f "):
+                read_list(line[3:].strip())
+            elif line.endswith(".sv") and line.startswith("rtl/"):
+                files.add(line)
+
+    read_list("rtl/dld_large.f")
+    read_list("rtl/dld_small.f")
+    return files
 
 
 def read_table(path):
@@ -89,9 +107,28 @@ def main():
         lines[key] += count
         kinds[key] = "branch" if kind == "branch" or comment in ARMS else "line"
 
+    # Every RTL file of both builds with procedural code must have points,
+    # or the suites never built it and the figures would leave it out
+    # A package has points only where a function runs in simulation, so only
+    # modules are checked. Whole-file exclusions (lines "-") are not.
+    exclusions = read_table(HERE / "exclusions.tsv")
+    whole = {row["file"] for row in exclusions if row["lines"] == "-"}
+    unmeasured = []
+    lines_files = {key[0] for key in lines}
+    for name in sorted(build_files() - whole):
+        text = (ROOT / name).read_text()
+        has_code = (re.search(r"^\s*module\b", text, re.MULTILINE) and
+                    re.search(r"\b(always(_ff|_comb|_latch)?|function)\b", text))
+        if has_code and name not in lines_files:
+            unmeasured.append(name)
+    for name in unmeasured:
+        failures.append(f"{name} has procedural code and no points in the data")
+
     # Exclusions by file and line range
     excluded = set()
-    for row in read_table(HERE / "exclusions.tsv"):
+    for row in exclusions:
+        if row["lines"] == "-":
+            continue
         first, _, last = row["lines"].partition("-")
         span = range(int(first), int(last or first) + 1)
         hits = {key for key in lines if key[0] == row["file"] and key[1] in span}
@@ -100,7 +137,9 @@ def main():
         excluded |= hits
 
     # Figures
-    report = []
+    measured = {key[0] for key in lines}
+    report = [f"coverage over {len(measured)} RTL files with points, "
+              f"{len(unmeasured)} files with code and no points"]
     for label, wanted in (("line", {"line", "branch"}), ("branch", {"branch"})):
         keys = [k for k in lines if kinds[k] in wanted and k not in excluded]
         hit = sum(1 for k in keys if lines[k])
