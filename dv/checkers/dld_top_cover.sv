@@ -58,8 +58,8 @@ module dld_top_cover
   // ==========================================================================
   // Codewords of every constellation and rate
   // ==========================================================================
-  // Verilator merges the cover points of a generate loop into one, so each
-  // pair is written out
+  // Each pair is written out, because the cover points of a generate loop
+  // are merged into one by Verilator
   c_cw_qam4nr_r04 :
   cover property (@(posedge clk) disable iff (!rst_n)
                   demap_cw_end && (demap_cw_qam == QAM_4NR) && (demap_cw_rate == RATE_04));
