@@ -153,6 +153,20 @@ listed in the table below.
        for K candidates, so beyond about 85 candidates the step exceeds
        its budget.
 
+   * - Coverage: 90% of the RTL's lines and branches, and the test plan's
+       cover points
+     - 55.8% of lines and 49.3% of branches over top_short, ctrl and
+       frontend (coverage rules of make coverage, suites run one by one).
+       No cover point reached.
+     - make coverage has not been run whole. Under a load average of 65 to
+       80 the unit suites of its set were still running, and the
+       instrumented top-level stream ran at about 4,000 core cycles per
+       CPU second, so one stream takes some 14 of the budget's 25 CPU
+       minutes. The default set therefore leaves out every stream, and every
+       cover point, which only streams reach, is listed as open. Which lines
+       the full set misses, and the exclusions or tests that would close
+       them, has not been worked out.
+
 Features not built
 ==================
 
@@ -314,10 +328,9 @@ testbench, synthesis or reasoning.
 Checks not yet run
 ==================
 
-Line and branch coverage (make coverage builds one suite in Verilator and was
-run by hand on four short top-level tests only), the formal proofs in CI,
-place and route, equivalence checking and gate-level simulation have not been
-run as make targets. The formal proofs under formal/ were run by hand (sby).
+Place and route, equivalence checking and gate-level simulation have not been
+run as make targets. make formal and make coverage exist and are not yet run
+by CI.
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
 make mer run outside CI.

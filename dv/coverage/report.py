@@ -159,6 +159,14 @@ def main():
     with open(build / "files.txt", "w") as out:
         for path, (hit, total) in table:
             out.write(f"{100.0 * hit / total:5.1f}%  {hit:5d}/{total:<5d}  {path}\n")
+    per_unit = collections.defaultdict(lambda: [0, 0])
+    for path, (hit, total) in per_file.items():
+        unit = pathlib.Path(path).parts[1]
+        per_unit[unit][0] += hit
+        per_unit[unit][1] += total
+    with open(build / "units.txt", "w") as out:
+        for unit, (hit, total) in sorted(per_unit.items()):
+            out.write(f"{unit:<10} {hit:5d}/{total:<5d} {100.0 * hit / total:5.1f}%\n")
     with open(build / "missed.txt", "w") as out:
         for key in sorted(k for k in lines if not lines[k] and k not in excluded):
             out.write(f"{key[0]}:{key[1]}  {kinds[key]}  {key[3]}\n")
