@@ -9,7 +9,7 @@
 # streams that reach the cover points are run by naming them, for example
 # COVERAGE_TOP_SUITES="top top_modes_qam32 top_modes_nr top_resets".
 COVERAGE_TOP_SUITES  ?= top_short
-COVERAGE_UNIT_SUITES ?= ctrl outer demap fring frontend fseq ldpc tdi
+COVERAGE_UNIT_SUITES ?= ctrl outer demap fring frontend fseq hdrrm eq ldpc tdi xform chest acq
 COVERAGE_SUITES      := $(COVERAGE_TOP_SUITES) $(COVERAGE_UNIT_SUITES)
 COVERAGE_BUILD       := $(BUILD)/coverage
 COVERAGE_JOBS        ?= 8
