@@ -155,17 +155,18 @@ listed in the table below.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
-     - 55.8% of lines and 49.3% of branches over top_short, ctrl and
-       frontend (coverage rules of make coverage, suites run one by one).
-       No cover point reached.
+     - 71.3% of lines and 66.9% of branches over top_short, ctrl, outer,
+       demap, fring, frontend, hdrrm and eq (coverage rules of make
+       coverage, suites run one by one). No cover point reached.
      - make coverage has not been run whole. Under a load average of 65 to
        80 the unit suites of its set were still running, and the
        instrumented top-level stream ran at about 4,000 core cycles per
        CPU second, so one stream takes some 14 of the budget's 25 CPU
        minutes. The default set therefore leaves out every stream, and every
-       cover point, which only streams reach, is listed as open. Which lines
-       the full set misses, and the exclusions or tests that would close
-       them, has not been worked out.
+       cover point, which only streams reach, is listed as open. Each unit
+       whose own suite was in the merge reached 91.9% of its lines or more,
+       and the figure of the whole default set, its CPU time, and the lines
+       it still misses have not been measured.
 
 Features not built
 ==================
