@@ -155,8 +155,8 @@ listed in the table below.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
-     - 71.3% of lines and 66.9% of branches over top_short, ctrl, outer,
-       demap, fring, frontend, hdrrm and eq (coverage rules of make
+     - 77.5% of lines and 73.9% of branches over top_short, ctrl, outer,
+       demap, fring, frontend, hdrrm, eq and chest (coverage rules of make
        coverage, suites run one by one). No cover point reached.
      - make coverage has not been run whole. Under a load average of 65 to
        80 the unit suites of its set were still running, and the
@@ -164,7 +164,7 @@ listed in the table below.
        CPU second, so one stream takes some 14 of the budget's 25 CPU
        minutes. The default set therefore leaves out every stream, and every
        cover point, which only streams reach, is listed as open. Each unit
-       whose own suite was in the merge reached 91.9% of its lines or more,
+       whose own suite was in the merge reached 91.8% of its lines or more,
        and the figure of the whole default set, its CPU time, and the lines
        it still misses have not been measured.
 
