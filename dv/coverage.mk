@@ -5,7 +5,7 @@
 # Suites run for coverage. The top-level suites share one image with the
 # cover points bound in, and every unit suite gets an image of its own.
 # top_short is the top suite without its stream test, because one stream on
-# the instrumented image takes more CPU time than the whole budget. The
+# the instrumented image takes more than half the CPU time budget. The
 # streams that reach the cover points are run by naming them, for example
 # COVERAGE_TOP_SUITES="top top_modes_qam32 top_modes_nr top_resets".
 COVERAGE_TOP_SUITES  ?= top_short
