@@ -155,9 +155,9 @@ listed in the table below.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
-     - 77.5% of lines and 73.9% of branches over top_short, ctrl, outer,
-       demap, fring, frontend, hdrrm, eq and chest (coverage rules of make
-       coverage, suites run one by one). No cover point reached.
+     - 79.3% of lines and 76.1% of branches over top_short, ctrl, outer,
+       demap, fring, frontend, hdrrm, eq, chest and tdi (coverage rules of
+       make coverage, suites run one by one). No cover point reached.
      - make coverage has not been run whole. Under a load average of 65 to
        80 the unit suites of its set were still running, and the
        instrumented top-level stream ran at about 4,000 core cycles per
