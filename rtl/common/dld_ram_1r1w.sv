@@ -45,9 +45,11 @@ module dld_ram_1r1w #(
       end
     end
 
+    // An address past the last word reads as zero where WORDS is no power
+    // of two, so that no netlist depends on an undefined value
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= (32'(rd_addr) < WORDS) ? mem[rd_addr] : '0;
       end
     end
   end

@@ -49,7 +49,7 @@ module dld_ram_1r1w_mask #(
 
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= (32'(rd_addr) < WORDS) ? mem[rd_addr] : '0;
       end
     end
   end

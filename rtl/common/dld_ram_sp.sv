@@ -35,13 +35,14 @@ module dld_ram_sp #(
   end else begin : g_flops
     logic [WIDTH-1:0] mem[WORDS];
 
-    // A write leaves rdata unchanged, as on the macros
+    // A write leaves rdata unchanged, as on the macros. An address past the
+    // last word reads as zero.
     always_ff @(posedge clk) begin
       if (en) begin
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          rdata <= (32'(addr) < WORDS) ? mem[addr] : '0;
         end
       end
     end

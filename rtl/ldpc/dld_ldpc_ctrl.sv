@@ -95,6 +95,11 @@ module dld_ldpc_ctrl
 
   assign load_done  = (state == ST_LOAD) && rd_valid && (rd_col == COL_W'(BLOCK_COLS - 1));
 
+  // Rate table padded to the four codes of the rate field
+  logic [3:0] rate_bad;
+
+  assign rate_bad = 4'(tbl_rate_bad);
+
   // The reserved rate code is decoded as rate 0.8.
   assign take_rate  = (cw_rate == RATE_04 || cw_rate == RATE_06) ? cw_rate : RATE_08;
   assign dump_done  = (state == ST_DUMP) && rd_valid && (rd_col == info_cols(rate) - 1'b1);
@@ -131,7 +136,7 @@ module dld_ldpc_ctrl
           if (cw_ready && !tbl_check_busy) begin
             state       <= ST_LOAD;
             rate        <= take_rate;
-            refuse      <= tbl_rate_bad[take_rate];
+            refuse      <= rate_bad[take_rate];
             disc        <= cw_disc;
             rt_abort    <= cfg_ldpc.rt_abort;
             budget_left <= {cfg_ldpc.rt_budget, RT_BUDGET_SHIFT'(0)};

@@ -102,6 +102,13 @@ module dld_tdi_rd
     assign candidate[b] = branch_ok_any[b] && (branch_rb_used[b] != 2'd2);
   end
 
+  // Branch indexes come from the search below and stay under BRANCH_COUNT.
+  // Reads past the last branch are tied off, so that no netlist depends on
+  // an undefined value.
+  function automatic logic branch_valid(logic [BRANCH_W-1:0] branch);
+    return 32'(branch) < BRANCH_COUNT;
+  endfunction
+
   // Lowest branch first
   always_comb begin
     found        = 1'b0;
@@ -163,8 +170,8 @@ module dld_tdi_rd
       sel_valid <= 1'b1;
       sel_burst <= '{
           branch: found_branch,
-          slot: branch_rb_next[found_branch],
-          ring: branch_rd_ring[found_branch],
+          slot: branch_valid(found_branch) && branch_rb_next[found_branch],
+          ring: branch_valid(found_branch) ? branch_rd_ring[found_branch] : '0,
           tries: '0
       };
     end else if (ar_load) begin
@@ -180,7 +187,8 @@ module dld_tdi_rd
       sel_offset  <= '0;
       sel_settled <= 1'b0;
     end else begin
-      sel_offset  <= ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring);
+      sel_offset  <= (branch_valid(sel_burst.branch) ? ring_base[sel_burst.branch] : '0) +
+                     OFFSET_W'(sel_burst.ring);
       sel_settled <= sel_valid && !ar_load && !drain;
     end
   end

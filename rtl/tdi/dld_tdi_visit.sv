@@ -124,6 +124,13 @@ module dld_tdi_visit
     end
   end
 
+  // Branch indexes come from counters and searches that stay below
+  // BRANCH_COUNT. Reads past the last branch are tied off, so that no
+  // netlist depends on an undefined value.
+  function automatic logic branch_valid(logic [BRANCH_W-1:0] branch);
+    return 32'(branch) < BRANCH_COUNT;
+  endfunction
+
   // ==========================================================================
   // Next visit: buffer positions and whether it can complete
   // ==========================================================================
@@ -140,14 +147,14 @@ module dld_tdi_visit
   logic                          nx_rd_ok;
   dld_tdi_src_e                  nx_src;
 
-  assign nx_wr_word = branch_wr_word[next_branch];
-  assign nx_rd_word = branch_rd_word[next_branch];
+  assign nx_wr_word = branch_valid(next_branch) ? branch_wr_word[next_branch] : '0;
+  assign nx_rd_word = branch_valid(next_branch) ? branch_rd_word[next_branch] : '0;
   assign nx_local_word = nx_local_index - LOCAL_W'(next_depth);
 
   // Local circle of 64 words over both buffers, or of 32 in the write buffer
   // where no local branch is deeper than that
   if (TWO_HALVES) begin : g_two_halves
-    assign nx_local_index = {branch_wr_half[next_branch], nx_wr_word};
+    assign nx_local_index = {branch_valid(next_branch) && branch_wr_half[next_branch], nx_wr_word};
     assign nx_rd_upper    = nx_local_word[LOCAL_W-1];
     assign nx_wr_upper    = nx_local_index[LOCAL_W-1];
   end else begin : g_one_half
@@ -163,9 +170,10 @@ module dld_tdi_visit
   assign nx_bypass = (next_depth == '0);
 
   assign nx_wr_ok = !nx_write || nx_local || (nx_wr_word[WORD_PTR_W-2:0] != '0) ||
-                    (branch_wslot[next_branch][nx_wr_word[WORD_PTR_W-1]] == WSLOT_FREE);
+                    (branch_valid(next_branch) &&
+                     branch_wslot[next_branch][nx_wr_word[WORD_PTR_W-1]] == WSLOT_FREE);
   assign nx_rd_ok = !next_filled || nx_local ||
-                    branch_rb_avail[next_branch][nx_rd_word[WORD_PTR_W-1]];
+                    (branch_valid(next_branch) && branch_rb_avail[next_branch][nx_rd_word[WORD_PTR_W-1]]);
 
   always_comb begin
     if (!next_filled) begin
@@ -218,7 +226,7 @@ module dld_tdi_visit
         pre_rd_row  <= {next_branch, nx_rd_word[WORD_PTR_W-1:LANE_W]};
         pre_rd_lane <= nx_rd_word[LANE_W-1:0];
       end
-      pre_erase <= branch_rb_erase[next_branch][nx_rd_word[WORD_PTR_W-1]];
+      pre_erase <= branch_valid(next_branch) && branch_rb_erase[next_branch][nx_rd_word[WORD_PTR_W-1]];
     end
   end
 

@@ -101,10 +101,18 @@ module dld_tdi_wr
   logic                    found;
   logic [    BRANCH_W-1:0] found_branch;
   logic                    found_slot;
+  logic                    found_head;
 
   for (genvar b = 0; b < BRANCH_COUNT; b++) begin : g_candidate
     assign candidate[b] = (branch_wslot[b][0] == WSLOT_FULL) || (branch_wslot[b][1] == WSLOT_FULL);
   end
+
+  // Branch indexes come from the search below and stay under BRANCH_COUNT.
+  // Reads past the last branch are tied off, so that no netlist depends on
+  // an undefined value.
+  function automatic logic branch_valid(logic [BRANCH_W-1:0] branch);
+    return 32'(branch) < BRANCH_COUNT;
+  endfunction
 
   // Lowest full branch first
   always_comb begin
@@ -118,8 +126,9 @@ module dld_tdi_wr
     end
   end
 
-  assign found_slot = (branch_wslot[found_branch][branch_head[found_branch]] == WSLOT_FULL) ?
-                      branch_head[found_branch] : !branch_head[found_branch];
+  assign found_head = branch_valid(found_branch) && branch_head[found_branch];
+  assign found_slot = (branch_valid(found_branch) &&
+                       branch_wslot[found_branch][found_head] == WSLOT_FULL) ? found_head : !found_head;
 
   // ==========================================================================
   // Selected burst, retry and address
@@ -170,7 +179,7 @@ module dld_tdi_wr
       sel_burst <= '{
           branch: found_branch,
           slot: found_slot,
-          ring: branch_wr_ring[found_branch],
+          ring: branch_valid(found_branch) ? branch_wr_ring[found_branch] : '0,
           tries: '0
       };
     end else if (aw_load) begin
@@ -185,7 +194,8 @@ module dld_tdi_wr
       sel_offset  <= '0;
       sel_settled <= 1'b0;
     end else begin
-      sel_offset  <= ring_base[sel_burst.branch] + OFFSET_W'(sel_burst.ring);
+      sel_offset  <= (branch_valid(sel_burst.branch) ? ring_base[sel_burst.branch] : '0) +
+                     OFFSET_W'(sel_burst.ring);
       sel_settled <= sel_held && !aw_load && !drain;
     end
   end
