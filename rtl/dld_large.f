@@ -1,4 +1,4 @@
-+define+DLD_LDPC_LANES=32
++define+DLD_LDPC_LANES=16
 -f rtl/common/common.f
 -f rtl/frontend/frontend.f
 -f rtl/acq/acq.f

@@ -1,5 +1,5 @@
 +define+DLD_SMALL
-+define+DLD_LDPC_LANES=32
++define+DLD_LDPC_LANES=16
 -f rtl/common/common.f
 -f rtl/frontend/frontend.f
 -f rtl/acq/acq.f
