@@ -52,4 +52,25 @@ $(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.lo
 	  --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo 2 \
 	  --budget $(SYNTH_BUDGET) --out $@ $(SYNTH_BUILDS)
 
+# One unit of the large build, for a quick look at its timing:
+# make synth-unit SYNTH_UNIT=xform (top dld_xform, BUILD/synth/unit_xform)
+SYNTH_UNIT      ?= xform
+SYNTH_UNIT_F     = rtl/dld_large.f
+SYNTH_UNIT_DIR   = $(SYNTH_DIR)/unit_$(SYNTH_UNIT)
+
+.PHONY: synth-unit
+
+synth-unit:
+	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
+	@echo "synth dld_$(SYNTH_UNIT)"
+	@timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	  --run-record $(SYNTH_UNIT_DIR)/run.json \
+	  tools/synth.tcl $(SYNTH_UNIT_F) syn/dld_unit.sdc \
+	  $(SYNTH_UNIT_DIR)/dld_$(SYNTH_UNIT).v $(SYNTH_THREADS) dld_$(SYNTH_UNIT) \
+	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || \
+	  { echo "synthesis of dld_$(SYNTH_UNIT) failed, see $(SYNTH_UNIT_DIR)/synth.log"; \
+	    tail -20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	@sed -n '/^#### section results/,/^#### section area/p' $(SYNTH_UNIT_DIR)/synth.log
+	@sed -n '/^#### section endpoints/,/^#### section end$$/p' $(SYNTH_UNIT_DIR)/synth.log | head -40
+
 .DEFAULT_GOAL := $(SYNTH_GOAL)

@@ -2,8 +2,12 @@
 # synth.tcl : gatesyn run of one build against ASAP7
 # ============================================================================
 
-# Arguments: file list, SDC, netlist, thread count
-lassign $argv file_list sdc_file netlist_file thread_count
+# Arguments: file list, SDC, netlist, thread count and, for a run of one
+# unit, the unit top
+lassign $argv file_list sdc_file netlist_file thread_count top_module
+if {$top_module eq ""} {
+  set top_module dld_top
+}
 
 # ============================================================================
 # File lists
@@ -61,14 +65,19 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 # ============================================================================
 # Design
 # ============================================================================
-# The platform's RAM macros stay black boxes and their simulation models are
-# not built. Wrappers of up to 4,096 bits become flops.
+# The platform's RAM macros stay black boxes, timed by their own Liberty
+# models, and their simulation models are not built. Wrappers of up to 4,096
+# bits become flops.
 set macro_names {
   fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32
   fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25
   fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 }
-set read_options [list -top dld_top]
+foreach name $macro_names {
+  read_liberty $lib_dir/$name.lib
+}
+
+set read_options [list -top $top_module]
 foreach name $macro_names {
   lappend read_options -blackbox $name
 }
@@ -81,7 +90,9 @@ set unit_modules {
   dld_frontend dld_acq dld_fring dld_chest dld_hdrrm dld_xform dld_eq
   dld_fdi dld_tdi dld_demap dld_ldpc dld_outer dld_ctrl
 }
-set_keep_hierarchy {*}$unit_modules
+if {$top_module eq "dld_top"} {
+  set_keep_hierarchy {*}$unit_modules
+}
 set_design_rules -same_polarity
 set_thread_count $thread_count
 
@@ -90,6 +101,11 @@ read_sdc $sdc_file
 # ============================================================================
 # Synthesis
 # ============================================================================
+# A net to eight or more data pins of flops and macros is buffered here, not
+# left to layout. The macro pins load about ten times a cell pin, so the
+# unbuffered address, mask and table-write nets would otherwise set the
+# slack of the report before layout.
+set_layout_estimate -figures {pin_trees 8}
 synthesize -effort medium
 
 # ============================================================================

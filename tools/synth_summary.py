@@ -26,6 +26,7 @@ UNITS = [
 ]
 RAM_MODULES = ("dld_ram_sp", "dld_ram_1r1w", "dld_ram_1r1w_mask")
 MACRO_CELL = re.compile(r"(fakeram7|fakeregfile)_([0-9]+)x([0-9]+)")
+FLOP_CELL = re.compile(r"DFF|DHLx|DLLx|SDF")
 TILE_NAME = re.compile(r"(.+)\.g_macros\.u_tiles\.g_bank\[([0-9]+)\]\.g_slice\[([0-9]+)\]\.g_\w+\.u_macro")
 SECTIONS = ("results", "area", "cells", "worst_core", "worst_adc", "endpoints", "end")
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
@@ -90,20 +91,40 @@ def parse_results(lines):
 
 
 def parse_module_areas(lines):
-    areas = {}
+    """Cells, area, standard-cell area, flops and macros of every module, from
+    its own cells alone."""
+    modules = {}
     module = None
     for line in lines:
         header = re.fullmatch(r"=== (.+) ===", line.strip())
         if header:
             module = header.group(1)
+            if module in modules:
+                raise SummaryError(f"cells: module {module} appears twice")
+            modules[module] = None
+            continue
+        if module is None:
             continue
         total = re.fullmatch(rf"\s*([0-9]+)\s+{NUMBER} cells", line)
-        if total and module is not None:
-            if module in areas:
-                raise SummaryError(f"cells: module {module} appears twice")
-            areas[module] = (int(total.group(1)), float(total.group(2)))
-            module = None
-    return areas
+        if total:
+            if modules[module] is not None:
+                raise SummaryError(f"cells: module {module} has two totals")
+            modules[module] = {"cells": int(total.group(1)), "area": float(total.group(2)),
+                               "macro_area": 0.0, "flops": 0, "macros": 0}
+            continue
+        row = re.fullmatch(rf"\s*([0-9]+)\s+{NUMBER}\s+(\S+)", line)
+        if row and modules[module] is not None:
+            count, area, cell = int(row.group(1)), float(row.group(2)), row.group(3)
+            if MACRO_CELL.fullmatch(cell):
+                modules[module]["macro_area"] += area
+                modules[module]["macros"] += count
+            elif FLOP_CELL.match(cell):
+                modules[module]["flops"] += count
+    for module, figures in modules.items():
+        if figures is None:
+            raise SummaryError(f"cells: no total for module {module}")
+        figures["std_area"] = figures["area"] - figures["macro_area"]
+    return modules
 
 
 def parse_path(lines, label):
@@ -328,9 +349,16 @@ def summarize_build(folder):
     if "dld_top" not in module_areas:
         raise SummaryError(f"{folder.name}: no cell count for dld_top")
     units["dld_top (glue)"] = module_areas["dld_top"]
-    unit_sum = sum(area for _, area in units.values())
+    unit_sum = sum(unit["area"] for unit in units.values())
     if abs(unit_sum - design_area) > 0.05 * len(units):
         raise SummaryError(f"{folder.name}: unit areas add to {unit_sum:.3f}, design area is {design_area:.3f}")
+    unit_flops = sum(unit["flops"] for unit in units.values())
+    if unit_flops != int(results["registers"]):
+        raise SummaryError(f"{folder.name}: unit flops add to {unit_flops}, the results give "
+                           f"{int(results['registers'])} registers")
+    # Macros count in the design area since their Liberty models are read,
+    # and the area figures and targets are of standard cells alone
+    results["std_area"] = design_area - sum(unit["macro_area"] for unit in units.values())
 
     instance_of = {module: instance for instance, module in UNITS}
     memories, flop_memories = memory_table(folder.name, macros, wrappers, instance_of)
@@ -406,7 +434,8 @@ def check_budgets(builds, budgets):
     lines = ["unit               build     area (um2)   budget (um2)   use"]
     over = []
     for build_name, build in builds.items():
-        for instance, (_, area) in build["units"].items():
+        for instance, unit in build["units"].items():
+            area = unit["std_area"]
             budget = budgets[instance][build_name]
             mark = "" if area <= budget else "  OVER"
             lines.append(f"{instance:18s} {build_name:6s} {area:13.3f} {budget:14.0f} "
@@ -426,7 +455,8 @@ def write_summary(builds, out, lef_dir, halo, budgets=None):
     for name, build in builds.items():
         results = build["results"]
         add(f"==== build {name} ====")
-        add(f"standard-cell area (um2)     {results['area']:12.3f}")
+        add(f"standard-cell area (um2)     {results['std_area']:12.3f}")
+        add(f"area with macros (um2)       {results['area']:12.3f}")
         add(f"cells                        {int(results['cells']):12d}")
         add(f"flops                        {int(results['registers']):12d}")
         add(f"worst setup slack (ps)       {results['worst_slack']:12.1f}")
@@ -434,9 +464,10 @@ def write_summary(builds, out, lef_dir, halo, budgets=None):
         add(f"layout estimate slack (ps)   {build['layout_estimate']:12.1f}")
         add("")
 
-        add("unit                  cells     area (um2)   share")
-        for instance, (cells, area) in build["units"].items():
-            add(f"{instance:18s} {cells:8d} {area:14.3f} {100 * area / results['area']:6.1f}%")
+        add("unit                  cells     area (um2)   share     flops  macros")
+        for instance, unit in build["units"].items():
+            add(f"{instance:18s} {unit['cells']:8d} {unit['std_area']:14.3f} "
+                f"{100 * unit['std_area'] / results['std_area']:6.1f}% {unit['flops']:9d} {unit['macros']:7d}")
         add("")
 
         for clock in ("core", "adc"):
@@ -492,7 +523,7 @@ def write_summary(builds, out, lef_dir, halo, budgets=None):
         build["macro_bits"] = macro_bits
 
     if "large" in builds and "small" in builds:
-        ratio = builds["small"]["results"]["area"] / builds["large"]["results"]["area"]
+        ratio = builds["small"]["results"]["std_area"] / builds["large"]["results"]["std_area"]
         add("==== builds compared ====")
         add(f"small / large standard-cell area  {ratio:8.4f}")
         add(f"target of at most 0.75 met: {'yes' if ratio <= AREA_RATIO_LIMIT else 'no'}")
