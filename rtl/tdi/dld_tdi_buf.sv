@@ -11,7 +11,7 @@ module dld_tdi_buf
     localparam int unsigned BRANCH_W     = $clog2(BRANCH_COUNT),
     localparam int unsigned BEAT_W       = $clog2(BURST_BEATS),
     localparam int unsigned ROW_W        = BRANCH_W + 1 + BEAT_W,
-    localparam int unsigned BUF_ROWS     = 2 ** ROW_W,
+    localparam int unsigned BUF_ROWS     = BRANCH_COUNT << (1 + BEAT_W),
     localparam int unsigned LANE_W       = $clog2(BEAT_WORDS)
 ) (
     input logic clk,
