@@ -113,8 +113,9 @@ module dld_ldpc
   logic             [    CHUNK_W-1:0]            upd_chunk;
   logic                                          upd_first;
   logic             [     EDGE_W-1:0]            upd_edge;
-  logic             [      LANES-1:0][APP_W-1:0] upd_q;
+  logic             [      LANES-1:0]            upd_sign;
   logic             [      LANES-1:0]            upd_hd;
+  logic             [      LANES-1:0][MAG_W-1:0] upd_mag;
   logic                                          rows_bank;
   logic             [    CHUNK_W-1:0]            rows_chunk;
   dld_ldpc_cmp_t    [      LANES-1:0]            rows_cmp;
@@ -280,8 +281,9 @@ module dld_ldpc
       .upd_chunk     (upd_chunk),
       .upd_first     (upd_first),
       .upd_edge      (upd_edge),
-      .upd_q         (upd_q),
+      .upd_sign      (upd_sign),
       .upd_hd        (upd_hd),
+      .upd_mag       (upd_mag),
       .meta_bank     (meta_bank),
       .meta_idx      (meta_idx),
       .meta_col      (meta_col),
@@ -302,8 +304,9 @@ module dld_ldpc
       .upd_chunk  (upd_chunk),
       .upd_first  (upd_first),
       .upd_edge   (upd_edge),
-      .upd_q      (upd_q),
+      .upd_sign   (upd_sign),
       .upd_hd     (upd_hd),
+      .upd_mag    (upd_mag),
       .rd_bank    (rows_bank),
       .rd_chunk   (rows_chunk),
       .rd_cmp     (rows_cmp),
@@ -456,31 +459,66 @@ module dld_ldpc
 
   assign q_rd_data = q_rd_tail ? q_tail_rd_data : q_head_rd_data;
 
-  dld_ram_1r1w #(
-      .WORDS(SPLIT_WORDS),
-      .WIDTH($bits(dld_ldpc_qent_t) * LANES)
-  ) u_qbuf_head (
-      .clk    (clk),
-      .wr_en  (q_wr_en && !q_wr_addr[SPLIT_W]),
-      .wr_addr(q_wr_addr[SPLIT_W-1:0]),
-      .wr_data(q_wr_data),
-      .rd_en  (q_rd_en && !q_rd_addr[SPLIT_W]),
-      .rd_addr(q_rd_addr[SPLIT_W-1:0]),
-      .rd_data(q_head_rd_data)
-  );
+  // Below 32 lanes a Q word is narrower than five register-file columns, so
+  // Q_SLOTS words share one row under the write mask, which keeps the macro
+  // bits of the 32-lane shape.
+  localparam int unsigned Q_SLOTS = (LANES < 32) ? 32 / LANES : 1;
 
-  dld_ram_1r1w #(
-      .WORDS(Q_TAIL_WORDS),
-      .WIDTH($bits(dld_ldpc_qent_t) * LANES)
-  ) u_qbuf_tail (
-      .clk    (clk),
-      .wr_en  (q_wr_en && q_wr_addr[SPLIT_W]),
-      .wr_addr(q_wr_addr[Q_TAIL_W-1:0]),
-      .wr_data(q_wr_data),
-      .rd_en  (q_rd_en && q_rd_addr[SPLIT_W]),
-      .rd_addr(q_rd_addr[Q_TAIL_W-1:0]),
-      .rd_data(q_tail_rd_data)
-  );
+  if (Q_SLOTS > 1) begin : g_q_packed
+    dld_ram_1r1w_pack #(
+        .WORDS(SPLIT_WORDS),
+        .WIDTH($bits(dld_ldpc_qent_t) * LANES),
+        .SLOTS(Q_SLOTS)
+    ) u_qbuf_head (
+        .clk    (clk),
+        .wr_en  (q_wr_en && !q_wr_addr[SPLIT_W]),
+        .wr_addr(q_wr_addr[SPLIT_W-1:0]),
+        .wr_data(q_wr_data),
+        .rd_en  (q_rd_en && !q_rd_addr[SPLIT_W]),
+        .rd_addr(q_rd_addr[SPLIT_W-1:0]),
+        .rd_data(q_head_rd_data)
+    );
+
+    dld_ram_1r1w_pack #(
+        .WORDS(Q_TAIL_WORDS),
+        .WIDTH($bits(dld_ldpc_qent_t) * LANES),
+        .SLOTS(Q_SLOTS)
+    ) u_qbuf_tail (
+        .clk    (clk),
+        .wr_en  (q_wr_en && q_wr_addr[SPLIT_W]),
+        .wr_addr(q_wr_addr[Q_TAIL_W-1:0]),
+        .wr_data(q_wr_data),
+        .rd_en  (q_rd_en && q_rd_addr[SPLIT_W]),
+        .rd_addr(q_rd_addr[Q_TAIL_W-1:0]),
+        .rd_data(q_tail_rd_data)
+    );
+  end else begin : g_q_plain
+    dld_ram_1r1w #(
+        .WORDS(SPLIT_WORDS),
+        .WIDTH($bits(dld_ldpc_qent_t) * LANES)
+    ) u_qbuf_head (
+        .clk    (clk),
+        .wr_en  (q_wr_en && !q_wr_addr[SPLIT_W]),
+        .wr_addr(q_wr_addr[SPLIT_W-1:0]),
+        .wr_data(q_wr_data),
+        .rd_en  (q_rd_en && !q_rd_addr[SPLIT_W]),
+        .rd_addr(q_rd_addr[SPLIT_W-1:0]),
+        .rd_data(q_head_rd_data)
+    );
+
+    dld_ram_1r1w #(
+        .WORDS(Q_TAIL_WORDS),
+        .WIDTH($bits(dld_ldpc_qent_t) * LANES)
+    ) u_qbuf_tail (
+        .clk    (clk),
+        .wr_en  (q_wr_en && q_wr_addr[SPLIT_W]),
+        .wr_addr(q_wr_addr[Q_TAIL_W-1:0]),
+        .wr_data(q_wr_data),
+        .rd_en  (q_rd_en && q_rd_addr[SPLIT_W]),
+        .rd_addr(q_rd_addr[Q_TAIL_W-1:0]),
+        .rd_data(q_tail_rd_data)
+    );
+  end
 
   // ==========================================================================
   // Information bit output

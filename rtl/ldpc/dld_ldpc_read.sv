@@ -68,8 +68,9 @@ module dld_ldpc_read
     output logic [CHUNK_W-1:0]            upd_chunk,
     output logic                          upd_first,
     output logic [ EDGE_W-1:0]            upd_edge,
-    output logic [  LANES-1:0][APP_W-1:0] upd_q,
+    output logic [  LANES-1:0]            upd_sign,
     output logic [  LANES-1:0]            upd_hd,
+    output logic [  LANES-1:0][MAG_W-1:0] upd_mag,
 
     // Column and shift of a circulant in flight, for the write phase
     input  logic               meta_bank,
@@ -379,10 +380,20 @@ module dld_ldpc_read
     end
   end
 
+  // Magnitude of a saturated Q, capped at MAG_MAX
+  function automatic logic [MAG_W-1:0] magnitude(logic signed [APP_W:0] value);
+    logic [APP_W:0] size;
+    size = value[APP_W] ? -value : value;
+    return (size > (APP_W + 1)'(MAG_MAX)) ? MAG_MAX : size[MAG_W-1:0];
+  endfunction
+
   // ==========================================================================
   // S3: Q = APP - R, saturated to +-127
   // ==========================================================================
-  dld_ldpc_qent_t [LANES-1:0] q_s4;
+  // The magnitude for the row update is also formed here, from the same
+  // difference, because the row update missed timing with it.
+  dld_ldpc_qent_t [LANES-1:0]            q_s4;
+  logic           [LANES-1:0][MAG_W-1:0] mag_s4;
 
   always_ff @(posedge clk) begin
     if (tok_s3.valid) begin
@@ -399,6 +410,7 @@ module dld_ldpc_read
           q_s4[lane].q <= diff[APP_W-1:0];
         end
         q_s4[lane].hd <= app_s3[lane][APP_W-1];
+        mag_s4[lane]  <= magnitude(diff);
       end
     end
   end
@@ -428,8 +440,9 @@ module dld_ldpc_read
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      upd_q[lane]  = q_s4[lane].q;
+      upd_sign[lane] = q_s4[lane].q[APP_W-1];
       upd_hd[lane] = q_s4[lane].hd;
+      upd_mag[lane] = mag_s4[lane];
     end
   end
 

@@ -19,8 +19,9 @@ module dld_ldpc_rows
     input logic [CHUNK_W-1:0]            upd_chunk,
     input logic                          upd_first,
     input logic [ EDGE_W-1:0]            upd_edge,
-    input logic [  LANES-1:0][APP_W-1:0] upd_q,
+    input logic [  LANES-1:0]            upd_sign,
     input logic [  LANES-1:0]            upd_hd,
+    input logic [  LANES-1:0][MAG_W-1:0] upd_mag,
 
     // Chunk read by the write phase
     input  logic                        rd_bank,
@@ -50,13 +51,11 @@ module dld_ldpc_rows
 
       logic                   row_en;
       logic       [MAG_W-1:0] mag;
-      logic       [APP_W-1:0] q_abs;
       row_state_t             row_next;
 
       assign row_en = upd_en && (upd_bank == 1'(bank)) && (upd_chunk == CHUNK_W'(CHUNK))
                       && (row < CIRC);
-      assign q_abs = upd_q[LANE][APP_W-1] ? -upd_q[LANE] : upd_q[LANE];
-      assign mag = (q_abs > APP_W'(MAG_MAX)) ? MAG_MAX : q_abs[MAG_W-1:0];
+      assign mag = upd_mag[LANE];
 
       always_comb begin
         row_next = rows[bank][row];
@@ -64,7 +63,7 @@ module dld_ldpc_rows
           row_next.cmp.min1 = mag;
           row_next.cmp.min2 = MAG_MAX;
           row_next.cmp.idx  = upd_edge;
-          row_next.sign     = upd_q[LANE][APP_W-1];
+          row_next.sign     = upd_sign[LANE];
           row_next.parity   = upd_hd[LANE];
         end else begin
           if (mag < rows[bank][row].cmp.min1) begin
@@ -74,7 +73,7 @@ module dld_ldpc_rows
           end else if (mag < rows[bank][row].cmp.min2) begin
             row_next.cmp.min2 = mag;
           end
-          row_next.sign   = rows[bank][row].sign ^ upd_q[LANE][APP_W-1];
+          row_next.sign   = rows[bank][row].sign ^ upd_sign[LANE];
           row_next.parity = rows[bank][row].parity ^ upd_hd[LANE];
         end
       end
