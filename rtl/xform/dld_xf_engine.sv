@@ -244,15 +244,33 @@ module dld_xf_engine
       .rdata(ram_rdata)
   );
 
-  // Block peak over every word written, in the form (v xor sign)
+  // Block peak over every word written, in the form (v xor sign). The
+  // written word is registered first, because the port selection and the
+  // peak in one cycle missed timing. A pass ends at least two cycles before
+  // the peak is read in ST_PREP2, so the last word is still counted.
+  logic        peak_wr_s1;
+  dld_cplx16_t peak_data_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_wr_s1 <= 1'b0;
+    end else begin
+      peak_wr_s1 <= ram_en && ram_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    peak_data_s1 <= ram_wdata;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak <= '0;
     end else if ((state == ST_IDLE && job_valid) || state == ST_PREP1 || state == ST_PREP2) begin
       peak <= '0;
-    end else if (ram_en && ram_we) begin
-      peak <= peak | (ram_wdata.re[PEAK_W-1:0] ^ {PEAK_W{ram_wdata.re[XF_W-1]}})
-                   | (ram_wdata.im[PEAK_W-1:0] ^ {PEAK_W{ram_wdata.im[XF_W-1]}});
+    end else if (peak_wr_s1) begin
+      peak <= peak | (peak_data_s1.re[PEAK_W-1:0] ^ {PEAK_W{peak_data_s1.re[XF_W-1]}})
+                   | (peak_data_s1.im[PEAK_W-1:0] ^ {PEAK_W{peak_data_s1.im[XF_W-1]}});
     end
   end
 

@@ -22,7 +22,7 @@ module dld_xf_pass
   localparam int unsigned MAX_P = 7;
   localparam int unsigned MAX_Q = 15;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned OUT_LAT = 6;
+  localparam int unsigned OUT_LAT = 7;
 
   typedef enum logic [1:0] {
     BANK_FREE = 2'd0,
@@ -473,8 +473,13 @@ module dld_xf_pass
   logic           [         9:0] tw_sin_index_o2;
   logic                          tw_cos_neg_o2;
   logic                          tw_sin_neg_o2;
-  logic signed    [  COEF_W-1:0] tw_cos_o3;
-  logic signed    [  COEF_W-1:0] tw_sin_o3;
+  logic signed    [  COEF_W-1:0] tw_cos_raw_o3;
+  logic signed    [  COEF_W-1:0] tw_sin_raw_o3;
+  logic                          tw_cos_neg_o3;
+  logic                          tw_sin_neg_o3;
+  dld_cplx16_t                   scaled_o4;
+  logic signed    [  COEF_W-1:0] tw_cos_o4;
+  logic signed    [  COEF_W-1:0] tw_sin_o4;
   dld_xf_wide_t                  emit;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -517,22 +522,28 @@ module dld_xf_pass
     end
   end
 
-  // O2: block scaling with rounding, quadrant of the twiddle
+  // O2: block scaling with rounding, quadrant of the twiddle. The rounding
+  // term is registered from the shift, which holds for the whole pass and is
+  // set at least one cycle before the pass starts.
+  logic signed [WIDE_W:0] round_term;
+
+  always_ff @(posedge clk) begin
+    round_term <= (cfg.shift != '0) ? ((WIDE_W + 1)'(1) << (cfg.shift - 1'b1)) : '0;
+  end
+
   function automatic logic signed [XF_W-1:0] scale(logic signed [WIDE_W-1:0] value,
+                                                   logic signed [WIDE_W:0] rounding,
                                                    logic [SHIFT_W-1:0] shift);
     logic signed [WIDE_W:0] biased;
-    biased = {value[WIDE_W-1], value};
-    if (shift != '0) begin
-      biased = biased + ((WIDE_W + 1)'(1) << (shift - 1'b1));
-    end
+    biased = {value[WIDE_W-1], value} + rounding;
     biased = biased >>> shift;
     return biased[XF_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin
     if (out_valid[0]) begin
-      scaled_o2.re <= scale(out_value_o1.re, cfg.shift);
-      scaled_o2.im <= scale(out_value_o1.im, cfg.shift);
+      scaled_o2.re <= scale(out_value_o1.re, round_term, cfg.shift);
+      scaled_o2.im <= scale(out_value_o1.im, round_term, cfg.shift);
       if (tw_exp_o1 <= TW_EXP_W'(dld_xf_const_pkg::TW_QUARTER)) begin
         tw_cos_index_o2 <= 10'(tw_exp_o1);
         tw_sin_index_o2 <= 10'(TW_EXP_W'(dld_xf_const_pkg::TW_QUARTER) - tw_exp_o1);
@@ -557,60 +568,65 @@ module dld_xf_pass
     end
   end
 
-  // O3: twiddle table
-  logic signed [COEF_W-1:0] tw_cos_raw;
-  logic signed [COEF_W-1:0] tw_sin_raw;
-
-  assign tw_cos_raw = dld_xf_const_pkg::twiddle_cos(tw_cos_index_o2);
-  assign tw_sin_raw = dld_xf_const_pkg::twiddle_cos(tw_sin_index_o2);
-
+  // O3: twiddle table, and O4: its sign, in a stage of their own because
+  // the table and the negation in one cycle missed timing
   always_ff @(posedge clk) begin
     if (out_valid[1]) begin
-      scaled_o3 <= scaled_o2;
-      tw_cos_o3 <= tw_cos_neg_o2 ? -tw_cos_raw : tw_cos_raw;
-      tw_sin_o3 <= (tw_sin_neg_o2 ^ cfg.inverse) ? -tw_sin_raw : tw_sin_raw;
+      scaled_o3     <= scaled_o2;
+      tw_cos_raw_o3 <= dld_xf_const_pkg::twiddle_cos(tw_cos_index_o2);
+      tw_sin_raw_o3 <= dld_xf_const_pkg::twiddle_cos(tw_sin_index_o2);
+      tw_cos_neg_o3 <= tw_cos_neg_o2;
+      tw_sin_neg_o3 <= tw_sin_neg_o2 ^ cfg.inverse;
+    end
+    if (out_valid[2]) begin
+      scaled_o4 <= scaled_o3;
+      tw_cos_o4 <= tw_cos_neg_o3 ? -tw_cos_raw_o3 : tw_cos_raw_o3;
+      tw_sin_o4 <= tw_sin_neg_o3 ? -tw_sin_raw_o3 : tw_sin_raw_o3;
     end
   end
 
-  // O4 and O5: 16 x 16 products split at bit 8 of the twiddle
+  // O5 and O6: 16 x 16 products split at bits 5 and 11 of the twiddle, so
+  // that each O5 product takes at most six twiddle bits
   localparam int unsigned PART_W = XF_W + COEF_W;
 
-  logic signed [PART_W-1:0] part_hi_o4[4];
-  logic signed [PART_W-1:0] part_lo_o4[4];
-  logic signed [PART_W-1:0] product_o5[4];
-  logic signed [  XF_W-1:0] factor_a  [4];
-  logic signed [COEF_W-1:0] factor_b  [4];
+  logic signed [PART_W-1:0] part_top_o5[4];
+  logic signed [PART_W-1:0] part_mid_o5[4];
+  logic signed [PART_W-1:0] part_low_o5[4];
+  logic signed [PART_W-1:0] product_o6 [4];
+  logic signed [  XF_W-1:0] factor_a   [4];
+  logic signed [COEF_W-1:0] factor_b   [4];
 
-  assign factor_a[0] = scaled_o3.re;
-  assign factor_b[0] = tw_cos_o3;
-  assign factor_a[1] = scaled_o3.im;
-  assign factor_b[1] = tw_sin_o3;
-  assign factor_a[2] = scaled_o3.im;
-  assign factor_b[2] = tw_cos_o3;
-  assign factor_a[3] = scaled_o3.re;
-  assign factor_b[3] = tw_sin_o3;
+  assign factor_a[0] = scaled_o4.re;
+  assign factor_b[0] = tw_cos_o4;
+  assign factor_a[1] = scaled_o4.im;
+  assign factor_b[1] = tw_sin_o4;
+  assign factor_a[2] = scaled_o4.im;
+  assign factor_b[2] = tw_cos_o4;
+  assign factor_a[3] = scaled_o4.re;
+  assign factor_b[3] = tw_sin_o4;
 
   for (genvar i = 0; i < 4; i++) begin : g_product
     always_ff @(posedge clk) begin
-      if (out_valid[2]) begin
-        part_hi_o4[i] <= PART_W'(factor_a[i]) * PART_W'($signed(factor_b[i][COEF_W-1:8]));
-        part_lo_o4[i] <= PART_W'(factor_a[i]) * PART_W'($signed({1'b0, factor_b[i][7:0]}));
-      end
       if (out_valid[3]) begin
-        product_o5[i] <= (part_hi_o4[i] <<< 8) + part_lo_o4[i];
+        part_top_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed(factor_b[i][COEF_W-1:11]));
+        part_mid_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed({1'b0, factor_b[i][10:5]}));
+        part_low_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed({1'b0, factor_b[i][4:0]}));
+      end
+      if (out_valid[4]) begin
+        product_o6[i] <= (part_top_o5[i] <<< 11) + (part_mid_o5[i] <<< 5) + part_low_o5[i];
       end
     end
   end
 
-  // O6: complex sum and rounding
+  // O7: complex sum and rounding
   logic signed [PART_W-1:0] sum_re;
   logic signed [PART_W-1:0] sum_im;
 
-  assign sum_re = product_o5[0] + product_o5[1] + PART_W'(1 << (COEF_FRAC - 1));
-  assign sum_im = product_o5[2] - product_o5[3] + PART_W'(1 << (COEF_FRAC - 1));
+  assign sum_re = product_o6[0] + product_o6[1] + PART_W'(1 << (COEF_FRAC - 1));
+  assign sum_im = product_o6[2] - product_o6[3] + PART_W'(1 << (COEF_FRAC - 1));
 
   always_ff @(posedge clk) begin
-    if (out_valid[4]) begin
+    if (out_valid[5]) begin
       ram_wdata.re <= sum_re[COEF_FRAC+:XF_W];
       ram_wdata.im <= sum_im[COEF_FRAC+:XF_W];
     end
@@ -622,7 +638,7 @@ module dld_xf_pass
   assign unused_round = ^{sum_re[PART_W-1-:2], sum_re[COEF_FRAC-1:0],
                           sum_im[PART_W-1-:2], sum_im[COEF_FRAC-1:0]};
 
-  assign wr_fire = out_valid[5] && !cfg.dry;
+  assign wr_fire = out_valid[6] && !cfg.dry;
 
   // Output peak of a dry run, in the form (v xor sign)
   always_ff @(posedge clk or negedge rst_n) begin
