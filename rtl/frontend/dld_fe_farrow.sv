@@ -80,7 +80,7 @@ module dld_fe_farrow
   dld_cplx12_t                  taps         [4];
   logic signed   [OFFSET_W-1:0] offset;
   logic signed   [OFFSET_W-1:0] offset_dec;
-  logic          [    MU_W-1:0] mu;
+  logic          [    MU_W-1:0] mul_factor;
   logic                         on_time_next;
   logic                         accept;
   logic                         emit;
@@ -94,31 +94,43 @@ module dld_fe_farrow
   // ==========================================================================
   // Datapath, one multiplier per rail
   // ==========================================================================
-  terms_t                     terms_re;
-  terms_t                     terms_im;
+  logic signed [  TERM_W-1:0] term1_re;
+  logic signed [  TERM_W-1:0] term1_im;
+  logic signed [  TERM_W-1:0] term2_re;
+  logic signed [  TERM_W-1:0] term2_im;
   logic signed [  TERM_W-1:0] horner_re;
   logic signed [  TERM_W-1:0] horner_im;
   logic signed [  PROD_W-1:0] prod_re;
   logic signed [  PROD_W-1:0] prod_im;
-  logic        [    MU_W-1:0] mul_factor;
   logic signed [SAMPLE_W-1:0] center_re;
   logic signed [SAMPLE_W-1:0] center_im;
+  terms_t                     next_terms_re;
+  terms_t                     next_terms_im;
 
-  assign mul_factor = (state == FR_MUL6) ? SIXTH : mu;
+  assign next_terms_re = lagrange(taps[3].re, taps[2].re, taps[1].re, taps[0].re);
+  assign next_terms_im = lagrange(taps[3].im, taps[2].im, taps[1].im, taps[0].im);
+
+  // Both products are taken in every cycle from registers alone, without an
+  // enable, because the state decode ahead of the product flops missed
+  // timing. Each is read only in the state after a multiply state.
+  always_ff @(posedge clk) begin
+    prod_re <= horner_re * $signed({1'b0, mul_factor});
+    prod_im <= horner_im * $signed({1'b0, mul_factor});
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= FR_IDLE;
       taps         <= '{default: '0};
       offset       <= ONE_SAMPLE;
-      mu           <= '0;
+      mul_factor   <= '0;
       on_time_next <= 1'b1;
-      terms_re     <= '0;
-      terms_im     <= '0;
+      term1_re     <= '0;
+      term1_im     <= '0;
+      term2_re     <= '0;
+      term2_im     <= '0;
       horner_re    <= '0;
       horner_im    <= '0;
-      prod_re      <= '0;
-      prod_im      <= '0;
       center_re    <= '0;
       center_im    <= '0;
       out_sample   <= '0;
@@ -144,7 +156,7 @@ module dld_fe_farrow
             taps[2] <= taps[1];
             taps[3] <= taps[2];
             if (emit) begin
-              mu     <= offset_dec[23-:MU_W];
+              mul_factor <= offset_dec[23-:MU_W];
               offset <= offset_dec + TWO_SAMPLES + OFFSET_W'(timing_step);
               state  <= FR_TERMS;
             end else begin
@@ -153,55 +165,54 @@ module dld_fe_farrow
           end
         end
 
+        // The third term also goes to the Horner register, so that every
+        // multiply state takes its operands from registers alone
         FR_TERMS: begin
-          terms_re  <= lagrange(taps[3].re, taps[2].re, taps[1].re, taps[0].re);
-          terms_im  <= lagrange(taps[3].im, taps[2].im, taps[1].im, taps[0].im);
+          term1_re  <= next_terms_re.t1;
+          term1_im  <= next_terms_im.t1;
+          term2_re  <= next_terms_re.t2;
+          term2_im  <= next_terms_im.t2;
+          horner_re <= next_terms_re.t3;
+          horner_im <= next_terms_im.t3;
           center_re <= taps[2].re;
           center_im <= taps[2].im;
           state     <= FR_MUL3;
         end
 
         FR_MUL3: begin
-          prod_re <= terms_re.t3 * $signed({1'b0, mul_factor});
-          prod_im <= terms_im.t3 * $signed({1'b0, mul_factor});
-          state   <= FR_ADD2;
+          state <= FR_ADD2;
         end
 
         FR_ADD2: begin
-          horner_re <= terms_re.t2 + TERM_W'(prod_re >>> MU_W);
-          horner_im <= terms_im.t2 + TERM_W'(prod_im >>> MU_W);
+          horner_re <= term2_re + TERM_W'(prod_re >>> MU_W);
+          horner_im <= term2_im + TERM_W'(prod_im >>> MU_W);
           state     <= FR_MUL2;
         end
 
         FR_MUL2: begin
-          prod_re <= horner_re * $signed({1'b0, mul_factor});
-          prod_im <= horner_im * $signed({1'b0, mul_factor});
-          state   <= FR_ADD1;
+          state <= FR_ADD1;
         end
 
         FR_ADD1: begin
-          horner_re <= terms_re.t1 + TERM_W'(prod_re >>> MU_W);
-          horner_im <= terms_im.t1 + TERM_W'(prod_im >>> MU_W);
+          horner_re <= term1_re + TERM_W'(prod_re >>> MU_W);
+          horner_im <= term1_im + TERM_W'(prod_im >>> MU_W);
           state     <= FR_MUL1;
         end
 
         FR_MUL1: begin
-          prod_re <= horner_re * $signed({1'b0, mul_factor});
-          prod_im <= horner_im * $signed({1'b0, mul_factor});
-          state   <= FR_SCALE;
+          state <= FR_SCALE;
         end
 
         FR_SCALE: begin
-          horner_re <= TERM_W'(prod_re >>> MU_W);
-          horner_im <= TERM_W'(prod_im >>> MU_W);
-          state     <= FR_MUL6;
+          horner_re  <= TERM_W'(prod_re >>> MU_W);
+          horner_im  <= TERM_W'(prod_im >>> MU_W);
+          mul_factor <= SIXTH;
+          state      <= FR_MUL6;
         end
 
         // Divide by six as a multiply by 2731 / 2^14
         FR_MUL6: begin
-          prod_re <= horner_re * $signed({1'b0, mul_factor});
-          prod_im <= horner_im * $signed({1'b0, mul_factor});
-          state   <= FR_SUM;
+          state <= FR_SUM;
         end
 
         FR_SUM: begin

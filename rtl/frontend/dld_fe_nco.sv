@@ -93,6 +93,17 @@ module dld_fe_nco
   );
 
   // ==========================================================================
+  // Products
+  // ==========================================================================
+  // Both products are taken in every cycle from registers alone, without an
+  // enable, because the state decode ahead of the product flops missed
+  // timing. They are read only in the two states after each multiply state.
+  always_ff @(posedge clk) begin
+    prod_a <= mul_a_x * cos_value;
+    prod_b <= mul_b_x * sin_value;
+  end
+
+  // ==========================================================================
   // Phase accumulator and rotation by -phase
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,8 +115,6 @@ module dld_fe_nco
       on_time_in  <= 1'b0;
       cos_value   <= '0;
       sin_value   <= '0;
-      prod_a      <= '0;
-      prod_b      <= '0;
       mul_a_x     <= '0;
       mul_b_x     <= '0;
       sum_re      <= '0;
@@ -161,8 +170,6 @@ module dld_fe_nco
 
         // Multiplier operands come from registers only
         NCO_MUL_A: begin
-          prod_a  <= mul_a_x * cos_value;
-          prod_b  <= mul_b_x * sin_value;
           mul_a_x <= sample_in.im;
           mul_b_x <= sample_in.re;
           state   <= NCO_MUL_B;
@@ -170,8 +177,6 @@ module dld_fe_nco
 
         NCO_MUL_B: begin
           sum_re <= SUM_W'(prod_a) + SUM_W'(prod_b);
-          prod_a <= mul_a_x * cos_value;
-          prod_b <= mul_b_x * sin_value;
           state  <= NCO_ROUND;
         end
 

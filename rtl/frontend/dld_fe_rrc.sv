@@ -153,12 +153,14 @@ module dld_fe_rrc
   // ==========================================================================
   // Multiply in two stages, lane tree, accumulate, round
   // ==========================================================================
-  // The 13 x 16 product is split on the coefficient byte boundary so that
-  // each stage holds at most one partial product per lane and rail.
+  // The 13 x 16 product is split at bits 5 and 11 of the coefficient, so
+  // that each partial product takes at most six coefficient bits.
   logic signed [PAIR_W+8:0] low_re   [ LANES];
   logic signed [PAIR_W+8:0] low_im   [ LANES];
-  logic signed [PAIR_W+7:0] high_re  [ LANES];
-  logic signed [PAIR_W+7:0] high_im  [ LANES];
+  logic signed [PAIR_W+8:0] mid_re   [ LANES];
+  logic signed [PAIR_W+8:0] mid_im   [ LANES];
+  logic signed [PAIR_W+8:0] high_re  [ LANES];
+  logic signed [PAIR_W+8:0] high_im  [ LANES];
   prod_t                    prod_re  [ LANES];
   prod_t                    prod_im  [ LANES];
   acc_t                     half_re  [     2];
@@ -186,6 +188,8 @@ module dld_fe_rrc
     if (!rst_n) begin
       low_re      <= '{default: '0};
       low_im      <= '{default: '0};
+      mid_re      <= '{default: '0};
+      mid_im      <= '{default: '0};
       high_re     <= '{default: '0};
       high_im     <= '{default: '0};
       prod_re     <= '{default: '0};
@@ -210,16 +214,20 @@ module dld_fe_rrc
 
       // Partial products
       for (int l = 0; l < LANES; l++) begin
-        low_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][7:0]});
-        low_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][7:0]});
-        high_re[l] <= pair_re[l] * $signed(coef_lane[l][COEF_W-1:8]);
-        high_im[l] <= pair_im[l] * $signed(coef_lane[l][COEF_W-1:8]);
+        low_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][4:0]});
+        low_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][4:0]});
+        mid_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][10:5]});
+        mid_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][10:5]});
+        high_re[l] <= pair_re[l] * $signed(coef_lane[l][COEF_W-1:11]);
+        high_im[l] <= pair_im[l] * $signed(coef_lane[l][COEF_W-1:11]);
       end
 
       // Products
       for (int l = 0; l < LANES; l++) begin
-        prod_re[l] <= (PROD_W'(high_re[l]) <<< 8) + PROD_W'(low_re[l]);
-        prod_im[l] <= (PROD_W'(high_im[l]) <<< 8) + PROD_W'(low_im[l]);
+        prod_re[l] <= (PROD_W'(high_re[l]) <<< 11) + (PROD_W'(mid_re[l]) <<< 5) +
+                      PROD_W'(low_re[l]);
+        prod_im[l] <= (PROD_W'(high_im[l]) <<< 11) + (PROD_W'(mid_im[l]) <<< 5) +
+                      PROD_W'(low_im[l]);
       end
 
       // Lane tree

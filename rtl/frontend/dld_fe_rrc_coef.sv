@@ -26,6 +26,27 @@ module dld_fe_rrc_coef
 
   assign hit  = tbl_req.valid && (tbl_req.sel == TBL_RRC) && (tbl_req.addr <= LAST_WORD);
 
+  // Writes are registered once before the coefficient decode, because the
+  // request reaches every table of the block. An APB transfer takes at least
+  // two cycles, so a read that follows a write still returns the new word.
+  logic                   write_s1;
+  logic [COEF_ADDR_W-1:0] write_word_s1;
+  logic signed [15:0]     write_data_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s1      <= 1'b0;
+      write_word_s1 <= '0;
+      write_data_s1 <= '0;
+    end else begin
+      write_s1 <= hit && tbl_req.write;
+      if (hit && tbl_req.write) begin
+        write_word_s1 <= word;
+        write_data_s1 <= tbl_req.wdata[15:0];
+      end
+    end
+  end
+
   // Write, and readback two cycles after the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -35,8 +56,8 @@ module dld_fe_rrc_coef
       tbl_rdata <= '0;
     end else begin
       for (int k = 0; k < COEFS; k++) begin
-        if (hit && tbl_req.write && (word == COEF_ADDR_W'(k))) begin
-          coef[k] <= tbl_req.wdata[15:0];
+        if (write_s1 && (write_word_s1 == COEF_ADDR_W'(k))) begin
+          coef[k] <= write_data_s1;
         end
       end
       read_hit  <= hit && !tbl_req.write;
