@@ -34,7 +34,8 @@ module dld_demap
 );
 
   localparam int unsigned MAX_BITS = 6;
-  localparam int unsigned APPEND_MAX = LLR_PER_BEAT;
+  // The small build has no NR, so six LLRs of 64QAM are the most in a beat
+  localparam int unsigned APPEND_MAX = SMALL ? MAX_BITS : LLR_PER_BEAT;
   localparam int unsigned SLOTS = LLR_PER_BEAT + APPEND_MAX;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS + 1);
   localparam int unsigned SLOT_SEL_W = $clog2(SLOTS);
@@ -210,16 +211,17 @@ module dld_demap
                 || (tdi_demap_data.mode.rate != cw_rate));
   assign start_codeword = supported && (!in_codeword || realign);
   // A 32QAM symbol can end one codeword and start the next, whose first LLR
-  // is the symbol's bit CW_BITS - cw_count.
+  // is the symbol's bit CW_BITS - cw_count. The small build has no 32QAM,
+  // and the other symbol sizes divide CW_BITS, so it has no split.
   assign cw_count_sum  = (start_codeword ? '0 : cw_count) + CW_CNT_W'(symbol_bits);
   assign cw_complete   = (cw_count_sum >= CW_CNT_W'(CW_BITS));
-  assign cw_split      = cw_complete && (cw_count_sum != CW_CNT_W'(CW_BITS));
+  assign cw_split      = !SMALL && cw_complete && (cw_count_sum != CW_CNT_W'(CW_BITS));
   assign cw_count_next = cw_complete ? cw_count_sum - CW_CNT_W'(CW_BITS) : cw_count_sum;
 
   always_comb begin
     in_tag.flush     = realign;
     in_tag.first     = start_codeword || cw_split;
-    in_tag.first_idx = start_codeword ? '0 : 3'(CW_BITS - cw_count);
+    in_tag.first_idx = (SMALL || start_codeword) ? '0 : 3'(CW_BITS - cw_count);
     in_tag.disc      = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
     in_tag.rate      = tdi_demap_data.mode.rate;
     in_tag.bits      = is_nr ? 4'(LLR_PER_BEAT) : symbol_bits;
@@ -303,6 +305,9 @@ module dld_demap
   tag_t                               nr_tag;
 
   if (SMALL) begin : g_no_nr
+    logic unused_nr;
+
+    assign unused_nr            = ^nr_llr;
     assign nr_in_ready          = 1'b0;
     assign nr_draining          = 1'b0;
     assign nr_busy              = 1'b0;
@@ -385,7 +390,7 @@ module dld_demap
   assign nr_append  = nr_out_valid && !llr_valid && out_of_reset
                    && (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT));
   assign out_tag = llr_valid ? tag_pipe[LLR_LAT-1] : nr_tag;
-  assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : nr_llr;
+  assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : (APPEND_MAX * LLR_W)'(nr_llr);
   assign append = (llr_valid && advance) || nr_append;
   assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
                     && !beats_full && !(append && out_tag.flush);

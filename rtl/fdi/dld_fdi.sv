@@ -147,18 +147,29 @@ module dld_fdi
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active      <= 1'b0;
-      single      <= 1'b0;
       issue_index <= '0;
       frame_num   <= '0;
     end else if (step_start) begin
       active      <= 1'b1;
-      single      <= !SMALL && (fseq_fdi_frame.mode.carrier == CARRIER_SINGLE);
       issue_index <= '0;
       frame_num   <= fseq_fdi_frame.frame_num;
     end else if (issue) begin
       issue_index <= issue_index + 1'b1;
     end else if (issue_index == BODY_ADDR_W'(BODY_LEN)) begin
       active <= 1'b0;
+    end
+  end
+
+  // Single-carrier bypass, large build only
+  if (SMALL) begin : g_multi_only
+    assign single = 1'b0;
+  end else begin : g_single
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        single <= 1'b0;
+      end else if (step_start) begin
+        single <= (fseq_fdi_frame.mode.carrier == CARRIER_SINGLE);
+      end
     end
   end
 
