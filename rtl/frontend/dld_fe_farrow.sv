@@ -98,6 +98,8 @@ module dld_fe_farrow
   logic signed [  TERM_W-1:0] term1_im;
   logic signed [  TERM_W-1:0] term2_re;
   logic signed [  TERM_W-1:0] term2_im;
+  logic signed [  TERM_W-1:0] addend_re;
+  logic signed [  TERM_W-1:0] addend_im;
   logic signed [  TERM_W-1:0] horner_re;
   logic signed [  TERM_W-1:0] horner_im;
   logic signed [  PROD_W-1:0] prod_re;
@@ -129,6 +131,8 @@ module dld_fe_farrow
       term1_im     <= '0;
       term2_re     <= '0;
       term2_im     <= '0;
+      addend_re    <= '0;
+      addend_im    <= '0;
       horner_re    <= '0;
       horner_im    <= '0;
       center_re    <= '0;
@@ -179,33 +183,41 @@ module dld_fe_farrow
           state     <= FR_MUL3;
         end
 
+        // Each multiply state loads the term of the next Horner step, so that
+        // the add takes its operands from registers alone
         FR_MUL3: begin
-          state <= FR_ADD2;
+          addend_re <= term2_re;
+          addend_im <= term2_im;
+          state     <= FR_ADD2;
         end
 
         FR_ADD2: begin
-          horner_re <= term2_re + TERM_W'(prod_re >>> MU_W);
-          horner_im <= term2_im + TERM_W'(prod_im >>> MU_W);
+          horner_re <= addend_re + TERM_W'(prod_re >>> MU_W);
+          horner_im <= addend_im + TERM_W'(prod_im >>> MU_W);
           state     <= FR_MUL2;
         end
 
         FR_MUL2: begin
-          state <= FR_ADD1;
+          addend_re <= term1_re;
+          addend_im <= term1_im;
+          state     <= FR_ADD1;
         end
 
         FR_ADD1: begin
-          horner_re <= term1_re + TERM_W'(prod_re >>> MU_W);
-          horner_im <= term1_im + TERM_W'(prod_im >>> MU_W);
+          horner_re <= addend_re + TERM_W'(prod_re >>> MU_W);
+          horner_im <= addend_im + TERM_W'(prod_im >>> MU_W);
           state     <= FR_MUL1;
         end
 
         FR_MUL1: begin
-          state <= FR_SCALE;
+          addend_re <= '0;
+          addend_im <= '0;
+          state     <= FR_SCALE;
         end
 
         FR_SCALE: begin
-          horner_re  <= TERM_W'(prod_re >>> MU_W);
-          horner_im  <= TERM_W'(prod_im >>> MU_W);
+          horner_re  <= addend_re + TERM_W'(prod_re >>> MU_W);
+          horner_im  <= addend_im + TERM_W'(prod_im >>> MU_W);
           mul_factor <= SIXTH;
           state      <= FR_MUL6;
         end

@@ -35,6 +35,7 @@ module dld_fe_nco
     NCO_LOOKUP,
     NCO_MUL_A,
     NCO_MUL_B,
+    NCO_SUM,
     NCO_ROUND
   } nco_state_e;
 
@@ -97,10 +98,20 @@ module dld_fe_nco
   // ==========================================================================
   // Both products are taken in every cycle from registers alone, without an
   // enable, because the state decode ahead of the product flops missed
-  // timing. They are read only in the two states after each multiply state.
+  // timing. Each is split at bit 6 of the trigonometric value and summed a
+  // cycle later, so a product is ready two cycles after its operands.
+  logic signed [PROD_W-1:0] part_a_high;
+  logic signed [PROD_W-1:0] part_a_low;
+  logic signed [PROD_W-1:0] part_b_high;
+  logic signed [PROD_W-1:0] part_b_low;
+
   always_ff @(posedge clk) begin
-    prod_a <= mul_a_x * cos_value;
-    prod_b <= mul_b_x * sin_value;
+    part_a_high <= PROD_W'(mul_a_x) * PROD_W'($signed(cos_value[TRIG_W-1:6]));
+    part_a_low  <= PROD_W'(mul_a_x) * PROD_W'($signed({1'b0, cos_value[5:0]}));
+    part_b_high <= PROD_W'(mul_b_x) * PROD_W'($signed(sin_value[TRIG_W-1:6]));
+    part_b_low  <= PROD_W'(mul_b_x) * PROD_W'($signed({1'b0, sin_value[5:0]}));
+    prod_a      <= (part_a_high <<< 6) + part_a_low;
+    prod_b      <= (part_b_high <<< 6) + part_b_low;
   end
 
   // ==========================================================================
@@ -176,6 +187,10 @@ module dld_fe_nco
         end
 
         NCO_MUL_B: begin
+          state <= NCO_SUM;
+        end
+
+        NCO_SUM: begin
           sum_re <= SUM_W'(prod_a) + SUM_W'(prod_b);
           state  <= NCO_ROUND;
         end
