@@ -325,4 +325,24 @@ together. Each is settled as shown in the table below.
        below.
      - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
        top_causes_ts.noise_burst_aborts.
-
+   * - DR-20
+     - The RAM wrappers add no register behind the macros, and several units
+       read a word in later cycles than the one after its read. A macro
+       whose read data change after a write or an idle cycle would hand
+       those units another word, and the platform's timing models say
+       nothing of it.
+     - high
+     - Holding the read data until the next read, and returning the old word
+       on a same-address read and write, are stated as requirements on every
+       macro in the memory section of the synthesis specification.
+     - The macro simulation models behave so in every unit and top-level
+       test. No test checks the macros used in layout.
+   * - DR-21
+     - The table-write request reaches every table of the block, and the
+       matched filter's coefficient decode behind it missed timing.
+     - low
+     - Coefficient writes are registered once before their decode, so they
+       land one cycle later. An APB transfer takes at least two cycles, so a
+       read that follows a write still returns the new word.
+     - frontend unit tests (make test-frontend), which read back written
+       coefficients.

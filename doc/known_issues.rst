@@ -102,33 +102,30 @@ listed in the table below.
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
      - 93.2% (make synth)
-     - Everything the small build removes by generate (NR, 32QAM, the
-       phase search, variable-M arithmetic) is about 4,600 um2 of 67,800.
-       The rest of each unit is sized by modes both builds keep. At 16 LDPC
-       lanes with the real-time budget the small build alone is 62,797 um2
-       (make synth, small build only), 0.926 of the large build's figure at
-       32 lanes, so the lane count alone does not close the gap. Every small-build unit but the demapper is
-       over its area budget, so make synth fails on the budgets as well.
-       Two attempts have been made and the miss stands.
+     - Everything the small build's definition removes is now taken out by
+       generate or constant folding (the single-carrier path, NR, 32QAM,
+       the phase search, the fdi bypass, two demapper gearbox slots and the
+       variable-M arithmetic), and both builds take 16 LDPC lanes. The rest
+       of each unit is sized by modes both builds keep. Half of the
+       acquisition unit is a 12,288-bit correlator window in flops, which
+       the on-chip SRAM limit leaves no room to move to a macro. Every
+       small-build unit but the demapper is over its area budget, so make
+       synth fails on the budgets as well. Two attempts have been made and
+       the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -105.2 ps large, -164.3 ps small (make synth)
-     - After three rounds of pipelining the worst paths of the last run
-       are the engine's twiddle lookup and products, header removal's data
-       products of iteration 2, the NCO products, the channel estimator's
-       noise and tracking products, the equalizer's multiply-by-H partial
-       products and the acquisition timing and carrier products. A unit's
-       worst slack moves by up to 150 ps from run to run, and no place and
-       route run exists yet.
-   * - On-chip SRAM at most 1.5 Mbit in the large build
-     - 1,518,912 macro bits in 210 macros (make synth)
-     - The memories were repacked twice and fit at 1,460,288 bits before
-       iteration 2 and the slice pass added the decision memory (73,728
-       bits) and the inverse permutation (49,152 bits). What remains is
-       close to the bits used. The next saving needs the decision memory
-       to share a RAM that is idle in its phase, such as the channel
-       estimator's window. 210 macros are more than a floorplan holds well,
-       and the engine buffer takes fifteen 256 x 32 macros for the bit
-       limit rather than two 2048 x 39.
+     - -332.3 ps large, -331.5 ps small, with 811 and 365 failing
+       endpoints (make synth)
+     - Synthesis now times the macro pins and buffers nets to eight or more
+       data pins. The engine's twiddle path, the front end's products and
+       the decoder's row update were pipelined. The worst paths of the
+       large build are now the TS output RAM address (outer, -332 ps), the
+       equalizer's multiply-by-H partial products (-264 ps), the channel
+       estimator's noise products (-211 ps), the correlator products of
+       acquisition (-143 ps), the engine's constant products (-124 ps), the
+       deinterleaver's branch slot state (-122 ps) and the AGC product
+       (-116 ps). A unit's worst slack moved by up to 276 ps between two
+       runs with no change to that unit, and no place and route run exists
+       yet.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
@@ -194,12 +191,13 @@ testbench, synthesis or reasoning.
   final readout while a codeword spends its whole budget has not been run
   at the top level. Only lane counts that give an even number of chunks are
   supported.
-* LDPC lanes: with the real-time budget, 16 lanes meet the real-time target
-  at the top level (make test-top_newuser, test-top_realtime and
-  test-top_realtime_limit on an image with DLD_LDPC_LANES at 16), and would
-  take about 570 um2 off the decoder. Both builds still take 32 lanes,
-  because the memory shapes, macro bits and throughput figures of the
-  documents were measured at 32 and were not measured again.
+* LDPC lanes: both builds take 16 lanes, which meet the real-time target
+  with the real-time budget. With the file lists at 16 lanes,
+  top_realtime decodes its 12 codewords in 3 or 4 iterations each with no
+  real-time abort and 66 of 66 packets correct (make test-top_realtime).
+  top_realtime_limit was last run at 16 lanes on an image set by hand,
+  before the front end gained its half-band filter. make throughput was
+  not run again at 16 lanes.
 * Acquisition, first path: the lag-1 differential correlation turns two
   overlapping headers into ghosts. With two equal paths 302 symbols apart at
   PN945, a ghost 35 symbols before the direct path can pass 27/32 of the
@@ -257,8 +255,7 @@ testbench, synthesis or reasoning.
   ring only inside the write buffer.
 * Demapper: the count of decoder results still due in the phase search
   assumes at most three codewords in flight, reasoned from the decoder's
-  two channel buffers, and nothing asserts it. The small build keeps the 32QAM codeword split and a gearbox
-  sized 16 where 14 would do. The demapper replay of the top-level mode
+  two channel buffers, and nothing asserts it. The demapper replay of the top-level mode
   tests places a pending phase switch at the decoder's last output beat.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, and a frame ring write and release in one cycle.
@@ -285,9 +282,7 @@ testbench, synthesis or reasoning.
   checkers, and they finish last.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
-  The top-level suites count one or two frames each. The small build's
-  saving from removing the single-carrier logic is not measured, and fdi's
-  bypass is removed by constant folding rather than a generate block.
+  The top-level suites count one or two frames each.
 * Channel tests: at 100 Hz Doppler every codeword still converges in two
   iterations, and the Doppler at which decoding fails was not sought. The
   channel noise is set against the nominal power, so fading puts the
@@ -296,10 +291,10 @@ testbench, synthesis or reasoning.
   test on timing. In the first frame after a constellation change every
   data symbol mapped in that frame is sliced in the previous constellation
   (2,418 of 3,744 at M = 1), as the equalizer specification says.
-* Memories: the macro models hold their read data until the next read, and
-  the wrappers rely on it; the platform's timing models do not specify it.
-  Synthesis reads no macro timing, so paths to and from the macro pins are
-  not timed.
+* Memories: the wrappers rely on the macros holding their read data until
+  the next read, which the synthesis specification states as a requirement
+  on the macros because their Liberty models do not. Only the simulation
+  models are known to meet it.
 * Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
   64 and did not finish writing its trace within 30 minutes.
 

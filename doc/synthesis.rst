@@ -17,11 +17,26 @@ can later be checked for equivalence against the RTL.
 
 Every RAM wrapper (dld_ram_sp, dld_ram_1r1w and dld_ram_1r1w_mask) of more
 than 4,096 bits is built from the platform's SRAM macros, as section 4.3
-describes, and the macros are left as black boxes. Wrappers of up to 4,096
-bits are built as flops. The area figures are therefore standard cells alone,
-flops of the small wrappers included, which is what the small-versus-large
-target of the requirements measures. No synthesis-only change to the RTL is
-needed.
+describes. The macros are black boxes timed by the platform's Liberty models
+at the same corner, so paths to and from their pins are timed. Wrappers of up
+to 4,096 bits are built as flops. The area figures are of standard cells
+alone, flops of the small wrappers included, which is what the
+small-versus-large target of the requirements measures, and the macros are
+counted apart. No synthesis-only change to the RTL is needed.
+
+A net that drives eight or more data pins of flops and macros is buffered by
+synthesis rather than left to the router. A macro pin loads about ten times a
+cell pin, so the address, write mask and table-write nets of the wide
+memories would otherwise be timed unbuffered. In two runs of the large build
+that differed otherwise only by the read guards of the deinterleaver, the
+setting took the failing endpoints from 10,473 (worst -1,453 ps) to 784
+(worst -406 ps).
+
+A single unit top is synthesized alone by ``make synth-unit SYNTH_UNIT=name``
+(for example xform), with the constraints of syn/dld_unit.sdc, which time
+every unit port as a register of the neighbouring unit. Its report is a quick
+check of a timing change and is no sign-off figure, because the wire loads
+follow the unit's own area.
 
 Synthesis is run from the repository root by ``make synth``, with BUILD as the
 output folder (build by default). The synthesis script, its make include and
@@ -54,6 +69,8 @@ The files written under BUILD/synth are listed in the table below.
      - the same figures, left instead of summary.txt when the large build
        holds more than 1.5 Mbit of macro bits or a unit is over its area
        budget (section 4.2)
+   * - unit_NAME/synth.log, unit_NAME/dld_NAME.v
+     - log and netlist of a single-unit run (make synth-unit)
 
 A build whose synthesis exits nonzero or runs past 20 minutes stops the
 target. The summary is written only when every report section and figure of
@@ -115,9 +132,10 @@ Measured figures
 Area and cell counts
 --------------------
 
-The figures of both builds are given in the table below. Both builds take 32
+The figures of both builds are given in the table below. Both builds take 16
 LDPC check-node lanes. Slacks are timed on the netlist with ideal clocks and
-wire loads estimated from the area, before any repair by the router.
+wire loads estimated from the area, before any repair by the router. The
+area is that of the standard cells. The macros are counted in section 4.3.
 
 .. list-table::
    :header-rows: 1
@@ -129,8 +147,8 @@ wire loads estimated from the area, before any repair by the router.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 68,777
-     - 64,075
+     - 68,318
+     - 63,682
      -
      - make synth
    * - small / large area
@@ -139,179 +157,268 @@ wire loads estimated from the area, before any repair by the router.
      - at most 0.75
      - make synth
    * - cells
-     - 463,176
-     - 431,938
+     - 457,152
+     - 428,652
      -
      - make synth
    * - flops
-     - 98,421
-     - 90,766
+     - 98,136
+     - 90,468
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -105.2
-     - -164.3
+     - -332.3
+     - -331.5
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,758.9
-     - 25,843.5
+     - 25,739.7
+     - 25,704.2
      - 0
      - make synth
    * - total negative slack (ps)
-     - -6,258
-     - -13,258
+     - -29,524
+     - -14,855
      - 0
      - make synth
    * - failing endpoints
-     - 239
-     - 377
+     - 811
+     - 365
      - 0
      - make synth
+   * - slack by the layout estimate (ps)
+     - 28.0
+     - 41.0
+     -
+     - make synth
 
-The small build misses the area target by 12,492 um2, which is 18.2% of the
-large build. The tables from here on were measured in the run before the
-single-carrier path, the mode tag, the half-band filter and the real-time
-budget were added, and were not measured again. The area of each unit
-instance is given in the table below.
-Only dld_demap, dld_tdi, dld_ctrl and dld_fdi shrink by more than 1%, and all
-the logic that the small build removes is 4,596 um2, or 6.8% of the large
-build.
+The small build misses the area target by 12,444 um2, which is
+18.2% of the large build. The area, flops and macros of each unit
+instance are given in the table below. The flops include those of the RAM
+wrappers of up to 4,096 bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 16 16 14 14
+   :widths: 16 12 12 10 10 12 12 8 8
 
    * - Instance
      - Large (um2)
      - Small (um2)
      - Small / large
      - Share of large
-     - Measured by
+     - Flops large
+     - Flops small
+     - Macros large
+     - Macros small
    * - u_frontend
-     - 4,724
-     - 4,715
-     - 0.998
-     - 7.0%
-     - make synth
+     - 5,089
+     - 5,113
+     - 1.005
+     - 7.4%
+     - 7,005
+     - 7,005
+     - 0
+     - 0
    * - u_acq
-     - 10,664
-     - 10,645
-     - 0.998
-     - 15.7%
-     - make synth
-   * - u_fring
-     - 355
-     - 359
-     - 1.013
-     - 0.5%
-     - make synth
-   * - u_chest
-     - 5,929
-     - 5,908
-     - 0.996
-     - 8.7%
-     - make synth
-   * - u_hdrrm
-     - 5,180
-     - 5,212
-     - 1.006
-     - 7.6%
-     - make synth
-   * - u_xform
-     - 10,641
-     - 10,609
-     - 0.997
-     - 15.7%
-     - make synth
-   * - u_eq
-     - 7,417
-     - 7,407
-     - 0.999
-     - 10.9%
-     - make synth
-   * - u_fdi
-     - 216
-     - 217
-     - 1.008
-     - 0.3%
-     - make synth
-   * - u_tdi
-     - 4,723
-     - 4,277
-     - 0.906
-     - 7.0%
-     - make synth
-   * - u_demap
-     - 4,616
-     - 545
-     - 0.118
-     - 6.8%
-     - make synth
-   * - u_ldpc
-     - 10,420
-     - 10,411
-     - 0.999
-     - 15.4%
-     - make synth
-   * - u_outer
-     - 2,310
-     - 2,309
+     - 10,706
+     - 10,711
      - 1.000
-     - 3.4%
-     - make synth
+     - 15.7%
+     - 17,525
+     - 17,525
+     - 4
+     - 4
+   * - u_fring
+     - 454
+     - 434
+     - 0.954
+     - 0.7%
+     - 315
+     - 275
+     - 36
+     - 36
+   * - u_chest
+     - 5,980
+     - 6,006
+     - 1.004
+     - 8.8%
+     - 7,272
+     - 7,272
+     - 22
+     - 22
+   * - u_hdrrm
+     - 5,211
+     - 5,216
+     - 1.001
+     - 7.6%
+     - 5,367
+     - 5,367
+     - 15
+     - 15
+   * - u_xform
+     - 10,708
+     - 10,709
+     - 1.000
+     - 15.7%
+     - 16,746
+     - 16,679
+     - 16
+     - 16
+   * - u_eq
+     - 7,647
+     - 7,481
+     - 0.978
+     - 11.2%
+     - 12,121
+     - 11,955
+     - 12
+     - 12
+   * - u_fdi
+     - 235
+     - 226
+     - 0.964
+     - 0.3%
+     - 288
+     - 275
+     - 12
+     - 12
+   * - u_tdi
+     - 4,856
+     - 4,389
+     - 0.904
+     - 7.1%
+     - 6,386
+     - 5,852
+     - 28
+     - 28
+   * - u_demap
+     - 4,607
+     - 540
+     - 0.117
+     - 6.7%
+     - 7,653
+     - 800
+     - 0
+     - 0
+   * - u_ldpc
+     - 9,919
+     - 9,913
+     - 0.999
+     - 14.5%
+     - 12,653
+     - 12,653
+     - 66
+     - 66
+   * - u_outer
+     - 2,273
+     - 2,307
+     - 1.015
+     - 3.3%
+     - 4,009
+     - 4,009
+     - 5
+     - 5
    * - u_ctrl
-     - 623
-     - 607
-     - 0.975
+     - 614
+     - 618
+     - 1.007
      - 0.9%
-     - make synth
+     - 794
+     - 799
+     - 0
+     - 0
+   * - dld_top (glue)
+     - 20
+     - 19
+     - 0.984
+     - 0.0%
+     - 2
+     - 2
+     - 0
+     - 0
+   * - total
+     - 68,318
+     - 63,682
+     - 0.932
+     - 100%
+     - 98,136
+     - 90,468
+     - 216
+     - 216
+
+The small build removes by generate the equalizer's single-carrier path,
+the single-carrier bypass of the frequency deinterleaver, the NR decoder,
+32QAM metrics, codeword phase search and codeword split of the demapper, two
+of its 16 gearbox slots, and the variable-M arithmetic of the deinterleaver.
+The sequencer's single-carrier job list and the equalizer's single-carrier
+frame steps are removed by constant folding, from a mode test that the
+small build ties off. All of it is a small part of the gap, because the
+transform engine, the equalizer, the LDPC decoder, the acquisition unit and
+the channel estimator are sized by modes that both builds keep (PN945
+headers, 64QAM at rate 0.8, the 3,780-point transform).
+
+The flops of the three largest units are listed below from the large
+netlist of make synth. Registers were not searched one by one for a timing
+path that needs them, and none was removed. The savings that were studied
+are given with their cost.
+
+* u_acq (17,525 flops): 12,480 hold the differential correlator's 512-sample
+  window of 24-bit differences, eight flop RAMs of 64 x 24 read in parallel,
+  which is about half the unit's area and why acquisition is as large as the
+  transform engine. A 64 x 192 register file with a lane write mask would
+  replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
+  SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
+  header bits and 1,024 the correlator's sign and valid rotations.
+* u_xform (about 16,700 flops): the 9-, 15- and 7-point kernels hold 5,912,
+  4,944 and 2,487, as the operands, partial products and sums of their
+  constant multiplies, each split over two stages for timing, and the
+  reorder registers between their row and column passes. The gather and
+  spread registers of the pass hold about 1,800. Sharing one kernel set
+  between pass A (7 x 9) and pass B (4 x 15) was not studied.
+* u_ldpc (12,653 flops): the row state of two layer banks of 128 rows takes
+  4,608, and three 1,016-bit words of 127 APP values (read rotation, write
+  assembly and the APP write data) take 3,048, with 896 more in the write
+  assembly. The channel input slots take 804 and the circulant records of
+  the two layers in flight 1,040.
 
 Area budget
 -----------
 
 Every unit instance has an area budget in each build, given in the table
 below, and make synth fails when a unit is over its budget. The requirement
-sets no absolute area, so a large budget is the large area measured plus 2%,
-rounded up to 10 um2, to cap growth against run-to-run variation. The
-budgets were set again from the run of section 4.1, after iteration 2 and
-the equalizer's passes had grown header removal, the equalizer and the
-channel estimator. Every small budget is 75% of the large one, rounded down to 10
-um2, so a small build within all its budgets meets the area target. The
-script that checks the budgets reads them from this table, and it refuses a
-table whose small total is more than 75% of its large total.
+sets no absolute area, so a large budget is the large standard-cell area
+measured plus 2%, rounded up to 10 um2, to cap growth against run-to-run
+variation. The budgets were set again from the run of section 4.1, after
+the macros were timed and wide nets buffered by synthesis, and after the
+front end, the engine and the decoder were pipelined further. Every small
+budget is 75% of the large one, rounded down to 10 um2, so a small build
+within all its budgets meets the area target. The script that checks the
+budgets reads them from this table, and it refuses a table whose small total
+is more than 75% of its large total.
 
 ================  ===========  ===========
 Unit              Large (um2)  Small (um2)
 ================  ===========  ===========
-u_frontend              4,820        3,610
-u_acq                  10,880        8,160
-u_fring                   370          270
-u_chest                 6,050        4,530
-u_hdrrm                 5,290        3,960
-u_xform                10,860        8,140
-u_eq                    7,570        5,670
-u_fdi                     230          170
-u_tdi                   4,820        3,610
-u_demap                 4,710        3,530
-u_ldpc                 10,630        7,970
-u_outer                 2,360        1,770
-u_ctrl                    640          480
+u_frontend              5,200        3,900
+u_acq                  10,920        8,190
+u_fring                   470          350
+u_chest                 6,100        4,570
+u_hdrrm                 5,320        3,990
+u_xform                10,930        8,190
+u_eq                    7,800        5,850
+u_fdi                     240          180
+u_tdi                   4,960        3,720
+u_demap                 4,700        3,520
+u_ldpc                 10,120        7,590
+u_outer                 2,320        1,740
+u_ctrl                    630          470
 dld_top (glue)             20           10
-total                  69,250       51,880
+total                  69,730       52,270
 ================  ===========  ===========
 
 In the run of section 4.1 every large unit is within its budget, and every
-small unit except u_demap and the top's glue is over its budget, so make
-synth fails on the budget as well as on the on-chip SRAM.
-
-The small build definition removes single-carrier operation, M other than
-240, 32QAM and 4QAM-NR. The logic that serves only these is small next to the
-gap, because the transform engine, the equalizer, the LDPC decoder, the
-acquisition unit and the channel estimator are sized by modes that both
-builds keep (PN945 headers, 64QAM at rate 0.8, the 3,780-point transform).
-Meeting the target needs about 12,360 um2 more of the small build's logic to
-be removed, or an equal amount of logic that only the large build needs.
+small unit but u_demap is over its budget, so make synth fails on the
+budget and leaves its figures in summary.failed.
 
 Memories
 --------
@@ -326,6 +433,21 @@ dld_ram_1r1w_mask, driven by the user. Each bank selects its macros by the
 upper address bits, and the read data are selected by the bank registered
 with the read.
 
+The wrappers add no output register, so the design relies on one property of
+the macros that their Liberty models do not state. It is a requirement on
+every macro used in layout, and the simulation models under rtl/common/macros
+behave so:
+
+* The read data of a macro hold the word of its last read until the next
+  read of the same macro. A write, a cycle without an enable, or a read of
+  another bank of the same memory leaves them unchanged.
+* A read of a register file at the address written in the same cycle
+  returns the old word.
+
+A macro that does not hold its read data needs a register behind each slice
+in its wrapper, which adds one flop per data bit and one cycle of read
+latency in every unit.
+
 One function of the package dld_mem_pkg chooses the type for both wrappers.
 Every macro is charged 1,024 bits on top of its own, and among the types that
 tile the memory in at most MAX_TILES macros the one with the lowest charge is
@@ -336,7 +458,7 @@ costs less than 1,024 bits per macro saved, which puts the header table of
 acquisition, the tap list of the channel tracker, the echo tap RAM and the
 engine's workspace on one macro each. The transform engine's buffer stays on
 fifteen 256x32 macros, because two 2048x39 would hold 36,864 more bits and
-the large build is already over the limit.
+the large build keeps only 6,304 bits below the limit.
 
 Narrow words are packed several to a row of a two-port register file by
 dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
@@ -360,13 +482,16 @@ u_fdi.u_pos_ram                         3,780 x 12    16             122,880    
 u_eq.u_h_ram                            3,780 x 24    8              122,880     98,304
 u_hdrrm.u_iter.u_dec_ram                2,832 x 24    8              98,304      73,728
 u_ldpc.u_table.u_ram                    1,536 x 15    4              49,152      24,576
+u_ldpc.g_q_packed.u_qbuf_head           256 x 144     2              49,152      40,960
+u_ldpc.g_q_packed.u_qbuf_tail           64 x 144      2              12,288      10,304
 ======================================  ============  =============  ==========  ==========
 
 The correlation, tracking, autocorrelation, permutation, inverse
 permutation, H store, decision and shift-table memories were one-port RAMs on
-fakeram7 macros before. The unit testbenches of the units concerned pass
-unchanged (make test-acq, make test-chest, make test-eq, which also covers
-dld_fdi, make test-hdrrm and make test-ldpc).
+fakeram7 macros before. The Q buffer takes two 144-bit words of 16 lanes to a
+row, which keeps the shape it had at 32 lanes. The unit testbenches of the
+units concerned pass unchanged (make test-acq, make test-chest, make test-eq,
+which also covers dld_fdi, make test-hdrrm and make test-ldpc).
 
 The on-chip SRAM is counted as the bits of the macros instantiated, which
 make synth reads from the macro instances of the netlist and matches to the
@@ -378,35 +503,35 @@ the same memories on the same macros.
 ======================================  =====  =============  ===================  =======  ==========
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
 ======================================  =====  =============  ===================  =======  ==========
-u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1    8,192
-u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3    24,576
-u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1    16,384
-u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1    8,192
-u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3    49,152
-u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1    8,192
-u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
-u_chest.u_win_ram.u_ram                 1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
-u_eq.u_h_ram.u_ram                      1R1W   473 x 192      fakeregfile_128x64   4 x 3    98,304
-u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
-u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3    49,152
-u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3   294,912
-u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5    40,960
-u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3    73,728
-u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1    8,192
-u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16   65,536
-u_ldpc.u_cmp_head                       1R1W   128 x 512      fakeregfile_128x64   1 x 8    65,536
-u_ldpc.u_cmp_tail                       1R1W   12 x 512       fakeregfile_32x46    1 x 12   17,664
-u_ldpc.u_input.u_chan                   1R1W   118 x 762      fakeregfile_128x64   1 x 12   98,304
-u_ldpc.u_output.u_hd                    1R1W   48 x 127       fakeregfile_64x64    1 x 2    8,192
-u_ldpc.u_qbuf_head                      1R1W   128 x 288      fakeregfile_128x64   1 x 5    40,960
-u_ldpc.u_qbuf_tail                      1R1W   32 x 288       fakeregfile_32x46    1 x 7    10,304
-u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1    57,344
-u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1    24,576
-u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1    40,960
-u_tdi.u_buf.u_rbuf                      1R1W   512 x 128      fakeregfile_128x64   4 x 2    65,536
-u_tdi.u_buf.u_wbuf                      1R1W   512 x 128      fakeregfile_128x64   4 x 2    65,536
-u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_256x32      15 x 1   122,880
-u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1    8,192
+u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
+u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
+u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
+u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3        49,152
+u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1         8,192
+u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_chest.u_win.u_ram.u_ram               1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_eq.u_hstore.u_h_ram.u_ram             1R1W   473 x 192      fakeregfile_128x64   4 x 3        98,304
+u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3      294,912
+u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5        40,960
+u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3        73,728
+u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1         8,192
+u_ldpc.g_q_packed.u_qbuf_head.u_ram     1R1W   128 x 288      fakeregfile_128x64   1 x 5        40,960
+u_ldpc.g_q_packed.u_qbuf_tail.u_ram     1R1W   32 x 288       fakeregfile_32x46    1 x 7        10,304
+u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16       65,536
+u_ldpc.u_cmp_head                       1R1W   256 x 256      fakeregfile_128x64   2 x 4        65,536
+u_ldpc.u_cmp_tail                       1R1W   24 x 256       fakeregfile_32x46    1 x 6         8,832
+u_ldpc.u_input.u_chan                   1R1W   118 x 762      fakeregfile_128x64   1 x 12       98,304
+u_ldpc.u_output.u_hd                    1R1W   48 x 127       fakeregfile_64x64    1 x 2         8,192
+u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1        57,344
+u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1        24,576
+u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1        40,960
+u_tdi.u_buf.u_rbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
+u_tdi.u_buf.u_wbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
+u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_256x32      15 x 1      122,880
+u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1         8,192
 ======================================  =====  =============  ===================  =======  ==========
 
 The figures of both builds are summarized in the table below.
@@ -426,23 +551,23 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
    * - macro instances
-     - 210
-     - 210
+     - 216
+     - 216
      -
      - make synth
    * - on-chip SRAM, macro bits
-     - 1,518,912
-     - 1,518,912
+     - 1,493,696
+     - 1,493,696
      - at most 1,500,000
      - make synth
    * - macro area (um2)
-     - 56,304
-     - 56,304
+     - 57,751
+     - 57,751
      -
      - make synth
    * - macro area with a 2 um halo (um2)
-     - 93,748
-     - 93,748
+     - 96,129
+     - 96,129
      -
      - make synth
    * - memories in flops
@@ -456,38 +581,56 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
 
-The large build holds 1,518,912 macro bits, 18,912 above the
-specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits, so make
-synth fails and leaves its figures in summary.failed. The decision memory of
-iteration 2 and the inverse permutation of the slice pass came after the
-repacking and brought the build over the limit. The
-macro area is the sum of the macro sizes in the platform's LEF files, and the
-halo is the keep-out that placement leaves around each macro. The macro
-instances of each type are given in the table below, for both builds.
+The large build holds 1,493,696 macro bits, 6,304 below the
+specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. It came
+within the limit when the Q buffer of the decoder was packed two words to a
+row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
+of the 52 branches (16,384 bits). The macro area is the sum of the macro
+sizes in the platform's LEF files, and the halo is the keep-out that
+placement leaves around each macro. The macro instances of each unit are
+given in the table below, for both builds.
+
+================  =======  =======  ==========
+Unit              Large    Small    Macro bits
+================  =======  =======  ==========
+u_acq             4        4            32,768
+u_fring           36       36          294,912
+u_chest           22       22          180,224
+u_hdrrm           15       15          122,880
+u_xform           16       16          131,072
+u_eq              12       12           98,304
+u_fdi             12       12           98,304
+u_tdi             28       28          114,688
+u_ldpc            66       66          379,584
+u_outer           5        5            40,960
+total             216      216       1,493,696
+================  =======  =======  ==========
+
+The macro instances of each type are given in the table below.
 
 ====================  =======  =======
 Macro                 Large    Small
 ====================  =======  =======
-fakeregfile_128x64    151      151
+fakeregfile_128x64    135      135
+fakeregfile_64x64     46       46
 fakeram7_256x32       21       21
-fakeregfile_32x46     19       19
-fakeregfile_64x64     18       18
+fakeregfile_32x46     13       13
 fakeram7_128x64       1        1
 ====================  =======  =======
 
 Macro count
 -----------
 
-The 210 macros are still more than a floorplan of this block holds well.
-Two-port memories cannot take the one-port macros, and the largest register
-file holds 8,192 bits, so a two-port memory of n bits takes at least
-n / 8,192 macros. The sizes in the LEF files also favour the register files.
-fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros about
-23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost area.
-The engine's buffer, for example, takes 1,507 um2 more macro area on two
-2048x39 macros than on fifteen 256x32, and 227 um2 less once the halo is
-counted. The memories with the most macros are given in the table below,
-with what fewer macros would need.
+The 216 macros are still more than a floorplan of this block holds well,
+and the two cuts that brought the large build within the bit limit added 15
+of them. Two-port memories cannot take the one-port macros, and the largest
+register file holds 8,192 bits, so a two-port memory of n bits takes at
+least n / 8,192 macros. The sizes in the LEF files also favour the register
+files. fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros
+about 23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost
+area. The memories with the most macros are given in the table below, with
+what fewer macros would need. The large build keeps 6,304 bits below the
+limit, which no change of shape in the table fits in.
 
 .. list-table::
    :header-rows: 1
@@ -506,18 +649,22 @@ with what fewer macros would need.
        register with read forwarding, an address divided by ten and 32,768
        more bits
    * - u_ldpc (nine memories)
-     - 72
+     - 66
      - a new shape of the decoder's memories, for example one-port halves of
        twice the width used in turns, which was not studied here
+   * - u_tdi buffers
+     - 28
+     - 512 rows each, on eight 128x64 register files, which is 16,384 bits
+       more than the limit leaves
    * - u_eq.u_h_ram, u_fdi.u_pos_ram, u_hdrrm.u_iter.u_dec_ram
      - 27
      - one-port macros, which have no write mask, so each row would be
        gathered before it is written. The inverse permutation is written in
        the order of the table, not of its rows. The other two were not
        studied
-   * - u_tdi buffers
-     - 16
-     - already on the largest register file, eight each
+   * - u_xform.u_engine.u_buffer
+     - 15
+     - two 2048x39 macros, 36,864 more bits
    * - u_outer.u_tsout.u_ram
      - 5
      - one 2048x39 for 38,912 more bits, over the limit
@@ -532,7 +679,9 @@ layout, with wire loads from fan-out alone, such a chain takes about 55 to
 60 ps per bit at the slow corner. A stage whose carry chain is much longer
 than 24 bits can therefore fail in the tables of this section while the
 estimate is met, and the slack of such a path moves by up to about 150 ps
-between runs after small changes to the RTL.
+between runs after small changes to the RTL. In single-unit runs of the
+transform engine (make synth-unit), the worst slack moved between -62 and
+-325 ps over four RTL changes that each shortened the path they addressed.
 
 The datapaths in the table below were cut so that each stage keeps its carry
 chains near 24 bits or shorter. Each unit gives the same results as before,
@@ -556,6 +705,24 @@ bit for bit, and its unit testbench passes unchanged.
      - products of 14-bit data halves and 8-bit constant halves, summed over
        four stages
      - 2 per 9-point kernel, 4 per forward job (make test-xform)
+   * - u_xform
+     - pass output
+     - twiddle table and its negation in separate stages, twiddle products
+       split at bits 5 and 11, scaling's rounding term registered from the
+       shift, written word registered before the block peak
+     - 1 per pass (make test-xform)
+   * - u_frontend
+     - resampler, NCO, matched filter
+     - Farrow and NCO products taken every cycle from registers, NCO
+       products split at bit 6 of the sine, Farrow adds from registers,
+       matched-filter coefficients split at bits 5 and 11, coefficient
+       writes registered before their decode
+     - 1 per NCO sample (make test-frontend)
+   * - u_ldpc
+     - row update
+     - magnitude of each Q value formed in the Q stage rather than in front
+       of the row updaters
+     - none (make test-ldpc)
    * - u_chest
      - ghost cancellation
      - mean, threshold and coefficient products formed from operand halves
@@ -570,55 +737,95 @@ bit for bit, and its unit testbench passes unchanged.
 Paths that miss timing
 ----------------------
 
-The worst failing path of each unit in the large build is given in the table
-below.
+The failing endpoints of each unit, and the worst path of the large build,
+are given in the table below (make synth).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 10 53 15
+   :widths: 12 9 9 9 9 52
 
    * - Unit
-     - Endpoints
-     - Slack (ps)
-     - Worst path
-     - Measured by
-   * - u_hdrrm
-     - 36
-     - -170.6
-     - u_hdrrm/u_iter.echo_amount[3] to u_hdrrm/u_iter.echo_in[29]
-     - make synth
+     - Endpoints large
+     - Slack large (ps)
+     - Endpoints small
+     - Slack small (ps)
+     - Worst path of the large build
+   * - u_outer
+     - 15
+     - -332.3
+     - 15
+     - -331.5
+     - u_outer/u_pkt.pkt_out_wr_en to u_outer/u_tsout.u_ram.g_macros.u_tiles.g_bank[0].g_slice[0].g_256x32.u_macro/addr_in[6]
    * - u_eq
-     - 20
-     - -129.0
-     - u_eq/u_rmw.mul_h_re_r3[2] to u_eq/u_rmw.part_r4[3][0][19]
-     - make synth
-   * - u_xform
-     - 70
-     - -109.6
-     - u_xform/u_engine.u_pass.tw_sin_o3[15] to u_xform/u_engine.u_pass.part_hi_o4[1][21]
-     - make synth
-   * - u_acq
-     - 37
-     - -85.6
-     - u_acq/u_corr.mul_a_y[1] to u_acq/u_corr.prod_a[22]
-     - make synth
-   * - u_frontend
-     - 16
-     - -84.6
-     - u_frontend/u_farrow.state[3] to u_frontend/u_farrow.prod_re[27]
-     - make synth
+     - 83
+     - -264.3
+     - 28
+     - -55.3
+     - u_eq/u_rmw.mul_h_re_r3[1] to u_eq/u_rmw.part_r4[3][0][19]
    * - u_chest
+     - 139
+     - -210.7
+     - 94
+     - -59.3
+     - u_chest/u_noise.window[10] to u_chest/u_noise.prod_lo[27]
+   * - u_xform
+     - 144
+     - -123.8
+     - 81
+     - -201.5
+     - u_xform/u_engine.u_pass.u_dft15.u_dft3.diff_s1[0][31] to u_xform/u_engine.u_pass.u_dft15.u_dft3.g_out[0].g_term[0].u_sin_re.low[27]
+   * - u_acq
+     - 173
+     - -142.5
+     - 73
+     - -83.9
+     - u_acq/u_corr.mul_a_y[1] to u_acq/u_corr.prod_a[22]
+   * - u_ldpc
      - 5
-     - -60.3
-     - u_chest/noise_win[8] to u_chest/u_noise.prod_hi[26]
-     - make synth
-
-The small build fails in 7 units, the worst three being u_acq
-(-217.4 ps), u_ldpc (-169.8 ps) and u_xform (-129.5 ps).
+     - -18.4
+     - 65
+     - -141.0
+     - u_ldpc/u_output.rd_ptr[2] to u_ldpc/u_output.bits[88]
+   * - u_tdi
+     - 116
+     - -122.4
+     - 0
+     - -
+     - u_tdi/u_branches.branch_wslot[188] to u_tdi/u_branches.branch_wslot[72]
+   * - u_frontend
+     - 37
+     - -116.0
+     - 8
+     - -53.7
+     - u_frontend/u_agc.mul_operand[1] to u_frontend/u_agc.product[22]
+   * - u_hdrrm
+     - 54
+     - -63.1
+     - 0
+     - -
+     - u_hdrrm/u_iter.echo_amount[2] to u_hdrrm/u_iter.dec_wr_data[0]
+   * - u_demap
+     - 45
+     - -38.1
+     - 0
+     - -
+     - u_demap/g_nr.u_nr.part_sum[3][1] to u_demap/g_nr.u_nr.metric[21]
+   * - u_ctrl
+     - 0
+     - -
+     - 1
+     - -24.9
+     - (small build only)
 
 The worst slack of one unit differs between the builds, and between runs after
 small RTL changes, by more than 100 ps, so these slacks rank the units and are
-no sign-off figure.
+no sign-off figure. In the units of this table that other work changes at
+the same time (u_acq, u_chest, u_hdrrm, u_eq, u_outer), no path was changed.
+Between the run before this one and this run only the front end's RTL
+changed, yet the decoder's worst path in the large build moved from -294.4
+to -18.4 ps (the hard-decision output's read pointer, whose compare with the
+word count, the beat count and a 127-bit shift by the count lie in one
+cycle) and the deinterleaver's from -8.0 to -122.4 ps.
 
 Limits of these figures
 =======================
@@ -626,17 +833,12 @@ Limits of these figures
 The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
-  synthesis tool's own estimate with layout repair gives +51.0 ps (large) and
-  +49.0 ps (small) on the core clock, but no placed and routed run exists
-  yet.
+  synthesis tool's own estimate with layout repair gives the slacks of
+  section 4.1, but no placed and routed run exists yet.
 * Recovery and removal checks on the asynchronous resets are not meaningful
-  here, because the reset nets drive 52,576 flops with asynchronous reset
-  in the large build, unbuffered until the router builds their trees.
-* Synthesis reads no timing model of the macros, so paths into and out of
-  their pins are not timed here.
-* The macro models hold their read data until the next read of the same
-  macro, and the wrappers rely on it rather than adding output flops. The
-  platform's Liberty files give timing only, so this must hold for the
-  macros used in layout.
-* 210 macro instances are more than a floorplan of this block can place
-  well. Section 4.3 gives what fewer macros would need.
+  here, because the reset nets drive the flops with asynchronous reset
+  unbuffered until the router builds their trees.
+* The macro timing is that of the platform's Liberty models, which give one
+  clock-to-output time and one setup time for every pin and load.
+* 216 macro instances are more than a floorplan of this block can place
+  well. Section 4.4 gives what fewer macros would need.

@@ -213,8 +213,9 @@ next cw_start arrives before its 936th beat.
 
 The LLR pipeline has six stages in the small build and ten in the large
 build, where the 32QAM metrics take seven stages and the square metrics are
-delayed to match, and it stalls as a whole. A gearbox of 14 LLR
-slots packs the LLRs into beats. A symbol is taken from tdi when the
+delayed to match, and it stalls as a whole. A gearbox of 16 LLR
+slots packs the LLRs into beats (14 in the small build, whose symbols carry
+at most six LLRs). A symbol is taken from tdi when the
 pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
 demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. A
 beat leaves the gearbox into a two-beat output register whenever that

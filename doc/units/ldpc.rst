@@ -367,7 +367,8 @@ and at an iteration end it waits for the stop decision.
 
 The throughput measured by make test-ldpc (test realtime_at_limits) on a
 rate-0.8 table at the limits (11 layers of 40 circulants, P = 32) is given in
-the table below. The target is the specification's: three rate-0.8 codewords
+the table below. Both builds now take P = 16, whose figures are given in
+section 7.1. The target is the specification's: three rate-0.8 codewords
 of 15 iterations within the 336,000 cycles of a PN420 frame.
 
 =======================================================  ============
@@ -399,16 +400,19 @@ P      Chunks  Cycles      Cell area    Macro bits  Outcome
 8      16      348,066     not run      not run     misses the target
 =====  ======  ==========  ===========  ==========  =====================
 
-P = 32 is kept in both builds. P = 8 misses the figure above, and lane
+P = 16 is taken in both builds. P = 8 misses the figure above, and lane
 counts of 9, 10 and 12 give an odd number of chunks, which the sign words do
 not support. At P = 11 the narrow compressed-message, Q and sign words would
-also take 49,024 more macro bits.
+also take 49,024 more macro bits. The cell area and macro bits of the P = 16
+row were measured before the Q buffer was packed (section 8). The unit takes
+9,919 um2 of standard-cell area and 379,584 macro bits at P = 16 in the
+large build of make synth with the packed Q buffer and the timed macros.
 
 P = 16 also meets the target at the top level with the real-time budget of
 section 6.3 at its reset value. The results are given in the table below.
-Each suite was run by make test-NAME on the large build's image with
-DLD_LDPC_LANES set to 16 in both file lists. The packets are those of the
-counted frames.
+Each suite was run by make test-NAME on the large build's image, first with
+DLD_LDPC_LANES set to 16 by hand and then, for top_realtime, with the file
+lists at 16. The packets are those of the counted frames.
 
 =================== =========  ===============  ==========  ===============
 Suite               Codewords  Iterations each  RT_ABORT    Packets correct
@@ -418,50 +422,52 @@ top_realtime        12         4 to 6           0           48 of 48
 top_realtime_limit  12         15               0           not counted
 =================== =========  ===============  ==========  ===============
 
-These runs were made at 21.5 and 18.5 dB, before the front end gained its
-half-band filter. The suites now run 3 dB lower, where at 32 lanes the
-codewords of top_realtime take 3 or 4 iterations, and they were not run
-again at 16 lanes.
+The first runs were made at 21.5 and 18.5 dB, before the front end gained
+its half-band filter. At the present 18.5 dB, with the file lists at 16
+lanes, top_realtime decodes its 12 codewords in 3 or 4 iterations each,
+with no real-time abort and 48 of 48 64QAM packets correct (66 of 66 in
+all, make test-top_realtime). top_realtime_limit was not run again with the
+file lists at 16 lanes.
 
 In every suite each codeword ran the iterations of the model without a time
 limit. The top-level codewords use the team's rate-0.8 table of 213
 circulants, so the 440 circulants of the table limits are measured by the
-unit test alone. P = 16 would take 570 um2 of cell area off the unit in the
-large build. The small build alone, synthesized by make synth at P = 16, has
-62,797 um2 of standard-cell area, of which the decoder takes 9,852 um2. That
-is 0.926 of the large build's 67,827 um2 at P = 32 given in the Synthesis
-document (section 4.1), so the lane count alone does not bring the small
-build within its area target.
+unit test alone. The lane count alone does not bring the small build
+within its area target (Synthesis document, section 4.1).
 
 8. Memories
 ===========
 
 Every memory is behind a shared RAM wrapper, and the row state is held in
-flops. The shapes at P = 32 and the platform macros they take are listed in
-the table below. A memory of more than 4,096 bits is tiled from one macro
-type in banks of its depth and slices of its width.
+flops. The shapes at P = 16 and the platform macros they take in make synth
+are listed in the table below. A memory of more than 4,096 bits is tiled
+from one macro type in banks of its depth and slices of its width.
 
 ======================  ===========  ============  ==========================  ==========
 Memory                  Wrapper      Words x bits  Macros                      Macro bits
 ======================  ===========  ============  ==========================  ==========
 Channel LLRs            two-port     118 x 762     12 fakeregfile_128x64       98,304
 APP values              two-port     59 x 1,016    16 fakeregfile_64x64        65,536
-Compressed, head        two-port     128 x 512     8 fakeregfile_128x64        65,536
-Compressed, tail        two-port     12 x 512      12 fakeregfile_32x46        17,664
+Compressed, head        two-port     256 x 256     8 fakeregfile_128x64        65,536
+Compressed, tail        two-port     24 x 256      6 fakeregfile_32x46         8,832
 Edge signs              two-port     880 x 64      7 fakeregfile_128x64        57,344
-Q buffer, head          two-port     128 x 288     5 fakeregfile_128x64        40,960
-Q buffer, tail          two-port     32 x 288      7 fakeregfile_32x46         10,304
-Shift tables            one-port     1,536 x 15    6 fakeram7_256x32           49,152
+Q buffer, head          packed       128 x 288     5 fakeregfile_128x64        40,960
+Q buffer, tail          packed       32 x 288      7 fakeregfile_32x46         10,304
+Shift tables            packed       384 x 60      3 fakeregfile_128x64        24,576
 Hard decisions          two-port     48 x 127      2 fakeregfile_64x64         8,192
-Total                                              75                          412,992
+Total                                              66                          379,584
 ======================  ===========  ============  ==========================  ==========
 
-The compressed messages (35 x C words for C chunks, 140 at P = 32) and the
-Q buffer (40 x C words, 160) are split at the power of two below the depth of
-the compressed messages (128 at P = 32). Addresses from the
+The compressed messages (35 x C words for C chunks, 280 at P = 16) and the
+Q buffer (40 x C words, 320) are split at the power of two below the depth of
+the compressed messages (256 at P = 16). Addresses from the
 split go to the tail, so the head fills whole register files and only the
 short tail takes small ones. The read select is registered with the read, so
-both keep their one-cycle read.
+both keep their one-cycle read. Below P = 32 a Q word is narrower than
+five register-file columns, so 32 / P words share one row of a packed
+memory, each written alone under the write mask. At P = 16 the Q buffer
+thus keeps the 288-bit rows of the 32-lane shape, 10,176 bits fewer than
+144-bit rows.
 
 An edge-sign word holds the signs of G consecutive chunks of one circulant,
 with G = 4 when P is at most 16 and C is a multiple of 4, and G = 2

@@ -175,16 +175,17 @@ latency, but it never loses or reorders a word.
 
 The buffers are listed in the table below. Row r of a buffer is
 branch x 8 + slot x 4 + beat, and word w of a beat lies in bits
-[32w + 31:32w]. Each buffer has 512 rows, of which the 416 rows of the 52
-branches are used, because that depth maps it to eight 128 x 64 register files,
-which take less area than the fourteen 64 x 64 files that 416 rows need.
+[32w + 31:32w]. Each buffer has the 416 rows of the 52 branches, on
+fourteen 64 x 64 register files (57,344 bits). A depth of 512 rows would
+take eight 128 x 64 files and less macro area, but 8,192 more bits each,
+which the on-chip SRAM limit does not leave.
 
 ============  =============================  ======================================
 Buffer        Organization                   Ports
 ============  =============================  ======================================
-Write buffer  512 x 128, 1R1W, with a write  Write: input visit, one word. Read:
+Write buffer  416 x 128, 1R1W, with a write  Write: input visit, one word. Read:
               mask                           local visit or write-burst fetch.
-Read buffer   512 x 128, 1R1W, with a write  Write: read data beat, or a local
+Read buffer   416 x 128, 1R1W, with a write  Write: read data beat, or a local
               mask                           visit's word. Read: visit.
 ============  =============================  ======================================
 
