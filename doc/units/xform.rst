@@ -371,9 +371,9 @@ inverse_and_round_trip, rmw_with_backpressure).
 ============================================================== ==========
 Measure                                                        Cycles
 ============================================================== ==========
-forward, last load word to job done (result readable)          19,758
-inverse without load, job start to job done                    19,538
-forward whole job: load, transform, 3,780-word readout         27,321
+forward, last load word to job done (result readable)          19,787
+inverse without load, job start to job done                    19,569
+forward whole job: load, transform, 3,780-word readout         27,350
 read-modify-write pass, eq never stalling                      7,561
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
