@@ -194,9 +194,9 @@ testbench, synthesis or reasoning.
 * LDPC lanes: both builds take 16 lanes, which meet the real-time target
   with the real-time budget. With the file lists at 16 lanes,
   top_realtime decodes its 12 codewords in 3 or 4 iterations each with no
-  real-time abort and 66 of 66 packets correct (make test-top_realtime).
-  top_realtime_limit was last run at 16 lanes on an image set by hand,
-  before the front end gained its half-band filter. make throughput was
+  real-time abort and 66 of 66 packets correct (make test-top_realtime),
+  and top_realtime_limit runs its 12 codewords to 15 iterations each with
+  no real-time abort (make test-top_realtime_limit). make throughput was
   not run again at 16 lanes.
 * Acquisition, first path: the lag-1 differential correlation turns two
   overlapping headers into ghosts. With two equal paths 302 symbols apart at

@@ -426,8 +426,8 @@ The first runs were made at 21.5 and 18.5 dB, before the front end gained
 its half-band filter. At the present 18.5 dB, with the file lists at 16
 lanes, top_realtime decodes its 12 codewords in 3 or 4 iterations each,
 with no real-time abort and 48 of 48 64QAM packets correct (66 of 66 in
-all, make test-top_realtime). top_realtime_limit was not run again with the
-file lists at 16 lanes.
+all, make test-top_realtime). top_realtime_limit runs its 12 codewords to
+15 iterations each with no real-time abort (make test-top_realtime_limit).
 
 In every suite each codeword ran the iterations of the model without a time
 limit. The top-level codewords use the team's rate-0.8 table of 213
