@@ -240,7 +240,7 @@ testbench, synthesis or reasoning.
 * Equalizer: a slice in 32QAM or 4QAM-NR returns 0 in both carrier modes,
   so iteration 2 cancels no data echo in these constellations. The
   single-carrier slice pass adds about 7,800 engine cycles to the
-  single-carrier two-iteration list (188,256 cycles, make test-fseq), and
+  single-carrier two-iteration list (188,276 cycles, make test-fseq), and
   its MER gain on the 0 dB 40 us echo at PN945 is below 0.1 dB in the
   model. The multiply-by-H result exponent wraps once the buffer and H
   exponents sum past 19, with no saturation. The history holds four

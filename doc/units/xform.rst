@@ -651,10 +651,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,257
-multi-carrier, two          153,163
-single carrier, one         76,550
-single carrier, two         188,256
+multi-carrier, one          49,262
+multi-carrier, two          153,180
+single carrier, one         76,558
+single carrier, two         188,276
 ========================== ==========================
 
 The same test reports the cycles of every engine job from its start to its
@@ -665,9 +665,9 @@ word in 70% of cycles.
 ============================================ ==================
 Job                                          Cycles
 ============================================ ==================
-forward with load (load at 80% of cycles)    24,473 to 24,572
+forward with load (load at 80% of cycles)    24,476 to 24,575
 read-modify-write pass                       7,729 to 7,801
-inverse without load                         19,566
+inverse without load                         19,569
 ============================================ ==================
 
 9. Limitations
