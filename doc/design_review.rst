@@ -254,13 +254,15 @@ settled as shown in the table below.
        and the frame ring take the macro widths. The acquisition delay line,
        the channel estimator's window, correlation, tracking and
        autocorrelation memories, the permutation table and its inverse, the
-       H store, the decision memory and the LDPC shift table are packed
-       several words to a masked register-file row. The deinterleaver's
-       buffers take eight 128 x 64 register files each.
+       H store, the decision memory, the LDPC shift table and, below 32
+       lanes, the LDPC Q buffer are packed several words to a masked
+       register-file row. The deinterleaver's buffers hold only the 416 rows
+       of the 52 branches, on fourteen 64 x 64 register files each.
      - make synth tabulates the macro instances and fails above 1.5 Mbit. It
        measured 1,460,288 macro bits before iteration 2 and the slice pass,
-       and 1,518,912 bits in 210 macros with them, a miss listed in the
-       known issues.
+       1,518,912 bits in 210 macros with them, and 1,493,696 bits in 216
+       macros with 16 LDPC lanes, the packed Q buffer and the shorter
+       deinterleaver buffers.
 
 Findings of the design work
 ===========================
