@@ -254,13 +254,15 @@ settled as shown in the table below.
        and the frame ring take the macro widths. The acquisition delay line,
        the channel estimator's window, correlation, tracking and
        autocorrelation memories, the permutation table and its inverse, the
-       H store, the decision memory and the LDPC shift table are packed
-       several words to a masked register-file row. The deinterleaver's
-       buffers take eight 128 x 64 register files each.
+       H store, the decision memory, the LDPC shift table and, below 32
+       lanes, the LDPC Q buffer are packed several words to a masked
+       register-file row. The deinterleaver's buffers hold only the 416 rows
+       of the 52 branches, on fourteen 64 x 64 register files each.
      - make synth tabulates the macro instances and fails above 1.5 Mbit. It
        measured 1,460,288 macro bits before iteration 2 and the slice pass,
-       and 1,518,912 bits in 210 macros with them, a miss listed in the
-       known issues.
+       1,518,912 bits in 210 macros with them, and 1,493,696 bits in 216
+       macros with 16 LDPC lanes, the packed Q buffer and the shorter
+       deinterleaver buffers.
 
 Findings of the design work
 ===========================
@@ -406,3 +408,24 @@ together. Each is settled as shown in the table below.
        the words are shifted by the difference, so their value is kept
        (equalizer specification, section 9.3).
      - eq_rules.mul_h_exponent_limits.
+   * - DR-27
+     - The RAM wrappers add no register behind the macros, and several units
+       read a word in later cycles than the one after its read. A macro
+       whose read data change after a write or an idle cycle would hand
+       those units another word, and the platform's timing models say
+       nothing of it.
+     - high
+     - Holding the read data until the next read, and returning the old word
+       on a same-address read and write, are stated as requirements on every
+       macro in the memory section of the synthesis specification.
+     - The macro simulation models behave so in every unit and top-level
+       test. No test checks the macros used in layout.
+   * - DR-28
+     - The table-write request reaches every table of the block, and the
+       matched filter's coefficient decode behind it missed timing.
+     - low
+     - Coefficient writes are registered once before their decode, so they
+       land one cycle later. An APB transfer takes at least two cycles, so a
+       read that follows a write still returns the new word.
+     - frontend unit tests (make test-frontend), which read back written
+       coefficients.

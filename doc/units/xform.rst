@@ -371,9 +371,9 @@ inverse_and_round_trip, rmw_with_backpressure).
 ============================================================== ==========
 Measure                                                        Cycles
 ============================================================== ==========
-forward, last load word to job done (result readable)          19,758
-inverse without load, job start to job done                    19,538
-forward whole job: load, transform, 3,780-word readout         27,321
+forward, last load word to job done (result readable)          19,787
+inverse without load, job start to job done                    19,569
+forward whole job: load, transform, 3,780-word readout         27,350
 read-modify-write pass, eq never stalling                      7,561
 read-modify-write pass, eq ready 60%, returning 70% of cycles  8,104
 ============================================================== ==========
@@ -651,10 +651,10 @@ are given below. They leave out the clients' own work.
 ========================== ==========================
 List                       Cycles, frame to release
 ========================== ==========================
-multi-carrier, one          49,257
-multi-carrier, two          153,163
-single carrier, one         76,550
-single carrier, two         188,256
+multi-carrier, one          49,262
+multi-carrier, two          153,180
+single carrier, one         76,558
+single carrier, two         188,276
 ========================== ==========================
 
 The same test reports the cycles of every engine job from its start to its
@@ -665,9 +665,9 @@ word in 70% of cycles.
 ============================================ ==================
 Job                                          Cycles
 ============================================ ==================
-forward with load (load at 80% of cycles)    24,473 to 24,572
+forward with load (load at 80% of cycles)    24,476 to 24,575
 read-modify-write pass                       7,729 to 7,801
-inverse without load                         19,566
+inverse without load                         19,569
 ============================================ ==================
 
 9. Limitations

@@ -35,6 +35,7 @@ module dld_fe_nco
     NCO_LOOKUP,
     NCO_MUL_A,
     NCO_MUL_B,
+    NCO_SUM,
     NCO_ROUND
   } nco_state_e;
 
@@ -93,6 +94,27 @@ module dld_fe_nco
   );
 
   // ==========================================================================
+  // Products
+  // ==========================================================================
+  // Both products are taken in every cycle from registers alone, without an
+  // enable, because the state decode ahead of the product flops missed
+  // timing. Each is split at bit 6 of the trigonometric value and summed a
+  // cycle later, so a product is ready two cycles after its operands.
+  logic signed [PROD_W-1:0] part_a_high;
+  logic signed [PROD_W-1:0] part_a_low;
+  logic signed [PROD_W-1:0] part_b_high;
+  logic signed [PROD_W-1:0] part_b_low;
+
+  always_ff @(posedge clk) begin
+    part_a_high <= PROD_W'(mul_a_x) * PROD_W'($signed(cos_value[TRIG_W-1:6]));
+    part_a_low  <= PROD_W'(mul_a_x) * PROD_W'($signed({1'b0, cos_value[5:0]}));
+    part_b_high <= PROD_W'(mul_b_x) * PROD_W'($signed(sin_value[TRIG_W-1:6]));
+    part_b_low  <= PROD_W'(mul_b_x) * PROD_W'($signed({1'b0, sin_value[5:0]}));
+    prod_a      <= (part_a_high <<< 6) + part_a_low;
+    prod_b      <= (part_b_high <<< 6) + part_b_low;
+  end
+
+  // ==========================================================================
   // Phase accumulator and rotation by -phase
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,8 +126,6 @@ module dld_fe_nco
       on_time_in  <= 1'b0;
       cos_value   <= '0;
       sin_value   <= '0;
-      prod_a      <= '0;
-      prod_b      <= '0;
       mul_a_x     <= '0;
       mul_b_x     <= '0;
       sum_re      <= '0;
@@ -161,17 +181,17 @@ module dld_fe_nco
 
         // Multiplier operands come from registers only
         NCO_MUL_A: begin
-          prod_a  <= mul_a_x * cos_value;
-          prod_b  <= mul_b_x * sin_value;
           mul_a_x <= sample_in.im;
           mul_b_x <= sample_in.re;
           state   <= NCO_MUL_B;
         end
 
         NCO_MUL_B: begin
+          state <= NCO_SUM;
+        end
+
+        NCO_SUM: begin
           sum_re <= SUM_W'(prod_a) + SUM_W'(prod_b);
-          prod_a <= mul_a_x * cos_value;
-          prod_b <= mul_b_x * sin_value;
           state  <= NCO_ROUND;
         end
 
