@@ -23,6 +23,7 @@ listed in section 8.
 * second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
 * AGC hold over every expected header
+* coherent PN check of every first-path candidate
 * ring writer with frame tags, frame numbers since lock and lost marks
 
 2. Ports
@@ -190,9 +191,10 @@ of the mode. The earliest of them that is above threshold and at least
 
    ceil(27 M / 32)          (M the magnitude of the search peak P)
 
-is taken as a path, and the largest of it and the next two results is kept.
-When the window also holds a result above threshold, that kept result
-replaces the window's own peak as P, and header positions, the carrier
+is a candidate, and the largest of it and the next two results (the refine
+span) is kept and checked against the PN core as given below. A kept result
+that passes is the path. When the window also holds a result above
+threshold, the path replaces the window's own peak as P, and header positions, the carrier
 stages and the ring writer follow it. The window's own result still confirms
 the frame period, so a look-back path never confirms on its own.
 
@@ -205,13 +207,40 @@ the peak at PN945, up to about 0.49 after the magnitude estimate and noise).
 The lag-1 differential of two overlapping headers also contains products of
 the two copies of the PN core, which are themselves shifts of the sequence
 and give correlation ghosts. For two equal paths 302 symbols apart at PN945
-the largest ghost lies 35 symbols before the direct path, and its size
-depends on the phase between the paths. It stays below 27/32 of the peak at
-a phase of 0 or half a turn, but can exceed it at other phases. It is then
-taken as the first path and the header positions are 35 symbols early, so
-the carrier stages of 5.3 sum the header core out of line. No fraction
-separates such a ghost from the direct path at every phase. In noise the
-direct path can also fall below 27/32 of an echo peak, and the timing then
+the largest ghost lies 35 symbols before the direct path and can exceed 27/32
+of the peak at some phases between the paths. No fraction of the
+differential peak separates such a ghost from the direct path, so every
+candidate is checked coherently against the PN core before it is taken.
+
+Check. For the kept result i the check takes the L symbols r[i - L + 1] to
+r[i] from the delay line of section 6, turns each back by its PN symbol and
+sums the products in blocks of 16 symbols aligned to the symbol count (symbol
+n belongs to block floor(n / 16), so the first and last blocks can be short).
+
+::
+
+   t[n] = sgn(n) ((re + im) + j (im - re))      sgn(n) = +1 for a core bit of 0, -1 for 1
+   K    = sum over blocks of mag(sum of t[n] in the block)
+   W    = sum over n of mag(r[n])
+
+mag is the magnitude estimate of section 4.2, and the core bit of r[n] is
+bit c + n - (i - L + 1) of the header table. The candidate passes when
+8 K >= 5 W. A path on its own gives K of about 1.3 W, each of two equal
+paths about 1.0 W, and a ghost or a position off every path below 0.5 W.
+The 16-symbol blocks keep the check working during the search, before the
+coarse carrier step, where the rotation reaches 0.32 turns per block at
+150 kHz.
+
+The verdict is taken at the second result after the refine span, the fifth
+result counted from the candidate. A candidate that passes is the path. One that fails is dropped, that result is not
+scanned, and the scan goes on from the next result. The check reads the
+delay line a row of eight symbols at a time in cycles that the ring writer
+and the medium stage leave free, and ends within 136 cycles, two result
+periods of the correlator. Every candidate in the look-back span therefore
+has its verdict before the window ends. With a phase of 0.5 rad between two
+equal paths 302 symbols apart, the ghost at -35 symbols gives K of 0.44 W
+and is rejected, and the frame timing lands on the direct path. In noise the
+direct path can still fall below 27/32 of an echo peak, and the timing then
 stays on the echo.
 
 When CONFIRM_FRAMES is 1, the first window also schedules the first ring

@@ -263,7 +263,8 @@ module dld_acq
   );
 
   dld_acq_sync #(
-      .SUM_W(SUM_W)
+      .SUM_W   (SUM_W),
+      .HDR_BITS(HDR_BITS)
   ) u_sync (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -273,6 +274,7 @@ module dld_acq
       .load_start       (load_start),
       .load_mode        (load_mode),
       .load_done        (load_done),
+      .hdr_bits         (hdr_bits),
       .sym_accept       (sym_accept),
       .sym_drop         (sym_drop),
       .fe_loss          (enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap)),

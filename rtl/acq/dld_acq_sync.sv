@@ -5,7 +5,8 @@
 module dld_acq_sync
   import dld_pkg::*;
 #(
-    parameter int unsigned SUM_W = 22
+    parameter int unsigned SUM_W    = 22,
+    parameter int unsigned HDR_BITS = 960
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -15,8 +16,9 @@ module dld_acq_sync
 
     // Header reference loading
     output logic          load_start,
-    output dld_hdr_mode_e load_mode,
-    input  logic          load_done,
+    output dld_hdr_mode_e                load_mode,
+    input  logic                         load_done,
+    input  logic          [HDR_BITS-1:0] hdr_bits,
 
     // Symbols and correlation results
     input logic                    sym_accept,
@@ -61,9 +63,9 @@ module dld_acq_sync
   localparam int unsigned DELAY_W = 10;
   localparam int unsigned WINDOW_HALF = 2;
   localparam int unsigned LOSS_SPAN = 64;
-  localparam int unsigned PATH_NUM = 27;
-  localparam int unsigned PATH_SHIFT = 5;
-  localparam int unsigned PATH_REFINE = 2;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned ROWS = (DELAY + 1) / SLOTS;
+  localparam int unsigned ROW_W = DELAY_W - 3;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -143,6 +145,7 @@ module dld_acq_sync
   count_t                    window_best;
   logic                      first_window;
   count_t                    confirm_peak;
+  logic                      lag_read;
 
   // Fields of the other submodules
   logic                      unused_cfg;
@@ -172,62 +175,47 @@ module dld_acq_sync
   // First path
   // ==========================================================================
   // A 0 dB echo gives two equal peaks, and the later one must not set the
-  // frame timing, so the earliest result of 27/32 of the peak within one
-  // response span before the next header's peak is kept.
-  logic                   path_active;
-  logic                   path_clear;
-  count_t                 path_ref;
-  count_t                 path_rel;
-  logic                   path_early;
-  logic       [SUM_W-1:0] path_floor;
-  logic       [SUM_W+4:0] path_scaled;
-  logic                   path_found;
-  count_t                 path_index;
-  logic       [SUM_W-1:0] path_mag;
-  logic       [      1:0] path_refine;
+  // frame timing, so the earliest path within one response span before the
+  // next header's peak is kept.
+  logic                     path_active;
+  logic                     path_clear;
+  logic                     path_found;
+  count_t                   path_index;
+  logic                     path_read;
+  logic       [ROW_W-1:0]   path_row;
+  dld_cplx12_t [SLOTS-1:0]  delay_row;
 
   assign path_active = ((state == SY_SEARCH) && best_found) ||
       ((state == SY_CONFIRM) && first_window);
-  assign path_clear = !path_active || search_take || ((state == SY_SEARCH) && fe_loss);
-  assign path_ref = (state == SY_SEARCH) ? best_index : peak_index;
-  assign path_rel = result_index - path_ref;
-  assign path_early = (path_rel >= frame_length(mode) - response_span(mode) + count_t'(1)) &&
-      (path_rel <= frame_length(mode) - count_t'(3));
-  assign path_scaled = (SUM_W + 5)'(PATH_NUM) * (SUM_W + 5)'(best_mag) +
-      (SUM_W + 5)'((1 << PATH_SHIFT) - 1);
+  assign path_clear = !enable || !path_active || search_take ||
+      ((state == SY_SEARCH) && fe_loss);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      path_floor  <= '0;
-      path_found  <= 1'b0;
-      path_index  <= '0;
-      path_mag    <= '0;
-      path_refine <= '0;
-    end else begin
-      // Floor of the search peak, one cycle after it and kept through the
-      // first window. Results are at least 68 cycles apart.
-      if (state == SY_SEARCH) begin
-        path_floor <= SUM_W'(path_scaled >> PATH_SHIFT);
-      end
-
-      if (path_clear) begin
-        path_found  <= 1'b0;
-        path_refine <= '0;
-      end else if (corr_valid && path_found && (path_refine != '0)) begin
-        path_refine <= path_refine - 2'd1;
-        if (corr_mag > path_mag) begin
-          path_index <= result_index;
-          path_mag   <= corr_mag;
-        end
-      end else if (corr_valid && !path_found && path_early && above &&
-                   (corr_mag >= path_floor)) begin
-        path_found  <= 1'b1;
-        path_index  <= result_index;
-        path_mag    <= corr_mag;
-        path_refine <= 2'(PATH_REFINE);
-      end
-    end
-  end
+  dld_acq_path #(
+      .SUM_W   (SUM_W),
+      .COUNT_W (COUNT_W),
+      .HDR_BITS(HDR_BITS),
+      .ROW_W   (ROW_W),
+      .SLOTS   (SLOTS)
+  ) u_path (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mode        (mode),
+      .hdr_bits    (hdr_bits),
+      .search      (state == SY_SEARCH),
+      .path_clear  (path_clear),
+      .path_ref    ((state == SY_SEARCH) ? best_index : peak_index),
+      .best_mag    (best_mag),
+      .corr_valid  (corr_valid),
+      .corr_mag    (corr_mag),
+      .corr_above  (corr_above),
+      .result_index(result_index),
+      .port_free   (!sym_accept && !lag_read),
+      .row_read    (path_read),
+      .row_addr    (path_row),
+      .row_data    (delay_row),
+      .path_found  (path_found),
+      .path_index  (path_index)
+  );
 
   // The first window takes the first path once its own peak confirms the frame
   assign confirm_peak = (first_window && path_found) ? path_index : window_best;
@@ -461,27 +449,53 @@ module dld_acq_sync
   count_t                       loss_at;
   count_t                       loss_offset;
   logic                         loss_now;
-  logic                         lag_read;
   logic           [DELAY_W-1:0] lag_addr;
   dld_acq_ring_t                ring_data;
   logic                         unused_ring_mode;
 
   // Eight symbols per register-file row. The read one symbol ahead of the
   // write may share its row and then takes the old row, which still holds
-  // the symbol wanted.
-  dld_ram_1r1w_pack #(
-      .WORDS(DELAY + 1),
-      .WIDTH(2 * SAMPLE_W),
-      .SLOTS(8)
+  // the symbol wanted. The first path check reads whole rows in cycles that
+  // neither of the other reads uses.
+  dld_cplx12_t [SLOTS-1:0] delay_wdata;
+  logic        [SLOTS-1:0] [2*SAMPLE_W-1:0] delay_wmask;
+  logic                    delay_read;
+  logic        [ROW_W-1:0] delay_raddr;
+  logic        [      2:0] delay_slot;
+  logic        [DELAY_W-1:0] delay_word;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      delay_wdata[slot] = sym;
+      delay_wmask[slot] = {(2 * SAMPLE_W) {sym_index[2:0] == 3'(slot)}};
+    end
+  end
+
+  assign delay_read  = sym_accept || lag_read || path_read;
+  assign delay_word  = lag_read ? lag_addr : sym_index[DELAY_W-1:0] + DELAY_W'(1);
+  assign delay_raddr = (sym_accept || lag_read) ? delay_word[DELAY_W-1:3] : path_row;
+
+  always_ff @(posedge clk) begin
+    if (sym_accept || lag_read) begin
+      delay_slot <= delay_word[2:0];
+    end
+  end
+
+  dld_ram_1r1w_mask #(
+      .WORDS(ROWS),
+      .WIDTH(SLOTS * 2 * SAMPLE_W)
   ) u_delay (
       .clk    (clk),
       .wr_en  (sym_accept),
-      .wr_addr(sym_index[DELAY_W-1:0]),
-      .wr_data(sym),
-      .rd_en  (sym_accept || lag_read),
-      .rd_addr(lag_read ? lag_addr : sym_index[DELAY_W-1:0] + DELAY_W'(1)),
-      .rd_data(delayed)
+      .wr_addr(sym_index[DELAY_W-1:3]),
+      .wr_data(delay_wdata),
+      .wr_mask(delay_wmask),
+      .rd_en  (delay_read),
+      .rd_addr(delay_raddr),
+      .rd_data(delay_row)
   );
+
+  assign delayed = delay_row[delay_slot];
 
   // The symbol one core length back is read in the cycle after the delay
   // line's own read, whose word the ring register has taken by then.

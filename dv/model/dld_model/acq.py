@@ -83,6 +83,8 @@ HDR_SPAN = {0: 420, 1: 595, 2: 945}
 PATH_NUM = 27
 PATH_DEN = 32
 PATH_REFINE = 2
+CHECK_WAIT = 2
+CHECK_BLOCK = 16
 
 
 def path_floor(peak_mag):
@@ -90,11 +92,36 @@ def path_floor(peak_mag):
     return (PATH_NUM * peak_mag + PATH_DEN - 1) // PATH_DEN
 
 
+def coherent_check(symbols, index, bits, mode):
+    """Coherent sum of the PN core against the symbols whose last core symbol
+    is symbol index, in blocks of 16 symbols aligned to the symbol count.
+    Returns (sum of block magnitudes, sum of symbol magnitudes, passed)."""
+    core, length, _ = CORES[mode]
+    first = index - length + 1
+    total = energy = 0
+    acc_re = acc_im = 0
+    for n in range(first, index + 1):
+        re, im = symbols[n]
+        term_re, term_im = re + im, im - re
+        if bits[core + n - first]:
+            term_re, term_im = -term_re, -term_im
+        acc_re += term_re
+        acc_im += term_im
+        energy += magnitude(re, im)
+        if n % CHECK_BLOCK == CHECK_BLOCK - 1 or n == index:
+            total += magnitude(acc_re, acc_im)
+            acc_re = acc_im = 0
+    return total, energy, 8 * total >= 5 * energy
+
+
 class FirstPath:
     """Earliest result of at least 27/32 of the peak in the span before the
-    next header's peak, and the largest of it and the next two results."""
+    next header's peak, the largest of it and the next two results, taken
+    when its coherent check passes."""
 
-    def __init__(self):
+    def __init__(self, symbols, bits):
+        self.symbols = symbols
+        self.bits = bits
         self.clear()
 
     def clear(self):
@@ -102,27 +129,36 @@ class FirstPath:
         self.index = 0
         self.mag = 0
         self.refine = 0
+        self.wait = 0
 
     def step(self, index, mag, above, rel, ref_mag, mode):
-        if self.found and self.refine:
+        if self.found:
+            return
+        if self.refine:
             self.refine -= 1
             if mag > self.mag:
                 self.index, self.mag = index, mag
+            if not self.refine:
+                self.wait = CHECK_WAIT
+            return
+        if self.wait:
+            self.wait -= 1
+            if not self.wait:
+                self.found = coherent_check(self.symbols, self.index, self.bits, mode)[2]
             return
         frame = CORES[mode][2]
         early = frame - (HDR_SPAN[mode] - 1) <= rel <= frame - 3
-        if not self.found and early and above and mag >= path_floor(ref_mag):
-            self.found = True
+        if early and above and mag >= path_floor(ref_mag):
             self.index, self.mag = index, mag
             self.refine = PATH_REFINE
 
 
-def search_peaks(results, mode):
+def search_peaks(results, symbols, bits, mode):
     """Peak of the search and peak of the first confirmation window, from
-    the results (mag, above) since the reference load, for a forced mode.
-    None where the results end first."""
+    the results (mag, above) since the reference load and the symbols of
+    the same count, for a forced mode. None where the results end first."""
     frame = CORES[mode][2]
-    path = FirstPath()
+    path = FirstPath(symbols, bits)
     best_found = False
     best_index = best_mag = span = 0
     peak = None

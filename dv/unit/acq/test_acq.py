@@ -29,6 +29,10 @@ SEED_AFTER_SEARCH = 1
 START_IN_SEARCH = 217
 SEED_IN_SEARCH = 1
 
+# Paths at a phase of 0.5 rad, where the model without the coherent check
+# puts the first window on a ghost 35 symbols before the direct path
+SEED_GHOST = 3
+
 
 def signed(value, bits):
     return value - (1 << bits) if value & (1 << (bits - 1)) else value
@@ -293,7 +297,7 @@ def check_first_window(bench, mode):
     model, from the unit's own correlation results. Returns both."""
     assert bench.loads == 1, f"{bench.loads} reference loads"
     results = [(raw[2].to_unsigned(), raw[4]) for raw in bench.results]
-    search, first = acq_model.search_peaks(results, mode)
+    search, first = acq_model.search_peaks(results, bench.sent, dtmb_stim.header_bits(mode), mode)
     assert first is not None, "the model found no first window"
     windows = [r for r in bench.carrier if r["event"] == "window_done"]
     assert windows, "no window end"
@@ -427,13 +431,13 @@ async def lock_all_stages(dut, mode, offset, start, frames, seed):
     checker_clean(dut)
 
 
-async def echo_first_path(dut, start, seed):
+async def echo_first_path(dut, start, seed, gain=-1.0, search_path=302):
     """Two equal paths 302 symbols apart at PN945 (0 dB echo, phase half a
-    turn). The search peak lies on the echo, and the first confirmation
-    window must move the frame timing back to the direct path, bit for bit
-    with the model. The ring headers then start with the direct path."""
+    turn unless given). The search peak lies on search_path, and the first
+    confirmation window must put the frame timing on the direct path, bit for
+    bit with the model. The ring headers then start with the direct path."""
     mode = 2
-    bench = await lock_run(dut, mode, 0.0, start, frames=4.6, seed=seed, echo=(302, -1.0))
+    bench = await lock_run(dut, mode, 0.0, start, frames=4.6, seed=seed, echo=(302, gain))
     frames, st = report_lock(bench, mode, start, 0.0)
     assert st["frame_sync"], st
     assert not bench.events["sync_lost"], "sync lost"
@@ -441,7 +445,7 @@ async def echo_first_path(dut, start, seed):
     search, first = check_first_window(bench, mode)
     cocotb.log.info(f"search peak at {path_offset(search, mode, start)}, first window at "
                     f"{path_offset(first, mode, start)} from the direct path")
-    assert path_offset(search, mode, start) == 302, "the search peak is not on the echo"
+    assert path_offset(search, mode, start) == search_path, "search peak not where expected"
     assert path_offset(first, mode, start) == 0, "frame timing not on the direct path"
     check_ring(bench, mode, start)
     checker_clean(dut)
@@ -458,6 +462,21 @@ async def pn945_echo_first_path_in_search(dut):
     """The search starts between the two paths, so the direct path of the
     next frame passes while the search still runs."""
     await echo_first_path(dut, START_IN_SEARCH, SEED_IN_SEARCH)
+
+
+@cocotb.test()
+async def pn945_echo_ghost_rejected(dut):
+    """At a phase of 0.5 rad between the paths a ghost of the differential
+    correlation 35 symbols before the direct path passes 27/32 of the echo
+    peak. The coherent check must reject it and keep the direct path."""
+    await echo_first_path(dut, START_AFTER_SEARCH, SEED_GHOST, gain=cmath.exp(0.5j))
+
+
+@cocotb.test()
+async def pn945_ghost_before_direct(dut):
+    """The same channel with the search peak on the direct path, where the
+    ghost leads the direct path of the first window."""
+    await echo_first_path(dut, START_IN_SEARCH, SEED_GHOST, gain=cmath.exp(0.5j), search_path=0)
 
 
 @cocotb.test()
