@@ -23,6 +23,7 @@ listed in section 8.
 * second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
 * AGC hold over every expected header
+* burst hold of the timing loop, the AGC and the fine carrier loop
 * coherent PN check of every first-path candidate
 * ring writer with frame tags, frame numbers since lock and lost marks
 
@@ -388,6 +389,45 @@ sample 34 symbols before acquisition does, through the matched filter and
 the half-band filter, so the hold covers every header sample at the AGC
 with 8 symbols of margin at each end. A return to SEARCH or a stop clears
 the hold.
+
+Burst hold. A noise burst well above the signal makes the AGC lower its
+gain within the burst, and while the level falls the Gardner detector sees
+each sample larger than the next, which biases e. After a 20 dB burst over
+one PN420 body the integrator is far enough off that frame timing slips by
+one symbol within the next frames, because the weak signal after the burst
+gives the loop little gain to pull it back. The unit therefore detects a
+burst from the level of the on-time samples and holds the loops and the AGC
+through it. For each on-time sample r[n] (the mid samples are not used)
+
+::
+
+   a[n] = mag(r[n])                                   (section 4.2)
+   S[n] = S[n-1] - floor(S[n-1] / 64) + a[n]
+   R[n] = R[n-1] - floor(R[n-1] / 1024) + a[n]        (kept while held or near a header)
+   hold = frame_sync and 32 S[n] >= 3 R[n]            (decided away from headers)
+
+so the hold is high while the mean level of the last 64 symbols is at least
+1.5 times that of the last 1,024 body symbols. The header lies 3 dB above the
+body and reaches that ratio, so from 16 symbols before each expected header
+start h (section 5.3) to 32 symbols after its end R is kept and the hold
+keeps its value. That span is known from the first window end in CONFIRM or
+SYNC. A 20 dB burst, clipped by the held AGC, stays well above the ratio
+after the matched filter. The hold is
+registered three cycles after r[n], so it applies to the timing error of
+r[n] itself. While it is high:
+
+* the timing integrator and the frame error sum of timing_lock keep their
+  values and timing_step is floor(I / 2^(timing_ki_shift + 2)) alone,
+* acq_fe_ctl.agc_freeze is high, so the gain stays at its value before the
+  burst and the burst is clipped, and the signal after it is received at
+  the right level,
+* the fine carrier loop takes no update at the end of the next window, and
+  the header phase of that window is not kept.
+
+A hold that lasts 8,192 symbols away from headers is taken as a change of
+input level rather than a burst. R is then loaded with 16 S, which ends the
+hold. S, R and the hold count are cleared at a stop, and the hold is low
+outside SYNC.
 
 5.5 Front end losses
 --------------------

@@ -3,5 +3,6 @@ rtl/acq/dld_acq_carrier.sv
 rtl/acq/dld_acq_corr.sv
 rtl/acq/dld_acq_path.sv
 rtl/acq/dld_acq_sync.sv
+rtl/acq/dld_acq_burst.sv
 rtl/acq/dld_acq_timing.sv
 rtl/acq/dld_acq.sv

@@ -236,6 +236,9 @@ module dld_acq
   logic                    window_tick;
   logic                    timing_lock;
   logic                    agc_freeze;
+  logic                    burst_hold;
+  logic                    hdr_near;
+  logic                    burst_seen;
 
   dld_acq_corr #(
       .WINDOW(WINDOW),
@@ -327,7 +330,7 @@ module dld_acq
       .coarse_im        (coarse_im),
       .carrier_clear    (carrier_clear),
       .window_done      (window_done),
-      .window_centered  (window_centered),
+      .window_centered  (window_centered && !burst_seen),
       .window_peak      (window_peak),
       .lag_valid        (lag_valid),
       .lag_index        (lag_index),
@@ -335,8 +338,34 @@ module dld_acq
       .lag_old          (lag_old),
       .nco_freq         (nco_freq),
       .carrier_lock     (carrier_lock),
-      .agc_freeze       (agc_freeze)
+      .agc_freeze       (agc_freeze),
+      .hdr_near         (hdr_near)
   );
+
+  // ==========================================================================
+  // Burst hold
+  // ==========================================================================
+  dld_acq_burst u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .frame_sync  (acq_ctrl_status.frame_sync),
+      .hdr_near    (hdr_near),
+      .fe_acq_valid(fe_acq_valid),
+      .fe_acq_data (fe_acq_data),
+      .burst_hold  (burst_hold)
+  );
+
+  // A header phase taken in a frame with a burst does not steer the fine loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_seen <= 1'b0;
+    end else if (!enable || window_done) begin
+      burst_seen <= 1'b0;
+    end else if (burst_hold) begin
+      burst_seen <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Timing loop
@@ -351,6 +380,7 @@ module dld_acq
       .fe_acq_data (fe_acq_data),
       .frame_sync  (acq_ctrl_status.frame_sync),
       .frame_tick  (window_tick),
+      .burst_hold  (burst_hold),
       .timing_step (timing_step),
       .timing_lock (timing_lock)
   );
@@ -360,7 +390,7 @@ module dld_acq
   assign acq_fe_ctl.nco_phase       = '0;
   assign acq_fe_ctl.nco_phase_valid = 1'b0;
   assign acq_fe_ctl.timing_step     = timing_step;
-  assign acq_fe_ctl.agc_freeze      = agc_freeze;
+  assign acq_fe_ctl.agc_freeze      = agc_freeze || burst_hold;
 
   assign acq_ctrl_idle              = !enable && !corr_busy;
   assign unused_corr_thresh         = ^corr_thresh;

@@ -37,7 +37,8 @@ module dld_acq_carrier
 
     output logic signed [23:0] nco_freq,
     output logic               carrier_lock,
-    output logic               agc_freeze
+    output logic               agc_freeze,
+    output logic               hdr_near
 );
 
   localparam int unsigned ACC_W = 40;
@@ -132,6 +133,14 @@ module dld_acq_carrier
 
   assign position = lag_index - hdr_start;
   assign hdr_last = lag_valid && hdr_valid && (position == header_length(mode) - count_t'(1));
+
+  // From 16 symbols before an expected header to 32 after it, for the burst
+  // detector
+  localparam count_t NEAR_LEAD = count_t'(16);
+  localparam count_t NEAR_TAIL = count_t'(32);
+
+  assign hdr_near = hdr_valid &&
+      (position + NEAR_LEAD < header_length(mode) + NEAR_LEAD + NEAR_TAIL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ module dld_acq_timing
 
     input logic frame_sync,
     input logic frame_tick,
+    input logic burst_hold,
 
     output logic signed [23:0] timing_step,
     output logic               timing_lock
@@ -64,7 +65,7 @@ module dld_acq_timing
   // off at the reset AGC target, where the detector's gain is small.
   assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd2);
   assign prop_part  = (PROP_W'(error) <<< 4) >>> kp_shift;
-  assign step_sum   = (INTEG_W + 1)'(integ_part) + (INTEG_W + 1)'(prop_part);
+  assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,7 +97,7 @@ module dld_acq_timing
       if (frame_tick) begin
         timing_lock <= frame_sync && (frame_abs < LOCK_LIMIT);
         frame_error <= '0;
-      end else if (state == TL_INTEG) begin
+      end else if (state == TL_INTEG && !burst_hold) begin
         frame_error <= frame_error + FRAME_W'(error);
       end
       if (!frame_sync) begin
@@ -136,13 +137,16 @@ module dld_acq_timing
           state <= TL_INTEG;
         end
 
+        // A burst holds the integrator and drops the proportional term
         TL_INTEG: begin
-          if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
-            integ <= INTEG_MAX;
-          end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
-            integ <= INTEG_MIN;
-          end else begin
-            integ <= integ_sum[INTEG_W-1:0];
+          if (!burst_hold) begin
+            if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
+              integ <= INTEG_MAX;
+            end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
+              integ <= INTEG_MIN;
+            end else begin
+              integ <= integ_sum[INTEG_W-1:0];
+            end
           end
           state <= TL_STEP;
         end

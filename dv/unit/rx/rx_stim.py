@@ -40,9 +40,10 @@ def symbols(mode, frames, start, rng):
     return sym
 
 
-def tuner_samples(sym, ppm, offset_hz, snr_db, amplitude, rng):
+def tuner_samples(sym, ppm, offset_hz, snr_db, amplitude, rng, burst=None):
     """Samples at 4 per symbol of the tuner's clock, ppm fast (positive) or
-    slow, with symbol m at sample 4m + 2 at the start."""
+    slow, with symbol m at sample 4m + 2 at the start. burst = (first sample,
+    count, noise power relative to the signal) adds a noise burst."""
     count = 4 * len(sym)
     t = (np.arange(count) - 2) / 4.0 * (1 - ppm * 1e-6)
     out = np.zeros(count, dtype=complex)
@@ -55,6 +56,11 @@ def tuner_samples(sym, ppm, offset_hz, snr_db, amplitude, rng):
     power = np.mean(np.abs(out) ** 2)
     noise = np.sqrt(power / 10 ** (snr_db / 10) / 2)
     out += noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    if burst is not None:
+        first, length, level = burst
+        scale = np.sqrt(level * power / 2)
+        out[first:first + length] += scale * (rng.standard_normal(length)
+                                              + 1j * rng.standard_normal(length))
     out *= amplitude / np.sqrt(power / 2)
     i = np.clip(np.round(out.real), -2048, 2047).astype(int)
     q = np.clip(np.round(out.imag), -2048, 2047).astype(int)

@@ -43,6 +43,8 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.events = {"sync_found": [], "sync_lost": [], "overflow": 0, "frame_start": 0}
+        self.ring_count = 0
+        self.headers = []        # (ring sample count, lost) of every header written
 
     async def table(self, sel, addr, data):
         dut = self.dut
@@ -51,14 +53,14 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.tbl_req.value = 0
 
-    async def start(self, adc_ps, hdr_auto=False, mode=0):
+    async def start(self, adc_ps, hdr_auto=False, mode=0, target=TARGET, agc_shift=AGC_SHIFT):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         cocotb.start_soon(Clock(dut.adc_clk, adc_ps, unit="ps").start())
         dut.rst_n.value = 0
         dut.adc_rst_n.value = 0
         dut.cfg_rx.value = 0
-        dut.cfg_fe.value = (TARGET << 12) | (AGC_SHIFT << 8) | TAPS
+        dut.cfg_fe.value = (target << 12) | (agc_shift << 8) | TAPS
         dut.cfg_acq.value = ((THRESH << 28) | (2 << 24) | (3 << 20) | (CARRIER_KP << 16)
                              | (CARRIER_KI << 12) | (MEDIUM_FRAMES << 8) | (TIMING_KP << 4) | TIMING_KI)
         dut.tbl_req.value = 0
@@ -91,6 +93,11 @@ class Bench:
                 self.events["frame_start"] += 1
             if int(dut.fe_ctrl_evt.value) & 2:
                 self.events["overflow"] += 1
+            if int(dut.acq_ring_valid.value):
+                tag = int(dut.acq_ring_data.value)
+                if (tag >> 19) & 1:
+                    self.headers.append((self.ring_count, tag & 1))
+                self.ring_count += 1
 
     async def play(self, i, q):
         dut = self.dut
@@ -178,4 +185,34 @@ async def lock_100ppm_slow_minus_150khz(dut):
     assert abs(est + 150e3) < 200, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
     check_step(step, -100)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def burst_keeps_frame_timing(dut):
+    """PN420 at 25 dB with the AGC of the top-level streams (target 512,
+    shift 14) and a noise burst 20 dB above the signal over the body of
+    frame 6. The burst hold keeps the AGC gain and the timing loop, so sync
+    is held, every header written to the ring lies exactly one frame after
+    the one before, and the timing integrator ends within 10 ppm of zero."""
+    start, frames = 700, 10
+    rng = np.random.default_rng(3)
+    sym = rx_stim.symbols(0, frames, start, rng)
+    first = 4 * (6 * 4200 - start + 420) + 2
+    i, q = rx_stim.tuner_samples(sym, 0, 0.0, 25, 600, rng, burst=(first, 4 * 3780, 100.0))
+    bench = Bench(dut)
+    await bench.start(2 * 10 * CLK_PS, target=512, agc_shift=14)
+    await bench.play(i, q)
+    st = bench.status()
+    integ = dut.u_acq.u_timing.integ.value.to_signed()
+    step = integ / 2 ** (TIMING_KI + 2)
+    spacing = [b[0] - a[0] for a, b in zip(bench.headers, bench.headers[1:])]
+    cocotb.log.info(f"status {st}, events {bench.events}, headers {bench.headers}, "
+                    f"spacing {spacing}, timing step from the integrator {step:.0f}")
+    assert bench.events["sync_found"], "no frame sync"
+    assert not bench.events["sync_lost"], "sync lost"
+    assert len(bench.headers) >= 5, f"only {len(bench.headers)} ring headers"
+    assert all(gap == 4200 for gap in spacing), f"ring headers {spacing} symbols apart"
+    assert abs(step) < 10e-6 * (1 << 25), f"timing step {step:.0f} after the burst"
+    assert st["frame_sync"] and st["timing"], st
     checker_clean(dut)
