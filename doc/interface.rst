@@ -249,6 +249,20 @@ effect at the next frame boundary, or at once while the receiver is stopped.
 Mode information travels with the data, so every unit applies a change at the
 frame or codeword that it belongs to.
 
+Lock
+----
+
+The lock output rises when acquisition holds frame sync and the last SI
+decision found a pattern. It falls at the loss of frame sync, which comes
+with the window of the ACQ_SEARCH.LOSS_FRAMES-th consecutive missed header,
+or at an SI decision that fails. A frame marked lost makes no SI decision,
+and acquisition marks lost both the frame of a missed header and the frame
+before it, whose reconstruction needs the missed header. A signal that stops
+therefore lowers lock only at the loss of frame sync, two symbols after the
+expected peak of the LOSS_FRAMES-th missing header, and counts no SI failure. An SI
+failure of a frame that was received whole lowers lock at once and counts in
+CNT_SI_FAIL. Lock rises again at the next SI decision that finds a pattern.
+
 Mode changes
 ------------
 
@@ -326,7 +340,7 @@ for ACQ_SEARCH.LOSS_FRAMES frames, counts the loss in CNT_SYNC_LOST and
 searches again. With MODE.HDR_AUTO set, the search steps through PN420,
 PN595 and PN945 and locks on the new mode, and the frame numbers that then
 resume are not consecutive, so the deinterleaver restarts. The frame before
-the change is reconstructed with the following header taken in the old mode,
+the change is marked lost, because the header that follows it is missed,
 and the frames announced while sync is being lost hold no data. The
 codewords with symbols in these frames, which include codewords mapped up to
 ceil(51 M / 72) frames before the change, fail or are dropped, and their

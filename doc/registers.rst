@@ -223,7 +223,8 @@ Bits     Field          Access  Description
 =======  =============  ======  ===================================================
 
 The lock output is high while frame sync and SI lock are both held. It is
-registered, so it follows the two status bits by one cycle.
+registered, so it follows the two status bits by one cycle. When it falls is
+given in the interface specification (section Lock).
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -465,7 +465,16 @@ Symbols are delayed by 1,023 symbols so that each header start is known
 before it leaves the delay line. Header k of sync starts at P - (c + L - 1),
 with P the peak of its window, or the expected peak when the window was
 missed. Writing starts with the first header after sync_found and stops at
-sync_lost. Every written symbol carries the tag below.
+sync_lost.
+
+A missed window in SYNC also marks lost the rest of the frame being written,
+which is the frame before the missed header. Its last symbols are still in
+the delay line at the window's end (at least 294 symbols at PN945). Header
+removal adds the region of the following header to the body, so that frame
+cannot be reconstructed without it. Its SI is then not decided, and a
+signal that stops lowers lock only at the loss of frame sync.
+
+Every written symbol carries the tag below.
 
 =========== ==================================================================
 Field       Value
@@ -473,8 +482,8 @@ Field       Value
 hdr_start   1 on the first symbol of a header
 hdr_mode    current mode
 frame_num   0 for the first frame after sync_found, then one more per header
-lost        1 for a frame whose header window was missed or in which a
-            symbol was dropped
+lost        1 for a frame whose header window was missed, for the frame
+            before it, or for a frame in which a symbol was dropped
 mode        cfg_rx.mode in the cycle of the write
 two_iter    cfg_rx.two_iter in the cycle of the write
 =========== ==================================================================

@@ -585,10 +585,13 @@ module dld_acq_sync
       ring_data.tag.frame_num <= (hdr_now && writing) ? frame_num + 1'b1 :
           (hdr_now ? '0 : frame_num);
       ring_data.tag.lost <= (hdr_now ? hdr_lost : frame_lost_flag) || loss_now;
+
+      // A missed header also loses the frame before it, whose tail is still
+      // in the delay line, because that frame's reconstruction needs it
       if (hdr_now) begin
         frame_num       <= writing ? frame_num + 1'b1 : '0;
         frame_lost_flag <= hdr_lost || loss_now;
-      end else if (sym_drop || loss_now) begin
+      end else if (sym_drop || loss_now || (hdr_schedule && hdr_schedule_lost)) begin
         frame_lost_flag <= 1'b1;
       end
 
