@@ -326,3 +326,37 @@ together. Each is settled as shown in the table below.
      - eq.si_fail_and_manual (a frame at -20 dB), top_codeword_fail and
        top_causes_ts.noise_burst_aborts.
 
+   * - DR-20
+     - With two equal paths 302 symbols apart at PN945 and a phase of 0.5 rad
+       between them, a ghost of the lag-1 differential correlation 35
+       symbols before the direct path passed 27/32 of the peak, and the
+       frame timing landed on it.
+     - high
+     - Each first-path candidate is correlated coherently with the PN core
+       over the delay line, in blocks of 16 symbols with adds only, and is
+       taken only when the block magnitudes reach 5/8 of the symbol
+       magnitudes (acquisition specification, section 5.2).
+     - acq.pn945_echo_ghost_rejected and acq.pn945_ghost_before_direct,
+       with the first window compared with the model.
+   * - DR-21
+     - A noise burst 20 dB above the signal over one PN420 body made the AGC
+       lower its gain inside the burst, the falling level biased the timing
+       detector, and frame timing slipped by one symbol in the frames after
+       it (two headers 4,199 symbols apart), so 6 of 12 packets were lost.
+     - high
+     - A burst detector on the on-time level holds the timing integrator,
+       the AGC and the next fine carrier update while the level of the last
+       64 symbols is 1.5 times that of the body (acquisition specification,
+       section 5.4).
+     - rx.burst_keeps_frame_timing and top_codeword_fail.
+   * - DR-22
+     - When the signal stopped, the SI of the frame before the first missing
+       header failed, because header removal adds the missing header's
+       region to the body, and lock fell 1.69 frames into the silence
+       instead of at the loss of frame sync.
+     - medium
+     - A missed header also marks lost the frame before it, which then
+       makes no SI decision. Lock falls at the loss of frame sync or at an
+       SI failure of a frame received whole (interface specification,
+       section Lock).
+     - top_counters.counters_lock_and_frames.

@@ -48,16 +48,6 @@ top-level suites were run compiled by make test.
        or confirming a lock over more sync bytes would need the
        specification's rule that ts_error follows only codeword failure to
        change.
-   * - top_codeword_fail.codeword_fails_are_flagged
-     - A noise burst 20 dB above the signal over one body. The SI now fails
-       and the failing codewords leave flagged (6 flagged, no wrong
-       packet), but after the burst acquisition places the next two headers
-       one symbol early (4,199 symbols apart) and the frame processing of
-       the frame after the lost one then differs from the model, so only 6
-       of 12 packets arrive correct. The cause of the timing step was not
-       found, and whether it predates the half-band filter and the AGC hold
-       over headers was not checked.
-
    * - top_counters.counters_lock_and_frames
      - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
        so lock falls 1.69 frames into the silence, on SI lock, where the
@@ -201,16 +191,29 @@ testbench, synthesis or reasoning.
   because the memory shapes, macro bits and throughput figures of the
   documents were measured at 32 and were not measured again.
 * Acquisition, first path: the lag-1 differential correlation turns two
-  overlapping headers into ghosts. With two equal paths 302 symbols apart at
-  PN945, a ghost 35 symbols before the direct path can pass 27/32 of the
-  peak when the phase between the paths is not near 0 or half a turn (4 to
-  10 of 42 frames in NumPy runs made outside the project), and the frame
-  timing is then 35 symbols early. In noise the direct path can fall below
-  27/32 of the echo's peak (1 of 42 frames at half a turn), and the timing
-  stays on the echo. With CONFIRM_FRAMES = 1 a first path more than about
-  290 symbols before the search peak at PN945 is found after its header has
-  left the delay line, so the first frame after sync is not written. A
-  coherent check of each candidate would remove the ghosts.
+  overlapping headers into ghosts. Each candidate is now checked coherently
+  against the PN core, which rejects the ghost 35 symbols before the direct
+  path of two equal paths 302 symbols apart at PN945 (make test-acq_echo,
+  one channel phase and two search starts). The check's threshold of 5/8
+  was set from NumPy runs outside the project on two-path channels at
+  25 dB and up to 150 kHz, and its margin at low SNR and with more than two
+  paths was not measured. A rejected candidate costs the next two results,
+  which are not scanned. In noise the direct path can still fall below 27/32
+  of the echo's peak, and the timing then stays on the echo. With
+  CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
+  search peak at PN945 is found after its header has left the delay line,
+  so the first frame after sync is not written.
+* Acquisition, frame length: a window in sync whose peak lies one or two
+  symbols off the expected position ends a frame of F - 2 to F + 2 symbols,
+  which is processed as whole although a symbol was gained or lost in it.
+  Header removal then reads the following header at next_base, as its
+  specification says, while the top-level frame replay takes it at
+  hdr_base + N + 3,780, so such a frame differs from the model in the replay
+  (seen before the burst hold, make test-top_codeword_fail). The burst hold
+  removed the timing slip that produced it there. The burst hold itself
+  (ratio 1.5 over 64 symbols) was set from NumPy runs of the front end and
+  timing loop outside the project, and bursts below about 10 dB or shorter
+  than about 30 symbols were not tried.
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near

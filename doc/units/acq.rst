@@ -412,9 +412,8 @@ body and reaches that ratio, so from 16 symbols before each expected header
 start h (section 5.3) to 32 symbols after its end R is kept and the hold
 keeps its value. That span is known from the first window end in CONFIRM or
 SYNC. A 20 dB burst, clipped by the held AGC, stays well above the ratio
-after the matched filter. The hold is
-registered three cycles after r[n], so it applies to the timing error of
-r[n] itself. While it is high:
+after the matched filter. The hold is registered three cycles after r[n],
+so it applies to the timing error of r[n] itself. While it is high:
 
 * the timing integrator and the frame error sum of timing_lock keep their
   values and timing_step is floor(I / 2^(timing_ki_shift + 2)) alone,
@@ -565,13 +564,23 @@ pn945_echo_first_path           PN945, two equal paths 302 symbols apart (phase 
 pn945_echo_first_path_in_search the same with the search starting between the two
                                 paths, so that the direct path of the next frame
                                 passes during the search
+pn945_echo_ghost_rejected       the same channel at a phase of 0.5 rad, where a
+                                ghost 35 symbols before the direct path passes
+                                27/32 of the echo peak and the coherent check
+                                must reject it
+pn945_ghost_before_direct       the same with the search peak on the direct path
+                                and the ghost ahead of the first window's peak
 =============================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
 symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
 for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
-their reset values.
+their reset values. Its third test (burst_keeps_frame_timing) plays 10
+frames at 0 Hz with the AGC of the top-level streams (target 512, shift 14)
+and a noise burst 20 dB above the signal over one body, and requires every
+ring header to lie exactly one frame after the one before, sync to hold and
+the timing integrator to end within 10 ppm of zero.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
