@@ -24,18 +24,18 @@ module dld_acq_burst
   localparam int unsigned LONG_W = MAG_W + LONG_SHIFT;
   localparam int unsigned HOLD_W = 13;
 
-  logic                  sample_s0;
-  logic                  sample_s1;
-  logic                  sample_s2;
-  logic [   MAG_W-1:0]   magnitude_s1;
-  logic [SAMPLE_W-1:0]   abs_re;
-  logic [SAMPLE_W-1:0]   abs_im;
-  logic [ SHORT_W-1:0]   short_sum;
-  logic [  LONG_W-1:0]   long_sum;
-  logic [  HOLD_W-1:0]   hold_count;
-  logic                  hold_full;
-  logic [  LONG_W+1:0]   short_scaled;
-  logic [  LONG_W+1:0]   long_scaled;
+  logic                sample_s0;
+  logic                sample_s1;
+  logic                sample_s2;
+  logic [   MAG_W-1:0] magnitude_s1;
+  logic [SAMPLE_W-1:0] abs_re;
+  logic [SAMPLE_W-1:0] abs_im;
+  logic [ SHORT_W-1:0] short_sum;
+  logic [  LONG_W-1:0] long_sum;
+  logic [  HOLD_W-1:0] hold_count;
+  logic                hold_full;
+  logic [  LONG_W+1:0] short_scaled;
+  logic [  LONG_W+1:0] long_scaled;
 
   assign sample_s0 = enable && fe_acq_valid && fe_acq_data.on_time;
   assign abs_re = fe_acq_data.sample.re[SAMPLE_W-1] ? SAMPLE_W'(-fe_acq_data.sample.re) :
@@ -46,7 +46,7 @@ module dld_acq_burst
 
   // 32 S >= 3 R compares the means at a ratio of 1.5
   assign short_scaled = (LONG_W + 2)'(short_sum) << (LONG_SHIFT - SHORT_SHIFT + 1);
-  assign long_scaled  = ((LONG_W + 2)'(long_sum) << 1) + (LONG_W + 2)'(long_sum);
+  assign long_scaled = ((LONG_W + 2)'(long_sum) << 1) + (LONG_W + 2)'(long_sum);
 
   // A hold that lasts 8,192 symbols away from headers is a change of level
   // rather than a burst, so the long average is reloaded from the short one

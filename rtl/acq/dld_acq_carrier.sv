@@ -139,8 +139,9 @@ module dld_acq_carrier
   localparam count_t NEAR_LEAD = count_t'(16);
   localparam count_t NEAR_TAIL = count_t'(32);
 
-  assign hdr_near = hdr_valid &&
-      (position + NEAR_LEAD < header_length(mode) + NEAR_LEAD + NEAR_TAIL);
+  assign hdr_near = hdr_valid && (position + NEAR_LEAD < header_length(
+      mode
+  ) + NEAR_LEAD + NEAR_TAIL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

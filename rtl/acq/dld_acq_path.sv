@@ -17,22 +17,22 @@ module dld_acq_path
     input logic          [HDR_BITS-1:0] hdr_bits,
 
     // Search state and the peak the look-back is measured from
-    input logic                           search,
-    input logic                           path_clear,
-    input logic         [    COUNT_W-1:0] path_ref,
-    input logic         [      SUM_W-1:0] best_mag,
+    input logic               search,
+    input logic               path_clear,
+    input logic [COUNT_W-1:0] path_ref,
+    input logic [  SUM_W-1:0] best_mag,
 
     // Correlation results
-    input logic                           corr_valid,
-    input logic         [      SUM_W-1:0] corr_mag,
-    input logic                           corr_above,
-    input logic         [    COUNT_W-1:0] result_index,
+    input logic               corr_valid,
+    input logic [  SUM_W-1:0] corr_mag,
+    input logic               corr_above,
+    input logic [COUNT_W-1:0] result_index,
 
     // Delay line rows, read when the port is free
-    input  logic                          port_free,
-    output logic                          row_read,
-    output logic        [      ROW_W-1:0] row_addr,
-    input  dld_cplx12_t [      SLOTS-1:0] row_data,
+    input  logic                    port_free,
+    output logic                    row_read,
+    output logic        [ROW_W-1:0] row_addr,
+    input  dld_cplx12_t [SLOTS-1:0] row_data,
 
     output logic               path_found,
     output logic [COUNT_W-1:0] path_index
@@ -98,9 +98,9 @@ module dld_acq_path
   // two results is checked against the PN core. The verdict is taken at the
   // second result after that, so the outcome does not depend on how fast
   // results arrive.
-  path_state_e              path_state;
-  count_t                   path_rel;
-  logic                     path_early;
+  path_state_e             path_state;
+  count_t                  path_rel;
+  logic                    path_early;
   logic        [SUM_W-1:0] path_floor;
   logic        [SUM_W+4:0] path_scaled;
   logic        [SUM_W-1:0] path_mag;
@@ -110,8 +110,13 @@ module dld_acq_path
   logic                    check_pass;
 
   assign path_rel = result_index - path_ref;
-  assign path_early = (path_rel >= frame_length(mode) - response_span(mode) + count_t'(1)) &&
-      (path_rel <= frame_length(mode) - count_t'(3));
+  assign path_early = (path_rel >= frame_length(
+      mode
+  ) - response_span(
+      mode
+  ) + count_t'(1)) && (path_rel <= frame_length(
+      mode
+  ) - count_t'(3));
   assign path_scaled = (SUM_W + 5)'(PATH_NUM) * (SUM_W + 5)'(best_mag) +
       (SUM_W + 5)'((1 << PATH_SHIFT) - 1);
   assign path_found = (path_state == PS_FOUND);
@@ -178,17 +183,17 @@ module dld_acq_path
   // symbols aligned to the symbol count. The candidate passes when the sum
   // of block magnitudes reaches 5/8 of the sum of symbol magnitudes. Short
   // blocks keep the check working before the carrier is corrected.
-  logic                     checking;
-  logic [   LINE_BITS-1:0] sign_line;
-  logic [             2:0] align_left;
-  count_t                  check_first;
-  logic [       ROW_W-1:0] rows_left;
-  logic                    row_first;
-  logic                    row_issue;
-  logic [   CORE_BITS-1:0] core_bits;
-  logic [             2:0] first_slot;
-  logic [             2:0] last_slot;
-  logic                    unused_extensions;
+  logic                   checking;
+  logic   [LINE_BITS-1:0] sign_line;
+  logic   [          2:0] align_left;
+  count_t                 check_first;
+  logic   [    ROW_W-1:0] rows_left;
+  logic                   row_first;
+  logic                   row_issue;
+  logic   [CORE_BITS-1:0] core_bits;
+  logic   [          2:0] first_slot;
+  logic   [          2:0] last_slot;
+  logic                   unused_extensions;
 
   // The check reads the cores only
   assign unused_extensions = ^{hdr_bits[HDR_BITS-1:217+CORE_BITS], hdr_bits[41:0]};
@@ -196,7 +201,7 @@ module dld_acq_path
   // Issue stage
   assign check_first = path_index - core_length(mode) + count_t'(1);
   assign row_issue = checking && (align_left == '0) && port_free;
-  assign row_read  = row_issue;
+  assign row_read = row_issue;
 
   always_comb begin
     unique case (mode)
@@ -208,26 +213,26 @@ module dld_acq_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      checking    <= 1'b0;
-      sign_line   <= '0;
-      align_left  <= '0;
-      rows_left   <= '0;
-      row_first   <= 1'b0;
-      row_addr    <= '0;
-      first_slot  <= '0;
-      last_slot   <= '0;
+      checking   <= 1'b0;
+      sign_line  <= '0;
+      align_left <= '0;
+      rows_left  <= '0;
+      row_first  <= 1'b0;
+      row_addr   <= '0;
+      first_slot <= '0;
+      last_slot  <= '0;
     end else if (path_clear) begin
       checking <= 1'b0;
     end else if (check_start) begin
       // Bit p of the line belongs to slot p mod 8 of row p / 8 from the first
-      checking    <= 1'b1;
-      sign_line   <= LINE_BITS'(core_bits);
-      align_left  <= check_first[2:0];
-      first_slot  <= check_first[2:0];
-      last_slot   <= path_index[2:0];
-      rows_left   <= ROW_W'(path_index[COUNT_W-1:3] - check_first[COUNT_W-1:3]);
-      row_addr    <= check_first[ROW_W+2:3];
-      row_first   <= 1'b1;
+      checking   <= 1'b1;
+      sign_line  <= LINE_BITS'(core_bits);
+      align_left <= check_first[2:0];
+      first_slot <= check_first[2:0];
+      last_slot  <= path_index[2:0];
+      rows_left  <= ROW_W'(path_index[COUNT_W-1:3] - check_first[COUNT_W-1:3]);
+      row_addr   <= check_first[ROW_W+2:3];
+      row_first  <= 1'b1;
     end else if (checking) begin
       if (align_left != '0) begin
         sign_line  <= sign_line << 1;
@@ -245,37 +250,37 @@ module dld_acq_path
   end
 
   // Row data arrives one cycle after the read
-  logic                                  row_valid_s1;
-  logic                                  row_first_s1;
-  logic                                  row_last_s1;
-  logic                                  row_end_s1;
-  logic        [           SLOTS-1:0]    row_sign_s1;
-  logic                                  row_valid_s2;
-  logic                                  row_last_s2;
-  logic                                  row_end_s2;
-  logic signed [          TERM_W-1:0]    lane_re_s2     [SLOTS];
-  logic signed [          TERM_W-1:0]    lane_im_s2     [SLOTS];
-  logic        [          TERM_W-1:0]    lane_mag_s2    [SLOTS];
-  logic                                  row_valid_s3;
-  logic                                  row_last_s3;
-  logic                                  row_end_s3;
-  logic signed [       ROW_SUM_W-1:0]    row_re_s3;
-  logic signed [       ROW_SUM_W-1:0]    row_im_s3;
-  logic        [       ROW_SUM_W-1:0]    row_mag_s3;
-  logic signed [         BLOCK_W-1:0]    block_re;
-  logic signed [         BLOCK_W-1:0]    block_im;
-  logic signed [         BLOCK_W-1:0]    close_re_s4;
-  logic signed [         BLOCK_W-1:0]    close_im_s4;
-  logic                                  close_s4;
-  logic                                  last_s4;
-  logic                                  last_s5;
-  logic        [         TOTAL_W-1:0]    coherent_total;
-  logic        [         TOTAL_W-1:0]    energy_total;
-  logic signed [       ROW_SUM_W-1:0]    sum_re;
-  logic signed [       ROW_SUM_W-1:0]    sum_im;
-  logic        [       ROW_SUM_W-1:0]    sum_mag;
-  logic        [         TOTAL_W+2:0]    coherent_scaled;
-  logic        [         TOTAL_W+2:0]    energy_scaled;
+  logic                        row_valid_s1;
+  logic                        row_first_s1;
+  logic                        row_last_s1;
+  logic                        row_end_s1;
+  logic        [    SLOTS-1:0] row_sign_s1;
+  logic                        row_valid_s2;
+  logic                        row_last_s2;
+  logic                        row_end_s2;
+  logic signed [   TERM_W-1:0] lane_re_s2      [SLOTS];
+  logic signed [   TERM_W-1:0] lane_im_s2      [SLOTS];
+  logic        [   TERM_W-1:0] lane_mag_s2     [SLOTS];
+  logic                        row_valid_s3;
+  logic                        row_last_s3;
+  logic                        row_end_s3;
+  logic signed [ROW_SUM_W-1:0] row_re_s3;
+  logic signed [ROW_SUM_W-1:0] row_im_s3;
+  logic        [ROW_SUM_W-1:0] row_mag_s3;
+  logic signed [  BLOCK_W-1:0] block_re;
+  logic signed [  BLOCK_W-1:0] block_im;
+  logic signed [  BLOCK_W-1:0] close_re_s4;
+  logic signed [  BLOCK_W-1:0] close_im_s4;
+  logic                        close_s4;
+  logic                        last_s4;
+  logic                        last_s5;
+  logic        [  TOTAL_W-1:0] coherent_total;
+  logic        [  TOTAL_W-1:0] energy_total;
+  logic signed [ROW_SUM_W-1:0] sum_re;
+  logic signed [ROW_SUM_W-1:0] sum_im;
+  logic        [ROW_SUM_W-1:0] sum_mag;
+  logic        [  TOTAL_W+2:0] coherent_scaled;
+  logic        [  TOTAL_W+2:0] energy_scaled;
 
   always_comb begin
     sum_re  = '0;
@@ -349,8 +354,9 @@ module dld_acq_path
             lane_im_s2[s] <= row_sign_s1[s] ?
                 -(TERM_W'(row_data[s].im) - TERM_W'(row_data[s].re)) :
                 TERM_W'(row_data[s].im) - TERM_W'(row_data[s].re);
-            lane_mag_s2[s] <= TERM_W'(magnitude(BLOCK_W'(row_data[s].re),
-                                                BLOCK_W'(row_data[s].im)));
+            lane_mag_s2[s] <= TERM_W'(magnitude(
+                BLOCK_W'(row_data[s].re), BLOCK_W'(row_data[s].im)
+            ));
           end
         end
       end

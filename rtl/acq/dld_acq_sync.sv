@@ -15,7 +15,7 @@ module dld_acq_sync
     input dld_cfg_acq_t cfg_acq,
 
     // Header reference loading
-    output logic          load_start,
+    output logic                         load_start,
     output dld_hdr_mode_e                load_mode,
     input  logic                         load_done,
     input  logic          [HDR_BITS-1:0] hdr_bits,
@@ -177,18 +177,17 @@ module dld_acq_sync
   // A 0 dB echo gives two equal peaks, and the later one must not set the
   // frame timing, so the earliest path within one response span before the
   // next header's peak is kept.
-  logic                     path_active;
-  logic                     path_clear;
-  logic                     path_found;
-  count_t                   path_index;
-  logic                     path_read;
-  logic       [ROW_W-1:0]   path_row;
-  dld_cplx12_t [SLOTS-1:0]  delay_row;
+  logic                    path_active;
+  logic                    path_clear;
+  logic                    path_found;
+  count_t                  path_index;
+  logic                    path_read;
+  logic        [ROW_W-1:0] path_row;
+  dld_cplx12_t [SLOTS-1:0] delay_row;
 
   assign path_active = ((state == SY_SEARCH) && best_found) ||
       ((state == SY_CONFIRM) && first_window);
-  assign path_clear = !enable || !path_active || search_take ||
-      ((state == SY_SEARCH) && fe_loss);
+  assign path_clear = !enable || !path_active || search_take || ((state == SY_SEARCH) && fe_loss);
 
   dld_acq_path #(
       .SUM_W   (SUM_W),
@@ -355,8 +354,8 @@ module dld_acq_sync
                 window_done     <= 1'b1;
                 window_peak     <= confirm_peak;
                 window_centered <= confirm_peak == peak_index + frame_length(mode);
-                misses <= '0;
-                recheck <= 1'b0;
+                misses          <= '0;
+                recheck         <= 1'b0;
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;
                   if (confirms + 4'd1 >= cfg_acq.confirm_frames) begin
@@ -434,35 +433,35 @@ module dld_acq_sync
   // Ring writer: symbols delayed by 1,023 so that a header is known before
   // its first symbol leaves the delay line
   // ==========================================================================
-  count_t                       sym_index;
-  dld_cplx12_t                  delayed;
-  logic                         delayed_valid;
-  count_t                       delayed_index;
-  logic                         writing;
-  logic                         hdr_pending;
-  count_t                       hdr_at;
-  logic                         hdr_lost;
-  logic                         frame_lost_flag;
-  dld_frame_num_t               frame_num;
-  logic                         hdr_now;
-  logic                         loss_pending;
-  count_t                       loss_at;
-  count_t                       loss_offset;
-  logic                         loss_now;
-  logic           [DELAY_W-1:0] lag_addr;
-  dld_acq_ring_t                ring_data;
-  logic                         unused_ring_mode;
+  count_t                                       sym_index;
+  dld_cplx12_t                                  delayed;
+  logic                                         delayed_valid;
+  count_t                                       delayed_index;
+  logic                                         writing;
+  logic                                         hdr_pending;
+  count_t                                       hdr_at;
+  logic                                         hdr_lost;
+  logic                                         frame_lost_flag;
+  dld_frame_num_t                               frame_num;
+  logic                                         hdr_now;
+  logic                                         loss_pending;
+  count_t                                       loss_at;
+  count_t                                       loss_offset;
+  logic                                         loss_now;
+  logic           [DELAY_W-1:0]                 lag_addr;
+  dld_acq_ring_t                                ring_data;
+  logic                                         unused_ring_mode;
 
   // Eight symbols per register-file row. The read one symbol ahead of the
   // write may share its row and then takes the old row, which still holds
   // the symbol wanted. The first path check reads whole rows in cycles that
   // neither of the other reads uses.
-  dld_cplx12_t [SLOTS-1:0] delay_wdata;
-  logic        [SLOTS-1:0] [2*SAMPLE_W-1:0] delay_wmask;
-  logic                    delay_read;
-  logic        [ROW_W-1:0] delay_raddr;
-  logic        [      2:0] delay_slot;
-  logic        [DELAY_W-1:0] delay_word;
+  dld_cplx12_t    [  SLOTS-1:0]                 delay_wdata;
+  logic           [  SLOTS-1:0][2*SAMPLE_W-1:0] delay_wmask;
+  logic                                         delay_read;
+  logic           [  ROW_W-1:0]                 delay_raddr;
+  logic           [        2:0]                 delay_slot;
+  logic           [DELAY_W-1:0]                 delay_word;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -618,7 +617,7 @@ module dld_acq_sync
     acq_ring_data.tag.two_iter = cfg_rx.two_iter;
   end
 
-  assign unused_ring_mode = ^{ring_data.tag.mode, ring_data.tag.two_iter};
+  assign unused_ring_mode    = ^{ring_data.tag.mode, ring_data.tag.two_iter};
 
   // ==========================================================================
   // Status
