@@ -360,3 +360,14 @@ together. Each is settled as shown in the table below.
        SI failure of a frame received whole (interface specification,
        section Lock).
      - top_counters.counters_lock_and_frames.
+   * - DR-23
+     - timing_lock compared the sum of the timing error over a frame with a
+       fixed 2^22, while the error grows with the square of the signal
+       level. At an AGC target of 1,200 that left the integrator about
+       7 ppm of wander, and the receiver test with the tuner 100 ppm fast
+       ended without timing lock with the integrator 7% above the offset.
+     - medium
+     - timing_lock compares 128 times the magnitude of the frame's error
+       sum with the sum of its magnitudes, which scales the same way
+       (acquisition specification, section 5.4).
+     - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.

@@ -375,9 +375,25 @@ their reset values (6 and 10) follow a tuner 100 ppm off at the reset AGC
 target of 512 within a few frames. A loop that does not follow the tuner lets
 the on-time samples drift by 0.42 symbol per frame at 100 ppm, and headers
 then arrive one symbol early or late. The loop runs whenever rx_enable is high
-and starts from zero after a reset or a stop. timing_lock is set at each
-window end in SYNC when the sum of e since the previous window end lies
-strictly between -2^22 and 2^22, and is low outside SYNC.
+and starts from zero after a reset or a stop.
+
+timing_lock is set at each window end in SYNC when, over the symbols since
+the previous window end,
+
+::
+
+   128 abs(sum of e) < sum of abs(e)
+
+and is low outside SYNC. In the steady state the proportional term carries
+whatever the integrator misses, so the sum of e measures the integrator's
+error (at the reset shifts, -4 F times that error in units of timing_step),
+and the sum of abs(e) measures the detector's own level. Both grow with the square of the
+signal level, so the rule does not depend on the AGC target. A fixed bound
+on the sum of e, as first specified (2^22), stood for a static error that
+shrank with the square of the level. At the receiver test's AGC target of
+1,200 it allowed the integrator only about 7 ppm of wander, and the test
+ended without timing lock with the integrator 7% above the clock offset
+(make test-rx).
 
 AGC hold. The header lies 3 dB above the body, and an AGC that follows it
 lowers the gain by several percent inside every frame, an amplitude

@@ -31,7 +31,7 @@ module dld_acq_timing
 
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {2'b00, {(INTEG_W - 2) {1'b1}}};
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
-  localparam logic signed [FRAME_W-1:0] LOCK_LIMIT = FRAME_W'(1 << 22);
+  localparam int unsigned LOCK_SHIFT = 7;
 
   typedef enum logic [2:0] {
     TL_IDLE,
@@ -59,6 +59,8 @@ module dld_acq_timing
   logic signed   [INTEG_W-1:0] integ_part;
   logic signed   [ PROP_W-1:0] prop_part;
   logic signed   [FRAME_W-1:0] frame_abs;
+  logic          [FRAME_W-1:0] frame_magnitude;
+  logic          [  ERR_W-1:0] error_abs;
 
   assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error);
   // The shifts are offset so that their reset values follow a tuner 100 ppm
@@ -67,38 +69,46 @@ module dld_acq_timing
   assign prop_part  = (PROP_W'(error) <<< 4) >>> kp_shift;
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
+  assign error_abs  = error[ERR_W-1] ? ERR_W'(-error) : ERR_W'(error);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= TL_IDLE;
-      previous      <= '0;
-      middle        <= '0;
-      diff_re       <= '0;
-      diff_im       <= '0;
-      product       <= '0;
-      product_re    <= '0;
-      error         <= '0;
-      integ         <= '0;
-      frame_error   <= '0;
-      have_previous <= 1'b0;
-      have_middle   <= 1'b0;
-      timing_step   <= '0;
-      timing_lock   <= 1'b0;
+      state           <= TL_IDLE;
+      previous        <= '0;
+      middle          <= '0;
+      diff_re         <= '0;
+      diff_im         <= '0;
+      product         <= '0;
+      product_re      <= '0;
+      error           <= '0;
+      integ           <= '0;
+      frame_error     <= '0;
+      frame_magnitude <= '0;
+      have_previous   <= 1'b0;
+      have_middle     <= 1'b0;
+      timing_step     <= '0;
+      timing_lock     <= 1'b0;
     end else if (!enable) begin
-      state         <= TL_IDLE;
-      integ         <= '0;
-      frame_error   <= '0;
-      have_previous <= 1'b0;
-      have_middle   <= 1'b0;
-      timing_step   <= '0;
-      timing_lock   <= 1'b0;
+      state           <= TL_IDLE;
+      integ           <= '0;
+      frame_error     <= '0;
+      frame_magnitude <= '0;
+      have_previous   <= 1'b0;
+      have_middle     <= 1'b0;
+      timing_step     <= '0;
+      timing_lock     <= 1'b0;
     end else begin
-      // Lock is judged on the error summed over one frame
+      // Lock is judged on the error summed over one frame against the sum
+      // of its magnitudes, since both scale with the square of the level
       if (frame_tick) begin
-        timing_lock <= frame_sync && (frame_abs < LOCK_LIMIT);
+        timing_lock <= frame_sync &&
+            (((FRAME_W + LOCK_SHIFT)'(frame_abs) << LOCK_SHIFT) <
+             (FRAME_W + LOCK_SHIFT)'(frame_magnitude));
         frame_error <= '0;
+        frame_magnitude <= '0;
       end else if (state == TL_INTEG && !burst_hold) begin
-        frame_error <= frame_error + FRAME_W'(error);
+        frame_error     <= frame_error + FRAME_W'(error);
+        frame_magnitude <= frame_magnitude + FRAME_W'(error_abs);
       end
       if (!frame_sync) begin
         timing_lock <= 1'b0;

@@ -93,6 +93,13 @@ class Bench:
                 self.events["frame_start"] += 1
             if int(dut.fe_ctrl_evt.value) & 2:
                 self.events["overflow"] += 1
+            if int(dut.u_acq.window_tick.value):
+                timing = dut.u_acq.u_timing
+                cocotb.log.info(f"window end at sample {sent}: frame error sum "
+                                f"{timing.frame_error.value.to_signed()} of magnitude sum "
+                                f"{int(timing.frame_magnitude.value)}, integrator / 2^12 "
+                                f"{timing.integ.value.to_signed() >> 12}, AGC gain "
+                                f"{int(dut.u_frontend.fe_ctrl_agc_gain.value)}")
             if int(dut.acq_ring_valid.value):
                 tag = int(dut.acq_ring_data.value)
                 if (tag >> 19) & 1:
