@@ -64,12 +64,17 @@ top-level suites were run compiled by make test.
        mer), so the margin is thin. The one-iteration case passes.
 
    * - rx.lock_100ppm_fast_plus_150khz
-     - The receiver unit test with the tuner 100 ppm fast at +150 kHz ends
-       without timing lock. It first failed in the run after the front end
-       gained its half-band filter and acquisition its AGC hold over
-       headers, together with other changes to acquisition. The top-level
-       suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
-       into.
+     - The receiver unit test with the tuner 100 ppm fast at +150 kHz ended
+       without timing lock, with the integrator at 3,599 against 3,355 for
+       the offset (make test-rx, before the change below). timing_lock
+       then compared the frame's sum of the timing error with a fixed
+       2^22, which at the test's AGC target of 1,200 allowed the integrator
+       only about 7 ppm of wander. The rule now compares the sum with the
+       sum of the error magnitudes, which scales with the level in the
+       same way (acquisition specification, section 5.4). The test has not
+       yet been run on the new rule. A NumPy model of the same chain (front
+       end model, timing loop and AGC hold, run outside the project) ends
+       within 1% of the offset, so the RTL's 7% was not explained.
 
    * - tput_overlap_mc2_pn945 (make throughput, outside CI)
      - Frames at PN945 with two iterations now finish within the frame
