@@ -48,14 +48,6 @@ top-level suites were run compiled by make test.
        or confirming a lock over more sync bytes would need the
        specification's rule that ts_error follows only codeword failure to
        change.
-   * - top_counters.counters_lock_and_frames
-     - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
-       so lock falls 1.69 frames into the silence, on SI lock, where the
-       test expects 3 to 4.5 frames, on frame sync. The SI has needed half
-       the magnitude sum of its symbols since the noise-burst fix. Which
-       frame failed, and whether lock should fall there, was not looked
-       into.
-
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
