@@ -638,10 +638,17 @@ PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        m
 With two equal paths 302 symbols apart at PN945 and no carrier offset, frame
 sync comes after 3.15 frames, or 2.15 when the direct path passes during the
 search, and the frames are timed on the direct path (make test-acq_echo).
+At a phase of 0.5 rad between the paths, where a ghost 35 symbols before the
+direct path passes 27/32 of the echo peak, the coherent check rejected it,
+frame sync came after 3.15 frames and the frames are timed on the direct
+path (pn945_echo_ghost_rejected, make test-acq_echo with that test added to
+the suite).
 
-In the two runs from tuner samples, the integral term I / 2^12 of the timing
-loop ended at 4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for
-the clock offset, within the test's 25% bound.
+In the last complete run from tuner samples before the change of the lock
+rule, the integral term I / 2^12 of the timing loop ended at 3,599 with the
+tuner 100 ppm fast, against 3,355 for the clock offset, within the test's
+25% bound, and the test ended without timing lock on the fixed bound of that
+time (make test-rx).
 
 In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
 offset, because the echo's header overlaps the core of the direct path. The
