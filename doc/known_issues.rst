@@ -207,10 +207,15 @@ testbench, synthesis or reasoning.
   specification says, while the top-level frame replay takes it at
   hdr_base + N + 3,780, so such a frame differs from the model in the replay
   (seen before the burst hold, make test-top_codeword_fail). The burst hold
-  removed the timing slip that produced it there. The burst hold itself
-  (ratio 1.5 over 64 symbols) was set from NumPy runs of the front end and
-  timing loop outside the project, and bursts below about 10 dB or shorter
-  than about 30 symbols were not tried.
+  removed the timing slip that produced it there.
+* Acquisition, burst hold: the ratio of 1.5 over 64 symbols was set from
+  NumPy runs of the front end and timing loop outside the project. A burst
+  is seen only as far as it stands above the body after the matched filter,
+  and the tuner's own clipping limits that. In rx.burst_keeps_frame_timing
+  (signal 11 dB below the ADC's full scale per rail) the AGC gain still fell
+  from 140 to 43 across the burst, so the hold did not stay on throughout,
+  while the timing integrator stayed within about 20 ppm (make test-rx, in
+  its first form). Bursts shorter than about 30 symbols are not seen.
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near
