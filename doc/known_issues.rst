@@ -214,8 +214,9 @@ testbench, synthesis or reasoning.
   and the tuner's own clipping limits that. In rx.burst_keeps_frame_timing
   (signal 11 dB below the ADC's full scale per rail) the AGC gain still fell
   from 140 to 43 across the burst, so the hold did not stay on throughout,
-  while the timing integrator stayed within about 20 ppm (make test-rx, in
-  its first form). Bursts shorter than about 30 symbols are not seen.
+  while the timing integrator stayed within about 14 ppm after it and the
+  headers kept their spacing (make test-rx, before the change of the timing
+  lock rule). Bursts shorter than about 30 symbols are not seen.
 * Front end: the FIFO read rate max(17/s, 6 + 4/s) cycles is a fit to a
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near

@@ -203,8 +203,9 @@ async def burst_keeps_frame_timing(dut):
     shift 14) and a noise burst 20 dB above the signal over the body of
     frame 6. The burst hold keeps the AGC gain and the timing loop, so sync
     is held, every header written to the ring lies exactly one frame after
-    the one before, and the timing integrator stays within 60 ppm of zero at
-    every window end from the burst on."""
+    the one before, the timing integrator stays within 60 ppm of zero at
+    every window end from the burst on and ends within 10 ppm of it, and
+    timing lock holds at the end."""
     start, frames = 700, 10
     rng = np.random.default_rng(3)
     sym = rx_stim.symbols(0, frames, start, rng)
@@ -227,5 +228,6 @@ async def burst_keeps_frame_timing(dut):
     assert after, "no window end after the burst"
     worst = max(abs(value) for value in after)
     assert worst < 60e-6 * (1 << 25), f"timing integrator / 2^12 reached {worst} after the burst"
-    assert st["frame_sync"], st
+    assert abs(step) < 10e-6 * (1 << 25), f"timing step {step:.0f} after the burst"
+    assert st["frame_sync"] and st["timing"], st
     checker_clean(dut)
