@@ -55,19 +55,6 @@ top-level suites were run compiled by make test.
        channel the chain's MER is about 8 dB short of floating point (make
        mer), so the margin is thin. The one-iteration case passes.
 
-   * - rx.lock_100ppm_fast_plus_150khz
-     - The receiver unit test with the tuner 100 ppm fast at +150 kHz ended
-       without timing lock, with the integrator at 3,599 against 3,355 for
-       the offset (make test-rx, before the change below). timing_lock
-       then compared the frame's sum of the timing error with a fixed
-       2^22, which at the test's AGC target of 1,200 allowed the integrator
-       only about 7 ppm of wander. The rule now compares the sum with the
-       sum of the error magnitudes, which scales with the level in the
-       same way (acquisition specification, section 5.4). The test has not
-       yet been run on the new rule. A NumPy model of the same chain (front
-       end model, timing loop and AGC hold, run outside the project) ends
-       within 1% of the offset, so the RTL's 7% was not explained.
-
    * - tput_overlap_mc2_pn945 (make throughput, outside CI)
      - Frames at PN945 with two iterations now finish within the frame
        time even with the DRAM stalled in 99.5% of cycles, so no frame is
@@ -208,6 +195,15 @@ testbench, synthesis or reasoning.
   hdr_base + N + 3,780, so such a frame differs from the model in the replay
   (seen before the burst hold, make test-top_codeword_fail). The burst hold
   removed the timing slip that produced it there.
+* Acquisition, timing loop wander: with the tuner 100 ppm fast at +150 kHz
+  and the AGC target of 1,200 the integrator I / 2^12 went 3,517, 3,799,
+  3,876, 5,340, 3,069 and 3,599 at successive window ends (3,355 for the
+  offset), and at 0 ppm on the burst test's signal it wandered by up to
+  about 20 ppm (make test-rx). A NumPy model of the same chain (front-end
+  model, timing loop and AGC hold, outside the project) stays within about
+  3% at 100 ppm. The difference was not explained, and the front-end replay
+  compares too few outputs to show whether the front end departs from its
+  model under steering.
 * Acquisition, burst hold: the ratio of 1.5 over 64 symbols was set from
   NumPy runs of the front end and timing loop outside the project. A burst
   is seen only as far as it stands above the body after the matched filter,

@@ -644,11 +644,11 @@ frame sync came after 3.15 frames and the frames are timed on the direct
 path (pn945_echo_ghost_rejected, make test-acq_echo with that test added to
 the suite).
 
-In the last complete run from tuner samples before the change of the lock
-rule, the integral term I / 2^12 of the timing loop ended at 3,599 with the
-tuner 100 ppm fast, against 3,355 for the clock offset, within the test's
-25% bound, and the test ended without timing lock on the fixed bound of that
-time (make test-rx).
+In the two runs from tuner samples, the integral term I / 2^12 of the timing
+loop ended at 3,599 (fast) and -3,118 (slow), against 3,355 and -3,355 for
+the clock offset, within the test's 25% bound, with timing lock held (make
+test-rx). On the fixed bound of 2^22 that the lock rule had before, the fast
+run ended without timing lock.
 
 In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
 offset, because the echo's header overlaps the core of the direct path. The
