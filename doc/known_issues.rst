@@ -36,24 +36,6 @@ top-level suites were run compiled by make test.
        of the recorded ring, against 16.9 dB for the counted frame, and its
        remaining loss was not traced. The carrier phase steps themselves
        are removed by the frame processing.
-   * - top_codeword_fail.codeword_fails_are_flagged
-     - A noise burst 20 dB above the signal over one body. The SI now fails
-       and the failing codewords leave flagged (6 flagged, no wrong
-       packet), but after the burst acquisition places the next two headers
-       one symbol early (4,199 symbols apart) and the frame processing of
-       the frame after the lost one then differs from the model, so only 6
-       of 12 packets arrive correct. The cause of the timing step was not
-       found, and whether it predates the half-band filter and the AGC hold
-       over headers was not checked.
-
-   * - top_counters.counters_lock_and_frames
-     - One SI decision fails after the silence begins (CNT_SI_FAIL reads 1),
-       so lock falls 1.69 frames into the silence, on SI lock, where the
-       test expects 3 to 4.5 frames, on frame sync. The SI has needed half
-       the magnitude sum of its symbols since the noise-burst fix. Which
-       frame failed, and whether lock should fall there, was not looked
-       into.
-
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
@@ -66,14 +48,6 @@ top-level suites were run compiled by make test.
        weights of those frames are regularized far too much (12.7 dB
        against 17.7 to 20.0 dB by their own decisions). The one-iteration
        case passes.
-
-   * - rx.lock_100ppm_fast_plus_150khz
-     - The receiver unit test with the tuner 100 ppm fast at +150 kHz ends
-       without timing lock. It first failed in the run after the front end
-       gained its half-band filter and acquisition its AGC hold over
-       headers, together with other changes to acquisition. The top-level
-       suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
-       into.
 
    * - top_phase_step.phase_step_after_lock
      - Multi-carrier 16QAM rate 0.6 PN420. A 100 Hz carrier step at the
@@ -240,16 +214,44 @@ testbench, synthesis or reasoning.
   no real-time abort (make test-top_realtime_limit). make throughput was
   not run again at 16 lanes.
 * Acquisition, first path: the lag-1 differential correlation turns two
-  overlapping headers into ghosts. With two equal paths 302 symbols apart at
-  PN945, a ghost 35 symbols before the direct path can pass 27/32 of the
-  peak when the phase between the paths is not near 0 or half a turn (4 to
-  10 of 42 frames in NumPy runs made outside the project), and the frame
-  timing is then 35 symbols early. In noise the direct path can fall below
-  27/32 of the echo's peak (1 of 42 frames at half a turn), and the timing
-  stays on the echo. With CONFIRM_FRAMES = 1 a first path more than about
-  290 symbols before the search peak at PN945 is found after its header has
-  left the delay line, so the first frame after sync is not written. A
-  coherent check of each candidate would remove the ghosts.
+  overlapping headers into ghosts. Each candidate is now checked coherently
+  against the PN core, which rejects the ghost 35 symbols before the direct
+  path of two equal paths 302 symbols apart at PN945 (make test-acq_echo,
+  one channel phase and two search starts). The check's threshold of 5/8
+  was set from NumPy runs outside the project on two-path channels at
+  25 dB and up to 150 kHz, and its margin at low SNR and with more than two
+  paths was not measured. A rejected candidate costs the next two results,
+  which are not scanned. In noise the direct path can still fall below 27/32
+  of the echo's peak, and the timing then stays on the echo. With
+  CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
+  search peak at PN945 is found after its header has left the delay line,
+  so the first frame after sync is not written.
+* Acquisition, frame length: a window in sync whose peak lies one or two
+  symbols off the expected position ends a frame of F - 2 to F + 2 symbols,
+  which is processed as whole although a symbol was gained or lost in it.
+  Header removal then reads the following header at next_base, as its
+  specification says, while the top-level frame replay takes it at
+  hdr_base + N + 3,780, so such a frame differs from the model in the replay
+  (seen before the burst hold, make test-top_codeword_fail). The burst hold
+  removed the timing slip that produced it there.
+* Acquisition, timing loop wander: with the tuner 100 ppm fast at +150 kHz
+  and the AGC target of 1,200 the integrator I / 2^12 went 3,517, 3,799,
+  3,876, 5,340, 3,069 and 3,599 at successive window ends (3,355 for the
+  offset), and at 0 ppm on the burst test's signal it wandered by up to
+  about 20 ppm (make test-rx). A NumPy model of the same chain (front-end
+  model, timing loop and AGC hold, outside the project) stays within about
+  3% at 100 ppm. The difference was not explained, and the front-end replay
+  compares too few outputs to show whether the front end departs from its
+  model under steering.
+* Acquisition, burst hold: the ratio of 1.5 over 64 symbols was set from
+  NumPy runs of the front end and timing loop outside the project. A burst
+  is seen only as far as it stands above the body after the matched filter,
+  and the tuner's own clipping limits that. In rx.burst_keeps_frame_timing
+  (signal 11 dB below the ADC's full scale per rail) the AGC gain still fell
+  from 140 to 43 across the burst, so the hold did not stay on throughout,
+  while the timing integrator stayed within about 14 ppm after it and the
+  headers kept their spacing (make test-rx, before the change of the timing
+  lock rule). Bursts shorter than about 30 symbols are not seen.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In

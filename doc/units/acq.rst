@@ -23,6 +23,8 @@ listed in section 8.
 * second-order fine carrier loop on the header phase from frame to frame
 * second-order timing loop steering the resampler
 * AGC hold over every expected header
+* burst hold of the timing loop, the AGC and the fine carrier loop
+* coherent PN check of every first-path candidate
 * ring writer with frame tags, frame numbers since lock and lost marks
 
 2. Ports
@@ -190,9 +192,10 @@ of the mode. The earliest of them that is above threshold and at least
 
    ceil(27 M / 32)          (M the magnitude of the search peak P)
 
-is taken as a path, and the largest of it and the next two results is kept.
-When the window also holds a result above threshold, that kept result
-replaces the window's own peak as P, and header positions, the carrier
+is a candidate, and the largest of it and the next two results (the refine
+span) is kept and checked against the PN core as given below. A kept result
+that passes is the path. When the window also holds a result above
+threshold, the path replaces the window's own peak as P, and header positions, the carrier
 stages and the ring writer follow it. The window's own result still confirms
 the frame period, so a look-back path never confirms on its own.
 
@@ -205,13 +208,40 @@ the peak at PN945, up to about 0.49 after the magnitude estimate and noise).
 The lag-1 differential of two overlapping headers also contains products of
 the two copies of the PN core, which are themselves shifts of the sequence
 and give correlation ghosts. For two equal paths 302 symbols apart at PN945
-the largest ghost lies 35 symbols before the direct path, and its size
-depends on the phase between the paths. It stays below 27/32 of the peak at
-a phase of 0 or half a turn, but can exceed it at other phases. It is then
-taken as the first path and the header positions are 35 symbols early, so
-the carrier stages of 5.3 sum the header core out of line. No fraction
-separates such a ghost from the direct path at every phase. In noise the
-direct path can also fall below 27/32 of an echo peak, and the timing then
+the largest ghost lies 35 symbols before the direct path and can exceed 27/32
+of the peak at some phases between the paths. No fraction of the
+differential peak separates such a ghost from the direct path, so every
+candidate is checked coherently against the PN core before it is taken.
+
+Check. For the kept result i the check takes the L symbols r[i - L + 1] to
+r[i] from the delay line of section 6, turns each back by its PN symbol and
+sums the products in blocks of 16 symbols aligned to the symbol count (symbol
+n belongs to block floor(n / 16), so the first and last blocks can be short).
+
+::
+
+   t[n] = sgn(n) ((re + im) + j (im - re))      sgn(n) = +1 for a core bit of 0, -1 for 1
+   K    = sum over blocks of mag(sum of t[n] in the block)
+   W    = sum over n of mag(r[n])
+
+mag is the magnitude estimate of section 4.2, and the core bit of r[n] is
+bit c + n - (i - L + 1) of the header table. The candidate passes when
+8 K >= 5 W. A path on its own gives K of about 1.3 W, each of two equal
+paths about 1.0 W, and a ghost or a position off every path below 0.5 W.
+The 16-symbol blocks keep the check working during the search, before the
+coarse carrier step, where the rotation reaches 0.32 turns per block at
+150 kHz.
+
+The verdict is taken at the second result after the refine span, the fifth
+result counted from the candidate. A candidate that passes is the path. One that fails is dropped, that result is not
+scanned, and the scan goes on from the next result. The check reads the
+delay line a row of eight symbols at a time in cycles that the ring writer
+and the medium stage leave free, and ends within 136 cycles, two result
+periods of the correlator. Every candidate in the look-back span therefore
+has its verdict before the window ends. With a phase of 0.5 rad between two
+equal paths 302 symbols apart, the ghost at -35 symbols gives K of 0.44 W
+and is rejected, and the frame timing lands on the direct path. In noise the
+direct path can still fall below 27/32 of an echo peak, and the timing then
 stays on the echo.
 
 When CONFIRM_FRAMES is 1, the first window also schedules the first ring
@@ -345,9 +375,25 @@ their reset values (6 and 10) follow a tuner 100 ppm off at the reset AGC
 target of 512 within a few frames. A loop that does not follow the tuner lets
 the on-time samples drift by 0.42 symbol per frame at 100 ppm, and headers
 then arrive one symbol early or late. The loop runs whenever rx_enable is high
-and starts from zero after a reset or a stop. timing_lock is set at each
-window end in SYNC when the sum of e since the previous window end lies
-strictly between -2^22 and 2^22, and is low outside SYNC.
+and starts from zero after a reset or a stop.
+
+timing_lock is set at each window end in SYNC when, over the symbols since
+the previous window end,
+
+::
+
+   128 abs(sum of e) < sum of abs(e)
+
+and is low outside SYNC. In the steady state the proportional term carries
+whatever the integrator misses, so the sum of e measures the integrator's
+error (at the reset shifts, -4 F times that error in units of timing_step),
+and the sum of abs(e) measures the detector's own level. Both grow with the square of the
+signal level, so the rule does not depend on the AGC target. A fixed bound
+on the sum of e, as first specified (2^22), stood for a static error that
+shrank with the square of the level. At the receiver test's AGC target of
+1,200 it allowed the integrator only about 7 ppm of wander, and the test
+ended without timing lock with the integrator 7% above the clock offset
+(make test-rx).
 
 AGC hold. The header lies 3 dB above the body, and an AGC that follows it
 lowers the gain by several percent inside every frame, an amplitude
@@ -359,6 +405,44 @@ sample 34 symbols before acquisition does, through the matched filter and
 the half-band filter, so the hold covers every header sample at the AGC
 with 8 symbols of margin at each end. A return to SEARCH or a stop clears
 the hold.
+
+Burst hold. A noise burst well above the signal makes the AGC lower its
+gain within the burst, and while the level falls the Gardner detector sees
+each sample larger than the next, which biases e. After a 20 dB burst over
+one PN420 body the integrator is far enough off that frame timing slips by
+one symbol within the next frames, because the weak signal after the burst
+gives the loop little gain to pull it back. The unit therefore detects a
+burst from the level of the on-time samples and holds the loops and the AGC
+through it. For each on-time sample r[n] (the mid samples are not used)
+
+::
+
+   a[n] = mag(r[n])                                   (section 4.2)
+   S[n] = S[n-1] - floor(S[n-1] / 64) + a[n]
+   R[n] = R[n-1] - floor(R[n-1] / 1024) + a[n]        (kept while held or near a header)
+   hold = frame_sync and 32 S[n] >= 3 R[n]            (decided away from headers)
+
+so the hold is high while the mean level of the last 64 symbols is at least
+1.5 times that of the last 1,024 body symbols. The header lies 3 dB above the
+body and reaches that ratio, so from 16 symbols before each expected header
+start h (section 5.3) to 32 symbols after its end R is kept and the hold
+keeps its value. That span is known from the first window end in CONFIRM or
+SYNC. A 20 dB burst, clipped by the held AGC, stays well above the ratio
+after the matched filter. The hold is registered three cycles after r[n],
+so it applies to the timing error of r[n] itself. While it is high:
+
+* the timing integrator and the frame error sum of timing_lock keep their
+  values and timing_step is floor(I / 2^(timing_ki_shift + 2)) alone,
+* acq_fe_ctl.agc_freeze is high, so the gain stays at its value before the
+  burst and the burst is clipped, and the signal after it is received at
+  the right level,
+* the fine carrier loop takes no update at the end of the next window, and
+  the header phase of that window is not kept.
+
+A hold that lasts 8,192 symbols away from headers is taken as a change of
+input level rather than a burst. R is then loaded with 16 S, which ends the
+hold. S, R and the hold count are cleared at a stop, and the hold is low
+outside SYNC.
 
 5.5 Front end losses
 --------------------
@@ -396,7 +480,16 @@ Symbols are delayed by 1,023 symbols so that each header start is known
 before it leaves the delay line. Header k of sync starts at P - (c + L - 1),
 with P the peak of its window, or the expected peak when the window was
 missed. Writing starts with the first header after sync_found and stops at
-sync_lost. Every written symbol carries the tag below.
+sync_lost.
+
+A missed window in SYNC also marks lost the rest of the frame being written,
+which is the frame before the missed header. Its last symbols are still in
+the delay line at the window's end (at least 294 symbols at PN945). Header
+removal adds the region of the following header to the body, so that frame
+cannot be reconstructed without it. Its SI is then not decided, and a
+signal that stops lowers lock only at the loss of frame sync.
+
+Every written symbol carries the tag below.
 
 =========== ==================================================================
 Field       Value
@@ -404,8 +497,8 @@ Field       Value
 hdr_start   1 on the first symbol of a header
 hdr_mode    current mode
 frame_num   0 for the first frame after sync_found, then one more per header
-lost        1 for a frame whose header window was missed or in which a
-            symbol was dropped
+lost        1 for a frame whose header window was missed, for the frame
+            before it, or for a frame in which a symbol was dropped
 mode        cfg_rx.mode in the cycle of the write
 two_iter    cfg_rx.two_iter in the cycle of the write
 =========== ==================================================================
@@ -487,13 +580,23 @@ pn945_echo_first_path           PN945, two equal paths 302 symbols apart (phase 
 pn945_echo_first_path_in_search the same with the search starting between the two
                                 paths, so that the direct path of the next frame
                                 passes during the search
+pn945_echo_ghost_rejected       the same channel at a phase of 0.5 rad, where a
+                                ghost 35 symbols before the direct path passes
+                                27/32 of the echo peak and the coherent check
+                                must reject it
+pn945_ghost_before_direct       the same with the search peak on the direct path
+                                and the ghost ahead of the first window's peak
 =============================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
 symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
 for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
-their reset values.
+their reset values. Its third test (burst_keeps_frame_timing) plays 10
+frames at 0 Hz with the AGC of the top-level streams (target 512, shift 14)
+and a noise burst 20 dB above the signal over one body, and requires every
+ring header to lie exactly one frame after the one before, sync to hold and
+the timing integrator to end within 10 ppm of zero.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
@@ -535,10 +638,17 @@ PN420, -150 kHz, tuner 100 ppm slow             3.09      9        1 Hz        m
 With two equal paths 302 symbols apart at PN945 and no carrier offset, frame
 sync comes after 3.15 frames, or 2.15 when the direct path passes during the
 search, and the frames are timed on the direct path (make test-acq_echo).
+At a phase of 0.5 rad between the paths, where a ghost 35 symbols before the
+direct path passes 27/32 of the echo peak, the coherent check rejected it,
+frame sync came after 3.15 frames and the frames are timed on the direct
+path (pn945_echo_ghost_rejected, make test-acq_echo with that test added to
+the suite).
 
 In the two runs from tuner samples, the integral term I / 2^12 of the timing
-loop ended at 4,021 (fast) and -3,442 (slow), against 3,355 and -3,355 for
-the clock offset, within the test's 25% bound.
+loop ended at 3,599 (fast) and -3,118 (slow), against 3,355 and -3,355 for
+the clock offset, within the test's 25% bound, with timing lock held (make
+test-rx). On the fixed bound of 2^22 that the lock rule had before, the fast
+run ended without timing lock.
 
 In the echo case the coarse estimate came out at +15.6 kHz for a -40 kHz
 offset, because the echo's header overlaps the core of the direct path. The
