@@ -12,6 +12,10 @@ COMMA        := ,
 VERILATE     ?= $(POPPY) verilate
 VERILATE_ADD ?=
 SIM_PLUSARGS ?=
+# Wall, user and system seconds of a step, one line per command, appended
+CPU_TIME      = /usr/bin/time -a -f '%e %U %S' -o
+# Multiplies every suite's wall-clock limit, for a machine that is shared
+SIM_TIMEOUT_SCALE ?= 1
 VLT_INCLUDE   = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COCOTB_MAIN  := $(shell cocotb-config --share)/lib/verilator/verilator.cpp
 
@@ -29,7 +33,7 @@ $(BUILD)/sim/$(1)/results.xml: $$(wildcard rtl/*/*.sv rtl/*/*.f $($(1)_DIR)/*) $
 	DLD_ROOT=$(CURDIR) DLD_BUILD=$(BUILD)/sim/$(1) \
 	PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) \
 	GPI_USERS='$(COCOTB_GPI)' \
-	timeout $(or $($(1)_TIMEOUT),600) \
+	$(CPU_TIME) $(BUILD)/sim/$(1)/time.txt timeout $$$$(( $(or $($(1)_TIMEOUT),600) * $(SIM_TIMEOUT_SCALE) )) \
 	$(POPPY) sim -f $($(1)_FILES) $($(1)_OPTS) \
 	  --top $($(1)_TOP) --seed $(or $($(1)_SEED),1) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
@@ -51,12 +55,12 @@ define sim_image
 $(BUILD)/sim/image/$(1)/Vtop: $$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/tb/*.sv dv/checkers/*.sv) $(2) $(5) $(6) $$(shell sed -n 's/^\(dv\/[^ ]*\.sv\)$$$$/\1/p' $(2))
 	@rm -rf $(BUILD)/sim/image/$(1) && mkdir -p $(BUILD)/sim/image/$(1)
 	@echo "build $(1)"
-	@$(VERILATE) --cc --exe --vpi $(if $(5),$(5),--public-flat-rw) $(VERILATE_ADD) \
+	@$(CPU_TIME) $(BUILD)/sim/image/$(1)/time.txt $(VERILATE) --cc --exe --vpi $(if $(5),$(5),--public-flat-rw) $(VERILATE_ADD) \
 	  $(if $(6),,--timing) --assert --prefix Vtop -o Vtop --top-module $(3) $(4) \
 	  --timescale 1ns/1ps -Wno-fatal -Mdir $(BUILD)/sim/image/$(1) -f $(2) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 	  $(COCOTB_MAIN) > $(BUILD)/sim/image/$(1)/build.log 2>&1 && \
-	$(MAKE) -s -C $(BUILD)/sim/image/$(1) -f Vtop.mk >> $(BUILD)/sim/image/$(1)/build.log 2>&1 && \
+	$(CPU_TIME) $(BUILD)/sim/image/$(1)/time.txt $(MAKE) -s -C $(BUILD)/sim/image/$(1) -f Vtop.mk >> $(BUILD)/sim/image/$(1)/build.log 2>&1 && \
 	$(if $(6),$(CC) -O2 -fPIC -shared -I$(BUILD)/sim/image/$(1)/pvroot/include/vltstd -I$(VLT_INCLUDE) \
 	  -o $(BUILD)/sim/image/$(1)/clocks.so $(6) >> $(BUILD)/sim/image/$(1)/build.log 2>&1 &&) \
 	{ grep -h "stepped down" $(BUILD)/sim/image/$(1)/build.log || true; } || \
@@ -85,7 +89,7 @@ $(BUILD)/sim/$(1)/results.xml: $(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $$(wildcard
 	DLD_ROOT=$(CURDIR) DLD_BUILD=$(BUILD)/sim/$(1) \
 	PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) \
 	GPI_USERS='$(COCOTB_GPI)$($($(1)_IMAGE)_CLOCKS)' \
-	timeout $(or $($(1)_TIMEOUT),600) \
+	$(CPU_TIME) $(BUILD)/sim/$(1)/time.txt timeout $$$$(( $(or $($(1)_TIMEOUT),600) * $(SIM_TIMEOUT_SCALE) )) \
 	$(BUILD)/sim/image/$($(1)_IMAGE)/Vtop $(filter +%,$($(1)_OPTS)) \
 	  +verilator+seed+$(or $($(1)_SEED),1) +verilator+error+limit+10000 $(SIM_PLUSARGS) \
 	  > $(BUILD)/sim/$(1)/sim.log 2>&1 || \
