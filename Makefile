@@ -37,16 +37,31 @@ lint:
 # ============================================================================
 $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
-test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
-	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SUITES)
+# make -j starts the suites in this order, the longest first by the CPU time
+# of the last make speed, and then every suite not named here
+TEST_ORDER :=
+TEST_SUITES := $(filter $(SUITES),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(SUITES))
+
+# Under make test every compiled image is built before the first suite starts,
+# so that the long compiled suites do not wait behind short interpreted ones
+SIM_IMAGES := $(sort $(foreach s,$(SUITES),$($(s)_IMAGE)))
+ifneq ($(filter test all,$(or $(MAKECMDGOALS),all)),)
+$(foreach s,$(SUITES),$(eval $(BUILD)/sim/$(s)/results.xml: | $(SIM_IMAGES:%=$(BUILD)/sim/image/%/Vtop)))
+endif
+
+test: $(foreach s,$(TEST_SUITES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TEST_SUITES)
 
 test-%: $(BUILD)/sim/%/results.xml
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
 
-# Speed of every suite from its last results, in cycles of NAME_PERIOD_PS
+# Cycles and CPU seconds of every suite from its last run, in cycles of
+# NAME_PERIOD_PS (2,000 ps where a suite names none)
+SPEED_SUITES ?= $(SUITES)
+
 speed:
 	@$(PYTHON) dv/report.py --speed --build $(BUILD)/sim \
-	  $(foreach s,$(SUITES),$(s)$(if $($(s)_PERIOD_PS),=$($(s)_PERIOD_PS)))
+	  $(foreach s,$(SPEED_SUITES),$(s)=$(or $($(s)_PERIOD_PS),2000)$(if $($(s)_IMAGE),:$($(s)_IMAGE)))
 
 # ============================================================================
 # Coverage: line and branch coverage of one compiled suite, outside CI
@@ -82,7 +97,7 @@ bounds:
 # the equivalence proofs of the rows that no test can see
 # ============================================================================
 MUTANT_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(shell nproc)
 
 mutants:
 	@status=0; \

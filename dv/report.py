@@ -76,23 +76,77 @@ def sim_time_ns(case):
     return float(props["sim_time_duration"]) * UNIT_NS[props.get("sim_time_unit", "ns")]
 
 
+def step_times(path):
+    """Wall, user and system seconds summed over the lines of a time file,
+    or None when the file is missing or holds no figure."""
+    if not path.exists():
+        return None
+    total = [0.0, 0.0, 0.0]
+    found = False
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            continue
+        try:
+            figures = [float(f) for f in fields]
+        except ValueError:
+            continue
+        total = [a + b for a, b in zip(total, figures)]
+        found = True
+    return total if found else None
+
+
+def image_form(build, image):
+    """Program form of a compiled image, from its build log."""
+    log = pathlib.Path(build) / "image" / image / "build.log"
+    if not log.exists():
+        return "no log"
+    return "slower" if "stepped down" in log.read_text(errors="replace") else "fast"
+
+
 def speed(build, suites):
-    """One line per suite: tests, simulated time, wall time of the tests and
-    clock cycles per wall second. A suite entry is NAME or NAME=PERIOD_PS."""
-    print(f"{'suite':<20} {'tests':>5} {'sim ms':>9} {'wall s':>8} {'cycles/s':>9}")
+    """One row per suite: tests, simulated core cycles, wall and CPU seconds
+    of the run and the simulator form, then one row per compiled image with
+    the CPU seconds of its build, and the totals. A suite entry is
+    NAME=PERIOD_PS or NAME=PERIOD_PS:IMAGE. A missing results or time file
+    fails the table."""
+    rule = f"{'=' * 22}  {'=' * 5}  {'=' * 12}  {'=' * 7}  {'=' * 7}  {'=' * 16}"
+    print(rule)
+    print(f"{'Suite':<22}  {'Tests':>5}  {'Cycles':>12}  {'Wall s':>7}  {'CPU s':>7}  {'Form':<16}")
+    print(rule)
     missing = 0
+    images = {}
+    total_cpu = 0.0
     for entry in suites:
-        suite, _, period = entry.partition("=")
-        res = pathlib.Path(build) / suite / "results.xml"
-        if not res.exists():
-            print(f"{suite:<20} no results")
+        suite, _, rest = entry.partition("=")
+        period, _, image = rest.partition(":")
+        folder = pathlib.Path(build) / suite
+        res = folder / "results.xml"
+        times = step_times(folder / "time.txt")
+        if not res.exists() or times is None:
+            print(f"{suite:<22}  no {'results' if not res.exists() else 'time file'}")
             missing += 1
             continue
         cases = list(ET.parse(res).getroot().iter("testcase"))
-        sim_ns = sum(sim_time_ns(case) for case in cases)
-        wall = sum(float(case.get("time", 0)) for case in cases)
-        rate = f"{sim_ns * 1000 / float(period) / wall:9.0f}" if period and wall else f"{'-':>9}"
-        print(f"{suite:<20} {len(cases):>5} {sim_ns / 1e6:9.3f} {wall:8.0f} {rate}")
+        cycles = sum(sim_time_ns(case) for case in cases) * 1000 / float(period)
+        cpu = times[1] + times[2]
+        total_cpu += cpu
+        if image:
+            images.setdefault(image, image_form(build, image))
+            form = f"compiled, {images[image]}"
+        else:
+            form = "interpreted"
+        print(f"{suite:<22}  {len(cases):>5}  {cycles:>12,.0f}  {times[0]:>7.0f}  {cpu:>7.0f}  {form:<16}")
+    for image in sorted(images):
+        times = step_times(pathlib.Path(build) / "image" / image / "time.txt")
+        if times is None:
+            print(f"{'image ' + image:<22}  no time file")
+            missing += 1
+            continue
+        total_cpu += times[1] + times[2]
+        print(f"{'image ' + image:<22}  {'':>5}  {'':>12}  {times[0]:>7.0f}  {times[1] + times[2]:>7.0f}  build")
+    print(rule)
+    print(f"CPU seconds in all: {total_cpu:,.0f}")
     return 1 if missing else 0
 
 
@@ -101,7 +155,7 @@ def main():
     ap.add_argument("--build", required=True)
     ap.add_argument("--known")
     ap.add_argument("--speed", action="store_true",
-                    help="print the simulation speed of each suite instead")
+                    help="print the cycles and CPU time of each suite instead")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
     if args.speed:
