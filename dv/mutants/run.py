@@ -192,6 +192,19 @@ def descendants(pid):
     return found
 
 
+def tree_cpu(pid):
+    """CPU seconds of a live process tree, from /proc: the user and system
+    time of each process and of its children that have ended."""
+    total = 0
+    for each in [pid] + descendants(pid):
+        try:
+            fields = pathlib.Path(f"/proc/{each}/stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        total += sum(int(f) for f in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK")
+
+
 def stop(proc):
     """Ends make and everything it started. The suite's time-out wrapper puts
     the simulator in a process group of its own, so the tree is walked
@@ -206,46 +219,56 @@ def stop(proc):
 
 def run_test(copy, suite, test, timeout, first_failure=False):
     """Runs one test, or the whole suite where test is empty. Returns the
-    verdict and the failing test. With first_failure the run stops at the
-    first test that fails."""
+    verdict, the failing test and the CPU seconds of the run. With
+    first_failure the run stops at the first test that fails."""
     build = copy / "build"
     env = dict(os.environ)
     if test:
         env["COCOTB_TEST_FILTER"] = rf"(^|\.){test}$"
     # The suite's own limit stops the simulator first, so a run that hangs
     # is told apart from one that does not build by its log.
-    limit = max(int(SUITES.get(suite, {}).get("TIMEOUT", 600)) + 120, timeout or 0)
+    scale = int(os.environ.get("SIM_TIMEOUT_SCALE", "1"))
+    limit = max(int(SUITES.get(suite, {}).get("TIMEOUT", 600)) * scale + 120, timeout or 0)
     watch = LogWatch(build / "sim" / suite / "sim.log")
     proc = subprocess.Popen(["make", "-s", f"BUILD={build}", f"{build}/sim/{suite}/results.xml"],
                             cwd=copy, env=env, stdout=subprocess.DEVNULL,
                             stderr=subprocess.DEVNULL, start_new_session=True)
     deadline = time.monotonic() + limit
     timed_out = False
-    while proc.poll() is None:
+    cpu = 0.0
+    # wait4 reaps make with the CPU time of everything it ran; a run that is
+    # stopped early is measured from /proc just before it is stopped.
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+            break
         if first_failure and watch.poll():
             break
         if time.monotonic() > deadline:
             timed_out = True
             break
-        time.sleep(5)
-    if proc.poll() is None:
+        time.sleep(1)
+    if proc.returncode is None:
+        cpu = tree_cpu(proc.pid)
         stop(proc)
 
     # A test that failed before the wall-clock limit is a kill; the limit
     # itself never is.
     failed = watch.poll()
     if failed and (first_failure or timed_out):
-        return "killed", failed
+        return "killed", failed, cpu
     if timed_out:
-        return "timeout", None
+        return "timeout", None, cpu
     results = build / "sim" / suite / "results.xml"
     if not results.exists():
-        return ("timeout" if watch.started else "no-build"), None
+        return ("timeout" if watch.started else "no-build"), None, cpu
     cases = list(ET.parse(results).getroot().iter("testcase"))
     if not cases:
-        return "no-test", None
+        return "no-test", None, cpu
     failures = report.failed_tests(results)
-    return ("killed", failures[0]) if failures else ("survived", None)
+    return ("killed", failures[0], cpu) if failures else ("survived", None, cpu)
 
 
 def unit_suites(unit):
@@ -268,18 +291,20 @@ def one(row, timeout, find):
         note = "" if number == int(row["line"]) else f"(applied at line {number}, not {row['line']})"
         if find:
             verdicts = []
+            cpu = 0.0
             for suite in unit_suites(row["unit"]):
-                verdict, failed = run_test(copy, suite, "", timeout, first_failure=True)
+                verdict, failed, used = run_test(copy, suite, "", timeout, first_failure=True)
+                cpu += used
                 if verdict == "killed":
-                    return row["id"], verdict, f"{suite}.{failed}", note
+                    return row["id"], verdict, f"{suite}.{failed}", f"{note} cpu {cpu:.0f} s".strip()
                 verdicts.append(f"{suite}:{verdict}")
             # Survived only when every suite ran to its end and passed
             if verdicts and all(v.endswith(":survived") for v in verdicts):
-                return row["id"], "survived", "-", note
-            return row["id"], ",".join(verdicts) or "no-suite", "-", note
+                return row["id"], "survived", "-", f"{note} cpu {cpu:.0f} s".strip()
+            return row["id"], ",".join(verdicts) or "no-suite", "-", f"{note} cpu {cpu:.0f} s".strip()
         suite, _, test = row["test"].partition(".")
-        verdict, _ = run_test(copy, suite, test, timeout, first_failure=True)
-        return row["id"], verdict, row["test"], note
+        verdict, _, cpu = run_test(copy, suite, test, timeout, first_failure=True)
+        return row["id"], verdict, row["test"], f"{note} cpu {cpu:.0f} s".strip()
 
 
 def main():
@@ -289,6 +314,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=4, help="rows run at once")
     ap.add_argument("--timeout", type=int, default=0,
                     help="wall-clock limit of one suite run in seconds, at least its own limit")
+    ap.add_argument("--test", help="run the selected rows against this suite.test instead of their own")
     ap.add_argument("--find", action="store_true",
                     help="run the unit's whole suites and name the first killing test")
     ap.add_argument("--relocate", action="store_true",
@@ -301,6 +327,8 @@ def main():
 
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
     rows = [r for r in rows if not args.ids or r["id"] in args.ids]
+    if args.test:
+        rows = [dict(r, test=args.test) for r in rows]
     if not rows:
         print("no mutant rows selected")
         return 1
