@@ -27,6 +27,94 @@ module dld_frontend_checker
   // Failures are counted so that the testbench can fail the test on them
   int unsigned failures = 0;
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // ==========================================================================
+  // Clocked immediate form
+  // ==========================================================================
+  // The compiled simulator runs concurrent assertions only in its slower form,
+  // so long runs build these checks of the same properties instead. A stalled
+  // stage is held in *_pending with its payload for the next cycle, and
+  // quiet_left counts the cycles after an output that must stay quiet.
+  logic        agc_pending;
+  logic        halfband_pending;
+  logic        farrow_pending;
+  logic        nco_pending;
+  dld_cplx12_t agc_last;
+  dld_cplx12_t halfband_last;
+  dld_cplx12_t farrow_last;
+  dld_cplx12_t nco_last;
+  logic  [4:0] quiet_left;
+
+  always @(posedge clk) begin
+    agc_last      <= agc_sample;
+    halfband_last <= halfband_sample;
+    farrow_last   <= farrow_sample;
+    nco_last      <= nco_sample;
+  end
+
+  always @(posedge clk or negedge dsp_rst_n) begin
+    if (!dsp_rst_n) begin
+      agc_pending      <= 1'b0;
+      halfband_pending <= 1'b0;
+      farrow_pending   <= 1'b0;
+      nco_pending      <= 1'b0;
+      quiet_left       <= '0;
+    end else begin
+      agc_pending      <= enable && agc_valid && !halfband_in_ready;
+      halfband_pending <= enable && halfband_valid && !farrow_in_ready;
+      farrow_pending   <= enable && farrow_valid && !nco_in_ready;
+      nco_pending      <= enable && nco_valid && !rrc_in_ready;
+      if (fe_acq_valid) begin
+        quiet_left <= 5'd16;
+      end else if (quiet_left != '0) begin
+        quiet_left <= quiet_left - 5'd1;
+      end
+
+      agc_held :
+      assert (!(agc_pending && enable) || (agc_valid && agc_sample === agc_last))
+      else begin
+        failures++;
+        $error("agc_held");
+      end
+
+      halfband_held :
+      assert (!(halfband_pending && enable) || (halfband_valid && halfband_sample === halfband_last))
+      else begin
+        failures++;
+        $error("halfband_held");
+      end
+
+      farrow_held :
+      assert (!(farrow_pending && enable) || (farrow_valid && farrow_sample === farrow_last))
+      else begin
+        failures++;
+        $error("farrow_held");
+      end
+
+      nco_held :
+      assert (!(nco_pending && enable) || (nco_valid && nco_sample === nco_last))
+      else begin
+        failures++;
+        $error("nco_held");
+      end
+
+      output_spacing :
+      assert (quiet_left == '0 || !fe_acq_valid)
+      else begin
+        failures++;
+        $error("output_spacing");
+      end
+
+      idle_quiet :
+      assert (!fe_ctrl_idle || !fe_acq_valid)
+      else begin
+        failures++;
+        $error("idle_quiet");
+      end
+    end
+  end
+
+`else
   // ==========================================================================
   // Stage handshakes hold their payload while enabled
   // ==========================================================================
@@ -86,5 +174,7 @@ module dld_frontend_checker
     failures++;
     $error("idle_quiet");
   end
+
+`endif
 
 endmodule

@@ -1,4 +1,4 @@
-$(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq,))
+$(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq,+define+DLD_IMMEDIATE_CHECKS))
 
 # Five suites on one image, so that make -j runs the long lock tests side by
 # side: $(call acq_suite,SUITE,TESTS), TESTS a regular expression of names

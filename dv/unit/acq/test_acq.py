@@ -9,7 +9,7 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import dtmb_stim
 
@@ -19,6 +19,7 @@ from dld_model import acq as acq_model  # noqa: E402
 CLK_PS = 1654
 TBL_HDR = 1
 CYCLES_PER_SAMPLE = 35
+GAP_PS = (CYCLES_PER_SAMPLE - 1) * CLK_PS - CLK_PS // 4
 THRESH = 0x4000              # reset value of SEARCH_THRESH
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
@@ -55,7 +56,9 @@ class Bench:
                     clock=True):
         dut = self.dut
         if clock:
-            cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+            # The clock toggles in the simulator interface, because a Python
+            # clock wakes the interpreter at every edge
+            Clock(dut.clk, CLK_PS, unit="ps", impl="gpi").start()
         dut.rst_n.value = 0
         dut.cfg_rx.value = 0
         dut.cfg_acq.value = ((thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
@@ -174,6 +177,7 @@ class Bench:
             elif held and not now:
                 self.holds[-1][1] = self.sym_count
             held = now
+            await dut.acq_fe_ctl.value_change
 
     async def event_monitor(self):
         dut = self.dut
@@ -209,7 +213,9 @@ class Bench:
                 dut.fe_acq_data.value = ((s[0] & 0xFFF) << 13) | ((s[1] & 0xFFF) << 1) | on_time
                 await FallingEdge(dut.clk)
                 dut.fe_acq_valid.value = 0
-                await ClockCycles(dut.clk, CYCLES_PER_SAMPLE - 1)
+                # ClockCycles wakes Python at every edge, so the gap is one timer
+                # that ends a quarter period after the last rising edge it spans
+                await Timer(GAP_PS, "ps")
 
 
 def check_correlator(bench, mode, thresh=THRESH):

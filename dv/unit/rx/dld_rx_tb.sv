@@ -4,9 +4,7 @@
 
 module dld_rx_tb
   import dld_pkg::*;
-#(
-    parameter int unsigned PLAYER_WORDS = 262144
-) (
+(
     input  logic            clk,
     input  logic            rst_n,
     input  logic            adc_clk,
@@ -30,20 +28,28 @@ module dld_rx_tb
   // ==========================================================================
   // Sample player, one word per tuner clock from a file the test writes
   // ==========================================================================
-  logic [23:0] samples   [PLAYER_WORDS];
+  // The file is read as it is played, because a loop that loads it into an
+  // array steps the compiled image down to the simulator's slower form.
+  int          sample_fd = 0;
+  int          sample_got;
+  logic [23:0] sample_word;
   logic        adc_valid;
   logic [11:0] adc_i;
   logic [11:0] adc_q;
 
   always @(posedge player_load) begin
-    $readmemh("rx_samples.hex", samples);
+    if (sample_fd != 0) $fclose(sample_fd);
+    sample_fd = $fopen("rx_samples.hex", "r");
+    if (sample_fd == 0) $fatal(1, "rx_samples.hex not found");
   end
 
-  always_ff @(posedge adc_clk) begin
+  always @(posedge adc_clk) begin
     if (player_run && (player_sent < player_count)) begin
+      sample_got = $fscanf(sample_fd, "%h\n", sample_word);
+      if (sample_got != 1) $fatal(1, "rx_samples.hex ends after %0d words", player_sent);
       adc_valid   <= 1'b1;
-      adc_i       <= samples[player_sent][23:12];
-      adc_q       <= samples[player_sent][11:0];
+      adc_i       <= sample_word[23:12];
+      adc_q       <= sample_word[11:0];
       player_sent <= player_sent + 1;
     end else begin
       adc_valid <= 1'b0;

@@ -1,4 +1,4 @@
-$(eval $(call sim_image,rx,dv/unit/rx/files.f,dld_rx_tb,))
+$(eval $(call sim_image,rx,dv/unit/rx/files.f,dld_rx_tb,+define+DLD_IMMEDIATE_CHECKS))
 
 SUITES     += rx
 rx_TOP     := dld_rx_tb

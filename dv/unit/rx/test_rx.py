@@ -10,7 +10,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, First, Timer
 
 # Stimulus and model helpers of the front end and acquisition suites
 sys.path[:0] = [str(pathlib.Path(__file__).parent.parent / "acq"),
@@ -27,7 +27,6 @@ THRESH = 0x4000              # reset value of SEARCH_THRESH
 CARRIER_KP = 4               # reset values of the carrier loop shifts
 CARRIER_KI = 8
 MEDIUM_FRAMES = 1
-PLAYER_WORDS = 262144        # the player's memory in dld_rx_tb
 TAPS = 65
 TARGET = 1200
 AGC_SHIFT = 8
@@ -53,8 +52,10 @@ class Bench:
 
     async def start(self, adc_ps, hdr_auto=False, mode=0):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
-        cocotb.start_soon(Clock(dut.adc_clk, adc_ps, unit="ps").start())
+        # Both clocks toggle in the simulator interface, because a Python clock
+        # wakes the interpreter at every edge
+        Clock(dut.clk, CLK_PS, unit="ps", impl="gpi").start()
+        Clock(dut.adc_clk, adc_ps, unit="ps", impl="gpi").start()
         dut.rst_n.value = 0
         dut.adc_rst_n.value = 0
         dut.cfg_rx.value = 0
@@ -78,23 +79,30 @@ class Bench:
         cocotb.start_soon(self.monitor())
 
     async def monitor(self):
+        """Counts every cycle in which an event is raised. It wakes on a change
+        of either event port and reads at falling edges until both are clear."""
         dut = self.dut
         while True:
+            await First(dut.acq_ctrl_evt.value_change, dut.fe_ctrl_evt.value_change)
             await FallingEdge(dut.clk)
-            evt = int(dut.acq_ctrl_evt.value)
-            sent = int(dut.player_sent.value)
-            if evt & 1:
-                self.events["sync_found"].append(sent)
-            if evt & 2:
-                self.events["sync_lost"].append(sent)
-            if evt & 16:
-                self.events["frame_start"] += 1
-            if int(dut.fe_ctrl_evt.value) & 2:
-                self.events["overflow"] += 1
+            while True:
+                evt = int(dut.acq_ctrl_evt.value)
+                overflow = int(dut.fe_ctrl_evt.value) & 2
+                if not (evt & 19 or overflow):
+                    break
+                sent = int(dut.player_sent.value)
+                if evt & 1:
+                    self.events["sync_found"].append(sent)
+                if evt & 2:
+                    self.events["sync_lost"].append(sent)
+                if evt & 16:
+                    self.events["frame_start"] += 1
+                if overflow:
+                    self.events["overflow"] += 1
+                await FallingEdge(dut.clk)
 
     async def play(self, i, q):
         dut = self.dut
-        assert len(i) <= PLAYER_WORDS, f"{len(i)} samples do not fit the player"
         # The player opens the file relative to the working folder, so the
         # load runs from the build folder and the folder is restored at once.
         build = os.environ.get("DLD_BUILD", ".")
@@ -106,9 +114,12 @@ class Bench:
         os.chdir(cwd)
         dut.player_count.value = len(i)
         dut.player_run.value = 1
+        # Timers from a falling edge, because ClockCycles wakes Python at every
+        # edge. Every core register has settled at a falling edge.
+        await FallingEdge(dut.clk)
         while int(dut.player_sent.value) < len(i):
-            await ClockCycles(dut.clk, 20000)
-        await ClockCycles(dut.clk, 2000)
+            await Timer(20000 * CLK_PS, "ps")
+        await Timer(2000 * CLK_PS, "ps")
 
     def status(self):
         v = int(self.dut.acq_ctrl_status.value)
