@@ -20,3 +20,9 @@ $(eval $(call acq_suite,acq_pn595,pn595_lock_plus_150khz|pn595_lock))
 $(eval $(call acq_suite,acq_pn945,pn945_lock_plus_150khz|pn945_auto_search))
 $(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss|sample_gap_restarts_search))
 $(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search))
+
+# The concurrent form of the checker runs on an image of its own, in the
+# slower form, over the one test that raises every property's antecedent
+$(eval $(call sim_image,acq_sva,dv/unit/acq/files.f,dld_acq,))
+$(eval $(call acq_suite,acq_sva,front_end_loss))
+acq_sva_IMAGE    := acq_sva
