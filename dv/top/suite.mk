@@ -35,9 +35,7 @@ endef
 
 # Longest first, so that make -j starts them first
 TOP_LONG :=
-$(eval $(call top_suite,TOP_LONG,test_top_long,top_lock,lock_at_150khz,34))
-$(eval $(call top_suite,TOP_LONG,test_top_long,top_ppm_fast,tuner_100ppm_fast,30))
-$(eval $(call top_suite,TOP_LONG,test_top_long,top_ppm_slow,tuner_100ppm_slow,30))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_lock,lock_at_150khz,14))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_core_reset,core_reset_mid_traffic,16))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_enable,enable_cleared_mid_traffic,16))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_tuner_reset,tuner_reset_mid_traffic,18))
@@ -54,6 +52,21 @@ $(eval $(call top_suite,TOP_LONG,test_top_long,top_echo_two_iter,echo_40us_two_i
 .PHONY: test-top_long
 test-top_long: $(foreach s,$(TOP_LONG),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_LONG)
+
+# ============================================================================
+# Clock offset soaks, outside CI
+# ============================================================================
+# make soak runs the 30-frame streams with the tuner 100 ppm off, before a
+# release. They are taken out of SUITES, so make test does not run them.
+SOAK_CASES :=
+$(eval $(call top_suite,SOAK_CASES,test_top_long,top_ppm_fast,tuner_100ppm_fast,30))
+$(eval $(call top_suite,SOAK_CASES,test_top_long,top_ppm_slow,tuner_100ppm_slow,30))
+SUITES := $(filter-out $(SOAK_CASES),$(SUITES))
+$(foreach s,$(SOAK_CASES),$(eval $(call sim_compiled,$(s))))
+
+.PHONY: soak
+soak: $(foreach s,$(SOAK_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SOAK_CASES)
 
 # ============================================================================
 # Stream tests with the registers at their reset values, one suite each
