@@ -310,7 +310,7 @@ Thirty one-line RTL faults were drawn once across the units and committed in
 dv/mutants/mutants.tsv before any run. M23 left the table because its line
 was rewritten when the acquisition gained its medium stage, and two rows
 (M31, M32) were drawn in its place by the same script. make mutants runs
-every row that names a catching test, four rows at a time, and then runs the
+every row that names a catching test, one row per core, and then runs the
 equivalence checks of the rows marked equiv, together with their control
 faults (dv/mutants/README.rst describes both). An error line of the simulator
 during a run counts as a failure, as it does in make test.

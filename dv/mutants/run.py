@@ -121,7 +121,7 @@ def relocate(base=None):
     return 1 if gone else 0
 
 
-SETTING = re.compile(r"^(\w+?)_(FILES|TIMEOUT)\s*:?=\s*(\S+)")
+SETTING = re.compile(r"^(\w+?)_(FILES|TIMEOUT|PERIOD_PS)\s*:?=\s*(\S+)")
 
 
 def suite_settings():
@@ -136,6 +136,22 @@ def suite_settings():
 
 
 SUITES = suite_settings()
+
+
+LOG_TIME = re.compile(r"^\s*(\d+(?:\.\d+)?)(fs|ps|ns|us|ms|s) ")
+
+
+def log_cycles(path, suite):
+    """Clock cycles of the suite's period up to the last time in a sim.log."""
+    if not path.exists():
+        return 0
+    last = 0.0
+    for line in path.read_text(errors="replace").splitlines():
+        match = LOG_TIME.match(line)
+        if match:
+            last = float(match.group(1)) * report.UNIT_NS[match.group(2)]
+    period = int(SUITES.get(suite, {}).get("PERIOD_PS", 2000))
+    return round(last * 1000 / period)
 
 
 class LogWatch:
@@ -220,7 +236,8 @@ def stop(proc):
 def run_test(copy, suite, test, timeout, first_failure=False):
     """Runs one test, or the whole suite where test is empty. Returns the
     verdict, the failing test and the CPU seconds of the run. With
-    first_failure the run stops at the first test that fails."""
+    first_failure the run stops at the first test that fails. The CPU
+    seconds are given with the clock cycles that the log reached."""
     build = copy / "build"
     env = dict(os.environ)
     if test:
@@ -253,6 +270,7 @@ def run_test(copy, suite, test, timeout, first_failure=False):
     if proc.returncode is None:
         cpu = tree_cpu(proc.pid)
         stop(proc)
+    cpu = (cpu, log_cycles(build / "sim" / suite / "sim.log", suite))
 
     # A test that failed before the wall-clock limit is a kill; the limit
     # itself never is.
@@ -292,19 +310,23 @@ def one(row, timeout, find):
         if find:
             verdicts = []
             cpu = 0.0
+            cycles = 0
             for suite in unit_suites(row["unit"]):
-                verdict, failed, used = run_test(copy, suite, "", timeout, first_failure=True)
+                verdict, failed, (used, ran) = run_test(copy, suite, "", timeout, first_failure=True)
                 cpu += used
+                cycles += ran
+                cost = f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
                 if verdict == "killed":
-                    return row["id"], verdict, f"{suite}.{failed}", f"{note} cpu {cpu:.0f} s".strip()
+                    return row["id"], verdict, f"{suite}.{failed}", cost
                 verdicts.append(f"{suite}:{verdict}")
             # Survived only when every suite ran to its end and passed
+            cost = f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
             if verdicts and all(v.endswith(":survived") for v in verdicts):
-                return row["id"], "survived", "-", f"{note} cpu {cpu:.0f} s".strip()
-            return row["id"], ",".join(verdicts) or "no-suite", "-", f"{note} cpu {cpu:.0f} s".strip()
+                return row["id"], "survived", "-", cost
+            return row["id"], ",".join(verdicts) or "no-suite", "-", cost
         suite, _, test = row["test"].partition(".")
-        verdict, _, cpu = run_test(copy, suite, test, timeout, first_failure=True)
-        return row["id"], verdict, row["test"], f"{note} cpu {cpu:.0f} s".strip()
+        verdict, _, (cpu, cycles) = run_test(copy, suite, test, timeout, first_failure=True)
+        return row["id"], verdict, row["test"], f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
 
 
 def main():
