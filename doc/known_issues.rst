@@ -78,8 +78,8 @@ top-level suites were run compiled by make test.
        without timing lock. It first failed in the run after the front end
        gained its half-band filter and acquisition its AGC hold over
        headers, together with other changes to acquisition. The top-level
-       suites top_ppm_fast and top_ppm_slow pass. The cause was not looked
-       into.
+       suites top_ppm_fast and top_ppm_slow (make soak, outside CI) passed
+       in their last run. The cause was not looked into.
 
    * - tput_overlap_mc2_pn945 (make throughput, outside CI)
      - Frames at PN945 with two iterations now finish within the frame
@@ -277,12 +277,23 @@ testbench, synthesis or reasoning.
   four frames were needed. Cover points are reached by
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
-* CI time: in the last clean-clone run of .ci/run, make -j8 test took about
-  32 minutes of wall time (266 passed, 9 listed failures), above the
-  half-hour aim, on a machine that was also running a synthesis job at the
-  start. The longest suites are the acquisition and receiver suites, which
-  run in the simulator's slower form for the concurrent assertions of their
-  checkers, and they finish last.
+* CI time: lint, test, elab, models and mutants need roughly 250
+  CPU-minutes, where the aim is about 70, so that they take about 18
+  minutes on eight cores and under 40 on two. On two cores they would pass
+  the 120-minute limit. The figures were measured on the shared machine at a
+  load average of 60 to 87 (verification plan, section Simulation time):
+  make lint 51 CPU-s, make elab 7, make models @@MODELS@@, make mutants
+  2,181 (803 for the 24 test runs and 1,378 for the eleven equivalence
+  checks, of which the 40-cycle checks of M24 and M26 took 616). make test
+  is estimated at about 200 CPU-minutes, of which the top-level streams take
+  about 175 at 14.5 CPU-s per frame (top_newuser, 145 CPU-s). @@J8@@ About a
+  third of a top-level stream's CPU time is spent in Python, where the
+  cocotbext-apb master waits on every core clock edge while idle and each
+  stream ends with a two-frame ClockCycles wait. The unit suites other than
+  the acquisition and receiver suites still toggle their clocks from Python.
+  The acquisition and receiver suites now run in the fast form (rx 41 CPU-s,
+  acq_pn595 119), and the two 100 ppm tuner soaks run under make soak,
+  outside CI.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each. The small build's
@@ -352,5 +363,5 @@ run by hand on four short top-level tests only), the formal proofs in CI,
 place and route, equivalence checking and gate-level simulation have not been
 run as make targets. The formal proofs under formal/ were run by hand (sby).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
-CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
-make mer run outside CI.
+CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
+make mer and make soak run outside CI.

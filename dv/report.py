@@ -112,7 +112,7 @@ def speed(build, suites):
     fails the table."""
     rule = f"{'=' * 22}  {'=' * 5}  {'=' * 12}  {'=' * 7}  {'=' * 7}  {'=' * 16}"
     print(rule)
-    print(f"{'Suite':<22}  {'Tests':>5}  {'Cycles':>12}  {'Wall s':>7}  {'CPU s':>7}  {'Form':<16}")
+    print(f"{'Suite':<22}  {'Tests':>5}  {'Cycles':>12}  {'Wall s':>7}  {'CPU s':>7}  Form")
     print(rule)
     missing = 0
     images = {}
@@ -136,7 +136,7 @@ def speed(build, suites):
             form = f"compiled, {images[image]}"
         else:
             form = "interpreted"
-        print(f"{suite:<22}  {len(cases):>5}  {cycles:>12,.0f}  {times[0]:>7.0f}  {cpu:>7.0f}  {form:<16}")
+        print(f"{suite:<22}  {len(cases):>5}  {cycles:>12,.0f}  {times[0]:>7.0f}  {cpu:>7.0f}  {form}")
     for image in sorted(images):
         times = step_times(pathlib.Path(build) / "image" / image / "time.txt")
         if times is None:
