@@ -289,7 +289,9 @@ testbench, synthesis or reasoning.
   about 175 at 14.5 CPU-s per frame (top_newuser, 145 CPU-s). @@J8@@ About a
   third of a top-level stream's CPU time is spent in Python, where the
   cocotbext-apb master waits on every core clock edge while idle and each
-  stream ends with a two-frame ClockCycles wait. The unit suites other than
+  stream ends with a two-frame ClockCycles wait. A master that waits for a
+  queued transfer cut top_two_path from 151 to 89 CPU-s in a trial, and was
+  not adopted because the other top-level tests were not run with it. The unit suites other than
   the acquisition and receiver suites still toggle their clocks from Python.
   The acquisition and receiver suites now run in the fast form (rx 41 CPU-s,
   acq_pn595 119), and the two 100 ppm tuner soaks run under make soak,
