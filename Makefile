@@ -37,8 +37,8 @@ lint:
 # ============================================================================
 $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
-# make -j starts the suites in this order, the longest first by the CPU time
-# of the last make speed, and then every suite not named here
+# make -j starts the suites in this order, the longest first (the top-level
+# streams by their frames), and then every suite not named here
 TEST_ORDER := top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
   top_newuser_low tdi top_counters top_tuner_reset top_modes_qam32 \
   top_modes_qam32_reset top_core_reset top_enable top_modes_square top_modes_nr \
