@@ -278,24 +278,27 @@ testbench, synthesis or reasoning.
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
 * CI time: lint, test, elab, models and mutants need roughly 250
-  CPU-minutes, where the aim is about 70, so that they take about 18
-  minutes on eight cores and under 40 on two. On two cores they would pass
-  the 120-minute limit. The figures were measured on the shared machine at a
-  load average of 60 to 87 (verification plan, section Simulation time):
-  make lint 51 CPU-s, make elab 7, make models @@MODELS@@, make mutants
-  2,181 (803 for the 24 test runs and 1,378 for the eleven equivalence
-  checks, of which the 40-cycle checks of M24 and M26 took 616). make test
-  is estimated at about 200 CPU-minutes, of which the top-level streams take
-  about 175 at 14.5 CPU-s per frame (top_newuser, 145 CPU-s). @@J8@@ About a
-  third of a top-level stream's CPU time is spent in Python, where the
-  cocotbext-apb master waits on every core clock edge while idle and each
-  stream ends with a two-frame ClockCycles wait. A master that waits for a
-  queued transfer cut top_two_path from 151 to 89 CPU-s in a trial, and was
-  not adopted because the other top-level tests were not run with it. The unit suites other than
-  the acquisition and receiver suites still toggle their clocks from Python.
-  The acquisition and receiver suites now run in the fast form (rx 41 CPU-s,
-  acq_pn595 119), and the two 100 ppm tuner soaks run under make soak,
-  outside CI.
+  CPU-minutes, where the aim is about 70, so that they take about 18 minutes
+  on eight cores and under 40 on two. On two cores they would pass the
+  120-minute limit. The figures were measured on the shared machine at a
+  load average of 45 to 87 (verification plan, section Simulation time):
+  make lint 51 CPU-s, make elab 7, make models 303 and make mutants 2,181,
+  of which 803 went to the 24 test runs and 1,378 to the eleven equivalence
+  checks (616 in the solvers for the 40-cycle checks of M24 and M26). make
+  test is estimated at about 200 CPU-minutes, of which the top-level streams
+  take about 175 at 14.5 CPU-s per PN420 frame (top_newuser, 145 CPU-s for
+  10 frames). One make -j8 test with SIM_TIMEOUT_SCALE=4 had finished 5 of
+  its 70 suites after 83 minutes, every test passing but the listed
+  top_counters case, and was still running, so its wall time was not
+  measured. About a third of a top-level stream's CPU time is spent in
+  Python, where the cocotbext-apb master waits on every core clock edge
+  while idle and each stream ends with a two-frame ClockCycles wait. A
+  master that waits for a queued transfer cut top_two_path from 151 to 89
+  CPU-s in a trial, and was not adopted because most top-level tests were
+  not run with it. The unit suites other than the acquisition and receiver
+  suites still toggle their clocks from Python. The acquisition and receiver
+  suites now run in the fast form (rx 41 CPU-s, acq_pn595 119), and the two
+  100 ppm tuner soaks run under make soak, outside CI.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each. The small build's
