@@ -287,18 +287,20 @@ testbench, synthesis or reasoning.
   checks (616 in the solvers for the 40-cycle checks of M24 and M26). make
   test is estimated at about 200 CPU-minutes, of which the top-level streams
   take about 175 at 14.5 CPU-s per PN420 frame (top_newuser, 145 CPU-s for
-  10 frames). One make -j8 test with SIM_TIMEOUT_SCALE=4 had finished 5 of
-  its 70 suites after 83 minutes, every test passing but the listed
-  top_counters case, and was still running, so its wall time was not
-  measured. About a third of a top-level stream's CPU time is spent in
-  Python, where the cocotbext-apb master waits on every core clock edge
-  while idle and each stream ends with a two-frame ClockCycles wait. A
-  master that waits for a queued transfer cut top_two_path from 151 to 89
-  CPU-s in a trial, and was not adopted because most top-level tests were
-  not run with it. The unit suites other than the acquisition and receiver
-  suites still toggle their clocks from Python. The acquisition and receiver
-  suites now run in the fast form (rx 41 CPU-s, acq_pn595 119), and the two
-  100 ppm tuner soaks run under make soak, outside CI.
+  10 frames). One make -j8 test with SIM_TIMEOUT_SCALE=4 had finished 10 of
+  its 70 suites after 109 minutes, every test passing but the listed
+  noise_burst_aborts and counters_lock_and_frames, and was still running, so
+  its wall time was not measured. A make -j2 test held to two CPUs by
+  taskset had finished 2 suites after 101 minutes. About a third of a
+  top-level stream's CPU time is spent in Python, where the cocotbext-apb
+  master waits on every core clock edge while idle and each stream ends with
+  a two-frame ClockCycles wait. A master that waits for a queued transfer
+  cut top_two_path from 151 to 89 CPU-s in a trial, and was not adopted
+  because most top-level tests were not run with it. The unit suites other
+  than the acquisition and receiver suites still toggle their clocks from
+  Python. The acquisition and receiver suites now run in the fast form (rx
+  41 CPU-s, acq_pn595 119), and the two 100 ppm tuner soaks run under make
+  soak, outside CI.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each. The small build's
