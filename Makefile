@@ -39,11 +39,11 @@ $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$
 
 # make -j starts the suites in this order, the longest first (the top-level
 # streams by their frames), and then every suite not named here
-TEST_ORDER := top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
+TEST_ORDER := top_lock top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
   top_newuser_low tdi top_counters top_tuner_reset top_modes_qam32 \
   top_modes_qam32_reset top_core_reset top_enable top_modes_square top_modes_nr \
   top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq ldpc \
-  chest_span chest fseq top_stall top_lock top_modechg_m top_small \
+  chest_span chest fseq top_stall top_modechg_m top_small \
   top_echo_modes_pn945 top_realtime top_realtime_limit top acq_events acq \
   acq_pn945 acq_pn595
 TEST_SUITES := $(filter $(SUITES),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(SUITES))

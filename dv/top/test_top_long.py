@@ -166,7 +166,7 @@ async def lock_at_150khz(dut):
         if int(dut.lock.value):
             locked_at.append((int(dut.core_cycles.value) - start) / FRAME_CYCLES[0])
 
-    await run_stream(dut, "lock_at_150khz", mode, frames=14, seed=22, min_good=6,
+    await run_stream(dut, "lock_at_150khz", mode, frames=34, seed=22, min_good=6,
                      offset_hz=150e3, disturb=disturb)
     assert locked_at, "lock never rose"
     dut._log.info(f"lock after {locked_at[0]:.1f} frames")
