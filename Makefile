@@ -39,16 +39,37 @@ lint:
 # ============================================================================
 $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
-test: $(foreach s,$(SUITES),$(BUILD)/sim/$(s)/results.xml)
-	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(SUITES)
+# make -j starts the suites in this order, the longest first (the top-level
+# streams by their frames), and then every suite not named here
+TEST_ORDER := top_lock top_dram_axiram top_sc_pn595_modes top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
+  top_newuser_low top_ts_stopped tdi top_counters top_tuner_reset top_modes_qam32 \
+  top_modes_qam32_reset top_core_reset top_enable top_modes_square top_modes_nr \
+  top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq ldpc \
+  chest_span chest fseq top_stall top_modechg_m top_small \
+  top_echo_modes_pn945 top_realtime top_realtime_limit top acq_events acq \
+  acq_pn945 acq_pn595
+TEST_SUITES := $(filter $(SUITES),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(SUITES))
+
+# Under make test every compiled image is built before the first suite starts,
+# so that the long compiled suites do not wait behind short interpreted ones
+SIM_IMAGES := $(sort $(foreach s,$(SUITES),$($(s)_IMAGE)))
+ifneq ($(filter test all,$(or $(MAKECMDGOALS),all)),)
+$(foreach s,$(SUITES),$(eval $(BUILD)/sim/$(s)/results.xml: | $(SIM_IMAGES:%=$(BUILD)/sim/image/%/Vtop)))
+endif
+
+test: $(foreach s,$(TEST_SUITES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TEST_SUITES)
 
 test-%: $(BUILD)/sim/%/results.xml
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $*
 
-# Speed of every suite from its last results, in cycles of NAME_PERIOD_PS
+# Cycles and CPU seconds of every suite from its last run, in cycles of
+# NAME_PERIOD_PS (2,000 ps where a suite names none)
+SPEED_SUITES ?= $(SUITES)
+
 speed:
 	@$(PYTHON) dv/report.py --speed --build $(BUILD)/sim \
-	  $(foreach s,$(SUITES),$(s)$(if $($(s)_PERIOD_PS),=$($(s)_PERIOD_PS)))
+	  $(foreach s,$(SPEED_SUITES),$(s)=$(or $($(s)_PERIOD_PS),2000)$(if $($(s)_IMAGE),:$($(s)_IMAGE)))
 
 # ============================================================================
 # Models: self-checks of the reference model, and the accuracy bounds
@@ -70,7 +91,7 @@ mer-stages:
 # the equivalence proofs of the rows that no test can see
 # ============================================================================
 MUTANT_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(shell nproc)
 
 mutants:
 	@status=0; \

@@ -334,12 +334,30 @@ testbench, synthesis or reasoning.
   four frames were needed. Cover points are reached by
   construction but not collected. The lead-in frames of the mode streams
   were taken from runs.
-* CI time: in the last clean-clone run of .ci/run, make -j8 test took about
-  32 minutes of wall time (266 passed, 9 listed failures), above the
-  half-hour aim, on a machine that was also running a synthesis job at the
-  start. The longest suites are the acquisition and receiver suites, which
-  run in the simulator's slower form for the concurrent assertions of their
-  checkers, and they finish last.
+* CI time: lint, test, elab, models and mutants need roughly 250
+  CPU-minutes, where the aim is about 70, so that they take about 18 minutes
+  on eight cores and under 40 on two. On two cores they would pass the
+  120-minute limit. The figures were measured on the shared machine at a
+  load average of 45 to 87 (verification plan, section Simulation time):
+  make lint 51 CPU-s, make elab 7, make models 303 and make mutants 2,181,
+  of which 803 went to the 24 test runs and 1,378 to the eleven equivalence
+  checks (616 in the solvers for the 40-cycle checks of M24 and M26). make
+  test is estimated at about 200 CPU-minutes, of which the top-level streams
+  take about 175 at 14.5 CPU-s per PN420 frame (top_newuser, 145 CPU-s for
+  10 frames). One make -j8 test with SIM_TIMEOUT_SCALE=4 had finished 10 of
+  its 70 suites after 109 minutes, every test passing but the listed
+  noise_burst_aborts and counters_lock_and_frames, and was still running, so
+  its wall time was not measured. A make -j2 test held to two CPUs by
+  taskset had finished 2 suites after 101 minutes. About a third of a
+  top-level stream's CPU time is spent in Python, where the cocotbext-apb
+  master waits on every core clock edge while idle and each stream ends with
+  a two-frame ClockCycles wait. A master that waits for a queued transfer
+  cut top_two_path from 151 to 89 CPU-s in a trial, and was not adopted
+  because most top-level tests were not run with it. The unit suites other
+  than the acquisition and receiver suites still toggle their clocks from
+  Python. The acquisition and receiver suites now run in the fast form (rx
+  41 CPU-s, acq_pn595 119), and the two 100 ppm tuner soaks run under make
+  soak, outside CI.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each.
@@ -373,5 +391,5 @@ Place and route, equivalence checking and gate-level simulation have not been
 run as make targets. make formal and make coverage exist and are not yet run
 by CI.
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
-CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
-make mer run outside CI.
+CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
+make mer and make soak run outside CI.
