@@ -10,6 +10,7 @@ import sys
 import time
 
 import numpy as np
+from cocotb import start_soon
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
@@ -221,6 +222,58 @@ class AxiRamDram:
 
 
 # ============================================================================
+# APB master
+# ============================================================================
+class QuietApbMaster(ApbMaster):
+    """The bus loop of cocotbext-apb's master waits on every rising edge while
+    idle, which costs a stream test more CPU time than the design. This one
+    stops the loop three edges after a transfer that left the queue empty, by
+    when the bus is idle again, and starts it with the next transfer."""
+
+    def __init__(self, bus, clock):
+        super().__init__(bus, clock)
+        self._generation = 0
+        self._park(self._generation)
+
+    def _wake(self):
+        self._generation += 1
+        if self._run_coroutine_obj is None:
+            self._run_coroutine_obj = start_soon(self._resume())
+
+    async def _resume(self):
+        await RisingEdge(self.clock)
+        await self._run()
+
+    def _park(self, generation):
+        if generation == self._generation and not self.queue_tx and \
+                self._run_coroutine_obj is not None:
+            self._run_coroutine_obj.cancel()
+            self._run_coroutine_obj = None
+
+    async def _park_later(self, generation):
+        for _ in range(3):
+            await RisingEdge(self.clock)
+        self._park(generation)
+
+    def write_nowait(self, *args, **kwargs):
+        self._wake()
+        return super().write_nowait(*args, **kwargs)
+
+    def read_nowait(self, *args, **kwargs):
+        self._wake()
+        return super().read_nowait(*args, **kwargs)
+
+    async def write(self, *args, **kwargs):
+        await super().write(*args, **kwargs)
+        start_soon(self._park_later(self._generation))
+
+    async def read(self, *args, **kwargs):
+        value = await super().read(*args, **kwargs)
+        start_soon(self._park_later(self._generation))
+        return value
+
+
+# ============================================================================
 # Bench
 # ============================================================================
 class Bench:
@@ -228,7 +281,7 @@ class Bench:
     def __init__(self, dut, axi_stall=0.2, seed=1, ram=None):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb = QuietApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
         dut.dram_seed.value = seed & 0xFFFF_FFFF
         self.ram = ram if ram is not None else SvDram(dut)
