@@ -4,7 +4,7 @@
 
 # A task that has not ended at the limit is stopped and fails
 FORMAL_TIMEOUT ?= 600
-FORMAL_JOBS    ?= 8
+FORMAL_JOBS    ?= $(shell nproc)
 
 .PHONY: formal
 
