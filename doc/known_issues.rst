@@ -327,13 +327,13 @@ testbench, synthesis or reasoning.
   register can preload them. The shared stream configuration writes LDPC
   without RT_ABORT, so every stream test but noise_burst_aborts, the
   real-time suites and the top_newuser suites runs with the real-time abort
-  off. The harness's slowest TS consumer takes one byte in 256 cycles, so a
-  full stop cannot be driven. In the MODEQ_OVF test the restart comes
+  off. In the MODEQ_OVF test the restart comes
   before the deinterleaver's first output, so no packet is checked there. A
   DRAM holding every channel for two frames at M = 2 overran no ring, and
-  four frames were needed. Cover points are reached by
-  construction but not collected. The lead-in frames of the mode streams
-  were taken from runs.
+  four frames were needed. The cover points are collected only by make
+  coverage, and no stream that reaches them is in its default set
+  (verification plan, section Cover points). The lead-in frames of the mode
+  streams were taken from runs.
 * CI time: lint, test, elab, models and mutants need roughly 250
   CPU-minutes, where the aim is about 70, so that they take about 18 minutes
   on eight cores and under 40 on two. On two cores they would pass the
@@ -387,9 +387,9 @@ testbench, synthesis or reasoning.
 Checks not yet run
 ==================
 
-Place and route, equivalence checking and gate-level simulation have not been
-run as make targets. make formal and make coverage exist and are not yet run
-by CI.
+make formal runs in CI. make coverage runs outside CI, because its figure is
+below the 90% target and its streams would pass the CI time budget (see the
+coverage row above).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
 make mer and make soak run outside CI.
