@@ -1,0 +1,70 @@
+# ============================================================================
+# config.mk : layout of one unit on ASAP7
+# ============================================================================
+
+# PNR_UNIT names the unit (ctrl, fring, ...), PNR_NETLIST its synthesized
+# netlist and PNR_DIR this folder. All three are given by make.
+export PLATFORM         = asap7
+export DESIGN_NAME      = dld_$(PNR_UNIT)
+export DESIGN_NICKNAME  = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)/unit.sdc
+
+# ============================================================================
+# Corners
+# ============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Macros
+# ============================================================================
+PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+             fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
+# Floorplan per unit
+# ============================================================================
+# Utilization counts the macros, so the units built mostly of macros get a
+# lower figure to leave room for their halos and the channels between them.
+PNR_UTILIZATION         = 45
+PNR_DENSITY             = 0.60
+fring_UTILIZATION       = 30
+fdi_UTILIZATION         = 30
+tdi_UTILIZATION         = 35
+ldpc_UTILIZATION        = 30
+hdrrm_UTILIZATION       = 35
+chest_UTILIZATION       = 35
+
+export CORE_UTILIZATION  = $(or $($(PNR_UNIT)_UTILIZATION),$(PNR_UTILIZATION))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = $(or $($(PNR_UNIT)_DENSITY),$(PNR_DENSITY))
+
+# ============================================================================
+# Timing repair
+# ============================================================================
+# Hold is repaired with a small margin because the routed parasitics differ
+# from the global-route estimate that the repair sees.
+export HOLD_SLACK_MARGIN  = 10
+export TNS_END_PERCENT    = 100
+
+# ============================================================================
+# Reports
+# ============================================================================
+# The figures of the summary are written by a hook at the end of the final
+# report. The IR drop analysis is left out, since no figure of it is used.
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/figures.tcl
+export PWR_NETS_VOLTAGES     =
+export GND_NETS_VOLTAGES     =

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py : table of the routed units and their checks
+# ============================================================================
+
+import argparse
+import os
+import sys
+
+CORNERS = ("WC", "BC")
+KEYS = (
+    ["cells", "cell_area", "macros", "macro_area", "core_area", "utilization",
+     "nets", "unrouted_nets", "drc_violations"]
+    + [f"{check}_{kind}_{corner}" for corner in CORNERS
+       for check in ("setup", "hold") for kind in ("wns", "tns")]
+)
+COLUMNS = (
+    ("unit", 9), ("cells", 8), ("area", 9), ("macros", 7), ("util", 6),
+    ("setup WC", 14), ("hold WC", 12), ("setup BC", 14), ("hold BC", 12),
+    ("unrouted", 9), ("DRC", 5), ("run s", 7), ("result", 0),
+)
+
+
+def read_figures(path):
+    figures = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if len(words) != 2:
+                raise ValueError(f"{path}:{number}: unparsed line {line.strip()!r}")
+            figures[words[0]] = float(words[1])
+    missing = [key for key in KEYS if key not in figures]
+    if missing:
+        raise ValueError(f"{path}: missing {', '.join(missing)}")
+    return figures
+
+
+def read_number(path):
+    with open(path) as handle:
+        return int(handle.read().strip())
+
+
+def verdict(figures):
+    faults = []
+    if figures["unrouted_nets"] != 0:
+        faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    if figures["drc_violations"] != 0:
+        faults.append(f"{figures['drc_violations']:.0f} DRC violations")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = figures[f"{check}_wns_{corner}"]
+            if slack < 0:
+                faults.append(f"{check} {corner} {slack:.1f} ps")
+    return faults
+
+
+def row(values):
+    return "  ".join(f"{value:<{width}}" if width else str(value)
+                     for value, (_, width) in zip(values, COLUMNS)).rstrip()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--run", nargs="+", required=True)
+    args = parser.parse_args()
+
+    lines = [row([name for name, _ in COLUMNS])]
+    failed = False
+    for unit in args.units:
+        if unit not in args.run:
+            lines.append(row([unit] + ["-"] * 11 + ["not run"]))
+            continue
+        folder = os.path.join(args.build, unit)
+        try:
+            status = read_number(os.path.join(folder, "status"))
+            runtime = read_number(os.path.join(folder, "runtime"))
+            if status != 0:
+                raise ValueError(f"flow exit {status}")
+            figures = read_figures(os.path.join(
+                folder, "reports", "asap7", unit, "base", "figures.txt"))
+        except (OSError, ValueError) as error:
+            failed = True
+            lines.append(row([unit] + ["-"] * 11 + [f"FAIL: {error}"]))
+            continue
+
+        faults = verdict(figures)
+        failed |= bool(faults)
+        timing = [
+            f"{figures[f'{check}_wns_{corner}']:.1f}/{figures[f'{check}_tns_{corner}']:.0f}"
+            for corner in CORNERS for check in ("setup", "hold")
+        ]
+        lines.append(row(
+            [unit, f"{figures['cells']:.0f}", f"{figures['cell_area']:.0f}",
+             f"{figures['macros']:.0f}", f"{figures['utilization']:.3f}"]
+            + timing
+            + [f"{figures['unrouted_nets']:.0f}", f"{figures['drc_violations']:.0f}",
+               str(runtime), "FAIL: " + ", ".join(faults) if faults else "pass"]))
+
+    text = "\n".join(lines) + "\n"
+    out = args.out
+    if failed:
+        out = os.path.splitext(args.out)[0] + ".failed"
+        if os.path.exists(args.out):
+            os.remove(args.out)
+    with open(out, "w") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
+    if failed:
+        print(f"layout checks failed, table left in {out}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
