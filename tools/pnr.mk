@@ -1,0 +1,72 @@
+# ============================================================================
+# pnr.mk : laypnr runs of each unit and their summary
+# ============================================================================
+
+# Included ahead of the Makefile's own rules, so the default goal is put back
+# at the end and stays that of the Makefile.
+PNR_GOAL      := $(.DEFAULT_GOAL)
+
+LAYPNR        ?= $(shell which laypnr)
+PNR_DIR       := $(CURDIR)/pnr
+PNR_BUILD      = $(BUILD)/pnr
+PNR_NETLIST    = $(SYNTH_DIR)/large/dld_top.v
+PNR_CORES     ?= 4
+PNR_TIMEOUT   ?= 5400
+PNR_UNITS     ?= ctrl fring outer fdi demap tdi
+
+# Stages past the unit netlist, up to the final report and netlist. The GDS
+# merge is left out.
+PNR_TARGETS    = $(PNR_RESULTS)/6_final.v $(PNR_LOGS)/6_report.log
+
+.PHONY: pnr
+
+pnr: $(PNR_BUILD)/summary.txt
+
+# One unit: $(PNR_BUILD)/NAME/unit.v cut from the large build's netlist, then
+# the stock flow from floorplan to final report in $(PNR_BUILD)/NAME. The
+# flow's own synthesis stage is skipped by handing make the netlist and SDC
+# as files that are up to date (-o). The exit code and the run time go into
+# status and runtime, so that one unit's failure leaves the others running
+# and the summary reports it. The stock flow's stages are not safe to run in
+# parallel, so it runs with -j1 whatever make -j the units get.
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 gives the virtual clocks of the port delays the
+# latency of the unit's clock tree at every step (align_virtual_clocks
+# -follow).
+define pnr_unit
+$(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
+	@mkdir -p $(PNR_BUILD)/$(1)
+	$(PYTHON) pnr/unit_netlist.py --netlist $(PNR_NETLIST) --top dld_$(1) --out $$@
+
+$(PNR_BUILD)/$(1)/status: PNR_RESULTS = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
+$(PNR_BUILD)/$(1)/status: PNR_LOGS = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base
+$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pnr/figures.tcl
+	@rm -rf $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs \
+	  $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects $$@
+	@mkdir -p $$(PNR_RESULTS)
+	@cp $(PNR_BUILD)/$(1)/unit.v $$(PNR_RESULTS)/1_2_yosys.v
+	@cp pnr/unit.sdc $$(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr $(1)"
+	@start=$$$$(date +%s); \
+	cd $(PNR_BUILD)/$(1) && timeout $(PNR_TIMEOUT) $(MAKE) -j1 --no-print-directory \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/config.mk \
+	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_NETLIST=$$(PNR_RESULTS)/1_2_yosys.v \
+	  WORK_HOME=$(abspath $(PNR_BUILD))/$(1) OPENROAD_EXE=$(LAYPNR) \
+	  NUM_CORES=$(PNR_CORES) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+	  -o $$(PNR_RESULTS)/1_2_yosys.v -o $$(PNR_RESULTS)/1_2_yosys.sdc \
+	  $$(PNR_TARGETS) > flow.log 2>&1; \
+	status=$$$$?; cd $(CURDIR); \
+	echo $$$$(( $$$$(date +%s) - start )) > $(PNR_BUILD)/$(1)/runtime; \
+	echo $$$$status > $$@; \
+	if [ $$$$status -ne 0 ]; then echo "pnr $(1) failed with $$$$status, see $(PNR_BUILD)/$(1)/flow.log"; fi
+endef
+
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
+
+# Every unit named, whether it ran or not, so that the table lists them all
+PNR_ALL_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
+
+$(PNR_BUILD)/summary.txt: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/status) pnr/summary.py
+	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) --out $@ \
+	  --units $(PNR_ALL_UNITS) --run $(PNR_UNITS)
+
+.DEFAULT_GOAL := $(PNR_GOAL)
