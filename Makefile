@@ -11,6 +11,8 @@ SMALL_F := rtl/dld_small.f
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
 include model/model.mk
 
 SUITES :=
