@@ -13,6 +13,7 @@ include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/gate.mk
+include tools/eq.mk
 include model/model.mk
 
 SUITES :=
