@@ -29,9 +29,10 @@ pnr: $(PNR_BUILD)/summary.txt
 # status and runtime, so that one unit's failure leaves the others running
 # and the summary reports it. The stock flow's stages are not safe to run in
 # parallel, so it runs with -j1 whatever make -j the units get.
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 gives the virtual clocks of the port delays the
-# latency of the unit's clock tree at every step (align_virtual_clocks
-# -follow).
+# The hook of the flow's first stage gives the virtual clocks of the port
+# delays the latency of the unit's clock tree at every later step. The
+# setting is kept in the database, and the flow variable alone was not seen
+# to take effect through the stock flow.
 define pnr_unit
 $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 	@mkdir -p $(PNR_BUILD)/$(1)
@@ -39,7 +40,7 @@ $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 
 $(PNR_BUILD)/$(1)/status: PNR_RESULTS = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 $(PNR_BUILD)/$(1)/status: PNR_LOGS = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base
-$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pnr/figures.tcl
+$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pnr/figures.tcl tools/pnr_hook.tcl
 	@rm -rf $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs \
 	  $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects $$@
 	@mkdir -p $$(PNR_RESULTS)
@@ -51,7 +52,7 @@ $(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pn
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/config.mk \
 	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_NETLIST=$$(PNR_RESULTS)/1_2_yosys.v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$(1) OPENROAD_EXE=$(LAYPNR) \
-	  NUM_CORES=$(PNR_CORES) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+	  NUM_CORES=$(PNR_CORES) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_hook.tcl \
 	  -o $$(PNR_RESULTS)/1_2_yosys.v -o $$(PNR_RESULTS)/1_2_yosys.sdc \
 	  $$(PNR_TARGETS) > flow.log 2>&1; \
 	status=$$$$?; cd $(CURDIR); \
