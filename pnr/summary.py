@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import sys
 
 CORNERS = ("WC", "BC")
@@ -35,6 +36,25 @@ def read_figures(path):
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
     return figures
+
+
+def partial_figures(folder, unit):
+    """Router violations and global-route slack of a run without a final report."""
+    notes = []
+    reports = os.path.join(folder, "reports", "asap7", unit, "base")
+    drc_path = os.path.join(reports, "5_route_drc.rpt")
+    route_log = os.path.join(folder, "logs", "asap7", unit, "base", "5_2_route.log")
+    if os.path.exists(route_log) and os.path.exists(drc_path):
+        with open(drc_path) as handle:
+            count = len(re.findall(r"^\s*violation type:", handle.read(), re.M))
+        notes.append(f"router left {count} violations")
+    route_path = os.path.join(reports, "5_global_route.rpt")
+    if os.path.exists(route_path):
+        with open(route_path) as handle:
+            match = re.search(r"^worst slack max (-?[0-9.]+)", handle.read(), re.M)
+        if match:
+            notes.append(f"setup WNS {float(match.group(1)):.1f} ps after global route")
+    return notes
 
 
 def read_number(path):
@@ -76,6 +96,7 @@ def main():
             lines.append(row([unit] + ["-"] * 11 + ["not run"]))
             continue
         folder = os.path.join(args.build, unit)
+        runtime = "-"
         try:
             status = read_number(os.path.join(folder, "status"))
             runtime = read_number(os.path.join(folder, "runtime"))
@@ -85,7 +106,8 @@ def main():
                 folder, "reports", "asap7", unit, "base", "figures.txt"))
         except (OSError, ValueError) as error:
             failed = True
-            lines.append(row([unit] + ["-"] * 11 + [f"FAIL: {error}"]))
+            notes = "; ".join([str(error)] + partial_figures(folder, unit))
+            lines.append(row([unit] + ["-"] * 10 + [str(runtime), f"FAIL: {notes}"]))
             continue
 
         faults = verdict(figures)
