@@ -152,6 +152,36 @@ listed in the table below.
      - The successive-cancellation sweeps take K + 1 passes of K + 9 cycles
        for K candidates, so beyond about 85 candidates the step exceeds
        its budget.
+   * - Netlist leaves reset with every control output known
+     - 10 of 13 known in every cycle, ts_start, ts_error and m_axi_wlast
+       unknown in all 2,020 checked cycles (make gate-reset)
+     - The three are fields of the words at the head of the outer
+       decoder's output FIFO and the deinterleaver's write data FIFO, which
+       have no reset. Their valid outputs are low and known. Gating the
+       three with their valid, or resetting the head words, would close it.
+   * - Netlist passes one top-level test
+     - Not run
+     - The netlist simulates at about 25 core cycles per second with the
+       front end busy (make gate-rate), so the shortest stream test of 2.7
+       million cycles would take about 30 hours. The harness also binds
+       recorders to internal signals that the netlist does not keep.
+   * - Every unit routed with no router violation and no negative setup or
+       hold slack at the slow and fast corners
+     - ctrl, outer, demap and frontend pass at both corners (make pnr).
+       fdi, fring, tdi and hdrrm leave 1,239 to 5,380 router violations
+       and fring a setup slack of -719.6 ps after global route. acq, chest, xform and ldpc had not finished.
+     - The router's violations gather at the pin edges of the fakeregfile
+       macros, and a wider halo did not cure them on fdi. fring's worst
+       path is a write-slot select net of 291 loads. The synthesis
+       document, section 6, gives every unit's figures.
+   * - Each routed netlist proved equal to its RTL
+     - ctrl, outer, demap and frontend are proved equal to their
+       synthesized modules (make pnr-eq). The synthesized netlist against
+       the RTL of dld_top gave no answer within 2,400 s.
+     - Synthesis adds ports to the unit modules, so a unit netlist cannot be
+       proved against its RTL alone, and the whole-design proof needs more
+       processor time than the shared machine gave it (377 s in 2,400 s).
+       The proof of a routed unit against its RTL is therefore incomplete.
 
 Features not built
 ==================
@@ -348,9 +378,11 @@ Checks not yet run
 ==================
 
 Line and branch coverage (make coverage builds one suite in Verilator and was
-run by hand on four short top-level tests only), the formal proofs in CI,
-place and route, equivalence checking and gate-level simulation have not been
-run as make targets. The formal proofs under formal/ were run by hand (sby).
+run by hand on four short top-level tests only) and the formal proofs in CI
+have not been run as make targets. Place and route, equivalence checking and
+the netlist reset test run outside CI (make pnr, make pnr-eq, make
+gate-reset), and the units and checks they leave out are listed in the
+synthesis document, section 6. The formal proofs under formal/ were run by hand (sby).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
 make mer run outside CI.

@@ -627,8 +627,8 @@ The figures have the following limits, each of which stays open.
 
 * The slacks are taken before buffering and sizing by the router. The
   synthesis tool's own estimate with layout repair gives +51.0 ps (large) and
-  +49.0 ps (small) on the core clock, but no placed and routed run exists
-  yet.
+  +49.0 ps (small) on the core clock. The units laid out so far are given in
+  section 6.
 * Recovery and removal checks on the asynchronous resets are not meaningful
   here, because the reset nets drive 52,576 flops with asynchronous reset
   in the large build, unbuffered until the router builds their trees.
@@ -640,3 +640,323 @@ The figures have the following limits, each of which stays open.
   macros used in layout.
 * 210 macro instances are more than a floorplan of this block can place
   well. Section 4.3 gives what fewer macros would need.
+
+Layout
+======
+
+Flow
+----
+
+The large build is far past 40,000 cells, so ``make pnr`` lays it out unit
+by unit. Each unit module is cut from the netlist of the large build that
+``make synth`` writes, with the unit tops kept as modules, and the stock
+OpenROAD-flow-scripts take it from floorplan to the final report on ASAP7.
+All units share one flow configuration (pnr/config.mk) and one SDC
+(pnr/unit.sdc). make gives each run the unit's name, from which the
+configuration picks the unit's module and its floorplan values. The flow's
+own synthesis stage is skipped, and the GDS merge is not run. The router and
+its make include are named in tools/README.rst.
+
+The settings common to every unit are given in the table below.
+
+==========================  ==============================================
+Setting                     Value
+==========================  ==============================================
+Platform                    asap7, RVT cells
+Corners                     WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
+                            25 C), NLDM libraries
+Macros                      fakeram7 and fakeregfile LEF and Liberty files
+                            of the platform, one Liberty file for both
+                            corners
+Macro halo                  2 um on each side (MACRO_PLACE_HALO)
+Core utilization            45%, and 30% to 35% for the units built mostly
+                            of macros (fring, fdi, tdi, ldpc, hdrrm, chest)
+Placement density           0.60
+Hold repair margin          10 ps
+==========================  ==============================================
+
+The constraints of a unit are those of dld_top applied to the unit's own
+ports, as the table below gives. A unit's neighbours in dld_top sit on the
+same clock tree, so the port delays are taken from virtual clocks that the
+router gives the latency of the unit's tree at each step. Without this the
+minimum delays were timed against the ideal edge at the clock port, and hold
+repair padded the reset and data inputs of the frame ring by several hundred
+picoseconds, which broke their setup and recovery checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 34
+
+   * - Ports
+     - Clock
+     - Delay max / min (ps)
+     - Notes
+   * - clk
+     - core_clk
+     - period 1,653
+     - 604.8 MHz
+   * - adc_clk (front end only)
+     - adc_clk
+     - period 33,069
+     - 30.24 MHz, asynchronous to core_clk
+   * - every other input, rst_n included
+     - core_vclk
+     - 330 / 50
+     - BUFx2 drive. The core reset comes from the synchronizer of dld_top,
+       so its recovery and removal are timed
+   * - all outputs
+     - core_vclk
+     - 330 / 50
+     - 4 fF load
+   * - adc_valid, adc_i, adc_q
+     - adc_vclk
+     - 6,600 / 1,000
+     - BUFx2 drive
+   * - adc_rst_n
+     - adc_vclk
+     - 6,600 / 1,000
+     - false path, released by the front end's synchronizer
+
+Checks
+------
+
+``make pnr`` fails when the flow of a unit fails or times out, when a figure
+of the table below cannot be read, or when a unit has an unrouted net, a
+violation left by the router, or a negative setup or hold slack at either
+corner. A net with two pins or more and no wire counts as unrouted, and the
+violations are those of the router's last report. The slacks are the worst
+and total negative slacks of each corner on the extracted parasitics of the
+routed layout. The table is written to BUILD/pnr/summary.txt, or to
+summary.failed when a check fails. The units are chosen by PNR_UNITS.
+
+Results
+-------
+
+The units were run on a shared machine under heavy load, so the run times
+are wall-clock times that say more of the load than of the flow. The units
+that passed every check are given in the table below. Area is the
+standard-cell area without fillers and taps, utilization counts the macros,
+and each slack is the worst and total negative slack of one corner in ps.
+Both corners time the core clock, and the front end's figures also hold its
+tuner clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Util.
+     - Setup WC WNS / TNS
+     - Hold WC WNS / TNS
+     - Setup BC WNS / TNS
+     - Hold BC WNS / TNS
+     - Unrouted
+     - DRC
+     - Run (s)
+   * - ctrl
+     - 4,966
+     - 684
+     - 0
+     - 0.503
+     - 303.6 / 0
+     - 28.7 / 0
+     - 809.1 / 0
+     - 29.8 / 0
+     - 0
+     - 0
+     - 534
+   * - outer
+     - 16,360
+     - 2,414
+     - 5
+     - 0.464
+     - 560.6 / 0
+     - 53.3 / 0
+     - 742.3 / 0
+     - 29.1 / 0
+     - 0
+     - 0
+     - 964
+   * - demap
+     - 33,256
+     - 4,777
+     - 0
+     - 0.467
+     - 194.0 / 0
+     - 40.4 / 0
+     - 693.2 / 0
+     - 29.3 / 0
+     - 0
+     - 0
+     - 1,251
+   * - frontend
+     - 31,827
+     - 5,253
+     - 0
+     - 0.471
+     - 216.6 / 0
+     - 61.6 / 0
+     - 743.7 / 0
+     - 28.1 / 0
+     - 0
+     - 0
+     - 1,334
+
+All figures were measured by make pnr. The units that did not pass are
+given in the table below, with the best figures their runs left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 62 14 14
+
+   * - Unit
+     - Result
+     - Setup WNS after global route (ps)
+     - Run (s)
+   * - fdi
+     - The router left 1,538 violations, and extraction refused the layout
+       for its shorts, so the final report was not written.
+     - 526.8
+     - 1,010
+   * - fring
+     - The router left 5,380 violations, and extraction refused the layout.
+       The worst setup path starts at a write-slot register whose select
+       net reaches 291 loads across the 36 macros.
+     - -719.6
+     - 1,569
+   * - tdi
+     - The router left 1,768 violations and unrouted nets, and the flow
+       stopped.
+     - 184.3
+     - 1,973
+   * - hdrrm
+     - The router left 1,239 violations, and extraction refused the layout.
+     - 181.5
+     - 2,043
+   * - eq
+     - The router left 401 violations, and extraction refused the layout.
+     - 246.1
+     - 2,067
+
+Every violation count above is the router's own, and every unit that
+fails holds fakeregfile macros. outer routes clean with five fakeram7
+macros and no register file. The violations gather at the pin edges of the
+register files, whose pins sit at three M4 tracks apart, and the router
+reports that violations at obstructions and pins cannot be moved. A trial
+run of fdi outside make pnr with a 5 um halo left 1,421 violations, so the
+halo alone does not cure them. What the register files need (orientation,
+spacing of their pin edges, or a change of their pin layer) was not found.
+
+Units not run
+-------------
+
+The units acq, chest, xform and ldpc were started last, with a time-out of
+35 minutes for acq, xform and ldpc, and had not finished when the figures
+above were taken. They are not reported here. The small build was not laid
+out, and dld_top was not laid out as a whole, so the paths between units are
+timed only against the port delays of section 6.1.
+
+Equivalence
+-----------
+
+Synthesis adds ports to the unit modules of the netlist (for example a
+shared tie-high net and inverted copies of a unit's own outputs fed back to
+it) and prunes unused bits, so a unit netlist is not a stand-alone copy of
+its RTL and cannot be proved against it alone. The proof is therefore made
+in two steps. ``make pnr-eq`` proves each routed unit (6_final.v) equal to
+its module in the synthesized netlist, register by register, with the macros
+compared at their pins. ``make synth-eq`` proves the synthesized netlist of
+dld_top equal to the RTL of dld_top, with the macros as boxes. Only the two
+steps together prove a routed unit equal to its RTL.
+
+The results are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Proof
+     - Result
+     - Run (s)
+     - Measured by
+   * - ctrl, routed against synthesized
+     - equivalent, register by register
+     - 12
+     - make pnr-eq
+   * - outer, routed against synthesized
+     - equivalent, register by register, 5 macros at their pins
+     - 31
+     - make pnr-eq
+   * - demap, routed against synthesized
+     - equivalent, register by register
+     - 29
+     - make pnr-eq
+   * - frontend, routed against synthesized
+     - equivalent, register by register, both clocks
+     - 34
+     - make pnr-eq
+   * - dld_top, synthesized against RTL
+     - no answer within the 2,400 s budget
+     - 2,403
+     - the job of make synth-eq
+
+The proof of dld_top compares 319 outputs and 27,629 macro pins over
+105,580 registers of the RTL and 98,421 of the netlist, with the two clocks
+and control_rule off, so glitches and clock crossings are not checked. The
+run in the table was made with the job that make synth-eq writes, with the
+routed ctrl in place of its module, and used 377 s of processor time in its
+2,400 s on the shared machine before the budget ran out. The units that did
+not route have no routed netlist to prove.
+
+Netlist simulation
+------------------
+
+The netlist of the large build (BUILD/synth/large/dld_top.v) runs in the
+simulator from X, with the platform's cell models without their specify
+blocks and the team's models of the macros. The testbench
+(dv/gate/dld_gate_reset_tb.sv) holds both resets for 64 core cycles,
+releases the tuner reset and, four tuner cycles later, the core reset, and from four core cycles later
+checks the 13 control outputs of dld_top at every falling clock edge for
+2,000 cycles and through a read of the ID register. ``make gate-reset`` fails
+when any of them is unknown in any checked cycle.
+
+The result of the last run is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Outputs
+     - Cycles unknown
+     - Measured by
+   * - lock, irq, ts_valid, pready, pslverr, m_axi_awvalid, m_axi_wvalid,
+       m_axi_bready, m_axi_arvalid, m_axi_rready
+     - 0 of 2,020
+     - make gate-reset
+   * - ts_start, ts_error
+     - 2,020 of 2,020
+     - make gate-reset
+   * - m_axi_wlast
+     - 2,020 of 2,020
+     - make gate-reset
+
+The ID register reads 0x444c4430 with pslverr low. ts_start and ts_error
+are fields of the word at the head of the outer decoder's output FIFO, and
+m_axi_wlast is a bit of the word at the head of the deinterleaver's write
+data FIFO. The FIFO words have no reset, so the three outputs stay unknown
+until the first word is written, while ts_valid and m_axi_wvalid are low.
+make gate-reset therefore fails. The run took 30 s.
+
+``make gate-rate`` runs the same testbench with the receiver enabled and
+random tuner samples for 20,000 further core cycles, which keeps the front
+end and the header search busy. It took 820 s for 22,024 cycles, about 25
+core cycles per second on the shared machine, and the three outputs above
+stayed unknown throughout. The shortest top-level stream test
+(decode_mc_16qam_pn420, 8 PN420 frames of 336,000 cycles) needs at least
+2.7 million cycles, about 30 hours at that rate, and more with the decoder
+busy. The top-level harness also binds its stream recorders to internal
+signals of dld_top that the netlist does not keep. No top-level test was
+run on the netlist.
