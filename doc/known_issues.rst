@@ -167,9 +167,11 @@ listed in the table below.
        recorders to internal signals that the netlist does not keep.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
-     - ctrl, outer, demap and frontend pass at both corners (make pnr).
-       fdi, fring, tdi and hdrrm leave 1,239 to 5,380 router violations
-       and fring a setup slack of -719.6 ps after global route. acq, chest, xform and ldpc had not finished.
+     - ctrl, outer, demap, frontend and xform pass at both corners (make
+       pnr).
+       acq, chest, eq, fdi, fring, hdrrm and tdi leave 360 to 5,380 router
+       violations, and fring a setup slack of -719.6 ps after global route.
+       ldpc had not finished.
      - The router's violations gather at the pin edges of the fakeregfile
        macros, and a wider halo did not cure them on fdi. fring's worst
        path is a write-slot select net of 291 loads. The synthesis

@@ -804,6 +804,18 @@ tuner clock.
      - 0
      - 0
      - 1,334
+   * - xform
+     - 73,975
+     - 11,090
+     - 16
+     - 0.463
+     - 192.5 / 0
+     - 47.3 / 0
+     - 728.8 / 0
+     - 17.5 / 0
+     - 0
+     - 0
+     - 839
 
 All figures were measured by make pnr. The units that did not pass are
 given in the table below, with the best figures their runs left.
@@ -840,10 +852,19 @@ given in the table below, with the best figures their runs left.
      - The router left 401 violations, and extraction refused the layout.
      - 246.1
      - 2,067
+   * - chest
+     - The router left 3,322 violations, and extraction refused the layout.
+     - 203.0
+     - 2,169
+   * - acq
+     - The router left 360 violations, and extraction refused the layout.
+     - 171.7
+     - 899
 
-Every violation count above is the router's own, and every unit that
-fails holds fakeregfile macros. outer routes clean with five fakeram7
-macros and no register file. The violations gather at the pin edges of the
+Every violation count above is the router's own. Every unit that fails
+holds six or more fakeregfile macros, while outer, with five fakeram7
+macros, and xform, with fifteen fakeram7 macros and one register file,
+route clean. The violations gather at the pin edges of the
 register files, whose pins sit at three M4 tracks apart, and the router
 reports that violations at obstructions and pins cannot be moved. A trial
 run of fdi outside make pnr with a 5 um halo left 1,421 violations, so the
@@ -854,8 +875,8 @@ Units not run
 -------------
 
 The units acq, chest, xform and ldpc were started last, with a time-out of
-35 minutes for acq, xform and ldpc, and had not finished when the figures
-above were taken. They are not reported here. The small build was not laid
+35 minutes for acq, xform and ldpc. ldpc had not finished when the figures
+above were taken and is not reported here. The small build was not laid
 out, and dld_top was not laid out as a whole, so the paths between units are
 timed only against the port delays of section 6.1.
 
