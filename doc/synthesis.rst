@@ -862,7 +862,7 @@ given in the table below, with the best figures their runs left.
      - 899
 
 Every violation count above is the router's own. Every unit that fails
-holds six or more fakeregfile macros, while outer, with five fakeram7
+holds three or more fakeregfile macros, while outer, with five fakeram7
 macros, and xform, with fifteen fakeram7 macros and one register file,
 route clean. The violations gather at the pin edges of the
 register files, whose pins sit at three M4 tracks apart, and the router
