@@ -177,7 +177,7 @@ listed in the table below.
        path is a write-slot select net of 291 loads. The synthesis
        document, section 6, gives every unit's figures.
    * - Each routed netlist proved equal to its RTL
-     - ctrl, outer, demap and frontend are proved equal to their
+     - ctrl, outer, demap, frontend and xform are proved equal to their
        synthesized modules (make pnr-eq). The synthesized netlist against
        the RTL of dld_top gave no answer within 2,400 s.
      - Synthesis adds ports to the unit modules, so a unit netlist cannot be

@@ -919,6 +919,10 @@ The results are given in the table below.
      - equivalent, register by register, both clocks
      - 34
      - make pnr-eq
+   * - xform, routed against synthesized
+     - equivalent, register by register, 16 macros at their pins
+     - 12
+     - make pnr-eq
    * - dld_top, synthesized against RTL
      - no answer within the 2,400 s budget
      - 2,403
