@@ -383,8 +383,8 @@ Line and branch coverage (make coverage builds one suite in Verilator and was
 run by hand on four short top-level tests only) and the formal proofs in CI
 have not been run as make targets. Place and route, equivalence checking and
 the netlist reset test run outside CI (make pnr, make pnr-eq, make
-gate-reset), and the units and checks they leave out are listed in the
-synthesis document, section 6. The formal proofs under formal/ were run by hand (sby).
+synth-eq, make gate-reset), and the units and checks they leave out are
+listed in the synthesis document, section 6. The formal proofs under formal/ were run by hand (sby).
 The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock and
 make mer run outside CI.
