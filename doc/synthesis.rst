@@ -727,7 +727,8 @@ corner. A net with two pins or more and no wire counts as unrouted, and the
 violations are those of the router's last report. The slacks are the worst
 and total negative slacks of each corner on the extracted parasitics of the
 routed layout. The table is written to BUILD/pnr/summary.txt, or to
-summary.failed when a check fails. The units are chosen by PNR_UNITS.
+summary.failed when a check fails. The units are chosen by PNR_UNITS, by
+default ctrl, fring, outer, fdi, demap and tdi.
 
 Results
 -------
