@@ -172,9 +172,10 @@ listed in the table below.
        acq, chest, eq, fdi, fring, hdrrm and tdi leave 360 to 5,380 router
        violations, and fring a setup slack of -719.6 ps after global route.
        ldpc had not finished.
-     - The router's violations gather at the pin edges of the fakeregfile
-       macros, and a wider halo did not cure them on fdi. fring's worst
-       path is a write-slot select net of 291 loads. The synthesis
+     - Every failing unit holds three or more fakeregfile macros. In fdi,
+       the one examined, the violations gather at their pin edges, and a
+       wider halo did not cure them. fring's worst path after clock tree
+       synthesis passed a write-slot select net of 291 loads. The synthesis
        document, section 6, gives every unit's figures.
    * - Each routed netlist proved equal to its RTL
      - ctrl, outer, demap, frontend and xform are proved equal to their

@@ -836,8 +836,8 @@ given in the table below, with the best figures their runs left.
      - 1,010
    * - fring
      - The router left 5,380 violations, and extraction refused the layout.
-       The worst setup path starts at a write-slot register whose select
-       net reaches 291 loads across the 36 macros.
+       After clock tree synthesis the worst setup path passed a write-slot
+       select net of 291 loads.
      - -719.6
      - 1,569
    * - tdi
@@ -865,9 +865,10 @@ given in the table below, with the best figures their runs left.
 Every violation count above is the router's own. Every unit that fails
 holds three or more fakeregfile macros, while outer, with five fakeram7
 macros, and xform, with fifteen fakeram7 macros and one register file,
-route clean. The violations gather at the pin edges of the
-register files, whose pins sit at three M4 tracks apart, and the router
-reports that violations at obstructions and pins cannot be moved. A trial
+route clean. In fdi, the one unit examined, the violations gather at the
+pin edges of the register files, whose pins sit three M4 tracks apart, and
+the router reports that violations at obstructions and pins cannot be
+moved. A trial
 run of fdi outside make pnr with a 5 um halo left 1,421 violations, so the
 halo alone does not cure them. What the register files need (orientation,
 spacing of their pin edges, or a change of their pin layer) was not found.
