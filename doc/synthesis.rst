@@ -868,9 +868,8 @@ macros, and xform, with fifteen fakeram7 macros and one register file,
 route clean. In fdi, the one unit examined, the violations gather at the
 pin edges of the register files, whose pins sit three M4 tracks apart, and
 the router reports that violations at obstructions and pins cannot be
-moved. A trial
-run of fdi outside make pnr with a 5 um halo left 1,421 violations, so the
-halo alone does not cure them. What the register files need (orientation,
+moved. A trial run of fdi outside make pnr with a 5 um halo left 1,421
+violations, so the halo alone does not cure them. What the register files need (orientation,
 spacing of their pin edges, or a change of their pin layer) was not found.
 
 Units not run
