@@ -169,9 +169,9 @@ listed in the table below.
        hold slack at the slow and fast corners
      - ctrl, outer, demap, frontend and xform pass at both corners (make
        pnr).
-       acq, chest, eq, fdi, fring, hdrrm and tdi leave 360 to 5,380 router
-       violations, and fring a setup slack of -719.6 ps after global route.
-       ldpc had not finished.
+       acq, chest, eq, fdi, fring, hdrrm, ldpc and tdi leave 360 to 5,380
+       router violations (ldpc and tdi also unrouted nets), and fring a
+       setup slack of -719.6 ps after global route.
      - Every failing unit holds three or more fakeregfile macros. In fdi,
        the one examined, the violations gather at their pin edges, and a
        wider halo did not cure them. fring's worst path after clock tree

@@ -861,6 +861,11 @@ given in the table below, with the best figures their runs left.
      - The router left 360 violations, and extraction refused the layout.
      - 171.7
      - 899
+   * - ldpc
+     - The router left 3,995 violations and unrouted nets, and the flow
+       stopped.
+     - 131.1
+     - 1,206
 
 Every violation count above is the router's own. Every unit that fails
 holds three or more fakeregfile macros, while outer, with five fakeram7
@@ -875,11 +880,10 @@ spacing of their pin edges, or a change of their pin layer) was not found.
 Units not run
 -------------
 
-The units acq, chest, xform and ldpc were started last, with a time-out of
-35 minutes for acq, xform and ldpc. ldpc had not finished when the figures
-above were taken and is not reported here. The small build was not laid
-out, and dld_top was not laid out as a whole, so the paths between units are
-timed only against the port delays of section 6.1.
+Every unit of the large build was run. The small build was not laid out,
+and dld_top was not laid out as a whole, so the paths between units are
+timed only against the port delays of section 6.1. The GDS merge and any
+sign-off check beyond the router's own were not run.
 
 Equivalence
 -----------
