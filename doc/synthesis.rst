@@ -880,7 +880,9 @@ spacing of their pin edges, or a change of their pin layer) was not found.
 Units not run
 -------------
 
-Every unit of the large build was run. The small build was not laid out,
+Every unit of the large build was run, acq, xform and ldpc with a time-out
+of 35 minutes (PNR_TIMEOUT=2100), which none of them reached. The small
+build was not laid out,
 and dld_top was not laid out as a whole, so the paths between units are
 timed only against the port delays of section 6.1. The GDS merge and any
 sign-off check beyond the router's own were not run.
