@@ -333,6 +333,14 @@ testbench, synthesis or reasoning.
   the wrappers rely on it; the platform's timing models do not specify it.
   Synthesis reads no macro timing, so paths to and from the macro pins are
   not timed.
+* Layout corners: the fast-corner library has no group for the A-to-Y arc
+  of the XOR2 and XNOR2 cells (x1 and x2) that the slow one has, and the
+  timer passes it by, as every make pnr log warns. Whether this leaves
+  hold paths through those cells untimed at the fast corner was not
+  examined. The macros have one Liberty file for both corners.
+* Layout budgets: each unit is laid out against port delays of a fifth of
+  the period on each side, and dld_top was not laid out whole, so the paths
+  between units are not timed in layout.
 * Formal: the deinterleaver's cover_b4 proof reached its cover at step 58 of
   64 and did not finish writing its trace within 30 minutes.
 
