@@ -180,11 +180,12 @@ listed in the table below.
    * - Each routed netlist proved equal to its RTL
      - ctrl, outer, demap, frontend and xform are proved equal to their
        synthesized modules (make pnr-eq). The synthesized netlist against
-       the RTL of dld_top gave no answer within 2,400 s.
+       the RTL of dld_top gave no answer (make synth-eq).
      - Synthesis adds ports to the unit modules, so a unit netlist cannot be
-       proved against its RTL alone, and the whole-design proof needs more
-       processor time than the shared machine gave it (377 s in 2,400 s).
-       The proof of a routed unit against its RTL is therefore incomplete.
+       proved against its RTL alone. The whole-design proof found no relation
+       between the registers in 1,893 s, and eqcheck asks for the resets to
+       be named in its job, which the job does not do yet. The proof of a
+       routed unit against its RTL is therefore incomplete.
 
 Features not built
 ==================

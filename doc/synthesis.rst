@@ -933,15 +933,23 @@ The results are given in the table below.
    * - dld_top, synthesized against RTL
      - no answer within the 2,400 s budget
      - 2,403
-     - the job of make synth-eq
+     - the job of make synth-eq, run by hand
+   * - dld_top, synthesized against RTL
+     - no answer: no relation between the registers was found
+     - 1,893
+     - make synth-eq
 
 The proof of dld_top compares 319 outputs and 27,629 macro pins over
 105,580 registers of the RTL and 98,421 of the netlist, with the two clocks
 and control_rule off, so glitches and clock crossings are not checked. The
 run in the table was made with the job that make synth-eq writes, with the
 routed ctrl in place of its module, and used 377 s of processor time in its
-2,400 s on the shared machine before the budget ran out. The units that did
-not route have no routed netlist to prove.
+2,400 s on the shared machine before the budget ran out. The run of make
+synth-eq used 1,568 s of processor time and ended without an answer. eqcheck
+asks there for the resets (rst_n and adc_rst_n low) to be named in the job,
+because without them the netlist may start in a state that the RTL lacks.
+The job does not yet name them. The units that did not route have no routed
+netlist to prove.
 
 Netlist simulation
 ------------------
