@@ -11,6 +11,9 @@ SMALL_F := rtl/dld_small.f
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
+include tools/eq.mk
 include model/model.mk
 
 SUITES :=

@@ -154,6 +154,40 @@ listed in the table below.
        whose own suite was in the merge reached 91.8% of its lines or more,
        and the figure of the whole default set, its CPU time, and the lines
        it still misses have not been measured.
+   * - Netlist leaves reset with every control output known
+     - 10 of 13 known in every cycle, ts_start, ts_error and m_axi_wlast
+       unknown in all 2,020 checked cycles (make gate-reset)
+     - The three are fields of the words at the head of the outer
+       decoder's output FIFO and the deinterleaver's write data FIFO, which
+       have no reset. Their valid outputs are low and known. Gating the
+       three with their valid, or resetting the head words, would close it.
+   * - Netlist passes one top-level test
+     - Not run
+     - The netlist simulates at about 25 core cycles per second with the
+       front end busy (make gate-rate), so the shortest stream test of 2.7
+       million cycles would take about 30 hours. The harness also binds
+       recorders to internal signals that the netlist does not keep.
+   * - Every unit routed with no router violation and no negative setup or
+       hold slack at the slow and fast corners
+     - ctrl, outer, demap, frontend and xform pass at both corners (make
+       pnr).
+       acq, chest, eq, fdi, fring, hdrrm, ldpc and tdi leave 360 to 5,380
+       router violations (ldpc and tdi also unrouted nets), and fring a
+       setup slack of -719.6 ps after global route.
+     - Every failing unit holds three or more fakeregfile macros. In fdi,
+       the one examined, the violations gather at their pin edges, and a
+       wider halo did not cure them. fring's worst path after clock tree
+       synthesis passed a write-slot select net of 291 loads. The synthesis
+       document, section 6, gives every unit's figures.
+   * - Each routed netlist proved equal to its RTL
+     - ctrl, outer, demap, frontend and xform are proved equal to their
+       synthesized modules (make pnr-eq). The synthesized netlist against
+       the RTL of dld_top gave no answer (make synth-eq).
+     - Synthesis adds ports to the unit modules, so a unit netlist cannot be
+       proved against its RTL alone. The whole-design proof found no relation
+       between the registers in 1,893 s, and eqcheck asks for the resets to
+       be named in its job, which the job does not do yet. The proof of a
+       routed unit against its RTL is therefore incomplete.
 
 Features not built
 ==================
@@ -373,6 +407,14 @@ testbench, synthesis or reasoning.
   the next read, which the synthesis specification states as a requirement
   on the macros because their Liberty models do not. Only the simulation
   models are known to meet it.
+* Layout corners: the fast-corner library has no group for the A-to-Y arc
+  of the XOR2 and XNOR2 cells (x1 and x2) that the slow one has, and the
+  timer passes it by, as every make pnr log warns. Whether this leaves
+  hold paths through those cells untimed at the fast corner was not
+  examined. The macros have one Liberty file for both corners.
+* Layout budgets: each unit is laid out against port delays of a fifth of
+  the period on each side, and dld_top was not laid out whole, so the paths
+  between units are not timed in layout.
 * Formal: the deinterleaver proofs are bounded (30 to 110 cycles from reset)
   and run at 2 or 4 branches with M up to 9 or 3, so M above 9 is checked by
   simulation only. Its rules that no restart happens and that the input
@@ -389,7 +431,7 @@ Checks not yet run
 
 make formal runs in CI. make coverage runs outside CI, because its figure is
 below the 90% target and its streams would pass the CI time budget (see the
-coverage row above).
-The protocol model of the deinterleaver's DRAM traffic (make model, outside
+coverage row above). make pnr, make pnr-eq, make synth-eq and make gate-reset
+run outside CI, with the results given in the rows above. The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
 make mer and make soak run outside CI.
