@@ -359,9 +359,8 @@ together. Each is settled as shown in the table below.
        it restores the tail.
      - chest.common_phase_step, hdrrm.common_phase_turns, make models
        (test_phase_step_echo_40us_pn420, which the chain without the remedy
-       fails at 3.89 and 9.65 dB against 13.05 and 13.51) and
-       top_echo_modes_pn420, whose counted codewords now all converge (the
-       packet loss that remains is listed).
+       fails at 3.89 and 9.65 dB against 13.05 and 13.51),
+       top_echo_modes_pn420 and top_phase_step.
    * - DR-22
      - The header residual of the ring step counted the error that body data
        leaves in the taps as noise, 2,425 against 1,012 at PN420 with a 0 dB

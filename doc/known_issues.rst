@@ -21,21 +21,18 @@ top-level suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_echo_modes_pn420.echo_40us_modes_pn420
-     - The required 0 dB echo at 40 us at PN420 with two iterations: every
-       LDPC codeword of the counted frames converges and every packet that
-       leaves is correct (20 of 20, none flagged), with 18 of 18 64QAM
-       packets, but only 2 of the 6 16QAM ones arrive (make
-       test-top_echo_modes_pn420, every unit boundary matching the model).
-       The four codewords before them, of the frames just after lock, fail,
-       and the TS sync search that starts in their output locks only two
-       packets into the counted frame. The first frame after lock has no H
-       for iteration 1, and the next lies between two headers each turned
-       by about 60 degrees while acquisition's fine loop settles. With both
-       turns removed that frame still reaches only 8.5 dB in a model replay
-       of the recorded ring, against 16.9 dB for the counted frame, and its
-       remaining loss was not traced. The carrier phase steps themselves
-       are removed by the frame processing.
+   * - top_dram_hung.dram_never_answers
+     - After the core reset that follows the hung DRAM, the next frame is
+       announced about 11 frames after the reset (make test-top_dram_hung),
+       where it took about 5 frames before the acquisition unit gained its
+       burst hold, coherent first-path check, level-independent lock rule
+       and lost-frame rule. The stream then ends with none of the 6 packets
+       it expects after the reset. The same stream passes with the earlier
+       acquisition unit and the rest of the design unchanged, so the delay
+       lies in acquisition, but which of the four changes causes it was not
+       found. Decoding before the hang, the timeout restart, the hung report
+       and the reset values all pass their checks.
+
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
@@ -48,28 +45,6 @@ top-level suites were run compiled by make test.
        weights of those frames are regularized far too much (12.7 dB
        against 17.7 to 20.0 dB by their own decisions). The one-iteration
        case passes.
-
-   * - top_phase_step.phase_step_after_lock
-     - Multi-carrier 16QAM rate 0.6 PN420. A 100 Hz carrier step at the
-       header of frame 6 and a 60 degree phase step between frames 6 and 7,
-       both after lock, drop the MER at the deinterleaver input from 23 dB
-       to 9.8 dB in frame 6 and 9.2 dB in frame 7 (19.6 and 23.9 dB in the
-       two frames after), so 2 of the 18 packets of frames 6 to 8 arrive
-       correct and 4 flagged (make test-top_phase_step). Every unit
-       boundary matches the model, so the specified carrier handling, not
-       the RTL, loses the frames. Run by hand with each step alone, the
-       100 Hz step lost no packet and the phase step lost all 18, frame 6
-       included (its tail is restored from the region of the stepped
-       header 7, which was not traced further). Phase handling in the frame processing is being added.
-   * - top_si_wrong.si_wrong_one_frame
-     - One frame sent with the SI pattern of another M. EQ.SI_M_CONFIRM,
-       which takes a new M only after it has been decided in consecutive
-       frames, is not built (EQ reads 0x00000100), so the frame restarts
-       the deinterleaver at M = 2 and the next one at M = 1 again:
-       CNT_TDI_RESTART reads 2 where 0 is expected, 3 at the end where 1 is,
-       and the 12 packets of frames 5 and 6 are lost (make
-       test-top_si_wrong). The deinterleaver and every other replay agree
-       with the design.
 
 Missed targets
 ==============
