@@ -44,7 +44,7 @@ $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$
 
 # make -j starts the suites in this order, the longest first (the top-level
 # streams by their frames), and then every suite not named here
-TEST_ORDER := top_lock top_dram_axiram top_sc_pn595_modes top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
+TEST_ORDER := rx top_lock top_dram_axiram top_sc_pn595_modes top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
   top_newuser_low top_ts_stopped tdi top_counters top_tuner_reset top_modes_qam32 \
   top_modes_qam32_reset top_core_reset top_enable top_modes_square top_modes_nr \
   top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq ldpc \
