@@ -343,30 +343,23 @@ testbench, synthesis or reasoning.
   coverage, and no stream that reaches them is in its default set
   (verification plan, section Cover points). The lead-in frames of the mode
   streams were taken from runs.
-* CI time: lint, test, elab, models and mutants need roughly 250
-  CPU-minutes, where the aim is about 70, so that they take about 18 minutes
-  on eight cores and under 40 on two. On two cores they would pass the
-  120-minute limit. The figures were measured on the shared machine at a
-  load average of 45 to 87 (verification plan, section Simulation time):
-  make lint 51 CPU-s, make elab 7, make models 303 and make mutants 2,181,
-  of which 803 went to the 24 test runs and 1,378 to the eleven equivalence
-  checks (616 in the solvers for the 40-cycle checks of M24 and M26). make
-  test is estimated at about 200 CPU-minutes, of which the top-level streams
-  take about 175 at 14.5 CPU-s per PN420 frame (top_newuser, 145 CPU-s for
-  10 frames). One make -j8 test with SIM_TIMEOUT_SCALE=4 had finished 10 of
-  its 70 suites after 109 minutes, every test passing but the listed
-  noise_burst_aborts and counters_lock_and_frames, and was still running, so
-  its wall time was not measured. A make -j2 test held to two CPUs by
-  taskset had finished 2 suites after 101 minutes. About a third of a
-  top-level stream's CPU time is spent in Python, where the cocotbext-apb
-  master waits on every core clock edge while idle and each stream ends with
-  a two-frame ClockCycles wait. A master that waits for a queued transfer
-  cut top_two_path from 151 to 89 CPU-s in a trial, and was not adopted
-  because most top-level tests were not run with it. The unit suites other
-  than the acquisition and receiver suites still toggle their clocks from
-  Python. The acquisition and receiver suites now run in the fast form (rx
-  41 CPU-s, acq_pn595 119), and the two 100 ppm tuner soaks run under make
-  soak, outside CI.
+* CI time: in a clean-clone run of .ci/run with an empty HOME on eight
+  cores, which another job shared for its first half hour at a load
+  average of 10 to 20, make -j8 test took 2,698 s of wall time and 14,161
+  CPU seconds (293 passed, the two listed failures failed), and lint 55 s.
+  Its last ten minutes ran the receiver suite alone (467 CPU-s), whose
+  monitor wakes at every clock, so that suite now starts first. The other
+  steps ran from the same clone once the known-failure list had taken the
+  hung-DRAM stream, with the test results kept: elab 8 s, models 122 s,
+  formal 76 s (258 CPU-s) and mutants as given in the verification plan.
+  At about 240 CPU minutes in all, a two-core machine would pass the
+  120-minute limit. The APB master of the top-level harness now stops its
+  bus loop between transfers (top_newuser 99 CPU-s, 145 before). The
+  largest remaining costs are the AxiRam stream (674 CPU-s, its bus model
+  runs Python every cycle), the LDPC unit suite (887 CPU-s, interpreted),
+  the interpreted deinterleaver and sequencer suites, and the two-frame
+  wait at the end of every stream. The acquisition suites run in the fast
+  form, and the two 100 ppm tuner soaks run under make soak, outside CI.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each.
