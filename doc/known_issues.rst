@@ -60,7 +60,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.2% (make synth)
+     - 93.5% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -72,22 +72,21 @@ listed in the table below.
        synth fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -332.3 ps large, -331.5 ps small, with 811 and 365 failing
+     - -347.9 ps large, -335.6 ps small, with 537 and 1,842 failing
        endpoints (make synth)
      - Synthesis now times the macro pins and buffers nets to eight or more
-       data pins. The engine's twiddle path, the front end's products and
-       the decoder's row update were pipelined. The worst paths of the
-       large build are now the TS output RAM address (outer, -332 ps), the
-       equalizer's multiply-by-H partial products (-264 ps), the channel
-       estimator's noise products (-211 ps), the correlator products of
-       acquisition (-143 ps), the engine's constant products (-124 ps), the
-       deinterleaver's branch slot state (-122 ps) and the AGC product
-       (-116 ps). A unit's worst slack moved by up to 276 ps between two
-       runs with no change to that unit, and no place and route run exists
-       yet. The equalizer's multiply by H has since been pipelined into
-       two-operand stages, which took a synthesis of the equalizer alone
-       from -148.6 to -19.7 ps, and make synth was not run again on the
-       merged design.
+       data pins. The engine's twiddle path, the front end's products, the
+       decoder's row update and the equalizer's multiply by H were
+       pipelined. In the last run of the merged design the worst path of
+       each failing unit is the TS output RAM address (outer, -347.9 ps),
+       the first-path check of acquisition (-238.8 ps), the channel
+       estimator's noise window (-194.6 ps), the engine's 4-point kernel
+       (-172.2 ps), header removal's phase rotation (-146.8 ps), the LDPC
+       write stage (-81.5 ps), the AGC product (-44.9 ps), the SI
+       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). A unit's
+       worst slack moved by up to 276 ps between two runs with no change to
+       that unit. The units laid out so far are given in the synthesis
+       document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two

@@ -128,19 +128,18 @@ are those of the requirements.
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two (at 32 LDPC lanes and 16 correlator lanes, not run again) | 148,548 / 309,720 / 177,081 / 349,511 cycles | at most 378,000 | make throughput |
-| Small / large standard-cell area | 93.2% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 68,318 um2 | | make synth |
+| Small / large standard-cell area | 93.5% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 72,642 um2 in 102,087 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, large / small | -332 / -332 ps | 0 | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, large / small | -348 / -336 ps | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners | 5 of 13 (ctrl, outer, demap, frontend, xform) | 13 of 13 | make pnr |
 | Routed units proved equal to their synthesized modules | 5 of 5 | | make pnr-eq |
 | Control outputs of the netlist known after reset from X | 10 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs | 7 of 7 tasks pass | | make formal |
 | Line / branch coverage over the RTL, suites run one by one, not every suite of the set | 79.3% / 76.1% | at least 90% | make coverage |
 
-The synthesis figures were taken before the last changes to the equalizer,
-channel estimator, header removal and acquisition, and make synth was not
-run again on the merged design. The missed figures are listed in the known issues.
+The layout figures were taken on a netlist from before the last changes to
+the equalizer, channel estimator, header removal and acquisition. The missed figures are listed in the known issues.
 
 ## Known issues
 
