@@ -17,6 +17,8 @@ sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
 
 from dld_model import outer as m  # noqa: E402
 
+SYNC_BITS = [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
+
 SCR_POLY = (1 << 14) | (1 << 13)          # x^15 + x^14 + 1
 SCR_SEED = 0x4A80
 ALT_POLY = (1 << 22) | (1 << 17)          # x^23 + x^18 + 1
@@ -714,6 +716,27 @@ async def short_codeword_realigned(dut):
     assert len(h.received) >= 8
 
 
+def plant_sync(pkts, offset, planted):
+    """Writes 0x47 at a bit offset of the listed packets, off the byte grid.
+    Returns the packets as they now stand, their bit stream from one byte in
+    and the whole bit stream, after checking that the planted pattern is the
+    first one the hunt meets."""
+    bits = m.ts_bitstream(pkts)
+    for p in planted:
+        at = p * 8 * m.PKT + offset
+        bits[at:at + 8] = SYNC_BITS
+    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
+            for p in range(len(pkts))]
+    stream = bits[8:]
+    window = 0
+    for n, bit in enumerate(stream):
+        window = ((window << 1) | bit) & 0xFF
+        if n >= 7 and window == m.SYNC:
+            break
+    assert n == offset - 1, "another 0x47 pattern lies ahead of the hidden one"
+    return pkts, stream, bits
+
+
 def partial_root_errors(field, word, t, rng):
     """Three errors for which the search finds a root but the word fails."""
     for _ in range(2000):
@@ -769,20 +792,7 @@ async def payload_sync_false_lock(dut):
     pkts = m.make_packets(rng, count)
 
     # Hidden sync pattern at bit 37 of packets 0 and 1, off the byte grid
-    bits = m.ts_bitstream(pkts)
-    offset = 37
-    for p in (0, 1):
-        at = p * 8 * m.PKT + offset
-        bits[at:at + 8] = [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
-    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
-            for p in range(count)]
-    stream = bits[8:]
-    window = 0
-    for n, bit in enumerate(stream):
-        window = ((window << 1) | bit) & 0xFF
-        if n >= 7 and window == m.SYNC:
-            break
-    assert n == offset - 1, "another 0x47 pattern lies ahead of the hidden one"
+    pkts, stream, _ = plant_sync(pkts, 37, (0, 1))
 
     cws = m.build_codewords(stream, rate, h.t, h.g, h.poly, h.seed, 3)
     model = h.model()
@@ -814,22 +824,10 @@ async def false_start_rejected_within_confirm(dut):
     pkts = m.make_packets(rng, count)
 
     # Hidden sync pattern at bit 53 of packets 0 to 3, off the byte grid
-    bits = m.ts_bitstream(pkts)
     offset = 53
-    for p in range(4):
-        at = p * 8 * m.PKT + offset
-        bits[at:at + 8] = [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
+    pkts, stream, bits = plant_sync(pkts, offset, range(4))
     at = 4 * 8 * m.PKT + offset
-    assert bits[at:at + 8] != [(m.SYNC >> (7 - i)) & 1 for i in range(8)]
-    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
-            for p in range(count)]
-    stream = bits[8:]
-    window = 0
-    for n, bit in enumerate(stream):
-        window = ((window << 1) | bit) & 0xFF
-        if n >= 7 and window == m.SYNC:
-            break
-    assert n == offset - 1, "another 0x47 pattern lies ahead of the hidden one"
+    assert bits[at:at + 8] != SYNC_BITS
 
     cws = m.build_codewords(stream, rate, h.t, h.g, h.poly, h.seed, 6)
     model = h.model()
