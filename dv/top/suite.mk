@@ -331,3 +331,23 @@ throughput-mc: $(foreach s,$(TPUT_MC),$(BUILD)/sim/$(s)/results.xml)
 
 throughput-sc: $(foreach s,$(TPUT_SC),$(BUILD)/sim/$(s)/results.xml)
 	$(call tput_summary,$(TPUT_SC))
+
+# ============================================================================
+# Enable cleared while the decoder holds a codeword
+# ============================================================================
+TOP_STOP :=
+$(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_codeword_in_decoder,8))
+
+# ============================================================================
+# Packet grid slip in the transport stream, outside CI
+# ============================================================================
+# make ts-grid runs a 12-frame stream whose TS slips by one byte once
+# packets flow. It is taken out of SUITES for its length.
+TS_GRID_CASES :=
+$(eval $(call top_suite,TS_GRID_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
+SUITES := $(filter-out $(TS_GRID_CASES),$(SUITES))
+$(foreach s,$(TS_GRID_CASES),$(eval $(call sim_compiled,$(s))))
+
+.PHONY: ts-grid
+ts-grid: $(foreach s,$(TS_GRID_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TS_GRID_CASES)

@@ -1,0 +1,98 @@
+# ============================================================================
+# test_top_stop.py : enable cleared while the decoder holds codewords
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import harness
+from harness import Bench, Registers, TimedMonitor, tables, tx
+from stream import FRAME_CYCLES, configure
+
+UNIT_NAMES = ("outer", "ldpc", "demap", "tdi", "eq", "xform", "hdrrm", "chest", "acq",
+              "frontend")
+LDPC_IDLE_BIT = 17
+
+# A PN420 frame holds three codewords of 15 iterations by the real-time
+# target, more than the two that the decoder's channel buffer can hold, so
+# a stop must reach idle within one frame.
+IDLE_LIMIT = FRAME_CYCLES[0]
+
+
+def busy_units(status, regs):
+    idle = (status & regs["DLD_STATUS_UNIT_IDLE_MASK"]) >> regs["DLD_STATUS_UNIT_IDLE_SHIFT"]
+    return [name for n, name in enumerate(UNIT_NAMES) if not idle >> n & 1]
+
+
+async def poll(bench, predicate, limit, step):
+    """First STATUS value that satisfies predicate within limit cycles, and
+    the cycles taken, or None and the last value read."""
+    regs, dut = bench.regs, bench.dut
+    start = int(dut.core_cycles.value)
+    status = 0
+    while int(dut.core_cycles.value) - start < limit:
+        status = await bench.apb.read(regs["DLD_REG_STATUS"])
+        if predicate(status):
+            return status, int(dut.core_cycles.value) - start
+        await ClockCycles(dut.clk, step)
+    return None, status
+
+
+@cocotb.test()
+async def stop_with_codeword_in_decoder(dut):
+    """16QAM rate 0.6 PN420 at M = 1. Once the deinterleaver has filled, the
+    enable bit is cleared in a cycle in which the LDPC decoder holds a
+    complete codeword, which it still holds after the write. The decoder
+    delivers every codeword it has taken and the outer decoder takes no new
+    codeword while the receiver is stopped, so the block must still report
+    idle and open the tables within one frame. Every packet seen is a sent
+    one, in order."""
+    regs = Registers()
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    frames = 10
+    seed = 71
+    bench = Bench(dut, seed=seed)
+    bench.regs = regs
+    sender, i_samples, q_samples = harness.make_stream(mode, frames, seed)
+    harness.write_samples(seed, i_samples, q_samples)
+    monitor = TimedMonitor(dut, sender.packets, allow_gaps=True)
+
+    await bench.reset()
+    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
+    await configure(bench, regs, mode)
+    dut.ts_stall_level.value = 32
+    cocotb.start_soon(monitor.run())
+    bench.arm_watchdog(frames * FRAME_CYCLES[0])
+    await bench.play(seed)
+    failures = []
+
+    filled, _ = await poll(bench, lambda s: s & regs["DLD_STATUS_TDI_FILLED_MASK"],
+                           8 * FRAME_CYCLES[0], 4096)
+    assert filled is not None, "the deinterleaver never filled within 8 frames"
+    held, waited = await poll(bench, lambda s: not s >> LDPC_IDLE_BIT & 1,
+                              2 * FRAME_CYCLES[0], 256)
+    assert held is not None, "the LDPC decoder held no codeword within 2 frames of the fill"
+    dut._log.info(f"decoder busy {waited} cycles after the fill, STATUS {held:#010x}")
+
+    await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+    stopped = int(dut.core_cycles.value)
+    after = await bench.apb.read(regs["DLD_REG_STATUS"])
+    assert not after >> LDPC_IDLE_BIT & 1, \
+        f"the decoder was idle again when the stop took effect, STATUS {after:#010x}"
+
+    idle, taken = await poll(bench, lambda s: s & regs["DLD_STATUS_IDLE_MASK"], IDLE_LIMIT, 1024)
+    if idle is None:
+        failures.append(f"no idle within {IDLE_LIMIT} cycles of the stop, STATUS {taken:#010x}, "
+                        f"units not idle: {', '.join(busy_units(taken, regs))}")
+    else:
+        dut._log.info(f"idle {taken} cycles after the stop")
+        if not idle & regs["DLD_STATUS_TBL_OPEN_MASK"]:
+            failures.append(f"idle without TBL_OPEN, STATUS {idle:#010x}")
+
+    await ClockCycles(dut.clk, 20_000)
+    dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
+                  f"{len(monitor.after(stopped))} after the stop, {monitor.flagged} flagged")
+    failures += [f"TS: {error}" for error in monitor.errors[:5]]
+    if int(dut.watchdog_expired.value):
+        failures.append("watchdog expired")
+    assert not failures, failures
