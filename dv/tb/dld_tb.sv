@@ -535,6 +535,10 @@ module dld_tb
         assert (ts_error == ts_pkt_error)
         else $error("ts_error changed inside a packet");
 
+      if (ts_valid && !ts_start)
+        assert (ts_in_packet)
+        else $error("TS byte offered outside a packet");
+
       // AXI write address, read address and write data held while stalled
       if (checked_q && aw_stalled_q)
         assert (m_axi_awvalid && {m_axi_awaddr, m_axi_awlen, m_axi_awid} == aw_held_q)
