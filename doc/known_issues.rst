@@ -33,6 +33,22 @@ top-level suites were run compiled by make test.
        found. Decoding before the hang, the timeout restart, the hung report
        and the reset values all pass their checks.
 
+   * - top_stop_decoder.stop_with_codeword_in_decoder
+     - The enable bit is cleared about one frame after the deinterleaver
+       has filled, in a cycle in which STATUS shows the LDPC decoder busy,
+       and STATUS read after the write still shows it busy. 336,000 cycles
+       later STATUS reads 0x03CD0080: IDLE and TBL_OPEN are clear and the
+       decoder, the equalizer and the transform engine are not idle (make
+       test-top_stop_decoder). The block is therefore hung for software,
+       which can only reset it. The decoder has no enable and delivers every
+       codeword it has taken (LDPC decoder specification, section 2), while
+       the outer decoder takes no new codeword once the enable is clear
+       (outer decoder specification, section 3), so a second codeword held
+       by the decoder can never leave. Why the equalizer and the engine stay
+       busy was not traced, since the RTL was not read. The existing stop
+       test clears the enable after 5 frames, before lock and before any
+       codeword reaches the decoder, so it does not reach this case.
+
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
