@@ -339,15 +339,17 @@ TOP_STOP :=
 $(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_codeword_in_decoder,8))
 
 # ============================================================================
-# Packet grid slip in the transport stream, outside CI
+# Release streams outside CI
 # ============================================================================
-# make ts-grid runs a 12-frame stream whose TS slips by one byte once
-# packets flow. It is taken out of SUITES for its length.
-TS_GRID_CASES :=
-$(eval $(call top_suite,TS_GRID_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
-SUITES := $(filter-out $(TS_GRID_CASES),$(SUITES))
-$(foreach s,$(TS_GRID_CASES),$(eval $(call sim_compiled,$(s))))
+# make release-streams runs the streams of 12 frames or more that check a
+# TS grid slip and a DRAM stall absorbed without loss. They are taken out of
+# SUITES for their length.
+RELEASE_CASES :=
+$(eval $(call top_suite,RELEASE_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
+$(eval $(call top_suite,RELEASE_CASES,test_top_stall,top_stall_lossless,axi_stall_without_loss,13))
+SUITES := $(filter-out $(RELEASE_CASES),$(SUITES))
+$(foreach s,$(RELEASE_CASES),$(eval $(call sim_compiled,$(s))))
 
-.PHONY: ts-grid
-ts-grid: $(foreach s,$(TS_GRID_CASES),$(BUILD)/sim/$(s)/results.xml)
-	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TS_GRID_CASES)
+.PHONY: release-streams
+release-streams: $(foreach s,$(RELEASE_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(RELEASE_CASES)
