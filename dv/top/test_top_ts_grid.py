@@ -47,8 +47,8 @@ class SlipTransmitter(tx.Transmitter):
 @cocotb.test()
 async def ts_grid_slip(dut):
     """16QAM rate 0.6 PN420 at 25 dB and M = 1, six packets a frame. One byte
-    is sent between packets 49 and 50, in the middle of the codeword that
-    starts with packet 48, so the next sync byte on the grid is wrong in a
+    is sent between packets 43 and 44, in the middle of the codeword that
+    starts with packet 42, so the next sync byte on the grid is wrong in a
     codeword that converges. The outer decoder must hold the packets from
     that byte to the end of the codeword, lose sync there and raise
     TS_SYNC_LOST, then lock on the new grid. Every packet seen equals the
@@ -60,7 +60,7 @@ async def ts_grid_slip(dut):
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 12
     seed = 72
-    slip_after = 49
+    slip_after = 43
     bench = Bench(dut, seed=seed)
     bench.regs = regs
     sender = SlipTransmitter(mode, seed, slip_after)
