@@ -40,14 +40,20 @@ top-level suites were run compiled by make test.
        later STATUS reads 0x03CD0080: IDLE and TBL_OPEN are clear and the
        decoder, the equalizer and the transform engine are not idle (make
        test-top_stop_decoder). The block is therefore hung for software,
-       which can only reset it. The decoder has no enable and delivers every
-       codeword it has taken (LDPC decoder specification, section 2), while
-       the outer decoder takes no new codeword once the enable is clear
-       (outer decoder specification, section 3), so a second codeword held
-       by the decoder can never leave. Why the equalizer and the engine stay
-       busy was not traced, since the RTL was not read. The existing stop
-       test clears the enable after 5 frames, before lock and before any
-       codeword reaches the decoder, so it does not reach this case.
+       which can only reset it. The unit records of the run show two
+       stopped handshakes. The stop fell 944 symbols into the equalizer's
+       readout of a frame, and no symbol passed to the deinterleaver after
+       it. That fits the rule that a producer keeps its word on offer until
+       it is taken (interface specification, section Unit boundaries), with
+       a deinterleaver that has drained and takes nothing, and an engine
+       that waits for the readout. The decoder had taken one whole codeword
+       and never passed it to the outer decoder. It has no enable and delivers every codeword it has taken (LDPC
+       decoder specification, section 2), while the outer decoder takes no
+       new codeword once the enable is clear (outer decoder specification,
+       section 3). The RTL was not read. The existing stop test clears the
+       enable 5 frames after the start, and in this stream the equalizer
+       delivered its first symbol 5.7 frames after the start, so that test
+       does not reach this case.
 
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
