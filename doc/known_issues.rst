@@ -33,7 +33,7 @@ top-level suites were run compiled by make test.
        found. Decoding before the hang, the timeout restart, the hung report
        and the reset values all pass their checks.
 
-   * - top_stop_decoder.stop_with_codeword_in_decoder
+   * - top_stop_decoder.stop_with_busy_decoder
      - The enable bit is cleared about one frame after the deinterleaver
        has filled, in a cycle in which STATUS shows the LDPC decoder busy,
        and STATUS read after the write still shows it busy. 336,000 cycles

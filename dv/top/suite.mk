@@ -336,20 +336,20 @@ throughput-sc: $(foreach s,$(TPUT_SC),$(BUILD)/sim/$(s)/results.xml)
 # Enable cleared while the decoder holds a codeword
 # ============================================================================
 TOP_STOP :=
-$(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_codeword_in_decoder,8))
+$(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_busy_decoder,8))
 
 # ============================================================================
-# Release streams outside CI
+# Long streams outside CI
 # ============================================================================
-# make release-streams runs the streams of 12 frames or more that check a
+# make long-streams runs the streams of 12 frames or more that check a
 # TS grid slip and a DRAM stall absorbed without loss. They are taken out of
 # SUITES for their length.
-RELEASE_CASES :=
-$(eval $(call top_suite,RELEASE_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
-$(eval $(call top_suite,RELEASE_CASES,test_top_stall,top_stall_lossless,axi_stall_without_loss,13))
-SUITES := $(filter-out $(RELEASE_CASES),$(SUITES))
-$(foreach s,$(RELEASE_CASES),$(eval $(call sim_compiled,$(s))))
+LONG_CASES :=
+$(eval $(call top_suite,LONG_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
+$(eval $(call top_suite,LONG_CASES,test_top_stall,top_stall_lossless,axi_stall_without_loss,13))
+SUITES := $(filter-out $(LONG_CASES),$(SUITES))
+$(foreach s,$(LONG_CASES),$(eval $(call sim_compiled,$(s))))
 
-.PHONY: release-streams
-release-streams: $(foreach s,$(RELEASE_CASES),$(BUILD)/sim/$(s)/results.xml)
-	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(RELEASE_CASES)
+.PHONY: long-streams
+long-streams: $(foreach s,$(LONG_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(LONG_CASES)

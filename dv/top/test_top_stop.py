@@ -39,7 +39,7 @@ async def poll(bench, predicate, limit, step):
 
 
 @cocotb.test()
-async def stop_with_codeword_in_decoder(dut):
+async def stop_with_busy_decoder(dut):
     """16QAM rate 0.6 PN420 at M = 1. Once the deinterleaver has filled, the
     enable bit is cleared in a cycle in which the LDPC decoder holds a
     complete codeword, which it still holds after the write. The decoder
