@@ -364,6 +364,25 @@ testbench, synthesis or reasoning.
   coverage, and no stream that reaches them is in its default set
   (verification plan, section Cover points). The lead-in frames of the mode
   streams were taken from runs.
+* Top-level checking: the gaps below were found by reading the test plan
+  against the requirements and are not closed by a test. After a core reset
+  or a stop no unit replay runs, so the flags of the packets that follow
+  and the packets missing among them are not compared with a model, and
+  only unflagged packets are checked to be sent ones in order. The streams
+  with a disturbance accept missing packets without comparing them with
+  CNT_PKT_DISCARD, CNT_CW_DROP or CNT_TS_DROP, except ts_consumer_stalls,
+  so a packet lost without a count would pass there. The deinterleaver
+  replay does not run across a restart, an AXI error, an erasure or a lost
+  frame, so the order of symbols around these events is checked at the top
+  level only through the decoded packets. No stream resets the core or
+  clears the enable while the TS consumer is stopped or inside a packet,
+  and the specification does not say what the consumer sees of a packet
+  cut by a core reset.
+* TS grid slip: when a wrong sync byte ends the lock, the packet that
+  starts on the new grid inside the same codeword is lost without a count,
+  and only TS_SYNC_LOST reports the event. The design and the outer decoder
+  model agree on this (ts_grid_slip, first run with the slip after packet
+  49, make long-streams).
 * CI time: in a clean-clone run of .ci/run with an empty HOME on eight
   cores, which another job shared for its first half hour at a load
   average of 10 to 20, make -j8 test took 2,698 s of wall time and 14,161
