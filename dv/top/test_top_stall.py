@@ -22,7 +22,8 @@ LOSS_COUNTERS = ("CW_FAIL", "PKT_ERR", "RING_OVR", "FRAME_LOST", "SYNC_LOST", "A
 async def axi_stall_without_loss(dut):
     """16QAM rate 0.6 PN420 at 25 dB and M = 2, with TDI_ERR.TIMEOUT 0. Once
     packets flow, every AXI channel of the DRAM model is held for 120,000
-    cycles from the first write address of a frame's readout. A stall only
+    cycles from the first write address of a frame's readout, which must
+    hold the equalizer's output for at least half of it. A stall only
     backpressures the equalizer, and the frame ring absorbs about 150,000
     cycles of it, so nothing may be lost: after the first correct packet
     every packet is the next one sent and unflagged, at least 12 follow the
@@ -73,6 +74,14 @@ async def axi_stall_without_loss(dut):
     if following < 12:
         failures.append(f"{following} correct packets after the stall, at least 12 expected")
     failures += [f"CNT_{name} moved by {count} across the stall" for name, count in moved.items()]
+
+    # The stall must have caught a readout, or nothing was tested
+    window = [cycle for cycle, _ in replay.read_record("fdi_tdi", stalled - 10_000,
+                                                       stalled + STALL_CYCLES + 10_000)]
+    held = max((b - a for a, b in zip(window, window[1:])), default=0)
+    dut._log.info(f"equalizer output held for {held} cycles in the stall")
+    if held < STALL_CYCLES // 2:
+        failures.append(f"the equalizer output was held for {held} cycles at most in the stall")
 
     start, end = bench.start_cycles, int(dut.core_cycles.value)
     for unit, check in [
