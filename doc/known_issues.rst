@@ -241,8 +241,9 @@ testbench, synthesis or reasoning.
   top_realtime decodes its 12 codewords in 3 or 4 iterations each with no
   real-time abort and 66 of 66 packets correct (make test-top_realtime),
   and top_realtime_limit runs its 12 codewords to 15 iterations each with
-  no real-time abort (make test-top_realtime_limit). make throughput was
-  not run again at 16 lanes.
+  no real-time abort (make test-top_realtime_limit). At 16 lanes every
+  case of make throughput passes, the worst frame being 295,598 cycles of
+  the 378,000 of a PN945 frame (tput_sc2_pn945).
 * Acquisition, first path: the lag-1 differential correlation turns two
   overlapping headers into ghosts. Each candidate is now checked coherently
   against the PN core, which rejects the ghost 35 symbols before the direct
