@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_stop.py : enable cleared while the decoder holds codewords
+# test_top_stop.py : enable cleared while units are busy
 # ============================================================================
 
 import cocotb
@@ -11,7 +11,7 @@ from stream import FRAME_CYCLES, configure
 
 UNIT_NAMES = ("outer", "ldpc", "demap", "tdi", "eq", "xform", "hdrrm", "chest", "acq",
               "frontend")
-LDPC_IDLE_BIT = 17
+UNIT_IDLE_SHIFT = 16
 
 # A PN420 frame holds three codewords of 15 iterations by the real-time
 # target, more than the two that the decoder's channel buffer can hold, so
@@ -38,19 +38,20 @@ async def poll(bench, predicate, limit, step):
     return None, status
 
 
-@cocotb.test()
-async def stop_with_busy_decoder(dut):
+def unit_busy(status, name):
+    return not status >> (UNIT_IDLE_SHIFT + UNIT_NAMES.index(name)) & 1
+
+
+async def stop_when(dut, seed, busy, idle=()):
     """16QAM rate 0.6 PN420 at M = 1. Once the deinterleaver has filled, the
-    enable bit is cleared in a cycle in which the LDPC decoder holds a
-    complete codeword, which it still holds after the write. The decoder
-    delivers every codeword it has taken and the outer decoder takes no new
-    codeword while the receiver is stopped, so the block must still report
-    idle and open the tables within one frame. Every packet seen is a sent
-    one, in order."""
+    enable bit is cleared in a cycle in which STATUS shows the units of busy
+    working and those of idle idle, and the units of busy must still be
+    working after the write. The block must then report idle and open the
+    tables within one frame, and every packet seen is a sent one, in
+    order."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 10
-    seed = 71
     bench = Bench(dut, seed=seed)
     bench.regs = regs
     sender, i_samples, q_samples = harness.make_stream(mode, frames, seed)
@@ -66,28 +67,33 @@ async def stop_with_busy_decoder(dut):
     await bench.play(seed)
     failures = []
 
+    def wanted(status):
+        return (all(unit_busy(status, name) for name in busy)
+                and not any(unit_busy(status, name) for name in idle))
+
     filled, _ = await poll(bench, lambda s: s & regs["DLD_STATUS_TDI_FILLED_MASK"],
                            8 * FRAME_CYCLES[0], 4096)
     assert filled is not None, "the deinterleaver never filled within 8 frames"
-    held, waited = await poll(bench, lambda s: not s >> LDPC_IDLE_BIT & 1,
-                              2 * FRAME_CYCLES[0], 256)
-    assert held is not None, "the LDPC decoder held no codeword within 2 frames of the fill"
-    dut._log.info(f"decoder busy {waited} cycles after the fill, STATUS {held:#010x}")
+    held, waited = await poll(bench, wanted, 2 * FRAME_CYCLES[0], 256)
+    assert held is not None, f"{' and '.join(busy)} never busy within 2 frames of the fill"
+    dut._log.info(f"{' and '.join(busy)} busy {waited} cycles after the fill, "
+                  f"STATUS {held:#010x}")
 
     await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
     stopped = int(dut.core_cycles.value)
     after = await bench.apb.read(regs["DLD_REG_STATUS"])
-    assert not after >> LDPC_IDLE_BIT & 1, \
-        f"the decoder was idle again when the stop took effect, STATUS {after:#010x}"
+    assert all(unit_busy(after, name) for name in busy), \
+        f"{' or '.join(busy)} idle again when the stop took effect, STATUS {after:#010x}"
 
-    idle, taken = await poll(bench, lambda s: s & regs["DLD_STATUS_IDLE_MASK"], IDLE_LIMIT, 1024)
-    if idle is None:
+    idle_status, taken = await poll(bench, lambda s: s & regs["DLD_STATUS_IDLE_MASK"],
+                                    IDLE_LIMIT, 1024)
+    if idle_status is None:
         failures.append(f"no idle within {IDLE_LIMIT} cycles of the stop, STATUS {taken:#010x}, "
                         f"units not idle: {', '.join(busy_units(taken, regs))}")
     else:
         dut._log.info(f"idle {taken} cycles after the stop")
-        if not idle & regs["DLD_STATUS_TBL_OPEN_MASK"]:
-            failures.append(f"idle without TBL_OPEN, STATUS {idle:#010x}")
+        if not idle_status & regs["DLD_STATUS_TBL_OPEN_MASK"]:
+            failures.append(f"idle without TBL_OPEN, STATUS {idle_status:#010x}")
 
     await ClockCycles(dut.clk, 20_000)
     dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
@@ -96,3 +102,27 @@ async def stop_with_busy_decoder(dut):
     if int(dut.watchdog_expired.value):
         failures.append("watchdog expired")
     assert not failures, failures
+
+
+@cocotb.test()
+async def stop_with_busy_decoder(dut):
+    """The stop falls while the LDPC decoder holds a complete codeword. The
+    decoder delivers every codeword it has taken and the outer decoder takes
+    no new codeword while the receiver is stopped, so the block must still
+    reach idle."""
+    await stop_when(dut, 71, busy=("ldpc",))
+
+
+@cocotb.test()
+async def stop_in_equalizer_work(dut):
+    """The stop falls while the equalizer works and the decoder is idle, so
+    only the frame processing has to abandon its step."""
+    await stop_when(dut, 74, busy=("eq",), idle=("ldpc",))
+
+
+@cocotb.test()
+async def stop_with_decoder_alone_busy(dut):
+    """The stop falls while the decoder holds a codeword and the equalizer,
+    deinterleaver and demapper are idle, so only the hand-over from the
+    decoder to the outer decoder is left."""
+    await stop_when(dut, 75, busy=("ldpc",), idle=("eq", "tdi", "demap"))
