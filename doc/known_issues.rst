@@ -47,13 +47,28 @@ top-level suites were run compiled by make test.
        it is taken (interface specification, section Unit boundaries), with
        a deinterleaver that has drained and takes nothing, and an engine
        that waits for the readout. The decoder had taken one whole codeword
-       and never passed it to the outer decoder. It has no enable and delivers every codeword it has taken (LDPC
-       decoder specification, section 2), while the outer decoder takes no
-       new codeword once the enable is clear (outer decoder specification,
-       section 3). The RTL was not read. The existing stop test clears the
-       enable 5 frames after the start, and in this stream the equalizer
-       delivered its first symbol 5.7 frames after the start, so that test
-       does not reach this case.
+       and never passed it to the outer decoder. It has no enable and
+       delivers every codeword it has taken (LDPC decoder specification,
+       section 2), while the outer decoder takes no new codeword once the
+       enable is clear (outer decoder specification, section 3).
+       stop_in_readout shows the readout alone hanging, with the decoder
+       idle. The RTL was not read. The existing stop test clears the enable
+       5 frames after the start, and in this stream the equalizer delivered
+       its first symbol 5.7 frames after the start, so that test does not
+       reach this case.
+
+   * - top_stop_readout.stop_in_readout
+     - The enable bit is cleared in the equalizer's readout, 167 symbols
+       after its start, while the demapper takes symbols and the LDPC
+       decoder holds no complete codeword. 336,000 cycles later STATUS
+       reads 0x03CB0080, with the demapper, the equalizer and the engine
+       not idle (make long-streams). The decoder stays idle, so the
+       equalizer's abandoned readout alone leaves the block hung. The
+       demapper had received 1,259 symbols since the fill, 5,036 LLRs, and
+       sent 629 beats of 8, which fits 4 LLRs left in its gearbox. It
+       processes every symbol whatever the enable says (demapper
+       specification, section 7), so no later input completes that beat. The same stop outside a readout (stop_in_equalizer_work)
+       reaches idle 8,219 cycles after the write. The RTL was not read.
 
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails

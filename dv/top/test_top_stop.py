@@ -121,8 +121,8 @@ async def stop_in_equalizer_work(dut):
 
 
 @cocotb.test()
-async def stop_with_decoder_alone_busy(dut):
-    """The stop falls while the decoder holds a codeword and the equalizer,
-    deinterleaver and demapper are idle, so only the hand-over from the
-    decoder to the outer decoder is left."""
-    await stop_when(dut, 75, busy=("ldpc",), idle=("eq", "tdi", "demap"))
+async def stop_in_readout(dut):
+    """The stop falls in the equalizer's readout, while the demapper takes
+    symbols and the decoder holds no complete codeword yet, so the
+    equalizer must abandon its readout with no codeword left behind."""
+    await stop_when(dut, 75, busy=("eq", "demap"), idle=("ldpc",))
