@@ -459,6 +459,8 @@ coverage row above). make pnr, make pnr-eq, make synth-eq and make gate-reset
 run outside CI, with the results given in the rows above. The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
 make mer, make soak, make throughput and make long-streams run outside CI.
-make lock, make soak, make throughput and make long-streams were run on the
-current design and pass (verification plan, section Results). make mer was
-not run again after the last changes to acquisition and frame processing.
+make lock, make soak and make throughput were run on the current design
+and pass (verification plan, section Results). Every case of make
+long-streams was run on its own, and all pass but the listed
+stop_in_readout. make mer was not run again after the last changes to
+acquisition and frame processing.
