@@ -33,6 +33,43 @@ top-level suites were run compiled by make test.
        found. Decoding before the hang, the timeout restart, the hung report
        and the reset values all pass their checks.
 
+   * - top_stop_decoder.stop_with_busy_decoder
+     - The enable bit is cleared about one frame after the deinterleaver
+       has filled, in a cycle in which STATUS shows the LDPC decoder busy,
+       and STATUS read after the write still shows it busy. 336,000 cycles
+       later STATUS reads 0x03CD0080: IDLE and TBL_OPEN are clear and the
+       decoder, the equalizer and the transform engine are not idle (make
+       test-top_stop_decoder). The block is therefore hung for software,
+       which can only reset it. The unit records of the run show two
+       stopped handshakes. The stop fell 944 symbols into the equalizer's
+       readout of a frame, and no symbol passed to the deinterleaver after
+       it. That fits the rule that a producer keeps its word on offer until
+       it is taken (interface specification, section Unit boundaries), with
+       a deinterleaver that has drained and takes nothing, and an engine
+       that waits for the readout. The decoder had taken one whole codeword
+       and never passed it to the outer decoder. It has no enable and
+       delivers every codeword it has taken (LDPC decoder specification,
+       section 2), while the outer decoder takes no new codeword once the
+       enable is clear (outer decoder specification, section 3).
+       stop_in_readout shows the readout alone hanging, with the decoder
+       idle. The RTL was not read. The existing stop test clears the enable
+       5 frames after the start, and in this stream the equalizer delivered
+       its first symbol 5.7 frames after the start, so that test does not
+       reach this case.
+
+   * - top_stop_readout.stop_in_readout
+     - The enable bit is cleared in the equalizer's readout, 167 symbols
+       after its start, while the demapper takes symbols and the LDPC
+       decoder holds no complete codeword. 336,000 cycles later STATUS
+       reads 0x03CB0080, with the demapper, the equalizer and the engine
+       not idle (make long-streams). The decoder stays idle, so the
+       equalizer's abandoned readout alone leaves the block hung. The
+       demapper had received 1,259 symbols since the fill, 5,036 LLRs, and
+       sent 629 beats of 8, which fits 4 LLRs left in its gearbox. It
+       processes every symbol whatever the enable says (demapper
+       specification, section 7), so no later input completes that beat. The same stop outside a readout (stop_in_equalizer_work)
+       reaches idle 8,219 cycles after the write. The RTL was not read.
+
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
@@ -219,8 +256,9 @@ testbench, synthesis or reasoning.
   top_realtime decodes its 12 codewords in 3 or 4 iterations each with no
   real-time abort and 66 of 66 packets correct (make test-top_realtime),
   and top_realtime_limit runs its 12 codewords to 15 iterations each with
-  no real-time abort (make test-top_realtime_limit). make throughput was
-  not run again at 16 lanes.
+  no real-time abort (make test-top_realtime_limit). At 16 lanes every
+  case of make throughput passes, the worst frame being 295,598 cycles of
+  the 378,000 of a PN945 frame (tput_sc2_pn945).
 * Acquisition, first path: the lag-1 differential correlation turns two
   overlapping headers into ghosts. Each candidate is now checked coherently
   against the PN core, which rejects the ghost 35 symbols before the direct
@@ -342,6 +380,25 @@ testbench, synthesis or reasoning.
   coverage, and no stream that reaches them is in its default set
   (verification plan, section Cover points). The lead-in frames of the mode
   streams were taken from runs.
+* Top-level checking: the gaps below were found by reading the test plan
+  against the requirements and are not closed by a test. After a core reset
+  or a stop no unit replay runs, so the flags of the packets that follow
+  and the packets missing among them are not compared with a model, and
+  only unflagged packets are checked to be sent ones in order. The streams
+  with a disturbance accept missing packets without comparing them with
+  CNT_PKT_DISCARD, CNT_CW_DROP or CNT_TS_DROP, except ts_consumer_stalls,
+  so a packet lost without a count would pass there. The deinterleaver
+  replay does not run across a restart, an AXI error, an erasure or a lost
+  frame, so the order of symbols around these events is checked at the top
+  level only through the decoded packets. No stream resets the core or
+  clears the enable while the TS consumer is stopped or inside a packet,
+  and the specification does not say what the consumer sees of a packet
+  cut by a core reset.
+* TS grid slip: when a wrong sync byte ends the lock, the packet that
+  starts on the new grid inside the same codeword is lost without a count,
+  and only TS_SYNC_LOST reports the event. The design and the outer decoder
+  model agree on this (ts_grid_slip, first run with the slip after packet
+  49, make long-streams).
 * CI time: in a clean-clone run of .ci/run with an empty HOME on eight
   cores, which another job shared for its first half hour at a load
   average of 10 to 20, make -j8 test took 2,698 s of wall time and 14,161
@@ -401,4 +458,9 @@ below the 90% target and its streams would pass the CI time budget (see the
 coverage row above). make pnr, make pnr-eq, make synth-eq and make gate-reset
 run outside CI, with the results given in the rows above. The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
-make mer and make soak run outside CI.
+make mer, make soak, make throughput and make long-streams run outside CI.
+make lock, make soak and make throughput were run on the current design
+and pass (verification plan, section Results). Every case of make
+long-streams was run on its own, and all pass but the listed
+stop_in_readout. make mer was not run again after the last changes to
+acquisition and frame processing.
