@@ -473,3 +473,15 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - With the -6 dB echo at lag 944 at PN945 and two iterations, the
+       cleaned pairs of the first frames after lock held the uncancelled
+       echo of the previous body and decisions made without a valid H
+       (46,318 and 44,042 against about 870 once settled). The MMSE weights
+       that followed shrank the constellation of the next iteration 1, and
+       one codeword failed with its 3 packets flagged.
+     - high
+     - The cleaned pairs are taken only when the window steps of both
+       previous frames ran in the same header mode, and the noise variance
+       is kept otherwise (channel estimator specification, section 3.3.2).
+     - top_echo945_two_iter and chest_span.echo_125us_window_pn945.

@@ -153,7 +153,8 @@ when none fits no sample is read and noise_var keeps its value.
    E is L-N-1 and D is the last tap lag.
 2. The header residual of section 3.3.1, when the last tap lies at or
    before offset L-32.
-3. In the cleaned window of section 4 only, pairs that reach no header echo.
+3. In the cleaned window of section 4 only, pairs that reach no header echo,
+   when the window is trusted (section 3.3.2).
    The data echoes are removed there, so a path at lag d disturbs only the
    pairs whose later sample reaches its header echo, that is
    F + i < d <= F + i + N. Here D is the last tap lag at or below L-N-1 (0
@@ -177,8 +178,8 @@ PN945    32    402   1,024
 RN is round(2^16 / 2W), and F is given for E = L-N-1. With no tap past L-N-1
 the first row of each mode pairs the post-extension with the pre-extension.
 For example, taps at lags 0 and 944 at PN945 leave no pairs clear of the
-data echo and no residual window, so the ring step keeps noise_var, and in
-the cleaned window E = 432 and the 217 pairs from offset 216. The value is
+data echo and no residual window, so the ring step keeps noise_var, and a
+trusted cleaned window gives E = 432 and the 217 pairs from offset 216. The value is
 driven on chest_eq_noise_var and in the status until a later step estimates it
 again. At PN595 the header has no extension, no pairs are read and noise_var
 keeps its value (zero after reset).
@@ -230,6 +231,32 @@ With more than 8 taps the residual is used as it is. The squares take three
 end of the pass. With a 0 dB echo at lag 302 at PN420 and 25 dB SNR, make
 test-chest (zero_db_echo_40us_pn420) reads 823 against a noise variance of
 1,012, where the residual alone read 2,425.
+
+3.3.2 Trusted cleaned window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pairs of rule 3 see the data echo of body k-1, which hdrrm removes with
+the iteration-1 decisions of frame k-1, so every decision error there counts
+as noise. Those decisions are sound only when iteration 1 of frame k-1 was
+equalized with the H and noise variance of a window step of frame k-2, and
+hdrrm holds the tail of body k-1 only after that frame's own iteration 1.
+A window step of frame k is therefore trusted only when the window steps of
+frames k-1 and k-2 (modulo 2^16) have both run in the same header mode.
+Otherwise rule 3 does not apply and noise_var keeps its value, as it does
+when no window fits.
+
+The unit keeps the frame number and header mode of its last window step and
+a count of the window steps in consecutive frames that end with it, up to 2.
+A window step of frame k finds the count when the kept frame number is k-1
+in the same header mode, and zero otherwise. The step is trusted when it
+finds 2, and it then stores frame k, its header mode and the found count plus
+one, up to 2. Reset and a low rx_enable clear the count.
+
+Without this rule the first frames after lock take the uncancelled echo of
+the previous body, or decisions made without a valid H, as noise. On the
+-6 dB echo at lag 944 at 25 dB the estimate then read about 50 times the
+noise, and the MMSE weights of the following iteration 1 shrank the
+constellation, whose decision errors inflated the next estimate in turn.
 
 3.4 Threshold and candidates
 ----------------------------
@@ -411,8 +438,8 @@ status.snr_db_q8    SNR of the last correlation step in dB, unsigned 8.8.
 A step is accepted only when the unit is idle and rx_enable is set. A step
 request at any other time is ignored, and the frame sequencer must not issue
 one. Reset returns the unit
-to idle at once and clears the autocorrelation table's valid flag and every
-tracked valid bit. Memory contents and the captured header are not reset.
+to idle at once and clears the autocorrelation table's valid flag, every
+tracked valid bit and the count of window steps of section 3.3.2. Memory contents and the captured header are not reset.
 
 When rx_enable falls during a step the step is abandoned without a done pulse.
 Ring reads that were already taken are awaited and their data is dropped. A
@@ -502,9 +529,15 @@ The limitations known at this stage are listed below.
   residual samples).
 - The cleaned window of iteration 2 is only as clean as the decisions of
   iteration 1. Decision errors raise the noise estimate of the cleaned
-  pairs, which are therefore the last rule of section 3.3. With a 0 dB echo
-  at lag 302 at PN420 those pairs reach the previous body, and the 64QAM
-  decision errors at 25 dB would raise the estimate far above the noise.
+  pairs, which are therefore the last rule of section 3.3 and are taken only
+  in a trusted window (section 3.3.2). With a 0 dB echo at lag 302 at PN420
+  those pairs reach the previous body, and the 64QAM decision errors at
+  25 dB would raise the estimate far above the noise. Decision errors of a
+  trusted window, after a noise burst for example, still enter the estimate.
+- In the first two frames of two iterations after reset, a low rx_enable, a
+  header mode change or a frame without a window step, a channel that leaves
+  only the cleaned pairs keeps the previous noise variance, which is zero
+  after reset. Those frames are then equalized without a noise term.
 - Iteration 1 and the data echo of the cleaned window use the H of the
   previous frame, turned by the common phase of section 3.9. A change of the
   channel other than a common turn, or a frame whose previous taps were not

@@ -405,6 +405,8 @@ module dld_chest
       .rst_n      (rst_n),
       .hdr_mode   (frame.hdr_mode),
       .length     (length),
+      .frame_num  (frame.frame_num),
+      .history_clear(!cfg_rx.rx_enable),
       .cleaned    (cleaned),
       .track_start(track_start),
       .tap_fire   (tap_fire),

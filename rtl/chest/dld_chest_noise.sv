@@ -10,6 +10,8 @@ module dld_chest_noise
     input  logic                           rst_n,
     input  dld_hdr_mode_e                  hdr_mode,
     input  lag_t                           length,
+    input  dld_frame_num_t                 frame_num,
+    input  logic                           history_clear,
     input  logic                           cleaned,
     input  logic                           track_start,
     input  logic                           tap_fire,
@@ -90,6 +92,14 @@ module dld_chest_noise
   logic        [    POWER_W-1:0] proj_scaled;
   logic        [NOISE_SUM_W-1:0] sum_final;
 
+  // Window steps of the frames just before this one
+  logic                          window_seen;
+  dld_frame_num_t                window_frame;
+  dld_hdr_mode_e                 window_mode;
+  logic        [            1:0] window_run;
+  logic        [            1:0] run_before;
+  logic                          pairs_trusted;
+
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
                                                         input logic signed [SAMPLE_W-1:0] b);
     logic signed [SAMPLE_W:0] diff;
@@ -129,6 +139,34 @@ module dld_chest_noise
                      (proj_on && (returned == (NOISE_PAIR_W + 1)'(window.pairs)) && !proj_done);
 
   // ==========================================================================
+  // Trust in the cleaned pairs
+  // ==========================================================================
+  // The cleaned pairs hold the decision errors of the previous body. Those
+  // decisions are sound only when that frame's iteration 1 had the H and
+  // noise of a window step of the frame before it, so the pairs are used only
+  // after window steps in both previous frames.
+  assign run_before    = (window_seen && (window_frame == frame_num - 1'b1) &&
+                          (window_mode == hdr_mode)) ? window_run : 2'd0;
+  assign pairs_trusted = (run_before == 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_seen  <= 1'b0;
+      window_frame <= '0;
+      window_mode  <= HDR_PN420;
+      window_run   <= '0;
+    end else if (history_clear) begin
+      window_seen <= 1'b0;
+      window_run  <= '0;
+    end else if (start && cleaned) begin
+      window_seen  <= 1'b1;
+      window_frame <= frame_num;
+      window_mode  <= hdr_mode;
+      window_run   <= pairs_trusted ? 2'd2 : run_before + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Window placement
   // ==========================================================================
   // Taps leave in lag order. The ring step needs every tap at or before the
@@ -160,7 +198,7 @@ module dld_chest_noise
           window <= ring_win;
         end else if (residual_win.valid) begin
           window <= residual_win;
-        end else if (cleaned) begin
+        end else if (cleaned && pairs_trusted) begin
           window <= noise_window(
               hdr_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
           );

@@ -18,6 +18,7 @@ CONSTANTS = {
 MAX_CANDIDATES = 128
 PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
+TRUSTED_RUN = 2     # window steps in the frames just before a trusted one
 
 
 # Noise pairs: the full post-extension, else the last 128, 64 or 32 samples
@@ -173,9 +174,22 @@ class ChannelEstimator:
         self.snr = 0
         self.last_taps = [(0, 0, 0)]
         self.phase = (PHASE_ONE, 0)
+        self.windows = None        # (frame_num, hdr_mode, run) of the last window step
 
     def stop(self):
         self.tracked = {}
+        self.windows = None
+
+    def window_run(self, hdr_mode, frame_num):
+        """Whether the cleaned pairs of this window step may be used, from the
+        window steps of the frames just before it, which is then updated."""
+        run = 0
+        if self.windows is not None:
+            number, mode, count = self.windows
+            if number == (frame_num - 1) & 0xFFFF and mode == hdr_mode:
+                run = count
+        self.windows = (frame_num & 0xFFFF, hdr_mode, min(run + 1, TRUSTED_RUN))
+        return run >= TRUSTED_RUN
 
     def correlate(self, ring, hdr_mode, frame_num, thresh_factor, iir_shift,
                   track_enable, header_bits=None, provisional=False, cleaned=False):
@@ -260,10 +274,12 @@ class ChannelEstimator:
 
         # Noise from the periodic part clear of every data echo, else from
         # the header residual past the last tap, else from the cleaned pairs
+        # once the decisions that cleaned them can be trusted
+        trusted = self.window_run(hdr_mode, frame_num) if cleaned else False
         lags = [lag for lag, _, _ in taps]
         window = noise_window(hdr_mode, lags) if post else None
         residual = residual_window(hdr_mode, lags) if window is None else None
-        if window is None and residual is None and cleaned and post:
+        if window is None and residual is None and trusted and post:
             window = noise_window(hdr_mode, lags, cleaned=True)
         if residual is not None:
             first, count, scale = residual

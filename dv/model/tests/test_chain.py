@@ -290,6 +290,23 @@ def test_fixed_chain_echo_40us_pn420():
         assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
 
 
+def test_fixed_chain_echo_125us():
+    # The -6 dB echo at lag 944 leaves only the cleaned pairs. Frame 0 slices
+    # with an empty H store, so its tail must not clean frame 1, and the noise
+    # variance stays at zero until frame 2
+    noise = []
+    fixed, reference = chain_mer([(0, 0.0, 0.0), (944, -6.0, 0.37)], 2, 1, 4, with_float=True,
+                                 noise=noise)
+    true_noise = 10 ** (-25.0 / 10) * RING_LEVEL ** 2
+    print("echo_125us PN945 two iterations, fixed against float MER dB and noise_var: " +
+          " ".join(f"{a:.2f}/{b:.2f}/{n}" for a, b, n in zip(fixed, reference, noise)))
+    assert noise[:2] == [0, 0], noise
+    for f, value in enumerate(noise[2:], 2):
+        assert abs(value - true_noise) < 0.3 * true_noise, f"frame {f}: noise_var {value}"
+    for f, (mer, bound) in enumerate(zip(fixed, reference)):
+        assert mer > bound - MER_MARGIN_DB, f"frame {f}: MER {mer:.2f} dB, float {bound:.2f} dB"
+
+
 def test_phase_step_echo_40us_pn420():
     # A carrier phase step of 62 degrees at the start of header 2 reaches the
     # tail restored into body 1 and iteration 1 of frame 2, so frames 1 to 3

@@ -67,24 +67,35 @@ async def echo_125us_ring_pn945(dut):
 
 @cocotb.test()
 async def echo_125us_window_pn945(dut):
-    """Cleaned window with the echo at lag 944: the noise pairs end one
-    before the pair that meets the echo's first header symbol, so the
-    estimate stays within 30 %, exact with the model."""
+    """Cleaned windows with the echo at lag 944 in frames 1, 2, 3 and 5. The
+    noise pairs end one before the pair that meets the echo's first header
+    symbol. They are used only after window steps in both previous frames,
+    so frames 1 and 2 keep noise_var at its reset value of zero, frame 3
+    estimates it within 30 %, and frame 5, which follows a missing frame,
+    keeps the value of frame 3. Every step is exact with the model."""
     h = ChestHarness(dut, seed=42)
     await h.start()
     await h.load_header(2)
-    window = CleanWindow(2, ECHO_125US, NOISE_STD, seed=73)
     model = ChannelEstimator()
-    h.win_queue.extend(window.words())
-    await h.step(CH_STEP_WIN_CORR, window, 3)
-    taps = h.tap_lists[-1]
-    pairs = list(zip((int(v) for v in window.re), (int(v) for v in window.im)))
-    expected = model.correlate_window(pairs, 2, 3, *h.cfg, header_bits=fr.header_bits(2)).taps
-    assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
-    assert h.status()["noise_var"] == model.noise_var
-    assert h.status()["snr"] == model.snr
-    check_taps(taps, window, tolerance=0.02)
-    check_noise(h)
+    kept = 0
+    for frame_num in (1, 2, 3, 5):
+        window = CleanWindow(2, ECHO_125US, NOISE_STD, seed=70 + frame_num)
+        h.win_queue.extend(window.words())
+        await h.step(CH_STEP_WIN_CORR, window, frame_num)
+        taps = h.tap_lists[-1]
+        pairs = list(zip((int(v) for v in window.re), (int(v) for v in window.im)))
+        expected = model.correlate_window(pairs, 2, frame_num, *h.cfg,
+                                          header_bits=fr.header_bits(2)).taps
+        assert [(t["pos"], t["re"], t["im"]) for t in taps] == expected
+        assert h.status()["noise_var"] == model.noise_var
+        assert h.status()["snr"] == model.snr
+        check_taps(taps, window, tolerance=0.02)
+        if frame_num == 3:
+            check_noise(h)
+            kept = h.status()["noise_var"]
+        else:
+            assert h.status()["noise_var"] == kept, \
+                f"frame {frame_num}: noise_var {h.status()['noise_var']}, kept {kept}"
     h.check_checker()
 
 
