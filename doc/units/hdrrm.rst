@@ -160,8 +160,9 @@ for the body (w conj(p)), and as
      clamp((w_re p_im + w_im p_re + 512) >> 10, 32767))
 
 for the window (w p). Other loads leave unturned. Every load word passes a
-five-stage pipeline, in which each product stage holds one multiply per
-product, and the step completes when its last word has left it.
+six-stage pipeline, whose first stage registers the operands and in which
+each product stage holds one multiply per product, and the step completes
+when its last word has left it.
 
 5. Iteration 2
 ==============

@@ -41,6 +41,9 @@ module dld_hdrrm_rot
   } carry_t;
 
   logic                           enable;
+  carry_t                         s0;
+  dld_cplx12_t                    s0_tail;
+  dld_cplx12_t                    s0_turn;
   carry_t                         s1;
   carry_t                         s2;
   logic signed [      PROD_W-1:0] p_rr;
@@ -87,8 +90,8 @@ module dld_hdrrm_rot
   // Every stage moves together whenever the output register is free
   assign enable   = !out_valid || out_ready;
   assign in_ready = enable;
-  assign busy     = s1.valid || s2.valid || s3_valid || s4_valid || out_valid;
-  assign acc_busy = (s1.valid && s1.acc) || (s2.valid && s2.acc);
+  assign busy     = s0.valid || s1.valid || s2.valid || s3_valid || s4_valid || out_valid;
+  assign acc_busy = (s0.valid && s0.acc) || (s1.valid && s1.acc) || (s2.valid && s2.acc);
 
   assign z_re = (Z_W + 1)'(s2.a_re) + (Z_W + 1)'((s_re + SUM_W'(64)) >>> 7);
   assign z_im = (Z_W + 1)'(s2.a_im) + (Z_W + 1)'((s_im + SUM_W'(64)) >>> 7);
@@ -96,8 +99,13 @@ module dld_hdrrm_rot
   // ==========================================================================
   // Tail times conj(turn), sums, then the word or the phase sum
   // ==========================================================================
+  // The operands are registered first, because the word counter's head
+  // compare and the source select ahead of them leave no time for a product.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0       <= '0;
+      s0_tail  <= '0;
+      s0_turn  <= '0;
       s1       <= '0;
       s2       <= '0;
       p_rr     <= '0;
@@ -113,6 +121,7 @@ module dld_hdrrm_rot
       sum_re   <= '0;
       sum_im   <= '0;
     end else if (clear) begin
+      s0.valid <= 1'b0;
       s1.valid <= 1'b0;
       s2.valid <= 1'b0;
       s3_valid <= 1'b0;
@@ -122,11 +131,15 @@ module dld_hdrrm_rot
         sum_im <= '0;
       end
       if (enable) begin
-        s1   <= '{valid: in_valid, acc: in_acc, last: in_last, a_re: in_a_re, a_im: in_a_im};
-        p_rr <= in_tail.re * in_turn.re;
-        p_ii <= in_tail.im * in_turn.im;
-        p_ir <= in_tail.im * in_turn.re;
-        p_ri <= in_tail.re * in_turn.im;
+        s0      <= '{valid: in_valid, acc: in_acc, last: in_last, a_re: in_a_re, a_im: in_a_im};
+        s0_tail <= in_tail;
+        s0_turn <= in_turn;
+
+        s1   <= s0;
+        p_rr <= s0_tail.re * s0_turn.re;
+        p_ii <= s0_tail.im * s0_turn.im;
+        p_ir <= s0_tail.im * s0_turn.re;
+        p_ri <= s0_tail.re * s0_turn.im;
 
         s2   <= s1;
         s_re <= SUM_W'(p_rr) + SUM_W'(p_ii);
