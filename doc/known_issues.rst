@@ -70,7 +70,14 @@ listed in the table below.
        estimator's noise window (-194.6 ps), the engine's 4-point kernel
        (-172.2 ps), header removal's phase rotation (-146.8 ps), the LDPC
        write stage (-81.5 ps), the AGC product (-44.9 ps), the SI
-       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). A unit's
+       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). The channel
+       estimator's noise scale and residual echo sum and header removal's
+       load rotation have since been pipelined. In runs of those units
+       alone (make synth-unit) the channel estimator then reaches -33.4 ps
+       (7 endpoints, worst the correlator's header bit) and header removal
+       -15.2 ps (5 endpoints, worst its tail product of 12 by 12 bits from
+       flops), where they gave -119.2 ps (residual echo sum) and -245.4 ps
+       (rotation operands) before. make synth was not run again. A unit's
        worst slack moved by up to 276 ps between two runs with no change to
        that unit. The units laid out so far are given in the synthesis
        document, section Layout.
@@ -275,11 +282,8 @@ testbench, synthesis or reasoning.
   than eight taps the residual still counts the taps' error from body data
   as noise. When no window fits at all the noise
   variance keeps its value, which is zero after reset. That residual pass
-  reads every tap for each sample, about W(K + 3) cycles for K taps (up to
-  about 8,400 at K = 128). In the last synthesis run the unit's worst path
-  is the noise product (-68.7 ps, make synth). Whether the echo accumulate
-  path (tap read, lag subtract, header-bit lookup and 25-bit add in one
-  cycle) is among the unit's 25 failing endpoints was not checked. The shorter pair windows are noisier (about 12%
+  reads every tap for each sample, about W(K + 4) cycles for K taps (about
+  16,900 at W = 128 and K = 128). The shorter pair windows are noisier (about 12%
   relative standard deviation at 32 pairs). Tap tracking is off at reset
   because the residual carrier offset turns the taps between frames. The
   pairs of the cleaned window are taken only after window steps in both

@@ -733,6 +733,17 @@ bit for bit, and its unit testbench passes unchanged.
      - body times channel and scaled value times gain formed from operand
        halves, in the stages of the existing pipeline
      - none
+   * - u_chest
+     - noise scale and header residual
+     - energy registered after the projection, its scale taken from the
+       halves of the reciprocal over one more stage, and each tap and its
+       header bit registered before the residual echo sum
+     - 1 per noise estimate, 1 per residual sample
+   * - u_hdrrm
+     - load rotation
+     - operands of the tail product registered ahead of the multiply, out
+       of reach of the word counter's head compare and the source select
+     - 1 per load
 
 Paths that miss timing
 ----------------------

@@ -214,7 +214,7 @@ PN945    32    913    2,048
 
 RN is round(2^16 / W). For each sample the unit reads every tap from the tap
 list memory of section 8 and the header bit at m - lag, then the sample, so
-the pass takes about W (K + 3) cycles for K taps.
+the pass takes about W (K + 4) cycles for K taps.
 
 The residual also holds the error of the taps, which in the ring step comes
 mostly from the body data in the correlation window. The error of a tap adds
@@ -481,7 +481,7 @@ K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
 cycles per tap. The cancellation alone takes 17,673 cycles at K = 128. The
 correlator has 32 lanes so that a PN945 step stays within the budget for
 every candidate count the list accepts. By these pass lengths a step with
-128 candidates and the longest header residual (W = 128, 16,768 cycles)
+128 candidates and the longest header residual (W = 128, 16,896 cycles)
 takes about 69,000 cycles with the ring port taking a request in 70% of
 cycles, and each doubling of the threshold adds one scan of L cycles.
 

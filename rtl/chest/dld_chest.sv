@@ -540,8 +540,8 @@ module dld_chest
   // ==========================================================================
   // SNR from the tap power and the noise variance
   // ==========================================================================
-  // The noise variance is written two cycles after CH_NOISE_SCALE, inside the
-  // drain delay of the SNR unit
+  // The noise variance is written three cycles after CH_NOISE_SCALE, inside
+  // the drain delay of the SNR unit
   assign snr_finish = (state == CH_NOISE_SCALE) ||
                       ((state == CH_NOISE_WAIT) && (noise_returned == noise_total) &&
                        !noise_pipe_busy && !noise_win.valid);

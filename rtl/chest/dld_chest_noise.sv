@@ -35,6 +35,8 @@ module dld_chest_noise
 );
 
   localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
+  localparam int unsigned RECIP_HALF = NOISE_RECIP_W / 2;
+  localparam int unsigned PART_W = 16 + RECIP_HALF;
   localparam int unsigned PROJ_TAPS = 8;
   localparam int unsigned PROJ_W = DIFF_W + 8;
   localparam int unsigned PROJ_HALF = 10;
@@ -52,6 +54,14 @@ module dld_chest_noise
   logic        [     2*DIFF_W:0] sq;
   logic        [NOISE_SUM_W-1:0] sum;
   logic                          scale_q;
+  logic                          scale_qq;
+  logic        [NOISE_SUM_W-1:0] sum_final_q;
+  logic        [ RECIP_HALF-1:0] recip_hi;
+  logic        [ RECIP_HALF-1:0] recip_lo;
+  logic        [     PART_W-1:0] part_lo_hi;
+  logic        [     PART_W-1:0] part_lo_lo;
+  logic        [     PART_W-1:0] part_hi_hi;
+  logic        [     PART_W-1:0] part_hi_lo;
   logic        [     PROD_W-1:0] prod_lo;
   logic        [     PROD_W-1:0] prod_hi;
   lag_t                          tap_last;
@@ -61,6 +71,10 @@ module dld_chest_noise
   noise_win_t                    ring_win;
   noise_win_t                    residual_win;
   logic                          list_valid;
+  logic                          acc_valid;
+  logic                          acc_bit;
+  logic signed [        TAP_W:0] acc_diff;
+  logic signed [        TAP_W:0] acc_sum;
   logic                          echo_done;
   logic                          echo_wait;
   logic        [ CAND_CNT_W-1:0] echo_tap;
@@ -98,6 +112,7 @@ module dld_chest_noise
   dld_hdr_mode_e                 window_mode;
   logic        [            1:0] window_run;
   logic        [            1:0] run_before;
+  logic        [            1:0] run_found;
   logic                          pairs_trusted;
 
   function automatic logic signed [DIFF_W-1:0] sat_diff(input logic signed [SAMPLE_W-1:0] a,
@@ -135,6 +150,9 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
+  assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
+  assign recip_lo = window.recip[RECIP_HALF-1:0];
+
   assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_product_valid ||
                      (proj_on && (returned == (NOISE_PAIR_W + 1)'(window.pairs)) && !proj_done);
 
@@ -147,22 +165,30 @@ module dld_chest_noise
   // after window steps in both previous frames.
   assign run_before    = (window_seen && (window_frame == frame_num - 1'b1) &&
                           (window_mode == hdr_mode)) ? window_run : 2'd0;
-  assign pairs_trusted = (run_before == 2'd2);
+  assign pairs_trusted = (run_found == 2'd2);
 
+  // The run is found while the taps are tracked, which keeps the frame
+  // number compare off the window placement
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_found    <= '0;
       window_seen  <= 1'b0;
       window_frame <= '0;
       window_mode  <= HDR_PN420;
       window_run   <= '0;
-    end else if (history_clear) begin
-      window_seen <= 1'b0;
-      window_run  <= '0;
-    end else if (start && cleaned) begin
-      window_seen  <= 1'b1;
-      window_frame <= frame_num;
-      window_mode  <= hdr_mode;
-      window_run   <= pairs_trusted ? 2'd2 : run_before + 1'b1;
+    end else begin
+      if (track_start) begin
+        run_found <= run_before;
+      end
+      if (history_clear) begin
+        window_seen <= 1'b0;
+        window_run  <= '0;
+      end else if (start && cleaned) begin
+        window_seen  <= 1'b1;
+        window_frame <= frame_num;
+        window_mode  <= hdr_mode;
+        window_run   <= pairs_trusted ? 2'd2 : run_found + 1'b1;
+      end
     end
   end
 
@@ -225,7 +251,7 @@ module dld_chest_noise
   assign list_rd_addr = echo_tap[CAND_IDX_W-1:0];
   assign hdr_idx      = echo_offset - list_rd_data.pos;
   assign read_allow   = !window.residual ||
-                        (run && echo_done && !echo_wait && !list_valid);
+                        (run && echo_done && !echo_wait && !list_valid && !acc_valid);
   assign tap_diff     = (TAP_W + 1)'(list_rd_data.re) - (TAP_W + 1)'(list_rd_data.im);
   assign tap_sum      = (TAP_W + 1)'(list_rd_data.re) + (TAP_W + 1)'(list_rd_data.im);
 
@@ -234,6 +260,10 @@ module dld_chest_noise
       list_idx   <= '0;
       proj_sign  <= '0;
       list_valid <= 1'b0;
+      acc_valid  <= 1'b0;
+      acc_bit    <= 1'b0;
+      acc_diff   <= '0;
+      acc_sum    <= '0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
@@ -241,6 +271,7 @@ module dld_chest_noise
       echo_im    <= '0;
     end else if (!run) begin
       list_valid <= 1'b0;
+      acc_valid  <= 1'b0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
@@ -255,9 +286,17 @@ module dld_chest_noise
       if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
         proj_sign[list_idx[2:0]] <= hdr_bit;
       end
+      // The tap and its header bit are registered before the add, because
+      // the RAM read and the bit lookup fill the cycle
+      acc_valid <= list_valid;
       if (list_valid) begin
-        echo_re <= hdr_bit ? echo_re - ECHO_W'(tap_diff) : echo_re + ECHO_W'(tap_diff);
-        echo_im <= hdr_bit ? echo_im - ECHO_W'(tap_sum) : echo_im + ECHO_W'(tap_sum);
+        acc_bit  <= hdr_bit;
+        acc_diff <= tap_diff;
+        acc_sum  <= tap_sum;
+      end
+      if (acc_valid) begin
+        echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
+        echo_im <= acc_bit ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
       end
       if (read_allow && window.residual) begin
         echo_wait <= 1'b1;
@@ -294,6 +333,11 @@ module dld_chest_noise
       returned   <= '0;
       noise_var  <= '0;
       scale_q    <= 1'b0;
+      scale_qq   <= 1'b0;
+      part_lo_hi <= '0;
+      part_lo_lo <= '0;
+      part_hi_hi <= '0;
+      part_hi_lo <= '0;
       prod_lo    <= '0;
       prod_hi    <= '0;
     end else if (start) begin
@@ -333,13 +377,21 @@ module dld_chest_noise
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
-      // Scale over two cycles: half products, then their sum
-      scale_q <= scale;
+      // Scale over three cycles: each half of the sum times each half of
+      // the reciprocal, the two half products, then their sum
+      scale_q  <= scale;
+      scale_qq <= scale_q;
       if (scale) begin
-        prod_lo <= PROD_W'(sum_final[15:0]) * PROD_W'(window.recip);
-        prod_hi <= PROD_W'(sum_final[31:16]) * PROD_W'(window.recip);
+        part_lo_hi <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_hi);
+        part_lo_lo <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_lo);
+        part_hi_hi <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_hi);
+        part_hi_lo <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_lo);
       end
       if (scale_q) begin
+        prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
+        prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
+      end
+      if (scale_qq) begin
         noise_var <= sat_noise(prod_hi, prod_lo);
       end
     end
@@ -399,6 +451,16 @@ module dld_chest_noise
   end
 
   logic [1:0] proj_part_q;
+
+  // The energy after the projection is registered once the pass is idle,
+  // so the scale products start from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_final_q <= '0;
+    end else begin
+      sum_final_q <= sum_final;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
