@@ -85,8 +85,9 @@ listed in the table below.
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
        iterations) gives 12.40 against 13.60 (not run again). The long
-       PN945 echo gives 14.35 against 17.92 (12.86, 13.08 and 17.12 per
-       frame), where it gave 9.54 before the common phase and the 32
+       PN945 echo gives 13.32 against 17.92 (12.85, 13.05 and 14.07 per
+       frame, make test-mer_long_pn945), where an earlier run gave 14.35
+       (12.86, 13.08 and 17.12) and 9.54 before the common phase and the 32
        correlator lanes. Doppler at 20 Hz gives 21.65 against 20.45 on
        different fades. Model chain from ideal samples (make mer-stages):
        dense 9.68 against 16.74, every other channel within 0.5 dB.
@@ -97,9 +98,16 @@ listed in the table below.
        the floating-point chain on the long PN945 echo (17.88 against 17.48)
        and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
        these channels lies ahead of the frame processing or in the frames
-       after lock. On the long echo the first two frames lose most: their
-       noise comes from the cleaned window, which holds the decision
-       errors of iteration 1 (listed with top_echo945_two_iter). On
+       after lock. The long-echo case runs one iteration, so the cleaned
+       window plays no part in it. Its recorded ring, replayed through the
+       model chain outside the make targets, gives each of the three frames
+       a common phase error of 5.8 to 6.5 degrees. Removing that phase
+       raises their decision-directed MER from 14.3, 14.6 and 15.1 dB to
+       16.4, 17.0 and 17.2 dB, while a noise variance of 600 in place of the
+       estimated 808, 737 and 704 changes it by at most 0.14 dB. A residual carrier offset of
+       about 50 Hz in the first frames after lock would give that phase
+       (see the carrier weakness), which was not checked against the
+       acquisition unit's own state. On
        the dense profile the whole gap is the tap threshold: at a factor of
        4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
        the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
