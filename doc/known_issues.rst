@@ -104,10 +104,14 @@ listed in the table below.
        a common phase error of 5.8 to 6.5 degrees. Removing that phase
        raises their decision-directed MER from 14.3, 14.6 and 15.1 dB to
        16.4, 17.0 and 17.2 dB, while a noise variance of 600 in place of the
-       estimated 808, 737 and 704 changes it by at most 0.14 dB. A residual carrier offset of
-       about 50 Hz in the first frames after lock would give that phase
-       (see the carrier weakness), which was not checked against the
-       acquisition unit's own state. On
+       estimated 808, 737 and 704 changes it by at most 0.14 dB. The stream
+       has no carrier offset, yet the recorded steering holds the NCO
+       frequency at -72 (about -65 Hz at two samples per symbol) from cycle
+       1,987,421 to the end of the run, about nine frames without a fine
+       update. A residual of 65 Hz turns the middle of a body by about 7
+       degrees from its header. Why the fine loop takes no update on this
+       channel (it needs the header peak exactly at the expected position)
+       was not examined. On
        the dense profile the whole gap is the tap threshold: at a factor of
        4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
        the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
