@@ -491,15 +491,15 @@ steps at each header length have two paths (lags 0 and 57). The last step
 has 60 paths and their 60 partners one core period later, with the header
 echo alone in the ring.
 
-=====================================  ===============  ===============
-Step                                   Table rebuilt    Table kept
-=====================================  ===============  ===============
-PN420 ring step                        8,204            8,226
-PN595 ring step                        14,278           14,257
-PN945 ring step                        33,460           33,520
-PN945 ring step, 120 candidates        49,818           49,827
-PN945 window step, echo at lag 944     33,088
-=====================================  ===============  ===============
+=====================================  ================  ================
+Step                                   Table rebuilt     Table kept
+=====================================  ================  ================
+PN420 ring step                        8,204             8,226
+PN595 ring step                        14,278            14,257
+PN945 ring step                        33,460            33,520
+PN945 ring step, 120 candidates        49,818            49,827
+PN945 window steps, echo at lag 944    32,717 to 33,129
+=====================================  ================  ================
 
 Other step lengths logged by make test-chest are given below.
 
