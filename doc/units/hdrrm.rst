@@ -270,7 +270,9 @@ The limitations known at this stage are listed below.
 
 - The first two-iteration frame after a reset or a cleared enable has no
   tail of the previous body, so the data echo of that body's tail stays in
-  the cleaned window.
+  the cleaned window. The channel estimator does not take the noise from
+  the cleaned pairs of that frame or the next (channel estimator
+  specification, section 3.3.2).
 - The decision memory holds 24-bit words, which tile the RAM macros with
   waste. Its shape has not been reviewed against the SRAM budget.
 - Headers k and k+1 are taken to be the same loaded sequence in the same
