@@ -249,8 +249,8 @@ The unit keeps the frame number and header mode of its last window step and
 a count of the window steps in consecutive frames that end with it, up to 2.
 A window step of frame k finds the count when the kept frame number is k-1
 in the same header mode, and zero otherwise. The step is trusted when it
-finds 2, and it then stores frame k, its header mode and the found count plus
-one, up to 2. Reset and a low rx_enable clear the count.
+finds 2. Every window step then stores frame k, its header mode and the
+found count plus one, up to 2. Reset and a low rx_enable clear the count.
 
 Without this rule the first frames after lock take the uncancelled echo of
 the previous body, or decisions made without a valid H, as noise. On the
