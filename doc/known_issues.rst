@@ -70,19 +70,6 @@ top-level suites were run compiled by make test.
        specification, section 7), so no later input completes that beat. The same stop outside a readout (stop_in_equalizer_work)
        reaches idle 8,219 cycles after the write. The RTL was not read.
 
-   * - top_echo945_two_iter.echo_125us_two_iter
-     - With the -6 dB echo at lag 944 and two iterations, one codeword fails
-       after the first correct packet and its 3 packets leave flagged (21
-       of 24 correct, make test-top_echo945_two_iter), while every unit
-       boundary matches the model. The echo leaves no noise window in the
-       ring, so the noise comes from the pairs of the cleaned window, which
-       hold the decision errors of iteration 1. In the first frames after
-       lock they read 46,318, 44,042, 5,525 and 5,353 against 870 once the
-       decisions settle (model replay of the recorded ring), and the MMSE
-       weights of those frames are regularized far too much (12.7 dB
-       against 17.7 to 20.0 dB by their own decisions). The one-iteration
-       case passes.
-
 Missed targets
 ==============
 
@@ -120,7 +107,14 @@ listed in the table below.
        estimator's noise window (-194.6 ps), the engine's 4-point kernel
        (-172.2 ps), header removal's phase rotation (-146.8 ps), the LDPC
        write stage (-81.5 ps), the AGC product (-44.9 ps), the SI
-       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). A unit's
+       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). The channel
+       estimator's noise scale and residual echo sum and header removal's
+       load rotation have since been pipelined. In runs of those units
+       alone (make synth-unit) the channel estimator then reaches -33.4 ps
+       (7 endpoints, worst the correlator's header bit) and header removal
+       -15.2 ps (5 endpoints, worst its tail product of 12 by 12 bits from
+       flops), where they gave -119.2 ps (residual echo sum) and -245.4 ps
+       (rotation operands) before. make synth was not run again. A unit's
        worst slack moved by up to 276 ps between two runs with no change to
        that unit. The units laid out so far are given in the synthesis
        document, section Layout.
@@ -128,8 +122,9 @@ listed in the table below.
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
        iterations) gives 12.40 against 13.60 (not run again). The long
-       PN945 echo gives 14.35 against 17.92 (12.86, 13.08 and 17.12 per
-       frame), where it gave 9.54 before the common phase and the 32
+       PN945 echo gives 13.32 against 17.92 (12.85, 13.05 and 14.07 per
+       frame, make test-mer_long_pn945), where an earlier run gave 14.35
+       (12.86, 13.08 and 17.12) and 9.54 before the common phase and the 32
        correlator lanes. Doppler at 20 Hz gives 21.65 against 20.45 on
        different fades. Model chain from ideal samples (make mer-stages):
        dense 9.68 against 16.74, every other channel within 0.5 dB.
@@ -140,9 +135,20 @@ listed in the table below.
        the floating-point chain on the long PN945 echo (17.88 against 17.48)
        and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
        these channels lies ahead of the frame processing or in the frames
-       after lock. On the long echo the first two frames lose most: their
-       noise comes from the cleaned window, which holds the decision
-       errors of iteration 1 (listed with top_echo945_two_iter). On
+       after lock. The long-echo case runs one iteration, so the cleaned
+       window plays no part in it. Its recorded ring, replayed through the
+       model chain outside the make targets, gives each of the three frames
+       a common phase error of 5.8 to 6.5 degrees. Removing that phase
+       raises their decision-directed MER from 14.3, 14.6 and 15.1 dB to
+       16.4, 17.0 and 17.2 dB, while a noise variance of 600 in place of the
+       estimated 808, 737 and 704 changes it by at most 0.14 dB. The stream
+       has no carrier offset, yet the recorded steering holds the NCO
+       frequency at -72 (about -65 Hz at two samples per symbol) from cycle
+       1,987,421 to the end of the run, about nine frames without a fine
+       update. A residual of 65 Hz turns the middle of a body by about 7
+       degrees from its header. Why the fine loop takes no update on this
+       channel (it needs the header peak exactly at the expected position)
+       was not examined. On
        the dense profile the whole gap is the tap threshold: at a factor of
        4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
        the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
@@ -326,13 +332,18 @@ testbench, synthesis or reasoning.
   than eight taps the residual still counts the taps' error from body data
   as noise. When no window fits at all the noise
   variance keeps its value, which is zero after reset. That residual pass
-  reads every tap for each sample, about W(K + 3) cycles for K taps (up to
-  about 8,400 at K = 128). In the last synthesis run the unit's worst path
-  is the noise product (-68.7 ps, make synth). Whether the echo accumulate
-  path (tap read, lag subtract, header-bit lookup and 25-bit add in one
-  cycle) is among the unit's 25 failing endpoints was not checked. The shorter pair windows are noisier (about 12%
+  reads every tap for each sample, about W(K + 4) cycles for K taps (about
+  16,900 at W = 128 and K = 128). The shorter pair windows are noisier (about 12%
   relative standard deviation at 32 pairs). Tap tracking is off at reset
-  because the residual carrier offset turns the taps between frames.
+  because the residual carrier offset turns the taps between frames. The
+  pairs of the cleaned window are taken only after window steps in both
+  previous frames, so a channel that leaves only those pairs (the -6 dB
+  echo at lag 944) keeps the noise variance for the first two frames with
+  two iterations, which is zero after reset, and those frames are
+  equalized without a noise term. Decision errors of later frames, after a
+  noise burst for example, still raise that estimate, and the MMSE weights
+  of the next iteration 1 then shrink its constellation. This was reasoned,
+  not run.
 * Header removal: the first two-iteration frame after a reset or a cleared
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears

@@ -160,8 +160,9 @@ for the body (w conj(p)), and as
      clamp((w_re p_im + w_im p_re + 512) >> 10, 32767))
 
 for the window (w p). Other loads leave unturned. Every load word passes a
-five-stage pipeline, in which each product stage holds one multiply per
-product, and the step completes when its last word has left it.
+six-stage pipeline, whose first stage registers the operands and in which
+each product stage holds one multiply per product, and the step completes
+when its last word has left it.
 
 5. Iteration 2
 ==============
@@ -269,7 +270,9 @@ The limitations known at this stage are listed below.
 
 - The first two-iteration frame after a reset or a cleared enable has no
   tail of the previous body, so the data echo of that body's tail stays in
-  the cleaned window.
+  the cleaned window. The channel estimator does not take the noise from
+  the cleaned pairs of that frame or the next (channel estimator
+  specification, section 3.3.2).
 - The decision memory holds 24-bit words, which tile the RAM macros with
   waste. Its shape has not been reviewed against the SRAM budget.
 - Headers k and k+1 are taken to be the same loaded sequence in the same
