@@ -473,3 +473,13 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - The synthesized netlist, started from X, left ts_start, ts_error and
+       m_axi_wlast unknown after reset while ts_valid and m_axi_wvalid were
+       low, because they were read from FIFO words that have no reset.
+     - low
+     - The three outputs are gated with their valid, and the interface
+       specification states that they are low while the valid is low
+       (sections Transport stream and AXI4 master).
+     - make gate-reset, and the assertions ts_flags_low_when_idle and
+       a_wlast_low_when_idle in the outer and tdi suites.

@@ -165,6 +165,9 @@ rid, rdata, rresp, rlast              in          Read data.
 rvalid / rready                       in / out    Read data handshake.
 ====================================  ==========  ===============================
 
+WLAST is low while WVALID is low. The other payload outputs of a channel are
+undefined while its valid is low.
+
 The time deinterleaver's buffer starts at the base address register, which
 must be 4 KB aligned. Each branch has a fixed ring sized for the largest M of
 the build, so the buffer occupies 3,825,536 bytes in the large build and
@@ -198,7 +201,8 @@ Transport stream
 
 Packets leave one byte per cycle in which ts_valid and ts_ready are both high.
 ts_valid does not depend on ts_ready, and the byte and its flags are held while
-ts_valid is high and ts_ready is low.
+ts_valid is high and ts_ready is low. While ts_valid is low, ts_start and
+ts_error are low and ts_data is undefined.
 
 The TS ports are listed in the table below.
 

@@ -308,7 +308,8 @@ Released packets leave in order, one byte per cycle in which ts_valid and
 ts_ready are both high. ts_start is high with byte 0 of each packet, and
 ts_error is constant over the 188 bytes. ts_valid does not depend on ts_ready,
 and the byte and flags are held while ts_valid is high and ts_ready is low.
-pkt_out is pulsed when byte 187 of a packet is taken, together with pkt_error
+ts_start and ts_error are low while ts_valid is low, because the queue words
+have no reset. pkt_out is pulsed when byte 187 of a packet is taken, together with pkt_error
 if the packet is flagged.
 
 The FIFO RAM is one port of 1,128 words of 32 bits (24 slots of 47 words),

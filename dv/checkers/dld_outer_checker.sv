@@ -102,6 +102,13 @@ module dld_outer_checker
     $error("%m failed");
   end
 
+  ts_flags_low_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !ts_valid |-> !ts_start && !ts_error)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
   // ==========================================================================
   // Packet FIFO
   // ==========================================================================

@@ -158,6 +158,10 @@ module dld_tdi_checker
                    m_axi_wvalid |-> m_axi_wlast == (w_beat == 8'(BURST_BEATS - 1)))
   else note_failure();
 
+  a_wlast_low_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid |-> !m_axi_wlast)
+  else note_failure();
+
   a_rlast :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_rvalid && m_axi_rready |-> m_axi_rlast == rd_beat_last)

@@ -133,10 +133,12 @@ module dld_outer_tsout
       .count    (queue_count)
   );
 
+  // The queue words have no reset, so the flags are gated with the valid to
+  // keep them low and known while the queue is empty.
   assign ts_valid  = queue_valid;
   assign ts_data   = queue_out.data[8*byte_q+:8];
-  assign ts_start  = queue_out.first && (byte_q == 2'd0);
-  assign ts_error  = queue_out.error;
+  assign ts_start  = queue_valid && queue_out.first && (byte_q == 2'd0);
+  assign ts_error  = queue_valid && queue_out.error;
   assign take      = ts_valid && ts_ready;
   assign queue_pop = take && (byte_q == 2'd3);
 

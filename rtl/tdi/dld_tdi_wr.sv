@@ -320,6 +320,7 @@ module dld_tdi_wr
   logic              fetch_last;
   logic [       1:0] wdata_count;
   logic              wdata_in_ready;
+  logic              wdata_last;
 
   dld_fifo #(
       .WIDTH(BRANCH_W + 1),
@@ -367,9 +368,13 @@ module dld_tdi_wr
       .in_data  ({wbuf_fetch_data, fetch_last}),
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
-      .out_data ({m_axi_wdata, m_axi_wlast}),
+      .out_data ({m_axi_wdata, wdata_last}),
       .count    (wdata_count)
   );
+
+  // The FIFO words have no reset, so WLAST is gated with WVALID to keep it
+  // low and known while the FIFO is empty.
+  assign m_axi_wlast = m_axi_wvalid && wdata_last;
 
   assign m_axi_wstrb = '1;
 
