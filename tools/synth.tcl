@@ -105,7 +105,11 @@ read_sdc $sdc_file
 # left to layout. The macro pins load about ten times a cell pin, so the
 # unbuffered address, mask and table-write nets would otherwise set the
 # slack of the report before layout.
-set_layout_estimate -figures {pin_trees 8}
+# Paths between registers are lengthened by 8% (derate). gatesyn trades all
+# time that its layout estimate leaves for area, so without a margin the
+# slack of report_checks, which times the netlist before repair, falls on
+# either side of zero from run to run.
+set_layout_estimate -figures {pin_trees 8 derate 0.08}
 synthesize -effort medium
 
 # ============================================================================
