@@ -51,16 +51,14 @@ module dld_outer_tsout
   logic [          1:0] queue_count;
   logic                 ram_en;
   logic [TS_ADDR_W-1:0] ram_addr;
-  logic [TS_ADDR_W-1:0] rd_addr;
+  logic [TS_ADDR_W-1:0] rd_addr_q;
   logic [         31:0] ram_rdata;
 
   assign rd_last_word = (rd_word_q == 6'(TS_PKT_WORDS - 1));
   assign rd_issue     = !pkt_out_wr_en && (visible_q != '0) &&
                         ((32'(queue_count) + 32'(inflight_q)) < QUEUE_DEPTH);
-  assign rd_addr      = (TS_ADDR_W'(rd_slot_q) << 5) + (TS_ADDR_W'(rd_slot_q) << 4) -
-                        TS_ADDR_W'(rd_slot_q) + TS_ADDR_W'(rd_word_q);
   assign ram_en = pkt_out_wr_en || rd_issue;
-  assign ram_addr = pkt_out_wr_en ? pkt_out_wr_addr : rd_addr;
+  assign ram_addr = pkt_out_wr_en ? pkt_out_wr_addr : rd_addr_q;
 
   assign out_pkt_slot_free = rd_issue && rd_last_word;
 
@@ -69,6 +67,7 @@ module dld_outer_tsout
       visible_q       <= '0;
       rd_slot_q       <= '0;
       rd_word_q       <= '0;
+      rd_addr_q       <= '0;
       inflight_q      <= 1'b0;
       inflight_meta_q <= '0;
     end else begin
@@ -78,6 +77,10 @@ module dld_outer_tsout
         inflight_meta_q <= {
           (rd_word_q == '0), rd_last_word, |(pkt_out_error & (TS_SLOTS'(1) << rd_slot_q))
         };
+        // Slots are contiguous, so the read address steps by one and wraps
+        // with the slot index instead of being formed from it.
+        rd_addr_q <= (rd_last_word && (rd_slot_q == TS_SLOT_W'(TS_SLOTS - 1))) ? '0
+                                                                                : rd_addr_q + 1'b1;
         if (rd_last_word) begin
           rd_word_q <= '0;
           rd_slot_q <= (rd_slot_q == TS_SLOT_W'(TS_SLOTS - 1)) ? '0 : rd_slot_q + 1'b1;
