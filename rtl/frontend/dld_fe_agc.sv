@@ -27,6 +27,7 @@ module dld_fe_agc
   localparam int unsigned GAIN_W = 12;
   localparam int unsigned GAIN_ACC_W = 20;
   localparam int unsigned PROD_W = SAMPLE_W + GAIN_W + 1;
+  localparam int unsigned PART_W = SAMPLE_W + 7;
   localparam int unsigned MAG_W = SAMPLE_W + 1;
   localparam int unsigned ERR_W = MAG_W + 1;
   localparam int unsigned STEP_W = ERR_W + 8;
@@ -61,6 +62,8 @@ module dld_fe_agc
 
   agc_state_e                   state;
   logic signed [  SAMPLE_W-1:0] sample_im;
+  logic signed [    PART_W-1:0] product_high;
+  logic signed [    PART_W-1:0] product_low;
   logic signed [    PROD_W-1:0] product;
   logic        [GAIN_ACC_W-1:0] gain_acc;
   logic        [     MAG_W-1:0] mag_est;
@@ -72,6 +75,7 @@ module dld_fe_agc
   logic signed [    STEP_W-1:0] gain_step_q;
 
   assign gain = gain_acc[GAIN_ACC_W-1-:GAIN_W];
+  assign product = (PROD_W'(product_high) <<< 6) + PROD_W'(product_low);
   assign in_ready = (state == AGC_IDLE) && !out_valid && enable;
   assign busy = (state != AGC_IDLE) || out_valid;
   assign mag_re = magnitude(out_sample.re);
@@ -91,7 +95,8 @@ module dld_fe_agc
       sample_im   <= '0;
       mul_operand <= '0;
       gain_step_q <= '0;
-      product     <= '0;
+      product_high <= '0;
+      product_low  <= '0;
       gain_acc    <= GAIN_UNITY;
       mag_est     <= '0;
       out_sample  <= '0;
@@ -114,16 +119,21 @@ module dld_fe_agc
           end
         end
 
-        // One multiplier shared by I and Q, its operand from a register
+        // One multiplier shared by I and Q, its operand from a register. The
+        // product is split at bit 6 of the gain, and the two halves are added
+        // inside the rounding of the next state, which keeps the multiply
+        // alone in its stage.
         AGC_MUL_RE: begin
-          product     <= mul_operand * $signed({1'b0, gain});
-          mul_operand <= sample_im;
-          state       <= AGC_MUL_IM;
+          product_high <= mul_operand * $signed({1'b0, gain[GAIN_W-1:6]});
+          product_low  <= mul_operand * $signed({1'b0, gain[5:0]});
+          mul_operand  <= sample_im;
+          state        <= AGC_MUL_IM;
         end
 
         AGC_MUL_IM: begin
           out_sample.re <= round_sat(product);
-          product       <= mul_operand * $signed({1'b0, gain});
+          product_high  <= mul_operand * $signed({1'b0, gain[GAIN_W-1:6]});
+          product_low   <= mul_operand * $signed({1'b0, gain[5:0]});
           state         <= AGC_ROUND_IM;
         end
 

@@ -26,6 +26,8 @@ module dld_fe_farrow
   localparam int unsigned MU_W = 12;
   localparam int unsigned TERM_W = 18;
   localparam int unsigned PROD_W = TERM_W + MU_W + 1;
+  localparam int unsigned PART_W = TERM_W + 7;
+  localparam int unsigned WIDE_W = PROD_W + 2;
 
   localparam logic signed [OFFSET_W-1:0] ONE_SAMPLE = OFFSET_W'(1 << 24);
   localparam logic signed [OFFSET_W-1:0] TWO_SAMPLES = OFFSET_W'(1 << 25);
@@ -102,8 +104,10 @@ module dld_fe_farrow
   logic signed [  TERM_W-1:0] addend_im;
   logic signed [  TERM_W-1:0] horner_re;
   logic signed [  TERM_W-1:0] horner_im;
-  logic signed [  PROD_W-1:0] prod_re;
-  logic signed [  PROD_W-1:0] prod_im;
+  logic signed [  PART_W-1:0] part_high_re;
+  logic signed [  PART_W-1:0] part_high_im;
+  logic signed [  PART_W-1:0] part_low_re;
+  logic signed [  PART_W-1:0] part_low_im;
   logic signed [SAMPLE_W-1:0] center_re;
   logic signed [SAMPLE_W-1:0] center_im;
   terms_t                     next_terms_re;
@@ -114,11 +118,34 @@ module dld_fe_farrow
 
   // Both products are taken in every cycle from registers alone, without an
   // enable, because the state decode ahead of the product flops missed
-  // timing. Each is read only in the state after a multiply state.
+  // timing. Each is read only in the state after a multiply state. A product
+  // is split at bit 6 of the factor, and its halves are added inside the
+  // Horner or final sum, so that the multiply stage holds the partial
+  // products alone.
   always_ff @(posedge clk) begin
-    prod_re <= horner_re * $signed({1'b0, mul_factor});
-    prod_im <= horner_im * $signed({1'b0, mul_factor});
+    part_high_re <= horner_re * $signed({1'b0, mul_factor[MU_W-1:6]});
+    part_high_im <= horner_im * $signed({1'b0, mul_factor[MU_W-1:6]});
+    part_low_re  <= horner_re * $signed({1'b0, mul_factor[5:0]});
+    part_low_im  <= horner_im * $signed({1'b0, mul_factor[5:0]});
   end
+
+  // Horner step: addend + product / 2^12, with the halves in one sum
+  function automatic logic signed [TERM_W-1:0] horner_step(logic signed [TERM_W-1:0] addend,
+                                                           logic signed [PART_W-1:0] high,
+                                                           logic signed [PART_W-1:0] low);
+    logic signed [WIDE_W-1:0] total;
+    total = (WIDE_W'(addend) <<< MU_W) + (WIDE_W'(high) <<< 6) + WIDE_W'(low);
+    return TERM_W'(total >>> MU_W);
+  endfunction
+
+  // Final sum: center + product / 2^14
+  function automatic logic signed [TERM_W:0] center_sum(logic signed [SAMPLE_W-1:0] center,
+                                                        logic signed [PART_W-1:0] high,
+                                                        logic signed [PART_W-1:0] low);
+    logic signed [WIDE_W-1:0] total;
+    total = (WIDE_W'(center) <<< 14) + (WIDE_W'(high) <<< 6) + WIDE_W'(low);
+    return (TERM_W + 1)'(total >>> 14);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,8 +219,8 @@ module dld_fe_farrow
         end
 
         FR_ADD2: begin
-          horner_re <= addend_re + TERM_W'(prod_re >>> MU_W);
-          horner_im <= addend_im + TERM_W'(prod_im >>> MU_W);
+          horner_re <= horner_step(addend_re, part_high_re, part_low_re);
+          horner_im <= horner_step(addend_im, part_high_im, part_low_im);
           state     <= FR_MUL2;
         end
 
@@ -204,8 +231,8 @@ module dld_fe_farrow
         end
 
         FR_ADD1: begin
-          horner_re <= addend_re + TERM_W'(prod_re >>> MU_W);
-          horner_im <= addend_im + TERM_W'(prod_im >>> MU_W);
+          horner_re <= horner_step(addend_re, part_high_re, part_low_re);
+          horner_im <= horner_step(addend_im, part_high_im, part_low_im);
           state     <= FR_MUL1;
         end
 
@@ -216,8 +243,8 @@ module dld_fe_farrow
         end
 
         FR_SCALE: begin
-          horner_re  <= addend_re + TERM_W'(prod_re >>> MU_W);
-          horner_im  <= addend_im + TERM_W'(prod_im >>> MU_W);
+          horner_re  <= horner_step(addend_re, part_high_re, part_low_re);
+          horner_im  <= horner_step(addend_im, part_high_im, part_low_im);
           mul_factor <= SIXTH;
           state      <= FR_MUL6;
         end
@@ -228,8 +255,8 @@ module dld_fe_farrow
         end
 
         FR_SUM: begin
-          out_sample.re <= sat12((TERM_W + 1)'(center_re) + (TERM_W + 1)'(prod_re >>> 14));
-          out_sample.im <= sat12((TERM_W + 1)'(center_im) + (TERM_W + 1)'(prod_im >>> 14));
+          out_sample.re <= sat12(center_sum(center_re, part_high_re, part_low_re));
+          out_sample.im <= sat12(center_sum(center_im, part_high_im, part_low_im));
           out_on_time   <= on_time_next;
           on_time_next  <= !on_time_next;
           out_valid     <= 1'b1;

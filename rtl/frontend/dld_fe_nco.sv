@@ -63,10 +63,15 @@ module dld_fe_nco
   logic signed [SAMPLE_W-1:0] mul_b_x;
   logic signed [   SUM_W-1:0] sum_re;
   logic                       accept;
+  logic                       step;
 
   assign in_ready = (state == NCO_IDLE) && !out_valid && enable;
   assign busy     = (state != NCO_IDLE) || out_valid;
   assign accept   = in_valid && in_ready;
+
+  // The receiver enable resets the accumulator ahead of any step, so it is
+  // left out of the step select to keep it off the adder path.
+  assign step     = in_valid && (state == NCO_IDLE) && !out_valid;
 
   // ==========================================================================
   // Quarter-wave lookup
@@ -142,7 +147,7 @@ module dld_fe_nco
       end
 
       // Frequency per accepted sample, correction in the cycle it is valid
-      phase <= phase + (accept ? PHASE_W'(nco_freq) : '0) +
+      phase <= phase + (step ? PHASE_W'(nco_freq) : '0) +
           (nco_phase_valid ? PHASE_W'(nco_phase) : '0);
 
       unique case (state)
