@@ -17,17 +17,20 @@ module dld_xf_cmul
   localparam logic signed [8:0] COEF_HIGH = 9'($signed(COEF[COEF_W-1:8]));
   localparam logic signed [8:0] COEF_LOW = $signed({1'b0, COEF[7:0]});
 
-  logic signed [PROD_W-1:0] high;
-  logic signed [PROD_W-1:0] low;
+  localparam int unsigned PART_W = WIDE_W + 9;
 
-  // The product is split at bit 8 of the constant to keep one stage short
+  logic signed [PART_W-1:0] high;
+  logic signed [PART_W-1:0] low;
+
+  // The product is split at bit 8 of the constant to keep one stage short,
+  // and each half is held at its own width
   always_ff @(posedge clk) begin
     if (first_en) begin
-      high <= PROD_W'(value) * PROD_W'(COEF_HIGH);
-      low  <= PROD_W'(value) * PROD_W'(COEF_LOW);
+      high <= PART_W'(value) * PART_W'(COEF_HIGH);
+      low  <= PART_W'(value) * PART_W'(COEF_LOW);
     end
     if (second_en) begin
-      result <= round_coef((high <<< 8) + low);
+      result <= round_coef((PROD_W'(high) <<< 8) + PROD_W'(low));
     end
   end
 

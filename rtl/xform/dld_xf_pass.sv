@@ -588,10 +588,15 @@ module dld_xf_pass
   // O5 and O6: 16 x 16 products split at bits 5 and 11 of the twiddle, so
   // that each O5 product takes at most six twiddle bits
   localparam int unsigned PART_W = XF_W + COEF_W;
+  localparam int unsigned TW_TOP_W = XF_W + COEF_W - 11;
+  localparam int unsigned TW_MID_W = XF_W + 7;
+  localparam int unsigned TW_LOW_W = XF_W + 6;
 
-  logic signed [PART_W-1:0] part_top_o5[4];
-  logic signed [PART_W-1:0] part_mid_o5[4];
-  logic signed [PART_W-1:0] part_low_o5[4];
+  // Each partial product is held at its own width, so that the multiply is
+  // built from the operand bits alone and not from sign-extended words.
+  logic signed [ TW_TOP_W-1:0] part_top_o5[4];
+  logic signed [ TW_MID_W-1:0] part_mid_o5[4];
+  logic signed [ TW_LOW_W-1:0] part_low_o5[4];
   logic signed [PART_W-1:0] product_o6 [4];
   logic signed [  XF_W-1:0] factor_a   [4];
   logic signed [COEF_W-1:0] factor_b   [4];
@@ -608,12 +613,13 @@ module dld_xf_pass
   for (genvar i = 0; i < 4; i++) begin : g_product
     always_ff @(posedge clk) begin
       if (out_valid[3]) begin
-        part_top_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed(factor_b[i][COEF_W-1:11]));
-        part_mid_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed({1'b0, factor_b[i][10:5]}));
-        part_low_o5[i] <= PART_W'(factor_a[i]) * PART_W'($signed({1'b0, factor_b[i][4:0]}));
+        part_top_o5[i] <= TW_TOP_W'(factor_a[i]) * TW_TOP_W'($signed(factor_b[i][COEF_W-1:11]));
+        part_mid_o5[i] <= TW_MID_W'(factor_a[i]) * TW_MID_W'($signed({1'b0, factor_b[i][10:5]}));
+        part_low_o5[i] <= TW_LOW_W'(factor_a[i]) * TW_LOW_W'($signed({1'b0, factor_b[i][4:0]}));
       end
       if (out_valid[4]) begin
-        product_o6[i] <= (part_top_o5[i] <<< 11) + (part_mid_o5[i] <<< 5) + part_low_o5[i];
+        product_o6[i] <= (PART_W'(part_top_o5[i]) <<< 11) + (PART_W'(part_mid_o5[i]) <<< 5) +
+                         PART_W'(part_low_o5[i]);
       end
     end
   end
