@@ -121,7 +121,8 @@ the cycle in which the last beat of a codeword is placed.
 
 The information bits are sent in position order, 32 per beat, bits[0] first.
 Every beat but the last carries 32 valid bits, and the last carries the rest
-(nbits as in the table of section 3.1), with the unused bits zero. A bit is 1
+(nbits as in the table of section 3.1), with the unused bits zero. Beats pass
+through a two-beat queue, so outer_ldpc_ready reaches only the queue. A bit is 1
 when the final APP value of its position is negative. The fields of each beat
 are listed in the table below.
 
@@ -183,7 +184,7 @@ reads the rate's list back from entry 0 up to the entry that ends the rate,
 one entry every two cycles, in cycles in which neither the bus nor a decoder
 fetch uses the table RAM. Marked rates are checked in rate order. A write to a
 rate during its own check starts that check again, so one result follows the
-last write of a rate. A rate breaks the limits when it has a layer of more than 40
+last write of a rate. A write reaches the check in the cycle after it. A rate breaks the limits when it has a layer of more than 40
 circulants, more than 440 circulants, more than 35 layers, a block column
 above 58 or a block column that appears twice in one layer. The columns met
 in the layer under check are held as one flag per column and cleared at each

@@ -49,6 +49,10 @@ module dld_ldpc_output
   logic             [CNT_W-1:0] count_after;
   logic             [BUF_W-1:0] bits_after;
   logic                         load;
+  logic                         beat_in_ready;
+  dld_ldpc_outer_t              beat;
+  logic             [      1:0] beat_count;
+  logic                         unused_beat_count;
 
   // ==========================================================================
   // Hard decision buffer
@@ -70,7 +74,7 @@ module dld_ldpc_output
   // Repack 127-bit words into 32-bit beats
   // ==========================================================================
   assign all_loaded = (rd_ptr == words) && !rd_wait && !word_valid;
-  assign can_emit = !ldpc_outer_valid || outer_ldpc_ready;
+  assign can_emit = beat_in_ready;
   assign emit        = active && can_emit
                        && ((count >= CNT_W'(INFO_BEAT_W)) || (all_loaded && (count != '0)));
   assign last_beat = all_loaded && (count <= CNT_W'(INFO_BEAT_W));
@@ -125,26 +129,39 @@ module dld_ldpc_output
   end
 
   // ==========================================================================
-  // Output register
+  // Output queue
   // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ldpc_outer_valid <= 1'b0;
-      ldpc_outer_data  <= '0;
-    end else if (emit) begin
-      ldpc_outer_valid          <= 1'b1;
-      ldpc_outer_data.bits      <= bits[INFO_BEAT_W-1:0];
-      ldpc_outer_data.nbits     <= last_beat ? 6'(count) : 6'(INFO_BEAT_W);
-      ldpc_outer_data.cw_start  <= first;
-      ldpc_outer_data.cw_last   <= last_beat;
-      ldpc_outer_data.rate      <= res.rate;
-      ldpc_outer_data.converged <= last_beat && res.converged;
-      ldpc_outer_data.iters     <= last_beat ? res.iters : '0;
-      ldpc_outer_data.disc      <= first && res.disc;
-    end else if (outer_ldpc_ready) begin
-      ldpc_outer_valid <= 1'b0;
-    end
+  // Two beats are queued behind the repacker, so that the outer decoder's
+  // ready reaches only the queue and not the shift of the repacker.
+  assign unused_beat_count = ^beat_count;
+
+  always_comb begin
+    beat           = '0;
+    beat.bits      = bits[INFO_BEAT_W-1:0];
+    beat.nbits     = last_beat ? 6'(count) : 6'(INFO_BEAT_W);
+    beat.cw_start  = first;
+    beat.cw_last   = last_beat;
+    beat.rate      = res.rate;
+    beat.converged = last_beat && res.converged;
+    beat.iters     = last_beat ? res.iters : '0;
+    beat.disc      = first && res.disc;
   end
+
+  dld_fifo #(
+      .WIDTH($bits(dld_ldpc_outer_t)),
+      .DEPTH(2)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (emit),
+      .in_ready (beat_in_ready),
+      .in_data  (beat),
+      .out_valid(ldpc_outer_valid),
+      .out_ready(outer_ldpc_ready),
+      .out_data (ldpc_outer_data),
+      .count    (beat_count)
+  );
 
   assign busy = active || ldpc_outer_valid;
 

@@ -115,6 +115,8 @@ module dld_ldpc_table
   logic [COL_SPAN-1:0] layer_cols;
   logic [COL_SPAN-1:0] col_bit;
   logic                col_repeat;
+  logic                write_seen;
+  logic [         1:0] write_seen_rate;
 
   assign write_rate_valid = bus_access && tbl_req.write;
   assign write_rate       = bus_addr[TBL_LIN_W-1:IDX_W];
@@ -133,12 +135,13 @@ module dld_ldpc_table
   assign col_bit          = COL_SPAN'(1) << ram_rdata.col;
   assign col_repeat       = (layer_cols & col_bit) != '0;
 
-  assign check_busy       = scan_active || (dirty != '0);
+  assign check_busy       = scan_active || (dirty != '0) || write_seen;
 
   // A write to the rate under check starts its check again, so that one
-  // result follows the last write
+  // result follows the last write. The write is taken into the check a cycle
+  // later, from a register, to keep the table bus off the scan state.
   assign scan_start       = !scan_active && (dirty != '0);
-  assign scan_restart     = write_rate_valid && scan_active && (write_rate == scan_rate);
+  assign scan_restart     = write_seen && scan_active && (write_seen_rate == scan_rate);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,8 +157,12 @@ module dld_ldpc_table
       layer_cols  <= '0;
       rate_bad    <= '0;
       check_error <= 1'b0;
+      write_seen      <= 1'b0;
+      write_seen_rate <= '0;
     end else begin
-      check_error <= 1'b0;
+      check_error     <= 1'b0;
+      write_seen      <= write_rate_valid;
+      write_seen_rate <= write_rate;
 
       if (scan_start) begin
         scan_active      <= 1'b1;
@@ -176,8 +183,6 @@ module dld_ldpc_table
         layer_num   <= '0;
         scan_bad    <= 1'b0;
         layer_cols  <= '0;
-      end else if (scan_read) begin
-        scan_wait <= 1'b1;
       end else if (scan_active && scan_wait) begin
         scan_wait   <= 1'b0;
         scan_idx    <= scan_idx + 1'b1;
@@ -214,12 +219,16 @@ module dld_ldpc_table
             check_error         <= 1'b1;
           end
         end
+      end else if (scan_read) begin
+        // A read is never issued while one is awaited, so this branch and the
+        // one above are exclusive, and the bus decode stays off the latter.
+        scan_wait <= 1'b1;
       end
 
       // A write to another rate marks it for its own check
-      if (write_rate_valid && (write_rate != 2'd3) && !scan_restart &&
-          !(scan_start && (write_rate == next_rate))) begin
-        dirty[write_rate] <= 1'b1;
+      if (write_seen && (write_seen_rate != 2'd3) && !scan_restart &&
+          !(scan_start && (write_seen_rate == next_rate))) begin
+        dirty[write_seen_rate] <= 1'b1;
       end
     end
   end
