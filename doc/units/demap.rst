@@ -217,7 +217,9 @@ delayed to match, and it stalls as a whole. A gearbox of 16 LLR
 slots packs the LLRs into beats (14 in the small build, whose symbols carry
 at most six LLRs). A symbol is taken from tdi when the
 pipeline's last stage is empty or the gearbox holds at most 8 LLRs, so
-demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle. A
+demap_tdi_ready does not depend on ldpc_demap_ready in the same cycle.
+Symbols from tdi first enter a two-entry queue, whose free space alone sets
+demap_tdi_ready, and are taken from its head under the rule above. A
 beat leaves the gearbox into a two-beat output register whenever that
 register is not full, so ldpc_demap_ready only moves the held beats and never
 reaches the gearbox in the same cycle. One beat can leave per cycle. The
@@ -235,8 +237,8 @@ only when no NR group is being decoded or waiting to leave.
 All control state is reset, and demap_tdi_ready is low while rst_n is low
 and in the first cycle after it. The unit processes every symbol it is given
 whatever rx_enable says, since tdi marks any restart with disc. demap_ctrl_idle
-is high when no symbol is in the pipeline or the gearbox and no beat is
-offered.
+is high when no symbol is in the input queue, the pipeline or the gearbox and
+no beat is offered.
 
 8. NR codebook
 ==============

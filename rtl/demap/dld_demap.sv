@@ -70,6 +70,34 @@ module dld_demap
     end
   end
 
+  // Symbols from tdi pass a two-entry queue, so that the codeword alignment
+  // and phase search see the symbol from a register and not from the port.
+  logic           in_valid;
+  logic           in_take;
+  dld_tdi_demap_t in_data;
+  logic           queue_in_ready;
+  logic [    1:0] queue_count;
+  logic           unused_queue_count;
+
+  assign demap_tdi_ready    = out_of_reset && queue_in_ready;
+  assign unused_queue_count = ^queue_count;
+
+  dld_fifo #(
+      .WIDTH($bits(dld_tdi_demap_t)),
+      .DEPTH(2)
+  ) u_in_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (tdi_demap_valid && out_of_reset),
+      .in_ready (queue_in_ready),
+      .in_data  (tdi_demap_data),
+      .out_valid(in_valid),
+      .out_ready(in_take),
+      .out_data (in_data),
+      .count    (queue_count)
+  );
+
   logic is_nr;
   logic is_straddling;
   logic nr_in_ready;
@@ -84,14 +112,14 @@ module dld_demap
   // until the NR decoder has drained, and an NR symbol waits for the LLR
   // pipeline, which keeps the LLRs in symbol order.
   assign advance = out_of_reset && (!llr_valid || (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT)));
-  assign is_nr = !SMALL && (tdi_demap_data.mode.qam == QAM_4NR);
-  assign is_straddling = !SMALL && ((tdi_demap_data.mode.qam == QAM_4NR)
-                                 || (tdi_demap_data.mode.qam == QAM_32));
+  assign is_nr = !SMALL && (in_data.mode.qam == QAM_4NR);
+  assign is_straddling = !SMALL && ((in_data.mode.qam == QAM_4NR)
+                                 || (in_data.mode.qam == QAM_32));
   assign llr_ready = advance && !nr_draining;
   assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
-  assign demap_tdi_ready = is_nr ? nr_ready : llr_ready;
-  assign accept_llr = tdi_demap_valid && !is_nr && llr_ready;
-  assign accept_nr = tdi_demap_valid && is_nr && nr_ready;
+  assign in_take = is_nr ? nr_ready : llr_ready;
+  assign accept_llr = in_valid && !is_nr && llr_ready;
+  assign accept_nr = in_valid && is_nr && nr_ready;
   assign accept = accept_llr || accept_nr;
 
   // ==========================================================================
@@ -116,7 +144,7 @@ module dld_demap
   always_comb begin
     supported   = 1'b1;
     symbol_bits = 4'd0;
-    case (tdi_demap_data.mode.qam)
+    case (in_data.mode.qam)
       QAM_4:   symbol_bits = 4'd2;
       QAM_16:  symbol_bits = 4'd4;
       QAM_64:  symbol_bits = 4'd6;
@@ -163,10 +191,16 @@ module dld_demap
     logic             cw_ends;
     logic             phase_switch;
 
-    // Results still due, one for every codeword whose last symbol was taken
-    assign cw_ends  = accept && supported && cw_complete;
-    assign due_next = due + DUE_W'(cw_ends)
-                    - DUE_W'(ldpc_demap_cw_done && (due != '0));
+    logic [DUE_W-1:0] due_kept;
+    logic [DUE_W-1:0] due_added;
+
+    // Results still due, one for every codeword whose last symbol was taken.
+    // Both counts are formed ahead of the symbol's decode, which only selects
+    // one, to keep the adder off the path from the input port.
+    assign cw_ends   = accept && supported && cw_complete;
+    assign due_kept  = due - DUE_W'(ldpc_demap_cw_done && (due != '0));
+    assign due_added = due_kept + DUE_W'(1);
+    assign due_next  = cw_ends ? due_added : due_kept;
     assign phase_switch = accept && phase_realign;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -201,14 +235,14 @@ module dld_demap
       end
     end
 
-    assign phase_realign = switch_pending && is_straddling && tdi_demap_data.frame_start
+    assign phase_realign = switch_pending && is_straddling && in_data.frame_start
                         && midpoint_start;
   end
 
-  assign realign = in_codeword && (tdi_demap_data.disc || phase_realign
-                || (tdi_demap_data.frame_start && !midpoint_start)
-                || !supported || (tdi_demap_data.mode.qam != cw_qam)
-                || (tdi_demap_data.mode.rate != cw_rate));
+  assign realign = in_codeword && (in_data.disc || phase_realign
+                || (in_data.frame_start && !midpoint_start)
+                || !supported || (in_data.mode.qam != cw_qam)
+                || (in_data.mode.rate != cw_rate));
   assign start_codeword = supported && (!in_codeword || realign);
   // A 32QAM symbol can end one codeword and start the next, whose first LLR
   // is the symbol's bit CW_BITS - cw_count. The small build has no 32QAM,
@@ -222,8 +256,8 @@ module dld_demap
     in_tag.flush     = realign;
     in_tag.first     = start_codeword || cw_split;
     in_tag.first_idx = (SMALL || start_codeword) ? '0 : 3'(CW_BITS - cw_count);
-    in_tag.disc      = start_codeword && (disc_pending || realign || tdi_demap_data.disc);
-    in_tag.rate      = tdi_demap_data.mode.rate;
+    in_tag.disc      = start_codeword && (disc_pending || realign || in_data.disc);
+    in_tag.rate      = in_data.mode.rate;
     in_tag.bits      = is_nr ? 4'(LLR_PER_BEAT) : symbol_bits;
   end
 
@@ -241,10 +275,10 @@ module dld_demap
         demap_ctrl_evt.cw_dropped   <= realign;
         demap_ctrl_evt.phase_switch <= in_codeword && phase_realign;
         if (start_codeword) begin
-          cw_qam       <= tdi_demap_data.mode.qam;
-          cw_rate      <= tdi_demap_data.mode.rate;
+          cw_qam       <= in_data.mode.qam;
+          cw_rate      <= in_data.mode.rate;
           disc_pending <= 1'b0;
-        end else if (realign || (!supported && tdi_demap_data.disc)) begin
+        end else if (realign || (!supported && in_data.disc)) begin
           disc_pending <= 1'b1;
         end
         if (!supported) begin
@@ -274,8 +308,8 @@ module dld_demap
       .advance  (advance),
       .busy     (llr_busy),
       .in_valid (accept_llr),
-      .in_sym   (tdi_demap_data.sym),
-      .in_qam   (tdi_demap_data.mode.qam),
+      .in_sym   (in_data.sym),
+      .in_qam   (in_data.mode.qam),
       .out_valid(llr_valid),
       .out_llr  (llr_value)
   );
@@ -354,7 +388,7 @@ module dld_demap
         .rst_n       (rst_n),
         .in_valid    (accept_nr),
         .in_ready    (nr_in_ready),
-        .in_sym      (tdi_demap_data.sym),
+        .in_sym      (in_data.sym),
         .in_tag      (in_tag),
         .flush       (accept && realign),
         .book_rd_en  (book_rd_en),
@@ -494,9 +528,10 @@ module dld_demap
   // Status
   // ==========================================================================
 
-  assign demap_ctrl_idle = !demap_ldpc_valid && (slot_count == '0) && !llr_busy && !nr_busy;
+  assign demap_ctrl_idle = !in_valid && !demap_ldpc_valid && (slot_count == '0) && !llr_busy &&
+                           !nr_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{cfg_rx, tbl_req, tdi_demap_data.mode.carrier, tdi_demap_data.mode.tdi_m};
+  assign unused_ok = ^{cfg_rx, tbl_req, in_data.mode.carrier, in_data.mode.tdi_m};
 
 endmodule

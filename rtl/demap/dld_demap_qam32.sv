@@ -182,13 +182,17 @@ module dld_demap_qam32
   sum_t sign_i_diff;
   sum_t sign_q_diff;
 
-  assign sign_i_diff = same_max_s6 - flip_i_max_s6;
-  assign sign_q_diff = same_max_s6 - flip_q_max_s6;
+  // The sign of the input swaps the operands, which keeps a negation off the
+  // path ahead of the saturation.
+  assign sign_i_diff = re_neg_r[LAT-1] ? flip_i_max_s6 - same_max_s6
+                                       : same_max_s6 - flip_i_max_s6;
+  assign sign_q_diff = im_neg_r[LAT-1] ? flip_q_max_s6 - same_max_s6
+                                       : same_max_s6 - flip_q_max_s6;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      out_metric[0] <= saturate(re_neg_r[LAT-1] ? -sign_i_diff : sign_i_diff);
-      out_metric[1] <= saturate(im_neg_r[LAT-1] ? -sign_q_diff : sign_q_diff);
+      out_metric[0] <= saturate(sign_i_diff);
+      out_metric[1] <= saturate(sign_q_diff);
       for (int b = 0; b < 3; b++) begin
         out_metric[b+2] <= label_metric_s6[b];
       end
