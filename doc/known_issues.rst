@@ -68,25 +68,26 @@ listed in the table below.
        of each unit is sized by modes both builds keep. Half of the
        acquisition unit is a 12,288-bit correlator window in flops, which
        the on-chip SRAM limit leaves no room to move to a macro. Every
-       small-build unit but the demapper is over its area budget, so make
-       synth fails on the budgets as well. Two attempts have been made and
+       small-build unit but the demapper is over its area budget, and so
+       are the large u_acq, u_chest, u_hdrrm, u_xform, u_eq, u_outer and
+       the glue, so make synth fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -347.9 ps large, -335.6 ps small, with 537 and 1,842 failing
-       endpoints (make synth)
-     - Synthesis now times the macro pins and buffers nets to eight or more
-       data pins. The engine's twiddle path, the front end's products, the
-       decoder's row update and the equalizer's multiply by H were
-       pipelined. In the last run of the merged design the worst path of
-       each failing unit is the TS output RAM address (outer, -347.9 ps),
-       the first-path check of acquisition (-238.8 ps), the channel
-       estimator's noise window (-194.6 ps), the engine's 4-point kernel
-       (-172.2 ps), header removal's phase rotation (-146.8 ps), the LDPC
-       write stage (-81.5 ps), the AGC product (-44.9 ps), the SI
-       correlator (-40.1 ps) and the 32QAM metric (-22.4 ps). A unit's
-       worst slack moved by up to 276 ps between two runs with no change to
-       that unit. The units laid out so far are given in the synthesis
-       document, section Layout.
+     - -111.7 ps large, -85.8 ps small, with 99 and 53 failing endpoints
+       (make synth)
+     - Synthesis now keeps a margin of 8% on paths between registers, and
+       the outer decoder, the engine, the LDPC decoder, the front end and
+       the demapper were restructured. Each of these and the equalizer
+       meets the clock alone in two runs of make synth-unit, with the same
+       figures in both (synthesis document, section 4.6). In make synth the
+       failing endpoints lie in acquisition (4 large, worst -111.7 ps), the
+       channel estimator (59 large, -106.9 ps, and 13 small, -35.9 ps),
+       header removal (36 large, -94.5 ps, and 33 small, -77.7 ps) and, in
+       the small build only, the Farrow partial product of the front end (7,
+       -85.8 ps), whose start register drives 36 loads and meets in the
+       large build. A unit's worst slack still moves between builds with no
+       change to that unit. The units laid out so far are given in the
+       synthesis document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
        against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
@@ -128,13 +129,6 @@ listed in the table below.
        whose own suite was in the merge reached 91.8% of its lines or more,
        and the figure of the whole default set, its CPU time, and the lines
        it still misses have not been measured.
-   * - Netlist leaves reset with every control output known
-     - 10 of 13 known in every cycle, ts_start, ts_error and m_axi_wlast
-       unknown in all 2,020 checked cycles (make gate-reset)
-     - The three are fields of the words at the head of the outer
-       decoder's output FIFO and the deinterleaver's write data FIFO, which
-       have no reset. Their valid outputs are low and known. Gating the
-       three with their valid, or resetting the head words, would close it.
    * - Netlist passes one top-level test
      - Not run
      - The netlist simulates at about 25 core cycles per second with the
@@ -399,6 +393,7 @@ Checks not yet run
 make formal runs in CI. make coverage runs outside CI, because its figure is
 below the 90% target and its streams would pass the CI time budget (see the
 coverage row above). make pnr, make pnr-eq, make synth-eq and make gate-reset
-run outside CI, with the results given in the rows above. The protocol model of the deinterleaver's DRAM traffic (make model, outside
+run outside CI, with the results given in the rows above. make gate-reset
+passes, with every control output known in every checked cycle. The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
 make mer and make soak run outside CI.

@@ -32,6 +32,15 @@ that differed otherwise only by the read guards of the deinterleaver, the
 setting took the failing endpoints from 10,473 (worst -1,453 ps) to 784
 (worst -406 ps).
 
+Paths between registers are derated by 8% (about 130 ps at the core
+clock) while the netlist is built. Synthesis sizes its logic against its own
+estimate of the layout and gives up for area all the time that estimate
+leaves, so without a margin the slack of its timing report, which is taken
+before repair with wire loads from fan-out alone, fell on either side of zero
+from run to run. The derate is a margin only. The clock and the reported
+slacks are those of the constraints, and ports are not derated, so a path
+from or to a port is met by the RTL alone.
+
 A single unit top is synthesized alone by ``make synth-unit SYNTH_UNIT=name``
 (for example xform), with the constraints of syn/dld_unit.sdc, which time
 every unit port as a register of the neighbouring unit. Its report is a quick
@@ -147,53 +156,53 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 68,318
-     - 63,682
+     - 73,244
+     - 68,510
      -
      - make synth
    * - small / large area
      -
-     - 0.932
+     - 0.935
      - at most 0.75
      - make synth
    * - cells
-     - 457,152
-     - 428,652
+     - 493,926
+     - 463,098
      -
      - make synth
    * - flops
-     - 98,136
-     - 90,468
+     - 102,289
+     - 94,621
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -332.3
-     - -331.5
+     - -111.7
+     - -85.8
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,739.7
-     - 25,704.2
+     - 25,818.2
+     - 25,695.0
      - 0
      - make synth
    * - total negative slack (ps)
-     - -29,524
-     - -14,855
+     - -5,060
+     - -1,809
      - 0
      - make synth
    * - failing endpoints
-     - 811
-     - 365
+     - 99
+     - 53
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 28.0
-     - 41.0
+     - 16.0
+     - 5.0
      -
      - make synth
 
-The small build misses the area target by 12,444 um2, which is
-18.2% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,577 um2, which is
+18.5% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -211,138 +220,138 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,089
-     - 5,113
-     - 1.005
-     - 7.4%
-     - 7,005
-     - 7,005
+     - 5,180
+     - 5,182
+     - 1.001
+     - 7.1%
+     - 7,066
+     - 7,066
      - 0
      - 0
    * - u_acq
-     - 10,706
-     - 10,711
-     - 1.000
-     - 15.7%
-     - 17,525
-     - 17,525
+     - 11,936
+     - 11,929
+     - 0.999
+     - 16.3%
+     - 18,664
+     - 18,664
      - 4
      - 4
    * - u_fring
-     - 454
-     - 434
-     - 0.954
-     - 0.7%
+     - 459
+     - 435
+     - 0.947
+     - 0.6%
      - 315
      - 275
      - 36
      - 36
    * - u_chest
-     - 5,980
-     - 6,006
-     - 1.004
-     - 8.8%
-     - 7,272
-     - 7,272
+     - 7,917
+     - 7,935
+     - 1.002
+     - 10.8%
+     - 8,929
+     - 8,929
      - 22
      - 22
    * - u_hdrrm
-     - 5,211
-     - 5,216
-     - 1.001
-     - 7.6%
-     - 5,367
-     - 5,367
+     - 6,193
+     - 6,203
+     - 1.002
+     - 8.5%
+     - 6,042
+     - 6,042
      - 15
      - 15
    * - u_xform
-     - 10,708
-     - 10,709
+     - 10,939
+     - 10,942
      - 1.000
-     - 15.7%
+     - 14.9%
      - 16,746
      - 16,679
      - 16
      - 16
    * - u_eq
-     - 7,647
-     - 7,481
-     - 0.978
-     - 11.2%
-     - 12,121
-     - 11,955
+     - 7,983
+     - 7,794
+     - 0.976
+     - 10.9%
+     - 12,572
+     - 12,406
      - 12
      - 12
    * - u_fdi
      - 235
-     - 226
-     - 0.964
+     - 227
+     - 0.968
      - 0.3%
      - 288
      - 275
      - 12
      - 12
    * - u_tdi
-     - 4,856
-     - 4,389
-     - 0.904
-     - 7.1%
+     - 4,841
+     - 4,385
+     - 0.906
+     - 6.6%
      - 6,386
      - 5,852
      - 28
      - 28
    * - u_demap
-     - 4,607
-     - 540
-     - 0.117
-     - 6.7%
-     - 7,653
-     - 800
+     - 4,666
+     - 590
+     - 0.126
+     - 6.4%
+     - 7,735
+     - 882
      - 0
      - 0
    * - u_ldpc
-     - 9,919
-     - 9,913
-     - 0.999
-     - 14.5%
-     - 12,653
-     - 12,653
+     - 9,925
+     - 9,926
+     - 1.000
+     - 13.6%
+     - 12,701
+     - 12,701
      - 66
      - 66
    * - u_outer
-     - 2,273
-     - 2,307
-     - 1.015
-     - 3.3%
-     - 4,009
-     - 4,009
+     - 2,334
+     - 2,337
+     - 1.001
+     - 3.2%
+     - 4,044
+     - 4,044
      - 5
      - 5
    * - u_ctrl
-     - 614
-     - 618
-     - 1.007
-     - 0.9%
-     - 794
+     - 616
+     - 607
+     - 0.985
+     - 0.8%
      - 799
+     - 804
      - 0
      - 0
    * - dld_top (glue)
      - 20
      - 19
-     - 0.984
+     - 0.951
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 68,318
-     - 63,682
-     - 0.932
+     - 73,244
+     - 68,510
+     - 0.935
      - 100%
-     - 98,136
-     - 90,468
+     - 102,289
+     - 94,621
      - 216
      - 216
 
@@ -358,7 +367,8 @@ the channel estimator are sized by modes that both builds keep (PN945
 headers, 64QAM at rate 0.8, the 3,780-point transform).
 
 The flops of the three largest units are listed below from the large
-netlist of make synth. Registers were not searched one by one for a timing
+netlist of an earlier run of make synth, before the last changes to
+acquisition, the channel estimator and the equalizer. Registers were not searched one by one for a timing
 path that needs them, and none was removed. The savings that were studied
 are given with their cost.
 
@@ -416,9 +426,14 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 every large unit is within its budget, and every
-small unit but u_demap is over its budget, so make synth fails on the
-budget and leaves its figures in summary.failed.
+In the run of section 4.1 the large u_acq, u_chest, u_hdrrm, u_xform, u_eq,
+u_outer and the glue are over their budgets, and every small unit but
+u_demap is over its budget, so make synth fails on the budgets and leaves
+its figures in summary.failed. Acquisition, the channel estimator and header
+removal grew by 11% to 32% since the budgets were set, over changes to their
+own RTL and the synthesis margin of section 1, whose share in them was not
+measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
+runs of unchanged RTL. The budgets were not changed.
 
 Memories
 --------
@@ -684,8 +699,9 @@ transform engine (make synth-unit), the worst slack moved between -62 and
 -325 ps over four RTL changes that each shortened the path they addressed.
 
 The datapaths in the table below were cut so that each stage keeps its carry
-chains near 24 bits or shorter. Each unit gives the same results as before,
-bit for bit, and its unit testbench passes unchanged.
+chains near 24 bits or shorter, or so that an input port or a macro pin
+no longer lies at the end of a long chain. Each unit gives the same results
+as before, bit for bit, and its unit testbench passes unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -733,12 +749,39 @@ bit for bit, and its unit testbench passes unchanged.
      - body times channel and scaled value times gain formed from operand
        halves, in the stages of the existing pipeline
      - none
+   * - u_outer
+     - TS FIFO read address
+     - address stepped in a register, in place of slot x 47 + word ahead of
+       the write-address select into five macros
+     - none (make test-outer)
+   * - u_frontend
+     - AGC, resampler, NCO phase
+     - AGC and Farrow products split at bit 6 of the gain and factor, with
+       the halves added inside the next rounding or Horner sum. NCO step
+       selected without the receiver enable, which resets the accumulator
+     - none (make test-frontend)
+   * - u_xform
+     - twiddle and constant products
+     - partial products formed and held at their own widths, not as
+       products of sign-extended words
+     - none (make test-xform)
+   * - u_ldpc
+     - output, limit check
+     - output beats queued two deep, so the outer decoder's ready reaches
+       only the queue. Table writes reach the limit check from a register
+     - none (make test-ldpc)
+   * - u_demap
+     - input, 32QAM sign metric, phase search
+     - two-entry input queue, sign metric by swapped operands instead of a
+       negation, count of results due formed ahead of the symbol decode
+     - 1 per symbol of latency (make test-demap)
 
 Paths that miss timing
 ----------------------
 
-The failing endpoints of each unit, and the worst path of the large build,
-are given in the table below (make synth).
+The failing endpoints of each unit, and the worst path of each, are given in
+the table below (make synth). Every other unit has no failing endpoint in
+either build.
 
 .. list-table::
    :header-rows: 1
@@ -749,83 +792,99 @@ are given in the table below (make synth).
      - Slack large (ps)
      - Endpoints small
      - Slack small (ps)
-     - Worst path of the large build
-   * - u_outer
-     - 15
-     - -332.3
-     - 15
-     - -331.5
-     - u_outer/u_pkt.pkt_out_wr_en to u_outer/u_tsout.u_ram.g_macros.u_tiles.g_bank[0].g_slice[0].g_256x32.u_macro/addr_in[6]
-   * - u_eq
-     - 83
-     - -264.3
-     - 28
-     - -55.3
-     - u_eq/u_rmw.mul_h_re_r3[1] to u_eq/u_rmw.part_r4[3][0][19]
-   * - u_chest
-     - 139
-     - -210.7
-     - 94
-     - -59.3
-     - u_chest/u_noise.window[10] to u_chest/u_noise.prod_lo[27]
-   * - u_xform
-     - 144
-     - -123.8
-     - 81
-     - -201.5
-     - u_xform/u_engine.u_pass.u_dft15.u_dft3.diff_s1[0][31] to u_xform/u_engine.u_pass.u_dft15.u_dft3.g_out[0].g_term[0].u_sin_re.low[27]
+     - Worst path
    * - u_acq
-     - 173
-     - -142.5
-     - 73
-     - -83.9
-     - u_acq/u_corr.mul_a_y[1] to u_acq/u_corr.prod_a[22]
-   * - u_ldpc
-     - 5
-     - -18.4
-     - 65
-     - -141.0
-     - u_ldpc/u_output.rd_ptr[2] to u_ldpc/u_output.bits[88]
-   * - u_tdi
-     - 116
-     - -122.4
+     - 4
+     - -111.7
      - 0
      - -
-     - u_tdi/u_branches.branch_wslot[188] to u_tdi/u_branches.branch_wslot[72]
-   * - u_frontend
-     - 37
-     - -116.0
-     - 8
-     - -53.7
-     - u_frontend/u_agc.mul_operand[1] to u_frontend/u_agc.product[22]
+     - u_acq/u_sync.mode[1] to u_acq/u_carrier.nco_freq[23] (large)
+   * - u_chest
+     - 59
+     - -106.9
+     - 13
+     - -35.9
+     - u_chest/frame[18] to u_chest/u_noise.window[18] (large)
    * - u_hdrrm
-     - 54
-     - -63.1
+     - 36
+     - -94.5
+     - 33
+     - -77.7
+     - u_hdrrm/out_word[6] to u_hdrrm/u_rot.p_ir[16] (large)
+   * - u_frontend
      - 0
      - -
-     - u_hdrrm/u_iter.echo_amount[2] to u_hdrrm/u_iter.dec_wr_data[0]
-   * - u_demap
-     - 45
-     - -38.1
-     - 0
-     - -
-     - u_demap/g_nr.u_nr.part_sum[3][1] to u_demap/g_nr.u_nr.metric[21]
-   * - u_ctrl
-     - 0
-     - -
-     - 1
-     - -24.9
-     - (small build only)
+     - 7
+     - -85.8
+     - u_frontend/u_farrow.mul_factor[7] to
+       u_frontend/u_farrow.part_high_re[23] (small)
 
-The worst slack of one unit differs between the builds, and between runs after
-small RTL changes, by more than 100 ps, so these slacks rank the units and are
-no sign-off figure. In the units of this table that other work changes at
-the same time (u_acq, u_chest, u_hdrrm, u_eq, u_outer), no path was changed.
-Between the run before this one and this run only the front end's RTL
-changed, yet the decoder's worst path in the large build moved from -294.4
-to -18.4 ps (the hard-decision output's read pointer, whose compare with the
-word count, the beat count and a 127-bit shift by the count lie in one
-cycle) and the deinterleaver's from -8.0 to -122.4 ps.
+The Farrow path of the small build is an 18 x 7 partial product whose start
+register drives 36 loads unbuffered (290 ps from the clock), and the same RTL
+has no failing endpoint in the large build or alone. A duplicate of that
+register, written in the RTL for the second rail, was merged again by
+synthesis, so it was not kept.
+
+Each unit top of the units in the table below was synthesized alone twice by
+make synth-unit, with the final RTL. Both runs of every unit gave the same
+netlist figures, to the last digit, also where the second ran on fewer
+threads. The first row gives the same units before the changes of section
+4.5 and without the margin of section 1, for comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Run
+     - u_outer
+     - u_xform
+     - u_ldpc
+     - u_frontend
+     - u_eq
+     - u_demap
+   * - before, worst slack (ps)
+     - -191.7
+     - -186.8
+     - -180.5
+     - -172.9
+     - -51.5
+     - -174.9
+   * - before, failing endpoints
+     - 10
+     - 108
+     - 216
+     - 46
+     - 96
+     - 111
+   * - first and second run, worst slack (ps)
+     - 227.4
+     - 28.2
+     - 12.2
+     - 20.6
+     - 20.3
+     - 64.7
+   * - first and second run, failing endpoints
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - first and second run, area (um2)
+     - 4,056
+     - 16,276
+     - 26,159
+     - 5,142
+     - 11,227
+     - 4,629
+
+Two runs of the same input give the same netlist. The worst slack of a unit
+moves only when something else in the run changes, such as the RTL of any
+unit or the build, because synthesis then meets its gates in another
+order. Between the single-unit runs and make
+synth, the Farrow path above moved from met to -85.8 ps. Before the margin,
+one unit's worst slack was seen to move by up to 276 ps between two builds
+with no change to that unit.
 
 Limits of these figures
 =======================
@@ -1174,29 +1233,23 @@ The result of the last run is given in the table below.
    * - Outputs
      - Cycles unknown
      - Measured by
-   * - lock, irq, ts_valid, pready, pslverr, m_axi_awvalid, m_axi_wvalid,
-       m_axi_bready, m_axi_arvalid, m_axi_rready
+   * - lock, irq, ts_valid, ts_start, ts_error, pready, pslverr,
+       m_axi_awvalid, m_axi_wvalid, m_axi_wlast, m_axi_bready,
+       m_axi_arvalid, m_axi_rready
      - 0 of 2,020
      - make gate-reset
-   * - ts_start, ts_error
-     - 2,020 of 2,020
-     - make gate-reset
-   * - m_axi_wlast
-     - 2,020 of 2,020
-     - make gate-reset
 
-The ID register reads 0x444c4430 with pslverr low. ts_start and ts_error
-are fields of the word at the head of the outer decoder's output FIFO, and
-m_axi_wlast is a bit of the word at the head of the deinterleaver's write
-data FIFO. The FIFO words have no reset, so the three outputs stay unknown
-until the first word is written, while ts_valid and m_axi_wvalid are low.
-make gate-reset therefore fails. The run took 30 s.
+The ID register reads 0x444c4430 with pslverr low, and make gate-reset
+passes. ts_start and ts_error are gated with ts_valid, and m_axi_wlast with
+m_axi_wvalid, because they are fields of FIFO words that have no reset. The
+run took 54 s.
 
 ``make gate-rate`` runs the same testbench with the receiver enabled and
 random tuner samples for 20,000 further core cycles, which keeps the front
 end and the header search busy. It took 820 s for 22,024 cycles, about 25
-core cycles per second on the shared machine, and the three outputs above
-stayed unknown throughout. The shortest top-level stream test
+core cycles per second on the shared machine. That run was made on the
+netlist from before ts_start, ts_error and m_axi_wlast were gated, and they
+stayed unknown throughout. It was not run again. The shortest top-level stream test
 (decode_mc_16qam_pn420, 8 PN420 frames of 336,000 cycles) needs at least
 2.7 million cycles, about 30 hours at that rate, and more with the decoder
 busy. The top-level harness also binds its stream recorders to internal
