@@ -485,3 +485,13 @@ together. Each is settled as shown in the table below.
        previous frames ran in the same header mode, and the noise variance
        is kept otherwise (channel estimator specification, section 3.3.2).
      - top_echo945_two_iter and chest_span.echo_125us_window_pn945.
+   * - DR-34
+     - The synthesized netlist, started from X, left ts_start, ts_error and
+       m_axi_wlast unknown after reset while ts_valid and m_axi_wvalid were
+       low, because they were read from FIFO words that have no reset.
+     - low
+     - The three outputs are gated with their valid, and the interface
+       specification states that they are low while the valid is low
+       (sections Transport stream and AXI4 master).
+     - make gate-reset, and the assertions ts_flags_low_when_idle and
+       a_wlast_low_when_idle in the outer and tdi suites.
