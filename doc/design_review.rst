@@ -473,3 +473,18 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - In a multi-carrier stream without a burst the burst hold rose for 3
+       to 17 symbols after every header. The header's last symbol already
+       moves the expected start to the next header, so the 32 symbols after
+       the header were never kept, and the header's level (1.56 times the
+       body's on the magnitude estimate) passed the ratio. Every window
+       then skipped its fine carrier update, and carrier lock never rose.
+       The changed carrier moved the DRAM traffic of top_dram_hung, whose
+       core reset then fell at a symbol phase where reacquisition took 9.7
+       frames, and no packet followed the reset.
+     - high
+     - The 32 symbols after each expected header are counted down from the
+       header's last symbol (acquisition specification, section 5.4).
+     - rx.no_hold_after_headers, the hold checks of the other receiver
+       tests, and top_dram_hung.dram_never_answers.

@@ -260,6 +260,20 @@ testbench, synthesis or reasoning.
   while the timing integrator stayed within about 14 ppm after it and the
   headers kept their spacing (make test-rx, before the change of the timing
   lock rule). Bursts shorter than about 30 symbols are not seen.
+* Acquisition, restart phase: the timing loop starts from zero at every
+  restart and pulls in from whatever symbol phase the samples then have.
+  The top-level streams begin at the phase their stimulus is built with,
+  and only a core or tuner reset in mid-stream starts elsewhere. In one run
+  of top_dram_hung, before the burst hold stopped rising after every header
+  and so moved its core reset by 21 cycles, the loop's step reached about
+  -150 ppm, averaged over a quarter frame, in the second frame after the
+  reset. The search peak and the
+  first two confirmation windows gave 24,264, 18,311 and 12,225 (about
+  50,000 in lock), and the third window had no result above the threshold.
+  With HDR_AUTO set the failed confirmation sent the search through PN595
+  and PN945, so frame sync came 9.5 frames after the reset, against 3.5
+  frames in the present run. How often a restart meets such a phase was not
+  measured.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In

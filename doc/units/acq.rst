@@ -427,7 +427,12 @@ so the hold is high while the mean level of the last 64 symbols is at least
 body and reaches that ratio, so from 16 symbols before each expected header
 start h (section 5.3) to 32 symbols after its end R is kept and the hold
 keeps its value. That span is known from the first window end in CONFIRM or
-SYNC. A 20 dB burst, clipped by the held AGC, stays well above the ratio
+SYNC. The 32 symbols are counted from the header's last symbol (p = N - 1),
+at which the next expected start already takes the place of h. On the
+magnitude estimate a header symbol is about 1.56 times the mean of a body
+symbol, so S needs about 7 symbols after the header to fall below the ratio,
+and a hold taken there would skip the fine carrier update of every frame.
+A 20 dB burst, clipped by the held AGC, stays well above the ratio
 after the matched filter. The hold is registered three cycles after r[n],
 so it applies to the timing error of r[n] itself. While it is high:
 
@@ -592,11 +597,13 @@ A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
 symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
 for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
-their reset values. Its third test (burst_keeps_frame_timing) plays 10
-frames at 0 Hz with the AGC of the top-level streams (target 512, shift 14)
-and a noise burst 20 dB above the signal over one body, and requires every
-ring header to lie exactly one frame after the one before, sync to hold and
-the timing integrator to end within 10 ppm of zero.
+their reset values. The burst hold must not rise in either of them. Its
+third test (burst_keeps_frame_timing) plays 10 frames at 0 Hz with the AGC of
+the top-level streams (target 512, shift 14) and a noise burst 20 dB above
+the signal over one body, and requires every ring header to lie exactly one
+frame after the one before, sync to hold, the timing integrator to end within
+10 ppm of zero, the burst hold to rise only inside the burst and carrier lock
+at the end.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and

@@ -135,13 +135,27 @@ module dld_acq_carrier
   assign hdr_last = lag_valid && hdr_valid && (position == header_length(mode) - count_t'(1));
 
   // From 16 symbols before an expected header to 32 after it, for the burst
-  // detector
+  // detector. hdr_start moves to the next header at the last symbol of this
+  // one, so the span after the header is counted down separately.
   localparam count_t NEAR_LEAD = count_t'(16);
-  localparam count_t NEAR_TAIL = count_t'(32);
+  localparam int unsigned NEAR_TAIL = 32;
 
-  assign hdr_near = hdr_valid && (position + NEAR_LEAD < header_length(
-      mode
-  ) + NEAR_LEAD + NEAR_TAIL);
+  logic [5:0] near_left;
+
+  assign hdr_near = (hdr_valid && (position + NEAR_LEAD < header_length(mode) + NEAR_LEAD)) ||
+      (near_left != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_left <= '0;
+    end else if (!enable || carrier_clear) begin
+      near_left <= '0;
+    end else if (hdr_last) begin
+      near_left <= 6'(NEAR_TAIL + 1);
+    end else if (lag_valid && (near_left != '0)) begin
+      near_left <= near_left - 6'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

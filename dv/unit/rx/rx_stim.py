@@ -27,12 +27,18 @@ def rrc_pulse(t):
     return out
 
 
-def symbols(mode, frames, start, rng):
+def symbols(mode, frames, start, rng, gaussian_body=False):
+    """Frames of 4QAM symbols with headers of the same power, or with
+    gaussian_body a complex Gaussian body 3 dB below the headers, as the
+    multi-carrier body is received."""
     hdr = np.array(header_bits(mode))
     flen = FRAME_LEN[mode]
     count = frames * flen
     pos = (np.arange(count) + start) % flen
-    body = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count))
+    if gaussian_body:
+        body = np.sqrt(0.5) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    else:
+        body = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count))
     head = pos < len(hdr)
     sym = body.copy()
     sign = 1 - 2 * hdr[pos[head]]

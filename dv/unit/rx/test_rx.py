@@ -45,6 +45,7 @@ class Bench:
         self.ring_count = 0
         self.headers = []        # (ring sample count, lost) of every header written
         self.integrators = []    # (tuner sample, integrator / 2^12) at every window end
+        self.holds = []          # tuner sample at every rise of the burst hold
 
     async def table(self, sel, addr, data):
         dut = self.dut
@@ -83,10 +84,15 @@ class Bench:
 
     async def monitor(self):
         dut = self.dut
+        held = 0
         while True:
             await FallingEdge(dut.clk)
             evt = int(dut.acq_ctrl_evt.value)
             sent = int(dut.player_sent.value)
+            hold = int(dut.u_acq.burst_hold.value)
+            if hold and not held:
+                self.holds.append(sent)
+            held = hold
             if evt & 1:
                 self.events["sync_found"].append(sent)
             if evt & 2:
@@ -174,7 +180,8 @@ async def lock_100ppm_fast_plus_150khz(dut):
     """PN420 frames, RRC at 4 samples per symbol, 25 dB, +150 kHz and a tuner
     100 ppm fast: no FIFO overflow, frame sync and carrier lock reached and
     held, the carrier within 200 Hz after the medium and fine stages, timing
-    lock reached with the loop's frequency within 25% of the clock offset."""
+    lock reached with the loop's frequency within 25% of the clock offset,
+    and the burst hold never raised."""
     bench, st, est, step = await run_rx(dut, 100, 150e3, 9, 1)
     assert bench.events["overflow"] == 0, "FIFO overflow at 100 ppm fast"
     assert bench.events["sync_found"], "no frame sync"
@@ -182,6 +189,7 @@ async def lock_100ppm_fast_plus_150khz(dut):
     assert st["frame_sync"] and st["carrier"], st
     assert abs(est - 150e3) < 200, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
+    assert not bench.holds, f"burst hold raised without a burst at tuner samples {bench.holds[:5]}"
     check_step(step, 100)
     checker_clean(dut)
 
@@ -196,7 +204,30 @@ async def lock_100ppm_slow_minus_150khz(dut):
     assert st["frame_sync"] and st["carrier"], st
     assert abs(est + 150e3) < 200, f"NCO at {est:.0f} Hz"
     assert st["timing"], "no timing lock"
+    assert not bench.holds, f"burst hold raised without a burst at tuner samples {bench.holds[:5]}"
     check_step(step, -100)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def no_hold_after_headers(dut):
+    """PN420 at 0 Hz and 25 dB with the header 3 dB above a Gaussian body, as
+    the multi-carrier signal arrives, and the AGC of the top-level streams.
+    The header lies above the hold's ratio, yet the hold never rises, and
+    the fine carrier stage runs to carrier lock."""
+    start, frames = 700, 9
+    rng = np.random.default_rng(4)
+    sym = rx_stim.symbols(0, frames, start, rng, gaussian_body=True)
+    i, q = rx_stim.tuner_samples(sym, 0, 0.0, 25, 500, rng)
+    bench = Bench(dut)
+    await bench.start(2 * 10 * CLK_PS, target=512, agc_shift=14)
+    await bench.play(i, q)
+    st = bench.status()
+    cocotb.log.info(f"status {st}, events {bench.events}, burst holds at {bench.holds[:8]}")
+    assert bench.events["sync_found"], "no frame sync"
+    assert not bench.events["sync_lost"], "sync lost"
+    assert not bench.holds, f"burst hold raised without a burst at tuner samples {bench.holds[:5]}"
+    assert st["frame_sync"] and st["carrier"], st
     checker_clean(dut)
 
 
@@ -207,8 +238,9 @@ async def burst_keeps_frame_timing(dut):
     frame 6. The burst hold keeps the AGC gain and the timing loop, so sync
     is held, every header written to the ring lies exactly one frame after
     the one before, the timing integrator stays within 60 ppm of zero at
-    every window end from the burst on and ends within 10 ppm of it, and
-    timing lock holds at the end."""
+    every window end from the burst on and ends within 10 ppm of it, the
+    hold rises only inside the burst, and timing and carrier lock hold at
+    the end."""
     start, frames = 700, 10
     rng = np.random.default_rng(3)
     sym = rx_stim.symbols(0, frames, start, rng)
@@ -232,5 +264,7 @@ async def burst_keeps_frame_timing(dut):
     worst = max(abs(value) for value in after)
     assert worst < 60e-6 * (1 << 25), f"timing integrator / 2^12 reached {worst} after the burst"
     assert abs(step) < 10e-6 * (1 << 25), f"timing step {step:.0f} after the burst"
-    assert st["frame_sync"] and st["timing"], st
+    outside = [sample for sample in bench.holds if not first <= sample < first + 4 * 3780]
+    assert not outside, f"burst hold raised outside the burst at tuner samples {outside[:5]}"
+    assert st["frame_sync"] and st["timing"] and st["carrier"], st
     checker_clean(dut)
