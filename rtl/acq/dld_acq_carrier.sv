@@ -142,8 +142,9 @@ module dld_acq_carrier
 
   logic [5:0] near_left;
 
-  assign hdr_near = (hdr_valid && (position + NEAR_LEAD < header_length(mode) + NEAR_LEAD)) ||
-      (near_left != '0);
+  assign hdr_near = (hdr_valid && (position + NEAR_LEAD < header_length(
+      mode
+  ) + NEAR_LEAD)) || (near_left != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
