@@ -610,7 +610,9 @@ model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
 in the PN595 and PN945 tests at +150 kHz, where the single path must keep
 the first window one frame after the search peak. The rest of the state machine and
 the ring writer are checked by their effects (events, status and ring tags)
-and have no model.
+and have no model. A checker bound into the first-path module asserts that
+the coherent check has ended at every verdict, in every acquisition and
+receiver test.
 
 10. Measured results
 ====================

@@ -79,13 +79,24 @@ module dld_acq_path
     return (m == HDR_PN420) ? count_t'(255) : count_t'(CORE_BITS);
   endfunction
 
-  // Magnitude estimate max + min/2
-  function automatic logic [BLOCK_W:0] magnitude(logic signed [BLOCK_W-1:0] re,
-                                                 logic signed [BLOCK_W-1:0] im);
-    logic [BLOCK_W-1:0] abs_re;
-    logic [BLOCK_W-1:0] abs_im;
-    abs_re = re[BLOCK_W-1] ? -re : re;
-    abs_im = im[BLOCK_W-1] ? -im : im;
+  // Magnitude estimate max + min/2, from rail magnitudes registered the
+  // cycle before, of a symbol and of a block sum
+  function automatic logic [SAMPLE_W-1:0] symbol_abs(logic signed [SAMPLE_W-1:0] value);
+    return value[SAMPLE_W-1] ? SAMPLE_W'(-value) : SAMPLE_W'(value);
+  endfunction
+
+  function automatic logic [TERM_W-1:0] symbol_magnitude(logic [SAMPLE_W-1:0] abs_re,
+                                                         logic [SAMPLE_W-1:0] abs_im);
+    return (abs_re > abs_im) ? TERM_W'(abs_re) + TERM_W'(abs_im >> 1) :
+        TERM_W'(abs_im) + TERM_W'(abs_re >> 1);
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] block_abs(logic signed [BLOCK_W-1:0] value);
+    return value[BLOCK_W-1] ? BLOCK_W'(-value) : BLOCK_W'(value);
+  endfunction
+
+  function automatic logic [BLOCK_W:0] block_magnitude(logic [BLOCK_W-1:0] abs_re,
+                                                       logic [BLOCK_W-1:0] abs_im);
     return (abs_re > abs_im) ? (BLOCK_W + 1)'(abs_re) + (BLOCK_W + 1)'(abs_im >> 1) :
         (BLOCK_W + 1)'(abs_im) + (BLOCK_W + 1)'(abs_re >> 1);
   endfunction
@@ -256,24 +267,40 @@ module dld_acq_path
   logic                        row_end_s1;
   logic        [    SLOTS-1:0] row_sign_s1;
   logic                        row_valid_s2;
+  logic                        row_first_s2;
   logic                        row_last_s2;
   logic                        row_end_s2;
-  logic signed [   TERM_W-1:0] lane_re_s2      [SLOTS];
-  logic signed [   TERM_W-1:0] lane_im_s2      [SLOTS];
-  logic        [   TERM_W-1:0] lane_mag_s2     [SLOTS];
+  logic        [    SLOTS-1:0] row_sign_s2;
+  dld_cplx12_t [    SLOTS-1:0] row_word_s2;
   logic                        row_valid_s3;
   logic                        row_last_s3;
   logic                        row_end_s3;
-  logic signed [ROW_SUM_W-1:0] row_re_s3;
-  logic signed [ROW_SUM_W-1:0] row_im_s3;
-  logic        [ROW_SUM_W-1:0] row_mag_s3;
+  logic signed [   TERM_W-1:0] lane_re_s3      [SLOTS];
+  logic signed [   TERM_W-1:0] lane_im_s3      [SLOTS];
+  logic        [ SAMPLE_W-1:0] lane_abs_re_s3  [SLOTS];
+  logic        [ SAMPLE_W-1:0] lane_abs_im_s3  [SLOTS];
+  logic        [   TERM_W-1:0] lane_mag_s4     [SLOTS];
+  logic                        row_valid_s4;
+  logic                        row_last_s4;
+  logic                        row_end_s4;
+  logic signed [ROW_SUM_W-1:0] row_re_s4;
+  logic signed [ROW_SUM_W-1:0] row_im_s4;
+  logic                        row_valid_s5;
+  logic        [ROW_SUM_W-1:0] row_mag_s5;
   logic signed [  BLOCK_W-1:0] block_re;
   logic signed [  BLOCK_W-1:0] block_im;
-  logic signed [  BLOCK_W-1:0] close_re_s4;
-  logic signed [  BLOCK_W-1:0] close_im_s4;
-  logic                        close_s4;
-  logic                        last_s4;
+  logic signed [  BLOCK_W-1:0] close_re_s5;
+  logic signed [  BLOCK_W-1:0] close_im_s5;
+  logic                        close_s5;
   logic                        last_s5;
+  logic                        last_s6;
+  logic                        close_s6;
+  logic        [  BLOCK_W-1:0] close_abs_re_s6;
+  logic        [  BLOCK_W-1:0] close_abs_im_s6;
+  logic                        last_s7;
+  logic                        close_s7;
+  logic        [    BLOCK_W:0] close_mag_s7;
+  logic                        last_s8;
   logic        [  TOTAL_W-1:0] coherent_total;
   logic        [  TOTAL_W-1:0] energy_total;
   logic signed [ROW_SUM_W-1:0] sum_re;
@@ -287,9 +314,9 @@ module dld_acq_path
     sum_im  = '0;
     sum_mag = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      sum_re  = sum_re + ROW_SUM_W'(lane_re_s2[s]);
-      sum_im  = sum_im + ROW_SUM_W'(lane_im_s2[s]);
-      sum_mag = sum_mag + ROW_SUM_W'(lane_mag_s2[s]);
+      sum_re  = sum_re + ROW_SUM_W'(lane_re_s3[s]);
+      sum_im  = sum_im + ROW_SUM_W'(lane_im_s3[s]);
+      sum_mag = sum_mag + ROW_SUM_W'(lane_mag_s4[s]);
     end
   end
 
@@ -298,34 +325,50 @@ module dld_acq_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_valid_s1   <= 1'b0;
-      row_first_s1   <= 1'b0;
-      row_last_s1    <= 1'b0;
-      row_end_s1     <= 1'b0;
-      row_sign_s1    <= '0;
-      row_valid_s2   <= 1'b0;
-      row_last_s2    <= 1'b0;
-      row_end_s2     <= 1'b0;
-      lane_re_s2     <= '{default: '0};
-      lane_im_s2     <= '{default: '0};
-      lane_mag_s2    <= '{default: '0};
-      row_valid_s3   <= 1'b0;
-      row_last_s3    <= 1'b0;
-      row_end_s3     <= 1'b0;
-      row_re_s3      <= '0;
-      row_im_s3      <= '0;
-      row_mag_s3     <= '0;
-      block_re       <= '0;
-      block_im       <= '0;
-      close_re_s4    <= '0;
-      close_im_s4    <= '0;
-      close_s4       <= 1'b0;
-      last_s4        <= 1'b0;
-      last_s5        <= 1'b0;
-      coherent_total <= '0;
-      energy_total   <= '0;
-      check_done     <= 1'b0;
-      check_pass     <= 1'b0;
+      row_valid_s1    <= 1'b0;
+      row_first_s1    <= 1'b0;
+      row_last_s1     <= 1'b0;
+      row_end_s1      <= 1'b0;
+      row_sign_s1     <= '0;
+      row_valid_s2    <= 1'b0;
+      row_first_s2    <= 1'b0;
+      row_last_s2     <= 1'b0;
+      row_end_s2      <= 1'b0;
+      row_sign_s2     <= '0;
+      row_word_s2     <= '0;
+      row_valid_s3    <= 1'b0;
+      row_last_s3     <= 1'b0;
+      row_end_s3      <= 1'b0;
+      lane_re_s3      <= '{default: '0};
+      lane_im_s3      <= '{default: '0};
+      lane_abs_re_s3  <= '{default: '0};
+      lane_abs_im_s3  <= '{default: '0};
+      lane_mag_s4     <= '{default: '0};
+      row_valid_s4    <= 1'b0;
+      row_last_s4     <= 1'b0;
+      row_end_s4      <= 1'b0;
+      row_re_s4       <= '0;
+      row_im_s4       <= '0;
+      row_valid_s5    <= 1'b0;
+      row_mag_s5      <= '0;
+      block_re        <= '0;
+      block_im        <= '0;
+      close_re_s5     <= '0;
+      close_im_s5     <= '0;
+      close_s5        <= 1'b0;
+      last_s5         <= 1'b0;
+      last_s6         <= 1'b0;
+      close_s6        <= 1'b0;
+      close_abs_re_s6 <= '0;
+      close_abs_im_s6 <= '0;
+      last_s7         <= 1'b0;
+      close_s7        <= 1'b0;
+      close_mag_s7    <= '0;
+      last_s8         <= 1'b0;
+      coherent_total  <= '0;
+      energy_total    <= '0;
+      check_done      <= 1'b0;
+      check_pass      <= 1'b0;
     end else begin
       // Stage 1: row flags beside the RAM read. A block of 16 ends with an
       // odd row or with the last row.
@@ -337,73 +380,109 @@ module dld_acq_path
         row_sign_s1  <= sign_line[SLOTS-1:0];
       end
 
-      // Stage 2: each symbol turned back by its PN symbol, with its magnitude
+      // Stage 2: the row is registered as it leaves the register file,
+      // whose read time leaves no room for the lane arithmetic
       row_valid_s2 <= row_valid_s1 && !path_clear;
       if (row_valid_s1) begin
-        row_last_s2 <= row_last_s1;
-        row_end_s2  <= row_end_s1;
-        for (int s = 0; s < SLOTS; s++) begin
-          if ((row_first_s1 && 3'(s) < first_slot) || (row_last_s1 && 3'(s) > last_slot)) begin
-            lane_re_s2[s]  <= '0;
-            lane_im_s2[s]  <= '0;
-            lane_mag_s2[s] <= '0;
-          end else begin
-            lane_re_s2[s] <= row_sign_s1[s] ?
-                -(TERM_W'(row_data[s].re) + TERM_W'(row_data[s].im)) :
-                TERM_W'(row_data[s].re) + TERM_W'(row_data[s].im);
-            lane_im_s2[s] <= row_sign_s1[s] ?
-                -(TERM_W'(row_data[s].im) - TERM_W'(row_data[s].re)) :
-                TERM_W'(row_data[s].im) - TERM_W'(row_data[s].re);
-            lane_mag_s2[s] <= TERM_W'(magnitude(
-                BLOCK_W'(row_data[s].re), BLOCK_W'(row_data[s].im)
-            ));
-          end
-        end
+        row_first_s2 <= row_first_s1;
+        row_last_s2  <= row_last_s1;
+        row_end_s2   <= row_end_s1;
+        row_sign_s2  <= row_sign_s1;
+        row_word_s2  <= row_data;
       end
 
-      // Stage 3: row sums
+      // Stage 3: each symbol turned back by its PN symbol, with its rail
+      // magnitudes
       row_valid_s3 <= row_valid_s2 && !path_clear;
       if (row_valid_s2) begin
         row_last_s3 <= row_last_s2;
         row_end_s3  <= row_end_s2;
-        row_re_s3   <= sum_re;
-        row_im_s3   <= sum_im;
-        row_mag_s3  <= sum_mag;
-      end
-
-      // Stage 4: block sums and energy
-      close_s4 <= row_valid_s3 && row_end_s3 && !path_clear;
-      last_s4  <= row_valid_s3 && row_last_s3 && !path_clear;
-      if (check_start) begin
-        block_re     <= '0;
-        block_im     <= '0;
-        energy_total <= '0;
-      end else if (row_valid_s3) begin
-        energy_total <= energy_total + TOTAL_W'(row_mag_s3);
-        if (row_end_s3) begin
-          close_re_s4 <= block_re + BLOCK_W'(row_re_s3);
-          close_im_s4 <= block_im + BLOCK_W'(row_im_s3);
-          block_re    <= '0;
-          block_im    <= '0;
-        end else begin
-          block_re <= block_re + BLOCK_W'(row_re_s3);
-          block_im <= block_im + BLOCK_W'(row_im_s3);
+        for (int s = 0; s < SLOTS; s++) begin
+          if ((row_first_s2 && 3'(s) < first_slot) || (row_last_s2 && 3'(s) > last_slot)) begin
+            lane_re_s3[s] <= '0;
+            lane_im_s3[s] <= '0;
+            lane_abs_re_s3[s] <= '0;
+            lane_abs_im_s3[s] <= '0;
+          end else begin
+            lane_re_s3[s] <= row_sign_s2[s] ?
+                -(TERM_W'(row_word_s2[s].re) + TERM_W'(row_word_s2[s].im)) :
+                TERM_W'(row_word_s2[s].re) + TERM_W'(row_word_s2[s].im);
+            lane_im_s3[s] <= row_sign_s2[s] ?
+                -(TERM_W'(row_word_s2[s].im) - TERM_W'(row_word_s2[s].re)) :
+                TERM_W'(row_word_s2[s].im) - TERM_W'(row_word_s2[s].re);
+            lane_abs_re_s3[s] <= symbol_abs(row_word_s2[s].re);
+            lane_abs_im_s3[s] <= symbol_abs(row_word_s2[s].im);
+          end
         end
       end
 
-      // Stage 5: block magnitudes
-      last_s5 <= last_s4 && !path_clear;
+      // Stage 4: row sums of the turned symbols, and symbol magnitudes
+      row_valid_s4 <= row_valid_s3 && !path_clear;
+      if (row_valid_s3) begin
+        row_last_s4 <= row_last_s3;
+        row_end_s4  <= row_end_s3;
+        row_re_s4   <= sum_re;
+        row_im_s4   <= sum_im;
+        for (int s = 0; s < SLOTS; s++) begin
+          lane_mag_s4[s] <= symbol_magnitude(lane_abs_re_s3[s], lane_abs_im_s3[s]);
+        end
+      end
+
+      // Stage 5: block sums, and the row sum of magnitudes
+      close_s5     <= row_valid_s4 && row_end_s4 && !path_clear;
+      last_s5      <= row_valid_s4 && row_last_s4 && !path_clear;
+      row_valid_s5 <= row_valid_s4 && !path_clear;
+      if (row_valid_s4) begin
+        row_mag_s5 <= sum_mag;
+      end
+      if (check_start) begin
+        block_re <= '0;
+        block_im <= '0;
+      end else if (row_valid_s4) begin
+        if (row_end_s4) begin
+          close_re_s5 <= block_re + BLOCK_W'(row_re_s4);
+          close_im_s5 <= block_im + BLOCK_W'(row_im_s4);
+          block_re    <= '0;
+          block_im    <= '0;
+        end else begin
+          block_re <= block_re + BLOCK_W'(row_re_s4);
+          block_im <= block_im + BLOCK_W'(row_im_s4);
+        end
+      end
+
+      // Stage 6: rail magnitudes of each block, and energy
+      last_s6  <= last_s5 && !path_clear;
+      close_s6 <= close_s5 && !path_clear;
+      if (close_s5) begin
+        close_abs_re_s6 <= block_abs(close_re_s5);
+        close_abs_im_s6 <= block_abs(close_im_s5);
+      end
+      if (check_start) begin
+        energy_total <= '0;
+      end else if (row_valid_s5) begin
+        energy_total <= energy_total + TOTAL_W'(row_mag_s5);
+      end
+
+      // Stage 7: block magnitudes
+      last_s7  <= last_s6 && !path_clear;
+      close_s7 <= close_s6 && !path_clear;
+      if (close_s6) begin
+        close_mag_s7 <= block_magnitude(close_abs_re_s6, close_abs_im_s6);
+      end
+
+      // Stage 8: sum of block magnitudes
+      last_s8 <= last_s7 && !path_clear;
       if (check_start) begin
         coherent_total <= '0;
-      end else if (close_s4) begin
-        coherent_total <= coherent_total + TOTAL_W'(magnitude(close_re_s4, close_im_s4));
+      end else if (close_s7) begin
+        coherent_total <= coherent_total + TOTAL_W'(close_mag_s7);
       end
 
       // Verdict: 8 coherent >= 5 energy
       if (check_start || path_clear) begin
         check_done <= 1'b0;
         check_pass <= 1'b0;
-      end else if (last_s5) begin
+      end else if (last_s8) begin
         check_done <= 1'b1;
         check_pass <= coherent_scaled >= energy_scaled;
       end

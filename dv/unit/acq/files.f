@@ -1,4 +1,5 @@
 -f rtl/common/common.f
 -f rtl/acq/acq.f
 dv/checkers/dld_acq_checker.sv
+dv/checkers/dld_acq_path_checker.sv
 dv/checkers/dld_acq_bind.sv
