@@ -21,18 +21,6 @@ top-level suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_dram_hung.dram_never_answers
-     - After the core reset that follows the hung DRAM, the next frame is
-       announced about 11 frames after the reset (make test-top_dram_hung),
-       where it took about 5 frames before the acquisition unit gained its
-       burst hold, coherent first-path check, level-independent lock rule
-       and lost-frame rule. The stream then ends with none of the 6 packets
-       it expects after the reset. The same stream passes with the earlier
-       acquisition unit and the rest of the design unchanged, so the delay
-       lies in acquisition, but which of the four changes causes it was not
-       found. Decoding before the hang, the timeout restart, the hung report
-       and the reset values all pass their checks.
-
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
@@ -272,8 +260,8 @@ testbench, synthesis or reasoning.
   50,000 in lock), and the third window had no result above the threshold.
   With HDR_AUTO set the failed confirmation sent the search through PN595
   and PN945, so frame sync came 9.5 frames after the reset, against 3.5
-  frames in the present run. How often a restart meets such a phase was not
-  measured.
+  frames in the present run (make test-top_dram_hung). How often a restart
+  meets such a phase was not measured.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In
