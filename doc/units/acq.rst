@@ -597,13 +597,16 @@ A second testbench (make test-rx) runs the front end and this unit together
 on tuner samples shaped by a root-raised-cosine filter at 4 samples per
 symbol, with the tuner clock 100 ppm fast or slow and offsets of +-150 kHz,
 for 9 frames each with medium_avg_frames = 1 and the timing loop shifts at
-their reset values. The burst hold must not rise in either of them. Its
-third test (burst_keeps_frame_timing) plays 10 frames at 0 Hz with the AGC of
-the top-level streams (target 512, shift 14) and a noise burst 20 dB above
-the signal over one body, and requires every ring header to lie exactly one
-frame after the one before, sync to hold, the timing integrator to end within
-10 ppm of zero, the burst hold to rise only inside the burst and carrier lock
-at the end.
+their reset values. The burst hold must not rise in either of them. Their
+headers have the power of the 4QAM body, so no_hold_after_headers plays 9
+frames at 0 Hz with the header 3 dB above a Gaussian body, as the
+multi-carrier signal arrives, and the AGC of the top-level streams (target
+512, shift 14). It requires that the hold never rises and that carrier lock
+is reached. burst_keeps_frame_timing plays 10 frames at 0 Hz with the same
+AGC and a noise burst 20 dB above the signal over one body, and requires
+every ring header to lie exactly one frame after the one before, sync to
+hold, the timing integrator to end within 10 ppm of zero, the burst hold to
+rise only inside the burst and carrier lock at the end.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
