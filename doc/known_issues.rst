@@ -21,18 +21,6 @@ top-level suites were run compiled by make test.
 
    * - Test
      - Reason
-   * - top_dram_hung.dram_never_answers
-     - After the core reset that follows the hung DRAM, the next frame is
-       announced about 11 frames after the reset (make test-top_dram_hung),
-       where it took about 5 frames before the acquisition unit gained its
-       burst hold, coherent first-path check, level-independent lock rule
-       and lost-frame rule. The stream then ends with none of the 6 packets
-       it expects after the reset. The same stream passes with the earlier
-       acquisition unit and the rest of the design unchanged, so the delay
-       lies in acquisition, but which of the four changes causes it was not
-       found. Decoding before the hang, the timeout restart, the hung report
-       and the reset values all pass their checks.
-
    * - top_stop_decoder.stop_with_busy_decoder
      - The enable bit is cleared about one frame after the deinterleaver
        has filled, in a cycle in which STATUS shows the LDPC decoder busy,
@@ -114,7 +102,12 @@ listed in the table below.
        pipelined. In runs of those units alone (make synth-unit) the channel
        estimator then reaches -33.4 ps (7 endpoints, worst the correlator's
        header bit) and header removal -15.2 ps (5 endpoints, worst its tail
-       product of 12 by 12 bits from flops). A unit's worst slack still moves between builds with no
+       product of 12 by 12 bits from flops). The first-path check of
+       acquisition was then pipelined behind its register-file read, and in
+       make synth-unit SYNTH_UNIT=acq the check's worst path is -47.3 ps
+       before repair, while the unit's worst is the timing-loop step from
+       the cfg_acq port at -283.9 ps under the unit constraints' input delay
+       of 330 ps. A unit's worst slack still moves between builds with no
        change to that unit. The units laid out so far are given in the
        synthesis document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
@@ -296,6 +289,20 @@ testbench, synthesis or reasoning.
   while the timing integrator stayed within about 14 ppm after it and the
   headers kept their spacing (make test-rx, before the change of the timing
   lock rule). Bursts shorter than about 30 symbols are not seen.
+* Acquisition, restart phase: the timing loop starts from zero at every
+  restart and pulls in from whatever symbol phase the samples then have.
+  The top-level streams begin at the phase their stimulus is built with,
+  and only a core or tuner reset in mid-stream starts elsewhere. In one run
+  of top_dram_hung, before the burst hold stopped rising after every header
+  and so moved its core reset by 21 cycles, the loop's step reached about
+  -150 ppm, averaged over a quarter frame, in the second frame after the
+  reset. The search peak and the
+  first two confirmation windows gave 24,264, 18,311 and 12,225 (about
+  50,000 in lock), and the third window had no result above the threshold.
+  With HDR_AUTO set the failed confirmation sent the search through PN595
+  and PN945, so frame sync came 9.5 frames after the reset, against 3.5
+  frames in the present run (make test-top_dram_hung). How often a restart
+  meets such a phase was not measured.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In
