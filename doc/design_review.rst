@@ -473,3 +473,21 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - At a tap threshold of 4 times the mean correlation magnitude the
+       -15 dB path at lag 71 of the dense profile was missed in 49 of 72
+       PN420 frames at 25 dB, and the model chain gave 9.68 dB against
+       16.74 dB of the floating-point chain from ideal samples.
+     - medium
+     - THRESH_FACTOR resets to 56, a factor of 3.5 (channel estimator
+       specification, section 3.4). Lower factors find the path more often
+       but take false taps from the body data in the correlation window,
+       each of which costs about 5.5 dB in its frame on AWGN. Over 72
+       frames the factors 48, 52, 56 and 64 gave 9, 5, 2 and 1 false taps
+       in AWGN and missed the dense path 0, 2, 12 and 49 times. At 52 the
+       model check of the front end and chain on AWGN took a false tap and
+       failed, so the highest factor that keeps every check passing was
+       taken.
+     - make mer-stages (dense, thresh_64 and the tap counts), make mer
+       (mer_dense and mer_dense_sc), and the top_two_path, top_echo,
+       top_echo_two_iter, top_doppler and top_echo_modes streams.

@@ -54,7 +54,7 @@ Offset   Name             Access  Reset         Content
 0x02C    ACQ_SEARCH       RW      0x01434000    Header search and frame sync
 0x030    ACQ_CARRIER      RW      0x00000084    Carrier loop gains
 0x034    ACQ_TIMING       RW      0x000000A6    Timing loop gains
-0x038    CHEST            RW      0x00000340    Channel estimator
+0x038    CHEST            RW      0x00000338    Channel estimator
 0x03C    EQ               RW      0x00020100    SI threshold and M confirmation
 0x040    TDI_BASE         RW      0x00000000    Deinterleaver DRAM base
 0x044    TDI_ERR          RW      0x00330400    AXI timeout and retries
@@ -320,7 +320,7 @@ The fields are listed below.
 ========  =======  ==============  ======  ======  ===================================
 Register  Bits     Field           Access  Reset   Description
 ========  =======  ==============  ======  ======  ===================================
-CHEST     7:0      THRESH_FACTOR   RW      64      Tap threshold over the noise floor.
+CHEST     7:0      THRESH_FACTOR   RW      56      Tap threshold over the noise floor.
 CHEST     11:8     IIR_SHIFT       RW      3       Tap tracking IIR shift.
 CHEST     12       TRACK_ENABLE    RW      0       Tap tracking across frames.
 EQ        15:0     SI_THRESH       RW      0x0100  Minimum SI correlation.

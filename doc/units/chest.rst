@@ -239,10 +239,11 @@ The threshold is
     M = floor(S RM / 2^20)
     T = max(1, floor(M thresh_factor / 16))
 
-with thresh_factor unsigned in 4.4 format. The candidate scan reads q[l] for
-l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the candidate list,
-in lag order, with its value widened to 24 bits. The list holds at most 128
-entries. When a 129th candidate is found, tap_overflow is pulsed, T is
+with thresh_factor unsigned in 4.4 format. Its reset value is 56, a factor
+of 3.5 (interface specification, section Registers). The candidate scan reads
+q[l] for l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the
+candidate list, in lag order, with its value widened to 24 bits. The list
+holds at most 128 entries. When a 129th candidate is found, tap_overflow is pulsed, T is
 doubled (it stays as it is once bit 27 is set), the list is emptied and the
 scan restarts from lag 0. This repeats until the scan completes.
 

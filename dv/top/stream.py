@@ -27,9 +27,9 @@ AGC_SHIFT = 14
 
 # Tap tracking is off, because the residual carrier offset that acquisition
 # leaves turns each tap by up to half a radian per frame and the IIR then
-# lags. A threshold of 4 times the mean correlation magnitude keeps body data
-# that leaks into the correlation window out of the tap list.
-CHAIN_CONFIG = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0, si_thresh=0x100)
+# lags. The tap threshold is the reset value, 3.5 times the mean correlation
+# magnitude.
+CHAIN_CONFIG = chain.ChainConfig(thresh_factor=56, iir_shift=3, track_enable=0, si_thresh=0x100)
 
 # Header search threshold as a fraction of the ideal peak, the reset value
 SEARCH_THRESH = 0x4000

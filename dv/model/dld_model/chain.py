@@ -25,7 +25,7 @@ class FrameResult:
 
 @dataclasses.dataclass
 class ChainConfig:
-    thresh_factor: int = 64
+    thresh_factor: int = 56
     iir_shift: int = 2
     track_enable: int = 1
     si_thresh: int = 0x1000

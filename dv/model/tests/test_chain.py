@@ -157,7 +157,7 @@ def fixed_against_float(profile, frames=3, snr_db=25.0, seed=5):
     sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
     _, float_mer = rx_float.FloatReceiver(mode).run(received, frames, 10 ** (-snr_db / 10),
                                                      iterations=1, sent=sent)
-    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0)
+    config = chain.ChainConfig(iir_shift=3, track_enable=0)
     fixed = chain.FrameChain(mode.hdr_mode, config)
     results = []
     for f in range(frames):
@@ -205,7 +205,7 @@ def test_front_end_chain_awgn():
     out = frontend.run(list(zip(i.tolist(), q.tolist())), tx.rrc_table(), 512, 14, agc_hold=hold)
     ring = np.array([(a, b) for a, b, on_time in out if on_time])[34:]
     sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames + 1)]
-    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0)
+    config = chain.ChainConfig(iir_shift=3, track_enable=0)
     fixed = chain.FrameChain(mode.hdr_mode, config)
     mers = []
     for f in range(frames):
@@ -238,7 +238,7 @@ def chain_mer(profile, hdr_mode, two_iter, frames, snr_db=25.0, seed=7, with_flo
     samples = np.clip(np.round(np.stack([received.real, received.imag], axis=1) * RING_LEVEL),
                       -2048, 2047).astype(int)
     sent = [sender.interleaved[f * 3744:(f + 1) * 3744] for f in range(frames)]
-    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0,
+    config = chain.ChainConfig(iir_shift=3, track_enable=0,
                                two_iter=two_iter, qam=mode.qam)
     fixed = chain.FrameChain(hdr_mode, config)
     mers = []
@@ -307,7 +307,7 @@ def test_phase_step_echo_40us_pn420():
     for stream in (received, received * step):
         samples = np.clip(np.round(np.stack([stream.real, stream.imag], axis=1) * RING_LEVEL),
                           -2048, 2047).astype(int)
-        config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0, two_iter=1,
+        config = chain.ChainConfig(iir_shift=3, track_enable=0, two_iter=1,
                                    qam=mode.qam)
         fixed = chain.FrameChain(0, config)
         mers = []
@@ -345,7 +345,7 @@ def sc_chain(hdr_mode, qam, two_iter, frames, snr_db=25.0, seed=9, profile=None)
     if snr_db is not None:
         _, float_mer = rx_float.FloatReceiver(mode).run(received, frames, 10 ** (-snr_db / 10),
                                                          iterations=1 + two_iter, sent=sent)
-    config = chain.ChainConfig(thresh_factor=64, iir_shift=3, track_enable=0,
+    config = chain.ChainConfig(iir_shift=3, track_enable=0,
                                two_iter=two_iter, qam=qam, carrier=1)
     fixed = chain.FrameChain(hdr_mode, config)
     out = []

@@ -306,7 +306,7 @@ def test_reset_configuration():
     assert (cfg["qam"], cfg["rate"], cfg["tdi_m"]) == (tables.QAM_16, tables.RATE_06, 240)
     assert (cfg["search_thresh"], cfg["rrc_taps"], cfg["bch_t"]) == (0x4000, 129, 1)
     assert (cfg["agc_shift"], cfg["medium_avg_frames"]) == (14, 1)
-    assert (cfg["thresh_factor"], cfg["track_enable"]) == (64, 0)
+    assert (cfg["thresh_factor"], cfg["track_enable"]) == (56, 0)
     assert (cfg["max_iters"], cfg["offset"], cfg["rt_abort"]) == (15, 1, 1)
     assert cfg["rt_budget"] == 104
     packed = 0
