@@ -14,10 +14,23 @@ from stream import FRAME_CYCLES, configure
 from dld_model import rx_float  # noqa: E402, found through the model path that harness adds
 
 SNR_DB = 25.0
-FRAMES = 10
-FLOAT_FRAMES = 4
 MARGIN_DB = 0.5
 SYMBOL_UNIT = 4096
+MULTI, SINGLE = 0, 1
+
+# Channel cases: profile, header mode, seed, Doppler in Hz, two iterations
+# and frames played. The 0 dB echo runs with two iterations, as its stream
+# tests do. Lock takes about 6 frames at PN420 and 8 at PN945, and the last
+# played frame never reaches the deinterleaver.
+CASES = {
+    "awgn":          ("awgn", 0, 71, 0.0, 0, 10),
+    "two_path":      ("two_path", 0, 72, 0.0, 0, 10),
+    "dense":         ("dense", 0, 76, 0.0, 0, 10),
+    "echo_0db_40us": ("echo_40us", 2, 73, 0.0, 1, 14),
+    "echo_pn420":    ("echo_40us", 0, 77, 0.0, 1, 11),
+    "long_pn945":    ("long", 2, 74, 0.0, 0, 13),
+    "doppler_20hz":  ("two_path", 0, 75, 20.0, 0, 10),
+}
 
 
 def frame_mer(symbols, sent):
@@ -41,33 +54,34 @@ def delivered_frames(first_cycle, last_cycle):
     return frames
 
 
-def float_mer(mode, profile, seed, doppler_hz, frames):
-    """Mean MER of the floating-point chain over the first frames of the very
-    channel output that the stream is quantized from, after an ideal matched
-    filter at four samples per symbol."""
+def float_mers(mode, profile, seed, doppler_hz, frames, iterations):
+    """MER of every frame of the floating-point chain, run on the very
+    channel output that the stream is quantized from (the same noise and
+    fades), after an ideal matched filter at four samples per symbol."""
     sender = tx.Transmitter(mode, seed=seed)
     samples = sender.samples(frames)
     rng = np.random.default_rng(seed + 1000)
     received = channel.apply(samples, rng, snr_db=SNR_DB, profile=profile, doppler_hz=doppler_hz)
     symbols = rx_float.matched_filter(received)
     sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
-            for f in range(FLOAT_FRAMES)]
-    _, mer = rx_float.FloatReceiver(mode).run(symbols, FLOAT_FRAMES, 10 ** (-SNR_DB / 10),
-                                               iterations=2, sent=sent)
-    return float(np.mean(mer))
+            for f in range(frames)]
+    _, mers = rx_float.FloatReceiver(mode).run(symbols, frames, 10 ** (-SNR_DB / 10),
+                                                iterations=iterations, sent=sent)
+    return list(mers)
 
 
-async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=0,
-                   played=FRAMES):
-    """Plays a 16QAM rate 0.6 stream at 25 dB through the profile and takes
+async def mer_case(dut, name, carrier):
+    """Plays a 16QAM rate 0.6 stream at 25 dB through the channel and takes
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
     highest MER, since the receiver numbers frames from its own first header.
     The mean must come within 0.5 dB of the floating-point chain's mean over
-    the first four frames of the same channel output, with two iterations
-    whatever the receiver is set to."""
+    the same sent frames, with as many iterations."""
+    profile, hdr_mode, seed, doppler_hz, two_iter, played = CASES[name]
+    name = f"mer_{name}" + ("_sc" if carrier == SINGLE else "")
     regs = Registers()
-    mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    mode = tx.TxMode(hdr_mode=hdr_mode, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1,
+                     carrier=carrier)
     bench = Bench(dut, seed=seed)
     sender, i_samples, q_samples = harness.make_stream(mode, played, seed, SNR_DB, profile,
                                                        doppler_hz=doppler_hz)
@@ -87,40 +101,32 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
             for f in range(played)]
     frames = delivered_frames(bench.start_cycles, int(dut.core_cycles.value))
     assert frames, "no whole frame reached the deinterleaver"
-    measured = [max(frame_mer(frame, reference) for reference in sent) for frame in frames]
-    mer = float(np.mean(measured))
-    bound = float_mer(mode, profile, seed, doppler_hz, played)
+    pairs = []
+    for frame in frames:
+        figures = [frame_mer(frame, reference) for reference in sent]
+        index = int(np.argmax(figures))
+        pairs.append((index, figures[index]))
+    mer = float(np.mean([figure for _, figure in pairs]))
+    reference = float_mers(mode, profile, seed, doppler_hz, played, 1 + two_iter)
+    bound = float(np.mean([reference[index] for index, _ in pairs]))
     figure = (f"{name} {mer:.2f} dB over {len(frames)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
-    dut._log.info(figure + f", per frame {', '.join(f'{m:.2f}' for m in measured)}")
+    dut._log.info(figure + ", per frame (sent frame: top / float) " +
+                  ", ".join(f"{index}: {value:.2f} / {reference[index]:.2f}"
+                            for index, value in pairs))
     (harness.build_dir() / "mer.txt").write_text(figure + "\n")
     assert mer >= bound - MARGIN_DB, figure
 
 
-@cocotb.test()
-async def mer_awgn(dut):
-    await mer_case(dut, "mer_awgn", "awgn", 0, 71)
+def add_cases():
+    """One test per channel and carrier mode, named mer_CASE and
+    mer_CASE_sc."""
+    for case in CASES:
+        for carrier, suffix in ((MULTI, ""), (SINGLE, "_sc")):
+            async def run(dut, case=case, carrier=carrier):
+                await mer_case(dut, case, carrier)
+            run.__name__ = run.__qualname__ = f"mer_{case}{suffix}"
+            globals()[run.__name__] = cocotb.test()(run)
 
 
-@cocotb.test()
-async def mer_two_path(dut):
-    await mer_case(dut, "mer_two_path", "two_path", 0, 72)
-
-
-@cocotb.test()
-async def mer_echo_0db_40us(dut):
-    # The echo lies past the PN420 core, so the case runs at PN945 as the
-    # stream tests do, with the second reconstruction iteration. Lock takes
-    # longer there, and the second iteration needs two frames of decisions,
-    # so more frames are played.
-    await mer_case(dut, "mer_echo_0db_40us", "echo_40us", 2, 73, two_iter=1, played=14)
-
-
-@cocotb.test()
-async def mer_long_pn945(dut):
-    await mer_case(dut, "mer_long_pn945", "long", 2, 74)
-
-
-@cocotb.test()
-async def mer_doppler_20hz(dut):
-    await mer_case(dut, "mer_doppler_20hz", "two_path", 0, 75, doppler_hz=20.0)
+add_cases()

@@ -1,16 +1,20 @@
 # ============================================================================
 # rx_float.py : floating-point receiver chain for the accuracy bounds
 # ============================================================================
-"""Synchronization is ideal: frame timing and carrier are known. The chain
-estimates the channel from the headers, makes each body cyclic, equalizes it
-with MMSE weights and measures MER. It sets the bounds against which the
-fixed-point model and the RTL are compared."""
+"""The design's frame processing in floating point, with ideal frame timing
+and carrier and the true noise variance. Each frame is estimated from its
+own header window with the same threshold rule, cancellation and tap limit,
+made cyclic, equalized with MMSE weights and, with two iterations, estimated
+again from the header window cleaned of the data echo. It sets the bounds
+against which the fixed-point model and the RTL are compared."""
 
 import numpy as np
 
 from . import constellation, tables, tx
+from .chain import ChainConfig
 
 BODY = tables.BODY_LEN
+MAX_TAPS = 128
 
 
 def matched_filter(samples, delay=0):
@@ -22,67 +26,73 @@ def matched_filter(samples, delay=0):
 
 class FloatReceiver:
 
-    def __init__(self, mode, cir_len=None):
+    def __init__(self, mode, thresh_factor=None, max_taps=MAX_TAPS):
         self.mode = mode
         self.header = tx.header_symbols(mode.hdr_mode)
+        self.bits = self.header.real
         self.hdr_len = self.header.size
         self.frame_len = self.hdr_len + BODY
-        self.cir_len = cir_len or self.hdr_len
+        self.cir_len = self.hdr_len
+        self.thresh_factor = ChainConfig.thresh_factor if thresh_factor is None else thresh_factor
+        self.max_taps = max_taps
+        padded = np.concatenate([self.bits, np.zeros(self.hdr_len)])
+        self.auto = np.correlate(padded, self.bits, mode="valid")[:self.hdr_len]
         self.perm = tables.permutation()
         self.points = constellation.unit_points(mode.qam)
 
     # ------------------------------------------------------------------------
     # Channel estimation
     # ------------------------------------------------------------------------
-    def pn_estimate(self, received, frame):
-        """Cyclic correlation over the PN core of header `frame`."""
-        pre, degree, _ = tables.HEADERS[self.mode.hdr_mode]
-        period = (1 << degree) - 1
-        start = frame * self.frame_len + pre
-        core = self.header[pre:pre + period]
-        window = received[start:start + period]
-        cir = np.fft.ifft(np.fft.fft(window) / np.fft.fft(core))
-        out = np.zeros(self.cir_len, dtype=complex)
-        count = min(period, self.cir_len)
-        out[:count] = cir[:count]
-        return out
+    def window(self, received, frame):
+        """Header `frame` and the L-1 samples after it."""
+        start = frame * self.frame_len
+        size = 2 * self.hdr_len - 1
+        window = received[start:start + size]
+        return np.concatenate([window, np.zeros(size - window.size, dtype=complex)])
 
-    def header_estimate(self, received, frames):
-        """Linear correlation with the whole header, averaged over the headers
-        seen, with the header's own aperiodic autocorrelation removed."""
-        length = self.cir_len
-        energy = np.sum(np.abs(self.header) ** 2)
-        corr = np.zeros(length, dtype=complex)
-        for frame in range(frames + 1):
-            start = frame * self.frame_len
-            window = received[start:start + self.hdr_len + length - 1]
-            if window.size < self.hdr_len + length - 1:
-                window = np.concatenate([window, np.zeros(self.hdr_len + length - 1 - window.size)])
-            corr += np.correlate(window, self.header, mode="valid")[:length] / energy
-        corr /= frames + 1
-        auto = np.correlate(np.concatenate([self.header, np.zeros(length)]),
-                            self.header, mode="valid")[:length] / energy
-        lags = np.arange(length)[:, None] - np.arange(length)[None, :]
-        matrix = np.where(lags >= 0, auto[np.abs(lags)], np.conj(auto[np.abs(lags)]))
-        return np.linalg.solve(matrix, corr)
+    def estimate(self, window):
+        """CIR of one header window: correlation with the header bits, a
+        threshold on the mean correlation magnitude, and successive
+        cancellation of the header's aperiodic autocorrelation among the
+        candidates, strongest first."""
+        length = self.hdr_len
+        corr = np.correlate(window, self.bits, mode="valid")[:length]
+        magnitude = np.abs(corr.real) + np.abs(corr.imag)
+        threshold = np.mean(magnitude) * self.thresh_factor / 16
+        lags = np.flatnonzero(magnitude >= threshold)
+        while lags.size > self.max_taps:
+            threshold *= 2
+            lags = np.flatnonzero(magnitude >= threshold)
 
-    def decision_estimate(self, received, reference):
-        """Least-squares CIR over a whole stream of known or decided symbols."""
-        length = self.cir_len
-        size = received.size
-        spec_ref = np.fft.fft(reference, 2 * size)
-        cross = np.fft.ifft(np.fft.fft(received, 2 * size) * np.conj(spec_ref))[:length]
-        auto = np.fft.ifft(np.abs(spec_ref) ** 2)[:length]
-        lags = np.arange(length)[:, None] - np.arange(length)[None, :]
-        matrix = np.where(lags >= 0, auto[np.abs(lags)], np.conj(auto[np.abs(lags)]))
-        return np.linalg.solve(matrix, cross)
+        residual = corr[lags].astype(complex)
+        picked = np.zeros(lags.size, dtype=bool)
+        last = None
+        while True:
+            if last is not None:
+                cancel = residual[last] / length * self.auto[np.abs(lags - lags[last])]
+                cancel[last] = 0
+                residual = residual - cancel
+            score = np.abs(residual.real) + np.abs(residual.imag)
+            score[picked | (score < threshold)] = -1
+            if score.size == 0 or score.max() < 0:
+                break
+            last = int(np.argmax(score))
+            picked[last] = True
 
-    @staticmethod
-    def threshold(cir, noise_var, factor=4.0):
-        """Keep taps above factor times the per-tap noise floor."""
-        keep = np.abs(cir) ** 2 > factor * noise_var
-        keep[0] = keep[0] or not keep.any()
-        return np.where(keep, cir, 0)
+        cir = np.zeros(length, dtype=complex)
+        cir[lags[picked]] = residual[picked] / (length * (1 + 1j))
+        return cir
+
+    def cleaned_window(self, received, frame, cir, previous, current):
+        """Header window less the echo of the decided data around it: the
+        tail of the previous body and the head of the current one."""
+        length = self.hdr_len
+        data = np.zeros(3 * length - 2, dtype=complex)
+        if previous is not None:
+            data[:length - 1] = previous[BODY - length + 1:]
+        data[2 * length - 1:] = current[:length - 1]
+        echo = np.convolve(data, cir)[length - 1:3 * length - 2]
+        return self.window(received, frame) - echo
 
     # ------------------------------------------------------------------------
     # Cyclic reconstruction and equalization
@@ -92,19 +102,19 @@ class FloatReceiver:
         start = frame * self.frame_len + self.hdr_len
         body = received[start:start + BODY].copy()
         tail = np.convolve(self.header, cir)
+
         # Header k's echo into the body head
         body[:length - 1] -= tail[self.hdr_len:self.hdr_len + length - 1]
+
         # Body tail seen in header k+1's region, less that header's own echo
         following = received[start + BODY:start + BODY + length - 1]
-        own = np.convolve(self.header, cir)[:length - 1]
-        body[:length - 1] += following - own
+        body[:length - 1] += following - tail[:length - 1]
         return body
 
-    def equalize(self, body, cir, noise_var):
+    @staticmethod
+    def equalize(body, response, noise_var):
         spectrum = np.fft.fft(body) / np.sqrt(BODY)
-        response = np.fft.fft(cir, BODY)
-        weight = np.conj(response) / (np.abs(response) ** 2 + noise_var)
-        return spectrum * weight, response
+        return spectrum * np.conj(response) / (np.abs(response) ** 2 + noise_var)
 
     def deinterleave(self, carriers):
         """SI and data symbols of a frame. A single-carrier body is brought
@@ -115,13 +125,16 @@ class FloatReceiver:
             symbols = carriers[self.perm]
         return symbols[:tables.SI_LEN], symbols[tables.SI_LEN:]
 
-    def body_of(self, decided):
-        """Time-domain body of decided SI and data symbols."""
+    def decide(self, carriers):
+        """Time-domain body of the decided SI and data symbols."""
+        si, data = self.deinterleave(carriers)
+        decided = np.concatenate([(np.sign(si.real) + 1j * np.sign(si.imag)) / np.sqrt(2),
+                                  self.slice(data)])
         if self.mode.carrier:
             return decided
-        carriers = np.zeros(BODY, dtype=complex)
-        carriers[self.perm] = decided
-        return np.fft.ifft(carriers) * np.sqrt(BODY)
+        spectrum = np.zeros(BODY, dtype=complex)
+        spectrum[self.perm] = decided
+        return np.fft.ifft(spectrum) * np.sqrt(BODY)
 
     def slice(self, symbols):
         index = np.argmin(np.abs(symbols[:, None] - self.points[None, :]), axis=1)
@@ -129,35 +142,32 @@ class FloatReceiver:
 
     # ------------------------------------------------------------------------
     def run(self, received, frames, noise_var, iterations=2, sent=None):
-        """Equalized data symbols per frame and their MER in dB."""
-        first = self.threshold(self.header_estimate(received, frames), noise_var)
-        cirs = [first] * frames
-        results = []
+        """Equalized data symbols per frame and their MER in dB. With two
+        iterations, iteration 1 removes the header echo with the taps of its
+        own header and equalizes with the previous frame's final CIR, and
+        iteration 2 takes its taps from the header window cleaned of the data
+        echo. The first frame has no previous CIR, so, as in the design, its
+        window is not cleaned."""
+        data = []
+        stored = None
+        previous = None
         for frame in range(frames):
-            body = self.cyclic_body(received, frame, cirs[frame])
-            carriers, _ = self.equalize(body, cirs[frame], noise_var)
-            results.append(carriers)
+            ring = self.estimate(self.window(received, frame))
+            cir = ring
+            if iterations > 1:
+                first = np.zeros(self.hdr_len, dtype=complex) if stored is None else stored
+                body = self.cyclic_body(received, frame, ring)
+                carriers = self.equalize(body, np.fft.fft(first, BODY), noise_var)
+                current = self.decide(carriers)
+                cleaned = self.cleaned_window(received, frame, first, previous, current)
+                cir = self.estimate(cleaned)
+                stored = cir
 
-        if iterations > 1:
-            # Rebuild the transmitted stream from headers and decided bodies
-            reference = np.zeros(received.size, dtype=complex)
-            for frame in range(frames + 1):
-                base = frame * self.frame_len
-                reference[base:base + self.hdr_len] = self.header
-                if frame < frames:
-                    si, data = self.deinterleave(results[frame])
-                    decided = np.concatenate([np.sign(si.real) + 1j * np.sign(si.imag),
-                                              self.slice(data)])
-                    decided[:tables.SI_LEN] /= np.sqrt(2)
-                    reference[base + self.hdr_len:base + self.frame_len] = self.body_of(decided)
-            cir = self.threshold(self.decision_estimate(received, reference), noise_var)
-            results = []
-            for frame in range(frames):
-                body = self.cyclic_body(received, frame, cir)
-                carriers, _ = self.equalize(body, cir, noise_var)
-                results.append(carriers)
-
-        data = [self.deinterleave(c)[1] for c in results]
+            body = self.cyclic_body(received, frame, cir)
+            carriers = self.equalize(body, np.fft.fft(cir, BODY), noise_var)
+            if iterations > 1:
+                previous = self.decide(carriers)
+            data.append(self.deinterleave(carriers)[1])
         return data, [mer_db(d, self.points, s) for d, s in
                       zip(data, sent if sent is not None else [None] * frames)]
 
