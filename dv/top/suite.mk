@@ -194,7 +194,8 @@ lock: $(foreach s,$(LOCK_CASES),$(BUILD)/sim/$(s)/results.xml)
 # Equalized MER against the floating-point chain, outside CI
 # ============================================================================
 # make mer prints each channel's MER beside the float chain's and fails if one
-# falls more than 0.5 dB short.
+# falls more than 0.5 dB short. Every channel runs in both carrier modes, the
+# single-carrier case named with _sc.
 define top_mer_case
 MER_CASES         += $(1)
 $(1)_TOP          := dld_tb
@@ -210,11 +211,8 @@ $(1)_PERIOD_PS    := 1653
 endef
 
 MER_CASES :=
-$(eval $(call top_mer_case,mer_awgn))
-$(eval $(call top_mer_case,mer_two_path))
-$(eval $(call top_mer_case,mer_echo_0db_40us))
-$(eval $(call top_mer_case,mer_long_pn945))
-$(eval $(call top_mer_case,mer_doppler_20hz))
+$(foreach c,awgn two_path dense echo_pn420 echo_0db_40us long_pn945 doppler_20hz,\
+  $(eval $(call top_mer_case,mer_$(c)))$(eval $(call top_mer_case,mer_$(c)_sc)))
 $(foreach s,$(MER_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: mer

@@ -76,7 +76,8 @@ async def mer_case(dut, name, carrier):
     sent symbols. A frame is paired with the sent frame that gives it the
     highest MER, since the receiver numbers frames from its own first header.
     The mean must come within 0.5 dB of the floating-point chain's mean over
-    the same sent frames, with as many iterations."""
+    the same sent frames, with as many iterations and the same threshold
+    factor."""
     profile, hdr_mode, seed, doppler_hz, two_iter, played = CASES[name]
     name = f"mer_{name}" + ("_sc" if carrier == SINGLE else "")
     regs = Registers()
@@ -106,10 +107,14 @@ async def mer_case(dut, name, carrier):
         figures = [frame_mer(frame, reference) for reference in sent]
         index = int(np.argmax(figures))
         pairs.append((index, figures[index]))
-    mer = float(np.mean([figure for _, figure in pairs]))
     reference = float_mers(mode, profile, seed, doppler_hz, played, 1 + two_iter)
-    bound = float(np.mean([reference[index] for index, _ in pairs]))
-    figure = (f"{name} {mer:.2f} dB over {len(frames)} frames, float chain {bound:.2f} dB, "
+
+    # With two iterations the first frame after lock has no CIR of a previous
+    # frame, so its window is not cleaned, and it is left out of both means
+    counted = pairs[1:] if two_iter and len(pairs) > 1 else pairs
+    mer = float(np.mean([figure for _, figure in counted]))
+    bound = float(np.mean([reference[index] for index, _ in counted]))
+    figure = (f"{name} {mer:.2f} dB over {len(counted)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
     dut._log.info(figure + ", per frame (sent frame: top / float) " +
                   ", ".join(f"{index}: {value:.2f} / {reference[index]:.2f}"
