@@ -146,8 +146,9 @@ class FloatReceiver:
         iterations, iteration 1 removes the header echo with the taps of its
         own header and equalizes with the previous frame's final CIR, and
         iteration 2 takes its taps from the header window cleaned of the data
-        echo. The first frame has no previous CIR, so, as in the design, its
-        window is not cleaned."""
+        echo of the iteration-1 decisions of this frame and the previous one.
+        The first frame has no previous CIR, so, as in the design, its window
+        is not cleaned."""
         data = []
         stored = None
         previous = None
@@ -162,11 +163,10 @@ class FloatReceiver:
                 cleaned = self.cleaned_window(received, frame, first, previous, current)
                 cir = self.estimate(cleaned)
                 stored = cir
+                previous = current
 
             body = self.cyclic_body(received, frame, cir)
             carriers = self.equalize(body, np.fft.fft(cir, BODY), noise_var)
-            if iterations > 1:
-                previous = self.decide(carriers)
             data.append(self.deinterleave(carriers)[1])
         return data, [mer_db(d, self.points, s) for d, s in
                       zip(data, sent if sent is not None else [None] * frames)]

@@ -19,9 +19,9 @@ MER_MARGIN_DB = 0.5
 
 # Cases that fail and stay in the list, each with its reason
 KNOWN_ISSUES = {
-    "test_fixed_chain_dense": "at a tap threshold of 4 times the mean correlation magnitude "
-                              "the -15 dB path at lag 71 is missed in frames 1 and 2, and a "
-                              "factor of 3 takes spurious taps from body data in AWGN",
+    "test_fixed_chain_dense": "every path is found at the reset threshold factor, but the "
+                              "gain of frame 1 is 0.9751 against the 2% limit, so its MER "
+                              "is not compared",
 }
 
 
