@@ -12,19 +12,20 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from dld_model import chain, channel, chest, eq, rx_float, tables, tx  # noqa: E402
+from dld_model import chain, channel, chest, eq, rx_float, tables, tx, xform  # noqa: E402
 
 RING_LEVEL = 440
 SNR_DB = 25.0
-MAX_TAPS = 128
 
-# Channel, header mode, iterations and frames of each case
+# Channel, header mode, iterations and frames of each case. Each also runs
+# in single carrier, named with _sc.
 CASES = {
-    "awgn":      ("awgn", 0, 0, 3),
-    "two_path":  ("two_path", 0, 0, 3),
-    "dense":     ("dense", 0, 0, 3),
-    "echo_40us": ("echo_40us", 2, 1, 4),
-    "long":      ("long", 2, 1, 4),
+    "awgn":       ("awgn", 0, 0, 3),
+    "two_path":   ("two_path", 0, 0, 3),
+    "dense":      ("dense", 0, 0, 3),
+    "echo_pn420": ("echo_40us", 0, 1, 4),
+    "echo_40us":  ("echo_40us", 2, 1, 4),
+    "long":       ("long", 2, 1, 4),
 }
 
 # Carrier cases on the 0 dB echo at PN420, 16QAM with two iterations: a
@@ -51,22 +52,12 @@ def genie_taps(profile):
     return sorted(taps)
 
 
-def float_taps(receiver, received, frame, noise_var):
-    """Least-squares estimate from header `frame` alone, thresholded on the
-    true noise and limited to the strongest MAX_TAPS taps."""
-    length = receiver.cir_len
-    start = frame * receiver.frame_len
-    window = received[start:start + receiver.hdr_len + length - 1]
-    energy = np.sum(np.abs(receiver.header) ** 2)
-    corr = np.correlate(window, receiver.header, mode="valid")[:length] / energy
-    auto = np.correlate(np.concatenate([receiver.header, np.zeros(length)]),
-                        receiver.header, mode="valid")[:length] / energy
-    lags = np.arange(length)[:, None] - np.arange(length)[None, :]
-    matrix = np.where(lags >= 0, auto[np.abs(lags)], np.conj(auto[np.abs(lags)]))
-    cir = receiver.threshold(np.linalg.solve(matrix, corr), noise_var)
-    keep = np.argsort(-np.abs(cir))[:MAX_TAPS]
-    return sorted((int(d), int(round(cir[d].real * RING_LEVEL * 8)),
-                   int(round(cir[d].imag * RING_LEVEL * 8))) for d in keep if cir[d] != 0)
+def float_taps(receiver, received, frame):
+    """The floating-point chain's estimate from the ring window of header
+    `frame`, at the tap scale."""
+    cir = receiver.estimate(receiver.window(received, frame))
+    return [(int(d), int(round(cir[d].real * RING_LEVEL * 8)),
+             int(round(cir[d].imag * RING_LEVEL * 8))) for d in np.flatnonzero(cir)]
 
 
 def patch_taps(source):
@@ -112,12 +103,38 @@ def patch_equalizer():
     return lambda: setattr(eq, "equalize", original)
 
 
+def patch_engine():
+    """Every engine job an exact DFT, rounded once to the words and the
+    result exponent of the fixed-point job."""
+    original = xform.engine_job
+    locations = xform.output_location(np.arange(tables.BODY_LEN))
+
+    def engine_job(words, exponent, inverse=False):
+        fixed, result_exp = original(words, exponent, inverse)
+        words = np.asarray(words, dtype=np.int64)
+        values = words[:, 0] + 1j * words[:, 1]
+        scale = 2.0 ** (exponent - result_exp)
+        if inverse:
+            spectrum = np.zeros(tables.BODY_LEN, dtype=complex)
+            spectrum[:] = values[locations]
+            out = np.fft.ifft(spectrum) * tables.BODY_LEN * scale
+        else:
+            out = np.zeros(tables.BODY_LEN, dtype=complex)
+            out[locations] = np.fft.fft(values) * scale
+        exact = np.stack([np.round(out.real), np.round(out.imag)], axis=1).astype(np.int64)
+        return np.clip(exact, -32768, 32767), result_exp
+
+    xform.engine_job = engine_job
+    return lambda: setattr(xform, "engine_job", original)
+
+
 # ============================================================================
 # Runs
 # ============================================================================
 def run_case(name, stage, seed=7, carrier=None):
-    profile, hdr_mode, two_iter, frames = CASES[name]
-    mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode)
+    single = name.endswith("_sc")
+    profile, hdr_mode, two_iter, frames = CASES[name.removesuffix("_sc")]
+    mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode, carrier=int(single))
     sender = tx.Transmitter(mode, seed=seed)
     symbols = sender.symbols(frames)
     rng = np.random.default_rng(seed)
@@ -144,15 +161,17 @@ def run_case(name, stage, seed=7, carrier=None):
         taps = genie_taps(profile)
         undo = patch_taps(lambda frame_num: taps)
     elif stage == "float_taps":
-        undo = patch_taps(lambda frame_num: float_taps(receiver, received, frame_num, noise_var))
+        undo = patch_taps(lambda frame_num: float_taps(receiver, received, frame_num))
     elif stage == "true_noise":
         undo = patch_noise(int(round(noise_var * RING_LEVEL ** 2)))
+    elif stage == "float_engine":
+        undo = patch_engine()
     elif stage == "float_eq":
         undo = patch_equalizer()
     try:
-        factor = 48 if stage == "thresh_48" else 64
+        factor = 64 if stage == "thresh_64" else chain.ChainConfig.thresh_factor
         config = chain.ChainConfig(thresh_factor=factor, iir_shift=3, track_enable=0,
-                                   two_iter=two_iter, qam=mode.qam)
+                                   two_iter=two_iter, qam=mode.qam, carrier=mode.carrier)
         fixed = chain.FrameChain(hdr_mode, config)
         mers = []
         length = tables.HDR_LEN[hdr_mode] + tables.BODY_LEN
@@ -167,27 +186,62 @@ def run_case(name, stage, seed=7, carrier=None):
             undo()
 
 
-STAGES = ["fixed", "genie_taps", "float_taps", "thresh_48", "true_noise", "float_eq", "float"]
+def tap_counts(profile, hdr_mode, factors, seeds, frames=3):
+    """Per threshold factor, taps at lags where the profile has no path and
+    paths with no tap, summed over the ring windows of every frame and seed,
+    from the floating-point chain's estimator."""
+    paths = {delay for delay, _, _ in channel.PROFILES[profile]}
+    counts = {factor: [0, 0] for factor in factors}
+    for seed in seeds:
+        mode = tx.TxMode(tdi_m=1, hdr_mode=hdr_mode)
+        sender = tx.Transmitter(mode, seed=seed)
+        rng = np.random.default_rng(seed)
+        received = channel.awgn(channel.multipath(sender.symbols(frames), profile, sps=1),
+                                SNR_DB, rng, sps=1, symbol_power=1.0)
+        for factor in factors:
+            receiver = rx_float.FloatReceiver(mode, thresh_factor=factor)
+            for frame in range(frames):
+                window = receiver.window(received, frame)
+                lags = set(np.flatnonzero(receiver.estimate(window)).tolist())
+                counts[factor][0] += len(lags - paths)
+                counts[factor][1] += len(paths - lags)
+    return counts
+
+
+STAGES = ["fixed", "genie_taps", "float_taps", "thresh_64", "true_noise", "float_engine",
+          "float_eq", "float"]
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", nargs="*", default=list(CASES))
+    names = [name + suffix for name in CASES for suffix in ("", "_sc")]
+    parser.add_argument("--cases", nargs="*", default=names)
     parser.add_argument("--stages", nargs="*", default=STAGES)
     parser.add_argument("--carrier", nargs="*", default=list(CARRIER))
+    parser.add_argument("--factors", nargs="*", type=int, default=[48, 52, 56, 64])
+    parser.add_argument("--seeds", type=int, default=24)
     args = parser.parse_args()
-    print(f"{'channel':10} {'stage':11} {'mean':>6}  frames (MER dB; frames from 1 for two iterations)")
+
+    if args.factors:
+        print(f"{'channel':13} {'factor':>6} {'frames':>6} {'false':>6} {'missed':>6}")
+    for name in ("awgn", "two_path", "dense") if args.factors else ():
+        profile, hdr_mode, _, frames = CASES[name]
+        counts = tap_counts(profile, hdr_mode, args.factors, range(1, args.seeds + 1), frames)
+        for factor, (false, missed) in counts.items():
+            print(f"{name:13} {factor:6} {frames * args.seeds:6} {false:6} {missed:6}", flush=True)
+
+    print(f"{'channel':13} {'stage':12} {'mean':>6}  frames (MER dB; frames from 1 for two iterations)")
     for name in args.cases:
-        skip = CASES[name][2]
+        skip = CASES[name.removesuffix("_sc")][2]
         for stage in args.stages:
             mers = run_case(name, stage)
             mean = np.mean(mers[skip:])
-            print(f"{name:10} {stage:11} {mean:6.2f}  " + " ".join(f"{m:.2f}" for m in mers),
+            print(f"{name:13} {stage:12} {mean:6.2f}  " + " ".join(f"{m:.2f}" for m in mers),
                   flush=True)
-    CASES["echo_pn420"] = ("echo_40us", 0, 1, 5)
+    CASES["echo_carrier"] = ("echo_40us", 0, 1, 5)
     for name in args.carrier:
-        mers = run_case("echo_pn420", "fixed", carrier=CARRIER[name])
-        print(f"{'carrier':10} {name:11} {np.mean(mers[1:]):6.2f}  " +
+        mers = run_case("echo_carrier", "fixed", carrier=CARRIER[name])
+        print(f"{'carrier':13} {name:12} {np.mean(mers[1:]):6.2f}  " +
               " ".join(f"{m:.2f}" for m in mers), flush=True)
 
 
