@@ -88,31 +88,37 @@ listed in the table below.
        that unit. The units laid out so far are given in the synthesis
        document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
-     - Top level (make mer): AWGN 24.40 against 24.52 dB and two-path 21.99
-       against 22.34 meet it. The 0 dB echo at 40 us (PN945, two
-       iterations) gives 12.40 against 13.60 (not run again). The long
-       PN945 echo gives 14.35 against 17.92 (12.86, 13.08 and 17.12 per
-       frame), where it gave 9.54 before the common phase and the 32
-       correlator lanes. Doppler at 20 Hz gives 21.65 against 20.45 on
-       different fades. Model chain from ideal samples (make mer-stages):
-       dense 9.68 against 16.74, every other channel within 0.5 dB.
-     - The front end now filters the input with a half-band ahead of the
-       resampler and acquisition holds the AGC over each header, which
-       closed the AWGN and two-path gaps (3 dB of folded noise and about
-       0.6 dB of AGC pumping). From ideal samples the model chain matches
-       the floating-point chain on the long PN945 echo (17.88 against 17.48)
-       and on the 0 dB echo (13.50 against 13.09), so the top-level loss on
-       these channels lies ahead of the frame processing or in the frames
-       after lock. On the long echo the first two frames lose most: their
-       noise comes from the cleaned window, which holds the decision
-       errors of iteration 1 (listed with top_echo945_two_iter). On
-       the dense profile the whole gap is the tap threshold: at a factor of
-       4 (THRESH_FACTOR 64) the -15 dB path at lag 71 is missed, and at 3
-       the chain reaches 16.68 dB with no loss on AWGN and two-path, but the
-       reset value and the tests' configuration were not changed. The
-       floating-point chain averages its estimate over the whole run and
-       thresholds on the true noise, so it is a bound, not the same
-       algorithm.
+     - make mer at 25 dB, top level against the floating-point chain
+       in dB. Within 0.5 dB: mer_awgn 24.27 against 24.58,
+       mer_two_path 21.91 against 22.10, mer_dense 16.51 against
+       16.68, mer_dense_sc 15.90 against 15.03, mer_echo_0db_40us
+       12.95 against 13.44. Short by more: mer_awgn_sc 23.96 against
+       24.61, mer_two_path_sc 21.52 against 22.08, mer_echo_pn420
+       2.07 against 13.80, mer_long_pn945 13.57 against 16.61,
+       mer_doppler_20hz 20.53 against 22.70. Not finished in the run
+       that gave these figures: mer_echo_pn420_sc,
+       mer_echo_0db_40us_sc, mer_long_pn945_sc, mer_doppler_20hz_sc.
+     - The floating-point chain is now the design's frame processing in
+       floating point, with the same threshold factor, tap limit and
+       iterations, on the same sent frames of the same channel output, so
+       the Doppler case compares the same fades (verification plan, section
+       Accuracy bounds). On mer_echo_pn420 every tap list after lock holds
+       the one tap at lag 0, so the 0 dB echo at lag 302 is missing from
+       every estimate. That fits frame timing on the echo, whose direct
+       path then lies at a negative lag (acquisition, first path, in the
+       weaknesses), and the loss lies ahead of the frame processing, since
+       the model chain reaches 13.38 dB against 13.43 on this channel from
+       ideal samples. From ideal samples the model chain stands within
+       0.25 dB of the floating-point chain on every channel in both carrier
+       modes (make mer-stages), so the top-level losses lie ahead of the
+       frame processing or in the frames after lock. On the long PN945 echo
+       with one iteration every delivered frame but one is 3.4 to 4.1 dB
+       short, not the first frames alone, while the model chain from ideal
+       samples gives 17.25 dB against 17.26 with one iteration (four frames,
+       seed 7, run by hand with the mer-stages script). The loss there lies
+       ahead of the frame processing, where the timing loop and the medium
+       carrier stage are listed as weak on this channel (acquisition, in the
+       weaknesses). Its cause was not traced further.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
@@ -359,9 +365,20 @@ testbench, synthesis or reasoning.
   the interpreted deinterleaver and sequencer suites, and the two-frame
   wait at the end of every stream. The acquisition suites run in the fast
   form, and the two 100 ppm tuner soaks run under make soak, outside CI.
-* Single carrier: MER is checked only on AWGN in the model, and no
-  single-carrier case runs in make mer or on multipath at the top level.
-  The top-level suites count one or two frames each.
+* Single carrier: make mer runs every channel in single carrier as well,
+  and make mer-stages runs the model chain on every channel in both carrier
+  modes. The top-level stream suites count one or two single-carrier frames
+  each, all on AWGN.
+* Tap threshold: the threshold follows the mean correlation magnitude over
+  every lag, while the body data that the correlation window reaches grows
+  with the lag. No single factor keeps the late lags free of false taps and
+  still finds the -15 dB path of the dense profile (make mer-stages, tap
+  counts: 2 false taps in 72 AWGN frames and 12 missed paths in 72 dense
+  frames at the reset value of 56). A threshold that grows with the square
+  root of the lag, T max(0.4, 1.5 sqrt((l + 1) / L)) at a factor of 48, gave
+  no false tap and no missed path over 36 frames each of awgn, two_path and
+  dense, and none in the long PN945 echo, in a floating-point trial outside
+  the make targets. It is not in the specification, the model or the RTL.
 * Channel tests: at 100 Hz Doppler every codeword still converges in two
   iterations, and the Doppler at which decoding fails was not sought. The
   channel noise is set against the nominal power, so fading puts the
