@@ -525,6 +525,9 @@ The limitations known at this stage are listed below.
   off until acquisition removes the offset to a small fraction of a turn per
   frame, which needs its fine carrier loop.
 - The threshold follows the mean correlation magnitude, which the body data
-  in the window dominates at high SNR. A factor of 4 misses weak paths of a
-  dense channel, and a factor of 3 or less takes spurious taps from the
-  body data.
+  in the window dominates at high SNR, and it is the same at every lag,
+  while the body data in the window grows with the lag. At 25 dB the reset
+  factor of 3.5 still takes a false tap from the body data in about one
+  AWGN frame in 36 and misses the -15 dB path at lag 71 of the dense
+  profile in about one frame in six. A factor of 4 misses that path in most
+  frames, and a factor of 3 takes false taps in one AWGN frame in eight.
