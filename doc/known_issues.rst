@@ -92,12 +92,13 @@ listed in the table below.
        in dB. Within 0.5 dB: mer_awgn 24.27 against 24.58,
        mer_two_path 21.91 against 22.10, mer_dense 16.51 against
        16.68, mer_dense_sc 15.90 against 15.03, mer_echo_0db_40us
-       12.95 against 13.44. Short by more: mer_awgn_sc 23.96 against
-       24.61, mer_two_path_sc 21.52 against 22.08, mer_echo_pn420
-       2.07 against 13.80, mer_long_pn945 13.57 against 16.61,
-       mer_doppler_20hz 20.53 against 22.70. Not finished in the run
-       that gave these figures: mer_echo_pn420_sc,
-       mer_echo_0db_40us_sc, mer_long_pn945_sc, mer_doppler_20hz_sc.
+       12.95 against 13.44, mer_echo_0db_40us_sc 13.12 against
+       13.47, mer_doppler_20hz_sc 22.32 against 22.65. Short by
+       more: mer_awgn_sc 23.96 against 24.61, mer_two_path_sc 21.52
+       against 22.08, mer_echo_pn420 2.07 against 13.80,
+       mer_echo_pn420_sc 1.76 against 13.89, mer_long_pn945 13.57
+       against 16.61, mer_long_pn945_sc 8.04 against 17.52,
+       mer_doppler_20hz 20.53 against 22.70.
      - The floating-point chain is now the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
