@@ -119,7 +119,12 @@ listed in the table below.
        seed 7, run by hand with the mer-stages script). The loss there lies
        ahead of the frame processing, where the timing loop and the medium
        carrier stage are listed as weak on this channel (acquisition, in the
-       weaknesses). Its cause was not traced further.
+       weaknesses). Its cause was not traced further, nor were the single
+       carrier's losses on AWGN, two-path and the long echo (about 7 dB in
+       every frame after the first) or the 2.0 to 2.4 dB of every frame of
+       the multi-carrier Doppler case, whose single-carrier case meets the
+       requirement. On mer_dense_sc the floating-point chain itself missed
+       the weak path in one frame, so that bound is low.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
