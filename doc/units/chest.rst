@@ -266,10 +266,11 @@ The threshold is
     M = floor(S RM / 2^20)
     T = max(1, floor(M thresh_factor / 16))
 
-with thresh_factor unsigned in 4.4 format. The candidate scan reads q[l] for
-l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the candidate list,
-in lag order, with its value widened to 24 bits. The list holds at most 128
-entries. When a 129th candidate is found, tap_overflow is pulsed, T is
+with thresh_factor unsigned in 4.4 format. Its reset value is 56, a factor
+of 3.5 (interface specification, section Registers). The candidate scan reads
+q[l] for l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the
+candidate list, in lag order, with its value widened to 24 bits. The list
+holds at most 128 entries. When a 129th candidate is found, tap_overflow is pulsed, T is
 doubled (it stays as it is once bit 27 is set), the list is emptied and the
 scan restarts from lag 0. This repeats until the scan completes.
 
@@ -557,6 +558,9 @@ The limitations known at this stage are listed below.
   off until acquisition removes the offset to a small fraction of a turn per
   frame, which needs its fine carrier loop.
 - The threshold follows the mean correlation magnitude, which the body data
-  in the window dominates at high SNR. A factor of 4 misses weak paths of a
-  dense channel, and a factor of 3 or less takes spurious taps from the
-  body data.
+  in the window dominates at high SNR, and it is the same at every lag,
+  while the body data in the window grows with the lag. At 25 dB the reset
+  factor of 3.5 still takes a false tap from the body data in about one
+  AWGN frame in 36 and misses the -15 dB path at lag 71 of the dense
+  profile in about one frame in six. A factor of 4 misses that path in most
+  frames, and a factor of 3 takes false taps in one AWGN frame in eight.
