@@ -22,7 +22,9 @@ module dld_rx_tb
     output dld_fe_evt_t     fe_ctrl_evt,
     output dld_acq_evt_t    acq_ctrl_evt,
     output dld_acq_status_t acq_ctrl_status,
-    output dld_acq_fe_ctl_t acq_fe_ctl
+    output dld_acq_fe_ctl_t acq_fe_ctl,
+    output logic            monitor_hit,
+    output int unsigned     ring_count
 );
 
   // ==========================================================================
@@ -110,5 +112,25 @@ module dld_rx_tb
       .acq_ctrl_status   (acq_ctrl_status),
       .acq_ctrl_idle     (acq_idle)
   );
+
+  // ==========================================================================
+  // Monitor events
+  // ==========================================================================
+  // The test's monitor reads the ports at the falling edge of every cycle
+  // that raises monitor_hit, and sleeps otherwise. Ring writes are counted
+  // here, so that only header writes wake it.
+  always_comb begin
+    monitor_hit = acq_ctrl_evt.sync_found || acq_ctrl_evt.sync_lost || acq_ctrl_evt.frame_start
+        || fe_ctrl_evt.fifo_overflow || u_acq.window_tick
+        || (acq_ring_valid && acq_ring_data.tag.hdr_start);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_count <= 0;
+    end else if (acq_ring_valid) begin
+      ring_count <= ring_count + 1;
+    end
+  end
 
 endmodule

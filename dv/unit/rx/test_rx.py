@@ -10,7 +10,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 # Stimulus and model helpers of the front end and acquisition suites
 sys.path[:0] = [str(pathlib.Path(__file__).parent.parent / "acq"),
@@ -42,7 +42,6 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.events = {"sync_found": [], "sync_lost": [], "overflow": 0, "frame_start": 0}
-        self.ring_count = 0
         self.headers = []        # (ring sample count, lost) of every header written
         self.integrators = []    # (tuner sample, integrator / 2^12) at every window end
 
@@ -85,6 +84,9 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if not int(dut.monitor_hit.value):
+                await RisingEdge(dut.monitor_hit)
+                await FallingEdge(dut.clk)
             evt = int(dut.acq_ctrl_evt.value)
             sent = int(dut.player_sent.value)
             if evt & 1:
@@ -106,8 +108,7 @@ class Bench:
             if int(dut.acq_ring_valid.value):
                 tag = int(dut.acq_ring_data.value)
                 if (tag >> 19) & 1:
-                    self.headers.append((self.ring_count, tag & 1))
-                self.ring_count += 1
+                    self.headers.append((int(dut.ring_count.value), tag & 1))
 
     async def play(self, i, q):
         dut = self.dut
