@@ -85,10 +85,20 @@ module dld_tb
     input  logic                  ram_axi_rlast,
     input  logic                  ram_axi_rvalid,
     output logic                  ram_axi_rready,
+    // High from any valid on the ram_axi ports until 64 cycles without one
+    output logic                  ram_axi_busy,
 
     // Per-test cycle budget, restarted on every edge of watchdog_kick
     input logic [31:0] watchdog_limit,
     input logic        watchdog_kick,
+
+    // alarm_hit is high in the core cycle that alarm_cycle names. An edge of
+    // drain_kick restarts the count of quiet cycles that drain_done follows.
+    input  logic [63:0] alarm_cycle,
+    output logic        alarm_hit,
+    input  logic [31:0] drain_quiet_cycles,
+    input  logic        drain_kick,
+    output logic        drain_done,
 
     // APB4, driven by the bus model
     input  logic                  apb_psel,
@@ -564,5 +574,52 @@ module dld_tb
         else $error("AXI write strobes not all set");
     end
   end
+
+  // ==========================================================================
+  // Cycle alarm and drain detector
+  // ==========================================================================
+  // Long waits of the tests end on alarm_hit instead of counting clock edges
+  // in Python.
+  assign alarm_hit = core_cycles == alarm_cycle;
+
+  // The chain is busy while any boundary from the frame sequencer to the TS
+  // port, or the AXI port, offers a transfer.
+  logic        chain_busy;
+  logic [31:0] drain_count;
+  logic        drain_kick_q;
+
+  initial begin
+    drain_count  = '0;
+    drain_kick_q = 1'b0;
+  end
+
+  assign chain_busy = u_dut.fring_fseq_frame_valid || u_dut.fseq_fring_release
+      || u_dut.chest_xf_load_valid || u_dut.hdrrm_xf_load_valid
+      || u_dut.chest_hdrrm_tap_valid || u_dut.fdi_tdi_valid || u_dut.tdi_demap_valid
+      || u_dut.demap_ldpc_valid || u_dut.ldpc_outer_valid || ts_valid
+      || m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || m_axi_arvalid || m_axi_rvalid;
+
+  always @(posedge clk) begin
+    drain_kick_q <= drain_kick;
+    if (drain_kick !== drain_kick_q || chain_busy) drain_count <= '0;
+    else if (drain_count != '1) drain_count <= drain_count + 1;
+  end
+
+  assign drain_done = drain_count >= drain_quiet_cycles;
+
+  // The bus model draws its random stalls only while ram_axi_busy is high
+  localparam int unsigned RamAxiLinger = 64;
+
+  logic [6:0] ram_axi_quiet;
+
+  initial ram_axi_quiet = 7'(RamAxiLinger);
+
+  always @(posedge clk) begin
+    if (ram_axi_awvalid || ram_axi_wvalid || ram_axi_bvalid || ram_axi_arvalid || ram_axi_rvalid)
+      ram_axi_quiet <= '0;
+    else if (ram_axi_quiet != 7'(RamAxiLinger)) ram_axi_quiet <= ram_axi_quiet + 1;
+  end
+
+  assign ram_axi_busy = ram_axi_quiet != 7'(RamAxiLinger);
 
 endmodule

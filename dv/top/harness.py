@@ -2,6 +2,8 @@
 # harness.py : bus models, sample files and TS monitor of the top tests
 # ============================================================================
 
+import heapq
+import itertools
 import os
 import pathlib
 import random
@@ -11,7 +13,7 @@ import time
 
 import numpy as np
 from cocotb import start_soon
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Waitable
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
@@ -199,6 +201,7 @@ class AxiRamDram:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.seed = seed
+        self.stalls = None
         dut.dram_external.value = 1
         dut.dram_stall_level.value = 0
         dut.dram_hold.value = 0
@@ -214,11 +217,28 @@ class AxiRamDram:
                 read.r_channel]
 
     def set_stalls(self, probability):
-        for n, channel in enumerate(self.channels()):
-            if probability:
-                channel.set_pause_generator(random_pauses(probability, self.seed * 8 + n))
-            else:
-                channel.clear_pause_generator()
+        if self.stalls is not None:
+            self.stalls.cancel()
+            self.stalls = None
+        for channel in self.channels():
+            channel.pause = False
+        if probability:
+            pauses = [random_pauses(probability, self.seed * 8 + n) for n in range(5)]
+            self.stalls = start_soon(self._stall(pauses))
+
+    async def _stall(self, pauses):
+        # The bus model's own pause generators wake Python at every edge of
+        # the run. These stalls are drawn only while ram_axi_busy is high, and
+        # every channel is released while it is low, so nothing waits on them.
+        channels = self.channels()
+        while True:
+            if not int(self.dut.ram_axi_busy.value):
+                for channel in channels:
+                    channel.pause = False
+                await RisingEdge(self.dut.ram_axi_busy)
+            for channel, pause in zip(channels, pauses):
+                channel.pause = next(pause)
+            await RisingEdge(self.dut.clk)
 
 
 # ============================================================================
@@ -274,6 +294,84 @@ class QuietApbMaster(ApbMaster):
 
 
 # ============================================================================
+# Long waits
+# ============================================================================
+class CycleAlarm:
+    """Waits of many core cycles that end at the same rising edge as
+    ClockCycles, without waking Python at every edge. The harness's
+    alarm_hit rises after the edge before the last, and the wait then takes
+    the last edge itself, so that the test resumes where ClockCycles would
+    have resumed it. The alarm is set to the earliest pending wait."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.pending = []
+        self.order = itertools.count()
+        self.runner = None
+        dut.alarm_cycle.value = 0
+
+    async def wait(self, cycles):
+        clock = self.dut.clk
+        if cycles <= 4:
+            await ClockCycles(clock, cycles)
+            return
+
+        # core_cycles reads the count before this edge, which brings it to now + 1
+        await RisingEdge(clock)
+        now = int(self.dut.core_cycles.value)
+        done = Event()
+        # Waits of an earlier test, whose tasks were ended with it
+        self.pending = [entry for entry in self.pending if entry[0] > now]
+        heapq.heapify(self.pending)
+        heapq.heappush(self.pending, (now + cycles - 1, next(self.order), done))
+        self.dut.alarm_cycle.value = self.pending[0][0]
+        if self.runner is None or self.runner.done():
+            self.runner = start_soon(self._run())
+        await done.wait()
+        await RisingEdge(clock)
+
+    async def _run(self):
+        while self.pending:
+            await RisingEdge(self.dut.alarm_hit)
+            now = int(self.dut.core_cycles.value)
+            while self.pending and self.pending[0][0] <= now:
+                heapq.heappop(self.pending)[2].set()
+            if self.pending:
+                self.dut.alarm_cycle.value = self.pending[0][0]
+        self.runner = None
+
+
+_alarm = []
+
+
+class Cycles(Waitable):
+    """Cycles(dut, cycles) of the top-level harness, through the
+    alarm. It can be passed to First."""
+
+    def __init__(self, dut, cycles):
+        self.dut = dut
+        self.cycles = cycles
+
+    async def _wait(self):
+        # One alarm serves every wait, because the harness has one
+        if not _alarm:
+            _alarm.append(CycleAlarm(self.dut))
+        await _alarm[0].wait(self.cycles)
+        return self
+
+
+async def wait_drained(dut, quiet_cycles, limit_cycles):
+    """Once the player is done: until no boundary from the frame sequencer to
+    the TS port, and no AXI channel, has offered a transfer for quiet_cycles,
+    or at most limit_cycles. Nothing reaches a monitor or a record after
+    that, because no sample is left to move the chain on."""
+    dut.drain_quiet_cycles.value = quiet_cycles
+    dut.drain_kick.value = 1 - int(dut.drain_kick.value)
+    await RisingEdge(dut.clk)
+    await First(RisingEdge(dut.drain_done), Cycles(dut, limit_cycles - 1))
+
+
+# ============================================================================
 # Bench
 # ============================================================================
 class Bench:
@@ -300,6 +398,8 @@ class Bench:
         dut.ts_stop_kick.value = 0
         dut.watchdog_limit.value = 0
         dut.watchdog_kick.value = 0
+        dut.drain_quiet_cycles.value = 0xFFFF_FFFF
+        dut.drain_kick.value = 0
         dut.adc_ppm_milli.value = 0
 
     def set_axi_stalls(self, probability):

@@ -6,6 +6,8 @@ public_flat_rw -module "dld_tb" -var "rst_n"
 public_flat_rw -module "dld_tb" -var "player_*"
 public_flat_rw -module "dld_tb" -var "ts_*"
 public_flat_rw -module "dld_tb" -var "watchdog_*"
+public_flat_rw -module "dld_tb" -var "alarm_*"
+public_flat_rw -module "dld_tb" -var "drain_*"
 public_flat_rw -module "dld_tb" -var "apb_*"
 public_flat_rw -module "dld_tb" -var "m_axi_*"
 public_flat_rw -module "dld_tb" -var "dram_*"

@@ -5,12 +5,12 @@
 import dataclasses
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 import harness
 import replay
 from harness import chain
-from harness import Bench, Registers, TsMonitor
+from harness import Bench, Cycles, Registers, TsMonitor
 
 FRAME_CYCLES = {0: 336_000, 1: 350_000, 2: 378_000}
 LDPC_MAX_ITERS = 15
@@ -111,7 +111,8 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     if disturb:
         await disturb(bench)
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[mode.hdr_mode])
+    frame_cycles = FRAME_CYCLES[mode.hdr_mode]
+    await harness.wait_drained(dut, frame_cycles // 2, 2 * frame_cycles)
 
     cycles, rate = bench.throughput()
     dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import harness
 import replay
-from harness import AxiRamDram, SvDram, tables, tx
+from harness import AxiRamDram, Cycles, SvDram, tables, tx
 from stream import FRAME_CYCLES, TS_FLYWHEEL, run_stream
 from test_top_causes import finish, monitor_failures, start_stream, wait_lock
 
@@ -61,13 +61,13 @@ async def ts_consumer_stopped(dut):
     if not await wait_lock(dut, 8):
         failures.append("lock never rose")
     while monitor.received < 4 and not int(dut.watchdog_expired.value):
-        await ClockCycles(dut.clk, 10_000)
+        await Cycles(dut, 10_000)
     await RisingEdge(dut.ts_pkt_done)
     stopped_at = int(dut.core_cycles.value)
     bench.stop_ts(3 * FRAME_CYCLES[0])
     await ClockCycles(dut.clk, 2)
     before = monitor.received
-    await ClockCycles(dut.clk, 3 * FRAME_CYCLES[0])
+    await Cycles(dut, 3 * FRAME_CYCLES[0])
     resumed_at = int(dut.core_cycles.value)
     during = monitor.received - before
     counts, errors = await finish(bench, ["TS_DROP"])

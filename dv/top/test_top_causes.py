@@ -3,11 +3,11 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import First, RisingEdge
 
 import counters
 import harness
-from harness import Registers, TimedMonitor, tables, tx
+from harness import Cycles, Registers, TimedMonitor, tables, tx
 from dld_model import ctrl
 from stream import FRAME_CYCLES, LDPC_MAX_ITERS, LDPC_OFFSET, configure
 
@@ -44,7 +44,7 @@ async def start_stream(dut, mode, frames, seed, settings=(), changes=None, burst
 
 async def wait_lock(dut, frames):
     if not int(dut.lock.value):
-        await First(RisingEdge(dut.lock), ClockCycles(dut.clk, frames * FRAME_CYCLES[0]))
+        await First(RisingEdge(dut.lock), Cycles(dut, frames * FRAME_CYCLES[0]))
     return int(dut.lock.value)
 
 
@@ -54,7 +54,7 @@ async def finish(bench, causes):
     counters and a list of failures."""
     dut, apb, regs = bench.dut, bench.apb, bench.regs
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[0])
+    await Cycles(dut, 2 * FRAME_CYCLES[0])
     counts = await counters.read_all_counters(apb)
     irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
     dut._log.info(f"IRQ_STATUS {irq_status:#010x}, counters "
@@ -65,7 +65,7 @@ async def finish(bench, causes):
 
     # Quiet receiver for the mask checks
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
-    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 4)
+    await Cycles(dut, FRAME_CYCLES[0] // 4)
     for cause in causes:
         if irq_status & ctrl.irq_bit(cause):
             failures += await counters.check_irq_mask(dut, apb, regs, cause)
@@ -99,9 +99,9 @@ async def ts_consumer_stalls(dut):
     if not await wait_lock(dut, 8):
         failures.append("lock never rose")
     while monitor.received < 4 and not int(dut.watchdog_expired.value):
-        await ClockCycles(dut.clk, 10_000)
+        await Cycles(dut, 10_000)
     dut.ts_stall_level.value = 255
-    await ClockCycles(dut.clk, 8 * FRAME_CYCLES[0])
+    await Cycles(dut, 8 * FRAME_CYCLES[0])
     dut.ts_stall_level.value = TS_STALL_DEFAULT
     counts, errors = await finish(bench, ["TS_DROP"])
     failures += errors + monitor_failures(monitor)
@@ -176,9 +176,9 @@ async def dram_stall_overruns_ring(dut):
 
     if not await wait_lock(dut, 8):
         failures.append("lock never rose")
-    await ClockCycles(dut.clk, FRAME_CYCLES[0])
+    await Cycles(dut, FRAME_CYCLES[0])
     bench.hold_axi_responses()
-    await ClockCycles(dut.clk, 4 * FRAME_CYCLES[0])
+    await Cycles(dut, 4 * FRAME_CYCLES[0])
     bench.set_axi_stalls(0.2)
     released = int(dut.core_cycles.value)
     counts, errors = await finish(bench, ["RING_OVR", "FRAME_LOST"])

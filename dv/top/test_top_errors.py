@@ -13,7 +13,7 @@ import counters
 import harness
 import replay
 import stream
-from harness import Registers, TimedMonitor, tables, tx
+from harness import Cycles, Registers, TimedMonitor, tables, tx
 from dld_model import ctrl
 from stream import FRAME_CYCLES, configure, run_stream
 
@@ -96,12 +96,12 @@ def bench_of(failures):
 async def wait_cycle(dut, cycle):
     now = int(dut.core_cycles.value)
     if cycle > now:
-        await ClockCycles(dut.clk, cycle - now)
+        await Cycles(dut, cycle - now)
 
 
 async def wait_lock(dut, limit):
     if not int(dut.lock.value):
-        await First(RisingEdge(dut.lock), ClockCycles(dut.clk, limit))
+        await First(RisingEdge(dut.lock), Cycles(dut, limit))
     return int(dut.lock.value)
 
 
@@ -113,7 +113,7 @@ async def poll_status(bench, mask, want, limit, step=8192):
     while int(bench.dut.core_cycles.value) < end:
         if (await bench.apb.read(regs["DLD_REG_STATUS"])) & mask == want:
             return int(bench.dut.core_cycles.value)
-        await ClockCycles(bench.dut.clk, step)
+        await Cycles(bench.dut, step)
     return None
 
 
@@ -133,7 +133,7 @@ async def hold_from_idle(bench):
     the first burst that will not be answered."""
     dut = bench.dut
     await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
-    await ClockCycles(dut.clk, 40_000)
+    await Cycles(dut, 40_000)
     bench.hold_axi_responses()
     await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
     return int(dut.core_cycles.value)
@@ -249,7 +249,7 @@ async def counters_lock_and_frames(dut):
         failures.extend(counters.irq_follows_counters(irq_status, counts))
 
         # Lock falls once LOSS_FRAMES windows of silence have been missed
-        await First(FallingEdge(dut.lock), ClockCycles(dut.clk, (LOSS_FRAMES + 2)
+        await First(FallingEdge(dut.lock), Cycles(dut, (LOSS_FRAMES + 2)
                                                        * FRAME_CYCLES[0]))
         marks["unlock"] = int(dut.core_cycles.value)
 
@@ -371,7 +371,7 @@ async def axi_read_slverr(dut):
 
     async def disturb(bench):
         benches.append(bench)
-        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await Cycles(dut, 5 * FRAME_CYCLES[0])
         ram.arm_erasure(1 + RD_RETRIES)
 
     with timed_stream():
@@ -446,12 +446,12 @@ async def dram_never_answers(dut):
         if not await wait_lock(dut, 8 * FRAME_CYCLES[0]):
             failures.append("lock never rose")
             return
-        await ClockCycles(dut.clk, FRAME_CYCLES[0])
+        await Cycles(dut, FRAME_CYCLES[0])
         issued = await hold_from_idle(bench)
         await wait_cycle(dut, issued + 3 * timeout_cycles)
         bench.set_axi_stalls(0.2)
         marks["restart"] = int(dut.core_cycles.value)
-        await ClockCycles(dut.clk, 17 * timeout_cycles)
+        await Cycles(dut, 17 * timeout_cycles)
         status = await apb.read(regs["DLD_REG_STATUS"])
         if status & hung_mask:
             failures.append("TDI_HUNG set after a drain whose responses returned")
@@ -490,7 +490,7 @@ async def dram_never_answers(dut):
             failures.append("IRQ_STATUS.TDI_HUNG clear with STATUS.TDI_HUNG set")
 
         # Packets and the outer decoder up to the hang against the models
-        await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
+        await Cycles(dut, FRAME_CYCLES[0] // 2)
         monitor = TimedMonitor.instances[-1]
         settled = len(monitor.seen)
         now = int(dut.core_cycles.value)
@@ -528,7 +528,7 @@ async def dram_never_answers(dut):
                 raised.add("address accepted")
             valid = now
         failures.extend(f"hung: {what}" for what in sorted(raised))
-        await ClockCycles(dut.clk, FRAME_CYCLES[0])
+        await Cycles(dut, FRAME_CYCLES[0])
         if len(monitor.seen) != settled:
             failures.append(f"{len(monitor.seen) - settled} packets left the hung receiver")
 
@@ -594,7 +594,7 @@ async def resets_alone_mid_traffic(dut):
         if not await wait_lock(dut, 8 * FRAME_CYCLES[0]):
             failures.append("lock never rose before the tuner reset")
             return
-        await ClockCycles(dut.clk, FRAME_CYCLES[0])
+        await Cycles(dut, FRAME_CYCLES[0])
         names = [name for name in ctrl.RW if name != "IRQ_ENABLE"]
         config = {name: await apb.read(ctrl.RW[name][0]) for name in names}
         counts = await counters.read_all_counters(apb)
@@ -625,7 +625,7 @@ async def resets_alone_mid_traffic(dut):
                                 f"adc_rst_n")
 
         # Sample gap, lock lost and found again
-        await First(FallingEdge(dut.lock), ClockCycles(dut.clk, 2 * FRAME_CYCLES[0]))
+        await First(FallingEdge(dut.lock), Cycles(dut, 2 * FRAME_CYCLES[0]))
         if int(dut.lock.value):
             failures.append("lock held over a tuner reset")
         irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
@@ -641,7 +641,7 @@ async def resets_alone_mid_traffic(dut):
         marks["relock"] = int(dut.core_cycles.value)
 
         # Core reset alone, 200 cycles into a run of AXI bursts
-        await ClockCycles(dut.clk, 2 * FRAME_CYCLES[0])
+        await Cycles(dut, 2 * FRAME_CYCLES[0])
         await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_arvalid))
         await ClockCycles(dut.clk, 200)
         marks["core_reset"] = await core_reset_with_access(bench, failures)
@@ -787,17 +787,17 @@ async def fifo_overflow_raised(dut):
     regs, apb = bench.regs, bench.apb
     failures = []
 
-    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
+    await Cycles(dut, FRAME_CYCLES[0] // 2)
     nominal = await apb.read(ctrl.counter_offset("FIFO_OVF"))
     if nominal:
         failures.append(f"CNT_FIFO_OVF {nominal} at the nominal tuner rate")
     played = int(dut.player_count.value)
     dut.adc_ppm_milli.value = 1_800_000_000
-    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 2)
+    await Cycles(dut, FRAME_CYCLES[0] // 2)
     dut.adc_ppm_milli.value = 0
     played = int(dut.player_count.value) - played
     await bench.wait_played()
-    await ClockCycles(dut.clk, 1000)
+    await Cycles(dut, 1000)
 
     # At 8 to 11.3 cycles per read, 168,000 cycles at 7.1 cycles per sample
     # lose about 2,500 to 8,700 of about 23,500 samples
@@ -822,13 +822,13 @@ async def fifo_overflow_triple_rate(dut):
     regs, apb = bench.regs, bench.apb
     failures = []
 
-    await ClockCycles(dut.clk, 10_000)
+    await Cycles(dut, 10_000)
     played = int(dut.player_count.value)
     dut.adc_ppm_milli.value = 2_000_000_000
-    await ClockCycles(dut.clk, 50_000)
+    await Cycles(dut, 50_000)
     dut.adc_ppm_milli.value = 0
     played = int(dut.player_count.value) - played
-    await ClockCycles(dut.clk, 1000)
+    await Cycles(dut, 1000)
 
     counts = await counters.read_all_counters(apb)
     dut._log.info(f"{counts['FIFO_OVF']} overflows in {played} samples at three times the rate")
@@ -838,7 +838,7 @@ async def fifo_overflow_triple_rate(dut):
     irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
     failures += counters.irq_follows_counters(irq_status, counts)
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
-    await ClockCycles(dut.clk, 1000)
+    await Cycles(dut, 1000)
     failures += await counters.check_irq_mask(dut, apb, regs, "FIFO_OVF")
     assert not failures, failures
 
@@ -868,7 +868,7 @@ async def si_fail_and_tap_overflow(dut):
 
     watcher = cocotb.start_soon(watch_lock())
     await bench.wait_played()
-    await ClockCycles(dut.clk, 3 * FRAME_CYCLES[0] // 2)
+    await Cycles(dut, 3 * FRAME_CYCLES[0] // 2)
     watcher.cancel()
     start, end = bench.start_cycles, int(dut.core_cycles.value)
 
@@ -897,7 +897,7 @@ async def si_fail_and_tap_overflow(dut):
         failures.append(f"CNT_SI_FAIL {counts['SI_FAIL']}, the models fail {want} frames")
     failures += counters.irq_follows_counters(irq_status, counts)
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
-    await ClockCycles(dut.clk, FRAME_CYCLES[0] // 4)
+    await Cycles(dut, FRAME_CYCLES[0] // 4)
     for cause in ("TAP_OVF", "SI_FAIL"):
         failures += await counters.check_irq_mask(dut, apb, regs, cause)
     assert not failures, failures

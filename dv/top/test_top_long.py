@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import harness
-from harness import tables, tx
+from harness import Cycles, tables, tx
 from segments import Segment, run_segments
 from stream import FRAME_CYCLES, configure, run_stream
 
@@ -20,7 +20,7 @@ async def tuner_reset_mid_traffic(dut):
 
     async def disturb(bench):
         # Late enough that frames have passed every unit before the reset
-        await ClockCycles(dut.clk, 9 * FRAME_CYCLES[0])
+        await Cycles(dut, 9 * FRAME_CYCLES[0])
         await FallingEdge(dut.adc_clk)
         dut.adc_rst_n.value = 0
         await ClockCycles(dut.adc_clk, 8)
@@ -45,7 +45,7 @@ async def core_reset_mid_traffic(dut):
     reloaded, and decoding resumes in order."""
 
     async def disturb(bench):
-        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await Cycles(dut, 5 * FRAME_CYCLES[0])
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 16)
@@ -69,7 +69,7 @@ async def enable_cleared_mid_traffic(dut):
 
     async def disturb(bench):
         regs = bench.regs
-        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await Cycles(dut, 5 * FRAME_CYCLES[0])
         await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
         for _ in range(2000):
             status = await bench.apb.read(regs["DLD_REG_STATUS"])
@@ -127,9 +127,9 @@ async def axi_long_stall(dut):
     is not lost, or its packets are flagged, and decoding recovers."""
 
     async def disturb(bench):
-        await ClockCycles(dut.clk, 5 * FRAME_CYCLES[0])
+        await Cycles(dut, 5 * FRAME_CYCLES[0])
         bench.set_axi_stalls(1.0)
-        await ClockCycles(dut.clk, 100_000)
+        await Cycles(dut, 100_000)
         bench.set_axi_stalls(0.2)
 
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)

@@ -4,11 +4,10 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
 
 import harness
 import replay
-from harness import Bench, Registers, channel, tables, tx
+from harness import Bench, Cycles, Registers, channel, tables, tx
 from stream import FRAME_CYCLES, configure
 
 from dld_model import rx_float  # noqa: E402, found through the model path that harness adds
@@ -81,7 +80,7 @@ async def mer_case(dut, name, profile, hdr_mode, seed, doppler_hz=0.0, two_iter=
     bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
-    await ClockCycles(dut.clk, FRAME_CYCLES[hdr_mode])
+    await Cycles(dut, FRAME_CYCLES[hdr_mode])
 
     sent = [sender.interleaved[f * tables.DATA_LEN:(f + 1) * tables.DATA_LEN]
             for f in range(played)]

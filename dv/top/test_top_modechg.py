@@ -3,10 +3,9 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 import replay
-from harness import tables
+from harness import Cycles, tables
 from segments import Segment, run_segments
 from stream import FRAME_CYCLES
 
@@ -135,7 +134,7 @@ async def carrier_change(dut):
 
     async def switch(bench, sender):
         played.append(int(dut.core_cycles.value))
-        await ClockCycles(dut.clk, int((change - 0.5) * FRAME_CYCLES[PN420]))
+        await Cycles(dut, int((change - 0.5) * FRAME_CYCLES[PN420]))
         regs = bench.regs
         value = await bench.apb.read(regs["DLD_REG_MODE"])
         await bench.apb.write(regs["DLD_REG_MODE"], value | 1 << regs["DLD_MODE_CARRIER_SHIFT"])

@@ -3,11 +3,10 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 import counters
 from dld_model import ctrl
-from harness import tables
+from harness import Cycles, tables
 from segments import Segment, run_segments
 
 QAM_4NR, QAM_4, QAM_16, QAM_32, QAM_64 = (tables.QAM_4NR, tables.QAM_4, tables.QAM_16,
@@ -37,7 +36,7 @@ async def check_drops(dut, bench, switches):
     if counts["CW_DROP"] < max(1, switches or 0):
         failures.append(f"CNT_CW_DROP {counts['CW_DROP']} for {switches} phase switches")
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
-    await ClockCycles(dut.clk, 50_000)
+    await Cycles(dut, 50_000)
     if irq & ctrl.irq_bit("CW_DROP"):
         failures += await counters.check_irq_mask(dut, apb, regs, "CW_DROP")
     return failures

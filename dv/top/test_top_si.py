@@ -3,9 +3,8 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
-from harness import tables
+from harness import Cycles, tables
 from segments import Segment, run_segments
 from stream import FRAME_CYCLES
 from test_top_modechg import read_field, restarts_seen
@@ -40,7 +39,7 @@ async def si_wrong_one_frame(dut):
     early = {}
 
     async def before_change(bench, sender):
-        await ClockCycles(dut.clk, READ_AT_FRAMES * FRAME_CYCLES[PN420])
+        await Cycles(dut, READ_AT_FRAMES * FRAME_CYCLES[PN420])
         early["restarts"] = await bench.apb.read(bench.regs["DLD_REG_CNT_TDI_RESTART"])
         early["tdi_m"] = await read_field(bench, "RX_MODE", "TDI_M")
         early["eq"] = await bench.apb.read(bench.regs["DLD_REG_EQ"])

@@ -5,11 +5,11 @@
 import dataclasses
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 import harness
 import replay
-from harness import Bench, Registers, tables, tx
+from harness import Bench, Cycles, Registers, tables, tx
 from replay import ACQ_RING, EQ_TDI, RING_FRAME, fields, read_record
 from stream import CHAIN_CONFIG, FRAME_CYCLES, configure, run_stream
 
@@ -134,7 +134,7 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
     bench.arm_watchdog(int(1.5 * frames * limit) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * limit)
+    await Cycles(dut, 2 * limit)
     start, end = bench.start_cycles, int(dut.core_cycles.value)
     cycles, speed = bench.throughput()
     dut._log.info(f"{cycles} core cycles at {speed:.0f} cycles per second")
@@ -307,7 +307,7 @@ async def readout_start(dut, after_cycle):
     path = harness.build_dir() / "fdi_tdi.txt"
     offset = 0
     while True:
-        await ClockCycles(dut.clk, POLL_CYCLES)
+        await Cycles(dut, POLL_CYCLES)
         with path.open() as record:
             record.seek(offset)
             lines = record.readlines()
@@ -345,7 +345,7 @@ async def tput_overlap_mc2_pn945(dut):
             return
         release = ready[frame] + FRAME_CYCLES[hdr_mode] + OVERLAP_MARGIN
         bench.hold_axi_responses()
-        await ClockCycles(dut.clk, max(1, release - int(dut.core_cycles.value)))
+        await Cycles(dut, max(1, release - int(dut.core_cycles.value)))
         bench.set_axi_stalls(0.2)
         held.update(frame=frame, start=cycle, end=int(dut.core_cycles.value))
 
