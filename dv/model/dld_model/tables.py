@@ -5,6 +5,8 @@
 every run. None of them is the broadcast standard's, and no conformance is
 claimed."""
 
+import functools
+
 import numpy as np
 
 from . import gf2
@@ -149,17 +151,27 @@ def si_table(test_m=(1, 2)):
 # ============================================================================
 def nr_codebook():
     """256 16-bit codewords, drawn greedily for minimum distance 5 then 4."""
+    return _nr_codebook().copy()
+
+
+@functools.cache
+def _nr_codebook():
     rng = _rng("nr")
-    chosen = []
+    chosen = np.zeros(256, dtype=np.int64)
+    count = 0
     for target in (5, 4, 3):
         for candidate in rng.permutation(1 << 16):
-            if len(chosen) == 256:
+            if count == 256:
                 break
-            if all(bin(int(candidate) ^ other).count("1") >= target for other in chosen):
-                chosen.append(int(candidate))
-        if len(chosen) == 256:
+            if count == 0 or _POPCOUNT16[candidate ^ chosen[:count]].min() >= target:
+                chosen[count] = candidate
+                count += 1
+        if count == 256:
             break
-    return np.array(chosen, dtype=np.uint32)
+    return chosen[:count].astype(np.uint32)
+
+
+_POPCOUNT16 = np.array([bin(value).count("1") for value in range(1 << 16)], dtype=np.int8)
 
 
 def nr_distance():
@@ -174,6 +186,7 @@ BCH_N = 762
 GF_M  = 10
 
 
+@functools.cache
 def field_polynomial():
     return gf2.pick_primitive(GF_M, _rng("field"))
 
@@ -206,6 +219,7 @@ def minimal_polynomial(power, field):
     return sum(c << i for i, c in enumerate(poly))
 
 
+@functools.cache
 def bch_generator(t):
     field = field_polynomial()
     gen = 1
@@ -221,6 +235,7 @@ def bch_k(t):
 SCRAMBLER_DEGREE = 15
 
 
+@functools.cache
 def scrambler():
     """(polynomial, seed) of the 15-bit descrambler LFSR, the polynomial with
     bit i the coefficient of x^i."""
