@@ -287,8 +287,14 @@ def check_frontend(sample_path, first_cycle, last_cycle, agc_target, agc_shift, 
             limit = cycle
             break
     got = [fields(v, FE_ACQ) for c, v in read_record("fe_acq", first_cycle, limit)]
-    want = frontend.run(read_samples(sample_path), tx.rrc_table(), agc_target, agc_shift,
-                        taps=taps)
+    # The model is causal and gives about one output per two samples, so it
+    # runs only over the samples that the compared outputs come from, and
+    # over the whole stream where that prefix falls short.
+    samples = read_samples(sample_path)
+    prefix = 4 * (len(got) + taps) + 4096
+    want = frontend.run(samples[:prefix], tx.rrc_table(), agc_target, agc_shift, taps=taps)
+    if len(want) < len(got) and prefix < len(samples):
+        want = frontend.run(samples, tx.rrc_table(), agc_target, agc_shift, taps=taps)
     errors = []
     for n, (g, w) in enumerate(zip(got, want)):
         if (_signed(g["re"], 12), _signed(g["im"], 12), g["on_time"]) != tuple(w):
