@@ -42,14 +42,14 @@ lint:
 # ============================================================================
 $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$(s))))
 
-# make -j starts the suites in this order, the longest first (the top-level
-# streams by their frames), and then every suite not named here
-TEST_ORDER := rx top_lock top_dram_axiram top_sc_pn595_modes top_causes_ts top_dram_hung top_modechg_hdr top_resets top_newuser \
-  top_newuser_low top_ts_stopped tdi top_counters top_tuner_reset top_modes_qam32 \
-  top_modes_qam32_reset top_core_reset top_enable top_modes_square top_modes_nr \
-  top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq ldpc \
-  chest_span chest fseq top_stall top_modechg_m top_small \
-  top_echo_modes_pn945 top_realtime top_realtime_limit top acq_events acq \
+# make -j starts the suites in this order, the longest in CPU time first, and
+# then every suite not named here
+TEST_ORDER := ldpc tdi top_causes_ts top_resets top_counters top_modechg_hdr top_dram_hung \
+  top_tuner_reset top_dram_axiram top_modes_qam32 top_ts_stopped top_modes_qam32_reset \
+  top_sc_pn595_modes top_core_reset top_enable top_modes_square top_modes_nr \
+  top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq top_stall \
+  top_modechg_m top_si_wrong top_lock top_newuser top_newuser_low top_echo_modes_pn945 \
+  top_realtime top_realtime_limit top chest_span chest fseq top_small rx acq_events acq \
   acq_pn945 acq_pn595
 TEST_SUITES := $(filter $(SUITES),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(SUITES))
 
