@@ -1,5 +1,8 @@
+$(eval $(call sim_image,tdi,dv/unit/tdi/files.f,dld_tdi_tb,))
+
 SUITES       += tdi
 tdi_TOP      := dld_tdi_tb
+tdi_IMAGE    := tdi
 tdi_FILES    := dv/unit/tdi/files.f
 tdi_MODULE   := test_tdi
 tdi_DIR      := dv/unit/tdi

@@ -57,7 +57,7 @@ class Bench:
         self.aw_issued = collections.deque()
         self.b_taken = 0
         self.r_taken = 0
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
 
     def pause_ram(self, prob):
         """Random stalls on every channel of the DRAM model."""
