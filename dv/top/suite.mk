@@ -35,7 +35,7 @@ endef
 
 # Longest first, so that make -j starts them first
 TOP_LONG :=
-$(eval $(call top_suite,TOP_LONG,test_top_long,top_lock,lock_at_150khz,34))
+$(eval $(call top_suite,TOP_LONG,test_top_long,top_lock,lock_at_150khz,14))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_core_reset,core_reset_mid_traffic,16))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_enable,enable_cleared_mid_traffic,16))
 $(eval $(call top_suite,TOP_LONG,test_top_long,top_tuner_reset,tuner_reset_mid_traffic,18))

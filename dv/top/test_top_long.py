@@ -156,7 +156,10 @@ async def tuner_100ppm_slow(dut):
 
 @cocotb.test()
 async def lock_at_150khz(dut):
-    """Carrier offset of +150 kHz: lock, including SI, within 30 frames."""
+    """Carrier offset of +150 kHz: lock, including SI, within 30 frames, and
+    correct packets after it. The stream holds 14 frames, about twice what
+    lock takes, so a lock after about 12 frames already fails here, and make
+    lock measures the 30-frame bound over its ten cases."""
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     locked_at = []
 
@@ -167,7 +170,7 @@ async def lock_at_150khz(dut):
         if int(dut.lock.value):
             locked_at.append((int(dut.core_cycles.value) - start) / FRAME_CYCLES[0])
 
-    await run_stream(dut, "lock_at_150khz", mode, frames=34, seed=22, min_good=6,
+    await run_stream(dut, "lock_at_150khz", mode, frames=14, seed=22, min_good=6,
                      offset_hz=150e3, disturb=disturb)
     assert locked_at, "lock never rose"
     dut._log.info(f"lock after {locked_at[0]:.1f} frames")
