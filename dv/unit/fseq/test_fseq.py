@@ -111,7 +111,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
         cocotb.start_soon(self.count())
         cocotb.start_soon(self.watch_jobs())
         cocotb.start_soon(self.watch_release())
