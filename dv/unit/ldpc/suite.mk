@@ -1,5 +1,6 @@
 SUITES       += ldpc
 ldpc_TOP     := dld_ldpc
+ldpc_IMAGE   := ldpc
 ldpc_FILES   := dv/unit/ldpc/files.f
 ldpc_MODULE  := test_ldpc,test_ldpc_budget
 ldpc_DIR     := dv/unit/ldpc
@@ -14,3 +15,6 @@ ldpc_OPTS    := -GLANES=$(ldpc_LANES)
 ifneq ($(words $(ldpc_LANES)),1)
 $(error the builds name LDPC lane counts '$(ldpc_LANES)', and the ldpc suite runs exactly one)
 endif
+
+# Compiled, in the slower form that the checker's concurrent assertions take
+$(eval $(call sim_image,ldpc,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS)))

@@ -11,7 +11,8 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 
 # The reference model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
@@ -73,13 +74,14 @@ class Tb:
         self.cycle = 0
         self.out_stall = 0.0
         self.words = []
+        self.word_taken = Event()
         self.current = None
         self.done = []
         self.rt_events = 0
         self.inputs_done = []
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns", impl="gpi").start())
         self.dut.rst_n.value = 0
         self.dut.demap_ldpc_valid.value = 0
         self.dut.demap_ldpc_data.value = 0
@@ -129,6 +131,7 @@ class Tb:
             self.current["iters"] = beat["iters"]
             self.current["cycle"] = self.cycle
             self.words.append(self.current)
+            self.word_taken.set()
             self.current = None
 
     # ------------------------------------------------------------------------
@@ -163,11 +166,19 @@ class Tb:
         self.inputs_done.append(self.cycle)
 
     async def wait_words(self, count, limit):
-        for _ in range(limit):
-            if len(self.words) >= count:
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"{len(self.words)} of {count} codewords after {limit} cycles")
+        # Woken by the monitor instead of at every edge, it returns at the
+        # edge after the word's last beat, as a loop over the edges would
+        if len(self.words) >= count:
+            return
+        deadline = round(get_sim_time("ps")) + 2000 * limit
+        while len(self.words) < count:
+            left = deadline - round(get_sim_time("ps"))
+            self.word_taken.clear()
+            timeout = Timer(max(left, 1), unit="ps")
+            if left <= 0 or await First(self.word_taken.wait(), timeout) is timeout:
+                raise AssertionError(f"{len(self.words)} of {count} codewords after {limit} "
+                                     f"cycles")
+        await RisingEdge(self.dut.clk)
 
 
 def make_word(rate, rng, snr=None, code=None):
