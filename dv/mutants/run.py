@@ -247,7 +247,11 @@ def run_test(copy, suite, test, timeout, first_failure=False):
     scale = int(os.environ.get("SIM_TIMEOUT_SCALE", "1"))
     limit = max(int(SUITES.get(suite, {}).get("TIMEOUT", 600)) * scale + 120, timeout or 0)
     watch = LogWatch(build / "sim" / suite / "sim.log")
-    proc = subprocess.Popen(["make", "-s", f"BUILD={build}", f"{build}/sim/{suite}/results.xml"],
+    # The suite runs interpreted even where make test runs it compiled,
+    # because a fault on an asynchronous reset can hang the compiled form at
+    # time zero, where no cycle watchdog fires (M15 on the deinterleaver).
+    proc = subprocess.Popen(["make", "-s", f"BUILD={build}", f"{suite}_IMAGE=",
+                             f"{build}/sim/{suite}/results.xml"],
                             cwd=copy, env=env, stdout=subprocess.DEVNULL,
                             stderr=subprocess.DEVNULL, start_new_session=True)
     deadline = time.monotonic() + limit
