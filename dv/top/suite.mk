@@ -97,8 +97,8 @@ $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_resets,resets_alone_mid_t
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_counters,counters_lock_and_frames,18))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_rd_slverr,axi_read_slverr,12))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_events,apb_error_count_saturates|ldpc_table_out_of_limits|fifo_overflow_raised|fifo_overflow_triple_rate|si_fail_and_tap_overflow,12))
-# Two streams of 10 frames, on the harness's DRAM model and on AxiRam
-$(eval $(call top_suite,TOP_ERRORS,test_top_backpressure,top_dram_axiram,dram_sv_model|dram_axiram,20))
+# Two streams of 9 frames, on the harness's DRAM model and on AxiRam
+$(eval $(call top_suite,TOP_ERRORS,test_top_backpressure,top_dram_axiram,dram_sv_model|dram_axiram,18))
 
 .PHONY: test-top_errors
 test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)

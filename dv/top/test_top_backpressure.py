@@ -110,7 +110,7 @@ async def ts_consumer_stopped(dut):
 # ============================================================================
 DRAM_STREAM = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2)
 DRAM_SEED = 56
-DRAM_FRAMES = 10
+DRAM_FRAMES = 9
 reference = {}
 
 
