@@ -342,23 +342,27 @@ testbench, synthesis or reasoning.
   coverage, and no stream that reaches them is in its default set
   (verification plan, section Cover points). The lead-in frames of the mode
   streams were taken from runs.
-* CI time: in a clean-clone run of .ci/run with an empty HOME on eight
-  cores, which another job shared for its first half hour at a load
-  average of 10 to 20, make -j8 test took 2,698 s of wall time and 14,161
-  CPU seconds (293 passed, the two listed failures failed), and lint 55 s.
-  Its last ten minutes ran the receiver suite alone (467 CPU-s), whose
-  monitor wakes at every clock, so that suite now starts first. The other
-  steps ran from the same clone once the known-failure list had taken the
-  hung-DRAM stream, with the test results kept: elab 8 s, models 122 s,
-  formal 76 s (258 CPU-s) and mutants as given in the verification plan.
-  At about 240 CPU minutes in all, a two-core machine would pass the
-  120-minute limit. The APB master of the top-level harness now stops its
-  bus loop between transfers (top_newuser 99 CPU-s, 145 before). The
-  largest remaining costs are the AxiRam stream (674 CPU-s, its bus model
-  runs Python every cycle), the LDPC unit suite (887 CPU-s, interpreted),
-  the interpreted deinterleaver and sequencer suites, and the two-frame
-  wait at the end of every stream. The acquisition suites run in the fast
-  form, and the two 100 ppm tuner soaks run under make soak, outside CI.
+* CI time: on this branch (code of commit 833f36e) 31 suites of make test
+  were run by make test-NAME and make -k -j2 and -j1 at a load average of
+  20 to 30, and took 4,736 CPU seconds, where the main line's make -j5
+  test of the same period gave 8,286 for them (13,759 for the whole of
+  make test). The other 47 suites were not run on this branch by the
+  deadline of the measurement and took 5,451 CPU-s on the main line. The
+  top-level suites measured here took 0.58 of their main-line CPU time, so
+  with the unmeasured streams scaled alike make test should come to about
+  8,800 CPU seconds. With the other steps at their last figures (lint 51,
+  elab 7, models 303, formal 258, mutants about 2,100 CPU-s), .ci/run
+  comes to about 190 CPU minutes against the aim of about 110, or some 100
+  minutes on two cores, over the aim of 60. CPU time per core cycle
+  changed with the load by up to a factor of two in that period, so these
+  figures compare only roughly, and no clean-clone run of .ci/run was
+  made. The simulator now takes most of a top-level stream, about 20 to 30
+  microseconds per core cycle, and each of the 45 streams spends 5 to 8
+  frames reaching lock before it counts a packet. The LDPC suite (566
+  CPU-s) wakes Python at every cycle in its monitor and budget tests, the
+  equivalence proofs of make mutants take about 1,400 CPU-s, and M15 keeps
+  its interpreted order_m2 run of about 350 CPU-s, because it hangs the
+  compiled image at time zero. No streams were merged.
 * Single carrier: MER is checked only on AWGN in the model, and no
   single-carrier case runs in make mer or on multipath at the top level.
   The top-level suites count one or two frames each.
