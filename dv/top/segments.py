@@ -205,7 +205,7 @@ def demapper_replay(first_cycle, last_cycle, fail_count, results):
 async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_count=None,
                        tdi_m=1, small=False, before_enable=None, carrier=0, two_iter=0,
                        during=None, profile="awgn", doppler_hz=0.0, steps=(),
-                       si_override=None):
+                       si_override=None, replays=True):
     """Plays one stream of the given segments and checks every packet, the
     count of correct packets of each counted segment, the header mode found
     by the automatic search and every unit replay. In the small build the
@@ -217,8 +217,10 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
     mode per run. during(bench, sender) runs beside the stream. The stream
     passes through the channel profile, each path fading at doppler_hz, and
     takes the channel's carrier steps. si_override maps a frame to the SI
-    pattern sent in it in place of its own mode's. Returns the bench, the sender, the monitor, the compared counts and the
-    failures."""
+    pattern sent in it in place of its own mode's. Without replays only the
+    packets, the lock and the header mode are checked, for a run made
+    without records. Returns the bench, the sender, the monitor, the
+    compared counts and the failures."""
     regs = Registers()
     first = segments[0]
     mode = tx.TxMode(hdr_mode=hdr_mode, qam=first.qam, rate=first.rate, tdi_m=tdi_m,
@@ -306,11 +308,14 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
             failures.append(f"{segment.name}: {good} correct packets, "
                             f"at least {item['min_good']} expected")
 
+    results = {}
+    if not replays:
+        return bench, sender, monitor, results, failures
+
     end = int(dut.core_cycles.value)
     start = bench.start_cycles
     sample_path = harness.build_dir() / f"samples_{seed}.hex"
     search = fail_count if fail_count is not None else 4
-    results = {}
     chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, qam=first.qam,
                                        tdi_m=tdi_m, carrier=carrier)
     single = len(hdr_modes) == 1

@@ -143,12 +143,38 @@ SUITES            += top_small
 top_small_TOP     := dld_tb
 top_small_IMAGE   := top_small
 top_small_MODULE  := test_top_small
+top_small_FILTER  := \.small_build_stream\Z
 top_small_DIR     := dv/top
 top_small_OPTS     = +sample_dir=$(BUILD)/sim/top_small +record_dir=$(BUILD)/sim/top_small \
                      +max_cycles=5000000
 top_small_SEED    := 1
 top_small_TIMEOUT := 1800
 top_small_PERIOD_PS := 1653
+
+# ============================================================================
+# Small build decoding through the whole deinterleaver delay, outside CI
+# ============================================================================
+# At M = 240 the first symbol leaves the deinterleaver about 170 frames after
+# it entered, so make small-decode plays 192 frames in one run of several
+# hours. It runs without records, whose replay over that many frames would
+# outlast the run itself. top_small replays each unit up to the
+# deinterleaver over eight frames of the same build.
+SUITES                   += top_small_decode
+top_small_decode_TOP     := dld_tb
+top_small_decode_IMAGE   := top_small
+top_small_decode_MODULE  := test_top_small
+top_small_decode_FILTER  := \.small_build_decode\Z
+top_small_decode_DIR     := dv/top
+top_small_decode_OPTS     = +sample_dir=$(BUILD)/sim/top_small_decode +max_cycles=$(shell echo $$(( 196 * 400000 )))
+top_small_decode_SEED    := 1
+top_small_decode_TIMEOUT := 21600
+top_small_decode_PERIOD_PS := 1653
+SUITES := $(filter-out top_small_decode,$(SUITES))
+$(eval $(call sim_compiled,top_small_decode))
+
+.PHONY: small-decode
+small-decode: $(BUILD)/sim/top_small_decode/results.xml
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null top_small_decode
 
 # ============================================================================
 # Frames to lock, outside CI

@@ -3,10 +3,14 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import Timer
 
 import harness
 from harness import tables
 from segments import Segment, run_segments
+from stream import FRAME_CYCLES
+
+CORE_PERIOD_PS = 1653
 
 MODE_SMALL_RESET = 0x0000_0122
 
@@ -67,4 +71,35 @@ async def small_build_stream(dut):
         failures.append(f"{monitor.received} packets out of the deinterleaver's fill")
     if compared.get("frame processing", 0) < 3744:
         failures.append("no whole frame reached the deinterleaver")
+    assert not failures, failures
+
+
+async def log_progress(bench, sender):
+    """Frames played so far and packets out, every ten frames, so that a run
+    cut short still shows how far it went."""
+    dut = bench.dut
+    step = 10 * FRAME_CYCLES[0]
+    while True:
+        await Timer(step * CORE_PERIOD_PS, "ps")
+        cycles, rate = bench.throughput()
+        dut._log.info(f"{cycles / FRAME_CYCLES[0]:.0f} frames, "
+                      f"{int(dut.ts_pkt_count.value)} packets, {rate:.0f} cycles per second")
+
+
+@cocotb.test()
+async def small_build_decode(dut):
+    """Multi-carrier 16QAM rate 0.6 PN420 at M = 240 through the whole
+    deinterleaver delay of 170 frames. The codewords of frames 10 to 15,
+    sent after lock, must all leave as correct packets, and every packet
+    out must be one that was sent, in order."""
+    segments = [
+        Segment(tables.QAM_16, tables.RATE_06, 10, counted=False),
+        Segment(tables.QAM_16, tables.RATE_06, 6),
+        Segment(tables.QAM_16, tables.RATE_06, 176, counted=False),
+    ]
+    _, _, monitor, _, failures = await run_segments(
+        dut, "small_build_decode", 0, segments, seed=43, tdi_m=240, small=True,
+        during=log_progress, replays=False)
+    if not monitor.good:
+        failures.append("no correct packet left the small build")
     assert not failures, failures
