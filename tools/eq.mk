@@ -9,6 +9,7 @@ EQ_GOAL       := $(.DEFAULT_GOAL)
 EQ_BUILD       = $(BUILD)/eq
 EQ_TIMEOUT    ?= 3600
 EQ_THREADS    ?= 4
+EQ_RESET_CYCLES ?= 4
 EQ_LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_MACROS      = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
                  fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
@@ -56,7 +57,9 @@ pnr-eq: $(foreach u,$(PNR_UNITS),$(EQ_BUILD)/$(u)/result)
 # ============================================================================
 # gatesyn ref writes the RTL of dld_top as the reference, with the macros as
 # boxes. The two clocks need control_rule off, so glitches and crossings are
-# not checked.
+# not checked. Both resets are named and held low at the start, because
+# without them the netlist may power up in a state that the RTL lacks and
+# the search finds no relation between the registers.
 synth-eq: $(SYNTH_DIR)/large/synth.log
 	@rm -rf $(EQ_BUILD)/top && mkdir -p $(EQ_BUILD)/top/in
 	@echo "eq dld_top"
@@ -74,6 +77,8 @@ synth-eq: $(SYNTH_DIR)/large/synth.log
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk', 'adc_clk']"; \
+	  echo "reset: {rst_n: 0, adc_rst_n: 0}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "control_rule: off"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: $(EQ_TIMEOUT)"; \
