@@ -3,7 +3,8 @@
 # ============================================================================
 
 # PNR_UNIT names the unit (ctrl, fring, ...), PNR_NETLIST its synthesized
-# netlist and PNR_DIR this folder. All three are given by make.
+# netlist, PNR_DIR this folder and PNR_LEF_DIR the folder of the macro views
+# written by macro_lef.py. All four are given by make.
 export PLATFORM         = asap7
 export DESIGN_NAME      = dld_$(PNR_UNIT)
 export DESIGN_NICKNAME  = $(PNR_UNIT)
@@ -23,12 +24,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ============================================================================
 # Macros
 # ============================================================================
-PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
-             fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
-             fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
-             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+PNR_RAMS      = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+                fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+                fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+PNR_REGFILES  = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+PNR_MACROS    = $(PNR_RAMS) $(PNR_REGFILES)
 
-export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+# The register files' M4 obstruction stops 0.1 um short of the pin edge,
+# which leaves the pins 0.024 um from the ends of their own VDD and VSS
+# stripes. Those stripes are wide metal, which keeps every other M4 shape
+# 0.072 um away, so no via or wire on such a pin is clean and the router
+# left its violations there. PNR_LEF_DIR holds copies of their LEF views
+# whose M4 obstruction covers the whole macro, as that of the RAMs does, so
+# that the router reaches their pins from the edge as it reaches those of
+# the RAMs.
+export ADDITIONAL_LEFS  = $(foreach m,$(PNR_RAMS),$(PLATFORM_DIR)/lef/$(m).lef) \
+                          $(foreach m,$(PNR_REGFILES),$(PNR_LEF_DIR)/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
