@@ -33,6 +33,16 @@ pnr: $(PNR_BUILD)/summary.txt
 # delays the latency of the unit's clock tree at every later step. The
 # setting is kept in the database, and the flow variable alone was not seen
 # to take effect through the stock flow.
+# Register-file LEF views with the M4 obstruction over the whole macro, as
+# pnr/config.mk explains, written from the platform's own
+PNR_LEF_DIR    = $(abspath $(PNR_BUILD))/lef
+PNR_REGFILES  := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+$(PNR_BUILD)/lef/stamp: pnr/macro_lef.py
+	$(PYTHON) pnr/macro_lef.py --lef-dir $(FLOW_HOME)/platforms/asap7/lef \
+	  --out-dir $(PNR_BUILD)/lef $(PNR_REGFILES)
+	@touch $@
+
 define pnr_unit
 $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 	@mkdir -p $(PNR_BUILD)/$(1)
@@ -40,7 +50,7 @@ $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 
 $(PNR_BUILD)/$(1)/status: PNR_RESULTS = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 $(PNR_BUILD)/$(1)/status: PNR_LOGS = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base
-$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pnr/figures.tcl tools/pnr_hook.tcl
+$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v $(PNR_BUILD)/lef/stamp pnr/config.mk pnr/unit.sdc pnr/figures.tcl tools/pnr_hook.tcl
 	@rm -rf $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs \
 	  $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects $$@
 	@mkdir -p $$(PNR_RESULTS)
@@ -50,7 +60,8 @@ $(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v pnr/config.mk pnr/unit.sdc pn
 	@start=$$$$(date +%s); \
 	cd $(PNR_BUILD)/$(1) && timeout $(PNR_TIMEOUT) $(MAKE) -j1 --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/config.mk \
-	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_NETLIST=$$(PNR_RESULTS)/1_2_yosys.v \
+	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_LEF_DIR=$(PNR_LEF_DIR) \
+	  PNR_NETLIST=$$(PNR_RESULTS)/1_2_yosys.v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$(1) OPENROAD_EXE=$(LAYPNR) \
 	  NUM_CORES=$(PNR_CORES) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_hook.tcl \
 	  -o $$(PNR_RESULTS)/1_2_yosys.v -o $$(PNR_RESULTS)/1_2_yosys.sdc \
