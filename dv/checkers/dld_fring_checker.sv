@@ -23,7 +23,9 @@ module dld_fring_checker
     input logic                  fring_hdrrm_rd_data_valid,
     input logic            [2:0] rec_push_ptr,
     input logic            [2:0] rec_announce_ptr,
-    input logic            [2:0] rec_release_ptr
+    input logic            [2:0] rec_release_ptr,
+    input dld_ring_addr_t        wr_addr,
+    input logic     [11:0] [7:0] bank_slot_hot
 );
 
   // Failures are counted so that the testbench can fail the test on them
@@ -123,6 +125,18 @@ module dld_fring_checker
   else begin
     failures++;
     $error("overrun_after_sample");
+  end
+
+  // ==========================================================================
+  // Write slot of each bank
+  // ==========================================================================
+  // The bank being written holds the slot of the write address
+  bank_slot_follows_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_slot_hot[wr_addr[RING_ADDR_W-1-:4]] == 8'(1) << wr_addr[2:0])
+  else begin
+    failures++;
+    $error("bank_slot_follows_address");
   end
 
 endmodule

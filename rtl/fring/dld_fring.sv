@@ -285,53 +285,91 @@ module dld_fring
   localparam int unsigned SLOT_W = $clog2(GROUP_SAMPLES);
   localparam int unsigned GROUPS = RING_WORDS / GROUP_SAMPLES;
   localparam int unsigned GROUP_BITS = GROUP_SAMPLES * SAMPLE_BITS;
+  localparam int unsigned GROUP_ADDR_W = RING_ADDR_W - SLOT_W;
+  localparam int unsigned BANK_GROUPS = 128;
+  localparam int unsigned BANK_LOW_W = $clog2(BANK_GROUPS);
+  localparam int unsigned BANKS = GROUPS / BANK_GROUPS;
+  localparam int unsigned BANK_W = GROUP_ADDR_W - BANK_LOW_W;
 
-  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_wdata;
-  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_wmask;
-  logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] ram_word;
-  logic [       SLOT_W-1:0]                  rd_slot_q;
-  logic [GROUP_SAMPLES-1:0]                  wr_slot_hot;
-  logic [  SAMPLE_BITS-1:0]                  ram_rdata;
+  typedef logic [GROUP_SAMPLES-1:0] slot_hot_t;
+  typedef logic [GROUP_SAMPLES-1:0][SAMPLE_BITS-1:0] group_t;
 
-  // One-hot copy of the write slot, kept beside wr_addr so that the 192 mask
-  // bits do not load the address counter and its wrap compare
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_slot_hot <= GROUP_SAMPLES'(1);
-    end else if (!cfg_rx.rx_enable) begin
-      wr_slot_hot <= GROUP_SAMPLES'(1);
-    end else if (ram_write) begin
-      wr_slot_hot <= {wr_slot_hot[GROUP_SAMPLES-2:0], wr_slot_hot[GROUP_SAMPLES-1]};
-    end
-  end
+  logic      [  GROUP_ADDR_W-1:0] wr_group;
+  logic      [  GROUP_ADDR_W-1:0] rd_group;
+  logic      [        BANK_W-1:0] wr_bank;
+  logic      [        BANK_W-1:0] rd_bank;
+  logic      [        BANK_W-1:0] rd_bank_q;
+  logic      [        SLOT_W-1:0] rd_slot_q;
+  logic                           rd_fire;
+  slot_hot_t [         BANKS-1:0] bank_slot_hot;
+  group_t                         ram_wdata;
+  group_t    [         BANKS-1:0] bank_word;
+  group_t                         ram_word;
+  logic      [   SAMPLE_BITS-1:0] ram_rdata;
+
+  assign wr_group = wr_addr[RING_ADDR_W-1:SLOT_W];
+  assign rd_group = rd_addr_wrapped[RING_ADDR_W-1:SLOT_W];
+  assign wr_bank  = wr_group[GROUP_ADDR_W-1:BANK_LOW_W];
+  assign rd_bank  = rd_group[GROUP_ADDR_W-1:BANK_LOW_W];
+  assign rd_fire  = chest_grant || hdrrm_grant;
 
   always_comb begin
     for (int slot = 0; slot < GROUP_SAMPLES; slot++) begin
       ram_wdata[slot] = acq_ring_data.sample;
-      ram_wmask[slot] = {SAMPLE_BITS{wr_slot_hot[slot]}};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (chest_grant || hdrrm_grant) begin
+    if (rd_fire) begin
       rd_slot_q <= rd_addr_wrapped[SLOT_W-1:0];
+      rd_bank_q <= rd_bank;
     end
   end
 
-  dld_ram_1r1w_mask #(
-      .WORDS(GROUPS),
-      .WIDTH(GROUP_BITS)
-  ) u_ring_ram (
-      .clk    (clk),
-      .wr_en  (ram_write),
-      .wr_addr(wr_addr[RING_ADDR_W-1:SLOT_W]),
-      .wr_data(ram_wdata),
-      .wr_mask(ram_wmask),
-      .rd_en  (chest_grant || hdrrm_grant),
-      .rd_addr(rd_addr_wrapped[RING_ADDR_W-1:SLOT_W]),
-      .rd_data(ram_word)
-  );
+  // Each bank keeps its own one-hot write slot, which turns only on writes to
+  // that bank, so that no select net reaches the masks of all 36 macros. The
+  // write address only counts up by one or restarts at 0, so every bank is
+  // entered at slot 0 after a multiple of eight of its own writes, and its
+  // copy equals wr_addr[2:0] while it is written.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic   bank_wr_en;
+    group_t bank_wmask;
 
+    assign bank_wr_en = ram_write && (wr_bank == BANK_W'(bank));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_slot_hot[bank] <= slot_hot_t'(1);
+      end else if (!cfg_rx.rx_enable) begin
+        bank_slot_hot[bank] <= slot_hot_t'(1);
+      end else if (bank_wr_en) begin
+        bank_slot_hot[bank] <= {bank_slot_hot[bank][GROUP_SAMPLES-2:0],
+                                bank_slot_hot[bank][GROUP_SAMPLES-1]};
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < GROUP_SAMPLES; slot++) begin
+        bank_wmask[slot] = {SAMPLE_BITS{bank_slot_hot[bank][slot]}};
+      end
+    end
+
+    dld_ram_1r1w_mask #(
+        .WORDS(BANK_GROUPS),
+        .WIDTH(GROUP_BITS)
+    ) u_ring_ram (
+        .clk    (clk),
+        .wr_en  (bank_wr_en),
+        .wr_addr(wr_group[BANK_LOW_W-1:0]),
+        .wr_data(ram_wdata),
+        .wr_mask(bank_wmask),
+        .rd_en  (rd_fire && (rd_bank == BANK_W'(bank))),
+        .rd_addr(rd_group[BANK_LOW_W-1:0]),
+        .rd_data(bank_word[bank])
+    );
+  end
+
+  assign ram_word  = bank_word[rd_bank_q];
   assign ram_rdata = ram_word[rd_slot_q];
 
   assign fring_chest_rd_data = ram_rdata;
