@@ -143,25 +143,28 @@ listed in the table below.
        recorders to internal signals that the netlist does not keep.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
-     - ctrl, outer, demap, frontend and xform pass at both corners (make
-       pnr).
-       acq, chest, eq, fdi, fring, hdrrm, ldpc and tdi leave 360 to 5,380
-       router violations (ldpc and tdi also unrouted nets), and fring a
-       setup slack of -719.6 ps after global route.
-     - Every failing unit holds three or more fakeregfile macros. In fdi,
-       the one examined, the violations gather at their pin edges, and a
-       wider halo did not cure them. fring's worst path after clock tree
-       synthesis passed a write-slot select net of 291 loads. The synthesis
-       document, section 6, gives every unit's figures.
+     - acq, chest, eq, fdi, fring, hdrrm and tdi pass at both corners on
+       this branch's netlist, and ctrl, outer, demap, frontend and xform
+       passed on an earlier netlist (make pnr). ldpc routes with no
+       violation and no unrouted net but misses setup by 737.2 ps at the
+       slow corner and 125.9 ps at the fast one.
+     - The router violations came from the register files' LEF views,
+       whose pins lie 0.024 um from wide VDD and VSS stripes on M4. The
+       layout now reads copies of those views with the M4 obstruction over
+       the whole macro, as the RAMs' views have it (synthesis document,
+       section 6.1). fring's write-slot select of 291 loads was split into
+       one slot register per bank. ldpc's worst path runs from u_read.tok_s4
+       to u_rows.rows, whose fix belongs in the decoder's RTL. The five
+       units of the earlier netlist were not run again.
    * - Each routed netlist proved equal to its RTL
-     - ctrl, outer, demap, frontend and xform are proved equal to their
-       synthesized modules (make pnr-eq). The synthesized netlist against
-       the RTL of dld_top gave no answer (make synth-eq).
+     - The routed ctrl, outer, demap, frontend and xform were proved equal to
+       their modules in an earlier netlist, and acq, chest, eq, fdi, fring,
+       hdrrm, ldpc and tdi to theirs in this branch's netlist (make
+       pnr-eq). The netlist against the RTL of dld_top, with both resets
+       named, gave no answer within 3,000 s (make synth-eq).
      - Synthesis adds ports to the unit modules, so a unit netlist cannot be
-       proved against its RTL alone. The whole-design proof found no relation
-       between the registers in 1,893 s, and eqcheck asks for the resets to
-       be named in its job, which the job does not do yet. The proof of a
-       routed unit against its RTL is therefore incomplete.
+       proved against its RTL alone, and the whole-design proof ran out of
+       its budget. No routed unit is therefore proved equal to its RTL.
 
 Features not built
 ==================
@@ -325,12 +328,21 @@ testbench, synthesis or reasoning.
   and the count reached three, its limit. The demapper
   replay of the top-level mode tests places a pending phase switch at the
   decoder's last output beat.
+* Layout: the register files are laid out from copies of their LEF views
+  with the M4 obstruction over the whole macro. The copies are more
+  conservative than the platform's views, but no check beyond the router's
+  own was run on the routed units, and the platform's GDS of the macros is
+  empty, so the pin access that the router chose is not checked against
+  the macros' real layout.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, and a frame ring write and release in one cycle.
-* Top-level tests: the small build is checked only up to the deinterleaver
-  input, because at M = 240 its first output comes after about 170
-  frames. Counters of 32 bits and LDPC_ITER_ACC are shown saturating only
-  in the control unit test (ctrl.wide_counters_saturate), from counts
+* Top-level tests: the small build's unit replays stop at the
+  deinterleaver input, because at M = 240 its first output comes after
+  about 170 frames. Its end-to-end decode is checked by packets alone, in
+  the 192-frame stream of make small-decode outside CI, which passed once
+  on the frame ring as it was before its RAM was split by bank. Counters
+  of 32 bits and LDPC_ITER_ACC are shown saturating only in the control
+  unit test (ctrl.wide_counters_saturate), from counts
   written into the counter registers through the simulator, because no
   register can preload them. The shared stream configuration writes LDPC
   without RT_ABORT, so every stream test but noise_burst_aborts, the

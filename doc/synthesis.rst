@@ -871,11 +871,25 @@ Macros                      fakeram7 and fakeregfile LEF and Liberty files
                             of the platform, one Liberty file for both
                             corners
 Macro halo                  2 um on each side (MACRO_PLACE_HALO)
+Register-file views         M4 obstruction over the whole macro
 Core utilization            45%, and 30% to 35% for the units built mostly
                             of macros (fring, fdi, tdi, ldpc, hdrrm, chest)
 Placement density           0.60
 Hold repair margin          10 ps
 ==========================  ==============================================
+
+The register files of the platform (fakeregfile) carry an M4 obstruction
+that stops 0.1 um short of their pin edge, and their VDD and VSS stripes on
+M4 reach to within 0.024 um of the pins beside them. The stripes are wide
+metal, which keeps every other M4 shape 0.072 um away, so no via or wire on
+those pins is clean (131 of the 210 pins of the 128 x 64 file). The
+platform's RAMs (fakeram7) have the same stripes under an obstruction that
+covers the whole macro, and the router reaches their pins from the edge
+without a violation. Each layout run therefore reads copies of the three
+register-file LEF views, written into BUILD/pnr/lef by pnr/macro_lef.py,
+whose M4 obstruction covers the whole macro like that of the RAMs. Pins,
+size and the other layers are unchanged, and the Liberty models are the
+platform's own.
 
 The constraints of a unit are those of dld_top applied to the unit's own
 ports, as the table below gives. A unit's neighbours in dld_top sit on the
@@ -936,12 +950,123 @@ Results
 -------
 
 The units were run on a shared machine under heavy load, so the run times
-are wall-clock times that say more of the load than of the flow. The units
-that passed every check are given in the table below. Area is the
+are wall-clock times that say more of the load than of the flow. Area is the
 standard-cell area without fillers and taps, utilization counts the macros,
 and each slack is the worst and total negative slack of one corner in ps.
 Both corners time the core clock, and the front end's figures also hold its
-tuner clock.
+tuner clock. Every figure was measured by make pnr.
+
+The units laid out with the widened register-file views are given in the
+table below. They were cut from one netlist of the large build, synthesized
+from this branch after the frame ring's change of section 6.4. Other RTL
+changes made at the same time in other units are not in it. Each of these
+units passed every check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Util.
+     - Setup WC WNS / TNS
+     - Hold WC WNS / TNS
+     - Setup BC WNS / TNS
+     - Hold BC WNS / TNS
+     - Unrouted
+     - DRC
+     - Run (s)
+   * - fring
+     - 5,304
+     - 684
+     - 36
+     - 0.306
+     - 303.2 / 0
+     - 37.7 / 0
+     - 737.7 / 0
+     - 13.3 / 0
+     - 0
+     - 0
+     - 238
+   * - acq
+     - 84,323
+     - 12,483
+     - 4
+     - 0.471
+     - 112.4 / 0
+     - 55.0 / 0
+     - 634.7 / 0
+     - 23.8 / 0
+     - 0
+     - 0
+     - 1,155
+   * - eq
+     - 58,169
+     - 8,331
+     - 12
+     - 0.466
+     - 213.2 / 0
+     - 34.6 / 0
+     - 663.3 / 0
+     - 22.0 / 0
+     - 0
+     - 0
+     - 767
+   * - hdrrm
+     - 49,772
+     - 6,586
+     - 15
+     - 0.366
+     - 173.1 / 0
+     - 61.0 / 0
+     - 679.7 / 0
+     - 15.8 / 0
+     - 0
+     - 0
+     - 559
+   * - chest
+     - 58,523
+     - 8,157
+     - 22
+     - 0.359
+     - 185.6 / 0
+     - 63.3 / 0
+     - 727.1 / 0
+     - 14.6 / 0
+     - 0
+     - 0
+     - 881
+   * - tdi
+     - 37,056
+     - 5,148
+     - 28
+     - 0.361
+     - 255.8 / 0
+     - 32.4 / 0
+     - 671.1 / 0
+     - 18.4 / 0
+     - 0
+     - 0
+     - 580
+   * - fdi
+     - 2,190
+     - 290
+     - 12
+     - 0.306
+     - 398.3 / 0
+     - 39.6 / 0
+     - 793.7 / 0
+     - 23.1 / 0
+     - 0
+     - 0
+     - 143
+
+The units in the table below passed every check in an earlier run, on a
+netlist from before the last changes to the equalizer, channel estimator,
+header removal and acquisition and with the platform's own register-file
+views. Of them only xform holds a register file. They were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1020,71 +1145,71 @@ tuner clock.
      - 0
      - 839
 
-All figures were measured by make pnr. The units that did not pass are
-given in the table below, with the best figures their runs left.
+The LDPC decoder, laid out from the same netlist, routed with no
+violation but missed setup at both corners, as the table below gives. Its
+worst path runs from u_read.tok_s4 to the row registers u_rows.rows, and
+4,642 endpoints fail at the slow corner. The fix belongs in the decoder's
+RTL and is not part of this netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 62 14 14
+   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
 
    * - Unit
-     - Result
-     - Setup WNS after global route (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+     - Util.
+     - Setup WC WNS / TNS
+     - Hold WC WNS / TNS
+     - Setup BC WNS / TNS
+     - Hold BC WNS / TNS
+     - Unrouted
+     - DRC
      - Run (s)
-   * - fdi
-     - The router left 1,538 violations, and extraction refused the layout
-       for its shorts, so the final report was not written.
-     - 526.8
-     - 1,010
-   * - fring
-     - The router left 5,380 violations, and extraction refused the layout.
-       After clock tree synthesis the worst setup path passed a write-slot
-       select net of 291 loads.
-     - -719.6
-     - 1,569
-   * - tdi
-     - The router left 1,768 violations and unrouted nets, and the flow
-       stopped.
-     - 184.3
-     - 1,973
-   * - hdrrm
-     - The router left 1,239 violations, and extraction refused the layout.
-     - 181.5
-     - 2,043
-   * - eq
-     - The router left 401 violations, and extraction refused the layout.
-     - 246.1
-     - 2,067
-   * - chest
-     - The router left 3,322 violations, and extraction refused the layout.
-     - 203.0
-     - 2,169
-   * - acq
-     - The router left 360 violations, and extraction refused the layout.
-     - 171.7
-     - 899
    * - ldpc
-     - The router left 3,995 violations and unrouted nets, and the flow
-       stopped.
-     - 131.1
-     - 1,206
+     - 74,565
+     - 10,768
+     - 66
+     - 0.311
+     - -737.2 / -2,243,442
+     - 50.0 / 0
+     - -125.9 / -25,064
+     - 15.7 / 0
+     - 0
+     - 0
+     - 1,005
 
-Every violation count above is the router's own. Every unit that fails
-holds three or more fakeregfile macros, while outer, with five fakeram7
-macros, and xform, with fifteen fakeram7 macros and one register file,
-route clean. In fdi, the one unit examined, the violations gather at the
-pin edges of the register files, whose pins sit three M4 tracks apart, and
-the router reports that violations at obstructions and pins cannot be
-moved. A trial run of fdi outside make pnr with a 5 um halo left 1,421
-violations, so the halo alone does not cure them. What the register files need (orientation,
-spacing of their pin edges, or a change of their pin layer) was not found.
+Cause of the router violations
+------------------------------
+
+Before the change of section 6.1, acq, chest, eq, fdi, fring, hdrrm, ldpc
+and tdi left 360 to 5,380 router violations. In fdi, with the platform's
+views, 611 of the 654 violations after five router iterations were of the
+fixed-spacing kind on M4, and every one lay at a register file's pin edge.
+Their cause is the one that section 6.1 gives. Moving each macro by less
+than half a pitch, so that its pin edge lay on an M5 track, made them worse
+(1,412 after three iterations) and was dropped. With the widened views fdi
+routed clean, and its whole run took 154 s, where its earlier run had
+taken 1,010 s.
+
+fring's worst setup path after clock tree synthesis had passed the one-hot
+write slot of the ring RAM, whose eight bits each drove the write masks of
+one sample slot in all 12 banks (291 loads). Each bank of 128 words is now a
+RAM wrapper of its own with its own slot register, which turns only on
+writes to that bank. The write address only counts up by one or restarts at
+0, so a bank is always entered at slot 0, and a bound assertion of the
+frame ring checker holds the copy of the bank being written equal to the
+address's slot. Reads and writes are unchanged bit for bit (make
+test-fring). fring then routed with 303.2 ps of setup slack at the slow
+corner.
 
 Units not run
 -------------
 
-Every unit of the large build was run, acq, xform and ldpc with a time-out
-of 35 minutes (PNR_TIMEOUT=2100), which none of them reached. The small
-build was not laid out,
+Every unit of the large build has been laid out, ctrl, outer, demap,
+frontend and xform only on the earlier netlist. The small build was not
+laid out,
 and dld_top was not laid out as a whole, so the paths between units are
 timed only against the port delays of section 6.1. The GDS merge and any
 sign-off check beyond the router's own were not run.
@@ -1132,26 +1257,66 @@ The results are given in the table below.
      - equivalent, register by register, 16 macros at their pins
      - 12
      - make pnr-eq
-   * - dld_top, synthesized against RTL
+   * - acq, routed against synthesized, present netlist
+     - equivalent, register by register, 4 macros at their pins
+     - 20
+     - make pnr-eq
+   * - chest, routed against synthesized, present netlist
+     - equivalent, register by register, 22 macros at their pins
+     - 18
+     - make pnr-eq
+   * - eq, routed against synthesized, present netlist
+     - equivalent, register by register, 12 macros at their pins
+     - 13
+     - make pnr-eq
+   * - fdi, routed against synthesized, present netlist
+     - equivalent, register by register, 12 macros at their pins
+     - 3
+     - make pnr-eq
+   * - fring, routed against synthesized, present netlist
+     - equivalent, register by register, 36 macros at their pins
+     - 4
+     - make pnr-eq
+   * - hdrrm, routed against synthesized, present netlist
+     - equivalent, register by register, 15 macros at their pins
+     - 138
+     - make pnr-eq
+   * - ldpc, routed against synthesized, present netlist
+     - equivalent, register by register, 66 macros at their pins
+     - 9
+     - make pnr-eq
+   * - tdi, routed against synthesized, present netlist
+     - equivalent, register by register, 28 macros at their pins
+     - 25
+     - make pnr-eq
+   * - dld_top, synthesized against RTL, resets not named
      - no answer within the 2,400 s budget
      - 2,403
      - the job of make synth-eq, run by hand
-   * - dld_top, synthesized against RTL
+   * - dld_top, synthesized against RTL, resets not named
      - no answer: no relation between the registers was found
      - 1,893
      - make synth-eq
+   * - dld_top, synthesized against RTL, both resets named
+     - no answer within the 3,000 s budget
+     - 3,004
+     - make synth-eq EQ_TIMEOUT=3000
 
-The proof of dld_top compares 319 outputs and 27,629 macro pins over
-105,580 registers of the RTL and 98,421 of the netlist, with the two clocks
-and control_rule off, so glitches and clock crossings are not checked. The
-run in the table was made with the job that make synth-eq writes, with the
-routed ctrl in place of its module, and used 377 s of processor time in its
-2,400 s on the shared machine before the budget ran out. The run of make
-synth-eq used 1,568 s of processor time and ended without an answer. eqcheck
-asks there for the resets (rst_n and adc_rst_n low) to be named in the job,
-because without them the netlist may start in a state that the RTL lacks.
-The job does not yet name them. The units that did not route have no routed
-netlist to prove.
+ctrl, outer, demap, frontend and xform were proved against their modules in
+an earlier netlist, and the other eight units against theirs in the present
+netlist. The proofs of dld_top compare 319 outputs and the
+macro pins over the registers of both sides, with the two clocks and
+control_rule off, so glitches and clock crossings are not checked. The
+first two runs were made with the job as it was, which named no reset, and
+eqcheck asked for the resets to be named, because without them the netlist
+may start in a state that the RTL lacks. The job now holds rst_n and
+adc_rst_n low for four cycles at the start (EQ_RESET_CYCLES). Its run on the
+present netlist compared 28,689 macro pins and 319 outputs over 109,361
+registers of the RTL and 102,187 of the netlist, and ended without an
+answer when its wall budget ran out (exit 2). A proof of each unit against
+its RTL alone was not made, because the unit modules of the netlist carry
+ports that synthesis added. No routed unit is therefore proved equal to its
+RTL.
 
 Netlist simulation
 ------------------
