@@ -1378,7 +1378,7 @@ netlist. The proofs of dld_top compare 319 outputs and the
 macro pins over the registers of both sides, with the two clocks and
 control_rule off, so glitches and clock crossings are not checked. The
 first two runs were made with the job as it was, which named no reset, and
-eqcheck asked for the resets to be named, because without them the netlist
+the equivalence checker asked for the resets to be named, because without them the netlist
 may start in a state that the RTL lacks. The job now holds rst_n and
 adc_rst_n low for four cycles at the start (EQ_RESET_CYCLES). Its run on the
 present netlist compared 28,689 macro pins and 319 outputs over 109,361
