@@ -301,8 +301,9 @@ A restart pulses the restart event and then runs as follows:
 2. The write data of every address already issued is sent in full.
 3. BREADY and RREADY are held high, and every outstanding response is taken
    and discarded. Response errors are ignored.
-4. The input is not accepted. Visits already accepted complete, and words
-   already in the output queue leave normally.
+4. The input is not accepted (it is taken and dropped while rx_enable is
+   low, section 7.6). Visits already accepted complete, and words already in
+   the output queue leave normally.
 5. Once no burst is outstanding and no write data is pending, all branch state
    and the mode queue are cleared and the unit waits for the frame start of
    the next fill.
@@ -322,8 +323,10 @@ TDI_HUNG must reset the core together with the interconnect's DRAM port
 
 When cfg_rx.rx_enable is cleared, the unit runs steps 1 to 5 without the
 restart event and then reports idle. The drain limit of section 7.5 applies
-here too. While idle no AXI transaction is open,
-the input is not accepted and the output queue still delivers what it holds.
+here too. While rx_enable is low tdi_fdi_ready is high, except in the hung
+state and in the first cycle after reset, and every symbol offered is dropped,
+so the equalizer can finish a readout. While idle no AXI transaction is open
+and the output queue still delivers what it holds.
 When rx_enable is set again, a new fill starts at the next frame start.
 
 7.7 Reset

@@ -9,6 +9,7 @@ bind dld_tdi dld_tdi_checker #(
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .rx_enable        (cfg_rx.rx_enable),
     .fdi_tdi_valid    (fdi_tdi_valid),
     .tdi_fdi_ready    (tdi_fdi_ready),
     .tdi_demap_valid  (tdi_demap_valid),

@@ -12,6 +12,7 @@ module dld_tdi_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rx_enable,
 
     // Streams
     input logic           fdi_tdi_valid,
@@ -193,7 +194,7 @@ module dld_tdi_checker
 
   a_drain_takes_responses :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state == ST_DRAIN |-> m_axi_bready && m_axi_rready && !tdi_fdi_ready)
+                   state == ST_DRAIN |-> m_axi_bready && m_axi_rready && (!tdi_fdi_ready || !rx_enable))
   else note_failure();
 
   a_hung_no_address :
@@ -212,7 +213,13 @@ module dld_tdi_checker
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tdi_ctrl_idle |-> wr_quiet && rd_quiet && !m_axi_awvalid && !m_axi_arvalid &&
-                   !m_axi_wvalid && !tdi_fdi_ready)
+                   !m_axi_wvalid && (!tdi_fdi_ready || !rx_enable))
+  else note_failure();
+
+  // Stopped: every symbol offered is taken and dropped
+  a_stop_drops_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && !rx_enable && state != ST_HUNG |-> tdi_fdi_ready)
   else note_failure();
 
   // ==========================================================================

@@ -170,15 +170,28 @@ module dld_tdi_ctrl
 
   // Symbols before the first frame start are taken and dropped. The frame
   // start itself waits one cycle in ST_ARM and is then the first visit.
+  // While the enable is clear every symbol is taken and dropped, so that the
+  // equalizer can finish an abandoned readout.
+  logic awake;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake <= 1'b0;
+    end else begin
+      awake <= 1'b1;
+    end
+  end
+
   always_comb begin
     unique case (state)
-      ST_SYNC: tdi_fdi_ready = rx_enable && !in_frame_start;
-      ST_RUN:  tdi_fdi_ready = rx_enable && pre_ok && out_credit && !run_fail && !start_wait;
-      default: tdi_fdi_ready = 1'b0;
+      ST_SYNC: tdi_fdi_ready = !rx_enable || !in_frame_start;
+      ST_RUN:  tdi_fdi_ready = !rx_enable || (pre_ok && out_credit && !run_fail && !start_wait);
+      ST_HUNG: tdi_fdi_ready = 1'b0;
+      default: tdi_fdi_ready = awake && !rx_enable;
     endcase
   end
 
-  assign accept     = fdi_tdi_valid && tdi_fdi_ready && (state == ST_RUN);
+  assign accept     = fdi_tdi_valid && tdi_fdi_ready && (state == ST_RUN) && rx_enable;
   assign modeq_push = accept && mode_new;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -520,7 +520,8 @@ async def m_change_restart(dut):
 # ============================================================================
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def enable_cleared_drains(dut):
-    """Enable cleared mid-traffic completes every burst, then reports idle."""
+    """Enable cleared mid-traffic completes every burst, then reports idle
+    while it takes and drops every symbol offered."""
     m = 2
 
     async def fault(bench):
@@ -534,7 +535,8 @@ async def enable_cleared_drains(dut):
             await RisingEdge(dut.clk)
             await ReadOnly()
             assert not int(dut.m_awvalid.value) and not int(dut.m_arvalid.value)
-            assert not int(dut.m_wvalid.value) and not int(dut.in_ready.value)
+            assert not int(dut.m_wvalid.value)
+            assert int(dut.in_ready.value), "a stopped unit must take and drop its input"
         await RisingEdge(dut.clk)
         mark = bench.sent
         dut.rx_enable.value = 1
