@@ -49,7 +49,7 @@ The ports are those of the instance in dld_top. The table below lists them.
    * - cfg_rx, cfg_demap
      - in
      - dld_cfg_rx_t, dld_cfg_demap_t
-     - cfg_rx is not used, cfg_demap.phase_fail_count (section 9)
+     - cfg_rx.rx_enable (section 7), cfg_demap.phase_fail_count (section 9)
    * - demap_ctrl_evt, demap_ctrl_idle
      - out
      - dld_demap_evt_t, 1
@@ -233,10 +233,15 @@ only when no NR group is being decoded or waiting to leave.
 ===================
 
 All control state is reset, and demap_tdi_ready is low while rst_n is low
-and in the first cycle after it. The unit processes every symbol it is given
-whatever rx_enable says, since tdi marks any restart with disc. demap_ctrl_idle
-is high when no symbol is in the pipeline or the gearbox and no beat is
-offered.
+and in the first cycle after it. While cfg_rx.rx_enable is low,
+demap_tdi_ready is high and every symbol offered is dropped. The gearbox is
+emptied and emits no beat, the codeword count is cleared with a
+discontinuity pending, and the phase search clears its failure run, its
+pending switch and its count of results due, because the decoder drops its
+codewords without a result. Symbols already in the LLR pipeline or the NR
+decoder leave it and are dropped at the gearbox. A beat already offered stays
+on offer until the decoder takes it. demap_ctrl_idle is high when no symbol
+is in the pipeline or the gearbox and no beat is offered.
 
 8. NR codebook
 ==============

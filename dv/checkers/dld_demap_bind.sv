@@ -7,6 +7,7 @@ bind dld_demap dld_demap_checker #(
 ) u_demap_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rx_enable       (cfg_rx.rx_enable),
     .demap_tdi_ready (demap_tdi_ready),
     .demap_ldpc_valid(demap_ldpc_valid),
     .ldpc_demap_ready(ldpc_demap_ready),

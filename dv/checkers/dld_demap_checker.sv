@@ -9,6 +9,7 @@ module dld_demap_checker
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  rx_enable,
     input logic                  demap_tdi_ready,
     input logic                  demap_ldpc_valid,
     input logic                  ldpc_demap_ready,
@@ -31,7 +32,24 @@ module dld_demap_checker
     failures++;
   end
 
-  default disable iff (!rst_n); a_ldpc_hold :
+  default disable iff (!rst_n);
+
+  // Stop: symbols dropped and the gearbox emptied
+  a_stop_takes_symbols :
+  assert property ($past(rst_n) && !rx_enable |-> demap_tdi_ready)
+  else begin
+    $error("%m: %s failed", "a_stop_takes_symbols");
+    failures++;
+  end
+
+  a_stop_empties_gearbox :
+  assert property (!rx_enable |=> slot_count == '0)
+  else begin
+    $error("%m: %s failed", "a_stop_empties_gearbox");
+    failures++;
+  end
+
+  a_ldpc_hold :
   assert property (demap_ldpc_valid && !ldpc_demap_ready |=> demap_ldpc_valid && $stable(
       demap_ldpc_data
   ))

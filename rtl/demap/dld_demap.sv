@@ -79,6 +79,9 @@ module dld_demap
   logic llr_ready;
   logic accept_llr;
   logic accept_nr;
+  logic stopped;
+
+  assign stopped = !cfg_rx.rx_enable;
 
   // NR groups take many cycles, so a symbol of another constellation waits
   // until the NR decoder has drained, and an NR symbol waits for the LLR
@@ -89,9 +92,10 @@ module dld_demap
                                  || (tdi_demap_data.mode.qam == QAM_32));
   assign llr_ready = advance && !nr_draining;
   assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
-  assign demap_tdi_ready = is_nr ? nr_ready : llr_ready;
-  assign accept_llr = tdi_demap_valid && !is_nr && llr_ready;
-  assign accept_nr = tdi_demap_valid && is_nr && nr_ready;
+  // While the enable is clear every symbol is taken and dropped
+  assign demap_tdi_ready = stopped ? out_of_reset : is_nr ? nr_ready : llr_ready;
+  assign accept_llr = tdi_demap_valid && !stopped && !is_nr && llr_ready;
+  assign accept_nr = tdi_demap_valid && !stopped && is_nr && nr_ready;
   assign accept = accept_llr || accept_nr;
 
   // ==========================================================================
@@ -177,7 +181,12 @@ module dld_demap
         stale          <= '0;
       end else begin
         due <= due_next;
-        if (phase_switch) begin
+        if (stopped) begin
+          fail_run       <= '0;
+          switch_pending <= 1'b0;
+          due            <= '0;
+          stale          <= '0;
+        end else if (phase_switch) begin
           fail_run <= '0;
           stale    <= due_next;
         end else if (ldpc_demap_cw_done) begin
@@ -237,7 +246,11 @@ module dld_demap
       demap_ctrl_evt <= '0;
     end else begin
       demap_ctrl_evt <= '0;
-      if (accept) begin
+      if (stopped) begin
+        in_codeword  <= 1'b0;
+        cw_count     <= '0;
+        disc_pending <= 1'b1;
+      end else if (accept) begin
         demap_ctrl_evt.cw_dropped   <= realign;
         demap_ctrl_evt.phase_switch <= in_codeword && phase_realign;
         if (start_codeword) begin
@@ -392,7 +405,7 @@ module dld_demap
   assign out_tag = llr_valid ? tag_pipe[LLR_LAT-1] : nr_tag;
   assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : (APPEND_MAX * LLR_W)'(nr_llr);
   assign append = (llr_valid && advance) || nr_append;
-  assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
+  assign emit        = !stopped && (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
                     && !beats_full && !(append && out_tag.flush);
   assign base_count = emit ? slot_count - SLOT_IDX_W'(LLR_PER_BEAT) : slot_count;
   assign append_base = out_tag.flush ? '0 : base_count;
@@ -403,7 +416,10 @@ module dld_demap
       slot_first <= '0;
       slot_disc  <= '0;
     end else begin
-      if (append) begin
+      // A stop empties the gearbox, since no later symbol completes its beat
+      if (stopped) begin
+        slot_count <= '0;
+      end else if (append) begin
         slot_count <= append_base + SLOT_IDX_W'(out_tag.bits);
       end else begin
         slot_count <= base_count;
@@ -497,6 +513,7 @@ module dld_demap
   assign demap_ctrl_idle = !demap_ldpc_valid && (slot_count == '0) && !llr_busy && !nr_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{cfg_rx, tbl_req, tdi_demap_data.mode.carrier, tdi_demap_data.mode.tdi_m};
+  assign unused_ok = ^{cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
+                       cfg_rx.mode, tbl_req, tdi_demap_data.mode.carrier, tdi_demap_data.mode.tdi_m};
 
 endmodule

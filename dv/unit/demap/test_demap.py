@@ -55,7 +55,8 @@ def make_symbols(rng, count, qam, rate, frame_start_every=None, noise=300):
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
-    dut.cfg_rx.value = 0
+    # rx_enable is the top bit of cfg_rx
+    dut.cfg_rx.value = 1 << (len(dut.cfg_rx) - 1)
     dut.cfg_demap.value = 0
     dut.tbl_req.value = 0
     dut.tdi_demap_valid.value = 0
@@ -496,4 +497,64 @@ async def phase_search_skips_older_codewords(dut):
     assert check_stream(beats, framer) == len(framer.complete)
     if not small:
         assert [want for want, _ in marks] == [0, 0, 0, 1, 1, 1, 2], marks
+    assert assertion_failures(dut) == 0
+
+
+@cocotb.test()
+async def stop_empties_gearbox(dut):
+    """Enable cleared with four LLRs in the gearbox: symbols offered while
+    stopped are taken and dropped, no beat leaves, the unit goes idle, and
+    after the restart a new stream decodes bit-exact with its first codeword
+    flagged."""
+    await start(dut)
+    rng = random.Random(17)
+    enabled = 1 << (len(dut.cfg_rx) - 1)
+    dut.ldpc_demap_ready.value = 1
+
+    # 1,259 16QAM symbols leave 629 beats and four LLRs behind
+    head = make_symbols(rng, 1259, QAM_16, RATE_06, frame_start_every=3744)
+    beats = 0
+    for sym in head:
+        dut.tdi_demap_data.value = pack_symbol(sym)
+        dut.tdi_demap_valid.value = 1
+        while True:
+            await ReadOnly()
+            taken = int(dut.demap_tdi_ready.value)
+            beats += int(dut.demap_ldpc_valid.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+    dut.tdi_demap_valid.value = 0
+    for _ in range(40):
+        await ReadOnly()
+        beats += int(dut.demap_ldpc_valid.value)
+        await RisingEdge(dut.clk)
+    assert beats == 629, f"{beats} beats before the stop"
+    assert not int(dut.demap_ctrl_idle.value), "gearbox empty before the stop"
+
+    dut.cfg_rx.value = 0
+    for sym in make_symbols(rng, 50, QAM_16, RATE_06):
+        dut.tdi_demap_data.value = pack_symbol(sym)
+        dut.tdi_demap_valid.value = 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.demap_tdi_ready.value), "a symbol was held while stopped"
+        assert not int(dut.demap_ldpc_valid.value), "a beat left while stopped"
+        await RisingEdge(dut.clk)
+    dut.tdi_demap_valid.value = 0
+    await ClockCycles(dut.clk, 20)
+    await ReadOnly()
+    assert int(dut.demap_ctrl_idle.value), "not idle after the stop"
+    assert not int(dut.demap_ldpc_valid.value)
+
+    await RisingEdge(dut.clk)
+    dut.cfg_rx.value = enabled
+    syms = make_symbols(rng, 2 * 3744, QAM_16, RATE_06, frame_start_every=3744)
+    framer = model.Framer()
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms, rng)
+    assert check_stream(beats, framer) == len(framer.complete) == 4
+    assert dropped == 0
+    assert beats[0]["disc"] == 1, "first codeword after the stop carries disc"
     assert assertion_failures(dut) == 0
