@@ -51,6 +51,7 @@ Port                 Dir  Type                Meaning
 ===================  ===  ==================  ================================================
 clk                  in   logic               Core clock.
 rst_n                in   logic               Core reset, active low, already synchronized.
+cfg_rx               in   dld_cfg_rx_t        Only rx_enable is used (section 9).
 cfg_ldpc             in   dld_cfg_ldpc_t      Iteration limit, offset, real-time abort and
                                               budget, sampled when a codeword is taken
                                               (section 6).
@@ -69,8 +70,8 @@ ldpc_ctrl_status     out  dld_ldpc_status_t   Rates whose table broke a limit (s
 ldpc_ctrl_idle       out  logic               Idle (section 9).
 ===================  ===  ==================  ================================================
 
-The unit has no receiver enable input. It decodes and delivers every
-codeword that it has accepted, and reports idle once it holds none.
+Of cfg_rx only rx_enable is used. While it is low the unit drops its work
+and every beat offered (section 9).
 
 3. Codeword format
 ==================
@@ -494,6 +495,14 @@ ldpc_ctrl_idle is high when no codeword is complete in the channel buffer,
 being loaded, decoded or dumped, and the output stage has sent its last beat.
 A partially received codeword does not clear idle. It stays in the buffer
 until it is completed or dropped by the next cw_start.
+
+While cfg_rx.rx_enable is low, ldpc_demap_ready is high after the first cycle
+out of reset and every beat offered is dropped. The partial codeword and both
+channel buffer halves are cleared. A codeword in loading, decoding or dumping
+is abandoned in the cycle after the enable falls, with no cw_done, cw_fail or
+iteration event, and the read and write phases are flushed. A codeword whose
+output has started is sent whole, because the outer decoder takes every beat
+while stopped. The unit is then idle as soon as that output ends.
 
 10. Verification
 ================

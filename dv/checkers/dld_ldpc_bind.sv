@@ -5,6 +5,8 @@
 bind dld_ldpc dld_ldpc_checker u_ldpc_checker (
     .clk                (clk),
     .rst_n              (rst_n),
+    .rx_enable          (cfg_rx.rx_enable),
+    .ctrl_state_idle    (u_ctrl.state == 3'd0),
     .ldpc_demap_ready   (ldpc_demap_ready),
     .ldpc_outer_valid   (ldpc_outer_valid),
     .outer_ldpc_ready   (outer_ldpc_ready),

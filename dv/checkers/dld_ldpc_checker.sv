@@ -8,6 +8,8 @@ module dld_ldpc_checker
 (
     input logic clk,
     input logic rst_n,
+    input logic rx_enable,
+    input logic ctrl_state_idle,
 
     input logic                             ldpc_demap_ready,
     input logic                             ldpc_outer_valid,
@@ -114,6 +116,36 @@ module dld_ldpc_checker
   else begin
     fail_count++;
     $error("a_iters_nonzero");
+  end
+
+
+  // ==========================================================================
+  // Stop: beats dropped, codeword abandoned without a result
+  // ==========================================================================
+  a_stop_takes_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !rx_enable |-> ldpc_demap_ready)
+  else begin
+    fail_count++;
+    $error("a_stop_takes_beats");
+  end
+
+
+  a_stop_abandons :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rx_enable |=> ctrl_state_idle)
+  else begin
+    fail_count++;
+    $error("a_stop_abandons");
+  end
+
+
+  a_stop_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_demap_cw_done |-> $past(rx_enable))
+  else begin
+    fail_count++;
+    $error("a_stop_no_result");
   end
 
 

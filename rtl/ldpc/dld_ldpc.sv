@@ -21,6 +21,7 @@ module dld_ldpc
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  dld_cfg_rx_t                       cfg_rx,
     input  dld_cfg_ldpc_t                     cfg_ldpc,
     input  dld_tbl_req_t                      tbl_req,
     output logic             [TBL_DATA_W-1:0] ldpc_ctrl_tbl_rdata,
@@ -151,6 +152,7 @@ module dld_ldpc
   dld_ldpc_input u_input (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rx_enable       (cfg_rx.rx_enable),
       .demap_ldpc_valid(demap_ldpc_valid),
       .ldpc_demap_ready(ldpc_demap_ready),
       .demap_ldpc_data (demap_ldpc_data),
@@ -185,6 +187,7 @@ module dld_ldpc
   dld_ldpc_ctrl u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .rx_enable         (cfg_rx.rx_enable),
       .cfg_ldpc          (cfg_ldpc),
       .tbl_check_busy    (tbl_check_busy),
       .tbl_rate_bad      (tbl_rate_bad),
@@ -537,5 +540,11 @@ module dld_ldpc
       .outer_ldpc_ready(outer_ldpc_ready),
       .ldpc_outer_data (ldpc_outer_data)
   );
+
+  // Only the enable is used
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_rx.auto_mode, cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
+                        cfg_rx.mode};
 
 endmodule

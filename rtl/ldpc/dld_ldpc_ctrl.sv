@@ -8,6 +8,7 @@ module dld_ldpc_ctrl
 (
     input logic          clk,
     input logic          rst_n,
+    input logic          rx_enable,
     input dld_cfg_ldpc_t cfg_ldpc,
 
     // Table check
@@ -83,6 +84,7 @@ module dld_ldpc_ctrl
   logic      [  ITER_W-1:0] iters_done;
   logic                     stop;
   logic                     stop_rt;
+  logic                     word_stop;
   logic                     refuse;
   dld_rate_e                take_rate;
 
@@ -93,7 +95,8 @@ module dld_ldpc_ctrl
   assign stop_rt    = rt_abort && cw_ready && (iters_done < iter_limit) && (budget_left == '0);
   assign stop       = !iter_fail || (iters_done >= iter_limit) || stop_rt;
 
-  assign load_done  = (state == ST_LOAD) && rd_valid && (rd_col == COL_W'(BLOCK_COLS - 1));
+  assign load_done  = (state == ST_LOAD) && rd_valid && (rd_col == COL_W'(BLOCK_COLS - 1))
+                   && rx_enable;
 
   // Rate table padded to the four codes of the rate field
   logic [3:0] rate_bad;
@@ -102,7 +105,9 @@ module dld_ldpc_ctrl
 
   // The reserved rate code is decoded as rate 0.8.
   assign take_rate  = (cw_rate == RATE_04 || cw_rate == RATE_06) ? cw_rate : RATE_08;
-  assign dump_done  = (state == ST_DUMP) && rd_valid && (rd_col == info_cols(rate) - 1'b1);
+  assign dump_done  = (state == ST_DUMP) && rd_valid && (rd_col == info_cols(rate) - 1'b1)
+                   && rx_enable;
+  assign word_stop  = (state == ST_RUN) && iter_end && stop && rx_enable;
 
   // ==========================================================================
   // State
@@ -164,7 +169,7 @@ module dld_ldpc_ctrl
             budget_left <= budget_left - 1'b1;
           end
           if (iter_end) begin
-            if (stop) begin
+            if (word_stop) begin
               state                <= ST_WAIT_OUT;
               out_result.rate      <= rate;
               out_result.disc      <= disc;
@@ -190,6 +195,14 @@ module dld_ldpc_ctrl
           state <= ST_IDLE;
         end
       endcase
+
+      // A stop abandons the codeword in any phase. The read and write
+      // phases are flushed outside ST_RUN and the input drops its halves.
+      if (!rx_enable) begin
+        state         <= ST_IDLE;
+        col           <= '0;
+        iter_continue <= 1'b0;
+      end
     end
   end
 
@@ -235,15 +248,15 @@ module dld_ldpc_ctrl
       ldpc_demap_cw_fail <= 1'b0;
       ldpc_ctrl_evt      <= '0;
     end else begin
-      ldpc_demap_cw_done <= ((state == ST_RUN) && iter_end && stop) || (load_done && refuse);
-      ldpc_demap_cw_fail    <= ((state == ST_RUN) && iter_end && stop && iter_fail) ||
+      ldpc_demap_cw_done <= word_stop || (load_done && refuse);
+      ldpc_demap_cw_fail    <= (word_stop && iter_fail) ||
                                (load_done && refuse);
-      ldpc_ctrl_evt.cw_done <= ((state == ST_RUN) && iter_end && stop) || (load_done && refuse);
-      ldpc_ctrl_evt.cw_fail  <= ((state == ST_RUN) && iter_end && stop && iter_fail) ||
+      ldpc_ctrl_evt.cw_done <= word_stop || (load_done && refuse);
+      ldpc_ctrl_evt.cw_fail  <= (word_stop && iter_fail) ||
                                 (load_done && refuse);
-      ldpc_ctrl_evt.rt_abort <= (state == ST_RUN) && iter_end && iter_fail && stop_rt;
+      ldpc_ctrl_evt.rt_abort <= word_stop && iter_fail && stop_rt;
       ldpc_ctrl_evt.tbl_error <= tbl_check_error;
-      ldpc_ctrl_evt.iters <= ((state == ST_RUN) && iter_end && stop) ? iters_done : '0;
+      ldpc_ctrl_evt.iters <= word_stop ? iters_done : '0;
     end
   end
 

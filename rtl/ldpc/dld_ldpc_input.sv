@@ -8,6 +8,7 @@ module dld_ldpc_input
 (
     input logic clk,
     input logic rst_n,
+    input logic rx_enable,
 
     // Demapper stream
     input  logic            demap_ldpc_valid,
@@ -64,8 +65,10 @@ module dld_ldpc_input
   // Beats are registered before they are placed, to keep the port off the
   // placement path. Ready drops for the cycle in which the registered beat
   // completes a codeword, because the next beat would go to the other half.
-  assign ldpc_demap_ready = running && !bank_full[wr_bank] && !(beat_used && cw_done);
-  assign accept           = demap_ldpc_valid && ldpc_demap_ready;
+  // While the enable is clear every beat is taken and dropped.
+  assign ldpc_demap_ready = running && (!rx_enable || (!bank_full[wr_bank]
+                                                     && !(beat_used && cw_done)));
+  assign accept           = demap_ldpc_valid && ldpc_demap_ready && rx_enable;
   assign beat_used        = in_valid && (in_beat.cw_start || open_cw);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -129,6 +132,12 @@ module dld_ldpc_input
       col       <= '0;
       open_rate <= RATE_04;
       wr_bank   <= 1'b0;
+    end else if (!rx_enable) begin
+      running <= 1'b1;
+      open_cw <= 1'b0;
+      fill    <= '0;
+      col     <= '0;
+      wr_bank <= 1'b0;
     end else begin
       running <= 1'b1;
       if (beat_used) begin
@@ -164,6 +173,9 @@ module dld_ldpc_input
       bank_full <= '0;
       bank_rate <= '{default: RATE_04};
       bank_disc <= '0;
+      rd_bank   <= 1'b0;
+    end else if (!rx_enable) begin
+      bank_full <= '0;
       rd_bank   <= 1'b0;
     end else begin
       if (beat_used && in_beat.cw_start) begin

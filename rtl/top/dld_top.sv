@@ -599,6 +599,7 @@ module dld_top
   ) u_ldpc (
     .clk                 (clk),
     .rst_n               (core_rst_n),
+    .cfg_rx              (ctrl_all_cfg.rx),
     .cfg_ldpc            (ctrl_all_cfg.ldpc),
     .tbl_req             (ctrl_all_tbl_req),
     .ldpc_ctrl_tbl_rdata (ldpc_ctrl_tbl_rdata),

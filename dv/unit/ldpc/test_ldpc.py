@@ -86,6 +86,8 @@ class Tb:
         self.dut.outer_ldpc_ready.value = 0
         self.dut.tbl_req.value = 0
         self.dut.cfg_ldpc.value = pack_cfg(30, 1, 0)
+        # rx_enable is the top bit of cfg_rx
+        self.dut.cfg_rx.value = 1 << (len(self.dut.cfg_rx) - 1)
         await ClockCycles(self.dut.clk, 3)
         await ReadOnly()
         assert int(self.dut.ldpc_demap_ready.value) == 0, "ready during reset"
@@ -740,3 +742,56 @@ async def stray_beats_after_reset(dut):
     assert len(tb.words) == 1, f"{len(tb.words)} codewords out, one sent"
     assert len(tb.done) == 1, f"{len(tb.done)} decode events, one codeword sent"
     check_word(tb.words[0], CODES[1], info, llr, 20, 1, expect_converged=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@checked
+async def stop_drops_codewords(dut):
+    """Enable cleared while one codeword decodes and another waits: both are
+    dropped without a result, the unit is idle within a few cycles, beats
+    offered while stopped are taken and dropped, and after the restart a
+    new codeword decodes as the model gives."""
+    tb = await setup(dut)
+    rng = np.random.default_rng(29)
+    enabled = 1 << (len(dut.cfg_rx) - 1)
+    tb.config(30)
+
+    # A failing word runs to the limit, so it is still decoding
+    for _ in range(2):
+        _, llr = make_word(2, rng, -1.0)
+        await tb.send(llr, 2)
+    await ClockCycles(dut.clk, 200)
+    await ReadOnly()
+    assert not int(dut.ldpc_ctrl_idle.value), "decoder idle before the stop"
+
+    await RisingEdge(dut.clk)
+    dut.cfg_rx.value = 0
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        waited += 1
+        if int(dut.ldpc_ctrl_idle.value):
+            break
+        assert waited < 16, "decoder not idle 16 cycles after the stop"
+    dut._log.info("idle %d cycles after the stop", waited)
+
+    await RisingEdge(dut.clk)
+    start = tb.cycle
+    _, junk = make_word(1, rng, 3.0)
+    await tb.send(junk, 1)
+    assert tb.cycle - start <= CW_BEATS + 2, "beats were held while stopped"
+    await ClockCycles(dut.clk, 1_000)
+    await ReadOnly()
+    assert int(dut.ldpc_ctrl_idle.value)
+    assert not tb.words and not tb.done, "a dropped codeword left the decoder"
+
+    await RisingEdge(dut.clk)
+    dut.cfg_rx.value = enabled
+    tb.config(20)
+    info, llr = make_word(1, rng, 1.0)
+    await tb.send(llr, 1, disc=1)
+    await tb.wait_words(1, 200_000)
+    await ClockCycles(dut.clk, 2_000)
+    assert len(tb.words) == 1 and len(tb.done) == 1, (len(tb.words), len(tb.done))
+    check_word(tb.words[0], CODES[1], info, llr, 20, 1, disc=1, expect_converged=True)
