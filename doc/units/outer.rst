@@ -80,9 +80,11 @@ taken at the first bit of each BCH word.
 
 A taken beat waits in a second register behind the beat that is being taken
 apart, and outer_ldpc_ready is high while that register is empty, so ready
-depends on registers only. While cfg_rx.rx_enable is low, ready is high only
-inside a codeword (after a taken cw_start beat and up to the taken cw_last
-beat), so a stop never cuts a codeword. It is low while rst_n is low and in the first
+depends on registers only. While cfg_rx.rx_enable is low, a beat inside a
+codeword (after a taken cw_start beat and up to the taken cw_last beat) is
+taken as usual, so a stop never cuts a codeword. Outside a codeword ready is
+then high whatever the second register holds, and every beat offered is
+dropped. It is low while rst_n is low and in the first
 cycle after the reset is released.
 
 A BCH word waits at its first bit until the bank it will use is free, and at
@@ -327,8 +329,8 @@ freed, the comparison window, confirmation count and miss count are cleared
 and the state becomes HUNT. Bits from before the discontinuity never join a packet
 with bits from after it. Packets already committed are not affected.
 
-When cfg_rx.rx_enable is cleared, no new codeword is taken (section 3). The
-words already taken are decoded and packetized. One cycle after the input,
+When cfg_rx.rx_enable is cleared, every beat offered outside a codeword is
+dropped (section 3). The words already taken are decoded and packetized. One cycle after the input,
 locator and Chien stages are found empty, with no bit entering the packetizer,
 an open packet is discarded with pkt_discard and the state becomes HUNT if it
 was not HUNT already. outer_ctrl_idle is high while
@@ -417,7 +419,8 @@ failed_word_uncorrected               Three errors for which the search finds on
 failed_codeword_flagged               A non-converged codeword flags exactly the packets it carries.
 reset_mid_traffic                     Reset during a codeword, no ready or ts_valid in reset, then a
                                       clean stream.
-stop_discards_and_idles               Enable cleared after a codeword: discard, idle, FIFO drains.
+stop_discards_and_idles               Enable cleared after a codeword: ready high, discard, idle,
+                                      FIFO drains.
 full_fifo_drops_whole_packets         Consumer stalled: 24 packets kept, the rest dropped whole.
 long_stall_drops_whole_packets        Consumer stalled over twelve codewords, then taking bytes while
                                       the stream goes on: the first 24 packets and every packet after
@@ -447,8 +450,9 @@ generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generato
                                       the field fails every word and flags its packets.
 generator_fail_uncorrected            Words with one or two errors that fail only the generator
                                       check leave with their received bits, not counted corrected.
-stop_inside_codeword                  Enable cleared while a codeword enters: taken whole, the next
-                                      waits, idle, then taken after the restart.
+stop_inside_codeword                  Enable cleared while a codeword enters: taken whole, the first
+                                      beat of the next is dropped, idle, and the next sent again
+                                      after the restart decodes.
 ====================================  ================================================================
 
 Not covered by these tests: bch_t = 0.

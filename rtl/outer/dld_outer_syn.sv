@@ -45,6 +45,7 @@ module dld_outer_syn
   logic                  beat_last_bit;
   logic                  beat_free;
   logic                  take_beat;
+  logic                  drop_beat;
   logic                  bit_value;
   logic                  awake_q;
 
@@ -57,9 +58,11 @@ module dld_outer_syn
   assign beat_free = !beat_valid_q || (step && beat_last_bit);
 
   // A stop takes effect at a codeword boundary, so no codeword is cut.
+  // Outside a codeword every beat is then taken and dropped.
   // awake_q holds ready low in reset and in the first cycle after it.
-  assign outer_ldpc_ready = awake_q && !next_valid_q && (rx_enable || in_cw_q);
-  assign take_beat = ldpc_outer_valid && outer_ldpc_ready;
+  assign drop_beat = !rx_enable && !in_cw_q;
+  assign outer_ldpc_ready = awake_q && (!next_valid_q || drop_beat);
+  assign take_beat = ldpc_outer_valid && outer_ldpc_ready && !drop_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

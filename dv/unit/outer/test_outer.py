@@ -405,7 +405,8 @@ async def reset_mid_traffic(dut):
 @checked
 async def stop_discards_and_idles(dut):
     """Enable cleared mid-stream: the codeword completes, the open packet is
-    discarded and the unit reports idle; packets already committed still leave."""
+    discarded and the unit reports idle; packets already committed still leave.
+    Between codewords the stopped unit keeps ready high to drop what is offered."""
     h = Harness(dut)
     await h.start()
     rng = random.Random(41)
@@ -416,8 +417,9 @@ async def stop_discards_and_idles(dut):
     await h.send_codeword(cws[0], 1)
     h.rx_enable = 0
     h.cfg()
+    await RisingEdge(dut.clk)
     await ReadOnly()
-    assert not int(dut.outer_ldpc_ready.value)
+    assert int(dut.outer_ldpc_ready.value), "a stopped unit must take and drop beats"
     await RisingEdge(dut.clk)
     model.stop()
     for _ in range(100):
@@ -646,8 +648,9 @@ async def generator_fail_uncorrected(dut):
 @checked
 async def stop_inside_codeword(dut):
     """Enable cleared while a codeword enters: the codeword is still taken
-    whole and decoded, the next one waits, the unit goes idle, and the waiting
-    codeword is taken after the restart."""
+    whole and decoded, the first beat of the next one is taken and dropped,
+    the unit goes idle, and the next codeword sent whole after the restart
+    decodes as the first one after a stop."""
     h = Harness(dut)
     await h.start()
     rng = random.Random(43)
@@ -663,14 +666,19 @@ async def stop_inside_codeword(dut):
     model.stop()
     dut.ldpc_outer_data.value = beat_value(cws[1][0][:32], 32, 1, 0, 2, 1, 0)
     dut.ldpc_outer_valid.value = 1
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.outer_ldpc_ready.value):
+            break
+    assert int(dut.outer_ldpc_ready.value), "the stopped unit never took the offered beat"
+    await RisingEdge(dut.clk)
+    dut.ldpc_outer_valid.value = 0
     for _ in range(100):
         await ClockCycles(dut.clk, 100)
-        await ReadOnly()
-        assert not int(dut.outer_ldpc_ready.value), "a codeword was taken while stopped"
         if int(dut.outer_ctrl_idle.value):
             break
     assert int(dut.outer_ctrl_idle.value)
-    # The offered beat stays valid until taken, so restart and send it on
     await RisingEdge(dut.clk)
     h.rx_enable = 1
     h.cfg()
