@@ -473,3 +473,20 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - With the enable cleared in the equalizer's readout, the deinterleaver
+       took no symbol, so the readout, the equalizer and the engine never
+       finished. The demapper kept a half-filled beat that no later symbol
+       completed, and a codeword held by the LDPC decoder could not leave
+       because the outer decoder took no new codeword. STATUS.IDLE never
+       came and the tables stayed closed.
+     - high
+     - While rx_enable is low every stream consumer takes and drops what
+       is offered. The demapper empties its gearbox and restarts its phase
+       search, the LDPC decoder drops its buffered and decoding codewords,
+       and the outer decoder drops beats between codewords. STATUS.IDLE is
+       bounded from the write that clears the enable (interface
+       specification, sections Unit boundaries and Operation).
+     - top_stop_decoder.stop_with_busy_decoder, top_stop_readout.stop_in_readout,
+       top_stop_eq.stop_in_equalizer_work, top_enable, outer.stop_inside_codeword,
+       outer.stop_discards_and_idles and tdi.enable_cleared_drains.

@@ -191,7 +191,7 @@ load the tables and configuration again before it sets the enable bit.
 When the enable bit is cleared, the master issues no new address, completes
 open bursts and collects every response, and the block then reports idle. The
 same drain limit applies, and a DRAM that holds a response past it leaves the
-block hung instead of idle.
+block hung instead of idle. The idle bound is given in section Operation.
 
 Transport stream
 ----------------
@@ -258,6 +258,14 @@ Software stops the receiver (enable bit clear), waits for idle, loads the
 tables, writes the configuration and sets the enable bit. The receiver then
 searches for frame headers, locks carrier and timing, decodes system
 information and delivers packets once the time deinterleaver has filled.
+
+STATUS.IDLE is set at most 40,000 core cycles after the APB write that clears
+CTRL.RX_ENABLE, plus the time that the DRAM takes to answer the bursts open at
+that write. The longest piece of work that is finished rather than dropped is
+an engine transform already past its load, which the real-time target limits
+to 25,000 cycles. A readout (3,780 words), a pass, the decoder's codeword in
+output and the outer decoder's codeword in work each take less. Software must
+not set the enable bit again before STATUS.IDLE is set.
 
 The mode registers are shadowed. A write reaches the shadow copy, which takes
 effect at the next frame boundary, or at once while the receiver is stopped.
@@ -397,10 +405,44 @@ and the engine takes exp of the word with last set as the job's result
 exponent (design review DR-05). A pass therefore changes the exponent that
 the next job and every reader see.
 
-Clearing cfg_rx.rx_enable does not change the rule. A producer that abandons
-its step keeps the word on offer until it is taken and offers no further
-word. chest and hdrrm, as consumers of each other's streams, take and drop
-every word offered while rx_enable is low, so the producer can go idle.
+Clearing cfg_rx.rx_enable does not change the handshake. A producer that
+abandons its step keeps the word on offer until it is taken and offers no
+further word. While rx_enable is low every stream consumer keeps ready high
+and drops every word offered, so no producer waits on a stopped consumer.
+The outer decoder is the one exception: it still decodes the rest of a
+codeword whose first beat it took before the stop, and drops what is offered
+between codewords.
+
+Every unit that holds partial work abandons it once rx_enable is low, as
+listed in the table below, and then reports idle.
+
+=======================  ======================================================
+Unit                     Work dropped or finished while rx_enable is low
+=======================  ======================================================
+chest, hdrrm             The open step is abandoned without done.
+xform                    An open load is dropped. A transform, pass or readout
+                         already past its load runs to its end, and no new step
+                         is issued.
+eq, fdi                  The open step runs to its end. A readout therefore
+                         delivers the rest of its frame, which tdi drops.
+tdi                      Open bursts complete and every response is collected
+                         (section Ports). Symbols offered are dropped.
+demap                    Symbols offered are dropped, the gearbox and the
+                         codeword count are cleared and the phase search
+                         restarts. Symbols already in the pipeline are dropped
+                         at the gearbox.
+ldpc                     Beats offered and both channel buffer halves are
+                         dropped, and the codeword in loading, decoding or
+                         dumping is abandoned without a cw_done event. A
+                         codeword whose output has started is sent whole.
+outer                    A codeword already started is decoded and its whole
+                         packets are committed. The open packet is then
+                         discarded.
+=======================  ======================================================
+
+A stop is followed by a new acquisition. When rx_enable is set again every
+unit starts clean, the deinterleaver refills and the first codeword carries a
+discontinuity.
 
 The streams are listed in the table below.
 
@@ -618,6 +660,8 @@ open                                            response is collected before the
                                                 new fill starts.
 Enable cleared with AXI traffic open            Open bursts complete, every
                                                 response is collected, then idle.
+Enable cleared while a stream word is on offer  The consumer takes and drops it
+                                                (section Unit boundaries).
 Enable cleared or restart while the DRAM        The drain is abandoned after 16
 holds a response past 16 timeouts               timeouts and the deinterleaver
                                                 reports TDI_HUNG until reset.

@@ -102,7 +102,9 @@ The fields of CTRL are listed below.
 Bits     Field       Access  Reset  Description
 =======  ==========  ======  =====  =================================================
 0        RX_ENABLE   RW      0      Receiver runs. Clearing it stops new work, and
-                                    STATUS.IDLE reports when every unit has finished.
+                                    STATUS.IDLE reports when every unit has finished
+                                    or dropped its work, within the bound of the
+                                    interface specification (section Operation).
 1        AUTO_MODE   RW      1      Constellation, rate and M are taken from
                                     the system information through the SI mode
                                     map. When clear, MODE_ACTIVE gives them.
