@@ -616,7 +616,9 @@ output buffer's storage are not cleared, but the buffer's pointers are.
 While rst_n is low no step is accepted and no symbol is offered. The unit
 does not stop a step when rx_enable goes low. It relies on the sequencer to
 issue no new step, finishes the step in progress and reports eq_ctrl_idle
-when no step, SI decision, MER conversion or buffered symbol is left.
+when no step, SI decision, MER conversion or buffered symbol is left. An
+output step in progress delivers the rest of its frame, which the
+deinterleaver drops while rx_enable is low.
 
 11. Verification
 ================

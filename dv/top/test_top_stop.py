@@ -13,10 +13,10 @@ UNIT_NAMES = ("outer", "ldpc", "demap", "tdi", "eq", "xform", "hdrrm", "chest", 
               "frontend")
 UNIT_IDLE_SHIFT = 16
 
-# A PN420 frame holds three codewords of 15 iterations by the real-time
-# target, more than the two that the decoder's channel buffer can hold, so
-# a stop must reach idle within one frame.
-IDLE_LIMIT = FRAME_CYCLES[0]
+# The interface specification bounds STATUS.IDLE at 40,000 cycles after the
+# write, plus the DRAM's answer time. The harness DRAM's time is counted
+# inside the limit here, which makes the check stricter.
+IDLE_LIMIT = 40_000
 
 # The decoder and the demapper drop their work within a few cycles of the
 # stop, so the STATUS read that follows the write can already find them idle.
@@ -50,9 +50,9 @@ async def stop_when(dut, seed, busy, idle=()):
     """16QAM rate 0.6 PN420 at M = 1. Once the deinterleaver has filled, the
     enable bit is cleared in a cycle in which STATUS shows the units of busy
     working and those of idle idle, and the units of busy that finish their
-    step must still be working after the write. The block must then report idle and open the
-    tables within one frame, and every packet seen is a sent one, in
-    order."""
+    step must still be working after the write. The block must then report
+    idle and open the tables within IDLE_LIMIT cycles, and every packet seen
+    is a sent one, in order."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 10
