@@ -337,11 +337,16 @@ specification.
        begun before the switch are not counted, so with phase_fail_count 2 the
        second 32QAM switch falls three frames after the first, as the model
        places it
+   * - stop_empties_gearbox
+     - enable cleared with four LLRs in the gearbox: symbols offered while
+       stopped are taken and dropped, no beat leaves, the unit goes idle, and
+       after the restart a new stream of four codewords is bit-exact with
+       disc on its first codeword
 
 make test-demap_small runs the same tests with SMALL set.
 
 The bound checker asserts the hold rule toward ldpc, ready low in reset, the
-gearbox bound, that no LLR is -32 on lane 0, and no beat while idle. In the
+stop rule of section 7 (ready high and an empty gearbox), the gearbox bound, that no LLR is -32 on lane 0, and no beat while idle. In the
 large build it also asserts the unit's share of the bound of section 9: the
 results due never exceed by more than one the codewords whose last beat has
 left and whose result has not yet come. The decoder's two channel buffers

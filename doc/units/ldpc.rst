@@ -571,11 +571,17 @@ table_limits_refused        Tables of 41 circulants in a layer, 444 in a rate
 table_repeated_column       A block column twice in one layer is flagged with
                             one tbl_error, also in the last entry of a rate.
                             The same column in consecutive layers is not.
+stop_drops_codewords        Enable cleared with one word decoding and one
+                            waiting: idle within 16 cycles, no word or event
+                            leaves, a word offered while stopped is taken at
+                            one beat per cycle and dropped, and after the
+                            restart a new word matches the model.
 ==========================  ====================================================
 
 Every test also fails when a bound checker counts an assertion failure,
 because a failed concurrent assertion does not reach the cocotb results on
-its own. The bound checkers hold the stream rules, the event relations, the
+its own. The bound checkers hold the stream rules, the stop rule of section 9,
+the event relations, the
 quiet table return, the order of Q buffer writes and reads, and the
 termination rule against a shadow copy of the hard decisions that follows
 every APP write. The scheduler checker counts the reads and writes of every

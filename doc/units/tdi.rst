@@ -509,7 +509,8 @@ m_from_frame_mode                 Frames tagged M = 3 with the register at 5 com
                                   and opens the new fill in M = 2 order.
 m_change_restart                  A frame start with a new M in its mode.
 enable_cleared_drains             Enable cleared under traffic. Idle is reported
-                                  with no burst open, then a new fill.
+                                  with no burst open while every symbol offered
+                                  is taken and dropped, then a new fill.
 reset_mid_traffic                 Reset under traffic with the DRAM model reset too,
                                   and a frame start on the input in the first cycle
                                   after reset.
