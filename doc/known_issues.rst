@@ -33,43 +33,6 @@ top-level suites were run compiled by make test.
        found. Decoding before the hang, the timeout restart, the hung report
        and the reset values all pass their checks.
 
-   * - top_stop_decoder.stop_with_busy_decoder
-     - The enable bit is cleared about one frame after the deinterleaver
-       has filled, in a cycle in which STATUS shows the LDPC decoder busy,
-       and STATUS read after the write still shows it busy. 336,000 cycles
-       later STATUS reads 0x03CD0080: IDLE and TBL_OPEN are clear and the
-       decoder, the equalizer and the transform engine are not idle (make
-       test-top_stop_decoder). The block is therefore hung for software,
-       which can only reset it. The unit records of the run show two
-       stopped handshakes. The stop fell 944 symbols into the equalizer's
-       readout of a frame, and no symbol passed to the deinterleaver after
-       it. That fits the rule that a producer keeps its word on offer until
-       it is taken (interface specification, section Unit boundaries), with
-       a deinterleaver that has drained and takes nothing, and an engine
-       that waits for the readout. The decoder had taken one whole codeword
-       and never passed it to the outer decoder. It has no enable and
-       delivers every codeword it has taken (LDPC decoder specification,
-       section 2), while the outer decoder takes no new codeword once the
-       enable is clear (outer decoder specification, section 3).
-       stop_in_readout shows the readout alone hanging, with the decoder
-       idle. The RTL was not read. The existing stop test clears the enable
-       5 frames after the start, and in this stream the equalizer delivered
-       its first symbol 5.7 frames after the start, so that test does not
-       reach this case.
-
-   * - top_stop_readout.stop_in_readout
-     - The enable bit is cleared in the equalizer's readout, 167 symbols
-       after its start, while the demapper takes symbols and the LDPC
-       decoder holds no complete codeword. 336,000 cycles later STATUS
-       reads 0x03CB0080, with the demapper, the equalizer and the engine
-       not idle (make long-streams). The decoder stays idle, so the
-       equalizer's abandoned readout alone leaves the block hung. The
-       demapper had received 1,259 symbols since the fill, 5,036 LLRs, and
-       sent 629 beats of 8, which fits 4 LLRs left in its gearbox. It
-       processes every symbol whatever the enable says (demapper
-       specification, section 7), so no later input completes that beat. The same stop outside a readout (stop_in_equalizer_work)
-       reaches idle 8,219 cycles after the write. The RTL was not read.
-
    * - top_echo945_two_iter.echo_125us_two_iter
      - With the -6 dB echo at lag 944 and two iterations, one codeword fails
        after the first correct packet and its 3 packets leave flagged (21
@@ -363,6 +326,18 @@ testbench, synthesis or reasoning.
   and the count reached three, its limit. The demapper
   replay of the top-level mode tests places a pending phase switch at the
   decoder's last output beat.
+* Stop: STATUS.IDLE is bounded at 40,000 cycles from the write that clears
+  the enable, plus the DRAM's answer time, by reasoning from the longest
+  step that is finished rather than dropped (an engine transform). The top
+  level measured it only at the three stop points of the stop tests (3,084,
+  4,111 and 8,219 cycles, make test-top_stop_decoder and make
+  long-streams), and no bound checker asserts it, because the top-level
+  image binds no unit checker. A stop inside an engine transform was not
+  measured. Setting the enable again before STATUS.IDLE is outside the
+  specification and untested: a codeword whose first beat the stopped outer
+  decoder dropped can still be leaving the LDPC decoder, and the outer
+  decoder would then decode its remaining beats as a codeword without a
+  start.
 * Specifications leave open or disagree on: frame ring samples before the
   first header after reset, and a frame ring write and release in one cycle.
 * Top-level tests: the small build is checked only up to the deinterleaver
@@ -461,6 +436,7 @@ CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
 make mer, make soak, make throughput and make long-streams run outside CI.
 make lock, make soak and make throughput were run on the current design
 and pass (verification plan, section Results). Every case of make
-long-streams was run on its own, and all pass but the listed
-stop_in_readout. make mer was not run again after the last changes to
+long-streams was run on its own and passed. After the stop rule changed,
+its two stop cases were run again and pass, and ts_grid_slip and
+axi_stall_without_loss were not run again. make mer was not run again after the last changes to
 acquisition and frame processing.
