@@ -410,8 +410,7 @@ abandons its step keeps the word on offer until it is taken and offers no
 further word. While rx_enable is low no consumer holds a producer back. eq,
 fdi and the engine take the words of a step that they finish as usual, and
 the engine drops an open load. chest, hdrrm, tdi, demap, ldpc and outer keep
-ready high after the first cycle out of reset and drop every word offered,
-except that outer still takes and decodes the rest of a codeword whose first
+ready high and drop every word offered, except that outer still takes and decodes the rest of a codeword whose first
 beat it took before the stop.
 
 Every unit that holds partial work abandons it once rx_enable is low, as
