@@ -489,4 +489,5 @@ together. Each is settled as shown in the table below.
        specification, sections Unit boundaries and Operation).
      - top_stop_decoder.stop_with_busy_decoder, top_stop_readout.stop_in_readout,
        top_stop_eq.stop_in_equalizer_work, top_enable, outer.stop_inside_codeword,
-       outer.stop_discards_and_idles and tdi.enable_cleared_drains.
+       outer.stop_discards_and_idles, tdi.enable_cleared_drains,
+       demap.stop_empties_gearbox and ldpc.stop_drops_codewords.
