@@ -68,8 +68,8 @@ module dld_ldpc_input
   // While the enable is clear every beat is taken and dropped.
   assign ldpc_demap_ready = running && (!rx_enable || (!bank_full[wr_bank]
                                                      && !(beat_used && cw_done)));
-  assign accept           = demap_ldpc_valid && ldpc_demap_ready && rx_enable;
-  assign beat_used        = in_valid && (in_beat.cw_start || open_cw);
+  assign accept = demap_ldpc_valid && ldpc_demap_ready && rx_enable;
+  assign beat_used = in_valid && (in_beat.cw_start || open_cw);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
