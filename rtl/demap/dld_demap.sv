@@ -70,6 +70,10 @@ module dld_demap
     end
   end
 
+  logic stopped;
+
+  assign stopped = !cfg_rx.rx_enable;
+
   // Symbols from tdi pass a two-entry queue, so that the codeword alignment
   // and phase search see the symbol from a register and not from the port.
   logic           in_valid;
@@ -79,7 +83,7 @@ module dld_demap
   logic [    1:0] queue_count;
   logic           unused_queue_count;
 
-  assign demap_tdi_ready    = out_of_reset && queue_in_ready;
+  assign demap_tdi_ready    = out_of_reset && (queue_in_ready || stopped);
   assign unused_queue_count = ^queue_count;
 
   dld_fifo #(
@@ -89,7 +93,7 @@ module dld_demap
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (tdi_demap_valid && out_of_reset),
+      .in_valid (tdi_demap_valid && out_of_reset && !stopped),
       .in_ready (queue_in_ready),
       .in_data  (tdi_demap_data),
       .out_valid(in_valid),
@@ -117,9 +121,11 @@ module dld_demap
                                  || (in_data.mode.qam == QAM_32));
   assign llr_ready = advance && !nr_draining;
   assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
-  assign in_take = is_nr ? nr_ready : llr_ready;
-  assign accept_llr = in_valid && !is_nr && llr_ready;
-  assign accept_nr = in_valid && is_nr && nr_ready;
+
+  // While the enable is clear every symbol leaves the queue and is dropped
+  assign in_take = stopped || (is_nr ? nr_ready : llr_ready);
+  assign accept_llr = in_valid && !stopped && !is_nr && llr_ready;
+  assign accept_nr = in_valid && !stopped && is_nr && nr_ready;
   assign accept = accept_llr || accept_nr;
 
   // ==========================================================================
@@ -211,7 +217,12 @@ module dld_demap
         stale          <= '0;
       end else begin
         due <= due_next;
-        if (phase_switch) begin
+        if (stopped) begin
+          fail_run       <= '0;
+          switch_pending <= 1'b0;
+          due            <= '0;
+          stale          <= '0;
+        end else if (phase_switch) begin
           fail_run <= '0;
           stale    <= due_next;
         end else if (ldpc_demap_cw_done) begin
@@ -271,7 +282,11 @@ module dld_demap
       demap_ctrl_evt <= '0;
     end else begin
       demap_ctrl_evt <= '0;
-      if (accept) begin
+      if (stopped) begin
+        in_codeword  <= 1'b0;
+        cw_count     <= '0;
+        disc_pending <= 1'b1;
+      end else if (accept) begin
         demap_ctrl_evt.cw_dropped   <= realign;
         demap_ctrl_evt.phase_switch <= in_codeword && phase_realign;
         if (start_codeword) begin
@@ -426,7 +441,7 @@ module dld_demap
   assign out_tag = llr_valid ? tag_pipe[LLR_LAT-1] : nr_tag;
   assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : (APPEND_MAX * LLR_W)'(nr_llr);
   assign append = (llr_valid && advance) || nr_append;
-  assign emit        = (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
+  assign emit        = !stopped && (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))
                     && !beats_full && !(append && out_tag.flush);
   assign base_count = emit ? slot_count - SLOT_IDX_W'(LLR_PER_BEAT) : slot_count;
   assign append_base = out_tag.flush ? '0 : base_count;
@@ -437,7 +452,10 @@ module dld_demap
       slot_first <= '0;
       slot_disc  <= '0;
     end else begin
-      if (append) begin
+      // A stop empties the gearbox, since no later symbol completes its beat
+      if (stopped) begin
+        slot_count <= '0;
+      end else if (append) begin
         slot_count <= append_base + SLOT_IDX_W'(out_tag.bits);
       end else begin
         slot_count <= base_count;
