@@ -190,7 +190,7 @@ of the mode. The earliest of them that is above threshold and at least
 
 ::
 
-   ceil(27 M / 32)          (M the magnitude of the search peak P)
+   ceil(5 M / 8)            (M the magnitude of the search peak P)
 
 is a candidate, and the largest of it and the next two results (the refine
 span) is kept and checked against the PN core as given below. A kept result
@@ -201,9 +201,15 @@ the frame period, so a look-back path never confirms on its own.
 
 The look-back runs during SEARCH as well, measured from the largest result
 so far, because a direct path that passes before the search ends would
-otherwise be lost. A larger result restarts it. The fraction 27/32 is a
+otherwise be lost. A larger result restarts it. The fraction 5/8 is a
 constant. It lies above the partial peaks of the cyclic extensions (0.42 of
-the peak at PN945, up to about 0.49 after the magnitude estimate and noise).
+the peak at PN945, up to about 0.5 after the magnitude estimate and noise),
+and below the direct path of a 0 dB echo whose echo holds the search peak.
+The search peak is the largest of a whole frame of results, so noise raises
+it above a typical path peak. In the PN420 stream of the 0 dB echo at
+40 us (make test-mer_echo_pn420) the direct path reached only 0.825 of an
+echo search peak, so the earlier fraction of 27/32 kept the timing on the
+echo.
 
 The lag-1 differential of two overlapping headers also contains products of
 the two copies of the PN core, which are themselves shifts of the sequence
@@ -228,6 +234,9 @@ mag is the magnitude estimate of section 4.2, and the core bit of r[n] is
 bit c + n - (i - L + 1) of the header table. The candidate passes when
 8 K >= 5 W. A path on its own gives K of about 1.3 W, each of two equal
 paths about 1.0 W, and a ghost or a position off every path below 0.5 W.
+The partial peaks one PN period from either path, and at PN420 those 47
+symbols from each path of the 302-symbol echo, can pass the check with up
+to about 0.8 W, so only the fraction above keeps them out.
 The 16-symbol blocks keep the check working during the search, before the
 coarse carrier step, where the rotation reaches 0.32 turns per block at
 150 kHz.
@@ -240,9 +249,10 @@ and the medium stage leave free, and ends within 136 cycles, two result
 periods of the correlator. Every candidate in the look-back span therefore
 has its verdict before the window ends. With a phase of 0.5 rad between two
 equal paths 302 symbols apart, the ghost at -35 symbols gives K of 0.44 W
-and is rejected, and the frame timing lands on the direct path. In noise the
-direct path can still fall below 27/32 of an echo peak, and the timing then
-stays on the echo.
+and is rejected, and the frame timing lands on the direct path. The
+differential peak grows with the power of its path, so the direct path of
+an echo about 2 dB or more above it falls below 5/8 of the echo peak, and
+the timing then stays on the echo.
 
 When CONFIRM_FRAMES is 1, the first window also schedules the first ring
 header. A header start moved back by more than about 290 symbols (PN945) has
@@ -591,6 +601,11 @@ pn945_echo_ghost_rejected       the same channel at a phase of 0.5 rad, where a
                                 must reject it
 pn945_ghost_before_direct       the same with the search peak on the direct path
                                 and the ghost ahead of the first window's peak
+pn420_echo_first_path           PN420, an echo 302 symbols after the direct path
+                                and 1 dB above it (phase half a turn), whose
+                                differential peak the direct path reaches only
+                                at about 0.8, search peak on the echo and frame
+                                timing on the direct path
 =============================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together
@@ -654,7 +669,9 @@ At a phase of 0.5 rad between the paths, where a ghost 35 symbols before the
 direct path passes 27/32 of the echo peak, the coherent check rejected it,
 frame sync came after 3.15 frames and the frames are timed on the direct
 path (pn945_echo_ghost_rejected, make test-acq_echo with that test added to
-the suite).
+the suite). At PN420 with the echo 1 dB above the direct path, the search
+peak lay on the echo and the frame timing on the direct path
+(pn420_echo_first_path, make test-acq_echo).
 
 In the two runs from tuner samples, the integral term I / 2^12 of the timing
 loop ended at 3,599 (fast) and -3,118 (slow), against 3,355 and -3,355 for

@@ -38,7 +38,7 @@ module dld_acq_path
     output logic [COUNT_W-1:0] path_index
 );
 
-  localparam int unsigned PATH_NUM = 27;
+  localparam int unsigned PATH_NUM = 20;
   localparam int unsigned PATH_SHIFT = 5;
   localparam int unsigned PATH_REFINE = 2;
   localparam int unsigned CHECK_WAIT = 2;
@@ -104,7 +104,7 @@ module dld_acq_path
   // ==========================================================================
   // Candidate scan
   // ==========================================================================
-  // The earliest result of 27/32 of the peak within one response span before
+  // The earliest result of 5/8 of the peak within one response span before
   // the next header's peak is a candidate, and the largest of it and the next
   // two results is checked against the PN core. The verdict is taken at the
   // second result after that, so the outcome does not depend on how fast

@@ -80,7 +80,7 @@ class Correlator:
 # Header search and first path
 # ============================================================================
 HDR_SPAN = {0: 420, 1: 595, 2: 945}
-PATH_NUM = 27
+PATH_NUM = 20
 PATH_DEN = 32
 PATH_REFINE = 2
 CHECK_WAIT = 2
@@ -115,7 +115,7 @@ def coherent_check(symbols, index, bits, mode):
 
 
 class FirstPath:
-    """Earliest result of at least 27/32 of the peak in the span before the
+    """Earliest result of at least 5/8 of the peak in the span before the
     next header's peak, the largest of it and the next two results, taken
     when its coherent check passes."""
 

@@ -34,6 +34,11 @@ SEED_IN_SEARCH = 1
 # puts the first window on a ghost 35 symbols before the direct path
 SEED_GHOST = 3
 
+# Echo amplitude 1 dB above the direct path, and a seed on which the search
+# peak lands on the echo at PN420
+ECHO_1DB = 1.12
+SEED_STRONG_ECHO = 1
+
 
 def signed(value, bits):
     return value - (1 << bits) if value & (1 << (bits - 1)) else value
@@ -438,12 +443,11 @@ async def lock_all_stages(dut, mode, offset, start, frames, seed):
     checker_clean(dut)
 
 
-async def echo_first_path(dut, start, seed, gain=-1.0, search_path=302):
-    """Two equal paths 302 symbols apart at PN945 (0 dB echo, phase half a
-    turn unless given). The search peak lies on search_path, and the first
+async def echo_first_path(dut, start, seed, gain=-1.0, search_path=302, mode=2):
+    """Two paths 302 symbols apart (0 dB echo, phase half a turn, at PN945
+    unless given). The search peak lies on search_path, and the first
     confirmation window must put the frame timing on the direct path, bit for
     bit with the model. The ring headers then start with the direct path."""
-    mode = 2
     bench = await lock_run(dut, mode, 0.0, start, frames=4.6, seed=seed, echo=(302, gain))
     frames, st = report_lock(bench, mode, start, 0.0)
     assert st["frame_sync"], st
@@ -484,6 +488,14 @@ async def pn945_ghost_before_direct(dut):
     """The same channel with the search peak on the direct path, where the
     ghost leads the direct path of the first window."""
     await echo_first_path(dut, START_IN_SEARCH, SEED_GHOST, gain=cmath.exp(0.5j), search_path=0)
+
+
+@cocotb.test()
+async def pn420_echo_first_path(dut):
+    """PN420 with the echo 1 dB above the direct path, whose differential
+    peak then reaches about 0.8 of the echo's. The search peak lies on the
+    echo, and the frame timing must still land on the direct path."""
+    await echo_first_path(dut, START_AFTER_SEARCH, SEED_STRONG_ECHO, gain=-ECHO_1DB, mode=0)
 
 
 @cocotb.test()
