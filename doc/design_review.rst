@@ -528,3 +528,16 @@ together. Each is settled as shown in the table below.
      - make mer-stages (dense, thresh_64 and the tap counts), make mer
        (mer_dense and mer_dense_sc), and the top_two_path, top_echo,
        top_echo_two_iter, top_doppler and top_echo_modes streams.
+   * - DR-37
+     - In the PN420 stream of the 0 dB echo at 40 us the search peak lay on
+       the echo, and the direct path reached 0.825 of it, below the
+       first-path fraction of 27/32. The frame timing stayed on the echo,
+       every tap list held one tap at lag 0 and the equalized MER was
+       2.07 dB against 13.80 dB of the floating-point chain.
+     - high
+     - The fraction is 5/8 (acquisition specification, section 5.2). The
+       search peak is the largest result of a whole frame and is raised by
+       noise, while the partial peaks of the cyclic extensions, which can
+       pass the coherent check, stay below about 0.5 of a path peak.
+     - acq.pn420_echo_first_path, the acq_echo suite, and
+       make test-mer_echo_pn420.

@@ -118,50 +118,71 @@ listed in the table below.
        12.95 against 13.44, mer_echo_0db_40us_sc 13.12 against
        13.47, mer_doppler_20hz_sc 22.32 against 22.65. Short by
        more: mer_awgn_sc 23.96 against 24.61, mer_two_path_sc 21.52
-       against 22.08, mer_echo_pn420 2.07 against 13.80,
-       mer_echo_pn420_sc 1.76 against 13.89, mer_long_pn945 13.57
+       against 22.08, mer_echo_pn420 10.91 against 13.80,
+       mer_echo_pn420_sc 12.75 against 13.89, mer_long_pn945 15.50
        against 16.61, mer_long_pn945_sc 8.04 against 17.52,
-       mer_doppler_20hz 20.53 against 22.70.
+       mer_doppler_20hz 20.53 against 22.70. The three cases of the PN420
+       echo and the long PN945 echo in multi-carrier come from their own
+       make test-mer_CASE runs on the first-path fraction of 5/8, and the
+       other figures from the make mer run before it.
      - The floating-point chain is now the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
        the Doppler case compares the same fades (verification plan, section
-       Accuracy bounds). On mer_echo_pn420 every tap list after lock holds
-       the one tap at lag 0, so the 0 dB echo at lag 302 is missing from
-       every estimate. That fits frame timing on the echo, whose direct
-       path then lies at a negative lag (acquisition, first path, in the
-       weaknesses), and the loss lies ahead of the frame processing, since
-       the model chain reaches 13.38 dB against 13.43 on this channel from
-       ideal samples. From ideal samples the model chain stands within
+       Accuracy bounds). On mer_echo_pn420 the frame timing had stayed on
+       the echo, because the direct path reached only 0.825 of the echo's
+       search peak against a first-path fraction of 27/32, and every tap
+       list held one tap at lag 0 (2.07 dB, 1.76 in single carrier). At a
+       fraction of 5/8 the timing lands on the direct path and every tap
+       list after the first frame holds lags 0 and 302. The loss left lies
+       in the first two frames after lock. Per frame (sent frame: top
+       against float) the multi-carrier run gives 4: 0.87 / 13.86,
+       5: 11.93 / 14.03, 6: 12.70 / 13.80, 7: 13.54 / 13.57, 8: 13.54 /
+       13.76 and 9: 12.89 / 13.79, and the single-carrier run 4: 8.69 /
+       14.12 and then 0.1 to 0.6 dB short. The alias stage left the NCO
+       404 Hz off, the residual of a medium estimate from one header in
+       which the echo at 302 symbols, beyond the core length of 255, adds
+       noise of the direct path's power to the extension pairs (reasoned,
+       not measured). The first
+       fine update came two frames later, so frame 3 (not counted, the
+       first after lock) was received 404 Hz off, and its own tap list,
+       from a window that was not cleaned, held lags 255 and 302 but not
+       lag 0. Frame 4 was received within about 50 Hz. Its loss was not
+       traced, and the second iteration and the channel tracking, which
+       both take frame 3's estimate, are the likely path. The model chain
+       reaches 13.38 dB against 13.43 on this channel from ideal samples.
+       From ideal samples the model chain stands within
        0.25 dB of the floating-point chain on every channel in both carrier
        modes (make mer-stages), so the top-level losses lie ahead of the
        frame processing or in the frames after lock. On the long PN945 echo
-       with one iteration every delivered frame but one is 3.4 to 4.1 dB
-       short, not the first frames alone, while the model chain from ideal
-       samples gives 17.25 dB against 17.26 with one iteration (four frames,
-       seed 7, run by hand with the mer-stages script). The loss there lies
-       ahead of the frame processing, where the timing loop and the medium
-       carrier stage are listed as weak on this channel (acquisition, in the
-       weaknesses). Its cause was not traced further, nor were the single
-       carrier's losses on AWGN, two-path and the long echo (about 7 dB in
-       every frame after the first) or the 2.0 to 2.4 dB of every frame of
-       the multi-carrier Doppler case, whose single-carrier case meets the
-       requirement. On mer_dense_sc the floating-point chain itself missed
-       the weak path in one frame, so that bound is low.
-       The recorded ring of make test-mer_long_pn945 (one iteration),
-       replayed through the model chain outside the make targets, gives each
-       of its three frames
-       a common phase error of 5.8 to 6.5 degrees. Removing that phase
-       raises their decision-directed MER from 14.3, 14.6 and 15.1 dB to
-       16.4, 17.0 and 17.2 dB, while a noise variance of 600 in place of the
-       estimated 808, 737 and 704 changes it by at most 0.14 dB. The stream
-       has no carrier offset, yet the recorded steering holds the NCO
-       frequency at -72 (about -65 Hz at two samples per symbol) from cycle
-       1,987,421 to the end of the run, about nine frames without a fine
-       update. A residual of 65 Hz turns the middle of a body by about 7
-       degrees from its header. Why the fine loop takes no update on this
-       channel (it needs the header peak exactly at the expected position)
-       was not examined.
+       with one iteration the model chain from ideal samples gives 17.25 dB
+       against 17.26 (four frames, seed 7, run by hand with the mer-stages
+       script). Per frame make test-mer_long_pn945 gives 6: 12.90 / 16.64,
+       7: 13.07 / 16.76, 8: 17.15 / 13.89, 9: 17.20 / 17.55, 10: 15.87 /
+       17.44 and 11: 16.79 / 17.39. The stream has no carrier offset. The
+       medium stage left the NCO frequency at -71 (about -64 Hz at two
+       samples per symbol) at cycle 1,987,421, and the fine loop took its
+       first update at cycle 3,104,547 and then one every frame, ending
+       within 1 Hz. The two frames delivered before that first update
+       carry the medium stage's residual, which turns the middle of a body
+       by about 6 degrees from its header. An earlier run, in which the
+       recorded ring replayed through the model chain gave each frame a
+       common phase error of 5.8 to 6.5 degrees and 13.57 dB in all, held
+       the NCO at -72 from cycle 1,987,421 to its end, about nine frames
+       with no fine update. That fits the burst hold that rose after every
+       header and skipped the fine update of every window (design review,
+       DR-35), whose fix this design carries, and that run is taken to
+       predate it. The first fine update came about three frames after the
+       medium step here and two frames after the alias step on the PN420
+       echo, and the frames delivered before it carry the residual of the
+       medium stage. Letting the fine loop start earlier was not tried. On
+       the long echo the loss of frame 10 (1.6 dB) was
+       not traced, nor were the single carrier's losses on AWGN, two-path
+       and the long echo (about 7 dB in every frame after the first) or the
+       2.0 to 2.4 dB of every frame of the multi-carrier Doppler case, whose
+       single-carrier case meets the requirement. On mer_dense_sc the
+       floating-point chain itself missed the weak path in one frame, so
+       that bound is low.
 
    * - Coverage: 90% of the RTL's lines and branches, and the test plan's
        cover points
@@ -272,11 +293,23 @@ testbench, synthesis or reasoning.
   was set from NumPy runs outside the project on two-path channels at
   25 dB and up to 150 kHz, and its margin at low SNR and with more than two
   paths was not measured. A rejected candidate costs the next two results,
-  which are not scanned. In noise the direct path can still fall below 27/32
-  of the echo's peak, and the timing then stays on the echo. With
+  which are not scanned. The fraction of 5/8 of the search peak was chosen
+  from the peaks of one recorded PN420 stream (make test-mer_echo_pn420)
+  and NumPy runs outside the project on three seeds each at PN420 and
+  PN945, in which the direct path of a 0 dB echo reached 0.825 to 1.0 of
+  the search peak and partial peaks that pass the check reached 0.5. Its
+  margin on either side at low SNR was not measured. An echo about 2 dB
+  or more above the direct path keeps the timing on the echo. With
   CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
   search peak at PN945 is found after its header has left the delay line,
   so the first frame after sync is not written.
+* Acquisition, carrier at lock: the frames written before the fine loop's
+  first update are received with the residual of the medium stage, which
+  the top-level streams take from one header. On the 0 dB echo at 40 us at
+  PN420 it was 404 Hz, and the first frame after lock was lost to it, and
+  on the long PN945 echo -64 Hz, a common phase error of about 6 degrees
+  in each of the first two frames (make test-mer_echo_pn420 and make
+  test-mer_long_pn945, figures in the accuracy row).
 * Acquisition, frame length: a window in sync whose peak lies one or two
   symbols off the expected position ends a frame of F - 2 to F + 2 symbols,
   which is processed as whole although a symbol was gained or lost in it.
