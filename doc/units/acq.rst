@@ -671,7 +671,9 @@ frame sync came after 3.15 frames and the frames are timed on the direct
 path (pn945_echo_ghost_rejected, make test-acq_echo with that test added to
 the suite). At PN420 with the echo 1 dB above the direct path, the search
 peak lay on the echo and the frame timing on the direct path
-(pn420_echo_first_path, make test-acq_echo).
+(pn420_echo_first_path, make test-acq_echo). With the earlier fraction of
+27/32 in a copy of the RTL and the model, the first window of that test
+stayed on the echo and the test failed.
 
 In the two runs from tuner samples, the integral term I / 2^12 of the timing
 loop ended at 3,599 (fast) and -3,118 (slow), against 3,355 and -3,355 for
