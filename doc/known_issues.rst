@@ -121,10 +121,10 @@ listed in the table below.
        against 22.08, mer_echo_pn420 10.91 against 13.80,
        mer_echo_pn420_sc 12.75 against 13.89, mer_long_pn945 15.50
        against 16.61, mer_long_pn945_sc 8.04 against 17.52,
-       mer_doppler_20hz 20.53 against 22.70. The three cases of the PN420
-       echo and the long PN945 echo in multi-carrier come from their own
-       make test-mer_CASE runs on the first-path fraction of 5/8, and the
-       other figures from the make mer run before it.
+       mer_doppler_20hz 20.53 against 22.70. The two cases of the PN420
+       echo, the long PN945 echo in multi-carrier and mer_echo_0db_40us come
+       from their own make test-mer_CASE runs on the first-path fraction of
+       5/8, and the other figures from the make mer run before it.
      - The floating-point chain is now the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
