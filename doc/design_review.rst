@@ -546,3 +546,16 @@ together. Each is settled as shown in the table below.
        top_stop_eq.stop_in_equalizer_work, top_enable, outer.stop_inside_codeword,
        outer.stop_discards_and_idles, tdi.enable_cleared_drains,
        demap.stop_empties_gearbox and ldpc.stop_drops_codewords.
+   * - DR-38
+     - In the PN420 stream of the 0 dB echo at 40 us the search peak lay on
+       the echo, and the direct path reached 0.825 of it, below the
+       first-path fraction of 27/32. The frame timing stayed on the echo,
+       every tap list held one tap at lag 0 and the equalized MER was
+       2.07 dB against 13.80 dB of the floating-point chain.
+     - high
+     - The fraction is 5/8 (acquisition specification, section 5.2). The
+       search peak is the largest result of a whole frame and is raised by
+       noise, while the partial peaks of the cyclic extensions, which can
+       pass the coherent check, stay below about 0.5 of a path peak.
+     - acq.pn420_echo_first_path, the acq_echo suite, and
+       make test-mer_echo_pn420.
