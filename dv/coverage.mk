@@ -2,33 +2,36 @@
 # coverage.mk : line, branch and cover point coverage in Verilator
 # ============================================================================
 
-# Suites run for coverage. The top-level suites share one image with the
-# cover points bound in, and every unit suite gets an image of its own.
-# top_short is the top suite without its stream test, because one stream on
-# the instrumented image takes more than half the CPU time budget. The
-# streams that reach the cover points are run by naming them, for example
-# COVERAGE_TOP_SUITES="top top_modes_qam32 top_modes_nr top_resets".
-COVERAGE_TOP_SUITES  ?= top_short
+# Suites run for coverage. Every unit suite gets an image with line and user
+# coverage, and the units that hold cover points of the test plan bind their
+# cover checker through dv/coverage/UNIT.f. No top-level suite is in the
+# default set, because the instrumented top-level image alone takes more than
+# the step's CPU budget to build and dld_top holds no procedural code of its
+# own. A top-level suite can be named, for example COVERAGE_TOP_SUITES=top_short.
+COVERAGE_TOP_SUITES  ?=
 COVERAGE_UNIT_SUITES ?= ctrl outer demap fring frontend fseq hdrrm eq ldpc tdi xform chest acq
 COVERAGE_SUITES      := $(COVERAGE_TOP_SUITES) $(COVERAGE_UNIT_SUITES)
 COVERAGE_BUILD       := $(BUILD)/coverage
 COVERAGE_JOBS        ?= 8
 
 # The run-once code of the images is compiled without optimization and the
-# rest at -O1, which shortens the compile of the instrumented top level
-COVERAGE_OPT         ?= OPT_SLOW=-O0 OPT_FAST=-O1
+# rest at -O1. The Verilator runtime is the same in every image, so a
+# compiler cache in the coverage folder builds it once.
+COVERAGE_OPT         ?= OPT_SLOW=-O0 OPT_FAST=-O1 OBJCACHE=$(shell command -v ccache)
 
 # ============================================================================
 # Coverage build: plain Verilator images, one data file per suite
 # ============================================================================
 ifdef COVERAGE_RUN
 
+export CCACHE_DIR := $(abspath $(COVERAGE_BUILD))/ccache
+
 VERILATE     := verilator
 VERILATE_ADD := --coverage-line --coverage-user
 SIM_PLUSARGS  = +verilator+coverage+file+$$(@D)/coverage.dat
 
-$(eval $(call sim_image,cov_top,dv/coverage/files_top.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
-$(eval $(call sim_image,cov_top_small,dv/coverage/files_top_small.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+$(eval $(call sim_image,cov_top,dv/top/files.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+$(eval $(call sim_image,cov_top_small,dv/top/files_small.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
 
 SUITES             += top_short
 top_short_TOP      := dld_tb
@@ -43,13 +46,26 @@ top_short_TIMEOUT  := 1500
 $(foreach s,$(filter-out top_small,$(COVERAGE_TOP_SUITES)),$(eval $(s)_IMAGE := cov_top))
 $(foreach s,$(filter top_small,$(COVERAGE_TOP_SUITES)),$(eval $(s)_IMAGE := cov_top_small))
 
-# A unit suite that already runs compiled keeps its own image
+# Unit suites with the same files, top and parameters share one image, named
+# after the top and parameters. A suite that runs compiled in make test gets a
+# Verilator image here too, and the parameters that its own image takes
+# outside its options are named below.
+tdi_small_COVERAGE_PARAMS := -GSMALL=1
+
+COVERAGE_NOTHING    :=
+COVERAGE_SPACE      := $(COVERAGE_NOTHING) $(COVERAGE_NOTHING)
+coverage_params     = $(or $($(1)_COVERAGE_PARAMS),$(filter -G%,$($(1)_OPTS)))
+coverage_files      = $(or $(wildcard dv/coverage/$(word 3,$(subst /, ,$($(1)_FILES))).f),$($(1)_FILES))
+coverage_image_name = cov_$($(1)_TOP)$(subst $(COVERAGE_SPACE),,$(subst =,_,$(subst -G,_,$(call coverage_params,$(1)))))
+
 define coverage_unit_image
-$$(eval $$(call sim_image,cov_$(1),$($(1)_FILES),$($(1)_TOP),$(filter -G%,$($(1)_OPTS))))
-$(1)_IMAGE := cov_$(1)
+$$(eval $$(call sim_image,$(call coverage_image_name,$(1)),$(call coverage_files,$(1)),$($(1)_TOP),$(call coverage_params,$(1))))
 endef
 
-$(foreach s,$(COVERAGE_UNIT_SUITES),$(if $($(s)_IMAGE),,$(eval $(call coverage_unit_image,$(s)))))
+$(foreach i,$(sort $(foreach s,$(COVERAGE_UNIT_SUITES),$(call coverage_image_name,$(s)))),\
+  $(eval $(call coverage_unit_image,$(firstword $(foreach s,$(COVERAGE_UNIT_SUITES),\
+    $(if $(filter $(i),$(call coverage_image_name,$(s))),$(s)))))))
+$(foreach s,$(COVERAGE_UNIT_SUITES),$(eval $(s)_IMAGE := $(call coverage_image_name,$(s))))
 
 # Instrumented images run slower, so every limit is doubled
 $(foreach s,$(COVERAGE_SUITES),$(eval $(s)_TIMEOUT := $(shell echo $$(( 2 * $(or $($(s)_TIMEOUT),600) )))))

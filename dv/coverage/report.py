@@ -4,10 +4,10 @@
 # ============================================================================
 """Merges the coverage data of the named suites with verilator_coverage,
 counts the line and branch points of the RTL under rtl/, takes out the points
-of exclusions.tsv, and lists every cover point of cover_points.tsv with its
-count. It fails when a suite left no data, when either figure is below its
-target, when an exclusion matches no point, or when a cover point was not
-reached and is not listed as open in cover_points.tsv."""
+of exclusions.tsv, and lists every cover point of cover_points.tsv with the
+suites that hit it. It fails when a suite left no data, when either figure is
+below its target, when an exclusion matches no point, or when a cover point
+was not hit and is not listed as open in cover_points.tsv."""
 
 import argparse
 import collections
@@ -81,10 +81,12 @@ def main():
 
     # Merge
     files = []
+    suites_with_data = []
     for suite in args.suites:
         data = build / "sim" / suite / "coverage.dat"
         if data.exists() and data.stat().st_size:
             files.append(str(data))
+            suites_with_data.append(suite)
         else:
             failures.append(f"suite {suite} left no coverage data")
     if not files:
@@ -171,25 +173,31 @@ def main():
         for key in sorted(k for k in lines if not lines[k] and k not in excluded):
             out.write(f"{key[0]}:{key[1]}  {kinds[key]}  {key[3]}\n")
 
-    # Cover points of the test plan
-    user = collections.Counter()
-    for (name, line, column, kind, comment, hier), count in points.items():
-        if kind == "user":
-            user[hier] += count
-    for row in read_table(HERE / "cover_points.tsv"):
-        matches = [h for h in user if h.endswith(row["point"])]
-        count = sum(user[h] for h in matches)
-        if not matches:
-            state = "not built"
-            failures.append(f"cover point {row['point']} is not in the data")
-        elif count:
-            state = "hit"
-        elif row["open"] != "-":
-            state = "open"
-        else:
-            state = "missed"
-            failures.append(f"cover point {row['point']} was not reached")
-        report.append(f"cover {row['point']:<36} {count:9d}  {state}")
+    # Cover points of the test plan: covergroup bins, named by covergroup,
+    # coverpoint and bin, with the suites that hit each
+    hits = collections.defaultdict(set)
+    for suite, data in zip(suites_with_data, files):
+        for (name, line, column, kind, comment, hier), count in read_points(pathlib.Path(data)).items():
+            if kind == "covergroup" and count:
+                hits[hier].add(suite)
+    bins = {key[5] for key in points if key[3] == "covergroup"}
+    with open(build / "cover_points.txt", "w") as out:
+        for row in read_table(HERE / "cover_points.tsv"):
+            point = row["point"]
+            matches = [h for h in bins if h == point or h.startswith(point + ".")]
+            suites = sorted(set().union(*(hits[h] for h in matches))) if matches else []
+            if not matches:
+                state = "not built"
+                failures.append(f"cover point {point} is in no suite's data")
+            elif suites:
+                state = "hit"
+            elif row["open"] != "-":
+                state = "open"
+            else:
+                state = "missed"
+                failures.append(f"cover point {point} was not hit")
+            report.append(f"cover {point:<40} {state:<9} {' '.join(suites)}")
+            out.write(f"{point}\t{state}\t{' '.join(suites)}\n")
 
     print("\n".join(report))
     for failure in failures:

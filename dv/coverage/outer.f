@@ -1,0 +1,3 @@
+-f dv/unit/outer/files.f
+dv/checkers/dld_outer_cover.sv
+dv/checkers/dld_outer_cover_bind.sv
