@@ -9,7 +9,7 @@
 # the step's CPU budget to build and dld_top holds no procedural code of its
 # own. A top-level suite can be named, for example COVERAGE_TOP_SUITES=top_short.
 COVERAGE_TOP_SUITES  ?=
-COVERAGE_UNIT_SUITES ?= ctrl outer demap fring frontend fseq hdrrm eq ldpc tdi xform chest acq
+COVERAGE_UNIT_SUITES ?= ctrl ctrl_small outer demap fring frontend fseq hdrrm eq ldpc tdi xform chest acq common
 COVERAGE_SUITES      := $(COVERAGE_TOP_SUITES) $(COVERAGE_UNIT_SUITES)
 COVERAGE_BUILD       := $(BUILD)/coverage
 COVERAGE_JOBS        ?= 8

@@ -161,14 +161,21 @@ def main():
     with open(build / "files.txt", "w") as out:
         for path, (hit, total) in table:
             out.write(f"{100.0 * hit / total:5.1f}%  {hit:5d}/{total:<5d}  {path}\n")
-    per_unit = collections.defaultdict(lambda: [0, 0])
-    for path, (hit, total) in per_file.items():
-        unit = pathlib.Path(path).parts[1]
-        per_unit[unit][0] += hit
-        per_unit[unit][1] += total
+    per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for key, count in lines.items():
+        if key in excluded:
+            continue
+        unit = per_unit[pathlib.Path(key[0]).parts[1]]
+        unit[0] += bool(count)
+        unit[1] += 1
+        if kinds[key] == "branch":
+            unit[2] += bool(count)
+            unit[3] += 1
     with open(build / "units.txt", "w") as out:
-        for unit, (hit, total) in sorted(per_unit.items()):
-            out.write(f"{unit:<10} {hit:5d}/{total:<5d} {100.0 * hit / total:5.1f}%\n")
+        out.write(f"{'unit':<10} {'line':>13} {'':>6} {'branch':>13}\n")
+        for unit, (hit, total, arm_hit, arms) in sorted(per_unit.items()):
+            out.write(f"{unit:<10} {hit:5d}/{total:<5d} {100.0 * hit / total:5.1f}%"
+                      f" {arm_hit:5d}/{arms:<5d} {100.0 * arm_hit / max(arms, 1):5.1f}%\n")
     with open(build / "missed.txt", "w") as out:
         for key in sorted(k for k in lines if not lines[k] and k not in excluded):
             out.write(f"{key[0]}:{key[1]}  {kinds[key]}  {key[3]}\n")
