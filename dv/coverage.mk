@@ -67,6 +67,14 @@ $(foreach i,$(sort $(foreach s,$(COVERAGE_UNIT_SUITES),$(call coverage_image_nam
     $(if $(filter $(i),$(call coverage_image_name,$(s))),$(s)))))))
 $(foreach s,$(COVERAGE_UNIT_SUITES),$(eval $(s)_IMAGE := $(call coverage_image_name,$(s))))
 
+# The images of the FIFO and small control suites are built first, one of
+# each timing form of the runtime, so that the images built after them take
+# the runtime from the cache instead of compiling it side by side
+COVERAGE_SEEDS  := $(foreach s,$(filter common ctrl_small,$(COVERAGE_UNIT_SUITES)),$(call coverage_image_name,$(s)))
+COVERAGE_IMAGES := $(sort $(foreach s,$(COVERAGE_UNIT_SUITES),$(call coverage_image_name,$(s))))
+$(foreach i,$(filter-out $(COVERAGE_SEEDS),$(COVERAGE_IMAGES)),\
+  $(eval $(BUILD)/sim/image/$(i)/Vtop: | $(COVERAGE_SEEDS:%=$(BUILD)/sim/image/%/Vtop)))
+
 # Instrumented images run slower, so every limit is doubled
 $(foreach s,$(COVERAGE_SUITES),$(eval $(s)_TIMEOUT := $(shell echo $$(( 2 * $(or $($(s)_TIMEOUT),600) )))))
 
