@@ -473,3 +473,18 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
+   * - DR-33
+     - The cover points were cover properties of a top-level checker bound
+       only into an instrumented top-level image, which took about 630 CPU
+       seconds to build and ran a stream at about 4,000 core cycles per CPU
+       second, so no stream ran for coverage and every point stayed open.
+       The simulator of make test counts no cover property, and a
+       covergroup in its top-level image steps the image down to its slower
+       form.
+     - medium
+     - Each point is a covergroup bin of a cover checker of the unit that
+       produces it, bound into that unit's coverage image. Lock in a header
+       mode counts frame sync in acquisition, and a mode change counts at
+       the equalizer's SI decision (verification plan, section Cover
+       points).
+     - make coverage.
