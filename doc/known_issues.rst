@@ -115,22 +115,20 @@ listed in the table below.
        algorithm.
 
    * - Coverage step within the CI-time budget
-     - About 61 CPU minutes for make coverage, against the 10 or so
+     - About 60 CPU minutes for make coverage, against the 10 or so
        that the budget leaves for it (suites run in batches under a load
        average of 20 to 25)
-     - Every unit suite of the coverage set runs a second time in Verilator,
-       and its Python testbench costs about as much as in make test. The
-       acquisition, LDPC, deinterleaver and sequencer suites take about 530
+     - Every unit suite of the coverage set runs a second time in
+       Verilator, at a cost close to that of its run in make test. The
+       acquisition, LDPC, deinterleaver and sequencer suites take about 350
        to 600 CPU seconds each. make coverage was not run as one command on
        the final set. Running the unit suites of make test on the coverage
        images, once, would remove most of the cost.
    * - Cover points of the test plan, each hit
-     - 22 of 34 hit in the unit suites of make coverage, 11 listed open,
-       and PN420 frame sync not yet counted (make coverage)
-     - The acquisition data of the last run came from an image built before
-       its cover checker was bound, so PN420 frame sync, which that suite
-       reaches, is not counted. PN595 and PN945 frame sync are reached only
-       by acquisition suites left out of the set. Seven constellation and rate pairs are used by no
+     - 23 of 34 hit in the unit suites, the other 11 listed open (make
+       coverage)
+     - PN595 and PN945 frame sync are reached only by acquisition suites
+       left out of the set. Seven constellation and rate pairs are used by no
        stream of the demapper suite, and the AW and AR pauses never occur
        behind the deinterleaver testbench's address delay line. The
        top-level streams are not counted, because the simulator counts no
