@@ -119,9 +119,10 @@ listed in the table below.
        that the budget leaves for it (suites run in batches under a load
        average of 20 to 25)
      - Every unit suite of the coverage set runs a second time in
-       Verilator, at a cost close to that of its run in make test. The
-       acquisition, LDPC, deinterleaver and sequencer suites take about 350
-       to 600 CPU seconds each. make coverage was not run as one command on
+       Verilator, where the LDPC suite took 593 CPU seconds against the 887
+       of its interpreted run in make test. The acquisition, LDPC,
+       deinterleaver and sequencer suites take about 350 to 600 CPU seconds
+       each. make coverage was not run as one command on
        the final set. Running the unit suites of make test on the coverage
        images, once, would remove most of the cost.
    * - Cover points of the test plan, each hit
