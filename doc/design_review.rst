@@ -473,7 +473,7 @@ together. Each is settled as shown in the table below.
        sum with the sum of its magnitudes, which scales the same way
        (acquisition specification, section 5.4).
      - rx.lock_100ppm_fast_plus_150khz and rx.lock_100ppm_slow_minus_150khz.
-   * - DR-33
+   * - DR-35
      - The cover points were cover properties of a top-level checker bound
        only into an instrumented top-level image, which took about 630 CPU
        seconds to build and ran a stream at about 4,000 core cycles per CPU
