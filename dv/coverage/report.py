@@ -5,7 +5,8 @@
 """Merges the coverage data of the named suites with verilator_coverage,
 counts the line and branch points of the RTL under rtl/, takes out the points
 of exclusions.tsv, and lists every cover point of cover_points.tsv with the
-suites that hit it. It fails when a suite left no data, when either figure is
+suites that hit it. It fails when a suite left no data, when a test named for
+a suite by --tests is missing from its results, when either figure is
 below its target, when an exclusion matches no point, or when a cover point
 was not hit and is not listed as open in cover_points.tsv."""
 
@@ -15,6 +16,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -74,10 +76,22 @@ def read_table(path):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
+    ap.add_argument("--tests", action="append", default=[], metavar="SUITE=TEST,...")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
     build = pathlib.Path(args.build)
     failures = []
+
+    # Named tests of the suites that run a list
+    for item in args.tests:
+        suite, _, names = item.partition("=")
+        results = build / "sim" / suite / "results.xml"
+        ran = set()
+        if results.exists():
+            ran = {case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
+        for name in names.split(","):
+            if name not in ran:
+                failures.append(f"test {suite}.{name} did not run")
 
     # Merge
     files = []
