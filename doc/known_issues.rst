@@ -115,16 +115,16 @@ listed in the table below.
        algorithm.
 
    * - Coverage step within the CI-time budget
-     - About 60 CPU minutes for make coverage, against the 10 or so
-       that the budget leaves for it (suites run in batches under a load
-       average of 20 to 25)
-     - Every unit suite of the coverage set runs a second time in
-       Verilator, where the LDPC suite took 593 CPU seconds against the 887
-       of its interpreted run in make test. The acquisition, LDPC,
-       deinterleaver and sequencer suites take about 350 to 600 CPU seconds
-       each. make coverage was not run as one command on
-       the final set. Running the unit suites of make test on the coverage
-       images, once, would remove most of the cost.
+     - 1,148 CPU seconds (about 19 CPU minutes) for make coverage, against
+       the 10 to 15 that the budget leaves for it, at 92.2% of lines and
+       91.0% of branches (make coverage, run once as one command)
+     - The images take 537 CPU seconds and the suites 603, after the longer
+       suites were cut to lists of their tests and the engine and FIFO
+       suites were left out. The LDPC image alone takes 119 CPU seconds and
+       the demapper suite, which runs whole for its NR cover points, 137.
+       Building the images with port-only access for cocotb, as the
+       top-level image is, was not tried, because several unit tests read
+       internal signals.
    * - Cover points of the test plan, each hit
      - 23 of 34 hit in the unit suites, the other 11 listed open (make
        coverage)
