@@ -16,10 +16,11 @@ COVERAGE_JOBS        ?= $(shell nproc)
 COVERAGE_NOTHING     :=
 COVERAGE_SPACE       := $(COVERAGE_NOTHING) $(COVERAGE_NOTHING)
 
-# Tests run for coverage in the longer suites, taken from runs of one test
-# at a time. A test left out reaches no cover point that these miss, and adds
-# fewer than one line or branch point for every ten CPU seconds that it takes.
-# Every test still runs in make test. A suite not named here runs whole.
+# Tests run for coverage in the longer suites, chosen from runs of one test
+# at a time. A left-out test that was run alone reaches no cover point that
+# these miss, and adds fewer than one line or branch point for every ten CPU
+# seconds that it takes. The longest tests were not run alone. Every test
+# still runs in make test. A suite not named here runs whole.
 outer_COVERAGE_TESTS  := bch_t2_errors full_fifo_drops_whole_packets \
                          table_readback unconverged_sync_byte_bridged \
                          stop_discards_and_idles \
