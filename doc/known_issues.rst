@@ -142,20 +142,26 @@ listed in the table below.
        floating-point chain itself missed the weak path in one frame, so
        that bound is low.
 
-   * - Coverage: 90% of the RTL's lines and branches, and the test plan's
-       cover points
-     - 79.3% of lines and 76.1% of branches over top_short, ctrl, outer,
-       demap, fring, frontend, hdrrm, eq, chest and tdi (coverage rules of
-       make coverage, suites run one by one). No cover point reached.
-     - make coverage has not been run whole. Under a load average of 65 to
-       80 the unit suites of its set were still running, and the
-       instrumented top-level stream ran at about 4,000 core cycles per
-       CPU second, so one stream takes some 14 of the budget's 25 CPU
-       minutes. The default set therefore leaves out every stream, and every
-       cover point, which only streams reach, is listed as open. Each unit
-       whose own suite was in the merge reached 91.8% of its lines or more,
-       and the figure of the whole default set, its CPU time, and the lines
-       it still misses have not been measured.
+   * - Coverage step within the CI-time budget
+     - 1,148 CPU seconds (about 19 CPU minutes) for make coverage, against
+       the 10 to 15 that the budget leaves for it, at 92.2% of lines and
+       91.0% of branches (make coverage, run once as one command)
+     - The images take 537 CPU seconds and the suites 603, after the longer
+       suites were cut to lists of their tests and the engine and FIFO
+       suites were left out. The LDPC image alone takes 119 CPU seconds and
+       the demapper suite, which runs whole for its NR cover points, 137.
+       Building the images with port-only access for cocotb, as the
+       top-level image is, was not tried, because several unit tests read
+       internal signals.
+   * - Cover points of the test plan, each hit
+     - 23 of 34 hit in the unit suites, the other 11 listed open (make
+       coverage)
+     - PN595 and PN945 frame sync are reached only by acquisition suites
+       left out of the set. Seven constellation and rate pairs are used by no
+       stream of the demapper suite, and the AW and AR pauses never occur
+       behind the deinterleaver testbench's address delay line. The
+       top-level streams are not counted, because the simulator counts no
+       cover points and a covergroup slows its top-level image.
    * - Netlist passes one top-level test
      - Not run
      - The netlist simulates at about 25 core cycles per second with the
@@ -397,10 +403,12 @@ testbench, synthesis or reasoning.
   off. In the MODEQ_OVF test the restart comes
   before the deinterleaver's first output, so no packet is checked there. A
   DRAM holding every channel for two frames at M = 2 overran no ring, and
-  four frames were needed. The cover points are collected only by make
-  coverage, and no stream that reaches them is in its default set
-  (verification plan, section Cover points). The lead-in frames of the mode
-  streams were taken from runs.
+  four frames were needed. The cover points are counted in the unit
+  testbenches of make coverage, not in the top-level streams, because the
+  simulator counts none and a covergroup slows its top-level image
+  (verification plan, section Cover points). Lock in each header mode
+  therefore counts frame sync in acquisition, without the SI lock. The
+  lead-in frames of the mode streams were taken from runs.
 * Top-level checking: the gaps below were found by reading the test plan
   against the requirements and are not closed by a test. After a core reset
   or a stop no unit replay runs, so the flags of the packets that follow
@@ -489,9 +497,7 @@ testbench, synthesis or reasoning.
 Checks not yet run
 ==================
 
-make formal runs in CI. make coverage runs outside CI, because its figure is
-below the 90% target and its streams would pass the CI time budget (see the
-coverage row above). make pnr, make pnr-eq, make synth-eq and make gate-reset
+make coverage and make formal run in CI. make pnr, make pnr-eq, make synth-eq and make gate-reset
 run outside CI, with the results given in the rows above. make gate-reset
 passes, with every control output known in every checked cycle. The protocol model of the deinterleaver's DRAM traffic (make model, outside
 CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,

@@ -4,10 +4,11 @@
 # ============================================================================
 """Merges the coverage data of the named suites with verilator_coverage,
 counts the line and branch points of the RTL under rtl/, takes out the points
-of exclusions.tsv, and lists every cover point of cover_points.tsv with its
-count. It fails when a suite left no data, when either figure is below its
-target, when an exclusion matches no point, or when a cover point was not
-reached and is not listed as open in cover_points.tsv."""
+of exclusions.tsv, and lists every cover point of cover_points.tsv with the
+suites that hit it. It fails when a suite left no data, when a test named for
+a suite by --tests is missing from its results, when either figure is
+below its target, when an exclusion matches no point, or when a cover point
+was not hit and is not listed as open in cover_points.tsv."""
 
 import argparse
 import collections
@@ -15,6 +16,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -74,17 +76,31 @@ def read_table(path):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
+    ap.add_argument("--tests", action="append", default=[], metavar="SUITE=TEST,...")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
     build = pathlib.Path(args.build)
     failures = []
 
+    # Named tests of the suites that run a list
+    for item in args.tests:
+        suite, _, names = item.partition("=")
+        results = build / "sim" / suite / "results.xml"
+        ran = set()
+        if results.exists():
+            ran = {case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
+        for name in names.split(","):
+            if name not in ran:
+                failures.append(f"test {suite}.{name} did not run")
+
     # Merge
     files = []
+    suites_with_data = []
     for suite in args.suites:
         data = build / "sim" / suite / "coverage.dat"
         if data.exists() and data.stat().st_size:
             files.append(str(data))
+            suites_with_data.append(suite)
         else:
             failures.append(f"suite {suite} left no coverage data")
     if not files:
@@ -159,37 +175,50 @@ def main():
     with open(build / "files.txt", "w") as out:
         for path, (hit, total) in table:
             out.write(f"{100.0 * hit / total:5.1f}%  {hit:5d}/{total:<5d}  {path}\n")
-    per_unit = collections.defaultdict(lambda: [0, 0])
-    for path, (hit, total) in per_file.items():
-        unit = pathlib.Path(path).parts[1]
-        per_unit[unit][0] += hit
-        per_unit[unit][1] += total
+    per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for key, count in lines.items():
+        if key in excluded:
+            continue
+        unit = per_unit[pathlib.Path(key[0]).parts[1]]
+        unit[0] += bool(count)
+        unit[1] += 1
+        if kinds[key] == "branch":
+            unit[2] += bool(count)
+            unit[3] += 1
     with open(build / "units.txt", "w") as out:
-        for unit, (hit, total) in sorted(per_unit.items()):
-            out.write(f"{unit:<10} {hit:5d}/{total:<5d} {100.0 * hit / total:5.1f}%\n")
+        out.write(f"{'unit':<10} {'line':>13} {'':>6} {'branch':>13}\n")
+        for unit, (hit, total, arm_hit, arms) in sorted(per_unit.items()):
+            out.write(f"{unit:<10} {hit:5d}/{total:<5d} {100.0 * hit / total:5.1f}%"
+                      f" {arm_hit:5d}/{arms:<5d} {100.0 * arm_hit / max(arms, 1):5.1f}%\n")
     with open(build / "missed.txt", "w") as out:
         for key in sorted(k for k in lines if not lines[k] and k not in excluded):
             out.write(f"{key[0]}:{key[1]}  {kinds[key]}  {key[3]}\n")
 
-    # Cover points of the test plan
-    user = collections.Counter()
-    for (name, line, column, kind, comment, hier), count in points.items():
-        if kind == "user":
-            user[hier] += count
-    for row in read_table(HERE / "cover_points.tsv"):
-        matches = [h for h in user if h.endswith(row["point"])]
-        count = sum(user[h] for h in matches)
-        if not matches:
-            state = "not built"
-            failures.append(f"cover point {row['point']} is not in the data")
-        elif count:
-            state = "hit"
-        elif row["open"] != "-":
-            state = "open"
-        else:
-            state = "missed"
-            failures.append(f"cover point {row['point']} was not reached")
-        report.append(f"cover {row['point']:<36} {count:9d}  {state}")
+    # Cover points of the test plan: covergroup bins, named by covergroup,
+    # coverpoint and bin, with the suites that hit each
+    hits = collections.defaultdict(set)
+    for suite, data in zip(suites_with_data, files):
+        for (name, line, column, kind, comment, hier), count in read_points(pathlib.Path(data)).items():
+            if kind == "covergroup" and count:
+                hits[hier].add(suite)
+    bins = {key[5] for key in points if key[3] == "covergroup"}
+    with open(build / "cover_points.txt", "w") as out:
+        for row in read_table(HERE / "cover_points.tsv"):
+            point = row["point"]
+            matches = [h for h in bins if h == point or h.startswith(point + ".")]
+            suites = sorted(set().union(*(hits[h] for h in matches))) if matches else []
+            if not matches:
+                state = "not built"
+                failures.append(f"cover point {point} is in no suite's data")
+            elif suites:
+                state = "hit"
+            elif row["open"] != "-":
+                state = "open"
+            else:
+                state = "missed"
+                failures.append(f"cover point {point} was not hit")
+            report.append(f"cover {point:<40} {state:<9} {' '.join(suites)}")
+            out.write(f"{point}\t{state}\t{' '.join(suites)}\n")
 
     print("\n".join(report))
     for failure in failures:
