@@ -49,7 +49,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.5% (make synth)
+     - 93.4% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -62,30 +62,24 @@ listed in the table below.
        the glue, so make synth fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -111.7 ps large, -85.8 ps small, with 99 and 53 failing endpoints
+     - -15.6 ps large, -95.4 ps small, with 6 and 36 failing endpoints
        (make synth)
-     - Synthesis now keeps a margin of 8% on paths between registers, and
-       the outer decoder, the engine, the LDPC decoder, the front end and
-       the demapper were restructured. Each of these and the equalizer
-       meets the clock alone in two runs of make synth-unit, with the same
-       figures in both (synthesis document, section 4.6). In make synth the
-       failing endpoints lie in acquisition (4 large, worst -111.7 ps), the
-       channel estimator (59 large, -106.9 ps, and 13 small, -35.9 ps),
-       header removal (36 large, -94.5 ps, and 33 small, -77.7 ps) and, in
-       the small build only, the Farrow partial product of the front end (7,
-       -85.8 ps), whose start register drives 36 loads and meets in the
-       large build. That run came before the channel estimator's noise
-       scale and residual echo sum and header removal's load rotation were
-       pipelined. In runs of those units alone (make synth-unit) the channel
-       estimator then reaches -33.4 ps (7 endpoints, worst the correlator's
-       header bit) and header removal -15.2 ps (5 endpoints, worst its tail
-       product of 12 by 12 bits from flops). The first-path check of
-       acquisition was then pipelined behind its register-file read, and in
-       make synth-unit SYNTH_UNIT=acq the check's worst path is -47.3 ps
-       before repair, while the unit's worst is the timing-loop step from
-       the cfg_acq port at -283.9 ps under the unit constraints' input delay
-       of 330 ps. A unit's worst slack still moves between builds with no
-       change to that unit. The units laid out so far are given in the
+     - Synthesis keeps a margin of 8% on paths between registers. The outer
+       decoder, the engine, the LDPC decoder, the front end, the demapper,
+       the channel estimator's noise scale and residual echo sum, header
+       removal's load rotation and acquisition's first-path check were
+       pipelined or restructured, and each of the first five and the
+       equalizer meets the clock alone in two runs of make synth-unit, with
+       the same figures in both (synthesis document, section 4.6). In the
+       last make synth, on the design before the stop rule and the
+       first-path fraction of 5/8, the large build fails at the channel
+       estimator's correlator accumulate (4 endpoints, -15.6 ps) and
+       acquisition's carrier product (2, -7.7 ps). The small build fails at
+       header removal's iteration-2 echo input (32 endpoints, -95.4 ps), the
+       correlator (2, -15.6 ps) and the engine's 7-point product (2,
+       -13.9 ps), none of which fails in the large build. A unit's worst
+       slack still moves between builds with no change to that unit. Two
+       attempts and more have been made. The units laid out are given in the
        synthesis document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain

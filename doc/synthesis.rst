@@ -156,53 +156,58 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 73,244
-     - 68,510
+     - 73,730
+     - 68,846
      -
      - make synth
    * - small / large area
      -
-     - 0.935
+     - 0.934
      - at most 0.75
      - make synth
    * - cells
-     - 493,926
-     - 463,098
+     - 498,468
+     - 464,647
      -
      - make synth
    * - flops
-     - 102,289
-     - 94,621
+     - 103,117
+     - 95,442
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -111.7
-     - -85.8
+     - -15.6
+     - -95.4
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,818.2
-     - 25,695.0
+     - 25,739.4
+     - 25,703.6
      - 0
      - make synth
    * - total negative slack (ps)
-     - -5,060
-     - -1,809
+     - -55.5
+     - -2,592.2
      - 0
      - make synth
    * - failing endpoints
-     - 99
-     - 53
+     - 6
+     - 36
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 16.0
-     - 5.0
+     - 50.0
+     - 61.0
      -
      - make synth
 
-The small build misses the area target by 13,577 um2, which is
-18.5% of the large build. The area, flops and macros of each unit
+These figures come from the last make synth, run on the design before the
+stop rule and the first-path fraction of 5/8 were merged. The per-unit table
+below and the macro counts of section 4.3 come from the run before it, with
+the channel estimator, header removal and acquisition not yet pipelined.
+
+The small build misses the area target by 13,549 um2, which is
+18.4% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -804,35 +809,39 @@ either build.
      - Endpoints small
      - Slack small (ps)
      - Worst path
-   * - u_acq
-     - 4
-     - -111.7
-     - 0
-     - -
-     - u_acq/u_sync.mode[1] to u_acq/u_carrier.nco_freq[23] (large)
    * - u_chest
-     - 59
-     - -106.9
-     - 13
-     - -35.9
-     - u_chest/frame[18] to u_chest/u_noise.window[18] (large)
-   * - u_hdrrm
-     - 36
-     - -94.5
-     - 33
-     - -77.7
-     - u_hdrrm/out_word[6] to u_hdrrm/u_rot.p_ir[16] (large)
-   * - u_frontend
+     - 4
+     - -15.6
+     - 2
+     - -15.6
+     - u_chest/u_corr.bit_history[9] to u_chest/u_corr.acc_re[10][21] (large)
+   * - u_acq
+     - 2
+     - -7.7
      - 0
      - -
-     - 7
-     - -85.8
-     - u_frontend/u_farrow.mul_factor[7] to
-       u_frontend/u_farrow.part_high_re[23] (small)
+     - u_acq/u_carrier.mul_b1[0] to u_acq/u_carrier.prod_1[22] (large)
+   * - u_hdrrm
+     - 0
+     - -
+     - 32
+     - -95.4
+     - u_hdrrm/u_iter.echo_amount[1] to u_hdrrm/u_iter.echo_in[18] (small)
+   * - u_xform
+     - 0
+     - -
+     - 2
+     - -13.9
+     - u_xform/u_engine.u_pass.u_dft7.factor_s2[3][27] to
+       u_xform/u_engine.u_pass.u_dft7.g_product[3].u_re.low[24] (small)
 
-The Farrow path of the small build is an 18 x 7 partial product whose start
-register drives 36 loads unbuffered (290 ps from the clock), and the same RTL
-has no failing endpoint in the large build or alone. A duplicate of that
+In the run before, the failing endpoints were 99 large and 53 small, in
+acquisition (-111.7 ps), the channel estimator's noise window (-106.9 ps),
+header removal's rotation (-94.5 ps) and, in the small build only, the
+Farrow partial product of the front end (-85.8 ps), which meets in the last
+run. That Farrow path is an 18 x 7 partial product whose start register
+drives 36 loads unbuffered (290 ps from the clock), and the same RTL had no
+failing endpoint in the large build or alone. A duplicate of that
 register, written in the RTL for the second rail, was merged again by
 synthesis, so it was not kept.
 
