@@ -510,14 +510,19 @@ testbench, synthesis or reasoning.
 Checks not yet run
 ==================
 
-make coverage and make formal run in CI. make pnr, make pnr-eq, make synth-eq and make gate-reset
-run outside CI, with the results given in the rows above. make gate-reset
-passes, with every control output known in every checked cycle. The protocol model of the deinterleaver's DRAM traffic (make model, outside
-CI) passes. Its cycle-by-cycle pipeline model is not written. make lock,
-make mer, make soak, make throughput and make long-streams run outside CI.
-make lock, make soak and make throughput were run on the current design
-and pass (verification plan, section Results). Every case of make
-long-streams was run on its own and passed. After the stop rule changed,
-its two stop cases were run again and pass, and ts_grid_slip and
-axi_stall_without_loss were not run again. make mer was not run again after the last changes to
-acquisition and frame processing.
+make coverage and make formal run in CI. make pnr, make pnr-eq, make
+synth-eq and make gate-reset run outside CI, with the results given in the
+rows above. make gate-reset passes, with every control output known in
+every checked cycle. The protocol model of the deinterleaver's DRAM traffic
+(make model, outside CI) passes. Its cycle-by-cycle pipeline model is not
+written. make lock, make mer, make soak, make throughput, make long-streams
+and make small-decode run outside CI. make lock, make soak and make
+throughput passed on the design before the burst-hold fix (DR-35), the
+first-path fraction of 5/8 (DR-38), the stop rule (DR-37) and the timing
+pass, and were not run again after them. make mer was run whole before the
+burst-hold fix and the first-path fraction, and only its PN420 echo, 0 dB
+echo at PN945 and long-echo cases were run again after them. Every case of
+make long-streams was run on its own and passed, and after the stop rule its
+two stop cases were run again and pass, while ts_grid_slip and
+axi_stall_without_loss were not. make small-decode passed before the frame
+ring's banked writes and was not run again.
