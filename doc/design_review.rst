@@ -574,3 +574,18 @@ together. Each is settled as shown in the table below.
        the equalizer's SI decision (verification plan, section Cover
        points).
      - make coverage.
+   * - DR-40
+     - Once the fine carrier loop updated every frame (DR-35), the
+       top_phase_step stream lost frames 6 to 8. The 60 degree phase step
+       before header 7 and the 100 Hz step gave a delta of about 80 degrees,
+       and the proportional term turned the NCO from 6 Hz to 437 Hz for the
+       next frame. The header taps of frames 7 and 8 lay at 79.7 and 15.8
+       degrees, so the body of frame 7 turned by about 64 degrees against
+       its header, and 3 of the 18 packets of frames 6 to 8 were correct.
+     - high
+     - An update whose delta lies outside the lock range while carrier
+       lock is high is skipped and only clears carrier lock. The next
+       update is taken whatever its delta (acquisition specification,
+       section 5.3).
+     - top_phase_step.phase_step_after_lock and
+       acq.pn420_phase_step_after_lock.

@@ -358,6 +358,16 @@ removes the whole error in one frame at PN420 (2F = 8,400 samples against
 carrier_lock is high in SYNC, in the fine stage, while the last delta lies
 strictly between -2^20 and 2^20 (1/16 turn per frame, 112 Hz at PN420).
 
+A carrier phase step between two headers enters delta as one frame of
+frequency error, and the proportional term would then turn the NCO by that
+step in the next frame (a 60 degree step becomes 333 Hz at PN420) and spoil
+that frame's body. An update whose delta lies outside the lock range while
+carrier_lock is high is therefore skipped. It leaves I and nco_freq
+unchanged, clears carrier_lock and still keeps theta_k as the reference.
+The next update is taken whatever its delta, so a true frequency step
+beyond the lock range is followed one frame later, and the pull-in from an
+unlocked start is unchanged.
+
 5.4 Timing
 ----------
 
@@ -561,7 +571,7 @@ extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
 offsets, and closes the carrier loop by derotating the stimulus with the
 unit's NCO frequency. Every correlation result with its threshold, every
 CORDIC angle, the medium estimate, the alias decision, each header phase
-and each fine update are compared with the model (dld_model.acq), with the
+and each fine update, taken or skipped, are compared with the model (dld_model.acq), with the
 header starts taken from the unit. The tests are listed below.
 
 =============================== =====================================================
@@ -582,6 +592,9 @@ alias_with_echo                 0 dB echo at 40 us and a carrier jump of +25 kHz
                                 the first window end, which the alias test must undo
 pn420_carrier_at_sync           PN420 at 0 Hz with three confirmations and one
                                 medium header, NCO within 100 Hz at sync_found
+pn420_phase_step_after_lock     the same stream with a 60 degree phase step in a
+                                body after carrier lock, one skipped fine update,
+                                carrier lock low for one frame, NCO within 20 Hz
 front_end_loss                  FIFO overflow event in sync, then a real gap of
                                 1,000 symbols with its sample-gap event, which
                                 loses sync at once

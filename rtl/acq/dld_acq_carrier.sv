@@ -388,13 +388,15 @@ module dld_acq_carrier
   logic signed [    SUM_W:0] cand_re          [3];
   logic signed [    SUM_W:0] cand_im          [3];
   logic        [        3:0] medium_frames;
-  logic signed [PHASE_W-1:0] delta_abs;
+  logic                      delta_inside;
+  logic                      fine_skip;
 
   assign medium_frames = (medium_avg_frames == '0) ? 4'd1 : medium_avg_frames;
   assign medium_fits   = (medium_re < FIT_LIMIT) && (medium_re >= -FIT_LIMIT) &&
       (medium_im < FIT_LIMIT) && (medium_im >= -FIT_LIMIT);
   assign delta = theta_new - theta_prev;
-  assign delta_abs = delta[PHASE_W-1] ? -delta : delta;
+  assign delta_inside = (delta > -LOCK_LIMIT) && (delta < LOCK_LIMIT);
+  assign fine_skip = carrier_lock && !delta_inside;
   assign integ_sum = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(delta);
 
   // Candidate k turns segment s back by k quarter turns: (-j)^(k s)
@@ -579,7 +581,11 @@ module dld_acq_carrier
         theta_new_valid  <= 1'b0;
         theta_prev       <= theta_new;
         theta_prev_valid <= theta_new_valid && window_centered;
-        if (theta_new_valid && window_centered && theta_prev_valid) begin
+        // A phase step looks like one frame of large frequency error, so
+        // the first delta outside the lock range after lock only drops lock.
+        if (theta_new_valid && window_centered && theta_prev_valid && fine_skip) begin
+          carrier_lock <= 1'b0;
+        end else if (theta_new_valid && window_centered && theta_prev_valid) begin
           if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
             integ <= INTEG_MAX;
           end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
@@ -589,7 +595,7 @@ module dld_acq_carrier
           end
           fine_prop    <= PHASE_W'(delta >>> (kp_shift + 5'd9));
           fine_pipe[0] <= 1'b1;
-          carrier_lock <= delta_abs < LOCK_LIMIT;
+          carrier_lock <= delta_inside;
         end
       end
       if (fine_pipe[0]) begin

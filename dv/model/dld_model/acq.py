@@ -286,10 +286,17 @@ def header_phase(segs):
     return cordic_angle(*candidates(segs)[1])
 
 
-def fine_update(theta, theta_prev, integ, kp_shift, ki_shift):
-    """NCO step and new integrator of one fine update."""
+CARRIER_LOCK_LIMIT = 2 ** 20
+
+
+def fine_update(theta, theta_prev, integ, kp_shift, ki_shift, locked=False):
+    """NCO step, new integrator, delta and new carrier lock of one fine
+    update. The step is None when a locked loop skips the update."""
     delta = wrap24(theta - theta_prev)
+    inside = -CARRIER_LOCK_LIMIT < delta < CARRIER_LOCK_LIMIT
+    if locked and not inside:
+        return None, integ, delta, False
     integ = max(-(2 ** 31 - 1), min(2 ** 31 - 1, integ + delta))
     prop = delta >> (9 + kp_shift)
     part = wrap24(integ >> (9 + ki_shift))
-    return prop + part, integ, delta
+    return prop + part, integ, delta, inside

@@ -15,7 +15,7 @@ $(1)_TIMEOUT     := 2400
 $(1)_PERIOD_PS   := 1654
 endef
 
-$(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_lock_minus_120khz|agc_hold_over_headers))
+$(eval $(call acq_suite,acq,table_readback|pn420_lock_plus_150khz|pn420_carrier_at_sync|pn420_phase_step_after_lock|pn420_lock_minus_120khz|agc_hold_over_headers))
 $(eval $(call acq_suite,acq_pn595,pn595_lock_plus_150khz|pn595_lock))
 $(eval $(call acq_suite,acq_pn945,pn945_lock_plus_150khz|pn945_auto_search))
 $(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss|sample_gap_restarts_search))

@@ -151,7 +151,8 @@ class Bench:
                               valid=int(unit.theta_new_valid.value),
                               prev_valid=int(unit.theta_prev_valid.value),
                               centered=int(unit.window_centered.value),
-                              integ=unit.integ.value.to_signed())
+                              integ=unit.integ.value.to_signed(),
+                              lock=int(unit.carrier_lock.value))
                 await ClockCycles(dut.clk, 3)
                 record.update(prop=unit.fine_prop.value.to_signed(),
                               integ_part=unit.fine_integ.value.to_signed(),
@@ -286,20 +287,28 @@ def check_carrier(bench, mode, kp=4, ki=8, avg=4):
         assert (r["re"], r["im"]) == expected, f"header phase input {r}, model {expected}"
 
     # Fine updates
-    updates = 0
+    updates = skipped = 0
     integ = 0
+    lock = 0
     for r in bench.carrier:
         if r["event"] != "window_done" or r["stage"] != 3:
             continue
         if not (r["valid"] and r["centered"] and r["prev_valid"]):
             continue
         assert r["integ"] == integ, f"integrator {r['integ']}, model {integ}"
-        step, integ, delta = acq_model.fine_update(r["theta"], r["prev"], integ, kp, ki)
+        assert r["lock"] == lock, f"carrier lock {r['lock']} before an update, model {lock}"
+        step, integ, delta, lock = acq_model.fine_update(r["theta"], r["prev"], integ, kp, ki,
+                                                         lock)
+        if step is None:
+            assert r["integ_after"] == integ, f"skipped update {r}, model integrator {integ}"
+            skipped += 1
+            continue
         assert r["prop"] + r["integ_part"] == step and r["integ_after"] == integ, \
             f"fine update {r}, model step {step} integrator {integ}"
         updates += 1
+    bench.fine_skipped = skipped
     cocotb.log.info(f"carrier: medium {first}, alias {choice} {mags}, {len(fine)} header phases, "
-                    f"{updates} fine updates match the model")
+                    f"{updates} fine updates and {skipped} skipped ones match the model")
     return choice, updates
 
 
@@ -536,6 +545,43 @@ async def pn420_carrier_at_sync(dut):
     check_ring(bench, mode, start)
     choice, updates = check_carrier(bench, mode, avg=1)
     assert choice == 0 and updates >= 1, (choice, updates)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def pn420_phase_step_after_lock(dut):
+    """PN420 at 0 Hz, settings of pn420_carrier_at_sync. Once carrier lock
+    is high the carrier phase steps by 60 degrees in a body. The fine update
+    of the next header is skipped, carrier lock falls for that frame only,
+    the NCO keeps its frequency, and every update matches the model."""
+    mode, offset, start = 0, 0.0, 1800
+    frame_len = dtmb_stim.FRAME_LEN[mode]
+    bench = Bench(dut)
+    await bench.start(mode, False, confirm=3, loss=4, avg=1)
+    source = dtmb_stim.FrameSource(mode, 700, 25, offset, 11, start=start)
+    while not bench.events["sync_found"]:
+        await bench.drive(source, 1)
+    await bench.drive(source, int(2.6 * frame_len))
+    await ClockCycles(dut.clk, 200)
+    assert bench.status()["carrier"], "no carrier lock before the step"
+    before = bench.nco_freq()
+    source.phase += math.pi / 3
+    await bench.drive(source, frame_len)
+    await ClockCycles(dut.clk, 200)
+    after_step = bench.status()["carrier"]
+    await bench.drive(source, int(1.5 * frame_len))
+    await ClockCycles(dut.clk, 200)
+    st = bench.status()
+    hz = dtmb_stim.SYMBOL_RATE * 2 / (1 << 24)
+    cocotb.log.info(f"NCO {before * hz:.1f} Hz before the step, {bench.nco_freq() * hz:.1f} Hz "
+                    f"at the end, carrier lock {after_step} one frame after the step")
+    assert not after_step, "carrier lock stayed high over the phase step"
+    assert st["frame_sync"] and st["carrier"], st
+    assert abs(bench.nco_freq() - before) * hz < 20, \
+        f"NCO moved from {before * hz:.1f} to {bench.nco_freq() * hz:.1f} Hz"
+    assert not bench.events["sync_lost"]
+    check_carrier(bench, mode, avg=1)
+    assert bench.fine_skipped == 1, f"{bench.fine_skipped} skipped fine updates"
     checker_clean(dut)
 
 
