@@ -216,6 +216,14 @@ testbench, synthesis or reasoning.
   turn ramped across the body would need a phase generator per sample. The
   medium and alias stages can recover a coarse error of at most 44 kHz at
   PN420 and 22 kHz at PN595 and PN945.
+* Carrier, fine loop: a locked loop skips the first update whose delta
+  lies outside the lock range (design review, DR-40), so a phase step costs
+  no NCO excursion, but a true frequency step beyond 1/16 turn per frame is
+  followed one frame late, and the frame after a combined phase and
+  frequency step is received with the whole frequency step. A phase step
+  while carrier lock is low, during pull-in or in the frame after a skip,
+  is still taken as one frame of frequency error. Two phase steps in
+  consecutive frames were not tested.
 * Reset values: MODE.TDI_M resets to 240 and is used only while
   CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
   resets set.

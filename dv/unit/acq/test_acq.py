@@ -569,6 +569,7 @@ async def pn420_phase_step_after_lock(dut):
     await bench.drive(source, frame_len)
     await ClockCycles(dut.clk, 200)
     after_step = bench.status()["carrier"]
+    held = bench.nco_freq()
     await bench.drive(source, int(1.5 * frame_len))
     await ClockCycles(dut.clk, 200)
     st = bench.status()
@@ -576,6 +577,8 @@ async def pn420_phase_step_after_lock(dut):
     cocotb.log.info(f"NCO {before * hz:.1f} Hz before the step, {bench.nco_freq() * hz:.1f} Hz "
                     f"at the end, carrier lock {after_step} one frame after the step")
     assert not after_step, "carrier lock stayed high over the phase step"
+    assert abs(held - before) * hz < 20, \
+        f"NCO moved from {before * hz:.1f} to {held * hz:.1f} Hz over the phase step"
     assert st["frame_sync"] and st["carrier"], st
     assert abs(bench.nco_freq() - before) * hz < 20, \
         f"NCO moved from {before * hz:.1f} to {bench.nco_freq() * hz:.1f} Hz"
