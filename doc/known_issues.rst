@@ -12,28 +12,9 @@ without failing CI.
 Failing tests
 =============
 
-The tests that fail on the current design are listed in the table below,
-and in dv/known_failures.txt, which make test reads.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - top_phase_step.phase_step_after_lock
-     - After lock the carrier steps by 100 Hz at the header of frame 6 and
-       its phase by 60 degrees between frames 6 and 7. Only 3 of the 18
-       packets of frames 6 to 8 arrive correct, and 19 of the 66 sent
-       packets arrive at all (15 correct, 4 flagged, make
-       test-top_phase_step), while every unit replay agrees with the model.
-       The stream passed before the burst hold was made to cover the 32
-       symbols after each header (design review DR-35). Until then the hold
-       rose after every header, so the fine carrier loop took no update,
-       and the frame processing alone followed the steps by the common
-       phase between headers. With the fine loop updating every frame
-       again, the two together lose the stream. The exact interplay was not
-       traced.
+No test of make test, make long-streams or make small-decode is known to
+fail on the current design. A test that fails is listed here with its
+reason and in dv/known_failures.txt, which make test reads.
 
 Missed targets
 ==============

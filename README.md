@@ -26,9 +26,8 @@ the DRAM, a noise burst whose codewords fail and leave flagged, a TS
 consumer stopped for three frames, a TS grid slip, the LDPC real-time budget
 at 64QAM rate 0.8 and every interrupt cause pass at the top level. The small
 build decodes end to end at M = 240 in a long run outside CI. A carrier
-step of 100 Hz with a 60 degree phase step after lock no longer decodes
-since the fine carrier loop updates every frame again, and the missed
-targets listed in the known issues are not met.
+step of 100 Hz with a 60 degree phase step after lock decodes with every
+packet correct. The missed targets listed in the known issues are not met.
 
 ```
 adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
