@@ -137,9 +137,10 @@ listed in the table below.
        that bound is low.
 
    * - Coverage step within the CI-time budget
-     - 1,148 CPU seconds (about 19 CPU minutes) for make coverage, against
-       the 10 to 15 that the budget leaves for it, at 92.2% of lines and
-       91.0% of branches (make coverage, run once as one command)
+     - 1,302 CPU seconds (about 22 CPU minutes) for make coverage in the
+       final run of .ci/run, at 91.9% of lines and 90.8% of branches,
+       against the 10 to 15 CPU minutes that the budget leaves for it
+       (1,148 CPU-s in a run of make coverage alone)
      - The images take 537 CPU seconds and the suites 603, after the longer
        suites were cut to lists of their tests and the engine and FIFO
        suites were left out. The LDPC image alone takes 119 CPU seconds and
@@ -165,8 +166,8 @@ listed in the table below.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
      - acq, chest, eq, fdi, fring, hdrrm and tdi pass at both corners on
-       this branch's netlist, and ctrl, outer, demap, frontend and xform
-       passed on an earlier netlist (make pnr). ldpc routes with no
+       a netlist from before the timing pass, and ctrl, outer, demap,
+       frontend and xform passed on an earlier netlist (make pnr). ldpc routes with no
        violation and no unrouted net but misses setup by 737.2 ps at the
        slow corner and 125.9 ps at the fast one.
      - The router violations came from the register files' LEF views,
@@ -180,7 +181,7 @@ listed in the table below.
    * - Each routed netlist proved equal to its RTL
      - The routed ctrl, outer, demap, frontend and xform were proved equal to
        their modules in an earlier netlist, and acq, chest, eq, fdi, fring,
-       hdrrm, ldpc and tdi to theirs in this branch's netlist (make
+       hdrrm, ldpc and tdi to theirs in the netlist of those layout runs (make
        pnr-eq). The netlist against the RTL of dld_top, with both resets
        named, gave no answer within 3,000 s (make synth-eq).
      - Synthesis adds ports to the unit modules, so a unit netlist cannot be
@@ -430,27 +431,16 @@ testbench, synthesis or reasoning.
   and only TS_SYNC_LOST reports the event. The design and the outer decoder
   model agree on this (ts_grid_slip, first run with the slip after packet
   49, make long-streams).
-* CI time: on this branch (code of commit 833f36e) 31 suites of make test
-  were run by make test-NAME and make -k -j2 and -j1 at a load average of
-  20 to 30, and took 4,736 CPU seconds, where the main line's make -j5
-  test of the same period gave 8,286 for them (13,759 for the whole of
-  make test). The other 47 suites were not run on this branch by the
-  deadline of the measurement and took 5,451 CPU-s on the main line. The
-  top-level suites measured here took 0.58 of their main-line CPU time, so
-  with the unmeasured streams scaled alike make test should come to about
-  8,800 CPU seconds. With the other steps at their last figures (lint 51,
-  elab 7, models 303, formal 258, mutants about 2,100 CPU-s), .ci/run
-  comes to about 190 CPU minutes against the aim of about 110, or some 100
-  minutes on two cores, over the aim of 60. CPU time per core cycle
-  changed with the load by up to a factor of two in that period, so these
-  figures compare only roughly, and no clean-clone run of .ci/run was
-  made. The simulator now takes most of a top-level stream, about 20 to 30
-  microseconds per core cycle, and each of the 45 streams spends 5 to 8
-  frames reaching lock before it counts a packet. The LDPC suite (566
-  CPU-s) wakes Python at every cycle in its monitor and budget tests, the
-  equivalence proofs of make mutants take about 1,400 CPU-s, and M15 keeps
-  its interpreted order_m2 run of about 350 CPU-s, because it hangs the
-  compiled image at time zero. No streams were merged.
+* CI time: a clean-clone run of .ci/run with an empty HOME on the
+  eight-core machine, with no other work, took 1,915 s of wall time and
+  11,537 CPU seconds (make test 1,253 s and 8,982 CPU-s, coverage 1,302
+  CPU-s, mutants 869 CPU-s, verification plan, section Measured CPU time),
+  which meets the aim of about 30 minutes on eight cores. On two cores it
+  would take about 100 minutes by these CPU times, within the 120-minute
+  limit of CI but over the aim of 60, and was not measured. The simulator
+  takes most of a stream's CPU time, about 20 to 30 microseconds per core
+  cycle of the top level, each stream spends 5 to 8 frames reaching lock
+  before it counts a packet, and no streams were merged.
 * Single carrier: make mer runs every channel in single carrier as well,
   and make mer-stages runs the model chain on every channel in both carrier
   modes. The top-level stream suites count one or two single-carrier frames

@@ -1037,7 +1037,7 @@ tuner clock. Every figure was measured by make pnr.
 
 The units laid out with the widened register-file views are given in the
 table below. They were cut from one netlist of the large build, synthesized
-from this branch after the frame ring's change of section 6.4. Other RTL
+from the design after the frame ring's change of section 6.4. Other RTL
 changes made at the same time in other units are not in it. Each of these
 units passed every check.
 

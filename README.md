@@ -39,6 +39,28 @@ adc --> [frontend] --> [acq] --> [fring] --> [chest] <--> [hdrrm]
           [ctrl]: APB4 registers and tables, counters, irq, lock
 ```
 
+## Release 1.0
+
+This is release 1.0. It holds every feature of the requirements (section
+Features below), make test passes with no listed failure, and no data
+corruption or hang is known. Its figures are given in Measured results, each
+with the make target that measured it, and it ships with the missed targets
+and weaknesses of doc/known_issues.rst, chiefly these:
+
+* The equalized MER misses the 0.5 dB bound on the 0 dB echo at PN420, the
+  long PN945 echo, single-carrier AWGN and two-path, and multi-carrier
+  Doppler, by 0.6 to 9.5 dB. The model chain meets it from ideal samples on
+  every channel, so the losses lie in acquisition and the frames after lock.
+* The core clock misses by 15.6 ps in the large build and 95.4 ps in the
+  small build before layout, and the LDPC decoder misses setup by 737.2 ps
+  after layout. Every unit routes with no router violation, and the other
+  twelve meet both corners.
+* The small build takes 93.4% of the large build's area against 75%.
+* The synthesized netlist is not proved equal to the RTL, and no top-level
+  stream runs on the netlist.
+* CI takes 32 minutes and about 192 CPU minutes on eight cores, so a
+  two-core machine would need about 100 minutes of its 120-minute limit.
+
 ## Features
 
 The features below are built and each is checked by its unit testbench.
@@ -144,12 +166,12 @@ are those of the requirements.
 | Standard-cell area, large build, memories in flops included | 73,730 um2 in 103,117 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | -15.6 / -95.4 ps (6 / 36 failing endpoints) | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners | 12 of 13 routed clean, 11 of 13 meet timing (ldpc misses setup by 737.2 ps) | 13 of 13 | make pnr |
+| Units laid out with every net routed, no router violation and no negative slack at both corners | 13 of 13 routed clean, 12 of 13 meet timing (ldpc misses setup by 737.2 ps) | 13 of 13 | make pnr |
 | Routed units proved equal to their synthesized modules | 13 of 13 | | make pnr-eq |
 | Synthesized netlist proved equal to the RTL | no answer within 3,000 s | proved | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs | 7 of 7 tasks pass | | make formal |
-| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.2% / 91.0% | at least 90% | make coverage |
+| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 91.9% / 90.8% | at least 90% | make coverage |
 | Cover points of the test plan | 23 of 34 hit, 11 listed open | each hit or listed | make coverage |
 
 The throughput, lock, soak and make mer figures were measured before some
