@@ -42,6 +42,22 @@ def read_record(name, first_cycle=0, last_cycle=None):
     return items
 
 
+def run_checks(log, checks):
+    """Runs each (unit, check) pair, logs its figures and returns the
+    failures and the count each unit compared. A unit that compared nothing
+    fails, because its replay then checked nothing."""
+    failures = []
+    compared_by_unit = {}
+    for unit, check in checks:
+        compared, errors = check()
+        compared_by_unit[unit] = compared
+        log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
+        if not compared:
+            failures.append(f"{unit}: nothing to compare")
+        failures += [f"{unit}: {error}" for error in errors[:3]]
+    return failures, compared_by_unit
+
+
 def _split_at_disc(items):
     """Lists of items, a new one at every discontinuity that follows a frame
     start. Items ahead of the first frame start stay with the first list."""

@@ -348,11 +348,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
             ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
                                                       TS_FLYWHEEL)),
         ]
-    for unit, check in checks:
-        compared, errors = check()
-        results[unit] = compared
-        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-        if not compared:
-            failures.append(f"{unit}: nothing to compare")
-        failures += [f"{unit}: {error}" for error in errors[:3]]
+    replay_failures, compared = replay.run_checks(dut._log, checks)
+    failures += replay_failures
+    results.update(compared)
     return bench, sender, monitor, results, failures

@@ -160,11 +160,6 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     # it, or the replays above check one side only
     if tuner_reset and not core_restart:
         failures += replay.reset_sides(start, end)
-    for unit, check in checks:
-        compared, errors = check()
-        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-        if not compared:
-            failures.append(f"{unit}: nothing to compare")
-        failures += [f"{unit}: {error}" for error in errors[:3]]
+    failures += replay.run_checks(dut._log, checks)[0]
     assert not failures, failures
     return bench, monitor

@@ -84,17 +84,14 @@ async def axi_stall_without_loss(dut):
         failures.append(f"the equalizer output was held for {held} cycles at most in the stall")
 
     start, end = bench.start_cycles, int(dut.core_cycles.value)
-    for unit, check in [
-            ("deinterleaver", lambda: replay.check_tdi(start, end)),
-            ("demapper", lambda: replay.check_demap(start, end)),
-            ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS, LDPC_OFFSET)),
-            ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
-                                                      TS_FLYWHEEL))]:
-        compared, errors = check()
-        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-        if not compared:
-            failures.append(f"{unit}: nothing to compare")
-        failures += [f"{unit}: {error}" for error in errors[:3]]
+    checks = [
+        ("deinterleaver", lambda: replay.check_tdi(start, end)),
+        ("demapper", lambda: replay.check_demap(start, end)),
+        ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS, LDPC_OFFSET)),
+        ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
+                                                  TS_FLYWHEEL)),
+    ]
+    failures += replay.run_checks(dut._log, checks)[0]
     if int(dut.watchdog_expired.value):
         failures.append("watchdog expired")
     assert not failures, failures

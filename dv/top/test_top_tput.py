@@ -209,12 +209,7 @@ async def throughput_case(dut, name, hdr_mode, carrier, two_iter, seed, dram_sta
              lambda: replay.check_frame_units(start, end, config, hdr_mode)),
             ("frame processing", lambda: replay.check_frames(start, end, config, hdr_mode)),
         ]
-        for unit, check in checks:
-            compared, errors = check()
-            dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-            if not compared:
-                failures.append(f"{unit}: nothing to compare")
-            failures += [f"{unit}: {error}" for error in errors[:3]]
+        failures += replay.run_checks(dut._log, checks)[0]
     assert not failures, failures
 
 
@@ -399,10 +394,5 @@ async def tput_overlap_mc2_pn945(dut):
         failures.append(f"{flagged} packets flagged and the sequence broken at packets "
                         f"{broken[:5]} after the first correct one")
     checks = [("deinterleaver", lambda: replay.check_tdi(bench.start_cycles, end))]
-    for unit, check in checks:
-        compared, errors = check()
-        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-        if not compared:
-            failures.append(f"{unit}: nothing to compare")
-        failures += [f"{unit}: {error}" for error in errors[:3]]
+    failures += replay.run_checks(dut._log, checks)[0]
     assert not failures, failures

@@ -98,16 +98,13 @@ async def ts_grid_slip(dut):
         failures.append(f"IRQ_STATUS.TS_SYNC_LOST is {int(pending)}, the model loses sync "
                         f"{model.sync_lost} times")
 
-    for unit, check in [
-            ("demapper", lambda: replay.check_demap(start, end)),
-            ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS, LDPC_OFFSET)),
-            ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
-                                                      TS_FLYWHEEL))]:
-        compared, errors = check()
-        dut._log.info(f"replay of the {unit}: {compared} compared, {len(errors)} errors")
-        if not compared:
-            failures.append(f"{unit}: nothing to compare")
-        failures += [f"{unit}: {error}" for error in errors[:3]]
+    checks = [
+        ("demapper", lambda: replay.check_demap(start, end)),
+        ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS, LDPC_OFFSET)),
+        ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
+                                                  TS_FLYWHEEL)),
+    ]
+    failures += replay.run_checks(dut._log, checks)[0]
 
     if pending:
         await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
