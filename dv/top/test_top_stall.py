@@ -3,12 +3,12 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import First, RisingEdge
 
 import counters
 import harness
 import replay
-from harness import Bench, Registers, TimedMonitor, tables, tx
+from harness import Bench, Cycles, Registers, TimedMonitor, tables, tx
 from stream import FRAME_CYCLES, LDPC_MAX_ITERS, LDPC_OFFSET, TS_FLYWHEEL, configure
 
 STALL_CYCLES = 120_000
@@ -52,16 +52,16 @@ async def axi_stall_without_loss(dut):
     failures = []
 
     while not monitor.good and not int(dut.watchdog_expired.value):
-        await ClockCycles(dut.clk, 10_000)
-    await ClockCycles(dut.clk, 100_000)
+        await Cycles(dut, 10_000)
+    await Cycles(dut, 100_000)
     before = await counters.read_all_counters(bench.apb)
     await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.watchdog_expired))
     bench.set_axi_stalls(1.0)
     stalled = int(dut.core_cycles.value)
-    await ClockCycles(dut.clk, STALL_CYCLES)
+    await Cycles(dut, STALL_CYCLES)
     bench.set_axi_stalls(0.2)
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[0])
+    await Cycles(dut, 2 * FRAME_CYCLES[0])
 
     after = await counters.read_all_counters(bench.apb)
     moved = {name: after[name] - before[name] for name in LOSS_COUNTERS

@@ -3,10 +3,9 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 import harness
-from harness import Bench, Registers, TimedMonitor, tables, tx
+from harness import Bench, Cycles, Registers, TimedMonitor, tables, tx
 from stream import FRAME_CYCLES, configure
 
 UNIT_NAMES = ("outer", "ldpc", "demap", "tdi", "eq", "xform", "hdrrm", "chest", "acq",
@@ -38,7 +37,7 @@ async def poll(bench, predicate, limit, step):
         status = await bench.apb.read(regs["DLD_REG_STATUS"])
         if predicate(status):
             return status, int(dut.core_cycles.value) - start
-        await ClockCycles(dut.clk, step)
+        await Cycles(dut, step)
     return None, status
 
 
@@ -101,7 +100,7 @@ async def stop_when(dut, seed, busy, idle=()):
         if not idle_status & regs["DLD_STATUS_TBL_OPEN_MASK"]:
             failures.append(f"idle without TBL_OPEN, STATUS {idle_status:#010x}")
 
-    await ClockCycles(dut.clk, 20_000)
+    await Cycles(dut, 20_000)
     dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
                   f"{len(monitor.after(stopped))} after the stop, {monitor.flagged} flagged")
     failures += [f"TS: {error}" for error in monitor.errors[:5]]

@@ -4,12 +4,11 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
 
 import counters
 import harness
 import replay
-from harness import Bench, Registers, TimedMonitor, ldpc_code, tables, tx
+from harness import Bench, Cycles, Registers, TimedMonitor, ldpc_code, tables, tx
 from dld_model import constellation, ctrl, outer
 from stream import FRAME_CYCLES, LDPC_MAX_ITERS, LDPC_OFFSET, TS_FLYWHEEL, configure
 
@@ -77,7 +76,7 @@ async def ts_grid_slip(dut):
     bench.arm_watchdog(int(1.5 * frames * FRAME_CYCLES[0]) + 200_000)
     await bench.play(seed)
     await bench.wait_played()
-    await ClockCycles(dut.clk, 2 * FRAME_CYCLES[0])
+    await Cycles(dut, 2 * FRAME_CYCLES[0])
 
     failures = [f"TS: {error}" for error in monitor.errors[:5]]
     irq_status = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
@@ -108,7 +107,7 @@ async def ts_grid_slip(dut):
 
     if pending:
         await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
-        await ClockCycles(dut.clk, FRAME_CYCLES[0] // 4)
+        await Cycles(dut, FRAME_CYCLES[0] // 4)
         failures += await counters.check_irq_mask(dut, bench.apb, regs, "TS_SYNC_LOST")
     if int(dut.watchdog_expired.value):
         failures.append("watchdog expired")
