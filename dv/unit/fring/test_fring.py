@@ -82,6 +82,13 @@ class Reader:
         self.expect = None
         self.served = 0
 
+    def attach(self, dut):
+        self.rd_valid = getattr(dut, f"{self.name}_fring_rd_valid")
+        self.rd_addr = getattr(dut, f"{self.name}_fring_rd_addr")
+        self.rd_ready = getattr(dut, f"fring_{self.name}_rd_ready")
+        self.rd_data_valid = getattr(dut, f"fring_{self.name}_rd_data_valid")
+        self.rd_data = getattr(dut, f"fring_{self.name}_rd_data")
+
 
 class Bench:
     def __init__(self, dut, seed):
@@ -89,6 +96,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = RingModel()
         self.readers = [Reader(self.rng, "chest", 0.5), Reader(self.rng, "hdrrm", 0.5)]
+        for r in self.readers:
+            r.attach(dut)
         self.ready_rate = 0.7
         self.release_hold = False
         self.release_delay = (0, 2000)
@@ -135,15 +144,18 @@ class Bench:
             dut.acq_ring_valid.value = int(item is not None)
             dut.acq_ring_data.value = pack_acq(*item) if item else 0
 
-            written = [a for a in self.model.mem]
+            # The model's write address only counts up from 0, so the written
+            # words are range(len(mem)) in write order. choice() draws the
+            # same address from that range as from a list of them, at no cost.
+            written = range(len(self.model.mem))
             for r in self.readers:
                 if not r.valid and written and self.rng.random() < r.rate:
                     addr = self.rng.choice(written)
                     if addr < 4096 and self.rng.random() < 0.2:
                         addr += RING_WORDS
                     r.valid, r.addr = 1, addr
-                getattr(dut, f"{r.name}_fring_rd_valid").value = r.valid
-                getattr(dut, f"{r.name}_fring_rd_addr").value = r.addr
+                r.rd_valid.value = r.valid
+                r.rd_addr.value = r.addr
 
             frame_ready = int(self.rng.random() < self.ready_rate)
             dut.fseq_fring_frame_ready.value = frame_ready
@@ -183,13 +195,13 @@ class Bench:
         assert overrun == int(self.expect_overrun), "overrun pulse differs from model"
         self.overruns += overrun
 
-        readys = [int(getattr(dut, f"fring_{r.name}_rd_ready").value) for r in self.readers]
+        readys = [int(r.rd_ready.value) for r in self.readers]
         grants = []
         for r, ready in zip(self.readers, readys):
-            dv = int(getattr(dut, f"fring_{r.name}_rd_data_valid").value)
+            dv = int(r.rd_data_valid.value)
             assert dv == int(r.expect is not None), f"{r.name} data valid"
             if dv:
-                data = int(getattr(dut, f"fring_{r.name}_rd_data").value)
+                data = int(r.rd_data.value)
                 assert data == r.expect, f"{r.name} read {data:06x}, model {r.expect:06x}"
                 r.served += 1
             r.expect = None
@@ -218,7 +230,7 @@ def checker_clean(dut):
 
 
 async def start(dut, seed):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
     bench = Bench(dut, seed)
     await bench.reset()
     return bench
