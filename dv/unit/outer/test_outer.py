@@ -10,7 +10,8 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 # The reference model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
@@ -49,13 +50,22 @@ class Harness:
         self.g = m.generator(self.field, t)
         self.received = []
         self.events = {k: 0 for k in EVT_BITS}
+        self.mode_set = Event()
         self.ready_mode = "always"
         self.rng = random.Random(11)
         self.rx_enable = 1
         self.t_field = None
         self.gen_loaded = None
-        self.cycle = 0
         self.beat_cycles = []
+
+    @property
+    def ready_mode(self):
+        return self._ready_mode
+
+    @ready_mode.setter
+    def ready_mode(self, mode):
+        self._ready_mode = mode
+        self.mode_set.set()
 
     def cfg(self):
         self.dut.cfg_rx.value = self.rx_enable << 21
@@ -65,7 +75,7 @@ class Harness:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         dut.ldpc_outer_valid.value = 0
         dut.ldpc_outer_data.value = 0
@@ -78,12 +88,9 @@ class Harness:
         await self.load_tables()
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.consumer())
-        cocotb.start_soon(self.count_cycles())
 
-    async def count_cycles(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    def cycle(self):
+        return int(get_sim_time("ps")) // 2000
 
     async def tbl(self, write, addr, data=0):
         self.dut.tbl_req.value = (1 << 47) | (write << 46) | (TBL_OUTER << 42) | (addr << 32) | data
@@ -105,27 +112,28 @@ class Harness:
     async def consumer(self):
         dut = self.dut
         while True:
-            if self.ready_mode == "always":
-                dut.ts_ready.value = 1
-                await RisingEdge(dut.clk)
-            elif self.ready_mode == "random":
+            if self.ready_mode == "random":
                 dut.ts_ready.value = int(self.rng.random() < 0.4)
                 await RisingEdge(dut.clk)
-            elif self.ready_mode == "stalled":
-                dut.ts_ready.value = 0
-                await RisingEdge(dut.clk)
-            else:
+            elif self.ready_mode == "slow":
                 dut.ts_ready.value = 1
                 await RisingEdge(dut.clk)
                 dut.ts_ready.value = 0
-                await ClockCycles(dut.clk, 119)
+                await cycles(dut.clk, 119)
+            else:
+                # A level held until the mode changes, taken at the next edge
+                dut.ts_ready.value = int(self.ready_mode == "always")
+                self.mode_set.clear()
+                await self.mode_set.wait()
+                await RisingEdge(dut.clk)
 
     async def monitor(self):
         dut = self.dut
         cur = None
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
+            # Every input is written at a rising edge, so the falling edge
+            # sees what ReadOnly after the rising edge saw, in one wake-up.
+            await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 assert not int(dut.ts_valid.value), "ts_valid in reset"
                 cur = None
@@ -163,7 +171,7 @@ class Harness:
                 accepted = int(dut.outer_ldpc_ready.value)
                 await RisingEdge(dut.clk)
                 if accepted:
-                    self.beat_cycles.append(self.cycle)
+                    self.beat_cycles.append(self.cycle())
                     break
         dut.ldpc_outer_valid.value = 0
 
@@ -171,8 +179,8 @@ class Harness:
         for _ in range(limit // 100):
             if len(self.received) >= expected:
                 break
-            await ClockCycles(self.dut.clk, 100)
-        await ClockCycles(self.dut.clk, 400)
+            await cycles(self.dut.clk, 100)
+        await cycles(self.dut.clk, 400)
 
     def model(self):
         return m.RxModel(self.field, self.g, self.t, self.poly, self.seed, self.flywheel,
@@ -182,6 +190,15 @@ class Harness:
 # ============================================================================
 # Helpers
 # ============================================================================
+async def cycles(clk, count):
+    """ClockCycles(clk, count) from the high phase, as one timer and one edge."""
+    # The clock is high from each rising edge to the falling edge 1 ns later,
+    # so a timer of one period less 1 ns lands before the last edge.
+    assert int(clk.value) == 1, "cycles() called while the clock is low"
+    await Timer(2 * count - 1, "ns")
+    await RisingEdge(clk)
+
+
 def compare(h, model, label):
     exp = model.packets
     got = h.received
@@ -382,7 +399,7 @@ async def reset_mid_traffic(dut):
     h = Harness(dut)
     await h.start()
     task = cocotb.start_soon(run_stream(h, 2, 2, seed=3))
-    await ClockCycles(dut.clk, 3000)
+    await cycles(dut.clk, 3000)
     task.cancel()
     dut.rst_n.value = 0
     dut.ldpc_outer_valid.value = 0
@@ -423,7 +440,7 @@ async def stop_discards_and_idles(dut):
     await RisingEdge(dut.clk)
     model.stop()
     for _ in range(100):
-        await ClockCycles(dut.clk, 100)
+        await cycles(dut.clk, 100)
         if int(dut.outer_ctrl_idle.value):
             break
     assert int(dut.outer_ctrl_idle.value)
@@ -442,7 +459,7 @@ async def full_fifo_drops_whole_packets(dut):
     h.ready_mode = "stalled"
     model = await run_stream(h, 2, 7, seed=19)
     assert len(model.packets) == 27
-    await ClockCycles(dut.clk, 2000)
+    await cycles(dut.clk, 2000)
     assert h.events["ts_drop"] == len(model.packets) - 24
     h.ready_mode = "always"
     await h.drain(24)
@@ -659,7 +676,7 @@ async def stop_inside_codeword(dut):
     model = h.model()
     model.codeword(cws[0])
     task = cocotb.start_soon(h.send_codeword(cws[0], 2))
-    await ClockCycles(dut.clk, 1500)
+    await cycles(dut.clk, 1500)
     h.rx_enable = 0
     h.cfg()
     await task
@@ -675,7 +692,7 @@ async def stop_inside_codeword(dut):
     await RisingEdge(dut.clk)
     dut.ldpc_outer_valid.value = 0
     for _ in range(100):
-        await ClockCycles(dut.clk, 100)
+        await cycles(dut.clk, 100)
         if int(dut.outer_ctrl_idle.value):
             break
     assert int(dut.outer_ctrl_idle.value)
