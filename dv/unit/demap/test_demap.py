@@ -8,7 +8,7 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 # The reference model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
@@ -53,7 +53,7 @@ def make_symbols(rng, count, qam, rate, frame_start_every=None, noise=300):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     # rx_enable is the top bit of cfg_rx
     dut.cfg_rx.value = 1 << (len(dut.cfg_rx) - 1)
@@ -383,9 +383,9 @@ async def report_codewords(dut, fails):
 
 
 async def count_phase_switch(dut, record):
+    await RisingEdge(dut.clk)
     while True:
-        await RisingEdge(dut.clk)
-        await ReadOnly()
+        await FallingEdge(dut.clk)
         record.append(int(dut.demap_ctrl_evt.value) & 1)
 
 
