@@ -24,7 +24,7 @@ async def reset(dut):
 @cocotb.test()
 async def random_traffic(dut):
     """Random push and pop with both sides stalling; order and count hold."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     await reset(dut)
     rng = random.Random(7)
     model = collections.deque()

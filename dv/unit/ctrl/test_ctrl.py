@@ -68,7 +68,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         for sig in ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"]:
             getattr(dut, sig).value = 0

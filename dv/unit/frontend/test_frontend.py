@@ -55,8 +55,8 @@ class Bench:
 
     async def start(self, target=TARGET, shift=AGC_SHIFT, taps=RRC_TAPS, step=0, freq=0):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
-        cocotb.start_soon(Clock(dut.adc_clk, self.adc_ps, unit="ps").start())
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps", impl="gpi").start())
+        cocotb.start_soon(Clock(dut.adc_clk, self.adc_ps, unit="ps", impl="gpi").start())
         dut.rst_n.value = 0
         dut.adc_rst_n.value = 0
         dut.adc_valid.value = 0
