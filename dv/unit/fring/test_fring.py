@@ -72,6 +72,19 @@ class FrameWriter:
         return item
 
 
+class Input:
+    """A testbench input written only when its value changes."""
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.last = None
+
+    def set(self, value):
+        if value != self.last:
+            self.handle.value = value
+            self.last = value
+
+
 class Reader:
     def __init__(self, rng, name, rate):
         self.rng = rng
@@ -83,8 +96,8 @@ class Reader:
         self.served = 0
 
     def attach(self, dut):
-        self.rd_valid = getattr(dut, f"{self.name}_fring_rd_valid")
-        self.rd_addr = getattr(dut, f"{self.name}_fring_rd_addr")
+        self.rd_valid = Input(getattr(dut, f"{self.name}_fring_rd_valid"))
+        self.rd_addr = Input(getattr(dut, f"{self.name}_fring_rd_addr"))
         self.rd_ready = getattr(dut, f"fring_{self.name}_rd_ready")
         self.rd_data_valid = getattr(dut, f"fring_{self.name}_rd_data_valid")
         self.rd_data = getattr(dut, f"fring_{self.name}_rd_data")
@@ -139,10 +152,20 @@ class Bench:
 
     async def run(self, writer, cycles):
         dut = self.dut
+        # The tests also write these ports between runs, so every run starts
+        # by writing each of them.
+        ring_valid = Input(dut.acq_ring_valid)
+        ring_data = Input(dut.acq_ring_data)
+        frame_ready_port = Input(dut.fseq_fring_frame_ready)
+        release_port = Input(dut.fseq_fring_release)
+        for r in self.readers:
+            r.rd_valid.last = r.rd_addr.last = None
+        settled = ReadOnly()
+        edge = RisingEdge(dut.clk)
         for _ in range(cycles):
             item = writer.next()
-            dut.acq_ring_valid.value = int(item is not None)
-            dut.acq_ring_data.value = pack_acq(*item) if item else 0
+            ring_valid.set(int(item is not None))
+            ring_data.set(pack_acq(*item) if item else 0)
 
             # The model's write address only counts up from 0, so the written
             # words are range(len(mem)) in write order. choice() draws the
@@ -154,19 +177,19 @@ class Bench:
                     if addr < 4096 and self.rng.random() < 0.2:
                         addr += RING_WORDS
                     r.valid, r.addr = 1, addr
-                r.rd_valid.value = r.valid
-                r.rd_addr.value = r.addr
+                r.rd_valid.set(r.valid)
+                r.rd_addr.set(r.addr)
 
             frame_ready = int(self.rng.random() < self.ready_rate)
-            dut.fseq_fring_frame_ready.value = frame_ready
+            frame_ready_port.set(frame_ready)
             release = 0
             if not self.release_hold and self.release_due and self.release_due[0] <= 0:
                 release = 1
                 self.release_due.pop(0)
             self.release_due = [d - 1 for d in self.release_due]
-            dut.fseq_fring_release.value = release
+            release_port.set(release)
 
-            await ReadOnly()
+            await settled
             self.check_outputs(item)
 
             # Model update in the order the ring resolves one cycle
@@ -180,7 +203,7 @@ class Bench:
                 self.model.announce_taken()
                 lo, hi = self.release_delay
                 self.release_due.append(self.rng.randint(lo, hi))
-            await RisingEdge(dut.clk)
+            await edge
 
     def check_outputs(self, item):
         dut = self.dut
