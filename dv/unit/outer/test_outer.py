@@ -10,7 +10,8 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import (ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer,
+                             ValueChange)
 from cocotb.utils import get_sim_time
 
 # The reference model package sits under dv/model.
@@ -130,19 +131,33 @@ class Harness:
     async def monitor(self):
         dut = self.dut
         cur = None
+        rst_n = dut.rst_n
+        evt_port = dut.outer_ctrl_evt
+        ts_valid = dut.ts_valid
+        ts_ready = dut.ts_ready
+        # Every input is written at a rising edge, so the falling edge sees
+        # what ReadOnly after the rising edge saw, in one wake-up.
+        sample = FallingEdge(dut.clk)
         while True:
-            # Every input is written at a rising edge, so the falling edge
-            # sees what ReadOnly after the rising edge saw, in one wake-up.
-            await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value):
-                assert not int(dut.ts_valid.value), "ts_valid in reset"
+            await sample
+            if not int(rst_n.value):
+                assert not int(ts_valid.value), "ts_valid in reset"
                 cur = None
                 continue
-            evt = int(dut.outer_ctrl_evt.value)
-            for name, bit in EVT_BITS.items():
-                if (evt >> bit) & 1:
-                    self.events[name] += 1
-            if int(dut.ts_valid.value) and int(dut.ts_ready.value):
+            evt = int(evt_port.value)
+            if evt:
+                for name, bit in EVT_BITS.items():
+                    if (evt >> bit) & 1:
+                        self.events[name] += 1
+            valid = int(ts_valid.value)
+            ready = int(ts_ready.value)
+            if not evt and not (valid and ready):
+                # Cycles with no event, no byte taken and no reset add nothing,
+                # so the monitor sleeps until one of these ports changes.
+                await First(ValueChange(rst_n), ValueChange(evt_port), ValueChange(ts_valid),
+                            ValueChange(ts_ready))
+                continue
+            if valid and ready:
                 data = int(dut.ts_data.value)
                 start = int(dut.ts_start.value)
                 err = int(dut.ts_error.value)
@@ -160,6 +175,9 @@ class Harness:
         dut = self.dut
         bits = [b for w in words for b in w]
         beats = [bits[i:i + 32] for i in range(0, len(bits), 32)]
+        ready = dut.outer_ldpc_ready
+        settled = ReadOnly()
+        edge = RisingEdge(dut.clk)
         for n, chunk in enumerate(beats):
             first = n == 0
             last = n == len(beats) - 1
@@ -167,9 +185,9 @@ class Harness:
                                                    rate, int(converged), int(disc and first))
             dut.ldpc_outer_valid.value = 1
             while True:
-                await ReadOnly()
-                accepted = int(dut.outer_ldpc_ready.value)
-                await RisingEdge(dut.clk)
+                await settled
+                accepted = int(ready.value)
+                await edge
                 if accepted:
                     self.beat_cycles.append(self.cycle())
                     break
