@@ -80,23 +80,42 @@ async def stream(dut, syms, rng, valid_prob=0.7, ready_prob=0.6, first_cycle=Fal
     cycles = 0
     idle_run = 0
     valid = False
+
+    # Handles and triggers taken once, and an input written only when it
+    # changes, because this loop runs every cycle
+    in_data = dut.tdi_demap_data
+    in_valid = dut.tdi_demap_valid
+    out_ready = dut.ldpc_demap_ready
+    in_ready = dut.demap_tdi_ready
+    out_valid = dut.demap_ldpc_valid
+    out_data = dut.demap_ldpc_data
+    evt = dut.demap_ctrl_evt
+    idle_port = dut.demap_ctrl_idle
+    settled = ReadOnly()
+    edge = RisingEdge(dut.clk)
+    valid_driven = None
+    ready_driven = None
     while True:
         if not valid and idx < len(syms) and (first_cycle or rng.random() < valid_prob):
             valid = True
-            dut.tdi_demap_data.value = pack_symbol(syms[idx])
+            in_data.value = pack_symbol(syms[idx])
         first_cycle = False
-        dut.tdi_demap_valid.value = int(valid)
+        if valid != valid_driven:
+            in_valid.value = int(valid)
+            valid_driven = valid
         ready = int(rng.random() < ready_prob)
-        dut.ldpc_demap_ready.value = ready
-        await ReadOnly()
-        if valid and int(dut.demap_tdi_ready.value):
+        if ready != ready_driven:
+            out_ready.value = ready
+            ready_driven = ready
+        await settled
+        if valid and int(in_ready.value):
             valid = False
             idx += 1
-        if int(dut.demap_ldpc_valid.value) and ready:
-            beats.append(unpack_beat(int(dut.demap_ldpc_data.value)))
-        dropped += (int(dut.demap_ctrl_evt.value) >> 1) & 1
-        idle = int(dut.demap_ctrl_idle.value)
-        await RisingEdge(dut.clk)
+        if ready and int(out_valid.value):
+            beats.append(unpack_beat(int(out_data.value)))
+        dropped += (int(evt.value) >> 1) & 1
+        idle = int(idle_port.value)
+        await edge
         cycles += 1
         assert cycles < watchdog, "demapper did not drain"
         idle_run = idle_run + 1 if (idle and idx == len(syms) and not valid) else 0
