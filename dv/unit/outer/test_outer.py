@@ -186,11 +186,14 @@ class Harness:
             dut.ldpc_outer_valid.value = 1
             while True:
                 await settled
-                accepted = int(ready.value)
+                if not int(ready.value):
+                    # The offered beat stays put, so ready can rise only after
+                    # an edge, and the driver waits for it instead of polling.
+                    await ValueChange(ready)
+                    continue
                 await edge
-                if accepted:
-                    self.beat_cycles.append(self.cycle())
-                    break
+                self.beat_cycles.append(self.cycle())
+                break
         dut.ldpc_outer_valid.value = 0
 
     async def drain(self, expected, limit=200000):
