@@ -40,8 +40,11 @@ class ChestHarness:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        # The first rising edge comes half a period after reset is asserted,
+        # because the bound checker would otherwise sample the random state
+        # before reset at an edge of time zero
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start(start_high=False))
         dut.cfg_rx.value = fr.cfg_rx(1)
         dut.cfg_chest.value = (64 << 5) | (2 << 1) | 1
         dut.tbl_req.value = 0
@@ -70,62 +73,88 @@ class ChestHarness:
 
     async def run(self):
         dut = self.dut
+        clk = dut.clk
+        rst_n = dut.rst_n
+        ring_rd_valid = dut.chest_fring_rd_valid
+        ring_rd_addr = dut.chest_fring_rd_addr
+        tap_valid = dut.chest_hdrrm_tap_valid
+        tap_data = dut.chest_hdrrm_tap
+        load_valid = dut.chest_xf_load_valid
+        load_data = dut.chest_xf_load_data
+        win_ready = dut.chest_hdrrm_win_ready
+        fseq_done = dut.chest_fseq_done
+        ctrl_evt = dut.chest_ctrl_evt
+
+        # Inputs are written only when their value changes, because every
+        # write costs a call into the simulator and most hold for many cycles
+        inputs = {name: getattr(dut, name) for name in (
+            "fring_chest_rd_ready", "hdrrm_chest_tap_ready", "xf_chest_load_ready", "cfg_rx",
+            "fring_chest_rd_data_valid", "fring_chest_rd_data", "hdrrm_chest_win_valid",
+            "hdrrm_chest_win_data", "tbl_req", "fseq_chest_step_valid", "fseq_chest_step",
+            "fseq_chest_frame")}
+        driven = {}
+
+        def drive(name, value):
+            if driven.get(name) != value:
+                driven[name] = value
+                inputs[name].value = value
+
         while True:
             # Drive this cycle's inputs
             ring_ready = self.rng.random() < self.ring_ready_p
             tap_ready = self.rng.random() < self.tap_ready_p
             load_ready = self.rng.random() < self.load_ready_p
-            dut.fring_chest_rd_ready.value = int(ring_ready)
-            dut.hdrrm_chest_tap_ready.value = int(tap_ready)
-            dut.xf_chest_load_ready.value = int(load_ready)
+            drive("fring_chest_rd_ready", int(ring_ready))
+            drive("hdrrm_chest_tap_ready", int(tap_ready))
+            drive("xf_chest_load_ready", int(load_ready))
             # The iteration count comes with the frame, and the bus holds the
             # other one to show that it is not read
-            dut.cfg_rx.value = fr.cfg_rx(self.enable) | ((1 - self.two_iter) << fr.CFG_TWO_ITER_BIT)
+            drive("cfg_rx", fr.cfg_rx(self.enable) | ((1 - self.two_iter) << fr.CFG_TWO_ITER_BIT))
             if self.pending and self.pending[0][0] <= self.cycle:
                 _, addr = self.pending.popleft()
-                dut.fring_chest_rd_data_valid.value = 1
-                dut.fring_chest_rd_data.value = fr.cplx12(self.ring_re[addr], self.ring_im[addr])
+                drive("fring_chest_rd_data_valid", 1)
+                drive("fring_chest_rd_data", fr.cplx12(self.ring_re[addr], self.ring_im[addr]))
             else:
-                dut.fring_chest_rd_data_valid.value = 0
+                drive("fring_chest_rd_data_valid", 0)
             if self.win_offered is None and self.win_queue and self.rng.random() < 0.8:
                 self.win_offered = self.win_queue.popleft()
-            dut.hdrrm_chest_win_valid.value = int(self.win_offered is not None)
-            dut.hdrrm_chest_win_data.value = self.win_offered or 0
+            drive("hdrrm_chest_win_valid", int(self.win_offered is not None))
+            drive("hdrrm_chest_win_data", self.win_offered or 0)
             if self.tbl_queue:
-                dut.tbl_req.value = self.tbl_queue.popleft()
+                drive("tbl_req", self.tbl_queue.popleft())
             else:
-                dut.tbl_req.value = 0
+                drive("tbl_req", 0)
             if self.step_request is not None:
                 step, frame_word = self.step_request
                 self.step_request = None
-                dut.fseq_chest_step_valid.value = 1
-                dut.fseq_chest_step.value = step
-                dut.fseq_chest_frame.value = frame_word | (self.two_iter << fr.FRAME_TWO_ITER_BIT)
+                drive("fseq_chest_step_valid", 1)
+                drive("fseq_chest_step", step)
+                drive("fseq_chest_frame", frame_word | (self.two_iter << fr.FRAME_TWO_ITER_BIT))
             else:
-                dut.fseq_chest_step_valid.value = 0
+                drive("fseq_chest_step_valid", 0)
 
             await ReadOnly()
-            if int(dut.rst_n.value):
-                if int(dut.chest_fring_rd_valid.value) and ring_ready:
+            if int(rst_n.value):
+                if ring_ready and int(ring_rd_valid.value):
                     latency = self.rng.randint(1, 6)
                     due = max(self.cycle + latency, self.last_due + 1)
                     self.last_due = due
-                    self.pending.append((due, int(dut.chest_fring_rd_addr.value)))
-                if int(dut.chest_hdrrm_tap_valid.value) and tap_ready:
-                    tap = fr.tap_fields(int(dut.chest_hdrrm_tap.value))
+                    self.pending.append((due, int(ring_rd_addr.value)))
+                if tap_ready and int(tap_valid.value):
+                    tap = fr.tap_fields(int(tap_data.value))
                     self.taps.append(tap)
                     if tap["last"]:
                         self.tap_lists.append(self.taps)
                         self.taps = []
-                if int(dut.chest_xf_load_valid.value) and load_ready:
-                    self.loads.append(fr.load_fields(int(dut.chest_xf_load_data.value)))
-                if self.win_offered is not None and int(dut.chest_hdrrm_win_ready.value):
+                if load_ready and int(load_valid.value):
+                    self.loads.append(fr.load_fields(int(load_data.value)))
+                if self.win_offered is not None and int(win_ready.value):
                     self.win_offered = None
-                if int(dut.chest_fseq_done.value):
+                if int(fseq_done.value):
                     self.done_count += 1
-                if int(dut.chest_ctrl_evt.value):
+                if int(ctrl_evt.value):
                     self.overflow_count += 1
-            await RisingEdge(dut.clk)
+            await RisingEdge(clk)
             self.cycle += 1
 
     async def load_header(self, mode):

@@ -73,6 +73,20 @@ def check_noise(h, tolerance=0.3):
 
 
 @cocotb.test()
+async def random_state_before_reset(dut):
+    """Registers hold random values before the first reset. The test reads
+    them at time zero without waiting, so the next test also starts there."""
+    names = ("state", "frame", "mag_value", "mag_sum", "tap_count", "snr_db_q8")
+    handles = {name: getattr(dut, name) for name in names}
+    values = {name: int(handle.value) for name, handle in handles.items()}
+    dut._log.info(f"before reset: {values}")
+
+    # A zero or all-ones fill is a fixed start, not a random one
+    fixed = [values[name] in (0, (1 << len(handle)) - 1) for name, handle in handles.items()]
+    assert not all(fixed), f"every register is zero or all ones before reset: {values}"
+
+
+@cocotb.test()
 async def one_path_pn420(dut):
     """One path at PN420: one tap, no ghost at lag 255, noise within 30 %."""
     h = ChestHarness(dut, seed=11)
