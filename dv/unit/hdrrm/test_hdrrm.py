@@ -76,8 +76,11 @@ class HdrrmHarness:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        # The first rising edge comes half a period after reset is asserted,
+        # because the bound checker would otherwise sample the random state
+        # before reset at an edge of time zero
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start(start_high=False))
         for name in ("tbl_req", "fseq_hdrrm_step_valid", "fseq_hdrrm_step", "fseq_hdrrm_frame",
                      "fring_hdrrm_rd_ready", "fring_hdrrm_rd_data_valid", "fring_hdrrm_rd_data",
                      "chest_hdrrm_tap_valid", "chest_hdrrm_tap", "chest_hdrrm_win_ready",
@@ -90,59 +93,74 @@ class HdrrmHarness:
 
     async def run(self):
         dut = self.dut
+
+        # Inputs are written only when their value changes, because every
+        # write costs a call into the simulator and most hold for many cycles
+        inputs = {name: getattr(dut, name) for name in (
+            "fring_hdrrm_rd_ready", "xf_hdrrm_load_ready", "cfg_rx", "fring_hdrrm_rd_data_valid",
+            "fring_hdrrm_rd_data", "chest_hdrrm_tap_valid", "chest_hdrrm_tap",
+            "chest_hdrrm_win_ready", "xf_hdrrm_result_exp", "xf_hdrrm_rd_data", "tbl_req",
+            "chest_hdrrm_phase", "fseq_hdrrm_step_valid", "fseq_hdrrm_step", "fseq_hdrrm_frame")}
+        driven = {}
+
+        def drive(name, value):
+            if driven.get(name) != value:
+                driven[name] = value
+                inputs[name].value = value
+
         tap_offered = None
         while True:
             ring_ready = self.rng.random() < self.ring_ready_p
             load_ready = self.rng.random() < self.load_ready_p
-            dut.fring_hdrrm_rd_ready.value = int(ring_ready)
-            dut.xf_hdrrm_load_ready.value = int(load_ready)
-            dut.cfg_rx.value = fr.cfg_rx(self.enable)
+            drive("fring_hdrrm_rd_ready", int(ring_ready))
+            drive("xf_hdrrm_load_ready", int(load_ready))
+            drive("cfg_rx", fr.cfg_rx(self.enable))
             if self.pending and self.pending[0][0] <= self.cycle:
                 _, addr = self.pending.popleft()
-                dut.fring_hdrrm_rd_data_valid.value = 1
-                dut.fring_hdrrm_rd_data.value = fr.cplx12(self.frame.ring_re[addr],
-                                                          self.frame.ring_im[addr])
+                drive("fring_hdrrm_rd_data_valid", 1)
+                drive("fring_hdrrm_rd_data", fr.cplx12(self.frame.ring_re[addr],
+                                                       self.frame.ring_im[addr]))
             else:
-                dut.fring_hdrrm_rd_data_valid.value = 0
+                drive("fring_hdrrm_rd_data_valid", 0)
             if tap_offered is None and self.tap_queue and self.rng.random() < 0.7:
                 tap_offered = self.tap_queue.popleft()
-            dut.chest_hdrrm_tap_valid.value = int(tap_offered is not None)
-            dut.chest_hdrrm_tap.value = tap_offered or 0
+            drive("chest_hdrrm_tap_valid", int(tap_offered is not None))
+            drive("chest_hdrrm_tap", tap_offered or 0)
             win_ready = self.rng.random() < self.win_ready_p
-            dut.chest_hdrrm_win_ready.value = int(win_ready)
-            dut.xf_hdrrm_result_exp.value = self.engine_exp & 0x3F
+            drive("chest_hdrrm_win_ready", int(win_ready))
+            drive("xf_hdrrm_result_exp", self.engine_exp & 0x3F)
             if self.engine_reads and self.engine_reads[0][0] == self.cycle:
                 _, addr = self.engine_reads.popleft()
                 re, im = self.engine_words[addr]
-                dut.xf_hdrrm_rd_data.value = (fr.s(re, 16) << 16) | fr.s(im, 16)
+                drive("xf_hdrrm_rd_data", (fr.s(re, 16) << 16) | fr.s(im, 16))
             else:
-                dut.xf_hdrrm_rd_data.value = self.rng.getrandbits(32)
-            dut.tbl_req.value = self.tbl_queue.popleft() if self.tbl_queue else 0
-            dut.chest_hdrrm_phase.value = (fr.s(self.phase[0], 12) << 12) | fr.s(self.phase[1], 12)
+                drive("xf_hdrrm_rd_data", self.rng.getrandbits(32))
+            drive("tbl_req", self.tbl_queue.popleft() if self.tbl_queue else 0)
+            drive("chest_hdrrm_phase", (fr.s(self.phase[0], 12) << 12) | fr.s(self.phase[1], 12))
             if self.step_request is not None:
-                dut.fseq_hdrrm_step_valid.value = 1
-                dut.fseq_hdrrm_step.value = self.step_code
-                dut.fseq_hdrrm_frame.value = self.step_request
+                drive("fseq_hdrrm_step_valid", 1)
+                drive("fseq_hdrrm_step", self.step_code)
+                drive("fseq_hdrrm_frame", self.step_request)
                 self.step_request = None
             else:
-                dut.fseq_hdrrm_step_valid.value = 0
+                drive("fseq_hdrrm_step_valid", 0)
 
             await ReadOnly()
             if int(dut.rst_n.value):
-                if int(dut.hdrrm_fring_rd_valid.value) and ring_ready:
+                if ring_ready and int(dut.hdrrm_fring_rd_valid.value):
                     due = max(self.cycle + self.rng.randint(1, 6), self.last_due + 1)
                     self.last_due = due
                     self.pending.append((due, int(dut.hdrrm_fring_rd_addr.value)))
                 if tap_offered is not None and int(dut.hdrrm_chest_tap_ready.value):
                     tap_offered = None
-                if int(dut.hdrrm_xf_load_valid.value) and load_ready:
+                if load_ready and int(dut.hdrrm_xf_load_valid.value):
                     self.loads.append(fr.load_fields(int(dut.hdrrm_xf_load_data.value)))
                     self.load_exps.append(fr.signed(int(dut.hdrrm_xf_load_exp.value), 6))
                 if int(dut.hdrrm_xf_rd_en.value):
                     addr = int(dut.hdrrm_xf_rd_addr.value)
                     assert addr < fr.BODY_LEN, f"engine read at {addr}"
                     self.engine_reads.append((self.cycle + XF_RD_LAT, addr))
-                if int(dut.hdrrm_chest_win_valid.value) and win_ready:
+                if win_ready and int(dut.hdrrm_chest_win_valid.value):
                     value = int(dut.hdrrm_chest_win_data.value)
                     self.windows.append((fr.signed(value >> 16, 16), fr.signed(value, 16)))
                 if int(dut.hdrrm_fseq_done.value):
@@ -202,6 +220,20 @@ def check_cyclic(loads, frame, tolerance):
 # ============================================================================
 # Tests
 # ============================================================================
+@cocotb.test()
+async def random_state_before_reset(dut):
+    """Registers hold random values before the first reset. The test reads
+    them at time zero without waiting, so the next test also starts there."""
+    names = ("state", "frame", "tap_wr_idx", "tap_total", "echo_loaded_group", "common_phase")
+    handles = {name: getattr(dut, name) for name in names}
+    values = {name: int(handle.value) for name, handle in handles.items()}
+    dut._log.info(f"before reset: {values}")
+
+    # A zero or all-ones fill is a fixed start, not a random one
+    fixed = [values[name] in (0, (1 << len(handle)) - 1) for name, handle in handles.items()]
+    assert not all(fixed), f"every register is zero or all ones before reset: {values}"
+
+
 @cocotb.test()
 async def echo_clamp_full_scale(dut):
     """128 taps near full scale drive the echo sums past both clamps at
