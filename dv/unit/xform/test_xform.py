@@ -9,7 +9,8 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
 from dld_model import xform  # noqa: E402
@@ -58,17 +59,18 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.cycle = 0
+        self.clock_start = 0
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self._count())
+        self.clock_start = get_sim_time("ns")
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns", impl="gpi").start())
         await self.reset()
 
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    @property
+    def cycle(self):
+        """Rising edges since the clock started, from the simulation time,
+        so that no coroutine wakes at every edge to count them."""
+        return int(get_sim_time("ns") - self.clock_start) // 2
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -118,6 +120,15 @@ class Bench:
 
     async def wait_done(self, limit=60000):
         dut = self.dut
+
+        # Sleep until the done pulse instead of sampling every edge
+        if not int(dut.job_done.value):
+            try:
+                await with_timeout(RisingEdge(dut.job_done), 2 * limit, "ns")
+            except cocotb.triggers.SimTimeoutError:
+                raise AssertionError("job did not finish within the cycle watchdog") from None
+            await ReadOnly()
+            return self.cycle
         for _ in range(limit):
             await RisingEdge(dut.clk)
             await ReadOnly()
