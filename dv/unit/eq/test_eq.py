@@ -148,7 +148,7 @@ class Scenario:
 # Bus helpers
 # ----------------------------------------------------------------------------
 async def start(dut, cfg_rx, thresh=0):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     dut.cfg_rx.value = cfg_rx
     dut.cfg_eq.value = thresh
@@ -227,20 +227,35 @@ async def run_step(dut, step, frame_num=0, lost=False, ready_prob=1.0, rng=None,
     out = []
     events = {"si_ok": 0, "si_fail": 0, "frame_done": 0}
     cycles = 0
+    clk = dut.clk
+    tdi_ready = dut.tdi_fdi_ready
+    tdi_valid = dut.fdi_tdi_valid
+    tdi_data = dut.fdi_tdi_data
+    xf_rd_en = dut.fdi_xf_rd_en
+    xf_rd_addr = dut.fdi_xf_rd_addr
+    ctrl_evt = dut.eq_ctrl_evt
+    fseq_done = dut.eq_fseq_done
+
+    # The ready line is written only when it changes, to save a call into
+    # the simulator on most cycles
+    shown = None
     while True:
         ready = int(rng.random() < ready_prob)
-        dut.tdi_fdi_ready.value = ready
+        if ready != shown:
+            tdi_ready.value = ready
+            shown = ready
         await ReadOnly()
-        if int(dut.fdi_tdi_valid.value) and ready:
-            out.append(unpack_tdi(int(dut.fdi_tdi_data.value)))
-        if reads is not None and int(dut.fdi_xf_rd_en.value):
-            reads.append(int(dut.fdi_xf_rd_addr.value))
-        evt = int(dut.eq_ctrl_evt.value)
-        events["si_fail"] += (evt >> 2) & 1
-        events["si_ok"] += (evt >> 1) & 1
-        events["frame_done"] += evt & 1
-        done = int(dut.eq_fseq_done.value)
-        await RisingEdge(dut.clk)
+        if ready and int(tdi_valid.value):
+            out.append(unpack_tdi(int(tdi_data.value)))
+        if reads is not None and int(xf_rd_en.value):
+            reads.append(int(xf_rd_addr.value))
+        evt = int(ctrl_evt.value)
+        if evt:
+            events["si_fail"] += (evt >> 2) & 1
+            events["si_ok"] += (evt >> 1) & 1
+            events["frame_done"] += evt & 1
+        done = int(fseq_done.value)
+        await RisingEdge(clk)
         cycles += 1
         if done or (abort_after is not None and cycles >= abort_after):
             break
