@@ -7,7 +7,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 
 import dtmb_frame as fr
 
@@ -30,6 +30,9 @@ class ChestHarness:
         self.tap_lists = []
         self.loads = []
         self.done_count = 0
+        self.done_seen = Event()
+        self.step_resumed = Event()
+        self.step_waiting = False
         self.overflow_count = 0
         self.enable = 1
         self.step_request = None
@@ -133,6 +136,7 @@ class ChestHarness:
             else:
                 drive("fseq_chest_step_valid", 0)
 
+            done_now = False
             await ReadOnly()
             if int(rst_n.value):
                 if ring_ready and int(ring_rd_valid.value):
@@ -152,9 +156,17 @@ class ChestHarness:
                     self.win_offered = None
                 if int(fseq_done.value):
                     self.done_count += 1
+                    done_now = True
                 if int(ctrl_evt.value):
                     self.overflow_count += 1
             await RisingEdge(clk)
+
+            # A waiting step and the test code after it run at this edge ahead
+            # of the next draws, as they did when the step sampled every edge
+            if done_now and self.step_waiting:
+                self.step_resumed.clear()
+                self.done_seen.set()
+                await self.step_resumed.wait()
             self.cycle += 1
 
     async def load_header(self, mode):
@@ -166,16 +178,22 @@ class ChestHarness:
 
     async def step(self, step, frame, frame_num=1, timeout=400_000):
         """Issue one step and wait for its done pulse."""
-        before = self.done_count
         start = self.cycle
         word = fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
         self.step_request = (step, word)
-        for _ in range(timeout):
-            await RisingEdge(self.dut.clk)
-            if self.done_count > before:
-                self.dut._log.info(f"step {step} at mode {frame.mode}: {self.cycle - start} cycles")
-                return self.cycle - start
-        raise AssertionError(f"step {step} gave no done within {timeout} cycles")
+
+        # Sleep until the edge after the done pulse, where sampling every edge
+        # returned
+        self.done_seen.clear()
+        self.step_waiting = True
+        try:
+            await with_timeout(self.done_seen.wait(), 2 * timeout, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"step {step} gave no done within {timeout} cycles") from None
+        self.step_waiting = False
+        self.step_resumed.set()
+        self.dut._log.info(f"step {step} at mode {frame.mode}: {self.cycle - start} cycles")
+        return self.cycle - start
 
     def check_checker(self):
         failures = int(self.dut.u_chest_checker.failures.value)

@@ -10,7 +10,7 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 
 from unit.chest import dtmb_frame as fr
 
@@ -60,6 +60,9 @@ class HdrrmHarness:
         self.last_due = 0
         self.loads = []
         self.done_count = 0
+        self.done_seen = Event()
+        self.step_resumed = Event()
+        self.step_waiting = False
         self.tap_queue = collections.deque()
         self.tbl_queue = collections.deque()
         self.step_request = None
@@ -145,6 +148,7 @@ class HdrrmHarness:
             else:
                 drive("fseq_hdrrm_step_valid", 0)
 
+            done_now = False
             await ReadOnly()
             if int(dut.rst_n.value):
                 if ring_ready and int(dut.hdrrm_fring_rd_valid.value):
@@ -165,7 +169,15 @@ class HdrrmHarness:
                     self.windows.append((fr.signed(value >> 16, 16), fr.signed(value, 16)))
                 if int(dut.hdrrm_fseq_done.value):
                     self.done_count += 1
+                    done_now = True
             await RisingEdge(dut.clk)
+
+            # A waiting step and the test code after it run at this edge ahead
+            # of the next draws, as they did when the step sampled every edge
+            if done_now and self.step_waiting:
+                self.step_resumed.clear()
+                self.done_seen.set()
+                await self.step_resumed.wait()
             self.cycle += 1
 
     async def load_header(self, mode):
@@ -184,18 +196,23 @@ class HdrrmHarness:
 
     async def step(self, code, frame, frame_num, timeout=200_000):
         self.frame = frame
-        before = self.done_count
         self.loads = []
         self.load_exps = []
         self.windows = []
         self.step_code = code
         self.step_request = (fr.ring_frame(frame.hdr_base, frame.next_base, frame.mode, frame_num)
                              | (self.two_iter << fr.FRAME_TWO_ITER_BIT))
-        for _ in range(timeout):
-            await RisingEdge(self.dut.clk)
-            if self.done_count > before:
-                return
-        raise AssertionError(f"no done for step {code}")
+
+        # Sleep until the edge after the done pulse, where sampling every edge
+        # returned
+        self.done_seen.clear()
+        self.step_waiting = True
+        try:
+            await with_timeout(self.done_seen.wait(), 2 * timeout, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"no done for step {code}") from None
+        self.step_waiting = False
+        self.step_resumed.set()
 
 
 def check_checker(dut):
