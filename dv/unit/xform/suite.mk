@@ -1,6 +1,6 @@
 $(eval $(call sim_image,xform,dv/unit/xform/files.f,dld_xf_engine,))
 
-SUITES         += xform
+SUITES        += xform
 xform_TOP     := dld_xf_engine
 xform_IMAGE   := xform
 xform_FILES   := dv/unit/xform/files.f
