@@ -12,8 +12,10 @@ without failing CI.
 Failing tests
 =============
 
-No test of make test, make long-streams or make small-decode is known to
-fail on the current design. A test that fails is listed here with its
+No test of make test, make lock, make soak, make long-streams or make
+throughput is known to fail on the current design. make small-decode was
+last run, and passed, on an earlier design. The cases of make mer that miss
+their bound are listed under missed targets. A test that fails is listed here with its
 reason and in dv/known_failures.txt, which make test reads.
 
 Missed targets
@@ -64,19 +66,16 @@ listed in the table below.
        synthesis document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
-       in dB. Within 0.5 dB: mer_awgn 24.27 against 24.58,
-       mer_two_path 21.91 against 22.10, mer_dense 16.51 against
-       16.68, mer_dense_sc 15.90 against 15.03, mer_echo_0db_40us
-       12.95 against 13.44, mer_echo_0db_40us_sc 13.12 against
-       13.47, mer_doppler_20hz_sc 22.32 against 22.65. Short by
-       more: mer_awgn_sc 23.96 against 24.61, mer_two_path_sc 21.52
-       against 22.08, mer_echo_pn420 10.91 against 13.80,
-       mer_echo_pn420_sc 12.75 against 13.89, mer_long_pn945 15.50
-       against 16.61, mer_long_pn945_sc 8.04 against 17.52,
-       mer_doppler_20hz 20.53 against 22.70. The two cases of the PN420
-       echo, the long PN945 echo in multi-carrier and mer_echo_0db_40us come
-       from their own make test-mer_CASE runs on the first-path fraction of
-       5/8, and the other figures from the make mer run before it.
+       in dB, all fourteen cases from one run on the current design.
+       Within 0.5 dB: mer_awgn 24.40 against 24.58, mer_awgn_sc 24.37
+       against 24.61, mer_two_path 21.99 against 22.10, mer_two_path_sc
+       21.81 against 22.08, mer_dense 16.51 against 16.68, mer_dense_sc
+       15.90 against 15.03, mer_echo_0db_40us 12.95 against 13.44,
+       mer_echo_0db_40us_sc 13.12 against 13.47, mer_doppler_20hz_sc
+       22.32 against 22.65. Short by more: mer_echo_pn420 10.91 against
+       13.80, mer_echo_pn420_sc 12.75 against 13.89, mer_long_pn945 15.50
+       against 16.61, mer_long_pn945_sc 12.14 against 17.52,
+       mer_doppler_20hz 22.10 against 22.70.
      - The floating-point chain is now the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -128,12 +127,15 @@ listed in the table below.
        medium step here and two frames after the alias step on the PN420
        echo, and the frames delivered before it carry the residual of the
        medium stage. Letting the fine loop start earlier was not tried. On
-       the long echo the loss of frame 10 (1.6 dB) was
-       not traced, nor were the single carrier's losses on AWGN, two-path
-       and the long echo (about 7 dB in every frame after the first) or the
-       2.0 to 2.4 dB of every frame of the multi-carrier Doppler case, whose
-       single-carrier case meets the requirement. On mer_dense_sc the
-       floating-point chain itself missed the weak path in one frame, so
+       the long echo the loss of frame 10 (1.6 dB) was not traced. In
+       single carrier the long echo loses most in sent frames 6 and 7
+       (-5.55 and 10.83 dB against 17.61 and 17.76) and 1.9 dB in frame 11,
+       and the multi-carrier Doppler case loses 2.0 dB in sent frames 4 and
+       5 while frames 6 to 8 lie above the floating-point chain. Neither was
+       traced, and both would fit frames delivered before the fine loop's
+       first update (reasoned, not measured). Single-carrier AWGN and
+       two-path, which fell short in the run before the burst-hold fix, now
+       pass. On mer_dense_sc the floating-point chain itself missed the weak path in one frame, so
        that bound is low.
 
    * - Coverage step within the CI-time budget
@@ -495,13 +497,12 @@ rows above. make gate-reset passes, with every control output known in
 every checked cycle. The protocol model of the deinterleaver's DRAM traffic
 (make model, outside CI) passes. Its cycle-by-cycle pipeline model is not
 written. make lock, make mer, make soak, make throughput, make long-streams
-and make small-decode run outside CI. make lock, make soak and make
-throughput passed on the design before the burst-hold fix (DR-35), the
-first-path fraction of 5/8 (DR-38), the stop rule (DR-37) and the timing
-pass, and were not run again after them. make mer was run whole before the
-burst-hold fix and the first-path fraction, and only its PN420 echo, 0 dB
-echo at PN945 and long-echo cases were run again after them. Every case of
-make long-streams was run on its own and passed, and after the stop rule its
-two stop cases were run again and pass, while ts_grid_slip and
-axi_stall_without_loss were not. make small-decode passed before the frame
-ring's banked writes and was not run again.
+and make small-decode run outside CI. make lock, make soak, make
+long-streams, make throughput and make mer were run again, one after the
+other, on the current design, which carries the burst-hold fix (DR-35), the
+stop rule (DR-37), the first-path fraction of 5/8 (DR-38), the fine carrier
+loop's skip (DR-40) and the timing pass. make lock, make soak, make
+long-streams and make throughput passed in every case, and make mer passed
+9 of its 14 cases, the other five being the MER row above. make
+small-decode passed before the frame ring's banked writes and was not run
+again, because it takes several hours of a shared machine.
