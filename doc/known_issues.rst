@@ -131,9 +131,15 @@ listed in the table below.
        single carrier the long echo loses most in sent frames 6 and 7
        (-5.55 and 10.83 dB against 17.61 and 17.76) and 1.9 dB in frame 11,
        and the multi-carrier Doppler case loses 2.0 dB in sent frames 4 and
-       5 while frames 6 to 8 lie above the floating-point chain. Neither was
-       traced, and both would fit frames delivered before the fine loop's
-       first update (reasoned, not measured). Single-carrier AWGN and
+       5 while frames 6 to 8 lie above the floating-point chain. In both runs
+       the bodies of those two frames were received before or across the
+       fine loop's first update (cycle 2,064,991 for the Doppler case,
+       3,104,547 for the long echo), with the NCO at the medium stage's
+       value of -28 (about -25 Hz, against 6 to 11 after the update) and
+       -116 (about -105 Hz, against -2 to 21), as the loop steering records
+       of make mer show. The single-carrier Doppler run, whose medium stage
+       left +3, loses nothing in those frames. How the residual costs this
+       much in these frames was not traced. Single-carrier AWGN and
        two-path, which fell short in the run before the burst-hold fix, now
        pass. On mer_dense_sc the floating-point chain itself missed the weak path in one frame, so
        that bound is low.
