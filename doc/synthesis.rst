@@ -156,58 +156,59 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 73,730
-     - 68,846
+     - 73,708
+     - 68,896
      -
      - make synth
    * - small / large area
      -
-     - 0.934
+     - 0.935
      - at most 0.75
      - make synth
    * - cells
-     - 498,468
-     - 464,647
+     - 498,474
+     - 465,128
      -
      - make synth
    * - flops
-     - 103,117
-     - 95,442
+     - 103,118
+     - 95,448
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -15.6
-     - -95.4
+     - -2.1
+     - -164.9
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,739.4
-     - 25,703.6
+     - 25,730.7
+     - 25,669.4
      - 0
      - make synth
    * - total negative slack (ps)
-     - -55.5
-     - -2,592.2
+     - -2.1
+     - -6,274.9
      - 0
      - make synth
    * - failing endpoints
-     - 6
-     - 36
+     - 1
+     - 67
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 50.0
-     - 61.0
+     - 28.0
+     - 12.0
      -
      - make synth
 
-These figures come from the last make synth, run on the design before the
-stop rule and the first-path fraction of 5/8 were merged. The per-unit table
-below and the macro counts of section 4.3 come from the run before it, with
-the channel estimator, header removal and acquisition not yet pipelined.
+These figures, the per-unit table below and the macro counts of section 4.3
+come from one run of make synth on the current design, with the stop rule,
+the first-path fraction of 5/8 and the fine carrier loop's skip. The run
+before, on the design without them, gave 73,730 and 68,846 um2, -15.6 and
+-95.4 ps, and 6 and 36 failing endpoints.
 
-The small build misses the area target by 13,549 um2, which is
-18.4% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,615 um2, which is
+18.5% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -225,106 +226,106 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,180
-     - 5,182
-     - 1.001
-     - 7.1%
+     - 5,156
+     - 5,187
+     - 1.006
+     - 7.0%
      - 7,066
      - 7,066
      - 0
      - 0
    * - u_acq
-     - 11,936
-     - 11,929
-     - 0.999
-     - 16.3%
-     - 18,664
-     - 18,664
+     - 12,185
+     - 12,159
+     - 0.998
+     - 16.5%
+     - 19,131
+     - 19,131
      - 4
      - 4
    * - u_fring
-     - 459
-     - 435
-     - 0.947
-     - 0.6%
-     - 315
-     - 275
+     - 482
+     - 453
+     - 0.939
+     - 0.7%
+     - 415
+     - 375
      - 36
      - 36
    * - u_chest
-     - 7,917
-     - 7,935
-     - 1.002
-     - 10.8%
-     - 8,929
-     - 8,929
+     - 8,039
+     - 8,068
+     - 1.004
+     - 10.9%
+     - 9,097
+     - 9,097
      - 22
      - 22
    * - u_hdrrm
-     - 6,193
-     - 6,203
-     - 1.002
-     - 8.5%
-     - 6,042
-     - 6,042
+     - 6,214
+     - 6,186
+     - 0.995
+     - 8.4%
+     - 6,131
+     - 6,131
      - 15
      - 15
    * - u_xform
-     - 10,939
-     - 10,942
-     - 1.000
+     - 10,952
+     - 10,936
+     - 0.999
      - 14.9%
      - 16,746
      - 16,679
      - 16
      - 16
    * - u_eq
-     - 7,983
-     - 7,794
-     - 0.976
+     - 8,005
+     - 7,804
+     - 0.975
      - 10.9%
      - 12,572
-     - 12,406
+     - 12,408
      - 12
      - 12
    * - u_fdi
-     - 235
-     - 227
-     - 0.968
+     - 236
+     - 228
+     - 0.962
      - 0.3%
      - 288
      - 275
      - 12
      - 12
    * - u_tdi
-     - 4,841
-     - 4,385
-     - 0.906
+     - 4,865
+     - 4,380
+     - 0.900
      - 6.6%
-     - 6,386
-     - 5,852
+     - 6,387
+     - 5,853
      - 28
      - 28
    * - u_demap
-     - 4,666
-     - 590
+     - 4,664
+     - 587
      - 0.126
-     - 6.4%
-     - 7,735
+     - 6.3%
+     - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
-     - 9,925
-     - 9,926
-     - 1.000
-     - 13.6%
+     - 9,942
+     - 9,950
+     - 1.001
+     - 13.5%
      - 12,701
      - 12,701
      - 66
      - 66
    * - u_outer
-     - 2,334
+     - 2,335
      - 2,337
      - 1.001
      - 3.2%
@@ -333,9 +334,9 @@ wrappers of up to 4,096 bits.
      - 5
      - 5
    * - u_ctrl
-     - 616
-     - 607
-     - 0.985
+     - 614
+     - 603
+     - 0.983
      - 0.8%
      - 799
      - 804
@@ -344,19 +345,19 @@ wrappers of up to 4,096 bits.
    * - dld_top (glue)
      - 20
      - 19
-     - 0.951
+     - 0.946
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 73,244
-     - 68,510
+     - 73,708
+     - 68,896
      - 0.935
      - 100%
-     - 102,289
-     - 94,621
+     - 103,118
+     - 95,448
      - 216
      - 216
 
@@ -431,10 +432,11 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 the large u_acq, u_chest, u_hdrrm, u_xform, u_eq,
-u_outer and the glue are over their budgets, and every small unit but
-u_demap is over its budget, so make synth fails on the budgets and leaves
-its figures in summary.failed. Acquisition, the channel estimator and header
+In the run of section 4.1 the large u_acq, u_fring, u_chest, u_hdrrm,
+u_xform, u_eq, u_outer and the glue are over their budgets, and every small
+unit but u_demap is over its budget, so make synth fails on the budgets and
+leaves its figures in summary.failed. u_fring (482 against 470 um2) is over
+for the first time, after its writes were split by bank. Acquisition, the channel estimator and header
 removal grew by 11% to 32% since the budgets were set, over changes to their
 own RTL and the synthesis margin of section 1, whose share in them was not
 measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
@@ -809,41 +811,47 @@ either build.
      - Endpoints small
      - Slack small (ps)
      - Worst path
-   * - u_chest
-     - 4
-     - -15.6
-     - 2
-     - -15.6
-     - u_chest/u_corr.bit_history[9] to u_chest/u_corr.acc_re[10][21] (large)
-   * - u_acq
-     - 2
-     - -7.7
+   * - u_ldpc
+     - 1
+     - -2.1
      - 0
      - -
-     - u_acq/u_carrier.mul_b1[0] to u_acq/u_carrier.prod_1[22] (large)
+     - u_ldpc/u_write.tok_s1[45] to u_ldpc/u_write.msg_s2[99] (large)
    * - u_hdrrm
      - 0
      - -
-     - 32
-     - -95.4
-     - u_hdrrm/u_iter.echo_amount[1] to u_hdrrm/u_iter.echo_in[18] (small)
-   * - u_xform
+     - 34
+     - -164.9
+     - u_hdrrm/u_iter.echo_amount[3] to u_hdrrm/u_iter.echo_in[1] (small)
+   * - u_acq
      - 0
      - -
-     - 2
-     - -13.9
-     - u_xform/u_engine.u_pass.u_dft7.factor_s2[3][27] to
-       u_xform/u_engine.u_pass.u_dft7.g_product[3].u_re.low[24] (small)
+     - 33
+     - -99.5
+     - u_acq/u_carrier.theta_new[0] to u_acq/u_carrier.integ[30] (small)
 
-In the run before, the failing endpoints were 99 large and 53 small, in
+The decoder's write path fails by 2.1 ps in the large build only, and it met
+in the run before, when the decoder did not yet drop codewords on a cleared
+enable. In that run the large build failed at the channel estimator's
+correlator accumulate (4 endpoints, -15.6 ps) and acquisition's carrier
+product (2, -7.7 ps), and the small build at header removal's iteration-2
+echo input (32, -95.4 ps), the correlator (2, -15.6 ps) and the engine's
+7-point product (2, -13.9 ps). None of these fails in the present large
+build, and the correlator and the engine meet in the present small build,
+while header removal's echo input lost a further 69.5 ps with no change to
+that unit. Acquisition's carrier loop integrator is a new failure of the
+small build. Since that run acquisition changed with the first-path
+fraction and the fine loop's skip and the decoder with the stop rule, while
+header removal, the channel estimator and the engine did not change.
+
+In the run before that, the failing endpoints were 99 large and 53 small, in
 acquisition (-111.7 ps), the channel estimator's noise window (-106.9 ps),
 header removal's rotation (-94.5 ps) and, in the small build only, the
-Farrow partial product of the front end (-85.8 ps), which meets in the last
-run. That Farrow path is an 18 x 7 partial product whose start register
-drives 36 loads unbuffered (290 ps from the clock), and the same RTL had no
-failing endpoint in the large build or alone. A duplicate of that
-register, written in the RTL for the second rail, was merged again by
-synthesis, so it was not kept.
+Farrow partial product of the front end (-85.8 ps). That Farrow path is an
+18 x 7 partial product whose start register drives 36 loads unbuffered
+(290 ps from the clock), and the same RTL had no failing endpoint in the
+large build or alone. A duplicate of that register, written in the RTL for
+the second rail, was merged again by synthesis, so it was not kept.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same
