@@ -32,7 +32,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.4% (make synth)
+     - 93.5% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -41,11 +41,11 @@ listed in the table below.
        acquisition unit is a 12,288-bit correlator window in flops, which
        the on-chip SRAM limit leaves no room to move to a macro. Every
        small-build unit but the demapper is over its area budget, and so
-       are the large u_acq, u_chest, u_hdrrm, u_xform, u_eq, u_outer and
-       the glue, so make synth fails on the budgets as well. Two attempts have been made and
+       are the large u_acq, u_fring, u_chest, u_hdrrm, u_xform, u_eq,
+       u_outer and the glue, so make synth fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -15.6 ps large, -95.4 ps small, with 6 and 36 failing endpoints
+     - -2.1 ps large, -164.9 ps small, with 1 and 67 failing endpoints
        (make synth)
      - Synthesis keeps a margin of 8% on paths between registers. The outer
        decoder, the engine, the LDPC decoder, the front end, the demapper,
@@ -54,13 +54,15 @@ listed in the table below.
        pipelined or restructured, and each of the first five and the
        equalizer meets the clock alone in two runs of make synth-unit, with
        the same figures in both (synthesis document, section 4.6). In the
-       last make synth, on the design before the stop rule and the
-       first-path fraction of 5/8, the large build fails at the channel
-       estimator's correlator accumulate (4 endpoints, -15.6 ps) and
-       acquisition's carrier product (2, -7.7 ps). The small build fails at
-       header removal's iteration-2 echo input (32 endpoints, -95.4 ps), the
-       correlator (2, -15.6 ps) and the engine's 7-point product (2,
-       -13.9 ps), none of which fails in the large build. A unit's worst
+       last make synth, on the current design, the large build fails only
+       at the LDPC decoder's write path (1 endpoint, -2.1 ps), which met in
+       the run before the stop rule. The small build fails at header
+       removal's iteration-2 echo input (34 endpoints, -164.9 ps, against
+       32 and -95.4 ps in the run before, with no change to that unit) and
+       acquisition's carrier loop integrator (33, -99.5 ps), neither of
+       which fails in the large build. The channel estimator's correlator,
+       acquisition's carrier product and the engine's 7-point product, which
+       failed in the run before, now meet in both builds. A unit's worst
        slack still moves between builds with no change to that unit. Two
        attempts and more have been made. The units laid out are given in the
        synthesis document, section Layout.
