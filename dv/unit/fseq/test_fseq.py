@@ -8,12 +8,14 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
 from dld_model import xform  # noqa: E402
 
 N = xform.N
+CLK_NS = 2
 RD_LAT = 3
 READS_PER_STEP = 48
 
@@ -106,14 +108,15 @@ class Bench:
         self.errors = []
         self.releases = 0
         self.release_cycles = []
-        self.cycle = 0
+        self.released = Event()
+        self.logged = Event()
         self.job_cycles = []
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
-        cocotb.start_soon(self.count())
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(self.watch_jobs())
+        cocotb.start_soon(self.watch_done())
         cocotb.start_soon(self.watch_release())
         await self.reset()
 
@@ -150,13 +153,49 @@ class Bench:
                                           dut.eq_fseq_done)),
         ]
 
-    async def count(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    @property
+    def cycle(self):
+        # Rising edges so far, from the time, so that no coroutine wakes at
+        # every clock edge
+        return int(get_sim_time("ns")) // CLK_NS + 1
 
     def record(self, name, code):
         self.log.append((self.cycle, name != "job", name, code))
+        self.logged.set()
+
+    async def wait_logged(self, entry):
+        """Return at the falling edge after entry is logged."""
+        if entry in self.ordered():
+            return
+        while entry not in self.ordered():
+            self.logged.clear()
+            await self.logged.wait()
+        await FallingEdge(self.dut.clk)
+
+    async def wait_releases(self, count, limit):
+        """Return at the falling edge after the release count reaches count,
+        or raise after limit cycles."""
+        deadline = get_sim_time("ns") + limit * CLK_NS
+        while self.releases < count:
+            self.released.clear()
+            watchdog = Timer(max(1, int(deadline - get_sim_time("ns"))), "ns")
+            if await First(self.released.wait(), watchdog) is watchdog:
+                return False
+        await FallingEdge(self.dut.clk)
+        return True
+
+    async def wait_high(self, signal, limit):
+        """Return at the first falling edge with signal high, within limit
+        falling edges."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        deadline = get_sim_time("ns") + (limit - 1) * CLK_NS
+        while not int(signal.value):
+            watchdog = Timer(max(1, int(deadline - get_sim_time("ns")) + 1), "ns")
+            if await First(RisingEdge(signal), watchdog) is watchdog:
+                return False
+            await FallingEdge(dut.clk)
+        return True
 
     def ordered(self):
         """Steps and jobs in issue order; a load or read-modify-write step and
@@ -168,19 +207,28 @@ class Bench:
         steps = {c for c, is_client, _, _ in self.log if is_client}
         return sum(1 for c, is_client, _, _ in self.log if not is_client and c in steps)
 
+    # job_valid, job_done, the step valids and the release are one-cycle
+    # pulses with at least one low cycle between them, so the monitors below
+    # wait for their rising edges instead of sampling every clock
     async def watch_jobs(self):
         dut = self.dut
+        self.job_start = (OP_FWD, 0)
         while True:
-            await RisingEdge(dut.clk)
+            await RisingEdge(dut.u_fseq.job_valid)
             await ReadOnly()
-            if int(dut.u_fseq.job_valid.value):
-                op = int(dut.u_fseq.job_op.value)
-                self.record("job", op)
-                job_start = self.cycle
-                if op == OP_INV:
-                    cocotb.start_soon(self.model_inverse())
-            if int(dut.u_engine.job_done.value):
-                self.job_cycles.append((op, self.cycle - job_start))
+            op = int(dut.u_fseq.job_op.value)
+            self.record("job", op)
+            self.job_start = (op, self.cycle)
+            if op == OP_INV:
+                cocotb.start_soon(self.model_inverse())
+
+    async def watch_done(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.u_engine.job_done)
+            await ReadOnly()
+            op, start = self.job_start
+            self.job_cycles.append((op, self.cycle - start))
 
     async def model_inverse(self):
         if self.buffer is not None:
@@ -189,19 +237,17 @@ class Bench:
     async def watch_release(self):
         dut = self.dut
         while True:
-            await RisingEdge(dut.clk)
+            await RisingEdge(dut.fseq_fring_release)
             await ReadOnly()
-            if int(dut.fseq_fring_release.value):
-                self.releases += 1
-                self.release_cycles.append(self.cycle)
+            self.releases += 1
+            self.release_cycles.append(self.cycle)
+            self.released.set()
 
     async def client(self, name, step_valid, step, done):
         dut = self.dut
         while True:
-            await RisingEdge(dut.clk)
+            await RisingEdge(step_valid)
             await ReadOnly()
-            if not int(step_valid.value):
-                continue
             code = int(step.value)
             self.record(name, code)
             await FallingEdge(dut.clk)
@@ -343,11 +389,7 @@ class Bench:
         start = self.cycle
         await ReadOnly()
         assert int(dut.fseq_all_frame.value) == frame
-        for _ in range(limit):
-            await FallingEdge(dut.clk)
-            if self.releases > releases:
-                break
-        else:
+        if not await self.wait_releases(releases + 1, limit):
             raise AssertionError("frame not released within the cycle watchdog")
         self.frame_cycles = self.cycle - start
         await ClockCycles(dut.clk, 4, rising=False)
@@ -418,17 +460,12 @@ async def enable_cleared(dut):
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.fring_fseq_frame_valid.value = 0
-        while trigger not in bench.ordered():
-            await FallingEdge(dut.clk)
+        await bench.wait_logged(trigger)
         await ClockCycles(dut.clk, delay, rising=False)
         assert int(dut.xform_ctrl_idle.value) == 0
         dut.cfg_rx.value = cfg_rx(False, False, True)
         cleared = bench.ordered()
-        for _ in range(60000):
-            await FallingEdge(dut.clk)
-            if int(dut.xform_ctrl_idle.value):
-                break
-        else:
+        if not await bench.wait_high(dut.xform_ctrl_idle, 60000):
             raise AssertionError(f"no idle within the cycle watchdog after {trigger}")
         await ClockCycles(dut.clk, 50, rising=False)
         log = bench.ordered()
@@ -460,8 +497,7 @@ async def reset_mid_frame(dut):
     bench = Bench(dut, 23)
     await bench.start()
     running = cocotb.start_soon(bench.frame(False, True))
-    while ("eq", EQ_SLICE) not in bench.ordered():
-        await FallingEdge(dut.clk)
+    await bench.wait_logged(("eq", EQ_SLICE))
     await ClockCycles(dut.clk, 2000, rising=False)
     assert int(dut.xform_ctrl_idle.value) == 0
     running.cancel()
@@ -517,29 +553,26 @@ async def readout_overlap(dut):
         await FallingEdge(dut.clk)
         dut.fring_fseq_frame.value = second
 
-        # The second frame is taken once the readout of the first is issued
-        output_cycle = None
-        for _ in range(400000):
+        # The second frame is taken once the readout of the first is issued.
+        # Ready is sampled after every falling edge, waiting on its rising
+        # edge while it is low.
+        watchdog = Timer(400000 * CLK_NS, "ns")
+        while True:
             await ReadOnly()
-            taken = int(dut.fseq_fring_frame_ready.value)
-            if output_cycle is None and ("eq", EQ_OUTPUT) in bench.ordered():
-                output_cycle = bench.cycle
-            await FallingEdge(dut.clk)
-            if taken:
+            if int(dut.fseq_fring_frame_ready.value):
+                issued = ("eq", EQ_OUTPUT) in bench.ordered()
+                await FallingEdge(dut.clk)
                 break
-        else:
-            raise AssertionError("second frame never taken")
+            if await First(RisingEdge(dut.fseq_fring_frame_ready), watchdog) is watchdog:
+                raise AssertionError("second frame never taken")
+            await FallingEdge(dut.clk)
         dut.fring_fseq_frame_valid.value = 0
-        assert output_cycle is not None, "second frame taken before the readout was issued"
+        assert issued, "second frame taken before the readout was issued"
         assert bench.releases == releases, "first frame released before the second was taken"
         await ReadOnly()
         assert int(dut.fseq_all_frame.value) == second
 
-        for _ in range(400000):
-            await FallingEdge(dut.clk)
-            if bench.releases == releases + 2:
-                break
-        else:
+        if not await bench.wait_releases(releases + 2, 400000):
             raise AssertionError("both frames not released within the cycle watchdog")
         await ClockCycles(dut.clk, 4, rising=False)
         first_release, second_release = bench.release_cycles[-2:]
