@@ -3,3 +3,4 @@
 dv/checkers/dld_acq_checker.sv
 dv/checkers/dld_acq_path_checker.sv
 dv/checkers/dld_acq_bind.sv
+dv/unit/acq/dld_acq_tb.sv

@@ -1,10 +1,10 @@
-$(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq,+define+DLD_IMMEDIATE_CHECKS))
+$(eval $(call sim_image,acq,dv/unit/acq/files.f,dld_acq_tb,+define+DLD_IMMEDIATE_CHECKS))
 
 # Five suites on one image, so that make -j runs the long lock tests side by
 # side: $(call acq_suite,SUITE,TESTS), TESTS a regular expression of names
 define acq_suite
 SUITES           += $(1)
-$(1)_TOP         := dld_acq
+$(1)_TOP         := dld_acq_tb
 $(1)_IMAGE       := acq
 $(1)_FILES       := dv/unit/acq/files.f
 $(1)_MODULE      := test_acq
@@ -23,6 +23,6 @@ $(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_
 
 # The concurrent form of the checker runs on an image of its own, in the
 # slower form, over the one test that raises every property's antecedent
-$(eval $(call sim_image,acq_sva,dv/unit/acq/files.f,dld_acq,))
+$(eval $(call sim_image,acq_sva,dv/unit/acq/files.f,dld_acq_tb,))
 $(eval $(call acq_suite,acq_sva,front_end_loss))
 acq_sva_IMAGE    := acq_sva

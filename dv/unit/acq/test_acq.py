@@ -4,6 +4,7 @@
 
 import cmath
 import math
+import os
 import pathlib
 import sys
 
@@ -19,7 +20,10 @@ from dld_model import acq as acq_model  # noqa: E402
 CLK_PS = 1654
 TBL_HDR = 1
 CYCLES_PER_SAMPLE = 35
-GAP_PS = (CYCLES_PER_SAMPLE - 1) * CLK_PS - CLK_PS // 4
+# A symbol takes two sample slots, and the test computes the next symbol a
+# quarter period ahead of the falling edge that sends it
+SYMBOL_PS = 2 * CYCLES_PER_SAMPLE * CLK_PS
+LEAD_PS = CLK_PS // 4
 THRESH = 0x4000              # reset value of SEARCH_THRESH
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
@@ -48,15 +52,47 @@ def clamp12(v):
     return max(-2048, min(2047, int(round(v))))
 
 
+class Record:
+    """Lines that the testbench writes to a file, read as they are needed."""
+
+    def __init__(self, name):
+        self.path = os.path.join(os.environ.get("DLD_BUILD", "."), name)
+        self.lines = []
+        self.offset = 0
+        self.first = 0
+
+    def update(self):
+        with open(self.path, "rb") as handle:
+            handle.seek(self.offset)
+            data = handle.read()
+        end = data.rfind(b"\n") + 1
+        self.offset += end
+        self.lines.extend(data[:end].decode().split())
+        return self.lines[self.first:]
+
+    def mark(self):
+        """Drop every line written so far."""
+        self.update()
+        self.first = len(self.lines)
+
+
+def ring_entry(line):
+    v = int(line, 16)
+    sample = (signed(v >> 49, 12), signed((v >> 37) & 0xFFF, 12))
+    return (sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1)
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
-        self.ring = []           # (symbol index, hdr_start, mode, frame_num, lost)
+        self.acq = dut.u_acq
+        self.ring_record = Record("acq_ring.txt")
+        self.corr_record = Record("acq_corr.txt")
+        self.ring_entries = []
         self.sent = []           # (re, im) of every symbol in order
         self.events = {"sync_found": [], "sync_lost": [], "frame_start": 0, "frame_lost": 0}
         self.sym_count = 0
-        self.results = []        # raw correlator outputs since the last reference load
-        self.loads = 0
+        self.strobe = 0
         self.carrier = []        # carrier stage events in order
         self.phase = 0           # NCO phase of the derotation, kept across drive calls
         self.holds = []          # [first symbol, end symbol] of every AGC hold
@@ -73,11 +109,19 @@ class Bench:
         dut.cfg_acq.value = ((thresh << 28) | (confirm << 24) | (loss << 20) | (kp << 16)
                              | (ki << 12) | (avg << 8))
         dut.tbl_req.value = 0
-        dut.fe_acq_valid.value = 0
-        dut.fe_acq_data.value = 0
+        dut.player_strobe.value = self.strobe
+        dut.player_sample.value = 0
         dut.fe_acq_evt.value = 0
         dut.fring_acq_overrun.value = 0
+
+        # The testbench opens its record files in the working folder, so the
+        # folder is the build folder while it does
+        cwd = os.getcwd()
+        os.chdir(os.environ.get("DLD_BUILD", "."))
+        dut.player_open.value = 1
         await ClockCycles(dut.clk, 5)
+        os.chdir(cwd)
+        dut.player_open.value = 0
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 5)
         for m in range(3):
@@ -85,13 +129,9 @@ class Bench:
                 await self.table(1, m * 64 + w, word)
         self.cfg_rx = (1 << 21) | (int(auto) << 19) | (mode << 17)
         dut.cfg_rx.value = self.cfg_rx
-        cocotb.start_soon(self.ring_monitor())
-        cocotb.start_soon(self.event_monitor())
-        cocotb.start_soon(self.corr_monitor())
-        cocotb.start_soon(self.load_monitor())
-        cocotb.start_soon(self.hold_monitor())
-        for name in ("cordic_start", "cordic_done", "alias_ready", "window_done"):
-            cocotb.start_soon(self.carrier_monitor(name))
+        self.ring_record.mark()
+        self.corr_record.mark()
+        cocotb.start_soon(self.monitor())
         # The first reference load ends before the first symbol arrives
         await ClockCycles(dut.clk, 100)
 
@@ -115,86 +155,106 @@ class Bench:
         return {"signal": (v >> 29) & 1, "frame_sync": (v >> 28) & 1, "carrier": (v >> 27) & 1,
                 "mode": (v >> 24) & 3, "freq": signed(v & 0xFFFFFF, 24)}
 
-    async def ring_monitor(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.acq_ring_valid)
-            await FallingEdge(dut.clk)
-            v = int(dut.acq_ring_data.value)
-            sample = (signed(v >> 49, 12), signed((v >> 37) & 0xFFF, 12))
-            self.ring.append((sample, (v >> 19) & 1, (v >> 17) & 3, (v >> 1) & 0xFFFF, v & 1))
+    @property
+    def ring(self):
+        """(symbol, hdr_start, mode, frame_num, lost) of every ring write."""
+        lines = self.ring_record.update()
+        while len(self.ring_entries) < len(lines):
+            self.ring_entries.append(ring_entry(lines[len(self.ring_entries)]))
+        return self.ring_entries
 
-    async def carrier_monitor(self, name):
-        """One record per pulse of a carrier signal, read in its cycle."""
-        dut = self.dut
-        unit = dut.u_carrier
-        pulse = getattr(unit, name)
-        while True:
-            await RisingEdge(pulse)
-            await FallingEdge(dut.clk)
-            record = {"event": name, "symbol": self.sym_count,
-                      "stage": int(unit.stage.value), "start": int(unit.hdr_start.value),
-                      "nco": signed(int(unit.nco_freq.value), 24)}
-            if name == "cordic_start":
-                record.update(user=int(unit.cordic_user.value),
-                              re=unit.cordic_re.value.to_signed(),
-                              im=unit.cordic_im.value.to_signed())
-            elif name == "cordic_done":
-                record.update(user=int(unit.cordic_user.value),
-                              angle=unit.cordic_angle.value.to_signed())
-            elif name == "alias_ready":
-                record.update(mags=[int(unit.alias_mag[k].value) for k in range(3)])
-            elif name == "window_done":
-                record.update(peak=int(unit.window_peak.value),
-                              theta=unit.theta_new.value.to_signed(),
-                              prev=unit.theta_prev.value.to_signed(),
-                              valid=int(unit.theta_new_valid.value),
-                              prev_valid=int(unit.theta_prev_valid.value),
-                              centered=int(unit.window_centered.value),
-                              integ=unit.integ.value.to_signed(),
-                              lock=int(unit.carrier_lock.value))
-                await ClockCycles(dut.clk, 3)
-                record.update(prop=unit.fine_prop.value.to_signed(),
-                              integ_part=unit.fine_integ.value.to_signed(),
-                              integ_after=unit.integ.value.to_signed())
-            self.carrier.append(record)
+    def corr_lines(self):
+        return self.corr_record.update()
 
-    async def corr_monitor(self):
-        dut = self.dut
-        corr = dut.u_corr
-        while True:
-            await RisingEdge(corr.corr_valid)
-            await FallingEdge(dut.clk)
-            self.results.append((corr.corr_re.value, corr.corr_im.value, corr.corr_mag.value,
-                                 corr.corr_thresh.value, int(corr.corr_above.value)))
+    @property
+    def loads(self):
+        return self.corr_lines().count("L")
 
-    async def load_monitor(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.ref_load)
-            self.results = []
-            self.loads += 1
+    @property
+    def results(self):
+        """(re, im, mag, thresh, above) of every correlator result since the
+        last reference load."""
+        lines = self.corr_lines()
+        if "L" in lines:
+            lines = lines[len(lines) - lines[::-1].index("L"):]
+        words = [int(word, 16) for word in lines]
+        return [(signed(words[k], 22), signed(words[k + 1], 22), words[k + 2], words[k + 3],
+                 words[k + 4]) for k in range(0, len(words), 5)]
 
-    async def hold_monitor(self):
-        """Symbol counts at which agc_freeze rises and falls."""
-        dut = self.dut
-        held = 0
-        while True:
-            await FallingEdge(dut.clk)
-            now = int(dut.acq_fe_ctl.value) & 1
-            if now and not held:
-                self.holds.append([self.sym_count, None])
-            elif held and not now:
-                self.holds[-1][1] = self.sym_count
-            held = now
-            await dut.acq_fe_ctl.value_change
+    def carrier_record(self, name):
+        """Record of a carrier signal's pulse, read at the falling edge of its
+        cycle."""
+        unit = self.acq.u_carrier
+        record = {"event": name, "symbol": self.sym_count,
+                  "stage": int(unit.stage.value), "start": int(unit.hdr_start.value),
+                  "nco": signed(int(unit.nco_freq.value), 24)}
+        if name == "cordic_start":
+            record.update(user=int(unit.cordic_user.value),
+                          re=unit.cordic_re.value.to_signed(),
+                          im=unit.cordic_im.value.to_signed())
+        elif name == "cordic_done":
+            record.update(user=int(unit.cordic_user.value),
+                          angle=unit.cordic_angle.value.to_signed())
+        elif name == "alias_ready":
+            record.update(mags=[int(unit.alias_mag[k].value) for k in range(3)])
+        elif name == "window_done":
+            record.update(peak=int(unit.window_peak.value),
+                          theta=unit.theta_new.value.to_signed(),
+                          prev=unit.theta_prev.value.to_signed(),
+                          valid=int(unit.theta_new_valid.value),
+                          prev_valid=int(unit.theta_prev_valid.value),
+                          centered=int(unit.window_centered.value),
+                          integ=unit.integ.value.to_signed(),
+                          lock=int(unit.carrier_lock.value))
+        return record
 
-    async def event_monitor(self):
+    async def window_record(self, record):
+        """The fine update lands three cycles after the window end."""
+        unit = self.acq.u_carrier
+        await ClockCycles(self.dut.clk, 3)
+        record.update(prop=unit.fine_prop.value.to_signed(),
+                      integ_part=unit.fine_integ.value.to_signed(),
+                      integ_after=unit.integ.value.to_signed())
+        self.carrier.append(record)
+
+    async def monitor(self):
+        """Carrier pulses, control events and AGC holds, read at the falling
+        edge of their cycle. The testbench raises monitor_hit in every cycle
+        that holds one of them, and the monitor sleeps otherwise, because a
+        watch on each signal costs the simulator time at every edge."""
         dut = self.dut
+        unit = self.acq.u_carrier
+        pulses = {name: getattr(unit, name)
+                  for name in ("cordic_start", "cordic_done", "alias_ready", "window_done")}
+        seen = dict.fromkeys(pulses, 0)
+        seen.update(event=0, hold=0)
+        await FallingEdge(dut.clk)
         while True:
-            await dut.acq_ctrl_evt.value_change
+            self.monitor_step(pulses, seen)
             await FallingEdge(dut.clk)
-            v = int(dut.acq_ctrl_evt.value)
+            if not int(dut.monitor_hit.value):
+                # Every pulse and event is low here, and the hold unchanged
+                self.monitor_step(pulses, seen)
+                await RisingEdge(dut.monitor_hit)
+                await FallingEdge(dut.clk)
+
+    def monitor_step(self, pulses, seen):
+        dut = self.dut
+
+        # Carrier pulses, one record per rise
+        for name, pulse in pulses.items():
+            now = int(pulse.value)
+            if now and not seen[name]:
+                record = self.carrier_record(name)
+                if name == "window_done":
+                    cocotb.start_soon(self.window_record(record))
+                else:
+                    self.carrier.append(record)
+            seen[name] = now
+
+        # Events, one record per change of the event word
+        v = int(dut.acq_ctrl_evt.value)
+        if v != seen["event"]:
             if v & 1:
                 self.events["sync_found"].append(self.sym_count)
             if v & 2:
@@ -203,12 +263,24 @@ class Bench:
                 self.events["frame_lost"] += 1
             if v & 16:
                 self.events["frame_start"] += 1
+        seen["event"] = v
+
+        # Symbol counts at which agc_freeze rises and falls
+        now = int(dut.acq_fe_ctl.value) & 1
+        if now and not seen["hold"]:
+            self.holds.append([self.sym_count, None])
+        elif seen["hold"] and not now:
+            self.holds[-1][1] = self.sym_count
+        seen["hold"] = now
 
     async def drive(self, source, symbols):
         """Two samples per symbol; the on-time one carries the symbol,
-        derotated with the acq NCO as the front end would."""
+        derotated with the acq NCO as the front end would. The testbench
+        sends it at the next falling edge and the zero off-time sample 35
+        cycles later, and the test wakes once per symbol, a quarter period
+        ahead of the next one."""
         dut = self.dut
-        for _ in range(symbols):
+        for number in range(symbols):
             x, _ = source.next()
             freq = self.nco_freq()
             rot = cmath.exp(-2j * math.pi * self.phase / (1 << 24))
@@ -217,15 +289,14 @@ class Bench:
             sample = (clamp12(y.real), clamp12(y.imag))
             self.sent.append(sample)
             self.sym_count += 1
-            for on_time, s in ((1, sample), (0, (0, 0))):
+            dut.player_sample.value = ((sample[0] & 0xFFF) << 12) | (sample[1] & 0xFFF)
+            self.strobe ^= 1
+            dut.player_strobe.value = self.strobe
+            if number == 0:
                 await FallingEdge(dut.clk)
-                dut.fe_acq_valid.value = 1
-                dut.fe_acq_data.value = ((s[0] & 0xFFF) << 13) | ((s[1] & 0xFFF) << 1) | on_time
-                await FallingEdge(dut.clk)
-                dut.fe_acq_valid.value = 0
-                # ClockCycles wakes Python at every edge, so the gap is one timer
-                # that ends a quarter period after the last rising edge it spans
-                await Timer(GAP_PS, "ps")
+                await Timer(SYMBOL_PS - LEAD_PS, "ps")
+            else:
+                await Timer(SYMBOL_PS, "ps")
 
 
 def check_correlator(bench, mode, thresh=THRESH):
@@ -240,8 +311,7 @@ def check_correlator(bench, mode, thresh=THRESH):
         expected = model.step(sample)
         if n < length - 2:
             continue
-        got = (raw[0].to_signed(), raw[1].to_signed(), raw[2].to_unsigned(),
-               raw[3].to_unsigned(), raw[4])
+        got = tuple(raw)
         assert got == expected, f"result {n}: {got}, model {expected}"
         compared += 1
     assert compared > 1000, f"only {compared} results compared"
@@ -316,7 +386,7 @@ def check_first_window(bench, mode):
     """Peak of the search and of the first confirmation window against the
     model, from the unit's own correlation results. Returns both."""
     assert bench.loads == 1, f"{bench.loads} reference loads"
-    results = [(raw[2].to_unsigned(), raw[4]) for raw in bench.results]
+    results = [(raw[2], raw[4]) for raw in bench.results]
     search, first = acq_model.search_peaks(results, bench.sent, dtmb_stim.header_bits(mode), mode)
     assert first is not None, "the model found no first window"
     windows = [r for r in bench.carrier if r["event"] == "window_done"]
@@ -334,8 +404,8 @@ def path_offset(index, mode, start):
 
 
 def checker_clean(dut):
-    failures = (int(dut.u_acq_checker.failures.value)
-                + int(dut.u_sync.u_path.u_path_checker.failures.value))
+    failures = (int(dut.u_acq.u_acq_checker.failures.value)
+                + int(dut.u_acq.u_sync.u_path.u_path_checker.failures.value))
     assert failures == 0, f"{failures} bound assertion failures"
 
 
@@ -344,13 +414,14 @@ def check_ring(bench, mode, start):
     every header tag sits on the first symbol of a header, and frame numbers
     count from 0."""
     frame_len = dtmb_stim.FRAME_LEN[mode]
-    assert bench.ring and bench.ring[0][1], "ring does not start with a header"
-    matches = [i for i, s in enumerate(bench.sent) if s == bench.ring[0][0]
+    ring = bench.ring
+    assert ring and ring[0][1], "ring does not start with a header"
+    matches = [i for i, s in enumerate(bench.sent) if s == ring[0][0]
                and (i + start) % frame_len == 0]
     assert len(matches) == 1, f"first ring sample matches {len(matches)} header starts"
     first = matches[0]
     heads = 0
-    for k, (sample, hdr, tag_mode, num, lost) in enumerate(bench.ring):
+    for k, (sample, hdr, tag_mode, num, lost) in enumerate(ring):
         index = first + k
         assert sample == bench.sent[index], f"ring sample {k} is not symbol {index}"
         assert hdr == int((index + start) % frame_len == 0), f"header tag wrong at symbol {index}"
@@ -724,9 +795,10 @@ async def front_end_loss(dut):
     assert bench.events["frame_lost"] == lost_before + 1, bench.events
     assert not bench.events["sync_lost"], "sync lost after an overflow with the header in place"
     check_ring(bench, mode, start)
-    first = next(i for i, s in enumerate(bench.sent) if s == bench.ring[0][0]
+    ring = bench.ring
+    first = next(i for i, s in enumerate(bench.sent) if s == ring[0][0]
                  and (i + start) % frame_len == 0)
-    marks = {first + k: item[4] for k, item in enumerate(bench.ring)}
+    marks = {first + k: item[4] for k, item in enumerate(ring)}
     assert all(marks[n] for n in range(overflow_at + 2, overflow_at + 60)), "loss not marked"
     frame_of = (overflow_at + start) // frame_len
     following = [n for n in marks if (n + start) // frame_len == frame_of + 1]
