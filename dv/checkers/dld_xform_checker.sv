@@ -56,6 +56,146 @@ module dld_xform_checker
     end
   end
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // ==========================================================================
+  // Clocked immediate form
+  // ==========================================================================
+  // The compiled simulator runs concurrent assertions only in its slower form,
+  // so long runs build these checks of the same properties instead. The
+  // pending flags hold the antecedent of a next-cycle property, and the past
+  // values are kept through reset as $past keeps them.
+  logic            frame_wait;
+  dld_ring_frame_t frame_before;
+  logic            release_before;
+  logic            step_before;
+  logic            enable_past;
+  logic            output_open_past;
+  logic            any_step;
+
+  assign any_step = fseq_chest_step_valid || fseq_hdrrm_step_valid || fseq_eq_step_valid;
+
+  always @(posedge clk) begin
+    enable_past      <= cfg_rx.rx_enable;
+    output_open_past <= output_open;
+    frame_before     <= fring_fseq_frame;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_wait     <= 1'b0;
+      release_before <= 1'b0;
+      step_before    <= 1'b0;
+    end else begin
+      frame_wait     <= fring_fseq_frame_valid && !fseq_fring_frame_ready;
+      release_before <= fseq_fring_release;
+      step_before    <= any_step;
+
+      // Frame ring handshake
+      frame_held :
+      assert (!frame_wait || (fring_fseq_frame_valid && fring_fseq_frame == frame_before))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      frame_taken_only_enabled :
+      assert (!fseq_fring_frame_ready || cfg_rx.rx_enable)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      release_one_cycle :
+      assert (!release_before || !fseq_fring_release)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Steps
+      one_step_at_a_time :
+      assert ($onehot0({fseq_chest_step_valid, fseq_hdrrm_step_valid, fseq_eq_step_valid}))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      no_step_when_disabled :
+      assert (!any_step || enable_past)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      step_pulse_one_cycle :
+      assert (!step_before || !any_step)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      chest_done_for_open_step :
+      assert (!chest_fseq_done || (step_open && step_client == CLIENT_CHEST))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      hdrrm_done_for_open_step :
+      assert (!hdrrm_fseq_done || (step_open && step_client == CLIENT_HDRRM))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      eq_done_for_open_step :
+      assert (!eq_fseq_done || (step_open && step_client == CLIENT_EQ) || output_open)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      no_step_beside_readout :
+      assert (!(output_open && output_open_past) || (!fseq_eq_step_valid && !fseq_hdrrm_step_valid))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Load ports
+      chest_ready_when_selected :
+      assert (!xf_chest_load_ready || load_source == CLIENT_CHEST)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      hdrrm_ready_when_selected :
+      assert (!xf_hdrrm_load_ready || load_source == CLIENT_HDRRM)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      chest_last_on_final_word :
+      assert (!(chest_xf_load_valid && xf_chest_load_ready)
+              || chest_xf_load_data.last == (chest_words == BODY_LEN - 1))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      hdrrm_last_on_final_word :
+      assert (!(hdrrm_xf_load_valid && xf_hdrrm_load_ready)
+              || hdrrm_xf_load_data.last == (hdrrm_words == BODY_LEN - 1))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+    end
+  end
+
+`else
   // ==========================================================================
   // Frame ring handshake
   // ==========================================================================
@@ -185,5 +325,7 @@ module dld_xform_checker
     fail_count++;
     $error("%m failed");
   end
+
+`endif
 
 endmodule

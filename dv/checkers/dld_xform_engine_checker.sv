@@ -37,6 +37,128 @@ module dld_xform_engine_checker
 
   initial fail_count = 0;
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // ==========================================================================
+  // Clocked immediate form
+  // ==========================================================================
+  // The compiled simulator runs concurrent assertions only in its slower form,
+  // so long runs build these checks of the same properties instead. The
+  // pending flags hold the antecedent of a next-cycle property.
+  logic         done_before;
+  logic         idle_before;
+  logic         load_wait;
+  logic         rmw_out_wait;
+  logic         rmw_in_wait;
+  dld_exp_t     exp_before;
+  dld_xf_load_t load_before;
+  dld_xf_rmw_t  rmw_out_before;
+  dld_xf_rmw_t  rmw_in_before;
+
+  always @(posedge clk) begin
+    exp_before     <= result_exp;
+    load_before    <= load_data;
+    rmw_out_before <= rmw_out_data;
+    rmw_in_before  <= rmw_in_data;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_before  <= 1'b0;
+      idle_before  <= 1'b0;
+      load_wait    <= 1'b0;
+      rmw_out_wait <= 1'b0;
+      rmw_in_wait  <= 1'b0;
+    end else begin
+      done_before  <= job_done;
+      idle_before  <= engine_idle && !job_valid;
+      load_wait    <= load_valid && !load_ready;
+      rmw_out_wait <= rmw_out_valid && !rmw_out_ready;
+      rmw_in_wait  <= rmw_in_valid && !rmw_in_ready;
+
+      // Jobs and read port
+      job_only_when_idle :
+      assert (!job_valid || engine_idle)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      job_done_one_cycle :
+      assert (!done_before || !job_done)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      read_between_jobs :
+      assert (!rd_en || (engine_idle && !job_valid))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      exponent_held_when_idle :
+      assert (!idle_before || result_exp == exp_before)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Streams
+      load_held :
+      assert (!load_wait || load_abort || (load_valid && load_data == load_before))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      rmw_out_held :
+      assert (!rmw_out_wait || (rmw_out_valid && rmw_out_data == rmw_out_before))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      rmw_in_held :
+      assert (!rmw_in_wait || (rmw_in_valid && rmw_in_data == rmw_in_before))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      rmw_in_only_in_pass :
+      assert (!rmw_in_valid || rmw_mode)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Read-modify-write FIFO and ordering
+      rmw_fifo_no_overflow :
+      assert (!rmw_pending || rmw_push_ready)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      rmw_write_in_place :
+      assert (!rmw_write || ((rmw_in_data.addr == rmw_wr_addr)
+              && (rmw_in_data.last == (rmw_wr_addr == BODY_ADDR_W'(BODY_LEN - 1)))))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      rmw_write_after_read :
+      assert (!rmw_write || rmw_wr_addr < rmw_rd_addr)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+    end
+  end
+
+`else
   // ==========================================================================
   // Jobs and read port
   // ==========================================================================
@@ -135,5 +257,7 @@ module dld_xform_engine_checker
     fail_count++;
     $error("%m failed");
   end
+
+`endif
 
 endmodule

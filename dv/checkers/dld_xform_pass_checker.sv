@@ -39,6 +39,55 @@ module dld_xform_pass_checker
     return (scaled >= -(WIDE_W + 1)'(32768)) && (scaled <= (WIDE_W + 1)'(32767));
   endfunction
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // ==========================================================================
+  // Clocked immediate form
+  // ==========================================================================
+  // The compiled simulator runs concurrent assertions only in its slower form,
+  // so long runs build these checks of the same properties instead.
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n) begin
+      // Port and kernel spacing
+      one_port_access :
+      assert (!(rd_issue && wr_fire))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      first_kernel_no_overrun :
+      assert (!(first_block && first_busy) || first_last)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      second_kernel_no_overrun :
+      assert (!(second_block && second_busy) || second_last)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Scaling bound
+      scaled_fits :
+      assert (!(scale_valid && !dry) || (fits16(scale_in.re, shift) && fits16(scale_in.im, shift)))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      twiddled_fits :
+      assert (!(sum_valid && !dry)
+              || ((sum_re[31:29] == {3{sum_re[29]}}) && (sum_im[31:29] == {3{sum_im[29]}})))
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+    end
+  end
+
+`else
   // ==========================================================================
   // Port and kernel spacing
   // ==========================================================================
@@ -84,5 +133,7 @@ module dld_xform_pass_checker
     fail_count++;
     $error("%m failed");
   end
+
+`endif
 
 endmodule
