@@ -485,6 +485,14 @@ testbench, synthesis or reasoning.
   changes is reached only for an exponent of 3,780 or more, which the pass
   avoids only while its configuration stays fixed for the whole pass. A
   proof needs the engine with its 3,780-word RAM and was not attempted.
+* Transform sequencer checks: no test of the fseq suite raises the
+  antecedent of the engine checker's load_held and rmw_in_held properties
+  (a load word, or a read-modify-write word returned by the equalizer, on
+  offer while the engine's ready is low). This was found by counting every
+  property's antecedent over the whole suite in a copy of the immediate
+  checks. Every other property of the sequencer, engine and pass checkers
+  is raised by enable_cleared, the test of the fseq_sva suite. Whether the
+  engine suite raises the two was not measured.
 
 Checks not yet run
 ==================

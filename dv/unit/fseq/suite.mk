@@ -19,8 +19,8 @@ fseq_small_OPTS     := -GSMALL=1
 fseq_small_TIMEOUT  := 900
 
 # The concurrent form of the sequencer, engine and pass checkers runs on an
-# image of its own, in the slower form, over the one test that raises every
-# property's antecedent
+# image of its own, in the slower form, over enable_cleared, which raises the
+# antecedent of every property that any test of the suite raises
 $(eval $(call sim_image,fseq_sva,dv/unit/fseq/files.f,dld_xform,))
 
 SUITES            += fseq_sva
