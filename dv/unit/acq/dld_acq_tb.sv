@@ -32,13 +32,12 @@ module dld_acq_tb
   // ==========================================================================
   // The test writes the on-time sample of a symbol and toggles the strobe.
   // It is sent at the next falling edge, the off-time zero sample follows
-  // 35 cycles later, and each sample is valid for one cycle, as the test
-  // drove them before.
-  logic               fe_acq_valid;
-  dld_fe_acq_t        fe_acq_data;
-  logic               strobe_seen;
-  logic               second_due;
-  int unsigned        second_wait;
+  // 35 cycles later, and each sample is valid for one cycle.
+  logic        fe_acq_valid;
+  dld_fe_acq_t fe_acq_data;
+  logic        strobe_seen;
+  logic        second_due;
+  int unsigned second_wait;
 
   always @(negedge clk) begin
     fe_acq_valid <= 1'b0;
@@ -51,9 +50,9 @@ module dld_acq_tb
       second_wait         <= SAMPLE_CYCLES - 1;
     end else if (second_due) begin
       if (second_wait == 0) begin
-        fe_acq_valid        <= 1'b1;
-        fe_acq_data         <= '0;
-        second_due          <= 1'b0;
+        fe_acq_valid <= 1'b1;
+        fe_acq_data  <= '0;
+        second_due   <= 1'b0;
       end else begin
         second_wait <= second_wait - 1;
       end
