@@ -589,3 +589,13 @@ together. Each is settled as shown in the table below.
        section 5.3).
      - top_phase_step.phase_step_after_lock and
        acq.pn420_phase_step_after_lock.
+   * - DR-41
+     - Every mutant row ran interpreted. The deinterleaver testbench fails at
+       time zero when interpreted, on an undriven stream handshake, also
+       without a fault, so M02, M06 and M15 were counted as killed by a
+       failure that their faults did not cause.
+     - medium
+     - Each row runs in the form that make test gives its suite, in which
+       the unchanged design is known to pass. M02 and M06 are killed on the
+       compiled image. M15 hangs the testbench at time zero and is open.
+     - make mutants.

@@ -29,6 +29,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -357,9 +358,29 @@ def bounded(command, work, timeout):
         return log.read()
 
 
+# Gold copies already read, by module, files and cut, with the folder that
+# holds them. Rows of one module share the read.
+GOLD = {}
+GOLD_LOCK = threading.Lock()
+GOLD_KEY_LOCKS = {}
+
+
+def read_gold(work, proof, files):
+    key = (proof["top"], tuple(files), proof["cut"])
+    with GOLD_LOCK:
+        key_lock = GOLD_KEY_LOCKS.setdefault(key, threading.Lock())
+    with key_lock:
+        if key not in GOLD:
+            GOLD[key] = (work, read_design(work, proof, files, "equiv_gold"))
+        else:
+            for name in ("equiv_gold.il", "equiv_gold.json", "equiv_gold_ports.json", "equiv_gold.log"):
+                shutil.copy(GOLD[key][0] / name, work / name)
+        return GOLD[key][1]
+
+
 def run_miter(work, proof, gold_files, gate_files, timeout):
     """Sequential equivalence from reset by sby on a miter of both copies."""
-    ports, registers, masks = read_design(work, proof, gold_files, "equiv_gold")
+    ports, registers, masks = read_gold(work, proof, gold_files)
     gate_ports, gate_registers, _ = read_design(work, proof, gate_files, "equiv_gate")
     if set(gate_ports) != set(ports) or set(gate_registers) != set(registers):
         raise RuntimeError("the copies do not have the same ports and registers")

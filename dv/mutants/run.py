@@ -121,11 +121,12 @@ def relocate(base=None):
     return 1 if gone else 0
 
 
-SETTING = re.compile(r"^(\w+?)_(FILES|TIMEOUT|PERIOD_PS)\s*:?=\s*(\S+)")
+SETTING = re.compile(r"^(\w+?)_(FILES|TIMEOUT|PERIOD_PS|IMAGE)\s*:?=\s*(\S+)")
 
 
 def suite_settings():
-    """File list and time limit of each unit suite, read from its suite.mk."""
+    """File list, time limit and image of each unit suite, read from its
+    suite.mk."""
     settings = {}
     for mk in sorted((ROOT / "dv" / "unit").glob("*/suite.mk")):
         for line in mk.read_text().splitlines():
@@ -184,7 +185,7 @@ class LogWatch:
                 self.started = True
             elif verdict:
                 self.failed = verdict.group(1)
-            elif line.startswith("ERROR:") and self.current:
+            elif report.ERROR_LINE.match(line) and self.current:
                 self.failed = self.current
             if self.failed:
                 break
@@ -233,11 +234,20 @@ def stop(proc):
     proc.wait()
 
 
-def run_test(copy, suite, test, timeout, first_failure=False):
-    """Runs one test, or the whole suite where test is empty. Returns the
-    verdict, the failing test and the CPU seconds of the run. With
-    first_failure the run stops at the first test that fails. The CPU
-    seconds are given with the clock cycles that the log reached."""
+def compiled(suite):
+    """A row runs in the form that make test gives its suite, on the suite's
+    compiled image where it has one, because that is the form in which the
+    unchanged design is known to pass. The deinterleaver testbench fails at
+    time zero when interpreted, which had counted as a kill."""
+    return bool(SUITES.get(suite, {}).get("IMAGE"))
+
+
+def run_test(copy, suite, test, timeout, first_failure=False, image=False):
+    """Runs one test, or the whole suite where test is empty, interpreted or
+    on the suite's image. Returns the verdict, the failing test and the CPU
+    seconds of the run. With first_failure the run stops at the first test
+    that fails. The CPU seconds are given with the clock cycles that the log
+    reached."""
     build = copy / "build"
     env = dict(os.environ)
     if test:
@@ -247,10 +257,8 @@ def run_test(copy, suite, test, timeout, first_failure=False):
     scale = int(os.environ.get("SIM_TIMEOUT_SCALE", "1"))
     limit = max(int(SUITES.get(suite, {}).get("TIMEOUT", 600)) * scale + 120, timeout or 0)
     watch = LogWatch(build / "sim" / suite / "sim.log")
-    # The suite runs interpreted even where make test runs it compiled,
-    # because a fault on an asynchronous reset can hang the compiled form at
-    # time zero, where no cycle watchdog fires (M15 on the deinterleaver).
-    proc = subprocess.Popen(["make", "-s", f"BUILD={build}", f"{suite}_IMAGE=",
+    form = [] if image else [f"{suite}_IMAGE="]
+    proc = subprocess.Popen(["make", "-s", f"BUILD={build}", *form,
                              f"{build}/sim/{suite}/results.xml"],
                             cwd=copy, env=env, stdout=subprocess.DEVNULL,
                             stderr=subprocess.DEVNULL, start_new_session=True)
@@ -309,28 +317,31 @@ def one(row, timeout, find):
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
         number = apply(row, copy)
         if number is None:
-            return row["id"], "line-gone", row["test"], ""
+            return row["id"], "line-gone", row["test"], "", 0.0
         note = "" if number == int(row["line"]) else f"(applied at line {number}, not {row['line']})"
         if find:
             verdicts = []
             cpu = 0.0
             cycles = 0
             for suite in unit_suites(row["unit"]):
-                verdict, failed, (used, ran) = run_test(copy, suite, "", timeout, first_failure=True)
+                verdict, failed, (used, ran) = run_test(copy, suite, "", timeout, first_failure=True,
+                                                        image=compiled(suite))
                 cpu += used
                 cycles += ran
                 cost = f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
                 if verdict == "killed":
-                    return row["id"], verdict, f"{suite}.{failed}", cost
+                    return row["id"], verdict, f"{suite}.{failed}", cost, cpu
                 verdicts.append(f"{suite}:{verdict}")
             # Survived only when every suite ran to its end and passed
             cost = f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
             if verdicts and all(v.endswith(":survived") for v in verdicts):
-                return row["id"], "survived", "-", cost
-            return row["id"], ",".join(verdicts) or "no-suite", "-", cost
+                return row["id"], "survived", "-", cost, cpu
+            return row["id"], ",".join(verdicts) or "no-suite", "-", cost, cpu
         suite, _, test = row["test"].partition(".")
-        verdict, _, (cpu, cycles) = run_test(copy, suite, test, timeout, first_failure=True)
-        return row["id"], verdict, row["test"], f"{note} cpu {cpu:.0f} s, {cycles:,} cycles".strip()
+        image = compiled(suite)
+        verdict, _, (cpu, cycles) = run_test(copy, suite, test, timeout, first_failure=True, image=image)
+        form = "compiled" if image else "interpreted"
+        return row["id"], verdict, row["test"], f"{note} {form}, cpu {cpu:.0f} s, {cycles:,} cycles".strip(), cpu
 
 
 def main():
@@ -375,15 +386,20 @@ def main():
         rows = [r for r in rows if r["test"] not in ("-", "waived", "equiv")]
 
     counts = {"killed": 0, "line-gone": 0, "failed": 0}
+    total = 0.0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, verdict, test, note in pool.map(lambda r: one(r, args.timeout, args.find), rows):
+        for ident, verdict, test, note, cpu in pool.map(lambda r: one(r, args.timeout, args.find), rows):
             print(" ".join(filter(None, (ident, verdict, test, note))), flush=True)
             counts[verdict if verdict in counts else "failed"] += 1
+            total += cpu
     # A row whose line is gone is no kill and no survivor, but it was not run
     # either, so it fails the target until the table is relocated.
     if not args.find:
         counts["failed"] += len(missing)
-    print(f"{counts['killed']} killed, {counts['failed']} failed, {counts['line-gone']} line-gone")
+    # The CPU time of a run stopped after its verdict is read from /proc before
+    # the stop, because GNU time of make mutants no longer sees those processes
+    print(f"{counts['killed']} killed, {counts['failed']} failed, {counts['line-gone']} line-gone, "
+          f"{total:.0f} CPU seconds in the test runs")
     return 1 if counts["failed"] or counts["line-gone"] else 0
 
 
