@@ -144,10 +144,13 @@ listed in the table below.
      - The images take 537 CPU seconds and the suites 603, after the longer
        suites were cut to lists of their tests and the engine and FIFO
        suites were left out. The LDPC image alone takes 119 CPU seconds and
-       the demapper suite, which runs whole for its NR cover points, 137.
-       Building the images with port-only access for cocotb, as the
-       top-level image is, was not tried, because several unit tests read
-       internal signals.
+       the demapper suite, whose list keeps its NR streams for their cover
+       points, about 124. A run on the present code came to about 1,145 CPU
+       seconds with the same figures. An image of the header removal suite
+       that opened to cocotb only the modules whose signals its tests touch
+       ran the suite in 16 CPU seconds instead of 18, but took no less to
+       build, because the modules were then inlined into larger code, so it
+       was not kept.
    * - Cover points of the test plan, each hit
      - 23 of 34 hit in the unit suites, the other 11 listed open (make
        coverage)

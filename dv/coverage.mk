@@ -48,6 +48,10 @@ chest_COVERAGE_TESTS  := one_path_pn420 window_echo_40us_pn420 \
                          tap_overflow enable_cleared_tap_on_offer \
                          window_corr_pn945
 acq_COVERAGE_TESTS    := table_readback pn420_carrier_at_sync
+demap_COVERAGE_TESTS  := llr_codewords nr_codewords nr_phase_switch nr_table \
+                         qam32_codewords reset_under_traffic \
+                         mode_change_mid_codeword stop_empties_gearbox \
+                         phase_search_skips_older_codewords
 
 
 # The run-once code of the images is compiled without optimization and the
