@@ -339,9 +339,12 @@ def one(row, timeout, find):
             return row["id"], ",".join(verdicts) or "no-suite", "-", cost, cpu
         suite, _, test = row["test"].partition(".")
         image = compiled(suite)
-        verdict, _, (cpu, cycles) = run_test(copy, suite, test, timeout, first_failure=True, image=image)
+        verdict, failed, (cpu, cycles) = run_test(copy, suite, test, timeout, first_failure=True, image=image)
         form = "compiled" if image else "interpreted"
-        return row["id"], verdict, row["test"], f"{note} {form}, cpu {cpu:.0f} s, {cycles:,} cycles".strip(), cpu
+        # A row that names a whole suite also names the test that failed
+        where = f"in {failed}" if failed and not test else ""
+        return (row["id"], verdict, row["test"],
+                " ".join(filter(None, (where, note, f"{form}, cpu {cpu:.0f} s, {cycles:,} cycles"))), cpu)
 
 
 def main():
