@@ -154,10 +154,13 @@ listed in the table below.
      - The images take 537 CPU seconds and the suites 603, after the longer
        suites were cut to lists of their tests and the engine and FIFO
        suites were left out. The LDPC image alone takes 119 CPU seconds and
-       the demapper suite, which runs whole for its NR cover points, 137.
-       Building the images with port-only access for cocotb, as the
-       top-level image is, was not tried, because several unit tests read
-       internal signals.
+       the demapper suite, whose list keeps its NR streams for their cover
+       points, about 124. A run on the present code came to about 1,145 CPU
+       seconds with the same figures. An image of the header removal suite
+       that opened to cocotb only the modules whose signals its tests touch
+       ran the suite in 16 CPU seconds instead of 18, but took no less to
+       build, because the modules were then inlined into larger code, so it
+       was not kept.
    * - Cover points of the test plan, each hit
      - 23 of 34 hit in the unit suites, the other 11 listed open (make
        coverage)
@@ -495,6 +498,13 @@ testbench, synthesis or reasoning.
   changes is reached only for an exponent of 3,780 or more, which the pass
   avoids only while its configuration stays fixed for the whole pass. A
   proof needs the engine with its 3,780-word RAM and was not attempted.
+  M15 is open. Its fault inverts the reset test of a deinterleaver branch
+  register and hangs the deinterleaver testbench at time zero, compiled and
+  interpreted in two states, before any cycle watchdog can fire, so no test
+  run ends with a verdict. Its earlier kill, and those of M02 and M06, came
+  from the interpreted deinterleaver testbench, which fails at time zero on
+  an undriven stream handshake even without a fault (verification plan,
+  section Mutants). M02 and M06 are killed on the compiled image.
 * Transform sequencer checks: no test of the fseq suite raises the
   antecedent of the engine checker's load_held and rmw_in_held properties
   (a load word, or a read-modify-write word returned by the equalizer, on
