@@ -41,117 +41,9 @@ module dld_ldpc_checker
   initial fail_count = 0;
 
   // ==========================================================================
-  // Streams
+  // Table reads
   // ==========================================================================
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ldpc_demap_ready)
-  else begin
-    fail_count++;
-    $error("a_no_ready_in_reset");
-  end
-
-  a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ldpc_outer_valid)
-  else begin
-    fail_count++;
-    $error("a_no_valid_in_reset");
-  end
-
-
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
-      ldpc_outer_data
-  ))
-  else begin
-    fail_count++;
-    $error("a_out_hold");
-  end
-
-
-  a_out_nbits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0)
-                         && (ldpc_outer_data.nbits <= 6'(INFO_BEAT_W))
-                         && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W))))
-  else begin
-    fail_count++;
-    $error("a_out_nbits");
-  end
-
-
-  // ==========================================================================
-  // Events
-  // ==========================================================================
-  a_fail_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) ldpc_demap_cw_fail |-> ldpc_demap_cw_done)
-  else begin
-    fail_count++;
-    $error("a_fail_with_done");
-  end
-
-
-  a_evt_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done) && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail))
-  else begin
-    fail_count++;
-    $error("a_evt_match");
-  end
-
-
-  a_rt_abort_fails :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_ctrl_evt.rt_abort |-> ldpc_ctrl_evt.cw_fail)
-  else begin
-    fail_count++;
-    $error("a_rt_abort_fails");
-  end
-
-
-  // Only a codeword refused for its table leaves after no iteration
-  a_iters_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_ctrl_evt.cw_done && (ldpc_ctrl_evt.iters == '0) |-> ldpc_ctrl_evt.cw_fail)
-  else begin
-    fail_count++;
-    $error("a_iters_nonzero");
-  end
-
-
-  // ==========================================================================
-  // Stop: beats dropped, codeword abandoned without a result
-  // ==========================================================================
-  a_stop_takes_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && !rx_enable |-> ldpc_demap_ready)
-  else begin
-    fail_count++;
-    $error("a_stop_takes_beats");
-  end
-
-
-  a_stop_abandons :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !rx_enable |=> ctrl_state_idle)
-  else begin
-    fail_count++;
-    $error("a_stop_abandons");
-  end
-
-
-  a_stop_no_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ldpc_demap_cw_done |-> $past(rx_enable))
-  else begin
-    fail_count++;
-    $error("a_stop_no_result");
-  end
-
-
-  // ==========================================================================
-  // Table bus returns zero unless a read was made two cycles earlier
-  // ==========================================================================
+  // The table bus returns zero unless a read was made two cycles earlier
   logic tbl_rd_d1;
   logic tbl_rd_d2;
 
@@ -166,16 +58,8 @@ module dld_ldpc_checker
     end
   end
 
-  a_tbl_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !tbl_rd_d2 |-> (ldpc_ctrl_tbl_rdata == '0))
-  else begin
-    fail_count++;
-    $error("a_tbl_quiet");
-  end
-
-
   // ==========================================================================
-  // Termination rule against a shadow of the hard decisions
+  // Shadow of the hard decisions
   // ==========================================================================
   // The shadow follows every APP write. An iteration that ends without the
   // fail flag must have written no zero and flipped no hard decision.
@@ -219,18 +103,8 @@ module dld_ldpc_checker
     end
   end
 
-  a_converged_no_flip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    iter_end && !iter_fail |-> !iter_flip && !iter_zero)
-  else begin
-    fail_count++;
-    $error("a_converged_no_flip");
-  end
-
-
   // ==========================================================================
-  // Q buffer: every entry is read once by the write phase before the read
-  // phase writes it again
+  // Q buffer reads outstanding
   // ==========================================================================
   localparam int unsigned Q_SLOTS = 512;
 
@@ -255,6 +129,266 @@ module dld_ldpc_checker
     end
   end
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // ==========================================================================
+  // Clocked immediate form
+  // ==========================================================================
+  // The compiled simulator runs concurrent assertions only in its slower
+  // form, so long runs build these checks of the same properties instead.
+  // Registers stand in for $past and $stable.
+  logic            rst_n_q;
+  logic            rx_enable_q;
+  dld_ldpc_outer_t out_data_q;
+  logic            out_hold_q;
+  logic            stop_q;
+
+  always @(posedge clk) begin
+    rst_n_q     <= rst_n;
+    rx_enable_q <= rx_enable;
+    out_data_q  <= ldpc_outer_data;
+
+    if (!rst_n) begin
+      a_no_ready_in_reset :
+      assert (!ldpc_demap_ready)
+      else begin
+        fail_count++;
+        $error("a_no_ready_in_reset");
+      end
+
+      a_no_valid_in_reset :
+      assert (!ldpc_outer_valid)
+      else begin
+        fail_count++;
+        $error("a_no_valid_in_reset");
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hold_q <= 1'b0;
+      stop_q     <= 1'b0;
+    end else begin
+      out_hold_q <= ldpc_outer_valid && !outer_ldpc_ready;
+      stop_q     <= !rx_enable;
+
+      // Streams
+      a_out_hold :
+      assert (!out_hold_q || (ldpc_outer_valid && (ldpc_outer_data == out_data_q)))
+      else begin
+        fail_count++;
+        $error("a_out_hold");
+      end
+
+      a_out_nbits :
+      assert (!ldpc_outer_valid || ((ldpc_outer_data.nbits != '0)
+              && (ldpc_outer_data.nbits <= 6'(INFO_BEAT_W))
+              && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W)))))
+      else begin
+        fail_count++;
+        $error("a_out_nbits");
+      end
+
+      // Events
+      a_fail_with_done :
+      assert (!ldpc_demap_cw_fail || ldpc_demap_cw_done)
+      else begin
+        fail_count++;
+        $error("a_fail_with_done");
+      end
+
+      a_evt_match :
+      assert ((ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done)
+              && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail))
+      else begin
+        fail_count++;
+        $error("a_evt_match");
+      end
+
+      a_rt_abort_fails :
+      assert (!ldpc_ctrl_evt.rt_abort || ldpc_ctrl_evt.cw_fail)
+      else begin
+        fail_count++;
+        $error("a_rt_abort_fails");
+      end
+
+      a_iters_nonzero :
+      assert (!(ldpc_ctrl_evt.cw_done && (ldpc_ctrl_evt.iters == '0)) || ldpc_ctrl_evt.cw_fail)
+      else begin
+        fail_count++;
+        $error("a_iters_nonzero");
+      end
+
+      // Stop
+      a_stop_takes_beats :
+      assert (!(rst_n_q && !rx_enable) || ldpc_demap_ready)
+      else begin
+        fail_count++;
+        $error("a_stop_takes_beats");
+      end
+
+      a_stop_abandons :
+      assert (!stop_q || ctrl_state_idle)
+      else begin
+        fail_count++;
+        $error("a_stop_abandons");
+      end
+
+      a_stop_no_result :
+      assert (!ldpc_demap_cw_done || rx_enable_q)
+      else begin
+        fail_count++;
+        $error("a_stop_no_result");
+      end
+
+      // Table bus and termination rule
+      a_tbl_quiet :
+      assert (tbl_rd_d2 || (ldpc_ctrl_tbl_rdata == '0))
+      else begin
+        fail_count++;
+        $error("a_tbl_quiet");
+      end
+
+      a_converged_no_flip :
+      assert (!(iter_end && !iter_fail) || (!iter_flip && !iter_zero))
+      else begin
+        fail_count++;
+        $error("a_converged_no_flip");
+      end
+
+      // Q buffer
+      if (!flush) begin
+        a_q_read_written :
+        assert (!q_rd_en || q_unread[q_rd_addr])
+        else begin
+          fail_count++;
+          $error("a_q_read_written");
+        end
+
+        a_q_no_overwrite :
+        assert (!q_wr_en || !q_unread[q_wr_addr] || (q_rd_en && (q_rd_addr == q_wr_addr)))
+        else begin
+          fail_count++;
+          $error("a_q_no_overwrite");
+        end
+      end
+    end
+  end
+
+`else
+  // ==========================================================================
+  // Concurrent form
+  // ==========================================================================
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ldpc_demap_ready)
+  else begin
+    fail_count++;
+    $error("a_no_ready_in_reset");
+  end
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ldpc_outer_valid)
+  else begin
+    fail_count++;
+    $error("a_no_valid_in_reset");
+  end
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid && !outer_ldpc_ready |=> ldpc_outer_valid && $stable(
+      ldpc_outer_data
+  ))
+  else begin
+    fail_count++;
+    $error("a_out_hold");
+  end
+
+  a_out_nbits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_outer_valid |-> (ldpc_outer_data.nbits != '0)
+                         && (ldpc_outer_data.nbits <= 6'(INFO_BEAT_W))
+                         && (ldpc_outer_data.cw_last || (ldpc_outer_data.nbits == 6'(INFO_BEAT_W))))
+  else begin
+    fail_count++;
+    $error("a_out_nbits");
+  end
+
+  a_fail_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ldpc_demap_cw_fail |-> ldpc_demap_cw_done)
+  else begin
+    fail_count++;
+    $error("a_fail_with_done");
+  end
+
+  a_evt_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ldpc_ctrl_evt.cw_done == ldpc_demap_cw_done) && (ldpc_ctrl_evt.cw_fail == ldpc_demap_cw_fail))
+  else begin
+    fail_count++;
+    $error("a_evt_match");
+  end
+
+  a_rt_abort_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_ctrl_evt.rt_abort |-> ldpc_ctrl_evt.cw_fail)
+  else begin
+    fail_count++;
+    $error("a_rt_abort_fails");
+  end
+
+  // Only a codeword refused for its table leaves after no iteration
+  a_iters_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_ctrl_evt.cw_done && (ldpc_ctrl_evt.iters == '0) |-> ldpc_ctrl_evt.cw_fail)
+  else begin
+    fail_count++;
+    $error("a_iters_nonzero");
+  end
+
+  a_stop_takes_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !rx_enable |-> ldpc_demap_ready)
+  else begin
+    fail_count++;
+    $error("a_stop_takes_beats");
+  end
+
+  a_stop_abandons :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rx_enable |=> ctrl_state_idle)
+  else begin
+    fail_count++;
+    $error("a_stop_abandons");
+  end
+
+  a_stop_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldpc_demap_cw_done |-> $past(rx_enable))
+  else begin
+    fail_count++;
+    $error("a_stop_no_result");
+  end
+
+  // Table bus returns zero unless a read was made two cycles earlier
+  a_tbl_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !tbl_rd_d2 |-> (ldpc_ctrl_tbl_rdata == '0))
+  else begin
+    fail_count++;
+    $error("a_tbl_quiet");
+  end
+
+  // An iteration that ends without the fail flag wrote no zero and flipped
+  // no hard decision
+  a_converged_no_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iter_end && !iter_fail |-> !iter_flip && !iter_zero)
+  else begin
+    fail_count++;
+    $error("a_converged_no_flip");
+  end
+
+  // Every Q entry is read once by the write phase before the read phase
+  // writes it again
   a_q_read_written :
   assert property (@(posedge clk) disable iff (!rst_n || flush) q_rd_en |-> q_unread[q_rd_addr])
   else begin
@@ -269,5 +403,7 @@ module dld_ldpc_checker
     fail_count++;
     $error("a_q_no_overwrite");
   end
+
+`endif
 
 endmodule

@@ -54,6 +54,35 @@ module dld_ldpc_sched_checker
     end
   end
 
+`ifdef DLD_IMMEDIATE_CHECKS
+  // Clocked immediate form of the same properties, for the compiled
+  // simulator's fast form
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      a_no_stale_read :
+      assert (!rd_grant || (due_writes[rd_col] == '0))
+      else begin
+        fail_count++;
+        $error("a_no_stale_read");
+      end
+
+      a_write_was_due :
+      assert (!wr_en || (due_writes[wr_col] != '0))
+      else begin
+        fail_count++;
+        $error("a_write_was_due");
+      end
+
+      a_one_layer_due :
+      assert (!wr_en || (due_writes[wr_col] == CNT_W'(1)))
+      else begin
+        fail_count++;
+        $error("a_one_layer_due");
+      end
+    end
+  end
+
+`else
   a_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     rd_grant |-> (due_writes[rd_col] == '0))
@@ -80,5 +109,6 @@ module dld_ldpc_sched_checker
     $error("a_one_layer_due");
   end
 
+`endif
 
 endmodule

@@ -16,5 +16,21 @@ ifneq ($(words $(ldpc_LANES)),1)
 $(error the builds name LDPC lane counts '$(ldpc_LANES)', and the ldpc suite runs exactly one)
 endif
 
-# Compiled, in the slower form that the checker's concurrent assertions take
-$(eval $(call sim_image,ldpc,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS)))
+# Compiled in the fast form, with the checkers' clocked immediate form
+$(eval $(call sim_image,ldpc,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS) +define+DLD_IMMEDIATE_CHECKS))
+
+# The concurrent form of the checkers runs on an image of its own, in the
+# slower form, over the tests that between them raise every property's
+# antecedent: reset, output stall, failed and refused words, the real-time
+# abort, the stop and table reads.
+$(eval $(call sim_image,ldpc_sva,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS)))
+
+SUITES          += ldpc_sva
+ldpc_sva_TOP    := dld_ldpc
+ldpc_sva_IMAGE  := ldpc_sva
+ldpc_sva_FILES  := dv/unit/ldpc/files.f
+ldpc_sva_MODULE := test_ldpc
+ldpc_sva_FILTER := \.(table_readback|output_stall_holds_decoder|rt_abort|table_limits_refused|stop_drops_codewords)\Z
+ldpc_sva_DIR    := dv/unit/ldpc
+ldpc_sva_SEED   := 1
+ldpc_sva_TIMEOUT := 900

@@ -12,7 +12,8 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import (ClockCycles, Edge, Event, FallingEdge, First, ReadOnly, RisingEdge,
+                             Timer)
 
 # The reference model package sits under dv/model.
 sys.path.insert(0, os.path.join(os.environ.get("DLD_ROOT", "."), "dv", "model"))
@@ -25,6 +26,7 @@ from dld_model.ldpc_code import LdpcCode  # noqa: E402
 WATCHDOG_MS = 2
 
 CW_BEATS = 936
+PERIOD_PS = 2000
 TBL_LDPC0 = 9
 RATE_STRIDE = 512
 FRAME_CYCLES = 336_000
@@ -71,7 +73,8 @@ class Tb:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.cycle = 0
+        self.ready_rng = random.Random(self.rng.random())
+        self.origin = None
         self.out_stall = 0.0
         self.words = []
         self.word_taken = Event()
@@ -98,27 +101,47 @@ class Tb:
         self.dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
 
+    @property
+    def cycle(self):
+        """Cycles since reset ended, counted as the monitor did when it woke at
+        every edge: read at an edge, before the read-only phase."""
+        return (round(get_sim_time("ps")) - self.origin) // PERIOD_PS
+
     async def monitor(self):
+        # The monitor sleeps while the outputs are quiet and wakes on the first
+        # change that it has to look at. A cycle in which valid, the done pulse
+        # and every event bit are low needs no check, so nothing is missed.
         dut = self.dut
+        self.origin = round(get_sim_time("ps"))
+        clock_edge = RisingEdge(dut.clk)
         while True:
-            dut.outer_ldpc_ready.value = int(self.rng.random() >= self.out_stall)
+            if self.out_stall:
+                dut.outer_ldpc_ready.value = int(self.ready_rng.random() >= self.out_stall)
+            else:
+                dut.outer_ldpc_ready.value = 1
             await ReadOnly()
-            self.cycle += 1
+            busy = True
             if int(dut.rst_n.value) == 0:
                 self.current = None
             else:
-                if int(dut.ldpc_outer_valid.value) and int(dut.outer_ldpc_ready.value):
+                valid = int(dut.ldpc_outer_valid.value)
+                if valid and int(dut.outer_ldpc_ready.value):
                     self.take_beat(unpack_out(int(dut.ldpc_outer_data.value)))
                 done = int(dut.ldpc_demap_cw_done.value)
                 evt = int(dut.ldpc_ctrl_evt.value)
                 assert (evt >> 8 & 1) == done
                 if done:
-                    self.done.append({"cycle": self.cycle,
+                    self.done.append({"cycle": self.cycle + 1,
                                       "fail": int(dut.ldpc_demap_cw_fail.value),
                                       "iters": evt & 0x3F,
                                       "rt_abort": evt >> 6 & 1})
                     self.rt_events += evt >> 6 & 1
-            await RisingEdge(dut.clk)
+                busy = valid or done or evt
+            if busy:
+                await clock_edge
+            else:
+                await First(RisingEdge(dut.ldpc_outer_valid), RisingEdge(dut.ldpc_demap_cw_done),
+                            Edge(dut.ldpc_ctrl_evt), FallingEdge(dut.rst_n))
 
     def take_beat(self, beat):
         if beat["cw_start"]:
@@ -131,7 +154,7 @@ class Tb:
         if beat["cw_last"]:
             self.current["converged"] = beat["converged"]
             self.current["iters"] = beat["iters"]
-            self.current["cycle"] = self.cycle
+            self.current["cycle"] = self.cycle + 1
             self.words.append(self.current)
             self.word_taken.set()
             self.current = None
@@ -154,15 +177,21 @@ class Tb:
         dut = self.dut
         llr = np.asarray(llr)
         beat = 0
+        clock_edge = RisingEdge(dut.clk)
         while beat < CW_BEATS:
-            valid = self.rng.random() >= gap
+            valid = not gap or self.rng.random() >= gap
             dut.demap_ldpc_valid.value = int(valid)
             dut.demap_ldpc_data.value = pack_beat(llr[8 * beat:8 * beat + 8],
                                                   start and beat == 0, rate, disc)
             await ReadOnly()
-            fire = valid and int(dut.ldpc_demap_ready.value)
-            await RisingEdge(dut.clk)
-            if fire:
+            ready = int(dut.ldpc_demap_ready.value)
+
+            # A beat held without gaps waits for ready instead of every edge
+            if not gap and not ready:
+                await RisingEdge(dut.ldpc_demap_ready)
+                continue
+            await clock_edge
+            if valid and ready:
                 beat += 1
         dut.demap_ldpc_valid.value = 0
         self.inputs_done.append(self.cycle)

@@ -5,9 +5,11 @@
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Edge, First, ReadOnly, RisingEdge
 
-from test_ldpc import CODES, FRAME_CYCLES, WATCHDOG_MS, checked, make_word, setup
+from test_ldpc import (CODES, FRAME_CYCLES, PERIOD_PS, WATCHDOG_MS, checked, make_word,
+                       setup)
 from dld_model import ldpc as team_model
 from dld_model.ldpc_code import LdpcCode
 
@@ -32,23 +34,34 @@ class Timeline:
         self.complete = []
 
     async def run(self):
+        # Woken by the signals it records, and at every edge only while an
+        # iteration end or a word end is raised, it counts cycles from the
+        # simulated time since it started.
         dut = self.dut
         ctrl, aligner = dut.u_ctrl, dut.u_input
-        cycle = 0
+        origin = round(get_sim_time("ps"))
+        clock_edge = RisingEdge(dut.clk)
         last_state = ST_IDLE
+        await clock_edge
         while True:
-            await RisingEdge(dut.clk)
             await ReadOnly()
-            cycle += 1
+            cycle = (round(get_sim_time("ps")) - origin) // PERIOD_PS
             state = int(ctrl.state.value)
+            iter_end = int(ctrl.iter_end.value)
+            cw_done = int(aligner.cw_done.value)
             if last_state == ST_IDLE and state == ST_LOAD:
                 self.taken.append(cycle - 1)
                 self.ends.append([])
-            if state == ST_RUN and int(ctrl.iter_end.value):
+            if state == ST_RUN and iter_end:
                 self.ends[-1].append(cycle)
-            if int(aligner.beat_used.value) and int(aligner.cw_done.value):
+            if int(aligner.beat_used.value) and cw_done:
                 self.complete.append(cycle - 1)
             last_state = state
+            if iter_end or cw_done:
+                await clock_edge
+            else:
+                await First(Edge(ctrl.state), RisingEdge(ctrl.iter_end),
+                            RisingEdge(aligner.cw_done))
 
     def stop_rule(self, index, budget):
         following = self.complete[index + 1] if index + 1 < len(self.complete) else None
