@@ -69,6 +69,26 @@ module dld_tdi_order_checker
   // ==========================================================================
   // Rules of the formal model
   // ==========================================================================
+`ifdef DLD_IMMEDIATE_CHECKS
+  // Clocked immediate form of the same rules, for the compiled simulator's
+  // fast form
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_out_after_delay :
+      assert (!out_fire || (out_count + delay < in_count))
+      else note_failure("a_out_after_delay");
+
+      a_frame_start_place :
+      assert (!out_fire || (tdi_demap_data.frame_start == (out_pos == 0)))
+      else note_failure("a_frame_start_place");
+
+      a_first_disc :
+      assert (!(out_fire && (out_count == 0)) || tdi_demap_data.disc)
+      else note_failure("a_first_disc");
+    end
+  end
+
+`else
   // Output j leaves only after input j + (B - 1) x B x M was taken
   a_out_after_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,5 +106,7 @@ module dld_tdi_order_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_fire && (out_count == 0) |-> tdi_demap_data.disc)
   else note_failure("a_first_disc");
+
+`endif
 
 endmodule
