@@ -10,7 +10,9 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import (ClockCycles, Edge, Event, FallingEdge, First, ReadOnly, RisingEdge,
+                             Timer)
 from cocotbext.axi import AxiBus, AxiRam
 
 # The reference model package sits under dv/model.
@@ -21,6 +23,7 @@ from dld_model import tdi as ref  # noqa: E402
 # Simulated-time watchdog per test, about ten times the longest test
 WATCHDOG_MS = 3
 
+PERIOD_PS = 2000
 FILL = 0xFFFFFFFF          # interleaver contents before the source starts
 RAM_SIZE = 1 << 22
 DRAM_BASE = 0x00010        # 64 KB, in units of 4 KB
@@ -40,10 +43,12 @@ class Bench:
         self.ram.read_if.log.setLevel(logging.WARNING)
         self.events = collections.Counter()
         self.out = []
+        self.wake = Event()
+        self.changed = Event()
         self.feed = iter(())
         self.pending = None
         self.sent = 0
-        self.cycle = 0
+        self.origin = None
         self.in_prob = 1.0
         self.out_prob = 1.0
         self.watch_axi = False
@@ -59,18 +64,41 @@ class Bench:
         self.r_taken = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
 
+    @property
+    def feed(self):
+        return self._feed
+
+    @feed.setter
+    def feed(self, symbols):
+        self._feed = symbols
+        self.feeding = True
+        self.wake.set()
+
+    @property
+    def cycle(self):
+        """Cycles since the bench loop started, as it counted them when it
+        woke at every edge."""
+        if self.origin is None:
+            return 0
+        return (round(get_sim_time("ps")) - self.origin) // PERIOD_PS
+
     def pause_ram(self, prob):
-        """Random stalls on every channel of the DRAM model."""
+        """Random stalls on every channel of the DRAM model. One coroutine
+        draws the five channels' stalls at each edge, in the order and from
+        the generator that one coroutine per channel used."""
         rng = random.Random(self.rng.random())
+        channels = (self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
+                    self.ram.write_if.b_channel, self.ram.read_if.ar_channel,
+                    self.ram.read_if.r_channel)
 
-        def gen():
+        async def run():
+            clock_edge = RisingEdge(self.dut.clk)
             while True:
-                yield rng.random() < prob
+                for chan in channels:
+                    chan.pause = rng.random() < prob
+                await clock_edge
 
-        for chan in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
-                     self.ram.write_if.b_channel, self.ram.read_if.ar_channel,
-                     self.ram.read_if.r_channel):
-            chan.set_pause_generator(gen())
+        cocotb.start_soon(run())
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -103,29 +131,47 @@ class Bench:
         self.loop = cocotb.start_soon(self._loop())
 
     async def _loop(self):
+        # Inputs are written only when they change. While nothing is offered
+        # or coming out, no event is raised, the unit is out of reset and no
+        # AXI count is kept, no check can fail and no draw has an effect, so
+        # the loop sleeps until one of those changes.
         dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        self.origin = round(get_sim_time("ps"))
+        self.offered = self.ready_driven = None
         while True:
-            if self.pending is None and not self.in_reset and self.rng.random() < self.in_prob:
-                self.pending = next(self.feed, None)
-            if self.pending is not None:
-                sym, start, mode, disc = self.pending
-                dut.in_valid.value = 1
-                dut.in_sym.value = sym
-                dut.in_frame_start.value = start
-                dut.in_mode.value = mode
-                dut.in_disc.value = disc
-            else:
-                dut.in_valid.value = 0
-            dut.out_ready.value = int(self.rng.random() < self.out_prob)
-            await ReadOnly()
-            if self.in_reset or not int(dut.rst_n.value):
-                self._check_reset_outputs()
-            else:
-                self._sample()
-            await RisingEdge(dut.clk)
-            self.cycle += 1
             if self.nap_cycles:
                 await self._nap()
+            if (self.pending is None and self.feeding and not self.in_reset
+                    and self.rng.random() < self.in_prob):
+                self.pending = next(self.feed, None)
+                self.feeding = self.pending is not None
+            if self.pending is not self.offered:
+                if self.pending is not None:
+                    sym, start, mode, disc = self.pending
+                    dut.in_valid.value = 1
+                    dut.in_sym.value = sym
+                    dut.in_frame_start.value = start
+                    dut.in_mode.value = mode
+                    dut.in_disc.value = disc
+                else:
+                    dut.in_valid.value = 0
+                self.offered = self.pending
+            ready = int(self.rng.random() < self.out_prob)
+            if ready != self.ready_driven:
+                dut.out_ready.value = ready
+                self.ready_driven = ready
+            await ReadOnly()
+            self.wake.clear()
+            if self.in_reset or not int(dut.rst_n.value):
+                self._check_reset_outputs()
+            elif self._sample() or self.watch_axi or self.pending is not None or self.feeding:
+                pass
+            elif not self.nap_cycles:
+                await First(RisingEdge(dut.out_valid), Edge(dut.evt), FallingEdge(dut.rst_n),
+                            self.wake.wait())
+                continue
+            await clock_edge
 
     async def _nap(self):
         """Idle input and a ready output for many cycles without Python per cycle.
@@ -134,15 +180,17 @@ class Bench:
         cycles, self.nap_cycles = self.nap_cycles, 0
         dut.in_valid.value = 0
         dut.out_ready.value = 1
+        self.offered = None
+        self.ready_driven = 1
         await Timer(2 * cycles - 1, "ns")
         await RisingEdge(dut.clk)
-        self.cycle += cycles
         self.nap_done.set()
 
     async def nap(self, cycles):
         assert self.pending is None, "nap with a symbol on offer"
         self.nap_done.clear()
         self.nap_cycles = cycles
+        self.wake.set()
         await self.nap_done.wait()
 
     def _check_reset_outputs(self):
@@ -153,17 +201,25 @@ class Bench:
         self.open_wr = self.open_rd = 0
 
     def _sample(self):
+        """Records the cycle's handshakes and events, and returns whether the
+        outputs were active."""
         dut = self.dut
+        active = recorded = self.watch_axi
         if self.pending is not None and int(dut.in_ready.value):
+            recorded = True
             self.sent += 1
             self.pending = None
             if self.accept_cycles is not None:
                 self.accept_cycles.append(self.cycle)
-        if int(dut.out_valid.value) and int(dut.out_ready.value):
+        out_valid = int(dut.out_valid.value)
+        active |= bool(out_valid)
+        if out_valid and int(dut.out_ready.value):
+            recorded = True
             self.out.append((int(dut.out_sym.value), int(dut.out_frame_start.value),
                              int(dut.out_mode.value), int(dut.out_disc.value)))
         evt = int(dut.evt.value)
         if evt:
+            active = recorded = True
             for bit, name in enumerate(EVENTS):
                 if evt >> bit & 1:
                     self.events[name] += 1
@@ -188,6 +244,9 @@ class Bench:
                 self.b_taken += 1
                 if self.aw_issued:
                     self.aw_issued.popleft()
+        if recorded:
+            self.changed.set()
+        return active
 
     def checker_clean(self):
         fails = int(self.dut.u_dut.u_checker.fail_count.value)
@@ -195,16 +254,31 @@ class Bench:
         fails = int(self.dut.u_dut.u_order_checker.fail_count.value)
         assert fails == 0, f"{fails} assertion failures in the order checker"
 
-    async def wait_for(self, cond, limit, what):
+    async def wait_for(self, cond, limit, what, each_cycle=False):
+        """Waits until cond holds at an edge. Unless each_cycle is set, cond
+        must depend on the bench's records only, and it is tested again only
+        after the loop has recorded something."""
         start = self.cycle
+        clock_edge = RisingEdge(self.dut.clk)
         while not cond():
             assert self.loop.done() is False, "bench loop ended"
-            assert self.cycle - start < limit, (
+            left = limit - (self.cycle - start)
+            assert left > 0, (
                 f"timed out waiting for {what}: {self.sent} taken, {len(self.out)} given")
-            await RisingEdge(self.dut.clk)
+            if not each_cycle:
+                self.changed.clear()
+                await First(self.changed.wait(), Timer(PERIOD_PS * left - 1, "ps"))
+            await clock_edge
 
     async def wait_outputs(self, count, limit):
         await self.wait_for(lambda: len(self.out) >= count, limit, f"{count} outputs")
+
+
+async def cycles(dut, count):
+    """Returns at the count-th rising edge, as ClockCycles does when called at
+    an edge, without waking at every edge on the way."""
+    await Timer(PERIOD_PS * count - 1, "ps")
+    await RisingEdge(dut.clk)
 
 
 # ============================================================================
@@ -256,7 +330,7 @@ async def run_order(dut, m, frames, seed, latency=0, stalls=0.0, in_prob=0.9, ou
     await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs) + 200_000,
                          "input accepted")
     await bench.wait_outputs(want, 200_000)
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
     expected_after(m, bench.out, 0, modes)
     assert [o[0] for o in bench.out] == model_outputs(m, inputs)
@@ -300,11 +374,11 @@ async def order_m52_latency_250(dut):
     want = len(inputs) - ref.delay(m)
     await bench.wait_outputs(500, 40 * len(inputs))
     bench.out_prob = 0.0
-    await ClockCycles(dut.clk, 5_000)
+    await cycles(dut, 5_000)
     bench.out_prob = 0.7
     await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs), "input accepted")
     await bench.wait_outputs(want, 100_000)
-    await ClockCycles(dut.clk, 1_000)
+    await cycles(dut, 1_000)
     assert len(bench.out) == want
     expected_after(m, bench.out, 0)
     assert not bench.events, f"unexpected events {dict(bench.events)}"
@@ -333,7 +407,7 @@ async def modeq_overflow_m20(dut):
     inputs = list(stream(m, 11, modes))
     bench.feed = iter(inputs)
     await bench.wait_for(lambda: bench.sent == len(inputs), 4 * len(inputs), "input accepted")
-    await ClockCycles(dut.clk, 1_000)
+    await cycles(dut, 1_000)
     # Frames 1 to 8 fill the queue; the change of frame 9 overflows it.
     assert bench.events["modeq_overflow"] == 1, dict(bench.events)
     assert bench.events["restart"] == 1, dict(bench.events)
@@ -376,7 +450,7 @@ async def run_fault(dut, seed, m, frames, fault, settle=2_000, watch=False, **cf
     await bench.wait_outputs(200, 40 * len(inputs))
     mark = await fault(bench)
     await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
-    await ClockCycles(dut.clk, settle)
+    await cycles(dut, settle)
     bench.checker_clean()
     return bench, inputs, mark
 
@@ -478,7 +552,7 @@ async def timeout_restart(dut):
         dut.hold.value = 1
         await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 20_000, "timeout")
         mark = bench.sent
-        await ClockCycles(dut.clk, 3_000)
+        await cycles(dut, 3_000)
         assert int(dut.status_idle.value) == 0
         dut.hold.value = 0
         return mark
@@ -505,7 +579,7 @@ async def m_change_restart(dut):
          for sym, f, mo, d in stream(3, 5))]
     bench.feed = iter(inputs)
     await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs), "input accepted")
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert bench.events["restart"] == 1, dict(bench.events)
     segs = segments(bench.out)
     assert len(segs) == 2, f"{len(segs)} fills"
@@ -528,7 +602,7 @@ async def enable_cleared_drains(dut):
         dut = bench.dut
         await ClockCycles(dut.clk, 50)
         dut.rx_enable.value = 0
-        await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle")
+        await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle", each_cycle=True)
         assert int(dut.status_idle.value) == 1
         assert bench.open_wr == 0 and bench.open_rd == 0, (bench.open_wr, bench.open_rd)
         for _ in range(500):
@@ -573,7 +647,7 @@ async def reset_mid_traffic(dut):
     before = len(bench.out)
     await bench.reset(cycles=5)
     await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     expected_after(m, bench.out[:before], 0)
     check_refill(m, bench.out[before:], resume, len(inputs))
     bench.checker_clean()
@@ -602,7 +676,7 @@ async def timeout_oldest_age(dut):
     bench.feed = iter(list(stream(m, 4)))
     await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 150_000, "timeout")
     assert bench.events["restart"] >= 1, dict(bench.events)
-    await ClockCycles(dut.clk, 5_000)
+    await cycles(dut, 5_000)
     assert bench.events["axi_hung"] == 0, dict(bench.events)
     assert int(dut.status_hung.value) == 0
     segs = segments(bench.out)
@@ -661,7 +735,7 @@ async def dram_never_answers(dut):
     await bench.wait_for(lambda: bench.sent == sent + len(inputs), 40 * len(inputs), "refill")
     want = len(inputs) - ref.delay(m)
     await bench.wait_outputs(done + want, 20_000)
-    await ClockCycles(dut.clk, 500)
+    await cycles(dut, 500)
     assert len(bench.out) == done + want, f"{len(bench.out) - done} outputs, expected {want}"
     expected_after(m, bench.out[done:], 0)
     assert not bench.events, dict(bench.events)
@@ -688,7 +762,7 @@ async def m_from_frame_mode(dut):
     await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs) + 200_000,
                          "input accepted")
     await bench.wait_outputs(want, 200_000)
-    await ClockCycles(dut.clk, 500)
+    await cycles(dut, 500)
     assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
     expected_after(m, bench.out, 0)
     assert not bench.events, f"unexpected events {dict(bench.events)}"
@@ -703,7 +777,7 @@ async def m_from_frame_mode(dut):
     bench.feed = iter(more)
     await bench.wait_for(lambda: bench.sent == sent + len(more), 40 * len(more) + 200_000,
                          "second input accepted")
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert bench.events["restart"] == 1, dict(bench.events)
     segs = segments(bench.out)
     assert len(segs) == 2, f"{len(segs)} fills"
@@ -756,7 +830,7 @@ async def run_rate(dut, m, seed, latency=1_000, burst_frames=2):
 
     want = len(inputs) - ref.delay(m)
     await bench.wait_outputs(want, 200_000)
-    await ClockCycles(dut.clk, 500)
+    await cycles(dut, 500)
     assert len(bench.out) == want, f"{len(bench.out)} outputs, expected {want}"
     expected_after(m, bench.out, 0)
     assert not bench.events, f"unexpected events {dict(bench.events)}"
@@ -828,7 +902,7 @@ async def timeout_write_old_reads_return(dut):
     stopped[0] = False
 
     await bench.wait_for(lambda: bench.sent == len(inputs), 60 * len(inputs), "input accepted")
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
     assert bench.events["restart"] == 1, dict(bench.events)
     assert bench.events["axi_hung"] == 0, dict(bench.events)
@@ -853,7 +927,7 @@ async def timeout_set_with_old_bursts(dut):
     dut.hold.value = 1
     bench.feed = iter(list(stream(m, 1))[:1_040])
     await bench.wait_for(lambda: bench.sent == 1_040, 20_000, "input accepted")
-    await ClockCycles(dut.clk, 200)
+    await cycles(dut, 200)
     assert not bench.events, dict(bench.events)
 
     # Past the wrap of the tick count, ten ticks more
@@ -866,7 +940,7 @@ async def timeout_set_with_old_bursts(dut):
     assert waited <= 4, f"timeout fired {waited} cycles after it was set"
     assert bench.events["restart"] == 1, dict(bench.events)
     dut.hold.value = 0
-    await ClockCycles(dut.clk, 3_000)
+    await cycles(dut, 3_000)
 
     # Lowered below the age of bursts in flight, then off
     bench.events.clear()
@@ -874,15 +948,15 @@ async def timeout_set_with_old_bursts(dut):
     dut.hold.value = 1
     bench.feed = iter(list(stream(m, 1))[:1_040])
     await bench.wait_for(lambda: bench.sent == 2 * 1_040, 20_000, "input accepted")
-    await ClockCycles(dut.clk, 16 * 200)
+    await cycles(dut, 16 * 200)
     assert not bench.events, dict(bench.events)
     dut.timeout.value = 150
     await bench.wait_for(lambda: bench.events["axi_timeout"] > 0, 8, "timeout")
     dut.timeout.value = 0
-    await ClockCycles(dut.clk, 16 * 300)
+    await cycles(dut, 16 * 300)
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
     assert bench.events["axi_hung"] == 0, dict(bench.events)
     dut.hold.value = 0
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert int(dut.status_hung.value) == 0
     bench.checker_clean()

@@ -3,9 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
-
-from test_tdi import Bench, ref
+from test_tdi import Bench, cycles, ref
 
 # Simulated-time watchdog per test, about ten times the longest test
 WATCHDOG_MS = 15
@@ -32,9 +30,9 @@ async def order_m240_generated(dut):
     waited = 0
     while int(dut.chk_count.value) < want:
         assert waited < 4 * total, f"{int(dut.chk_count.value)} of {want} outputs"
-        await ClockCycles(dut.clk, 10_000)
+        await cycles(dut, 10_000)
         waited += 10_000
-    await ClockCycles(dut.clk, 2_000)
+    await cycles(dut, 2_000)
     assert int(dut.gen_sent.value) == total
     assert int(dut.chk_count.value) == want
     assert int(dut.chk_errors.value) == 0, f"{int(dut.chk_errors.value)} outputs out of order"
