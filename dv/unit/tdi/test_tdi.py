@@ -45,6 +45,7 @@ class Bench:
         self.out = []
         self.wake = Event()
         self.changed = Event()
+        self.sleeping = False
         self.feed = iter(())
         self.pending = None
         self.sent = 0
@@ -139,6 +140,7 @@ class Bench:
         clock_edge = RisingEdge(dut.clk)
         self.origin = round(get_sim_time("ps"))
         self.offered = self.ready_driven = None
+        self.sleeping = False
         while True:
             if self.nap_cycles:
                 await self._nap()
@@ -168,8 +170,20 @@ class Bench:
             elif self._sample() or self.watch_axi or self.pending is not None or self.feeding:
                 pass
             elif not self.nap_cycles:
+                self.sleeping = True
                 await First(RisingEdge(dut.out_valid), Edge(dut.evt), FallingEdge(dut.rst_n),
                             self.wake.wait())
+                self.sleeping = False
+
+                # A new feed or nap is taken from the next edge on, as when the
+                # loop woke at every edge and had already drawn for this one
+                if self.wake.is_set():
+                    await ReadOnly()
+                    if self.in_reset or not int(dut.rst_n.value):
+                        self._check_reset_outputs()
+                    else:
+                        self._sample()
+                    await clock_edge
                 continue
             await clock_edge
 
@@ -255,9 +269,10 @@ class Bench:
         assert fails == 0, f"{fails} assertion failures in the order checker"
 
     async def wait_for(self, cond, limit, what, each_cycle=False):
-        """Waits until cond holds at an edge. Unless each_cycle is set, cond
-        must depend on the bench's records only, and it is tested again only
-        after the loop has recorded something."""
+        """Waits until cond holds at an edge. While the bench loop sleeps,
+        nothing that it records can change, so unless each_cycle is set the
+        wait then sleeps too, until the loop records something. cond must
+        then depend on the bench's records only."""
         start = self.cycle
         clock_edge = RisingEdge(self.dut.clk)
         while not cond():
@@ -265,7 +280,7 @@ class Bench:
             left = limit - (self.cycle - start)
             assert left > 0, (
                 f"timed out waiting for {what}: {self.sent} taken, {len(self.out)} given")
-            if not each_cycle:
+            if self.sleeping and not each_cycle:
                 self.changed.clear()
                 await First(self.changed.wait(), Timer(PERIOD_PS * left - 1, "ps"))
             await clock_edge
