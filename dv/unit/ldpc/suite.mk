@@ -25,12 +25,12 @@ $(eval $(call sim_image,ldpc,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS) +define+
 # abort, the stop and table reads.
 $(eval $(call sim_image,ldpc_sva,dv/unit/ldpc/files.f,dld_ldpc,$(ldpc_OPTS)))
 
-SUITES          += ldpc_sva
-ldpc_sva_TOP    := dld_ldpc
-ldpc_sva_IMAGE  := ldpc_sva
-ldpc_sva_FILES  := dv/unit/ldpc/files.f
-ldpc_sva_MODULE := test_ldpc
-ldpc_sva_FILTER := \.(table_readback|output_stall_holds_decoder|rt_abort|table_limits_refused|stop_drops_codewords)\Z
-ldpc_sva_DIR    := dv/unit/ldpc
-ldpc_sva_SEED   := 1
+SUITES           += ldpc_sva
+ldpc_sva_TOP     := dld_ldpc
+ldpc_sva_IMAGE   := ldpc_sva
+ldpc_sva_FILES   := dv/unit/ldpc/files.f
+ldpc_sva_MODULE  := test_ldpc
+ldpc_sva_FILTER  := \.(table_readback|output_stall_holds_decoder|rt_abort|table_limits_refused|stop_drops_codewords)\Z
+ldpc_sva_DIR     := dv/unit/ldpc
+ldpc_sva_SEED    := 1
 ldpc_sva_TIMEOUT := 900
