@@ -374,8 +374,8 @@ testbench, synthesis or reasoning.
   frame after a change). The inverse permutation is right only for a table
   that is a true permutation.
 * Deinterleaver: at a 1,000-cycle DRAM latency a frame offered one symbol
-  per cycle takes 9,659 cycles at M = 2 and 12,113 at M = 3 (make
-  test-tdi), stretching the equalizer's final readout by up to 8,333
+  per cycle takes 9,660 cycles at M = 2 and 12,114 at M = 3 (make
+  test-tdi), stretching the equalizer's final readout by up to 8,334
   cycles, well within the frame time. The formal model checks the local
   ring only inside the write buffer.
 * Demapper: the count of decoder results still due in the phase search
