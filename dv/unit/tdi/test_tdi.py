@@ -63,7 +63,18 @@ class Bench:
         self.aw_issued = collections.deque()
         self.b_taken = 0
         self.r_taken = 0
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
+        cocotb.start_soon(self._clock())
+
+    async def _clock(self):
+        # The DRAM model's handshake outputs and the reset are driven before
+        # the first edge, 1 ns in. The interpreted simulator takes no
+        # immediate write, so the model would otherwise sample them undriven.
+        dut = self.dut
+        for name in ("rst_n", "s_axi_awready", "s_axi_wready", "s_axi_arready", "s_axi_bvalid",
+                     "s_axi_rvalid"):
+            getattr(dut, name).value = 0
+        await Timer(1, "ns")
+        await Clock(dut.clk, 2, unit="ns", impl="gpi").start()
 
     @property
     def feed(self):
