@@ -485,14 +485,6 @@ testbench, synthesis or reasoning.
   changes is reached only for an exponent of 3,780 or more, which the pass
   avoids only while its configuration stays fixed for the whole pass. A
   proof needs the engine with its 3,780-word RAM and was not attempted.
-* Mutants, deinterleaver: M02 and M06 are counted as killed by
-  tdi.order_m1 and M15 by tdi.order_m2, but a deinterleaver test run alone
-  in the interpreted simulator that make mutants uses fails on the
-  unchanged design too, at time zero, when the DRAM model samples a ready
-  output that it has not yet driven (its immediate write is not taken
-  there). The tests pass on the compiled image of make test. Until the
-  bench drives those ports before the first edge, the three rows are not
-  shown to be caught.
 
 Checks not yet run
 ==================
