@@ -13,12 +13,24 @@ from dld_model import (chain, chest, demap, fring, frontend, hdrrm, ldpc, ldpc_c
 
 def fields(value, layout):
     """Split a packed value, layout listed from the most significant field."""
-    total = sum(width for _, width in layout)
-    out = {}
-    for name, width in layout:
-        total -= width
-        out[name] = (value >> total) & ((1 << width) - 1)
-    return out
+    return {name: (value >> shift) & mask for name, shift, mask in _shifts(layout)}
+
+
+_layouts = {}
+
+
+def _shifts(layout):
+    key = id(layout)
+    entry = _layouts.get(key)
+    if entry is None or entry[0] is not layout:
+        total = sum(width for _, width in layout)
+        shifts = []
+        for name, width in layout:
+            total -= width
+            shifts.append((name, total, (1 << width) - 1))
+        entry = (layout, shifts)
+        _layouts[key] = entry
+    return entry[1]
 
 
 MODE = [("carrier", 1), ("qam", 3), ("rate", 2), ("tdi_m", 10)]
@@ -26,20 +38,30 @@ EQ_TDI = [("sym", 32), ("frame_start", 1), ("frame_num", 16), ("mode", 16), ("di
 TDI_DEMAP = [("sym", 32), ("frame_start", 1), ("mode", 16), ("disc", 1)]
 
 
+_records = {}
+
+
 def read_record(name, first_cycle=0, last_cycle=None):
     path = pathlib.Path(build_dir()) / f"{name}.txt"
     if not path.exists():
         raise FileNotFoundError(f"no record of stream {name}")
-    items = []
-    for line in path.read_text().split("\n"):
-        if not line.strip():
-            continue
-        cycle, value = line.split()
-        cycle = int(cycle)
-        if cycle < first_cycle or (last_cycle is not None and cycle > last_cycle):
-            continue
-        items.append((cycle, int(value, 16)))
-    return items
+
+    # Several replays read the same record, so each file is parsed once for
+    # as long as it keeps its size and time
+    stat = path.stat()
+    stamp = (stat.st_size, stat.st_mtime_ns)
+    cached = _records.get(path)
+    if cached is None or cached[0] != stamp:
+        parsed = []
+        for line in path.read_text().split("\n"):
+            if not line.strip():
+                continue
+            cycle, value = line.split()
+            parsed.append((int(cycle), int(value, 16)))
+        cached = (stamp, parsed)
+        _records[path] = cached
+    return [item for item in cached[1]
+            if item[0] >= first_cycle and (last_cycle is None or item[0] <= last_cycle)]
 
 
 def run_checks(log, checks):
