@@ -20,6 +20,8 @@ module dld_tb
     input  logic        player_run,
     output logic [31:0] player_count,
     output logic        player_done,
+    // player_done or watchdog_expired, so that a test waits on one signal
+    output logic        player_stopped,
 
     // Tuner clock offset from nominal in units of 0.001 ppm, positive is fast
     input logic signed [31:0] adc_ppm_milli,
@@ -111,6 +113,13 @@ module dld_tb
     output logic                  apb_pready,
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pslverr,
+
+    // Table loader, which plays apb_writes.hex of the sample folder onto APB
+    // on an edge of loader_kick while the bus model is idle
+    input  logic                  loader_kick,
+    output logic                  loader_busy,
+    output logic [          31:0] loader_words,
+    output logic [          31:0] loader_errors,
 
     // Captured TS packets
     output logic             ts_pkt_done,
@@ -215,6 +224,8 @@ module dld_tb
       end
     end
   end
+
+  assign player_stopped = player_done || watchdog_expired;
 
   // ==========================================================================
   // TS consumer with random stalls
@@ -423,6 +434,46 @@ module dld_tb
   );
 
   // ==========================================================================
+  // Table loader
+  // ==========================================================================
+  logic                  loader_psel;
+  logic                  loader_penable;
+  logic [APB_ADDR_W-1:0] loader_paddr;
+  logic [APB_DATA_W-1:0] loader_pwdata;
+  logic                  dut_psel;
+  logic                  dut_penable;
+  logic                  dut_pwrite;
+  logic [APB_ADDR_W-1:0] dut_paddr;
+  logic [APB_DATA_W-1:0] dut_pwdata;
+  logic [           3:0] dut_pstrb;
+  logic [           2:0] dut_pprot;
+
+  dld_tb_apb_loader #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_loader (
+      .clk    (clk),
+      .kick   (loader_kick),
+      .busy   (loader_busy),
+      .words  (loader_words),
+      .errors (loader_errors),
+      .psel   (loader_psel),
+      .penable(loader_penable),
+      .paddr  (loader_paddr),
+      .pwdata (loader_pwdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  assign dut_psel    = loader_busy ? loader_psel : apb_psel;
+  assign dut_penable = loader_busy ? loader_penable : apb_penable;
+  assign dut_pwrite  = loader_busy ? 1'b1 : apb_pwrite;
+  assign dut_paddr   = loader_busy ? loader_paddr : apb_paddr;
+  assign dut_pwdata  = loader_busy ? loader_pwdata : apb_pwdata;
+  assign dut_pstrb   = loader_busy ? 4'hF : apb_pstrb;
+  assign dut_pprot   = loader_busy ? 3'b010 : apb_pprot;
+
+  // ==========================================================================
   // Device under test
   // ==========================================================================
   dld_top #(
@@ -435,13 +486,13 @@ module dld_tb
       .adc_valid    (adc_valid),
       .adc_i        (adc_i),
       .adc_q        (adc_q),
-      .psel         (apb_psel),
-      .penable      (apb_penable),
-      .pwrite       (apb_pwrite),
-      .paddr        (apb_paddr),
-      .pwdata       (apb_pwdata),
-      .pstrb        (apb_pstrb),
-      .pprot        (apb_pprot),
+      .psel         (dut_psel),
+      .penable      (dut_penable),
+      .pwrite       (dut_pwrite),
+      .paddr        (dut_paddr),
+      .pwdata       (dut_pwdata),
+      .pstrb        (dut_pstrb),
+      .pprot        (dut_pprot),
       .pready       (apb_pready),
       .prdata       (apb_prdata),
       .pslverr      (apb_pslverr),
@@ -586,8 +637,15 @@ module dld_tb
   // in Python.
   assign alarm_hit = core_cycles == alarm_cycle;
 
-  // The chain is busy while any boundary from the frame sequencer to the TS
-  // port, or the AXI port, offers a transfer.
+  // The chain is busy while any boundary from the front end to the TS port,
+  // or the AXI port, offers a transfer, or while a unit reports work in
+  // hand. The idle flags cover a transform or a decode that offers nothing
+  // at its boundaries for a long time, so that a short quiet count is
+  // enough. The deinterleaver and the outer decoder's packet stage never
+  // report idle while enabled, and their work shows on the AXI port and at
+  // the TS port, so the outer decoder counts by its syndrome and Chien
+  // stages alone.
+  logic        units_busy;
   logic        chain_busy;
   logic [31:0] drain_count;
   logic        drain_kick_q;
@@ -597,7 +655,12 @@ module dld_tb
     drain_kick_q = 1'b0;
   end
 
-  assign chain_busy = u_dut.fring_fseq_frame_valid || u_dut.fseq_fring_release
+  assign units_busy = !(u_dut.all_ctrl_idle.chest && u_dut.all_ctrl_idle.hdrrm
+      && u_dut.all_ctrl_idle.xform && u_dut.all_ctrl_idle.eq && u_dut.all_ctrl_idle.demap
+      && u_dut.all_ctrl_idle.ldpc && u_dut.u_outer.syn_idle && u_dut.u_outer.chien_idle);
+
+  assign chain_busy = units_busy || u_dut.fe_acq_valid || u_dut.acq_ring_valid
+      || u_dut.fring_fseq_frame_valid || u_dut.fseq_fring_release
       || u_dut.chest_xf_load_valid || u_dut.hdrrm_xf_load_valid
       || u_dut.chest_hdrrm_tap_valid || u_dut.fdi_tdi_valid || u_dut.tdi_demap_valid
       || u_dut.demap_ldpc_valid || u_dut.ldpc_outer_valid || ts_valid

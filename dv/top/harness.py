@@ -13,7 +13,7 @@ import time
 
 import numpy as np
 from cocotb import start_soon
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Waitable
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge, Waitable
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
@@ -360,11 +360,17 @@ class Cycles(Waitable):
         return self
 
 
+# Quiet core cycles that end a stream's drain. The harness counts the units'
+# idle flags as well as the boundaries, so the count need not span a decode.
+DRAIN_QUIET_CYCLES = 16_384
+
+
 async def wait_drained(dut, quiet_cycles, limit_cycles):
-    """Once the player is done: until no boundary from the frame sequencer to
-    the TS port, and no AXI channel, has offered a transfer for quiet_cycles,
-    or at most limit_cycles. Nothing reaches a monitor or a record after
-    that, because no sample is left to move the chain on."""
+    """Once the player is done: until no boundary from the front end to the
+    TS port and no AXI channel has offered a transfer, and every unit that
+    works between its boundaries has reported idle, for quiet_cycles, or at most
+    limit_cycles. Nothing reaches a monitor or a record after that, because
+    no sample is left to move the chain on."""
     dut.drain_quiet_cycles.value = quiet_cycles
     dut.drain_kick.value = 1 - int(dut.drain_kick.value)
     await RisingEdge(dut.clk)
@@ -401,6 +407,7 @@ class Bench:
         dut.drain_quiet_cycles.value = 0xFFFF_FFFF
         dut.drain_kick.value = 0
         dut.adc_ppm_milli.value = 0
+        dut.loader_kick.value = 0
 
     def set_axi_stalls(self, probability):
         self.ram.set_stalls(probability)
@@ -448,12 +455,33 @@ class Bench:
             await ClockCycles(self.dut.clk, 10)
         raise AssertionError(f"tables not open, STATUS {status:#010x}")
 
-    async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2)):
+    async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2), bus_model=False):
         """Every table the large build holds, as the transmitter uses them,
-        once STATUS reports that the tables are open."""
+        once STATUS reports that the tables are open. The harness's table
+        loader writes them unless bus_model is set, and then the APB model."""
         await self.wait_tables_open(Registers())
-        for region, words in table_images(bch_t, dense_08, test_m):
-            await self.table_write(region, words)
+        images = table_images(bch_t, dense_08, test_m)
+        if bus_model:
+            for region, words in images:
+                await self.table_write(region, words)
+            return
+
+        # The loader writes exactly what table_write would, word by word in
+        # the same order, in a fraction of the bus model's CPU time
+        lines = []
+        for region, words in images:
+            for address, word in enumerate(words):
+                word = int(word)
+                assert 0 <= word < 1 << 32, f"table word {word:#x} of region {region} is not 32 bits"
+                lines.append(f"{(region << 12) | (address << 2):04x} {word:08x}\n")
+        (build_dir() / "apb_writes.hex").write_text("".join(lines))
+        dut = self.dut
+        dut.loader_kick.value = 1 - int(dut.loader_kick.value)
+        await RisingEdge(dut.loader_busy)
+        await FallingEdge(dut.loader_busy)
+        written, errors = int(dut.loader_words.value), int(dut.loader_errors.value)
+        assert written == len(lines) and not errors, \
+            f"table loader wrote {written} of {len(lines)} words, {errors} with PSLVERR"
 
     # ------------------------------------------------------------------------
     async def play(self, index):
@@ -464,7 +492,12 @@ class Bench:
         self.dut.player_run.value = 1
 
     async def wait_played(self):
-        await First(RisingEdge(self.dut.player_done), RisingEdge(self.dut.watchdog_expired))
+        # One signal to wait on, because each pending edge costs the simulator
+        # a value check in every step of the run
+        if int(self.dut.player_done.value):
+            await RisingEdge(self.dut.watchdog_expired)
+        else:
+            await RisingEdge(self.dut.player_stopped)
         assert not int(self.dut.watchdog_expired.value), "watchdog expired while playing"
 
     def throughput(self):

@@ -15,3 +15,4 @@ public_flat_rw -module "dld_tb" -var "ram_axi_*"
 public_flat_rw -module "dld_tb" -var "irq"
 public_flat_rw -module "dld_tb" -var "lock"
 public_flat_rw -module "dld_tb" -var "core_cycles"
+public_flat_rw -module "dld_tb" -var "loader_*"

@@ -272,7 +272,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
 
     cocotb.start_soon(watch_lock())
     await bench.wait_played()
-    await harness.wait_drained(dut, frame_cycles // 2, 2 * frame_cycles)
+    await harness.wait_drained(dut, harness.DRAIN_QUIET_CYCLES, 2 * frame_cycles)
 
     failures = []
     rx_mode = await bench.apb.read(regs["DLD_REG_RX_MODE"])

@@ -77,7 +77,6 @@ async def mark_tuner_resets(dut):
     """Core cycle of every tuner reset after the start, as a record that the
     replays split their streams at."""
     path = harness.build_dir() / "tuner_reset.txt"
-    path.write_text("")
     while True:
         await FallingEdge(dut.adc_rst_n)
         with path.open("a") as record:
@@ -100,7 +99,12 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     bench.mode = mode
 
     await bench.reset()
-    cocotb.start_soon(mark_tuner_resets(dut))
+    # Only a disturbance resets the tuner after the start. The mark is not
+    # started without one, because its pending edge costs the simulator a
+    # value check in every step.
+    (harness.build_dir() / "tuner_reset.txt").write_text("")
+    if disturb:
+        cocotb.start_soon(mark_tuner_resets(dut))
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     await configure(bench, regs, mode, two_iter=two_iter)
     chain_config = dataclasses.replace(CHAIN_CONFIG, two_iter=two_iter, carrier=mode.carrier)
@@ -112,7 +116,7 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
         await disturb(bench)
     await bench.wait_played()
     frame_cycles = FRAME_CYCLES[mode.hdr_mode]
-    await harness.wait_drained(dut, frame_cycles // 2, 2 * frame_cycles)
+    await harness.wait_drained(dut, harness.DRAIN_QUIET_CYCLES, 2 * frame_cycles)
 
     cycles, rate = bench.throughput()
     dut._log.info(f"{cycles} core cycles at {rate:.0f} cycles per second")

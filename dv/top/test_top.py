@@ -78,7 +78,7 @@ async def table_readback(dut):
     while the receiver is stopped. Unused words of TBL_SI read zero."""
     bench = Bench(dut)
     await bench.reset()
-    await bench.load_tables(bch_t=2)
+    await bench.load_tables(bch_t=2, bus_model=True)
     mismatches = []
     for region, words in harness.table_images(bch_t=2):
         words = np.array(words, dtype=np.int64)
