@@ -407,7 +407,6 @@ class Bench:
         dut.drain_quiet_cycles.value = 0xFFFF_FFFF
         dut.drain_kick.value = 0
         dut.adc_ppm_milli.value = 0
-        dut.loader_kick.value = 0
 
     def set_axi_stalls(self, probability):
         self.ram.set_stalls(probability)
@@ -475,6 +474,9 @@ class Bench:
                 assert 0 <= word < 1 << 32, f"table word {word:#x} of region {region} is not 32 bits"
                 lines.append(f"{(region << 12) | (address << 2):04x} {word:08x}\n")
         (build_dir() / "apb_writes.hex").write_text("".join(lines))
+
+        # loader_kick is toggled, never reset, because a write of its old
+        # value by the next test would be an edge and replay the last file
         dut = self.dut
         dut.loader_kick.value = 1 - int(dut.loader_kick.value)
         await RisingEdge(dut.loader_busy)
