@@ -7,6 +7,9 @@ load."""
 
 import dataclasses
 
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
 from . import tables
 
 # Mode: (L, P, N, Post, RM, RT)
@@ -75,6 +78,23 @@ def noise_window(hdr_mode, lags, cleaned=False):
         if end - pairs + 1 >= early:
             return end - pairs + 1, pairs, scale
     return None
+
+
+def _correlations(samples, b, length):
+    """(re, im) of the header correlation at every lag. Integer samples go
+    through NumPy's exact int64 products, anything else through Python."""
+    array = np.asarray(samples)
+    if array.dtype.kind in "iu" and array.shape == (2 * length - 1, 2):
+        signs = np.asarray(b, dtype=np.int64)
+        re = sliding_window_view(array[:, 0].astype(np.int64), length) @ signs
+        im = sliding_window_view(array[:, 1].astype(np.int64), length) @ signs
+        return list(zip(re.tolist(), im.tolist()))
+    q = []
+    for lag in range(length):
+        re = sum(samples[n + lag][0] * b[n] for n in range(length))
+        im = sum(samples[n + lag][1] * b[n] for n in range(length))
+        q.append((re, im))
+    return q
 
 
 def mag(value):
@@ -202,11 +222,7 @@ class ChannelEstimator:
         auto = [sum(b[n] * b[n + d] for n in range(length - d)) for d in range(length)]
 
         samples = [ring(m) for m in range(2 * length - 1)]
-        q = []
-        for lag in range(length):
-            re = sum(samples[n + lag][0] * b[n] for n in range(length))
-            im = sum(samples[n + lag][1] * b[n] for n in range(length))
-            q.append((re, im))
+        q = _correlations(samples, b, length)
         total = sum(mag(v) for v in q)
 
         # Threshold and candidate scan

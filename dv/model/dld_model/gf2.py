@@ -39,19 +39,42 @@ def poly_mod(a, mod):
     return a
 
 
+def poly_powmod(base, exponent, mod):
+    result = 1
+    while exponent:
+        if exponent & 1:
+            result = poly_mulmod(result, base, mod)
+        base = poly_mulmod(base, base, mod)
+        exponent >>= 1
+    return result
+
+
+def prime_factors(n):
+    factors = []
+    p = 2
+    while p * p <= n:
+        if n % p == 0:
+            factors.append(p)
+            while n % p == 0:
+                n //= p
+        p += 1
+    if n > 1:
+        factors.append(n)
+    return factors
+
+
 def is_primitive(poly):
     """True when poly (bit i = coefficient of x^i) is primitive over GF(2)."""
     deg = poly_degree(poly)
     if deg < 1 or not poly & 1:
         return False
+
+    # x has order exactly 2^deg - 1, tested through the prime factors of the
+    # order instead of stepping through every power
     order = (1 << deg) - 1
-    x = 2
-    value = 1
-    for step in range(1, order + 1):
-        value = poly_mulmod(value, x, poly)
-        if value == 1:
-            return step == order
-    return False
+    if poly_powmod(2 % poly, order, poly) != 1:
+        return False
+    return all(poly_powmod(2 % poly, order // p, poly) != 1 for p in prime_factors(order))
 
 
 def pick_primitive(degree, rng):

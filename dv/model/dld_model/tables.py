@@ -159,13 +159,18 @@ def _nr_codebook():
     rng = _rng("nr")
     chosen = np.zeros(256, dtype=np.int64)
     count = 0
+
+    # Distance of every word to the nearest chosen one, kept up to date
+    words = np.arange(1 << 16)
+    nearest = np.full(1 << 16, 16, dtype=np.int8)
     for target in (5, 4, 3):
-        for candidate in rng.permutation(1 << 16):
+        for candidate in rng.permutation(1 << 16).tolist():
             if count == 256:
                 break
-            if count == 0 or _POPCOUNT16[candidate ^ chosen[:count]].min() >= target:
+            if count == 0 or nearest[candidate] >= target:
                 chosen[count] = candidate
                 count += 1
+                np.minimum(nearest, _POPCOUNT16[words ^ candidate], out=nearest)
         if count == 256:
             break
     return chosen[:count].astype(np.uint32)
