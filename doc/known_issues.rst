@@ -440,7 +440,13 @@ testbench, synthesis or reasoning.
   limit of CI but over the aim of 60, and was not measured. The simulator
   takes most of a stream's CPU time, about 20 to 30 microseconds per core
   cycle of the top level, each stream spends 5 to 8 frames reaching lock
-  before it counts a packet, and no streams were merged.
+  before it counts a packet, and no streams were merged. The table loader
+  and the drain on idle units took about 15% from top_two_path and less
+  from longer streams, short of the aim of a fifth (verification plan,
+  section Measured CPU time, make speed). The design's own evaluation
+  takes about three quarters of the rest, and each stream still keeps two
+  pending edges (the TS monitor and the end of play) that the simulator
+  checks in every step.
 * Single carrier: make mer runs every channel in single carrier as well,
   and make mer-stages runs the model chain on every channel in both carrier
   modes. The top-level stream suites count one or two single-carrier frames
