@@ -454,12 +454,15 @@ class Bench:
             await ClockCycles(self.dut.clk, 10)
         raise AssertionError(f"tables not open, STATUS {status:#010x}")
 
-    async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2), bus_model=False):
+    async def load_tables(self, bch_t=1, dense_08=False, test_m=(1, 2), bus_model=False,
+                          skip=()):
         """Every table the large build holds, as the transmitter uses them,
-        once STATUS reports that the tables are open. The harness's table
-        loader writes them unless bus_model is set, and then the APB model."""
+        once STATUS reports that the tables are open, less the regions in
+        skip. The harness's table loader writes them unless bus_model is set,
+        and then the APB model."""
         await self.wait_tables_open(Registers())
-        images = table_images(bch_t, dense_08, test_m)
+        images = [(region, words) for region, words in table_images(bch_t, dense_08, test_m)
+                  if region not in skip]
         if bus_model:
             for region, words in images:
                 await self.table_write(region, words)

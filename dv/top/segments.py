@@ -245,10 +245,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
 
     await bench.reset()
     if small:
-        await bench.wait_tables_open(regs)
-        for region, words in harness.table_images(mode.bch_t, test_m=mode.test_m):
-            if region != harness.TBL_NR:
-                await bench.table_write(region, words)
+        await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m, skip=(harness.TBL_NR,))
     else:
         await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     if before_enable:
