@@ -245,10 +245,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
 
     await bench.reset()
     if small:
-        await bench.wait_tables_open(regs)
-        for region, words in harness.table_images(mode.bch_t, test_m=mode.test_m):
-            if region != harness.TBL_NR:
-                await bench.table_write(region, words)
+        await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m, skip=(harness.TBL_NR,))
     else:
         await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
     if before_enable:
@@ -272,7 +269,7 @@ async def run_segments(dut, name, hdr_mode, segments, seed, snr_db=25.0, fail_co
 
     cocotb.start_soon(watch_lock())
     await bench.wait_played()
-    await harness.wait_drained(dut, frame_cycles // 2, 2 * frame_cycles)
+    await harness.wait_drained(dut, harness.DRAIN_QUIET_CYCLES, 2 * frame_cycles)
 
     failures = []
     rx_mode = await bench.apb.read(regs["DLD_REG_RX_MODE"])
