@@ -597,5 +597,7 @@ together. Each is settled as shown in the table below.
      - medium
      - Each row runs in the form that make test gives its suite, in which
        the unchanged design is known to pass. M02 and M06 are killed on the
-       compiled image. M15 hangs the testbench at time zero and is open.
+       compiled image. The deinterleaver testbench drives the DRAM model's
+       handshake ports before the first edge, and tdi.order_m2 kills M15
+       when its input wait runs out.
      - make mutants.

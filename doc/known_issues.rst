@@ -504,13 +504,6 @@ testbench, synthesis or reasoning.
   changes is reached only for an exponent of 3,780 or more, which the pass
   avoids only while its configuration stays fixed for the whole pass. A
   proof needs the engine with its 3,780-word RAM and was not attempted.
-  M15 is open. Its fault inverts the reset test of a deinterleaver branch
-  register and hangs the deinterleaver testbench at time zero, compiled and
-  interpreted in two states, before any cycle watchdog can fire, so no test
-  run ends with a verdict. Its earlier kill, and those of M02 and M06, came
-  from the interpreted deinterleaver testbench, which fails at time zero on
-  an undriven stream handshake even without a fault (verification plan,
-  section Mutants). M02 and M06 are killed on the compiled image.
 * Transform sequencer checks: no test of the fseq suite raises the
   antecedent of the engine checker's load_held and rmw_in_held properties
   (a load word, or a read-modify-write word returned by the equalizer, on

@@ -353,7 +353,8 @@ async def run_order(dut, m, frames, seed, latency=0, stalls=0.0, in_prob=0.9, ou
     inputs = list(stream(m, frames, modes))
     bench.feed = iter(inputs)
     want = len(inputs) - ref.delay(m)
-    await bench.wait_for(lambda: bench.sent == len(inputs), 40 * len(inputs) + 200_000,
+    # The order tests end within three cycles an input, latency included
+    await bench.wait_for(lambda: bench.sent == len(inputs), 6 * len(inputs) + 30_000,
                          "input accepted")
     await bench.wait_outputs(want, 200_000)
     await cycles(dut, 2_000)
