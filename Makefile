@@ -44,13 +44,15 @@ $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$
 
 # make -j starts the suites in this order, the longest in CPU time first, and
 # then every suite not named here
-TEST_ORDER := ldpc tdi top_causes_ts top_resets top_counters top_modechg_hdr top_dram_hung \
-  top_tuner_reset top_dram_axiram top_modes_qam32 top_ts_stopped top_modes_qam32_reset \
-  top_sc_pn595_modes top_core_reset top_enable top_modes_square top_modes_nr \
-  top_modechg_carrier top_modechg_qam top_causes_dram top_causes_modeq top_stall \
-  top_modechg_m top_si_wrong top_lock top_newuser top_newuser_low top_echo_modes_pn945 \
-  top_realtime top_realtime_limit top chest_span chest fseq top_small rx acq_events acq \
-  acq_pn945 acq_pn595
+TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_echo945_two_iter \
+  top_sc_pn595_modes top_modes_nr top_sc_pn945 top_resets top_echo_modes_pn420 \
+  top_events top_modes_qam32 top_codeword_fail top_modes_square top_modechg_carrier \
+  top_modechg_qam top_lock top_echo_two_iter top_counters top_si_wrong top_realtime \
+  top_enable top_modechg_m top_core_reset top_stall top_tuner_reset top_rd_slverr \
+  top_causes_dram top_phase_step top_causes_modeq rx top_stop_decoder eq demap \
+  top_slverr top_ts_stopped top_sc_pn420 top_doppler acq tdi_small top_two_iter \
+  top_newuser top_small acq_events top acq_echo chest top_two_path chest_span fseq \
+  acq_pn945 outer eq_sc acq_pn595
 TEST_SUITES := $(filter $(SUITES),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(SUITES))
 
 # Under make test every compiled image is built before the first suite starts,

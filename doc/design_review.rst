@@ -113,7 +113,7 @@ The findings of the first review are listed in the table below.
      - eq.slice_pass_mode_change, top_modechg_qam (two iterations at M = 2,
        16QAM to 64QAM to 4QAM, every counted packet correct and every unit
        replay bit for bit, the decision window included) and
-       top_echo_modes_pn945. MER and the CIR across the change were not
+       top_echo_modes_pn945 (make variants). MER and the CIR across the change were not
        measured separately.
    * - DR-10
      - The coarse carrier estimate cannot be handed to a fine loop of about
@@ -199,8 +199,8 @@ Nothing was run for them. Each case was settled as shown in the table below.
        the coherent PN correlation of a stored header, and the strongest is
        kept.
      - acq.alias_with_echo, with a 0 dB echo at 40 us at PN420, and
-       top_echo and top_echo_two_iter, which decode the 0 dB echo at 40 us
-       at PN945 at the top level.
+       top_echo (make variants) and top_echo_two_iter, which decode the
+       0 dB echo at 40 us at PN945 at the top level.
    * - SR-4
      - After a deinterleaver restart on a timeout, old AXI responses with the
        same IDs answer new requests, so branches receive other branches'
@@ -296,7 +296,8 @@ together. Each is settled as shown in the table below.
      - The noise variance is kept when no window clears every tap, and the
        cleaned window of iteration 2 ends its pairs N + 1 before the first
        late tap.
-     - top_echo945, top_echo945_two_iter and chest_span.echo_125us_*.
+     - top_echo945 (make variants), top_echo945_two_iter and
+       chest_span.echo_125us_*.
        The same case at PN420 (lag 302) still fails, listed.
    * - DR-17
      - Codewords arrive in the equalizer's burst, about 1,260 cycles per
@@ -305,8 +306,8 @@ together. Each is settled as shown in the table below.
      - high
      - LDPC.RT_BUDGET: the abort waits for the codeword's share of the
        frame, and the input is held meanwhile.
-     - top_realtime, top_realtime_limit and the budget tests of make
-       test-ldpc.
+     - top_realtime, top_realtime_limit (make variants) and the budget
+       tests of make test-ldpc.
    * - DR-18
      - MODE.CARRIER written at 7.5 frames applied from frame 7, because
        MODE_ACTIVE committed at header f before the processing of frame f-1
@@ -397,7 +398,7 @@ together. Each is settled as shown in the table below.
      - The slice decides the 32QAM cross and slices 4QAM-NR symbols as 4QAM,
        in the slice pass of both carrier modes.
      - eq_rules.slice_pass_cross_and_nr, eq_sc.sc_slice_pass,
-       top_echo_qam32_two_iter and top_echo_nr_two_iter.
+       top_echo_qam32_two_iter and top_echo_nr_two_iter (make variants).
    * - DR-26
      - The result exponent of a multiply by H wrapped once the window and H
        exponents summed past 19, so the data echo of iteration 2 took a
@@ -526,8 +527,9 @@ together. Each is settled as shown in the table below.
        failed, so the highest factor that keeps every check passing was
        taken.
      - make mer-stages (dense, thresh_64 and the tap counts), make mer
-       (mer_dense and mer_dense_sc), and the top_two_path, top_echo,
-       top_echo_two_iter, top_doppler and top_echo_modes streams.
+       (mer_dense and mer_dense_sc), and the top_two_path, top_echo_two_iter,
+       top_doppler and top_echo_modes_pn420 streams in CI and top_echo and
+       top_echo_modes_pn945 under make variants.
    * - DR-37
      - With the enable cleared in the equalizer's readout, the deinterleaver
        took no symbol, so the readout, the equalizer and the engine never

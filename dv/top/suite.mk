@@ -380,3 +380,20 @@ $(foreach s,$(LONG_CASES),$(eval $(call sim_compiled,$(s))))
 .PHONY: long-streams
 long-streams: $(foreach s,$(LONG_CASES),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(LONG_CASES)
+
+# ============================================================================
+# Variant streams outside CI
+# ============================================================================
+# make variants runs the streams that repeat the channel and checks of a CI
+# stream with another iteration count, input level, constellation, header
+# mode, field value or DRAM model. They are taken out of SUITES for CI time
+# and run before a release.
+VARIANT_CASES := top_doppler_fast top_sc_pn945_one top_sc_pn420_two top_echo945 \
+  top_realtime_limit top_newuser_low top_modes_qam32_reset top_echo_qam32_two_iter \
+  top_echo_nr_two_iter top_echo top_echo_modes_pn945 top_dram_axiram top_mode_change
+SUITES := $(filter-out $(VARIANT_CASES),$(SUITES))
+$(foreach s,$(VARIANT_CASES),$(eval $(call sim_compiled,$(s))))
+
+.PHONY: variants
+variants: $(foreach s,$(VARIANT_CASES),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(VARIANT_CASES)

@@ -95,7 +95,7 @@ make lint test elab models coverage formal mutants
 ```
 
 It lints both builds, runs every cocotb suite (the top-level and long unit
-suites in the simulator's compiled mode), reads both builds through synthesis
+suites and most unit suites in the simulator's compiled mode), reads both builds through synthesis
 lint, runs the reference model's self-checks, measures line, branch and
 cover-point coverage of the unit suites in Verilator, runs every SymbiYosys
 proof, runs each drawn RTL fault (dv/mutants) against its catching test and
@@ -104,10 +104,13 @@ GNU time, ccache, the simulator and the synthesis tool named in
 tools/README.rst, and the Python packages of dv/requirements.txt. CI runs
 the same steps through .ci/run. `make test-NAME` runs one suite and
 `make speed` reports the simulated cycles, wall and CPU seconds of every
-suite from its last run. The stream tests end once the chain has drained
-after the last sample.
+suite from its last run. The stream tests load the tables through the
+harness's table loader and end once the chain has drained, and its units
+report idle, after the last sample.
 
-Outside CI, `make soak` runs the 100 ppm tuner streams, `make lock` and
+Outside CI, `make variants` runs thirteen streams that repeat a CI stream
+with another iteration count, input level, constellation, header mode, field
+value or DRAM model, `make soak` runs the 100 ppm tuner streams, `make lock` and
 `make mer` measure frames to lock and the equalized MER at the top level
 over the channel set in both carrier modes, `make bounds` prints the
 floating-point chain's figures, `make mer-stages` tabulates the model
