@@ -147,20 +147,18 @@ listed in the table below.
        that bound is low.
 
    * - Coverage step within the CI-time budget
-     - 1,302 CPU seconds (about 22 CPU minutes) for make coverage in the
-       final run of .ci/run, at 91.9% of lines and 90.8% of branches,
-       against the 10 to 15 CPU minutes that the budget leaves for it
-       (1,148 CPU-s in a run of make coverage alone)
-     - The images take 537 CPU seconds and the suites 603, after the longer
-       suites were cut to lists of their tests and the engine and FIFO
-       suites were left out. The LDPC image alone takes 119 CPU seconds and
-       the demapper suite, whose list keeps its NR streams for their cover
-       points, about 124. A run on the present code came to about 1,145 CPU
-       seconds with the same figures. An image of the header removal suite
-       that opened to cocotb only the modules whose signals its tests touch
-       ran the suite in 16 CPU seconds instead of 18, but took no less to
-       build, because the modules were then inlined into larger code, so it
-       was not kept.
+     - 1,026 CPU seconds (about 17 CPU minutes) for make coverage in the
+       final run of .ci/run on eight cores, at 92.0% of lines and 90.8% of
+       branches, against the 10 to 15 CPU minutes that the budget leaves
+       for it
+     - The images take 656 CPU seconds and the suites 363, after the longer
+       suites were cut to lists of their tests, the engine and FIFO suites
+       were left out and the unit testbenches stopped waking Python at
+       every edge. The LDPC image alone takes 150 CPU seconds. An image of
+       the header removal suite that opened to cocotb only the modules
+       whose signals its tests touch ran the suite in 16 CPU seconds
+       instead of 18, but took no less to build, because the modules were
+       then inlined into larger code, so it was not kept.
    * - Cover points of the test plan, each hit
      - 23 of 34 hit in the unit suites, the other 11 listed open (make
        coverage)
@@ -444,22 +442,19 @@ testbench, synthesis or reasoning.
   and only TS_SYNC_LOST reports the event. The design and the outer decoder
   model agree on this (ts_grid_slip, first run with the slip after packet
   49, make long-streams).
-* CI time: a clean-clone run of .ci/run with an empty HOME on the
-  eight-core machine, with no other work, took 1,915 s of wall time and
-  11,537 CPU seconds (make test 1,253 s and 8,982 CPU-s, coverage 1,302
-  CPU-s, mutants 869 CPU-s, verification plan, section Measured CPU time),
-  which meets the aim of about 30 minutes on eight cores. On two cores it
-  would take about 100 minutes by these CPU times, within the 120-minute
-  limit of CI but over the aim of 60, and was not measured. The simulator
-  takes most of a stream's CPU time, about 20 to 30 microseconds per core
-  cycle of the top level, each stream spends 5 to 8 frames reaching lock
-  before it counts a packet, and no streams were merged. The table loader
-  and the drain on idle units took about 15% from top_two_path and less
-  from longer streams, short of the aim of a fifth (verification plan,
-  section Measured CPU time, make speed). The design's own evaluation
-  takes about three quarters of the rest, and each stream still keeps two
-  pending edges (the TS monitor and the end of play) that the simulator
-  checks in every step.
+* CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
+  minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
+  (6,500 CPU seconds) limited to two of its CPUs (verification plan,
+  section Measured CPU time), against aims of about 30 and at most 60. The
+  two-CPU run is within its aim by 2 minutes only, and the machine's CPU
+  time for the same suite moved by up to a fifth between runs, so a slower
+  two-core machine can exceed 60 minutes, though not the 120-minute limit.
+  The simulator's evaluation of the design takes about three quarters of a
+  stream's CPU time, each stream spends 5 to 8 frames reaching lock before
+  it counts a packet, and no streams were merged. The harness changes took
+  about 15% from top_two_path and less from longer streams, short of the
+  fifth that was aimed at. Thirteen variant streams run under make variants
+  outside CI.
 * Single carrier: make mer runs every channel in single carrier as well,
   and make mer-stages runs the model chain on every channel in both carrier
   modes. The top-level stream suites count one or two single-carrier frames

@@ -47,19 +47,19 @@ corruption or hang is known. Its figures are given in Measured results, each
 with the make target that measured it, and it ships with the missed targets
 and weaknesses of doc/known_issues.rst, chiefly these:
 
-* The equalized MER misses the 0.5 dB bound on the 0 dB echo at PN420, the
-  long PN945 echo, single-carrier AWGN and two-path, and multi-carrier
-  Doppler, by 0.6 to 9.5 dB. The model chain meets it from ideal samples on
+* The equalized MER misses the 0.5 dB bound on the 0 dB echo at PN420 and
+  the long PN945 echo in both carrier modes, and on multi-carrier Doppler,
+  by 0.6 to 5.4 dB. The model chain meets it from ideal samples on
   every channel, so the losses lie in acquisition and the frames after lock.
-* The core clock misses by 15.6 ps in the large build and 95.4 ps in the
+* The core clock misses by 2.1 ps in the large build and 164.9 ps in the
   small build before layout, and the LDPC decoder misses setup by 737.2 ps
   after layout. Every unit routes with no router violation, and the other
   twelve meet both corners.
-* The small build takes 93.4% of the large build's area against 75%.
+* The small build takes 93.5% of the large build's area against 75%.
 * The synthesized netlist is not proved equal to the RTL, and no top-level
   stream runs on the netlist.
-* CI takes 32 minutes and about 192 CPU minutes on eight cores, so a
-  two-core machine would need about 100 minutes of its 120-minute limit.
+* CI took 19.1 minutes on eight cores and 58.0 minutes on two CPUs, within
+  the aim of 60 by only 2 minutes.
 
 ## Features
 
@@ -153,35 +153,34 @@ are those of the requirements.
 | LDPC at the top level, 64QAM rate 0.8, PN420, reset values | 66 of 66 packets, no codeword aborted | | make test-top_realtime |
 | Front-end input rate, sustained | one sample per 16 cycles or faster | one per 16 | make test-frontend |
 | Frames to lock including SI at +150 kHz, PN420 | 5.7 | at most 30 | make test-top_lock |
-| Frames to lock including SI, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo (before the burst-hold fix and the first-path fraction of 5/8) | 5.7 to 7.7 | at most 30 | make lock |
-| Tuner clock 100 ppm fast and slow, 30 frames (before the same two changes) | 144 of 144 packets correct each | | make soak |
-| Small build end to end at M = 240, 192 frames | 102 of 102 packets correct, lock after 5.7 frames | | make small-decode |
-| Equalized MER at the top level against the floating-point chain, 25 dB, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler (before the burst-hold fix and the first-path fraction) | 24.27 vs 24.58 / 21.91 vs 22.10 / 16.51 vs 16.68 / 12.95 vs 13.44 / 20.53 vs 22.70 dB | within 0.5 dB | make mer |
-| Same, single carrier | 23.96 vs 24.61 / 21.52 vs 22.08 / 15.90 vs 15.03 / 13.12 vs 13.47 / 22.32 vs 22.65 dB | within 0.5 dB | make mer |
-| Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 10.91 vs 13.80 / 12.75 vs 13.89 dB | within 0.5 dB | make test-mer_echo_pn420, make test-mer_echo_pn420_sc |
-| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier (single carrier 8.04 vs 17.52 dB before the burst-hold fix) | 15.50 vs 16.61 dB | within 0.5 dB | make test-mer_long_pn945 |
+| Frames to lock including SI, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo | 5.7 to 7.7 | at most 30 | make lock |
+| Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make soak |
+| Small build end to end at M = 240, 192 frames (before the frame ring's banked writes) | 102 of 102 packets correct, lock after 5.7 frames | | make small-decode |
+| Equalized MER at the top level against the floating-point chain, 25 dB, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler | 24.40 vs 24.58 / 21.99 vs 22.10 / 16.51 vs 16.68 / 12.95 vs 13.44 / 22.10 vs 22.70 dB | within 0.5 dB | make mer |
+| Same, single carrier | 24.37 vs 24.61 / 21.81 vs 22.08 / 15.90 vs 15.03 / 13.12 vs 13.47 / 22.32 vs 22.65 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 10.91 vs 13.80 / 12.75 vs 13.89 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 15.50 vs 16.61 / 12.14 vs 17.52 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
-| Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two (before the timing pass and the stop rule) | 126,078 / 258,385 / 152,456 / 295,598 cycles | at most 378,000 | make throughput |
+| Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 93.4% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 73,730 um2 in 103,117 flops | | make synth |
+| Small / large standard-cell area | 93.5% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 73,708 um2 in 103,118 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | -15.6 / -95.4 ps (6 / 36 failing endpoints) | 0 | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | -2.1 / -164.9 ps (1 / 67 failing endpoints) | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners | 13 of 13 routed clean, 12 of 13 meet timing (ldpc misses setup by 737.2 ps) | 13 of 13 | make pnr |
 | Routed units proved equal to their synthesized modules | 13 of 13 | | make pnr-eq |
 | Synthesized netlist proved equal to the RTL | no answer within 3,000 s | proved | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs | 7 of 7 tasks pass | | make formal |
-| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 91.9% / 90.8% | at least 90% | make coverage |
+| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.0% / 90.8% | at least 90% | make coverage |
 | Cover points of the test plan | 23 of 34 hit, 11 listed open | each hit or listed | make coverage |
 
-The throughput, lock, soak and make mer figures were measured before some
-of the last changes, as each row says. The synthesis figures come from the
-design before the stop rule and the first-path fraction, and the layout
-figures from netlists before the timing pass (ctrl, outer, demap, frontend
-and xform from an earlier one still). The missed figures are listed in the
+The lock, soak, long-stream, throughput, MER and synthesis figures come
+from the present design. make small-decode ran before the frame ring's
+banked writes, and the layout figures come from netlists before the timing
+pass (ctrl, outer, demap, frontend and xform from an earlier one still). The missed figures are listed in the
 known issues.
 
 ## Known issues
