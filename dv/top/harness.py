@@ -44,6 +44,11 @@ REGION_WORDS = {1: 192, 2: 65, 3: 320, 4: 1024, 5: 1024, 6: 1024, 7: 708, 8: 256
                 10: 512, 11: 4}
 
 
+def table_address(region, index):
+    """APB address of word index of a table region."""
+    return (region << 12) | (index << 2)
+
+
 def table_images(bch_t=1, dense_08=False, test_m=(1, 2)):
     """(region, words) of every table of the large build, each cut to the
     region's size."""
@@ -440,10 +445,10 @@ class Bench:
     # ------------------------------------------------------------------------
     async def table_write(self, region, words):
         for address, word in enumerate(words):
-            await self.apb.write((region << 12) | (address << 2), int(word))
+            await self.apb.write(table_address(region, address), int(word))
 
     async def table_read(self, region, count):
-        return [await self.apb.read((region << 12) | (address << 2)) for address in range(count)]
+        return [await self.apb.read(table_address(region, address)) for address in range(count)]
 
     async def wait_tables_open(self, regs, limit=100):
         """Polls STATUS until the tables can be accessed, as software does."""
@@ -475,7 +480,7 @@ class Bench:
             for address, word in enumerate(words):
                 word = int(word)
                 assert 0 <= word < 1 << 32, f"table word {word:#x} of region {region} is not 32 bits"
-                lines.append(f"{(region << 12) | (address << 2):04x} {word:08x}\n")
+                lines.append(f"{table_address(region, address):04x} {word:08x}\n")
         (build_dir() / "apb_writes.hex").write_text("".join(lines))
 
         # loader_kick is toggled, never reset, because a write of its old
