@@ -381,6 +381,8 @@ module dld_acq_carrier
   logic signed [PHASE_W-1:0] delta;
   logic signed [INTEG_W-1:0] integ;
   logic signed [  INTEG_W:0] integ_sum;
+  logic signed [INTEG_W-1:0] integ_limited;
+  logic                      fine_angle;
   logic signed [PHASE_W-1:0] fine_prop;
   logic signed [PHASE_W-1:0] fine_integ;
   logic        [        1:0] fine_pipe;
@@ -394,10 +396,20 @@ module dld_acq_carrier
   assign medium_frames = (medium_avg_frames == '0) ? 4'd1 : medium_avg_frames;
   assign medium_fits   = (medium_re < FIT_LIMIT) && (medium_re >= -FIT_LIMIT) &&
       (medium_im < FIT_LIMIT) && (medium_im >= -FIT_LIMIT);
-  assign delta = theta_new - theta_prev;
   assign delta_inside = (delta > -LOCK_LIMIT) && (delta < LOCK_LIMIT);
   assign fine_skip = carrier_lock && !delta_inside;
-  assign integ_sum = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(delta);
+  assign fine_angle = cordic_done && (cordic_user != USER_SYNC) && (cordic_user != USER_MEDIUM);
+
+  // Integrator limit
+  always_comb begin
+    if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
+      integ_limited = INTEG_MAX;
+    end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
+      integ_limited = INTEG_MIN;
+    end else begin
+      integ_limited = integ_sum[INTEG_W-1:0];
+    end
+  end
 
   // Candidate k turns segment s back by k quarter turns: (-j)^(k s)
   always_comb begin
@@ -435,7 +447,9 @@ module dld_acq_carrier
       theta_new_valid  <= 1'b0;
       theta_prev       <= '0;
       theta_prev_valid <= 1'b0;
+      delta            <= '0;
       integ            <= '0;
+      integ_sum        <= '0;
       fine_prop        <= '0;
       fine_integ       <= '0;
       fine_pipe        <= '0;
@@ -521,6 +535,7 @@ module dld_acq_carrier
           default: begin
             theta_new       <= cordic_angle;
             theta_new_valid <= 1'b1;
+            delta           <= cordic_angle - theta_prev;
           end
         endcase
       end
@@ -581,25 +596,23 @@ module dld_acq_carrier
         theta_new_valid  <= 1'b0;
         theta_prev       <= theta_new;
         theta_prev_valid <= theta_new_valid && window_centered;
+        // delta is a register, written with theta_new and theta_prev, so
+        // the integrator sum does not wait on the subtraction.
+        delta            <= fine_angle ? cordic_angle - theta_new : '0;
         // A phase step looks like one frame of large frequency error, so
         // the first delta outside the lock range after lock only drops lock.
         if (theta_new_valid && window_centered && theta_prev_valid && fine_skip) begin
           carrier_lock <= 1'b0;
         end else if (theta_new_valid && window_centered && theta_prev_valid) begin
-          if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
-            integ <= INTEG_MAX;
-          end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
-            integ <= INTEG_MIN;
-          end else begin
-            integ <= integ_sum[INTEG_W-1:0];
-          end
+          integ_sum    <= (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(delta);
           fine_prop    <= PHASE_W'(delta >>> (kp_shift + 5'd9));
           fine_pipe[0] <= 1'b1;
           carrier_lock <= delta_inside;
         end
       end
       if (fine_pipe[0]) begin
-        fine_integ <= PHASE_W'(integ >>> (ki_shift + 5'd9));
+        integ      <= integ_limited;
+        fine_integ <= PHASE_W'(integ_limited >>> (ki_shift + 5'd9));
       end
       if (fine_pipe[1]) begin
         nco_freq <= nco_freq + fine_prop + fine_integ;
