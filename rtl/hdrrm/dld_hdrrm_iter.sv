@@ -99,6 +99,10 @@ module dld_hdrrm_iter
   logic                            prod_valid;
   logic signed    [    PROD_W-1:0] prod_re;
   logic signed    [    PROD_W-1:0] prod_im;
+  logic                            sum_valid;
+  logic signed    [    PROD_W-1:0] sum_re;
+  logic signed    [    PROD_W-1:0] sum_im;
+  logic signed    [           7:0] sum_amount;
   dld_body_addr_t                  ring_idx;
   logic                            ring_active;
   logic           [ RING_ADDR_W:0] ring_sum;
@@ -137,14 +141,20 @@ module dld_hdrrm_iter
     return wide[SAMPLE_W-1:0];
   endfunction
 
+  // Echo rounding, a cycle ahead of its shift
+  function automatic logic signed [PROD_W-1:0] echo_round(input logic signed [PROD_W-1:0] product,
+                                                          input logic [4:0] shift);
+    return product + (PROD_W'(1) <<< (shift - 1'b1));
+  endfunction
+
   // The echo is limited so that the cleaned word needs no clamp
-  function automatic logic signed [XF_W-1:0] echo_value(input logic signed [PROD_W-1:0] product,
+  function automatic logic signed [XF_W-1:0] echo_value(input logic signed [PROD_W-1:0] sum,
                                                         input logic signed [7:0] amount);
     logic signed [PROD_W-1:0] rounded;
     if (amount >= 8'(PROD_W - 1)) begin
       return '0;
     end
-    rounded = (product + (PROD_W'(1) <<< (amount[4:0] - 1'b1))) >>> amount[4:0];
+    rounded = sum >>> amount[4:0];
     if (rounded > PROD_W'(ECHO_WORD_LIMIT)) begin
       return XF_W'(ECHO_WORD_LIMIT);
     end else if (rounded < -PROD_W'(ECHO_WORD_LIMIT)) begin
@@ -172,7 +182,7 @@ module dld_hdrrm_iter
         end
       end else begin
         if (dropping && !load_valid && !win_valid && (rd_pipe == '0) && !data_valid &&
-            !prod_valid && !echo_push) begin
+            !prod_valid && !sum_valid && !echo_push) begin
           dropping <= 1'b0;
         end
         case (state)
@@ -398,11 +408,17 @@ module dld_hdrrm_iter
   // ==========================================================================
   // Data echo: engine word times 2^32 / N^1.5, then the result exponent
   // ==========================================================================
+  // The rounding sum is registered with the shift amount it was formed with,
+  // so that the shift and limit take a cycle of their own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prod_valid    <= 1'b0;
       prod_re       <= '0;
       prod_im       <= '0;
+      sum_valid     <= 1'b0;
+      sum_re        <= '0;
+      sum_im        <= '0;
+      sum_amount    <= '0;
       echo_push     <= 1'b0;
       echo_in       <= '0;
       echo_inflight <= '0;
@@ -412,10 +428,16 @@ module dld_hdrrm_iter
         prod_re <= PROD_W'(data_q.re) * PROD_W'(ECHO_SCALE);
         prod_im <= PROD_W'(data_q.im) * PROD_W'(ECHO_SCALE);
       end
-      echo_push <= prod_valid && (state == IT_ECHO) && !flush;
+      sum_valid <= prod_valid && (state == IT_ECHO) && !flush;
       if (prod_valid) begin
-        echo_in.re <= echo_value(prod_re, echo_amount);
-        echo_in.im <= echo_value(prod_im, echo_amount);
+        sum_re     <= echo_round(prod_re, echo_amount[4:0]);
+        sum_im     <= echo_round(prod_im, echo_amount[4:0]);
+        sum_amount <= echo_amount;
+      end
+      echo_push <= sum_valid && (state == IT_ECHO) && !flush;
+      if (sum_valid) begin
+        echo_in.re <= echo_value(sum_re, sum_amount);
+        echo_in.im <= echo_value(sum_im, sum_amount);
       end
       if (state != IT_ECHO) begin
         echo_inflight <= '0;
