@@ -23,10 +23,19 @@ module dld_chest_corr
     output logic                      busy
 );
 
+  localparam int unsigned LOW_W = CORR_W / 2;
+  localparam int unsigned HIGH_W = CORR_W - LOW_W;
+
   typedef logic [STEP_W:0] step_t;
 
-  logic signed [ CORR_W-1:0] acc_re         [LANES];
-  logic signed [ CORR_W-1:0] acc_im         [LANES];
+  typedef struct packed {
+    logic [HIGH_W-1:0] high;
+    logic              carry;
+    logic [LOW_W-1:0]  low;
+  } split_acc_t;
+
+  split_acc_t                acc_re         [LANES];
+  split_acc_t                acc_im         [LANES];
   logic signed [ACORR_W-1:0] acc_hdr        [LANES];
   logic        [  LANES-2:0] bit_history;
   logic        [  LANES-2:0] valid_history;
@@ -114,22 +123,36 @@ module dld_chest_corr
     end
   end
 
+  // Carry-save step: the low half's carry is held and added into the high
+  // half with the next term, so that no cycle holds a full-width carry.
+  function automatic split_acc_t accumulate(input split_acc_t base, input logic first,
+                                            input logic [CORR_W-1:0] term, input logic carry_in);
+    logic       [ LOW_W:0] low_sum;
+    split_acc_t            result;
+    low_sum = (LOW_W + 1)'(first ? '0 : base.low) + (LOW_W + 1)'(term[LOW_W-1:0]) +
+        (LOW_W + 1)'(carry_in);
+    result.low   = low_sum[LOW_W-1:0];
+    result.carry = low_sum[LOW_W];
+    result.high  = (first ? '0 : base.high + HIGH_W'(base.carry)) + term[CORR_W-1:LOW_W];
+    return result;
+  endfunction
+
+  function automatic logic signed [CORR_W-1:0] resolve(input split_acc_t value);
+    return {value.high + HIGH_W'(value.carry), value.low};
+  endfunction
+
   // Lane accumulators, loaded on the first term of each lag. A subtracted
   // sample enters inverted with a carry in, so each lane is one adder. The
   // third accumulator takes the header itself, as +1, -1 or 0, and gives the
   // autocorrelation table in the same pass.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [ CORR_W-1:0] base_re;
-    logic signed [ CORR_W-1:0] base_im;
-    logic signed [ CORR_W-1:0] term_re;
-    logic signed [ CORR_W-1:0] term_im;
+    logic        [ CORR_W-1:0] term_re;
+    logic        [ CORR_W-1:0] term_im;
     logic signed [ACORR_W-1:0] base_hdr;
     logic signed [ACORR_W-1:0] term_hdr;
     logic                      first_term;
 
     assign first_term = (step == step_t'(lane));
-    assign base_re = first_term ? '0 : acc_re[lane];
-    assign base_im = first_term ? '0 : acc_im[lane];
     assign base_hdr = first_term ? '0 : acc_hdr[lane];
     assign term_re = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
     assign term_im = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
@@ -138,8 +161,8 @@ module dld_chest_corr
 
     always_ff @(posedge clk) begin
       if (running && sample_valid && lane_valid[lane]) begin
-        acc_re[lane]  <= base_re + term_re + CORR_W'(lane_bit[lane]);
-        acc_im[lane]  <= base_im + term_im + CORR_W'(lane_bit[lane]);
+        acc_re[lane]  <= accumulate(acc_re[lane], first_term, term_re, lane_bit[lane]);
+        acc_im[lane]  <= accumulate(acc_im[lane], first_term, term_im, lane_bit[lane]);
         acc_hdr[lane] <= base_hdr + term_hdr;
       end
     end
@@ -165,8 +188,8 @@ module dld_chest_corr
 
   always_ff @(posedge clk) begin
     if (finish_pending) begin
-      res_data.re <= acc_re[finish_lane_q];
-      res_data.im <= acc_im[finish_lane_q];
+      res_data.re <= resolve(acc_re[finish_lane_q]);
+      res_data.im <= resolve(acc_im[finish_lane_q]);
       res_acorr   <= acc_hdr[finish_lane_q];
     end
   end
