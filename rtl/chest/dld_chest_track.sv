@@ -76,6 +76,8 @@ module dld_chest_track
   logic signed    [      RES_W+12:0] tap_product_im;
   logic signed    [       TAP_W-1:0] tap_new_re;
   logic signed    [       TAP_W-1:0] tap_new_im;
+  logic signed    [         TAP_W:0] iir_step_re;
+  logic signed    [         TAP_W:0] iir_step_im;
   logic           [(1 << LAG_W)-1:0] history_valid;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
@@ -139,11 +141,15 @@ module dld_chest_track
     return scaled[COEF_W-1:0];
   endfunction
 
+  // Loop filter in two cycles: the step, then the old value plus the step
+  function automatic logic signed [TAP_W:0] iir_step(input logic signed [TAP_W-1:0] old_value,
+                                                     input logic signed [TAP_W-1:0] new_value,
+                                                     input logic [3:0] shift);
+    return ((TAP_W + 1)'(new_value) - (TAP_W + 1)'(old_value)) >>> shift;
+  endfunction
+
   function automatic logic signed [TAP_W-1:0] iir(input logic signed [TAP_W-1:0] old_value,
-                                                  input logic signed [TAP_W-1:0] new_value,
-                                                  input logic [3:0] shift);
-    logic signed [TAP_W:0] step;
-    step = ((TAP_W + 1)'(new_value) - (TAP_W + 1)'(old_value)) >>> shift;
+                                                  input logic signed [TAP_W:0] step);
     return TAP_W'((TAP_W + 1)'(old_value) + step);
   endfunction
 
@@ -155,8 +161,8 @@ module dld_chest_track
   // Tap from the residual: (1 - j) * coef / 2
   assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
   assign tap_im = sat_tap(((COEF_W + 1)'(tap_coef.im) - (COEF_W + 1)'(tap_coef.re)) >>> 1);
-  assign out_re = continuous ? iir(trk_rdata.re, tap_new_re, cfg_chest.iir_shift) : tap_new_re;
-  assign out_im = continuous ? iir(trk_rdata.im, tap_new_im, cfg_chest.iir_shift) : tap_new_im;
+  assign out_re = continuous ? iir(trk_rdata.re, iir_step_re) : tap_new_re;
+  assign out_im = continuous ? iir(trk_rdata.im, iir_step_im) : tap_new_im;
 
   // ==========================================================================
   // Tracking and tap stream
@@ -173,6 +179,8 @@ module dld_chest_track
       tap_product_im <= '0;
       tap_new_re     <= '0;
       tap_new_im     <= '0;
+      iir_step_re    <= '0;
+      iir_step_im    <= '0;
       out_im_q       <= '0;
       tap_valid      <= 1'b0;
       tap_data       <= '0;
@@ -236,7 +244,9 @@ module dld_chest_track
           end
 
           TR_TAP: begin
-            state <= TR_IIR;
+            iir_step_re <= iir_step(trk_rdata.re, tap_new_re, cfg_chest.iir_shift);
+            iir_step_im <= iir_step(trk_rdata.im, tap_new_im, cfg_chest.iir_shift);
+            state       <= TR_IIR;
           end
 
           TR_IIR: begin
@@ -385,7 +395,9 @@ module dld_chest_track
   // ==========================================================================
   // Tracked CIR and tap list RAMs
   // ==========================================================================
-  assign trk_en = (state == TR_TAP) || (state == TR_UPDATE);
+  // The tracked tap is read from TR_PAIR, so that its loop step can be
+  // registered in TR_TAP.
+  assign trk_en = (state == TR_PAIR) || (state == TR_TAP) || (state == TR_UPDATE);
   assign trk_we = (state == TR_UPDATE) && !provisional;
   assign trk_wdata = '{re: out_re_q, im: out_im_q, frame: frame_num};
 
