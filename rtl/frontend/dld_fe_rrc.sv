@@ -56,6 +56,7 @@ module dld_fe_rrc
   dld_cplx12_t               line         [LINE];
   logic                      issuing;
   logic        [ISSUE_W-1:0] issue;
+  logic        [ ISSUES-1:0] issue_hot;
   logic                      last_issue;
   logic                      accept;
   logic                      on_time_line;
@@ -75,11 +76,13 @@ module dld_fe_rrc
       line         <= '{default: '0};
       issuing      <= 1'b0;
       issue        <= '0;
+      issue_hot    <= ISSUES'(1);
       on_time_line <= 1'b0;
     end else if (!enable) begin
-      line    <= '{default: '0};
-      issuing <= 1'b0;
-      issue   <= '0;
+      line      <= '{default: '0};
+      issuing   <= 1'b0;
+      issue     <= '0;
+      issue_hot <= ISSUES'(1);
     end else begin
       if (accept) begin
         line[0] <= in_sample;
@@ -89,10 +92,12 @@ module dld_fe_rrc
         on_time_line <= in_on_time;
         issuing      <= 1'b1;
         issue        <= '0;
+        issue_hot    <= ISSUES'(1);
       end else if (last_issue) begin
         issuing <= 1'b0;
       end else if (issuing) begin
-        issue <= issue + ISSUE_W'(1);
+        issue     <= issue + ISSUE_W'(1);
+        issue_hot <= issue_hot << 1;
       end
     end
   end
@@ -109,7 +114,9 @@ module dld_fe_rrc
   logic        [       7:0] tap_index[LANES];
   tag_t                     tag_p;
 
-  // Operand select with constant indices, one input per issue
+  // Operand select with constant indices, one input per issue. The issue is
+  // also held one-hot, so that the select is an AND-OR with no decode ahead
+  // of the pre-add.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       near[l]      = '0;
@@ -117,11 +124,13 @@ module dld_fe_rrc
       coef_sel[l]  = '0;
       tap_index[l] = 8'(LANES * int'(issue) + l);
       for (int j = 0; j < ISSUES; j++) begin
-        if (issue == ISSUE_W'(j)) begin
-          near[l]     = line[CENTER-tap_limit(LANES*j+l)];
-          far[l]      = (LANES * j + l == 0) ? '0 : line[CENTER+tap_limit(LANES*j+l)];
-          coef_sel[l] = coef[tap_limit(LANES*j+l)];
+        near[l] = near[l] | ({$bits(dld_cplx12_t){issue_hot[j]}} &
+                             line[CENTER-tap_limit(LANES*j+l)]);
+        if (LANES * j + l != 0) begin
+          far[l] = far[l] | ({$bits(dld_cplx12_t){issue_hot[j]}} &
+                             line[CENTER+tap_limit(LANES*j+l)]);
         end
+        coef_sel[l] = coef_sel[l] | ({COEF_W{issue_hot[j]}} & coef[tap_limit(LANES*j+l)]);
       end
     end
   end
