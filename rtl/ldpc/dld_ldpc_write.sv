@@ -209,14 +209,26 @@ module dld_ldpc_write
   // ==========================================================================
   // S1: new check message from the row state
   // ==========================================================================
+  dld_ldpc_cmp_t [LANES-1:0]            cmp_s1;
+  logic          [LANES-1:0]            row_sign_s1;
   logic signed [LANES-1:0][APP_W-1:0] q_s2;
   logic signed [LANES-1:0][APP_W-1:0] msg_s2;
   logic        [LANES-1:0]            sign_s2;
   logic        [LANES-1:0]            hd_s2;
   logic                               fail_acc;
 
-  assign rows_bank  = tok_s1.bank;
-  assign rows_chunk = tok_s1.chunk;
+  // The row state is read in the issue cycle and registered with tok_s1. The
+  // read phase leaves a bank alone until its record is released at the last
+  // S1, so the early read sees the same rows.
+  assign rows_bank  = bank;
+  assign rows_chunk = chunk;
+
+  always_ff @(posedge clk) begin
+    if (active) begin
+      cmp_s1      <= rows_cmp;
+      row_sign_s1 <= rows_sign;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tok_s1.valid) begin
@@ -225,9 +237,9 @@ module dld_ldpc_write
         logic [MAG_W-1:0] mag_off;
         logic             sign;
 
-        mag = (rows_cmp[lane].idx == tok_s1.edge_idx) ? rows_cmp[lane].min2 : rows_cmp[lane].min1;
+        mag = (cmp_s1[lane].idx == tok_s1.edge_idx) ? cmp_s1[lane].min2 : cmp_s1[lane].min1;
         mag_off = (mag > MAG_W'(offset)) ? mag - MAG_W'(offset) : '0;
-        sign = q_rd_data[lane].q[APP_W-1] ^ rows_sign[lane];
+        sign = q_rd_data[lane].q[APP_W-1] ^ row_sign_s1[lane];
         q_s2[lane]    <= q_rd_data[lane].q;
         hd_s2[lane]   <= q_rd_data[lane].hd;
         sign_s2[lane] <= sign;
@@ -240,7 +252,7 @@ module dld_ldpc_write
   // circulant passes, after the read phase has used the old ones.
   assign cmp_wr_en   = tok_s1.valid && tok_s1.first;
   assign cmp_wr_addr = CMP_ADDR_W'(int'(tok_s1.layer) * CHUNKS + int'(tok_s1.chunk));
-  assign cmp_wr_data = rows_cmp;
+  assign cmp_wr_data = cmp_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
