@@ -42,6 +42,45 @@ module dld_ldpc_rows
   row_state_t [1:0][ROWS-1:0] rows;
 
   // ==========================================================================
+  // Update register
+  // ==========================================================================
+  // The update is registered on entry, with its enable and first flag decoded
+  // per bank and chunk ahead of the register. Each group's flags then drive
+  // only that group's rows, which lie far apart after layout. The write phase
+  // reads a bank no earlier than two cycles after its last update.
+  logic [1:0][CHUNKS-1:0]            group_en_q;
+  logic [1:0][CHUNKS-1:0]            group_first_q;
+  logic      [ EDGE_W-1:0]           edge_q;
+  logic      [  LANES-1:0]           sign_q;
+  logic      [  LANES-1:0]           hd_q;
+  logic      [  LANES-1:0][MAG_W-1:0] mag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_en_q    <= '0;
+      group_first_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+          group_en_q[bank][chunk] <= upd_en && (upd_bank == 1'(bank)) &&
+              (upd_chunk == CHUNK_W'(chunk));
+          group_first_q[bank][chunk] <= upd_first && (upd_bank == 1'(bank)) &&
+              (upd_chunk == CHUNK_W'(chunk));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_en) begin
+      edge_q <= upd_edge;
+      sign_q <= upd_sign;
+      hd_q   <= upd_hd;
+      mag_q  <= upd_mag;
+    end
+  end
+
+  // ==========================================================================
   // Min, second min and sign update
   // ==========================================================================
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -53,28 +92,27 @@ module dld_ldpc_rows
       logic       [MAG_W-1:0] mag;
       row_state_t             row_next;
 
-      assign row_en = upd_en && (upd_bank == 1'(bank)) && (upd_chunk == CHUNK_W'(CHUNK))
-                      && (row < CIRC);
-      assign mag = upd_mag[LANE];
+      assign row_en = group_en_q[bank][CHUNK] && (row < CIRC);
+      assign mag = mag_q[LANE];
 
       always_comb begin
         row_next = rows[bank][row];
-        if (upd_first) begin
+        if (group_first_q[bank][CHUNK]) begin
           row_next.cmp.min1 = mag;
           row_next.cmp.min2 = MAG_MAX;
-          row_next.cmp.idx  = upd_edge;
-          row_next.sign     = upd_sign[LANE];
-          row_next.parity   = upd_hd[LANE];
+          row_next.cmp.idx  = edge_q;
+          row_next.sign     = sign_q[LANE];
+          row_next.parity   = hd_q[LANE];
         end else begin
           if (mag < rows[bank][row].cmp.min1) begin
             row_next.cmp.min1 = mag;
             row_next.cmp.min2 = rows[bank][row].cmp.min1;
-            row_next.cmp.idx  = upd_edge;
+            row_next.cmp.idx  = edge_q;
           end else if (mag < rows[bank][row].cmp.min2) begin
             row_next.cmp.min2 = mag;
           end
-          row_next.sign   = rows[bank][row].sign ^ upd_sign[LANE];
-          row_next.parity = rows[bank][row].parity ^ upd_hd[LANE];
+          row_next.sign   = rows[bank][row].sign ^ sign_q[LANE];
+          row_next.parity = rows[bank][row].parity ^ hd_q[LANE];
         end
       end
 
