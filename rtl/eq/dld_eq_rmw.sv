@@ -100,14 +100,14 @@ module dld_eq_rmw
   localparam int signed EXP_MAX = 2 ** (EXP_W - 1) - 1;
   localparam int signed EXP_MIN = -(2 ** (EXP_W - 1));
   localparam int unsigned SHIFTED_W = SUM_W - AMOUNT_MIN;
+  localparam int unsigned LEFT_MAX = -AMOUNT_MIN;
 
   logic signed [WIDE_EXP_W-1:0] exact_exp;
   dld_exp_t                     mul_h_exp;
   logic signed [  AMOUNT_W-1:0] amount_full;
   logic signed [           6:0] amount_next;
   logic                         mul_h_right;
-  logic        [           4:0] mul_h_right_shift;
-  logic        [           4:0] mul_h_left_shift;
+  logic        [           5:0] mul_h_shift;
 
   assign exact_exp = WIDE_EXP_W'(buffer_exp) + WIDE_EXP_W'(h_exp) + WIDE_EXP_W'(MUL_H_SHIFT);
 
@@ -138,16 +138,15 @@ module dld_eq_rmw
       rmw_exp      <= '0;
       slice_time   <= 1'b0;
       mul_h_right       <= 1'b1;
-      mul_h_right_shift <= 5'(MUL_H_SHIFT - 1);
-      mul_h_left_shift  <= '0;
+      mul_h_shift       <= 6'(LEFT_MAX + MUL_H_SHIFT - 1);
     end else if (pass_start) begin
       pass_active  <= 1'b1;
       rmw_step     <= pass_step;
       slice_qam    <= pass_qam;
       slice_time   <= pass_single && (pass_step == EQ_STEP_SLICE);
       mul_h_right       <= (amount_next > 0);
-      mul_h_right_shift <= (amount_next > 0) ? 5'(amount_next - 7'sd1) : '0;
-      mul_h_left_shift  <= (amount_next > 0) ? '0 : 5'(-amount_next);
+      mul_h_shift       <= (amount_next > 0) ? 6'(amount_next + 7'(LEFT_MAX) - 7'sd1) :
+                                               6'(amount_next + 7'(LEFT_MAX));
       if (pass_step == EQ_STEP_MUL_H) begin
         rmw_exp <= mul_h_exp;
       end else if (pass_single && (pass_step == EQ_STEP_SLICE)) begin
@@ -400,6 +399,8 @@ module dld_eq_rmw
   endfunction
 
   // Sum shifted right by t - 1 for t > 0, or left by -t, clamped to 18 bits.
+  // Both shifts are one right shift of the sum placed LEFT_MAX bits up, so
+  // that the direction is no select in the data path.
   // The clamp keeps every saturation of the final 16 bits. Overflow is found
   // from the bits above the result, so no stage compares wide values.
   function automatic logic signed [CLAMP_W-1:0] clamp_wide(
@@ -461,10 +462,8 @@ module dld_eq_rmw
       sum_im_r7 <= product_r6[RE_IM] + product_r6[IM_RE];
     end
     if (mul_valid[4]) begin
-      scaled_re_r8 <= clamp_wide(mul_h_right ? SHIFTED_W'(sum_re_r7 >>> mul_h_right_shift)
-                                             : SHIFTED_W'(sum_re_r7) <<< mul_h_left_shift);
-      scaled_im_r8 <= clamp_wide(mul_h_right ? SHIFTED_W'(sum_im_r7 >>> mul_h_right_shift)
-                                             : SHIFTED_W'(sum_im_r7) <<< mul_h_left_shift);
+      scaled_re_r8 <= clamp_wide((SHIFTED_W'(sum_re_r7) <<< LEFT_MAX) >>> mul_h_shift);
+      scaled_im_r8 <= clamp_wide((SHIFTED_W'(sum_im_r7) <<< LEFT_MAX) >>> mul_h_shift);
     end
   end
 
