@@ -68,6 +68,7 @@ module dld_chest_noise
   lag_t                          tap_early;
   lag_t                          tap_late;
   logic                          late_found;
+  dld_hdr_mode_e                 place_mode;
   noise_win_t                    ring_win;
   noise_win_t                    residual_win;
   logic                          list_valid;
@@ -97,10 +98,14 @@ module dld_chest_noise
   logic        [            5:0] proj_last;
   logic signed [     PROJ_W-1:0] proj_value;
   logic        [     PROJ_W-1:0] proj_mag;
+  logic        [     PROJ_W-1:0] proj_mag_q;
+  logic                          proj_run_q;
   logic        [  PROJ_HALF-1:0] proj_a;
   logic        [  PROJ_HALF-1:0] proj_b;
   logic        [2*PROJ_HALF-1:0] proj_product;
   logic        [            1:0] proj_part;
+  logic        [            1:0] proj_part_q;
+  logic        [            1:0] proj_part_qq;
   logic                          proj_product_valid;
   logic        [    POWER_W-1:0] proj_power;
   logic        [    POWER_W-1:0] proj_scaled;
@@ -153,7 +158,8 @@ module dld_chest_noise
   assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
   assign recip_lo = window.recip[RECIP_HALF-1:0];
 
-  assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_product_valid ||
+  assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_run_q ||
+                     proj_product_valid ||
                      (proj_on && (returned == (NOISE_PAIR_W + 1)'(window.pairs)) && !proj_done);
 
   // ==========================================================================
@@ -198,6 +204,9 @@ module dld_chest_noise
   // Taps leave in lag order. The ring step needs every tap at or before the
   // first pair. The cleaned window needs only the taps up to L - N - 1
   // there, and ends the pairs N + 1 before the first later tap.
+  // The placement takes the header mode from a register of its own, away from
+  // the frame register's fan-out. The frame changes only with a step request,
+  // several states ahead of start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_last   <= '0;
@@ -205,7 +214,9 @@ module dld_chest_noise
       tap_late   <= '0;
       late_found <= 1'b0;
       window     <= '0;
+      place_mode <= HDR_PN420;
     end else begin
+      place_mode <= hdr_mode;
       if (track_start) begin
         tap_last   <= '0;
         tap_early  <= '0;
@@ -226,7 +237,7 @@ module dld_chest_noise
           window <= residual_win;
         end else if (cleaned && pairs_trusted) begin
           window <= noise_window(
-              hdr_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
+              place_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
           );
         end else begin
           window <= ring_win;
@@ -237,8 +248,8 @@ module dld_chest_noise
 
   // Pairs clear of every data echo come first, then the header residual
   // past the last tap, then the pairs of the cleaned window
-  assign ring_win     = noise_window(hdr_mode, span_t'(tap_last), SPAN_NONE);
-  assign residual_win = residual_window(hdr_mode, span_t'(tap_last));
+  assign ring_win     = noise_window(place_mode, span_t'(tap_last), SPAN_NONE);
+  assign residual_win = residual_window(place_mode, span_t'(tap_last));
 
   // ==========================================================================
   // Header echo of the taps at each residual sample
@@ -426,15 +437,17 @@ module dld_chest_noise
     end
   end
 
-  // Each square from three partial products of 10-bit halves on one multiplier
+  // Each square from three partial products of 10-bit halves on one
+  // multiplier. The magnitude is registered ahead of the multiplier, so the
+  // part and its product follow a cycle later.
   assign proj_value = proj_step[0] ? proj_im[proj_step[3:1]] : proj_re[proj_step[3:1]];
   assign proj_mag   = proj_value[PROJ_W-1] ? PROJ_W'(-proj_value) : PROJ_W'(proj_value);
 
   always_comb begin
-    case (proj_part)
-      2'd0:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_W-1:PROJ_HALF]; end
-      2'd1:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_HALF-1:0]; end
-      default: begin proj_a = proj_mag[PROJ_HALF-1:0];      proj_b = proj_mag[PROJ_HALF-1:0]; end
+    case (proj_part_q)
+      2'd0:    begin proj_a = proj_mag_q[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag_q[PROJ_W-1:PROJ_HALF]; end
+      2'd1:    begin proj_a = proj_mag_q[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag_q[PROJ_HALF-1:0]; end
+      default: begin proj_a = proj_mag_q[PROJ_HALF-1:0];      proj_b = proj_mag_q[PROJ_HALF-1:0]; end
     endcase
   end
 
@@ -450,7 +463,6 @@ module dld_chest_noise
     end
   end
 
-  logic [1:0] proj_part_q;
 
   // The energy after the projection is registered once the pass is idle,
   // so the scale products start from a flop
@@ -469,6 +481,9 @@ module dld_chest_noise
       proj_step          <= '0;
       proj_part          <= '0;
       proj_part_q        <= '0;
+      proj_part_qq       <= '0;
+      proj_mag_q         <= '0;
+      proj_run_q         <= 1'b0;
       proj_product       <= '0;
       proj_product_valid <= 1'b0;
       proj_power         <= '0;
@@ -477,6 +492,7 @@ module dld_chest_noise
       proj_done          <= 1'b0;
       proj_step          <= '0;
       proj_part          <= '0;
+      proj_run_q         <= 1'b0;
       proj_product_valid <= 1'b0;
       proj_power         <= '0;
     end else begin
@@ -497,11 +513,14 @@ module dld_chest_noise
           proj_part <= proj_part + 1'b1;
         end
       end
-      proj_product_valid <= proj_run;
+      proj_run_q         <= proj_run;
       proj_part_q        <= proj_part;
+      proj_mag_q         <= proj_mag;
+      proj_product_valid <= proj_run_q;
+      proj_part_qq       <= proj_part_q;
       proj_product       <= proj_a * proj_b;
       if (proj_product_valid) begin
-        case (proj_part_q)
+        case (proj_part_qq)
           2'd0:    proj_power <= proj_power + (POWER_W'(proj_product) << (2 * PROJ_HALF));
           2'd1:    proj_power <= proj_power + (POWER_W'(proj_product) << (PROJ_HALF + 1));
           default: proj_power <= proj_power + POWER_W'(proj_product);
