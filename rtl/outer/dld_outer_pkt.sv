@@ -343,6 +343,7 @@ module dld_outer_pkt
               start_packet = 1'b1;
             end else if (misses_q + 3'd1 >= flywheel) begin
               pkt_ts_sync_lost = 1'b1;
+              drop_due_d       = drop_due_d + held_q + unstored_q;
               restart          = 1'b1;
             end else begin
               // A wrong sync byte from words that decoded is bridged only
@@ -401,7 +402,8 @@ module dld_outer_pkt
 
     // A codeword end settles a bridged sync byte of decoded words. In a
     // codeword that converged the grid is wrong, so the held packets are
-    // freed and the hunt starts afresh. Otherwise they are committed.
+    // freed, each counted as dropped, and the hunt starts afresh. Otherwise
+    // they are committed.
     if (v && b.word_end && b.cw_last) begin
       if ((state_q == SYNC_BYTE) && (bit_cnt_q != '0) && b.cw_bad) begin
         sync_fail_d = 1'b1;
@@ -416,6 +418,7 @@ module dld_outer_pkt
           unstored_d    = '0;
         end else begin
           pkt_ts_sync_lost = 1'b1;
+          drop_due_d       = drop_due_d + held_q + unstored_q;
           restart          = 1'b1;
           fill_d           = '0;
           shift_d          = '0;

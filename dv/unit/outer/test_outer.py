@@ -510,7 +510,9 @@ async def flywheel_loses_and_regains_sync(dut):
 @checked
 async def clean_wrong_sync_byte_drops_lock(dut):
     """A wrong sync byte in words that decoded is misframing: the lock drops
-    at that byte, without the flywheel, and the hunt starts again. Packets
+    at the end of its codeword, and the hunt starts again. Each packet freed
+    there, from the wrong byte to the codeword end, is counted by ts_drop,
+    and they are exactly the packets missing before the new lock. Packets
     found after the new lock leave once it is confirmed."""
     h = Harness(dut, flywheel=3)
     await h.start()
@@ -524,6 +526,14 @@ async def clean_wrong_sync_byte_drops_lock(dut):
     indices = [h.sent.index(data) for data, _ in h.received]
     assert indices[:4] == [0, 1, 2, 3] and 4 not in indices
     assert indices[4:] == list(range(indices[4], indices[4] + len(indices) - 4))
+
+    # Packets that start before the end of the codeword holding the last bit
+    # of the wrong sync byte
+    cw_bits = m.k_of(h.t) * m.WORDS_PER_CW[2]
+    settle = ((4 * 8 * m.PKT + 7) // cw_bits + 1) * cw_bits
+    freed = sum(1 for n in range(4, len(h.sent)) if n * 8 * m.PKT < settle)
+    assert h.events["ts_drop"] == freed, f"ts_drop {h.events['ts_drop']}, {freed} freed"
+    assert indices[4] - 4 == freed, f"{indices[4] - 4} packets lost, {freed} counted"
 
 
 @cocotb.test()
