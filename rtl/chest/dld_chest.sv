@@ -540,7 +540,7 @@ module dld_chest
   // ==========================================================================
   // SNR from the tap power and the noise variance
   // ==========================================================================
-  // The noise variance is written three cycles after CH_NOISE_SCALE, inside
+  // The noise variance is written four cycles after CH_NOISE_SCALE, inside
   // the drain delay of the SNR unit
   assign snr_finish = (state == CH_NOISE_SCALE) ||
                       ((state == CH_NOISE_WAIT) && (noise_returned == noise_total) &&

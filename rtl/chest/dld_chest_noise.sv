@@ -37,6 +37,7 @@ module dld_chest_noise
   localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
   localparam int unsigned RECIP_HALF = NOISE_RECIP_W / 2;
   localparam int unsigned PART_W = 16 + RECIP_HALF;
+  localparam int unsigned BYTE_PART_W = 8 + RECIP_HALF;
   localparam int unsigned PROJ_TAPS = 8;
   localparam int unsigned PROJ_W = DIFF_W + 8;
   localparam int unsigned PROJ_HALF = 10;
@@ -55,6 +56,8 @@ module dld_chest_noise
   logic        [NOISE_SUM_W-1:0] sum;
   logic                          scale_q;
   logic                          scale_qq;
+  logic                          scale_qqq;
+  logic        [BYTE_PART_W-1:0] byte_part      [4][2];
   logic        [NOISE_SUM_W-1:0] sum_final_q;
   logic        [ RECIP_HALF-1:0] recip_hi;
   logic        [ RECIP_HALF-1:0] recip_lo;
@@ -345,6 +348,8 @@ module dld_chest_noise
       noise_var  <= '0;
       scale_q    <= 1'b0;
       scale_qq   <= 1'b0;
+      scale_qqq  <= 1'b0;
+      byte_part  <= '{default: '0};
       part_lo_hi <= '0;
       part_lo_lo <= '0;
       part_hi_hi <= '0;
@@ -388,21 +393,30 @@ module dld_chest_noise
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
-      // Scale over three cycles: each half of the sum times each half of
-      // the reciprocal, the two half products, then their sum
-      scale_q  <= scale;
-      scale_qq <= scale_q;
+      // Scale over four cycles: each byte of the sum times each half of the
+      // reciprocal, each half of the sum times each half of the reciprocal,
+      // the two half products, then their sum. The fourth cycle still lies
+      // inside the drain delay of the SNR unit.
+      scale_q   <= scale;
+      scale_qq  <= scale_q;
+      scale_qqq <= scale_qq;
       if (scale) begin
-        part_lo_hi <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_hi);
-        part_lo_lo <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_lo);
-        part_hi_hi <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_hi);
-        part_hi_lo <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_lo);
+        for (int part = 0; part < 4; part++) begin
+          byte_part[part][0] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
+          byte_part[part][1] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
+        end
       end
       if (scale_q) begin
+        part_lo_hi <= (PART_W'(byte_part[1][1]) << 8) + PART_W'(byte_part[0][1]);
+        part_lo_lo <= (PART_W'(byte_part[1][0]) << 8) + PART_W'(byte_part[0][0]);
+        part_hi_hi <= (PART_W'(byte_part[3][1]) << 8) + PART_W'(byte_part[2][1]);
+        part_hi_lo <= (PART_W'(byte_part[3][0]) << 8) + PART_W'(byte_part[2][0]);
+      end
+      if (scale_qq) begin
         prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
         prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
       end
-      if (scale_qq) begin
+      if (scale_qqq) begin
         noise_var <= sat_noise(prod_hi, prod_lo);
       end
     end
