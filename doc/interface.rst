@@ -234,7 +234,10 @@ decoded, within an LDPC codeword that converged, means that the grid is
 wrong. Because convergence is known only at the end of the LDPC codeword,
 the packets from such a byte on are held until then, and sync is lost there
 if the codeword converged. Every loss of sync at a wrong sync byte raises
-the TS_SYNC_LOST cause. A start that is not confirmed is dropped without an
+the TS_SYNC_LOST cause, and each packet held from such a byte on is then
+dropped and counted in CNT_TS_DROP, because it stands for a packet sent on
+the new grid before the search found it (outer decoder specification,
+section 6.3). A start that is not confirmed is dropped without an
 event. The search follows one start at a time and
 rejects a false one only a packet later, so it can take several packets
 before the next lock.

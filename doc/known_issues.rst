@@ -437,11 +437,14 @@ testbench, synthesis or reasoning.
   clears the enable while the TS consumer is stopped or inside a packet,
   and the specification does not say what the consumer sees of a packet
   cut by a core reset.
-* TS grid slip: when a wrong sync byte ends the lock, the packet that
-  starts on the new grid inside the same codeword is lost without a count,
-  and only TS_SYNC_LOST reports the event. The design and the outer decoder
-  model agree on this (ts_grid_slip, first run with the slip after packet
-  49, make long-streams).
+* TS grid slip: when a wrong sync byte ends the lock, the packets that
+  start on the new grid before the end of the codeword are lost. The outer
+  decoder counts each packet it frees there in CNT_TS_DROP (outer decoder
+  specification, section 6.3), which is an estimate. The freed packets lie
+  on the old grid, so the count is one too high when the last of them holds
+  no more bytes than were inserted, and can be one too low after bytes were
+  lost. The unit's misframing test checks the count (make test-outer). The
+  outer decoder model does not count these packets yet.
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,

@@ -261,7 +261,7 @@ Bit    Cause             Event
 17     BCH_FAIL          BCH word uncorrectable (outer decoder).
 18     PKT_ERR           Packet delivered with ts_error (outer decoder).
 19     PKT_DISCARD       Open packet discarded (outer decoder).
-20     TS_DROP           Packet dropped at the full TS FIFO (outer decoder).
+20     TS_DROP           Packet dropped at the full TS FIFO or at a loss of TS sync (outer decoder).
 21     TS_SYNC_LOST      TS sync lost (outer decoder).
 22     LOCK_CHANGE       The lock output changes, either way.
 23     TDI_HUNG          Deinterleaver drain abandoned (STATUS.TDI_HUNG).
@@ -447,7 +447,7 @@ Offset   Name                Width  Event
 0x0B8    CNT_RT_ABORT        16     LDPC decoding stopped at the real-time limit.
 0x0BC    CNT_BCH_FAIL        16     BCH word uncorrectable.
 0x0C0    CNT_PKT_DISCARD     16     Open packet discarded.
-0x0C4    CNT_TS_DROP         16     Packet dropped at the full TS FIFO.
+0x0C4    CNT_TS_DROP         16     Packet dropped at the full TS FIFO or at a loss of TS sync.
 0x0C8    CNT_APB_ERR         16     APB access refused with PSLVERR.
 =======  ==================  =====  ================================================
 

@@ -230,13 +230,14 @@ not confirmed  other    Every held packet is freed without an event, and the
                         comparison window.
 confirmed      0x47     The miss count is cleared and a new packet starts.
 confirmed      other    When the miss count plus one reaches F, ts_sync_lost
-                        is pulsed, the miss count is cleared and the state
-                        returns to HUNT with this byte in the comparison
-                        window. Otherwise the miss count is incremented and a
-                        new packet starts with this byte as byte 0, which is
-                        stored as 0x47. The byte is then bridged, at once
-                        when it comes from a failed word, or else
-                        provisionally.
+                        is pulsed, the held packets are freed and counted as
+                        dropped (section 6.3), the miss count is cleared and
+                        the state returns to HUNT with this byte in the
+                        comparison window. Otherwise the miss count is
+                        incremented and a new packet starts with this byte
+                        as byte 0, which is stored as 0x47. The byte is
+                        then bridged, at once when it comes from a failed
+                        word, or else provisionally.
 =============  =======  ====================================================
 
 A lock therefore rests on C sync bytes in a row at a distance of 188 bytes,
@@ -259,8 +260,8 @@ confirmation. At that end:
 * if the codeword did not converge, the held packets are committed in order
   and sync goes on,
 * if it converged, ts_sync_lost is pulsed, the held packets and the open
-  one are freed without another event, and the state returns to HUNT with
-  the comparison window cleared.
+  one are freed and counted as dropped (section 6.3), and the state returns
+  to HUNT with the comparison window cleared.
 
 A codeword whose last word is dropped (section 3) has no end here, and the
 discontinuity that follows it discards the held packets.
@@ -285,9 +286,24 @@ not count) is dropped whole: none of its bytes is stored, and ts_drop is
 pulsed at the point where it would be committed. For a held packet that point
 is the confirmation of its lock or the end of the codeword that settles a
 bridged sync byte, and the pulses of the held packets dropped follow in
-consecutive cycles from the cycle after it, one per packet. A held
-packet that is freed gives no event, whether it was stored or not. A partial
+consecutive cycles from the cycle after it, one per packet. A partial
 packet is never stored or delivered.
+
+A loss of sync at a wrong sync byte (section 6.2) frees every packet
+started since the first bridged sync byte of decoded words that is not yet
+committed, the open one included. At the flywheel's limit no packet is open,
+and without such a bridged byte none is held, so nothing is freed. Each
+packet freed, stored or not, is counted with one ts_drop pulse, in
+consecutive cycles from the cycle after the loss, because each stands for a
+packet sent on the new grid before the hunt could find it. A lock that is
+not confirmed frees its held packets without an event, and a discontinuity
+or a stop discards them with the one pkt_discard pulse of section 8.
+
+The freed packets lie on the old grid, from the wrong sync byte to the point
+of the loss. Where s bytes were inserted ahead of that byte, their number
+equals that of the packets of the new grid that start between the byte and
+the point of the loss, except that it is one more when the last freed packet
+holds s bytes or fewer. Where bytes were lost, it can be one less.
 
 6.4 Error flag
 --------------
@@ -365,7 +381,8 @@ bch_corrected   A BCH word was corrected at one or more positions.
 pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
-ts_drop         A packet was dropped because every slot was allocated.
+ts_drop         A packet was dropped because every slot was allocated, or
+                freed at a loss of sync at a wrong sync byte (section 6.3).
 ts_sync_lost    TS sync was lost (section 6.2).
 ==============  =============================================================
 
