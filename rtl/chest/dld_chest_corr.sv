@@ -127,13 +127,13 @@ module dld_chest_corr
   // half with the next term, so that no cycle holds a full-width carry.
   function automatic split_acc_t accumulate(input split_acc_t base, input logic first,
                                             input logic [CORR_W-1:0] term, input logic carry_in);
-    logic       [ LOW_W:0] low_sum;
-    split_acc_t            result;
+    logic       [LOW_W:0] low_sum;
+    split_acc_t           result;
     low_sum = (LOW_W + 1)'(first ? '0 : base.low) + (LOW_W + 1)'(term[LOW_W-1:0]) +
         (LOW_W + 1)'(carry_in);
-    result.low   = low_sum[LOW_W-1:0];
+    result.low = low_sum[LOW_W-1:0];
     result.carry = low_sum[LOW_W];
-    result.high  = (first ? '0 : base.high + HIGH_W'(base.carry)) + term[CORR_W-1:LOW_W];
+    result.high = (first ? '0 : base.high + HIGH_W'(base.carry)) + term[CORR_W-1:LOW_W];
     return result;
   endfunction
 

@@ -124,11 +124,11 @@ module dld_fe_rrc
       coef_sel[l]  = '0;
       tap_index[l] = 8'(LANES * int'(issue) + l);
       for (int j = 0; j < ISSUES; j++) begin
-        near[l] = near[l] | ({$bits(dld_cplx12_t){issue_hot[j]}} &
-                             line[CENTER-tap_limit(LANES*j+l)]);
+        near[l] = near[l] |
+            ({$bits(dld_cplx12_t) {issue_hot[j]}} & line[CENTER-tap_limit(LANES*j+l)]);
         if (LANES * j + l != 0) begin
-          far[l] = far[l] | ({$bits(dld_cplx12_t){issue_hot[j]}} &
-                             line[CENTER+tap_limit(LANES*j+l)]);
+          far[l] = far[l] |
+              ({$bits(dld_cplx12_t) {issue_hot[j]}} & line[CENTER+tap_limit(LANES*j+l)]);
         end
         coef_sel[l] = coef_sel[l] | ({COEF_W{issue_hot[j]}} & coef[tap_limit(LANES*j+l)]);
       end

@@ -39,7 +39,7 @@ module dld_ldpc_rows
     logic          parity;
   } row_state_t;
 
-  row_state_t [1:0][ROWS-1:0] rows;
+  row_state_t [       1:0][  ROWS-1:0] rows;
 
   // ==========================================================================
   // Update register
@@ -48,12 +48,12 @@ module dld_ldpc_rows
   // per bank and chunk ahead of the register. Each group's flags then drive
   // only that group's rows, which lie far apart after layout. The write phase
   // reads a bank no earlier than two cycles after its last update.
-  logic [1:0][CHUNKS-1:0]            group_en_q;
-  logic [1:0][CHUNKS-1:0]            group_first_q;
-  logic      [ EDGE_W-1:0]           edge_q;
-  logic      [  LANES-1:0]           sign_q;
-  logic      [  LANES-1:0]           hd_q;
-  logic      [  LANES-1:0][MAG_W-1:0] mag_q;
+  logic       [       1:0][CHUNKS-1:0] group_en_q;
+  logic       [       1:0][CHUNKS-1:0] group_first_q;
+  logic       [EDGE_W-1:0]             edge_q;
+  logic       [ LANES-1:0]             sign_q;
+  logic       [ LANES-1:0]             hd_q;
+  logic       [ LANES-1:0][ MAG_W-1:0] mag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

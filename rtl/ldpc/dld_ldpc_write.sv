@@ -211,11 +211,11 @@ module dld_ldpc_write
   // ==========================================================================
   dld_ldpc_cmp_t [LANES-1:0]            cmp_s1;
   logic          [LANES-1:0]            row_sign_s1;
-  logic signed [LANES-1:0][APP_W-1:0] q_s2;
-  logic signed [LANES-1:0][APP_W-1:0] msg_s2;
-  logic        [LANES-1:0]            sign_s2;
-  logic        [LANES-1:0]            hd_s2;
-  logic                               fail_acc;
+  logic signed   [LANES-1:0][APP_W-1:0] q_s2;
+  logic signed   [LANES-1:0][APP_W-1:0] msg_s2;
+  logic          [LANES-1:0]            sign_s2;
+  logic          [LANES-1:0]            hd_s2;
+  logic                                 fail_acc;
 
   // The row state is read in the issue cycle and registered with tok_s1. The
   // read phase leaves a bank alone until its record is released at the last
