@@ -57,11 +57,23 @@ module dld_chest_corr
   logic                      finish_pending;
   logic        [ LANE_W-1:0] finish_lane_q;
   lag_t                      finish_lag_q;
+  lag_t                      length;
+
+  // The header length is taken from a register of its own, off the frame
+  // register's fan-out. The frame changes only at a step request, and the
+  // correlation starts after at least one fill cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length <= '0;
+    end else begin
+      length <= hdr_length;
+    end
+  end
 
   // Sequence position
-  assign step_last   = step_t'(hdr_length) + step_t'(LANES - 2);
-  assign group_last  = ({group, LANE_W'(LANES - 1)} >= (GROUP_W + LANE_W)'(hdr_length - 1'b1));
-  assign step_in_hdr = (step < step_t'(hdr_length));
+  assign step_last   = step_t'(length) + step_t'(LANES - 2);
+  assign group_last  = ({group, LANE_W'(LANES - 1)} >= (GROUP_W + LANE_W)'(length - 1'b1));
+  assign step_in_hdr = (step < step_t'(length));
   assign group_end   = (step == step_last);
   // Header bit of the next step looked up a cycle ahead
   always_comb begin
@@ -73,7 +85,7 @@ module dld_chest_corr
     end
   end
 
-  assign hdr_idx = (step_next < step_t'(hdr_length)) ? step_next[LAG_W-1:0] : '0;
+  assign hdr_idx = (step_next < step_t'(length)) ? step_next[LAG_W-1:0] : '0;
 
   always_ff @(posedge clk) begin
     hdr_bit_q <= hdr_bit;
@@ -84,12 +96,12 @@ module dld_chest_corr
   assign lane_valid    = {valid_history, step_in_hdr};
 
   // The lane whose last term arrives with this sample
-  assign finish_lane   = LANE_W'(step - step_t'(hdr_length) + 1'b1);
-  assign finish_hit    = (step + 1'b1 >= step_t'(hdr_length));
+  assign finish_lane   = LANE_W'(step - step_t'(length) + 1'b1);
+  assign finish_hit    = (step + 1'b1 >= step_t'(length));
   assign finish_lag    = (STEP_W + 1)'({group, finish_lane});
 
   // Lags past the header length are computed but not reported
-  assign finish_in_len = (finish_lag < (STEP_W + 1)'(hdr_length));
+  assign finish_in_len = (finish_lag < (STEP_W + 1)'(length));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
