@@ -78,6 +78,7 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
+  logic           [            10:0] tap_recip;
   logic           [(1 << LAG_W)-1:0] history_valid;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
@@ -164,6 +165,17 @@ module dld_chest_track
   assign out_re = continuous ? iir(trk_rdata.re, iir_step_re) : tap_new_re;
   assign out_im = continuous ? iir(trk_rdata.im, iir_step_im) : tap_new_im;
 
+  // The tap scale is taken from a register of its own, off the frame
+  // register's fan-out. The frame changes only at a step request, long
+  // before a tap is normalized.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_recip <= '0;
+    end else begin
+      tap_recip <= recip_tap(hdr_mode);
+    end
+  end
+
   // ==========================================================================
   // Tracking and tap stream
   // ==========================================================================
@@ -227,8 +239,8 @@ module dld_chest_track
 
           TR_NORM: begin
             tap_lag        <= cand_rd_data.lag;
-            tap_product_re <= product(cand_rd_data.res.re, recip_tap(hdr_mode));
-            tap_product_im <= product(cand_rd_data.res.im, recip_tap(hdr_mode));
+            tap_product_re <= product(cand_rd_data.res.re, tap_recip);
+            tap_product_im <= product(cand_rd_data.res.im, tap_recip);
             state          <= TR_SCALE;
           end
 
