@@ -25,27 +25,29 @@ module dld_phasor #(
   localparam logic signed [11:0] ONE = 12'sd1024;
   localparam logic signed [11:0] DEAD = 12'sd32;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PH_IDLE,
     PH_NORM,
+    PH_SHIFT,
     PH_ITER,
     PH_ROUND
   } phasor_state_e;
 
-  phasor_state_e                     state;
-  logic signed   [        SUM_W-1:0] held_re;
-  logic signed   [        SUM_W-1:0] held_im;
-  logic signed   [        VEC_W-1:0] vec_x;
-  logic signed   [        VEC_W-1:0] vec_y;
-  logic signed   [        OUT_W-1:0] out_re;
-  logic signed   [        OUT_W-1:0] out_im;
-  logic          [              3:0] step;
-  logic          [        SUM_W-1:0] magnitude;
-  logic          [      SHIFT_W-1:0] norm_shift;
-  logic signed   [        SUM_W-1:0] norm_re;
-  logic signed   [        SUM_W-1:0] norm_im;
-  logic signed   [             11:0] round_re;
-  logic signed   [             11:0] round_im;
+  phasor_state_e               state;
+  logic signed   [  SUM_W-1:0] held_re;
+  logic signed   [  SUM_W-1:0] held_im;
+  logic signed   [  VEC_W-1:0] vec_x;
+  logic signed   [  VEC_W-1:0] vec_y;
+  logic signed   [  OUT_W-1:0] out_re;
+  logic signed   [  OUT_W-1:0] out_im;
+  logic          [        3:0] step;
+  logic          [  SUM_W-1:0] magnitude;
+  logic          [SHIFT_W-1:0] norm_shift;
+  logic          [SHIFT_W-1:0] norm_shift_q;
+  logic signed   [  SUM_W-1:0] norm_re;
+  logic signed   [  SUM_W-1:0] norm_im;
+  logic signed   [       11:0] round_re;
+  logic signed   [       11:0] round_im;
 
   function automatic logic [SUM_W-1:0] abs_sum(input logic signed [SUM_W-1:0] value);
     return value[SUM_W-1] ? SUM_W'(-value) : SUM_W'(value);
@@ -60,9 +62,10 @@ module dld_phasor #(
         norm_shift = SHIFT_W'(i - NORM_BITS + 1);
       end
     end
-    norm_re = held_re >>> norm_shift;
-    norm_im = held_im >>> norm_shift;
   end
+
+  assign norm_re  = held_re >>> norm_shift_q;
+  assign norm_im  = held_im >>> norm_shift_q;
 
   assign round_re = 12'((out_re + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
   assign round_im = 12'((out_im + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
@@ -72,17 +75,18 @@ module dld_phasor #(
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= PH_IDLE;
-      held_re  <= '0;
-      held_im  <= '0;
-      vec_x    <= '0;
-      vec_y    <= '0;
-      out_re   <= '0;
-      out_im   <= '0;
-      step     <= '0;
-      phase_re <= ONE;
-      phase_im <= '0;
-      done     <= 1'b0;
+      state        <= PH_IDLE;
+      held_re      <= '0;
+      held_im      <= '0;
+      vec_x        <= '0;
+      vec_y        <= '0;
+      out_re       <= '0;
+      out_im       <= '0;
+      step         <= '0;
+      norm_shift_q <= '0;
+      phase_re     <= ONE;
+      phase_im     <= '0;
+      done         <= 1'b0;
     end else begin
       done <= 1'b0;
       case (state)
@@ -94,14 +98,23 @@ module dld_phasor #(
           end
         end
 
+        // The shift is registered, and the sign of the shifted sum is that
+        // of the sum
         PH_NORM: begin
-          step <= '0;
+          step         <= '0;
+          norm_shift_q <= norm_shift;
           if ((held_re == '0) && (held_im == '0)) begin
             phase_re <= ONE;
             phase_im <= '0;
             done     <= 1'b1;
             state    <= PH_IDLE;
-          end else if (norm_re < 0) begin
+          end else begin
+            state <= PH_SHIFT;
+          end
+        end
+
+        PH_SHIFT: begin
+          if (held_re[SUM_W-1]) begin
             vec_x  <= VEC_W'(-norm_re);
             vec_y  <= VEC_W'(-norm_im);
             out_re <= -START;
@@ -143,8 +156,8 @@ module dld_phasor #(
             phase_re <= round_re;
             phase_im <= round_im;
           end
-          done     <= 1'b1;
-          state    <= PH_IDLE;
+          done  <= 1'b1;
+          state <= PH_IDLE;
         end
 
         default: state <= PH_IDLE;
