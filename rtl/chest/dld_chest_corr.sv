@@ -58,6 +58,9 @@ module dld_chest_corr
   logic        [ LANE_W-1:0] finish_lane_q;
   lag_t                      finish_lag_q;
   lag_t                      length;
+  step_t                     step_after;
+  lag_t                      look_idx;
+  logic                      look_take;
 
   // The header length is taken from a register of its own, off the frame
   // register's fan-out. The frame changes only at a step request, and the
@@ -75,7 +78,10 @@ module dld_chest_corr
   assign group_last  = ({group, LANE_W'(LANES - 1)} >= (GROUP_W + LANE_W)'(length - 1'b1));
   assign step_in_hdr = (step < step_t'(length));
   assign group_end   = (step == step_last);
-  // Header bit of the next step looked up a cycle ahead
+  // Header bit of the next step looked up a cycle ahead. The index of the
+  // step after the present one is itself held in a register, so that the
+  // table read follows no sequence logic, and the bit is held while no
+  // sample arrives.
   always_comb begin
     step_next = step;
     if (start) begin
@@ -85,10 +91,22 @@ module dld_chest_corr
     end
   end
 
-  assign hdr_idx = (step_next < step_t'(length)) ? step_next[LAG_W-1:0] : '0;
+  assign step_after = (step_next == step_last) ? '0 : step_next + 1'b1;
+  assign look_take  = start || (running && sample_valid);
+  assign hdr_idx    = start ? '0 : look_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_idx <= '0;
+    end else if (look_take) begin
+      look_idx <= (step_after < step_t'(length)) ? step_after[LAG_W-1:0] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    hdr_bit_q <= hdr_bit;
+    if (look_take) begin
+      hdr_bit_q <= hdr_bit;
+    end
   end
 
   // Header bit seen by each lane
