@@ -29,6 +29,7 @@ module dld_phasor #(
     PH_IDLE,
     PH_NORM,
     PH_SHIFT,
+    PH_SIGN,
     PH_ITER,
     PH_ROUND
   } phasor_state_e;
@@ -44,8 +45,8 @@ module dld_phasor #(
   logic          [  SUM_W-1:0] magnitude;
   logic          [SHIFT_W-1:0] norm_shift;
   logic          [SHIFT_W-1:0] norm_shift_q;
-  logic signed   [  SUM_W-1:0] norm_re;
-  logic signed   [  SUM_W-1:0] norm_im;
+  logic signed   [  VEC_W-1:0] norm_re;
+  logic signed   [  VEC_W-1:0] norm_im;
   logic signed   [       11:0] round_re;
   logic signed   [       11:0] round_im;
 
@@ -64,8 +65,8 @@ module dld_phasor #(
     end
   end
 
-  assign norm_re  = held_re >>> norm_shift_q;
-  assign norm_im  = held_im >>> norm_shift_q;
+  assign norm_re  = VEC_W'(held_re >>> norm_shift_q);
+  assign norm_im  = VEC_W'(held_im >>> norm_shift_q);
 
   assign round_re = 12'((out_re + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
   assign round_im = 12'((out_im + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
@@ -98,8 +99,8 @@ module dld_phasor #(
           end
         end
 
-        // The shift is registered, and the sign of the shifted sum is that
-        // of the sum
+        // The shift, the shifted sum and its turn by half a circle each take
+        // a cycle. The sign of the shifted sum is that of the sum.
         PH_NORM: begin
           step         <= '0;
           norm_shift_q <= norm_shift;
@@ -114,15 +115,19 @@ module dld_phasor #(
         end
 
         PH_SHIFT: begin
+          vec_x <= norm_re;
+          vec_y <= norm_im;
+          state <= PH_SIGN;
+        end
+
+        PH_SIGN: begin
           if (held_re[SUM_W-1]) begin
-            vec_x  <= VEC_W'(-norm_re);
-            vec_y  <= VEC_W'(-norm_im);
+            vec_x  <= -vec_x;
+            vec_y  <= -vec_y;
             out_re <= -START;
             out_im <= '0;
             state  <= PH_ITER;
           end else begin
-            vec_x  <= VEC_W'(norm_re);
-            vec_y  <= VEC_W'(norm_im);
             out_re <= START;
             out_im <= '0;
             state  <= PH_ITER;
