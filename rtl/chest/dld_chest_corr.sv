@@ -61,6 +61,7 @@ module dld_chest_corr
   step_t                     step_after;
   lag_t                      look_idx;
   logic                      look_take;
+  logic                      look_end;
 
   // The header length is taken from a register of its own, off the frame
   // register's fan-out. The frame changes only at a step request, and the
@@ -81,7 +82,8 @@ module dld_chest_corr
   // Header bit of the next step looked up a cycle ahead. The index of the
   // step after the present one is itself held in a register, so that the
   // table read follows no sequence logic, and the bit is held while no
-  // sample arrives.
+  // sample arrives. The index returns to 0 when a run ends, because a start
+  // comes only while the correlator is idle.
   always_comb begin
     step_next = step;
     if (start) begin
@@ -93,13 +95,16 @@ module dld_chest_corr
 
   assign step_after = (step_next == step_last) ? '0 : step_next + 1'b1;
   assign look_take  = start || (running && sample_valid);
-  assign hdr_idx    = start ? '0 : look_idx;
+  assign look_end   = !start && group_end && group_last;
+  assign hdr_idx    = look_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_idx <= '0;
+    end else if (flush) begin
+      look_idx <= '0;
     end else if (look_take) begin
-      look_idx <= (step_after < step_t'(length)) ? step_after[LAG_W-1:0] : '0;
+      look_idx <= (look_end || (step_after >= step_t'(length))) ? '0 : step_after[LAG_W-1:0];
     end
   end
 
