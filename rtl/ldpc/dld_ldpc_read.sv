@@ -258,11 +258,31 @@ module dld_ldpc_read
     end
   end
 
-  // Layer circulants for the write phase
+  // Layer circulants for the write phase, stored a cycle after the take to
+  // keep the memory's enables off the take's fan-out. The write phase reads
+  // an entry only after the layer has left S4.
+  logic               meta_we;
+  logic               meta_wr_bank;
+  logic [ EDGE_W-1:0] meta_wr_idx;
+  logic [  COL_W-1:0] meta_wr_col;
+  logic [SHIFT_W-1:0] meta_wr_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_we <= 1'b0;
+    end else begin
+      meta_we <= take && (edge_idx < EDGE_W'(LAYER_CIRC_MAX));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (take && (edge_idx < EDGE_W'(LAYER_CIRC_MAX))) begin
-      meta_col_mem[bank][edge_idx]   <= next_circ.col;
-      meta_shift_mem[bank][edge_idx] <= next_circ.shift;
+    meta_wr_bank  <= bank;
+    meta_wr_idx   <= edge_idx;
+    meta_wr_col   <= next_circ.col;
+    meta_wr_shift <= next_circ.shift;
+    if (meta_we) begin
+      meta_col_mem[meta_wr_bank][meta_wr_idx]   <= meta_wr_col;
+      meta_shift_mem[meta_wr_bank][meta_wr_idx] <= meta_wr_shift;
     end
   end
 
