@@ -98,6 +98,8 @@ module dld_xf_dft15
   logic         [1:0] row_feed;
   logic         [1:0] row_take;
   dld_xf_wide_t       row_in    [COLS];
+  dld_xf_wide_t       row_in_q  [COLS];
+  logic               row_run_q;
   logic               row_valid;
   dld_xf_wide_t       row_out   [COLS];
   logic               done;
@@ -113,11 +115,27 @@ module dld_xf_dft15
     end
   end
 
+  // The selected row is registered ahead of the kernel's pair sums, because
+  // the feed select drives every operand bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_run_q <= 1'b0;
+    end else begin
+      row_run_q <= row_run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_run) begin
+      row_in_q <= row_in;
+    end
+  end
+
   dld_xf_dft5 u_dft5 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (row_run),
-      .in_data  (row_in),
+      .in_valid (row_run_q),
+      .in_data  (row_in_q),
       .out_valid(row_valid),
       .out_data (row_out)
   );
