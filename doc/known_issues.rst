@@ -32,7 +32,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.5% (make synth)
+     - 93.7% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -42,30 +42,33 @@ listed in the table below.
        the on-chip SRAM limit leaves no room to move to a macro. Every
        small-build unit but the demapper is over its area budget, and so
        are the large u_acq, u_fring, u_chest, u_hdrrm, u_xform, u_eq,
-       u_outer and the glue, so make synth fails on the budgets as well. Two attempts have been made and
+       u_ldpc, u_outer and the glue, so make synth fails on the budgets as
+       well. Two attempts have been made and
        the miss stands.
    * - Core clock 604.8 MHz at the slow corner before layout
-     - -2.1 ps large, -164.9 ps small, with 1 and 67 failing endpoints
+     - -2.3 ps large, -114.0 ps small, with 1 and 49 failing endpoints
        (make synth)
-     - Synthesis keeps a margin of 8% on paths between registers. The outer
-       decoder, the engine, the LDPC decoder, the front end, the demapper,
-       the channel estimator's noise scale and residual echo sum, header
-       removal's load rotation and acquisition's first-path check were
-       pipelined or restructured, and each of the first five and the
-       equalizer meets the clock alone in two runs of make synth-unit, with
-       the same figures in both (synthesis document, section 4.6). In the
-       last make synth, on the current design, the large build fails only
-       at the LDPC decoder's write path (1 endpoint, -2.1 ps), which met in
-       the run before the stop rule. The small build fails at header
-       removal's iteration-2 echo input (34 endpoints, -164.9 ps, against
-       32 and -95.4 ps in the run before, with no change to that unit) and
-       acquisition's carrier loop integrator (33, -99.5 ps), neither of
-       which fails in the large build. The channel estimator's correlator,
-       acquisition's carrier product and the engine's 7-point product, which
-       failed in the run before, now meet in both builds. A unit's worst
-       slack still moves between builds with no change to that unit. Two
-       attempts and more have been made. The units laid out are given in the
-       synthesis document, section Layout.
+     - Synthesis keeps a margin of 8% on paths between registers. The paths
+       named at the release (the LDPC decoder's write path, header removal's
+       iteration-2 echo input and acquisition's carrier loop integrator),
+       the decoder's path from its read phase's S4 to the row state, which
+       failed after layout, and the paths that failed in the runs since were
+       pipelined or restructured with the same results, bit for bit
+       (synthesis document, section Carry chains). None of the three named
+       paths failed again in seven runs of make synth. Each run failed at
+       other paths, mostly in units that had not changed, because synthesis
+       trades for area the time its layout estimate leaves, and the worst
+       slack of the small build went from +23.9 ps (no failing endpoint) to
+       -114.0 ps between the last two runs. In the last run the large build
+       fails at the phasor's iteration, a loop of one cycle (1 endpoint,
+       -2.3 ps), and the small build at the engine's twiddle products (8,
+       -114.0 ps), acquisition's timing products (37, -83.2 ps), the
+       deinterleaver's visit check (1) and the front end's Farrow products
+       (3). Acquisition's paths were not changed, because acquisition was
+       being changed on another branch. The summary step of make synth stops
+       at a build with no failing endpoint, on the report's line "no path is
+       found". The LDPC decoder was not laid out again after its row update
+       was registered.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
        in dB, all fourteen cases from one run on the current design.
@@ -186,8 +189,10 @@ listed in the table below.
        layout now reads copies of those views with the M4 obstruction over
        the whole macro, as the RAMs' views have it (synthesis document,
        section 6.1). fring's write-slot select of 291 loads was split into
-       one slot register per bank. ldpc's worst path runs from u_read.tok_s4
-       to u_rows.rows, whose fix belongs in the decoder's RTL. The five
+       one slot register per bank. ldpc's worst path ran from u_read.tok_s4
+       to u_rows.rows. The row update is now registered on entry in the RTL
+       (synthesis document, section Carry chains), and ldpc was not laid
+       out again. The five
        units of the earlier netlist were not run again.
    * - Each routed netlist proved equal to its RTL
      - The routed ctrl, outer, demap, frontend and xform were proved equal to

@@ -156,59 +156,58 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 73,708
-     - 68,896
+     - 73,962
+     - 69,269
      -
      - make synth
    * - small / large area
      -
-     - 0.935
+     - 0.937
      - at most 0.75
      - make synth
    * - cells
-     - 498,474
-     - 465,128
+     - 495,960
+     - 464,227
      -
      - make synth
    * - flops
-     - 103,118
-     - 95,448
+     - 104,185
+     - 96,515
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -2.1
-     - -164.9
+     - -2.3
+     - -114.0
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,730.7
-     - 25,669.4
+     - 25,742.9
+     - 25,710.1
      - 0
      - make synth
    * - total negative slack (ps)
-     - -2.1
-     - -6,274.9
+     - -2.3
+     - -1,532.4
      - 0
      - make synth
    * - failing endpoints
      - 1
-     - 67
+     - 49
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 28.0
-     - 12.0
+     - 18.0
+     - 34.0
      -
      - make synth
 
 These figures, the per-unit table below and the macro counts of section 4.3
-come from one run of make synth on the current design, with the stop rule,
-the first-path fraction of 5/8 and the fine carrier loop's skip. The run
-before, on the design without them, gave 73,730 and 68,846 um2, -15.6 and
--95.4 ps, and 6 and 36 failing endpoints.
+come from one run of make synth on the current design, after the timing
+changes of section Carry chains. The release design gave 73,708 and 68,896
+um2, -2.1 and -164.9 ps, and 1 and 67 failing endpoints.
 
-The small build misses the area target by 13,615 um2, which is
-18.5% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,797 um2, which is
+18.7% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -227,116 +226,116 @@ wrappers of up to 4,096 bits.
      - Macros small
    * - u_frontend
      - 5,156
-     - 5,187
-     - 1.006
+     - 5,157
+     - 1.000
      - 7.0%
-     - 7,066
-     - 7,066
+     - 7,083
+     - 7,083
      - 0
      - 0
    * - u_acq
-     - 12,185
-     - 12,159
-     - 0.998
+     - 12,194
+     - 12,190
+     - 1.000
      - 16.5%
-     - 19,131
-     - 19,131
+     - 19,179
+     - 19,179
      - 4
      - 4
    * - u_fring
-     - 482
-     - 453
-     - 0.939
-     - 0.7%
+     - 478
+     - 455
+     - 0.953
+     - 0.6%
      - 415
      - 375
      - 36
      - 36
    * - u_chest
-     - 8,039
-     - 8,068
-     - 1.004
+     - 8,045
+     - 8,096
+     - 1.006
      - 10.9%
-     - 9,097
-     - 9,097
+     - 9,341
+     - 9,341
      - 22
      - 22
    * - u_hdrrm
-     - 6,214
-     - 6,186
-     - 0.995
+     - 6,217
+     - 6,253
+     - 1.006
      - 8.4%
-     - 6,131
-     - 6,131
+     - 6,209
+     - 6,209
      - 15
      - 15
    * - u_xform
-     - 10,952
-     - 10,936
-     - 0.999
+     - 11,043
+     - 11,003
+     - 0.996
      - 14.9%
-     - 16,746
-     - 16,679
+     - 16,987
+     - 16,920
      - 16
      - 16
    * - u_eq
-     - 8,005
-     - 7,804
-     - 0.975
-     - 10.9%
-     - 12,572
-     - 12,408
+     - 7,979
+     - 7,771
+     - 0.974
+     - 10.8%
+     - 12,568
+     - 12,404
      - 12
      - 12
    * - u_fdi
-     - 236
+     - 237
      - 228
-     - 0.962
+     - 0.963
      - 0.3%
      - 288
      - 275
      - 12
      - 12
    * - u_tdi
-     - 4,865
-     - 4,380
-     - 0.900
-     - 6.6%
+     - 4,837
+     - 4,412
+     - 0.912
+     - 6.5%
      - 6,387
      - 5,853
      - 28
      - 28
    * - u_demap
-     - 4,664
-     - 587
-     - 0.126
+     - 4,667
+     - 583
+     - 0.125
      - 6.3%
      - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
-     - 9,942
-     - 9,950
-     - 1.001
-     - 13.5%
-     - 12,701
-     - 12,701
+     - 10,132
+     - 10,156
+     - 1.002
+     - 13.7%
+     - 13,144
+     - 13,144
      - 66
      - 66
    * - u_outer
-     - 2,335
-     - 2,337
-     - 1.001
+     - 2,339
+     - 2,338
+     - 0.999
      - 3.2%
      - 4,044
      - 4,044
      - 5
      - 5
    * - u_ctrl
-     - 614
-     - 603
-     - 0.983
+     - 619
+     - 607
+     - 0.981
      - 0.8%
      - 799
      - 804
@@ -345,19 +344,19 @@ wrappers of up to 4,096 bits.
    * - dld_top (glue)
      - 20
      - 19
-     - 0.946
+     - 0.925
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 73,708
-     - 68,896
-     - 0.935
+     - 73,962
+     - 69,269
+     - 0.937
      - 100%
-     - 103,118
-     - 95,448
+     - 104,185
+     - 96,515
      - 216
      - 216
 
@@ -441,6 +440,12 @@ removal grew by 11% to 32% since the budgets were set, over changes to their
 own RTL and the synthesis margin of section 1, whose share in them was not
 measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
 runs of unchanged RTL. The budgets were not changed.
+
+The timing changes of section Carry chains added 254 um2 to the large build
+and 373 um2 to the small one in the last run of make synth, against the
+release design. They took the large u_ldpc over its budget (10,132 against
+10,120 um2), mostly with the registered row state of the write phase and the
+row update register, and added 91 um2 to the large u_xform.
 
 Memories
 --------
@@ -793,6 +798,57 @@ as before, bit for bit, and its unit testbench passes unchanged.
      - two-entry input queue, sign metric by swapped operands instead of a
        negation, count of results due formed ahead of the symbol decode
      - 1 per symbol of latency (make test-demap)
+   * - u_acq
+     - carrier loop integrator
+     - phase difference held in a register written with both angles, and
+       the integrator sum registered ahead of its limit
+     - none (make test-acq)
+   * - u_hdrrm
+     - iteration-2 echo input
+     - rounding sum registered with its shift amount ahead of the shift and
+       limit
+     - 1 per echo step (make test-hdrrm)
+   * - u_ldpc
+     - write phase, row update, circulant store
+     - row state read in the issue cycle and registered with the S1 token,
+       row update registered on entry with its enable and first flag decoded
+       per bank and chunk, layer circulants stored a cycle after the take
+     - none in the decoder's cycles, the row state is written a cycle later
+       (make test-ldpc)
+   * - u_chest
+     - correlator
+     - lanes in carry-save form with the low half's carry added a term
+       later, header length and the next header index held in registers
+     - none (make test-chest)
+   * - u_chest
+     - tracker
+     - tracked tap read a state earlier and its loop step registered, tap
+       scale from a register of its own
+     - none
+   * - u_chest
+     - noise projection, placement and scale
+     - projection magnitude registered ahead of its multiplier, header mode
+       register of its own for the placement, noise scale from byte products
+     - 1 per projection, 1 per noise scale
+   * - u_hdrrm, u_chest
+     - phasor
+     - normalization shift, shifted sum and half turn each in a state of its
+       own
+     - 2 per phasor
+   * - u_frontend
+     - matched-filter operands
+     - operands selected by a one-hot issue register instead of a decoded
+       count
+     - none (make test-frontend)
+   * - u_eq
+     - H product scaling
+     - one right shift of the sum placed 16 bits up instead of a right or
+       left shift chosen by a select
+     - none (make test-eq)
+   * - u_xform
+     - 15-point row kernel
+     - selected row registered ahead of the five-point pair sums
+     - 1 per 15-point kernel (make test-xform)
 
 Paths that miss timing
 ----------------------
@@ -811,47 +867,69 @@ either build.
      - Endpoints small
      - Slack small (ps)
      - Worst path
-   * - u_ldpc
+   * - u_chest
      - 1
-     - -2.1
+     - -2.3
      - 0
      - -
-     - u_ldpc/u_write.tok_s1[45] to u_ldpc/u_write.msg_s2[99] (large)
-   * - u_hdrrm
+     - u_chest/u_track.u_phasor.step[2] to u_chest/u_track.u_phasor.out_re[16]
+       (large)
+   * - u_xform
      - 0
      - -
-     - 34
-     - -164.9
-     - u_hdrrm/u_iter.echo_amount[3] to u_hdrrm/u_iter.echo_in[1] (small)
+     - 8
+     - -114.0
+     - u_xform/u_engine.u_pass.tw_sin_o4[1] to
+       u_xform/u_engine.u_pass.part_low_o5[1][20] (small)
    * - u_acq
      - 0
      - -
-     - 33
-     - -99.5
-     - u_acq/u_carrier.theta_new[0] to u_acq/u_carrier.integ[30] (small)
+     - 37
+     - -83.2
+     - u_acq/u_timing.error[25] to u_acq/u_timing.frame_magnitude[39] (small)
+   * - u_tdi
+     - 0
+     - -
+     - 1
+     - -11.0
+     - u_fdi/u_out_fifo.rd_ptr to u_tdi/u_visit.pre_ok (small)
+   * - u_frontend
+     - 0
+     - -
+     - 3
+     - -8.2
+     - u_frontend/u_farrow.mul_factor[2] to
+       u_frontend/u_farrow.part_low_im[21] (small)
 
-The decoder's write path fails by 2.1 ps in the large build only, and it met
-in the run before, when the decoder did not yet drop codewords on a cleared
-enable. In that run the large build failed at the channel estimator's
-correlator accumulate (4 endpoints, -15.6 ps) and acquisition's carrier
-product (2, -7.7 ps), and the small build at header removal's iteration-2
-echo input (32, -95.4 ps), the correlator (2, -15.6 ps) and the engine's
-7-point product (2, -13.9 ps). None of these fails in the present large
-build, and the correlator and the engine meet in the present small build,
-while header removal's echo input lost a further 69.5 ps with no change to
-that unit. Acquisition's carrier loop integrator is a new failure of the
-small build. Since that run acquisition changed with the first-path
-fraction and the fine loop's skip and the decoder with the stop rule, while
-header removal, the channel estimator and the engine did not change.
+The paths named at the release, the LDPC decoder's write path, header
+removal's iteration-2 echo input and acquisition's carrier loop integrator,
+and the paths that failed in the runs made since, were cut as section Carry
+chains gives. None of the three named paths failed again in seven runs of
+make synth. The decoder's path from its read phase's S4 to the row state,
+which failed only after layout, was cut as well but was not laid out again.
 
-In the run before that, the failing endpoints were 99 large and 53 small, in
-acquisition (-111.7 ps), the channel estimator's noise window (-106.9 ps),
-header removal's rotation (-94.5 ps) and, in the small build only, the
-Farrow partial product of the front end (-85.8 ps). That Farrow path is an
-18 x 7 partial product whose start register drives 36 loads unbuffered
-(290 ps from the clock), and the same RTL had no failing endpoint in the
-large build or alone. A duplicate of that register, written in the RTL for
-the second rail, was merged again by synthesis, so it was not kept.
+The failing set changed from run to run, mostly in units whose RTL had not
+changed, because synthesis trades for area all the time that its layout
+estimate leaves (section 1). In the seven runs the large build failed at
+between 1 and 41 endpoints (worst -2.3 to -157.0 ps) and the small build at
+between 0 and 127 (worst +23.9 to -221.0 ps). The run before the last, on
+the design without the change to the 15-point kernel, met in the small build
+with 23.9 ps to spare, and failed in the large one at the engine's 15-point
+row feed, the equalizer's body products and acquisition (23 endpoints,
+-95.9 ps). The summary step of make synth stops at a build that has no
+failing endpoint, on the report's line "no path is found", so that run left
+no summary and its small figures were read from the synthesis log.
+
+Paths that failed in some runs and were not changed are the phasor's
+iteration (a loop of one cycle), acquisition's timing products, correlator
+products and carrier alias magnitudes, because acquisition was being changed
+on another branch, the deinterleaver's write-slot release and visit check,
+the LDPC scheduler's grant to its column masks (-221.0 ps in one small
+build, through the take's fan-out), the equalizer's channel square, body
+products and SI sum, the engine's twiddle and 7-point products, header
+removal's header-bit lookup and rotation, the channel estimator's
+projection sign from the tap list RAM and the front end's Farrow
+products.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same
@@ -1235,8 +1313,9 @@ views. Of them only xform holds a register file. They were not run again.
 The LDPC decoder, laid out from the same netlist, routed with no
 violation but missed setup at both corners, as the table below gives. Its
 worst path runs from u_read.tok_s4 to the row registers u_rows.rows, and
-4,642 endpoints fail at the slow corner. The fix belongs in the decoder's
-RTL and is not part of this netlist.
+4,642 endpoints fail at the slow corner. The row update has since been
+registered on entry, with its enables decoded per bank and chunk (section
+Carry chains), and the decoder was not laid out again.
 
 .. list-table::
    :header-rows: 1
