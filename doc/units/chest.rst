@@ -145,8 +145,9 @@ which is the complex noise variance of one received sample in LSB^2 (the sum
 of the I and Q variances).
 
 The window is placed from the lags of the taps sent by the step (lag 0 for
-the null tap). The first of the three rules below that fits is used, and
-when none fits no sample is read and noise_var keeps its value.
+the null tap). The first of the three rules below that fits is used. When
+none fits no sample is read, and noise_var keeps its value or, before the
+first estimate, takes the start value of section 3.3.3.
 
 1. Pairs clear of every data echo. A path at lag d brings the data of body
    k-1 into every offset below d, so every tap must lie at or before F. Here
@@ -181,8 +182,7 @@ For example, taps at lags 0 and 944 at PN945 leave no pairs clear of the
 data echo and no residual window, so the ring step keeps noise_var, and a
 trusted cleaned window gives E = 432 and the 217 pairs from offset 216. The value is
 driven on chest_eq_noise_var and in the status until a later step estimates it
-again. At PN595 the header has no extension, no pairs are read and noise_var
-keeps its value (zero after reset).
+again. At PN595 the header has no extension and no pairs are read.
 
 3.3.1 Header residual
 ~~~~~~~~~~~~~~~~~~~~~
@@ -258,6 +258,25 @@ the previous body, or decisions made without a valid H, as noise. On the
 noise, and the MMSE weights of the following iteration 1 shrank the
 constellation, whose decision errors inflated the next estimate in turn.
 
+3.3.3 Start value
+~~~~~~~~~~~~~~~~~
+
+noise_var is zero after reset, and the unit keeps a flag that marks it as
+not yet estimated. Reset and a low rx_enable clear the flag. A step that
+finds no noise window while the flag is clear sets
+
+    noise_var = min(65535, max(1, floor(P / 2^12)))
+
+with P the tap power of section 3.8, the sum of re^2 + im^2 over the taps as
+sent. The received signal power is P / 32 in LSB^2, so the start value
+stands for an SNR of about 21 dB. Every estimate from a window of rules 1 to
+3 sets the flag, and a later step without a window then keeps noise_var as
+before. The start value therefore covers the first frames after reset or a
+cleared enable whose taps leave no window, and every PN595 frame until a
+PN420 or PN945 frame is estimated. Without it those frames were equalized
+with no noise term, which raises the noise of every carrier in a deep fade
+to the limit of the equalizer's reciprocal.
+
 3.4 Threshold and candidates
 ----------------------------
 
@@ -267,12 +286,40 @@ The threshold is
     T = max(1, floor(M thresh_factor / 16))
 
 with thresh_factor unsigned in 4.4 format. Its reset value is 56, a factor
-of 3.5 (interface specification, section Registers). The candidate scan reads
-q[l] for l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the
-candidate list, in lag order, with its value widened to 24 bits. The list
-holds at most 128 entries. When a 129th candidate is found, tap_overflow is pulsed, T is
-doubled (it stays as it is once bit 27 is set), the list is emptied and the
-scan restarts from lag 0. This repeats until the scan completes.
+of 3.5 (interface specification, section Registers).
+
+The body data that the correlation window reaches grows with the lag, so
+the threshold applied at lag l is T weighted by a constant table,
+
+    s(l) = floor(l RM / 2^15)
+    T[l] = max(1, floor(T w[s(l)] / 128))
+
+with the weight w unsigned in 1.7 format. s(l) runs from 0 to 31 at every
+header length. The weights are
+
+    w[s] = max(44, round(128 (9/7) sqrt((2 s + 1) / 64)))
+
+and are listed in the table below, where row r and column +j hold w[r + j].
+
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+s        +0    +1    +2    +3    +4    +5    +6    +7
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+0        44    44    46    54    62    68    74    80
+8        85    90    94    99    103   107   111   115
+16       118   122   125   128   132   135   138   141
+24       144   147   150   153   155   158   161   163
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+
+At the reset factor the threshold is therefore 1.20 times the mean
+magnitude M over the first lags and rises as the square root of the lag to
+4.46 times M over the last 32nd of the span.
+
+The candidate scan reads q[l] for l = 0 .. L-1 and appends every lag with
+mag(q[l]) >= T[l] to the candidate list, in lag order, with its value
+widened to 24 bits. The list holds at most 128 entries. When a 129th
+candidate is found, tap_overflow is pulsed, T is doubled (it stays as it is
+once bit 27 is set), the list is emptied and the scan restarts from lag 0
+with T[l] formed from the doubled T. This repeats until the scan completes.
 
 3.5 Ghost cancellation
 ----------------------
@@ -284,7 +331,7 @@ until a sweep picks nothing. In each sweep, for every candidate i:
 1. If a candidate p was picked by the previous sweep and i is not p,
    rho_i = sat24(rho_i - ((c_p A[abs(lag_i - lag_p)] + 4) >> 3)), where >> is
    an arithmetic shift and sat24 clamps to plus or minus (2^23 - 1).
-2. If candidate i is not picked and mag(rho_i) >= T and mag(rho_i) is greater
+2. If candidate i is not picked and mag(rho_i) >= T[lag_i] and mag(rho_i) is greater
    than that of every earlier candidate so far in this sweep, it becomes the
    sweep's best. Ties go to the lower index.
 
@@ -440,7 +487,8 @@ A step is accepted only when the unit is idle and rx_enable is set. A step
 request at any other time is ignored, and the frame sequencer must not issue
 one. Reset returns the unit
 to idle at once and clears the autocorrelation table's valid flag, every
-tracked valid bit and the count of window steps of section 3.3.2. Memory contents and the captured header are not reset.
+tracked valid bit, the count of window steps of section 3.3.2 and the flag
+of section 3.3.3. Memory contents and the captured header are not reset.
 
 When rx_enable falls during a step the step is abandoned without a done pulse.
 Ring reads that were already taken are awaited and their data is dropped. A
@@ -517,14 +565,16 @@ CIR load, engine ready 40% of cycles   9,341
 The limitations known at this stage are listed below.
 
 - The correlation window extends L-1 samples into body k, so lags past zero
-  see body data as well as noise. The threshold follows that level, and weak
-  late paths can go undetected at high SNR.
+  see body data as well as noise. The weights of section 3.4 assume that
+  this data comes from the first path. A strong late path at lag d also
+  brings the previous body into the offsets below d, which the weights of
+  the first lags do not cover.
 - A step whose last tap lies past L-32 (388 at PN420, 913 at PN945) and
   past the pair windows finds no noise window. The ring step then keeps the
-  previous noise variance, which is zero after reset. With one iteration and
-  such a path in every frame the equalizer then works without a noise term,
-  its CSI is 15 on every carrier and the SNR reads 65535. A false tap late in
-  the span has the same effect. The shorter windows also make a noisier
+  previous noise variance, or takes the start value of section 3.3.3 before
+  the first estimate, which assumes an SNR of about 21 dB whatever the
+  channel gives. A false tap late in the span has the same effect. The
+  shorter windows also make a noisier
   estimate (a relative standard deviation of about 1/sqrt(2W) for pairs and
   1/sqrt(W) for the residual, so 12% for 32 pairs and 18% for 32
   residual samples).
@@ -535,10 +585,10 @@ The limitations known at this stage are listed below.
   those pairs reach the previous body, and the 64QAM decision errors at
   25 dB would raise the estimate far above the noise. Decision errors of a
   trusted window, after a noise burst for example, still enter the estimate.
-- In the first two frames of two iterations after reset, a low rx_enable, a
-  header mode change or a frame without a window step, a channel that leaves
-  only the cleaned pairs keeps the previous noise variance, which is zero
-  after reset. Those frames are then equalized without a noise term.
+- In the first two frames of two iterations after a header mode change or
+  a frame without a window step, a channel that leaves only the cleaned
+  pairs keeps the previous noise variance. After reset or a low rx_enable
+  those frames take the start value of section 3.3.3.
 - Iteration 1 and the data echo of the cleaned window use the H of the
   previous frame, turned by the common phase of section 3.9. A change of the
   channel other than a common turn, or a frame whose previous taps were not
@@ -551,7 +601,7 @@ The limitations known at this stage are listed below.
   not run leaves the tracked CIR one frame older and restarts every tap in
   the next frame.
 - At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
-  or zero after reset, which reads as 65535.
+  or the start value of section 3.3.3, which reads as about 21 dB.
 - The tracking IIR assumes taps that keep their phase from frame to frame.
   A residual carrier offset turns every tap by a fixed angle per frame, and
   the filtered tap then lags by several times that angle. Tracking must stay
