@@ -148,6 +148,10 @@ module dld_chest
   logic                                track_busy;
   logic                                snr_done;
   logic            [             15:0] snr_db_q8;
+  logic            [             15:0] noise_start_value;
+  logic                                noise_none;
+  logic                                noise_none_q;
+  logic                                noise_start_load;
   logic            [   CAND_CNT_W-1:0] tap_count;
 
   function automatic logic [CORR_W-1:0] abs_corr(input logic signed [CORR_W-1:0] value);
@@ -423,6 +427,8 @@ module dld_chest
       .in_valid   ((state == CH_NOISE_WAIT) && win_noise_valid),
       .in_data    (win_rdata),
       .scale      (state == CH_NOISE_SCALE),
+      .start_load (noise_start_load),
+      .start_value(noise_start_value),
       .window     (noise_win),
       .returned   (noise_returned),
       .pipe_busy  (noise_pipe_busy),
@@ -542,21 +548,34 @@ module dld_chest
   // ==========================================================================
   // The noise variance is written three cycles after CH_NOISE_SCALE, inside
   // the drain delay of the SNR unit
-  assign snr_finish = (state == CH_NOISE_SCALE) ||
-                      ((state == CH_NOISE_WAIT) && (noise_returned == noise_total) &&
-                       !noise_pipe_busy && !noise_win.valid);
+  assign noise_none = (state == CH_NOISE_WAIT) && (noise_returned == noise_total) &&
+                      !noise_pipe_busy && !noise_win.valid;
+  assign snr_finish = (state == CH_NOISE_SCALE) || noise_none;
+
+  // The start value follows the tap power two cycles after a step without
+  // a noise window, and reaches noise_var ahead of the SNR's log stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_none_q     <= 1'b0;
+      noise_start_load <= 1'b0;
+    end else begin
+      noise_none_q     <= noise_none && !flush;
+      noise_start_load <= noise_none_q && !flush;
+    end
+  end
 
   dld_chest_snr u_snr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (track_start || flush),
-      .tap_fire (tap_fire),
-      .tap_re   (chest_hdrrm_tap.re),
-      .tap_im   (chest_hdrrm_tap.im),
-      .finish   (snr_finish),
-      .noise_var(noise_var),
-      .snr_db_q8(snr_db_q8),
-      .done     (snr_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (track_start || flush),
+      .tap_fire   (tap_fire),
+      .tap_re     (chest_hdrrm_tap.re),
+      .tap_im     (chest_hdrrm_tap.im),
+      .finish     (snr_finish),
+      .noise_var  (noise_var),
+      .snr_db_q8  (snr_db_q8),
+      .noise_start(noise_start_value),
+      .done       (snr_done)
   );
 
   // ==========================================================================

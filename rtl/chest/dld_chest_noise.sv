@@ -28,6 +28,8 @@ module dld_chest_noise
     input  logic                           in_valid,
     input  dld_cplx12_t                    in_data,
     input  logic                           scale,
+    input  logic                           start_load,
+    input  logic          [          15:0] start_value,
     output noise_win_t                     window,
     output logic          [NOISE_PAIR_W:0] returned,
     output logic                           pipe_busy,
@@ -105,6 +107,7 @@ module dld_chest_noise
   logic        [    POWER_W-1:0] proj_power;
   logic        [    POWER_W-1:0] proj_scaled;
   logic        [NOISE_SUM_W-1:0] sum_final;
+  logic                          noise_known;
 
   // Window steps of the frames just before this one
   logic                          window_seen;
@@ -393,7 +396,20 @@ module dld_chest_noise
       end
       if (scale_qq) begin
         noise_var <= sat_noise(prod_hi, prod_lo);
+      end else if (start_load && !noise_known) begin
+        noise_var <= start_value;
       end
+    end
+  end
+
+  // Until the first estimate a step without a window takes the start value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_known <= 1'b0;
+    end else if (history_clear) begin
+      noise_known <= 1'b0;
+    end else if (scale_qq) begin
+      noise_known <= 1'b1;
     end
   end
 

@@ -14,6 +14,7 @@ module dld_chest_snr
     input  logic                    finish,
     input  logic        [     15:0] noise_var,
     output logic        [     15:0] snr_db_q8,
+    output logic        [     15:0] noise_start,
     output logic                    done
 );
 
@@ -22,6 +23,7 @@ module dld_chest_snr
   localparam int unsigned DRAIN = 4;
   localparam logic [LOG_W-1:0] TAP_SCALE = LOG_W'(5 * 256);
   localparam logic [9:0] DB_PER_OCTAVE = 10'd771;
+  localparam int unsigned START_SHIFT = 12;
 
   // Power pipeline: magnitudes, partial squares, accumulate
   logic                      abs_valid;
@@ -63,17 +65,28 @@ module dld_chest_snr
     return {msb, 8'(normalized >> (POWER_W - 9))};
   endfunction
 
+  // Noise start: 2^-12 of the tap power, at least 1
+  function automatic logic [15:0] start_value(input logic [POWER_W-START_SHIFT-1:0] value);
+    if (value[POWER_W-START_SHIFT-1:16] != '0) begin
+      return 16'hFFFF;
+    end else if (value[15:0] == '0) begin
+      return 16'd1;
+    end
+    return value[15:0];
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abs_valid  <= 1'b0;
-      abs_re     <= '0;
-      abs_im     <= '0;
-      part_valid <= 1'b0;
-      part_re_lo <= '0;
-      part_re_hi <= '0;
-      part_im_lo <= '0;
-      part_im_hi <= '0;
-      power      <= '0;
+      abs_valid   <= 1'b0;
+      abs_re      <= '0;
+      abs_im      <= '0;
+      part_valid  <= 1'b0;
+      part_re_lo  <= '0;
+      part_re_hi  <= '0;
+      part_im_lo  <= '0;
+      part_im_hi  <= '0;
+      power       <= '0;
+      noise_start <= '0;
     end else begin
       abs_valid  <= tap_fire && !clear;
       abs_re     <= magnitude(tap_re);
@@ -89,6 +102,7 @@ module dld_chest_snr
         power <= power + POWER_W'(part_re_lo) + (POWER_W'(part_re_hi) << 8) +
                  POWER_W'(part_im_lo) + (POWER_W'(part_im_hi) << 8);
       end
+      noise_start <= start_value(power[POWER_W-1:START_SHIFT]);
     end
   end
 
