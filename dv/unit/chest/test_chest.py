@@ -65,6 +65,12 @@ async def corr_frame(h, frame, frame_num=1, model=None):
     return taps
 
 
+def start_noise(taps):
+    """Noise variance start value from the taps as sent."""
+    power = sum(t["re"] ** 2 + t["im"] ** 2 for t in taps)
+    return min(65535, max(1, power >> 12))
+
+
 def check_noise(h, tolerance=0.3):
     noise = h.status()["noise_var"]
     expected = 2 * NOISE_STD ** 2
@@ -267,7 +273,8 @@ async def enable_cleared_mid_step(dut):
 
 @cocotb.test()
 async def pn595_two_path(dut):
-    """PN595 has no extensions: taps match the model and noise_var keeps its value."""
+    """PN595 has no extensions: taps match the model and, with no estimate
+    since reset, noise_var takes the start value of the taps."""
     h = ChestHarness(dut, seed=19)
     await h.start()
     await h.load_header(1)
@@ -275,7 +282,7 @@ async def pn595_two_path(dut):
     h.load_ring(frame)
     taps = await corr_frame(h, frame, model=ChannelEstimator())
     check_taps(taps, frame)
-    assert h.status()["noise_var"] == 0
+    assert h.status()["noise_var"] == start_noise(taps)
     h.check_checker()
 
 
@@ -348,6 +355,76 @@ async def late_echo_keeps_noise_pn420(dut):
     taps = await corr_frame(h, frame, frame_num=2, model=model)
     assert 400 in [t["pos"] for t in taps]
     assert h.status()["noise_var"] == before
+    h.check_checker()
+
+
+@cocotb.test()
+async def noise_start_after_reset_pn420(dut):
+    """With no estimate since reset, a step whose taps leave no noise window
+    takes the start value. A window then gives an estimate, which a later
+    step without a window keeps, and a reset alone brings the start back."""
+    h = ChestHarness(dut, seed=34)
+    await h.start()
+    await h.load_header(0)
+    model = ChannelEstimator()
+    late = fr.Frame(0, [(0, 0.7), (400, -0.7)], NOISE_STD, seed=19)
+    h.load_ring(late)
+    taps = await corr_frame(h, late, frame_num=1, model=model)
+    assert 400 in [t["pos"] for t in taps]
+    start = start_noise(taps)
+    assert h.status()["noise_var"] == start
+    snr_db = h.status()["snr"] / 256
+    assert abs(snr_db - 10 * np.log10(4096 / 32)) <= 0.6, f"SNR {snr_db:.2f} dB at the start value"
+
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=18)
+    h.load_ring(frame)
+    await corr_frame(h, frame, frame_num=2, model=model)
+    check_noise(h)
+    estimate = h.status()["noise_var"]
+    assert estimate != start
+
+    h.load_ring(late)
+    await corr_frame(h, late, frame_num=3, model=model)
+    assert h.status()["noise_var"] == estimate
+
+    # Reset alone, between steps
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert h.status()["noise_var"] == 0
+    taps = await corr_frame(h, late, frame_num=4, model=ChannelEstimator())
+    assert h.status()["noise_var"] == start_noise(taps) == start
+    h.check_checker()
+
+
+@cocotb.test()
+async def noise_start_after_enable_cleared(dut):
+    """A cleared enable keeps noise_var but drops its estimate, so the first
+    step after it with no noise window takes the start value."""
+    h = ChestHarness(dut, seed=35)
+    await h.start()
+    await h.load_header(0)
+    model = ChannelEstimator()
+    frame = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=18)
+    h.load_ring(frame)
+    await corr_frame(h, frame, frame_num=1, model=model)
+    check_noise(h)
+    estimate = h.status()["noise_var"]
+
+    h.enable = 0
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.chest_ctrl_idle.value) == 1
+    assert h.status()["noise_var"] == estimate
+    model.stop()
+    h.enable = 1
+    await ClockCycles(dut.clk, 2)
+
+    late = fr.Frame(0, [(0, 0.7), (400, -0.7)], NOISE_STD, seed=19)
+    h.load_ring(late)
+    taps = await corr_frame(h, late, frame_num=2, model=model)
+    assert h.status()["noise_var"] == start_noise(taps)
+    assert h.status()["noise_var"] != estimate
     h.check_checker()
 
 
