@@ -70,14 +70,15 @@ async def echo_125us_window_pn945(dut):
     """Cleaned windows with the echo at lag 944 in frames 1, 2, 3 and 5. The
     noise pairs end one before the pair that meets the echo's first header
     symbol. They are used only after window steps in both previous frames,
-    so frames 1 and 2 keep noise_var at its reset value of zero, frame 3
-    estimates it within 30 %, and frame 5, which follows a missing frame,
-    keeps the value of frame 3. Every step is exact with the model."""
+    so frames 1 and 2, with no estimate since reset, take the start value of
+    their own taps, frame 3 estimates it within 30 %, and frame 5, which
+    follows a missing frame, keeps the value of frame 3. Every step is exact
+    with the model."""
     h = ChestHarness(dut, seed=42)
     await h.start()
     await h.load_header(2)
     model = ChannelEstimator()
-    kept = 0
+    kept = None
     for frame_num in (1, 2, 3, 5):
         window = CleanWindow(2, ECHO_125US, NOISE_STD, seed=70 + frame_num)
         h.win_queue.extend(window.words())
@@ -90,7 +91,11 @@ async def echo_125us_window_pn945(dut):
         assert h.status()["noise_var"] == model.noise_var
         assert h.status()["snr"] == model.snr
         check_taps(taps, window, tolerance=0.02)
-        if frame_num == 3:
+        if frame_num < 3:
+            power = sum(t["re"] ** 2 + t["im"] ** 2 for t in taps)
+            assert h.status()["noise_var"] == min(65535, max(1, power >> 12)), \
+                f"frame {frame_num}: noise_var {h.status()['noise_var']}, tap power {power}"
+        elif frame_num == 3:
             check_noise(h)
             kept = h.status()["noise_var"]
         else:
