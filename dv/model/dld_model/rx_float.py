@@ -136,6 +136,23 @@ class FloatReceiver:
         spectrum[self.perm] = decided
         return np.fft.ifft(spectrum) * np.sqrt(BODY)
 
+    def soft(self, body, response, noise_var):
+        """Unbiased data symbols of a frame and the noise variance of each,
+        for LLRs. Multi-carrier divides each carrier by H. A single-carrier
+        body keeps the MMSE weights and is scaled by their mean gain, which
+        leaves a noise and residual interference of (1 - gain) / gain."""
+        spectrum = np.fft.fft(body) / np.sqrt(BODY)
+        power = np.abs(response) ** 2
+        if self.mode.carrier:
+            gain = float(np.mean(power / (power + noise_var)))
+            _, data = self.deinterleave(spectrum * np.conj(response) / (power + noise_var))
+            return data / gain, np.full(data.size, (1 - gain) / gain)
+        power = np.maximum(power, 1e-12)
+        carriers = spectrum / np.where(np.abs(response) > 0, response, 1e-6)
+        _, data = self.deinterleave(carriers)
+        _, variance = self.deinterleave(noise_var / power)
+        return data, variance.real
+
     def slice(self, symbols):
         index = np.argmin(np.abs(symbols[:, None] - self.points[None, :]), axis=1)
         return self.points[index]
@@ -148,8 +165,10 @@ class FloatReceiver:
         iteration 2 takes its taps from the header window cleaned of the data
         echo of the iteration-1 decisions of this frame and the previous one.
         The first frame has no previous CIR, so, as in the design, its window
-        is not cleaned."""
+        is not cleaned. soft_frames keeps each frame's unbiased data symbols
+        and their noise variances for LLRs."""
         data = []
+        self.soft_frames = []
         stored = None
         previous = None
         for frame in range(frames):
@@ -166,8 +185,10 @@ class FloatReceiver:
                 previous = current
 
             body = self.cyclic_body(received, frame, cir)
-            carriers = self.equalize(body, np.fft.fft(cir, BODY), noise_var)
+            response = np.fft.fft(cir, BODY)
+            carriers = self.equalize(body, response, noise_var)
             data.append(self.deinterleave(carriers)[1])
+            self.soft_frames.append(self.soft(body, response, noise_var))
         return data, [mer_db(d, self.points, s) for d, s in
                       zip(data, sent if sent is not None else [None] * frames)]
 
