@@ -23,6 +23,15 @@ PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
 TRUSTED_RUN = 2     # window steps in the frames just before a trusted one
 
+# Threshold weight per 32nd of the span, 1.7 format
+LAG_WEIGHTS = (
+    44, 44, 46, 54, 62, 68, 74, 80,
+    85, 90, 94, 99, 103, 107, 111, 115,
+    118, 122, 125, 128, 132, 135, 138, 141,
+    144, 147, 150, 153, 155, 158, 161, 163,
+)
+NOISE_START_SHIFT = 12
+
 
 # Noise pairs: the full post-extension, else the last 128, 64 or 32 samples
 # of the periodic part, with round(2^16 / (2 pairs))
@@ -161,6 +170,17 @@ def phasor(c_re, c_im):
     return p_re, p_im
 
 
+def lag_thresholds(threshold, length, rm):
+    """T[l] of section 3.4 for l = 0 .. L-1."""
+    return [max(1, (threshold * LAG_WEIGHTS[(lag * rm) >> 15]) >> 7) for lag in range(length)]
+
+
+def noise_start(taps):
+    """Start value of section 3.3.3 from the taps as sent."""
+    power = sum(re * re + im * im for _, re, im in taps)
+    return min(65535, max(1, power >> NOISE_START_SHIFT))
+
+
 def log2_q8(value):
     """log2 in 8.8 format with a linear mantissa."""
     msb = value.bit_length() - 1
@@ -191,6 +211,7 @@ class ChannelEstimator:
     def __init__(self):
         self.tracked = {}          # lag: (re, im, frame_num)
         self.noise_var = 0
+        self.noise_estimated = False
         self.snr = 0
         self.last_taps = [(0, 0, 0)]
         self.phase = (PHASE_ONE, 0)
@@ -199,6 +220,7 @@ class ChannelEstimator:
     def stop(self):
         self.tracked = {}
         self.windows = None
+        self.noise_estimated = False
 
     def window_run(self, hdr_mode, frame_num):
         """Whether the cleaned pairs of this window step may be used, from the
@@ -230,7 +252,8 @@ class ChannelEstimator:
         threshold = max(1, (level * thresh_factor) >> 4)
         overflows = 0
         while True:
-            candidates = [lag for lag in range(length) if mag(q[lag]) >= threshold]
+            lag_threshold = lag_thresholds(threshold, length, rm)
+            candidates = [lag for lag in range(length) if mag(q[lag]) >= lag_threshold[lag]]
             if len(candidates) <= MAX_CANDIDATES:
                 break
             overflows += 1
@@ -255,7 +278,7 @@ class ChannelEstimator:
                         residual[i][c] = clamp(
                             residual[i][c] - ((coefficient[previous][c] * a + 4) >> 3), SAT24)
                 value = mag(residual[i])
-                if not picked[i] and value >= threshold and value > best_mag:
+                if not picked[i] and value >= lag_threshold[lag] and value > best_mag:
                     best, best_mag = i, value
             if best is None:
                 break
@@ -316,6 +339,7 @@ class ChannelEstimator:
                 power = sum(a * a + b * b for a, b in along)
                 energy = max(0, energy - (power >> (count.bit_length() - 1)))
             self.noise_var = min(65535, (energy * scale) >> 16)
+            self.noise_estimated = True
         elif window is not None:
             first, pairs, scale = window
             energy = 0
@@ -326,6 +350,9 @@ class ChannelEstimator:
                     diff = clamp(late[c] - early[c], 2047)
                     energy += diff * diff
             self.noise_var = min(65535, (energy * scale) >> 16)
+            self.noise_estimated = True
+        elif not self.noise_estimated:
+            self.noise_var = noise_start(taps)
 
         self.last_taps = taps
         self.snr = snr_db_q8(taps, self.noise_var)

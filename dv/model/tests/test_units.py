@@ -440,6 +440,93 @@ def test_chest_two_path():
         assert 200 < step.noise_var < 380
 
 
+def test_chest_lag_weights():
+    # The table follows its formula, and s(l) spans 0 to 31 in every mode
+    for index, weight in enumerate(chest.LAG_WEIGHTS):
+        want = max(44, int(np.floor(128 * 9 / 7 * np.sqrt((2 * index + 1) / 64) + 0.5)))
+        assert weight == want, (index, weight, want)
+    for length, _, _, _, rm, _ in chest.CONSTANTS.values():
+        assert (0 * rm) >> 15 == 0 and ((length - 1) * rm) >> 15 == 31
+    # At the reset factor the weights give 1.20 and 4.46 times the level
+    level = 1000
+    base = (level * 56) >> 4
+    lags = chest.lag_thresholds(base, 420, chest.CONSTANTS[0][4])
+    assert lags[0] == (3500 * 44) >> 7 == 1203
+    assert lags[419] == (3500 * 163) >> 7 == 4457
+    assert all(a <= b for a, b in zip(lags, lags[1:]))
+    assert chest.lag_thresholds(1, 420, chest.CONSTANTS[0][4])[0] == 1
+
+
+def _flat_ring(hdr_mode, scale=300.0, profile="awgn", snr_db=25.0, seed=1):
+    mode = tx.TxMode(hdr_mode=hdr_mode, tdi_m=1)
+    symbols = tx.Transmitter(mode).symbols(2)
+    rng = np.random.default_rng(seed)
+    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1,
+                            symbol_power=1.0)
+    samples = np.round(received * scale)
+    frame = tx.header_symbols(hdr_mode).size + 3780
+
+    def ring(m):
+        return int(samples[frame + m].real), int(samples[frame + m].imag)
+    return ring
+
+
+def test_chest_lag_threshold_scan():
+    # Each candidate must reach the threshold of its own lag. A strong path
+    # at lag 0, a weak one at lag 10 under the flat threshold and over its
+    # own, and one at lag 400 over the flat threshold and under its own
+    hdr_mode = 0
+    length, _, _, _, rm, _ = chest.CONSTANTS[hdr_mode]
+    bits = [1 - 2 * int(b) for b in tables.header_bits(hdr_mode)[:length]]
+
+    def step_of(paths):
+        ring = [(0, 0)] * (2 * length - 1)
+        for lag, amplitude in paths:
+            for n, b in enumerate(bits):
+                re, im = ring[lag + n]
+                ring[lag + n] = (re + amplitude * b, im + amplitude * b)
+        step = chest.ChannelEstimator().correlate(lambda m: ring[m], hdr_mode, 1, 56, 2, 0)
+        q = chest._correlations(ring, bits, length)
+        return step, q, chest.lag_thresholds(step.threshold, length, rm)
+
+    step, q, lag_threshold = step_of([(0, 200), (10, 5), (400, 12)])
+    assert lag_threshold[10] <= chest.mag(q[10]) < step.threshold
+    assert step.threshold <= chest.mag(q[400]) < lag_threshold[400]
+    assert [lag for lag, _, _ in step.taps] == [0, 10]
+
+    step, q, lag_threshold = step_of([(0, 200), (400, 15)])
+    assert chest.mag(q[400]) >= lag_threshold[400]
+    assert [lag for lag, _, _ in step.taps] == [0, 400]
+
+
+def test_chest_noise_start():
+    # PN595 has no noise window: the first step takes the start value from
+    # the tap power, and so does every step until a window sets the flag
+    estimator = chest.ChannelEstimator()
+    step = estimator.correlate(_flat_ring(1), 1, 1, 56, 2, 0)
+    power = sum(re * re + im * im for _, re, im in step.taps)
+    assert step.noise_var == min(65535, max(1, power >> 12)) > 0
+    assert estimator.noise_var == step.noise_var
+    # An SNR of about 21 dB
+    assert abs(estimator.snr / 256 - 21.1) < 0.5, estimator.snr / 256
+
+    # A PN420 window sets the flag, and a later PN595 step keeps the estimate
+    step = estimator.correlate(_flat_ring(0), 0, 2, 56, 2, 0)
+    estimated = step.noise_var
+    assert estimator.noise_estimated and 200 < estimated < 380
+    assert estimator.correlate(_flat_ring(1, scale=150.0), 1, 3, 56, 2, 0).noise_var == estimated
+
+    # A stop (low rx_enable) clears the flag, so the start value returns
+    estimator.stop()
+    step = estimator.correlate(_flat_ring(1, scale=150.0), 1, 4, 56, 2, 0)
+    power = sum(re * re + im * im for _, re, im in step.taps)
+    assert step.noise_var == max(1, power >> 12) != estimated
+
+    # A step that finds no tap sends the null tap, whose power of zero gives 1
+    assert chest.noise_start([(0, 0, 0)]) == 1
+    assert chest.noise_start([(0, 32767, 32767)]) == 65535
+
+
 def test_packetizer_flywheel():
     rng = np.random.default_rng(8)
     packets = tx.ts_packets(30, rng)
