@@ -397,3 +397,49 @@ $(foreach s,$(VARIANT_CASES),$(eval $(call sim_compiled,$(s))))
 .PHONY: variants
 variants: $(foreach s,$(VARIANT_CASES),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(VARIANT_CASES)
+
+# ============================================================================
+# Decoding threshold and lock near it, outside CI
+# ============================================================================
+# make threshold finds each mode's threshold in the floating-point chain,
+# then plays every mode from +150 kHz at 1 dB above it, where lock within 30
+# frames and every codeword must pass. The bracket runs at other margins
+# measure the design's own threshold and gate nothing. Each mode brackets
+# on the side where its case at 1 dB fell.
+THRESHOLD_MODES   := mc_4qam_04_pn945 mc_16qam_06_pn420 mc_64qam_08_pn420 sc_4qam_04_pn945
+THRESHOLD_BRACKET_mc_4qam_04_pn945  ?= plus_2_00 plus_3_00
+THRESHOLD_BRACKET_mc_16qam_06_pn420 ?= plus_0_00 plus_0_50
+THRESHOLD_BRACKET_mc_64qam_08_pn420 ?= plus_0_00 plus_0_50
+THRESHOLD_BRACKET_sc_4qam_04_pn945  ?= plus_0_00 plus_0_50
+
+define top_threshold_case
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_threshold
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=17000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 3600
+$(1)_PERIOD_PS    := 1653
+$(BUILD)/sim/$(1)/results.xml: $(BUILD)/threshold/float.txt
+endef
+
+THRESHOLD_CASES := $(foreach m,$(THRESHOLD_MODES),threshold_$(m)_plus_1_00)
+THRESHOLD_RUNS  := $(foreach m,$(THRESHOLD_MODES),\
+  $(foreach b,$(THRESHOLD_BRACKET_$(m)),threshold_$(m)_$(b)))
+$(foreach s,$(THRESHOLD_CASES) $(THRESHOLD_RUNS),\
+  $(eval $(call top_threshold_case,$(s)))$(eval $(call sim_compiled,$(s))))
+
+$(BUILD)/threshold/float.txt: dv/model/threshold.py $(wildcard dv/model/dld_model/*.py)
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/model/threshold.py --out $@ | tee $(BUILD)/threshold/float.log
+
+.PHONY: threshold
+threshold: $(foreach s,$(THRESHOLD_CASES) $(THRESHOLD_RUNS),$(BUILD)/sim/$(s)/results.xml)
+	@cat $(BUILD)/threshold/float.txt
+	@for s in $(THRESHOLD_CASES) $(THRESHOLD_RUNS); do \
+	  if [ -f $(BUILD)/sim/$$s/threshold.txt ]; then cat $(BUILD)/sim/$$s/threshold.txt; \
+	  else echo "$$s: no figure"; fi; done
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null $(THRESHOLD_CASES)
