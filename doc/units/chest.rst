@@ -286,40 +286,12 @@ The threshold is
     T = max(1, floor(M thresh_factor / 16))
 
 with thresh_factor unsigned in 4.4 format. Its reset value is 56, a factor
-of 3.5 (interface specification, section Registers).
-
-The body data that the correlation window reaches grows with the lag, so
-the threshold applied at lag l is T weighted by a constant table,
-
-    s(l) = floor(l RM / 2^15)
-    T[l] = max(1, floor(T w[s(l)] / 128))
-
-with the weight w unsigned in 1.7 format. s(l) runs from 0 to 31 at every
-header length. The weights are
-
-    w[s] = max(44, round(128 (9/7) sqrt((2 s + 1) / 64)))
-
-and are listed in the table below, where row r and column +j hold w[r + j].
-
-=======  ====  ====  ====  ====  ====  ====  ====  ====
-s        +0    +1    +2    +3    +4    +5    +6    +7
-=======  ====  ====  ====  ====  ====  ====  ====  ====
-0        44    44    46    54    62    68    74    80
-8        85    90    94    99    103   107   111   115
-16       118   122   125   128   132   135   138   141
-24       144   147   150   153   155   158   161   163
-=======  ====  ====  ====  ====  ====  ====  ====  ====
-
-At the reset factor the threshold is therefore 1.20 times the mean
-magnitude M over the first lags and rises as the square root of the lag to
-4.46 times M over the last 32nd of the span.
-
-The candidate scan reads q[l] for l = 0 .. L-1 and appends every lag with
-mag(q[l]) >= T[l] to the candidate list, in lag order, with its value
-widened to 24 bits. The list holds at most 128 entries. When a 129th
-candidate is found, tap_overflow is pulsed, T is doubled (it stays as it is
-once bit 27 is set), the list is emptied and the scan restarts from lag 0
-with T[l] formed from the doubled T. This repeats until the scan completes.
+of 3.5 (interface specification, section Registers). The candidate scan reads
+q[l] for l = 0 .. L-1 and appends every lag with mag(q[l]) >= T to the
+candidate list, in lag order, with its value widened to 24 bits. The list
+holds at most 128 entries. When a 129th candidate is found, tap_overflow is pulsed, T is
+doubled (it stays as it is once bit 27 is set), the list is emptied and the
+scan restarts from lag 0. This repeats until the scan completes.
 
 3.5 Ghost cancellation
 ----------------------
@@ -331,7 +303,7 @@ until a sweep picks nothing. In each sweep, for every candidate i:
 1. If a candidate p was picked by the previous sweep and i is not p,
    rho_i = sat24(rho_i - ((c_p A[abs(lag_i - lag_p)] + 4) >> 3)), where >> is
    an arithmetic shift and sat24 clamps to plus or minus (2^23 - 1).
-2. If candidate i is not picked and mag(rho_i) >= T[lag_i] and mag(rho_i) is greater
+2. If candidate i is not picked and mag(rho_i) >= T and mag(rho_i) is greater
    than that of every earlier candidate so far in this sweep, it becomes the
    sweep's best. Ties go to the lower index.
 
@@ -565,10 +537,8 @@ CIR load, engine ready 40% of cycles   9,341
 The limitations known at this stage are listed below.
 
 - The correlation window extends L-1 samples into body k, so lags past zero
-  see body data as well as noise. The weights of section 3.4 assume that
-  this data comes from the first path. A strong late path at lag d also
-  brings the previous body into the offsets below d, which the weights of
-  the first lags do not cover.
+  see body data as well as noise. The threshold follows that level, and weak
+  late paths can go undetected at high SNR.
 - A step whose last tap lies past L-32 (388 at PN420, 913 at PN945) and
   past the pair windows finds no noise window. The ring step then keeps the
   previous noise variance, or takes the start value of section 3.3.3 before
