@@ -268,8 +268,9 @@ finds no noise window while the flag is clear sets
     noise_var = min(65535, max(1, floor(P / 2^12)))
 
 with P the tap power of section 3.8, the sum of re^2 + im^2 over the taps as
-sent. The received signal power is P / 32 in LSB^2, so the start value
-stands for an SNR of about 21 dB. Every estimate from a window of rules 1 to
+sent. The received body power is P / 64 in LSB^2 and the header power
+P / 32, so the start value stands for an SNR of about 18 dB in the body,
+which the SNR of section 3.8 reads as about 21 dB. Every estimate from a window of rules 1 to
 3 sets the flag, and a later step without a window then keeps noise_var as
 before. The start value therefore covers the first frames after reset or a
 cleared enable whose taps leave no window, and every PN595 frame until a
@@ -542,7 +543,7 @@ The limitations known at this stage are listed below.
 - A step whose last tap lies past L-32 (388 at PN420, 913 at PN945) and
   past the pair windows finds no noise window. The ring step then keeps the
   previous noise variance, or takes the start value of section 3.3.3 before
-  the first estimate, which assumes an SNR of about 21 dB whatever the
+  the first estimate, which assumes a body SNR of about 18 dB whatever the
   channel gives. A false tap late in the span has the same effect. The
   shorter windows also make a noisier
   estimate (a relative standard deviation of about 1/sqrt(2W) for pairs and
