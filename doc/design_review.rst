@@ -603,3 +603,33 @@ together. Each is settled as shown in the table below.
        handshake ports before the first edge, and tdi.order_m2 kills M15
        when its input wait runs out.
      - make mutants.
+   * - DR-47
+     - The noise variance is zero after reset and was kept by every step
+       that finds no noise window. A path past L-32 in every frame, the
+       -6 dB echo at lag 944 with two iterations (its first two frames),
+       and every PN595 frame after reset were therefore equalized with no
+       noise term, so a carrier in a deep fade was amplified to the limit
+       of the equalizer's reciprocal.
+     - medium
+     - Until the first estimate after reset or a cleared enable, a step
+       without a noise window takes 2^-12 of its tap power, at least 1, a
+       body SNR of about 18 dB (channel estimator specification, section
+       3.3.3). No control register is added.
+     - chest.noise_start_after_reset_pn420,
+       chest.noise_start_after_enable_cleared, chest.pn595_two_path,
+       chest_span.echo_125us_window_pn945, make models
+       (test_fixed_chain_echo_125us, test_chest_noise_start) and the frame
+       processing replay of top_echo945_two_iter.
+   * - DR-48
+     - The tap threshold is the same at every lag while the body data in
+       the correlation window grows with the lag, so no single factor
+       keeps the late lags free of false taps and still finds the -15 dB
+       path at lag 71 of the dense profile. A threshold weighted by the
+       square root of the lag was proposed against this.
+     - medium
+     - None. The weighted threshold was specified and modelled, and make
+       mer-stages showed it losing 0.1 to 1.7 dB on every 0 dB echo in both
+       carrier modes, where a late path brings the previous body into the
+       early lags, so the fixed factor of 56 is kept (known issues, Tap
+       threshold).
+     - make mer-stages (tap counts and the fixed stage of every channel).

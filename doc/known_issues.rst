@@ -358,19 +358,23 @@ testbench, synthesis or reasoning.
   is projected out, which leaves the estimate low by about K / W. With more
   than eight taps the residual still counts the taps' error from body data
   as noise. When no window fits at all the noise
-  variance keeps its value, which is zero after reset. That residual pass
+  variance keeps its value, or takes a start value of 2^-12 of the tap
+  power (a body SNR of about 18 dB) when nothing has been estimated since
+  reset or a cleared enable. That residual pass
   reads every tap for each sample, about W(K + 4) cycles for K taps (about
   16,900 at W = 128 and K = 128). The shorter pair windows are noisier (about 12%
   relative standard deviation at 32 pairs). Tap tracking is off at reset
   because the residual carrier offset turns the taps between frames. The
   pairs of the cleaned window are taken only after window steps in both
   previous frames, so a channel that leaves only those pairs (the -6 dB
-  echo at lag 944) keeps the noise variance for the first two frames with
-  two iterations, which is zero after reset, and those frames are
-  equalized without a noise term. Decision errors of later frames, after a
-  noise burst for example, still raise that estimate, and the MMSE weights
-  of the next iteration 1 then shrink its constellation. This was reasoned,
-  not run.
+  echo at lag 944) takes the start value in the first two frames with two
+  iterations. The start value does not follow the channel's noise. On
+  that echo at 25 dB it reads about five times the noise, and make models
+  (test_fixed_chain_echo_125us) gives frame 1 21.42 dB against 21.84 of
+  the floating-point chain, within the 0.5 dB bound by 0.08 dB. Decision
+  errors of later frames, after a noise burst for example, still raise
+  the estimate, and the MMSE weights of the next iteration 1 then shrink
+  its constellation. This was reasoned, not run.
 * Header removal: the first two-iteration frame after a reset or a cleared
   enable has no decided tail of the previous body, so that body's data echo
   stays in the cleaned window. A word held on offer after the enable clears
@@ -464,11 +468,22 @@ testbench, synthesis or reasoning.
   with the lag. No single factor keeps the late lags free of false taps and
   still finds the -15 dB path of the dense profile (make mer-stages, tap
   counts: 2 false taps in 72 AWGN frames and 12 missed paths in 72 dense
-  frames at the reset value of 56). A threshold that grows with the square
-  root of the lag, T max(0.4, 1.5 sqrt((l + 1) / L)) at a factor of 48, gave
-  no false tap and no missed path over 36 frames each of awgn, two_path and
-  dense, and none in the long PN945 echo, in a floating-point trial outside
-  the make targets. It is not in the specification, the model or the RTL.
+  frames at the reset value of 56). A threshold weighted by the square
+  root of the lag (1.2 times the mean correlation magnitude over the first
+  lags, rising to 4.46 times over the last 32nd of the span at the reset
+  factor, from a 32-entry table) was specified, modelled and run in make
+  mer-stages, and was not taken. It left awgn, two_path, dense and long
+  unchanged in both carrier modes, but lost on every 0 dB echo, whose late
+  path brings the previous body's data into the early lags where the
+  weights are lowest: echo_pn420 11.72 dB against 13.38 with the fixed
+  factor, echo_pn420_sc 12.28 against 13.24, echo_40us 13.18 against
+  13.50, echo_40us_sc 13.45 against 13.56, and the carrier case without
+  offset 12.39 against 13.50. In a floating-point trial with the same
+  weights outside the make targets (24 seeds), awgn, two_path and dense
+  took no false tap and missed no path at 56, while echo_pn420 took 155
+  false taps in 96 frames and echo_40us 34, against 0 and 2 with the fixed
+  factor. A threshold that follows the data reaching each lag from every
+  path, not only from the first, was not tried.
 * Channel tests: at 100 Hz Doppler every codeword still converges in two
   iterations, and the Doppler at which decoding fails was not sought. The
   channel noise is set against the nominal power, so fading puts the
