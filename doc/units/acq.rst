@@ -82,8 +82,23 @@ event frame_lost pulses and the frame being written is marked lost.
 ------------------------------
 
 Each symbol gives d[n] = r[n] conj(r[n-1]), per rail
-sat12(floor((x + 1024) / 2048)) of the exact sum of products. r[-1] is zero
-after a reset, a stop or a reference load.
+sat11(floor((x + 2048) / 4096)) of the exact sum of products, where sat11
+limits to the range -1,024 to 1,023. r[-1] is zero after a reset, a stop or
+a reference load.
+
+The 11-bit word keeps the range of the 12-bit samples at half their
+resolution, because clipping one rail turns the angle of C, from which the
+coarse carrier is taken. NumPy runs of the correlator outside the make
+targets took the largest coarse error of one header over three frames at
+PN420 and PN945, on AWGN and the 0 dB echo at 302 symbols, at 3 and 25 dB,
+with the input at 0.25, 1, 1.6 and 3.2 times the level that agc_target 512
+gives (+150 kHz, +60 kHz at 3.2). At 1, 1.6 and 3.2 times that level the
+11-bit word stayed within 1.1 kHz of a 12-bit word. At the quarter level it
+gave up to 21.7 kHz against 13.9 (PN420, AWGN, 3 dB) and 13.6 against 1.9
+(PN945, AWGN, 25 dB), beyond the medium stage's range at PN945. A 10-bit
+word at the samples' own scale gave up to 205 kHz from 1.6 times that
+level, and a 10-bit word at a quarter of their resolution up to 55 kHz at
+the quarter level.
 
 The PN core of each mode has offset c and length L as follows.
 
@@ -102,8 +117,9 @@ q[k] = b[c+k] xor b[c+k-1] for k = 1 to L-1, and the correlation is
 
    C[n] = sum over k = 1..L-1 of (q[k] ? -d : d)[n - L + 1 + k]
 
-with 22-bit exact sums. The values d of the last 512 symbols are kept in 8
-banks of 64 words (dld_ram_1r1w). A correlation reads 64 rows of 8 values, so
+with exact sums, which fit 20 bits and leave on 22-bit outputs. The values d
+of the last 512 symbols are kept in 8 banks of 64 words of 22 bits
+(dld_ram_1r1w). A correlation reads 64 rows of 8 values, so
 one symbol takes 68 cycles. Values older than the last reference load still
 in the banks take part in the first L-1 correlations after it.
 

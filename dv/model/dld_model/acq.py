@@ -14,8 +14,8 @@ WINDOW = 512
 WARM = 511
 
 
-def sat12(value):
-    return max(-2048, min(2047, value))
+def sat11(value):
+    return max(-1024, min(1023, value))
 
 
 def magnitude(re, im):
@@ -52,8 +52,8 @@ class Correlator:
         """Result (re, im, mag, thresh, above) of one symbol."""
         re, im = sample
         p_re, p_im = self.previous
-        d_re = sat12((re * p_re + im * p_im + 1024) >> 11)
-        d_im = sat12((im * p_re - re * p_im + 1024) >> 11)
+        d_re = sat11((re * p_re + im * p_im + 2048) >> 12)
+        d_im = sat11((im * p_re - re * p_im + 2048) >> 12)
         self.previous = sample
         self.diffs = self.diffs[1:] + [(d_re, d_im)]
 
