@@ -45,6 +45,14 @@ module dld_acq_corr
   localparam int unsigned ENERGY_W = 20;
   localparam int unsigned THRESH_W = 16;
   localparam int unsigned SCALED_W = ENERGY_W + THRESH_W;
+  localparam int unsigned WORD_W = 11;
+  localparam int unsigned ACC_W = WORD_W + 9;
+
+  // Stored difference, narrower than a sample
+  typedef struct packed {
+    logic signed [WORD_W-1:0] re;
+    logic signed [WORD_W-1:0] im;
+  } diff_t;
 
   typedef enum logic [2:0] {
     CR_IDLE,
@@ -54,19 +62,22 @@ module dld_acq_corr
     CR_ROWS
   } corr_state_e;
 
-  function automatic logic signed [SAMPLE_W-1:0] round_sat(logic signed [DIFF_W-1:0] value);
+  // Differences are kept in 11 bits of twice the sample scale, which keeps
+  // the range of a 12-bit word. Clipping one rail turns the coarse carrier
+  // angle, so the range is not cut instead.
+  function automatic logic signed [WORD_W-1:0] round_sat(logic signed [DIFF_W-1:0] value);
     logic signed [DIFF_W-1:0] rounded;
-    rounded = (value + DIFF_W'(1024)) >>> 11;
-    if (rounded > DIFF_W'(2047)) begin
-      return SAMPLE_W'(2047);
-    end else if (rounded < -DIFF_W'(2048)) begin
-      return SAMPLE_W'(-2048);
+    rounded = (value + DIFF_W'(2048)) >>> 12;
+    if (rounded > DIFF_W'((1 << (WORD_W - 1)) - 1)) begin
+      return WORD_W'((1 << (WORD_W - 1)) - 1);
+    end else if (rounded < -DIFF_W'(1 << (WORD_W - 1))) begin
+      return WORD_W'(-(1 << (WORD_W - 1)));
     end
-    return rounded[SAMPLE_W-1:0];
+    return rounded[WORD_W-1:0];
   endfunction
 
-  function automatic logic [SUM_W-1:0] magnitude(logic signed [SUM_W-1:0] value);
-    return value[SUM_W-1] ? SUM_W'(-value) : SUM_W'(value);
+  function automatic logic [ACC_W-1:0] magnitude(logic signed [ACC_W-1:0] value);
+    return value[ACC_W-1] ? ACC_W'(-value) : ACC_W'(value);
   endfunction
 
   // ==========================================================================
@@ -87,7 +98,7 @@ module dld_acq_corr
   logic        [      WINDOW-1:0] sign_rot;
   logic        [      WINDOW-1:0] valid_rot;
 
-  dld_cplx12_t                    diff_new;
+  diff_t                          diff_new;
 
   assign sym_ready   = (state == CR_IDLE) && !clear && !hold;
   assign diff_new.re = round_sat(diff_re);
@@ -172,15 +183,15 @@ module dld_acq_corr
   // ==========================================================================
   // Differential buffer, one bank per lane
   // ==========================================================================
-  logic        first_row;
-  dld_cplx12_t bank_data [LANES];
+  logic  first_row;
+  diff_t bank_data [LANES];
 
   assign first_row = (state == CR_ROWS) && (row == '0);
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
     dld_ram_1r1w #(
         .WORDS(ROWS),
-        .WIDTH(2 * SAMPLE_W)
+        .WIDTH($bits(diff_t))
     ) u_bank (
         .clk    (clk),
         .wr_en  ((state == CR_DIFF) && (write_addr[BANK_W-1:0] == BANK_W'(b))),
@@ -197,21 +208,22 @@ module dld_acq_corr
   // ==========================================================================
   // The multiply by the threshold runs one bit per row, MSB first, in rows 2
   // to 17, so that no stage holds a wide multiplier.
-  dld_cplx12_t                diff_last;
-  logic        [SAMPLE_W-1:0] diff_abs_re;
-  logic        [SAMPLE_W-1:0] diff_abs_im;
-  logic        [SAMPLE_W-1:0] diff_mag;
-  logic        [ENERGY_W-1:0] energy;
-  logic        [SCALED_W-1:0] scaled;
-  logic        [         9:0] seen;
-  logic        [   SUM_W-1:0] thresh_value;
-  logic                       thresh_warm;
-  logic                       result_warm;
-  logic        [         3:0] thresh_bit;
+  diff_t                diff_last;
+  logic  [  WORD_W-1:0] diff_abs_re;
+  logic  [  WORD_W-1:0] diff_abs_im;
+  logic  [  WORD_W-1:0] diff_mag;
+  logic  [ENERGY_W-1:0] energy;
+  logic  [SCALED_W-1:0] scaled;
+  logic  [         9:0] seen;
+  logic  [   SUM_W-1:0] thresh_value;
+  logic                 thresh_warm;
+  logic                 result_warm;
+  logic  [         3:0] thresh_bit;
+  logic                 thresh_take;
 
-  assign diff_abs_re = diff_last.re[SAMPLE_W-1] ? SAMPLE_W'(-diff_last.re) : SAMPLE_W'(diff_last.re);
-  assign diff_abs_im = diff_last.im[SAMPLE_W-1] ? SAMPLE_W'(-diff_last.im) : SAMPLE_W'(diff_last.im);
-  assign thresh_bit = 4'(ROW_W'(17) - row);
+  assign diff_abs_re = diff_last.re[WORD_W-1] ? WORD_W'(-diff_last.re) : WORD_W'(diff_last.re);
+  assign diff_abs_im = diff_last.im[WORD_W-1] ? WORD_W'(-diff_last.im) : WORD_W'(diff_last.im);
+  assign thresh_bit  = 4'(ROW_W'(16) - row);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,6 +234,7 @@ module dld_acq_corr
       seen         <= '0;
       thresh_value <= '0;
       thresh_warm  <= 1'b0;
+      thresh_take  <= 1'b0;
     end else if (clear) begin
       energy <= '0;
       seen   <= '0;
@@ -245,10 +258,14 @@ module dld_acq_corr
         energy <= energy - (energy >> 8) + ENERGY_W'(diff_mag);
       end
 
-      // Energy times threshold
+      // Energy times threshold. Each threshold bit is taken a row ahead, so
+      // that the port does not reach the adder in the same cycle.
+      if (state == CR_ROWS && row >= ROW_W'(1) && row <= ROW_W'(16)) begin
+        thresh_take <= thresh[thresh_bit];
+      end
       if (state == CR_ROWS && row >= ROW_W'(2) && row <= ROW_W'(17)) begin
         scaled <= ((row == ROW_W'(2)) ? '0 : (scaled << 1)) +
-            (thresh[thresh_bit] ? SCALED_W'(energy) : '0);
+            (thresh_take ? SCALED_W'(energy) : '0);
       end
       if (state == CR_ROWS && row == ROW_W'(18)) begin
         thresh_value <= long_core ? SUM_W'(scaled >> 15) : SUM_W'(scaled >> 16);
@@ -267,24 +284,24 @@ module dld_acq_corr
   logic                    read_s1;
   logic                    first_s1;
   logic                    last_s1;
-  logic signed [SUM_W-1:0] term_re    [  LANES];
-  logic signed [SUM_W-1:0] term_im    [  LANES];
-  logic signed [SUM_W-1:0] quad_re    [LANES/2];
-  logic signed [SUM_W-1:0] quad_im    [LANES/2];
-  logic signed [SUM_W-1:0] pair_re    [LANES/4];
-  logic signed [SUM_W-1:0] pair_im    [LANES/4];
-  logic signed [SUM_W-1:0] row_re;
-  logic signed [SUM_W-1:0] row_im;
+  logic signed [ACC_W-1:0] term_re    [  LANES];
+  logic signed [ACC_W-1:0] term_im    [  LANES];
+  logic signed [ACC_W-1:0] quad_re    [LANES/2];
+  logic signed [ACC_W-1:0] quad_im    [LANES/2];
+  logic signed [ACC_W-1:0] pair_re    [LANES/4];
+  logic signed [ACC_W-1:0] pair_im    [LANES/4];
+  logic signed [ACC_W-1:0] row_re;
+  logic signed [ACC_W-1:0] row_im;
   logic        [      3:0] first_pipe;
   logic        [      4:0] last_pipe;
   logic                    abs_valid;
-  logic signed [SUM_W-1:0] result_re;
-  logic signed [SUM_W-1:0] result_im;
-  logic        [SUM_W-1:0] abs_re;
-  logic        [SUM_W-1:0] abs_im;
+  logic signed [ACC_W-1:0] result_re;
+  logic signed [ACC_W-1:0] result_im;
+  logic        [ACC_W-1:0] abs_re;
+  logic        [ACC_W-1:0] abs_im;
   logic        [      4:0] read_pipe;
-  logic signed [SUM_W-1:0] acc_re;
-  logic signed [SUM_W-1:0] acc_im;
+  logic signed [ACC_W-1:0] acc_re;
+  logic signed [ACC_W-1:0] acc_im;
 
   always_comb begin
     row_sign  = '0;
@@ -342,11 +359,11 @@ module dld_acq_corr
           term_re[b] <= '0;
           term_im[b] <= '0;
         end else if (term_sign[b]) begin
-          term_re[b] <= -SUM_W'(bank_data[b].re);
-          term_im[b] <= -SUM_W'(bank_data[b].im);
+          term_re[b] <= -ACC_W'(bank_data[b].re);
+          term_im[b] <= -ACC_W'(bank_data[b].im);
         end else begin
-          term_re[b] <= SUM_W'(bank_data[b].re);
-          term_im[b] <= SUM_W'(bank_data[b].im);
+          term_re[b] <= ACC_W'(bank_data[b].re);
+          term_im[b] <= ACC_W'(bank_data[b].im);
         end
       end
 
@@ -382,14 +399,14 @@ module dld_acq_corr
       end
       corr_valid <= abs_valid;
       if (abs_valid) begin
-        corr_re <= result_re;
-        corr_im <= result_im;
+        corr_re <= SUM_W'(result_re);
+        corr_im <= SUM_W'(result_im);
         corr_thresh <= thresh_value;
         result_warm <= thresh_warm;
         if (abs_re > abs_im) begin
-          corr_mag <= abs_re + (abs_im >> 1);
+          corr_mag <= SUM_W'(abs_re) + SUM_W'(abs_im >> 1);
         end else begin
-          corr_mag <= abs_im + (abs_re >> 1);
+          corr_mag <= SUM_W'(abs_im) + SUM_W'(abs_re >> 1);
         end
       end
     end
