@@ -381,7 +381,13 @@ are given with their cost.
 * u_acq (17,525 flops): 12,480 hold the differential correlator's 512-sample
   window of 24-bit differences, eight flop RAMs of 64 x 24 read in parallel,
   which is about half the unit's area and why acquisition is as large as the
-  transform engine. A 64 x 192 register file with a lane write mask would
+  transform engine. The window now holds 22-bit words (acquisition
+  specification, section 4.2), and make synth-unit SYNTH_UNIT=acq gave
+  12,625 um2 and 17,996 registers against 13,200 um2 and 19,093 registers
+  with 24-bit words, a saving of 575 um2 (4.4%). A 20-bit word at the
+  samples' own scale saved 1,129 um2, but four tests of make test-acq_echo
+  failed with it, whose input lies 1.6 times above the level of agc_target
+  512. A 64 x 192 register file with a lane write mask would
   replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
   SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
   header bits and 1,024 the correlator's sign and valid rotations.
