@@ -59,8 +59,8 @@ def search_results(first_cycle, last_cycle, hdr_mode):
     re, im = samples[:, 0], samples[:, 1]
     p_re = np.concatenate([[0], re[:-1]])
     p_im = np.concatenate([[0], im[:-1]])
-    d_re = np.clip((re * p_re + im * p_im + 1024) >> 11, -2048, 2047)
-    d_im = np.clip((im * p_re - re * p_im + 1024) >> 11, -2048, 2047)
+    d_re = np.clip((re * p_re + im * p_im + 2048) >> 12, -1024, 1023)
+    d_im = np.clip((im * p_re - re * p_im + 2048) >> 12, -1024, 1023)
 
     # C[n] = sum over k = 1 .. L-1 of s[k] d[n - L + 1 + k]
     _, length, _ = acq.CORES[hdr_mode]
