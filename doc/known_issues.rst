@@ -284,6 +284,13 @@ testbench, synthesis or reasoning.
   CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
   search peak at PN945 is found after its header has left the delay line,
   so the first frame after sync is not written.
+* Acquisition, correlator word: the differences are kept in 11 bits at half
+  the sample resolution, which keeps the range of 12 bits. In NumPy runs
+  outside the make targets the coarse carrier error of one header stayed
+  within 1.1 kHz of a 12-bit word from 1 to 3.2 times the input level of
+  agc_target 512, but at a quarter of that level it reached 13.6 kHz
+  against 1.9 at PN945 (AWGN, 25 dB), beyond the medium stage's range. No
+  unit or top-level test runs PN945 at that level.
 * Acquisition, carrier at lock: the frames written before the fine loop's
   first update are received with the residual of the medium stage, which
   the top-level streams take from one header. On the 0 dB echo at 40 us at
