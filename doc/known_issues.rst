@@ -479,14 +479,17 @@ testbench, synthesis or reasoning.
   root of the lag (1.2 times the mean correlation magnitude over the first
   lags, rising to 4.46 times over the last 32nd of the span at the reset
   factor, from a 32-entry table) was specified, modelled and run in make
-  mer-stages, and was not taken. It left awgn, two_path, dense and long
-  unchanged in both carrier modes, but lost on every 0 dB echo, whose late
+  mer-stages, and was not taken. In the model chain (seed 7) it left awgn,
+  two_path, dense and long unchanged in both carrier modes, but lost on
+  every 0 dB echo, whose late
   path brings the previous body's data into the early lags where the
   weights are lowest: echo_pn420 11.72 dB against 13.38 with the fixed
   factor, echo_pn420_sc 12.28 against 13.24, echo_40us 13.18 against
   13.50, echo_40us_sc 13.45 against 13.56, and the carrier case without
-  offset 12.39 against 13.50. In a floating-point trial with the same
-  weights outside the make targets (24 seeds), awgn, two_path and dense
+  offset 12.39 against 13.50. The tap counts of make mer-stages come from
+  the floating-point chain, which kept the fixed factor in that run. In a
+  floating-point trial with the same weights outside the make targets
+  (24 seeds), awgn, two_path and dense
   took no false tap and missed no path at 56, while echo_pn420 took 155
   false taps in 96 frames and echo_40us 34, against 0 and 2 with the fixed
   factor. A threshold that follows the data reaching each lag from every
