@@ -632,4 +632,5 @@ together. Each is settled as shown in the table below.
        carrier modes, where a late path brings the previous body into the
        early lags, so the fixed factor of 56 is kept (known issues, Tap
        threshold).
-     - make mer-stages (tap counts and the fixed stage of every channel).
+     - make mer-stages (the fixed stage of every channel in both carrier
+       modes).
