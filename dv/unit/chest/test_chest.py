@@ -673,3 +673,75 @@ async def enable_cleared_cfr_word_on_offer(dut):
         assert (re, im) == by_pos.get(n, (0, 0)), f"word {n}: {(re, im)}"
         assert last == (n == fr.BODY_LEN - 1)
     h.check_checker()
+
+
+def pn595_noise_start(taps):
+    """Start value of the noise variance from the taps as sent."""
+    power = sum(t["re"] ** 2 + t["im"] ** 2 for t in taps)
+    return min(65535, max(1, power >> 12))
+
+
+async def noise_start_sequence(h, model, frame_num):
+    """A PN595 step that takes the start value, a PN420 step that estimates
+    the noise and a PN595 step that keeps it. Returns the next frame number."""
+    pn595 = fr.Frame(1, [(0, 0.9), (120, -0.4j)], NOISE_STD, seed=41)
+    pn420 = fr.Frame(0, [(0, 1.0)], NOISE_STD, seed=42)
+    h.load_ring(pn595)
+    taps = await corr_frame(h, pn595, frame_num, model=model)
+    start = pn595_noise_start(taps)
+    assert h.status()["noise_var"] == start > 1, f"noise_var {h.status()['noise_var']}"
+    snr_db = h.status()["snr"] / 256
+    assert abs(snr_db - 21) <= 1, f"SNR {snr_db:.2f} dB at the start value"
+
+    h.load_ring(pn420)
+    await corr_frame(h, pn420, frame_num + 1, model=model)
+    check_noise(h)
+    estimated = h.status()["noise_var"]
+
+    h.load_ring(pn595)
+    await corr_frame(h, pn595, frame_num + 2, model=model)
+    assert h.status()["noise_var"] == estimated, \
+        f"noise_var {h.status()['noise_var']} after an estimate of {estimated}"
+    return frame_num + 3
+
+
+@cocotb.test()
+async def noise_start_pn595_after_reset(dut):
+    """The first frame after reset finds no noise window and takes the start
+    value, an estimate replaces it, a later frame without a window keeps the
+    estimate, and after a reset the first frame takes the start value again.
+    Every step is exact with the model."""
+    h = ChestHarness(dut, seed=31)
+    await h.start()
+    await h.load_header(0)
+    await h.load_header(1)
+    await noise_start_sequence(h, ChannelEstimator(), 1)
+
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    h.pending.clear()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    await noise_start_sequence(h, ChannelEstimator(), 1)
+    h.check_checker()
+
+
+@cocotb.test()
+async def noise_start_pn595_after_enable_cleared(dut):
+    """The same sequence around a cleared enable, which clears the flag of
+    an estimated noise variance as reset does."""
+    h = ChestHarness(dut, seed=32)
+    await h.start()
+    await h.load_header(0)
+    await h.load_header(1)
+    model = ChannelEstimator()
+    frame_num = await noise_start_sequence(h, model, 1)
+
+    h.enable = 0
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.chest_ctrl_idle.value) == 1
+    h.enable = 1
+    await ClockCycles(dut.clk, 2)
+    model.stop()
+    await noise_start_sequence(h, model, frame_num)
+    h.check_checker()
