@@ -18,10 +18,10 @@ LOCK_LIMIT = 30
 OFFSET_HZ = 150e3
 COUNTED_FRAMES = 8
 
-# Frames from lock to the end of the counted codewords: the frame in which
-# lock rises, the next one, whose deinterleaved symbols still hold the end of
-# it, and the processing delay of the last counted frame
-AFTER_LOCK = COUNTED_FRAMES + 3
+# Frames from lock to the end of the counted codewords: up to one to the
+# next header, one more for the first frame whose deinterleaved symbols all
+# follow lock, and up to two for the processing of the last counted frame
+AFTER_LOCK = COUNTED_FRAMES + 4
 
 # Margins in dB above the floating-point threshold. 1.0 is the checked case
 # and the others bracket the threshold of the design.
@@ -180,7 +180,7 @@ async def threshold_case(dut, name, margin_name):
         lines.append(f"{len(words) - failed} of {len(words)} codewords converged")
         lines.append(f"{monitor.good} packets correct, {monitor.flagged} flagged")
         if len(words) < COUNTED_FRAMES * tables.DATA_LEN * constellation.BITS[case.qam] \
-                // ldpc_code.CODE_LEN - 1:
+                // ldpc_code.CODE_LEN:
             failures.append(f"{len(words)} codewords received after lock")
         if failed:
             failures.append(f"{failed} of {len(words)} codewords did not converge")
