@@ -181,6 +181,7 @@ small-decode: $(BUILD)/sim/top_small_decode/results.xml
 # ============================================================================
 # make lock runs every case, prints each one's frames to lock and fails if a
 # case misses 30 frames. A case stops at lock, so a failing one takes longest.
+# The lock rule cases print their counters and lock times instead.
 # No known-failures list applies, so that a listed case still fails the target.
 define top_lock_case
 LOCK_CASES        += $(1)
@@ -207,6 +208,26 @@ $(eval $(call top_lock_case,lock_pn420_plus_75khz))
 $(eval $(call top_lock_case,lock_pn420_plus_150khz))
 $(eval $(call top_lock_case,lock_pn595_plus_150khz))
 $(eval $(call top_lock_case,lock_pn945_minus_150khz))
+
+# Lock rule: SI never decided, with the relock rule on and off, and a fine
+# carrier loop left one frame rate off
+define top_lock_rule_case
+LOCK_CASES        += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_lock_rule
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=16000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 5400
+$(1)_PERIOD_PS    := 1653
+endef
+
+$(eval $(call top_lock_rule_case,frame_rate_step_relocks))
+$(eval $(call top_lock_rule_case,si_undecided_relocks))
+$(eval $(call top_lock_rule_case,si_undecided_relock_off))
 $(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: lock
