@@ -428,7 +428,7 @@ variants: $(foreach s,$(VARIANT_CASES),$(BUILD)/sim/$(s)/results.xml)
 # measure the design's own threshold and gate nothing. Each mode brackets
 # on the side where its case at 1 dB fell.
 THRESHOLD_MODES   := mc_4qam_04_pn945 mc_16qam_06_pn420 mc_64qam_08_pn420 sc_4qam_04_pn945
-THRESHOLD_BRACKET_mc_4qam_04_pn945  ?= plus_2_00 plus_3_00
+THRESHOLD_BRACKET_mc_4qam_04_pn945  ?= plus_1_50 plus_2_00 plus_3_00
 THRESHOLD_BRACKET_mc_16qam_06_pn420 ?= plus_0_00 plus_0_50
 THRESHOLD_BRACKET_mc_64qam_08_pn420 ?= plus_0_00 plus_0_50
 THRESHOLD_BRACKET_sc_4qam_04_pn945  ?= plus_0_00 plus_0_50

@@ -25,8 +25,8 @@ AFTER_LOCK = COUNTED_FRAMES + 4
 
 # Margins in dB above the floating-point threshold. 1.0 is the checked case
 # and the others bracket the threshold of the design.
-MARGINS = {"plus_1_00": 1.0, "plus_0_50": 0.5, "plus_0_00": 0.0, "plus_2_00": 2.0,
-           "plus_3_00": 3.0}
+MARGINS = {"plus_1_00": 1.0, "plus_0_50": 0.5, "plus_0_00": 0.0, "plus_1_50": 1.5,
+           "plus_2_00": 2.0, "plus_3_00": 3.0}
 CHECKED = "plus_1_00"
 
 
