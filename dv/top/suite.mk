@@ -181,6 +181,7 @@ small-decode: $(BUILD)/sim/top_small_decode/results.xml
 # ============================================================================
 # make lock runs every case, prints each one's frames to lock and fails if a
 # case misses 30 frames. A case stops at lock, so a failing one takes longest.
+# The lock rule cases print their counters and lock times instead.
 # No known-failures list applies, so that a listed case still fails the target.
 define top_lock_case
 LOCK_CASES        += $(1)
@@ -207,6 +208,26 @@ $(eval $(call top_lock_case,lock_pn420_plus_75khz))
 $(eval $(call top_lock_case,lock_pn420_plus_150khz))
 $(eval $(call top_lock_case,lock_pn595_plus_150khz))
 $(eval $(call top_lock_case,lock_pn945_minus_150khz))
+
+# Lock rule: SI never decided, with the relock rule on and off, and a fine
+# carrier loop left one frame rate off
+define top_lock_rule_case
+LOCK_CASES        += $(1)
+$(1)_TOP          := dld_tb
+$(1)_IMAGE        := top
+$(1)_MODULE       := test_top_lock_rule
+$(1)_FILTER       := \.$(1)\Z
+$(1)_DIR          := dv/top
+$(1)_OPTS          = +sample_dir=$(BUILD)/sim/$(1) +record_dir=$(BUILD)/sim/$(1) \
+                     +max_cycles=16000000
+$(1)_SEED         := 1
+$(1)_TIMEOUT      := 5400
+$(1)_PERIOD_PS    := 1653
+endef
+
+$(eval $(call top_lock_rule_case,frame_rate_step_relocks))
+$(eval $(call top_lock_rule_case,si_undecided_relocks))
+$(eval $(call top_lock_rule_case,si_undecided_relock_off))
 $(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: lock
@@ -407,7 +428,7 @@ variants: $(foreach s,$(VARIANT_CASES),$(BUILD)/sim/$(s)/results.xml)
 # measure the design's own threshold and gate nothing. Each mode brackets
 # on the side where its case at 1 dB fell.
 THRESHOLD_MODES   := mc_4qam_04_pn945 mc_16qam_06_pn420 mc_64qam_08_pn420 sc_4qam_04_pn945
-THRESHOLD_BRACKET_mc_4qam_04_pn945  ?= plus_2_00 plus_3_00
+THRESHOLD_BRACKET_mc_4qam_04_pn945  ?= plus_1_50 plus_2_00 plus_3_00
 THRESHOLD_BRACKET_mc_16qam_06_pn420 ?= plus_0_00 plus_0_50
 THRESHOLD_BRACKET_mc_64qam_08_pn420 ?= plus_0_00 plus_0_50
 THRESHOLD_BRACKET_sc_4qam_04_pn945  ?= plus_0_00 plus_0_50
