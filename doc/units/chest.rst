@@ -145,8 +145,9 @@ which is the complex noise variance of one received sample in LSB^2 (the sum
 of the I and Q variances).
 
 The window is placed from the lags of the taps sent by the step (lag 0 for
-the null tap). The first of the three rules below that fits is used, and
-when none fits no sample is read and noise_var keeps its value.
+the null tap). The first of the three rules below that fits is used. When
+none fits no sample is read, and noise_var keeps its value or, before the
+first estimate, takes the start value of section 3.3.3.
 
 1. Pairs clear of every data echo. A path at lag d brings the data of body
    k-1 into every offset below d, so every tap must lie at or before F. Here
@@ -181,8 +182,7 @@ For example, taps at lags 0 and 944 at PN945 leave no pairs clear of the
 data echo and no residual window, so the ring step keeps noise_var, and a
 trusted cleaned window gives E = 432 and the 217 pairs from offset 216. The value is
 driven on chest_eq_noise_var and in the status until a later step estimates it
-again. At PN595 the header has no extension, no pairs are read and noise_var
-keeps its value (zero after reset).
+again. At PN595 the header has no extension and no pairs are read.
 
 3.3.1 Header residual
 ~~~~~~~~~~~~~~~~~~~~~
@@ -257,6 +257,26 @@ the previous body, or decisions made without a valid H, as noise. On the
 -6 dB echo at lag 944 at 25 dB the estimate then read about 50 times the
 noise, and the MMSE weights of the following iteration 1 shrank the
 constellation, whose decision errors inflated the next estimate in turn.
+
+3.3.3 Start value
+~~~~~~~~~~~~~~~~~
+
+noise_var is zero after reset, and the unit keeps a flag that marks it as
+not yet estimated. Reset and a low rx_enable clear the flag. A step that
+finds no noise window while the flag is clear sets
+
+    noise_var = min(65535, max(1, floor(P / 2^12)))
+
+with P the tap power of section 3.8, the sum of re^2 + im^2 over the taps as
+sent. The received body power is P / 64 in LSB^2 and the header power
+P / 32, so the start value stands for an SNR of about 18 dB in the body,
+which the SNR of section 3.8 reads as about 21 dB. Every estimate from a window of rules 1 to
+3 sets the flag, and a later step without a window then keeps noise_var as
+before. The start value therefore covers the first frames after reset or a
+cleared enable whose taps leave no window, and every PN595 frame until a
+PN420 or PN945 frame is estimated. Without it those frames were equalized
+with no noise term, which raises the noise of every carrier in a deep fade
+to the limit of the equalizer's reciprocal.
 
 3.4 Threshold and candidates
 ----------------------------
@@ -440,7 +460,8 @@ A step is accepted only when the unit is idle and rx_enable is set. A step
 request at any other time is ignored, and the frame sequencer must not issue
 one. Reset returns the unit
 to idle at once and clears the autocorrelation table's valid flag, every
-tracked valid bit and the count of window steps of section 3.3.2. Memory contents and the captured header are not reset.
+tracked valid bit, the count of window steps of section 3.3.2 and the flag
+of section 3.3.3. Memory contents and the captured header are not reset.
 
 When rx_enable falls during a step the step is abandoned without a done pulse.
 Ring reads that were already taken are awaited and their data is dropped. A
@@ -521,10 +542,10 @@ The limitations known at this stage are listed below.
   late paths can go undetected at high SNR.
 - A step whose last tap lies past L-32 (388 at PN420, 913 at PN945) and
   past the pair windows finds no noise window. The ring step then keeps the
-  previous noise variance, which is zero after reset. With one iteration and
-  such a path in every frame the equalizer then works without a noise term,
-  its CSI is 15 on every carrier and the SNR reads 65535. A false tap late in
-  the span has the same effect. The shorter windows also make a noisier
+  previous noise variance, or takes the start value of section 3.3.3 before
+  the first estimate, which assumes a body SNR of about 18 dB whatever the
+  channel gives. A false tap late in the span has the same effect. The
+  shorter windows also make a noisier
   estimate (a relative standard deviation of about 1/sqrt(2W) for pairs and
   1/sqrt(W) for the residual, so 12% for 32 pairs and 18% for 32
   residual samples).
@@ -535,10 +556,10 @@ The limitations known at this stage are listed below.
   those pairs reach the previous body, and the 64QAM decision errors at
   25 dB would raise the estimate far above the noise. Decision errors of a
   trusted window, after a noise burst for example, still enter the estimate.
-- In the first two frames of two iterations after reset, a low rx_enable, a
-  header mode change or a frame without a window step, a channel that leaves
-  only the cleaned pairs keeps the previous noise variance, which is zero
-  after reset. Those frames are then equalized without a noise term.
+- In the first two frames of two iterations after a header mode change or
+  a frame without a window step, a channel that leaves only the cleaned
+  pairs keeps the previous noise variance. After reset or a low rx_enable
+  those frames take the start value of section 3.3.3.
 - Iteration 1 and the data echo of the cleaned window use the H of the
   previous frame, turned by the common phase of section 3.9. A change of the
   channel other than a common turn, or a frame whose previous taps were not
@@ -551,7 +572,7 @@ The limitations known at this stage are listed below.
   not run leaves the tracked CIR one frame older and restarts every tap in
   the next frame.
 - At PN595 the SNR uses the noise variance of the last PN420 or PN945 frame,
-  or zero after reset, which reads as 65535.
+  or the start value of section 3.3.3, which reads as about 21 dB.
 - The tracking IIR assumes taps that keep their phase from frame to frame.
   A residual carrier offset turns every tap by a fixed angle per frame, and
   the filtered tap then lags by several times that angle. Tracking must stay

@@ -22,6 +22,7 @@ MAX_CANDIDATES = 128
 PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
 TRUSTED_RUN = 2     # window steps in the frames just before a trusted one
+NOISE_START_SHIFT = 12  # noise start value, 2^-12 of the tap power
 
 
 # Noise pairs: the full post-extension, else the last 128, 64 or 32 samples
@@ -161,6 +162,12 @@ def phasor(c_re, c_im):
     return p_re, p_im
 
 
+def noise_start(taps):
+    """Start value of section 3.3.3 from the taps as sent."""
+    power = sum(re * re + im * im for _, re, im in taps)
+    return min(65535, max(1, power >> NOISE_START_SHIFT))
+
+
 def log2_q8(value):
     """log2 in 8.8 format with a linear mantissa."""
     msb = value.bit_length() - 1
@@ -191,6 +198,7 @@ class ChannelEstimator:
     def __init__(self):
         self.tracked = {}          # lag: (re, im, frame_num)
         self.noise_var = 0
+        self.noise_estimated = False
         self.snr = 0
         self.last_taps = [(0, 0, 0)]
         self.phase = (PHASE_ONE, 0)
@@ -199,6 +207,7 @@ class ChannelEstimator:
     def stop(self):
         self.tracked = {}
         self.windows = None
+        self.noise_estimated = False
 
     def window_run(self, hdr_mode, frame_num):
         """Whether the cleaned pairs of this window step may be used, from the
@@ -316,6 +325,7 @@ class ChannelEstimator:
                 power = sum(a * a + b * b for a, b in along)
                 energy = max(0, energy - (power >> (count.bit_length() - 1)))
             self.noise_var = min(65535, (energy * scale) >> 16)
+            self.noise_estimated = True
         elif window is not None:
             first, pairs, scale = window
             energy = 0
@@ -326,6 +336,9 @@ class ChannelEstimator:
                     diff = clamp(late[c] - early[c], 2047)
                     energy += diff * diff
             self.noise_var = min(65535, (energy * scale) >> 16)
+            self.noise_estimated = True
+        elif not self.noise_estimated:
+            self.noise_var = noise_start(taps)
 
         self.last_taps = taps
         self.snr = snr_db_q8(taps, self.noise_var)

@@ -440,6 +440,48 @@ def test_chest_two_path():
         assert 200 < step.noise_var < 380
 
 
+def _flat_ring(hdr_mode, scale=300.0, profile="awgn", snr_db=25.0, seed=1):
+    mode = tx.TxMode(hdr_mode=hdr_mode, tdi_m=1)
+    symbols = tx.Transmitter(mode).symbols(2)
+    rng = np.random.default_rng(seed)
+    received = channel.awgn(channel.multipath(symbols, profile, sps=1), snr_db, rng, sps=1,
+                            symbol_power=1.0)
+    samples = np.round(received * scale)
+    frame = tx.header_symbols(hdr_mode).size + 3780
+
+    def ring(m):
+        return int(samples[frame + m].real), int(samples[frame + m].imag)
+    return ring
+
+
+def test_chest_noise_start():
+    # PN595 has no noise window: the first step takes the start value from
+    # the tap power, and so does every step until a window sets the flag
+    estimator = chest.ChannelEstimator()
+    step = estimator.correlate(_flat_ring(1), 1, 1, 56, 2, 0)
+    power = sum(re * re + im * im for _, re, im in step.taps)
+    assert step.noise_var == min(65535, max(1, power >> 12)) > 0
+    assert estimator.noise_var == step.noise_var
+    # An SNR of about 21 dB
+    assert abs(estimator.snr / 256 - 21.1) < 0.5, estimator.snr / 256
+
+    # A PN420 window sets the flag, and a later PN595 step keeps the estimate
+    step = estimator.correlate(_flat_ring(0), 0, 2, 56, 2, 0)
+    estimated = step.noise_var
+    assert estimator.noise_estimated and 200 < estimated < 380
+    assert estimator.correlate(_flat_ring(1, scale=150.0), 1, 3, 56, 2, 0).noise_var == estimated
+
+    # A stop (low rx_enable) clears the flag, so the start value returns
+    estimator.stop()
+    step = estimator.correlate(_flat_ring(1, scale=150.0), 1, 4, 56, 2, 0)
+    power = sum(re * re + im * im for _, re, im in step.taps)
+    assert step.noise_var == max(1, power >> 12) != estimated
+
+    # A step that finds no tap sends the null tap, whose power of zero gives 1
+    assert chest.noise_start([(0, 0, 0)]) == 1
+    assert chest.noise_start([(0, 32767, 32767)]) == 65535
+
+
 def test_packetizer_flywheel():
     rng = np.random.default_rng(8)
     packets = tx.ts_packets(30, rng)
