@@ -14,8 +14,8 @@ SEED = 91
 FRAME_RATE_HZ = 1800.0          # 7.56 MHz / 4,200 symbols, one turn per PN420 frame
 LOCK_LIMIT = 30
 POLLS_PER_FRAME = 4
-# A frame received one turn off reads near 0 dB, and a locked 16QAM frame at
-# 25 dB reads 18 to 25 dB, so the MER checks use a floor between the two
+# A frame received one turn off should read near 0 dB, and a locked 16QAM
+# frame at 25 dB reads 18 to 25 dB, so the MER checks use a floor between
 MER_FLOOR_Q8 = 10 * 256
 
 
