@@ -18,6 +18,17 @@ last run, and passed, on an earlier design. The cases of make mer that miss
 their bound are listed under missed targets. A test that fails is listed here with its
 reason and in dv/known_failures.txt, which make test reads.
 
+make threshold fails in one of its four gating cases.
+threshold_mc_4qam_04_pn945_plus_1_00 (multi-carrier 4QAM rate 0.4 at PN945,
+2.75 dB, 1 dB above the floating-point threshold) locks after 7.7 frames
+from +150 kHz, but none of its 8 counted codewords converges. The design
+decodes every counted codeword from 3.75 dB, 1.5 to 2.0 dB above the
+floating-point chain. Its equalized MER matches the floating-point chain,
+and the LDPC model converges on the recorded LLRs at offset 0 and not at
+the offset of 1 that the tests write and LDPC.OFFSET resets to
+(verification plan, section Decoding threshold). The other three modes pass
+at 1 dB.
+
 Missed targets
 ==============
 
@@ -230,6 +241,15 @@ testbench, synthesis or reasoning.
   while carrier lock is low, during pull-in or in the frame after a skip,
   is still taken as one frame of frequency error. Two phase steps in
   consecutive frames were not tested.
+* Low SNR: near the threshold of 4QAM the demapper's LLRs average a
+  magnitude of about 2 out of 31, because a symbol's CSI is 1 or 2 at
+  about 3 dB, and the LDPC offset of 1 takes away most of it. The design's
+  threshold lies 1.5 to 2.0 dB above the floating-point chain's in
+  multi-carrier 4QAM rate 0.4 and within 0.5 dB in 16QAM rate 0.6, 64QAM
+  rate 0.8 and single-carrier 4QAM rate 0.4 (make threshold). An offset of
+  0, or a demapper scale that grows at low CSI, was not tried at the top
+  level. The floating-point thresholds rest on 9 to 27 codewords of one
+  seed.
 * Reset values: MODE.TDI_M resets to 240 and is used only while
   CTRL.AUTO_MODE is clear or before the first SI decision. LDPC.RT_ABORT
   resets set.
