@@ -22,15 +22,7 @@ MAX_CANDIDATES = 128
 PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
 TRUSTED_RUN = 2     # window steps in the frames just before a trusted one
-
-# Threshold weight per 32nd of the span, 1.7 format
-LAG_WEIGHTS = (
-    44, 44, 46, 54, 62, 68, 74, 80,
-    85, 90, 94, 99, 103, 107, 111, 115,
-    118, 122, 125, 128, 132, 135, 138, 141,
-    144, 147, 150, 153, 155, 158, 161, 163,
-)
-NOISE_START_SHIFT = 12
+NOISE_START_SHIFT = 12  # noise start value, 2^-12 of the tap power
 
 
 # Noise pairs: the full post-extension, else the last 128, 64 or 32 samples
@@ -170,11 +162,6 @@ def phasor(c_re, c_im):
     return p_re, p_im
 
 
-def lag_thresholds(threshold, length, rm):
-    """T[l] of section 3.4 for l = 0 .. L-1."""
-    return [max(1, (threshold * LAG_WEIGHTS[(lag * rm) >> 15]) >> 7) for lag in range(length)]
-
-
 def noise_start(taps):
     """Start value of section 3.3.3 from the taps as sent."""
     power = sum(re * re + im * im for _, re, im in taps)
@@ -252,8 +239,7 @@ class ChannelEstimator:
         threshold = max(1, (level * thresh_factor) >> 4)
         overflows = 0
         while True:
-            lag_threshold = lag_thresholds(threshold, length, rm)
-            candidates = [lag for lag in range(length) if mag(q[lag]) >= lag_threshold[lag]]
+            candidates = [lag for lag in range(length) if mag(q[lag]) >= threshold]
             if len(candidates) <= MAX_CANDIDATES:
                 break
             overflows += 1
@@ -278,7 +264,7 @@ class ChannelEstimator:
                         residual[i][c] = clamp(
                             residual[i][c] - ((coefficient[previous][c] * a + 4) >> 3), SAT24)
                 value = mag(residual[i])
-                if not picked[i] and value >= lag_threshold[lag] and value > best_mag:
+                if not picked[i] and value >= threshold and value > best_mag:
                     best, best_mag = i, value
             if best is None:
                 break

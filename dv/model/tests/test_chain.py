@@ -22,14 +22,6 @@ KNOWN_ISSUES = {
     "test_fixed_chain_dense": "every path is found at the reset threshold factor, but the "
                               "gain of frame 1 is 0.9751 against the 2% limit, so its MER "
                               "is not compared",
-    "test_fixed_chain_echo_40us": "the lag-weighted tap threshold takes weak false taps at "
-                                  "early lags in frame 1, where the echo brings the previous "
-                                  "body's data, and that frame falls 1.0 dB short of the float "
-                                  "chain",
-    "test_fixed_chain_echo_40us_pn420": "the same false taps at lags 19 to 30 in frame 1, "
-                                        "which falls 3.2 dB short",
-    "test_fixed_chain_echo_125us": "the lag-weighted tap threshold costs frame 1 2.8 dB "
-                                   "against the float chain",
 }
 
 

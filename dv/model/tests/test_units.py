@@ -440,23 +440,6 @@ def test_chest_two_path():
         assert 200 < step.noise_var < 380
 
 
-def test_chest_lag_weights():
-    # The table follows its formula, and s(l) spans 0 to 31 in every mode
-    for index, weight in enumerate(chest.LAG_WEIGHTS):
-        want = max(44, int(np.floor(128 * 9 / 7 * np.sqrt((2 * index + 1) / 64) + 0.5)))
-        assert weight == want, (index, weight, want)
-    for length, _, _, _, rm, _ in chest.CONSTANTS.values():
-        assert (0 * rm) >> 15 == 0 and ((length - 1) * rm) >> 15 == 31
-    # At the reset factor the weights give 1.20 and 4.46 times the level
-    level = 1000
-    base = (level * 56) >> 4
-    lags = chest.lag_thresholds(base, 420, chest.CONSTANTS[0][4])
-    assert lags[0] == (3500 * 44) >> 7 == 1203
-    assert lags[419] == (3500 * 163) >> 7 == 4457
-    assert all(a <= b for a, b in zip(lags, lags[1:]))
-    assert chest.lag_thresholds(1, 420, chest.CONSTANTS[0][4])[0] == 1
-
-
 def _flat_ring(hdr_mode, scale=300.0, profile="awgn", snr_db=25.0, seed=1):
     mode = tx.TxMode(hdr_mode=hdr_mode, tdi_m=1)
     symbols = tx.Transmitter(mode).symbols(2)
@@ -469,34 +452,6 @@ def _flat_ring(hdr_mode, scale=300.0, profile="awgn", snr_db=25.0, seed=1):
     def ring(m):
         return int(samples[frame + m].real), int(samples[frame + m].imag)
     return ring
-
-
-def test_chest_lag_threshold_scan():
-    # Each candidate must reach the threshold of its own lag. A strong path
-    # at lag 0, a weak one at lag 10 under the flat threshold and over its
-    # own, and one at lag 400 over the flat threshold and under its own
-    hdr_mode = 0
-    length, _, _, _, rm, _ = chest.CONSTANTS[hdr_mode]
-    bits = [1 - 2 * int(b) for b in tables.header_bits(hdr_mode)[:length]]
-
-    def step_of(paths):
-        ring = [(0, 0)] * (2 * length - 1)
-        for lag, amplitude in paths:
-            for n, b in enumerate(bits):
-                re, im = ring[lag + n]
-                ring[lag + n] = (re + amplitude * b, im + amplitude * b)
-        step = chest.ChannelEstimator().correlate(lambda m: ring[m], hdr_mode, 1, 56, 2, 0)
-        q = chest._correlations(ring, bits, length)
-        return step, q, chest.lag_thresholds(step.threshold, length, rm)
-
-    step, q, lag_threshold = step_of([(0, 200), (10, 5), (400, 12)])
-    assert lag_threshold[10] <= chest.mag(q[10]) < step.threshold
-    assert step.threshold <= chest.mag(q[400]) < lag_threshold[400]
-    assert [lag for lag, _, _ in step.taps] == [0, 10]
-
-    step, q, lag_threshold = step_of([(0, 200), (400, 15)])
-    assert chest.mag(q[400]) >= lag_threshold[400]
-    assert [lag for lag, _, _ in step.taps] == [0, 400]
 
 
 def test_chest_noise_start():
