@@ -208,6 +208,7 @@ $(eval $(call top_lock_case,lock_pn420_plus_75khz))
 $(eval $(call top_lock_case,lock_pn420_plus_150khz))
 $(eval $(call top_lock_case,lock_pn595_plus_150khz))
 $(eval $(call top_lock_case,lock_pn945_minus_150khz))
+$(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
 
 # Lock rule: SI never decided, with the relock rule on and off, and a fine
 # carrier loop left one frame rate off
@@ -228,7 +229,8 @@ endef
 $(eval $(call top_lock_rule_case,frame_rate_step_relocks))
 $(eval $(call top_lock_rule_case,si_undecided_relocks))
 $(eval $(call top_lock_rule_case,si_undecided_relock_off))
-$(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
+$(foreach s,frame_rate_step_relocks si_undecided_relocks si_undecided_relock_off,\
+  $(eval $(call sim_compiled,$(s))))
 
 .PHONY: lock
 lock: $(foreach s,$(LOCK_CASES),$(BUILD)/sim/$(s)/results.xml)
