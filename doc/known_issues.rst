@@ -24,8 +24,9 @@ threshold_mc_4qam_04_pn945_plus_1_00 (multi-carrier 4QAM rate 0.4 at PN945,
 from +150 kHz, but none of its 8 counted codewords converges. The design
 decodes every counted codeword from 3.75 dB, 1.5 to 2.0 dB above the
 floating-point chain. Its equalized MER matches the floating-point chain,
-and the LDPC model converges on the recorded LLRs at offset 0 and not at
-the offset of 1 that the tests write and LDPC.OFFSET resets to
+and the LDPC model converges on the first four recorded codewords at offset
+0 and on none of them at the offset of 1 that the tests write and
+LDPC.OFFSET resets to
 (verification plan, section Decoding threshold). The other three modes pass
 at 1 dB.
 
