@@ -5,3 +5,5 @@ dv/unit/tdi/dld_tdi_tb.sv
 dv/checkers/dld_tdi_checker.sv
 dv/checkers/dld_tdi_order_checker.sv
 dv/checkers/dld_tdi_bind.sv
+dv/checkers/dld_tdi_visit_checker.sv
+dv/checkers/dld_tdi_visit_bind.sv

@@ -28,7 +28,7 @@ tdi_small_PERIOD_PS := 2000
 # The concurrent form of the checkers runs on an image of its own, in the
 # slower form, over the tests that between them raise every property's
 # antecedent: DRAM stalls, output backpressure, a drain, the hung state and
-# a stop.
+# a stop. order_m2 adds branches that spill to DRAM for the visit checker.
 $(eval $(call sim_image,tdi_sva,dv/unit/tdi/files.f,dld_tdi_tb,))
 
 SUITES          += tdi_sva
@@ -36,7 +36,7 @@ tdi_sva_TOP     := dld_tdi_tb
 tdi_sva_IMAGE   := tdi_sva
 tdi_sva_FILES   := dv/unit/tdi/files.f
 tdi_sva_MODULE  := test_tdi
-tdi_sva_FILTER  := \.(order_m1|dram_never_answers|enable_cleared_drains)\Z
+tdi_sva_FILTER  := \.(order_m1|order_m2|dram_never_answers|enable_cleared_drains)\Z
 tdi_sva_DIR     := dv/unit/tdi
 tdi_sva_SEED    := 1
 tdi_sva_TIMEOUT := 900

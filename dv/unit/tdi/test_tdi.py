@@ -278,6 +278,8 @@ class Bench:
         assert fails == 0, f"{fails} assertion failures in the bound checker"
         fails = int(self.dut.u_dut.u_order_checker.fail_count.value)
         assert fails == 0, f"{fails} assertion failures in the order checker"
+        fails = int(self.dut.u_dut.u_visit_checker.fail_count.value)
+        assert fails == 0, f"{fails} assertion failures in the visit checker"
 
     async def wait_for(self, cond, limit, what, each_cycle=False):
         """Waits until cond holds at an edge. While the bench loop sleeps,
