@@ -13,7 +13,10 @@ mode prove
 depth 2
 
 [engines]
-smtbmc bitwuzla
+# boolector ends prove_held about four times sooner than bitwuzla, which is
+# the faster on the other tasks
+~held: smtbmc bitwuzla
+held: smtbmc boolector
 
 [script]
 read_slang -DFORMAL --top dld_tdi_visit_formal dld_pkg.sv dld_tdi_pkg.sv dld_tdi_branches.sv dld_tdi_visit.sv dld_tdi_visit_checker.sv dld_tdi_visit_formal.sv
