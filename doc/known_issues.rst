@@ -387,8 +387,9 @@ testbench, synthesis or reasoning.
 * Deinterleaver: at a 1,000-cycle DRAM latency a frame offered one symbol
   per cycle takes 9,660 cycles at M = 2 and 12,114 at M = 3 (make
   test-tdi), stretching the equalizer's final readout by up to 8,334
-  cycles, well within the frame time. The formal model checks the local
-  ring only inside the write buffer.
+  cycles, well within the frame time. The bounded formal model moves the
+  words of a local branch only inside the write buffer. The positions in
+  both halves are proved for every M.
 * Demapper: the count of decoder results still due in the phase search
   assumes at most three codewords in flight. The bound checker asserts the
   demapper's share of that bound (at most one codeword complete in the unit
@@ -489,9 +490,14 @@ testbench, synthesis or reasoning.
 * Layout budgets: each unit is laid out against port delays of a fifth of
   the period on each side, and dld_top was not laid out whole, so the paths
   between units are not timed in layout.
-* Formal: the deinterleaver proofs are bounded (30 to 110 cycles from reset)
-  and run at 2 or 4 branches with M up to 9 or 3, so M above 9 is checked by
-  simulation only. Its rules that no restart happens and that the input
+* Formal: the deinterleaver's visit and pointer arithmetic is proved
+  unbounded at 52 branches for every M from 1 to 720 (the tdi_visit tasks of
+  make formal), but the passage of words through its buffers and DRAM ring
+  is proved only bounded (30 to 110 cycles from reset) at 2 or 4 branches
+  with M up to 9 or 3, and simulated at M = 1, 2, 3, 52 and 240. That no
+  ring slot is rewritten before it was read is therefore not proved for M
+  above 9. The proofs leave the control's product 51 x M and its clamp of M
+  to the simulations. The rules that no restart happens and that the input
   waits under 24 cycles hold only with a DRAM that never errs or stalls, and
   have no concurrent SVA counterpart, because the unit tests stall the DRAM
   and answer with errors on purpose.

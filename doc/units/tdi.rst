@@ -535,7 +535,7 @@ task's range. The assertions are the following:
 
 The DRAM model takes one write and one read at a time and never answers with
 an error. Errors, restarts, enable and reset after the first are not part of
-the formal model. The proofs are bounded. make formal runs every task.
+the formal model. These proofs are bounded. make formal runs every task.
 
 The tasks are listed in the table below. Depths are in cycles from the start
 of reset, which lasts 3 cycles.
@@ -553,8 +553,18 @@ cover_b4        4         3       As bmc_b4. Output 4 at M = 3.               64
 
 The formal model sets LOCAL_MAX to one burst (8 words), so branch 0 spills to
 DRAM at M = 9 in bmc_b2 and at M = 3 in bmc_b4. Its local circle stays in the
-write buffer, so the local half in the read buffer is checked only by
-simulation. The cover
-tasks show that an output read back from DRAM is reached within the depth of
-the matching bmc task. bmc_b4_stalls is too short to reach an output at
-M = 3, so with stalls the DRAM path is checked only by simulation.
+write buffer, so the reads and writes of the local half in the read buffer
+are checked only by simulation, and their positions by the proof below. The
+cover tasks show that an output read back from DRAM is reached within the
+depth of the matching bmc task. bmc_b4_stalls is too short to reach an output
+at M = 3, so with stalls the DRAM path is checked only by simulation.
+
+formal/tdi/tdi_visit.sby proves the arithmetic of sections 2.2, 3.1 and 3.2
+by k-induction at the full size, for every M from 1 to 720: the branch of
+each visit, whether it writes and reads, the words each branch holds, and
+the buffer positions that each visit writes and reads. The model holds
+dld_tdi_visit and dld_tdi_branches, with visits at any time and the AXI-side
+events free. Its rules are the assertions of dld_tdi_visit_checker, which is
+bound into the unit in every simulation. The verification plan (section
+Formal proofs) lists the rules and states how this proof and the bounded
+ones together give the order for every M.
