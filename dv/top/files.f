@@ -6,3 +6,5 @@ dv/tb/dld_tb_dram.sv
 dv/tb/dld_tb_apb_loader.sv
 dv/tb/dld_tb.sv
 dv/tb/dld_tb_bind.sv
+dv/checkers/dld_top_cover.sv
+dv/checkers/dld_top_cover_bind.sv
