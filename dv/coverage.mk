@@ -123,11 +123,18 @@ endif
 # ============================================================================
 # Target: run the suites, merge their data, report and judge
 # ============================================================================
+# The top-level streams of make test count the cover points of the test plan
+# in a bound checker of their own (dld_top_cover), because their compiled
+# images build no covergroup. Their count files are read beside the unit
+# data, and a stream that has not run is run first.
+COVERAGE_COUNT_SUITES = $(foreach s,$(TEST_SUITES),$(if $(filter top top_small,$($(s)_IMAGE)),$(s)))
+
 .PHONY: coverage
 
-coverage:
+coverage: $(foreach s,$(COVERAGE_COUNT_SUITES),$(BUILD)/sim/$(s)/results.xml)
 	rm -rf $(COVERAGE_BUILD)
 	-$(MAKE) -j$(COVERAGE_JOBS) BUILD=$(COVERAGE_BUILD) COVERAGE_RUN=1 $(COVERAGE_OPT) \
 	  $(foreach s,$(COVERAGE_SUITES),$(COVERAGE_BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) $(COVERAGE_SUITES) \
+	  $(foreach s,$(COVERAGE_COUNT_SUITES),--counts $(s)=$(BUILD)/sim/$(s)/cover_counts.tsv) \
 	  $(foreach s,$(COVERAGE_SUITES),$(if $($(s)_COVERAGE_TESTS),--tests $(s)=$(subst $(COVERAGE_SPACE),$(COMMA),$(strip $($(s)_COVERAGE_TESTS)))))

@@ -5,10 +5,13 @@
 """Merges the coverage data of the named suites with verilator_coverage,
 counts the line and branch points of the RTL under rtl/, takes out the points
 of exclusions.tsv, and lists every cover point of cover_points.tsv with the
-suites that hit it. It fails when a suite left no data, when a test named for
-a suite by --tests is missing from its results, when either figure is
-below its target, when an exclusion matches no point, or when a cover point
-was not hit and is not listed as open in cover_points.tsv."""
+suites that hit it. The cover points are taken from the covergroups of the
+coverage data and from the count files that the top-level streams write
+(--counts). It fails when a suite left no data or no count file, when a count
+file names a point that the test plan does not hold, when a test named for a
+suite by --tests is missing from its results, when either figure is below its
+target, when an exclusion matches no point, or when a cover point was not hit
+and is not listed as open in cover_points.tsv."""
 
 import argparse
 import collections
@@ -77,6 +80,8 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
     ap.add_argument("--tests", action="append", default=[], metavar="SUITE=TEST,...")
+    ap.add_argument("--counts", action="append", default=[], metavar="SUITE=FILE",
+                    help="cover point counts written by a top-level stream")
     ap.add_argument("suites", nargs="+")
     args = ap.parse_args()
     build = pathlib.Path(args.build)
@@ -202,8 +207,32 @@ def main():
             if kind == "covergroup" and count:
                 hits[hier].add(suite)
     bins = {key[5] for key in points if key[3] == "covergroup"}
+    plan = read_table(HERE / "cover_points.tsv")
+    planned = {row["point"] for row in plan}
+    counted = []
+    for item in args.counts:
+        suite, _, name = item.partition("=")
+        path = pathlib.Path(name)
+        if not path.exists():
+            failures.append(f"suite {suite} left no cover point counts")
+            continue
+        rows = path.read_text().splitlines()
+        if not rows or rows[0] != "point\tcount":
+            failures.append(f"cover point counts of {suite} have no header")
+            continue
+        counted.append(suite)
+        for row in rows[1:]:
+            point, _, count = row.partition("\t")
+            if point not in planned or not count.isdigit():
+                failures.append(f"cover point counts of {suite}: line {row!r} not understood")
+                continue
+            bins.add(point)
+            if int(count):
+                hits[point].add(suite)
+    if args.counts:
+        report.append(f"cover point counts of {len(counted)} of {len(args.counts)} top-level suites")
     with open(build / "cover_points.txt", "w") as out:
-        for row in read_table(HERE / "cover_points.tsv"):
+        for row in plan:
             point = row["point"]
             matches = [h for h in bins if h == point or h.startswith(point + ".")]
             suites = sorted(set().union(*(hits[h] for h in matches))) if matches else []
