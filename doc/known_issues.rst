@@ -160,14 +160,17 @@ listed in the table below.
        instead of 18, but took no less to build, because the modules were
        then inlined into larger code, so it was not kept.
    * - Cover points of the test plan, each hit
-     - 23 of 34 hit in the unit suites, the other 11 listed open (make
-       coverage)
+     - 23 of 34 hit in the unit suites of the last whole make coverage run.
+       The other 11 are hit by the top-level streams of make test, whose
+       counts make coverage now reads, in one run of the 39 top-level suites
+       read by dv/coverage/report.py beside one unit suite's data. make
+       coverage was not run whole after the change
      - PN595 and PN945 frame sync are reached only by acquisition suites
-       left out of the set. Seven constellation and rate pairs are used by no
-       stream of the demapper suite, and the AW and AR pauses never occur
+       left out of the set, seven constellation and rate pairs are used by
+       no stream of the demapper suite, and the AW and AR pauses never occur
        behind the deinterleaver testbench's address delay line. The
-       top-level streams are not counted, because the simulator counts no
-       cover points and a covergroup slows its top-level image.
+       top-level streams count these points with plain counters in a bound
+       checker (verification plan, section Cover points).
    * - Netlist passes one top-level test
      - Not run
      - The netlist simulates at about 25 core cycles per second with the
@@ -418,11 +421,11 @@ testbench, synthesis or reasoning.
   off. In the MODEQ_OVF test the restart comes
   before the deinterleaver's first output, so no packet is checked there. A
   DRAM holding every channel for two frames at M = 2 overran no ring, and
-  four frames were needed. The cover points are counted in the unit
-  testbenches of make coverage, not in the top-level streams, because the
-  simulator counts none and a covergroup slows its top-level image
-  (verification plan, section Cover points). Lock in each header mode
-  therefore counts frame sync in acquisition, without the SI lock. The
+  four frames were needed. The top-level streams count only the cover
+  points of frame sync, demapped codewords and AXI pauses, with plain
+  counters, because the simulator counts no covergroup (verification plan,
+  section Cover points). Lock in each header mode counts frame sync in
+  acquisition, without the SI lock. The
   lead-in frames of the mode streams were taken from runs.
 * Top-level checking: the gaps below were found by reading the test plan
   against the requirements and are not closed by a test. After a core reset
