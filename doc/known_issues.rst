@@ -175,14 +175,17 @@ listed in the table below.
        instead of 18, but took no less to build, because the modules were
        then inlined into larger code, so it was not kept.
    * - Cover points of the test plan, each hit
-     - 23 of 34 hit in the unit suites, the other 11 listed open (make
-       coverage)
+     - 23 of 34 hit in the unit suites of the last whole make coverage run.
+       The other 11 are hit by the top-level streams of make test, whose
+       counts make coverage now reads, in one run of the 39 top-level suites
+       read by dv/coverage/report.py beside one unit suite's data. make
+       coverage was not run whole after the change
      - PN595 and PN945 frame sync are reached only by acquisition suites
-       left out of the set. Seven constellation and rate pairs are used by no
-       stream of the demapper suite, and the AW and AR pauses never occur
+       left out of the set, seven constellation and rate pairs are used by
+       no stream of the demapper suite, and the AW and AR pauses never occur
        behind the deinterleaver testbench's address delay line. The
-       top-level streams are not counted, because the simulator counts no
-       cover points and a covergroup slows its top-level image.
+       top-level streams count these points with plain counters in a bound
+       checker (verification plan, section Cover points).
    * - Netlist passes one top-level test
      - Not run
      - The netlist simulates at about 25 core cycles per second with the
@@ -424,8 +427,9 @@ testbench, synthesis or reasoning.
 * Deinterleaver: at a 1,000-cycle DRAM latency a frame offered one symbol
   per cycle takes 9,660 cycles at M = 2 and 12,114 at M = 3 (make
   test-tdi), stretching the equalizer's final readout by up to 8,334
-  cycles, well within the frame time. The formal model checks the local
-  ring only inside the write buffer.
+  cycles, well within the frame time. The bounded formal model moves the
+  words of a local branch only inside the write buffer. The positions in
+  both halves are proved for every M.
 * Demapper: the count of decoder results still due in the phase search
   assumes at most three codewords in flight. The bound checker asserts the
   demapper's share of that bound (at most one codeword complete in the unit
@@ -454,11 +458,11 @@ testbench, synthesis or reasoning.
   off. In the MODEQ_OVF test the restart comes
   before the deinterleaver's first output, so no packet is checked there. A
   DRAM holding every channel for two frames at M = 2 overran no ring, and
-  four frames were needed. The cover points are counted in the unit
-  testbenches of make coverage, not in the top-level streams, because the
-  simulator counts none and a covergroup slows its top-level image
-  (verification plan, section Cover points). Lock in each header mode
-  therefore counts frame sync in acquisition, without the SI lock. The
+  four frames were needed. The top-level streams count only the cover
+  points of frame sync, demapped codewords and AXI pauses, with plain
+  counters, because the simulator counts no covergroup (verification plan,
+  section Cover points). Lock in each header mode counts frame sync in
+  acquisition, without the SI lock. The
   lead-in frames of the mode streams were taken from runs.
 * Top-level checking: the gaps below were found by reading the test plan
   against the requirements and are not closed by a test. After a core reset
@@ -543,9 +547,14 @@ testbench, synthesis or reasoning.
 * Layout budgets: each unit is laid out against port delays of a fifth of
   the period on each side, and dld_top was not laid out whole, so the paths
   between units are not timed in layout.
-* Formal: the deinterleaver proofs are bounded (30 to 110 cycles from reset)
-  and run at 2 or 4 branches with M up to 9 or 3, so M above 9 is checked by
-  simulation only. Its rules that no restart happens and that the input
+* Formal: the deinterleaver's visit and pointer arithmetic is proved
+  unbounded at 52 branches for every M from 1 to 720 (the tdi_visit tasks of
+  make formal), but the passage of words through its buffers and DRAM ring
+  is proved only bounded (30 to 110 cycles from reset) at 2 or 4 branches
+  with M up to 9 or 3, and simulated at M = 1, 2, 3, 52 and 240. That no
+  ring slot is rewritten before it was read is therefore not proved for M
+  above 9. The proofs leave the control's product 51 x M and its clamp of M
+  to the simulations. The rules that no restart happens and that the input
   waits under 24 cycles hold only with a DRAM that never errs or stalls, and
   have no concurrent SVA counterpart, because the unit tests stall the DRAM
   and answer with errors on purpose.
