@@ -520,8 +520,9 @@ class Bench:
 # TS monitor
 # ============================================================================
 class TsMonitor:
-    """Checks each packet against the transmitted stream. The first packet
-    that matches fixes the alignment. From then on every packet must be the
+    """Checks each packet against the transmitted stream and keeps the core
+    cycle at which it completed. The first packet that matches fixes the
+    alignment. From then on every packet must be the
     next one sent and its error flag must equal the expected flag. With
     allow_gaps, whole packets may be missing after a loss, but an unflagged
     packet must still be a later sent packet. An unflagged packet that was
@@ -540,6 +541,7 @@ class TsMonitor:
         self.before_lock = 0
         self.errors = []
         self.seen = []
+        self.cycles = []
 
     async def run(self):
         while True:
@@ -551,6 +553,7 @@ class TsMonitor:
     def check(self, data, error):
         self.received += 1
         self.seen.append((data, error))
+        self.cycles.append(int(self.dut.core_cycles.value))
         if error:
             self.flagged += 1
         if self.next_index is None:
@@ -581,19 +584,14 @@ class TsMonitor:
 
 
 class TimedMonitor(TsMonitor):
-    """TsMonitor that also keeps the core cycle of each packet, and lists
-    every instance so that a test can reach the monitor of a stream run."""
+    """TsMonitor that lists every instance, so that a test can reach the
+    monitor of a stream run."""
 
     instances = []
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
-        self.cycles = []
         TimedMonitor.instances.append(self)
-
-    def check(self, data, error):
-        self.cycles.append(int(self.dut.core_cycles.value))
-        super().check(data, error)
 
     def after(self, cycle):
         """(data, error) of the packets that completed after a core cycle."""
