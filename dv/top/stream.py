@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import harness
+import ledger
 import replay
 from harness import chain
 from harness import Bench, Cycles, Registers, TsMonitor
@@ -130,6 +131,13 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
                         f"at least {min_good} expected")
     if monitor.flagged < min_flagged:
         failures.append(f"TS: {monitor.flagged} flagged packets, at least {min_flagged} expected")
+
+    # Sent packets against delivered and counted ones, in every stream with
+    # a disturbance
+    disturbed = disturb is not None or burst is not None or changes is not None or \
+        core_restart or isinstance(ram, harness.SvDram)
+    if disturbed:
+        failures += await ledger.check_stream(bench, monitor)
 
     # Unit replays. The models start from reset, so a run with a core reset or
     # a stop in it is not replayed. A tuner reset leaves the core running, and

@@ -70,7 +70,7 @@ async def ts_consumer_stopped(dut):
     await Cycles(dut, 3 * FRAME_CYCLES[0])
     resumed_at = int(dut.core_cycles.value)
     during = monitor.received - before
-    counts, errors = await finish(bench, ["TS_DROP"])
+    counts, errors = await finish(bench, ["TS_DROP"], monitor)
     failures += errors + monitor_failures(monitor)
     end = int(dut.core_cycles.value)
 

@@ -7,6 +7,7 @@ from cocotb.triggers import First, RisingEdge
 
 import counters
 import harness
+import ledger
 from harness import Cycles, Registers, TimedMonitor, tables, tx
 from dld_model import ctrl
 from stream import FRAME_CYCLES, LDPC_MAX_ITERS, LDPC_OFFSET, configure
@@ -48,19 +49,21 @@ async def wait_lock(dut, frames):
     return int(dut.lock.value)
 
 
-async def finish(bench, causes):
-    """Waits for the stream to end, reads the counters and IRQ_STATUS, stops
+async def finish(bench, causes, monitor):
+    """Waits for the stream to end, checks the packets of the monitor
+    against the counted losses, reads the counters and IRQ_STATUS, stops
     the receiver and checks masking and clearing of each cause. Returns the
     counters and a list of failures."""
     dut, apb, regs = bench.dut, bench.apb, bench.regs
     await bench.wait_played()
     await Cycles(dut, 2 * FRAME_CYCLES[0])
+    losses = await ledger.check_stream(bench, monitor)
     counts = await counters.read_all_counters(apb)
     irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
     dut._log.info(f"IRQ_STATUS {irq_status:#010x}, counters "
                   + ", ".join(f"{n} {v}" for n, v in counts.items() if v))
-    failures = [f"IRQ_STATUS.{cause} clear" for cause in causes
-                if not irq_status & ctrl.irq_bit(cause)]
+    failures = losses + [f"IRQ_STATUS.{cause} clear" for cause in causes
+                         if not irq_status & ctrl.irq_bit(cause)]
     failures += counters.irq_follows_counters(irq_status, counts)
 
     # Quiet receiver for the mask checks
@@ -103,7 +106,7 @@ async def ts_consumer_stalls(dut):
     dut.ts_stall_level.value = 255
     await Cycles(dut, 8 * FRAME_CYCLES[0])
     dut.ts_stall_level.value = TS_STALL_DEFAULT
-    counts, errors = await finish(bench, ["TS_DROP"])
+    counts, errors = await finish(bench, ["TS_DROP"], monitor)
     failures += errors + monitor_failures(monitor)
 
     indices = [monitor.lookup[data] for data, error in monitor.seen
@@ -141,7 +144,7 @@ async def noise_burst_aborts(dut):
              4 * tables.BODY_LEN, 100.0)
     bench, monitor = await start_stream(dut, mode, frames=12, seed=53, burst=burst,
                                         settings=(("LDPC", ldpc),))
-    counts, failures = await finish(bench, ["RT_ABORT", "CW_FAIL"])
+    counts, failures = await finish(bench, ["RT_ABORT", "CW_FAIL"], monitor)
     failures += monitor_failures(monitor)
     dut._log.info(f"{monitor.received} packets, {monitor.flagged} flagged")
     if not counts["RT_ABORT"]:
@@ -181,7 +184,7 @@ async def dram_stall_overruns_ring(dut):
     await Cycles(dut, 4 * FRAME_CYCLES[0])
     bench.set_axi_stalls(0.2)
     released = int(dut.core_cycles.value)
-    counts, errors = await finish(bench, ["RING_OVR", "FRAME_LOST"])
+    counts, errors = await finish(bench, ["RING_OVR", "FRAME_LOST"], monitor)
     failures += errors + monitor_failures(monitor)
 
     after = monitor.correct_after(released)
@@ -216,7 +219,7 @@ async def mode_changes_fill_queue(dut):
                       test_m=test_m)
     changes = {frame: (other if frame % 2 else mode) for frame in range(5, 15)}
     bench, monitor = await start_stream(dut, mode, frames=16, seed=54, changes=changes)
-    counts, failures = await finish(bench, ["MODEQ_OVF", "TDI_RESTART"])
+    counts, failures = await finish(bench, ["MODEQ_OVF", "TDI_RESTART"], monitor)
     failures += [f"TS: {error}" for error in monitor.errors[:5]]
     dut._log.info(f"{monitor.received} packets, {monitor.flagged} flagged")
     if not counts["TDI_RESTART"]:

@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdg
 
 import counters
 import harness
+import ledger
 import replay
 import stream
 from harness import Cycles, Registers, TimedMonitor, tables, tx
@@ -149,6 +150,7 @@ async def core_reset_with_access(bench, failures, cycles=16):
     after the release an access reads STATUS at its reset value, and every
     register reads its reset value."""
     dut, regs = bench.dut, bench.regs
+    ledger.mark_reset(bench, await ledger.read_counts(bench))
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.apb_psel.value = 1
@@ -534,6 +536,7 @@ async def dram_never_answers(dut):
 
         # Never idle, and the tables stay closed
         await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        ledger.mark_event(bench)
         idle = regs["DLD_STATUS_IDLE_MASK"] | regs["DLD_STATUS_TBL_OPEN_MASK"]
         opened = await poll_status(bench, idle, idle, FRAME_CYCLES[0] // 2, step=4096)
         if opened is not None:

@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import harness
+import ledger
 from harness import Cycles, tables, tx
 from segments import Segment, run_segments
 from stream import FRAME_CYCLES, configure, run_stream
@@ -46,6 +47,7 @@ async def core_reset_mid_traffic(dut):
 
     async def disturb(bench):
         await Cycles(dut, 5 * FRAME_CYCLES[0])
+        ledger.mark_reset(bench, await ledger.read_counts(bench))
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 16)
@@ -71,6 +73,7 @@ async def enable_cleared_mid_traffic(dut):
         regs = bench.regs
         await Cycles(dut, 5 * FRAME_CYCLES[0])
         await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        ledger.mark_event(bench)
         for _ in range(2000):
             status = await bench.apb.read(regs["DLD_REG_STATUS"])
             if status & regs["DLD_STATUS_IDLE_MASK"]:

@@ -7,6 +7,7 @@ from cocotb.triggers import First, RisingEdge
 
 import counters
 import harness
+import ledger
 import replay
 from harness import Bench, Cycles, Registers, TimedMonitor, tables, tx
 from stream import FRAME_CYCLES, LDPC_MAX_ITERS, LDPC_OFFSET, TS_FLYWHEEL, configure
@@ -63,6 +64,7 @@ async def axi_stall_without_loss(dut):
     await bench.wait_played()
     await Cycles(dut, 2 * FRAME_CYCLES[0])
 
+    failures += await ledger.check_stream(bench, monitor)
     after = await counters.read_all_counters(bench.apb)
     moved = {name: after[name] - before[name] for name in LOSS_COUNTERS
              if after[name] != before[name]}

@@ -5,6 +5,7 @@
 import cocotb
 
 import harness
+import ledger
 from harness import Bench, Cycles, Registers, TimedMonitor, tables, tx
 from stream import FRAME_CYCLES, configure
 
@@ -83,6 +84,7 @@ async def stop_when(dut, seed, busy, idle=()):
                   f"STATUS {held:#010x}")
 
     await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+    ledger.mark_event(bench)
     stopped = int(dut.core_cycles.value)
     after = await bench.apb.read(regs["DLD_REG_STATUS"])
     finishing = [name for name in busy if name not in DROPS_AT_ONCE]
@@ -104,6 +106,7 @@ async def stop_when(dut, seed, busy, idle=()):
     dut._log.info(f"TS: {monitor.received} packets, {monitor.good} correct, "
                   f"{len(monitor.after(stopped))} after the stop, {monitor.flagged} flagged")
     failures += [f"TS: {error}" for error in monitor.errors[:5]]
+    failures += await ledger.check_stream(bench, monitor)
     if int(dut.watchdog_expired.value):
         failures.append("watchdog expired")
     assert not failures, failures

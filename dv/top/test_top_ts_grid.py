@@ -7,6 +7,7 @@ import numpy as np
 
 import counters
 import harness
+import ledger
 import replay
 from harness import Bench, Cycles, Registers, TimedMonitor, ldpc_code, tables, tx
 from dld_model import constellation, ctrl, outer
@@ -79,6 +80,7 @@ async def ts_grid_slip(dut):
     await Cycles(dut, 2 * FRAME_CYCLES[0])
 
     failures = [f"TS: {error}" for error in monitor.errors[:5]]
+    failures += await ledger.check_stream(bench, monitor)
     irq_status = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
     start, end = bench.start_cycles, int(dut.core_cycles.value)
     decoded = replay.ldpc_outputs(start, end)
