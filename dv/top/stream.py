@@ -72,6 +72,8 @@ async def configure(bench, regs, mode, two_iter=0):
                     | TS_CONFIRM << regs["DLD_OUTER_TS_CONFIRM_SHIFT"])
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
                     | regs["DLD_CTRL_AUTO_MODE_MASK"])
+    enabled = bench.__dict__.setdefault("enabled_at", [])
+    enabled.append(int(bench.dut.core_cycles.value))
 
 
 async def mark_tuner_resets(dut):
@@ -139,39 +141,50 @@ async def run_stream(dut, name, mode, frames, seed, min_good, snr_db=25.0, profi
     if disturbed:
         failures += await ledger.check_stream(bench, monitor)
 
-    # Unit replays. The models start from reset, so a run with a core reset or
-    # a stop in it is not replayed. A tuner reset leaves the core running, and
-    # the replays start again at the new frame sync and the deinterleaver's
-    # new fill that follow it. The deinterleaver replay holds for one fill
-    # from each discontinuity, so not across any other disturbance. Every
-    # replay runs before the failures are reported.
+    # Unit replays. The models start from reset, so after a core reset or a
+    # stop they start again where the receiver was last enabled, and the
+    # part before it is not replayed. The front end is not replayed there,
+    # because the sample that it restarts on is not known. A tuner reset
+    # leaves the core running, and the replays start again at the new frame
+    # sync and the deinterleaver's new fill that follow it. The deinterleaver
+    # replay holds for one fill from each discontinuity, so not across any
+    # other disturbance. Every replay runs before the failures are reported.
     end = int(dut.core_cycles.value)
-    start = bench.start_cycles
+    start = bench.enabled_at[-1] if core_restart else bench.start_cycles
+    seen = restarted_packets(monitor, start, end) if core_restart else monitor.seen
     sample_path = harness.build_dir() / f"samples_{seed}.hex"
     checks = []
     if not core_restart:
-        checks += [
-            ("front end", lambda: replay.check_frontend(sample_path, start, end, AGC_TARGET,
-                                                        AGC_SHIFT, 129)),
-            ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
-            ("frame ring", lambda: replay.check_fring(start, end)),
-            ("channel estimator and header removal",
-             lambda: replay.check_frame_units(start, end, chain_config, mode.hdr_mode)),
-            ("frame processing", lambda: replay.check_frames(start, end, chain_config,
-                                                             mode.hdr_mode)),
-            ("demapper", lambda: replay.check_demap(start, end)),
-            ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS,
-                                                       LDPC_OFFSET)),
-            ("outer decoder", lambda: replay.check_ts(monitor.seen, start, end, mode.bch_t,
-                                                      TS_FLYWHEEL)),
-        ]
+        checks.append(("front end", lambda: replay.check_frontend(
+            sample_path, start, end, AGC_TARGET, AGC_SHIFT, 129)))
+    checks += [
+        ("acquisition", lambda: replay.check_acq_ring(start, end, mode.hdr_mode)),
+        ("frame ring", lambda: replay.check_fring(start, end)),
+        ("channel estimator and header removal",
+         lambda: replay.check_frame_units(start, end, chain_config, mode.hdr_mode)),
+        ("frame processing", lambda: replay.check_frames(start, end, chain_config,
+                                                         mode.hdr_mode)),
+        ("demapper", lambda: replay.check_demap(start, end)),
+        ("LDPC decoder", lambda: replay.check_ldpc(start, end, LDPC_MAX_ITERS, LDPC_OFFSET)),
+        ("outer decoder", lambda: replay.check_ts(seen, start, end, mode.bch_t, TS_FLYWHEEL)),
+    ]
     tuner_reset = bool(replay.tuner_resets(start, end))
-    if changes is None and (disturb is None or (tuner_reset and not core_restart)):
+    if changes is None and (disturb is None or tuner_reset or core_restart):
         checks.append(("deinterleaver", lambda: replay.check_tdi(start, end)))
     # A tuner reset must fall where every unit has worked on both sides of
     # it, or the replays above check one side only
-    if tuner_reset and not core_restart:
+    if tuner_reset:
         failures += replay.reset_sides(start, end)
     failures += replay.run_checks(dut._log, checks)[0]
     assert not failures, failures
     return bench, monitor
+
+
+def restarted_packets(monitor, first_cycle, last_cycle):
+    """Packets seen after the first decoder output from first_cycle on,
+    which are the ones that the outer decoder gives after a restart there."""
+    output = replay.read_record("ldpc_outer", first_cycle, last_cycle)
+    if not output:
+        return []
+    return [packet for packet, cycle in zip(monitor.seen, monitor.cycles)
+            if cycle > output[0][0]]
