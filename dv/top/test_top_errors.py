@@ -143,14 +143,15 @@ async def hold_from_idle(bench):
 # ============================================================================
 # Core reset with an APB transfer held in it
 # ============================================================================
-async def core_reset_with_access(bench, failures, cycles=16):
+async def core_reset_with_access(bench, failures, cycles=16, counts=None):
     """rst_n low for some cycles in mid-traffic with an APB read held on the
     bus: PREADY never rises and no output that starts or accepts a transfer
     is high. The DRAM model's port is reset with rst_n. In the first cycle
     after the release an access reads STATUS at its reset value, and every
-    register reads its reset value."""
+    register reads its reset value. The packet ledger takes the counters
+    read here, or those given when they were read earlier."""
     dut, regs = bench.dut, bench.regs
-    ledger.mark_reset(bench, await ledger.read_counts(bench))
+    ledger.mark_reset(bench, counts if counts is not None else await ledger.read_counts(bench))
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.apb_psel.value = 1
@@ -530,7 +531,20 @@ async def dram_never_answers(dut):
                 raised.add("address accepted")
             valid = now
         failures.extend(f"hung: {what}" for what in sorted(raised))
+
+        # The ledger's counters are read while hung, where no packet moves
+        # them, beside the wait. A read just before the core reset would move
+        # the reset, and the timing loop's pull-in after it depends on the
+        # symbol phase at which it restarts.
+        hung_counts = {}
+
+        async def read_hung():
+            hung_counts.update(await ledger.read_counts(bench))
+
+        reader = cocotb.start_soon(read_hung())
         await Cycles(dut, FRAME_CYCLES[0])
+        if not reader.done():
+            failures.append("the ledger's counters were not read within a frame")
         if len(monitor.seen) != settled:
             failures.append(f"{len(monitor.seen) - settled} packets left the hung receiver")
 
@@ -550,7 +564,7 @@ async def dram_never_answers(dut):
         failures.extend(await counters.check_irq_mask(dut, apb, regs, "TDI_HUNG"))
 
         # Core reset with the DRAM port, reload and restart
-        marks["reset"] = await core_reset_with_access(bench, failures)
+        marks["reset"] = await core_reset_with_access(bench, failures, counts=hung_counts)
         await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
         await configure(bench, regs, mode)
 
