@@ -83,9 +83,10 @@ def walk(monitor, first_cycle, last_cycle):
     own place and any other flagged packet the next place. Returns the
     delivered and flagged counts, the sent span, the gaps as (core cycle of
     the packet after the gap, packets missing) and the packets that arrive
-    behind their place."""
+    behind their place. The span is the first and the next sent index and
+    the core cycle of the first sent packet."""
     delivered = flagged = 0
-    first = position = None
+    first = position = first_seen = None
     gaps, behind = [], []
     for (data, error), cycle in zip(monitor.seen, monitor.cycles):
         if not first_cycle <= cycle < last_cycle:
@@ -95,7 +96,7 @@ def walk(monitor, first_cycle, last_cycle):
         index = monitor.lookup.get(data)
         if position is None:
             if index is not None:
-                first = index
+                first, first_seen = index, cycle
                 position = index + 1
             continue
         if index is None:
@@ -106,7 +107,7 @@ def walk(monitor, first_cycle, last_cycle):
             position = index + 1
         else:
             behind.append((cycle, index))
-    span = (first, position) if first is not None else None
+    span = (first, position, first_seen) if first is not None else None
     return delivered, flagged, span, gaps, behind
 
 
@@ -140,8 +141,7 @@ def check_segment(segment, monitor, label=""):
     # Each discontinuity or stop takes the first gap that ends after it
     events = sorted(segment.events + [cycle for cycle in discontinuities(segment.first_cycle,
                                                                          segment.last_cycle)])
-    first_packet = next(cycle for cycle in monitor.cycles if cycle >= segment.first_cycle)
-    events = [cycle for cycle in events if cycle > first_packet or cycle in segment.events]
+    events = [cycle for cycle in events if cycle > span[2] or cycle in segment.events]
     taken = set()
     for event in events:
         after = next((n for n, (cycle, _) in enumerate(gaps) if cycle > event), None)
