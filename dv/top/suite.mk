@@ -366,14 +366,15 @@ $(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_busy_d
 # Long streams outside CI
 # ============================================================================
 # make long-streams runs a TS grid slip and a DRAM stall absorbed without
-# loss, streams of 12 and 13 frames, and two stops that take apart the
-# failing stop of top_stop_decoder. They are taken out of SUITES for their
-# length.
+# loss, streams of 12 and 13 frames, two stops that take apart the failing
+# stop of top_stop_decoder, and a stop while packets flow, 20 frames. They
+# are taken out of SUITES for their length.
 LONG_CASES :=
 $(eval $(call top_suite,LONG_CASES,test_top_ts_grid,top_ts_grid_slip,ts_grid_slip,12))
 $(eval $(call top_suite,LONG_CASES,test_top_stall,top_stall_lossless,axi_stall_without_loss,13))
 $(eval $(call top_suite,LONG_CASES,test_top_stop,top_stop_eq,stop_in_equalizer_work,8))
 $(eval $(call top_suite,LONG_CASES,test_top_stop,top_stop_readout,stop_in_readout,8))
+$(eval $(call top_suite,LONG_CASES,test_top_long,top_stop_packets,stop_after_packets,20))
 SUITES := $(filter-out $(LONG_CASES),$(SUITES))
 $(foreach s,$(LONG_CASES),$(eval $(call sim_compiled,$(s))))
 

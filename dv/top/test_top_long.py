@@ -93,6 +93,33 @@ async def enable_cleared_mid_traffic(dut):
 
 
 @cocotb.test()
+async def stop_after_packets(dut):
+    """The enable bit cleared once six packets have left, while packets
+    flow, and set again at idle. The packets lost at the stop are excused by
+    the packet ledger, every other loss must be counted, and the unit
+    replays start again at the second enable."""
+
+    async def disturb(bench):
+        regs = bench.regs
+        for _ in range(6):
+            await RisingEdge(dut.ts_pkt_done)
+        await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        ledger.mark_event(bench)
+        for _ in range(2000):
+            status = await bench.apb.read(regs["DLD_REG_STATUS"])
+            if status & regs["DLD_STATUS_IDLE_MASK"]:
+                break
+            await ClockCycles(dut.clk, 50)
+        else:
+            assert False, "no idle within 100,000 cycles of the enable cleared"
+        await configure(bench, regs, bench.mode)
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    await run_stream(dut, "stop_after_packets", mode, frames=20, seed=26, min_good=12,
+                     disturb=disturb, core_restart=True)
+
+
+@cocotb.test()
 async def mode_change_mid_stream(dut):
     """SI signals 64QAM from frame 6 on. Packets of both modes are correct
     and in order, and the last ones come from the new mode."""
