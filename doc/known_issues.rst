@@ -12,11 +12,35 @@ without failing CI.
 Failing tests
 =============
 
-No test of make test, make lock, make soak, make long-streams or make
-throughput is known to fail on the current design. make small-decode was
-last run, and passed, on an earlier design. The cases of make mer that miss
-their bound are listed under missed targets. A test that fails is listed here with its
-reason and in dv/known_failures.txt, which make test reads.
+The tests listed below fail on the current design, each on the packet
+ledger (verification plan, section Packet ledger), which finds sent packets
+missing that no counter counts. They stay in their suites and are named in
+dv/known_failures.txt, which make test reads. No other test of make test,
+make lock, make soak, make long-streams or make throughput is known to fail
+on the current design. make small-decode was last run, and passed, on an
+earlier design. The cases of make mer that miss their bound are listed
+under missed targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Suite and test
+     - Reason
+   * - top_codeword_fail.codeword_fails_are_flagged (make test)
+     - 5 sent packets are missing and none is counted. The noise burst fails
+       four codewords, whose wrong sync bytes outrun the flywheel of three,
+       so TS sync is lost, and the interface specification counts no packet
+       lost while the sync is searched again. The outer decoder model loses
+       sync once on the recorded decoder output and agrees with the design.
+   * - top_causes_ts.noise_burst_aborts (make test)
+     - 6 sent packets are missing and none is counted, lost in the same way
+       after the burst's failed codewords.
+   * - top_ts_grid_slip.ts_grid_slip (make long-streams)
+     - 1 sent packet is missing and none is counted: the packet that starts
+       on the new grid inside the codeword whose converged wrong sync byte
+       ends the lock (TS grid slip, under Weaknesses). The check passes once
+       the outer decoder counts that packet.
 
 Missed targets
 ==============
@@ -425,23 +449,40 @@ testbench, synthesis or reasoning.
   lead-in frames of the mode streams were taken from runs.
 * Top-level checking: the gaps below were found by reading the test plan
   against the requirements and are not closed by a test. After a core reset
-  or a stop no unit replay runs, so the flags of the packets that follow
-  and the packets missing among them are not compared with a model, and
-  only unflagged packets are checked to be sent ones in order. The streams
-  with a disturbance accept missing packets without comparing them with
-  CNT_PKT_DISCARD, CNT_CW_DROP or CNT_TS_DROP, except ts_consumer_stalls,
-  so a packet lost without a count would pass there. The deinterleaver
-  replay does not run across a restart, an AXI error, an erasure or a lost
-  frame, so the order of symbols around these events is checked at the top
-  level only through the decoded packets. No stream resets the core or
-  clears the enable while the TS consumer is stopped or inside a packet,
-  and the specification does not say what the consumer sees of a packet
-  cut by a core reset.
+  or a stop the unit replays start again where the receiver is enabled once
+  more, but the part of the stream before that point is not replayed, and
+  the front end is not replayed after it. The deinterleaver replay does not
+  run across a restart, an AXI error, an erasure or a lost frame, so the
+  order of symbols around these events is checked at the top level only
+  through the decoded packets. No stream resets the core or clears the
+  enable while the TS consumer is stopped or inside a packet, and the
+  specification does not say what the consumer sees of a packet cut by a
+  core reset. core_reset_mid_traffic and enable_cleared_mid_traffic disturb
+  the stream 5 frames in, and stop_with_busy_decoder, stop_in_equalizer_work
+  and stop_in_readout stop it, before the first packet, so the packet ledger
+  has no packet before their disturbance to account for. Only
+  stop_after_packets (make long-streams) stops the receiver while packets
+  flow.
+* Packet ledger: the interface specification gives no count in packets for
+  the data lost with a lost frame, a deinterleaver restart, a dropped
+  codeword, a core reset or a stop, nor for the packets lost while the TS
+  sync is searched again, so the first gap after a discontinuity is
+  excused and only logged, and a silent loss inside it passes. In the runs
+  of the current design these gaps held 24 packets after the tuner reset of
+  tuner_reset_mid_traffic, 27 after the ring overrun of
+  dram_stall_overruns_ring and 30 after the stop of stop_after_packets,
+  with CNT_PKT_DISCARD at zero in all three. At BCH t = 1 the packet grid
+  falls on codeword boundaries, so only the t = 2 stream
+  dram_never_answers counts a discard. A loss
+  at a TS sync loss outside a discontinuity is counted nowhere either, which
+  fails the three tests listed above. A flagged packet that was never sent
+  takes the place of a sent one in the ledger, so a gap filled with such
+  packets is not seen.
 * TS grid slip: when a wrong sync byte ends the lock, the packet that
   starts on the new grid inside the same codeword is lost without a count,
   and only TS_SYNC_LOST reports the event. The design and the outer decoder
-  model agree on this (ts_grid_slip, first run with the slip after packet
-  49, make long-streams).
+  model agree on this, and the packet ledger fails ts_grid_slip on it (make
+  long-streams).
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
