@@ -470,10 +470,11 @@ testbench, synthesis or reasoning.
   excused and only logged, and a silent loss inside it passes. In the runs
   of the current design these gaps held 24 packets after the tuner reset of
   tuner_reset_mid_traffic, 27 after the ring overrun of
-  dram_stall_overruns_ring and 30 after the stop of stop_after_packets,
-  with CNT_PKT_DISCARD at zero in all three. At BCH t = 1 the packet grid
-  falls on codeword boundaries, so only the t = 2 stream
-  dram_never_answers counts a discard. A loss
+  dram_stall_overruns_ring, with CNT_PKT_DISCARD at zero in both, and 60
+  after the stop of stop_after_packets, with CNT_PKT_DISCARD at one. At
+  BCH t = 1 the packet grid falls on codeword boundaries, so only the
+  t = 2 streams dram_never_answers and stop_after_packets count a
+  discard. A loss
   at a TS sync loss outside a discontinuity is counted nowhere either, which
   fails the three tests listed above. A flagged packet that was never sent
   takes the place of a sent one in the ledger, so a gap filled with such

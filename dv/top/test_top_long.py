@@ -94,10 +94,11 @@ async def enable_cleared_mid_traffic(dut):
 
 @cocotb.test()
 async def stop_after_packets(dut):
-    """The enable bit cleared once six packets have left, while packets
-    flow, and set again at idle. The packets lost at the stop are excused by
-    the packet ledger, every other loss must be counted, and the unit
-    replays start again at the second enable."""
+    """BCH t = 2, whose packet grid does not fall on codeword boundaries.
+    The enable bit cleared once six packets have left, while packets flow,
+    and set again at idle. The packets lost at the stop are excused by the
+    packet ledger, every other loss must be counted, and the unit replays
+    start again at the second enable."""
 
     async def disturb(bench):
         regs = bench.regs
@@ -114,7 +115,7 @@ async def stop_after_packets(dut):
             assert False, "no idle within 100,000 cycles of the enable cleared"
         await configure(bench, regs, bench.mode)
 
-    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1, bch_t=2)
     await run_stream(dut, "stop_after_packets", mode, frames=20, seed=26, min_good=12,
                      disturb=disturb, core_restart=True)
 
