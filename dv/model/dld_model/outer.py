@@ -258,13 +258,17 @@ class Packetizer:
     section 6, with a consumer that never lets the FIFO fill. Bits are
     pushed with the status of their BCH word and LDPC codeword (failed when
     True) and with that of the BCH word alone, and codeword_end follows the
-    last bit of every LDPC codeword whose end reaches the packetizer."""
+    last bit of every LDPC codeword whose end reaches the packetizer.
+    dropped counts the ts_drop events, which with that consumer are only the
+    packets freed where a wrong sync byte of a converged codeword ends the
+    lock."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
         self.confirm = max(2, confirm)
         self.packets = []            # (bytes, flag) in commit order
         self.discarded = 0
+        self.dropped = 0
         self.sync_lost = 0
         self._hunt()
 
@@ -364,8 +368,10 @@ class Packetizer:
             return
         self.suspect = False
         if converged:
-            # The packet grid is wrong
+            # The packet grid is wrong. The held packets and the open one are
+            # freed, and each is counted as dropped.
             self.sync_lost += 1
+            self.dropped += len(self.held) + (self.current is not None)
             self._hunt()
         else:
             for packet in self.held:
@@ -407,6 +413,10 @@ class RxModel:
     @property
     def sync_lost(self):
         return self.packetizer.sync_lost
+
+    @property
+    def drops(self):
+        return self.packetizer.dropped
 
     def codeword(self, words, converged=True, disc=False, whole=True):
         """whole is False for a codeword whose last word was cut off, so that

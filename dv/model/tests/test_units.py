@@ -483,6 +483,10 @@ def test_packetizer_confirm():
     resumed = sent.index(got[6])
     assert resumed >= 9 and got[6:] == sent[resumed:resumed + len(got) - 6]
 
+    # The three packets freed there are counted as dropped, and they are
+    # exactly the packets missing before the new lock
+    assert packetizer.dropped == 3 and resumed - 6 == packetizer.dropped
+
     # In a codeword that did not converge the same byte is bridged
     bridged = outer.Packetizer(3, confirm=3)
     for n, bit in enumerate(stream):
@@ -490,7 +494,8 @@ def test_packetizer_confirm():
         if n % (3 * 1504) == 3 * 1504 - 1:
             bridged.codeword_end(not 6 * 1504 <= n < 9 * 1504)
     got = [(data, flag) for data, flag in bridged.packets]
-    assert bridged.sync_lost == 0 and [data for data, _ in got] == sent
+    assert bridged.sync_lost == 0 and bridged.dropped == 0
+    assert [data for data, _ in got] == sent
     assert [flag for _, flag in got] == [0] * 6 + [1] * 3 + [0] * 15
 
     # Nothing leaves from a stream shorter than the confirmation window
