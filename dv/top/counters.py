@@ -68,9 +68,10 @@ async def check_counters(dut, apb, regs, first_cycle, max_iters, offset, bch_t, 
     if results:
         expect("LDPC_ITER", got["LDPC_ITER"] & regs["DLD_LDPC_ITER_ITERS_MASK"], results[-1][1])
 
-    # Packets of the outer decoder model. Dropped packets are not known to it.
+    # Packets of the outer decoder model, whose consumer never lets the FIFO
+    # fill, so that it drops only the packets freed at a misframed sync byte
     model = outer.outer_stream(decoded, bch_t, flywheel)
-    expect("CNT_TS_DROP", got["CNT_TS_DROP"], 0)
+    expect("CNT_TS_DROP", got["CNT_TS_DROP"], model.drops)
     expect("CNT_PKT", got["CNT_PKT"], len(model.packets))
     expect("CNT_PKT_ERR", got["CNT_PKT_ERR"], sum(1 for _, flag in model.packets if flag))
     expect("CNT_BCH_FAIL", got["CNT_BCH_FAIL"], model.bch_fail)

@@ -55,7 +55,9 @@ async def ts_grid_slip(dut):
     outer decoder model fed with the recorded LDPC output, in data and flag,
     no unflagged packet is one that was never sent, at least 12 correct
     packets follow the slip, TS_SYNC_LOST is pending exactly when the model
-    loses sync, and it is masked and cleared."""
+    loses sync, and it is masked and cleared. Each packet freed where the
+    lock ends is counted in CNT_TS_DROP as the model counts it, so that the
+    packet ledger closes."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 12
@@ -94,6 +96,14 @@ async def ts_grid_slip(dut):
         failures.append(f"{len(slipped)} correct packets after the slip, at least 12 expected")
     if not model.sync_lost:
         failures.append("the model loses no sync, so the slip was not decoded")
+
+    # Every packet freed where the lock ends is counted as dropped
+    dropped = await bench.apb.read(ctrl.counter_offset("TS_DROP"))
+    dut._log.info(f"CNT_TS_DROP {dropped}, the model drops {model.drops}")
+    if not model.drops:
+        failures.append("the model frees no packet at the loss of sync")
+    if dropped != model.drops:
+        failures.append(f"CNT_TS_DROP {dropped}, the model drops {model.drops}")
     pending = bool(irq_status & ctrl.irq_bit("TS_SYNC_LOST"))
     if pending != bool(model.sync_lost):
         failures.append(f"IRQ_STATUS.TS_SYNC_LOST is {int(pending)}, the model loses sync "
