@@ -39,8 +39,9 @@ under missed targets.
    * - top_ts_grid_slip.ts_grid_slip (make long-streams)
      - 1 sent packet is missing and none is counted: the packet that starts
        on the new grid inside the codeword whose converged wrong sync byte
-       ends the lock (TS grid slip, under Weaknesses). The check passes once
-       the outer decoder counts that packet.
+       ends the lock (TS grid slip, under Weaknesses). The outer decoder
+       model counts it as dropped and CNT_TS_DROP reads 0. The check passes
+       once the outer decoder counts that packet.
 
 Missed targets
 ==============
@@ -481,9 +482,15 @@ testbench, synthesis or reasoning.
   packets is not seen.
 * TS grid slip: when a wrong sync byte ends the lock, the packet that
   starts on the new grid inside the same codeword is lost without a count,
-  and only TS_SYNC_LOST reports the event. The design and the outer decoder
-  model agree on this, and the packet ledger fails ts_grid_slip on it (make
-  long-streams).
+  and only TS_SYNC_LOST reports the event. The outer decoder model now
+  counts each packet freed there, held or open, as dropped (CNT_TS_DROP),
+  a rule that the outer decoder specification does not yet state, and the
+  design does not count it, so ts_grid_slip fails (make long-streams). The
+  model does not count the packets held for a bridged sync byte of decoded
+  words when further wrong sync bytes reach the flywheel limit before the
+  codeword ends, and sync is lost there. In a model run outside the make
+  targets with one byte slipped at a codeword boundary, two packets were
+  lost that way with none counted.
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
