@@ -120,18 +120,15 @@ def check_segment(segment, monitor, label=""):
 
     # Packets counted against packets seen, allowing for a packet that
     # completes while its counter is read
-    for name, seen_flag in (("PKT", None), ("PKT_ERR", 1)):
+    inside = [(cycle, error) for (_, error), cycle in zip(monitor.seen, monitor.cycles)
+              if segment.first_cycle <= cycle < segment.last_cycle]
+    for name, flagged_only in (("PKT", False), ("PKT_ERR", True)):
         value, before, after = counts[name]
-        window = [bool(error) for (_, error), cycle in zip(monitor.seen, monitor.cycles)
-                  if segment.first_cycle <= cycle < segment.last_cycle]
-        cycles = [cycle for cycle in monitor.cycles
-                  if segment.first_cycle <= cycle < segment.last_cycle]
-        picked = [cycle for cycle, error in zip(cycles, window)
-                  if seen_flag is None or error]
+        picked = [cycle for cycle, error in inside if error or not flagged_only]
         low = sum(1 for cycle in picked if cycle < before)
         high = sum(1 for cycle in picked if cycle <= after + STROBE_LAG)
         if not low <= value <= high:
-            what = "delivered" if seen_flag is None else "delivered flagged"
+            what = "delivered flagged" if flagged_only else "delivered"
             failures.append(f"{label}CNT_{name} reads {value}, {low} packets {what}"
                             + (f" to {high}" if high != low else ""))
 
