@@ -475,11 +475,10 @@ testbench, synthesis or reasoning.
   after the stop of stop_after_packets, with CNT_PKT_DISCARD at one. At
   BCH t = 1 the packet grid falls on codeword boundaries, so only the
   t = 2 streams dram_never_answers and stop_after_packets count a
-  discard. A loss
-  at a TS sync loss outside a discontinuity is counted nowhere either, which
-  fails the three tests listed above. A flagged packet that was never sent
-  takes the place of a sent one in the ledger, so a gap filled with such
-  packets is not seen.
+  discard. A loss at a TS sync loss outside a discontinuity is counted
+  nowhere either, which fails the three tests listed above. A flagged
+  packet that was never sent takes the place of a sent one in the ledger,
+  so a gap filled with such packets is not seen.
 * TS grid slip: when a wrong sync byte ends the lock, the packet that
   starts on the new grid inside the same codeword is lost without a count,
   and only TS_SYNC_LOST reports the event. The outer decoder model now
