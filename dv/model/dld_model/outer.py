@@ -260,8 +260,7 @@ class Packetizer:
     True) and with that of the BCH word alone, and codeword_end follows the
     last bit of every LDPC codeword whose end reaches the packetizer.
     dropped counts the ts_drop events, which with that consumer are only the
-    packets freed where a wrong sync byte of a converged codeword ends the
-    lock."""
+    packets freed at a loss of sync at a wrong sync byte (section 6.3)."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
@@ -351,7 +350,10 @@ class Packetizer:
             self.miss = 0
             self._start(any(flags))
         elif self.miss + 1 >= self.flywheel:
+            # Packets held for a bridged byte of decoded words are freed and
+            # counted as dropped. No packet is open here.
             self.sync_lost += 1
+            self.dropped += len(self.held)
             self._hunt(window=byte, count=8, flags=flags)
         else:
             # A wrong sync byte of decoded BCH words is settled at the end of

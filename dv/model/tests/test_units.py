@@ -498,6 +498,23 @@ def test_packetizer_confirm():
     assert [data for data, _ in got] == sent
     assert [flag for _, flag in got] == [0] * 6 + [1] * 3 + [0] * 15
 
+    # One byte slipped in at a codeword boundary is bridged provisionally,
+    # and the two wrong sync bytes after it reach the flywheel's limit
+    # inside the codeword. The two packets held are freed and counted as
+    # dropped, one for each packet of the new grid that the hunt passes.
+    clean = tx.bytes_to_bits(packets.reshape(-1))
+    cut = 9 * 1504
+    slipped = np.concatenate([clean[:cut], tx.bytes_to_bits([0xB8]), clean[cut:]])
+    limit = outer.Packetizer(3, confirm=3)
+    for n, bit in enumerate(slipped):
+        limit.push(int(bit), False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            limit.codeword_end(True)
+    got = [data for data, _ in limit.packets]
+    resumed = sent.index(got[9])
+    assert got[:9] == sent[:9] and limit.sync_lost == 1
+    assert limit.dropped == 2 and resumed - 9 == limit.dropped
+
     # Nothing leaves from a stream shorter than the confirmation window
     short = outer.Packetizer(3, confirm=4)
     for bit in tx.bytes_to_bits(packets[:3].reshape(-1)):
