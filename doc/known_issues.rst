@@ -481,15 +481,15 @@ testbench, synthesis or reasoning.
   so a gap filled with such packets is not seen.
 * TS grid slip: when a wrong sync byte ends the lock, the packet that
   starts on the new grid inside the same codeword is lost without a count,
-  and only TS_SYNC_LOST reports the event. The outer decoder model now
-  counts each packet freed there, held or open, as dropped (CNT_TS_DROP),
-  a rule that the outer decoder specification does not yet state, and the
-  design does not count it, so ts_grid_slip fails (make long-streams). The
-  model does not count the packets held for a bridged sync byte of decoded
-  words when further wrong sync bytes reach the flywheel limit before the
-  codeword ends, and sync is lost there. In a model run outside the make
-  targets with one byte slipped at a codeword boundary, two packets were
-  lost that way with none counted.
+  and only TS_SYNC_LOST reports the event. The outer decoder specification
+  (section 6.3) now counts each packet freed at a loss of sync at a wrong
+  sync byte as dropped, and the outer decoder model follows it, at the end
+  of a converged codeword and at the flywheel's limit, but the design does
+  not count it yet, so ts_grid_slip fails (make long-streams). The count
+  can exceed the packets lost by one when the last packet freed holds no
+  more bytes than were inserted, and fall short by one where bytes were
+  lost, so the packet ledger would fail such a slip on a design that meets
+  its specification. No stream places a slip there.
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
