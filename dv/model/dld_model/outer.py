@@ -258,13 +258,16 @@ class Packetizer:
     section 6, with a consumer that never lets the FIFO fill. Bits are
     pushed with the status of their BCH word and LDPC codeword (failed when
     True) and with that of the BCH word alone, and codeword_end follows the
-    last bit of every LDPC codeword whose end reaches the packetizer."""
+    last bit of every LDPC codeword whose end reaches the packetizer.
+    dropped counts the ts_drop events, which with that consumer are only the
+    packets freed at a loss of sync at a wrong sync byte (section 6.3)."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
         self.confirm = max(2, confirm)
         self.packets = []            # (bytes, flag) in commit order
         self.discarded = 0
+        self.dropped = 0
         self.sync_lost = 0
         self._hunt()
 
@@ -347,7 +350,10 @@ class Packetizer:
             self.miss = 0
             self._start(any(flags))
         elif self.miss + 1 >= self.flywheel:
+            # Packets held for a bridged byte of decoded words are freed and
+            # counted as dropped. No packet is open here.
             self.sync_lost += 1
+            self.dropped += len(self.held)
             self._hunt(window=byte, count=8, flags=flags)
         else:
             # A wrong sync byte of decoded BCH words is settled at the end of
@@ -364,8 +370,10 @@ class Packetizer:
             return
         self.suspect = False
         if converged:
-            # The packet grid is wrong
+            # The packet grid is wrong. The held packets and the open one are
+            # freed, and each is counted as dropped.
             self.sync_lost += 1
+            self.dropped += len(self.held) + (self.current is not None)
             self._hunt()
         else:
             for packet in self.held:
@@ -407,6 +415,10 @@ class RxModel:
     @property
     def sync_lost(self):
         return self.packetizer.sync_lost
+
+    @property
+    def drops(self):
+        return self.packetizer.dropped
 
     def codeword(self, words, converged=True, disc=False, whole=True):
         """whole is False for a codeword whose last word was cut off, so that

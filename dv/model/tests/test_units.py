@@ -525,6 +525,10 @@ def test_packetizer_confirm():
     resumed = sent.index(got[6])
     assert resumed >= 9 and got[6:] == sent[resumed:resumed + len(got) - 6]
 
+    # The three packets freed there are counted as dropped, and they are
+    # exactly the packets missing before the new lock
+    assert packetizer.dropped == 3 and resumed - 6 == packetizer.dropped
+
     # In a codeword that did not converge the same byte is bridged
     bridged = outer.Packetizer(3, confirm=3)
     for n, bit in enumerate(stream):
@@ -532,8 +536,26 @@ def test_packetizer_confirm():
         if n % (3 * 1504) == 3 * 1504 - 1:
             bridged.codeword_end(not 6 * 1504 <= n < 9 * 1504)
     got = [(data, flag) for data, flag in bridged.packets]
-    assert bridged.sync_lost == 0 and [data for data, _ in got] == sent
+    assert bridged.sync_lost == 0 and bridged.dropped == 0
+    assert [data for data, _ in got] == sent
     assert [flag for _, flag in got] == [0] * 6 + [1] * 3 + [0] * 15
+
+    # One byte slipped in at a codeword boundary is bridged provisionally,
+    # and the two wrong sync bytes after it reach the flywheel's limit
+    # inside the codeword. The two packets held are freed and counted as
+    # dropped, one for each packet of the new grid that the hunt passes.
+    clean = tx.bytes_to_bits(packets.reshape(-1))
+    cut = 9 * 1504
+    slipped = np.concatenate([clean[:cut], tx.bytes_to_bits([0xB8]), clean[cut:]])
+    limit = outer.Packetizer(3, confirm=3)
+    for n, bit in enumerate(slipped):
+        limit.push(int(bit), False)
+        if n % (3 * 1504) == 3 * 1504 - 1:
+            limit.codeword_end(True)
+    got = [data for data, _ in limit.packets]
+    resumed = sent.index(got[9])
+    assert got[:9] == sent[:9] and limit.sync_lost == 1
+    assert limit.dropped == 2 and resumed - 9 == limit.dropped
 
     # Nothing leaves from a stream shorter than the confirmation window
     short = outer.Packetizer(3, confirm=4)
