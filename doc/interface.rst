@@ -237,10 +237,17 @@ if the codeword converged. Every loss of sync at a wrong sync byte raises
 the TS_SYNC_LOST cause, and each packet held from such a byte on is then
 dropped and counted in CNT_TS_DROP, because it stands for a packet sent on
 the new grid before the search found it (outer decoder specification,
-section 6.3). A start that is not confirmed is dropped without an
-event. The search follows one start at a time and
-rejects a false one only a packet later, so it can take several packets
-before the next lock.
+section 6.3). The search follows one start at a time and rejects a false
+one only a packet later, so it can take several packets before the next
+lock. Every packet passed over from the loss to the first packet of the next
+lock is counted in CNT_TS_DROP too, as the distance in bits from the old
+grid position after the last packet committed or freed to the new sync byte,
+divided by 1,504 and rounded to the nearest packet (outer decoder
+specification, section 6.5). While the grid does not move this equals the
+packets lost exactly. After a slip of the grid it can differ from them by
+one, or by two at a loss at the end of a codeword. A start that is not
+confirmed is dropped without an event of its own, and its packets are
+counted within that distance.
 When the consumer stalls so long that a whole packet cannot be stored, whole
 packets are dropped and counted, never part of one. After a discontinuity
 (a lost frame, a deinterleaver restart, or a codeword dropped at a mode change)

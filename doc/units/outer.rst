@@ -319,6 +319,54 @@ convergence only with its last beat, a committed packet is released to the TS
 port one cycle after the packetizer has seen position 761 of the last BCH word
 of the LDPC codeword during which the packet was committed.
 
+6.5 Packets passed over in the search
+-------------------------------------
+
+After every loss of sync at a wrong sync byte (section 6.2) the packetizer
+counts the packets that the hunt passes over before the next lock, with one
+ts_drop pulse each, because those packets were sent and never reach the port.
+
+The count is measured from a mark on the old grid, the last bit of the byte
+at the grid position that follows the last packet committed or freed at the
+loss. At the flywheel's limit that is the last bit of the wrong sync byte
+itself. At the end of a codeword that converged it is the last bit of the
+sync byte position after the open packet, which the stream reaches only
+after the loss. Where the loss falls in the sync byte after a packet, it is
+the last bit of that byte.
+
+Let d be the number of information bits from the mark to the last bit of the
+sync byte of the first packet of the next confirmed lock, with d = 0 when
+that sync byte ends at the mark. The count is the number of points 1504k - 752
+bits after the mark (k = 1, 2, ...) that the stream reaches up to and including
+that last bit, which is d / 1504 rounded to the nearest integer with halves
+rounded up. Bits between the loss and the mark are not counted, so a lock
+whose sync byte ends ahead of the mark adds nothing.
+
+The pulses follow the stream. A point reached while no start waits for
+confirmation gives its pulse at once. A point reached after a start was found
+and before it is confirmed or rejected is kept, and the kept points give
+their pulses when that start is rejected and are forgotten when it is
+confirmed. A point reached at the last bit of a sync byte that starts a
+packet is given at once. Every pulse of the packetizer is given in the cycle
+after its cause, and pulses due together follow in consecutive cycles.
+
+The search ends at the confirmation of a lock, at a discontinuity, at a stop
+(section 8) and at reset. Kept points are then forgotten, and pulses already
+given stand.
+
+On a stream whose packet grid does not move, the sync byte of the new lock
+ends n whole packets after the mark, so d = 1504n and the count n equals the
+packets sent between the last packet committed or freed and the first packet
+of the new lock, exactly. A grid that slips by s bytes (s taken modulo 188,
+bytes inserted counting positive) between the last packet committed or freed
+and the new lock gives d = 1504n + 8s, and the count is n for s < 94 and
+n + 1 otherwise. The count therefore equals the packets lost when fewer than
+94 bytes were inserted or at most 94 lost, and is one more than the packets
+lost when 94 or more were inserted, or one less when more than 94 were lost.
+At a loss at the end of a codeword the packets freed (section 6.3) can differ
+by one as well, so the two counts together can differ from the packets lost
+by up to two.
+
 7. TS output
 ============
 
@@ -381,8 +429,9 @@ bch_corrected   A BCH word was corrected at one or more positions.
 pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
-ts_drop         A packet was dropped because every slot was allocated, or
-                freed at a loss of sync at a wrong sync byte (section 6.3).
+ts_drop         A packet was dropped because every slot was allocated, freed
+                at a loss of sync at a wrong sync byte (section 6.3), or
+                passed over in the search after that loss (section 6.5).
 ts_sync_lost    TS sync was lost (section 6.2).
 ==============  =============================================================
 
