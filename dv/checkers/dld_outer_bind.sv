@@ -23,5 +23,8 @@ bind dld_outer dld_outer_checker u_outer_checker (
     .held_q          (u_pkt.held_q),
     .locked_q        (u_pkt.locked_q),
     .suspect_q       (u_pkt.suspect_q),
+    .drop_due_q      (u_pkt.drop_due_q),
+    .search_q        (u_pkt.search_q),
+    .search_phase_q  (u_pkt.search_phase_q),
     .visible_q       (u_tsout.visible_q)
 );

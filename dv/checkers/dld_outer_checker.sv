@@ -26,6 +26,9 @@ module dld_outer_checker
     input logic            [         2:0] held_q,
     input logic                           locked_q,
     input logic                           suspect_q,
+    input logic            [         3:0] drop_due_q,
+    input logic                           search_q,
+    input logic            [        10:0] search_phase_q,
     input logic            [TS_CNT_W-1:0] visible_q
 );
 
@@ -124,6 +127,23 @@ module dld_outer_checker
   fifo_held_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
     (TS_CNT_W'(held_q) <= alloc_q) && (!locked_q || suspect_q || (held_q <= 3'd1)))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // Pending drop pulses keep headroom, so that no count wraps
+  drop_due_headroom :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_due_q != 4'hF)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // The search after a loss runs only while unlocked, on a phase of one packet
+  search_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    search_q |-> !locked_q && (search_phase_q < 11'(8 * TS_PKT_BYTES)))
   else begin
     fail_count++;
     $error("%m failed");

@@ -37,6 +37,9 @@ module dld_outer_pkt
     output logic pkt_idle
 );
 
+  localparam int unsigned PHASE_W = 11;
+  localparam int unsigned PACKET_BITS = 8 * TS_PKT_BYTES;
+
   typedef enum logic [1:0] {
     SYNC_HUNT,
     SYNC_PACKET,
@@ -125,8 +128,16 @@ module dld_outer_pkt
   logic        [          2:0] held_d;
   logic        [          2:0] unstored_q;
   logic        [          2:0] unstored_d;
-  logic        [          2:0] drop_due_q;
-  logic        [          2:0] drop_due_d;
+  logic        [          3:0] drop_due_q;
+  logic        [          3:0] drop_due_d;
+  logic                        search_q;
+  logic                        search_d;
+  logic                        search_ahead_q;
+  logic                        search_ahead_d;
+  logic        [  PHASE_W-1:0] search_phase_q;
+  logic        [  PHASE_W-1:0] search_phase_d;
+  logic        [          2:0] search_kept_q;
+  logic        [          2:0] search_kept_d;
   logic        [ TS_CNT_W-1:0] alloc_q;
   logic        [ TS_CNT_W-1:0] alloc_d;
   logic        [ TS_CNT_W-1:0] alloc_base;
@@ -203,6 +214,10 @@ module dld_outer_pkt
     logic restart;
     logic open_held;
     logic open_unstored;
+    logic search_start;
+    logic search_from_open;
+    logic search_point;
+    logic rejected;
     logic [7:0] byte_value;
     logic [TS_SLOT_W-1:0] slot;
 
@@ -223,7 +238,11 @@ module dld_outer_pkt
     open_slot_d       = open_slot_q;
     held_d            = held_q;
     unstored_d        = unstored_q;
-    drop_due_d        = (drop_due_q != '0) ? drop_due_q - 3'd1 : '0;
+    drop_due_d        = (drop_due_q != '0) ? drop_due_q - 4'd1 : '0;
+    search_d          = search_q;
+    search_ahead_d    = search_ahead_q;
+    search_phase_d    = search_phase_q;
+    search_kept_d     = search_kept_q;
     alloc_up          = 1'b0;
     alloc_release     = 1'b0;
     pend_d            = pend_q;
@@ -254,6 +273,10 @@ module dld_outer_pkt
     start_packet      = 1'b0;
     keep_byte         = 1'b0;
     restart           = 1'b0;
+    search_start      = 1'b0;
+    search_from_open  = 1'b0;
+    search_point      = 1'b0;
+    rejected          = 1'b0;
     open_held         = (state_q == SYNC_PACKET) && stored_q;
     open_unstored     = (state_q == SYNC_PACKET) && !stored_q;
     byte_value        = '0;
@@ -281,6 +304,11 @@ module dld_outer_pkt
       fill_d    = '0;
       shift_d   = '0;
       bit_cnt_d = '0;
+    end
+
+    // A discontinuity or stop also ends the search after a loss, in any state
+    if ((v && b.disc) || stop_q) begin
+      search_d = 1'b0;
     end
 
     // Information bits
@@ -322,17 +350,19 @@ module dld_outer_pkt
           sync_fail_d = sync_fail_q || b.word_fail;
           if (byte_done && !locked_q) begin
             if (shift_d != TS_SYNC) begin
-              restart = 1'b1;
+              restart  = 1'b1;
+              rejected = 1'b1;
             end else if ({1'b0, confirm_q} + 4'd1 >= {1'b0, confirm_need}) begin
               // Lock confirmed: every held packet is committed in order
               commit_slot_d = next_slot_q;
               pend_d        = pend_d + TS_CNT_W'(held_q);
               held_d        = '0;
-              drop_due_d    = unstored_q;
+              drop_due_d    = drop_due_d + 4'(unstored_q);
               unstored_d    = '0;
               locked_d      = 1'b1;
               misses_d      = '0;
               start_packet  = 1'b1;
+              search_d      = 1'b0;
             end else begin
               confirm_d    = confirm_q + 3'd1;
               start_packet = 1'b1;
@@ -343,8 +373,9 @@ module dld_outer_pkt
               start_packet = 1'b1;
             end else if (misses_q + 3'd1 >= flywheel) begin
               pkt_ts_sync_lost = 1'b1;
-              drop_due_d       = drop_due_d + held_q + unstored_q;
+              drop_due_d       = drop_due_d + 4'(held_q) + 4'(unstored_q);
               restart          = 1'b1;
+              search_start     = 1'b1;
             end else begin
               // A wrong sync byte from words that decoded is bridged only
               // until its LDPC codeword ends, whose convergence settles it
@@ -373,6 +404,23 @@ module dld_outer_pkt
           held_d      = held_d + 3'd1;
         end else if (!locked_d || suspect_d) begin
           unstored_d = unstored_d + 3'd1;
+        end
+      end
+
+      // Search points, half a packet past each whole packet from the mark.
+      // A point waits while a start is being confirmed, because it counts
+      // only if that start is rejected.
+      if (search_q && search_d) begin
+        search_phase_d = (search_phase_q == PHASE_W'(PACKET_BITS - 1)) ? '0 : search_phase_q + 1'b1;
+        if (search_phase_q == PHASE_W'(PACKET_BITS - 1)) begin
+          search_ahead_d = 1'b0;
+        end
+        search_point = !search_ahead_q && (search_phase_q == PHASE_W'(PACKET_BITS / 2 - 1));
+        if ((state_q == SYNC_HUNT) || rejected) begin
+          drop_due_d    = drop_due_d + 4'(search_kept_q) + 4'(search_point);
+          search_kept_d = '0;
+        end else begin
+          search_kept_d = search_kept_q + 3'(search_point);
         end
       end
 
@@ -414,12 +462,14 @@ module dld_outer_pkt
           commit_slot_d = open_held ? open_slot_q : next_slot_q;
           pend_d        = pend_d + TS_CNT_W'(held_q - 3'(open_held));
           held_d        = 3'(open_held);
-          drop_due_d    = unstored_q - 3'(open_unstored);
+          drop_due_d    = drop_due_d + 4'(unstored_q - 3'(open_unstored));
           unstored_d    = '0;
         end else begin
           pkt_ts_sync_lost = 1'b1;
-          drop_due_d       = drop_due_d + held_q + unstored_q;
+          drop_due_d       = drop_due_d + 4'(held_q) + 4'(unstored_q);
           restart          = 1'b1;
+          search_start     = 1'b1;
+          search_from_open = 1'b1;
           fill_d           = '0;
           shift_d          = '0;
           bit_cnt_d        = '0;
@@ -438,6 +488,16 @@ module dld_outer_pkt
       misses_d      = '0;
       confirm_d     = '0;
       suspect_d     = 1'b0;
+    end
+
+    // The search counts from the old grid position after the last packet.
+    // At a codeword end the stream has not reached it yet, so the phase
+    // starts at the bits already passed and nothing counts until it wraps.
+    if (search_start) begin
+      search_d       = 1'b1;
+      search_ahead_d = search_from_open;
+      search_phase_d = search_from_open ? {byte_idx_q - 8'd1, bit_cnt_q} : '0;
+      search_kept_d  = '0;
     end
 
     // Status of a finished BCH word and LDPC codeword
@@ -481,6 +541,10 @@ module dld_outer_pkt
       held_q              <= '0;
       unstored_q          <= '0;
       drop_due_q          <= '0;
+      search_q            <= 1'b0;
+      search_ahead_q      <= 1'b0;
+      search_phase_q      <= '0;
+      search_kept_q       <= '0;
       alloc_q             <= '0;
       pend_q              <= '0;
       err_q               <= '0;
@@ -516,6 +580,10 @@ module dld_outer_pkt
       held_q              <= held_d;
       unstored_q          <= unstored_d;
       drop_due_q          <= drop_due_d;
+      search_q            <= search_d;
+      search_ahead_q      <= search_ahead_d;
+      search_phase_q      <= search_phase_d;
+      search_kept_q       <= search_kept_d;
       alloc_q             <= alloc_d;
       pend_q              <= pend_d;
       err_q               <= err_d;
