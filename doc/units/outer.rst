@@ -511,6 +511,17 @@ false_start_rejected_within_confirm   TS_CONFIRM of five and the pattern in four
                                       packets leave, in order.
 flywheel_restores_sync_byte           A sync byte hit by errors in a failed word is bridged: the
                                       packet leaves with 0x47 and flagged, the next one unflagged.
+flywheel_search_counts_lost_packets   Flywheel of two, sync lost at two sync bytes received wrong in
+                                      failed words, and a false start on a pattern hidden in two
+                                      packets after the loss: ts_drop equals the packets missing,
+                                      with points kept for the false start.
+cw_end_search_counts_lost_packets     A loss at the end of a converged codeword, with the sync byte at
+                                      the mark sent wrong too: the packets freed and passed over
+                                      together equal the packets missing.
+grid_slip_short_counted               Flywheel of one and 40 bytes inserted: ts_drop equals the
+                                      packets missing.
+grid_slip_long_counted                Flywheel of one and 130 bytes inserted: ts_drop is one more
+                                      than the packets missing.
 random_mix                            Ten codewords of random rate, errors, convergence and drops
                                       (disc), under random ts_ready.
 generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generator that does not match
@@ -522,4 +533,5 @@ stop_inside_codeword                  Enable cleared while a codeword enters: ta
                                       after the restart decodes.
 ====================================  ================================================================
 
-Not covered by these tests: bch_t = 0.
+Not covered by these tests: bch_t = 0, and the end of the search after a loss
+at a discontinuity or a stop (section 6.5).

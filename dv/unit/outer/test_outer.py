@@ -985,3 +985,175 @@ async def held_packets_dropped_at_confirmation(dut):
     assert got[:24] == [(data, bool(e)) for data, e in expected[:24]]
     assert got[24:] == [(data, bool(e)) for data, e in expected[24 + dropped:]]
     assert h.events["pkt_discard"] == 1
+
+
+# ============================================================================
+# Search after a loss of sync
+# ============================================================================
+def ledger_gaps(sent, received):
+    """Sent packets missing between delivered ones. From the first delivered
+    packet that was sent, a sent packet takes its own place and any other
+    packet the next place."""
+    lookup = {data: n for n, data in enumerate(sent)}
+    position = None
+    gaps = []
+    for data, _ in received:
+        index = lookup.get(data)
+        if position is None:
+            if index is not None:
+                position = index + 1
+            continue
+        if index is None:
+            position += 1
+        elif index >= position:
+            if index > position:
+                gaps.append((position, index - position))
+            position = index + 1
+    return gaps
+
+
+def first_match(bits, window, start):
+    """Index of the last bit of the first 0x47 window from start on."""
+    for n in range(start, len(bits)):
+        window = ((window << 1) | bits[n]) & 0xFF
+        if window == m.SYNC:
+            return n
+    return None
+
+
+async def watch_kept(dut, seen):
+    """Largest number of search points kept for a start awaiting confirmation."""
+    kept = dut.u_pkt.search_kept_q
+    while True:
+        await ValueChange(kept)
+        seen[0] = max(seen[0], int(kept.value))
+
+
+async def send_all(h, cws, rate, converged=None):
+    model = h.model()
+    for c, words in enumerate(cws):
+        conv = True if converged is None else converged[c]
+        model.codeword(words, conv)
+        await h.send_codeword(words, rate, conv)
+    return model
+
+
+@cocotb.test()
+@checked
+async def flywheel_search_counts_lost_packets(dut):
+    """Flywheel of two: the sync bytes of packets 4 and 5 are received wrong
+    in failed words, so sync is lost at packet 5. The payload of packets 5
+    and 6 holds 0x47 at one bit offset, which the hunt meets first and
+    rejects at packet 7, and the new lock follows on the true grid. ts_drop
+    counts exactly the packets missing, with the points passed during the
+    false start given at its rejection."""
+    h = Harness(dut, flywheel=2)
+    await h.start()
+    kept = [0]
+    cocotb.start_soon(watch_kept(dut, kept))
+    rng = random.Random(81)
+    rate = 2
+    n_cw = 10
+    pkts = m.make_packets(rng, m.k_of(h.t) * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    bits = m.ts_bitstream(pkts)
+    loss = 5 * 8 * m.PKT
+
+    # Offset of a hidden pattern that the hunt meets first after the loss
+    for offset in range(16, 8 * m.PKT - 8):
+        trial = list(bits)
+        for p in (5, 6):
+            trial[p * 8 * m.PKT + offset:p * 8 * m.PKT + offset + 8] = SYNC_BITS
+        third = 7 * 8 * m.PKT + offset
+        if (first_match(trial, 0xB8, loss + 8) == loss + offset + 7
+                and trial[third:third + 8] != SYNC_BITS):
+            break
+    else:
+        raise AssertionError("no offset hides a pattern ahead of the others")
+    bits = trial
+    pkts = [bytes(np.packbits(np.array(bits[p * 8 * m.PKT:(p + 1) * 8 * m.PKT], dtype=np.uint8)))
+            for p in range(len(pkts))]
+
+    cws = m.build_codewords(bits, rate, h.t, h.g, h.poly, h.seed, n_cw)
+    fail_sync_bytes(h, cws, rate, (4, 5))
+    model = await send_all(h, cws, rate)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "search after flywheel")
+    gaps = ledger_gaps(pkts, h.received)
+    dut._log.info(f"hidden pattern at bit {offset}, gaps {gaps}, ts_drop "
+                  f"{h.events['ts_drop']}, points kept {kept[0]}")
+    assert h.events["ts_sync_lost"] == 1
+    assert gaps and gaps[0][0] == 5, f"gaps {gaps}, the lost packets start at 5"
+    assert sum(count for _, count in gaps) >= 3
+    assert h.events["ts_drop"] == sum(count for _, count in gaps)
+    assert kept[0] >= 1, "no point waited for the false start"
+
+
+async def slip_case(dut, inserted):
+    """Flywheel of one and s bytes inserted at byte 100 of packet 4, so sync
+    is lost at the grid position after packet 4. The count is the packets
+    missing for s < 94 and one more otherwise."""
+    h = Harness(dut, flywheel=1)
+    await h.start()
+    rng = random.Random(83 + inserted)
+    rate = 2
+    n_cw = 4
+    pkts = m.make_packets(rng, m.k_of(h.t) * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    extra = bytes(rng.randrange(256) for _ in range(inserted))
+    at = 4 * m.PKT + 100
+    stream = b"".join(pkts)
+    stream = stream[:at] + extra + stream[at:]
+    assert stream[5 * m.PKT] != m.SYNC
+    bits = m.ts_bitstream([stream])
+
+    cws = m.build_codewords(bits, rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = await send_all(h, cws, rate)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, f"slip of {inserted}")
+    gaps = ledger_gaps(pkts, h.received)
+    lost = sum(count for _, count in gaps)
+    indices = [pkts.index(data) if data in pkts else None for data, _ in h.received]
+    dut._log.info(f"{inserted} bytes inserted, delivered {indices}, gaps {gaps}, ts_drop "
+                  f"{h.events['ts_drop']}")
+    assert h.events["ts_sync_lost"] == 1 and h.events["bch_fail"] == 0
+    assert indices[:4] == [0, 1, 2, 3] and indices[4] is None
+    assert len(indices) > 6 and None not in indices[5:]
+    assert h.events["ts_drop"] == lost + (inserted >= 94)
+
+
+@cocotb.test()
+@checked
+async def grid_slip_short_counted(dut):
+    """40 bytes inserted: the count equals the packets missing."""
+    await slip_case(dut, 40)
+
+
+@cocotb.test()
+@checked
+async def grid_slip_long_counted(dut):
+    """130 bytes inserted: the count is one more than the packets missing."""
+    await slip_case(dut, 130)
+
+
+@cocotb.test()
+@checked
+async def cw_end_search_counts_lost_packets(dut):
+    """A wrong sync byte in decoded words of a converged codeword loses sync
+    at the codeword end, and the sync byte of the first packet after the
+    freed ones is sent wrong too, so the hunt passes over at least one more
+    packet. The packets freed and the packets passed over together equal the
+    packets missing."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    rate = 2
+    cw_bits = m.k_of(h.t) * m.WORDS_PER_CW[rate]
+    settle = ((4 * 8 * m.PKT + 7) // cw_bits + 1) * cw_bits
+    freed = sum(1 for n in range(4, 80) if n * 8 * m.PKT < settle)
+    model = await run_stream(h, rate, 10, seed=23, bad_sync=(4, 4 + freed))
+    await h.drain(len(model.packets))
+    compare(h, model, "codeword end search")
+    gaps = ledger_gaps(h.sent, h.received)
+    dut._log.info(f"{freed} freed, gaps {gaps}, ts_drop {h.events['ts_drop']}")
+    assert h.events["ts_sync_lost"] == 1 and h.events["bch_fail"] == 0
+    assert gaps and gaps[0][0] == 4
+    assert h.events["ts_drop"] == sum(count for _, count in gaps)
+    assert h.events["ts_drop"] >= freed + 1
