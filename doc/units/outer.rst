@@ -285,8 +285,9 @@ that starts while all 24 slots are allocated (slots freed in that cycle do
 not count) is dropped whole: none of its bytes is stored, and ts_drop is
 pulsed at the point where it would be committed. For a held packet that point
 is the confirmation of its lock or the end of the codeword that settles a
-bridged sync byte, and the pulses of the held packets dropped follow in
-consecutive cycles from the cycle after it, one per packet. A partial
+bridged sync byte. Every ts_drop pulse is given from the cycle after its
+point, one per packet, and pulses due together or still pending follow in
+consecutive cycles. A partial
 packet is never stored or delivered.
 
 A loss of sync at a wrong sync byte (section 6.2) frees every packet
@@ -346,9 +347,9 @@ The pulses follow the stream. A point reached while no start waits for
 confirmation gives its pulse at once. A point reached after a start was found
 and before it is confirmed or rejected is kept, and the kept points give
 their pulses when that start is rejected and are forgotten when it is
-confirmed. A point reached at the last bit of a sync byte that starts a
-packet is given at once. Every pulse of the packetizer is given in the cycle
-after its cause, and pulses due together follow in consecutive cycles.
+confirmed. A point reached at the last bit of the sync byte on which the
+hunt finds a start is given at once. The pulses are timed as those of
+section 6.3.
 
 The search ends at the confirmation of a lock, at a discontinuity, at a stop
 (section 8) and at reset. Kept points are then forgotten, and pulses already

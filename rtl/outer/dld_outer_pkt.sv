@@ -336,10 +336,11 @@ module dld_outer_pkt
               if (locked_q && !suspect_q) begin
                 commit_slot_d = next_slot_q;
                 held_d        = '0;
+                // Queued behind any pending drop, so that no two pulses merge
                 if (stored_q) begin
                   pend_d = pend_d + 1'b1;
                 end else begin
-                  pkt_ts_drop = 1'b1;
+                  drop_due_d = drop_due_d + 4'd1;
                 end
               end
             end
