@@ -366,7 +366,9 @@ n + 1 otherwise. The count therefore equals the packets lost when fewer than
 lost when 94 or more were inserted, or one less when more than 94 were lost.
 At a loss at the end of a codeword the packets freed (section 6.3) can differ
 by one as well, so the two counts together can differ from the packets lost
-by up to two.
+by up to two. A false lock on a 0x47 pattern in the payload (section 6.2)
+moves the grid in the same way, once when it is found and once when it is
+lost.
 
 7. TS output
 ============
