@@ -260,7 +260,11 @@ class Packetizer:
     True) and with that of the BCH word alone, and codeword_end follows the
     last bit of every LDPC codeword whose end reaches the packetizer.
     dropped counts the ts_drop events, which with that consumer are only the
-    packets freed at a loss of sync at a wrong sync byte (section 6.3)."""
+    packets freed at a loss of sync at a wrong sync byte (section 6.3) and
+    those that the search after it passes over (section 6.5). Points of the
+    search are counted up to the sync byte of the first packet of the new
+    lock, as the count's definition gives, so a point that falls at the end
+    of a later sync byte of that lock is not counted."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
@@ -268,7 +272,11 @@ class Packetizer:
         self.packets = []            # (bytes, flag) in commit order
         self.discarded = 0
         self.dropped = 0
+        self.freed = 0
+        self.passed_over = 0
         self.sync_lost = 0
+        self.search = None           # bits after the mark, negative ahead of it
+        self.kept = 0
         self._hunt()
 
     def _hunt(self, window=0, count=0, flags=()):
@@ -288,7 +296,42 @@ class Packetizer:
         """A discontinuity or a stop: the open packet is discarded."""
         if self.current is not None or self.held:
             self.discarded += 1
+        self._end_search()
         self._hunt()
+
+    # ------------------------------------------------------------------------
+    # Search after a loss of sync
+    # ------------------------------------------------------------------------
+    def _lose(self, freed, ahead):
+        """A loss of sync at a wrong sync byte, with the packets freed and
+        the bits from the loss to the mark on the old grid."""
+        self.sync_lost += 1
+        self.freed += freed
+        self.dropped += freed
+        self.search = -ahead
+        self.kept = 0
+
+    def _pass(self, count):
+        self.passed_over += count
+        self.dropped += count
+
+    def _end_search(self):
+        self.search = None
+        self.kept = 0
+
+    def _search_step(self):
+        """One bit of the search. A point half a packet past each whole
+        packet after the mark is given while no start waits for
+        confirmation, and kept while one does."""
+        if self.search is None:
+            return
+        self.search += 1
+        if self.search <= 0 or self.search % PACKET_BITS != PACKET_BITS // 2:
+            return
+        if self.state == "hunt":
+            self._pass(1)
+        else:
+            self.kept += 1
 
     def _start(self, flag):
         """A packet starts with 0x47 whatever byte the flywheel bridged, and
@@ -302,6 +345,7 @@ class Packetizer:
 
     def push(self, bit, failed, word_failed=None):
         word_failed = failed if word_failed is None else word_failed
+        self._search_step()
         if self.state == "hunt":
             self.window = ((self.window << 1) | bit) & 0xFF
             self.count += 1
@@ -336,6 +380,9 @@ class Packetizer:
         flags = self.sync_flags
         if not self.locked:
             if byte != SYNC:
+                # The points kept for the rejected start are given
+                self._pass(self.kept)
+                self.kept = 0
                 self._hunt(window=byte, count=8, flags=flags)
                 return
             self.sync_seen += 1
@@ -345,15 +392,16 @@ class Packetizer:
                 self.held = []
                 self.locked = True
                 self.miss = 0
+                self._end_search()
             self._start(any(flags))
         elif byte == SYNC:
             self.miss = 0
             self._start(any(flags))
         elif self.miss + 1 >= self.flywheel:
             # Packets held for a bridged byte of decoded words are freed and
-            # counted as dropped. No packet is open here.
-            self.sync_lost += 1
-            self.dropped += len(self.held)
+            # counted as dropped. No packet is open here, and the mark is
+            # this byte.
+            self._lose(len(self.held), 0)
             self._hunt(window=byte, count=8, flags=flags)
         else:
             # A wrong sync byte of decoded BCH words is settled at the end of
@@ -372,8 +420,11 @@ class Packetizer:
         if converged:
             # The packet grid is wrong. The held packets and the open one are
             # freed, and each is counted as dropped.
-            self.sync_lost += 1
-            self.dropped += len(self.held) + (self.current is not None)
+            if self.current is not None:
+                ahead = PACKET_BITS - len(self.current) + 8
+            else:
+                ahead = 8 - len(self.sync_bits)
+            self._lose(len(self.held) + (self.current is not None), ahead)
             self._hunt()
         else:
             for packet in self.held:

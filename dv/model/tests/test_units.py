@@ -463,6 +463,12 @@ def test_packetizer_flywheel():
     resumed = sent.index(got[9])
     assert resumed > 9 and got[9:] == sent[resumed:resumed + len(got) - 9]
 
+    # Nothing is held at the limit, and the search counts every packet from
+    # the wrong sync byte to the new lock, false starts in the payload
+    # notwithstanding
+    assert packetizer.freed == 0
+    assert packetizer.passed_over == packetizer.dropped == resumed - 9
+
 
 def test_packetizer_confirm():
     rng = np.random.default_rng(9)
@@ -520,6 +526,127 @@ def test_packetizer_confirm():
     for bit in tx.bytes_to_bits(packets[:3].reshape(-1)):
         short.push(int(bit), False)
     assert short.packets == [] and len(short.held) == 3
+
+
+def quiet_packets(count, planted=()):
+    """Packets of zero payload, in which only the planted bytes (packet,
+    byte) hold 0x47 besides the sync bytes, as a byte array."""
+    packets = np.zeros((count, tx.TS_LEN), dtype=np.uint8)
+    packets[:, 0] = outer.SYNC
+    for packet, byte in planted:
+        packets[packet, byte] = outer.SYNC
+    return packets.reshape(-1)
+
+
+def push_bytes(packetizer, data, failed=(), codeword_ends=(), restart_at=None):
+    """Pushes a byte stream. failed lists the bytes that come from failed
+    words, received with their last bit inverted, codeword_ends the bits
+    after which a converged codeword ends and restart_at the bit before
+    which a discontinuity falls."""
+    data = np.array(data, dtype=np.uint8)
+    data[list(failed)] ^= 0x01
+    for n, bit in enumerate(tx.bytes_to_bits(data)):
+        if n == restart_at:
+            packetizer.restart()
+        packetizer.push(int(bit), n // 8 in failed)
+        if n + 1 in codeword_ends:
+            packetizer.codeword_end(True)
+
+
+def rounded_packets(bits):
+    """The specification's count for a distance in bits, halves rounded up."""
+    return (bits + outer.PACKET_BITS // 2) // outer.PACKET_BITS
+
+
+def test_packetizer_search_count():
+    P = tx.TS_LEN
+
+    # Flywheel limit on a grid that does not move: the next sync byte ends
+    # one packet after the mark, and the packet at the wrong byte is lost
+    limit = outer.Packetizer(2)
+    push_bytes(limit, quiet_packets(20), failed=(8 * P, 9 * P))
+    assert limit.sync_lost == 1 and limit.freed == 0 and limit.passed_over == 1
+    assert len(limit.packets) == 9 + 20 - 10
+
+    # s bytes inserted ahead of packet 10 put the old grid positions 10 to
+    # 12 in payload. The flywheel of three frees the two packets held and
+    # loses sync at position 12, whose last bit is the mark. The search
+    # counts 8s bits rounded, so the two counts give the packets lost,
+    # 10 and 11, for s < 94 and one more from 94 on.
+    for inserted in (1, 50, 93, 94, 120, 187):
+        data = quiet_packets(24)
+        data = np.concatenate([data[:10 * P], np.zeros(inserted, dtype=np.uint8), data[10 * P:]])
+        slipped = outer.Packetizer(3)
+        push_bytes(slipped, data)
+        assert slipped.sync_lost == 1 and slipped.freed == 2
+        assert slipped.passed_over == rounded_packets(8 * inserted)
+        assert slipped.dropped == 2 + (inserted >= 94), inserted
+        assert len(slipped.packets) == 10 + 24 - 12
+
+    # b bytes lost at the end of packet 9: the mark at position 12 lies 188 - b
+    # bytes ahead of the sync byte of packet 13, and packets 10 to 12 are
+    # lost, so the count is one less when more than 94 were lost
+    for removed in (1, 94, 95, 187):
+        data = quiet_packets(24)
+        data = np.concatenate([data[:10 * P - removed], data[10 * P:]])
+        short = outer.Packetizer(3)
+        push_bytes(short, data)
+        assert short.sync_lost == 1 and short.freed == 2
+        assert short.passed_over == rounded_packets(8 * (P - removed))
+        assert short.dropped == 3 - (removed > 94), removed
+        assert len(short.packets) == 10 + 24 - 13
+
+    # A wrong sync byte of decoded words at packet 6, settled at the end of a
+    # codeword in the middle of packet 7. Packets 6 and 7 are freed, the mark
+    # is the end of the sync byte of packet 8, which locks with d = 0.
+    data = quiet_packets(20)
+    data[6 * P] ^= 0x01
+    settle = (7 * P + P // 2) * 8
+    cut = outer.Packetizer(3)
+    push_bytes(cut, data, codeword_ends=(settle,))
+    assert cut.sync_lost == 1 and cut.freed == 2 and cut.passed_over == 0
+    assert len(cut.packets) == 6 + 20 - 8
+
+    # The same with a false start in packet 7 after the settling point. It
+    # waits over the sync byte of packet 8, so the lock moves to packet 9,
+    # and the point in packet 8 is kept and given when the start is rejected.
+    planted = quiet_packets(20, planted=((7, 150),))
+    planted[6 * P] ^= 0x01
+    false_start = outer.Packetizer(3)
+    push_bytes(false_start, planted, codeword_ends=(settle,))
+    assert false_start.sync_lost == 1 and false_start.freed == 2
+    assert false_start.passed_over == rounded_packets(outer.PACKET_BITS) == 1
+    assert len(false_start.packets) == 6 + 20 - 9
+
+    # A false start after the mark whose points are kept and then forgotten
+    # at a discontinuity, and points given before a discontinuity stand
+    planted = quiet_packets(20, planted=((9, 20),))
+    mark = 9 * P * 8 + 8
+    forgotten = outer.Packetizer(2)
+    push_bytes(forgotten, planted, failed=(8 * P, 9 * P), restart_at=mark + 1000)
+    assert forgotten.sync_lost == 1 and forgotten.passed_over == 0
+    rejected = outer.Packetizer(2)
+    push_bytes(rejected, planted, failed=(8 * P, 9 * P))
+    assert rejected.passed_over == rounded_packets(2 * outer.PACKET_BITS) == 2
+    # The 200 zero bytes after that discontinuity keep the hunt going over
+    # the next point, which is not counted because the search has ended
+    data = quiet_packets(20)
+    data = np.concatenate([data[:(mark + 904) // 8], np.zeros(200, dtype=np.uint8),
+                           data[(mark + 904) // 8:]])
+    given = outer.Packetizer(2)
+    push_bytes(given, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
+    assert given.sync_lost == 1 and given.passed_over == 1 and given.discarded == 0
+
+    # 40 bytes inserted ahead of packet 10 and a converged codeword that ends
+    # 20 bytes into the packet at the old position 10. The packet freed holds
+    # fewer bytes than were inserted, and packet 10 locks ahead of the mark,
+    # so nothing is passed over and the one packet counted was never lost.
+    data = quiet_packets(20)
+    data = np.concatenate([data[:10 * P], np.zeros(40, dtype=np.uint8), data[10 * P:]])
+    early = outer.Packetizer(3)
+    push_bytes(early, data, codeword_ends=((10 * P + 20) * 8,))
+    assert early.sync_lost == 1 and early.freed == 1 and early.passed_over == 0
+    assert len(early.packets) == 20
 
 
 def test_xform_engine_fixed():
