@@ -7,7 +7,7 @@ import dataclasses
 from cocotb.triggers import RisingEdge
 
 import replay
-from dld_model import ctrl
+from dld_model import ctrl, tx
 
 # Counters of the interface specification whose every event is one sent
 # packet that does not reach the port
@@ -17,6 +17,9 @@ LEDGER_COUNTERS = ("PKT", "PKT_ERR") + PACKET_LOSSES
 # The harness raises its packet strobe a few cycles after the counter's
 # event, the take of byte 187
 STROBE_LAG = 4
+
+# A grid slip of half a packet or more moves the search count by one
+HALF_PACKET = 94
 
 
 @dataclasses.dataclass
@@ -30,6 +33,7 @@ class Segment:
     last_cycle: int
     counts: dict
     events: list = dataclasses.field(default_factory=list)
+    slips: list = dataclasses.field(default_factory=list)
 
 
 async def read_counts(bench):
@@ -57,14 +61,40 @@ def mark_event(bench):
     bench.__dict__.setdefault("ledger_events", []).append(int(bench.dut.core_cycles.value))
 
 
+def mark_slip(bench, inserted):
+    """A slip of the packet grid in the sent stream, in bytes inserted, or
+    lost when negative. Every segment of the stream takes its slack."""
+    bench.__dict__.setdefault("ledger_slips", []).append(inserted)
+
+
 def segments_of(bench, counts, last_cycle):
     """The stream split at every core reset that mark_reset closed."""
     bounds = [bench.start_cycles] + [cycle for cycle, _ in getattr(bench, "ledger_marks", [])]
     ends = bounds[1:] + [last_cycle]
     reads = [marked for _, marked in getattr(bench, "ledger_marks", [])] + [counts]
     events = getattr(bench, "ledger_events", [])
-    return [Segment(first, last, read, [e for e in events if first <= e < last])
+    slips = getattr(bench, "ledger_slips", [])
+    return [Segment(first, last, read, [e for e in events if first <= e < last], list(slips))
             for first, last, read in zip(bounds, ends, reads)]
+
+
+def slip_slack(slips):
+    """The least and the most by which the packets counted lost may exceed
+    those missing, for one loss of TS sync at each grid slip. The search
+    counts one more from half a packet inserted and one less past half a
+    packet lost, and the packets freed at the end of a codeword can add one
+    more where bytes were inserted or one less where they were lost."""
+    low = high = 0
+    for inserted in slips:
+        if inserted % tx.TS_LEN == 0:
+            continue
+        if inserted > 0:
+            search = int(inserted % tx.TS_LEN >= HALF_PACKET)
+            low, high = low + search, high + search + 1
+        else:
+            search = -int(-inserted % tx.TS_LEN > HALF_PACKET)
+            low, high = low + search - 1, high + search
+    return low, high
 
 
 # ============================================================================
@@ -154,14 +184,17 @@ def check_segment(segment, monitor, label=""):
         cycle, index = behind[0]
         failures.append(f"{label}{len(behind)} packets behind their place, the first sent "
                         f"packet {index} at cycle {cycle}")
+    low, high = slip_slack(segment.slips)
     if not events:
-        if free != counted:
+        if not low <= counted - free <= high:
+            slack = f", {low} to {high} more allowed for the grid slips" if segment.slips else ""
             failures.append(f"{label}{free} of the sent packets {span[0]} to {span[1] - 1} "
-                            f"missing, {counted} counted ({listed})")
+                            f"missing, {counted} counted ({listed}{slack})")
     else:
         # A discontinuity or stop loses packets that no counter gives, and
         # may take one PKT_DISCARD of its own
-        allowed = losses["TS_DROP"] + max(0, losses["PKT_DISCARD"] - len(events))
+        allowed = (losses["TS_DROP"] + max(0, losses["PKT_DISCARD"] - len(events))
+                   - min(low, 0))
         if free > allowed:
             failures.append(f"{label}{free} sent packets missing away from the {len(events)} "
                             f"discontinuities and stops, at most {allowed} counted ({listed})")

@@ -56,8 +56,9 @@ async def ts_grid_slip(dut):
     no unflagged packet is one that was never sent, at least 12 correct
     packets follow the slip, TS_SYNC_LOST is pending exactly when the model
     loses sync, and it is masked and cleared. Each packet freed where the
-    lock ends is counted in CNT_TS_DROP as the model counts it, so that the
-    packet ledger closes."""
+    lock ends and each packet that the search passes over before the next
+    lock is counted in CNT_TS_DROP as the model counts it, and the packet
+    ledger closes within the slack of a one-byte slip."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 12
@@ -70,6 +71,7 @@ async def ts_grid_slip(dut):
     i_samples, q_samples = harness.receive(samples, seed)
     harness.write_samples(seed, i_samples, q_samples)
     monitor = TimedMonitor(dut, sender.packets, allow_gaps=True)
+    ledger.mark_slip(bench, 1)
 
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
@@ -97,9 +99,11 @@ async def ts_grid_slip(dut):
     if not model.sync_lost:
         failures.append("the model loses no sync, so the slip was not decoded")
 
-    # Every packet freed where the lock ends is counted as dropped
+    # Every packet freed where the lock ends or passed over after it is
+    # counted as dropped
     dropped = await bench.apb.read(ctrl.counter_offset("TS_DROP"))
-    dut._log.info(f"CNT_TS_DROP {dropped}, the model drops {model.drops}")
+    dut._log.info(f"CNT_TS_DROP {dropped}, the model drops {model.drops} "
+                  f"({model.packetizer.freed} freed, {model.packetizer.passed_over} passed over)")
     if not model.drops:
         failures.append("the model frees no packet at the loss of sync")
     if dropped != model.drops:
