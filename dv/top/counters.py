@@ -69,7 +69,8 @@ async def check_counters(dut, apb, regs, first_cycle, max_iters, offset, bch_t, 
         expect("LDPC_ITER", got["LDPC_ITER"] & regs["DLD_LDPC_ITER_ITERS_MASK"], results[-1][1])
 
     # Packets of the outer decoder model, whose consumer never lets the FIFO
-    # fill, so that it drops only the packets freed at a misframed sync byte
+    # fill, so that it drops only the packets freed at a loss of TS sync and
+    # those that the search after it passes over
     model = outer.outer_stream(decoded, bch_t, flywheel)
     expect("CNT_TS_DROP", got["CNT_TS_DROP"], model.drops)
     expect("CNT_PKT", got["CNT_PKT"], len(model.packets))
