@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import harness
+import ledger
 from harness import Cycles, tables, tx
 from segments import Segment, run_segments
 from stream import FRAME_CYCLES, configure, run_stream
@@ -46,6 +47,7 @@ async def core_reset_mid_traffic(dut):
 
     async def disturb(bench):
         await Cycles(dut, 5 * FRAME_CYCLES[0])
+        ledger.mark_reset(bench, await ledger.read_counts(bench))
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 16)
@@ -71,6 +73,7 @@ async def enable_cleared_mid_traffic(dut):
         regs = bench.regs
         await Cycles(dut, 5 * FRAME_CYCLES[0])
         await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        ledger.mark_event(bench)
         for _ in range(2000):
             status = await bench.apb.read(regs["DLD_REG_STATUS"])
             if status & regs["DLD_STATUS_IDLE_MASK"]:
@@ -86,6 +89,34 @@ async def enable_cleared_mid_traffic(dut):
 
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     await run_stream(dut, "enable_cleared_mid_traffic", mode, frames=16, seed=15, min_good=6,
+                     disturb=disturb, core_restart=True)
+
+
+@cocotb.test()
+async def stop_after_packets(dut):
+    """BCH t = 2, whose packet grid does not fall on codeword boundaries.
+    The enable bit cleared once six packets have left, while packets flow,
+    and set again at idle. The packets lost at the stop are excused by the
+    packet ledger, every other loss must be counted, and the unit replays
+    start again at the second enable."""
+
+    async def disturb(bench):
+        regs = bench.regs
+        for _ in range(6):
+            await RisingEdge(dut.ts_pkt_done)
+        await bench.apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        ledger.mark_event(bench)
+        for _ in range(2000):
+            status = await bench.apb.read(regs["DLD_REG_STATUS"])
+            if status & regs["DLD_STATUS_IDLE_MASK"]:
+                break
+            await ClockCycles(dut.clk, 50)
+        else:
+            assert False, "no idle within 100,000 cycles of the enable cleared"
+        await configure(bench, regs, bench.mode)
+
+    mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1, bch_t=2)
+    await run_stream(dut, "stop_after_packets", mode, frames=20, seed=26, min_good=12,
                      disturb=disturb, core_restart=True)
 
 

@@ -7,6 +7,7 @@ import numpy as np
 
 import counters
 import harness
+import ledger
 import replay
 from harness import Bench, Cycles, Registers, TimedMonitor, ldpc_code, tables, tx
 from dld_model import constellation, ctrl, outer
@@ -54,7 +55,10 @@ async def ts_grid_slip(dut):
     outer decoder model fed with the recorded LDPC output, in data and flag,
     no unflagged packet is one that was never sent, at least 12 correct
     packets follow the slip, TS_SYNC_LOST is pending exactly when the model
-    loses sync, and it is masked and cleared."""
+    loses sync, and it is masked and cleared. Each packet freed where the
+    lock ends and each packet that the search passes over before the next
+    lock is counted in CNT_TS_DROP as the model counts it, and the packet
+    ledger closes within the slack of a one-byte slip."""
     regs = Registers()
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=1)
     frames = 12
@@ -67,6 +71,7 @@ async def ts_grid_slip(dut):
     i_samples, q_samples = harness.receive(samples, seed)
     harness.write_samples(seed, i_samples, q_samples)
     monitor = TimedMonitor(dut, sender.packets, allow_gaps=True)
+    ledger.mark_slip(bench, 1)
 
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
@@ -79,6 +84,7 @@ async def ts_grid_slip(dut):
     await Cycles(dut, 2 * FRAME_CYCLES[0])
 
     failures = [f"TS: {error}" for error in monitor.errors[:5]]
+    failures += await ledger.check_stream(bench, monitor)
     irq_status = await bench.apb.read(regs["DLD_REG_IRQ_STATUS"])
     start, end = bench.start_cycles, int(dut.core_cycles.value)
     decoded = replay.ldpc_outputs(start, end)
@@ -92,6 +98,16 @@ async def ts_grid_slip(dut):
         failures.append(f"{len(slipped)} correct packets after the slip, at least 12 expected")
     if not model.sync_lost:
         failures.append("the model loses no sync, so the slip was not decoded")
+
+    # Every packet freed where the lock ends or passed over after it is
+    # counted as dropped
+    dropped = await bench.apb.read(ctrl.counter_offset("TS_DROP"))
+    dut._log.info(f"CNT_TS_DROP {dropped}, the model drops {model.drops} "
+                  f"({model.packetizer.freed} freed, {model.packetizer.passed_over} passed over)")
+    if not model.drops:
+        failures.append("the model frees no packet at the loss of sync")
+    if dropped != model.drops:
+        failures.append(f"CNT_TS_DROP {dropped}, the model drops {model.drops}")
     pending = bool(irq_status & ctrl.irq_bit("TS_SYNC_LOST"))
     if pending != bool(model.sync_lost):
         failures.append(f"IRQ_STATUS.TS_SYNC_LOST is {int(pending)}, the model loses sync "
