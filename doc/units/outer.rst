@@ -525,6 +525,9 @@ grid_slip_short_counted               Flywheel of one and 40 bytes inserted: ts_
                                       packets missing.
 grid_slip_long_counted                Flywheel of one and 130 bytes inserted: ts_drop is one more
                                       than the packets missing.
+search_ends_at_discontinuity          Sync lost in codeword 1, codeword 2 lost and codeword 3 with
+                                      disc: the search ends there, ts_drop as the model gives.
+search_ends_at_stop                   The same with a stop in place of codeword 2.
 random_mix                            Ten codewords of random rate, errors, convergence and drops
                                       (disc), under random ts_ready.
 generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generator that does not match
@@ -536,5 +539,7 @@ stop_inside_codeword                  Enable cleared while a codeword enters: ta
                                       after the restart decodes.
 ====================================  ================================================================
 
-Not covered by these tests: bch_t = 0, and the end of the search after a loss
-at a discontinuity or a stop (section 6.5).
+Wherever the consumer never lets the FIFO fill, the tests of TS sync, the
+search and random_mix also compare the ts_drop count with the reference's.
+
+Not covered by these tests: bch_t = 0.

@@ -232,6 +232,13 @@ def compare(h, model, label):
     assert h.events["pkt_error"] == sum(1 for _, e in exp if e)
 
 
+def compare_drops(h, model, label):
+    """ts_drop against the model's drops, for a consumer that never lets
+    the FIFO fill."""
+    assert h.events["ts_drop"] == model.drops, \
+        f"{label}: ts_drop {h.events['ts_drop']}, model {model.drops}"
+
+
 def fail_sync_bytes(h, cws, rate, packets):
     """Inverts the sync byte of each given packet in the received words and
     adds parity errors until every word that holds one of its bits fails."""
@@ -498,6 +505,7 @@ async def flywheel_loses_and_regains_sync(dut):
     model = await run_stream(h, 2, 5, seed=23, failed_sync=(4, 9, 10))
     await h.drain(len(model.packets))
     compare(h, model, "flywheel")
+    compare_drops(h, model, "flywheel")
     assert model.sync_lost == 1
     assert h.events["ts_sync_lost"] == 1
     assert h.events["bch_fail"] >= 3
@@ -519,6 +527,7 @@ async def clean_wrong_sync_byte_drops_lock(dut):
     model = await run_stream(h, 2, 4, seed=23, bad_sync=(4,))
     await h.drain(len(model.packets))
     compare(h, model, "clean wrong sync byte")
+    compare_drops(h, model, "clean wrong sync byte")
     assert model.sync_lost == 1 and h.events["ts_sync_lost"] == 1
     assert h.events["bch_fail"] == 0
     sent = set(h.sent)
@@ -549,6 +558,7 @@ async def unconverged_sync_byte_bridged(dut):
                              converged=[True, False, True, True])
     await h.drain(len(model.packets))
     compare(h, model, "unconverged sync byte")
+    compare_drops(h, model, "unconverged sync byte")
     assert model.sync_lost == 0 and h.events["ts_sync_lost"] == 0
     assert h.events["bch_fail"] == 0
     assert len(h.received) == 15
@@ -633,11 +643,13 @@ async def random_mix(dut):
         sent += 1
     await h.drain(len(model.packets), limit=400000)
     compare(h, model, "random mix")
+    compare_drops(h, model, "random mix")
     assert h.events["bch_fail"] == model.bch_fail
     assert h.events["bch_corrected"] == model.bch_corrected
     assert h.events["pkt_discard"] == model.discards
     dut._log.info(f"{len(model.packets)} packets, {model.bch_fail} failed words, "
-                  f"{model.discards} discards")
+                  f"{model.discards} discards, {model.sync_lost} losses of sync, "
+                  f"{model.drops} dropped")
 
 
 @cocotb.test()
@@ -857,6 +869,7 @@ async def payload_sync_false_lock(dut):
         await h.send_codeword(words, rate, True)
     await h.drain(len(model.packets), limit=300000)
     compare(h, model, "false lock")
+    compare_drops(h, model, "false lock")
     assert h.events["bch_fail"] == 0
     sent = set(pkts)
     wrong = [i for i, (data, e) in enumerate(h.received) if not e and data not in sent]
@@ -892,6 +905,7 @@ async def false_start_rejected_within_confirm(dut):
         await h.send_codeword(words, rate, True)
     await h.drain(len(model.packets), limit=400000)
     compare(h, model, "false start")
+    compare_drops(h, model, "false start")
     assert h.events["bch_fail"] == 0 and h.events["ts_sync_lost"] == 0
     sent = set(pkts)
     assert all(data in sent and not e for data, e in h.received)
@@ -1078,6 +1092,7 @@ async def flywheel_search_counts_lost_packets(dut):
     model = await send_all(h, cws, rate)
     await h.drain(len(model.packets), limit=300000)
     compare(h, model, "search after flywheel")
+    compare_drops(h, model, "search after flywheel")
     gaps = ledger_gaps(pkts, h.received)
     dut._log.info(f"hidden pattern at bit {offset}, gaps {gaps}, ts_drop "
                   f"{h.events['ts_drop']}, points kept {kept[0]}")
@@ -1109,6 +1124,7 @@ async def slip_case(dut, inserted):
     model = await send_all(h, cws, rate)
     await h.drain(len(model.packets), limit=300000)
     compare(h, model, f"slip of {inserted}")
+    compare_drops(h, model, f"slip of {inserted}")
     gaps = ledger_gaps(pkts, h.received)
     lost = sum(count for _, count in gaps)
     indices = [pkts.index(data) if data in pkts else None for data, _ in h.received]
@@ -1151,9 +1167,74 @@ async def cw_end_search_counts_lost_packets(dut):
     model = await run_stream(h, rate, 10, seed=23, bad_sync=(4, 4 + freed))
     await h.drain(len(model.packets))
     compare(h, model, "codeword end search")
+    compare_drops(h, model, "codeword end search")
     gaps = ledger_gaps(h.sent, h.received)
     dut._log.info(f"{freed} freed, gaps {gaps}, ts_drop {h.events['ts_drop']}")
     assert h.events["ts_sync_lost"] == 1 and h.events["bch_fail"] == 0
     assert gaps and gaps[0][0] == 4
     assert h.events["ts_drop"] == sum(count for _, count in gaps)
     assert h.events["ts_drop"] >= freed + 1
+
+
+async def search_cut(dut, stop):
+    """Flywheel of two and the sync bytes of packets 4 and 5 received wrong in
+    failed words, so sync is lost in codeword 1. Codeword 2 is lost upstream
+    and codeword 3 carries a discontinuity, or the receiver is stopped after
+    codeword 1 and started again at codeword 3, so the search ends there."""
+    h = Harness(dut, flywheel=2)
+    await h.start()
+    rng = random.Random(87)
+    rate = 2
+    n_cw = 10
+    pkts = m.make_packets(rng, m.k_of(h.t) * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    fail_sync_bytes(h, cws, rate, (4, 5))
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 2:
+            if not stop:
+                continue
+            h.rx_enable = 0
+            h.cfg()
+            await cycles(dut.clk, 2)
+            model.stop()
+            for _ in range(100):
+                await cycles(dut.clk, 100)
+                if int(dut.outer_ctrl_idle.value):
+                    break
+            assert int(dut.outer_ctrl_idle.value)
+            h.rx_enable = 1
+            h.cfg()
+            await cycles(dut.clk, 2)
+            continue
+        disc = c == 3 and not stop
+        model.codeword(words, True, disc)
+        await h.send_codeword(words, rate, True, disc)
+        if c == 1:
+            passed = model.packetizer.passed_over
+    await h.drain(len(model.packets), limit=300000)
+    label = "stop in search" if stop else "discontinuity in search"
+    compare(h, model, label)
+    compare_drops(h, model, label)
+    dut._log.info(f"{label}: {model.packetizer.passed_over} passed over, {passed} by the end "
+                  f"of codeword 1, {model.drops} dropped, {model.discards} discards")
+    assert model.sync_lost == 1 and h.events["ts_sync_lost"] == 1
+    assert model.packetizer.passed_over == passed, "the model counted on past the cut"
+    assert passed >= 1
+    assert len(h.received) > 10
+
+
+@cocotb.test()
+@checked
+async def search_ends_at_discontinuity(dut):
+    """A discontinuity during the search ends it, so ts_drop counts only the
+    packets passed over before it."""
+    await search_cut(dut, stop=False)
+
+
+@cocotb.test()
+@checked
+async def search_ends_at_stop(dut):
+    """A stop during the search, with the packetizer in HUNT, ends it as a
+    discontinuity does."""
+    await search_cut(dut, stop=True)
