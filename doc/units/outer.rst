@@ -324,8 +324,9 @@ of the LDPC codeword during which the packet was committed.
 -------------------------------------
 
 After every loss of sync at a wrong sync byte (section 6.2) the packetizer
-counts the packets that the hunt passes over before the next lock, with one
-ts_drop pulse each, because those packets were sent and never reach the port.
+counts the packets that the hunt passes over before the next lock, and gives
+one ts_drop pulse for each, because those packets were sent and never reach
+the port.
 
 The count is measured from a mark on the old grid, the last bit of the byte
 at the grid position that follows the last packet committed or freed at the
@@ -343,17 +344,14 @@ that last bit, which is d / 1504 rounded to the nearest integer with halves
 rounded up. Bits between the loss and the mark are not counted, so a lock
 whose sync byte ends ahead of the mark adds nothing.
 
-The pulses follow the stream. A point reached while no start waits for
-confirmation gives its pulse at once. A point reached after a start was found
-and before it is confirmed or rejected is kept, and the kept points give
-their pulses when that start is rejected and are forgotten when it is
-confirmed. A point reached at the last bit of the sync byte on which the
-hunt finds a start is given at once. The pulses are timed as those of
-section 6.3.
-
-The search ends at the confirmation of a lock, at a discontinuity, at a stop
-(section 8) and at reset. Kept points are then forgotten, and pulses already
-given stand.
+The count is given only when the search ends in a confirmed lock, because
+only then does the stream show packets on a grid again. The points reached
+during starts that were rejected count, and those reached after the start
+that is confirmed do not. At the confirmation the count is added to the
+pulses of section 6.3 and given in the same way. The search ends without a
+count at a discontinuity, at a stop (section 8) and at reset. The codewords
+decoded from noise after a loss of signal are therefore counted only when a
+lock follows them without a discontinuity. The count saturates at 255.
 
 On a stream whose packet grid does not move, the sync byte of the new lock
 ends n whole packets after the mark, so d = 1504n and the count n equals the
