@@ -26,7 +26,7 @@ module dld_outer_checker
     input logic            [         2:0] held_q,
     input logic                           locked_q,
     input logic                           suspect_q,
-    input logic            [         3:0] drop_due_q,
+    input logic            [         8:0] drop_due_q,
     input logic                           search_q,
     input logic            [        10:0] search_phase_q,
     input logic            [TS_CNT_W-1:0] visible_q
@@ -134,7 +134,7 @@ module dld_outer_checker
 
   // Pending drop pulses keep headroom, so that no count wraps
   drop_due_headroom :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_due_q != 4'hF)
+  assert property (@(posedge clk) disable iff (!rst_n) drop_due_q != '1)
   else begin
     fail_count++;
     $error("%m failed");

@@ -38,6 +38,8 @@ module dld_outer_pkt
 );
 
   localparam int unsigned PHASE_W = 11;
+  localparam int unsigned PASSED_W = 8;
+  localparam int unsigned DUE_W = 9;
   localparam int unsigned PACKET_BITS = 8 * TS_PKT_BYTES;
 
   typedef enum logic [1:0] {
@@ -128,8 +130,8 @@ module dld_outer_pkt
   logic        [          2:0] held_d;
   logic        [          2:0] unstored_q;
   logic        [          2:0] unstored_d;
-  logic        [          3:0] drop_due_q;
-  logic        [          3:0] drop_due_d;
+  logic        [    DUE_W-1:0] drop_due_q;
+  logic        [    DUE_W-1:0] drop_due_d;
   logic                        search_q;
   logic                        search_d;
   logic                        search_ahead_q;
@@ -138,6 +140,9 @@ module dld_outer_pkt
   logic        [  PHASE_W-1:0] search_phase_d;
   logic        [          2:0] search_kept_q;
   logic        [          2:0] search_kept_d;
+  logic        [ PASSED_W-1:0] search_passed_q;
+  logic        [ PASSED_W-1:0] search_passed_d;
+  logic        [   PASSED_W:0] search_passed_sum;
   logic        [ TS_CNT_W-1:0] alloc_q;
   logic        [ TS_CNT_W-1:0] alloc_d;
   logic        [ TS_CNT_W-1:0] alloc_base;
@@ -238,11 +243,13 @@ module dld_outer_pkt
     open_slot_d       = open_slot_q;
     held_d            = held_q;
     unstored_d        = unstored_q;
-    drop_due_d        = (drop_due_q != '0) ? drop_due_q - 4'd1 : '0;
+    drop_due_d        = (drop_due_q != '0) ? drop_due_q - 1'b1 : '0;
     search_d          = search_q;
     search_ahead_d    = search_ahead_q;
     search_phase_d    = search_phase_q;
     search_kept_d     = search_kept_q;
+    search_passed_d   = search_passed_q;
+    search_passed_sum = '0;
     alloc_up          = 1'b0;
     alloc_release     = 1'b0;
     pend_d            = pend_q;
@@ -340,7 +347,7 @@ module dld_outer_pkt
                 if (stored_q) begin
                   pend_d = pend_d + 1'b1;
                 end else begin
-                  drop_due_d = drop_due_d + 4'd1;
+                  drop_due_d = drop_due_d + 1'b1;
                 end
               end
             end
@@ -358,12 +365,15 @@ module dld_outer_pkt
               commit_slot_d = next_slot_q;
               pend_d        = pend_d + TS_CNT_W'(held_q);
               held_d        = '0;
-              drop_due_d    = drop_due_d + 4'(unstored_q);
+              drop_due_d    = drop_due_d + DUE_W'(unstored_q);
               unstored_d    = '0;
               locked_d      = 1'b1;
               misses_d      = '0;
               start_packet  = 1'b1;
               search_d      = 1'b0;
+              if (search_q) begin
+                drop_due_d = drop_due_d + DUE_W'(search_passed_q);
+              end
             end else begin
               confirm_d    = confirm_q + 3'd1;
               start_packet = 1'b1;
@@ -374,7 +384,7 @@ module dld_outer_pkt
               start_packet = 1'b1;
             end else if (misses_q + 3'd1 >= flywheel) begin
               pkt_ts_sync_lost = 1'b1;
-              drop_due_d       = drop_due_d + 4'(held_q) + 4'(unstored_q);
+              drop_due_d       = drop_due_d + DUE_W'(held_q) + DUE_W'(unstored_q);
               restart          = 1'b1;
               search_start     = 1'b1;
             end else begin
@@ -410,7 +420,7 @@ module dld_outer_pkt
 
       // Search points, half a packet past each whole packet from the mark.
       // A point waits while a start is being confirmed, because it counts
-      // only if that start is rejected.
+      // only if that start is rejected. The sum is given at the next lock.
       if (search_q && search_d) begin
         search_phase_d = (search_phase_q == PHASE_W'(PACKET_BITS - 1)) ? '0 : search_phase_q + 1'b1;
         if (search_phase_q == PHASE_W'(PACKET_BITS - 1)) begin
@@ -418,7 +428,9 @@ module dld_outer_pkt
         end
         search_point = !search_ahead_q && (search_phase_q == PHASE_W'(PACKET_BITS / 2 - 1));
         if ((state_q == SYNC_HUNT) || rejected) begin
-          drop_due_d    = drop_due_d + 4'(search_kept_q) + 4'(search_point);
+          search_passed_sum = {1'b0, search_passed_q} + (PASSED_W + 1)'(search_kept_q) +
+                              (PASSED_W + 1)'(search_point);
+          search_passed_d = search_passed_sum[PASSED_W] ? '1 : search_passed_sum[PASSED_W-1:0];
           search_kept_d = '0;
         end else begin
           search_kept_d = search_kept_q + 3'(search_point);
@@ -463,11 +475,11 @@ module dld_outer_pkt
           commit_slot_d = open_held ? open_slot_q : next_slot_q;
           pend_d        = pend_d + TS_CNT_W'(held_q - 3'(open_held));
           held_d        = 3'(open_held);
-          drop_due_d    = drop_due_d + 4'(unstored_q - 3'(open_unstored));
+          drop_due_d    = drop_due_d + DUE_W'(unstored_q - 3'(open_unstored));
           unstored_d    = '0;
         end else begin
           pkt_ts_sync_lost = 1'b1;
-          drop_due_d       = drop_due_d + 4'(held_q) + 4'(unstored_q);
+          drop_due_d       = drop_due_d + DUE_W'(held_q) + DUE_W'(unstored_q);
           restart          = 1'b1;
           search_start     = 1'b1;
           search_from_open = 1'b1;
@@ -495,10 +507,11 @@ module dld_outer_pkt
     // At a codeword end the stream has not reached it yet, so the phase
     // starts at the bits already passed and nothing counts until it wraps.
     if (search_start) begin
-      search_d       = 1'b1;
-      search_ahead_d = search_from_open;
-      search_phase_d = search_from_open ? {byte_idx_q - 8'd1, bit_cnt_q} : '0;
-      search_kept_d  = '0;
+      search_d        = 1'b1;
+      search_ahead_d  = search_from_open;
+      search_phase_d  = search_from_open ? {byte_idx_q - 8'd1, bit_cnt_q} : '0;
+      search_kept_d   = '0;
+      search_passed_d = '0;
     end
 
     // Status of a finished BCH word and LDPC codeword
@@ -546,6 +559,7 @@ module dld_outer_pkt
       search_ahead_q      <= 1'b0;
       search_phase_q      <= '0;
       search_kept_q       <= '0;
+      search_passed_q     <= '0;
       alloc_q             <= '0;
       pend_q              <= '0;
       err_q               <= '0;
@@ -585,6 +599,7 @@ module dld_outer_pkt
       search_ahead_q      <= search_ahead_d;
       search_phase_q      <= search_phase_d;
       search_kept_q       <= search_kept_d;
+      search_passed_q     <= search_passed_d;
       alloc_q             <= alloc_d;
       pend_q              <= pend_d;
       err_q               <= err_d;
