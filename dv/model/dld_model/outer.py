@@ -277,6 +277,7 @@ class Packetizer:
         self.sync_lost = 0
         self.search = None           # bits after the mark, negative ahead of it
         self.kept = 0
+        self.pending = 0             # points before the start being confirmed
         self._hunt()
 
     def _hunt(self, window=0, count=0, flags=()):
@@ -310,18 +311,22 @@ class Packetizer:
         self.dropped += freed
         self.search = -ahead
         self.kept = 0
+        self.pending = 0
 
     def _pass(self, count):
         self.passed_over += count
         self.dropped += count
 
     def _end_search(self):
+        """A search that ends at a discontinuity, a stop or a lock. Only a
+        lock gives the points passed over, at most 255."""
         self.search = None
         self.kept = 0
+        self.pending = 0
 
     def _search_step(self):
         """One bit of the search. A point half a packet past each whole
-        packet after the mark is given while no start waits for
+        packet after the mark is counted while no start waits for
         confirmation, and kept while one does."""
         if self.search is None:
             return
@@ -329,7 +334,7 @@ class Packetizer:
         if self.search <= 0 or self.search % PACKET_BITS != PACKET_BITS // 2:
             return
         if self.state == "hunt":
-            self._pass(1)
+            self.pending += 1
         else:
             self.kept += 1
 
@@ -380,8 +385,8 @@ class Packetizer:
         flags = self.sync_flags
         if not self.locked:
             if byte != SYNC:
-                # The points kept for the rejected start are given
-                self._pass(self.kept)
+                # The points kept for the rejected start count
+                self.pending += self.kept
                 self.kept = 0
                 self._hunt(window=byte, count=8, flags=flags)
                 return
@@ -392,6 +397,8 @@ class Packetizer:
                 self.held = []
                 self.locked = True
                 self.miss = 0
+                if self.search is not None:
+                    self._pass(min(self.pending, 255))
                 self._end_search()
             self._start(any(flags))
         elif byte == SYNC:

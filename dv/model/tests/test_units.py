@@ -619,7 +619,8 @@ def test_packetizer_search_count():
     assert len(false_start.packets) == 6 + 20 - 9
 
     # A false start after the mark whose points are kept and then forgotten
-    # at a discontinuity, and points given before a discontinuity stand
+    # at a discontinuity, and points passed before a discontinuity, which
+    # are not given either because no lock ends the search
     planted = quiet_packets(20, planted=((9, 20),))
     mark = 9 * P * 8 + 8
     forgotten = outer.Packetizer(2)
@@ -635,7 +636,7 @@ def test_packetizer_search_count():
                            data[(mark + 904) // 8:]])
     given = outer.Packetizer(2)
     push_bytes(given, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
-    assert given.sync_lost == 1 and given.passed_over == 1 and given.discarded == 0
+    assert given.sync_lost == 1 and given.passed_over == 0 and given.discarded == 0
 
     # 40 bytes inserted ahead of packet 10 and a converged codeword that ends
     # 20 bytes into the packet at the old position 10. The packet freed holds
