@@ -524,7 +524,7 @@ grid_slip_short_counted               Flywheel of one and 40 bytes inserted: ts_
 grid_slip_long_counted                Flywheel of one and 130 bytes inserted: ts_drop is one more
                                       than the packets missing.
 search_ends_at_discontinuity          Sync lost in codeword 1, codeword 2 lost and codeword 3 with
-                                      disc: the search ends there, ts_drop as the model gives.
+                                      disc: the search ends there and counts nothing.
 search_ends_at_stop                   The same with a stop in place of codeword 2.
 random_mix                            Ten codewords of random rate, errors, convergence and drops
                                       (disc), under random ts_ready.

@@ -1180,7 +1180,8 @@ async def search_cut(dut, stop):
     """Flywheel of two and the sync bytes of packets 4 and 5 received wrong in
     failed words, so sync is lost in codeword 1. Codeword 2 is lost upstream
     and codeword 3 carries a discontinuity, or the receiver is stopped after
-    codeword 1 and started again at codeword 3, so the search ends there."""
+    codeword 1 and started again at codeword 3, so the search ends there
+    and the packets it passed over are never counted."""
     h = Harness(dut, flywheel=2)
     await h.start()
     rng = random.Random(87)
@@ -1211,30 +1212,30 @@ async def search_cut(dut, stop):
         model.codeword(words, True, disc)
         await h.send_codeword(words, rate, True, disc)
         if c == 1:
-            passed = model.packetizer.passed_over
+            passed = model.packetizer.pending + model.packetizer.kept
     await h.drain(len(model.packets), limit=300000)
     label = "stop in search" if stop else "discontinuity in search"
     compare(h, model, label)
     compare_drops(h, model, label)
-    dut._log.info(f"{label}: {model.packetizer.passed_over} passed over, {passed} by the end "
-                  f"of codeword 1, {model.drops} dropped, {model.discards} discards")
+    dut._log.info(f"{label}: {passed} points by the end of codeword 1, "
+                  f"{model.packetizer.passed_over} passed over, {model.drops} dropped, "
+                  f"{model.discards} discards")
     assert model.sync_lost == 1 and h.events["ts_sync_lost"] == 1
-    assert model.packetizer.passed_over == passed, "the model counted on past the cut"
-    assert passed >= 1
+    assert passed >= 1, "no point was reached before the cut"
+    assert model.packetizer.passed_over == 0 and h.events["ts_drop"] == 0
     assert len(h.received) > 10
 
 
 @cocotb.test()
 @checked
 async def search_ends_at_discontinuity(dut):
-    """A discontinuity during the search ends it, so ts_drop counts only the
-    packets passed over before it."""
+    """A discontinuity during the search ends it without a count."""
     await search_cut(dut, stop=False)
 
 
 @cocotb.test()
 @checked
 async def search_ends_at_stop(dut):
-    """A stop during the search, with the packetizer in HUNT, ends it as a
+    """A stop during the search ends it without a count, as a
     discontinuity does."""
     await search_cut(dut, stop=True)
