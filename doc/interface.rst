@@ -243,9 +243,10 @@ lock. Every packet passed over from the loss to the first packet of the next
 lock is counted in CNT_TS_DROP too, as the distance in bits from the old
 grid position after the last packet committed or freed to the new sync byte,
 divided by 1,504 and rounded to the nearest packet (outer decoder
-specification, section 6.5). These packets are counted when the next lock
-is confirmed, and not at all when a discontinuity or a stop comes first, so
-that noise decoded after a loss of signal is never counted. While the grid
+specification, section 6.5). The packets dropped at a loss of sync are
+counted when the next lock is confirmed, and not at all when a
+discontinuity or a stop comes first, so that noise decoded after a loss of
+signal is counted only if a lock follows it without a discontinuity. While the grid
 does not move the count equals the packets lost exactly. After a slip of
 the grid it can differ from them by one, or by two at a loss at the end of
 a codeword. A start that is not confirmed is dropped without an event of its

@@ -294,9 +294,10 @@ A loss of sync at a wrong sync byte (section 6.2) frees every packet
 started since the first bridged sync byte of decoded words that is not yet
 committed, the open one included. At the flywheel's limit no packet is open,
 and without such a bridged byte none is held, so nothing is freed. Each
-packet freed, stored or not, is counted with one ts_drop pulse, in
-consecutive cycles from the cycle after the loss, because each stands for a
-packet sent on the new grid before the hunt could find it. A lock that is
+packet freed, stored or not, is counted as dropped, because each stands for
+a packet sent on the new grid before the hunt could find it. The count is
+given with the search count of section 6.5, at the confirmation of the next
+lock, and not at all when the search ends otherwise. A lock that is
 not confirmed frees its held packets without an event, and a discontinuity
 or a stop discards them with the one pkt_discard pulse of section 8.
 
@@ -347,11 +348,13 @@ whose sync byte ends ahead of the mark adds nothing.
 The count is given only when the search ends in a confirmed lock, because
 only then does the stream show packets on a grid again. The points reached
 during starts that were rejected count, and those reached after the start
-that is confirmed do not. At the confirmation the count is added to the
-pulses of section 6.3 and given in the same way. The search ends without a
-count at a discontinuity, at a stop (section 8) and at reset. The codewords
-decoded from noise after a loss of signal are therefore counted only when a
-lock follows them without a discontinuity. The count saturates at 255.
+that is confirmed do not. At the confirmation the count and the packets
+freed at the loss (section 6.3) are added to the pulses of section 6.3 and
+given in the same way. The search ends without a count, and the packets
+freed are then not counted either, at a discontinuity, at a stop (section 8)
+and at reset. The codewords decoded from noise after a loss of signal are
+therefore counted only when a lock follows them without a discontinuity.
+The sum of the two counts saturates at 255.
 
 On a stream whose packet grid does not move, the sync byte of the new lock
 ends n whole packets after the mark, so d = 1504n and the count n equals the
@@ -430,9 +433,10 @@ bch_corrected   A BCH word was corrected at one or more positions.
 pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
-ts_drop         A packet was dropped because every slot was allocated, freed
-                at a loss of sync at a wrong sync byte (section 6.3), or
-                passed over in the search after that loss (section 6.5).
+ts_drop         A packet was dropped because every slot was allocated, or
+                was freed at a loss of sync at a wrong sync byte or passed
+                over in the search after it (sections 6.3 and 6.5), given at
+                the next lock.
 ts_sync_lost    TS sync was lost (section 6.2).
 ==============  =============================================================
 
