@@ -384,7 +384,6 @@ module dld_outer_pkt
               start_packet = 1'b1;
             end else if (misses_q + 3'd1 >= flywheel) begin
               pkt_ts_sync_lost = 1'b1;
-              drop_due_d       = drop_due_d + DUE_W'(held_q) + DUE_W'(unstored_q);
               restart          = 1'b1;
               search_start     = 1'b1;
             end else begin
@@ -479,7 +478,6 @@ module dld_outer_pkt
           unstored_d    = '0;
         end else begin
           pkt_ts_sync_lost = 1'b1;
-          drop_due_d       = drop_due_d + DUE_W'(held_q) + DUE_W'(unstored_q);
           restart          = 1'b1;
           search_start     = 1'b1;
           search_from_open = 1'b1;
@@ -506,12 +504,13 @@ module dld_outer_pkt
     // The search counts from the old grid position after the last packet.
     // At a codeword end the stream has not reached it yet, so the phase
     // starts at the bits already passed and nothing counts until it wraps.
+    // The packets freed here are counted with it, at the next lock.
     if (search_start) begin
       search_d        = 1'b1;
       search_ahead_d  = search_from_open;
       search_phase_d  = search_from_open ? {byte_idx_q - 8'd1, bit_cnt_q} : '0;
       search_kept_d   = '0;
-      search_passed_d = '0;
+      search_passed_d = PASSED_W'(held_q) + PASSED_W'(unstored_q);
     end
 
     // Status of a finished BCH word and LDPC codeword
