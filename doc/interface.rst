@@ -246,11 +246,11 @@ divided by 1,504 and rounded to the nearest packet (outer decoder
 specification, section 6.5). The packets dropped at a loss of sync are
 counted when the next lock is confirmed, and not at all when a
 discontinuity or a stop comes first, so that noise decoded after a loss of
-signal is counted only if a lock follows it without a discontinuity. While the grid
-does not move the count equals the packets lost exactly. After a slip of
-the grid it can differ from them by one, or by two at a loss at the end of
-a codeword. A start that is not confirmed is dropped without an event of its
-own, and its packets are counted within that distance.
+signal is counted only if a lock follows it without a discontinuity. While
+the grid does not move the count equals the packets lost exactly. After a
+slip of the grid it can differ from them by one, or by two at a loss at the
+end of a codeword. A start that is not confirmed is dropped without an
+event of its own, and its packets are counted within that distance.
 When the consumer stalls so long that a whole packet cannot be stored, whole
 packets are dropped and counted, never part of one. After a discontinuity
 (a lost frame, a deinterleaver restart, or a codeword dropped at a mode change)

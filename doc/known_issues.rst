@@ -12,36 +12,16 @@ without failing CI.
 Failing tests
 =============
 
-The tests listed below fail on the current design, each on the packet
-ledger (verification plan, section Packet ledger), which finds sent packets
-missing that no counter counts. They stay in their suites and are named in
-dv/known_failures.txt, which make test reads. No other test of make test,
+No test is known to fail on the current design, so dv/known_failures.txt,
+which make test reads, lists none. The three tests that failed on the packet
+ledger (verification plan, section Packet ledger) pass since the outer
+decoder counts the packets lost at a loss of TS sync: codeword_fails_are_flagged
+(make test-top_codeword_fail), noise_burst_aborts (make test-top_causes_ts)
+and ts_grid_slip (make test-top_ts_grid_slip). No other test of make test,
 make lock, make soak, make long-streams or make throughput is known to fail
 on the current design. make small-decode was last run, and passed, on an
 earlier design. The cases of make mer that miss their bound are listed
 under missed targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Suite and test
-     - Reason
-   * - top_codeword_fail.codeword_fails_are_flagged (make test)
-     - 5 sent packets are missing and none is counted. The noise burst fails
-       four codewords, whose wrong sync bytes outrun the flywheel of three,
-       so TS sync is lost, and the interface specification counts no packet
-       lost while the sync is searched again. The outer decoder model loses
-       sync once on the recorded decoder output and agrees with the design.
-   * - top_causes_ts.noise_burst_aborts (make test)
-     - 6 sent packets are missing and none is counted, lost in the same way
-       after the burst's failed codewords.
-   * - top_ts_grid_slip.ts_grid_slip (make long-streams)
-     - 1 sent packet is missing and none is counted: the packet that starts
-       on the new grid inside the codeword whose converged wrong sync byte
-       ends the lock (TS grid slip, under Weaknesses). The outer decoder
-       model counts it as dropped and CNT_TS_DROP reads 0. The check passes
-       once the outer decoder counts that packet.
 
 Missed targets
 ==============
@@ -466,30 +446,34 @@ testbench, synthesis or reasoning.
   flow.
 * Packet ledger: the interface specification gives no count in packets for
   the data lost with a lost frame, a deinterleaver restart, a dropped
-  codeword, a core reset or a stop, nor for the packets lost while the TS
-  sync is searched again, so the first gap after a discontinuity is
-  excused and only logged, and a silent loss inside it passes. In the runs
+  codeword, a core reset or a stop, so the first gap after a discontinuity
+  is excused and only logged, and a silent loss inside it passes. In the runs
   of the current design these gaps held 24 packets after the tuner reset of
   tuner_reset_mid_traffic, 27 after the ring overrun of
   dram_stall_overruns_ring, with CNT_PKT_DISCARD at zero in both, and 60
   after the stop of stop_after_packets, with CNT_PKT_DISCARD at one. At
   BCH t = 1 the packet grid falls on codeword boundaries, so only the
   t = 2 streams dram_never_answers and stop_after_packets count a
-  discard. A loss at a TS sync loss outside a discontinuity is counted
-  nowhere either, which fails the three tests listed above. A flagged
+  discard. The packets lost at a loss of TS sync are counted in
+  CNT_TS_DROP only at the next lock (outer decoder specification, section
+  6.5), so those of a search that a discontinuity or a stop ends fall in
+  that excused gap as well. A flagged
   packet that was never sent takes the place of a sent one in the ledger,
   so a gap filled with such packets is not seen.
-* TS grid slip: when a wrong sync byte ends the lock, the packet that
-  starts on the new grid inside the same codeword is lost without a count,
-  and only TS_SYNC_LOST reports the event. The outer decoder specification
-  (section 6.3) now counts each packet freed at a loss of sync at a wrong
-  sync byte as dropped, and the outer decoder model follows it, at the end
-  of a converged codeword and at the flywheel's limit, but the design does
-  not count it yet, so ts_grid_slip fails (make long-streams). The count
-  can exceed the packets lost by one when the last packet freed holds no
-  more bytes than were inserted, and fall short by one where bytes were
-  lost, so the packet ledger would fail such a slip on a design that meets
-  its specification. No stream places a slip there.
+* TS sync search count: after a loss of TS sync the outer decoder counts in
+  CNT_TS_DROP the packets it frees and those that the hunt passes over, at
+  the next confirmed lock (outer decoder specification, sections 6.3 and
+  6.5). The count is exact while the packet grid does not move. After a
+  grid slip or a false lock it can be one or two higher or lower than the
+  packets lost, so the packet ledger allows that slack in a stream that
+  marks its slip and would fail an unmarked one on a design that meets its
+  specification. ts_grid_slip slips by one byte and counts its one lost
+  packet exactly. A search that a discontinuity or a stop ends counts
+  nothing. The count saturates at 255 packets, which no test reaches. The
+  hunt follows one start at a time, so on random payload it passes over
+  most true sync bytes while false starts are rejected: 12 packets were
+  lost after the flywheel's limit in flywheel_search_counts_lost_packets
+  and 8 after the slip of grid_slip_long_counted (make test-outer).
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
