@@ -603,3 +603,21 @@ together. Each is settled as shown in the table below.
        handshake ports before the first edge, and tdi.order_m2 kills M15
        when its input wait runs out.
      - make mutants.
+   * - DR-42
+     - The packet ledger found 5 and 6 sent packets missing in
+       codeword_fails_are_flagged and noise_burst_aborts with CNT_TS_DROP and
+       CNT_PKT_DISCARD at zero. TS sync was lost at the flywheel's limit in
+       the failed codewords, and the packets passed over while the sync was
+       searched again were counted nowhere. A count given as the search
+       went then counted 12 packets of noise, of which none was sent, after
+       the silence of counters_lock_and_frames.
+     - medium
+     - The outer decoder counts the packets freed at a loss of TS sync and
+       those that the search passes over, rounded from the distance to the
+       new grid, and gives them in CNT_TS_DROP only at the next confirmed
+       lock (outer decoder specification, sections 6.3 and 6.5).
+     - outer.flywheel_search_counts_lost_packets,
+       outer.cw_end_search_counts_lost_packets, outer.grid_slip_short_counted,
+       outer.grid_slip_long_counted, outer.search_ends_at_discontinuity,
+       outer.search_ends_at_stop, top_codeword_fail, top_causes_ts,
+       top_ts_grid_slip and top_counters.
