@@ -1239,3 +1239,36 @@ async def search_ends_at_stop(dut):
     """A stop during the search ends it without a count, as a
     discontinuity does."""
     await search_cut(dut, stop=True)
+
+
+@cocotb.test()
+@checked
+async def freed_not_counted_at_discontinuity(dut):
+    """A wrong sync byte in decoded words of converged codeword 1 loses sync
+    at its end and frees the packets held since it. Codeword 2 is lost
+    upstream and codeword 3 carries a discontinuity before any lock, so the
+    packets freed are never counted."""
+    h = Harness(dut, flywheel=3)
+    await h.start()
+    rng = random.Random(89)
+    rate = 2
+    n_cw = 10
+    pkts = m.make_packets(rng, m.k_of(h.t) * m.WORDS_PER_CW[rate] * n_cw // (8 * m.PKT) + 1)
+    pkts[4] = bytes([0xB8]) + pkts[4][1:]
+    cws = m.build_codewords(m.ts_bitstream(pkts), rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = h.model()
+    for c, words in enumerate(cws):
+        if c == 2:
+            freed = model.packetizer.freed_pending
+            continue
+        model.codeword(words, True, c == 3)
+        await h.send_codeword(words, rate, True, c == 3)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "freed before a discontinuity")
+    compare_drops(h, model, "freed before a discontinuity")
+    dut._log.info(f"{freed} freed at the loss, {model.drops} dropped, "
+                  f"{model.discards} discards, {len(h.received)} packets")
+    assert model.sync_lost == 1 and h.events["ts_sync_lost"] == 1
+    assert freed >= 1, "no packet was freed at the loss"
+    assert h.events["ts_drop"] == 0
+    assert len(h.received) > 10
