@@ -469,11 +469,11 @@ testbench, synthesis or reasoning.
   marks its slip and would fail an unmarked one on a design that meets its
   specification. ts_grid_slip slips by one byte and counts its one lost
   packet exactly. A search that a discontinuity or a stop ends counts
-  nothing. The count saturates at 255 packets, which no test reaches. The
-  hunt follows one start at a time, so on random payload it passes over
-  most true sync bytes while false starts are rejected: 12 packets were
-  lost after the flywheel's limit in flywheel_search_counts_lost_packets
-  and 8 after the slip of grid_slip_long_counted (make test-outer).
+  nothing, and a longer search than 255 packets counts 255. The hunt
+  follows one start at a time, so on random payload it passes over true
+  sync bytes while false starts wait to be rejected: 12 packets were lost
+  after the flywheel's limit in flywheel_search_counts_lost_packets and 8
+  after the slip of grid_slip_long_counted (make test-outer).
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,

@@ -532,6 +532,8 @@ search_ends_at_discontinuity          Sync lost in codeword 1, codeword 2 lost a
 search_ends_at_stop                   The same with a stop in place of codeword 2.
 freed_not_counted_at_discontinuity    Sync lost at the end of converged codeword 1 with packets
                                       freed, codeword 2 lost and codeword 3 with disc: no ts_drop.
+search_count_saturates                Sync lost at 300 packets of zero bytes and found again after
+                                      them: ts_drop 255.
 random_mix                            Ten codewords of random rate, errors, convergence and drops
                                       (disc), under random ts_ready.
 generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generator that does not match

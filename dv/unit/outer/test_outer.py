@@ -1272,3 +1272,30 @@ async def freed_not_counted_at_discontinuity(dut):
     assert freed >= 1, "no packet was freed at the loss"
     assert h.events["ts_drop"] == 0
     assert len(h.received) > 10
+
+
+@cocotb.test()
+@checked
+async def search_count_saturates(dut):
+    """Flywheel of one. Four packets, then 300 packets' worth of zero bytes,
+    whose first byte loses sync and in which the hunt finds no start, then
+    packets on the same grid again. The count at the new lock saturates at
+    255."""
+    h = Harness(dut, flywheel=1)
+    await h.start()
+    rng = random.Random(91)
+    rate = 2
+    pkts = m.make_packets(rng, 4) + [bytes(m.PKT)] * 300 + m.make_packets(rng, 24)
+    bits = m.ts_bitstream(pkts)
+    cw_bits = m.k_of(h.t) * m.WORDS_PER_CW[rate]
+    n_cw = len(bits) // cw_bits
+    cws = m.build_codewords(bits, rate, h.t, h.g, h.poly, h.seed, n_cw)
+    model = await send_all(h, cws, rate)
+    await h.drain(len(model.packets), limit=300000)
+    compare(h, model, "saturated search")
+    compare_drops(h, model, "saturated search")
+    indices = [pkts.index(data) for data, _ in h.received]
+    dut._log.info(f"{n_cw} codewords, delivered {indices}, ts_drop {h.events['ts_drop']}")
+    assert h.events["ts_sync_lost"] == 1
+    assert indices[:4] == [0, 1, 2, 3] and indices[4] >= 304
+    assert h.events["ts_drop"] == 255
