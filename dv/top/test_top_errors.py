@@ -15,7 +15,7 @@ import ledger
 import replay
 import stream
 from harness import Cycles, Registers, TimedMonitor, tables, tx
-from dld_model import ctrl
+from dld_model import ctrl, outer
 from stream import FRAME_CYCLES, configure, run_stream
 
 PN420 = tables.HDR_LEN[0] + tables.BODY_LEN
@@ -215,6 +215,10 @@ async def counters_lock_and_frames(dut):
         bench.arm_watchdog(int(1.5 * (frames + silent) * FRAME_CYCLES[0]) + 200_000)
         marks["silence"] = int(dut.core_cycles.value) + CORE_PER_SAMPLE * (
             harness.SAMPLE_DELAY + frames * FRAME_SAMPLES)
+
+        # The TS sync search after the signal ends counts the decoded noise
+        # as packets passed over, which the ledger cannot set against a gap
+        ledger.mark_event(bench, marks["silence"])
         if not await wait_lock(dut, frames * FRAME_CYCLES[0]):
             failures.append("lock never rose")
             return
@@ -297,15 +301,21 @@ async def counters_lock_and_frames(dut):
         failures.append(f"STATUS {status:#010x} keeps LOCK or FRAME_SYNC after the silence")
 
     # Counters after the silence. Lost frames may still fail codewords, flag
-    # packets, drop partial codewords or restart the deinterleaver.
+    # packets, drop partial codewords or restart the deinterleaver. Their
+    # failed sync bytes can lose TS sync, and the search that follows counts
+    # drops as the outer decoder model does on the decoder output.
     counts = await counters.read_all_counters(apb)
+    decoded = replay.ldpc_outputs(start, int(dut.core_cycles.value))
+    model = outer.outer_stream(decoded, mode.bch_t, stream.TS_FLYWHEEL)
     dut._log.info("counters after the silence: "
-                  + ", ".join(f"{n} {v}" for n, v in counts.items()))
+                  + ", ".join(f"{n} {v}" for n, v in counts.items())
+                  + f", model TS sync losses {model.sync_lost} and drops {model.drops}")
     expect_counts(failures, counts, {"SYNC_LOST": 1, "FRAME_LOST": LOSS_FRAMES,
-                                     "SI_FAIL": before["SI_FAIL"]}, "after the silence")
+                                     "SI_FAIL": before["SI_FAIL"], "TS_DROP": model.drops},
+                  "after the silence")
     expect_counts(failures, counts, expected_zero(
         ("CW", "CW_FAIL", "PKT", "PKT_ERR", "BCH_FAIL", "PKT_DISCARD", "SI_FAIL", "SYNC_LOST",
-         "FRAME_LOST", "CW_DROP", "TDI_RESTART")), "after the silence")
+         "FRAME_LOST", "CW_DROP", "TDI_RESTART", "TS_DROP")), "after the silence")
 
     # Interrupt causes
     irq_status = await apb.read(regs["DLD_REG_IRQ_STATUS"])
