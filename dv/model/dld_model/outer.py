@@ -18,6 +18,7 @@ ORDER = (1 << GF_M) - 1
 SYNC = 0x47
 PKT = tx.TS_LEN
 PACKET_BITS = 8 * PKT
+SEARCH_COUNT_MAX = 255
 
 # Field polynomial x^10 + x^3 + 1 of the unit tests
 FIELD_POLY = (1 << 10) | (1 << 3) | 1
@@ -261,10 +262,8 @@ class Packetizer:
     last bit of every LDPC codeword whose end reaches the packetizer.
     dropped counts the ts_drop events, which with that consumer are only the
     packets freed at a loss of sync at a wrong sync byte (section 6.3) and
-    those that the search after it passes over (section 6.5). Points of the
-    search are counted up to the sync byte of the first packet of the new
-    lock, as the count's definition gives, so a point that falls at the end
-    of a later sync byte of that lock is not counted."""
+    those that the search after it passes over (section 6.5). The search
+    count is given only at the confirmation of the next lock."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
@@ -276,7 +275,8 @@ class Packetizer:
         self.passed_over = 0
         self.sync_lost = 0
         self.search = None           # bits after the mark, negative ahead of it
-        self.kept = 0
+        self.kept = 0                # points since the start that waits
+        self.pending = 0             # points before that start
         self._hunt()
 
     def _hunt(self, window=0, count=0, flags=()):
@@ -310,26 +310,34 @@ class Packetizer:
         self.dropped += freed
         self.search = -ahead
         self.kept = 0
+        self.pending = 0
 
-    def _pass(self, count):
-        self.passed_over += count
-        self.dropped += count
+    def _confirm_search(self):
+        """The points up to the sync byte of the confirmed start are counted,
+        at most SEARCH_COUNT_MAX."""
+        if self.search is not None:
+            count = min(self.pending, SEARCH_COUNT_MAX)
+            self.passed_over += count
+            self.dropped += count
+        self._end_search()
 
     def _end_search(self):
         self.search = None
         self.kept = 0
+        self.pending = 0
 
     def _search_step(self):
         """One bit of the search. A point half a packet past each whole
-        packet after the mark is given while no start waits for
-        confirmation, and kept while one does."""
+        packet after the mark counts while no start waits for confirmation,
+        and is kept while one does, to count only if that start is
+        rejected."""
         if self.search is None:
             return
         self.search += 1
         if self.search <= 0 or self.search % PACKET_BITS != PACKET_BITS // 2:
             return
         if self.state == "hunt":
-            self._pass(1)
+            self.pending += 1
         else:
             self.kept += 1
 
@@ -380,8 +388,8 @@ class Packetizer:
         flags = self.sync_flags
         if not self.locked:
             if byte != SYNC:
-                # The points kept for the rejected start are given
-                self._pass(self.kept)
+                # The points kept for the rejected start count
+                self.pending += self.kept
                 self.kept = 0
                 self._hunt(window=byte, count=8, flags=flags)
                 return
@@ -392,7 +400,7 @@ class Packetizer:
                 self.held = []
                 self.locked = True
                 self.miss = 0
-                self._end_search()
+                self._confirm_search()
             self._start(any(flags))
         elif byte == SYNC:
             self.miss = 0
