@@ -18,7 +18,6 @@ ORDER = (1 << GF_M) - 1
 SYNC = 0x47
 PKT = tx.TS_LEN
 PACKET_BITS = 8 * PKT
-SEARCH_COUNT_MAX = 255
 
 # Field polynomial x^10 + x^3 + 1 of the unit tests
 FIELD_POLY = (1 << 10) | (1 << 3) | 1
@@ -262,8 +261,10 @@ class Packetizer:
     last bit of every LDPC codeword whose end reaches the packetizer.
     dropped counts the ts_drop events, which with that consumer are only the
     packets freed at a loss of sync at a wrong sync byte (section 6.3) and
-    those that the search after it passes over (section 6.5). The search
-    count is given only at the confirmation of the next lock."""
+    those that the search after it passes over (section 6.5). Points of the
+    search are counted up to the sync byte of the first packet of the new
+    lock, as the count's definition gives, so a point that falls at the end
+    of a later sync byte of that lock is not counted."""
 
     def __init__(self, flywheel, confirm=3):
         self.flywheel = max(1, flywheel)
@@ -275,8 +276,8 @@ class Packetizer:
         self.passed_over = 0
         self.sync_lost = 0
         self.search = None           # bits after the mark, negative ahead of it
-        self.kept = 0                # points since the start that waits
-        self.pending = 0             # points before that start
+        self.kept = 0
+        self.pending = 0             # points before the start being confirmed
         self._hunt()
 
     def _hunt(self, window=0, count=0, flags=()):
@@ -312,25 +313,21 @@ class Packetizer:
         self.kept = 0
         self.pending = 0
 
-    def _confirm_search(self):
-        """The points up to the sync byte of the confirmed start are counted,
-        at most SEARCH_COUNT_MAX."""
-        if self.search is not None:
-            count = min(self.pending, SEARCH_COUNT_MAX)
-            self.passed_over += count
-            self.dropped += count
-        self._end_search()
+    def _pass(self, count):
+        self.passed_over += count
+        self.dropped += count
 
     def _end_search(self):
+        """A search that ends at a discontinuity, a stop or a lock. Only a
+        lock gives the points passed over, at most 255."""
         self.search = None
         self.kept = 0
         self.pending = 0
 
     def _search_step(self):
         """One bit of the search. A point half a packet past each whole
-        packet after the mark counts while no start waits for confirmation,
-        and is kept while one does, to count only if that start is
-        rejected."""
+        packet after the mark is counted while no start waits for
+        confirmation, and kept while one does."""
         if self.search is None:
             return
         self.search += 1
@@ -400,7 +397,9 @@ class Packetizer:
                 self.held = []
                 self.locked = True
                 self.miss = 0
-                self._confirm_search()
+                if self.search is not None:
+                    self._pass(min(self.pending, 255))
+                self._end_search()
             self._start(any(flags))
         elif byte == SYNC:
             self.miss = 0

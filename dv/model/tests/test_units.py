@@ -619,8 +619,8 @@ def test_packetizer_search_count():
     assert len(false_start.packets) == 6 + 20 - 9
 
     # A false start after the mark whose points are kept and then forgotten
-    # at a discontinuity, and the same start rejected, so that its points
-    # count at the next lock
+    # at a discontinuity, and points passed before a discontinuity, which
+    # are not given either because no lock ends the search
     planted = quiet_packets(20, planted=((9, 20),))
     mark = 9 * P * 8 + 8
     forgotten = outer.Packetizer(2)
@@ -629,31 +629,14 @@ def test_packetizer_search_count():
     rejected = outer.Packetizer(2)
     push_bytes(rejected, planted, failed=(8 * P, 9 * P))
     assert rejected.passed_over == rounded_packets(2 * outer.PACKET_BITS) == 2
-    # A discontinuity after a point reached in the hunt ends the search
-    # without a count, and the 200 zero bytes after it keep the hunt going
-    # over the next point before the lock
+    # The 200 zero bytes after that discontinuity keep the hunt going over
+    # the next point, which is not counted because the search has ended
     data = quiet_packets(20)
     data = np.concatenate([data[:(mark + 904) // 8], np.zeros(200, dtype=np.uint8),
                            data[(mark + 904) // 8:]])
-    ended = outer.Packetizer(2)
-    push_bytes(ended, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
-    assert ended.sync_lost == 1 and ended.passed_over == 0 and ended.discarded == 0
-    assert len(ended.packets) > 9
-
-    # Nothing is counted while no lock follows the loss
-    data = np.concatenate([quiet_packets(10), np.zeros(5 * P, dtype=np.uint8)])
-    unlocked = outer.Packetizer(2)
-    push_bytes(unlocked, data, failed=(8 * P, 9 * P))
-    assert unlocked.sync_lost == 1 and unlocked.search == 6 * outer.PACKET_BITS - 8
-    assert unlocked.pending == 6 and unlocked.passed_over == 0
-
-    # The count of one search saturates at 255
-    data = np.concatenate([quiet_packets(10), np.zeros(300 * P, dtype=np.uint8),
-                           quiet_packets(4)])
-    long_search = outer.Packetizer(2)
-    push_bytes(long_search, data, failed=(8 * P, 9 * P))
-    assert long_search.passed_over == outer.SEARCH_COUNT_MAX
-    assert len(long_search.packets) == 9 + 4
+    given = outer.Packetizer(2)
+    push_bytes(given, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
+    assert given.sync_lost == 1 and given.passed_over == 0 and given.discarded == 0
 
     # 40 bytes inserted ahead of packet 10 and a converged codeword that ends
     # 20 bytes into the packet at the old position 10. The packet freed holds
@@ -665,6 +648,36 @@ def test_packetizer_search_count():
     push_bytes(early, data, codeword_ends=((10 * P + 20) * 8,))
     assert early.sync_lost == 1 and early.freed == 1 and early.passed_over == 0
     assert len(early.packets) == 20
+
+
+def test_packetizer_search_end():
+    P = tx.TS_LEN
+    mark = 9 * P * 8 + 8
+
+    # Nothing is counted while no lock follows the loss, though six points
+    # have been reached
+    data = np.concatenate([quiet_packets(10), np.zeros(5 * P, dtype=np.uint8)])
+    unlocked = outer.Packetizer(2)
+    push_bytes(unlocked, data, failed=(8 * P, 9 * P))
+    assert unlocked.sync_lost == 1 and unlocked.search == 6 * outer.PACKET_BITS - 8
+    assert unlocked.pending == 6 and unlocked.passed_over == 0
+
+    # A discontinuity ends the search without a count, and the 200 zero
+    # bytes after it would reach another point before the lock if it did not
+    data = quiet_packets(20)
+    data = np.concatenate([data[:(mark + 904) // 8], np.zeros(200, dtype=np.uint8),
+                           data[(mark + 904) // 8:]])
+    ended = outer.Packetizer(2)
+    push_bytes(ended, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
+    assert ended.passed_over == 0 and len(ended.packets) > 9 and ended.search is None
+
+    # The count of one search saturates at 255
+    data = np.concatenate([quiet_packets(10), np.zeros(300 * P, dtype=np.uint8),
+                           quiet_packets(4)])
+    long_search = outer.Packetizer(2)
+    push_bytes(long_search, data, failed=(8 * P, 9 * P))
+    assert long_search.passed_over == 255 and long_search.search is None
+    assert len(long_search.packets) == 9 + 4
 
 
 def test_xform_engine_fixed():
