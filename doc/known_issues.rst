@@ -12,36 +12,15 @@ without failing CI.
 Failing tests
 =============
 
-The tests listed below fail on the current design, each on the packet
-ledger (verification plan, section Packet ledger), which finds sent packets
-missing that no counter counts. They stay in their suites and are named in
-dv/known_failures.txt, which make test reads. No other test of make test,
-make lock, make soak, make long-streams or make throughput is known to fail
-on the current design. make small-decode was last run, and passed, on an
-earlier design. The cases of make mer that miss their bound are listed
-under missed targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Suite and test
-     - Reason
-   * - top_codeword_fail.codeword_fails_are_flagged (make test)
-     - 5 sent packets are missing and none is counted. The noise burst fails
-       four codewords, whose wrong sync bytes outrun the flywheel of three,
-       so TS sync is lost, and the interface specification counts no packet
-       lost while the sync is searched again. The outer decoder model loses
-       sync once on the recorded decoder output and agrees with the design.
-   * - top_causes_ts.noise_burst_aborts (make test)
-     - 6 sent packets are missing and none is counted, lost in the same way
-       after the burst's failed codewords.
-   * - top_ts_grid_slip.ts_grid_slip (make long-streams)
-     - 1 sent packet is missing and none is counted: the packet that starts
-       on the new grid inside the codeword whose converged wrong sync byte
-       ends the lock (TS grid slip, under Weaknesses). The outer decoder
-       model counts it as dropped and CNT_TS_DROP reads 0. The check passes
-       once the outer decoder counts that packet.
+No test of make test, make lock, make soak, make long-streams or make
+throughput is known to fail on the current design. The three tests that
+failed the packet ledger (verification plan, section Packet ledger) on
+packets lost while the TS sync was searched again, codeword_fails_are_flagged
+(make test-top_codeword_fail), noise_burst_aborts (make test-top_causes_ts)
+and ts_grid_slip (make long-streams), pass since the outer decoder counts
+those packets, and are no longer named in dv/known_failures.txt. make
+small-decode was last run, and passed, on an earlier design. The cases of
+make mer that miss their bound are listed under missed targets.
 
 Missed targets
 ==============
@@ -475,21 +454,25 @@ testbench, synthesis or reasoning.
   after the stop of stop_after_packets, with CNT_PKT_DISCARD at one. At
   BCH t = 1 the packet grid falls on codeword boundaries, so only the
   t = 2 streams dram_never_answers and stop_after_packets count a
-  discard. A loss at a TS sync loss outside a discontinuity is counted
-  nowhere either, which fails the three tests listed above. A flagged
-  packet that was never sent takes the place of a sent one in the ledger,
-  so a gap filled with such packets is not seen.
-* TS grid slip: when a wrong sync byte ends the lock, the packet that
-  starts on the new grid inside the same codeword is lost without a count,
-  and only TS_SYNC_LOST reports the event. The outer decoder specification
-  (section 6.3) now counts each packet freed at a loss of sync at a wrong
-  sync byte as dropped, and the outer decoder model follows it, at the end
-  of a converged codeword and at the flywheel's limit, but the design does
-  not count it yet, so ts_grid_slip fails (make long-streams). The count
-  can exceed the packets lost by one when the last packet freed holds no
-  more bytes than were inserted, and fall short by one where bytes were
-  lost, so the packet ledger would fail such a slip on a design that meets
-  its specification. No stream places a slip there.
+  discard. A search for the TS sync that a discontinuity or a stop ends
+  gives no count (outer decoder specification, section 6.5), so its
+  packets too fall in the excused gap. The packets freed at a loss of TS
+  sync in noise decoded after the signal ends are counted though never
+  sent, so a stream that ends in noise must mark the end of its signal, as
+  counters_lock_and_frames does, or the ledger fails it. A flagged packet
+  that was never sent takes the place of a sent one in the ledger, so a
+  gap filled with such packets is not seen.
+* TS grid slip: after a slip of the packet grid the packets freed at the
+  loss of TS sync and passed over in the search can differ from the
+  packets lost by one, or by two at a loss at the end of a codeword (outer
+  decoder specification, sections 6.3 and 6.5). The packet ledger allows
+  that slack only for a slip that the test marks, and the outer decoder
+  model gives the exact count, which ts_grid_slip (make long-streams)
+  compares with CNT_TS_DROP. Its slip of one byte exercises neither the
+  half-packet rounding of the search nor the extra freed packet, and no
+  top-level stream slips by 94 bytes or more. The model's self-checks
+  (make models) cover both, and the outer decoder's unit tests slips of 40
+  and 130 bytes.
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
