@@ -278,6 +278,7 @@ class Packetizer:
         self.search = None           # bits after the mark, negative ahead of it
         self.kept = 0
         self.pending = 0             # points before the start being confirmed
+        self.freed_pending = 0       # packets freed at the loss
         self._hunt()
 
     def _hunt(self, window=0, count=0, flags=()):
@@ -307,11 +308,10 @@ class Packetizer:
         """A loss of sync at a wrong sync byte, with the packets freed and
         the bits from the loss to the mark on the old grid."""
         self.sync_lost += 1
-        self.freed += freed
-        self.dropped += freed
         self.search = -ahead
         self.kept = 0
         self.pending = 0
+        self.freed_pending = freed
 
     def _pass(self, count):
         self.passed_over += count
@@ -319,10 +319,12 @@ class Packetizer:
 
     def _end_search(self):
         """A search that ends at a discontinuity, a stop or a lock. Only a
-        lock gives the points passed over, at most 255."""
+        lock gives the packets freed at the loss and the points passed over,
+        at most 255 together."""
         self.search = None
         self.kept = 0
         self.pending = 0
+        self.freed_pending = 0
 
     def _search_step(self):
         """One bit of the search. A point half a packet past each whole
@@ -398,7 +400,12 @@ class Packetizer:
                 self.locked = True
                 self.miss = 0
                 if self.search is not None:
-                    self._pass(min(self.pending, 255))
+                    # Both counts are given here, saturated together
+                    freed = min(self.freed_pending, 255)
+                    passed = min(self.pending, 255 - freed)
+                    self.freed += freed
+                    self.dropped += freed
+                    self._pass(passed)
                 self._end_search()
             self._start(any(flags))
         elif byte == SYNC:

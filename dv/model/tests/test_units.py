@@ -679,6 +679,23 @@ def test_packetizer_search_end():
     assert long_search.passed_over == 255 and long_search.search is None
     assert len(long_search.packets) == 9 + 4
 
+    # The two packets freed at a loss at the end of a codeword are counted
+    # at the next lock, and not at all when a discontinuity comes first.
+    # With them the limit holds for the sum.
+    data = quiet_packets(20)
+    data[6 * P] ^= 0x01
+    settle = (7 * P + P // 2) * 8
+    locked = outer.Packetizer(3)
+    push_bytes(locked, data, codeword_ends=(settle,))
+    assert locked.freed == locked.dropped == 2
+    cut = outer.Packetizer(3)
+    push_bytes(cut, data, codeword_ends=(settle,), restart_at=settle + 8)
+    assert cut.sync_lost == 1 and cut.freed == cut.dropped == 0
+    data = np.concatenate([data[:8 * P], np.zeros(300 * P, dtype=np.uint8), data[8 * P:]])
+    both = outer.Packetizer(3)
+    push_bytes(both, data, codeword_ends=(settle,))
+    assert both.freed == 2 and both.passed_over == 253 and both.dropped == 255
+
 
 def test_xform_engine_fixed():
     rng = np.random.default_rng(1)
