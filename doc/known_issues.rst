@@ -12,15 +12,16 @@ without failing CI.
 Failing tests
 =============
 
-No test of make test, make lock, make soak, make long-streams or make
-throughput is known to fail on the current design. The three tests that
-failed the packet ledger (verification plan, section Packet ledger) on
-packets lost while the TS sync was searched again, codeword_fails_are_flagged
+No test is known to fail on the current design, so dv/known_failures.txt,
+which make test reads, lists none. The three tests that failed on the packet
+ledger (verification plan, section Packet ledger) pass since the outer
+decoder counts the packets lost at a loss of TS sync: codeword_fails_are_flagged
 (make test-top_codeword_fail), noise_burst_aborts (make test-top_causes_ts)
-and ts_grid_slip (make long-streams), pass since the outer decoder counts
-those packets, and are no longer named in dv/known_failures.txt. make
-small-decode was last run, and passed, on an earlier design. The cases of
-make mer that miss their bound are listed under missed targets.
+and ts_grid_slip (make test-top_ts_grid_slip). No other test of make test,
+make lock, make soak, make long-streams or make throughput is known to fail
+on the current design. make small-decode was last run, and passed, on an
+earlier design. The cases of make mer that miss their bound are listed
+under missed targets.
 
 Missed targets
 ==============
@@ -445,34 +446,34 @@ testbench, synthesis or reasoning.
   flow.
 * Packet ledger: the interface specification gives no count in packets for
   the data lost with a lost frame, a deinterleaver restart, a dropped
-  codeword, a core reset or a stop, nor for the packets lost while the TS
-  sync is searched again, so the first gap after a discontinuity is
-  excused and only logged, and a silent loss inside it passes. In the runs
+  codeword, a core reset or a stop, so the first gap after a discontinuity
+  is excused and only logged, and a silent loss inside it passes. In the runs
   of the current design these gaps held 24 packets after the tuner reset of
   tuner_reset_mid_traffic, 27 after the ring overrun of
   dram_stall_overruns_ring, with CNT_PKT_DISCARD at zero in both, and 60
   after the stop of stop_after_packets, with CNT_PKT_DISCARD at one. At
   BCH t = 1 the packet grid falls on codeword boundaries, so only the
   t = 2 streams dram_never_answers and stop_after_packets count a
-  discard. A search for the TS sync that a discontinuity or a stop ends
-  gives no count (outer decoder specification, section 6.5), so its
-  packets too fall in the excused gap. The packets freed at a loss of TS
-  sync in noise decoded after the signal ends are counted though never
-  sent, so a stream that ends in noise must mark the end of its signal, as
-  counters_lock_and_frames does, or the ledger fails it. A flagged packet
-  that was never sent takes the place of a sent one in the ledger, so a
-  gap filled with such packets is not seen.
-* TS grid slip: after a slip of the packet grid the packets freed at the
-  loss of TS sync and passed over in the search can differ from the
-  packets lost by one, or by two at a loss at the end of a codeword (outer
-  decoder specification, sections 6.3 and 6.5). The packet ledger allows
-  that slack only for a slip that the test marks, and the outer decoder
-  model gives the exact count, which ts_grid_slip (make long-streams)
-  compares with CNT_TS_DROP. Its slip of one byte exercises neither the
-  half-packet rounding of the search nor the extra freed packet, and no
-  top-level stream slips by 94 bytes or more. The model's self-checks
-  (make models) cover both, and the outer decoder's unit tests slips of 40
-  and 130 bytes.
+  discard. The packets lost at a loss of TS sync are counted in
+  CNT_TS_DROP only at the next lock (outer decoder specification, section
+  6.5), so those of a search that a discontinuity or a stop ends fall in
+  that excused gap as well. A flagged
+  packet that was never sent takes the place of a sent one in the ledger,
+  so a gap filled with such packets is not seen.
+* TS sync search count: after a loss of TS sync the outer decoder counts in
+  CNT_TS_DROP the packets it frees and those that the hunt passes over, at
+  the next confirmed lock (outer decoder specification, sections 6.3 and
+  6.5). The count is exact while the packet grid does not move. After a
+  grid slip or a false lock it can be one or two higher or lower than the
+  packets lost, so the packet ledger allows that slack in a stream that
+  marks its slip and would fail an unmarked one on a design that meets its
+  specification. ts_grid_slip slips by one byte and counts its one lost
+  packet exactly. A search that a discontinuity or a stop ends counts
+  nothing. The count saturates at 255 packets, which no test reaches. The
+  hunt follows one start at a time, so on random payload it passes over
+  most true sync bytes while false starts are rejected: 12 packets were
+  lost after the flywheel's limit in flywheel_search_counts_lost_packets
+  and 8 after the slip of grid_slip_long_counted (make test-outer).
 * CI time: clean-clone runs of .ci/run with an empty HOME took 19.1
   minutes (5,820 CPU seconds) on the eight-core machine and 58.0 minutes
   (6,500 CPU seconds) limited to two of its CPUs (verification plan,
