@@ -56,11 +56,9 @@ def mark_reset(bench, counts):
     marks.append((now, counts))
 
 
-def mark_event(bench, cycle=None):
-    """A stop or another loss that the decoder output does not show, such as
-    the end of the signal, now or at the given core cycle."""
-    cycle = int(bench.dut.core_cycles.value) if cycle is None else cycle
-    bench.__dict__.setdefault("ledger_events", []).append(cycle)
+def mark_event(bench):
+    """A stop or another loss that the decoder output does not show."""
+    bench.__dict__.setdefault("ledger_events", []).append(int(bench.dut.core_cycles.value))
 
 
 def mark_slip(bench, inserted):
