@@ -215,10 +215,6 @@ async def counters_lock_and_frames(dut):
         bench.arm_watchdog(int(1.5 * (frames + silent) * FRAME_CYCLES[0]) + 200_000)
         marks["silence"] = int(dut.core_cycles.value) + CORE_PER_SAMPLE * (
             harness.SAMPLE_DELAY + frames * FRAME_SAMPLES)
-
-        # The TS sync search after the signal ends counts the decoded noise
-        # as packets passed over, which the ledger cannot set against a gap
-        ledger.mark_event(bench, marks["silence"])
         if not await wait_lock(dut, frames * FRAME_CYCLES[0]):
             failures.append("lock never rose")
             return
@@ -302,8 +298,8 @@ async def counters_lock_and_frames(dut):
 
     # Counters after the silence. Lost frames may still fail codewords, flag
     # packets, drop partial codewords or restart the deinterleaver. Their
-    # failed sync bytes can lose TS sync, and the search that follows counts
-    # drops as the outer decoder model does on the decoder output.
+    # failed sync bytes can lose TS sync, and CNT_TS_DROP follows the outer
+    # decoder model on the decoder output.
     counts = await counters.read_all_counters(apb)
     decoded = replay.ldpc_outputs(start, int(dut.core_cycles.value))
     model = outer.outer_stream(decoded, mode.bch_t, stream.TS_FLYWHEEL)
