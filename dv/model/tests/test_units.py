@@ -650,6 +650,53 @@ def test_packetizer_search_count():
     assert len(early.packets) == 20
 
 
+def test_packetizer_search_end():
+    P = tx.TS_LEN
+    mark = 9 * P * 8 + 8
+
+    # Nothing is counted while no lock follows the loss, though six points
+    # have been reached
+    data = np.concatenate([quiet_packets(10), np.zeros(5 * P, dtype=np.uint8)])
+    unlocked = outer.Packetizer(2)
+    push_bytes(unlocked, data, failed=(8 * P, 9 * P))
+    assert unlocked.sync_lost == 1 and unlocked.search == 6 * outer.PACKET_BITS - 8
+    assert unlocked.pending == 6 and unlocked.passed_over == 0
+
+    # A discontinuity ends the search without a count, and the 200 zero
+    # bytes after it would reach another point before the lock if it did not
+    data = quiet_packets(20)
+    data = np.concatenate([data[:(mark + 904) // 8], np.zeros(200, dtype=np.uint8),
+                           data[(mark + 904) // 8:]])
+    ended = outer.Packetizer(2)
+    push_bytes(ended, data, failed=(8 * P, 9 * P), restart_at=mark + 900)
+    assert ended.passed_over == 0 and len(ended.packets) > 9 and ended.search is None
+
+    # The count of one search saturates at 255
+    data = np.concatenate([quiet_packets(10), np.zeros(300 * P, dtype=np.uint8),
+                           quiet_packets(4)])
+    long_search = outer.Packetizer(2)
+    push_bytes(long_search, data, failed=(8 * P, 9 * P))
+    assert long_search.passed_over == 255 and long_search.search is None
+    assert len(long_search.packets) == 9 + 4
+
+    # The two packets freed at a loss at the end of a codeword are counted
+    # at the next lock, and not at all when a discontinuity comes first.
+    # With them the limit holds for the sum.
+    data = quiet_packets(20)
+    data[6 * P] ^= 0x01
+    settle = (7 * P + P // 2) * 8
+    locked = outer.Packetizer(3)
+    push_bytes(locked, data, codeword_ends=(settle,))
+    assert locked.freed == locked.dropped == 2
+    cut = outer.Packetizer(3)
+    push_bytes(cut, data, codeword_ends=(settle,), restart_at=settle + 8)
+    assert cut.sync_lost == 1 and cut.freed == cut.dropped == 0
+    data = np.concatenate([data[:8 * P], np.zeros(300 * P, dtype=np.uint8), data[8 * P:]])
+    both = outer.Packetizer(3)
+    push_bytes(both, data, codeword_ends=(settle,))
+    assert both.freed == 2 and both.passed_over == 253 and both.dropped == 255
+
+
 def test_xform_engine_fixed():
     rng = np.random.default_rng(1)
     words = rng.integers(-32768, 32768, (3780, 2))
