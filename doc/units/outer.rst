@@ -285,17 +285,19 @@ that starts while all 24 slots are allocated (slots freed in that cycle do
 not count) is dropped whole: none of its bytes is stored, and ts_drop is
 pulsed at the point where it would be committed. For a held packet that point
 is the confirmation of its lock or the end of the codeword that settles a
-bridged sync byte, and the pulses of the held packets dropped follow in
-consecutive cycles from the cycle after it, one per packet. A partial
+bridged sync byte. Every ts_drop pulse is given from the cycle after its
+point, one per packet, and pulses due together or still pending follow in
+consecutive cycles. A partial
 packet is never stored or delivered.
 
 A loss of sync at a wrong sync byte (section 6.2) frees every packet
 started since the first bridged sync byte of decoded words that is not yet
 committed, the open one included. At the flywheel's limit no packet is open,
 and without such a bridged byte none is held, so nothing is freed. Each
-packet freed, stored or not, is counted with one ts_drop pulse, in
-consecutive cycles from the cycle after the loss, because each stands for a
-packet sent on the new grid before the hunt could find it. A lock that is
+packet freed, stored or not, is counted as dropped, because each stands for
+a packet sent on the new grid before the hunt could find it. The count is
+given with the search count of section 6.5, at the confirmation of the next
+lock, and not at all when the search ends otherwise. A lock that is
 not confirmed frees its held packets without an event, and a discontinuity
 or a stop discards them with the one pkt_discard pulse of section 8.
 
@@ -318,6 +320,56 @@ Because a word's status is known only at its end, and a codeword's
 convergence only with its last beat, a committed packet is released to the TS
 port one cycle after the packetizer has seen position 761 of the last BCH word
 of the LDPC codeword during which the packet was committed.
+
+6.5 Packets passed over in the search
+-------------------------------------
+
+After every loss of sync at a wrong sync byte (section 6.2) the packetizer
+counts the packets that the hunt passes over before the next lock, and gives
+one ts_drop pulse for each, because those packets were sent and never reach
+the port.
+
+The count is measured from a mark on the old grid, the last bit of the byte
+at the grid position that follows the last packet committed or freed at the
+loss. At the flywheel's limit that is the last bit of the wrong sync byte
+itself. At the end of a codeword that converged it is the last bit of the
+sync byte position after the open packet, which the stream reaches only
+after the loss. Where the loss falls in the sync byte after a packet, it is
+the last bit of that byte.
+
+Let d be the number of information bits from the mark to the last bit of the
+sync byte of the first packet of the next confirmed lock, with d = 0 when
+that sync byte ends at the mark. The count is the number of points 1504k - 752
+bits after the mark (k = 1, 2, ...) that the stream reaches up to and including
+that last bit, which is d / 1504 rounded to the nearest integer with halves
+rounded up. Bits between the loss and the mark are not counted, so a lock
+whose sync byte ends ahead of the mark adds nothing.
+
+The count is given only when the search ends in a confirmed lock, because
+only then does the stream show packets on a grid again. The points reached
+during starts that were rejected count, and those reached after the start
+that is confirmed do not. At the confirmation the count and the packets
+freed at the loss (section 6.3) are added to the pulses of section 6.3 and
+given in the same way. The search ends without a count, and the packets
+freed are then not counted either, at a discontinuity, at a stop (section 8)
+and at reset. The codewords decoded from noise after a loss of signal are
+therefore counted only when a lock follows them without a discontinuity.
+The sum of the two counts saturates at 255.
+
+On a stream whose packet grid does not move, the sync byte of the new lock
+ends n whole packets after the mark, so d = 1504n and the count n equals the
+packets sent between the last packet committed or freed and the first packet
+of the new lock, exactly. A grid that slips by s bytes (s taken modulo 188,
+bytes inserted counting positive) between the last packet committed or freed
+and the new lock gives d = 1504n + 8s, and the count is n for s < 94 and
+n + 1 otherwise. The count therefore equals the packets lost when fewer than
+94 bytes were inserted or at most 94 lost, and is one more than the packets
+lost when 94 or more were inserted, or one less when more than 94 were lost.
+At a loss at the end of a codeword the packets freed (section 6.3) can differ
+by one as well, so the two counts together can differ from the packets lost
+by up to two. A false lock on a 0x47 pattern in the payload (section 6.2)
+moves the grid in the same way, once when it is found and once when it is
+lost.
 
 7. TS output
 ============
@@ -382,7 +434,9 @@ pkt_out         A packet left the TS port.
 pkt_error       The packet of pkt_out carried ts_error.
 pkt_discard     An open packet was discarded at a discontinuity or a stop.
 ts_drop         A packet was dropped because every slot was allocated, or
-                freed at a loss of sync at a wrong sync byte (section 6.3).
+                was freed at a loss of sync at a wrong sync byte or passed
+                over in the search after it (sections 6.3 and 6.5), given at
+                the next lock.
 ts_sync_lost    TS sync was lost (section 6.2).
 ==============  =============================================================
 
@@ -462,6 +516,24 @@ false_start_rejected_within_confirm   TS_CONFIRM of five and the pattern in four
                                       packets leave, in order.
 flywheel_restores_sync_byte           A sync byte hit by errors in a failed word is bridged: the
                                       packet leaves with 0x47 and flagged, the next one unflagged.
+flywheel_search_counts_lost_packets   Flywheel of two, sync lost at two sync bytes received wrong in
+                                      failed words, and a false start on a pattern hidden in two
+                                      packets after the loss: ts_drop equals the packets missing,
+                                      with points kept for the false start.
+cw_end_search_counts_lost_packets     A loss at the end of a converged codeword, with the sync byte at
+                                      the mark sent wrong too: the packets freed and passed over
+                                      together equal the packets missing.
+grid_slip_short_counted               Flywheel of one and 40 bytes inserted: ts_drop equals the
+                                      packets missing.
+grid_slip_long_counted                Flywheel of one and 130 bytes inserted: ts_drop is one more
+                                      than the packets missing.
+search_ends_at_discontinuity          Sync lost in codeword 1, codeword 2 lost and codeword 3 with
+                                      disc: the search ends there and counts nothing.
+search_ends_at_stop                   The same with a stop in place of codeword 2.
+freed_not_counted_at_discontinuity    Sync lost at the end of converged codeword 1 with packets
+                                      freed, codeword 2 lost and codeword 3 with disc: no ts_drop.
+search_count_saturates                Sync lost at 300 packets of zero bytes and found again after
+                                      them: ts_drop 255.
 random_mix                            Ten codewords of random rate, errors, convergence and drops
                                       (disc), under random ts_ready.
 generator_check_fails_words           bch_t = 3 decodes as t = 2, and a generator that does not match
@@ -472,5 +544,8 @@ stop_inside_codeword                  Enable cleared while a codeword enters: ta
                                       beat of the next is dropped, idle, and the next sent again
                                       after the restart decodes.
 ====================================  ================================================================
+
+Wherever the consumer never lets the FIFO fill, the tests of TS sync, the
+search and random_mix also compare the ts_drop count with the reference's.
 
 Not covered by these tests: bch_t = 0.
