@@ -31,6 +31,7 @@ module dld_phasor #(
     PH_SHIFT,
     PH_SIGN,
     PH_ITER,
+    PH_ADD,
     PH_ROUND
   } phasor_state_e;
 
@@ -42,6 +43,10 @@ module dld_phasor #(
   logic signed   [  OUT_W-1:0] out_re;
   logic signed   [  OUT_W-1:0] out_im;
   logic          [        3:0] step;
+  logic signed   [  VEC_W-1:0] shift_x;
+  logic signed   [  VEC_W-1:0] shift_y;
+  logic signed   [  OUT_W-1:0] shift_re;
+  logic signed   [  OUT_W-1:0] shift_im;
   logic          [  SUM_W-1:0] magnitude;
   logic          [SHIFT_W-1:0] norm_shift;
   logic          [SHIFT_W-1:0] norm_shift_q;
@@ -84,6 +89,10 @@ module dld_phasor #(
       out_re       <= '0;
       out_im       <= '0;
       step         <= '0;
+      shift_x      <= '0;
+      shift_y      <= '0;
+      shift_re     <= '0;
+      shift_im     <= '0;
       norm_shift_q <= '0;
       phase_re     <= ONE;
       phase_im     <= '0;
@@ -134,21 +143,33 @@ module dld_phasor #(
           end
         end
 
+        // Each iteration shifts in one cycle and adds in the next, because
+        // the barrel shift and the add together miss the clock
         PH_ITER: begin
+          shift_x  <= vec_x >>> step;
+          shift_y  <= vec_y >>> step;
+          shift_re <= out_re >>> step;
+          shift_im <= out_im >>> step;
+          state    <= PH_ADD;
+        end
+
+        PH_ADD: begin
           if (vec_y >= 0) begin
-            vec_x  <= vec_x + (vec_y >>> step);
-            vec_y  <= vec_y - (vec_x >>> step);
-            out_re <= out_re - (out_im >>> step);
-            out_im <= out_im + (out_re >>> step);
+            vec_x  <= vec_x + shift_y;
+            vec_y  <= vec_y - shift_x;
+            out_re <= out_re - shift_im;
+            out_im <= out_im + shift_re;
           end else begin
-            vec_x  <= vec_x - (vec_y >>> step);
-            vec_y  <= vec_y + (vec_x >>> step);
-            out_re <= out_re + (out_im >>> step);
-            out_im <= out_im - (out_re >>> step);
+            vec_x  <= vec_x - shift_y;
+            vec_y  <= vec_y + shift_x;
+            out_re <= out_re + shift_im;
+            out_im <= out_im - shift_re;
           end
           step <= step + 1'b1;
           if (step == 4'(ITERATIONS - 1)) begin
             state <= PH_ROUND;
+          end else begin
+            state <= PH_ITER;
           end
         end
 
