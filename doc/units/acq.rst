@@ -341,8 +341,8 @@ noise to every candidate, so the test is robust to it. The fine stage
 follows.
 
 Fine. Each expected header gives theta_k, the angle of G_0 = H_0 + H_1 + H_2
-+ H_3. At the end of the window of that header, when its peak lay exactly at
-the expected position and theta_(k-1) is valid,
++ H_3, from the alias header on. At the end of the window of that header,
+when its peak lay exactly at the expected position and theta_(k-1) is valid,
 
 ::
 
@@ -352,7 +352,25 @@ the expected position and theta_(k-1) is valid,
                        + floor(I / 2^(9 + carrier_ki_shift))
 
 two cycles later. theta_k is valid for the next header only when its own
-window was centred. At the reset values (4 and 8) the proportional term
+window was centred.
+
+The loop starts on the first pair of headers received wholly after the last
+step of the medium or alias stage. The alias header's core ends before the
+alias decision, so its theta is kept as the first reference when the alias
+test leaves nco_freq unchanged, and the first update comes at the end of the
+next header's window, one frame after the alias header. When the alias test
+steps, the alias header's theta is dropped and the loop starts one header
+later. With CONFIRM_FRAMES 3 and MEDIUM_AVG_FRAMES 1 (the reset values)
+the medium step falls at the end of the second confirmed header and the
+alias test on the third, whose window gives sync_found and which is the
+first header written to the ring. The first fine update therefore comes at
+the second header written, or at the third after an alias step, and only
+the first written frame (the first two after an alias step) is received
+with the residual of the medium stage. Before this rule the alias header's
+theta was never taken, and the first update came at the third header
+written in both cases.
+
+At the reset values of the shifts (4 and 8) the proportional term
 removes the whole error in one frame at PN420 (2F = 8,400 samples against
 2^13), and the integral term adds one sixteenth of the accumulated error.
 carrier_lock is high in SYNC, in the fine stage, while the last delta lies

@@ -388,6 +388,7 @@ module dld_acq_carrier
   logic signed [    SUM_W:0] cand_re          [3];
   logic signed [    SUM_W:0] cand_im          [3];
   logic        [        3:0] medium_frames;
+  logic                      alias_stepped;
   logic                      delta_inside;
   logic                      fine_skip;
 
@@ -431,6 +432,7 @@ module dld_acq_carrier
       alias_pending    <= 1'b0;
       alias_ready      <= 1'b0;
       alias_mag        <= '{default: '0};
+      alias_stepped    <= 1'b0;
       theta_new        <= '0;
       theta_new_valid  <= 1'b0;
       theta_prev       <= '0;
@@ -456,6 +458,7 @@ module dld_acq_carrier
       normalizing      <= 1'b0;
       alias_pending    <= 1'b0;
       alias_ready      <= 1'b0;
+      alias_stepped    <= 1'b0;
       theta_new_valid  <= 1'b0;
       theta_prev_valid <= 1'b0;
       integ            <= '0;
@@ -520,7 +523,7 @@ module dld_acq_carrier
           end
           default: begin
             theta_new       <= cordic_angle;
-            theta_new_valid <= 1'b1;
+            theta_new_valid <= !alias_stepped;
           end
         endcase
       end
@@ -552,32 +555,37 @@ module dld_acq_carrier
         cand_re <= alias_re;
         cand_im <= alias_im;
       end
-      if (cand_valid) begin
-        if (stage == ST_ALIAS && alias_pending) begin
-          alias_mag[0] <= magnitude(cand_re[0], cand_im[0]);
-          alias_mag[1] <= magnitude(cand_re[1], cand_im[1]);
-          alias_mag[2] <= magnitude(cand_re[2], cand_im[2]);
-          alias_ready  <= 1'b1;
-        end else if (stage == ST_FINE) begin
-          cordic_start <= 1'b1;
-          cordic_re    <= SUM_W'(cand_re[1]);
-          cordic_im    <= SUM_W'(cand_im[1]);
-          cordic_user  <= USER_FINE;
-        end
+      if (cand_valid && (stage == ST_FINE || (stage == ST_ALIAS && alias_pending))) begin
+        cordic_start <= 1'b1;
+        cordic_re    <= SUM_W'(cand_re[1]);
+        cordic_im    <= SUM_W'(cand_im[1]);
+        cordic_user  <= USER_FINE;
       end
+      if (cand_valid && stage == ST_ALIAS && alias_pending) begin
+        alias_mag[0] <= magnitude(cand_re[0], cand_im[0]);
+        alias_mag[1] <= magnitude(cand_re[1], cand_im[1]);
+        alias_mag[2] <= magnitude(cand_re[2], cand_im[2]);
+        alias_ready  <= 1'b1;
+      end
+
+      // The alias header's own phase starts the fine loop, unless the alias
+      // step turned the NCO after it was taken.
       if (alias_ready) begin
         alias_pending    <= 1'b0;
         stage            <= ST_FINE;
         theta_prev_valid <= 1'b0;
         if (alias_mag[0] > alias_mag[1] && alias_mag[0] >= alias_mag[2]) begin
-          nco_freq <= nco_freq + alias_step(mode);
+          nco_freq      <= nco_freq + alias_step(mode);
+          alias_stepped <= 1'b1;
         end else if (alias_mag[2] > alias_mag[1] && alias_mag[2] > alias_mag[0]) begin
-          nco_freq <= nco_freq - alias_step(mode);
+          nco_freq      <= nco_freq - alias_step(mode);
+          alias_stepped <= 1'b1;
         end
       end
 
       // Fine loop at the end of the header window
       if (window_done && stage == ST_FINE) begin
+        alias_stepped    <= 1'b0;
         theta_new_valid  <= 1'b0;
         theta_prev       <= theta_new;
         theta_prev_valid <= theta_new_valid && window_centered;

@@ -356,6 +356,13 @@ def check_carrier(bench, mode, kp=4, ki=8, avg=4):
         expected = acq_model.candidates(acq_model.segments(sent, r["start"], mode, bits))[1]
         assert (r["re"], r["im"]) == expected, f"header phase input {r}, model {expected}"
 
+    # The first fine update takes its reference from the alias header, or
+    # from the header after it when the alias test stepped the NCO
+    phases = [(request["start"], result["angle"]) for request, result in zip(starts, done)
+              if request["user"] == 2]
+    after_alias = [angle for start, angle in phases if start >= alias[0]["start"]]
+    reference = after_alias[0] if choice == 0 else after_alias[1]
+
     # Fine updates
     updates = skipped = 0
     integ = 0
@@ -365,6 +372,9 @@ def check_carrier(bench, mode, kp=4, ki=8, avg=4):
             continue
         if not (r["valid"] and r["centered"] and r["prev_valid"]):
             continue
+        if updates + skipped == 0:
+            assert r["prev"] == reference, \
+                f"first fine update from theta {r['prev']}, alias {choice}, phases {phases}"
         assert r["integ"] == integ, f"integrator {r['integ']}, model {integ}"
         assert r["lock"] == lock, f"carrier lock {r['lock']} before an update, model {lock}"
         step, integ, delta, lock = acq_model.fine_update(r["theta"], r["prev"], integ, kp, ki,
