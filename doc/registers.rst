@@ -14,7 +14,7 @@ Writes honour pstrb. A byte lane whose strobe is low is left unchanged. Bits
 that a register does not define read as zero and ignore writes. A write to a
 read-only register is ignored without error. pprot is accepted and not checked.
 
-An access to an offset that no register holds (0x070 to 0x07C and 0x0CC to
+An access to an offset that no register holds (0x070 to 0x07C and 0x0D0 to
 0xFFC) is refused with PSLVERR. A refused write changes nothing and a refused
 read returns zero. Every refused access, to a register or to a table, adds one
 to CNT_APB_ERR.
@@ -51,7 +51,7 @@ Offset   Name             Access  Reset         Content
 0x020    RX_MODE          RO      0x00000000    Mode in use by the receiver
 0x024    FE_AGC           RW      0x0000E200    AGC target and loop shift
 0x028    FE_RRC           RW      0x00000081    Matched filter length
-0x02C    ACQ_SEARCH       RW      0x01434000    Header search and frame sync
+0x02C    ACQ_SEARCH       RW      0xC1434000    Header search and frame sync
 0x030    ACQ_CARRIER      RW      0x00000084    Carrier loop gains
 0x034    ACQ_TIMING       RW      0x000000A6    Timing loop gains
 0x038    CHEST            RW      0x00000338    Channel estimator
@@ -224,8 +224,8 @@ Bits     Field          Access  Description
                                 23 chest, 24 acq, 25 frontend.
 =======  =============  ======  ===================================================
 
-The lock output is high while frame sync and SI lock are both held. It is
-registered, so it follows the two status bits by one cycle. When it falls is
+The lock output is high while FRAME_SYNC, SI_LOCK and CARRIER_LOCK are all
+held. It is registered, so it follows the three status bits by one cycle. When it falls is
 given in the interface specification (section Lock).
 
 IRQ_STATUS and IRQ_ENABLE
@@ -300,6 +300,8 @@ ACQ_SEARCH   15:0     SEARCH_THRESH       RW      0x4000  Search threshold.
 ACQ_SEARCH   19:16    CONFIRM_FRAMES      RW      3       Peaks that confirm sync.
 ACQ_SEARCH   23:20    LOSS_FRAMES         RW      4       Missing headers that lose sync.
 ACQ_SEARCH   27:24    MEDIUM_AVG_FRAMES   RW      1       Medium carrier averaging.
+ACQ_SEARCH   31:28    RELOCK_FRAMES       RW      12      Frames in sync without lock
+                                                            before a new search.
 ACQ_CARRIER  3:0      KP_SHIFT            RW      4       Carrier loop proportional shift.
 ACQ_CARRIER  7:4      KI_SHIFT            RW      8       Carrier loop integral shift.
 ACQ_TIMING   3:0      KP_SHIFT            RW      6       Timing loop proportional shift.
@@ -313,6 +315,11 @@ within the AGC's range. The medium and alias carrier stages finish before
 frame sync is declared only when CONFIRM_FRAMES is at least
 MEDIUM_AVG_FRAMES + 2, as the reset values give. Otherwise the first frames
 after sync carry the coarse carrier error.
+
+RELOCK_FRAMES frames written in frame sync without lock, counted from frame
+sync or from the last fall of lock, send acquisition back to the search and
+add one to CNT_RELOCK. A value of 0 turns the rule off. The rule is given in
+the interface specification (section Lock).
 
 CHEST and EQ
 ~~~~~~~~~~~~
@@ -394,7 +401,8 @@ Register        Bits     Field        Description
 SNR             15:0     SNR_DB       SNR from the channel estimator, dB, unsigned 8.8.
 SNR             23:16    TAPS         Taps in the current channel estimate.
 NOISE           15:0     NOISE_VAR    Noise variance from the channel estimator.
-MER             15:0     MER_DB       MER from the equalizer, dB, unsigned 8.8.
+MER             15:0     MER_DB       MER of the last frame that left the equalizer
+                                      in lock, dB, unsigned 8.8. Zero until one has.
 AGC_GAIN        11:0     GAIN         AGC gain from the front end.
 CARRIER_FREQ    31:0     FREQ         Carrier frequency from acquisition, 24-bit two's
                                       complement extended to 32 bits.
@@ -449,6 +457,8 @@ Offset   Name                Width  Event
 0x0C0    CNT_PKT_DISCARD     16     Open packet discarded.
 0x0C4    CNT_TS_DROP         16     Packet dropped at the full TS FIFO.
 0x0C8    CNT_APB_ERR         16     APB access refused with PSLVERR.
+0x0CC    CNT_RELOCK          16     Return to acquisition after RELOCK_FRAMES frames
+                                    in frame sync without lock.
 =======  ==================  =====  ================================================
 
 Small build

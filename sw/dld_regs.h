@@ -76,7 +76,8 @@
 #define DLD_REG_CNT_PKT_DISCARD              0x0C0u
 #define DLD_REG_CNT_TS_DROP                  0x0C4u
 #define DLD_REG_CNT_APB_ERR                  0x0C8u
-#define DLD_CNT_NUM                          19u
+#define DLD_REG_CNT_RELOCK                   0x0CCu
+#define DLD_CNT_NUM                          20u
 
 /* ========================================================================== */
 /* Fields: mask is in place, shift gives the lowest bit                       */
@@ -160,6 +161,8 @@
 #define DLD_ACQ_SEARCH_LOSS_FRAMES_SHIFT     20u
 #define DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_MASK 0x0F000000u
 #define DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT 24u
+#define DLD_ACQ_SEARCH_RELOCK_FRAMES_MASK    0xF0000000u
+#define DLD_ACQ_SEARCH_RELOCK_FRAMES_SHIFT   28u
 
 #define DLD_ACQ_CARRIER_KP_SHIFT_MASK        0x0000000Fu
 #define DLD_ACQ_CARRIER_KP_SHIFT_SHIFT       0u

@@ -47,6 +47,8 @@ fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
 fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
                                                sample_gap)
+ctrl_acq_relock      in     logic              return to the search without lock,
+                                               taken as a sample gap (5.5)
 acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency, resampler step and AGC hold,
                                                other fields zero
 acq_ring_valid       out    logic              one ring sample, no ready
@@ -505,6 +507,10 @@ after it no longer line up with those before it. The unit reacts as follows.
 * A sample_gap pulse in CONFIRM or SYNC returns to SEARCH one cycle later
   with the NCO frequency cleared, and in SYNC it also pulses sync_lost. A
   sync_found due in that cycle is not given.
+* A ctrl_acq_relock pulse, which control gives after
+  ACQ_SEARCH.RELOCK_FRAMES frames in frame sync without lock (interface
+  specification, section Lock), has every effect of a sample_gap pulse,
+  the frame_lost pulse and the lost marking included.
 * A fifo_overflow pulse in CONFIRM needs nothing more, because a missed
   window already returns to SEARCH. In SYNC the next window alone decides:
   with a peak, sync holds, and without one sync_lost pulses at once, as after

@@ -38,7 +38,9 @@ ctrl_all_tbl_req        out   dld_tbl_req_t         One-cycle table request.
 fe_ctrl_agc_gain        in    logic [11:0]          AGC gain.
 all_ctrl_idle           in    dld_idle_t            Idle flag of every unit.
 irq                     out   logic                 Interrupt.
-lock                    out   logic                 Frame sync and SI lock.
+lock                    out   logic                 Frame sync, SI lock and carrier lock.
+ctrl_acq_relock         out   logic                 One-cycle pulse that returns acquisition
+                                                    to the search.
 ======================  ====  ====================  ===========================================
 
 The parameter SMALL selects the small build (section 6).
@@ -89,8 +91,18 @@ Interrupt causes, counters and LDPC_ITER_ACC follow the rules of the register
 map. The same event pulse feeds a cause and a counter where both exist. The
 counters take the event of the cycle in which it is pulsed, so two pulses in
 consecutive cycles count two. lock is registered from
-acq_ctrl_status.frame_sync AND eq_ctrl_status.si_lock, and the LOCK_CHANGE
-cause is set in the cycle in which that AND differs from lock.
+acq_ctrl_status.frame_sync AND eq_ctrl_status.si_lock AND
+acq_ctrl_status.carrier_lock, and the LOCK_CHANGE cause is set in the cycle
+in which that AND differs from lock.
+
+The MER register is loaded from eq_ctrl_status.mer_db_q8 at
+eq_ctrl_evt.mer_done while lock is high, and keeps its value otherwise.
+
+A 4-bit count adds each acq_ctrl_evt.frame_start while frame_sync is high
+and the lock AND is low, and restarts when frame_sync is low or the AND is
+high. The frame start that brings it to ACQ_SEARCH.RELOCK_FRAMES (not 0)
+restarts it and pulses ctrl_acq_relock in the next cycle, which CNT_RELOCK
+counts and acquisition takes as a sample gap.
 
 6. Small build
 ==============
@@ -125,7 +137,11 @@ slave_errors               Every PSLVERR case, zero read data, no request, error
 table_write_read           Write and read back in all eleven regions.
 interrupt_mask_clear       Each cause, mask, W1C, and a set in the W1C cycle.
 counters                   Counts, clears, saturation, iterations, read while counting.
-status_and_lock            Status words, measurements, lock and idle.
+status_and_lock            Status words, measurements, lock and idle. No lock without
+                           carrier lock, and the MER register loaded only in lock.
+relock_without_lock        RELOCK_FRAMES of 3: one pulse and one count per three frame
+                           starts in sync without lock, none in lock or out of sync,
+                           none with the field at 0.
 reset_mid_transfer         Reset during a table read, access right after reset.
 register_header_matches    sw/dld_regs.h compiles with gcc and matches the register map.
 random_traffic             400 random register, table and event operations with the

@@ -373,6 +373,8 @@ where L = 256 q + F[f], q = floor(log2 E), f the five bits below the leading
 one of E, and F[f] = round(256 log2(1 + f/32)). E = 0 gives L = 0. The reference 9,183 is
 256 log2(3,744 x 2^24), so the figure assumes a frame of 3,744 data symbols of
 unit power. Frames in other constellations leave mer_db_q8 unchanged.
+evt.mer_done pulses two cycles after each update, so that control can keep
+the MER of the frames that end in lock only.
 
 8. Table region
 ===============
@@ -604,6 +606,8 @@ below.
      - SI decision of a frame (section 6)
    * - evt.frame_done
      - last symbol of an EQ_STEP_OUTPUT transferred
+   * - evt.mer_done
+     - mer_db_q8 updated (section 7)
    * - status.si_lock
      - the last SI decision found a pattern
    * - status.active_mode

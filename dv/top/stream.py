@@ -34,6 +34,9 @@ CHAIN_CONFIG = chain.ChainConfig(thresh_factor=56, iir_shift=3, track_enable=0, 
 # Header search threshold as a fraction of the ideal peak, the reset value
 SEARCH_THRESH = 0x4000
 
+# Frames in frame sync without lock before a new search, the reset value
+RELOCK_FRAMES = 12
+
 
 async def configure(bench, regs, mode, two_iter=0):
     """Mode shadow, unit settings, then enable with the data mode from SI.
@@ -60,7 +63,8 @@ async def configure(bench, regs, mode, two_iter=0):
                     SEARCH_THRESH << regs["DLD_ACQ_SEARCH_SEARCH_THRESH_SHIFT"]
                     | 3 << regs["DLD_ACQ_SEARCH_CONFIRM_FRAMES_SHIFT"]
                     | 4 << regs["DLD_ACQ_SEARCH_LOSS_FRAMES_SHIFT"]
-                    | 1 << regs["DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT"])
+                    | 1 << regs["DLD_ACQ_SEARCH_MEDIUM_AVG_FRAMES_SHIFT"]
+                    | RELOCK_FRAMES << regs["DLD_ACQ_SEARCH_RELOCK_FRAMES_SHIFT"])
     await apb.write(regs["DLD_REG_TDI_BASE"], TDI_BASE)
     await apb.write(regs["DLD_REG_LDPC"],
                     LDPC_MAX_ITERS << regs["DLD_LDPC_MAX_ITERS_SHIFT"]

@@ -15,6 +15,7 @@ module dld_acq
     input  logic            fe_acq_valid,
     input  dld_fe_acq_t     fe_acq_data,
     input  dld_fe_evt_t     fe_acq_evt,
+    input  logic            ctrl_acq_relock,
     output dld_acq_fe_ctl_t acq_fe_ctl,
 
     output logic          acq_ring_valid,
@@ -34,8 +35,12 @@ module dld_acq
   localparam int unsigned TBL_AW = 8;
 
   logic enable;
+  logic restart;
 
-  assign enable = cfg_rx.rx_enable;
+  assign enable  = cfg_rx.rx_enable;
+
+  // Control's return to acquisition without lock acts as a sample gap
+  assign restart = fe_acq_evt.sample_gap || ctrl_acq_relock;
 
   // ==========================================================================
   // Reference for one header mode
@@ -280,8 +285,8 @@ module dld_acq
       .hdr_bits         (hdr_bits),
       .sym_accept       (sym_accept),
       .sym_drop         (sym_drop),
-      .fe_loss          (enable && (fe_acq_evt.fifo_overflow || fe_acq_evt.sample_gap)),
-      .sample_gap       (enable && fe_acq_evt.sample_gap),
+      .fe_loss          (enable && (fe_acq_evt.fifo_overflow || restart)),
+      .sample_gap       (enable && restart),
       .sym              (queue_sym),
       .corr_valid       (corr_valid),
       .corr_re          (corr_re),

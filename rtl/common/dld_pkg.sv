@@ -417,6 +417,7 @@ package dld_pkg;
   } dld_chest_status_t;
 
   typedef struct packed {
+    logic mer_done;      // MER register of the frame just written
     logic si_fail;
     logic si_ok;
     logic frame_done;

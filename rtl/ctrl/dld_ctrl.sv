@@ -53,7 +53,8 @@ module dld_ctrl
 
     // Status outputs
     output logic irq,
-    output logic lock
+    output logic lock,
+    output logic ctrl_acq_relock
 );
 
   logic                  apb_reg_access;
@@ -68,6 +69,8 @@ module dld_ctrl
   logic [APB_DATA_W-1:0] stats_apb_rdata;
   logic                  regs_tbl_open;
   logic                  regs_stats_cnt_clear;
+  logic [           3:0] regs_stats_relock_frames;
+  logic [          15:0] stats_regs_mer;
   logic                  apb_stats_error;
   logic [          31:0] all_ctrl_tbl_rdata;
 
@@ -118,57 +121,62 @@ module dld_ctrl
   dld_ctrl_regs #(
       .SMALL(SMALL)
   ) u_regs (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .apb_reg_access      (apb_reg_access),
-      .apb_reg_write       (apb_reg_write),
-      .apb_reg_word        (apb_reg_word),
-      .apb_reg_wdata       (apb_reg_wdata),
-      .apb_reg_strb        (apb_reg_strb),
-      .regs_apb_hit        (regs_apb_hit),
-      .regs_apb_refuse     (regs_apb_refuse),
-      .regs_apb_rdata      (regs_apb_rdata),
-      .acq_frame_start     (acq_ctrl_evt.frame_start),
-      .acq_ctrl_status     (acq_ctrl_status),
-      .chest_ctrl_status   (chest_ctrl_status),
-      .eq_ctrl_status      (eq_ctrl_status),
-      .tdi_ctrl_status     (tdi_ctrl_status),
-      .ldpc_ctrl_status    (ldpc_ctrl_status),
-      .fe_ctrl_agc_gain    (fe_ctrl_agc_gain),
-      .all_ctrl_idle       (all_ctrl_idle),
-      .stats_regs_lock     (lock),
-      .ctrl_all_cfg        (ctrl_all_cfg),
-      .regs_tbl_open       (regs_tbl_open),
-      .regs_stats_cnt_clear(regs_stats_cnt_clear)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_reg_access          (apb_reg_access),
+      .apb_reg_write           (apb_reg_write),
+      .apb_reg_word            (apb_reg_word),
+      .apb_reg_wdata           (apb_reg_wdata),
+      .apb_reg_strb            (apb_reg_strb),
+      .regs_apb_hit            (regs_apb_hit),
+      .regs_apb_refuse         (regs_apb_refuse),
+      .regs_apb_rdata          (regs_apb_rdata),
+      .acq_frame_start         (acq_ctrl_evt.frame_start),
+      .acq_ctrl_status         (acq_ctrl_status),
+      .chest_ctrl_status       (chest_ctrl_status),
+      .eq_ctrl_status          (eq_ctrl_status),
+      .tdi_ctrl_status         (tdi_ctrl_status),
+      .ldpc_ctrl_status        (ldpc_ctrl_status),
+      .fe_ctrl_agc_gain        (fe_ctrl_agc_gain),
+      .all_ctrl_idle           (all_ctrl_idle),
+      .stats_regs_lock         (lock),
+      .stats_regs_mer          (stats_regs_mer),
+      .ctrl_all_cfg            (ctrl_all_cfg),
+      .regs_tbl_open           (regs_tbl_open),
+      .regs_stats_cnt_clear    (regs_stats_cnt_clear),
+      .regs_stats_relock_frames(regs_stats_relock_frames)
   );
 
   // ==========================================================================
   // Counters, interrupt and lock
   // ==========================================================================
   dld_ctrl_stats u_stats (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .apb_reg_access      (apb_reg_access),
-      .apb_reg_write       (apb_reg_write),
-      .apb_reg_word        (apb_reg_word),
-      .apb_reg_wdata       (apb_reg_wdata),
-      .apb_reg_strb        (apb_reg_strb),
-      .stats_apb_hit       (stats_apb_hit),
-      .stats_apb_rdata     (stats_apb_rdata),
-      .regs_stats_cnt_clear(regs_stats_cnt_clear),
-      .apb_stats_error     (apb_stats_error),
-      .fe_ctrl_evt         (fe_ctrl_evt),
-      .acq_ctrl_evt        (acq_ctrl_evt),
-      .acq_ctrl_status     (acq_ctrl_status),
-      .chest_ctrl_evt      (chest_ctrl_evt),
-      .eq_ctrl_evt         (eq_ctrl_evt),
-      .eq_ctrl_status      (eq_ctrl_status),
-      .tdi_ctrl_evt        (tdi_ctrl_evt),
-      .demap_ctrl_evt      (demap_ctrl_evt),
-      .ldpc_ctrl_evt       (ldpc_ctrl_evt),
-      .outer_ctrl_evt      (outer_ctrl_evt),
-      .irq                 (irq),
-      .lock                (lock)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_reg_access          (apb_reg_access),
+      .apb_reg_write           (apb_reg_write),
+      .apb_reg_word            (apb_reg_word),
+      .apb_reg_wdata           (apb_reg_wdata),
+      .apb_reg_strb            (apb_reg_strb),
+      .stats_apb_hit           (stats_apb_hit),
+      .stats_apb_rdata         (stats_apb_rdata),
+      .regs_stats_cnt_clear    (regs_stats_cnt_clear),
+      .apb_stats_error         (apb_stats_error),
+      .regs_stats_relock_frames(regs_stats_relock_frames),
+      .stats_regs_mer          (stats_regs_mer),
+      .fe_ctrl_evt             (fe_ctrl_evt),
+      .acq_ctrl_evt            (acq_ctrl_evt),
+      .acq_ctrl_status         (acq_ctrl_status),
+      .chest_ctrl_evt          (chest_ctrl_evt),
+      .eq_ctrl_evt             (eq_ctrl_evt),
+      .eq_ctrl_status          (eq_ctrl_status),
+      .tdi_ctrl_evt            (tdi_ctrl_evt),
+      .demap_ctrl_evt          (demap_ctrl_evt),
+      .ldpc_ctrl_evt           (ldpc_ctrl_evt),
+      .outer_ctrl_evt          (outer_ctrl_evt),
+      .irq                     (irq),
+      .lock                    (lock),
+      .ctrl_acq_relock         (ctrl_acq_relock)
   );
 
 endmodule

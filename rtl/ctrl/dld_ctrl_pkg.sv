@@ -61,7 +61,8 @@ package dld_ctrl_pkg;
   localparam int unsigned CNT_PKT_DISCARD = 16;
   localparam int unsigned CNT_TS_DROP = 17;
   localparam int unsigned CNT_APB_ERR = 18;
-  localparam int unsigned CNT_NUM = 19;
+  localparam int unsigned CNT_RELOCK = 19;
+  localparam int unsigned CNT_NUM = 20;
 
   // The first four count traffic and are 32 bits wide, the rest 16
   localparam int unsigned CNT_WIDE_NUM = 4;

@@ -31,11 +31,13 @@ module dld_ctrl_regs
     input logic              [11:0] fe_ctrl_agc_gain,
     input dld_idle_t                all_ctrl_idle,
     input logic                     stats_regs_lock,
+    input logic              [15:0] stats_regs_mer,
 
     // Outputs
     output dld_cfg_t ctrl_all_cfg,
-    output logic     regs_tbl_open,
-    output logic     regs_stats_cnt_clear
+    output logic           regs_tbl_open,
+    output logic           regs_stats_cnt_clear,
+    output logic     [3:0] regs_stats_relock_frames
 );
 
   // ==========================================================================
@@ -82,7 +84,7 @@ module dld_ctrl_regs
       MODE_MASK,  // MODE
       32'h0000_FFFF,  // FE_AGC
       32'h0000_00FF,  // FE_RRC
-      32'h0FFF_FFFF,  // ACQ_SEARCH
+      32'hFFFF_FFFF,  // ACQ_SEARCH
       32'h0000_00FF,  // ACQ_CARRIER
       32'h0000_00FF,  // ACQ_TIMING
       32'h0000_1FFF,  // CHEST
@@ -99,7 +101,7 @@ module dld_ctrl_regs
       32'h00F0_0122 & MODE_MASK,
       32'h0000_E200,
       32'h0000_0081,
-      32'h0143_4000,
+      32'hC143_4000,
       32'h0000_0084,
       32'h0000_00A6,
       32'h0000_0338,
@@ -203,6 +205,7 @@ module dld_ctrl_regs
     ctrl_all_cfg.acq.confirm_frames     = reg_q[RW_ACQ_SEARCH][19:16];
     ctrl_all_cfg.acq.loss_frames        = reg_q[RW_ACQ_SEARCH][23:20];
     ctrl_all_cfg.acq.medium_avg_frames  = reg_q[RW_ACQ_SEARCH][27:24];
+    regs_stats_relock_frames            = reg_q[RW_ACQ_SEARCH][31:28];
     ctrl_all_cfg.acq.carrier_kp_shift   = reg_q[RW_ACQ_CARRIER][3:0];
     ctrl_all_cfg.acq.carrier_ki_shift   = reg_q[RW_ACQ_CARRIER][7:4];
     ctrl_all_cfg.acq.timing_kp_shift    = reg_q[RW_ACQ_TIMING][3:0];
@@ -240,8 +243,11 @@ module dld_ctrl_regs
   logic [31:0] rx_mode_word;
 
   logic        unused_tdi_idle;
+  logic        unused_eq_mer;
 
+  // The MER register is kept by the counters, which see lock
   assign unused_tdi_idle = tdi_ctrl_status.idle;
+  assign unused_eq_mer   = ^eq_ctrl_status.mer_db_q8;
   assign all_idle        = &all_ctrl_idle;
   assign regs_tbl_open   = rx_stopped && all_idle;
 
@@ -297,7 +303,7 @@ module dld_ctrl_regs
       R_OUTER:        regs_apb_rdata = reg_q[RW_OUTER];
       R_SNR:          regs_apb_rdata = {8'd0, chest_ctrl_status.taps, chest_ctrl_status.snr_db_q8};
       R_NOISE:        regs_apb_rdata = {16'd0, chest_ctrl_status.noise_var};
-      R_MER:          regs_apb_rdata = {16'd0, eq_ctrl_status.mer_db_q8};
+      R_MER:          regs_apb_rdata = {16'd0, stats_regs_mer};
       R_AGC_GAIN:     regs_apb_rdata = {20'd0, fe_ctrl_agc_gain};
       R_CARRIER_FREQ: regs_apb_rdata = 32'(acq_ctrl_status.carrier_freq);
       default:        regs_apb_hit = 1'b0;

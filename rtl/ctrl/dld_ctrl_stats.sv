@@ -19,6 +19,8 @@ module dld_ctrl_stats
     output logic [APB_DATA_W-1:0] stats_apb_rdata,
     input  logic                  regs_stats_cnt_clear,
     input  logic                  apb_stats_error,
+    input  logic [           3:0] regs_stats_relock_frames,
+    output logic [          15:0] stats_regs_mer,
 
     // Events and status
     input dld_fe_evt_t     fe_ctrl_evt,
@@ -34,7 +36,8 @@ module dld_ctrl_stats
 
     // Outputs
     output logic irq,
-    output logic lock
+    output logic lock,
+    output logic ctrl_acq_relock
 );
 
   logic reg_write;
@@ -42,8 +45,10 @@ module dld_ctrl_stats
 
   // Frame starts, status words and the packet-level events below are read
   // by the register file or counted without an interrupt
-  assign unused_inputs = ^{acq_ctrl_evt.frame_start, acq_ctrl_status, eq_ctrl_evt.si_ok,
-                           eq_ctrl_evt.frame_done, eq_ctrl_status, outer_ctrl_evt.bch_corrected};
+  assign unused_inputs = ^{acq_ctrl_status.signal_lock, acq_ctrl_status.timing_lock,
+                           acq_ctrl_status.hdr_mode, acq_ctrl_status.carrier_freq,
+                           eq_ctrl_evt.si_ok, eq_ctrl_evt.frame_done,
+                           eq_ctrl_status.active_mode, outer_ctrl_evt.bch_corrected};
 
   assign reg_write = apb_reg_access && apb_reg_write;
 
@@ -52,13 +57,56 @@ module dld_ctrl_stats
   // ==========================================================================
   logic lock_next;
 
-  assign lock_next = acq_ctrl_status.frame_sync && eq_ctrl_status.si_lock;
+  assign lock_next = acq_ctrl_status.frame_sync && eq_ctrl_status.si_lock &&
+                     acq_ctrl_status.carrier_lock;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock <= 1'b0;
     end else begin
       lock <= lock_next;
+    end
+  end
+
+  // ==========================================================================
+  // Return to acquisition without lock
+  // ==========================================================================
+  // Frames written in frame sync since sync was found or lock was lost. A
+  // fine loop settled one frame rate off keeps frame sync and fails every
+  // SI, so only a new search gets it out.
+  logic [3:0] relock_count;
+  logic       relock_due;
+
+  assign relock_due = acq_ctrl_evt.frame_start && acq_ctrl_status.frame_sync && !lock_next &&
+                      (regs_stats_relock_frames != '0) &&
+                      (relock_count + 4'd1 >= regs_stats_relock_frames);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relock_count <= '0;
+    end else if (!acq_ctrl_status.frame_sync || lock_next || relock_due) begin
+      relock_count <= '0;
+    end else if (acq_ctrl_evt.frame_start) begin
+      relock_count <= relock_count + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_acq_relock <= 1'b0;
+    end else begin
+      ctrl_acq_relock <= relock_due;
+    end
+  end
+
+  // ==========================================================================
+  // MER of the frames ended in lock
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_regs_mer <= '0;
+    end else if (eq_ctrl_evt.mer_done && lock) begin
+      stats_regs_mer <= eq_ctrl_status.mer_db_q8;
     end
   end
 
@@ -159,6 +207,7 @@ module dld_ctrl_stats
     cnt_inc[CNT_PKT_DISCARD] = outer_ctrl_evt.pkt_discard;
     cnt_inc[CNT_TS_DROP]     = outer_ctrl_evt.ts_drop;
     cnt_inc[CNT_APB_ERR]     = apb_stats_error;
+    cnt_inc[CNT_RELOCK]      = ctrl_acq_relock;
   end
 
   // The clear decoded from the address is registered and acts one cycle after

@@ -269,6 +269,7 @@ module dld_eq
   logic                          active_valid;
   logic                          mode_ready;
   logic                          si_lock;
+  logic                          mer_update;
 
   dld_eq_si u_si (
       .clk         (clk),
@@ -361,6 +362,7 @@ module dld_eq
         eq_ctrl_evt.si_fail <= !si_found;
       end
       eq_ctrl_evt.frame_done <= output_done;
+      eq_ctrl_evt.mer_done   <= mer_update;
     end
   end
 
@@ -419,14 +421,15 @@ module dld_eq
   logic [15:0] mer_db_q8;
 
   dld_eq_mer u_mer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sym_valid(pop && !fifo_out.si && !frame_lost),
-      .sym      (fifo_out.sym),
-      .qam      (active_mode.qam),
-      .frame_end(output_done && !frame_lost),
-      .busy     (mer_busy),
-      .mer_db_q8(mer_db_q8)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sym_valid (pop && !fifo_out.si && !frame_lost),
+      .sym       (fifo_out.sym),
+      .qam       (active_mode.qam),
+      .frame_end (output_done && !frame_lost),
+      .busy      (mer_busy),
+      .mer_update(mer_update),
+      .mer_db_q8 (mer_db_q8)
   );
 
   // ==========================================================================

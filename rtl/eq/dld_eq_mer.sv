@@ -18,6 +18,7 @@ module dld_eq_mer
     input logic     frame_end,
 
     output logic             busy,
+    output logic             mer_update,
     output logic [MER_W-1:0] mer_db_q8
 );
 
@@ -279,8 +280,10 @@ module dld_eq_mer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mer_db_q8 <= '0;
+      mer_db_q8  <= '0;
+      mer_update <= 1'b0;
     end else begin
+      mer_update <= conv_valid_mul[1];
       if (conv_valid_mul[1]) begin
         if (mer_product < 0) begin
           mer_db_q8 <= '0;

@@ -124,6 +124,7 @@ module dld_top
   dld_fe_evt_t       fe_acq_evt;
   logic [11:0]       fe_ctrl_agc_gain;
   dld_acq_evt_t      acq_ctrl_evt;
+  logic              ctrl_acq_relock;
   dld_acq_status_t   acq_ctrl_status;
   dld_chest_evt_t    chest_ctrl_evt;
   dld_chest_status_t chest_ctrl_status;
@@ -286,6 +287,7 @@ module dld_top
     .fe_acq_valid       (fe_acq_valid),
     .fe_acq_data        (fe_acq_data),
     .fe_acq_evt         (fe_acq_evt),
+    .ctrl_acq_relock    (ctrl_acq_relock),
     .acq_fe_ctl         (acq_fe_ctl),
     .acq_ring_valid     (acq_ring_valid),
     .acq_ring_data      (acq_ring_data),
@@ -681,7 +683,8 @@ module dld_top
     .outer_ctrl_evt       (outer_ctrl_evt),
     .all_ctrl_idle        (all_ctrl_idle),
     .irq                  (irq),
-    .lock                 (lock)
+    .lock                 (lock),
+    .ctrl_acq_relock      (ctrl_acq_relock)
   );
 
 endmodule

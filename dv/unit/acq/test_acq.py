@@ -112,6 +112,7 @@ class Bench:
         dut.player_strobe.value = self.strobe
         dut.player_sample.value = 0
         dut.fe_acq_evt.value = 0
+        dut.ctrl_acq_relock.value = 0
         dut.fring_acq_overrun.value = 0
 
         # The testbench opens its record files in the working folder, so the

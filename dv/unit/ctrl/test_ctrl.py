@@ -339,7 +339,7 @@ async def interrupt_mask_clear(dut):
     await env.start()
     for n, cause in enumerate(cm.IRQ):
         if cause == "LOCK_CHANGE":
-            dut.acq_ctrl_status.value = 1 << 28
+            dut.acq_ctrl_status.value = (1 << 28) | (1 << 27)
             dut.eq_ctrl_status.value = 1 << 16
             await ClockCycles(dut.clk, 3)
         else:
@@ -378,7 +378,7 @@ async def counters(dut):
     await env.start()
     rng = random.Random(5)
     for n, name in enumerate(cm.COUNTERS):
-        if name == "APB_ERR":
+        if name in ("APB_ERR", "RELOCK"):
             continue
         port, bit = cm.EVENTS[name]
         count = rng.randrange(1, 6)
@@ -438,7 +438,8 @@ async def counters(dut):
 @cocotb.test()
 @checked
 async def status_and_lock(dut):
-    """Status words, lock from frame sync and SI lock, idle from every unit."""
+    """Status words, lock from frame sync, SI lock and carrier lock, the MER
+    of frames ended in lock only, idle from every unit."""
     env = Env(dut)
     await env.start()
     dut.acq_ctrl_status.value = (1 << 29) | (1 << 28) | (2 << 24) | 0xFFF000
@@ -447,9 +448,19 @@ async def status_and_lock(dut):
     dut.fe_ctrl_agc_gain.value = 0x5A5
     dut.tdi_ctrl_status.value = 1
     await ClockCycles(dut.clk, 2)
+    assert int(dut.lock.value) == 0, "lock without carrier lock"
+    await env.pulse("eq_ctrl_evt", 3)
+    await ClockCycles(dut.clk, 2)
+    assert await env.read(cm.MER) == 0, "MER of a frame ended before lock"
+    dut.acq_ctrl_status.value = (1 << 29) | (1 << 28) | (1 << 27) | (2 << 24) | 0xFFF000
+    await ClockCycles(dut.clk, 2)
     assert int(dut.lock.value) == 1
     status = await env.read(cm.STATUS)
-    assert status == 0x3 | (1 << 2) | (1 << 3) | (1 << 4) | (1 << 7) | (1 << 8) | (IDLE_ALL << 16)
+    assert status == (0x3 | (1 << 2) | (1 << 3) | (1 << 4) | (1 << 5) | (1 << 7) | (1 << 8)
+                      | (IDLE_ALL << 16))
+    assert await env.read(cm.MER) == 0, "MER taken without a new frame"
+    await env.pulse("eq_ctrl_evt", 3)
+    await ClockCycles(dut.clk, 2)
     rx = await env.read(cm.RX_MODE)
     if env.small:
         assert rx == (2 << 2) | (4 << 4) | (2 << 8)
@@ -467,6 +478,70 @@ async def status_and_lock(dut):
     dut.eq_ctrl_status.value = 0
     await ClockCycles(dut.clk, 2)
     assert int(dut.lock.value) == 0
+
+
+@cocotb.test()
+@checked
+async def relock_without_lock(dut):
+    """In frame sync without lock, the frame start that completes
+    ACQ_SEARCH.RELOCK_FRAMES frames sends acquisition back to the search once
+    and counts it in CNT_RELOCK. Lock, a loss of frame sync or a field of 0
+    starts or stops the count."""
+    env = Env(dut)
+    await env.start()
+    search = cm.RW["ACQ_SEARCH"][0]
+    relock_index = cm.COUNTERS.index("RELOCK")
+    assert (await env.read(search)) >> 28 == 12
+    pulses = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.ctrl_acq_relock.value):
+                pulses.append(int(dut.ctrl_acq_relock.value))
+
+    cocotb.start_soon(watch())
+
+    async def frames(count):
+        for _ in range(count):
+            await env.pulse("acq_ctrl_evt", 4)
+            await ClockCycles(dut.clk, 3)
+
+    # Frame sync and SI lock, carrier loop not locked
+    dut.acq_ctrl_status.value = 1 << 28
+    dut.eq_ctrl_status.value = 1 << 16
+    await env.write(search, (await env.read(search) & 0x0FFF_FFFF) | (3 << 28))
+    await frames(2)
+    assert not pulses, "return to acquisition before three frames"
+    await frames(1)
+    assert len(pulses) == 1, f"{len(pulses)} returns after three frames"
+    assert await env.read(cm.CNT_BASE + 4 * relock_index) == 1
+    await frames(2)
+    assert len(pulses) == 1, "count not restarted after a return"
+    await frames(1)
+    assert len(pulses) == 2
+
+    # Lock restarts the count, and so does a loss of frame sync
+    await frames(2)
+    dut.acq_ctrl_status.value = (1 << 28) | (1 << 27)
+    await ClockCycles(dut.clk, 3)
+    await frames(4)
+    dut.acq_ctrl_status.value = 1 << 28
+    await frames(2)
+    assert len(pulses) == 2, "frames in lock counted"
+    dut.acq_ctrl_status.value = 0
+    await frames(4)
+    assert len(pulses) == 2, "frames out of frame sync counted"
+    dut.acq_ctrl_status.value = 1 << 28
+    await frames(3)
+    assert len(pulses) == 3
+
+    # A field of 0 never returns
+    await env.write(search, await env.read(search) & 0x0FFF_FFFF)
+    await frames(20)
+    assert len(pulses) == 3, "return with RELOCK_FRAMES 0"
+    assert await env.read(cm.CNT_BASE + 4 * relock_index) == 3
 
 
 @cocotb.test()

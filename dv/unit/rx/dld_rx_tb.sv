@@ -104,6 +104,7 @@ module dld_rx_tb
       .fe_acq_valid      (fe_acq_valid),
       .fe_acq_data       (fe_acq_data),
       .fe_acq_evt        (fe_acq_evt),
+      .ctrl_acq_relock   (1'b0),
       .acq_fe_ctl        (acq_fe_ctl),
       .acq_ring_valid    (acq_ring_valid),
       .acq_ring_data     (acq_ring_data),
