@@ -305,6 +305,61 @@ def check_ts(seen, first_cycle, last_cycle, bch_t, flywheel):
 
 
 # ============================================================================
+# Carrier steering
+# ============================================================================
+ACQ_FE_CTL = [("nco_freq", 24), ("nco_phase", 24), ("nco_phase_valid", 1), ("timing_step", 24),
+              ("agc_freeze", 1)]
+
+# The NCO frequency is in turns times 2^24 per sample at two samples per
+# symbol, and one alias of the medium stage is 2^24 / 2L
+NCO_HZ = 2 * 7.56e6 / 2 ** 24
+ALIAS_STEPS = {0: 32897, 1: 16416, 2: 16416}
+
+
+def carrier_history(first_cycle, last_cycle):
+    """(cycle, NCO frequency) at every change of the frequency."""
+    history = []
+    for cycle, value in read_record("acq_fe_ctl", first_cycle, last_cycle):
+        freq = _signed(fields(value, ACQ_FE_CTL)["nco_freq"], 24)
+        if not history or history[-1][1] != freq:
+            history.append((cycle, freq))
+    return history
+
+
+def last_sync_cycle(first_cycle, last_cycle):
+    """Cycle of the ring write of the last first header (frame number 0),
+    the header whose window gave the last sync_found. None without one."""
+    found = None
+    for cycle, value in read_record("acq_ring", first_cycle, last_cycle):
+        item = fields(value, ACQ_RING)
+        if item["hdr_start"] and item["frame_num"] == 0:
+            found = cycle
+    return found
+
+
+def carrier_stages(history, hdr_mode, sync_cycle):
+    """Carrier steps of the acquisition whose first header was written at
+    sync_cycle: a dict with the cycle of the medium step, whether the alias
+    test stepped, the NCO frequency they left, and the cycle and size of
+    the first change after that header, the first fine update that moved the
+    NCO, or None when no update moved it. The medium and alias steps come
+    before the header is written, the alias step at its core. A medium step
+    of zero is not seen, and the coarse step is then taken for it. None
+    when no step precedes the header."""
+    before = [(history[n][0], history[n][1] - history[n - 1][1], history[n][1])
+              for n in range(1, len(history)) if history[n][0] < sync_cycle]
+    after = [(history[n][0], history[n][1] - history[n - 1][1])
+             for n in range(1, len(history)) if history[n][0] >= sync_cycle]
+    if not before:
+        return None
+    alias = abs(before[-1][1]) == ALIAS_STEPS[hdr_mode]
+    medium = before[-2] if alias and len(before) > 1 else before[-1]
+    return {"medium_cycle": medium[0], "alias": alias, "held": before[-1][2],
+            "fine_cycle": after[0][0] if after else None,
+            "fine_step": after[0][1] if after else 0}
+
+
+# ============================================================================
 # Front end
 # ============================================================================
 FE_ACQ = [("re", 12), ("im", 12), ("on_time", 1)]

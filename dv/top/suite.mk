@@ -207,6 +207,7 @@ $(eval $(call top_lock_case,lock_pn420_plus_75khz))
 $(eval $(call top_lock_case,lock_pn420_plus_150khz))
 $(eval $(call top_lock_case,lock_pn595_plus_150khz))
 $(eval $(call top_lock_case,lock_pn945_minus_150khz))
+$(eval $(call top_lock_case,lock_relock_frame_rate_step))
 $(foreach s,$(LOCK_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: lock

@@ -4,6 +4,7 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import harness
 import replay
@@ -20,7 +21,8 @@ MULTI, SINGLE = 0, 1
 # Channel cases: profile, header mode, seed, Doppler in Hz, two iterations
 # and frames played. The 0 dB echo runs with two iterations, as its stream
 # tests do. Lock takes about 6 frames at PN420 and 8 at PN945, and the last
-# played frame never reaches the deinterleaver.
+# played frame never reaches the deinterleaver. The figure counts the frames
+# that end at the equalizer in lock, as the MER register does.
 CASES = {
     "awgn":          ("awgn", 0, 71, 0.0, 0, 10),
     "two_path":      ("two_path", 0, 72, 0.0, 0, 10),
@@ -39,17 +41,19 @@ def frame_mer(symbols, sent):
 
 def delivered_frames(first_cycle, last_cycle):
     """Whole frames of equalized data symbols at the deinterleaver input, in
-    units of the constellation."""
-    words = [replay.fields(v, replay.EQ_TDI)
-             for _, v in replay.read_record("fdi_tdi", first_cycle, last_cycle)]
+    units of the constellation, each with the cycle of its last symbol."""
+    record = replay.read_record("fdi_tdi", first_cycle, last_cycle)
+    words = [replay.fields(v, replay.EQ_TDI) for _, v in record]
     frames = []
     for index in range(len(words) // tables.DATA_LEN):
         chunk = words[index * tables.DATA_LEN:(index + 1) * tables.DATA_LEN]
         if not chunk[0]["frame_start"]:
             break
         values = [replay.fields(item["sym"], replay.SYM) for item in chunk]
-        frames.append(np.array([replay._signed(v["re"], 14) + 1j * replay._signed(v["im"], 14)
-                                for v in values]) / SYMBOL_UNIT)
+        end_cycle = record[(index + 1) * tables.DATA_LEN - 1][0]
+        frames.append((end_cycle,
+                       np.array([replay._signed(v["re"], 14) + 1j * replay._signed(v["im"], 14)
+                                 for v in values]) / SYMBOL_UNIT))
     return frames
 
 
@@ -74,9 +78,11 @@ async def mer_case(dut, name, carrier):
     the MER of every whole frame that reached the deinterleaver against the
     sent symbols. A frame is paired with the sent frame that gives it the
     highest MER, since the receiver numbers frames from its own first header.
-    The mean must come within 0.5 dB of the floating-point chain's mean over
-    the same sent frames, with as many iterations and the same threshold
-    factor."""
+    Every frame from frame sync on is logged and written to mer.txt, and the
+    frames whose last symbol left the equalizer with lock high are counted.
+    Their mean must come within 0.5 dB of the floating-point chain's mean
+    over the same sent frames, with as many iterations and the same
+    threshold factor."""
     profile, hdr_mode, seed, doppler_hz, two_iter, played = CASES[name]
     name = f"mer_{name}" + ("_sc" if carrier == SINGLE else "")
     regs = Registers()
@@ -94,6 +100,13 @@ async def mer_case(dut, name, carrier):
     await configure(bench, regs, mode, two_iter=two_iter)
     bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[hdr_mode]) + 200_000)
     await bench.play(seed)
+    locked = []
+
+    async def watch_lock():
+        await RisingEdge(dut.lock)
+        locked.append(int(dut.core_cycles.value))
+
+    cocotb.start_soon(watch_lock())
     await bench.wait_played()
     await Cycles(dut, FRAME_CYCLES[hdr_mode])
 
@@ -102,23 +115,37 @@ async def mer_case(dut, name, carrier):
     frames = delivered_frames(bench.start_cycles, int(dut.core_cycles.value))
     assert frames, "no whole frame reached the deinterleaver"
     pairs = []
-    for frame in frames:
+    for end_cycle, frame in frames:
         figures = [frame_mer(frame, reference) for reference in sent]
         index = int(np.argmax(figures))
-        pairs.append((index, figures[index]))
+        pairs.append((index, figures[index], bool(locked) and end_cycle >= locked[0]))
     reference = float_mers(mode, profile, seed, doppler_hz, played, 1 + two_iter)
+    history = replay.carrier_history(bench.start_cycles, int(dut.core_cycles.value))
+    sync = replay.last_sync_cycle(bench.start_cycles, int(dut.core_cycles.value))
+    stages = None if sync is None else replay.carrier_stages(history, hdr_mode, sync)
+    if stages is not None:
+        dut._log.info(f"carrier: medium step at cycle {stages['medium_cycle']}, alias "
+                      f"{'stepped' if stages['alias'] else 'kept'}, NCO "
+                      f"{stages['held'] * replay.NCO_HZ:+.0f} Hz, first fine update at cycle "
+                      f"{stages['fine_cycle']}, step {stages['fine_step'] * replay.NCO_HZ:+.0f} Hz"
+                      f", lock at cycle {locked[0] if locked else None}")
+    assert locked, "lock never rose"
 
-    # With two iterations the first frame after lock has no CIR of a previous
+    # With two iterations the first frame delivered has no CIR of a previous
     # frame, so its window is not cleaned, and it is left out of both means
-    counted = pairs[1:] if two_iter and len(pairs) > 1 else pairs
+    counted = [(index, value) for index, value, in_lock in pairs[1 if two_iter else 0:]
+               if in_lock]
+    assert counted, "no whole frame reached the deinterleaver in lock"
     mer = float(np.mean([figure for _, figure in counted]))
     bound = float(np.mean([reference[index] for index, _ in counted]))
     figure = (f"{name} {mer:.2f} dB over {len(counted)} frames, float chain {bound:.2f} dB, "
               f"difference {bound - mer:.2f} dB")
-    dut._log.info(figure + ", per frame (sent frame: top / float) " +
-                  ", ".join(f"{index}: {value:.2f} / {reference[index]:.2f}"
-                            for index, value in pairs))
-    (harness.build_dir() / "mer.txt").write_text(figure + "\n")
+    table = ", ".join(f"{index}: {value:.2f} / {reference[index]:.2f}"
+                      + ("" if in_lock else " (before lock)")
+                      for index, value, in_lock in pairs)
+    dut._log.info(figure + ", per frame from frame sync (sent frame: top / float) " + table)
+    (harness.build_dir() / "mer.txt").write_text(
+        f"{figure}\n  per frame from frame sync (sent frame: top / float): {table}\n")
     assert mer >= bound - MARGIN_DB, figure
 
 
