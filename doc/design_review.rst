@@ -603,3 +603,42 @@ together. Each is settled as shown in the table below.
        handshake ports before the first edge, and tdi.order_m2 kills M15
        when its input wait runs out.
      - make mutants.
+   * - DR-42
+     - PN420, 0 dB echo at 40 us. One header's medium estimate has an error
+       of about 450 Hz rms, and a residual of +1.0 kHz turns the header by
+       0.556 of a turn per frame, which the fine loop reads as -0.444 and
+       follows to +1.8 kHz, one turn per frame off. Frame sync holds and
+       every SI fails, so the receiver never locks, and only a missed
+       header would send it back to the search.
+     - high
+     - A receiver in frame sync that has not reached lock within
+       ACQ_SEARCH.RELOCK_FRAMES frames (reset 12) returns to acquisition as
+       after a sample gap and counts it in CNT_RELOCK (interface
+       specification, section Lock).
+     - ctrl.relock_without_lock and make lock
+       (lock_relock_frame_rate_step, a carrier step of exactly the frame
+       rate after lock).
+   * - DR-47
+     - Lock rose on frame sync and a decided SI alone, while the fine
+       carrier loop had not taken its first update. The frames received
+       with the medium stage's residual (404 Hz on the PN420 echo, -64 Hz
+       on the long PN945 echo) counted in the MER register and in make mer.
+     - medium
+     - Lock also needs STATUS.CARRIER_LOCK. The MER register keeps the MER
+       of the last frame that left the equalizer in lock, and make mer
+       counts the same frames while it lists every frame from frame sync
+       (interface specification, section Lock).
+     - ctrl.status_and_lock, make lock and make mer.
+   * - DR-48
+     - The fine carrier loop took its first update two frames after the
+       alias header and three after the medium step, because the alias
+       header's phase was never kept. The frames written before it carried
+       the medium stage's residual, a common phase error of about 6 degrees
+       in each of two frames on the long PN945 echo.
+     - medium
+     - The alias header's phase is the loop's first reference when the
+       alias test keeps the NCO, so the first update comes one frame after
+       the alias header, and one frame later after an alias step
+       (acquisition specification, section 5.3).
+     - acq (check_carrier in every carrier test compares the first
+       update's reference with the model's choice) and make lock.

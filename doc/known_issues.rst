@@ -68,83 +68,70 @@ listed in the table below.
        synthesis document, section Layout.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
-       in dB, all fourteen cases from one run on the current design.
-       Within 0.5 dB: mer_awgn 24.40 against 24.58, mer_awgn_sc 24.37
-       against 24.61, mer_two_path 21.99 against 22.10, mer_two_path_sc
-       21.81 against 22.08, mer_dense 16.51 against 16.68, mer_dense_sc
-       15.90 against 15.03, mer_echo_0db_40us 12.95 against 13.44,
-       mer_echo_0db_40us_sc 13.12 against 13.47, mer_doppler_20hz_sc
-       22.32 against 22.65. Short by more: mer_echo_pn420 10.91 against
-       13.80, mer_echo_pn420_sc 12.75 against 13.89, mer_long_pn945 15.50
-       against 16.61, mer_long_pn945_sc 12.14 against 17.52,
-       mer_doppler_20hz 22.10 against 22.70.
-     - The floating-point chain is now the design's frame processing in
+       in dB, over the frames that left the equalizer in lock, all fourteen
+       cases from one run on the current design. Within 0.5 dB: mer_awgn
+       24.43 against 24.58, mer_awgn_sc 24.42 against 24.61, mer_two_path
+       22.01 against 22.10, mer_two_path_sc 21.90 against 22.08, mer_dense
+       16.56 against 16.68, mer_dense_sc 16.15 against 15.03,
+       mer_echo_pn420_sc 13.49 against 13.89, mer_echo_0db_40us 13.14
+       against 13.44, mer_echo_0db_40us_sc 13.17 against 13.47,
+       mer_doppler_20hz 22.60 against 22.70, mer_doppler_20hz_sc 22.92
+       against 22.65. Short by more: mer_echo_pn420 12.92 against 13.79,
+       mer_long_pn945 15.56 against 16.61, mer_long_pn945_sc 16.89 against
+       17.44.
+     - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
        the Doppler case compares the same fades (verification plan, section
-       Accuracy bounds). On mer_echo_pn420 the frame timing had stayed on
-       the echo, because the direct path reached only 0.825 of the echo's
-       search peak against a first-path fraction of 27/32, and every tap
-       list held one tap at lag 0 (2.07 dB, 1.76 in single carrier). At a
-       fraction of 5/8 the timing lands on the direct path and every tap
-       list after the first frame holds lags 0 and 302. The loss left lies
-       in the first two frames after lock. Per frame (sent frame: top
-       against float) the multi-carrier run gives 4: 0.87 / 13.86,
-       5: 11.93 / 14.03, 6: 12.70 / 13.80, 7: 13.54 / 13.57, 8: 13.54 /
-       13.76 and 9: 12.89 / 13.79, and the single-carrier run 4: 8.69 /
-       14.12 and then 0.1 to 0.6 dB short. The alias stage left the NCO
-       404 Hz off, the residual of a medium estimate from one header in
-       which the echo at 302 symbols, beyond the core length of 255, adds
-       noise of the direct path's power to the extension pairs (reasoned,
-       not measured). The first
-       fine update came two frames later, so frame 3 (not counted, the
-       first after lock) was received 404 Hz off, and its own tap list,
-       from a window that was not cleaned, held lags 255 and 302 but not
-       lag 0. Frame 4 was received within about 50 Hz. Its loss was not
-       traced, and the second iteration and the channel tracking, which
-       both take frame 3's estimate, are the likely path. The model chain
-       reaches 13.38 dB against 13.43 on this channel from ideal samples.
-       From ideal samples the model chain stands within
+       Accuracy bounds). From ideal samples the model chain stands within
        0.25 dB of the floating-point chain on every channel in both carrier
        modes (make mer-stages), so the top-level losses lie ahead of the
-       frame processing or in the frames after lock. On the long PN945 echo
-       with one iteration the model chain from ideal samples gives 17.25 dB
-       against 17.26 (four frames, seed 7, run by hand with the mer-stages
-       script). Per frame make test-mer_long_pn945 gives 6: 12.90 / 16.64,
-       7: 13.07 / 16.76, 8: 17.15 / 13.89, 9: 17.20 / 17.55, 10: 15.87 /
-       17.44 and 11: 16.79 / 17.39. The stream has no carrier offset. The
-       medium stage left the NCO frequency at -71 (about -64 Hz at two
-       samples per symbol) at cycle 1,987,421, and the fine loop took its
-       first update at cycle 3,104,547 and then one every frame, ending
-       within 1 Hz. The two frames delivered before that first update
-       carry the medium stage's residual, which turns the middle of a body
-       by about 6 degrees from its header. An earlier run, in which the
-       recorded ring replayed through the model chain gave each frame a
-       common phase error of 5.8 to 6.5 degrees and 13.57 dB in all, held
-       the NCO at -72 from cycle 1,987,421 to its end, about nine frames
-       with no fine update. That fits the burst hold that rose after every
-       header and skipped the fine update of every window (design review,
-       DR-35), whose fix this design carries, and that run is taken to
-       predate it. The first fine update came about three frames after the
-       medium step here and two frames after the alias step on the PN420
-       echo, and the frames delivered before it carry the residual of the
-       medium stage. Letting the fine loop start earlier was not tried. On
-       the long echo the loss of frame 10 (1.6 dB) was not traced. In
-       single carrier the long echo loses most in sent frames 6 and 7
-       (-5.55 and 10.83 dB against 17.61 and 17.76) and 1.9 dB in frame 11,
-       and the multi-carrier Doppler case loses 2.0 dB in sent frames 4 and
-       5 while frames 6 to 8 lie above the floating-point chain. In both runs
-       the bodies of those two frames were received before or across the
-       fine loop's first update (cycle 2,064,991 for the Doppler case,
-       3,104,547 for the long echo), with the NCO at the medium stage's
-       value of -28 (about -25 Hz, against 6 to 11 after the update) and
-       -116 (about -105 Hz, against -2 to 21), as the loop steering records
-       of make mer show. The single-carrier Doppler run, whose medium stage
-       left +3, loses nothing in those frames. How the residual costs this
-       much in these frames was not traced. Single-carrier AWGN and
-       two-path, which fell short in the run before the burst-hold fix, now
-       pass. On mer_dense_sc the floating-point chain itself missed the weak path in one frame, so
-       that bound is low.
+       frame processing or in the first frames. Lock now waits for the fine
+       carrier loop and the loop starts one frame earlier where the alias
+       test keeps the NCO (design review, DR-47 and DR-48), and the per-frame
+       figures below come from that run (sent frame: top against float).
+
+       mer_echo_pn420 (two iterations): frames 3 and 4, -2.60 and 0.87 dB,
+       ended before lock and are not counted. The alias test stepped and
+       left the NCO 404 Hz off, so the loop started one frame later, and its
+       first update (-456 Hz) lay outside the lock range, so lock waited for
+       the second. Frame 5 gives 11.93 / 14.03, frame 6 12.70 / 13.80 and
+       frame 9 12.89 / 13.79, frames 7 and 8 lie within 0.25 dB. Frame 5 was
+       received after the first update, and the second iteration and the
+       channel tracking, which take frame 4's estimate, are the likely path
+       of its loss (not traced). The alias step could be folded into the
+       phase of the alias header, so that the loop starts as early as
+       without a step, but that needs the front end's latency in symbols
+       from an NCO change to the symbols it turns, which was not measured.
+
+       mer_long_pn945: frame 6, the first written, gives 12.91 / 16.64. It
+       was received with the medium stage's residual (NCO -64 Hz, the fine
+       loop then moved it to +10 Hz), ended in lock and is counted. Frame 7,
+       received before the first update in the release (13.07), now gives
+       16.78 / 16.76. Frame 10 gives 15.90 / 17.44 and frame 11 16.77 /
+       17.39. Their carrier is not the cause: the NCO stayed between -3 and
+       +6 Hz from frame 8 on, and every header was written exactly 4,725
+       symbols after the one before. In this stream without a clock offset
+       the timing loop's step, summed over the outputs, moved the sampling
+       instant by 0.07 to 0.12 symbol per frame from frame 6 on, to between
+       0.43 and 0.51 symbol while frame 10 was received, after which it
+       stayed near 0.45 (from the steering record). Whether that drift
+       costs frame 10, and why the loop settles there, was not traced.
+
+       mer_long_pn945_sc: frames 6 and 7 (-5.55 and 10.83 dB) ended before
+       lock, as in the PN420 echo (alias step, first update of +123 Hz
+       outside the lock range). Frames 8 to 10 lie within 0.35 dB and frame
+       11 gives 15.60 / 17.50. Its NCO was -1.8 Hz, and the timing loop's
+       sampling instant moved from 0.56 to 0.68 symbol during it, the
+       largest of the run. The loss is not traced further.
+
+       The multi-carrier Doppler case now passes. Its frame 5, which lost
+       about 2 dB in the release with the body received before the first
+       fine update, gives 22.83 / 22.49. Frame 4, the first written, gives
+       20.39 / 22.40 with the medium stage's residual of -25 Hz, because a
+       residual turns the body against its header and only the common
+       phase is removed. On mer_dense_sc the floating-point chain itself
+       missed the weak path in one frame, so that bound is low.
 
    * - Coverage step within the CI-time budget
      - 1,026 CPU seconds (about 17 CPU minutes) for make coverage in the
@@ -284,13 +271,42 @@ testbench, synthesis or reasoning.
   CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
   search peak at PN945 is found after its header has left the delay line,
   so the first frame after sync is not written.
-* Acquisition, carrier at lock: the frames written before the fine loop's
-  first update are received with the residual of the medium stage, which
-  the top-level streams take from one header. On the 0 dB echo at 40 us at
-  PN420 it was 404 Hz, and the first frame after lock was lost to it, and
-  on the long PN945 echo -64 Hz, a common phase error of about 6 degrees
-  in each of the first two frames (make test-mer_echo_pn420 and make
-  test-mer_long_pn945, figures in the accuracy row).
+* Acquisition, carrier at lock: the first frame written (the first two
+  after an alias step) is received before the fine loop's first update,
+  with the residual of the medium stage, which the top-level streams take
+  from one header (MEDIUM_AVG_FRAMES 1). Over make lock the residual lay
+  between -23 and +11 Hz, and on the make mer streams it reached 404 Hz
+  (PN420 echo), -105 Hz (long PN945 echo, single carrier), -64 Hz and
+  -25 Hz. The medium estimate is not averaged over more headers at the
+  reset values, because CONFIRM_FRAMES 3 leaves one header before the alias
+  header, and each further header delays frame sync and lock by one frame.
+  Lock waits for carrier lock, but the SI decision of the first frame
+  written comes after the first update, so that frame ends in lock and
+  counts in the MER register and in make mer where no alias step came
+  (sent frame 6 of mer_long_pn945, 12.91 dB against 16.64).
+* Acquisition, alias step: after an alias step the fine loop starts one
+  frame later than without one, because the alias header's phase was taken
+  before the step. Folding the step into that phase needs the front end's
+  latency from an NCO change to the symbols it turns, which was not
+  measured. On lock_echo_0db_40us, the one lock case with an alias step,
+  lock came 8.2 frames after the start against 7.7 in the release.
+* Lock and carrier lock: lock needs STATUS.CARRIER_LOCK, so it also falls
+  for one frame at a fine update that the loop skips (a phase step, design
+  review DR-40) and rises at the next update. top_phase_step passes its
+  packet count with it, and no stream counts the lock's fall.
+* Acquisition, return without lock (DR-42): RELOCK_FRAMES counts frames in
+  frame sync without lock, so any stretch of more than 12 frames whose SI
+  fails while frame sync holds (a deep fade, a transmitter fault) also
+  starts a new search and costs the frames until lock. The reset value was
+  chosen against the make lock figures at 25 dB (lock 5.7 to 8.2 frames
+  from the start, about 2 to 3 frames after frame sync). Lock at the
+  operating SNR of each mode was not measured, so the margin there is not
+  known. make lock reaches the false lock by a carrier step of exactly the
+  frame rate after lock (lock_relock_frame_rate_step, lock again 18.7
+  frames after the step), not from a stream whose fine loop starts one
+  frame rate off, and no stream forces the loop through an internal
+  signal. A cause that persists after the new search would repeat the
+  return every 12 frames, which no stream shows.
 * Acquisition, frame length: a window in sync whose peak lies one or two
   symbols off the expected position ends a frame of F - 2 to F + 2 symbols,
   which is processed as whole although a symbol was gained or lost in it.

@@ -596,7 +596,10 @@ offsets, and closes the carrier loop by derotating the stimulus with the
 unit's NCO frequency. Every correlation result with its threshold, every
 CORDIC angle, the medium estimate, the alias decision, each header phase
 and each fine update, taken or skipped, are compared with the model (dld_model.acq), with the
-header starts taken from the unit. The tests are listed below.
+header starts taken from the unit. The reference of the first fine update
+must be the alias header's phase when the model's alias choice is 0, and
+the next header's after an alias step (alias_with_echo). The tests are
+listed below.
 
 =============================== =====================================================
 Test                            Case
