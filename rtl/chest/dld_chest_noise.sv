@@ -37,6 +37,7 @@ module dld_chest_noise
   localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
   localparam int unsigned RECIP_HALF = NOISE_RECIP_W / 2;
   localparam int unsigned PART_W = 16 + RECIP_HALF;
+  localparam int unsigned BYTE_PART_W = 8 + RECIP_HALF;
   localparam int unsigned PROJ_TAPS = 8;
   localparam int unsigned PROJ_W = DIFF_W + 8;
   localparam int unsigned PROJ_HALF = 10;
@@ -55,6 +56,8 @@ module dld_chest_noise
   logic        [NOISE_SUM_W-1:0] sum;
   logic                          scale_q;
   logic                          scale_qq;
+  logic                          scale_qqq;
+  logic        [BYTE_PART_W-1:0] byte_part      [4][2];
   logic        [NOISE_SUM_W-1:0] sum_final_q;
   logic        [ RECIP_HALF-1:0] recip_hi;
   logic        [ RECIP_HALF-1:0] recip_lo;
@@ -68,6 +71,7 @@ module dld_chest_noise
   lag_t                          tap_early;
   lag_t                          tap_late;
   logic                          late_found;
+  dld_hdr_mode_e                 place_mode;
   noise_win_t                    ring_win;
   noise_win_t                    residual_win;
   logic                          list_valid;
@@ -97,10 +101,14 @@ module dld_chest_noise
   logic        [            5:0] proj_last;
   logic signed [     PROJ_W-1:0] proj_value;
   logic        [     PROJ_W-1:0] proj_mag;
+  logic        [     PROJ_W-1:0] proj_mag_q;
+  logic                          proj_run_q;
   logic        [  PROJ_HALF-1:0] proj_a;
   logic        [  PROJ_HALF-1:0] proj_b;
   logic        [2*PROJ_HALF-1:0] proj_product;
   logic        [            1:0] proj_part;
+  logic        [            1:0] proj_part_q;
+  logic        [            1:0] proj_part_qq;
   logic                          proj_product_valid;
   logic        [    POWER_W-1:0] proj_power;
   logic        [    POWER_W-1:0] proj_scaled;
@@ -153,7 +161,8 @@ module dld_chest_noise
   assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
   assign recip_lo = window.recip[RECIP_HALF-1:0];
 
-  assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_product_valid ||
+  assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_run_q ||
+                     proj_product_valid ||
                      (proj_on && (returned == (NOISE_PAIR_W + 1)'(window.pairs)) && !proj_done);
 
   // ==========================================================================
@@ -198,6 +207,9 @@ module dld_chest_noise
   // Taps leave in lag order. The ring step needs every tap at or before the
   // first pair. The cleaned window needs only the taps up to L - N - 1
   // there, and ends the pairs N + 1 before the first later tap.
+  // The placement takes the header mode from a register of its own, away from
+  // the frame register's fan-out. The frame changes only with a step request,
+  // several states ahead of start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_last   <= '0;
@@ -205,7 +217,9 @@ module dld_chest_noise
       tap_late   <= '0;
       late_found <= 1'b0;
       window     <= '0;
+      place_mode <= HDR_PN420;
     end else begin
+      place_mode <= hdr_mode;
       if (track_start) begin
         tap_last   <= '0;
         tap_early  <= '0;
@@ -226,7 +240,7 @@ module dld_chest_noise
           window <= residual_win;
         end else if (cleaned && pairs_trusted) begin
           window <= noise_window(
-              hdr_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
+              place_mode, span_t'(tap_early), late_found ? span_t'(tap_late) : SPAN_NONE
           );
         end else begin
           window <= ring_win;
@@ -237,8 +251,8 @@ module dld_chest_noise
 
   // Pairs clear of every data echo come first, then the header residual
   // past the last tap, then the pairs of the cleaned window
-  assign ring_win     = noise_window(hdr_mode, span_t'(tap_last), SPAN_NONE);
-  assign residual_win = residual_window(hdr_mode, span_t'(tap_last));
+  assign ring_win     = noise_window(place_mode, span_t'(tap_last), SPAN_NONE);
+  assign residual_win = residual_window(place_mode, span_t'(tap_last));
 
   // ==========================================================================
   // Header echo of the taps at each residual sample
@@ -334,6 +348,8 @@ module dld_chest_noise
       noise_var  <= '0;
       scale_q    <= 1'b0;
       scale_qq   <= 1'b0;
+      scale_qqq  <= 1'b0;
+      byte_part  <= '{default: '0};
       part_lo_hi <= '0;
       part_lo_lo <= '0;
       part_hi_hi <= '0;
@@ -377,21 +393,30 @@ module dld_chest_noise
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
-      // Scale over three cycles: each half of the sum times each half of
-      // the reciprocal, the two half products, then their sum
-      scale_q  <= scale;
-      scale_qq <= scale_q;
+      // Scale over four cycles: each byte of the sum times each half of the
+      // reciprocal, each half of the sum times each half of the reciprocal,
+      // the two half products, then their sum. The fourth cycle still lies
+      // inside the drain delay of the SNR unit.
+      scale_q   <= scale;
+      scale_qq  <= scale_q;
+      scale_qqq <= scale_qq;
       if (scale) begin
-        part_lo_hi <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_hi);
-        part_lo_lo <= PART_W'(sum_final_q[15:0]) * PART_W'(recip_lo);
-        part_hi_hi <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_hi);
-        part_hi_lo <= PART_W'(sum_final_q[31:16]) * PART_W'(recip_lo);
+        for (int part = 0; part < 4; part++) begin
+          byte_part[part][0] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
+          byte_part[part][1] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
+        end
       end
       if (scale_q) begin
+        part_lo_hi <= (PART_W'(byte_part[1][1]) << 8) + PART_W'(byte_part[0][1]);
+        part_lo_lo <= (PART_W'(byte_part[1][0]) << 8) + PART_W'(byte_part[0][0]);
+        part_hi_hi <= (PART_W'(byte_part[3][1]) << 8) + PART_W'(byte_part[2][1]);
+        part_hi_lo <= (PART_W'(byte_part[3][0]) << 8) + PART_W'(byte_part[2][0]);
+      end
+      if (scale_qq) begin
         prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
         prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
       end
-      if (scale_qq) begin
+      if (scale_qqq) begin
         noise_var <= sat_noise(prod_hi, prod_lo);
       end
     end
@@ -426,15 +451,17 @@ module dld_chest_noise
     end
   end
 
-  // Each square from three partial products of 10-bit halves on one multiplier
+  // Each square from three partial products of 10-bit halves on one
+  // multiplier. The magnitude is registered ahead of the multiplier, so the
+  // part and its product follow a cycle later.
   assign proj_value = proj_step[0] ? proj_im[proj_step[3:1]] : proj_re[proj_step[3:1]];
   assign proj_mag   = proj_value[PROJ_W-1] ? PROJ_W'(-proj_value) : PROJ_W'(proj_value);
 
   always_comb begin
-    case (proj_part)
-      2'd0:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_W-1:PROJ_HALF]; end
-      2'd1:    begin proj_a = proj_mag[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag[PROJ_HALF-1:0]; end
-      default: begin proj_a = proj_mag[PROJ_HALF-1:0];      proj_b = proj_mag[PROJ_HALF-1:0]; end
+    case (proj_part_q)
+      2'd0:    begin proj_a = proj_mag_q[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag_q[PROJ_W-1:PROJ_HALF]; end
+      2'd1:    begin proj_a = proj_mag_q[PROJ_W-1:PROJ_HALF]; proj_b = proj_mag_q[PROJ_HALF-1:0]; end
+      default: begin proj_a = proj_mag_q[PROJ_HALF-1:0];      proj_b = proj_mag_q[PROJ_HALF-1:0]; end
     endcase
   end
 
@@ -450,7 +477,6 @@ module dld_chest_noise
     end
   end
 
-  logic [1:0] proj_part_q;
 
   // The energy after the projection is registered once the pass is idle,
   // so the scale products start from a flop
@@ -469,6 +495,9 @@ module dld_chest_noise
       proj_step          <= '0;
       proj_part          <= '0;
       proj_part_q        <= '0;
+      proj_part_qq       <= '0;
+      proj_mag_q         <= '0;
+      proj_run_q         <= 1'b0;
       proj_product       <= '0;
       proj_product_valid <= 1'b0;
       proj_power         <= '0;
@@ -477,6 +506,7 @@ module dld_chest_noise
       proj_done          <= 1'b0;
       proj_step          <= '0;
       proj_part          <= '0;
+      proj_run_q         <= 1'b0;
       proj_product_valid <= 1'b0;
       proj_power         <= '0;
     end else begin
@@ -497,11 +527,14 @@ module dld_chest_noise
           proj_part <= proj_part + 1'b1;
         end
       end
-      proj_product_valid <= proj_run;
+      proj_run_q         <= proj_run;
       proj_part_q        <= proj_part;
+      proj_mag_q         <= proj_mag;
+      proj_product_valid <= proj_run_q;
+      proj_part_qq       <= proj_part_q;
       proj_product       <= proj_a * proj_b;
       if (proj_product_valid) begin
-        case (proj_part_q)
+        case (proj_part_qq)
           2'd0:    proj_power <= proj_power + (POWER_W'(proj_product) << (2 * PROJ_HALF));
           2'd1:    proj_power <= proj_power + (POWER_W'(proj_product) << (PROJ_HALF + 1));
           default: proj_power <= proj_power + POWER_W'(proj_product);
