@@ -13,8 +13,10 @@ Failing tests
 =============
 
 No test of make test, make lock, make soak, make long-streams or make
-throughput is known to fail on the current design. make small-decode was
-last run, and passed, on an earlier design. The cases of make mer that miss
+throughput is known to fail on the current design. make soak, make
+long-streams and make throughput were last run before lock began to wait
+for the fine carrier loop. make small-decode was last run, and passed, on
+an earlier design. The cases of make mer that miss
 their bound are listed under missed targets. A test that fails is listed here with its
 reason and in dv/known_failures.txt, which make test reads.
 
