@@ -288,17 +288,17 @@ decision found a pattern and the fine carrier loop is locked
 (STATUS.CARRIER_LOCK). Frames received before lock are processed all the
 same, and their packets are delivered correct or flagged, but the MER
 register counts only frames that leave the equalizer in lock. Lock falls at
-a skipped fine carrier update (a phase step, acquisition specification,
-section 5.3) until the next update is taken, and at the loss of frame sync, which comes
-with the window of the ACQ_SEARCH.LOSS_FRAMES-th consecutive missed header,
-or at an SI decision that fails. A frame marked lost makes no SI decision,
-and acquisition marks lost both the frame of a missed header and the frame
-before it, whose reconstruction needs the missed header. A signal that stops
-therefore lowers lock only at the loss of frame sync, two symbols after the
-expected peak of the LOSS_FRAMES-th missing header, and counts no SI failure. An SI
-failure of a frame that was received whole lowers lock at once and counts in
-CNT_SI_FAIL. Lock rises again at the next SI decision that finds a pattern
-while the carrier loop is locked.
+the loss of frame sync, at an SI decision that fails, and at a fine carrier
+update that the loop skips (a phase step, acquisition specification, section
+5.3) until the next update is taken. The loss of frame sync comes with the
+window of the ACQ_SEARCH.LOSS_FRAMES-th consecutive missed header. A frame
+marked lost makes no SI decision, and acquisition marks lost both the frame
+of a missed header and the frame before it, whose reconstruction needs the
+missed header. A signal that stops therefore lowers lock only at the loss of
+frame sync, two symbols after the expected peak of the LOSS_FRAMES-th
+missing header, and counts no SI failure. An SI failure of a frame that was
+received whole lowers lock at once and counts in CNT_SI_FAIL. Lock rises
+again once all three conditions hold.
 
 The fine carrier loop measures the header phase once a frame, so it cannot
 tell a residual offset from one that differs by a whole number of turns per
@@ -309,10 +309,10 @@ fall of lock. When the count reaches ACQ_SEARCH.RELOCK_FRAMES, acquisition
 returns to the search as after a sample gap (sync_lost and frame_lost
 events, the frame being written marked lost, the NCO frequency cleared),
 and CNT_RELOCK counts the event. A RELOCK_FRAMES of 0 turns the rule off.
-The reset value of 12 leaves room for lock at the operating SNR of every
-mode, and a receiver that locks falsely from the start locks again after
-about 3 + 12 + 6 frames. A stretch of more than RELOCK_FRAMES frames whose
-SI fails in frame sync, such as a long fade, also starts a new search.
+At the reset value of 12, a receiver that locks falsely from the start
+locks again after about 3 + 12 + 6 frames at PN420. A stretch of more than
+RELOCK_FRAMES frames whose SI fails in frame sync, such as a long fade,
+also starts a new search.
 
 Mode changes
 ------------
