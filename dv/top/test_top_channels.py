@@ -60,8 +60,10 @@ async def echo_40us_modes_pn945(dut):
 async def echo_40us_modes_pn420(dut):
     """PN420, a 0 dB echo at 302 symbols, two reconstruction iterations, 25
     dB: 16QAM rate 0.6 for one frame, then 64QAM for two. Every packet of
-    those frames arrives correct."""
-    segments = [LEAD_IN[0],
+    those frames arrives correct. The alias test steps on this channel, so
+    the fine loop and lock come a frame later and the lead-in holds six
+    frames."""
+    segments = [Segment(QAM_16, RATE_06, 6, counted=False),
                 Segment(QAM_16, RATE_06, 1),
                 Segment(QAM_64, RATE_06, 2),
                 TAIL]
