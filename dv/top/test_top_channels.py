@@ -61,10 +61,10 @@ async def echo_40us_modes_pn420(dut):
     """PN420, a 0 dB echo at 302 symbols, two reconstruction iterations, 25
     dB: 16QAM rate 0.6 for one frame, then 64QAM for two. Every packet of
     those frames arrives correct. The alias test steps on this channel, so
-    the fine loop and lock come a frame later and the lead-in holds six
-    frames."""
-    segments = [Segment(QAM_16, RATE_06, 6, counted=False),
-                Segment(QAM_16, RATE_06, 1),
+    the fine loop and lock come a frame later, in the 16QAM frame, and only
+    the 64QAM frames are counted."""
+    segments = [LEAD_IN[0],
+                Segment(QAM_16, RATE_06, 1, counted=False),
                 Segment(QAM_64, RATE_06, 2),
                 TAIL]
     failures = await run_channel(dut, "echo_40us_modes_pn420", 0, segments, seed=42,
