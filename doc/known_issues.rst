@@ -296,6 +296,12 @@ testbench, synthesis or reasoning.
   for one frame at a fine update that the loop skips (a phase step, design
   review DR-40) and rises at the next update. top_phase_step passes its
   packet count with it, and no stream counts the lock's fall.
+* Acquisition, 0 dB echo at PN420: the stream of top_echo_modes_pn420
+  played with six lead-in frames in place of five (same seed, so other
+  noise and data) never reached lock in its eleven frames. The acquisition
+  replay found the correlation peak of the first header written two symbols
+  from its written start, and no packet left. It was seen once on the
+  current design and not traced. The suite keeps its released stream.
 * Acquisition, return without lock (DR-42): RELOCK_FRAMES counts frames in
   frame sync without lock, so any stretch of more than 12 frames whose SI
   fails while frame sync holds (a deep fade, a transmitter fault) also
