@@ -20,6 +20,13 @@ an earlier design. The cases of make mer that miss
 their bound are listed under missed targets. A test that fails is listed here with its
 reason and in dv/known_failures.txt, which make test reads.
 
+top_counters (counters_lock_and_frames) reads CNT_TS_DROP 1 after the
+silence, where 0 is expected, since the branch that pipelines the carrier
+loop's integrator, the LDPC row update and other paths was merged. The same
+test fails the same way on that branch alone and passed on this branch
+before the merge. It is not yet in dv/known_failures.txt, and the cause was
+not traced.
+
 Missed targets
 ==============
 
