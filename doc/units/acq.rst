@@ -47,6 +47,8 @@ fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
 fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
                                                sample_gap)
+ctrl_acq_relock      in     logic              return to the search without lock,
+                                               taken as a sample gap (5.5)
 acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency, resampler step and AGC hold,
                                                other fields zero
 acq_ring_valid       out    logic              one ring sample, no ready
@@ -357,8 +359,8 @@ noise to every candidate, so the test is robust to it. The fine stage
 follows.
 
 Fine. Each expected header gives theta_k, the angle of G_0 = H_0 + H_1 + H_2
-+ H_3. At the end of the window of that header, when its peak lay exactly at
-the expected position and theta_(k-1) is valid,
++ H_3, from the alias header on. At the end of the window of that header,
+when its peak lay exactly at the expected position and theta_(k-1) is valid,
 
 ::
 
@@ -368,7 +370,25 @@ the expected position and theta_(k-1) is valid,
                        + floor(I / 2^(9 + carrier_ki_shift))
 
 two cycles later. theta_k is valid for the next header only when its own
-window was centred. At the reset values (4 and 8) the proportional term
+window was centred.
+
+The loop starts on the first pair of headers received wholly after the last
+step of the medium or alias stage. The alias header's core ends before the
+alias decision, so its theta is kept as the first reference when the alias
+test leaves nco_freq unchanged, and the first update comes at the end of the
+next header's window, one frame after the alias header. When the alias test
+steps, the alias header's theta is dropped and the loop starts one header
+later. With CONFIRM_FRAMES 3 and MEDIUM_AVG_FRAMES 1 (the reset values)
+the medium step falls at the end of the second confirmed header and the
+alias test on the third, whose window gives sync_found and which is the
+first header written to the ring. The first fine update therefore comes at
+the second header written, or at the third after an alias step, and only
+the first written frame (the first two after an alias step) is received
+with the residual of the medium stage. Before this rule the alias header's
+theta was never taken, and the first update came at the third header
+written in both cases.
+
+At the reset values of the shifts (4 and 8) the proportional term
 removes the whole error in one frame at PN420 (2F = 8,400 samples against
 2^13), and the integral term adds one sixteenth of the accumulated error.
 carrier_lock is high in SYNC, in the fine stage, while the last delta lies
@@ -503,6 +523,10 @@ after it no longer line up with those before it. The unit reacts as follows.
 * A sample_gap pulse in CONFIRM or SYNC returns to SEARCH one cycle later
   with the NCO frequency cleared, and in SYNC it also pulses sync_lost. A
   sync_found due in that cycle is not given.
+* A ctrl_acq_relock pulse, which control gives after
+  ACQ_SEARCH.RELOCK_FRAMES frames in frame sync without lock (interface
+  specification, section Lock), has every effect of a sample_gap pulse,
+  the frame_lost pulse and the lost marking included.
 * A fifo_overflow pulse in CONFIRM needs nothing more, because a missed
   window already returns to SEARCH. In SYNC the next window alone decides:
   with a peak, sync holds, and without one sync_lost pulses at once, as after
@@ -588,7 +612,10 @@ offsets, and closes the carrier loop by derotating the stimulus with the
 unit's NCO frequency. Every correlation result with its threshold, every
 CORDIC angle, the medium estimate, the alias decision, each header phase
 and each fine update, taken or skipped, are compared with the model (dld_model.acq), with the
-header starts taken from the unit. The tests are listed below.
+header starts taken from the unit. The reference of the first fine update
+must be the alias header's phase when the model's alias choice is 0, and
+the next header's after an alias step (alias_with_echo). The tests are
+listed below.
 
 =============================== =====================================================
 Test                            Case
