@@ -18,7 +18,8 @@ KEYS = (
 COLUMNS = (
     ("unit", 9), ("cells", 8), ("area", 9), ("macros", 7), ("util", 6),
     ("setup WC", 14), ("hold WC", 12), ("setup BC", 14), ("hold BC", 12),
-    ("unrouted", 9), ("DRC", 5), ("run s", 7), ("result", 0),
+    ("unrouted", 9), ("DRC", 5), ("run s", 7), ("peak GB", 8),
+    ("eq", 6), ("golden x", 10), ("eq s", 6), ("eq GB", 6), ("result", 0),
 )
 
 
@@ -62,6 +63,39 @@ def read_number(path):
         return int(handle.read().strip())
 
 
+def read_gigabytes(path):
+    """Peak memory in GB from a file of kilobytes, or '-' where it is missing."""
+    try:
+        return f"{read_number(path) / 1e6:.1f}"
+    except (OSError, ValueError):
+        return "-"
+
+
+def read_proof(folder):
+    """Result, run time and peak memory of one unit's equivalence proof."""
+    try:
+        with open(os.path.join(folder, "status")) as handle:
+            status = handle.read().strip()
+    except OSError:
+        return "-", "-", "-", "-", "no proof run"
+    try:
+        with open(os.path.join(folder, "golden_x")) as handle:
+            golden_x = handle.read().strip()
+    except OSError:
+        golden_x = "-"
+    runtime = "-"
+    try:
+        runtime = str(read_number(os.path.join(folder, "runtime")))
+    except (OSError, ValueError):
+        pass
+    peak = read_gigabytes(os.path.join(folder, "peak_kb"))
+    if status == "0":
+        return "pass", golden_x, runtime, peak, None
+    if status == "none":
+        return "none", golden_x, runtime, peak, "no routed netlist to prove"
+    return status, golden_x, runtime, peak, f"proof exit {status}"
+
+
 def verdict(figures):
     faults = []
     if figures["unrouted_nets"] != 0:
@@ -87,16 +121,26 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--run", nargs="+", required=True)
+    parser.add_argument("--eq-build",
+                        help="folder of the equivalence proofs, whose results join the table")
     args = parser.parse_args()
 
     lines = [row([name for name, _ in COLUMNS])]
     failed = False
     for unit in args.units:
         if unit not in args.run:
-            lines.append(row([unit] + ["-"] * 11 + ["not run"]))
+            failed = True
+            lines.append(row([unit] + ["-"] * 16 + ["FAIL: not run"]))
             continue
         folder = os.path.join(args.build, unit)
+        proof = ["-", "-", "-", "-"]
+        faults = []
+        if args.eq_build:
+            *proof, fault = read_proof(os.path.join(args.eq_build, unit))
+            if fault:
+                faults.append(fault)
         runtime = "-"
+        peak = read_gigabytes(os.path.join(folder, "peak_kb"))
         try:
             status = read_number(os.path.join(folder, "status"))
             runtime = read_number(os.path.join(folder, "runtime"))
@@ -106,11 +150,12 @@ def main():
                 folder, "reports", "asap7", unit, "base", "figures.txt"))
         except (OSError, ValueError) as error:
             failed = True
-            notes = "; ".join([str(error)] + partial_figures(folder, unit))
-            lines.append(row([unit] + ["-"] * 10 + [str(runtime), f"FAIL: {notes}"]))
+            notes = "; ".join([str(error)] + partial_figures(folder, unit) + faults)
+            lines.append(row([unit] + ["-"] * 10 + [str(runtime), peak] + proof
+                             + [f"FAIL: {notes}"]))
             continue
 
-        faults = verdict(figures)
+        faults = verdict(figures) + faults
         failed |= bool(faults)
         timing = [
             f"{figures[f'{check}_wns_{corner}']:.1f}/{figures[f'{check}_tns_{corner}']:.0f}"
@@ -121,7 +166,8 @@ def main():
              f"{figures['macros']:.0f}", f"{figures['utilization']:.3f}"]
             + timing
             + [f"{figures['unrouted_nets']:.0f}", f"{figures['drc_violations']:.0f}",
-               str(runtime), "FAIL: " + ", ".join(faults) if faults else "pass"]))
+               str(runtime), peak] + proof
+            + ["FAIL: " + ", ".join(faults) if faults else "pass"]))
 
     text = "\n".join(lines) + "\n"
     out = args.out
