@@ -16,6 +16,11 @@ export SDC_FILE            = $(PNR_DIR)/unit.sdc
 # ============================================================================
 # Corners
 # ============================================================================
+# The fast library holds a third, unconditional group for A to Y and B to Y
+# of XOR2 and XNOR2, which the slow one lacks, and the timer passes it by
+# with a warning at every step. Both conditional groups stay timed at BC,
+# and every entry of the dropped tables equals one of theirs, so no hold
+# path loses its arc or its least delay.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
