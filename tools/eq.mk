@@ -6,7 +6,7 @@
 # at the end and stays that of the Makefile.
 EQ_GOAL       := $(.DEFAULT_GOAL)
 
-EQ_BUILD       = $(BUILD)/eq
+EQ_BUILD      ?= $(BUILD)/eq
 EQ_TIMEOUT    ?= 3600
 EQ_THREADS    ?= 4
 EQ_RESET_CYCLES ?= 4
@@ -25,32 +25,77 @@ EQ_MACRO_LIBS  = $(foreach m,$(EQ_MACROS),$(EQ_LIB_DIR)/$(m).lib)
 .PHONY: pnr-eq synth-eq
 
 # ============================================================================
-# Routed units against their synthesized modules
+# Routed units against their RTL
 # ============================================================================
-# The synthesizer adds ports to the unit modules and moves logic across
-# their boundaries, so a unit netlist is no stand-alone copy of its RTL. Each
-# routed unit is therefore proved equal to its module in the synthesized
-# netlist, register by register (--paired), and synth-eq proves that netlist
-# equal to the RTL. eqcheck wants its inputs one folder below the folder it
-# runs in, and only exit 0 passes. A unit without a routed netlist fails.
-$(EQ_BUILD)/%/result: $(PNR_BUILD)/%/status
-	@rm -rf $(EQ_BUILD)/$* && mkdir -p $(EQ_BUILD)/$*/in
-	@if [ ! -s $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v ]; then \
-	  echo "eq $*: no routed netlist" | tee $@; \
-	else \
-	  cp $(PNR_BUILD)/$*/unit.v $(EQ_BUILD)/$*/in/synth.v; \
-	  cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/routed.v; \
-	  start=$$(date +%s); \
-	  ( cd $(EQ_BUILD)/$* && timeout $$(( $(EQ_TIMEOUT) + 300 )) eqcheck in/synth.v in/routed.v \
-	    --top dld_$* $(foreach l,$(EQ_LIBS) $(EQ_MACRO_LIBS),--lib $(l)) \
-	    --clock clk $(if $(filter frontend,$*),--clock adc_clk) --paired \
-	    --threads $(EQ_THREADS) --wall $(EQ_TIMEOUT) > eq.log 2>&1 ); \
-	  status=$$?; \
-	  echo "eq $*: exit $$status, $$(( $$(date +%s) - start )) s, $$(grep -m 1 -E 'EQUIVALENT|NOT |Verdict' $(EQ_BUILD)/$*/eq.log)" | tee $@; \
-	fi
+# Synthesis keeps every unit top with the ports of its RTL, so each routed
+# unit (6_final.v) is proved against the RTL of its unit alone, elaborated
+# with the parameters that dld_top gives it in the large build. The SRAM
+# macros are boxes on both sides and flop RAMs stay in the proof. Registers
+# are matched freely (mode replace) after the unit's resets are held low for
+# EQ_RESET_CYCLES. The front end has two clocks, so its control rule is off
+# and its crossings are not checked. eqcheck wants its inputs one folder
+# below the folder it runs in, and only exit 0 passes.
+# Where the findings on the reference name an x (a read past the end of an
+# array, an x default), the netlist may take any value there (golden_x
+# dont_care), since synthesis was free to choose one. The summary names the
+# units proved so. Under golden_x free the frame ring found no answer in
+# 600 s.
+EQ_LDPC_LANES  := $(patsubst +define+DLD_LDPC_LANES=%,%,$(filter +define+DLD_LDPC_LANES=%,$(file < $(LARGE_F))))
+EQ_PARAMS_ldpc  = -G LANES=$(EQ_LDPC_LANES)
+EQ_CLOCKS       = $(if $(filter frontend,$(1)),'clk'$(COMMA) 'adc_clk','clk')
+EQ_RESETS       = $(if $(filter frontend,$(1)),rst_n: 0$(COMMA) adc_rst_n: 0,rst_n: 0)
+EQ_UNIT_TIMEOUT ?= 1800
+EQ_UNIT_THREADS ?= 2
 
-pnr-eq: $(foreach u,$(PNR_UNITS),$(EQ_BUILD)/$(u)/result)
-	@! grep -L "exit 0," $^ | grep .
+# Reference of one unit and the checker's findings on it, kept between runs
+.PRECIOUS: $(EQ_BUILD)/%/in/ref.v
+$(EQ_BUILD)/%/in/ref.v: $(SYNTH_DIR)/large/synth.log
+	@rm -rf $(EQ_BUILD)/$* && mkdir -p $(EQ_BUILD)/$*/in
+	@$(GATESYN) ref --top dld_$* $(EQ_PARAMS_$*) $(foreach m,$(EQ_MACROS),--blackbox $(m)) \
+	  -o $@ --findings $(EQ_BUILD)/$*/findings.txt -f $(LARGE_F) \
+	  > $(EQ_BUILD)/$*/ref.log 2>&1 || { echo "eq $*: reference failed"; tail -20 $(EQ_BUILD)/$*/ref.log; exit 1; }
+
+# One proof: status holds the exit code, runtime and peak_kb the wall time
+# and peak memory. A unit without a routed netlist gets status 'none'.
+$(EQ_BUILD)/%/status: $(PNR_BUILD)/%/status $(EQ_BUILD)/%/in/ref.v
+	@rm -f $@ $(EQ_BUILD)/$*/in/net.v $(EQ_BUILD)/$*/eq.log $(EQ_BUILD)/$*/report.json
+	@if [ ! -s $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v ]; then \
+	  echo "eq $*: no routed netlist"; echo none > $@; exit 0; fi; \
+	cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/net.v; \
+	xrule=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_BUILD)/$*/findings.txt; then xrule=dont_care; fi; \
+	echo $$xrule > $(EQ_BUILD)/$*/golden_x; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'dld_$*'"; \
+	  echo "verilog_design2_top: 'dld_$*'"; \
+	  echo "liberty_files: [$(subst $(eval) ,$(COMMA) ,$(foreach l,$(EQ_LIBS),'$(l)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$xrule"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [$(call EQ_CLOCKS,$*)]"; \
+	  echo "reset: {$(call EQ_RESETS,$*)}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
+	  $(if $(filter frontend,$*),echo "control_rule: off";) \
+	  echo "threads: $(EQ_UNIT_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_UNIT_TIMEOUT)"; \
+	  echo "report_json: 'report.json'"; } > $(EQ_BUILD)/$*/job.yaml; \
+	echo "eq $*"; \
+	start=$$(date +%s); \
+	cd $(EQ_BUILD)/$* && /usr/bin/time -f '%M' -o peak_kb \
+	  timeout $$(( $(EQ_UNIT_TIMEOUT) + 300 )) eqcheck --config job.yaml > eq.log 2>&1; \
+	status=$$?; cd $(CURDIR); \
+	echo $$(( $$(date +%s) - start )) > $(EQ_BUILD)/$*/runtime; \
+	grep -m 1 "Verdict" $(EQ_BUILD)/$*/eq.log > $(EQ_BUILD)/$*/verdict; \
+	echo $$status > $@; \
+	if [ $$status -ne 0 ]; then echo "eq $* failed with $$status, see $(EQ_BUILD)/$*/eq.log"; fi
+
+# The proofs alone, one line each
+pnr-eq: $(foreach u,$(PNR_UNITS),$(EQ_BUILD)/$(u)/status)
+	@fail=0; for u in $(PNR_UNITS); do \
+	  echo "$$u: exit $$(cat $(EQ_BUILD)/$$u/status), $$(cat $(EQ_BUILD)/$$u/runtime 2>/dev/null) s"; \
+	  [ "$$(cat $(EQ_BUILD)/$$u/status)" = 0 ] || fail=1; done; exit $$fail
 
 # ============================================================================
 # Synthesized netlist of the large build against the RTL

@@ -10,9 +10,14 @@ LAYPNR        ?= $(shell which laypnr)
 PNR_DIR       := $(CURDIR)/pnr
 PNR_BUILD      = $(BUILD)/pnr
 PNR_NETLIST    = $(SYNTH_DIR)/large/dld_top.v
-PNR_CORES     ?= 4
+PNR_CORES     ?= 2
 PNR_TIMEOUT   ?= 5400
-PNR_UNITS     ?= ctrl fring outer fdi demap tdi
+PNR_EQ        ?= 1
+EQ_BUILD      ?= $(BUILD)/eq
+
+# Every unit, the longest layouts first, so that make -j starts them early
+PNR_ALL_UNITS := acq xform ldpc frontend demap chest outer eq tdi hdrrm ctrl fring fdi
+PNR_UNITS     ?= $(PNR_ALL_UNITS)
 
 # Stages past the unit netlist, up to the final report and netlist. The GDS
 # merge is left out.
@@ -26,7 +31,8 @@ pnr: $(PNR_BUILD)/summary.txt
 # the stock flow from floorplan to final report in $(PNR_BUILD)/NAME. The
 # flow's own synthesis stage is skipped by handing make the netlist and SDC
 # as files that are up to date (-o). The exit code and the run time go into
-# status and runtime, so that one unit's failure leaves the others running
+# status and runtime, and the peak memory of its largest process into peak_kb,
+# so that one unit's failure leaves the others running
 # and the summary reports it. The stock flow's stages are not safe to run in
 # parallel, so it runs with -j1 whatever make -j the units get.
 # The hook of the flow's first stage gives the virtual clocks of the port
@@ -58,7 +64,8 @@ $(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v $(PNR_BUILD)/lef/stamp pnr/co
 	@cp pnr/unit.sdc $$(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr $(1)"
 	@start=$$$$(date +%s); \
-	cd $(PNR_BUILD)/$(1) && timeout $(PNR_TIMEOUT) $(MAKE) -j1 --no-print-directory \
+	cd $(PNR_BUILD)/$(1) && /usr/bin/time -f '%M' -o peak_kb \
+	  timeout $(PNR_TIMEOUT) $(MAKE) -j1 --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/config.mk \
 	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_LEF_DIR=$(PNR_LEF_DIR) \
 	  PNR_NETLIST=$$(PNR_RESULTS)/1_2_yosys.v \
@@ -74,11 +81,14 @@ endef
 
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
 
-# Every unit named, whether it ran or not, so that the table lists them all
-PNR_ALL_UNITS := frontend acq fring chest hdrrm xform eq fdi tdi demap ldpc outer ctrl
+# One table over every unit, with the result of each unit's proof against
+# its RTL unless PNR_EQ=0
+PNR_SUMMARY_INPUTS = $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/status) \
+                     $(if $(filter 1,$(PNR_EQ)),$(foreach u,$(PNR_UNITS),$(EQ_BUILD)/$(u)/status))
 
-$(PNR_BUILD)/summary.txt: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/status) pnr/summary.py
+$(PNR_BUILD)/summary.txt: $(PNR_SUMMARY_INPUTS) pnr/summary.py
 	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) --out $@ \
+	  $(if $(filter 1,$(PNR_EQ)),--eq-build $(EQ_BUILD)) \
 	  --units $(PNR_ALL_UNITS) --run $(PNR_UNITS)
 
 .DEFAULT_GOAL := $(PNR_GOAL)

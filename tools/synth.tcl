@@ -90,8 +90,11 @@ set unit_modules {
   dld_frontend dld_acq dld_fring dld_chest dld_hdrrm dld_xform dld_eq
   dld_fdi dld_tdi dld_demap dld_ldpc dld_outer dld_ctrl
 }
+# Unit tops keep the ports of their RTL, and nothing crosses them, so that
+# each laid-out unit can be proved against its own RTL. -in_place still
+# builds each unit with the times of the whole design.
 if {$top_module eq "dld_top"} {
-  set_keep_hierarchy {*}$unit_modules
+  set_keep_hierarchy -in_place {*}$unit_modules
 }
 set_design_rules -same_polarity
 set_thread_count $thread_count
