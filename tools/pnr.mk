@@ -82,9 +82,10 @@ endef
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
 
 # One table over every unit, with the result of each unit's proof against
-# its RTL unless PNR_EQ=0
-PNR_SUMMARY_INPUTS = $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/status) \
-                     $(if $(filter 1,$(PNR_EQ)),$(foreach u,$(PNR_UNITS),$(EQ_BUILD)/$(u)/status))
+# its RTL unless PNR_EQ=0. Each proof is listed right behind its layout, so
+# that make -j starts it as soon as a job slot frees after that layout.
+PNR_SUMMARY_INPUTS = $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/status \
+                       $(if $(filter 1,$(PNR_EQ)),$(EQ_BUILD)/$(u)/status))
 
 $(PNR_BUILD)/summary.txt: $(PNR_SUMMARY_INPUTS) pnr/summary.py
 	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) --out $@ \
