@@ -64,10 +64,13 @@ def read_number(path):
 
 
 def read_gigabytes(path):
-    """Peak memory in GB from a file of kilobytes, or '-' where it is missing."""
+    """Peak memory in GB from the last line of a file of kilobytes, after the
+    line that time adds for a nonzero exit, or '-' where it is missing."""
     try:
-        return f"{read_number(path) / 1e6:.1f}"
-    except (OSError, ValueError):
+        with open(path) as handle:
+            lines = handle.read().split()
+        return f"{int(lines[-1]) / 1e6:.1f}"
+    except (OSError, ValueError, IndexError):
         return "-"
 
 
