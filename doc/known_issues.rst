@@ -176,28 +176,27 @@ listed in the table below.
        recorders to internal signals that the netlist does not keep.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
-     - acq, chest, eq, fdi, fring, hdrrm and tdi pass at both corners on
-       a netlist from before the timing pass, and ctrl, outer, demap,
-       frontend and xform passed on an earlier netlist (make pnr). ldpc routes with no
-       violation and no unrouted net but misses setup by 737.2 ps at the
-       slow corner and 125.9 ps at the fast one.
-     - The router violations came from the register files' LEF views,
-       whose pins lie 0.024 um from wide VDD and VSS stripes on M4. The
-       layout now reads copies of those views with the M4 obstruction over
-       the whole macro, as the RAMs' views have it (synthesis document,
-       section 6.1). fring's write-slot select of 291 loads was split into
-       one slot register per bank. ldpc's worst path runs from u_read.tok_s4
-       to u_rows.rows, whose fix belongs in the decoder's RTL. The five
-       units of the earlier netlist were not run again.
+     - All thirteen units pass at both corners in a trial run on the RTL of
+       commit da8f37a, all cut from one netlist of make synth (make pnr).
+       ldpc, which missed setup by 737.2 ps on an earlier netlist, now has
+       443.9 ps of setup slack at the slow corner.
+     - The trial was made before the RTL of the release was frozen, so the
+       layout of the frozen RTL is still to be run (synthesis document,
+       section 6.3).
    * - Each routed netlist proved equal to its RTL
-     - The routed ctrl, outer, demap, frontend and xform were proved equal to
-       their modules in an earlier netlist, and acq, chest, eq, fdi, fring,
-       hdrrm, ldpc and tdi to theirs in the netlist of those layout runs (make
-       pnr-eq). The netlist against the RTL of dld_top, with both resets
-       named, gave no answer within 3,000 s (make synth-eq).
-     - Synthesis adds ports to the unit modules, so a unit netlist cannot be
-       proved against its RTL alone, and the whole-design proof ran out of
-       its budget. No routed unit is therefore proved equal to its RTL.
+     - In a trial run on the RTL of commit da8f37a (make pnr), ctrl, fdi,
+       fring, outer, demap, frontend, ldpc, eq and hdrrm were proved equal
+       to their RTL. acq, xform and chest gave no answer within the budget
+       of 1,800 s (exit 2), acq with one compare point and chest with 12
+       left open at the first step after reset. The proof of tdi had not
+       ended when this was written.
+     - Synthesis now keeps every unit top with the ports of its RTL, so each
+       routed unit is proved against the RTL of its unit alone, with the
+       SRAM macros as boxes (synthesis document, section 6.7). Units whose
+       RTL holds an x are proved with it as a don't-care. The proofs ran on
+       a loaded machine at under one core each. A longer budget, the stages
+       of synthesis as hints and a split at submodules were not tried. The
+       proofs of the frozen RTL are still to be run.
 
 Features not built
 ==================
@@ -481,11 +480,12 @@ testbench, synthesis or reasoning.
   the next read, which the synthesis specification states as a requirement
   on the macros because their Liberty models do not. Only the simulation
   models are known to meet it.
-* Layout corners: the fast-corner library has no group for the A-to-Y arc
-  of the XOR2 and XNOR2 cells (x1 and x2) that the slow one has, and the
-  timer passes it by, as every make pnr log warns. Whether this leaves
-  hold paths through those cells untimed at the fast corner was not
-  examined. The macros have one Liberty file for both corners.
+* Layout corners: the macros have one Liberty file for both corners. The
+  timer's warning that it passes by an A-to-Y group of the fast XOR2 and
+  XNOR2 cells concerns an unconditional group that the slow cells lack. Both
+  conditional groups stay timed at the fast corner and the skipped tables
+  hold no shorter delay (synthesis document, section 6.5), so it leaves no
+  hold path untimed.
 * Layout budgets: each unit is laid out against port delays of a fifth of
   the period on each side, and dld_top was not laid out whole, so the paths
   between units are not timed in layout.
@@ -511,8 +511,8 @@ testbench, synthesis or reasoning.
 Checks not yet run
 ==================
 
-make coverage and make formal run in CI. make pnr, make pnr-eq, make
-synth-eq and make gate-reset run outside CI, with the results given in the
+make coverage and make formal run in CI. make pnr (with the proofs of the
+routed units), make synth-eq and make gate-reset run outside CI, with the results given in the
 rows above. make gate-reset passes, with every control output known in
 every checked cycle. The protocol model of the deinterleaver's DRAM traffic
 (make model, outside CI) passes. Its cycle-by-cycle pipeline model is not

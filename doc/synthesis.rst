@@ -11,9 +11,12 @@ Both builds of dld_top (rtl/dld_large.f and rtl/dld_small.f) are synthesized
 at full size against the ASAP7 platform of OpenROAD-flow-scripts. The cells are
 the RVT standard cells at the slow corner (SS, NLDM), with the same cells
 barred as in the platform's own flow settings. The thirteen unit tops are kept
-as modules, so that every unit instance has its own area, and all logic below
-them is flattened. Register outputs keep their polarity, so that the netlist
-can later be checked for equivalence against the RTL.
+as modules with the ports of their RTL, and no logic or constant is moved
+across a unit boundary, so that every unit instance has its own area and
+every unit netlist can be laid out and proved against its own RTL. Each unit
+is still built with the timing of the whole design. All logic below the unit
+tops is flattened. Register outputs keep their polarity, so that the netlist
+can be checked for equivalence against the RTL.
 
 Every RAM wrapper (dld_ram_sp, dld_ram_1r1w and dld_ram_1r1w_mask) of more
 than 4,096 bits is built from the platform's SRAM macros, as section 4.3
@@ -938,13 +941,32 @@ Flow
 
 The large build is far past 40,000 cells, so ``make pnr`` lays it out unit
 by unit. Each unit module is cut from the netlist of the large build that
-``make synth`` writes, with the unit tops kept as modules, and the stock
-OpenROAD-flow-scripts take it from floorplan to the final report on ASAP7.
-All units share one flow configuration (pnr/config.mk) and one SDC
-(pnr/unit.sdc). make gives each run the unit's name, from which the
-configuration picks the unit's module and its floorplan values. The flow's
-own synthesis stage is skipped, and the GDS merge is not run. The router and
-its make include are named in tools/README.rst.
+``make synth`` writes, in which the unit tops keep the ports of their RTL
+(section 1), and the stock OpenROAD-flow-scripts take it from floorplan to
+the final report on ASAP7. Every routed unit is then proved equal to the RTL
+of its unit (section 6.7). All units share one flow configuration
+(pnr/config.mk) and one SDC (pnr/unit.sdc). make gives each run the unit's
+name, from which the configuration picks the unit's module and its floorplan
+values. The flow's own synthesis stage is skipped, and the GDS merge is not
+run. The router and its make include are named in tools/README.rst.
+
+Keeping the unit boundaries changed the large build of the same RTL
+(commit da8f37a) from 498,474 cells, 130,047 um2 with the macros and a
+worst slack of -2.1 ps at one endpoint to 499,173 cells, 130,218 um2 and
+-137.4 ps at 103 endpoints (make synth), all of them on paths inside xform,
+eq, chest, acq and hdrrm. These are slacks before layout, and the layouts of
+all five units meet timing (section 6.3). The build with the previous
+setting was run by hand with the previous synthesis script.
+
+One call takes the whole design from RTL to the table of section 6.3:
+``make -j2 pnr`` synthesizes the large build if its netlist is out of date,
+lays out all thirteen units, proves each one and writes the table. make -j
+bounds the jobs that run at once, layouts and proofs together, and each
+layout runs its stages on PNR_CORES threads (2 by default), so -j2 keeps the
+run within four cores. PNR_UNITS names a subset of units for a trial, and
+the table then lists the others as not run, which fails the target. The
+figures of section 4 still come from ``make synth``, which also builds the
+small build, and the two targets can be given in one call.
 
 The settings common to every unit are given in the table below.
 
@@ -1024,34 +1046,46 @@ Checks
 ------
 
 ``make pnr`` fails when the flow of a unit fails or times out, when a figure
-of the table below cannot be read, or when a unit has an unrouted net, a
-violation left by the router, or a negative setup or hold slack at either
-corner. A net with two pins or more and no wire counts as unrouted, and the
-violations are those of the router's last report. The slacks are the worst
-and total negative slacks of each corner on the extracted parasitics of the
-routed layout. The table is written to BUILD/pnr/summary.txt, or to
-summary.failed when a check fails. The units are chosen by PNR_UNITS, by
-default ctrl, fring, outer, fdi, demap and tdi.
+of the table below cannot be read, when a unit was not run, or when a unit
+has an unrouted net, a violation left by the router, a negative setup or
+hold slack at either corner, or a proof against its RTL that did not end in
+equivalence. A net with two pins or more and no wire counts as unrouted, and
+the violations are those of the router's last report. The slacks are the
+worst and total negative slacks of each corner on the extracted parasitics
+of the routed layout. A proof that runs out of its budget (EQ_UNIT_TIMEOUT,
+1,800 s by default) or ends without an answer is a failure. The table is
+written to BUILD/pnr/summary.txt, or to summary.failed when a check fails,
+and gives the run time and peak memory of each layout and proof. PNR_EQ=0
+leaves the proofs out of the table, which then fails on nothing but layout.
 
 Results
 -------
 
-The units were run on a shared machine under heavy load, so the run times
-are wall-clock times that say more of the load than of the flow. Area is the
-standard-cell area without fillers and taps, utilization counts the macros,
-and each slack is the worst and total negative slack of one corner in ps.
-Both corners time the core clock, and the front end's figures also hold its
-tuner clock. Every figure was measured by make pnr.
+The figures below are of trial runs on the RTL of commit da8f37a, made
+before the RTL of the release was frozen, so they show that the flow works
+and how long it takes, and they are no sign-off figures. All thirteen units
+were cut from one netlist of make synth, with the unit boundaries kept. The
+front end, acq, xform, ldpc, chest, eq and hdrrm were laid out by one call
+of ``make -j2 pnr``, and the other six by calls of the same layout targets
+with a subset of PNR_UNITS. That call was stopped once its layouts were
+done, so that more proofs could run at once, and the proofs were finished
+by calls of their own targets. The proofs of acq, xform, chest and the
+front end ran on after the make that started them was stopped, so their
+status and run time were written by hand from their own log and file times.
+Every layout took PNR_CORES=2, with two at a time, and every proof one or
+two threads, on a shared machine whose load stood at 16 to 20 on eight
+cores, so the run times say as much of the load as of the flow. Area is the standard-cell
+area without fillers and taps, utilization counts the macros, and each
+slack is the worst and total negative slack of one corner in ps. Both
+corners time the core clock, and the front end's figures also hold its
+tuner clock.
 
-The units laid out with the widened register-file views are given in the
-table below. They were cut from one netlist of the large build, synthesized
-from the design after the frame ring's change of section 6.4. Other RTL
-changes made at the same time in other units are not in it. Each of these
-units passed every check.
+The layout figures are given in the table below. Every unit passed every
+layout check.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
+   :widths: 10 9 9 7 8 12 11 12 11 8 6
 
    * - Unit
      - Cells
@@ -1064,208 +1098,266 @@ units passed every check.
      - Hold BC WNS / TNS
      - Unrouted
      - DRC
-     - Run (s)
-   * - fring
-     - 5,304
-     - 684
-     - 36
-     - 0.306
-     - 303.2 / 0
-     - 37.7 / 0
-     - 737.7 / 0
-     - 13.3 / 0
+   * - ctrl
+     - 5,107
+     - 690
+     - 0
+     - 0.508
+     - 598.1 / 0
+     - 29.9 / 0
+     - 823.3 / 0
+     - 30.6 / 0
      - 0
      - 0
-     - 238
-   * - acq
-     - 84,323
-     - 12,483
-     - 4
-     - 0.471
-     - 112.4 / 0
-     - 55.0 / 0
-     - 634.7 / 0
-     - 23.8 / 0
-     - 0
-     - 0
-     - 1,155
-   * - eq
-     - 58,169
-     - 8,331
+   * - fdi
+     - 2,569
+     - 330
      - 12
+     - 0.306
+     - 531.5 / 0
+     - 37.8 / 0
+     - 927.9 / 0
+     - 28.7 / 0
+     - 0
+     - 0
+   * - fring
+     - 4,798
+     - 658
+     - 36
+     - 0.305
+     - 258.3 / 0
+     - 23.3 / 0
+     - 762.3 / 0
+     - 11.8 / 0
+     - 0
+     - 0
+   * - outer
+     - 16,837
+     - 2,459
+     - 5
+     - 0.465
+     - 565.6 / 0
+     - 53.9 / 0
+     - 755.2 / 0
+     - 16.3 / 0
+     - 0
+     - 0
+   * - demap
+     - 33,868
+     - 4,834
+     - 0
      - 0.466
-     - 213.2 / 0
-     - 34.6 / 0
-     - 663.3 / 0
-     - 22.0 / 0
+     - 293.1 / 0
+     - 35.2 / 0
+     - 765.4 / 0
+     - 28.6 / 0
      - 0
      - 0
-     - 767
-   * - hdrrm
-     - 49,772
-     - 6,586
-     - 15
-     - 0.366
-     - 173.1 / 0
-     - 61.0 / 0
-     - 679.7 / 0
+   * - tdi
+     - 37,483
+     - 5,218
+     - 28
+     - 0.360
+     - 291.7 / 0
+     - 39.4 / 0
+     - 702.0 / 0
+     - 19.0 / 0
+     - 0
+     - 0
+   * - frontend
+     - 33,748
+     - 5,402
+     - 0
+     - 0.470
+     - 303.7 / 0
+     - 61.4 / 0
+     - 704.8 / 0
+     - 26.1 / 0
+     - 0
+     - 0
+   * - acq
+     - 86,343
+     - 12,734
+     - 4
+     - 0.470
+     - 123.2 / 0
+     - 44.9 / 0
+     - 646.6 / 0
+     - 24.1 / 0
+     - 0
+     - 0
+   * - xform
+     - 76,648
+     - 11,409
+     - 16
+     - 0.462
+     - 290.6 / 0
+     - 35.0 / 0
+     - 786.3 / 0
+     - 16.0 / 0
+     - 0
+     - 0
+   * - ldpc
+     - 78,904
+     - 10,851
+     - 66
+     - 0.311
+     - 443.9 / 0
+     - 50.9 / 0
+     - 667.2 / 0
+     - 11.5 / 0
+     - 0
+     - 0
+   * - chest
+     - 61,129
+     - 8,432
+     - 22
+     - 0.361
+     - 269.4 / 0
+     - 60.7 / 0
+     - 709.0 / 0
      - 15.8 / 0
      - 0
      - 0
-     - 559
-   * - chest
-     - 58,523
-     - 8,157
-     - 22
-     - 0.359
-     - 185.6 / 0
-     - 63.3 / 0
-     - 727.1 / 0
-     - 14.6 / 0
-     - 0
-     - 0
-     - 881
-   * - tdi
-     - 37,056
-     - 5,148
-     - 28
-     - 0.361
-     - 255.8 / 0
-     - 32.4 / 0
-     - 671.1 / 0
-     - 18.4 / 0
-     - 0
-     - 0
-     - 580
-   * - fdi
-     - 2,190
-     - 290
+   * - eq
+     - 58,885
+     - 8,403
      - 12
-     - 0.306
-     - 398.3 / 0
-     - 39.6 / 0
-     - 793.7 / 0
-     - 23.1 / 0
+     - 0.468
+     - 259.0 / 0
+     - 42.6 / 0
+     - 667.1 / 0
+     - 23.0 / 0
      - 0
      - 0
-     - 143
+   * - hdrrm
+     - 50,656
+     - 6,656
+     - 15
+     - 0.365
+     - 282.3 / 0
+     - 41.1 / 0
+     - 778.5 / 0
+     - 18.2 / 0
+     - 0
+     - 0
 
-The units in the table below passed every check in an earlier run, on a
-netlist from before the last changes to the equalizer, channel estimator,
-header removal and acquisition and with the platform's own register-file
-views. Of them only xform holds a register file. They were not run again.
+The run time and peak memory of each layout and proof are given in the
+table below, with the result of each unit's proof against its RTL and the
+treatment of the reference's x values (section 6.7). The peak memory is
+that of the largest process of the run. The proofs of acq, xform and chest
+ran out of their budget, so the trial fails make pnr on those three.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
+   :widths: 12 12 12 26 14 12 12
 
    * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Util.
-     - Setup WC WNS / TNS
-     - Hold WC WNS / TNS
-     - Setup BC WNS / TNS
-     - Hold BC WNS / TNS
-     - Unrouted
-     - DRC
-     - Run (s)
+     - Layout (s)
+     - Layout peak (GB)
+     - Proof against the RTL
+     - x of the RTL
+     - Proof (s)
+     - Proof peak (GB)
    * - ctrl
-     - 4,966
-     - 684
-     - 0
-     - 0.503
-     - 303.6 / 0
-     - 28.7 / 0
-     - 809.1 / 0
-     - 29.8 / 0
-     - 0
-     - 0
-     - 534
-   * - outer
-     - 16,360
-     - 2,414
+     - 59
+     - 0.3
+     - equivalent
+     - free
+     - 8
+     - 0.1
+   * - fdi
+     - 59
+     - 0.3
+     - equivalent
+     - don't care
      - 5
-     - 0.464
-     - 560.6 / 0
-     - 53.3 / 0
-     - 742.3 / 0
-     - 29.1 / 0
-     - 0
-     - 0
-     - 964
+     - 0.1
+   * - fring
+     - 99
+     - 0.6
+     - equivalent
+     - don't care
+     - 131
+     - 0.3
+   * - outer
+     - 98
+     - 0.5
+     - equivalent
+     - don't care
+     - 31
+     - 0.2
    * - demap
-     - 33,256
-     - 4,777
-     - 0
-     - 0.467
-     - 194.0 / 0
-     - 40.4 / 0
-     - 693.2 / 0
-     - 29.3 / 0
-     - 0
-     - 0
-     - 1,251
+     - 317
+     - 0.7
+     - equivalent
+     - don't care
+     - 122
+     - 0.5
+   * - tdi
+     - 354
+     - 0.9
+     - running at the time of writing
+     - don't care
+     - -
+     - -
    * - frontend
-     - 31,827
-     - 5,253
-     - 0
-     - 0.471
-     - 216.6 / 0
-     - 61.6 / 0
-     - 743.7 / 0
-     - 28.1 / 0
-     - 0
-     - 0
-     - 1,334
+     - 301
+     - 0.7
+     - equivalent
+     - don't care
+     - 931
+     - 0.5
+   * - acq
+     - 930
+     - 1.4
+     - no answer, budget ran out
+     - don't care
+     - 1,793
+     - 2.4
    * - xform
-     - 73,975
-     - 11,090
-     - 16
-     - 0.463
-     - 192.5 / 0
-     - 47.3 / 0
-     - 728.8 / 0
-     - 17.5 / 0
-     - 0
-     - 0
-     - 839
-
-The LDPC decoder, laid out from the same netlist, routed with no
-violation but missed setup at both corners, as the table below gives. Its
-worst path runs from u_read.tok_s4 to the row registers u_rows.rows, and
-4,642 endpoints fail at the slow corner. The fix belongs in the decoder's
-RTL and is not part of this netlist.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 9 9 7 8 11 11 11 11 7 6 7
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Util.
-     - Setup WC WNS / TNS
-     - Hold WC WNS / TNS
-     - Setup BC WNS / TNS
-     - Hold BC WNS / TNS
-     - Unrouted
-     - DRC
-     - Run (s)
+     - 755
+     - 1.3
+     - no answer, budget ran out
+     - don't care
+     - 1,800
+     - 1.0
    * - ldpc
-     - 74,565
-     - 10,768
-     - 66
-     - 0.311
-     - -737.2 / -2,243,442
-     - 50.0 / 0
-     - -125.9 / -25,064
-     - 15.7 / 0
-     - 0
-     - 0
-     - 1,005
+     - 879
+     - 1.8
+     - equivalent
+     - don't care
+     - 104
+     - 0.4
+   * - chest
+     - 584
+     - 1.2
+     - no answer, budget ran out
+     - don't care
+     - 1,794
+     - 2.4
+   * - eq
+     - 456
+     - 1.1
+     - equivalent
+     - don't care
+     - 308
+     - 0.4
+   * - hdrrm
+     - 400
+     - 1.1
+     - equivalent
+     - don't care
+     - 201
+     - 0.4
+
+The large build's synthesis took 75 s with four threads and 1.8 GB on the
+lightly loaded machine (505 s with two threads under the load above), and
+the reference of each unit for its proof took about a second. The layouts
+add up to 5,291 s and the proofs, with the three that ran out of budget at
+1,800 s each, to about 7,600 s, so a call of ``make -j2 pnr`` on all
+thirteen units takes about two hours on this machine under such load. A
+longer budget for the largest proofs adds to that.
 
 Cause of the router violations
 ------------------------------
@@ -1291,30 +1383,80 @@ address's slot. Reads and writes are unchanged bit for bit (make
 test-fring). fring then routed with 303.2 ps of setup slack at the slow
 corner.
 
+Fast-corner arcs of XOR2 and XNOR2
+----------------------------------
+
+The router's timer links the cells of the fast corner to those of the slow
+one and warns at every step that it passes by an A-to-Y group of the XOR2
+and XNOR2 cells (x1 and x2) of the fast library, because the slow cell has
+no such group. The slow library gives each input of these cells two groups,
+one positive unate and one negative unate, each conditional on the value
+of the other input. The fast library has the same two and a third,
+unconditional non-unate group for each input, and that is the group left
+out. Both conditional groups are linked and timed at the fast corner.
+
+Two checks were run by hand on this question. In a netlist of three flops
+and three XOR and XNOR cells timed by the router's timer at both corners,
+the hold paths through the A and B pins of every cell were reported at the
+fast corner with the fast library's delays (9.2 ps from A to Y of XOR2x1,
+against 24.4 ps at the slow corner). In the fast library, every entry of
+the delay and transition tables of the unconditional group of XOR2x1,
+XOR2x2, XNOR2x1 and XNOR2x2 equals the same entry of one of the two
+conditional groups, for both inputs. The group that is passed by therefore
+holds no delay shorter than those that are timed, and no hold path through
+these cells is untimed or timed optimistically at the fast corner. The flow
+was not changed, and no derate or barred cell was added.
+
 Units not run
 -------------
 
-Every unit of the large build has been laid out, ctrl, outer, demap,
-frontend and xform only on the earlier netlist. The small build was not
-laid out,
-and dld_top was not laid out as a whole, so the paths between units are
-timed only against the port delays of section 6.1. The GDS merge and any
-sign-off check beyond the router's own were not run.
+The small build was not laid out, and dld_top was not laid out as a whole,
+so the paths between units are timed only against the port delays of
+section 6.1. The GDS merge and any sign-off check beyond the router's own
+were not run.
 
 Equivalence
 -----------
 
-Synthesis adds ports to the unit modules of the netlist (for example a
-shared tie-high net and inverted copies of a unit's own outputs fed back to
-it) and prunes unused bits, so a unit netlist is not a stand-alone copy of
-its RTL and cannot be proved against it alone. The proof is therefore made
-in two steps. ``make pnr-eq`` proves each routed unit (6_final.v) equal to
-its module in the synthesized netlist, register by register, with the macros
-compared at their pins. ``make synth-eq`` proves the synthesized netlist of
-dld_top equal to the RTL of dld_top, with the macros as boxes. Only the two
-steps together prove a routed unit equal to its RTL.
+Every routed unit netlist (6_final.v) is proved equal to the RTL of its
+unit, by ``make pnr`` or, for the proofs alone, by ``make pnr-eq``. The
+reference is the unit top elaborated alone from the file list of the large
+build, with the parameters that dld_top gives it (LANES of the LDPC decoder
+from DLD_LDPC_LANES). The SRAM macros are black boxes on both sides and are
+compared at their pins. The RAM wrappers of up to 4,096 bits, which
+synthesis builds as flops, stay in the proof. Registers need not pair one
+to one. Both sides start from the unit's resets held low for four clock
+cycles (EQ_RESET_CYCLES), and the proof then covers every input sequence.
+The front end has two clocks, so its control rule is off and its glitches
+and clock crossings are not checked. The other units keep the control rule
+as a guard against glitches on clocks and resets.
 
-The results are given in the table below.
+Where the elaboration of a unit reports an x in its RTL (a read past the end
+of an array, or an x in a default), the netlist may take any value in its
+place (golden_x dont_care), because synthesis was free to choose one. The
+table of section 6.3 names the units proved so. The frame ring, whose bank
+select can index past its twelve banks, found no answer within 600 s when
+the netlist had to agree with every value of the x, and was proved in 131 s
+with it as a don't-care.
+
+In the trial runs the proofs of the largest units ran out of their 1,800 s
+budget without an answer (exit 2), which fails the target, as section 6.3
+gives. acq was left with one compare point undecided (_9567_[13] at the
+first step after reset) and 308 registers of the reference without a
+partner, most of them merged by synthesis. xform ended when its wall budget
+ran out, with no point named. Each got less than one core of the loaded
+machine. The flow has no fall-back that splits a unit at its submodules.
+For these units a longer EQ_UNIT_TIMEOUT on a quieter machine, the stages
+of synthesis as hints, and a split at their submodules, kept as modules in
+synthesis, are left to try, and none of them was tried.
+
+For the front end, whose two resets are asynchronous, the checker applies
+both resets at once and counts no clock tick of EQ_RESET_CYCLES, as its
+verdict line states.
+
+The whole netlist of dld_top against its RTL (``make synth-eq``) is no
+longer part of sign-off. Its last runs, before the unit boundaries were
+kept, are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1324,58 +1466,6 @@ The results are given in the table below.
      - Result
      - Run (s)
      - Measured by
-   * - ctrl, routed against synthesized
-     - equivalent, register by register
-     - 12
-     - make pnr-eq
-   * - outer, routed against synthesized
-     - equivalent, register by register, 5 macros at their pins
-     - 31
-     - make pnr-eq
-   * - demap, routed against synthesized
-     - equivalent, register by register
-     - 29
-     - make pnr-eq
-   * - frontend, routed against synthesized
-     - equivalent, register by register, both clocks
-     - 34
-     - make pnr-eq
-   * - xform, routed against synthesized
-     - equivalent, register by register, 16 macros at their pins
-     - 12
-     - make pnr-eq
-   * - acq, routed against synthesized, present netlist
-     - equivalent, register by register, 4 macros at their pins
-     - 20
-     - make pnr-eq
-   * - chest, routed against synthesized, present netlist
-     - equivalent, register by register, 22 macros at their pins
-     - 18
-     - make pnr-eq
-   * - eq, routed against synthesized, present netlist
-     - equivalent, register by register, 12 macros at their pins
-     - 13
-     - make pnr-eq
-   * - fdi, routed against synthesized, present netlist
-     - equivalent, register by register, 12 macros at their pins
-     - 3
-     - make pnr-eq
-   * - fring, routed against synthesized, present netlist
-     - equivalent, register by register, 36 macros at their pins
-     - 4
-     - make pnr-eq
-   * - hdrrm, routed against synthesized, present netlist
-     - equivalent, register by register, 15 macros at their pins
-     - 138
-     - make pnr-eq
-   * - ldpc, routed against synthesized, present netlist
-     - equivalent, register by register, 66 macros at their pins
-     - 9
-     - make pnr-eq
-   * - tdi, routed against synthesized, present netlist
-     - equivalent, register by register, 28 macros at their pins
-     - 25
-     - make pnr-eq
    * - dld_top, synthesized against RTL, resets not named
      - no answer within the 2,400 s budget
      - 2,403
@@ -1389,21 +1479,11 @@ The results are given in the table below.
      - 3,004
      - make synth-eq EQ_TIMEOUT=3000
 
-ctrl, outer, demap, frontend and xform were proved against their modules in
-an earlier netlist, and the other eight units against theirs in the present
-netlist. The proofs of dld_top compare 319 outputs and the
-macro pins over the registers of both sides, with the two clocks and
-control_rule off, so glitches and clock crossings are not checked. The
-first two runs were made with the job as it was, which named no reset, and
-the equivalence checker asked for the resets to be named, because without them the netlist
-may start in a state that the RTL lacks. The job now holds rst_n and
-adc_rst_n low for four cycles at the start (EQ_RESET_CYCLES). Its run on the
-present netlist compared 28,689 macro pins and 319 outputs over 109,361
-registers of the RTL and 102,187 of the netlist, and ended without an
-answer when its wall budget ran out (exit 2). A proof of each unit against
-its RTL alone was not made, because the unit modules of the netlist carry
-ports that synthesis added. No routed unit is therefore proved equal to its
-RTL.
+These proofs compared 319 outputs and the macro pins over the registers of
+both sides, with the two clocks and control_rule off. The last one held
+rst_n and adc_rst_n low for four cycles at the start, compared 28,689 macro
+pins and 319 outputs over 109,361 registers of the RTL and 102,187 of the
+netlist, and ended without an answer when its wall budget ran out (exit 2).
 
 Netlist simulation
 ------------------
