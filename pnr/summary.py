@@ -182,7 +182,7 @@ def main():
         handle.write(text)
     sys.stdout.write(text)
     if failed:
-        print(f"layout checks failed, table left in {out}")
+        print(f"layout or proof checks failed, table left in {out}")
         return 1
     return 0
 
