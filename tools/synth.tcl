@@ -111,8 +111,9 @@ read_sdc $sdc_file
 # Paths between registers are lengthened by 8% (derate). gatesyn trades all
 # time that its layout estimate leaves for area, so without a margin the
 # slack of report_checks, which times the netlist before repair, falls on
-# either side of zero from run to run.
-set_layout_estimate -figures {pin_trees 8 derate 0.08}
+# either side of zero from run to run. It therefore aims at 95% of the
+# period, while the reports below still time the full period with the 8%.
+set_layout_estimate -figures {pin_trees 8 derate 0.08 aim 0.95}
 synthesize -effort medium
 
 # ============================================================================
