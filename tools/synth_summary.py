@@ -146,6 +146,9 @@ def parse_path(lines, label):
 
 def parse_endpoints(lines, limit):
     endpoints = []
+    # report_checks prints this one line when no endpoint fails
+    if [line.strip() for line in lines if line.strip()] == ["no path is found"]:
+        return endpoints
     for line in lines:
         if not line.strip():
             continue
