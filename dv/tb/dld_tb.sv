@@ -476,9 +476,14 @@ module dld_tb
   // ==========================================================================
   // Device under test
   // ==========================================================================
+  // A netlist has no parameters, so the ports-only harness sets none
+`ifdef DLD_TB_PORTS_ONLY
+  dld_top u_dut (
+`else
   dld_top #(
       .AXI_ID_W(AXI_ID_W)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .adc_clk      (adc_clk),
@@ -655,6 +660,13 @@ module dld_tb
     drain_kick_q = 1'b0;
   end
 
+  // The ports-only harness, which also runs a netlist, sees no unit and
+  // counts quiet cycles at the TS and AXI ports alone
+`ifdef DLD_TB_PORTS_ONLY
+  assign units_busy = 1'b0;
+  assign chain_busy = ts_valid || m_axi_awvalid || m_axi_wvalid || m_axi_bvalid
+      || m_axi_arvalid || m_axi_rvalid;
+`else
   assign units_busy = !(u_dut.all_ctrl_idle.chest && u_dut.all_ctrl_idle.hdrrm
       && u_dut.all_ctrl_idle.xform && u_dut.all_ctrl_idle.eq && u_dut.all_ctrl_idle.demap
       && u_dut.all_ctrl_idle.ldpc && u_dut.u_outer.syn_idle && u_dut.u_outer.chien_idle);
@@ -665,6 +677,7 @@ module dld_tb
       || u_dut.chest_hdrrm_tap_valid || u_dut.fdi_tdi_valid || u_dut.tdi_demap_valid
       || u_dut.demap_ldpc_valid || u_dut.ldpc_outer_valid || ts_valid
       || m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || m_axi_arvalid || m_axi_rvalid;
+`endif
 
   always @(posedge clk) begin
     drain_kick_q <= drain_kick;
