@@ -1,15 +1,2 @@
-rtl/common/dld_macro_sp_model.sv
-rtl/common/dld_macro_rf_model.sv
-rtl/common/macros/fakeram7_2048x39.sv
-rtl/common/macros/fakeram7_256x256.sv
-rtl/common/macros/fakeram7_64x256.sv
-rtl/common/macros/fakeram7_256x32.sv
-rtl/common/macros/fakeram7_256x34.sv
-rtl/common/macros/fakeram7_128x64.sv
-rtl/common/macros/fakeram7_64x21.sv
-rtl/common/macros/fakeram7_64x25.sv
-rtl/common/macros/fakeram7_64x28.sv
-rtl/common/macros/fakeregfile_128x64.sv
-rtl/common/macros/fakeregfile_64x64.sv
-rtl/common/macros/fakeregfile_32x46.sv
+-f dv/gate/macros.f
 dv/gate/dld_gate_reset_tb.sv
