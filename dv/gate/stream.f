@@ -1,0 +1,7 @@
++define+DLD_TB_PORTS_ONLY
+rtl/common/dld_pkg.sv
+-f dv/gate/macros.f
+dv/tb/dld_tb_dram_queue.sv
+dv/tb/dld_tb_dram.sv
+dv/tb/dld_tb_apb_loader.sv
+dv/tb/dld_tb.sv
