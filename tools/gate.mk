@@ -40,4 +40,42 @@ gate-reset: $(SYNTH_DIR)/large/synth.log dv/gate/files.f dv/gate/dld_gate_reset_
 gate-rate: $(SYNTH_DIR)/large/synth.log dv/gate/files.f dv/gate/dld_gate_reset_tb.sv
 	$(call gate_run,rate,+traffic_cycles=$(GATE_SAMPLES))
 
+# ============================================================================
+# Top-level stream on the netlist, outside CI
+# ============================================================================
+# The ports-only harness (dv/gate/stream.f) on a compiled image of the
+# netlist, the platform's RVT cell models and the macro models, in two states
+# from a random start. gate-stream-rtl runs the same test on an image of the
+# RTL built the same way, for the speed comparison. Both images fill every
+# variable at random from the suite's seed (+verilator+rand+reset+2).
+$(eval $(call sim_image,gate_stream,dv/gate/stream.f,dld_tb,$(GATE_NETLIST) $(GATE_CELLS),dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+$(eval $(call sim_image,gate_stream_rtl,dv/gate/stream_rtl.f,dld_tb,,dv/top/public.vlt,dv/tb/dld_tb_clocks.c))
+$(BUILD)/sim/image/gate_stream/Vtop: $(SYNTH_DIR)/large/synth.log
+
+define gate_stream_suite
+$(1)_TOP        := dld_tb
+$(1)_IMAGE      := $(1)
+$(1)_MODULE     := test_gate_stream
+$(1)_DIR        := dv/gate
+$(1)_OPTS        = +sample_dir=$(BUILD)/sim/$(1) +max_cycles=8000000 +verilator+rand+reset+2
+$(1)_SEED       := 1
+$(1)_TIMEOUT    := $(2)
+$(1)_PERIOD_PS  := 1653
+endef
+
+$(eval $(call gate_stream_suite,gate_stream,10800))
+$(eval $(call gate_stream_suite,gate_stream_rtl,900))
+$(eval $(call sim_compiled,gate_stream))
+$(eval $(call sim_compiled,gate_stream_rtl))
+
+.PHONY: gate-stream gate-stream-rtl
+
+gate-stream: $(BUILD)/sim/gate_stream/results.xml
+	@cat $(BUILD)/sim/gate_stream/time.txt $(BUILD)/sim/gate_stream/speed.txt 2>/dev/null || true
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null gate_stream
+
+gate-stream-rtl: $(BUILD)/sim/gate_stream_rtl/results.xml
+	@cat $(BUILD)/sim/gate_stream_rtl/time.txt $(BUILD)/sim/gate_stream_rtl/speed.txt 2>/dev/null || true
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known /dev/null gate_stream_rtl
+
 .DEFAULT_GOAL := $(GATE_GOAL)
