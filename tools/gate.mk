@@ -68,6 +68,9 @@ $(eval $(call gate_stream_suite,gate_stream_rtl,900))
 $(eval $(call sim_compiled,gate_stream))
 $(eval $(call sim_compiled,gate_stream_rtl))
 
+# The test takes its bus models and settings from the top-level tests
+$(foreach s,gate_stream gate_stream_rtl,$(eval $(BUILD)/sim/$(s)/results.xml: dv/top/harness.py dv/top/stream.py))
+
 .PHONY: gate-stream gate-stream-rtl
 
 gate-stream: $(BUILD)/sim/gate_stream/results.xml
