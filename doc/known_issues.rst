@@ -168,12 +168,6 @@ listed in the table below.
        behind the deinterleaver testbench's address delay line. The
        top-level streams are not counted, because the simulator counts no
        cover points and a covergroup slows its top-level image.
-   * - Netlist passes one top-level test
-     - Not run
-     - The netlist simulates at about 25 core cycles per second with the
-       front end busy (make gate-rate), so the shortest stream test of 2.7
-       million cycles would take about 30 hours. The harness also binds
-       recorders to internal signals that the netlist does not keep.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
      - acq, chest, eq, fdi, fring, hdrrm and tdi pass at both corners on
@@ -508,13 +502,23 @@ testbench, synthesis or reasoning.
   is raised by enable_cleared, the test of the fseq_sva suite. Whether the
   engine suite raises the two was not measured.
 
+* Netlist stream: make gate-stream sees the netlist at its ports only, on
+  one 16QAM rate 0.6 PN420 stream in which 4 codewords and 12 packets reach
+  the TS port, in two states from one seed and without cell delays. The
+  units' internal streams are not compared on the netlist, X propagation is
+  checked only over the first 2,020 cycles after reset (make gate-reset),
+  and the 336,000 quiet cycles that end its drain check nothing in that
+  stream.
+
 Checks not yet run
 ==================
 
 make coverage and make formal run in CI. make pnr, make pnr-eq, make
-synth-eq and make gate-reset run outside CI, with the results given in the
-rows above. make gate-reset passes, with every control output known in
-every checked cycle. The protocol model of the deinterleaver's DRAM traffic
+synth-eq, make gate-reset and make gate-stream run outside CI, with the
+results given in the rows above. make gate-reset passes, with every control
+output known in every checked cycle. make gate-stream was run once, on the
+netlist of the RTL of its own commit, and passed (verification plan,
+section Netlist simulation). The protocol model of the deinterleaver's DRAM traffic
 (make model, outside CI) passes. Its cycle-by-cycle pipeline model is not
 written. make lock, make mer, make soak, make throughput, make long-streams
 and make small-decode run outside CI. make lock, make soak, make
