@@ -477,13 +477,11 @@ module dld_tb
   // Device under test
   // ==========================================================================
   // A netlist has no parameters, so the ports-only harness sets none
-`ifdef DLD_TB_PORTS_ONLY
-  dld_top u_dut (
-`else
   dld_top #(
+`ifndef DLD_TB_PORTS_ONLY
       .AXI_ID_W(AXI_ID_W)
-  ) u_dut (
 `endif
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .adc_clk      (adc_clk),
