@@ -60,7 +60,7 @@ module dld_acq_timing
   logic signed   [ PROP_W-1:0] prop_part;
   logic signed   [FRAME_W-1:0] frame_abs;
   logic          [FRAME_W-1:0] frame_magnitude;
-  logic          [  ERR_W-1:0] error_abs;
+  logic          [  ERR_W-1:0] error_ones;
 
   assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error);
   // The shifts are offset so that their reset values follow a tuner 100 ppm
@@ -69,7 +69,9 @@ module dld_acq_timing
   assign prop_part  = (PROP_W'(error) <<< 4) >>> kp_shift;
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
-  assign error_abs  = error[ERR_W-1] ? ERR_W'(-error) : ERR_W'(error);
+  // Magnitude as the ones' complement plus the sign, which enters the
+  // frame sum as its carry, so no negation precedes the 40-bit add
+  assign error_ones = error ^ {ERR_W{error[ERR_W-1]}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +110,7 @@ module dld_acq_timing
         frame_magnitude <= '0;
       end else if (state == TL_INTEG && !burst_hold) begin
         frame_error     <= frame_error + FRAME_W'(error);
-        frame_magnitude <= frame_magnitude + FRAME_W'(error_abs);
+        frame_magnitude <= frame_magnitude + FRAME_W'(error_ones) + FRAME_W'(error[ERR_W-1]);
       end
       if (!frame_sync) begin
         timing_lock <= 1'b0;
