@@ -92,7 +92,7 @@ $(eval $(call top_newuser,top_newuser_low,decode_reset_values_low_level))
 # ============================================================================
 
 TOP_ERRORS :=
-$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_dram_hung,dram_never_answers,26))
+$(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_dram_hung,dram_never_answers,40))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_resets,resets_alone_mid_traffic,24))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_counters,counters_lock_and_frames,18))
 $(eval $(call top_suite,TOP_ERRORS,test_top_errors,top_rd_slverr,axi_read_slverr,12))

@@ -438,7 +438,10 @@ async def dram_never_answers(dut):
     resumes after the reload."""
     # At M = 1 every branch is held on chip and no burst reaches the DRAM
     mode = tx.TxMode(hdr_mode=0, qam=tables.QAM_16, rate=tables.RATE_06, tdi_m=2, bch_t=2)
-    frames = 26
+    # About 25 frames follow the core reset, inside the 30 frames that lock
+    # may take, because the pull-in after a restart depends on the symbol
+    # phase at which it comes
+    frames = 40
     timeout_cycles = 16 * TIMEOUT_TICKS
     failures = []
     marks = {}
