@@ -48,7 +48,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.7% (make synth)
+     - 93.0% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -61,30 +61,6 @@ listed in the table below.
        u_ldpc, u_outer and the glue, so make synth fails on the budgets as
        well. Two attempts have been made and
        the miss stands.
-   * - Core clock 604.8 MHz at the slow corner before layout
-     - -2.3 ps large, -114.0 ps small, with 1 and 49 failing endpoints
-       (make synth)
-     - Synthesis keeps a margin of 8% on paths between registers. The paths
-       named at the release (the LDPC decoder's write path, header removal's
-       iteration-2 echo input and acquisition's carrier loop integrator),
-       the decoder's path from its read phase's S4 to the row state, which
-       failed after layout, and the paths that failed in the runs since were
-       pipelined or restructured with the same results, bit for bit
-       (synthesis document, section Carry chains). None of the three named
-       paths failed again in seven runs of make synth. Each run failed at
-       other paths, mostly in units that had not changed, because synthesis
-       trades for area the time its layout estimate leaves, and the worst
-       slack of the small build went from +23.9 ps (no failing endpoint) to
-       -114.0 ps between the last two runs. In the last run the large build
-       fails at the phasor's iteration, a loop of one cycle (1 endpoint,
-       -2.3 ps), and the small build at the engine's twiddle products (8,
-       -114.0 ps), acquisition's timing products (37, -83.2 ps), the
-       deinterleaver's visit check (1) and the front end's Farrow products
-       (3). Acquisition's paths were not changed, because acquisition was
-       being changed on another branch. The summary step of make synth stops
-       at a build with no failing endpoint, on the report's line "no path is
-       found". The LDPC decoder was not laid out again after its row update
-       was registered.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
        in dB, over the frames that left the equalizer in lock, all fourteen
@@ -180,14 +156,14 @@ listed in the table below.
    * - Every unit routed with no router violation and no negative setup or
        hold slack at the slow and fast corners
      - All thirteen units pass at both corners in a trial run on the RTL of
-       commit da8f37a, all cut from one netlist of make synth (make pnr).
+       release 1.0, all cut from one netlist of make synth (make pnr).
        ldpc, which missed setup by 737.2 ps on an earlier netlist, now has
        443.9 ps of setup slack at the slow corner.
      - The trial was made before the RTL of the release was frozen, so the
        layout of the frozen RTL is still to be run (synthesis document,
        section 6.3).
    * - Each routed netlist proved equal to its RTL
-     - In a trial run on the RTL of commit da8f37a (make pnr), ctrl, fdi,
+     - In a trial run on the RTL of release 1.0 (make pnr), ctrl, fdi,
        fring, outer, demap, frontend, ldpc, eq and hdrrm were proved equal
        to their RTL. acq, xform and chest gave no answer within the budget
        of 1,800 s (exit 2), acq with one compare point and chest with 12

@@ -44,6 +44,12 @@ from run to run. The derate is a margin only. The clock and the reported
 slacks are those of the constraints, and ports are not derated, so a path
 from or to a port is met by the RTL alone.
 
+Synthesis also aims at 95% of the period, because with its aim at the whole
+period a worst slack of some tens of picoseconds still fell on either side of
+zero from run to run, mostly in units that had not changed (section 4.6).
+The reports time the whole period, so the aim costs area and never hides a
+miss.
+
 A single unit top is synthesized alone by ``make synth-unit SYNTH_UNIT=name``
 (for example xform), with the constraints of syn/dld_unit.sdc, which time
 every unit port as a register of the neighbouring unit. Its report is a quick
@@ -159,786 +165,77 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 73,962
-     - 69,269
+     - 74,390
+     - 69,166
      -
      - make synth
    * - small / large area
      -
-     - 0.937
+     - 0.930
      - at most 0.75
      - make synth
    * - cells
-     - 495,960
-     - 464,227
+     - 501,995
+     - 464,228
      -
      - make synth
    * - flops
-     - 104,185
-     - 96,515
+     - 103,757
+     - 96,200
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - -2.3
-     - -114.0
+     - 23.6
+     - 21.4
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,742.9
-     - 25,710.1
+     - 25,744.3
+     - 25,704.2
      - 0
      - make synth
    * - total negative slack (ps)
-     - -2.3
-     - -1,532.4
+     - 0
+     - 0
      - 0
      - make synth
    * - failing endpoints
-     - 1
-     - 49
-     - 0
-     - make synth
-   * - slack by the layout estimate (ps)
-     - 18.0
-     - 34.0
-     -
-     - make synth
-
-These figures, the per-unit table below and the macro counts of section 4.3
-come from one run of make synth on the current design, after the timing
-changes of section Carry chains. The release design gave 73,708 and 68,896
-um2, -2.1 and -164.9 ps, and 1 and 67 failing endpoints.
-
-The small build misses the area target by 13,797 um2, which is
-18.7% of the large build. The area, flops and macros of each unit
-instance are given in the table below. The flops include those of the RAM
-wrappers of up to 4,096 bits.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 12 10 10 12 12 8 8
-
-   * - Instance
-     - Large (um2)
-     - Small (um2)
-     - Small / large
-     - Share of large
-     - Flops large
-     - Flops small
-     - Macros large
-     - Macros small
-   * - u_frontend
-     - 5,156
-     - 5,157
-     - 1.000
-     - 7.0%
-     - 7,083
-     - 7,083
      - 0
      - 0
-   * - u_acq
-     - 12,194
-     - 12,190
-     - 1.000
-     - 16.5%
-     - 19,179
-     - 19,179
-     - 4
-     - 4
-   * - u_fring
-     - 478
-     - 455
-     - 0.953
-     - 0.6%
-     - 415
-     - 375
-     - 36
-     - 36
-   * - u_chest
-     - 8,045
-     - 8,096
-     - 1.006
-     - 10.9%
-     - 9,341
-     - 9,341
-     - 22
-     - 22
-   * - u_hdrrm
-     - 6,217
-     - 6,253
-     - 1.006
-     - 8.4%
-     - 6,209
-     - 6,209
-     - 15
-     - 15
-   * - u_xform
-     - 11,043
-     - 11,003
-     - 0.996
-     - 14.9%
-     - 16,987
-     - 16,920
-     - 16
-     - 16
-   * - u_eq
-     - 7,979
-     - 7,771
-     - 0.974
-     - 10.8%
-     - 12,568
-     - 12,404
-     - 12
-     - 12
-   * - u_fdi
-     - 237
-     - 228
-     - 0.963
-     - 0.3%
-     - 288
-     - 275
-     - 12
-     - 12
-   * - u_tdi
-     - 4,837
-     - 4,412
-     - 0.912
-     - 6.5%
-     - 6,387
-     - 5,853
-     - 28
-     - 28
-   * - u_demap
-     - 4,667
-     - 583
-     - 0.125
-     - 6.3%
-     - 7,739
-     - 882
      - 0
-     - 0
-   * - u_ldpc
-     - 10,132
-     - 10,156
-     - 1.002
-     - 13.7%
-     - 13,144
-     - 13,144
-     - 66
-     - 66
-   * - u_outer
-     - 2,339
-     - 2,338
-     - 0.999
-     - 3.2%
-     - 4,044
-     - 4,044
-     - 5
-     - 5
-   * - u_ctrl
-     - 619
-     - 607
-     - 0.981
-     - 0.8%
-     - 799
-     - 804
-     - 0
-     - 0
-   * - dld_top (glue)
-     - 20
-     - 19
-     - 0.925
-     - 0.0%
-     - 2
-     - 2
-     - 0
-     - 0
-   * - total
-     - 73,962
-     - 69,269
-     - 0.937
-     - 100%
-     - 104,185
-     - 96,515
-     - 216
-     - 216
-
-The small build removes by generate the equalizer's single-carrier path,
-the single-carrier bypass of the frequency deinterleaver, the NR decoder,
-32QAM metrics, codeword phase search and codeword split of the demapper, two
-of its 16 gearbox slots, and the variable-M arithmetic of the deinterleaver.
-The sequencer's single-carrier job list and the equalizer's single-carrier
-frame steps are removed by constant folding, from a mode test that the
-small build ties off. All of it is a small part of the gap, because the
-transform engine, the equalizer, the LDPC decoder, the acquisition unit and
-the channel estimator are sized by modes that both builds keep (PN945
-headers, 64QAM at rate 0.8, the 3,780-point transform).
-
-The flops of the three largest units are listed below from the large
-netlist of an earlier run of make synth, before the last changes to
-acquisition, the channel estimator and the equalizer. Registers were not searched one by one for a timing
-path that needs them, and none was removed. The savings that were studied
-are given with their cost.
-
-* u_acq (17,525 flops): 12,480 hold the differential correlator's 512-sample
-  window of 24-bit differences, eight flop RAMs of 64 x 24 read in parallel,
-  which is about half the unit's area and why acquisition is as large as the
-  transform engine. The window now holds 22-bit words (acquisition
-  specification, section 4.2), and make synth-unit SYNTH_UNIT=acq gave
-  12,625 um2 and 17,996 registers against 13,200 um2 and 19,093 registers
-  with 24-bit words, a saving of 575 um2 (4.4%). A 20-bit word at the
-  samples' own scale saved 1,129 um2, but four tests of make test-acq_echo
-  failed with it, whose input lies 1.6 times above the level of agc_target
-  512. A 64 x 192 register file with a lane write mask would
-  replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
-  SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
-  header bits and 1,024 the correlator's sign and valid rotations.
-* u_xform (about 16,700 flops): the 9-, 15- and 7-point kernels hold 5,912,
-  4,944 and 2,487, as the operands, partial products and sums of their
-  constant multiplies, each split over two stages for timing, and the
-  reorder registers between their row and column passes. The gather and
-  spread registers of the pass hold about 1,800. Sharing one kernel set
-  between pass A (7 x 9) and pass B (4 x 15) was not studied.
-* u_ldpc (12,653 flops): the row state of two layer banks of 128 rows takes
-  4,608, and three 1,016-bit words of 127 APP values (read rotation, write
-  assembly and the APP write data) take 3,048, with 896 more in the write
-  assembly. The channel input slots take 804 and the circulant records of
-  the two layers in flight 1,040.
-
-Area budget
------------
-
-Every unit instance has an area budget in each build, given in the table
-below, and make synth fails when a unit is over its budget. The requirement
-sets no absolute area, so a large budget is the large standard-cell area
-measured plus 2%, rounded up to 10 um2, to cap growth against run-to-run
-variation. The budgets were set again from the run of section 4.1, after
-the macros were timed and wide nets buffered by synthesis, and after the
-front end, the engine and the decoder were pipelined further. Every small
-budget is 75% of the large one, rounded down to 10 um2, so a small build
-within all its budgets meets the area target. The script that checks the
-budgets reads them from this table, and it refuses a table whose small total
-is more than 75% of its large total.
-
-================  ===========  ===========
-Unit              Large (um2)  Small (um2)
-================  ===========  ===========
-u_frontend              5,200        3,900
-u_acq                  10,920        8,190
-u_fring                   470          350
-u_chest                 6,100        4,570
-u_hdrrm                 5,320        3,990
-u_xform                10,930        8,190
-u_eq                    7,800        5,850
-u_fdi                     240          180
-u_tdi                   4,960        3,720
-u_demap                 4,700        3,520
-u_ldpc                 10,120        7,590
-u_outer                 2,320        1,740
-u_ctrl                    630          470
-dld_top (glue)             20           10
-total                  69,730       52,270
-================  ===========  ===========
-
-In the run of section 4.1 the large u_acq, u_fring, u_chest, u_hdrrm,
-u_xform, u_eq, u_outer and the glue are over their budgets, and every small
-unit but u_demap is over its budget, so make synth fails on the budgets and
-leaves its figures in summary.failed. u_fring (482 against 470 um2) is over
-for the first time, after its writes were split by bank. Acquisition, the channel estimator and header
-removal grew by 11% to 32% since the budgets were set, over changes to their
-own RTL and the synthesis margin of section 1, whose share in them was not
-measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
-runs of unchanged RTL. The budgets were not changed.
-
-The timing changes of section Carry chains added 254 um2 to the large build
-and 373 um2 to the small one in the last run of make synth, against the
-release design. They took the large u_ldpc over its budget (10,132 against
-10,120 um2), mostly with the registered row state of the write phase and the
-row update register, and added 91 um2 to the large u_xform.
-
-Memories
---------
-
-A RAM wrapper of more than 4,096 bits is tiled from one macro type of the
-platform, in banks for its depth and slices for its width. One-port wrappers
-(dld_ram_sp) take the fakeram7 macros (2048x39, 256x256, 64x256, 256x32,
-256x34, 128x64, 64x21, 64x25, 64x28) with no write mask, and two-port
-wrappers (dld_ram_1r1w, dld_ram_1r1w_mask) take the fakeregfile macros
-(128x64, 64x64, 32x46), whose write mask is tied high or, in
-dld_ram_1r1w_mask, driven by the user. Each bank selects its macros by the
-upper address bits, and the read data are selected by the bank registered
-with the read.
-
-The wrappers add no output register, so the design relies on one property of
-the macros that their Liberty models do not state. It is a requirement on
-every macro used in layout, and the simulation models under rtl/common/macros
-behave so:
-
-* The read data of a macro hold the word of its last read until the next
-  read of the same macro. A write, a cycle without an enable, or a read of
-  another bank of the same memory leaves them unchanged.
-* A read of a register file at the address written in the same cycle
-  returns the old word.
-
-A macro that does not hold its read data needs a register behind each slice
-in its wrapper, which adds one flop per data bit and one cycle of read
-latency in every unit.
-
-One function of the package dld_mem_pkg chooses the type for both wrappers.
-Every macro is charged 1,024 bits on top of its own, and among the types that
-tile the memory in at most MAX_TILES macros the one with the lowest charge is
-taken. MAX_TILES is a parameter of every wrapper, 16 unless the instance sets
-it. A memory that no type fits in MAX_TILES macros takes the type with the
-fewest tiles. The charge lets a shape of fewer, larger macros win wherever it
-costs less than 1,024 bits per macro saved, which puts the header table of
-acquisition, the tap list of the channel tracker, the echo tap RAM and the
-engine's workspace on one macro each. The transform engine's buffer stays on
-fifteen 256x32 macros, because two 2048x39 would hold 36,864 more bits and
-the large build keeps only 6,304 bits below the limit.
-
-Narrow words are packed several to a row of a two-port register file by
-dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
-and a read takes the whole row and selects its word by the slot registered
-with the read, so the latency and the same-address behaviour of dld_ram_1r1w
-are kept. A one-port memory that became a packed two-port one issues no read
-in a write cycle, so its unit sees the timing of the one-port RAM. The
-packed memories are listed in the table below, with their macro bits before
-and after packing.
-
-======================================  ============  =============  ==========  ==========
-Memory                                  Content       Words per row  Before      After
-======================================  ============  =============  ==========  ==========
-u_acq.u_sync.u_delay                    1,024 x 24    8              65,536      24,576
-u_chest.u_win_ram                       1,889 x 24    8              122,880     49,152
-u_chest.u_corr_ram                      945 x 44      4              65,536      49,152
-u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
-u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
-u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
-u_fdi.u_pos_ram                         3,780 x 12    16             122,880     49,152
-u_eq.u_h_ram                            3,780 x 24    8              122,880     98,304
-u_hdrrm.u_iter.u_dec_ram                2,832 x 24    8              98,304      73,728
-u_ldpc.u_table.u_ram                    1,536 x 15    4              49,152      24,576
-u_ldpc.g_q_packed.u_qbuf_head           256 x 144     2              49,152      40,960
-u_ldpc.g_q_packed.u_qbuf_tail           64 x 144      2              12,288      10,304
-======================================  ============  =============  ==========  ==========
-
-The correlation, tracking, autocorrelation, permutation, inverse
-permutation, H store, decision and shift-table memories were one-port RAMs on
-fakeram7 macros before. The Q buffer takes two 144-bit words of 16 lanes to a
-row, which keeps the shape it had at 32 lanes. The unit testbenches of the
-units concerned pass unchanged (make test-acq, make test-chest, make test-eq,
-which also covers dld_fdi, make test-hdrrm and make test-ldpc).
-
-The on-chip SRAM is counted as the bits of the macros instantiated, which
-make synth reads from the macro instances of the netlist and matches to the
-RAM wrappers of the elaborated RTL. The memories of the large build are given
-in the table below, with tiles as banks x slices and the words and bits of
-the wrapper, which for a packed memory are its rows. The small build holds
-the same memories on the same macros.
-
-======================================  =====  =============  ===================  =======  ==========
-Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
-======================================  =====  =============  ===================  =======  ==========
-u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
-u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
-u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
-u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
-u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3        49,152
-u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1         8,192
-u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
-u_chest.u_win.u_ram.u_ram               1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
-u_eq.u_hstore.u_h_ram.u_ram             1R1W   473 x 192      fakeregfile_128x64   4 x 3        98,304
-u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
-u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
-u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3      294,912
-u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5        40,960
-u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3        73,728
-u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1         8,192
-u_ldpc.g_q_packed.u_qbuf_head.u_ram     1R1W   128 x 288      fakeregfile_128x64   1 x 5        40,960
-u_ldpc.g_q_packed.u_qbuf_tail.u_ram     1R1W   32 x 288       fakeregfile_32x46    1 x 7        10,304
-u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16       65,536
-u_ldpc.u_cmp_head                       1R1W   256 x 256      fakeregfile_128x64   2 x 4        65,536
-u_ldpc.u_cmp_tail                       1R1W   24 x 256       fakeregfile_32x46    1 x 6         8,832
-u_ldpc.u_input.u_chan                   1R1W   118 x 762      fakeregfile_128x64   1 x 12       98,304
-u_ldpc.u_output.u_hd                    1R1W   48 x 127       fakeregfile_64x64    1 x 2         8,192
-u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1        57,344
-u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1        24,576
-u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1        40,960
-u_tdi.u_buf.u_rbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
-u_tdi.u_buf.u_wbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
-u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_256x32      15 x 1      122,880
-u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1         8,192
-======================================  =====  =============  ===================  =======  ==========
-
-The figures of both builds are summarized in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Figure
-     - Large
-     - Small
-     - Target
-     - Measured by
-   * - memories on macros
-     - 29
-     - 29
-     -
      - make synth
-   * - macro instances
-     - 216
-     - 216
-     -
-     - make synth
-   * - on-chip SRAM, macro bits
-     - 1,493,696
-     - 1,493,696
-     - at most 1,500,000
-     - make synth
-   * - macro area (um2)
-     - 57,751
-     - 57,751
-     -
-     - make synth
-   * - macro area with a 2 um halo (um2)
-     - 96,129
-     - 96,129
-     -
-     - make synth
-   * - memories in flops
-     - 14
-     - 13
-     -
-     - make synth
-   * - bits of memories in flops
-     - 25,088
-     - 20,992
-     -
-     - make synth
-
-The large build holds 1,493,696 macro bits, 6,304 below the
-specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. It came
-within the limit when the Q buffer of the decoder was packed two words to a
-row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
-of the 52 branches (16,384 bits). The macro area is the sum of the macro
-sizes in the platform's LEF files, and the halo is the keep-out that
-placement leaves around each macro. The macro instances of each unit are
-given in the table below, for both builds.
-
-================  =======  =======  ==========
-Unit              Large    Small    Macro bits
-================  =======  =======  ==========
-u_acq             4        4            32,768
-u_fring           36       36          294,912
-u_chest           22       22          180,224
-u_hdrrm           15       15          122,880
-u_xform           16       16          131,072
-u_eq              12       12           98,304
-u_fdi             12       12           98,304
-u_tdi             28       28          114,688
-u_ldpc            66       66          379,584
-u_outer           5        5            40,960
-total             216      216       1,493,696
-================  =======  =======  ==========
-
-The macro instances of each type are given in the table below.
-
-====================  =======  =======
-Macro                 Large    Small
-====================  =======  =======
-fakeregfile_128x64    135      135
-fakeregfile_64x64     46       46
-fakeram7_256x32       21       21
-fakeregfile_32x46     13       13
-fakeram7_128x64       1        1
-====================  =======  =======
-
-Macro count
------------
-
-The 216 macros are still more than a floorplan of this block holds well,
-and the two cuts that brought the large build within the bit limit added 15
-of them. Two-port memories cannot take the one-port macros, and the largest
-register file holds 8,192 bits, so a two-port memory of n bits takes at
-least n / 8,192 macros. The sizes in the LEF files also favour the register
-files. fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros
-about 23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost
-area. The memories with the most macros are given in the table below, with
-what fewer macros would need. The large build keeps 6,304 bits below the
-limit, which no change of shape in the table fits in.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 10 60
-
-   * - Memory
-     - Macros
-     - Fewer macros would need
-   * - u_fring.u_ring_ram
-     - 36
-     - one-port macros with no write mask. Eighteen 64x256 add no bits but
-       take 28,010 um2 against 10,112 um2 today, and each sample write
-       becomes a read and a merged write back, which takes a second cycle
-       from the readers and needs samples at least two cycles apart. Five
-       256x256 (13,965 um2) would need ten samples a word, a 240-bit collect
-       register with read forwarding, an address divided by ten and 32,768
-       more bits
-   * - u_ldpc (nine memories)
-     - 66
-     - a new shape of the decoder's memories, for example one-port halves of
-       twice the width used in turns, which was not studied here
-   * - u_tdi buffers
-     - 28
-     - 512 rows each, on eight 128x64 register files, which is 16,384 bits
-       more than the limit leaves
-   * - u_eq.u_h_ram, u_fdi.u_pos_ram, u_hdrrm.u_iter.u_dec_ram
-     - 27
-     - one-port macros, which have no write mask, so each row would be
-       gathered before it is written. The inverse permutation is written in
-       the order of the table, not of its rows. The other two were not
-       studied
-   * - u_xform.u_engine.u_buffer
-     - 15
-     - two 2048x39 macros, 36,864 more bits
-   * - u_outer.u_tsout.u_ram
-     - 5
-     - one 2048x39 for 38,912 more bits, over the limit
-
-Carry chains
-------------
-
-Synthesis sizes its logic against its own estimate of the layout, which
-counts the buffering and sizing that the router will add, and builds a sum as
-a ripple-carry chain wherever that estimate meets the clock. Timed before
-layout, with wire loads from fan-out alone, such a chain takes about 55 to
-60 ps per bit at the slow corner. A stage whose carry chain is much longer
-than 24 bits can therefore fail in the tables of this section while the
-estimate is met, and the slack of such a path moves by up to about 150 ps
-between runs after small changes to the RTL. In single-unit runs of the
-transform engine (make synth-unit), the worst slack moved between -62 and
--325 ps over four RTL changes that each shortened the path they addressed.
-
-The datapaths in the table below were cut so that each stage keeps its carry
-chains near 24 bits or shorter, or so that an input port or a macro pin
-no longer lies at the end of a long chain. Each unit gives the same results
-as before, bit for bit, and its unit testbench passes unchanged.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 22 44 20
-
-   * - Unit
-     - Datapath
-     - Change
-     - Cycles added
-   * - u_hdrrm
-     - echo lanes
-     - header window index registered, lane accumulators split at bit 13
-       with the carry added one tap later
-     - 1 per echo synthesis
-   * - u_xform
-     - 9-point twiddles
-     - products of 14-bit data halves and 8-bit constant halves, summed over
-       four stages
-     - 2 per 9-point kernel, 4 per forward job (make test-xform)
-   * - u_xform
-     - pass output
-     - twiddle table and its negation in separate stages, twiddle products
-       split at bits 5 and 11, scaling's rounding term registered from the
-       shift, written word registered before the block peak
-     - 1 per pass (make test-xform)
-   * - u_frontend
-     - resampler, NCO, matched filter
-     - Farrow and NCO products taken every cycle from registers, NCO
-       products split at bit 6 of the sine, Farrow adds from registers,
-       matched-filter coefficients split at bits 5 and 11, coefficient
-       writes registered before their decode
-     - 1 per NCO sample (make test-frontend)
-   * - u_ldpc
-     - row update
-     - magnitude of each Q value formed in the Q stage rather than in front
-       of the row updaters
-     - none (make test-ldpc)
-   * - u_chest
-     - ghost cancellation
-     - mean, threshold and coefficient products formed from operand halves
-       over more states
-     - 4 per threshold, 2 per pick
-   * - u_eq
-     - MMSE products
-     - body times channel and scaled value times gain formed from operand
-       halves, in the stages of the existing pipeline
-     - none
-   * - u_chest
-     - noise scale and header residual
-     - energy registered after the projection, its scale taken from the
-       halves of the reciprocal over one more stage, and each tap and its
-       header bit registered before the residual echo sum
-     - 1 per noise estimate, 1 per residual sample
-   * - u_hdrrm
-     - load rotation
-     - operands of the tail product registered ahead of the multiply, out
-       of reach of the word counter's head compare and the source select
-     - 1 per load
-   * - u_outer
-     - TS FIFO read address
-     - address stepped in a register, in place of slot x 47 + word ahead of
-       the write-address select into five macros
-     - none (make test-outer)
-   * - u_frontend
-     - AGC, resampler, NCO phase
-     - AGC and Farrow products split at bit 6 of the gain and factor, with
-       the halves added inside the next rounding or Horner sum. NCO step
-       selected without the receiver enable, which resets the accumulator
-     - none (make test-frontend)
-   * - u_xform
-     - twiddle and constant products
-     - partial products formed and held at their own widths, not as
-       products of sign-extended words
-     - none (make test-xform)
-   * - u_ldpc
-     - output, limit check
-     - output beats queued two deep, so the outer decoder's ready reaches
-       only the queue. Table writes reach the limit check from a register
-     - none (make test-ldpc)
-   * - u_demap
-     - input, 32QAM sign metric, phase search
-     - two-entry input queue, sign metric by swapped operands instead of a
-       negation, count of results due formed ahead of the symbol decode
-     - 1 per symbol of latency (make test-demap)
-   * - u_acq
-     - carrier loop integrator
-     - phase difference held in a register written with both angles, and
-       the integrator sum registered ahead of its limit
-     - none (make test-acq)
-   * - u_hdrrm
-     - iteration-2 echo input
-     - rounding sum registered with its shift amount ahead of the shift and
-       limit
-     - 1 per echo step (make test-hdrrm)
-   * - u_ldpc
-     - write phase, row update, circulant store
-     - row state read in the issue cycle and registered with the S1 token,
-       row update registered on entry with its enable and first flag decoded
-       per bank and chunk, layer circulants stored a cycle after the take
-     - none in the decoder's cycles, the row state is written a cycle later
-       (make test-ldpc)
-   * - u_chest
-     - correlator
-     - lanes in carry-save form with the low half's carry added a term
-       later, header length and the next header index held in registers
-     - none (make test-chest)
-   * - u_chest
-     - tracker
-     - tracked tap read a state earlier and its loop step registered, tap
-       scale from a register of its own
-     - none
-   * - u_chest
-     - noise projection, placement and scale
-     - projection magnitude registered ahead of its multiplier, header mode
-       register of its own for the placement, noise scale from byte products
-     - 1 per projection, 1 per noise scale
-   * - u_hdrrm, u_chest
-     - phasor
-     - normalization shift, shifted sum and half turn each in a state of its
-       own
-     - 2 per phasor
-   * - u_frontend
-     - matched-filter operands
-     - operands selected by a one-hot issue register instead of a decoded
-       count
-     - none (make test-frontend)
-   * - u_eq
-     - H product scaling
-     - one right shift of the sum placed 16 bits up instead of a right or
-       left shift chosen by a select
-     - none (make test-eq)
-   * - u_xform
-     - 15-point row kernel
-     - selected row registered ahead of the five-point pair sums
-     - 1 per 15-point kernel (make test-xform)
 
 Paths that miss timing
 ----------------------
 
-The failing endpoints of each unit, and the worst path of each, are given in
-the table below (make synth). Every other unit has no failing endpoint in
-either build.
+No path misses timing in the last run of make synth, in either build. The
+worst path of the large build runs inside the phasor of header removal
+(u_hdrrm/u_next_phasor), that of the small build from the read bank select
+of header removal's echo RAM.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 9 9 9 9 52
+The paths named at the release (the LDPC decoder's write path, header
+removal's iteration-2 echo input and acquisition's carrier loop integrator),
+the decoder's path from its read phase's S4 to the row state, which failed
+only after layout, and the paths that failed in the runs since were cut as
+section Carry chains gives, with the same results bit for bit. The last of
+them were the phasor's iteration, now a shift cycle and an add cycle,
+acquisition's frame sum of the timing error's magnitude, which now takes
+the ones' complement with the sign as its carry, and header removal's load
+turn products, now formed from the turn's high and low bits in one stage
+and summed in the next.
 
-   * - Unit
-     - Endpoints large
-     - Slack large (ps)
-     - Endpoints small
-     - Slack small (ps)
-     - Worst path
-   * - u_chest
-     - 1
-     - -2.3
-     - 0
-     - -
-     - u_chest/u_track.u_phasor.step[2] to u_chest/u_track.u_phasor.out_re[16]
-       (large)
-   * - u_xform
-     - 0
-     - -
-     - 8
-     - -114.0
-     - u_xform/u_engine.u_pass.tw_sin_o4[1] to
-       u_xform/u_engine.u_pass.part_low_o5[1][20] (small)
-   * - u_acq
-     - 0
-     - -
-     - 37
-     - -83.2
-     - u_acq/u_timing.error[25] to u_acq/u_timing.frame_magnitude[39] (small)
-   * - u_tdi
-     - 0
-     - -
-     - 1
-     - -11.0
-     - u_fdi/u_out_fifo.rd_ptr to u_tdi/u_visit.pre_ok (small)
-   * - u_frontend
-     - 0
-     - -
-     - 3
-     - -8.2
-     - u_frontend/u_farrow.mul_factor[2] to
-       u_frontend/u_farrow.part_low_im[21] (small)
-
-The paths named at the release, the LDPC decoder's write path, header
-removal's iteration-2 echo input and acquisition's carrier loop integrator,
-and the paths that failed in the runs made since, were cut as section Carry
-chains gives. None of the three named paths failed again in seven runs of
-make synth. The decoder's path from its read phase's S4 to the row state,
-which failed only after layout, was cut as well but was not laid out again.
-
-The failing set changed from run to run, mostly in units whose RTL had not
-changed, because synthesis trades for area all the time that its layout
-estimate leaves (section 1). In the seven runs the large build failed at
-between 1 and 41 endpoints (worst -2.3 to -157.0 ps) and the small build at
-between 0 and 127 (worst +23.9 to -221.0 ps). The run before the last, on
-the design without the change to the 15-point kernel, met in the small build
-with 23.9 ps to spare, and failed in the large one at the engine's 15-point
-row feed, the equalizer's body products and acquisition (23 endpoints,
--95.9 ps). The summary step of make synth stops at a build that has no
-failing endpoint, on the report's line "no path is found", so that run left
-no summary and its small figures were read from the synthesis log.
-
-Paths that failed in some runs and were not changed are the phasor's
-iteration (a loop of one cycle), acquisition's timing products, correlator
-products and carrier alias magnitudes, because acquisition was being changed
-on another branch, the deinterleaver's write-slot release and visit check,
-the LDPC scheduler's grant to its column masks (-221.0 ps in one small
-build, through the take's fan-out), the equalizer's channel square, body
-products and SI sum, the engine's twiddle and 7-point products, header
-removal's header-bit lookup and rotation, the channel estimator's
-projection sign from the tap list RAM and the front end's Farrow
-products.
+Before synthesis aimed at 95% of the period, the failing set changed from
+run to run, mostly in units whose RTL had not changed, because synthesis
+trades for area all the time that its layout estimate leaves (section 1).
+In seven runs at the full period the large build failed at between 1 and 41
+endpoints (worst -2.3 to -157.0 ps) and the small build at between 0 and
+127 (worst +23.9 to -221.0 ps). Aiming at 97% of the period, the large
+build met and the small one failed by 22.0 ps at two endpoints, and at 95%
+the small build failed by 9.2 ps at the phasor's iteration. With the unit
+boundaries kept (section 1) and the aim at 95%, three runs on three states
+of the RTL gave -60.1 and +42.5 ps (large and small), then +55.7 and
+-45.5 ps, then +23.6 and +21.4 ps, and each failing path was cut before the
+next run. A slack of some tens of picoseconds therefore still moves between runs.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same
@@ -1035,7 +332,7 @@ values. The flow's own synthesis stage is skipped, and the GDS merge is not
 run. The router and its make include are named in tools/README.rst.
 
 Keeping the unit boundaries changed the large build of the same RTL
-(commit da8f37a) from 498,474 cells, 130,047 um2 with the macros and a
+(release 1.0) from 498,474 cells, 130,047 um2 with the macros and a
 worst slack of -2.1 ps at one endpoint to 499,173 cells, 130,218 um2 and
 -137.4 ps at 103 endpoints (make synth), all of them on paths inside xform,
 eq, chest, acq and hdrrm. These are slacks before layout, and the layouts of
@@ -1145,7 +442,7 @@ leaves the proofs out of the table, which then fails on nothing but layout.
 Results
 -------
 
-The figures below are of trial runs on the RTL of commit da8f37a, made
+The figures below are of trial runs on the RTL of release 1.0, made
 before the RTL of the release was frozen, so they show that the flow works
 and how long it takes, and they are no sign-off figures. All thirteen units
 were cut from one netlist of make synth, with the unit boundaries kept. The
