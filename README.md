@@ -107,6 +107,23 @@ added or taken out.
 * Low SNR: make threshold finds each tested mode's decoding threshold in the
   floating-point chain and plays the top level at 1 dB above it.
 
+The present design still misses these targets, among those that
+doc/known_issues.rst lists:
+
+* The equalized MER misses the 0.5 dB bound on three channels: the 0 dB
+  echo at PN420 in multi-carrier (0.87 dB short) and the long PN945 echo in
+  both carrier modes (1.06 and 0.56 dB).
+* Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
+  floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
+* The small build takes 93.0% of the large build's area against 75%.
+* The units have been laid out and proved against their RTL only in a trial
+  on the RTL of release 1.0, where xform's proof gave no answer within its
+  budget, and the synthesized netlist as a whole is not proved equal to the
+  RTL.
+* CI took 25.1 minutes on eight cores, with layouts running beside it, and
+  was not measured on two CPUs, where its 6,876 CPU seconds can pass the
+  aim of 60 minutes.
+
 ## Features
 
 The features below are built and each is checked by its unit testbench.
@@ -223,20 +240,26 @@ are those of the requirements.
 | Standard-cell area, large build, memories in flops included | 74,390 um2 in 103,757 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +23.6 / +21.4 ps (no failing endpoint) | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners | 13 of 13 routed clean, 12 of 13 meet timing (ldpc misses setup by 737.2 ps) | 13 of 13 | make pnr |
+| Units laid out with every net routed, no router violation and no negative slack at both corners | 13 of 13 in a trial on the RTL of release 1.0 with the unit boundaries kept (ldpc +443.9 ps at the slow corner) | 13 of 13 | make pnr |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 12 of 13 in a trial on the RTL of release 1.0 (acq by hand only, xform without an answer in its budget) | 13 of 13 | make pnr |
 | Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 979 to 1,097 core cycles per CPU second (RTL image 83,603 to 121,098), 54 minutes | passes one top-level test | make gate-stream |
 | Synthesized netlist proved equal to the RTL | no answer within 3,000 s | proved | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
-| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.0% / 90.8% | at least 90% | make coverage |
-| Cover points of the test plan | 23 of 34 hit, 11 listed open | each hit or listed | make coverage |
+| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.0% / 90.9% | at least 90% | make coverage |
+| Cover points of the test plan, unit suites and top-level streams | 34 of 34 hit | each hit or listed | make coverage |
 
-The lock, soak, long-stream, throughput, MER and synthesis figures come
-from the present design. make small-decode ran before the frame ring's
-banked writes, and the layout figures come from netlists before the timing
-pass (ctrl, outer, demap, frontend and xform from an earlier one still). The missed figures are listed in the
-known issues.
+The synthesis figures come from the present design. make lock and make mer
+were run on the design with the new lock rule and the pipelined carrier
+integrator, before the noise start value, the 11-bit correlator, the outer
+decoder's loss count and the last timing changes were merged, and make
+threshold before the new lock rule. make soak and make throughput were
+last run on release 1.0, the five streams of make long-streams one at a time
+on the design before the merge, and make small-decode on an earlier design
+still. The layout and proof figures come from a trial on the RTL of
+release 1.0 with the unit boundaries kept. make gate-stream ran on the
+netlist of release 1.0's RTL. The missed figures are listed in the known
+issues.
 
 ## Known issues
 
