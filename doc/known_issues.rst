@@ -64,16 +64,16 @@ listed in the table below.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
        in dB, over the frames that left the equalizer in lock, all fourteen
-       cases from one run on the current design. Within 0.5 dB: mer_awgn
-       24.43 against 24.58, mer_awgn_sc 24.42 against 24.61, mer_two_path
-       22.01 against 22.10, mer_two_path_sc 21.90 against 22.08, mer_dense
-       16.56 against 16.68, mer_dense_sc 16.15 against 15.03,
-       mer_echo_pn420_sc 13.49 against 13.89, mer_echo_0db_40us 13.14
-       against 13.44, mer_echo_0db_40us_sc 13.17 against 13.47,
-       mer_doppler_20hz 22.60 against 22.70, mer_doppler_20hz_sc 22.92
-       against 22.65. Short by more: mer_echo_pn420 12.92 against 13.79,
-       mer_long_pn945 15.56 against 16.61, mer_long_pn945_sc 16.89 against
-       17.44.
+       cases from one run on the present design. Within 0.5 dB: mer_awgn
+       24.43 against 24.58, mer_awgn_sc 24.44 against 24.61, mer_two_path
+       22.01 against 22.10, mer_two_path_sc 21.64 against 22.08, mer_dense
+       16.58 against 16.68, mer_dense_sc 16.13 against 15.03,
+       mer_echo_pn420_sc 13.49 against 13.89, mer_echo_0db_40us 13.12
+       against 13.44, mer_echo_0db_40us_sc 13.18 against 13.47,
+       mer_long_pn945_sc 17.24 against 17.44, mer_doppler_20hz 22.59
+       against 22.70. Short by more: mer_echo_pn420 12.94 against 13.79,
+       mer_long_pn945 15.64 against 16.61, mer_doppler_20hz_sc 22.02
+       against 22.65.
      - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -83,8 +83,17 @@ listed in the table below.
        modes (make mer-stages), so the top-level losses lie ahead of the
        frame processing or in the first frames. Lock now waits for the fine
        carrier loop and the loop starts one frame earlier where the alias
-       test keeps the NCO (design review, DR-50 and DR-51), and the per-frame
-       figures below come from that run (sent frame: top against float).
+       test keeps the NCO (design review, DR-50 and DR-51). The per-frame
+       figures below come from a run on the design before the noise start
+       value, the 11-bit correlator and the last timing changes were merged
+       (sent frame: top against float).
+
+       On the present design mer_doppler_20hz_sc, which passed in that run
+       (22.92 against 22.65) and in release 1.0, loses 4.4 dB in sent frame
+       4, the first counted (17.83 / 22.27), while frames 5 to 8 lie above
+       the floating-point chain. The cause was not traced. mer_long_pn945
+       now loses most in frame 6 (12.96 / 16.64) and frame 11 (15.90 /
+       17.39), and mer_long_pn945_sc passes.
 
        mer_echo_pn420 (two iterations): frames 3 and 4, -2.60 and 0.87 dB,
        ended before lock and are not counted. The alias test stepped and
@@ -128,29 +137,26 @@ listed in the table below.
        phase is removed. On mer_dense_sc the floating-point chain itself
        missed the weak path in one frame, so that bound is low.
 
-   * - Every unit routed with no router violation and no negative setup or
-       hold slack at the slow and fast corners
-     - All thirteen units pass at both corners in a trial run on the RTL of
-       release 1.0, all cut from one netlist of make synth (make pnr).
-       ldpc, which missed setup by 737.2 ps on an earlier netlist, now has
-       443.9 ps of setup slack at the slow corner.
-     - The trial was made before the RTL of the release was frozen, so the
-       layout of the frozen RTL is still to be run (synthesis document,
-       section 6.3).
    * - Each routed netlist proved equal to its RTL
-     - In a trial run on the RTL of release 1.0 (make pnr), ctrl, fdi,
-       fring, outer, demap, frontend, ldpc, eq and hdrrm were proved equal
-       to their RTL. acq, xform and chest gave no answer within the budget
-       of 1,800 s (exit 2), acq with one compare point and chest with 12
-       left open at the first step after reset. The proof of tdi had not
-       ended when this was written.
-     - Synthesis now keeps every unit top with the ports of its RTL, so each
+     - 11 of 13 units proved equal to the RTL of their unit, laid out from
+       the netlist of the present design (make pnr). xform gave no answer
+       within its budget of 1,800 s (exit 2 after 1,588 s): the search found
+       no partner for 3,438 of its registers. chest gave no answer either
+       (exit 2 after 1,792 s), with 15 compare points undecided in the
+       first cycle after reset, where its second trial run on the RTL of
+       release 1.0 had proved it in 353 s on a quieter machine.
+     - Synthesis keeps every unit top with the ports of its RTL, so each
        routed unit is proved against the RTL of its unit alone, with the
        SRAM macros as boxes (synthesis document, section 6.7). Units whose
-       RTL holds an x are proved with it as a don't-care. The proofs ran on
-       a loaded machine at under one core each. A longer budget, the stages
-       of synthesis as hints and a split at submodules were not tried. The
-       proofs of the frozen RTL are still to be run.
+       RTL holds an x are proved with it as a don't-care, which is a weaker
+       claim than a proof with the x free. xform also gave no answer in the
+       trial on the RTL of release 1.0, so two attempts have been made. The
+       proofs of the present netlist shared the machine with CI and other
+       runs. A
+       longer budget on a machine with nothing else running, the stages of
+       synthesis as hints and a split of xform at its submodules were not
+       tried. The whole netlist against the whole RTL (make synth-eq) was
+       not run again.
 
 Features not built
 ==================
@@ -257,7 +263,7 @@ testbench, synthesis or reasoning.
   after an alias step) is received before the fine loop's first update,
   with the residual of the medium stage, which the top-level streams take
   from one header (MEDIUM_AVG_FRAMES 1). Over make lock the residual lay
-  between -23 and +11 Hz, and on the make mer streams it reached 404 Hz
+  between -25 and +12 Hz, and on the make mer streams it reached 404 Hz
   (PN420 echo), -105 Hz (long PN945 echo, single carrier), -64 Hz and
   -25 Hz. The medium estimate is not averaged over more headers at the
   reset values, because CONFIRM_FRAMES 3 leaves one header before the alias

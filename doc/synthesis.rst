@@ -204,6 +204,667 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - 0
      - 0
      - make synth
+   * - slack by the layout estimate (ps)
+     - 132.0
+     - 77.0
+     -
+     - make synth
+
+These figures, the per-unit table below and the macro counts of section 4.3
+come from one run of make synth on the present design, with the unit
+boundaries kept (section 1) and the aim of 95% of the period. Release 1.0
+gave 73,708 and 68,896 um2, -2.1 and -164.9 ps, and 1 and 67 failing
+endpoints.
+
+The small build misses the area target by 13,373 um2, which is
+18.0% of the large build. The area, flops and macros of each unit
+instance are given in the table below. The flops include those of the RAM
+wrappers of up to 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 10 10 12 12 8 8
+
+   * - Instance
+     - Large (um2)
+     - Small (um2)
+     - Small / large
+     - Share of large
+     - Flops large
+     - Flops small
+     - Macros large
+     - Macros small
+   * - u_frontend
+     - 5,218
+     - 5,162
+     - 0.989
+     - 7.0%
+     - 7,083
+     - 7,083
+     - 0
+     - 0
+   * - u_acq
+     - 11,654
+     - 11,577
+     - 0.993
+     - 15.7%
+     - 18,084
+     - 18,084
+     - 4
+     - 4
+   * - u_fring
+     - 495
+     - 491
+     - 0.993
+     - 0.7%
+     - 415
+     - 415
+     - 36
+     - 36
+   * - u_chest
+     - 8,153
+     - 8,077
+     - 0.991
+     - 11.0%
+     - 9,432
+     - 9,432
+     - 22
+     - 22
+   * - u_hdrrm
+     - 6,436
+     - 6,366
+     - 0.989
+     - 8.7%
+     - 6,459
+     - 6,459
+     - 15
+     - 15
+   * - u_xform
+     - 11,262
+     - 11,146
+     - 0.990
+     - 15.1%
+     - 17,015
+     - 17,015
+     - 16
+     - 16
+   * - u_eq
+     - 8,030
+     - 7,807
+     - 0.972
+     - 10.8%
+     - 12,572
+     - 12,414
+     - 12
+     - 12
+   * - u_fdi
+     - 266
+     - 257
+     - 0.967
+     - 0.4%
+     - 336
+     - 323
+     - 12
+     - 12
+   * - u_tdi
+     - 4,962
+     - 4,511
+     - 0.909
+     - 6.7%
+     - 6,526
+     - 5,991
+     - 28
+     - 28
+   * - u_demap
+     - 4,704
+     - 586
+     - 0.125
+     - 6.3%
+     - 7,739
+     - 882
+     - 0
+     - 0
+   * - u_ldpc
+     - 10,184
+     - 10,168
+     - 0.998
+     - 13.7%
+     - 13,176
+     - 13,176
+     - 66
+     - 66
+   * - u_outer
+     - 2,380
+     - 2,372
+     - 0.996
+     - 3.2%
+     - 4,076
+     - 4,076
+     - 5
+     - 5
+   * - u_ctrl
+     - 643
+     - 644
+     - 1.002
+     - 0.9%
+     - 842
+     - 848
+     - 0
+     - 0
+   * - dld_top (glue)
+     - 3
+     - 2
+     - 0.866
+     - 0.0%
+     - 2
+     - 2
+     - 0
+     - 0
+   * - total
+     - 74,390
+     - 69,166
+     - 0.930
+     - 100%
+     - 103,757
+     - 96,200
+     - 216
+     - 216
+
+The small build removes by generate the equalizer's single-carrier path,
+the single-carrier bypass of the frequency deinterleaver, the NR decoder,
+32QAM metrics, codeword phase search and codeword split of the demapper, two
+of its 16 gearbox slots, and the variable-M arithmetic of the deinterleaver.
+The sequencer's single-carrier job list and the equalizer's single-carrier
+frame steps are removed by constant folding, from a mode test that the
+small build ties off. All of it is a small part of the gap, because the
+transform engine, the equalizer, the LDPC decoder, the acquisition unit and
+the channel estimator are sized by modes that both builds keep (PN945
+headers, 64QAM at rate 0.8, the 3,780-point transform).
+
+The flops of the three largest units are listed below from the large
+netlist of an earlier run of make synth, before the last changes to
+acquisition, the channel estimator and the equalizer. Registers were not searched one by one for a timing
+path that needs them, and none was removed. The savings that were studied
+are given with their cost.
+
+* u_acq (17,525 flops): 12,480 hold the differential correlator's 512-sample
+  window of 24-bit differences, eight flop RAMs of 64 x 24 read in parallel,
+  which is about half the unit's area and why acquisition is as large as the
+  transform engine. The window now holds 22-bit words (acquisition
+  specification, section 4.2), and make synth-unit SYNTH_UNIT=acq gave
+  12,625 um2 and 17,996 registers against 13,200 um2 and 19,093 registers
+  with 24-bit words, a saving of 575 um2 (4.4%). A 20-bit word at the
+  samples' own scale saved 1,129 um2, but four tests of make test-acq_echo
+  failed with it, whose input lies 1.6 times above the level of agc_target
+  512. A 64 x 192 register file with a lane write mask would
+  replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
+  SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
+  header bits and 1,024 the correlator's sign and valid rotations.
+* u_xform (about 16,700 flops): the 9-, 15- and 7-point kernels hold 5,912,
+  4,944 and 2,487, as the operands, partial products and sums of their
+  constant multiplies, each split over two stages for timing, and the
+  reorder registers between their row and column passes. The gather and
+  spread registers of the pass hold about 1,800. Sharing one kernel set
+  between pass A (7 x 9) and pass B (4 x 15) was not studied.
+* u_ldpc (12,653 flops): the row state of two layer banks of 128 rows takes
+  4,608, and three 1,016-bit words of 127 APP values (read rotation, write
+  assembly and the APP write data) take 3,048, with 896 more in the write
+  assembly. The channel input slots take 804 and the circulant records of
+  the two layers in flight 1,040.
+
+Area budget
+-----------
+
+Every unit instance has an area budget in each build, given in the table
+below, and make synth fails when a unit is over its budget. The requirement
+sets no absolute area, so a large budget is the large standard-cell area
+measured plus 2%, rounded up to 10 um2, to cap growth against run-to-run
+variation. The budgets were set again from the run of section 4.1, after
+the macros were timed and wide nets buffered by synthesis, and after the
+front end, the engine and the decoder were pipelined further. Every small
+budget is 75% of the large one, rounded down to 10 um2, so a small build
+within all its budgets meets the area target. The script that checks the
+budgets reads them from this table, and it refuses a table whose small total
+is more than 75% of its large total.
+
+================  ===========  ===========
+Unit              Large (um2)  Small (um2)
+================  ===========  ===========
+u_frontend              5,200        3,900
+u_acq                  10,920        8,190
+u_fring                   470          350
+u_chest                 6,100        4,570
+u_hdrrm                 5,320        3,990
+u_xform                10,930        8,190
+u_eq                    7,800        5,850
+u_fdi                     240          180
+u_tdi                   4,960        3,720
+u_demap                 4,700        3,520
+u_ldpc                 10,120        7,590
+u_outer                 2,320        1,740
+u_ctrl                    630          470
+dld_top (glue)             20           10
+total                  69,730       52,270
+================  ===========  ===========
+
+In the run of section 4.1 the large u_acq, u_fring, u_chest, u_hdrrm,
+u_xform, u_eq, u_outer and the glue are over their budgets, and every small
+unit but u_demap is over its budget, so make synth fails on the budgets and
+leaves its figures in summary.failed. u_fring (482 against 470 um2) is over
+for the first time, after its writes were split by bank. Acquisition, the channel estimator and header
+removal grew by 11% to 32% since the budgets were set, over changes to their
+own RTL and the synthesis margin of section 1, whose share in them was not
+measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
+runs of unchanged RTL. The budgets were not changed.
+
+The timing changes of section Carry chains added 254 um2 to the large build
+and 373 um2 to the small one in the last run of make synth, against the
+release design. They took the large u_ldpc over its budget (10,132 against
+10,120 um2), mostly with the registered row state of the write phase and the
+row update register, and added 91 um2 to the large u_xform.
+
+Memories
+--------
+
+A RAM wrapper of more than 4,096 bits is tiled from one macro type of the
+platform, in banks for its depth and slices for its width. One-port wrappers
+(dld_ram_sp) take the fakeram7 macros (2048x39, 256x256, 64x256, 256x32,
+256x34, 128x64, 64x21, 64x25, 64x28) with no write mask, and two-port
+wrappers (dld_ram_1r1w, dld_ram_1r1w_mask) take the fakeregfile macros
+(128x64, 64x64, 32x46), whose write mask is tied high or, in
+dld_ram_1r1w_mask, driven by the user. Each bank selects its macros by the
+upper address bits, and the read data are selected by the bank registered
+with the read.
+
+The wrappers add no output register, so the design relies on one property of
+the macros that their Liberty models do not state. It is a requirement on
+every macro used in layout, and the simulation models under rtl/common/macros
+behave so:
+
+* The read data of a macro hold the word of its last read until the next
+  read of the same macro. A write, a cycle without an enable, or a read of
+  another bank of the same memory leaves them unchanged.
+* A read of a register file at the address written in the same cycle
+  returns the old word.
+
+A macro that does not hold its read data needs a register behind each slice
+in its wrapper, which adds one flop per data bit and one cycle of read
+latency in every unit.
+
+One function of the package dld_mem_pkg chooses the type for both wrappers.
+Every macro is charged 1,024 bits on top of its own, and among the types that
+tile the memory in at most MAX_TILES macros the one with the lowest charge is
+taken. MAX_TILES is a parameter of every wrapper, 16 unless the instance sets
+it. A memory that no type fits in MAX_TILES macros takes the type with the
+fewest tiles. The charge lets a shape of fewer, larger macros win wherever it
+costs less than 1,024 bits per macro saved, which puts the header table of
+acquisition, the tap list of the channel tracker, the echo tap RAM and the
+engine's workspace on one macro each. The transform engine's buffer stays on
+fifteen 256x32 macros, because two 2048x39 would hold 36,864 more bits and
+the large build keeps only 6,304 bits below the limit.
+
+Narrow words are packed several to a row of a two-port register file by
+dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
+and a read takes the whole row and selects its word by the slot registered
+with the read, so the latency and the same-address behaviour of dld_ram_1r1w
+are kept. A one-port memory that became a packed two-port one issues no read
+in a write cycle, so its unit sees the timing of the one-port RAM. The
+packed memories are listed in the table below, with their macro bits before
+and after packing.
+
+======================================  ============  =============  ==========  ==========
+Memory                                  Content       Words per row  Before      After
+======================================  ============  =============  ==========  ==========
+u_acq.u_sync.u_delay                    1,024 x 24    8              65,536      24,576
+u_chest.u_win_ram                       1,889 x 24    8              122,880     49,152
+u_chest.u_corr_ram                      945 x 44      4              65,536      49,152
+u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
+u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
+u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
+u_fdi.u_pos_ram                         3,780 x 12    16             122,880     49,152
+u_eq.u_h_ram                            3,780 x 24    8              122,880     98,304
+u_hdrrm.u_iter.u_dec_ram                2,832 x 24    8              98,304      73,728
+u_ldpc.u_table.u_ram                    1,536 x 15    4              49,152      24,576
+u_ldpc.g_q_packed.u_qbuf_head           256 x 144     2              49,152      40,960
+u_ldpc.g_q_packed.u_qbuf_tail           64 x 144      2              12,288      10,304
+======================================  ============  =============  ==========  ==========
+
+The correlation, tracking, autocorrelation, permutation, inverse
+permutation, H store, decision and shift-table memories were one-port RAMs on
+fakeram7 macros before. The Q buffer takes two 144-bit words of 16 lanes to a
+row, which keeps the shape it had at 32 lanes. The unit testbenches of the
+units concerned pass unchanged (make test-acq, make test-chest, make test-eq,
+which also covers dld_fdi, make test-hdrrm and make test-ldpc).
+
+The on-chip SRAM is counted as the bits of the macros instantiated, which
+make synth reads from the macro instances of the netlist and matches to the
+RAM wrappers of the elaborated RTL. The memories of the large build are given
+in the table below, with tiles as banks x slices and the words and bits of
+the wrapper, which for a packed memory are its rows. The small build holds
+the same memories on the same macros.
+
+======================================  =====  =============  ===================  =======  ==========
+Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
+======================================  =====  =============  ===================  =======  ==========
+u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
+u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
+u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
+u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3        49,152
+u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1         8,192
+u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_chest.u_win.u_ram.u_ram               1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_eq.u_hstore.u_h_ram.u_ram             1R1W   473 x 192      fakeregfile_128x64   4 x 3        98,304
+u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
+u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3      294,912
+u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5        40,960
+u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3        73,728
+u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1         8,192
+u_ldpc.g_q_packed.u_qbuf_head.u_ram     1R1W   128 x 288      fakeregfile_128x64   1 x 5        40,960
+u_ldpc.g_q_packed.u_qbuf_tail.u_ram     1R1W   32 x 288       fakeregfile_32x46    1 x 7        10,304
+u_ldpc.u_app                            1R1W   59 x 1,016     fakeregfile_64x64    1 x 16       65,536
+u_ldpc.u_cmp_head                       1R1W   256 x 256      fakeregfile_128x64   2 x 4        65,536
+u_ldpc.u_cmp_tail                       1R1W   24 x 256       fakeregfile_32x46    1 x 6         8,832
+u_ldpc.u_input.u_chan                   1R1W   118 x 762      fakeregfile_128x64   1 x 12       98,304
+u_ldpc.u_output.u_hd                    1R1W   48 x 127       fakeregfile_64x64    1 x 2         8,192
+u_ldpc.u_sgn                            1R1W   880 x 64       fakeregfile_128x64   7 x 1        57,344
+u_ldpc.u_table.u_ram.u_ram              1R1W   384 x 60       fakeregfile_128x64   3 x 1        24,576
+u_outer.u_tsout.u_ram                   1RW    1,128 x 32     fakeram7_256x32      5 x 1        40,960
+u_tdi.u_buf.u_rbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
+u_tdi.u_buf.u_wbuf                      1R1W   416 x 128      fakeregfile_64x64    7 x 2        57,344
+u_xform.u_engine.u_buffer               1RW    3,780 x 32     fakeram7_256x32      15 x 1      122,880
+u_xform.u_engine.u_pass.u_workspace     1R1W   128 x 40       fakeregfile_128x64   1 x 1         8,192
+======================================  =====  =============  ===================  =======  ==========
+
+The figures of both builds are summarized in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Figure
+     - Large
+     - Small
+     - Target
+     - Measured by
+   * - memories on macros
+     - 29
+     - 29
+     -
+     - make synth
+   * - macro instances
+     - 216
+     - 216
+     -
+     - make synth
+   * - on-chip SRAM, macro bits
+     - 1,493,696
+     - 1,493,696
+     - at most 1,500,000
+     - make synth
+   * - macro area (um2)
+     - 57,751
+     - 57,751
+     -
+     - make synth
+   * - macro area with a 2 um halo (um2)
+     - 96,129
+     - 96,129
+     -
+     - make synth
+   * - memories in flops
+     - 14
+     - 13
+     -
+     - make synth
+   * - bits of memories in flops
+     - 25,088
+     - 20,992
+     -
+     - make synth
+
+The large build holds 1,493,696 macro bits, 6,304 below the
+specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. It came
+within the limit when the Q buffer of the decoder was packed two words to a
+row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
+of the 52 branches (16,384 bits). The macro area is the sum of the macro
+sizes in the platform's LEF files, and the halo is the keep-out that
+placement leaves around each macro. The macro instances of each unit are
+given in the table below, for both builds.
+
+================  =======  =======  ==========
+Unit              Large    Small    Macro bits
+================  =======  =======  ==========
+u_acq             4        4            32,768
+u_fring           36       36          294,912
+u_chest           22       22          180,224
+u_hdrrm           15       15          122,880
+u_xform           16       16          131,072
+u_eq              12       12           98,304
+u_fdi             12       12           98,304
+u_tdi             28       28          114,688
+u_ldpc            66       66          379,584
+u_outer           5        5            40,960
+total             216      216       1,493,696
+================  =======  =======  ==========
+
+The macro instances of each type are given in the table below.
+
+====================  =======  =======
+Macro                 Large    Small
+====================  =======  =======
+fakeregfile_128x64    135      135
+fakeregfile_64x64     46       46
+fakeram7_256x32       21       21
+fakeregfile_32x46     13       13
+fakeram7_128x64       1        1
+====================  =======  =======
+
+Macro count
+-----------
+
+The 216 macros are still more than a floorplan of this block holds well,
+and the two cuts that brought the large build within the bit limit added 15
+of them. Two-port memories cannot take the one-port macros, and the largest
+register file holds 8,192 bits, so a two-port memory of n bits takes at
+least n / 8,192 macros. The sizes in the LEF files also favour the register
+files. fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros
+about 23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost
+area. The memories with the most macros are given in the table below, with
+what fewer macros would need. The large build keeps 6,304 bits below the
+limit, which no change of shape in the table fits in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Memory
+     - Macros
+     - Fewer macros would need
+   * - u_fring.u_ring_ram
+     - 36
+     - one-port macros with no write mask. Eighteen 64x256 add no bits but
+       take 28,010 um2 against 10,112 um2 today, and each sample write
+       becomes a read and a merged write back, which takes a second cycle
+       from the readers and needs samples at least two cycles apart. Five
+       256x256 (13,965 um2) would need ten samples a word, a 240-bit collect
+       register with read forwarding, an address divided by ten and 32,768
+       more bits
+   * - u_ldpc (nine memories)
+     - 66
+     - a new shape of the decoder's memories, for example one-port halves of
+       twice the width used in turns, which was not studied here
+   * - u_tdi buffers
+     - 28
+     - 512 rows each, on eight 128x64 register files, which is 16,384 bits
+       more than the limit leaves
+   * - u_eq.u_h_ram, u_fdi.u_pos_ram, u_hdrrm.u_iter.u_dec_ram
+     - 27
+     - one-port macros, which have no write mask, so each row would be
+       gathered before it is written. The inverse permutation is written in
+       the order of the table, not of its rows. The other two were not
+       studied
+   * - u_xform.u_engine.u_buffer
+     - 15
+     - two 2048x39 macros, 36,864 more bits
+   * - u_outer.u_tsout.u_ram
+     - 5
+     - one 2048x39 for 38,912 more bits, over the limit
+
+Carry chains
+------------
+
+Synthesis sizes its logic against its own estimate of the layout, which
+counts the buffering and sizing that the router will add, and builds a sum as
+a ripple-carry chain wherever that estimate meets the clock. Timed before
+layout, with wire loads from fan-out alone, such a chain takes about 55 to
+60 ps per bit at the slow corner. A stage whose carry chain is much longer
+than 24 bits can therefore fail in the tables of this section while the
+estimate is met, and the slack of such a path moves by up to about 150 ps
+between runs after small changes to the RTL. In single-unit runs of the
+transform engine (make synth-unit), the worst slack moved between -62 and
+-325 ps over four RTL changes that each shortened the path they addressed.
+
+The datapaths in the table below were cut so that each stage keeps its carry
+chains near 24 bits or shorter, or so that an input port or a macro pin
+no longer lies at the end of a long chain. Each unit gives the same results
+as before, bit for bit, and its unit testbench passes unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 44 20
+
+   * - Unit
+     - Datapath
+     - Change
+     - Cycles added
+   * - u_hdrrm
+     - echo lanes
+     - header window index registered, lane accumulators split at bit 13
+       with the carry added one tap later
+     - 1 per echo synthesis
+   * - u_xform
+     - 9-point twiddles
+     - products of 14-bit data halves and 8-bit constant halves, summed over
+       four stages
+     - 2 per 9-point kernel, 4 per forward job (make test-xform)
+   * - u_xform
+     - pass output
+     - twiddle table and its negation in separate stages, twiddle products
+       split at bits 5 and 11, scaling's rounding term registered from the
+       shift, written word registered before the block peak
+     - 1 per pass (make test-xform)
+   * - u_frontend
+     - resampler, NCO, matched filter
+     - Farrow and NCO products taken every cycle from registers, NCO
+       products split at bit 6 of the sine, Farrow adds from registers,
+       matched-filter coefficients split at bits 5 and 11, coefficient
+       writes registered before their decode
+     - 1 per NCO sample (make test-frontend)
+   * - u_ldpc
+     - row update
+     - magnitude of each Q value formed in the Q stage rather than in front
+       of the row updaters
+     - none (make test-ldpc)
+   * - u_chest
+     - ghost cancellation
+     - mean, threshold and coefficient products formed from operand halves
+       over more states
+     - 4 per threshold, 2 per pick
+   * - u_eq
+     - MMSE products
+     - body times channel and scaled value times gain formed from operand
+       halves, in the stages of the existing pipeline
+     - none
+   * - u_chest
+     - noise scale and header residual
+     - energy registered after the projection, its scale taken from the
+       halves of the reciprocal over one more stage, and each tap and its
+       header bit registered before the residual echo sum
+     - 1 per noise estimate, 1 per residual sample
+   * - u_hdrrm
+     - load rotation
+     - operands of the tail product registered ahead of the multiply, out
+       of reach of the word counter's head compare and the source select
+     - 1 per load
+   * - u_outer
+     - TS FIFO read address
+     - address stepped in a register, in place of slot x 47 + word ahead of
+       the write-address select into five macros
+     - none (make test-outer)
+   * - u_frontend
+     - AGC, resampler, NCO phase
+     - AGC and Farrow products split at bit 6 of the gain and factor, with
+       the halves added inside the next rounding or Horner sum. NCO step
+       selected without the receiver enable, which resets the accumulator
+     - none (make test-frontend)
+   * - u_xform
+     - twiddle and constant products
+     - partial products formed and held at their own widths, not as
+       products of sign-extended words
+     - none (make test-xform)
+   * - u_ldpc
+     - output, limit check
+     - output beats queued two deep, so the outer decoder's ready reaches
+       only the queue. Table writes reach the limit check from a register
+     - none (make test-ldpc)
+   * - u_demap
+     - input, 32QAM sign metric, phase search
+     - two-entry input queue, sign metric by swapped operands instead of a
+       negation, count of results due formed ahead of the symbol decode
+     - 1 per symbol of latency (make test-demap)
+   * - u_acq
+     - carrier loop integrator
+     - phase difference held in a register written with both angles, and
+       the integrator sum registered ahead of its limit
+     - none (make test-acq)
+   * - u_hdrrm
+     - iteration-2 echo input
+     - rounding sum registered with its shift amount ahead of the shift and
+       limit
+     - 1 per echo step (make test-hdrrm)
+   * - u_ldpc
+     - write phase, row update, circulant store
+     - row state read in the issue cycle and registered with the S1 token,
+       row update registered on entry with its enable and first flag decoded
+       per bank and chunk, layer circulants stored a cycle after the take
+     - none in the decoder's cycles, the row state is written a cycle later
+       (make test-ldpc)
+   * - u_chest
+     - correlator
+     - lanes in carry-save form with the low half's carry added a term
+       later, header length and the next header index held in registers
+     - none (make test-chest)
+   * - u_chest
+     - tracker
+     - tracked tap read a state earlier and its loop step registered, tap
+       scale from a register of its own
+     - none
+   * - u_chest
+     - noise projection, placement and scale
+     - projection magnitude registered ahead of its multiplier, header mode
+       register of its own for the placement, noise scale from byte products
+     - 1 per projection, 1 per noise scale
+   * - u_hdrrm, u_chest
+     - phasor
+     - normalization shift, shifted sum and half turn each in a state of its
+       own
+     - 2 per phasor
+   * - u_frontend
+     - matched-filter operands
+     - operands selected by a one-hot issue register instead of a decoded
+       count
+     - none (make test-frontend)
+   * - u_eq
+     - H product scaling
+     - one right shift of the sum placed 16 bits up instead of a right or
+       left shift chosen by a select
+     - none (make test-eq)
+   * - u_xform
+     - 15-point row kernel
+     - selected row registered ahead of the five-point pair sums
+     - 1 per 15-point kernel (make test-xform)
 
 Paths that miss timing
 ----------------------
@@ -441,6 +1102,194 @@ leaves the proofs out of the table, which then fails on nothing but layout.
 
 Results
 -------
+
+The units laid out from the netlist of the present design, the one whose
+figures section 4 gives, are listed in the table below. One call of ``make
+-j3 pnr`` with PNR_CORES=2 laid out all thirteen and proved each against
+the RTL of its unit, while CI and other runs shared the machine. Every unit
+passed every layout check, with no unrouted net, no violation left by the
+router and no negative setup or hold slack at either corner. The proofs
+take the RTL's x as a don't-care in every unit whose RTL holds one (all but
+ctrl), with a budget of 1,800 s each. Eleven units were proved equal, and
+the proofs of xform and chest gave no answer within the budget, so make pnr
+fails on those two. xform found no partner for 3,438 of its registers, and
+chest left 15 compare points undecided in the first cycle after reset. Each
+slack is the worst and total negative slack of one corner in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 8 8 6 6 10 9 10 9 6 5 14
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Util.
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted
+     - DRC
+     - Proof against the RTL
+   * - acq
+     - 83,282
+     - 12,201
+     - 4
+     - 0.470
+     - 211.3 / 0
+     - 40.2 / 0
+     - 678.8 / 0
+     - 20.4 / 0
+     - 0
+     - 0
+     - equivalent, 304 s
+   * - xform
+     - 79,046
+     - 11,695
+     - 16
+     - 0.462
+     - 323.4 / 0
+     - 54.2 / 0
+     - 754.8 / 0
+     - 20.7 / 0
+     - 0
+     - 0
+     - no answer, budget ran out after 1,588 s
+   * - ldpc
+     - 81,412
+     - 11,090
+     - 66
+     - 0.311
+     - 537.8 / 0
+     - 37.2 / 0
+     - 704.1 / 0
+     - 11.9 / 0
+     - 0
+     - 0
+     - equivalent, 30 s
+   * - frontend
+     - 31,754
+     - 5,431
+     - 0
+     - 0.470
+     - 304.2 / 0
+     - 61.7 / 0
+     - 749.2 / 0
+     - 27.9 / 0
+     - 0
+     - 0
+     - equivalent, 213 s
+   * - demap
+     - 34,088
+     - 4,872
+     - 0
+     - 0.467
+     - 465.4 / 0
+     - 34.5 / 0
+     - 778.2 / 0
+     - 25.7 / 0
+     - 0
+     - 0
+     - equivalent, 97 s
+   * - chest
+     - 62,043
+     - 8,568
+     - 22
+     - 0.361
+     - 378.5 / 0
+     - 52.0 / 0
+     - 731.6 / 0
+     - 27.7 / 0
+     - 0
+     - 0
+     - no answer, budget ran out after 1,792 s
+   * - outer
+     - 16,977
+     - 2,492
+     - 5
+     - 0.464
+     - 429.1 / 0
+     - 51.1 / 0
+     - 761.0 / 0
+     - 16.5 / 0
+     - 0
+     - 0
+     - equivalent, 6 s
+   * - eq
+     - 58,651
+     - 8,389
+     - 12
+     - 0.466
+     - 200.7 / 0
+     - 40.8 / 0
+     - 685.4 / 0
+     - 22.3 / 0
+     - 0
+     - 0
+     - equivalent, 63 s
+   * - tdi
+     - 38,354
+     - 5,277
+     - 28
+     - 0.360
+     - 386.4 / 0
+     - 44.2 / 0
+     - 689.6 / 0
+     - 27.2 / 0
+     - 0
+     - 0
+     - equivalent, 609 s
+   * - hdrrm
+     - 52,304
+     - 6,875
+     - 15
+     - 0.365
+     - 368.1 / 0
+     - 49.8 / 0
+     - 775.9 / 0
+     - 15.6 / 0
+     - 0
+     - 0
+     - equivalent, 31 s
+   * - ctrl
+     - 5,222
+     - 715
+     - 0
+     - 0.505
+     - 404.4 / 0
+     - 28.4 / 0
+     - 830.6 / 0
+     - 34.0 / 0
+     - 0
+     - 0
+     - equivalent, 5 s
+   * - fring
+     - 5,140
+     - 676
+     - 36
+     - 0.306
+     - 374.5 / 0
+     - 49.9 / 0
+     - 781.6 / 0
+     - 13.8 / 0
+     - 0
+     - 0
+     - equivalent, 23 s
+   * - fdi
+     - 2,447
+     - 322
+     - 12
+     - 0.305
+     - 544.6 / 0
+     - 38.4 / 0
+     - 900.8 / 0
+     - 29.3 / 0
+     - 0
+     - 0
+     - equivalent, 2 s
+
+The earlier trial runs are described below.
 
 The figures below are of trial runs on the RTL of release 1.0, made
 before the RTL of the release was frozen, so they show that the flow works
