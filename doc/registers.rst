@@ -64,7 +64,7 @@ Offset   Name             Access  Reset         Content
 0x054    SNR              RO      0x00000000    SNR and tap count
 0x058    NOISE            RO      0x00000000    Noise variance
 0x05C    MER              RO      0x00000000    MER
-0x060    AGC_GAIN         RO      0x00000000    AGC gain
+0x060    AGC_GAIN         RO      0x00000100    AGC gain
 0x064    CARRIER_FREQ     RO      0x00000000    Carrier frequency estimate
 0x068    LDPC_ITER        RO      0x00000000    Iterations of the last codeword
 0x06C    LDPC_ITER_ACC    WC      0x00000000    Accumulated iterations
@@ -403,7 +403,7 @@ SNR             23:16    TAPS         Taps in the current channel estimate.
 NOISE           15:0     NOISE_VAR    Noise variance from the channel estimator.
 MER             15:0     MER_DB       MER of the last frame that left the equalizer
                                       in lock, dB, unsigned 8.8. Zero until one has.
-AGC_GAIN        11:0     GAIN         AGC gain from the front end.
+AGC_GAIN        11:0     GAIN         AGC gain, unsigned 4.8 (0x100 is unity).
 CARRIER_FREQ    31:0     FREQ         Carrier frequency from acquisition, 24-bit two's
                                       complement extended to 32 bits.
 LDPC_ITER       5:0      ITERS        Iterations of the last decoded codeword.
