@@ -24,6 +24,9 @@ cases below.
 Words inside a region that a table format leaves unused (for example word
 4p+3 of TBL_SI) are accepted, written words are ignored and reads return zero,
 unless the owning unit's specification says otherwise.
+Bits that a format leaves unused are not stored and read as zero, except in
+TBL_HDR, whose 192 words are stored whole (acquisition specification,
+section 3).
 
 Regions
 -------
@@ -135,5 +138,4 @@ Word  Name         Bits     Content
 3     SCR_SEED     23:0     Descrambler state loaded at every LDPC codeword.
 ====  ===========  =======  ==========================================================
 
-Bits above those listed are not stored and read as zero. Words 0 to 3 reset to
-zero, unlike the RAM tables.
+Words 0 to 3 reset to zero, unlike the RAM tables.
