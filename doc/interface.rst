@@ -51,11 +51,13 @@ The effect of each reset alone is given in the table below.
 Reset                  Effect
 =====================  =========================================================
 rst_n alone            Every core unit returns to its reset state and every
-                       register to its reset value. The FIFO write side
-                       discards samples until the core leaves reset. While
-                       rst_n is low, PREADY, every AXI valid and ready output,
-                       ts_valid, irq and lock are low. The integrator must reset
-                       the interconnect port of the AXI master with rst_n.
+                       register to its reset value. TBL_RRC and TBL_OUTER
+                       reset to zero, and the RAM tables keep their contents.
+                       The FIFO write side discards samples until the core
+                       leaves reset. While rst_n is low, PREADY, every AXI
+                       valid and ready output, ts_valid, irq and lock are low.
+                       The integrator must reset the interconnect port of the
+                       AXI master with rst_n.
 adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap
                        and raises the sample-gap event. Acquisition restarts
                        at once, because the number of samples lost is not

@@ -1,8 +1,10 @@
 The tables hold every constant of the standard that the block does not build
 in. Regions 1 to 11 of the APB space are windows onto them: paddr[15:12]
-selects the table region and paddr[11:2] the 32-bit word within it. The RAM
-tables are not reset, so every table that a mode uses must be loaded before
-the receiver is enabled.
+selects the table region and paddr[11:2] the 32-bit word within it.
+TBL_RRC and TBL_OUTER reset to zero with rst_n (front end specification,
+section 4.6). The other tables are RAM and keep their contents. Every table
+that a mode uses must be loaded before the receiver is enabled, and TBL_RRC
+and TBL_OUTER again after every core reset.
 
 Access
 ------
@@ -138,4 +140,5 @@ Word  Name         Bits     Content
 3     SCR_SEED     23:0     Descrambler state loaded at every LDPC codeword.
 ====  ===========  =======  ==========================================================
 
-Words 0 to 3 reset to zero, unlike the RAM tables.
+Words 0 to 3 reset to zero with rst_n, as TBL_RRC does, unlike the RAM
+tables.
