@@ -67,8 +67,11 @@ adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap
 =====================  =========================================================
 
 The first APB access in the cycle after rst_n is released completes normally
-with the reset values. The first sample in the cycle after adc_rst_n is
-released is written into the FIFO.
+with the reset values. The FIFO write side leaves reset through a two-stage
+synchronizer on adc_clk, so the samples of the first two rising edges of
+adc_clk after adc_rst_n is released are discarded, and the first sample
+written is that of the third edge. The same holds after a core reset,
+counted from the release of the later of the two resets.
 
 Ports
 =====
