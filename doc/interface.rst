@@ -179,6 +179,10 @@ the build, so the buffer occupies 3,825,536 bytes in the large build and
 1,279,616 bytes in the small build at every M. Its layout is given in the time
 deinterleaver specification.
 
+During a fill, branch i stores symbols only from round i x M on (time
+deinterleaver specification, section 2.2), so at M = 240 only branch 0 writes
+to the DRAM in the first 3.3 frames of a fill.
+
 A write response of SLVERR or DECERR is retried up to the register-set count
 and then restarts the deinterleaver. A read response error is retried and then
 the burst's symbols leave as erasures. A burst whose response has not returned
