@@ -185,11 +185,16 @@ to the DRAM in the first 3.3 frames of a fill.
 
 A write response of SLVERR or DECERR is retried up to the register-set count
 and then restarts the deinterleaver. A read response error is retried and then
-the burst's symbols leave as erasures. A burst whose response has not returned
-within the register-set timeout (TDI_ERR.TIMEOUT), counted from the issue of
-its address, restarts the deinterleaver. On every restart the master completes
-open write bursts, issues no new address and accepts and discards every
-outstanding response before it refills.
+the burst's symbols leave as erasures. From the cycle after the error response
+(the BRESP handshake, or the read handshake with RLAST) on, the retry has
+precedence over every burst of its direction not yet selected. A burst
+selected in the cycle of the response or earlier is issued first, so its
+address can precede the retry's, which is raised four cycles after the
+response at the earliest. A burst whose response has not returned within the
+register-set timeout (TDI_ERR.TIMEOUT), counted from the issue of its address,
+restarts the deinterleaver. On every restart the master completes open write
+bursts, issues no new address and accepts and discards every outstanding
+response before it refills.
 
 This drain is limited to 16 timeouts, or to 2^20 ticks of 16 cycles while the
 timeout is 0. A DRAM that still holds a response at that limit is taken as not

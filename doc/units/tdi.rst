@@ -228,6 +228,13 @@ The order of issue is as follows:
 * Read: a pending retry first, then the lowest-numbered branch with a burst
   whose write has returned OKAY and a free read slot.
 
+Each direction selects one burst at a time. A failed burst's retry has
+precedence over every burst not yet selected from the cycle after its error
+response (the BRESP handshake, or the read handshake with RLAST) on. A burst
+selected in the cycle of the response or earlier is issued first, and the
+retry is selected in the cycle after that burst's address is loaded. The
+retry's address is raised four cycles after the response at the earliest.
+
 BRESP or RRESP with bit 1 set (SLVERR or DECERR) is an error. EXOKAY counts as
 OKAY. BID and RID are not checked.
 
