@@ -51,11 +51,13 @@ The effect of each reset alone is given in the table below.
 Reset                  Effect
 =====================  =========================================================
 rst_n alone            Every core unit returns to its reset state and every
-                       register to its reset value. The FIFO write side
-                       discards samples until the core leaves reset. While
-                       rst_n is low, PREADY, every AXI valid and ready output,
-                       ts_valid, irq and lock are low. The integrator must reset
-                       the interconnect port of the AXI master with rst_n.
+                       register to its reset value. TBL_RRC and TBL_OUTER
+                       reset to zero, and the RAM tables keep their contents.
+                       The FIFO write side discards samples until the core
+                       leaves reset. While rst_n is low, PREADY, every AXI
+                       valid and ready output, ts_valid, irq and lock are low.
+                       The integrator must reset the interconnect port of the
+                       AXI master with rst_n.
 adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap
                        and raises the sample-gap event. Acquisition restarts
                        at once, because the number of samples lost is not
@@ -65,8 +67,11 @@ adc_rst_n alone        The FIFO is emptied. The core side sees a sample gap
 =====================  =========================================================
 
 The first APB access in the cycle after rst_n is released completes normally
-with the reset values. The first sample in the cycle after adc_rst_n is
-released is written into the FIFO.
+with the reset values. The FIFO write side leaves reset through a two-stage
+synchronizer on adc_clk, so the samples of the first two rising edges of
+adc_clk after adc_rst_n is released are discarded, and the first sample
+written is that of the third edge. The same holds after a core reset,
+counted from the release of the later of the two resets.
 
 Ports
 =====
@@ -174,13 +179,22 @@ the build, so the buffer occupies 3,825,536 bytes in the large build and
 1,279,616 bytes in the small build at every M. Its layout is given in the time
 deinterleaver specification.
 
+During a fill, branch i stores symbols only from round i x M on (time
+deinterleaver specification, section 2.2), so at M = 240 only branch 0 writes
+to the DRAM in the first 3.3 frames of a fill.
+
 A write response of SLVERR or DECERR is retried up to the register-set count
 and then restarts the deinterleaver. A read response error is retried and then
-the burst's symbols leave as erasures. A burst whose response has not returned
-within the register-set timeout (TDI_ERR.TIMEOUT), counted from the issue of
-its address, restarts the deinterleaver. On every restart the master completes
-open write bursts, issues no new address and accepts and discards every
-outstanding response before it refills.
+the burst's symbols leave as erasures. From the cycle after the error response
+(the BRESP handshake, or the read handshake with RLAST) on, the retry has
+precedence over every burst of its direction not yet selected. A burst
+selected in the cycle of the response or earlier is issued first, so its
+address can precede the retry's, which is raised four cycles after the
+response at the earliest. A burst whose response has not returned within the
+register-set timeout (TDI_ERR.TIMEOUT), counted from the issue of its address,
+restarts the deinterleaver. On every restart the master completes open write
+bursts, issues no new address and accepts and discards every outstanding
+response before it refills.
 
 This drain is limited to 16 timeouts, or to 2^20 ticks of 16 cycles while the
 timeout is 0. A DRAM that still holds a response at that limit is taken as not

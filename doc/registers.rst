@@ -64,7 +64,7 @@ Offset   Name             Access  Reset         Content
 0x054    SNR              RO      0x00000000    SNR and tap count
 0x058    NOISE            RO      0x00000000    Noise variance
 0x05C    MER              RO      0x00000000    MER
-0x060    AGC_GAIN         RO      0x00000000    AGC gain
+0x060    AGC_GAIN         RO      0x00000100    AGC gain
 0x064    CARRIER_FREQ     RO      0x00000000    Carrier frequency estimate
 0x068    LDPC_ITER        RO      0x00000000    Iterations of the last codeword
 0x06C    LDPC_ITER_ACC    WC      0x00000000    Accumulated iterations
@@ -301,7 +301,8 @@ ACQ_SEARCH   19:16    CONFIRM_FRAMES      RW      3       Peaks that confirm syn
 ACQ_SEARCH   23:20    LOSS_FRAMES         RW      4       Missing headers that lose sync.
 ACQ_SEARCH   27:24    MEDIUM_AVG_FRAMES   RW      1       Medium carrier averaging.
 ACQ_SEARCH   31:28    RELOCK_FRAMES       RW      12      Frames in sync without lock
-                                                            before a new search.
+                                                            before a new search. 0 (off),
+                                                            or 4 to 15.
 ACQ_CARRIER  3:0      KP_SHIFT            RW      4       Carrier loop proportional shift.
 ACQ_CARRIER  7:4      KI_SHIFT            RW      8       Carrier loop integral shift.
 ACQ_TIMING   3:0      KP_SHIFT            RW      6       Timing loop proportional shift.
@@ -318,8 +319,11 @@ after sync carry the coarse carrier error.
 
 RELOCK_FRAMES frames written in frame sync without lock, counted from frame
 sync or from the last fall of lock, send acquisition back to the search and
-add one to CNT_RELOCK. A value of 0 turns the rule off. The rule is given in
-the interface specification (section Lock).
+add one to CNT_RELOCK. A value of 0 turns the rule off. Lock waits for the SI
+decision and the fine carrier loop, which come some frames after frame sync,
+so a value from 1 to 3 can send a receiver with a clean signal back to the
+search before it locks, at every search. The rule is given in the interface
+specification (section Lock).
 
 CHEST and EQ
 ~~~~~~~~~~~~
@@ -403,7 +407,7 @@ SNR             23:16    TAPS         Taps in the current channel estimate.
 NOISE           15:0     NOISE_VAR    Noise variance from the channel estimator.
 MER             15:0     MER_DB       MER of the last frame that left the equalizer
                                       in lock, dB, unsigned 8.8. Zero until one has.
-AGC_GAIN        11:0     GAIN         AGC gain from the front end.
+AGC_GAIN        11:0     GAIN         AGC gain, unsigned 4.8 (0x100 is unity).
 CARRIER_FREQ    31:0     FREQ         Carrier frequency from acquisition, 24-bit two's
                                       complement extended to 32 bits.
 LDPC_ITER       5:0      ITERS        Iterations of the last decoded codeword.
