@@ -302,7 +302,7 @@ ACQ_SEARCH   23:20    LOSS_FRAMES         RW      4       Missing headers that l
 ACQ_SEARCH   27:24    MEDIUM_AVG_FRAMES   RW      1       Medium carrier averaging.
 ACQ_SEARCH   31:28    RELOCK_FRAMES       RW      12      Frames in sync without lock
                                                             before a new search. 0 (off),
-                                                            or 4 to 15.
+                                                            or 6 to 15.
 ACQ_CARRIER  3:0      KP_SHIFT            RW      4       Carrier loop proportional shift.
 ACQ_CARRIER  7:4      KI_SHIFT            RW      8       Carrier loop integral shift.
 ACQ_TIMING   3:0      KP_SHIFT            RW      6       Timing loop proportional shift.
@@ -320,9 +320,9 @@ after sync carry the coarse carrier error.
 RELOCK_FRAMES frames written in frame sync without lock, counted from frame
 sync or from the last fall of lock, send acquisition back to the search and
 add one to CNT_RELOCK. A value of 0 turns the rule off. Lock waits for the SI
-decision and the fine carrier loop, which come some frames after frame sync,
-so a value from 1 to 3 can send a receiver with a clean signal back to the
-search before it locks, at every search. The rule is given in the interface
+decision and the fine carrier loop, which can take up to four frames written
+after frame sync, so a value below 6 can send a receiver with a clean signal
+back to the search before it locks, at every search. The rule is given in the interface
 specification (section Lock).
 
 CHEST and EQ
