@@ -217,12 +217,31 @@ threshold, the path replaces the window's own peak as P, and header positions, t
 stages and the ring writer follow it. The window's own result still confirms
 the frame period, so a look-back path never confirms on its own.
 
+A kept result of magnitude K_p is dropped, during its check or after it, by
+any later result of magnitude M_r up to the window's end with
+
+::
+
+   8 K_p < 5 M_r
+
+and the scan goes on from that result, which is itself a candidate when it
+meets the rule above. P then stays on the window's own peak unless a later
+candidate passes. The search peak can come from a header received while the
+AGC still raises its gain from unity, after a start or a front end restart,
+and is then as little as half the next frame's peak. The next frame's
+partial peaks can then pass ceil(5 M / 8) and the coherent check, and the
+window's own peak drops them. The floor taken from the search peak is kept,
+so a gain that falls between the search and the first window can still put
+the direct path of a 0 dB echo below it, and the timing then stays on the
+echo.
+
 The look-back runs during SEARCH as well, measured from the largest result
 so far, because a direct path that passes before the search ends would
 otherwise be lost. A larger result restarts it. The fraction 5/8 is a
-constant. It lies above the partial peaks of the cyclic extensions (0.42 of
-the peak at PN945, up to about 0.5 after the magnitude estimate and noise),
-and below the direct path of a 0 dB echo whose echo holds the search peak.
+constant. Against a peak received at the same gain it lies above the partial
+peaks of the cyclic extensions (0.42 of the peak at PN945, up to about 0.5
+after the magnitude estimate and noise), and below the direct path of a
+0 dB echo whose echo holds the peak.
 The search peak is the largest of a whole frame of results, so noise raises
 it above a typical path peak. In the PN420 stream of the 0 dB echo at
 40 us (make test-mer_echo_pn420) the direct path reached only 0.825 of an

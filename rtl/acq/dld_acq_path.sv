@@ -112,9 +112,12 @@ module dld_acq_path
   path_state_e             path_state;
   count_t                  path_rel;
   logic                    path_early;
+  logic                    path_take;
   logic        [SUM_W-1:0] path_floor;
   logic        [SUM_W+4:0] path_scaled;
   logic        [SUM_W-1:0] path_mag;
+  logic        [SUM_W+3:0] path_margin;
+  logic                    path_weak;
   logic        [      1:0] path_count;
   logic                    check_start;
   logic                    check_done;
@@ -130,7 +133,16 @@ module dld_acq_path
   ) - count_t'(3));
   assign path_scaled = (SUM_W + 5)'(PATH_NUM) * (SUM_W + 5)'(best_mag) +
       (SUM_W + 5)'((1 << PATH_SHIFT) - 1);
-  assign path_found = (path_state == PS_FOUND);
+  assign path_take = path_early && corr_above && (corr_mag >= path_floor);
+
+  // The search peak can come from a header taken while the AGC still raises
+  // its gain, so a kept path is also dropped by any later result above 8/5 of
+  // it. The sign of 8 path - 5 result is one three-input sum.
+  assign path_margin = ((SUM_W + 4)'(path_mag) << 3) - ((SUM_W + 4)'(corr_mag) << 2) -
+      (SUM_W + 4)'(corr_mag);
+  assign path_weak = corr_valid && path_margin[SUM_W+3] &&
+      ((path_state == PS_WAIT) || (path_state == PS_FOUND));
+  assign path_found = (path_state == PS_FOUND) && !path_weak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,14 +165,6 @@ module dld_acq_path
         path_state <= PS_SCAN;
       end else if (corr_valid) begin
         unique case (path_state)
-          PS_SCAN: begin
-            if (path_early && corr_above && (corr_mag >= path_floor)) begin
-              path_index <= result_index;
-              path_mag   <= corr_mag;
-              path_count <= 2'(PATH_REFINE);
-              path_state <= PS_REFINE;
-            end
-          end
           PS_REFINE: begin
             path_count <= path_count - 2'd1;
             if (corr_mag > path_mag) begin
@@ -179,8 +183,19 @@ module dld_acq_path
               path_state <= (check_done && check_pass) ? PS_FOUND : PS_SCAN;
             end
           end
-          default: path_state <= PS_FOUND;
+          default: ;
         endcase
+
+        // Scan, also from the result that drops a weak path
+        if (path_weak) begin
+          path_state <= PS_SCAN;
+        end
+        if ((path_state == PS_SCAN || path_weak) && path_take) begin
+          path_index <= result_index;
+          path_mag   <= corr_mag;
+          path_count <= 2'(PATH_REFINE);
+          path_state <= PS_REFINE;
+        end
       end
     end
   end
