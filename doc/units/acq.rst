@@ -192,7 +192,9 @@ The first window after SEARCH also places the frame timing on the earliest
 path, as given in 5.2. Later windows keep to their five results.
 
 A stop (rx_enable low) clears every state, the queue, the result count and
-the NCO frequency.
+the NCO frequency. From the first cycle of a stop no ring sample is written
+and no event pulses, so a sample or event registered in the last enabled
+cycle is dropped.
 The state machine starts in LOAD with PN420 when hdr_auto is set, and with
 hdr_forced otherwise.
 

@@ -251,8 +251,10 @@ stopped, since a write while running changes the filter mid-sample.
 
 While cfg_rx.rx_enable is low the FIFO is drained at one sample per cycle and
 its samples are dropped, every datapath stage returns to its reset values in
-the next cycle, and no output is made. fe_ctrl_idle is high when rx_enable
-is low and no stage holds a sample, which is one cycle after the stop.
+the next cycle, and no output is made. A matched filter output registered
+in the last enabled cycle is therefore not offered. fe_ctrl_idle is high
+when rx_enable is low and no stage holds a sample, the matched filter's
+output register included, which is one cycle after the stop.
 
 6. Verification
 ===============

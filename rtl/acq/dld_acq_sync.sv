@@ -146,6 +146,7 @@ module dld_acq_sync
   logic                      first_window;
   count_t                    confirm_peak;
   logic                      lag_read;
+  dld_acq_evt_t              pulse;
 
   // Fields of the other submodules
   logic                      unused_cfg;
@@ -252,27 +253,27 @@ module dld_acq_sync
       hdr_schedule      <= 1'b0;
       hdr_schedule_at   <= '0;
       hdr_schedule_lost <= 1'b0;
-      evt.sync_found    <= 1'b0;
-      evt.sync_lost     <= 1'b0;
+      pulse.sync_found  <= 1'b0;
+      pulse.sync_lost   <= 1'b0;
     end else if (!enable) begin
-      state          <= SY_IDLE;
-      result_index   <= '0;
-      first_window   <= 1'b0;
-      coarse_start   <= 1'b0;
-      carrier_clear  <= 1'b0;
-      window_done    <= 1'b0;
-      load_start     <= 1'b0;
-      hdr_schedule   <= 1'b0;
-      evt.sync_found <= 1'b0;
-      evt.sync_lost  <= 1'b0;
+      state            <= SY_IDLE;
+      result_index     <= '0;
+      first_window     <= 1'b0;
+      coarse_start     <= 1'b0;
+      carrier_clear    <= 1'b0;
+      window_done      <= 1'b0;
+      load_start       <= 1'b0;
+      hdr_schedule     <= 1'b0;
+      pulse.sync_found <= 1'b0;
+      pulse.sync_lost  <= 1'b0;
     end else begin
-      coarse_start   <= 1'b0;
-      carrier_clear  <= 1'b0;
-      window_done    <= 1'b0;
-      load_start     <= 1'b0;
-      hdr_schedule   <= 1'b0;
-      evt.sync_found <= 1'b0;
-      evt.sync_lost  <= 1'b0;
+      coarse_start     <= 1'b0;
+      carrier_clear    <= 1'b0;
+      window_done      <= 1'b0;
+      load_start       <= 1'b0;
+      hdr_schedule     <= 1'b0;
+      pulse.sync_found <= 1'b0;
+      pulse.sync_lost  <= 1'b0;
 
       if (corr_valid) begin
         result_index <= result_index + count_t'(1);
@@ -359,8 +360,8 @@ module dld_acq_sync
                 if (state == SY_CONFIRM) begin
                   confirms <= confirms + 4'd1;
                   if (confirms + 4'd1 >= cfg_acq.confirm_frames) begin
-                    evt.sync_found <= 1'b1;
-                    state          <= SY_SYNC;
+                    pulse.sync_found <= 1'b1;
+                    state            <= SY_SYNC;
                   end
                 end
                 hdr_schedule <= (state == SY_SYNC) || (confirms + 4'd1 >= cfg_acq.confirm_frames);
@@ -389,11 +390,11 @@ module dld_acq_sync
                 hdr_schedule_lost <= 1'b1;
                 // Left scheduled so its frame counts lost. sync_lost stops the writer.
                 if (recheck || misses + 4'd1 >= cfg_acq.loss_frames) begin
-                  evt.sync_lost <= 1'b1;
-                  carrier_clear <= 1'b1;
-                  window_done   <= 1'b0;
-                  dwell         <= '0;
-                  state         <= SY_SEARCH;
+                  pulse.sync_lost <= 1'b1;
+                  carrier_clear   <= 1'b1;
+                  window_done     <= 1'b0;
+                  dwell           <= '0;
+                  state           <= SY_SEARCH;
                 end
               end
             end
@@ -412,15 +413,15 @@ module dld_acq_sync
 
       // Positions before a tuner reset say nothing about those after it
       if (sample_gap && (state == SY_CONFIRM || state == SY_SYNC)) begin
-        evt.sync_found <= 1'b0;
-        evt.sync_lost  <= (state == SY_SYNC);
-        hdr_schedule   <= 1'b0;
-        window_done    <= 1'b0;
-        carrier_clear  <= 1'b1;
-        best_found     <= 1'b0;
-        best_mag       <= '0;
-        dwell          <= '0;
-        state          <= SY_SEARCH;
+        pulse.sync_found <= 1'b0;
+        pulse.sync_lost  <= (state == SY_SYNC);
+        hdr_schedule     <= 1'b0;
+        window_done      <= 1'b0;
+        carrier_clear    <= 1'b1;
+        best_found       <= 1'b0;
+        best_mag         <= '0;
+        dwell            <= '0;
+        state            <= SY_SEARCH;
       end
     end
   end
@@ -449,6 +450,7 @@ module dld_acq_sync
   count_t                                       loss_offset;
   logic                                         loss_now;
   logic           [DELAY_W-1:0]                 lag_addr;
+  logic                                         ring_valid;
   dld_acq_ring_t                                ring_data;
   logic                                         unused_ring_mode;
 
@@ -527,32 +529,32 @@ module dld_acq_sync
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_index        <= '0;
-      delayed_valid    <= 1'b0;
-      delayed_index    <= '0;
-      writing          <= 1'b0;
-      hdr_pending      <= 1'b0;
-      hdr_at           <= '0;
-      hdr_lost         <= 1'b0;
-      frame_lost_flag  <= 1'b0;
-      loss_pending     <= 1'b0;
-      loss_at          <= '0;
-      frame_num        <= '0;
-      acq_ring_valid   <= 1'b0;
-      ring_data        <= '0;
-      evt.frame_start  <= 1'b0;
-      evt.frame_lost   <= 1'b0;
-      evt.ring_overrun <= 1'b0;
+      sym_index          <= '0;
+      delayed_valid      <= 1'b0;
+      delayed_index      <= '0;
+      writing            <= 1'b0;
+      hdr_pending        <= 1'b0;
+      hdr_at             <= '0;
+      hdr_lost           <= 1'b0;
+      frame_lost_flag    <= 1'b0;
+      loss_pending       <= 1'b0;
+      loss_at            <= '0;
+      frame_num          <= '0;
+      ring_valid         <= 1'b0;
+      ring_data          <= '0;
+      pulse.frame_start  <= 1'b0;
+      pulse.frame_lost   <= 1'b0;
+      pulse.ring_overrun <= 1'b0;
     end else if (!enable) begin
-      sym_index        <= '0;
-      delayed_valid    <= 1'b0;
-      writing          <= 1'b0;
-      hdr_pending      <= 1'b0;
-      loss_pending     <= 1'b0;
-      acq_ring_valid   <= 1'b0;
-      evt.frame_start  <= 1'b0;
-      evt.frame_lost   <= 1'b0;
-      evt.ring_overrun <= 1'b0;
+      sym_index          <= '0;
+      delayed_valid      <= 1'b0;
+      writing            <= 1'b0;
+      hdr_pending        <= 1'b0;
+      loss_pending       <= 1'b0;
+      ring_valid         <= 1'b0;
+      pulse.frame_start  <= 1'b0;
+      pulse.frame_lost   <= 1'b0;
+      pulse.ring_overrun <= 1'b0;
     end else begin
       if (sym_accept) begin
         sym_index <= sym_index + count_t'(1);
@@ -560,7 +562,7 @@ module dld_acq_sync
       delayed_valid <= sym_accept && (sym_index >= count_t'(DELAY));
       delayed_index <= sym_index - count_t'(DELAY);
 
-      if (evt.sync_lost) begin
+      if (pulse.sync_lost) begin
         hdr_pending <= 1'b0;
       end else if (hdr_schedule) begin
         hdr_pending <= 1'b1;
@@ -570,14 +572,14 @@ module dld_acq_sync
         hdr_pending <= 1'b0;
       end
 
-      if (evt.sync_lost) begin
+      if (pulse.sync_lost) begin
         writing <= 1'b0;
       end else if (hdr_now) begin
         writing <= 1'b1;
       end
 
       // Ring samples with their tags
-      acq_ring_valid <= delayed_valid && (writing || hdr_now) && !evt.sync_lost;
+      ring_valid <= delayed_valid && (writing || hdr_now) && !pulse.sync_lost;
       ring_data.sample <= delayed;
       ring_data.tag.hdr_start <= hdr_now;
       ring_data.tag.hdr_mode <= mode;
@@ -602,12 +604,17 @@ module dld_acq_sync
         loss_pending <= 1'b0;
       end
 
-      evt.frame_start <= hdr_now;
-      evt.ring_overrun <= fring_acq_overrun;
-      evt.frame_lost   <= fring_acq_overrun || sym_drop || fe_loss ||
+      pulse.frame_start <= hdr_now;
+      pulse.ring_overrun <= fring_acq_overrun;
+      pulse.frame_lost   <= fring_acq_overrun || sym_drop || fe_loss ||
           (hdr_schedule && hdr_schedule_lost);
     end
   end
+
+  // Outputs registered in the last enabled cycle are dropped in the first
+  // cycle of a stop, in which no unit may offer a word
+  assign acq_ring_valid = ring_valid && enable;
+  assign evt            = enable ? pulse : '0;
 
   // The mode is added in the write cycle, where evt.frame_start commits it
   // on the configuration bus. Only the header's copy is used.

@@ -181,6 +181,7 @@ module dld_fe_rrc
   acc_t                     round_re;
   acc_t                     round_im;
   tag_t                     tag_pipe [STAGES];
+  logic                     out_held;
 
   function automatic logic signed [SAMPLE_W-1:0] sat12(acc_t value);
     acc_t shifted;
@@ -212,7 +213,7 @@ module dld_fe_rrc
       round_re    <= '0;
       round_im    <= '0;
       tag_pipe    <= '{default: '0};
-      out_valid   <= 1'b0;
+      out_held    <= 1'b0;
       out_sample  <= '0;
       out_on_time <= 1'b0;
     end else begin
@@ -261,7 +262,7 @@ module dld_fe_rrc
         round_re <= acc_re + ACC_W'(1 << 14);
         round_im <= acc_im + ACC_W'(1 << 14);
       end
-      out_valid <= tag_pipe[5].last && enable;
+      out_held <= tag_pipe[5].last && enable;
       if (tag_pipe[5].last) begin
         out_sample.re <= sat12(round_re);
         out_sample.im <= sat12(round_im);
@@ -270,8 +271,12 @@ module dld_fe_rrc
     end
   end
 
+  // An output registered in the last enabled cycle is not offered after the
+  // stop, and it counts as busy until it has gone
+  assign out_valid = out_held && enable;
+
   always_comb begin
-    busy = issuing || tag_p.last;
+    busy = issuing || tag_p.last || out_held;
     for (int s = 0; s < STAGES; s++) begin
       busy = busy || tag_pipe[s].last;
     end
