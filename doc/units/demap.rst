@@ -236,15 +236,20 @@ only when no NR group is being decoded or waiting to leave.
 
 All control state is reset, and demap_tdi_ready is low while rst_n is low
 and in the first cycle after it. While cfg_rx.rx_enable is low,
-demap_tdi_ready is high and every symbol offered is dropped, and the
-symbols left in the input queue leave it and are dropped. The gearbox is
-emptied and emits no beat, the codeword count is cleared with a
+demap_tdi_ready is high and every symbol offered is dropped. In every cycle
+with the enable low the input queue, the LLR pipeline and the gearbox are
+emptied, and the NR decoder drops its partial group and any group that it
+is decoding or holding for output. The codeword count is cleared with a
 discontinuity pending, and the phase search clears its failure run, its
 pending switch and its count of results due, because the decoder drops its
-codewords without a result. Symbols already in the LLR pipeline or the NR
-decoder leave it and are dropped at the gearbox. A beat already offered stays
-on offer until the decoder takes it. demap_ctrl_idle is high when no symbol
-is in the input queue, the pipeline or the gearbox and no beat is offered.
+codewords without a result. No beat is emitted while the enable is low, but
+a beat already offered stays on offer until the decoder takes it.
+
+demap_ctrl_idle is high when no symbol is in the input queue, the LLR
+pipeline or the NR decoder, the gearbox is empty and no beat is offered. It
+rises in the second cycle with the enable low once the offered beats have
+been taken. A stop of a single cycle leaves nothing of the earlier symbols,
+so the first symbol after it starts a new codeword with disc.
 
 8. NR codebook
 ==============
@@ -345,6 +350,12 @@ specification.
        stopped are taken and dropped, no beat leaves, the unit goes idle, and
        after the restart a new stream of four codewords is bit-exact with
        disc on its first codeword
+   * - stop_clears_nr_group
+     - enable cleared with an NR group in decoding and a partial group
+       collected: idle within 20 cycles. A stop of one cycle with 16QAM
+       symbols in the queue and the LLR pipeline drops them. Afterwards an
+       NR codeword and two 16QAM codewords are bit-exact, with disc on the
+       first
 
 make test-demap_small runs the same tests with SMALL set.
 

@@ -92,7 +92,7 @@ module dld_demap
   ) u_in_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
+      .clear    (stopped),
       .in_valid (tdi_demap_valid && out_of_reset && !stopped),
       .in_ready (queue_in_ready),
       .in_data  (tdi_demap_data),
@@ -122,7 +122,7 @@ module dld_demap
   assign llr_ready = advance && !nr_draining;
   assign nr_ready = out_of_reset && nr_in_ready && !llr_busy;
 
-  // While the enable is clear every symbol leaves the queue and is dropped
+  // While the enable is clear the queue is emptied and every symbol dropped
   assign in_take = stopped || (is_nr ? nr_ready : llr_ready);
   assign accept_llr = in_valid && !stopped && !is_nr && llr_ready;
   assign accept_nr = in_valid && !stopped && is_nr && nr_ready;
@@ -321,6 +321,7 @@ module dld_demap
       .clk      (clk),
       .rst_n    (rst_n),
       .advance  (advance),
+      .clear    (stopped),
       .busy     (llr_busy),
       .in_valid (accept_llr),
       .in_sym   (in_data.sym),
@@ -406,6 +407,7 @@ module dld_demap
         .in_sym      (in_data.sym),
         .in_tag      (in_tag),
         .flush       (accept && realign),
+        .clear       (stopped),
         .book_rd_en  (book_rd_en),
         .book_rd_addr(book_rd_addr),
         .book_rd_data(nr_rdata),

@@ -12,6 +12,7 @@ module dld_demap_llr
     input logic clk,
     input logic rst_n,
     input logic advance,
+    input logic clear,
 
     input logic     in_valid,
     input dld_sym_t in_sym,
@@ -49,6 +50,8 @@ module dld_demap_llr
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_r <= '0;
+    end else if (clear) begin
       valid_r <= '0;
     end else if (advance) begin
       valid_r <= {valid_r[STAGES-1:1], in_valid};

@@ -20,6 +20,7 @@ module dld_demap_nr
     input  dld_sym_t             in_sym,
     input  logic     [TAG_W-1:0] in_tag,
     input  logic                 flush,
+    input  logic                 clear,
 
     // Codebook read port
     output logic                  book_rd_en,
@@ -58,10 +59,12 @@ module dld_demap_nr
   logic  [WORD_IDX_W-1:0] word_index;
 
   assign in_ready    = (collect_count != COUNT_W'(GROUP_SYMS));
-  assign decode_load = (collect_count == COUNT_W'(GROUP_SYMS)) && !running && !busy_tail;
+  assign decode_load = (collect_count == COUNT_W'(GROUP_SYMS)) && !running && !busy_tail && !clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      collect_count <= '0;
+    end else if (clear) begin
       collect_count <= '0;
     end else if (flush) begin
       collect_count <= (in_valid && in_ready) ? COUNT_W'(1) : '0;
@@ -97,6 +100,8 @@ module dld_demap_nr
     if (!rst_n) begin
       running    <= 1'b0;
       word_index <= '0;
+    end else if (clear) begin
+      running <= 1'b0;
     end else if (decode_load) begin
       running    <= 1'b1;
       word_index <= '0;
@@ -123,6 +128,10 @@ module dld_demap_nr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid   <= 1'b0;
+      part_valid   <= 1'b0;
+      metric_valid <= 1'b0;
+    end else if (clear) begin
       read_valid   <= 1'b0;
       part_valid   <= 1'b0;
       metric_valid <= 1'b0;
@@ -185,6 +194,10 @@ module dld_demap_nr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      best_done  <= 1'b0;
+      diff_valid <= 1'b0;
+      out_valid  <= 1'b0;
+    end else if (clear) begin
       best_done  <= 1'b0;
       diff_valid <= 1'b0;
       out_valid  <= 1'b0;

@@ -577,3 +577,69 @@ async def stop_empties_gearbox(dut):
     assert dropped == 0
     assert beats[0]["disc"] == 1, "first codeword after the stop carries disc"
     assert assertion_failures(dut) == 0
+
+
+async def send_back_to_back(dut, syms):
+    """Offers the symbols one after another until each is taken."""
+    for sym in syms:
+        dut.tdi_demap_data.value = pack_symbol(sym)
+        dut.tdi_demap_valid.value = 1
+        while True:
+            await ReadOnly()
+            taken = int(dut.demap_tdi_ready.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+    dut.tdi_demap_valid.value = 0
+
+
+@cocotb.test()
+async def stop_clears_nr_group(dut):
+    """Enable cleared with an NR group in decoding and three symbols of the
+    next group collected: the unit goes idle within 20 cycles. A stop of one
+    cycle with 16QAM symbols in the input queue and the LLR pipeline drops
+    them. After each stop nothing of the earlier symbols leaves, and a new
+    stream of an NR codeword and two 16QAM codewords is bit-exact with its
+    first codeword flagged. The small build consumes the NR symbols."""
+    await start(dut)
+    small = int(dut.SMALL.value)
+    rng = random.Random(23)
+    enabled = 1 << (len(dut.cfg_rx) - 1)
+    book = [rng.getrandbits(16) for _ in range(256)]
+    await load_nr_book(dut, book)
+    dut.ldpc_demap_ready.value = 1
+
+    # Ten NR groups and three symbols of the eleventh, then a stop
+    head, _ = make_nr_symbols(rng, 11, RATE_04, book)
+    await send_back_to_back(dut, head[:83])
+    dut.cfg_rx.value = 0
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.demap_ctrl_idle.value), "not idle 20 cycles after the stop"
+    assert not int(dut.demap_ldpc_valid.value)
+
+    # A one-cycle stop right after 16QAM symbols were taken
+    await RisingEdge(dut.clk)
+    dut.cfg_rx.value = enabled
+    await send_back_to_back(dut, make_symbols(rng, 40, QAM_16, RATE_06))
+    dut.cfg_rx.value = 0
+    await RisingEdge(dut.clk)
+    dut.cfg_rx.value = enabled
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.demap_ctrl_idle.value), "not idle after the one-cycle stop"
+    await RisingEdge(dut.clk)
+
+    nr_syms, _ = make_nr_symbols(rng, 936, RATE_04, book)
+    syms = nr_syms + make_symbols(rng, 3744, QAM_16, RATE_06, frame_start_every=3744)
+    framer = model.Framer(book=None if small else book)
+    for s in syms:
+        framer.push(s["re"], s["im"], s["csi"], s["qam"], s["rate"], s["frame_start"], s["disc"])
+    beats, dropped = await stream(dut, syms, rng, valid_prob=0.9, ready_prob=0.8,
+                                  watchdog=400000)
+    assert dropped == framer.dropped == 0
+    assert check_stream(beats, framer) == len(framer.complete) == (2 if small else 3)
+    assert beats[0]["disc"] == 1, "first codeword after the stop carries disc"
+    assert assertion_failures(dut) == 0
