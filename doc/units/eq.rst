@@ -238,9 +238,10 @@ transferred, together with eq_ctrl_evt.frame_done.
 5.4 Mode and discontinuity
 --------------------------
 
-eq_fdi_mode carries the active mode, which is updated when the SI decision is
-made, before the first data symbol leaves. It is valid with every data symbol
-of the frame and carries the previous frame's mode on SI symbols. eq_fdi_disc
+eq_fdi_mode carries the frame mode of section 6. It is set by the SI
+decision, or at the step pulse of a lost frame, before the first data symbol
+leaves. It is valid with every data symbol of the frame. SI symbols carry the
+mode of the frame before, except in a lost frame. eq_fdi_disc
 is set on the first data symbol of a frame when it is the first frame since
 reset or since rx_enable was low, or when frame_num is not the previous frame
 number plus one (modulo 2^16). The time deinterleaver takes its depth M from
@@ -323,15 +324,20 @@ frame mode is then chosen as follows.
      - si_ok
    * - 1
      - no
-     - the previous frame's mode, or the frame's tag when there is none since reset
+     - qam, rate and tdi_m of the last decided frame, or of the frame's tag
+       when no frame has been decided since reset, carrier from the frame's
+       tag
      - si_fail
    * - 0
      - yes or no
      - the frame's tag
      - si_ok or si_fail
 
-A lost frame skips SI decoding, raises neither event and keeps the previous
-mode.
+A lost frame skips SI decoding and raises neither event. With auto_mode high
+it takes the qam, rate and tdi_m of the last decided frame. With auto_mode
+low, or while no frame has been decided since reset, it takes those of its
+own tag. Its carrier comes from its tag. A lost frame leaves
+status.active_mode unchanged.
 
 6.1 Confirmation of M
 ---------------------
@@ -722,7 +728,7 @@ the engine model. The tests are listed below.
        frame it was mapped in
 
 The tests of the 32QAM and 4QAM-NR slice, the exponent limit of the
-multiply by H and the confirmation of M run on the same testbench as make
+multiply by H, the confirmation of M and the mode of lost frames run on the same testbench as make
 test-eq_rules and are listed below.
 
 .. list-table::
@@ -742,6 +748,10 @@ test-eq_rules and are listed below.
        rate follow it, a failed SI, a lost frame or the old M breaks the
        run, two frames in a row take the new M, the first M is taken at
        once, and with the field at 0 each new M is taken at once
+   * - lost_frame_modes
+     - lost frames before the first decision since reset leave in the mode
+       of their tag, a lost frame after a decision in the decided mode, and
+       one with auto_mode low in its tag
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step

@@ -267,6 +267,8 @@ module dld_eq
   dld_data_mode_t                frame_mode;
   dld_data_mode_t                active_mode;
   logic                          active_valid;
+  dld_data_mode_t                lost_mode;
+  dld_data_mode_t                out_mode;
   logic                          mode_ready;
   logic                          si_lock;
   logic                          mer_update;
@@ -312,8 +314,21 @@ module dld_eq
         frame_mode.rate  = si_mode.rate;
         frame_mode.tdi_m = m_take ? si_mode.tdi_m : active_mode.tdi_m;
       end else if (active_valid) begin
-        frame_mode = active_mode;
+        frame_mode         = active_mode;
+        frame_mode.carrier = manual_mode.carrier;
       end
+    end
+  end
+
+  // A lost frame makes no SI decision. It keeps the last decided mode in
+  // automatic mode, and takes its own tag in manual mode or when no frame has
+  // been decided since reset.
+  always_comb begin
+    lost_mode = fseq_eq_frame.mode;
+    if (cfg_rx.auto_mode && active_valid) begin
+      lost_mode.qam   = active_mode.qam;
+      lost_mode.rate  = active_mode.rate;
+      lost_mode.tdi_m = active_mode.tdi_m;
     end
   end
 
@@ -347,15 +362,20 @@ module dld_eq
       mode_ready   <= 1'b0;
       active_mode  <= '0;
       active_valid <= 1'b0;
+      out_mode     <= '0;
       si_lock      <= 1'b0;
       eq_ctrl_evt  <= '0;
     end else begin
       eq_ctrl_evt <= '0;
       if (output_start && !output_active) begin
         mode_ready <= fseq_eq_frame.lost;
+        if (fseq_eq_frame.lost) begin
+          out_mode <= lost_mode;
+        end
       end else if (si_done) begin
         mode_ready          <= 1'b1;
         active_mode         <= frame_mode;
+        out_mode            <= frame_mode;
         active_valid        <= 1'b1;
         si_lock             <= si_found;
         eq_ctrl_evt.si_ok   <= si_found;
@@ -398,7 +418,7 @@ module dld_eq
 
   assign eq_fdi_valid = fifo_out_valid && (fifo_out.si || mode_ready);
   assign eq_fdi_sym   = fifo_out.sym;
-  assign eq_fdi_mode  = active_mode;
+  assign eq_fdi_mode  = out_mode;
   assign eq_fdi_disc  = fifo_out.first_data && frame_disc;
   assign pop          = eq_fdi_valid && fdi_eq_ready;
 

@@ -280,9 +280,12 @@ class FrameMode:
                 self.active = tag
         return self.active
 
-    def lost(self):
-        """A lost frame skips SI decoding and breaks a run."""
+    def lost(self, auto=True, tag=None):
+        """A lost frame skips SI decoding and breaks a run. Its mode is the
+        active one in automatic mode, or its tag in manual mode or before any
+        decision since reset."""
         self.run = 0
+        return self.active if auto and self.active is not None else tag
 
     def disable(self):
         """rx_enable low."""

@@ -150,3 +150,40 @@ async def si_m_confirm(dut):
         dut._log.info("frame %d: SI pattern %d%s, M %d", frame_num, pattern,
                       " lost" if lost else "" if found else " failed", want[2])
     assert seen == [3, 3, 3, 3, 5, 5, 5, 5, 5, 5, 7, 3, 5], seen
+
+
+@cocotb.test()
+@checked
+async def lost_frame_modes(dut):
+    """A lost frame leaves as erasures in the mode of its own tag while no
+    frame has been decided since reset, in the last decided mode once one
+    has, and in its tag with auto_mode low."""
+    sc = Scenario(31)
+    sc.mapping[9] = {"valid": 1, "qam": QAM_4, "rate": RATE_08, "tdi_m": 5}
+    tag = (QAM_16, RATE_06, 2)
+    await start(dut, pack_cfg_rx(mode=pack_mode(0, *tag)), thresh=20000)
+    await write_tables(dut, sc)
+    h_store, h_exp, _ = await load_channel(dut, sc)
+    rule = model.FrameMode(confirm=2)
+    # (auto, lost)
+    plan = [(1, True), (1, True), (1, False), (1, True), (0, True)]
+    for n, (auto, lost) in enumerate(plan):
+        dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=pack_mode(0, *tag))
+        frame_num = 90 + n
+        _, y_real, noise_var = sc.transmit(9, snr_db=25)
+        ey = block_exp(y_real)
+        y_int = to_int16(y_real, ey)
+        dut.noise_var.value = noise_var
+        await load_engine(dut, y_int, ey)
+        expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm, lost=lost)
+        out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, lost=lost,
+                                        ready_prob=0.8)
+        if lost:
+            assert events["si_ok"] == 0 and events["si_fail"] == 0, events
+            want = rule.lost(auto, tag)
+        else:
+            assert events["si_ok"] == 1, events
+            want = rule.decide((QAM_4, RATE_08, 5), auto, tag)
+        check_frame(out, expected, frame_num, pack_mode(0, *want), disc=(n == 0))
+        dut._log.info("frame %d%s: mode %s", frame_num, " lost" if lost else "", want)
+    assert rule.active == (QAM_4, RATE_08, 5)
