@@ -44,7 +44,8 @@ $(foreach s,$(SUITES),$(eval $(call $(if $($(s)_IMAGE),sim_compiled,sim_suite),$
 
 # make -j starts the suites in this order, the longest in CPU time first, and
 # then every suite not named here
-TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_echo945_two_iter \
+TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_stop_nr top_stop_nr_sc \
+  top_stop_relock top_echo945_two_iter \
   top_sc_pn595_modes top_modes_nr top_sc_pn945 top_resets top_echo_modes_pn420 \
   top_events top_modes_qam32 top_codeword_fail top_modes_square top_modechg_carrier \
   top_modechg_qam top_lock top_echo_two_iter top_counters top_si_wrong top_realtime \

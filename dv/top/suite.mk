@@ -381,10 +381,15 @@ throughput-sc: $(foreach s,$(TPUT_SC),$(BUILD)/sim/$(s)/results.xml)
 	$(call tput_summary,$(TPUT_SC))
 
 # ============================================================================
-# Enable cleared while the decoder holds a codeword
+# Enable cleared while units hold work
 # ============================================================================
 TOP_STOP :=
 $(eval $(call top_suite,TOP_STOP,test_top_stop,top_stop_decoder,stop_with_busy_decoder,8))
+# Two returns to the search before any SI decision, then the stop
+$(eval $(call top_suite,TOP_STOP,test_top_stop_modes,top_stop_relock,stop_after_relocks,14))
+# 4QAM-NR, stopped after 7.4 frames, enabled again and decoding again
+$(eval $(call top_suite,TOP_STOP,test_top_stop_modes,top_stop_nr,stop_in_nr_stream_mc,18))
+$(eval $(call top_suite,TOP_STOP,test_top_stop_modes,top_stop_nr_sc,stop_in_nr_stream_sc,18))
 
 # ============================================================================
 # Long streams outside CI
