@@ -22,7 +22,17 @@ set adc_clock_ports [get_ports -quiet adc_clk]
 if {[llength $adc_clock_ports] > 0} {
   create_clock -name adc_clk -period $adc_period $adc_clock_ports
   create_clock -name adc_vclk -period $adc_period
-  set_clock_groups -asynchronous -group {core_clk core_vclk} -group {adc_clk adc_vclk}
+
+  # The crossings of the sample FIFO are bounded to one core period of
+  # datapath delay, and hold is not checked across the clocks, as in the
+  # constraints of dld_top. OpenROAD spells the datapath-only bound
+  # -ignore_clock_latency.
+  set core_clocks [get_clocks {core_clk core_vclk}]
+  set adc_clocks  [get_clocks {adc_clk adc_vclk}]
+  set_max_delay $core_period -ignore_clock_latency -from $core_clocks -to $adc_clocks
+  set_max_delay $core_period -ignore_clock_latency -from $adc_clocks -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $adc_clocks
+  set_false_path -hold -from $adc_clocks -to $core_clocks
 }
 
 # ============================================================================
@@ -41,22 +51,35 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs [all_outputs]
 
 # ============================================================================
-# Port delays, a fifth of the period at most
+# Port delays
 # ============================================================================
-# The unit's neighbours in dld_top launch and capture on the same core clock,
-# so each side of a unit boundary takes a fifth of the period, as the ports of
-# dld_top do.
-set core_in_max   330
+# The maximum delay of each core port is its share of the period in the
+# timing of dld_top, from the budget file that make writes for the unit
+# into the build folder (UNIT_BUDGET_SDC). Ports that dld_top does not time
+# and the core reset take a fifth of the period, and every minimum delay is
+# that of the ports of dld_top.
 set core_in_min   50
-set core_out_max  330
 set core_out_min  50
+set untimed_max   330
+set reset_in_max  330
 set adc_in_max    6600
 set adc_in_min    1000
 
-set_input_delay  -clock core_vclk -max $core_in_max  $core_inputs
 set_input_delay  -clock core_vclk -min $core_in_min  $core_inputs
-set_output_delay -clock core_vclk -max $core_out_max $core_outputs
 set_output_delay -clock core_vclk -min $core_out_min $core_outputs
+set_input_delay  -clock core_vclk -max $reset_in_max [get_ports rst_n]
+
+if {![info exists ::env(UNIT_BUDGET_SDC)] || ![file readable $::env(UNIT_BUDGET_SDC)]} {
+  error "unit.sdc: no budget file in UNIT_BUDGET_SDC"
+}
+set budget_clock       core_vclk
+set budget_untimed_max $untimed_max
+source $::env(UNIT_BUDGET_SDC)
+set budgeted_ports [expr {[llength $core_inputs] - 1 + [llength $core_outputs]}]
+if {$budget_port_count != $budgeted_ports} {
+  error "unit.sdc: $::env(UNIT_BUDGET_SDC) gives $budget_port_count ports, the unit has $budgeted_ports"
+}
+
 if {[llength $adc_inputs] > 0} {
   set_input_delay -clock adc_vclk -max $adc_in_max $adc_inputs
   set_input_delay -clock adc_vclk -min $adc_in_min $adc_inputs

@@ -11,10 +11,21 @@ set adc_period   33069
 create_clock -name core_clk -period $core_period [get_ports clk]
 create_clock -name adc_clk  -period $adc_period  [get_ports adc_clk]
 
-# The only crossings are the input FIFO's gray pointers and event toggles,
-# which go through the synchronizer wrapper, and the FIFO words, which are
-# stable for at least one core cycle before the read side can select them.
-set_clock_groups -asynchronous -group core_clk -group adc_clk
+# The only crossings are those of the front end's sample FIFO: the Gray
+# pointers and the overflow toggle into the synchronizer wrapper, the joint
+# reset into the synchronizers of both sides, and the FIFO words, which the
+# read side selects one synchronizer delay after the write pointer moves.
+# Each is bounded to one core period of datapath delay, so the words and the
+# pointer bits settle within that delay, and hold is not checked across the
+# clocks. A false path or clock group would outrank the bound, so none is
+# set. Synthesis and OpenROAD both spell the datapath-only bound
+# -ignore_clock_latency.
+set_max_delay $core_period -ignore_clock_latency \
+  -from [get_clocks adc_clk] -to [get_clocks core_clk]
+set_max_delay $core_period -ignore_clock_latency \
+  -from [get_clocks core_clk] -to [get_clocks adc_clk]
+set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
 
 # ============================================================================
 # Port groups

@@ -1,0 +1,266 @@
+# ============================================================================
+# budgets.tcl : unit port delays from the timing of dld_top
+# ============================================================================
+
+# The synthesized netlist of dld_top is timed at the slow corner with the
+# unit tops kept, so every unit port is a pin of the hierarchy. Each unit
+# port gets the share of the period that its paths in dld_top leave it, and
+# one SDC fragment per unit is written into BUDGET_OUT.
+foreach lib $::env(BUDGET_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(BUDGET_NETLIST)
+link_design -hier dld_top
+read_sdc $::env(BUDGET_SDC)
+
+set period [get_property [get_clocks core_clk] period]
+
+# ============================================================================
+# Shares of a boundary
+# ============================================================================
+# A path that crosses a boundary with arrival A and required time R there
+# has R - A to spare. Each side gets a part of it in proportion to its own
+# delay plus an allowance, so that a unit that a path passes through keeps a
+# part in proportion to its logic, and the side of a boundary that holds
+# little logic still keeps some time for its port wires and buffers, which
+# the netlist before layout does not have.
+set allowance [expr {$period / 10.0}]
+
+proc finite {value} {
+  expr {[string is double -strict $value] && abs($value) < 1e20}
+}
+
+proc late_arrival {pin} {
+  set worst ""
+  foreach edge {rise fall} {
+    set value [get_property $pin arrival_max_$edge]
+    if {[finite $value] && ($worst eq "" || $value > $worst)} {
+      set worst $value
+    }
+  }
+  return $worst
+}
+
+proc early_required {pin} {
+  set worst ""
+  foreach edge {rise fall} {
+    set value [get_property $pin required_max_$edge]
+    if {[finite $value] && ($worst eq "" || $value < $worst)} {
+      set worst $value
+    }
+  }
+  return $worst
+}
+
+# Boundary time that splits a path with arrival A and required time R
+proc split_time {arrival required} {
+  global period allowance
+  set before [expr {$arrival + $allowance}]
+  set after  [expr {$period - $required + $allowance}]
+  set spare  [expr {$required - $arrival}]
+  if {$before + $after <= 0} {
+    return [expr {$arrival + $spare / 2.0}]
+  }
+  expr {$arrival + $spare * $before / ($before + $after)}
+}
+
+proc leaf_pins {net direction} {
+  set pins {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {![get_property $pin is_hierarchical]
+        && [get_property $pin direction] eq $direction} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+# Ports with a timing of their own in the unit constraints. The core reset
+# is one net without buffers before layout, so its timing here says nothing
+# of the reset tree that layout builds.
+proc budgeted_port {name} {
+  expr {$name ni {clk rst_n} && ![string match "adc_*" $name]}
+}
+
+proc inside_net {instance port} {
+  set net [get_nets -quiet "$instance/$port"]
+  if {[llength $net] != 1} {
+    error "no net of port $port inside $instance"
+  }
+  return $net
+}
+
+# ============================================================================
+# Inputs: the boundary time at each unit input
+# ============================================================================
+set units $::env(BUDGET_UNITS)
+array set split_at {}
+set rows {}
+
+foreach unit $units {
+  set instance u_$unit
+  if {[llength [get_cells -quiet $instance]] != 1} {
+    error "dld_top has no instance $instance"
+  }
+  foreach pin [get_pins $instance/*] {
+    set port [string range [get_full_name $pin] [string length $instance/] end]
+    if {[get_property $pin direction] ne "input" || ![budgeted_port $port]} {
+      continue
+    }
+    set outside [get_nets -quiet -of_objects $pin]
+    set top_ports [get_ports -quiet -of_objects $outside]
+    set loads [leaf_pins [inside_net $instance $port] input]
+    set arrival ""
+    set required ""
+    foreach load $loads {
+      set value [late_arrival $load]
+      if {$value ne "" && ($arrival eq "" || $value > $arrival)} {
+        set arrival $value
+      }
+      set value [early_required $load]
+      if {$value ne "" && ($required eq "" || $value < $required)} {
+        set required $value
+      }
+    }
+
+    # A port of dld_top keeps the delay of dld_top's own constraints
+    if {[llength $top_ports] > 0} {
+      set arrival [late_arrival [lindex $top_ports 0]]
+      set kind top
+      set split $arrival
+    } elseif {[llength $loads] == 0} {
+      set kind unused
+      set split ""
+    } elseif {$arrival eq "" || $required eq ""} {
+      set kind untimed
+      set split ""
+    } else {
+      set kind split
+      set split [split_time $arrival $required]
+    }
+    if {$split ne ""} {
+      set split_at([get_full_name $pin]) $split
+    }
+    lappend rows [list $unit $port input $kind $arrival $required $split]
+  }
+}
+
+# ============================================================================
+# Outputs: the earliest boundary time among the loads of each unit output
+# ============================================================================
+foreach unit $units {
+  set instance u_$unit
+  foreach pin [get_pins $instance/*] {
+    set port [string range [get_full_name $pin] [string length $instance/] end]
+    if {[get_property $pin direction] ne "output" || ![budgeted_port $port]} {
+      continue
+    }
+    set arrival ""
+    set drivers [leaf_pins [inside_net $instance $port] output]
+    foreach driver $drivers {
+      set value [late_arrival $driver]
+      if {$value ne "" && ($arrival eq "" || $value > $arrival)} {
+        set arrival $value
+      }
+    }
+
+    set outside [get_nets -quiet -of_objects $pin]
+    set split ""
+    set required ""
+    set kind untimed
+    foreach load [get_pins -quiet -of_objects $outside] {
+      set name [get_full_name $load]
+      if {$name eq [get_full_name $pin]} {
+        continue
+      }
+      if {[get_property $load is_hierarchical]} {
+        if {[info exists split_at($name)]} {
+          set time $split_at($name)
+          set kind split
+        } else {
+          continue
+        }
+      } elseif {[get_property $load direction] eq "input"} {
+        set value [early_required $load]
+        if {$arrival eq "" || $value eq ""} {
+          continue
+        }
+        set time [split_time $arrival $value]
+        set kind split
+      } else {
+        continue
+      }
+      if {$split eq "" || $time < $split} {
+        set split $time
+      }
+    }
+    foreach top_port [get_ports -quiet -of_objects $outside] {
+      if {[get_property $top_port direction] ne "output"} {
+        continue
+      }
+      set value [early_required $top_port]
+      if {$value ne "" && ($split eq "" || $value < $split)} {
+        set split $value
+        set kind top
+      }
+    }
+    foreach load [leaf_pins $outside input] {
+      set value [early_required $load]
+      if {$value ne "" && ($required eq "" || $value < $required)} {
+        set required $value
+      }
+    }
+    if {[llength $drivers] == 0} {
+      set kind unused
+    }
+    lappend rows [list $unit $port output $kind $arrival $required $split]
+  }
+}
+
+# ============================================================================
+# Fragments and table
+# ============================================================================
+file mkdir $::env(BUDGET_OUT)
+set table [open $::env(BUDGET_OUT)/budgets.txt w]
+puts $table [format "%-9s %-34s %-6s %-8s %9s %9s %9s %9s" \
+  unit port dir kind arrival required split delay]
+
+proc figure {value} {
+  if {$value eq ""} {
+    return -
+  }
+  format %.1f $value
+}
+
+foreach unit $units {
+  set handle [open $::env(BUDGET_OUT)/dld_$unit.sdc w]
+  puts $handle "# Port budgets of dld_$unit from the timing of dld_top, written by"
+  puts $handle "# pnr/budgets.tcl. The file that reads it sets budget_clock and"
+  puts $handle "# budget_untimed_max, which serves ports that dld_top does not time."
+  set count 0
+  foreach row $rows {
+    lassign $row row_unit port direction kind arrival required split
+    if {$row_unit ne $unit} {
+      continue
+    }
+    if {$split eq ""} {
+      set delay {$budget_untimed_max}
+      set shown -
+    } elseif {$direction eq "input"} {
+      set delay [format %.1f $split]
+      set shown $delay
+    } else {
+      set delay [format %.1f [expr {$period - $split}]]
+      set shown $delay
+    }
+    set command [expr {$direction eq "input" ? "set_input_delay" : "set_output_delay"}]
+    puts $handle "$command -clock \$budget_clock -max $delay \[get_ports {$port}\]"
+    puts $table [format "%-9s %-34s %-6s %-8s %9s %9s %9s %9s" $unit $port \
+      $direction $kind [figure $arrival] [figure $required] [figure $split] $shown]
+    incr count
+  }
+  puts $handle "set budget_port_count $count"
+  close $handle
+  puts "dld_$unit: $count ports"
+}
+close $table
