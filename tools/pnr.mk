@@ -49,6 +49,37 @@ $(PNR_BUILD)/lef/stamp: pnr/macro_lef.py
 	  --out-dir $(PNR_BUILD)/lef $(PNR_REGFILES)
 	@touch $@
 
+# Port budgets of every unit from the timing of the large build's netlist
+# with dld_top.sdc at the slow corner (pnr/budgets.tcl), one SDC fragment per
+# unit that pnr/unit.sdc and syn/dld_unit.sdc read through UNIT_BUDGET_SDC
+PNR_BUDGETS    = $(PNR_BUILD)/budgets
+PNR_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_SS_LIBS    = $(PNR_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(PNR_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(PNR_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 $(PNR_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(PNR_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+PNR_MACRO_LIBS = $(foreach m,fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+                   fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 \
+                   fakeram7_64x25 fakeram7_64x28 $(PNR_REGFILES),$(PNR_LIB_DIR)/$(m).lib)
+
+.PHONY: pnr-budgets
+
+pnr-budgets: $(PNR_BUDGETS)/stamp
+
+$(PNR_BUDGETS)/stamp: $(SYNTH_DIR)/large/synth.log pnr/budgets.tcl $(SYNTH_SDC)
+	@rm -rf $(PNR_BUDGETS) && mkdir -p $(PNR_BUDGETS)
+	@echo "pnr budgets"
+	@BUDGET_LIBS="$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)" BUDGET_NETLIST=$(PNR_NETLIST) \
+	  BUDGET_SDC=$(SYNTH_SDC) BUDGET_OUT=$(PNR_BUDGETS) BUDGET_UNITS="$(PNR_ALL_UNITS)" \
+	  $(LAYPNR) -exit pnr/budgets.tcl > $(PNR_BUDGETS)/budgets.log 2>&1 || \
+	  { echo "port budgets failed, see $(PNR_BUDGETS)/budgets.log"; tail -5 $(PNR_BUDGETS)/budgets.log; exit 1; }
+	@if grep -q '^\[ERROR' $(PNR_BUDGETS)/budgets.log; then \
+	  echo "port budgets failed, see $(PNR_BUDGETS)/budgets.log"; exit 1; fi
+	@for u in $(PNR_ALL_UNITS); do test -s $(PNR_BUDGETS)/dld_$$u.sdc || \
+	  { echo "no port budget of $$u"; exit 1; }; done
+	@touch $@
+
 define pnr_unit
 $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 	@mkdir -p $(PNR_BUILD)/$(1)
@@ -56,7 +87,7 @@ $(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
 
 $(PNR_BUILD)/$(1)/status: PNR_RESULTS = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 $(PNR_BUILD)/$(1)/status: PNR_LOGS = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base
-$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v $(PNR_BUILD)/lef/stamp pnr/config.mk pnr/unit.sdc pnr/figures.tcl tools/pnr_hook.tcl
+$(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v $(PNR_BUILD)/lef/stamp $(PNR_BUDGETS)/stamp pnr/config.mk pnr/unit.sdc pnr/figures.tcl tools/pnr_hook.tcl
 	@rm -rf $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs \
 	  $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects $$@
 	@mkdir -p $$(PNR_RESULTS)
@@ -64,7 +95,8 @@ $(PNR_BUILD)/$(1)/status: $(PNR_BUILD)/$(1)/unit.v $(PNR_BUILD)/lef/stamp pnr/co
 	@cp pnr/unit.sdc $$(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr $(1)"
 	@start=$$$$(date +%s); \
-	cd $(PNR_BUILD)/$(1) && /usr/bin/time -f '%M' -o peak_kb \
+	cd $(PNR_BUILD)/$(1) && UNIT_BUDGET_SDC=$(abspath $(PNR_BUDGETS))/dld_$(1).sdc \
+	  /usr/bin/time -f '%M' -o peak_kb \
 	  timeout $(PNR_TIMEOUT) $(MAKE) -j1 --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/config.mk \
 	  PNR_UNIT=$(1) PNR_DIR=$(PNR_DIR) PNR_LEF_DIR=$(PNR_LEF_DIR) \
@@ -91,5 +123,38 @@ $(PNR_BUILD)/summary.txt: $(PNR_SUMMARY_INPUTS) pnr/summary.py
 	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) --out $@ \
 	  $(if $(filter 1,$(PNR_EQ)),--eq-build $(EQ_BUILD)) \
 	  --units $(PNR_ALL_UNITS) --run $(PNR_UNITS)
+
+# ============================================================================
+# pnr-top: dld_top timed from the routed units
+# ============================================================================
+# The glue of dld_top from the large build's netlist and the routed netlist
+# of every unit (6_final.v), with each unit's extracted parasitics
+# (6_final.spef) read on its instance, timed by laypnr at both corners with
+# dld_top.sdc (pnr/top.tcl). Run after make pnr. A unit without its routed
+# netlist or parasitics fails the target before timing.
+PNR_TOP        = $(PNR_BUILD)/top
+PNR_FF_LIBS    = $(subst _SS_,_FF_,$(PNR_SS_LIBS))
+PNR_UNIT_FINAL = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final
+
+.PHONY: pnr-top
+
+pnr-top:
+	@rm -rf $(PNR_TOP) && mkdir -p $(PNR_TOP)
+	@for u in $(PNR_ALL_UNITS); do for f in v spef; do \
+	  test -s $(PNR_BUILD)/$$u/results/asap7/$$u/base/6_final.$$f || \
+	  { echo "pnr-top: $$u has no 6_final.$$f"; exit 1; }; done; done
+	@$(PYTHON) pnr/unit_netlist.py --netlist $(PNR_NETLIST) --top dld_top \
+	  --out $(PNR_TOP)/dld_top.v \
+	  --replace $(foreach u,$(PNR_ALL_UNITS),$(call PNR_UNIT_FINAL,$(u)).v) > $(PNR_TOP)/netlist.log
+	@echo "pnr-top"
+	@TOP_WC_LIBS="$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)" TOP_BC_LIBS="$(PNR_FF_LIBS) $(PNR_MACRO_LIBS)" \
+	  TOP_NETLIST=$(PNR_TOP)/dld_top.v TOP_SDC=$(SYNTH_SDC) TOP_OUT=$(PNR_TOP) \
+	  TOP_SPEFS="$(foreach u,$(PNR_ALL_UNITS),u_$(u) $(call PNR_UNIT_FINAL,$(u)).spef)" \
+	  /usr/bin/time -f '%e s %M kB' -o $(PNR_TOP)/time.txt \
+	  $(LAYPNR) -exit pnr/top.tcl > $(PNR_TOP)/top.log 2>&1 || \
+	  { echo "timing of dld_top failed, see $(PNR_TOP)/top.log"; tail -5 $(PNR_TOP)/top.log; exit 1; }
+	@if grep -q '^\[ERROR' $(PNR_TOP)/top.log; then \
+	  echo "timing of dld_top failed, see $(PNR_TOP)/top.log"; exit 1; fi
+	$(PYTHON) pnr/top_summary.py --dir $(PNR_TOP) --out $(PNR_TOP)/summary.txt
 
 .DEFAULT_GOAL := $(PNR_GOAL)

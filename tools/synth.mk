@@ -60,16 +60,21 @@ SYNTH_UNIT_DIR   = $(SYNTH_DIR)/unit_$(SYNTH_UNIT)
 
 .PHONY: synth-unit
 
-synth-unit:
+# The unit's port budgets come from make pnr-budgets (tools/pnr.mk), and a
+# constraint that gatesyn could not run (SDC-002) fails the target.
+synth-unit: $(BUILD)/pnr/budgets/stamp
 	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
 	@echo "synth dld_$(SYNTH_UNIT)"
-	@timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	@UNIT_BUDGET_SDC=$(abspath $(BUILD))/pnr/budgets/dld_$(SYNTH_UNIT).sdc \
+	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
 	  --run-record $(SYNTH_UNIT_DIR)/run.json \
 	  tools/synth.tcl $(SYNTH_UNIT_F) syn/dld_unit.sdc \
 	  $(SYNTH_UNIT_DIR)/dld_$(SYNTH_UNIT).v $(SYNTH_THREADS) dld_$(SYNTH_UNIT) \
 	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || \
 	  { echo "synthesis of dld_$(SYNTH_UNIT) failed, see $(SYNTH_UNIT_DIR)/synth.log"; \
 	    tail -20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	@if grep '\[SDC-002\] [^ ]*\.sdc:' $(SYNTH_UNIT_DIR)/synth.log; then \
+	  echo "constraints of dld_$(SYNTH_UNIT) not read whole"; exit 1; fi
 	@sed -n '/^#### section results/,/^#### section area/p' $(SYNTH_UNIT_DIR)/synth.log
 	@sed -n '/^#### section endpoints/,/^#### section end$$/p' $(SYNTH_UNIT_DIR)/synth.log | head -40
 

@@ -99,7 +99,12 @@ if {$top_module eq "dld_top"} {
 set_design_rules -same_polarity
 set_thread_count $thread_count
 
-read_sdc $sdc_file
+# A unit's constraints read its port budgets from the build folder
+if {[info exists env(UNIT_BUDGET_SDC)]} {
+  read_sdc -read_dir [file dirname $env(UNIT_BUDGET_SDC)] $sdc_file
+} else {
+  read_sdc $sdc_file
+}
 
 # ============================================================================
 # Synthesis
@@ -137,6 +142,16 @@ report_checks -to [get_clocks core_clk] -path_count 1 -digits 1
 
 section worst_adc
 report_checks -to [get_clocks adc_clk] -path_count 1 -digits 1
+
+# Every path between the two clocks, the worst first, one line each
+section crossings
+if {[llength [get_clocks -quiet adc_clk]] > 0} {
+  foreach {from to} {adc_clk core_clk core_clk adc_clk} {
+    puts "crossings from $from to $to"
+    report_checks -from [get_clocks $from] -to [get_clocks $to] \
+      -path_count 100000 -format end -digits 1
+  }
+}
 
 section endpoints
 report_checks -path_count 100000 -slack_max 0 -format end -digits 1

@@ -332,6 +332,11 @@ def summarize_build(folder):
         raise SummaryError(f"{folder.name}: run record gives exit code {record.get('exit_code')}")
 
     text = (folder / "synth.log").read_text()
+    # gatesyn only warns on a constraint line that it could not run (SDC-002)
+    skipped = [line for line in text.splitlines()
+               if re.search(r"\[SDC-002\] \S+\.sdc:", line)]
+    if skipped:
+        raise SummaryError(f"{folder.name}: constraints not read whole: {skipped[0]}")
     sections = split_sections(text)
     results = parse_results(sections["results"])
     area_line = need(re.fullmatch(rf"area {NUMBER}", "\n".join(sections["area"]).strip()), "design area")
