@@ -51,8 +51,8 @@ The reports time the whole period, so the aim costs area and never hides a
 miss.
 
 A single unit top is synthesized alone by ``make synth-unit SYNTH_UNIT=name``
-(for example xform), with the constraints of syn/dld_unit.sdc, which time
-every unit port as a register of the neighbouring unit. Its report is a quick
+(for example xform), with the constraints of syn/dld_unit.sdc, which give
+every unit port its budget from the timing of dld_top (section 6.1). Its report is a quick
 check of a timing change and is no sign-off figure, because the wire loads
 follow the unit's own area.
 
@@ -117,7 +117,7 @@ given in the table below.
    * - adc_clk
      - adc_clk
      - period 33,069
-     - 30.24 MHz
+     - 30.24 MHz, crossings bounded to 1,653 ps
    * - APB, AXI inputs, ts_ready
      - core_clk
      - 330 / 50
@@ -135,14 +135,31 @@ given in the table below.
      - 330 / 50
      - false path, see below
 
-Every input is driven by a BUFx2 cell. Two timing exceptions are set. The
-clocks are asynchronous to each other, because every crossing goes through
-the input FIFO, whose pointers and event toggles pass the synchronizer
-wrapper and whose words are stable for at least one core cycle before the read
-side can select them. Paths from the reset ports are false, because both
-resets assert asynchronously and are released through the reset synchronizer
-wrapper. Hold is not timed by synthesis, so the minimum delays serve the
-router's timing.
+Every input is driven by a BUFx2 cell. Three timing exceptions are set.
+Every path between core_clk and adc_clk, in both directions, has a maximum
+delay of one core period (1,653 ps) without clock latency, and no hold check.
+The only such paths are those of the front end's sample FIFO: the Gray write
+and read pointers and the overflow toggle into their synchronizers, the joint
+reset into the reset synchronizer of the tuner side, and the FIFO words read
+through the 16:1 multiplexer into the AGC's registers. The read side selects
+a word only after the write pointer has passed its synchronizer, so a word
+that settles within one core period is stable when it is taken, and the
+pointer bits reach their synchronizers within one core period of each other.
+A clock group or false path would outrank the bound, so neither is set.
+Synthesis and OpenROAD both spell the bound set_max_delay
+-ignore_clock_latency (-datapath_only elsewhere). Paths from the reset ports
+are false, because both resets assert asynchronously and are released
+through the reset synchronizer wrapper. Hold is not timed by synthesis, so
+the minimum delays serve the router's timing.
+
+The synthesis reports list every path between the two clocks, the worst
+first, and the summary of make synth fails on any constraint line that
+synthesis could not run, which it otherwise only warns on. In the run of the
+present RTL with these constraints, the crossings were 24 FIFO word bits
+into the AGC (worst slack 1,308.5 ps), the five write pointer bits and the
+overflow toggle into their synchronizers, the five read pointer bits into
+theirs and the joint reset into the two flops of the tuner-side reset
+synchronizer (worst slack 1,279.7 ps), and no other path.
 
 Measured figures
 ================
@@ -1050,6 +1067,29 @@ minimum delays were timed against the ideal edge at the clock port, and hold
 repair padded the reset and data inputs of the frame ring by several hundred
 picoseconds, which broke their setup and recovery checks.
 
+The maximum delay of every core port but rst_n is that port's budget, its
+share of the period in the timing of dld_top. ``make pnr-budgets``, which
+make pnr and make synth-unit run first, times the large build's netlist at
+the slow corner with syn/dld_top.sdc and ideal clocks, with the unit tops as
+pins of the hierarchy (pnr/budgets.tcl). At each unit input it takes the
+latest arrival A and the earliest required time R over the loads inside the
+unit, and splits the spare time R - A between the two sides in proportion to
+the delay on each side plus an allowance of a tenth of the period. The input
+delay is the boundary time so found, and the output delay of the driving
+unit is the period less the earliest boundary time among its loads, so the
+two shares of a boundary add up to the period. A unit that a path only
+passes through (the idle flags into the APB read, frame_start through the
+mode multiplexer of ctrl, fdi_tdi_valid to tdi_fdi_ready) keeps a share in
+proportion to its own logic. The allowance keeps some time for the port
+wires and buffers of a side with little logic, which the netlist before
+layout does not have. A port that is also a port of dld_top keeps the delay
+of dld_top.sdc. A port that dld_top does not time (a constant output, or an
+input with no timed load) and rst_n, whose net has no buffers before
+layout, take a fifth of the period. The budgets are written per unit into
+BUILD/pnr/budgets, with a table of every port (budgets.txt), and a unit's
+constraints fail when the file of their unit is missing or does not cover
+every core port.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 18 18 34
@@ -1065,15 +1105,20 @@ picoseconds, which broke their setup and recovery checks.
    * - adc_clk (front end only)
      - adc_clk
      - period 33,069
-     - 30.24 MHz, asynchronous to core_clk
-   * - every other input, rst_n included
+     - 30.24 MHz, crossings bounded to 1,653 ps without clock latency, no
+       hold check across the clocks
+   * - every other input
+     - core_vclk
+     - budget / 50
+     - BUFx2 drive
+   * - rst_n
      - core_vclk
      - 330 / 50
      - BUFx2 drive. The core reset comes from the synchronizer of dld_top,
        so its recovery and removal are timed
    * - all outputs
      - core_vclk
-     - 330 / 50
+     - period less the budget / 50
      - 4 fF load
    * - adc_valid, adc_i, adc_q
      - adc_vclk
@@ -1100,8 +1145,33 @@ written to BUILD/pnr/summary.txt, or to summary.failed when a check fails,
 and gives the run time and peak memory of each layout and proof. PNR_EQ=0
 leaves the proofs out of the table, which then fails on nothing but layout.
 
+``make pnr-top``, run after make pnr, times dld_top from the routed units
+(pnr/top.tcl). The glue of dld_top comes from the large build's netlist and
+each unit from its routed netlist (6_final.v), with the unit's extracted
+parasitics (6_final.spef) read on its instance. Both corners are timed with
+dld_top.sdc and propagated clocks, setup and hold at each. The target writes
+the worst and total negative slack of each check and corner, the worst
+endpoints of the paths that cross a unit port and the worst endpoints of
+each corner into BUILD/pnr/top, with the table in summary.txt, or in
+summary.failed when it fails. It fails when a unit has no routed netlist or
+no parasitics, when the timer stops with an error, when a figure or a
+boundary report cannot be read, and on a negative setup or hold slack at
+either corner.
+
+The wires between units are not modelled, because dld_top has no
+floorplan. Each unit port is joined to the ports of its neighbours by an
+ideal net. No top-level clock tree is built. Each unit's tree hangs from the
+clock port of dld_top as routed, so a path between two units sees the
+difference of their insertion delays as skew, and the trees are not
+balanced to the largest one as a top-level tree would.
+
 Results
 -------
+
+The units listed below were laid out with the earlier unit constraints, in
+which every core port took 330 ps of input or output delay and the two
+clocks were asynchronous. The layouts with the port budgets and the bound on
+the crossings of section 6.1 are not in this table.
 
 The units laid out from the netlist of the present design, the one whose
 figures section 4 gives, are listed in the table below. One call of ``make
@@ -1640,10 +1710,11 @@ was not changed, and no derate or barred cell was added.
 Units not run
 -------------
 
-The small build was not laid out, and dld_top was not laid out as a whole,
-so the paths between units are timed only against the port delays of
-section 6.1. The GDS merge and any sign-off check beyond the router's own
-were not run.
+The small build was not laid out, and dld_top was not laid out as a whole.
+The paths between units are timed by make pnr-top from the routed units,
+without the wires between them and without a top-level clock tree (section
+6.2). The GDS merge and any sign-off check beyond the router's own were not
+run.
 
 Equivalence
 -----------
