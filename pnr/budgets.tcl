@@ -19,13 +19,12 @@ set period [get_property [get_clocks core_clk] period]
 # Shares of a boundary
 # ============================================================================
 # A path that crosses a boundary with arrival A and required time R there
-# has R - A to spare. Each side gets a part of it in proportion to its own
-# delay plus an allowance, so that a unit that a path passes through keeps a
-# part in proportion to its logic, and the side of a boundary that holds
-# little logic still keeps some time for its port wires and buffers, which
-# the netlist before layout does not have.
-set allowance [expr {$period / 10.0}]
-
+# has R - A to spare. The spare time of the worst path through a unit input
+# is shared equally among the unit segments of that path, so a unit that the
+# path only passes through keeps a share for its port wires as well as a unit
+# that launches or captures it. At the boundary in front of segment k of n
+# the split is A + (R - A) (k - 1) / n, which is the half split for a path
+# between two units.
 proc finite {value} {
   expr {[string is double -strict $value] && abs($value) < 1e20}
 }
@@ -52,16 +51,53 @@ proc early_required {pin} {
   return $worst
 }
 
-# Boundary time that splits a path with arrival A and required time R
+# Boundary time between the two sides of a path through one boundary
 proc split_time {arrival required} {
-  global period allowance
-  set before [expr {$arrival + $allowance}]
-  set after  [expr {$period - $required + $allowance}]
-  set spare  [expr {$required - $arrival}]
-  if {$before + $after <= 0} {
-    return [expr {$arrival + $spare / 2.0}]
+  expr {$arrival + ($required - $arrival) / 2.0}
+}
+
+# Unit segments of a path in launch order, as instance names, and the index
+# of the segment that the first of the given pins belongs to. Cells of
+# dld_top's own glue belong to no unit and are passed over.
+proc path_units {path_end entry_pins} {
+  set names {}
+  foreach pin [[$path_end path] pins] {
+    set names [linsert $names 0 [get_full_name $pin]]
   }
-  expr {$arrival + $spare * $before / ($before + $after)}
+  set units {}
+  set entry -1
+  foreach name $names {
+    set parts [split $name /]
+    if {[llength $parts] < 2 || ![string match "u_*" [lindex $parts 0]]} {
+      continue
+    }
+    if {[lindex $units end] ne [lindex $parts 0]} {
+      lappend units [lindex $parts 0]
+    }
+    if {$entry < 0 && $name in $entry_pins} {
+      set entry [expr {[llength $units] - 1}]
+    }
+  }
+  list $units $entry
+}
+
+# Boundary time at a unit input from the worst path through it, which
+# enters the unit at one of its loads
+proc path_split {pin loads arrival required} {
+  set ends [find_timing_paths -through $pin -path_delay max \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $ends] == 0} {
+    return [split_time $arrival $required]
+  }
+  set entry_pins {}
+  foreach load $loads {
+    lappend entry_pins [get_full_name $load]
+  }
+  lassign [path_units [lindex $ends 0] $entry_pins] units before
+  if {[llength $units] < 2 || $before < 1} {
+    return [split_time $arrival $required]
+  }
+  expr {$arrival + ($required - $arrival) * $before / double([llength $units])}
 }
 
 proc leaf_pins {net direction} {
@@ -136,7 +172,7 @@ foreach unit $units {
       set split ""
     } else {
       set kind split
-      set split [split_time $arrival $required]
+      set split [path_split $pin $loads $arrival $required]
     }
     if {$split ne ""} {
       set split_at([get_full_name $pin]) $split
