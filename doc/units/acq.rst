@@ -605,7 +605,7 @@ read by nothing, and the affected outputs are held at zero.
 ===============
 
 The unit testbench (make test-acq, test-acq_pn595, test-acq_pn945,
-test-acq_events and test-acq_echo, five suites of one test module) drives symbol streams of the team's own
+test-acq_events, test-acq_echo and test-acq_stop, six suites of one test module) drives symbol streams of the team's own
 headers (maximal-length sequences of degree 8 and 9 with the cyclic
 extensions of each mode) with 4QAM bodies, AWGN at 25 dB and carrier
 offsets, and closes the carrier loop by derotating the stimulus with the
@@ -662,6 +662,12 @@ pn420_echo_first_path           PN420, an echo 302 symbols after the direct path
                                 differential peak the direct path reaches only
                                 at about 0.8, search peak on the echo and frame
                                 timing on the direct path
+stop_in_ring_sample_cycle       rx_enable cleared at the clock edge that begins the
+                                cycle of a ring sample, one cycle after it and one
+                                before it, each after sync was found again. No
+                                ring sample in any cycle with rx_enable low, none
+                                with acq_ctrl_idle high, and the sample before a
+                                late stop seen where it was predicted
 =============================== =====================================================
 
 A second testbench (make test-rx) runs the front end and this unit together

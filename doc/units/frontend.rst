@@ -262,7 +262,13 @@ sample against a Python model written from section 4, the FIFO order and
 overflow under a tuner clock 25% faster than the sustained rate and at
 100 ppm fast and slow, each reset alone in mid-traffic with a sample in the
 first cycle after it, a stop in mid-traffic, the phase correction, AGC freeze
-and the table readback latency. The sustained rate of one input every 16
+and the table readback latency. stop_in_output_cycle clears rx_enable at the
+clock edge that begins the cycle of an on-time and of an off-time output,
+one cycle after it and one before it, and requires no output in any cycle
+with rx_enable low and none while fe_ctrl_idle is high.
+stop_in_output_cycle_slow_tuner repeats it with the tuner at half its
+nominal rate, where no other stage holds a sample when an output leaves, so
+idle is due in the first stopped cycle. The sustained rate of one input every 16
 cycles is measured by its test sustained_rate_16_cycles over 2,500 samples,
 and the read rates of section 1 by fifo_read_rate, with the FIFO kept full
 by a tuner at 4 cycles per sample for 10,000 cycles at each step.

@@ -54,6 +54,20 @@ test-top_long: $(foreach s,$(TOP_LONG),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_LONG)
 
 # ============================================================================
+# Enable placed before a header while the AGC settles, one suite each
+# ============================================================================
+# Each stream stops three frames after lock, so a passing case plays about
+# ten frames and a case without lock eleven.
+TOP_ACQ :=
+$(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_pn420,enable_before_header_pn420,14))
+$(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_relock_off,enable_before_header_pn420_relock_off,14))
+$(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_pn945,enable_before_header_pn945,14))
+
+.PHONY: test-top_acq
+test-top_acq: $(foreach s,$(TOP_ACQ),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_ACQ)
+
+# ============================================================================
 # Clock offset soaks, outside CI
 # ============================================================================
 # make soak runs the 30-frame streams with the tuner 100 ppm off, before a

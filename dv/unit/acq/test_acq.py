@@ -10,7 +10,8 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer, with_timeout
+from cocotb.utils import get_sim_time
 
 import dtmb_stim
 
@@ -881,4 +882,86 @@ async def agc_hold_over_headers(dut):
         cocotb.log.info(f"AGC hold from symbol {first} to {end}, header at {header}")
         assert 36 <= lead <= 42, f"hold starts {lead} symbols ahead of the header at {header}"
         assert end - first == 420 + 16, f"hold of {end - first} symbols from symbol {first}"
+    checker_clean(dut)
+
+
+# ============================================================================
+# Stop in the cycle of a ring sample
+# ============================================================================
+RX_ENABLE = 1 << 21
+RING_PERIOD = 2 * CYCLES_PER_SAMPLE
+STOP_CYCLES = 3 * RING_PERIOD
+
+
+async def ring_writes(dut, count):
+    """Simulation times in ps of the next count ring samples, each taken at
+    the rise of acq_ring_valid."""
+    times = []
+    while len(times) < count:
+        await RisingEdge(dut.acq_ring_valid)
+        times.append(get_sim_time("ps"))
+    return times
+
+
+async def stop_at_ring_sample(bench, shift):
+    """Waits for ring samples one symbol apart and clears rx_enable at the
+    rising edge that begins the cycle of the next one, moved by shift
+    cycles. Every cycle while stopped must be free of ring samples, and
+    idle must never be high with a ring sample. Returns the failures and
+    whether the predicted sample was seen, which it can be only when the
+    stop comes after it."""
+    dut = bench.dut
+    limit_ps = 6 * dtmb_stim.FRAME_LEN[0] * SYMBOL_PS
+    times = await with_timeout(ring_writes(dut, 1), limit_ps, "ps")
+    while True:
+        times += await ring_writes(dut, 1)
+        gaps = {round((later - earlier) / CLK_PS) for earlier, later in zip(times[-4:], times[-3:])}
+        if len(times) >= 4 and gaps == {RING_PERIOD}:
+            break
+        assert len(times) < 100, f"no four ring samples {RING_PERIOD} cycles apart"
+
+    # The last sample's cycle began at this edge, so the next one's begins
+    # RING_PERIOD edges later
+    failures = []
+    seen = False
+    for edge in range(RING_PERIOD + shift):
+        await RisingEdge(dut.clk)
+        if edge == RING_PERIOD - 1 and shift > 0:
+            await FallingEdge(dut.clk)
+            seen = bool(int(dut.acq_ring_valid.value))
+    dut.cfg_rx.value = bench.cfg_rx & ~RX_ENABLE
+    for cycle in range(STOP_CYCLES):
+        await FallingEdge(dut.clk)
+        valid = int(dut.acq_ring_valid.value)
+        if valid:
+            failures.append(f"shift {shift}: ring sample in stopped cycle {cycle}")
+        if valid and int(dut.acq_ctrl_idle.value):
+            failures.append(f"shift {shift}: idle with a ring sample in stopped cycle {cycle}")
+        await RisingEdge(dut.clk)
+    dut.cfg_rx.value = bench.cfg_rx
+    return failures, seen
+
+
+@cocotb.test()
+async def stop_in_ring_sample_cycle(dut):
+    """rx_enable cleared at the rising edge that begins the cycle of a ring
+    sample, one cycle later and one cycle earlier, each after sync was found
+    again. No ring sample may be offered in any cycle with rx_enable low,
+    including the first, and the bound checker must stay clean."""
+    mode, start = 0, 3900
+    bench = Bench(dut)
+    await bench.start(mode, False)
+    source = dtmb_stim.FrameSource(mode, 700, 25, 20e3, 9, start=start)
+    shifts = (1, 0, -1)
+    driver = cocotb.start_soon(bench.drive(source, 6 * len(shifts) * dtmb_stim.FRAME_LEN[mode]))
+    failures = []
+    for shift in shifts:
+        found, seen = await stop_at_ring_sample(bench, shift)
+        failures += found
+        if shift > 0 and not seen:
+            failures.append(f"shift {shift}: the predicted ring sample was not seen")
+    driver.cancel()
+    checker = int(dut.u_acq.u_acq_checker.failures.value)
+    cocotb.log.info(f"stops at shifts {shifts}: {len(failures)} failures, checker {checker}")
+    assert not failures, failures
     checker_clean(dut)

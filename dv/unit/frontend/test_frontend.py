@@ -10,6 +10,7 @@ import sys
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from dld_model import frontend  # noqa: E402
@@ -499,3 +500,99 @@ async def noise_band_folds_out(dut):
     dut._log.info(f"in-band tone {wanted:.1f} LSB rms, folded tone {folded:.1f} LSB rms, "
                   f"rejection {rejection:.1f} dB")
     assert rejection >= 35, f"folded tone only {rejection:.1f} dB down"
+
+
+# ============================================================================
+# Stop in the cycle of an output
+# ============================================================================
+# At the nominal resampler step the outputs come exactly two tuner samples
+# apart, so the cycle of the next one is known. These tests stay last in the
+# module, because the checkers' failure counts carry over to later tests.
+STOP_CYCLES = 120
+STOP_SAMPLES = 1600
+
+
+async def output_times(dut, count):
+    """Simulation times in ps and on_time flags of the next count outputs,
+    each taken at the rise of fe_acq_valid."""
+    outputs = []
+    while len(outputs) < count:
+        await RisingEdge(dut.fe_acq_valid)
+        outputs.append((get_sim_time("ps"), int(dut.fe_acq_data.value) & 1))
+    return outputs
+
+
+async def stop_at_output(bench, shift, on_time, period):
+    """Waits for outputs a period apart, the last with the other on_time
+    flag, and clears rx_enable at the rising edge that begins the cycle of
+    the next one, moved by shift cycles. Every cycle while stopped must be
+    free of outputs and idle must never be high with one, and a stop after
+    the predicted output must see it come. Returns the failures."""
+    dut = bench.dut
+    outputs = []
+    while True:
+        outputs += await output_times(dut, 1)
+        gaps = {round((later[0] - earlier[0]) / CLK_PS)
+                for earlier, later in zip(outputs[-4:], outputs[-3:])}
+        if len(outputs) >= 4 and gaps == {period} and outputs[-1][1] != on_time:
+            break
+        assert len(outputs) < 100, f"no four outputs {period} cycles apart in {len(outputs)}"
+
+    failures = []
+    seen = None
+    label = f"shift {shift}, on_time {on_time}"
+    for edge in range(period + shift):
+        await RisingEdge(dut.clk)
+        if edge == period - 1 and shift > 0:
+            await FallingEdge(dut.clk)
+            seen = bool(int(dut.fe_acq_valid.value))
+    bench.set_enable(0)
+    for cycle in range(STOP_CYCLES):
+        await FallingEdge(dut.clk)
+        valid = int(dut.fe_acq_valid.value)
+        if valid:
+            failures.append(f"{label}: output in stopped cycle {cycle}")
+        if valid and int(dut.fe_ctrl_idle.value):
+            failures.append(f"{label}: idle with an output in stopped cycle {cycle}")
+        await RisingEdge(dut.clk)
+    bench.set_enable(1)
+    if seen is False:
+        failures.append(f"{label}: the predicted output did not come")
+    return failures
+
+
+async def stop_in_output_cycle_at(dut, adc_cycles):
+    """Six stops: at the rising edge that begins the cycle of an on-time and
+    of an off-time output, one cycle later and one cycle earlier."""
+    bench = Bench(dut, adc_cycles * CLK_PS)
+    await bench.start(step=0)
+    await bench.load_coefs(rrc_coefs(RRC_TAPS))
+    bench.set_enable(1)
+    samples = qpsk_stream(random.Random(17), STOP_SAMPLES * 20 // adc_cycles, 700)
+    driver = cocotb.start_soon(bench.drive(samples))
+    failures = []
+    for on_time in (1, 0):
+        for shift in (1, 0, -1):
+            failures += await stop_at_output(bench, shift, on_time, 2 * adc_cycles)
+    driver.cancel()
+    checker = int(dut.u_frontend_checker.failures.value)
+    cocotb.log.info(f"{adc_cycles} cycles per sample: {len(failures)} failures, checker {checker}")
+    assert not failures, failures
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def stop_in_output_cycle(dut):
+    """rx_enable cleared in the cycle of an output at the nominal tuner rate.
+    No output may be offered in any cycle with rx_enable low,
+    including the first, idle must never be high with an output, and the
+    bound checkers must stay clean."""
+    await stop_in_output_cycle_at(dut, 20)
+
+
+@cocotb.test()
+async def stop_in_output_cycle_slow_tuner(dut):
+    """The same with the tuner at half its nominal rate, where no stage
+    holds a sample beside the one that leaves, so idle is due in the first
+    stopped cycle."""
+    await stop_in_output_cycle_at(dut, 40)
