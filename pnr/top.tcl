@@ -16,16 +16,95 @@ read_verilog $::env(TOP_NETLIST)
 link_design -hier dld_top
 read_sdc $::env(TOP_SDC)
 
+set instances [dict keys $::env(TOP_SPEFS)]
 foreach {instance spef} $::env(TOP_SPEFS) {
   if {[llength [get_cells -quiet $instance]] != 1} {
     error "dld_top has no instance $instance"
   }
   read_spef -path $instance $spef
 }
-
-# The unit trees hang from the clock port of dld_top without a top-level
-# tree, so each unit keeps its own insertion delay.
 set_propagated_clock [all_clocks]
+
+# ============================================================================
+# Balanced unit trees
+# ============================================================================
+# dld_top has no floorplan, so no top-level tree is built. A top-level tree
+# would balance the units as sinks of their own insertion delay, so each
+# unit's clock pin gets a clock of its own whose source latency brings the
+# mean arrival at the unit's registers, at each corner, to the largest
+# unit's. The core clock itself, which clocks the glue registers and times
+# the ports of dld_top, gets that largest mean as source latency.
+set core_period [get_property [get_clocks core_clk] period]
+set register_pins [all_registers -clock_pins]
+
+proc mean_arrival {pins min_max} {
+  set sum 0.0
+  set count 0
+  foreach pin $pins {
+    set value [get_property $pin arrival_${min_max}_rise]
+    if {[string is double -strict $value] && abs($value) < 1e20} {
+      set sum [expr {$sum + $value}]
+      incr count
+    }
+  }
+  if {$count == 0} {
+    return ""
+  }
+  expr {$sum / $count}
+}
+
+array set unit_pins {}
+foreach instance $instances {
+  set unit_pins($instance) {}
+}
+foreach pin $register_pins {
+  set instance [lindex [split [get_full_name $pin] /] 0]
+  if {[info exists unit_pins($instance)]} {
+    lappend unit_pins($instance) $pin
+  }
+}
+
+set insertion [open $::env(TOP_OUT)/insertion.txt w]
+puts $insertion [format "%-10s %-6s %10s %10s" instance corner mean added]
+foreach corner {WC BC} min_max {max min} {
+  set scene [sta::find_scene $corner]
+  set largest 0.0
+  foreach instance $instances {
+    if {[llength $unit_pins($instance)] == 0} {
+      error "no register clock pin in $instance"
+    }
+    set mean [mean_arrival $unit_pins($instance) $min_max]
+    if {$mean eq ""} {
+      error "no clock arrival in $instance at $corner"
+    }
+    set mean_at($instance,$corner) $mean
+    set largest [expr {max($largest, $mean)}]
+  }
+  set largest_at($corner) $largest
+}
+
+foreach instance $instances {
+  set name core_clk_[string range $instance 2 end]
+  create_clock -name $name -period $core_period [get_pins $instance/clk]
+  set_propagated_clock [get_clocks $name]
+  foreach corner {WC BC} {
+    set added [expr {$largest_at($corner) - $mean_at($instance,$corner)}]
+    set_clock_latency -source -scene $corner $added [get_clocks $name]
+    puts $insertion [format "%-10s %-6s %10.1f %10.1f" $instance $corner \
+      $mean_at($instance,$corner) $added]
+  }
+}
+foreach corner {WC BC} {
+  set_clock_latency -source -scene $corner $largest_at($corner) [get_clocks core_clk]
+}
+close $insertion
+
+# The unit clocks take the bound of the tuner crossings from the core clock
+set core_clocks [get_clocks core_clk*]
+set_max_delay $core_period -ignore_clock_latency -from $core_clocks -to [get_clocks adc_clk]
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks adc_clk] -to $core_clocks
+set_false_path -hold -from $core_clocks -to [get_clocks adc_clk]
+set_false_path -hold -from [get_clocks adc_clk] -to $core_clocks
 
 # ============================================================================
 # Figures per corner
@@ -48,7 +127,7 @@ close $figures
 # Every unit port but the clocks, so that each path listed leaves or enters
 # a unit
 set boundary {}
-foreach instance [dict keys $::env(TOP_SPEFS)] {
+foreach instance $instances {
   foreach pin [get_pins $instance/*] {
     if {![get_property $pin is_clock]} {
       lappend boundary $pin
@@ -67,4 +146,6 @@ foreach corner {WC BC} {
   }
   report_checks -path_delay max -scenes $corner -group_path_count 10 \
     -endpoint_path_count 1 -digits 1 -format end > $::env(TOP_OUT)/worst_$corner.rpt
+  report_checks -path_delay min -scenes $corner -group_path_count 10 \
+    -endpoint_path_count 1 -digits 1 -format end >> $::env(TOP_OUT)/worst_$corner.rpt
 }
