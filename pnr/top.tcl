@@ -4,13 +4,13 @@
 
 # TOP_NETLIST holds the glue of dld_top from synthesis and the routed
 # netlist of every unit. Each unit's extracted parasitics are read on its
-# own instance, and both corners are timed with propagated clocks.
-define_corners WC BC
-foreach lib $::env(TOP_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(TOP_BC_LIBS) {
-  read_liberty -corner BC $lib
+# own instance, and the corner TOP_CORNER is timed with propagated clocks.
+# One run times one corner, because the balancing latencies below differ
+# between the corners.
+set corner $::env(TOP_CORNER)
+define_corners $corner
+foreach lib $::env(TOP_LIBS) {
+  read_liberty -corner $corner $lib
 }
 read_verilog $::env(TOP_NETLIST)
 link_design -hier dld_top
@@ -31,7 +31,7 @@ set_propagated_clock [all_clocks]
 # dld_top has no floorplan, so no top-level tree is built. A top-level tree
 # would balance the units as sinks of their own insertion delay, so each
 # unit's clock pin gets a clock of its own whose source latency brings the
-# mean arrival at the unit's registers, at each corner, to the largest
+# mean arrival at the unit's registers to the largest
 # unit's. The core clock itself, which clocks the glue registers and times
 # the ports of dld_top, gets that largest mean as source latency.
 set core_period [get_property [get_clocks core_clk] period]
@@ -64,39 +64,32 @@ foreach pin $register_pins {
   }
 }
 
-set insertion [open $::env(TOP_OUT)/insertion.txt w]
-puts $insertion [format "%-10s %-6s %10s %10s" instance corner mean added]
-foreach corner {WC BC} min_max {max min} {
-  set scene [sta::find_scene $corner]
-  set largest 0.0
-  foreach instance $instances {
-    if {[llength $unit_pins($instance)] == 0} {
-      error "no register clock pin in $instance"
-    }
-    set mean [mean_arrival $unit_pins($instance) $min_max]
-    if {$mean eq ""} {
-      error "no clock arrival in $instance at $corner"
-    }
-    set mean_at($instance,$corner) $mean
-    set largest [expr {max($largest, $mean)}]
+set scene [sta::find_scene $corner]
+set min_max [expr {$corner eq "BC" ? "min" : "max"}]
+set largest 0.0
+foreach instance $instances {
+  if {[llength $unit_pins($instance)] == 0} {
+    error "no register clock pin in $instance"
   }
-  set largest_at($corner) $largest
+  set mean [mean_arrival $unit_pins($instance) $min_max]
+  if {$mean eq ""} {
+    error "no clock arrival in $instance"
+  }
+  set mean_of($instance) $mean
+  set largest [expr {max($largest, $mean)}]
 }
 
+set insertion [open $::env(TOP_OUT)/insertion_$corner.txt w]
+puts $insertion [format "%-10s %10s %10s" instance mean added]
 foreach instance $instances {
   set name core_clk_[string range $instance 2 end]
   create_clock -name $name -period $core_period [get_pins $instance/clk]
   set_propagated_clock [get_clocks $name]
-  foreach corner {WC BC} {
-    set added [expr {$largest_at($corner) - $mean_at($instance,$corner)}]
-    set_clock_latency -source -scene $corner $added [get_clocks $name]
-    puts $insertion [format "%-10s %-6s %10.1f %10.1f" $instance $corner \
-      $mean_at($instance,$corner) $added]
-  }
+  set added [expr {$largest - $mean_of($instance)}]
+  set_clock_latency -source $added [get_clocks $name]
+  puts $insertion [format "%-10s %10.1f %10.1f" $instance $mean_of($instance) $added]
 }
-foreach corner {WC BC} {
-  set_clock_latency -source -scene $corner $largest_at($corner) [get_clocks core_clk]
-}
+set_clock_latency -source $largest [get_clocks core_clk]
 close $insertion
 
 # The unit clocks take the bound of the tuner crossings from the core clock
@@ -109,15 +102,12 @@ set_false_path -hold -from [get_clocks adc_clk] -to $core_clocks
 # ============================================================================
 # Figures per corner
 # ============================================================================
-set figures [open $::env(TOP_OUT)/figures.txt w]
-foreach corner {WC BC} {
-  set scene [sta::find_scene $corner]
-  foreach {check min_max} {setup max hold min} {
-    set worst [sta::worst_slack_scene $scene $min_max]
-    set total [sta::total_negative_slack_scene_cmd $scene $min_max]
-    puts $figures [format "%-20s %.1f" ${check}_wns_$corner [sta::time_sta_ui $worst]]
-    puts $figures [format "%-20s %.1f" ${check}_tns_$corner [sta::time_sta_ui $total]]
-  }
+set figures [open $::env(TOP_OUT)/figures_$corner.txt w]
+foreach {check delay} {setup max hold min} {
+  set worst [sta::worst_slack_scene $scene $delay]
+  set total [sta::total_negative_slack_scene_cmd $scene $delay]
+  puts $figures [format "%-20s %.1f" ${check}_wns_$corner [sta::time_sta_ui $worst]]
+  puts $figures [format "%-20s %.1f" ${check}_tns_$corner [sta::time_sta_ui $total]]
 }
 close $figures
 
@@ -135,17 +125,15 @@ foreach instance $instances {
   }
 }
 
-foreach corner {WC BC} {
-  foreach {check delay} {setup max hold min} {
-    report_checks -through $boundary -path_delay $delay -scenes $corner \
-      -group_path_count 10 -endpoint_path_count 1 -digits 1 \
-      -format end > $::env(TOP_OUT)/boundary_${check}_$corner.rpt
-    report_checks -through $boundary -path_delay $delay -scenes $corner \
-      -group_path_count 3 -digits 1 -fields {fanout capacitance} \
-      >> $::env(TOP_OUT)/boundary_${check}_$corner.rpt
-  }
-  report_checks -path_delay max -scenes $corner -group_path_count 10 \
-    -endpoint_path_count 1 -digits 1 -format end > $::env(TOP_OUT)/worst_$corner.rpt
-  report_checks -path_delay min -scenes $corner -group_path_count 10 \
-    -endpoint_path_count 1 -digits 1 -format end >> $::env(TOP_OUT)/worst_$corner.rpt
+foreach {check delay} {setup max hold min} {
+  report_checks -through $boundary -path_delay $delay \
+    -group_path_count 10 -endpoint_path_count 1 -digits 1 \
+    -format end > $::env(TOP_OUT)/boundary_${check}_$corner.rpt
+  report_checks -through $boundary -path_delay $delay \
+    -group_path_count 3 -digits 1 -fields {fanout capacitance} \
+    >> $::env(TOP_OUT)/boundary_${check}_$corner.rpt
 }
+report_checks -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -digits 1 -format end > $::env(TOP_OUT)/worst_$corner.rpt
+report_checks -path_delay min -group_path_count 10 \
+  -endpoint_path_count 1 -digits 1 -format end >> $::env(TOP_OUT)/worst_$corner.rpt

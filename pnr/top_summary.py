@@ -25,9 +25,6 @@ def read_figures(path):
             if len(words) != 2:
                 raise ValueError(f"{path}:{number}: unparsed line {line.strip()!r}")
             figures[words[0]] = float(words[1])
-    missing = [key for key in KEYS if key not in figures]
-    if missing:
-        raise ValueError(f"{path}: missing {', '.join(missing)}")
     return figures
 
 
@@ -53,7 +50,12 @@ def main():
     lines = []
     faults = []
     try:
-        figures = read_figures(os.path.join(args.dir, "figures.txt"))
+        figures = {}
+        for corner in CORNERS:
+            figures.update(read_figures(os.path.join(args.dir, f"figures_{corner}.txt")))
+        missing = [key for key in KEYS if key not in figures]
+        if missing:
+            raise ValueError(f"missing figures {', '.join(missing)}")
         lines.append(f"{'corner':<8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}")
         for corner in CORNERS:
             lines.append(f"{corner:<8}" + "".join(
