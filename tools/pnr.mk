@@ -129,8 +129,8 @@ $(PNR_BUILD)/summary.txt: $(PNR_SUMMARY_INPUTS) pnr/summary.py
 # ============================================================================
 # The glue of dld_top from the large build's netlist and the routed netlist
 # of every unit (6_final.v), with each unit's extracted parasitics
-# (6_final.spef) read on its instance, timed by laypnr at both corners with
-# dld_top.sdc (pnr/top.tcl). Run after make pnr. A unit without its routed
+# (6_final.spef) read on its instance, timed by laypnr with dld_top.sdc
+# (pnr/top.tcl), one run per corner. Run after make pnr. A unit without its routed
 # netlist or parasitics fails the target before timing.
 PNR_TOP        = $(PNR_BUILD)/top
 PNR_FF_LIBS    = $(subst _SS_,_FF_,$(PNR_SS_LIBS))
@@ -146,15 +146,19 @@ pnr-top:
 	@$(PYTHON) pnr/unit_netlist.py --netlist $(PNR_NETLIST) --top dld_top \
 	  --out $(PNR_TOP)/dld_top.v \
 	  --replace $(foreach u,$(PNR_ALL_UNITS),$(call PNR_UNIT_FINAL,$(u)).v) > $(PNR_TOP)/netlist.log
-	@echo "pnr-top"
-	@TOP_WC_LIBS="$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)" TOP_BC_LIBS="$(PNR_FF_LIBS) $(PNR_MACRO_LIBS)" \
+	@for corner in WC BC; do \
+	  echo "pnr-top $$corner"; \
+	  if [ $$corner = WC ]; then libs="$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)"; \
+	  else libs="$(PNR_FF_LIBS) $(PNR_MACRO_LIBS)"; fi; \
+	  TOP_CORNER=$$corner TOP_LIBS="$$libs" \
 	  TOP_NETLIST=$(PNR_TOP)/dld_top.v TOP_SDC=$(SYNTH_SDC) TOP_OUT=$(PNR_TOP) \
 	  TOP_SPEFS="$(foreach u,$(PNR_ALL_UNITS),u_$(u) $(call PNR_UNIT_FINAL,$(u)).spef)" \
-	  /usr/bin/time -f '%e s %M kB' -o $(PNR_TOP)/time.txt \
-	  $(LAYPNR) -exit pnr/top.tcl > $(PNR_TOP)/top.log 2>&1 || \
-	  { echo "timing of dld_top failed, see $(PNR_TOP)/top.log"; tail -5 $(PNR_TOP)/top.log; exit 1; }
-	@if grep -q '^\[ERROR' $(PNR_TOP)/top.log; then \
-	  echo "timing of dld_top failed, see $(PNR_TOP)/top.log"; exit 1; fi
+	  /usr/bin/time -f '%e s %M kB' -o $(PNR_TOP)/time_$$corner.txt \
+	  $(LAYPNR) -exit pnr/top.tcl > $(PNR_TOP)/top_$$corner.log 2>&1 || \
+	  { echo "timing of dld_top failed, see $(PNR_TOP)/top_$$corner.log"; tail -5 $(PNR_TOP)/top_$$corner.log; exit 1; }; \
+	  if grep -q '^\[ERROR' $(PNR_TOP)/top_$$corner.log; then \
+	    echo "timing of dld_top failed, see $(PNR_TOP)/top_$$corner.log"; exit 1; fi; \
+	  done
 	$(PYTHON) pnr/top_summary.py --dir $(PNR_TOP) --out $(PNR_TOP)/summary.txt
 
 .DEFAULT_GOAL := $(PNR_GOAL)
