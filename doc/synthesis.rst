@@ -1073,16 +1073,17 @@ make pnr and make synth-unit run first, times the large build's netlist at
 the slow corner with syn/dld_top.sdc and ideal clocks, with the unit tops as
 pins of the hierarchy (pnr/budgets.tcl). At each unit input it takes the
 latest arrival A and the earliest required time R over the loads inside the
-unit, and splits the spare time R - A between the two sides in proportion to
-the delay on each side plus an allowance of a tenth of the period. The input
-delay is the boundary time so found, and the output delay of the driving
-unit is the period less the earliest boundary time among its loads, so the
-two shares of a boundary add up to the period. A unit that a path only
-passes through (the idle flags into the APB read, frame_start through the
-mode multiplexer of ctrl, fdi_tdi_valid to tdi_fdi_ready) keeps a share in
-proportion to its own logic. The allowance keeps some time for the port
-wires and buffers of a side with little logic, which the netlist before
-layout does not have. A port that is also a port of dld_top keeps the delay
+unit, and shares the spare time R - A equally among the unit segments of the
+worst path through that input. At the boundary in front of segment k of n
+the boundary time is A + (R - A) (k - 1) / n, the half split for a path
+between two units. The input delay is the boundary time so found, and the
+output delay of the driving unit is the period less the earliest boundary
+time among its loads, so the shares of the units along a path add up to the
+period. A unit that a path only passes through (the idle flags into the APB
+read, frame_start through the mode multiplexer of ctrl and back into the
+ring tag of acquisition, fdi_tdi_valid to tdi_fdi_ready) keeps its own
+delay and an equal part of the spare time for its port wires and buffers,
+which the netlist before layout does not have. A port that is also a port of dld_top keeps the delay
 of dld_top.sdc. A port that dld_top does not time (a constant output, or an
 input with no timed load) and rst_n, whose net has no buffers before
 layout, take a fifth of the period. The budgets are written per unit into
@@ -1160,10 +1161,16 @@ either corner.
 
 The wires between units are not modelled, because dld_top has no
 floorplan. Each unit port is joined to the ports of its neighbours by an
-ideal net. No top-level clock tree is built. Each unit's tree hangs from the
-clock port of dld_top as routed, so a path between two units sees the
-difference of their insertion delays as skew, and the trees are not
-balanced to the largest one as a top-level tree would.
+ideal net, and the wire inside a unit from an input port to its first cell
+is not joined to the driver in the other unit, so the timer reports such
+nets as loads not joined by resistors. No top-level clock tree is built. A
+top-level tree would balance the units as sinks of their own insertion
+delay, so each unit's clock pin gets a clock of its own whose source latency
+brings the mean clock arrival at the unit's registers to that of the unit
+with the largest mean, and the core clock of the glue and of the ports of
+dld_top gets that largest mean. The latencies differ between the corners,
+so each corner is timed in a run of its own, and the latencies of each run
+are written to insertion_WC.txt and insertion_BC.txt.
 
 Results
 -------
@@ -1712,8 +1719,8 @@ Units not run
 
 The small build was not laid out, and dld_top was not laid out as a whole.
 The paths between units are timed by make pnr-top from the routed units,
-without the wires between them and without a top-level clock tree (section
-6.2). The GDS merge and any sign-off check beyond the router's own were not
+without the wires between them and with the unit trees balanced in place
+of a top-level clock tree (section 6.2). The GDS merge and any sign-off check beyond the router's own were not
 run.
 
 Equivalence
