@@ -85,6 +85,8 @@ PATH_DEN = 32
 PATH_REFINE = 2
 CHECK_WAIT = 2
 CHECK_BLOCK = 16
+DROP_NUM = 8
+DROP_DEN = 5
 
 
 def path_floor(peak_mag):
@@ -117,7 +119,8 @@ def coherent_check(symbols, index, bits, mode):
 class FirstPath:
     """Earliest result of at least 5/8 of the peak in the span before the
     next header's peak, the largest of it and the next two results, taken
-    when its coherent check passes."""
+    when its coherent check passes. A later result above 8/5 of the kept
+    one drops it and is scanned in turn."""
 
     def __init__(self, symbols, bits):
         self.symbols = symbols
@@ -132,8 +135,6 @@ class FirstPath:
         self.wait = 0
 
     def step(self, index, mag, above, rel, ref_mag, mode):
-        if self.found:
-            return
         if self.refine:
             self.refine -= 1
             if mag > self.mag:
@@ -141,11 +142,21 @@ class FirstPath:
             if not self.refine:
                 self.wait = CHECK_WAIT
             return
-        if self.wait:
+
+        # Drop by a later result
+        # The drop is tested ahead of the verdict, so a result that drops a path
+        # at its verdict is scanned as a candidate even when the check fails.
+        if (self.wait or self.found) and DROP_NUM * self.mag < DROP_DEN * mag:
+            self.clear()
+        elif self.found:
+            return
+        elif self.wait:
             self.wait -= 1
             if not self.wait:
                 self.found = coherent_check(self.symbols, self.index, self.bits, mode)[2]
             return
+
+        # Scan
         frame = CORES[mode][2]
         early = frame - (HDR_SPAN[mode] - 1) <= rel <= frame - 3
         if early and above and mag >= path_floor(ref_mag):

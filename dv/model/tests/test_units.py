@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from dld_model import channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
+from dld_model import acq, channel, chest, demap, eq, fring, frontend, ldpc, ldpc_code, outer, tables, tdi, tx, xform  # noqa: E402
 
 
 def test_xform_order():
@@ -763,6 +763,117 @@ def test_channel_carrier_steps():
     turn = 2 * np.pi * 100.0 / channel.SAMPLE_RATE
     assert np.allclose(np.angle(out[2001] / out[2000]), turn)
     assert np.allclose(np.angle(out[3999] / out[2000]), 1999 * turn)
+
+
+# ============================================================================
+# Acquisition first path
+# ============================================================================
+FIRST_MODE = 0
+FIRST_PEAK = 600
+
+
+def _first_path_case(paths, cores=None, quiet=40):
+    """Results (mag, above) and symbols of a forced PN420 run whose only
+    results above threshold are the given {index: magnitude} ones. Each
+    index of cores (every path by default) ends a clean copy of the PN core
+    in the symbols, so its coherent check passes, and the rest is noise."""
+    rng = np.random.default_rng(7)
+    bits = [int(b) for b in rng.integers(0, 2, 420)]
+    core, length, frame = acq.CORES[FIRST_MODE]
+    total = max(paths) + 40
+    noise = rng.integers(-300, 301, (total, 2))
+    symbols = [(int(re), int(im)) for re, im in noise]
+    for end in paths if cores is None else cores:
+        for n in range(end - length + 1, end + 1):
+            level = -600 if bits[core + n - (end - length + 1)] else 600
+            symbols[n] = (level, level)
+    results = [(quiet, False)] * total
+    for index, mag in paths.items():
+        results[index] = (mag, True)
+    return results, symbols, bits
+
+
+def test_acq_partial_peak_dropped():
+    """A search peak at half the next frame's peak lets the partial peak one
+    PN period early pass the 5/8 floor and the coherent check, and the
+    window's own peak drops it, so P stays on the true peak."""
+    _, length, frame = acq.CORES[FIRST_MODE]
+    true_peak = FIRST_PEAK + frame
+    partial = true_peak - length
+    paths = {FIRST_PEAK: 1000, partial: 900, true_peak: 2000}
+    results, symbols, bits = _first_path_case(paths)
+
+    # The old rules alone would keep the partial peak
+    assert acq.HDR_SPAN[FIRST_MODE] - 1 >= length + 3
+    assert paths[partial] >= acq.path_floor(paths[FIRST_PEAK])
+    assert acq.coherent_check(symbols, partial, bits, FIRST_MODE)[2]
+    assert not acq.coherent_check(symbols, partial - 40, bits, FIRST_MODE)[2]
+    assert 8 * paths[partial] < 5 * paths[true_peak]
+
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, true_peak), (search, first)
+
+    # Without the larger peak the partial one is kept
+    results[true_peak] = (1400, True)
+    assert 8 * paths[partial] >= 5 * 1400
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, partial), (search, first)
+
+
+def test_acq_drop_starts_new_candidate():
+    """A result in the look-back span that drops the kept path is itself a
+    candidate, also when it drops the path during its check. The search
+    crosses 1,000 results before its peak, so the whole look-back span lies
+    after the search."""
+    _, length, frame = acq.CORES[FIRST_MODE]
+    peak = FIRST_PEAK + 1000
+    window = peak + frame
+    early = window - 400
+    later = window - 60
+    paths = {FIRST_PEAK: 700, peak: 1000, early: 700, later: 1200, window: 1100}
+    results, symbols, bits = _first_path_case(paths, cores=(early, later))
+    assert acq.coherent_check(symbols, early, bits, FIRST_MODE)[2]
+    assert 8 * paths[early] < 5 * paths[later]
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (peak, later), (search, first)
+
+    # Without the drop the early path is kept
+    assert 8 * paths[early] >= 5 * paths[window]
+    results[later] = (1000, True)
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (peak, early), (search, first)
+
+    # A drop at the fourth result from the candidate, inside its check
+    del paths[later]
+    paths[early + 3] = 1200
+    results, symbols, bits = _first_path_case(paths, cores=(early, early + 3))
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (peak, early + 3), (search, first)
+
+    # A drop at the verdict by a candidate that fails its own check
+    del paths[early + 3]
+    results, symbols, bits = _first_path_case(paths, cores=(early,))
+    results[early + 4] = (1200, True)
+    assert acq.coherent_check(symbols, early, bits, FIRST_MODE)[2]
+    assert not acq.coherent_check(symbols, early + 4, bits, FIRST_MODE)[2]
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (peak, window), (search, first)
+
+
+def test_acq_equal_echo_keeps_direct_path():
+    """A 0 dB echo 302 symbols after the direct path holds the search peak.
+    The echo in the first window is not above 8/5 of the direct path, so P
+    moves to the direct path."""
+    _, length, frame = acq.CORES[FIRST_MODE]
+    echo = FIRST_PEAK + frame
+    direct = echo - 302
+    paths = {FIRST_PEAK: 1000, direct: 960, echo: 1010}
+    results, symbols, bits = _first_path_case(paths)
+    assert 8 * paths[direct] >= 5 * paths[echo]
+    assert acq.coherent_check(symbols, direct, bits, FIRST_MODE)[2]
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, direct), (search, first)
+
 
 if __name__ == "__main__":
     failed = 0
