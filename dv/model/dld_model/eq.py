@@ -247,7 +247,8 @@ class FrameMode:
     frame's own SI, and a new M is taken only once the SI of confirm
     decided frames in a row has given it (SI_M_CONFIRM, 0 taken as 1). The
     first M found since reset or enable is taken at once. Modes are
-    (qam, rate, tdi_m) tuples."""
+    (qam, rate, tdi_m) tuples. The carrier is not held here, because every
+    frame, an SI-failed or lost one included, takes it from its own tag."""
 
     def __init__(self, confirm=2):
         self.confirm = confirm

@@ -249,6 +249,38 @@ def test_eq_csi_and_mer():
     assert xform.location_carrier(60 * 5 + 7) == 5 + 63 * 7
 
 
+def test_eq_frame_mode_of_lost_and_failed_frames():
+    """Section 6: a lost frame takes its own tag before the first decision
+    since reset and with auto_mode low, and the last decided mode otherwise.
+    A frame whose SI is not found takes the last decided mode, or its tag
+    before any decision. Neither changes the active mode, and a lost frame
+    breaks a run of a new M."""
+    tag = (tables.QAM_16, tables.RATE_06, 2)
+    other = (tables.QAM_64, tables.RATE_04, 720)
+    decided = (tables.QAM_4, tables.RATE_08, 5)
+
+    rule = eq.FrameMode(confirm=2)
+    assert rule.lost(True, tag) == tag and rule.lost(True, other) == other
+    assert rule.lost(False, tag) == tag and rule.active is None
+    assert rule.decide(decided, True, tag) == decided
+    assert rule.lost(True, other) == decided and rule.lost(False, other) == other
+    assert rule.active == decided
+    assert rule.decide(None, True, other) == decided
+
+    # A failed SI before any decision
+    rule = eq.FrameMode(confirm=2)
+    assert rule.decide(None, True, tag) == tag
+
+    # A run of a new M restarts after a lost frame
+    rule = eq.FrameMode(confirm=2)
+    rule.decide(decided, True, tag)
+    changed = decided[:2] + (7,)
+    assert rule.decide(changed, True, tag) == decided
+    rule.lost(True, tag)
+    assert rule.decide(changed, True, tag) == decided
+    assert rule.decide(changed, True, tag) == changed
+
+
 def _flat_channel(gain, rng_words=None):
     """H store of a flat channel of the given complex gain in ring LSB, and
     its exponent, as H_READ leaves them for CFR words near 2^10."""
