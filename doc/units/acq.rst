@@ -282,7 +282,10 @@ coarse carrier step, where the rotation reaches 0.32 turns per block at
 
 The verdict is taken at the second result after the refine span, the fifth
 result counted from the candidate. A candidate that passes is the path. One that fails is dropped, that result is not
-scanned, and the scan goes on from the next result. The check reads the
+scanned, and the scan goes on from the next result. A result at the verdict
+that also drops the kept result by the rule above is scanned as a candidate.
+The drop rule applies from the end of the refine span, inside which the
+largest of the three results is kept. The check reads the
 delay line a row of eight symbols at a time in cycles that the ring writer
 and the medium stage leave free, and ends within 136 cycles, two result
 periods of the correlator. Every candidate in the look-back span therefore
