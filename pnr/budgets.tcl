@@ -81,23 +81,40 @@ proc path_units {path_end entry_pins} {
   list $units $entry
 }
 
-# Boundary time at a unit input from the worst path through it, which
-# enters the unit at one of its loads
-proc path_split {pin loads arrival required} {
-  set ends [find_timing_paths -through $pin -path_delay max \
-    -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $ends] == 0} {
-    return [split_time $arrival $required]
-  }
-  set entry_pins {}
-  foreach load $loads {
-    lappend entry_pins [get_full_name $load]
-  }
-  lassign [path_units [lindex $ends 0] $entry_pins] units before
+# Boundary time at a unit input on one path, which enters the unit at one of
+# its loads
+proc path_time {path_end entry_pins arrival required} {
+  lassign [path_units $path_end $entry_pins] units before
   if {[llength $units] < 2 || $before < 1} {
     return [split_time $arrival $required]
   }
   expr {$arrival + ($required - $arrival) * $before / double([llength $units])}
+}
+
+# Boundary time at a unit input: the earlier of that of the worst path
+# through it and that of the worst path through it that also leaves the unit.
+# The second keeps the split of a chain of feed-throughs consistent where the
+# worst path through the input ends in the unit itself.
+proc path_split {pin loads unit_outputs arrival required} {
+  set entry_pins {}
+  foreach load $loads {
+    lappend entry_pins [get_full_name $load]
+  }
+  set times {}
+  set ends [find_timing_paths -through $pin -path_delay max \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $ends] > 0} {
+    lappend times [path_time [lindex $ends 0] $entry_pins $arrival $required]
+  }
+  set ends [find_timing_paths -through $pin -through $unit_outputs -path_delay max \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $ends] > 0} {
+    lappend times [path_time [lindex $ends 0] $entry_pins $arrival $required]
+  }
+  if {[llength $times] == 0} {
+    return [split_time $arrival $required]
+  }
+  tcl::mathfunc::min {*}$times
 }
 
 proc leaf_pins {net direction} {
@@ -138,6 +155,12 @@ foreach unit $units {
   if {[llength [get_cells -quiet $instance]] != 1} {
     error "dld_top has no instance $instance"
   }
+  set unit_outputs {}
+  foreach pin [get_pins $instance/*] {
+    if {[get_property $pin direction] eq "output"} {
+      lappend unit_outputs $pin
+    }
+  }
   foreach pin [get_pins $instance/*] {
     set port [string range [get_full_name $pin] [string length $instance/] end]
     if {[get_property $pin direction] ne "input" || ![budgeted_port $port]} {
@@ -172,7 +195,7 @@ foreach unit $units {
       set split ""
     } else {
       set kind split
-      set split [path_split $pin $loads $arrival $required]
+      set split [path_split $pin $loads $unit_outputs $arrival $required]
     }
     if {$split ne ""} {
       set split_at([get_full_name $pin]) $split
