@@ -251,7 +251,17 @@ testbench, synthesis or reasoning.
   or more above the direct path keeps the timing on the echo. With
   CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
   search peak at PN945 is found after its header has left the delay line,
-  so the first frame after sync is not written.
+  so the first frame after sync is not written. A kept path is dropped by a
+  later result above 8/5 of it, which keeps the timing off the next frame's
+  partial peaks when the search peak was taken while the AGC still raised
+  its gain (make test-top_acq). The floor of the search peak is kept, so a
+  gain that falls between the search and the first window (a strong input
+  pulled down from unity) can still put the direct path of a 0 dB echo
+  below the floor, and the timing then stays on the echo. No test plays
+  that case. The tests of an enable before a header play the tuner 6 dB
+  below the harness's usual level, because at that level the AGC settles
+  below unity and the first header is met at full size, and they reproduce
+  the loss of lock but not the reported carrier figures.
 * Acquisition, correlator word: the differences are kept in 11 bits at half
   the sample resolution, which keeps the range of 12 bits. In NumPy runs
   outside the make targets the coarse carrier error of one header stayed
@@ -300,7 +310,12 @@ testbench, synthesis or reasoning.
   frames after the step), not from a stream whose fine loop starts one
   frame rate off, and no stream forces the loop through an internal
   signal. A cause that persists after the new search would repeat the
-  return every 12 frames, which no stream shows.
+  return every 12 frames, which no stream shows. The legal values are 0 and
+  6 to 15 (register map). Every case of make lock locks after two frames
+  written in frame sync, and a clean PN420 16QAM stream at 28 dB, which is
+  not among the project's tests, returns to the search at 2 and 3 and locks
+  at 4, so the lower limit keeps two frames above that. The limit is not
+  enforced by the register.
 * Acquisition, frame length: a window in sync whose peak lies one or two
   symbols off the expected position ends a frame of F - 2 to F + 2 symbols,
   which is processed as whole although a symbol was gained or lost in it.
@@ -549,9 +564,39 @@ testbench, synthesis or reasoning.
   conditional groups stay timed at the fast corner and the skipped tables
   hold no shorter delay (synthesis document, section 6.5), so it leaves no
   hold path untimed.
-* Layout budgets: each unit is laid out against port delays of a fifth of
-  the period on each side, and dld_top was not laid out whole, so the paths
-  between units are not timed in layout.
+* Layout budgets: the port budgets of the units come from the timing of
+  the netlist before layout, with ideal wires and clocks, and share the
+  spare time of a path equally among its unit segments, whatever each
+  segment's wires. make pnr-top times dld_top from the routed units, but
+  without wires between the units, with the wire from each unit input port
+  to its first cell not joined to its driver, and with the unit trees
+  balanced by source latencies in place of a top-level tree (synthesis
+  document, section 6.2). dld_top was not laid out whole.
+* Stop outputs: acquisition's status levels (frame sync, signal and
+  carrier lock, the carrier frequency) and its controls to the front end,
+  and the front end's loss events, still change in the first cycle of a
+  stop from the last enabled cycle. They are levels or tuner-side events,
+  not words, and no checker or unit consumes them then.
+* Mode of lost frames: a frame lost or with a failed SI takes the carrier of
+  its own tag. No unit or top-level test plays such a frame whose tag's
+  carrier differs from the last decided frame's. The reference model keeps
+  no carrier. The interface specification says that a frame whose SI is not
+  found keeps the mode of the frame before it, and the equalizer
+  specification the last decided frame's mode. They differ where a lost
+  frame of manual mode lies between, and the model follows the equalizer
+  specification. The model clears its first-M flag at every frame decided
+  in manual mode, so after a switch to automatic mode it takes a new M at
+  once, where the equalizer specification asks for confirmation once an SI
+  has been found since reset. This was found by reading and not changed.
+* Stop tests: the 4QAM-NR stop streams (make test-top_stop_nr and
+  test-top_stop_nr_sc) clear the enable 2.5 million cycles after the
+  enable, while the demapper decodes the first codewords. A stop later in
+  those streams reached idle on the design before the mend too, so the
+  tests find the partial NR group only at that moment. The stream after two
+  returns to the search (make test-top_stop_relock) sets RELOCK_FRAMES to
+  2, below its legal range, to force the returns. The front end's stop
+  tests at the nominal tuner rate see the lagging output but not a false
+  idle, which only the half-rate test finds.
 * Formal: the deinterleaver's visit and pointer arithmetic is proved
   unbounded at 52 branches for every M from 1 to 720 (the tdi_visit tasks of
   make formal), but the passage of words through its buffers and DRAM ring
