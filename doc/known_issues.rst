@@ -48,7 +48,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.0% (make synth)
+     - 92.8% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -594,7 +594,8 @@ testbench, synthesis or reasoning.
   those streams reached idle on the design before the mend too, so the
   tests find the partial NR group only at that moment. The stream after two
   returns to the search (make test-top_stop_relock) sets RELOCK_FRAMES to
-  2, below its legal range, to force the returns. The front end's stop
+  2, and the make lock case si_undecided_relocks sets it to 4, below its
+  legal range, to force the returns. The front end's stop
   tests at the nominal tuner rate see the lagging output but not a false
   idle, which only the half-rate test finds.
 * Formal: the deinterleaver's visit and pointer arithmetic is proved

@@ -107,6 +107,24 @@ added or taken out.
   and the unit replays restart after a core reset or a stop.
 * Low SNR: make threshold finds each tested mode's decoding threshold in the
   floating-point chain and plays the top level at 1 dB above it.
+* Frame timing after an enable: a look-back path is dropped by any later
+  result of the first window above 8/5 of it, so a search peak taken while
+  the AGC still raises its gain no longer lets the next frame's partial
+  peak move the frame timing one PN period early.
+* Stop: acquisition's ring write and events and the matched filter's
+  output are gated with the enable, so no word is offered in the first
+  cycle of a stop. The demapper clears its NR group, input queue and LLR
+  pipeline while stopped, so a stop in a 4QAM-NR stream reaches idle. A
+  frame lost before the first SI decision leaves the equalizer in the mode
+  of its own tag.
+* Layout constraints: each unit port takes its share of the period from
+  the timing of dld_top, and the tuner FIFO's crossings are bounded to one
+  core period. make pnr-top times dld_top from the routed units with their
+  extracted parasitics at both corners.
+* Documents: the reset values of AGC_GAIN, TBL_RRC and TBL_OUTER, the legal
+  values of RELOCK_FRAMES (0, or 6 to 15), the first sample after a tuner
+  reset, unused table bits, the DRAM writes of a deinterleaver fill and the
+  order of an AXI retry are given.
 
 The present design still misses these targets, among those that
 doc/known_issues.rst lists:
@@ -117,7 +135,7 @@ doc/known_issues.rst lists:
   release 1.0 and loses it in the first frame counted.
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
-* The small build takes 93.0% of the large build's area against 75%.
+* The small build takes 92.8% of the large build's area against 75%.
 * The routed xform and chest are not proved equal to their RTL: their
   proofs gave no answer within the budget of 1,800 s (xform also in the
   trial before, chest proved in the trial on a quieter machine).
@@ -237,10 +255,10 @@ are those of the requirements.
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 93.0% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 74,390 um2 in 103,757 flops | | make synth |
+| Small / large standard-cell area | 92.8% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 74,644 um2 in 103,773 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +23.6 / +21.4 ps (no failing endpoint) | 0 | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +25.2 / +31.8 ps (no failing endpoint) | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth | 13 of 13 (worst setup slack at the slow corner 200.7 ps, eq) | 13 of 13 | make pnr |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 1,800 s) | 13 of 13 | make pnr |
 | Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 979 to 1,097 core cycles per CPU second (RTL image 83,603 to 121,098), 54 minutes | passes one top-level test | make gate-stream |
