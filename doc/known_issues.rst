@@ -57,9 +57,8 @@ listed in the table below.
        acquisition unit is a 12,288-bit correlator window in flops, which
        the on-chip SRAM limit leaves no room to move to a macro. Every
        small-build unit but the demapper is over its area budget, and so
-       are the large u_acq, u_fring, u_chest, u_hdrrm, u_xform, u_eq,
-       u_ldpc, u_outer and the glue, so make synth fails on the budgets as
-       well. Two attempts have been made and
+       is every large-build unit but the time deinterleaver, so make synth
+       fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain

@@ -182,33 +182,33 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 74,390
-     - 69,166
+     - 74,644
+     - 69,241
      -
      - make synth
    * - small / large area
      -
-     - 0.930
+     - 0.928
      - at most 0.75
      - make synth
    * - cells
-     - 501,995
-     - 464,228
+     - 503,794
+     - 464,616
      -
      - make synth
    * - flops
-     - 103,757
-     - 96,200
+     - 103,773
+     - 96,218
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - 23.6
-     - 21.4
+     - 25.2
+     - 31.8
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 25,744.3
-     - 25,704.2
+     - 1,279.7
+     - 1,279.8
      - 0
      - make synth
    * - total negative slack (ps)
@@ -222,8 +222,8 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 132.0
-     - 77.0
+     - 103.0
+     - 40.0
      -
      - make synth
 
@@ -233,8 +233,8 @@ boundaries kept (section 1) and the aim of 95% of the period. Release 1.0
 gave 73,708 and 68,896 um2, -2.1 and -164.9 ps, and 1 and 67 failing
 endpoints.
 
-The small build misses the area target by 13,373 um2, which is
-18.0% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,258 um2, which is
+17.8% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -252,138 +252,138 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,218
-     - 5,162
-     - 0.989
+     - 5,242
+     - 5,170
+     - 0.986
      - 7.0%
      - 7,083
      - 7,083
      - 0
      - 0
    * - u_acq
-     - 11,654
-     - 11,577
-     - 0.993
+     - 11,709
+     - 11,600
+     - 0.991
      - 15.7%
      - 18,084
      - 18,084
      - 4
      - 4
    * - u_fring
-     - 495
-     - 491
-     - 0.993
+     - 488
+     - 490
+     - 1.003
      - 0.7%
      - 415
      - 415
      - 36
      - 36
    * - u_chest
-     - 8,153
-     - 8,077
-     - 0.991
+     - 8,241
+     - 8,090
+     - 0.982
      - 11.0%
      - 9,432
      - 9,432
      - 22
      - 22
    * - u_hdrrm
-     - 6,436
-     - 6,366
-     - 0.989
-     - 8.7%
+     - 6,448
+     - 6,392
+     - 0.991
+     - 8.6%
      - 6,459
      - 6,459
      - 15
      - 15
    * - u_xform
-     - 11,262
-     - 11,146
-     - 0.990
-     - 15.1%
+     - 11,314
+     - 11,154
+     - 0.986
+     - 15.2%
      - 17,015
      - 17,015
      - 16
      - 16
    * - u_eq
-     - 8,030
-     - 7,807
+     - 8,049
+     - 7,823
      - 0.972
      - 10.8%
-     - 12,572
-     - 12,414
+     - 12,588
+     - 12,430
      - 12
      - 12
    * - u_fdi
-     - 266
+     - 268
      - 257
-     - 0.967
+     - 0.957
      - 0.4%
      - 336
      - 323
      - 12
      - 12
    * - u_tdi
-     - 4,962
-     - 4,511
-     - 0.909
-     - 6.7%
+     - 4,952
+     - 4,482
+     - 0.905
+     - 6.6%
      - 6,526
-     - 5,991
+     - 5,993
      - 28
      - 28
    * - u_demap
-     - 4,704
-     - 586
-     - 0.125
+     - 4,717
+     - 585
+     - 0.124
      - 6.3%
      - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
-     - 10,184
-     - 10,168
-     - 0.998
+     - 10,191
+     - 10,182
+     - 0.999
      - 13.7%
      - 13,176
      - 13,176
      - 66
      - 66
    * - u_outer
-     - 2,380
-     - 2,372
-     - 0.996
+     - 2,378
+     - 2,371
+     - 0.997
      - 3.2%
      - 4,076
      - 4,076
      - 5
      - 5
    * - u_ctrl
-     - 643
      - 644
-     - 1.002
+     - 644
+     - 1.001
      - 0.9%
      - 842
      - 848
      - 0
      - 0
    * - dld_top (glue)
-     - 3
      - 2
-     - 0.866
+     - 2
+     - 0.647
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 74,390
-     - 69,166
-     - 0.930
+     - 74,644
+     - 69,241
+     - 0.928
      - 100%
-     - 103,757
-     - 96,200
+     - 103,773
+     - 96,218
      - 216
      - 216
 
@@ -464,11 +464,11 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 the large u_acq, u_fring, u_chest, u_hdrrm,
-u_xform, u_eq, u_outer and the glue are over their budgets, and every small
-unit but u_demap is over its budget, so make synth fails on the budgets and
-leaves its figures in summary.failed. u_fring (482 against 470 um2) is over
-for the first time, after its writes were split by bank. Acquisition, the channel estimator and header
+In the run of section 4.1 every large unit but u_tdi is over its budget,
+and every small unit but u_demap is over its budget, so make synth fails on
+the budgets and leaves its figures in summary.failed. u_fring (488 against
+470 um2) is over for the first time, after its writes were split by bank.
+Acquisition, the channel estimator and header
 removal grew by 11% to 32% since the budgets were set, over changes to their
 own RTL and the synthesis margin of section 1, whose share in them was not
 measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
@@ -564,7 +564,7 @@ the same memories on the same macros.
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
 ======================================  =====  =============  ===================  =======  ==========
 u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
-u_acq.u_sync.u_delay.u_ram              1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_acq.u_sync.u_delay                    1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
 u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
 u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
 u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3        49,152
@@ -574,7 +574,18 @@ u_chest.u_win.u_ram.u_ram               1R1W   237 x 192      fakeregfile_128x64
 u_eq.u_hstore.u_h_ram.u_ram             1R1W   473 x 192      fakeregfile_128x64   4 x 3        98,304
 u_fdi.u_perm_ram.u_ram                  1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
 u_fdi.u_pos_ram.u_ram                   1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
-u_fring.u_ring_ram                      1R1W   1,536 x 192    fakeregfile_128x64   12 x 3      294,912
+u_fring.g_bank[0].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[1].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[2].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[3].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[4].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[5].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[6].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[7].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[8].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[9].u_ring_ram            1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[10].u_ring_ram           1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
+u_fring.g_bank[11].u_ring_ram           1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
 u_hdrrm.u_echo_ram                      1R1W   119 x 288      fakeregfile_128x64   1 x 5        40,960
 u_hdrrm.u_iter.u_dec_ram.u_ram          1R1W   354 x 192      fakeregfile_128x64   3 x 3        73,728
 u_hdrrm.u_tap_ram                       1R1W   128 x 42       fakeregfile_128x64   1 x 1         8,192
@@ -606,8 +617,8 @@ The figures of both builds are summarized in the table below.
      - Target
      - Measured by
    * - memories on macros
-     - 29
-     - 29
+     - 40
+     - 40
      -
      - make synth
    * - macro instances
@@ -636,8 +647,8 @@ The figures of both builds are summarized in the table below.
      -
      - make synth
    * - bits of memories in flops
-     - 25,088
-     - 20,992
+     - 24,064
+     - 19,968
      -
      - make synth
 
@@ -699,7 +710,7 @@ limit, which no change of shape in the table fits in.
    * - Memory
      - Macros
      - Fewer macros would need
-   * - u_fring.u_ring_ram
+   * - u_fring (twelve ring banks)
      - 36
      - one-port macros with no write mask. Eighteen 64x256 add no bits but
        take 28,010 um2 against 10,112 um2 today, and each sample write
@@ -887,9 +898,9 @@ Paths that miss timing
 ----------------------
 
 No path misses timing in the last run of make synth, in either build. The
-worst path of the large build runs inside the phasor of header removal
-(u_hdrrm/u_next_phasor), that of the small build from the read bank select
-of header removal's echo RAM.
+worst path of both builds runs inside the noise estimator of the channel
+estimator (u_chest/u_noise), from its window register to a byte product of
+the noise scale.
 
 The paths named at the release (the LDPC decoder's write path, header
 removal's iteration-2 echo input and acquisition's carrier loop integrator),
@@ -910,10 +921,10 @@ endpoints (worst -2.3 to -157.0 ps) and the small build at between 0 and
 127 (worst +23.9 to -221.0 ps). Aiming at 97% of the period, the large
 build met and the small one failed by 22.0 ps at two endpoints, and at 95%
 the small build failed by 9.2 ps at the phasor's iteration. With the unit
-boundaries kept (section 1) and the aim at 95%, three runs on three states
+boundaries kept (section 1) and the aim at 95%, four runs on four states
 of the RTL gave -60.1 and +42.5 ps (large and small), then +55.7 and
--45.5 ps, then +23.6 and +21.4 ps, and each failing path was cut before the
-next run. A slack of some tens of picoseconds therefore still moves between runs.
+-45.5 ps, then +23.6 and +21.4 ps, then +25.2 and +31.8 ps, and each failing
+path was cut before the next run. A slack of some tens of picoseconds therefore still moves between runs.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same
