@@ -259,9 +259,10 @@ are those of the requirements.
 | Standard-cell area, large build, memories in flops included | 74,644 um2 in 103,773 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +25.2 / +31.8 ps (no failing endpoint) | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth | 13 of 13 (worst setup slack at the slow corner 200.7 ps, eq) | 13 of 13 | make pnr |
+| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 39.7 ps, ldpc) | 13 of 13 | make pnr |
+| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +174.5 / +51.6 ps and +831.4 / +12.1 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 1,800 s) | 13 of 13 | make pnr |
-| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 979 to 1,097 core cycles per CPU second (RTL image 83,603 to 121,098), 54 minutes | passes one top-level test | make gate-stream |
+| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,071 core cycles per CPU second, 49 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
