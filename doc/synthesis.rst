@@ -1186,27 +1186,26 @@ are written to insertion_WC.txt and insertion_BC.txt.
 Results
 -------
 
-The units listed below were laid out with the earlier unit constraints, in
-which every core port took 330 ps of input or output delay and the two
-clocks were asynchronous. The layouts with the port budgets and the bound on
-the crossings of section 6.1 are not in this table.
-
 The units laid out from the netlist of the present design, the one whose
-figures section 4 gives, are listed in the table below. One call of ``make
--j3 pnr`` with PNR_CORES=2 laid out all thirteen and proved each against
-the RTL of its unit, while CI and other runs shared the machine. Every unit
-passed every layout check, with no unrouted net, no violation left by the
-router and no negative setup or hold slack at either corner. The proofs
-take the RTL's x as a don't-care in every unit whose RTL holds one (all but
-ctrl), with a budget of 1,800 s each. Eleven units were proved equal, and
-the proofs of xform and chest gave no answer within the budget, so make pnr
-fails on those two. xform found no partner for 3,438 of its registers, and
-chest left 15 compare points undecided in the first cycle after reset. Each
-slack is the worst and total negative slack of one corner in ps.
+figures section 4 gives, with the port budgets and the bound on the
+crossings of section 6.1, are listed in the table below. One call of ``make
+-j4 pnr`` with PNR_CORES=2 and PNR_EQ=0 laid out all thirteen, and one call
+of ``make -j3 pnr-eq`` with EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=3600
+proved each against the RTL of its unit, beside other runs on the same
+machine. Every unit passed every layout check, with no unrouted net, no
+violation left by the router and no negative setup or hold slack at either
+corner. The proofs take the RTL's x as a don't-care in every unit whose RTL
+holds one (all but ctrl). Eleven units were proved equal. The proofs of
+xform and chest gave no answer within the budget of 3,600 s, so make pnr
+fails on those two. xform's search found no relation between the registers
+of the two sides, and chest left 12 compare points undecided in the cycle
+after reset. Each slack is the worst and total negative slack
+of one corner in ps, area is the standard-cell area without fillers and
+taps, and utilization counts the macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 8 8 6 6 10 9 10 9 6 5 14
+   :widths: 8 8 7 6 6 9 8 9 8 6 5 7 13
 
    * - Unit
      - Cells
@@ -1219,463 +1218,208 @@ slack is the worst and total negative slack of one corner in ps.
      - Hold BC
      - Unrouted
      - DRC
+     - Layout (s)
      - Proof against the RTL
    * - acq
-     - 83,282
-     - 12,201
+     - 82,251
+     - 12,189
      - 4
-     - 0.470
-     - 211.3 / 0
-     - 40.2 / 0
-     - 678.8 / 0
-     - 20.4 / 0
+     - 0.468
+     - 45.2 / 0
+     - 45.0 / 0
+     - 88.4 / 0
+     - 21.7 / 0
      - 0
      - 0
-     - equivalent, 304 s
+     - 289
+     - equivalent, 150 s
    * - xform
-     - 79,046
-     - 11,695
+     - 78,771
+     - 11,698
      - 16
-     - 0.462
-     - 323.4 / 0
-     - 54.2 / 0
-     - 754.8 / 0
-     - 20.7 / 0
+     - 0.461
+     - 68.1 / 0
+     - 51.6 / 0
+     - 284.0 / 0
+     - 18.3 / 0
      - 0
      - 0
-     - no answer, budget ran out after 1,588 s
+     - 246
+     - no answer after 2,899 s, no relation between the registers found
    * - ldpc
-     - 81,412
-     - 11,090
+     - 80,004
+     - 11,021
      - 66
-     - 0.311
-     - 537.8 / 0
-     - 37.2 / 0
-     - 704.1 / 0
-     - 11.9 / 0
+     - 0.310
+     - 39.7 / 0
+     - 62.7 / 0
+     - 231.0 / 0
+     - 12.1 / 0
      - 0
      - 0
-     - equivalent, 30 s
+     - 346
+     - equivalent, 29 s
    * - frontend
-     - 31,754
-     - 5,431
+     - 31,890
+     - 5,449
      - 0
-     - 0.470
-     - 304.2 / 0
-     - 61.7 / 0
-     - 749.2 / 0
-     - 27.9 / 0
+     - 0.469
+     - 236.7 / 0
+     - 60.7 / 0
+     - 350.6 / 0
+     - 27.8 / 0
      - 0
      - 0
-     - equivalent, 213 s
+     - 160
+     - equivalent, 139 s
    * - demap
-     - 34,088
-     - 4,872
+     - 34,103
+     - 4,871
      - 0
-     - 0.467
-     - 465.4 / 0
-     - 34.5 / 0
-     - 778.2 / 0
-     - 25.7 / 0
-     - 0
-     - 0
-     - equivalent, 97 s
-   * - chest
-     - 62,043
-     - 8,568
-     - 22
-     - 0.361
+     - 0.466
+     - 299.9 / 0
+     - 39.7 / 0
      - 378.5 / 0
-     - 52.0 / 0
-     - 731.6 / 0
-     - 27.7 / 0
+     - 28.5 / 0
      - 0
      - 0
-     - no answer, budget ran out after 1,792 s
+     - 146
+     - equivalent, 57 s
+   * - chest
+     - 63,129
+     - 8,601
+     - 22
+     - 0.359
+     - 65.8 / 0
+     - 59.5 / 0
+     - 126.2 / 0
+     - 15.1 / 0
+     - 0
+     - 0
+     - 254
+     - no answer after 3,594 s, 12 compare points undecided
    * - outer
-     - 16,977
-     - 2,492
+     - 16,978
+     - 2,488
      - 5
      - 0.464
-     - 429.1 / 0
+     - 89.4 / 0
      - 51.1 / 0
-     - 761.0 / 0
-     - 16.5 / 0
+     - 152.4 / 0
+     - 14.5 / 0
      - 0
      - 0
-     - equivalent, 6 s
+     - 96
+     - equivalent, 8 s
    * - eq
-     - 58,651
-     - 8,389
+     - 58,882
+     - 8,407
      - 12
-     - 0.466
-     - 200.7 / 0
-     - 40.8 / 0
-     - 685.4 / 0
-     - 22.3 / 0
-     - 0
-     - 0
-     - equivalent, 63 s
-   * - tdi
-     - 38,354
-     - 5,277
-     - 28
-     - 0.360
-     - 386.4 / 0
-     - 44.2 / 0
-     - 689.6 / 0
-     - 27.2 / 0
-     - 0
-     - 0
-     - equivalent, 609 s
-   * - hdrrm
-     - 52,304
-     - 6,875
-     - 15
-     - 0.365
-     - 368.1 / 0
-     - 49.8 / 0
-     - 775.9 / 0
-     - 15.6 / 0
-     - 0
-     - 0
-     - equivalent, 31 s
-   * - ctrl
-     - 5,222
-     - 715
-     - 0
-     - 0.505
-     - 404.4 / 0
-     - 28.4 / 0
-     - 830.6 / 0
-     - 34.0 / 0
-     - 0
-     - 0
-     - equivalent, 5 s
-   * - fring
-     - 5,140
-     - 676
-     - 36
-     - 0.306
-     - 374.5 / 0
-     - 49.9 / 0
-     - 781.6 / 0
-     - 13.8 / 0
-     - 0
-     - 0
-     - equivalent, 23 s
-   * - fdi
-     - 2,447
-     - 322
-     - 12
-     - 0.305
-     - 544.6 / 0
-     - 38.4 / 0
-     - 900.8 / 0
-     - 29.3 / 0
-     - 0
-     - 0
-     - equivalent, 2 s
-
-The earlier trial runs are described below.
-
-The figures below are of trial runs on the RTL of release 1.0, made
-before the RTL of the release was frozen, so they show that the flow works
-and how long it takes, and they are no sign-off figures. All thirteen units
-were cut from one netlist of make synth, with the unit boundaries kept. The
-front end, acq, xform, ldpc, chest, eq and hdrrm were laid out by one call
-of ``make -j2 pnr``, and the other six by calls of the same layout targets
-with a subset of PNR_UNITS. That call was stopped once its layouts were
-done, so that more proofs could run at once, and the proofs were finished
-by calls of their own targets. The proofs of acq, xform, chest and the
-front end ran on after the make that started them was stopped, so their
-status and run time were written by hand from their own log and file times.
-Every layout took PNR_CORES=2, with two at a time, and every proof one or
-two threads, on a shared machine whose load stood at 16 to 20 on eight
-cores, so the run times say as much of the load as of the flow. Area is the standard-cell
-area without fillers and taps, utilization counts the macros, and each
-slack is the worst and total negative slack of one corner in ps. Both
-corners time the core clock, and the front end's figures also hold its
-tuner clock.
-
-The layout figures are given in the table below. Every unit passed every
-layout check.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 9 9 7 8 12 11 12 11 8 6
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Util.
-     - Setup WC WNS / TNS
-     - Hold WC WNS / TNS
-     - Setup BC WNS / TNS
-     - Hold BC WNS / TNS
-     - Unrouted
-     - DRC
-   * - ctrl
-     - 5,107
-     - 690
-     - 0
-     - 0.508
-     - 598.1 / 0
-     - 29.9 / 0
-     - 823.3 / 0
-     - 30.6 / 0
-     - 0
-     - 0
-   * - fdi
-     - 2,569
-     - 330
-     - 12
-     - 0.306
-     - 531.5 / 0
-     - 37.8 / 0
-     - 927.9 / 0
-     - 28.7 / 0
-     - 0
-     - 0
-   * - fring
-     - 4,798
-     - 658
-     - 36
-     - 0.305
-     - 258.3 / 0
-     - 23.3 / 0
-     - 762.3 / 0
-     - 11.8 / 0
-     - 0
-     - 0
-   * - outer
-     - 16,837
-     - 2,459
-     - 5
      - 0.465
-     - 565.6 / 0
-     - 53.9 / 0
-     - 755.2 / 0
-     - 16.3 / 0
+     - 145.1 / 0
+     - 40.6 / 0
+     - 207.2 / 0
+     - 21.3 / 0
      - 0
      - 0
-   * - demap
-     - 33,868
-     - 4,834
-     - 0
-     - 0.466
-     - 293.1 / 0
-     - 35.2 / 0
-     - 765.4 / 0
-     - 28.6 / 0
-     - 0
-     - 0
+     - 239
+     - equivalent, 79 s
    * - tdi
-     - 37,483
-     - 5,218
+     - 37,823
+     - 5,223
      - 28
-     - 0.360
-     - 291.7 / 0
-     - 39.4 / 0
-     - 702.0 / 0
-     - 19.0 / 0
+     - 0.359
+     - 121.0 / 0
+     - 50.1 / 0
+     - 291.8 / 0
+     - 25.9 / 0
      - 0
      - 0
-   * - frontend
-     - 33,748
-     - 5,402
-     - 0
-     - 0.470
-     - 303.7 / 0
-     - 61.4 / 0
-     - 704.8 / 0
-     - 26.1 / 0
-     - 0
-     - 0
-   * - acq
-     - 86,343
-     - 12,734
-     - 4
-     - 0.470
-     - 123.2 / 0
-     - 44.9 / 0
-     - 646.6 / 0
-     - 24.1 / 0
-     - 0
-     - 0
-   * - xform
-     - 76,648
-     - 11,409
-     - 16
-     - 0.462
-     - 290.6 / 0
-     - 35.0 / 0
-     - 786.3 / 0
-     - 16.0 / 0
-     - 0
-     - 0
-   * - ldpc
-     - 78,904
-     - 10,851
-     - 66
-     - 0.311
-     - 443.9 / 0
-     - 50.9 / 0
-     - 667.2 / 0
-     - 11.5 / 0
-     - 0
-     - 0
-   * - chest
-     - 61,129
-     - 8,432
-     - 22
-     - 0.361
-     - 269.4 / 0
-     - 60.7 / 0
-     - 709.0 / 0
-     - 15.8 / 0
-     - 0
-     - 0
-   * - eq
-     - 58,885
-     - 8,403
-     - 12
-     - 0.468
-     - 259.0 / 0
-     - 42.6 / 0
-     - 667.1 / 0
-     - 23.0 / 0
-     - 0
-     - 0
+     - 190
+     - equivalent, 537 s
    * - hdrrm
-     - 50,656
-     - 6,656
+     - 52,195
+     - 6,884
      - 15
      - 0.365
-     - 282.3 / 0
-     - 41.1 / 0
-     - 778.5 / 0
-     - 18.2 / 0
+     - 128.4 / 0
+     - 53.3 / 0
+     - 213.0 / 0
+     - 17.2 / 0
      - 0
      - 0
+     - 224
+     - equivalent, 28 s
+   * - ctrl
+     - 5,272
+     - 718
+     - 0
+     - 0.507
+     - 107.5 / 0
+     - 23.5 / 0
+     - 243.8 / 0
+     - 25.3 / 0
+     - 0
+     - 0
+     - 63
+     - equivalent, 3 s
+   * - fring
+     - 5,023
+     - 683
+     - 36
+     - 0.306
+     - 55.8 / 0
+     - 43.2 / 0
+     - 77.2 / 0
+     - 13.9 / 0
+     - 0
+     - 0
+     - 108
+     - equivalent, 25 s
+   * - fdi
+     - 2,531
+     - 321
+     - 12
+     - 0.305
+     - 89.7 / 0
+     - 24.8 / 0
+     - 260.7 / 0
+     - 24.7 / 0
+     - 0
+     - 0
+     - 61
+     - equivalent, 1 s
 
-The run time and peak memory of each layout and proof are given in the
-table below, with the result of each unit's proof against its RTL and the
-treatment of the reference's x values (section 6.7). The peak memory is
-that of the largest process of the run. The proofs of acq, xform and chest
-ran out of their budget, so the trial fails make pnr on those three.
+The timing of dld_top from these routed units (make pnr-top) is given in
+the table below, in ps. Every path that crosses a unit port is met at both
+corners, and the worst path across a boundary at the slow corner ends in
+acquisition's timing loop with 281.7 ps of setup slack. The crossings of
+the tuner FIFO are timed by their bound of section 3, the worst being the
+FIFO words into the AGC with 1,298.3 ps of slack at the slow corner. The
+latencies added
+to balance the unit trees (section 6.2) lie between 0 (ldpc, whose mean
+insertion delay of 263.4 ps is the largest) and 150.8 ps (fdi) at the slow
+corner. Each corner's run took about a minute and 2.2 GB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 12 26 14 12 12
+   :widths: 20 20 20 20 20
 
-   * - Unit
-     - Layout (s)
-     - Layout peak (GB)
-     - Proof against the RTL
-     - x of the RTL
-     - Proof (s)
-     - Proof peak (GB)
-   * - ctrl
-     - 59
-     - 0.3
-     - equivalent
-     - free
-     - 8
-     - 0.1
-   * - fdi
-     - 59
-     - 0.3
-     - equivalent
-     - don't care
-     - 5
-     - 0.1
-   * - fring
-     - 99
-     - 0.6
-     - equivalent
-     - don't care
-     - 131
-     - 0.3
-   * - outer
-     - 98
-     - 0.5
-     - equivalent
-     - don't care
-     - 31
-     - 0.2
-   * - demap
-     - 317
-     - 0.7
-     - equivalent
-     - don't care
-     - 122
-     - 0.5
-   * - tdi
-     - 354
-     - 0.9
-     - running at the time of writing
-     - don't care
-     - -
-     - -
-   * - frontend
-     - 301
-     - 0.7
-     - equivalent
-     - don't care
-     - 931
-     - 0.5
-   * - acq
-     - 930
-     - 1.4
-     - no answer, budget ran out
-     - don't care
-     - 1,793
-     - 2.4
-   * - xform
-     - 755
-     - 1.3
-     - no answer, budget ran out
-     - don't care
-     - 1,800
-     - 1.0
-   * - ldpc
-     - 879
-     - 1.8
-     - equivalent
-     - don't care
-     - 104
-     - 0.4
-   * - chest
-     - 584
-     - 1.2
-     - no answer, budget ran out
-     - don't care
-     - 1,794
-     - 2.4
-   * - eq
-     - 456
-     - 1.1
-     - equivalent
-     - don't care
-     - 308
-     - 0.4
-   * - hdrrm
-     - 400
-     - 1.1
-     - equivalent
-     - don't care
-     - 201
-     - 0.4
-
-The large build's synthesis took 75 s with four threads and 1.8 GB on the
-lightly loaded machine (505 s with two threads under the load above), and
-the reference of each unit for its proof took about a second. The layouts
-add up to 5,291 s and the proofs, with the three that ran out of budget at
-1,800 s each, to about 7,600 s, so a call of ``make -j2 pnr`` on all
-thirteen units takes about two hours on this machine under such load. A
-longer budget for the largest proofs adds to that.
+   * - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Hold TNS
+   * - WC
+     - 174.5
+     - 0
+     - 51.6
+     - 0
+   * - BC
+     - 831.4
+     - 0
+     - 12.1
+     - 0
 
 Cause of the router violations
 ------------------------------
@@ -1758,16 +1502,13 @@ select can index past its twelve banks, found no answer within 600 s when
 the netlist had to agree with every value of the x, and was proved in 131 s
 with it as a don't-care.
 
-In the trial runs the proofs of the largest units ran out of their 1,800 s
-budget without an answer (exit 2), which fails the target, as section 6.3
-gives. acq was left with one compare point undecided (_9567_[13] at the
-first step after reset) and 308 registers of the reference without a
-partner, most of them merged by synthesis. xform ended when its wall budget
-ran out, with no point named. Each got less than one core of the loaded
-machine. The flow has no fall-back that splits a unit at its submodules.
-For these units a longer EQ_UNIT_TIMEOUT on a quieter machine, the stages
-of synthesis as hints, and a split at their submodules, kept as modules in
-synthesis, are left to try, and none of them was tried.
+The proofs of xform and chest give no answer within their budget, which
+fails the target, as section 6.3 gives. With 3,600 s and two threads each on
+a machine shared with other runs, xform found no relation between the
+registers of the two sides, and chest left 12 compare points of one
+internal net undecided in the cycle after reset. The flow has no fall-back
+that splits a unit at its submodules. The stages of synthesis as hints and
+a split at the submodules, kept as modules in synthesis, are left to try.
 
 For the front end, whose two resets are asynchronous, the checker applies
 both resets at once and counts no clock tick of EQ_RESET_CYCLES, as its
