@@ -138,24 +138,21 @@ listed in the table below.
 
    * - Each routed netlist proved equal to its RTL
      - 11 of 13 units proved equal to the RTL of their unit, laid out from
-       the netlist of the present design (make pnr). xform gave no answer
-       within its budget of 1,800 s (exit 2 after 1,588 s): the search found
-       no partner for 3,438 of its registers. chest gave no answer either
-       (exit 2 after 1,792 s), with 15 compare points undecided in the
-       first cycle after reset, where its second trial run on the RTL of
-       release 1.0 had proved it in 353 s on a quieter machine.
+       the netlist of the present design with the port budgets (make pnr).
+       xform gave no answer within its budget of 3,600 s (exit 2 after
+       2,899 s): the search found no relation between the registers of the
+       two sides. chest gave no answer either (exit 2 after 3,594 s), with
+       12 compare points undecided in the cycle after reset.
      - Synthesis keeps every unit top with the ports of its RTL, so each
        routed unit is proved against the RTL of its unit alone, with the
        SRAM macros as boxes (synthesis document, section 6.7). Units whose
        RTL holds an x are proved with it as a don't-care, which is a weaker
-       claim than a proof with the x free. xform also gave no answer in the
-       trial on the RTL of release 1.0, so two attempts have been made. The
-       proofs of the present netlist shared the machine with CI and other
-       runs. A
-       longer budget on a machine with nothing else running, the stages of
-       synthesis as hints and a split of xform at its submodules were not
-       tried. The whole netlist against the whole RTL (make synth-eq) was
-       not run again.
+       claim than a proof with the x free. xform gave no answer in three
+       layouts and chest in two, the last with twice the earlier budget and
+       two threads each, beside other runs. The stages of synthesis as hints
+       and a split of xform and chest at their submodules were not tried.
+       The whole netlist against the whole RTL (make synth-eq) was not run
+       again.
 
 Features not built
 ==================
@@ -506,13 +503,15 @@ testbench, synthesis or reasoning.
   after the flywheel's limit in flywheel_search_counts_lost_packets and 8
   after the slip of grid_slip_long_counted (make test-outer).
 * CI time: a clean-clone run of .ci/run with an empty HOME on the present
-  design took 25.1 minutes (6,876 CPU seconds) on the eight-core machine
-  while layouts ran beside it (verification plan, section Measured CPU
-  time). It was not run on two CPUs. The release took 58.0 minutes there at
-  6,500 CPU seconds, within the aim of 60 by 2 minutes, so the present
-  design can exceed 60 minutes on two CPUs, though not the 120-minute limit.
-  make test grew from 3,641 to 4,650 CPU seconds, with the packet ledger's
-  restarted replays and the longer hung-DRAM stream among the additions. The
+  design took 37.6 minutes (7,417 CPU seconds) on four of the eight cores,
+  while proofs and other runs shared the machine. It was not run on two
+  CPUs. The release took 58.0 minutes there at 6,500 CPU seconds, within
+  the aim of 60 by 2 minutes, so the present design can exceed 60 minutes
+  on two CPUs, though not the 120-minute limit. make test took 4,962 CPU
+  seconds, with the packet ledger's restarted replays, the longer
+  hung-DRAM stream and the streams of an enable before a header and of
+  stops after relocks and in 4QAM-NR among the additions since the
+  release. The
   simulator's evaluation of the design takes about three quarters of a
   stream's CPU time, each stream spends 5 to 8 frames reaching lock before
   it counts a packet, and no streams were merged. Thirteen variant streams
@@ -633,19 +632,18 @@ Checks not yet run
 ==================
 
 make coverage and make formal run in CI. make pnr (with the proofs of the
-routed units), make synth-eq, make gate-reset and make gate-stream run outside CI, with the
-results given in the rows above. make gate-reset passes, with every control
-output known in every checked cycle. make gate-stream was run once, on the
-netlist of the RTL of its own commit, and passed (verification plan,
-section Netlist simulation). The protocol model of the deinterleaver's DRAM traffic
-(make model, outside CI) passes. Its cycle-by-cycle pipeline model is not
-written. make lock, make mer, make soak, make throughput, make long-streams
-and make small-decode run outside CI. make lock, make soak, make
-long-streams, make throughput and make mer were run again, one after the
-other, on the current design, which carries the burst-hold fix (DR-35), the
-stop rule (DR-37), the first-path fraction of 5/8 (DR-38), the fine carrier
-loop's skip (DR-40) and the timing pass. make lock, make soak, make
-long-streams and make throughput passed in every case, and make mer passed
-9 of its 14 cases, the other five being the MER row above. make
-small-decode passed before the frame ring's banked writes and was not run
-again, because it takes several hours of a shared machine.
+routed units), make pnr-top, make gate-reset and make gate-stream were run
+outside CI on the netlist of the present design, with the results given in
+the rows above and in the synthesis document (section 6.3). make gate-reset
+passes, with every control output known in every checked cycle, and make
+gate-stream passes (verification plan, section Netlist simulation). make
+synth-eq was not run again. The protocol model of the deinterleaver's DRAM
+traffic (make model, outside CI) passes. Its cycle-by-cycle pipeline model
+is not written. make lock and make mer were run again on the present
+design. make lock passed all 14 cases, and make mer passed 11 of its 14
+cases, with the figures of the README and of the MER row above. make soak, make throughput,
+make long-streams, make threshold and make small-decode were not run again
+after the first path's drop rule, the gated stop outputs and the
+demapper's and equalizer's stop and mode mends. make small-decode was last
+run before the frame ring's banked writes, because it takes several hours
+of a shared machine.

@@ -137,11 +137,12 @@ doc/known_issues.rst lists:
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
 * The small build takes 92.8% of the large build's area against 75%.
 * The routed xform and chest are not proved equal to their RTL: their
-  proofs gave no answer within the budget of 1,800 s (xform also in the
-  trial before, chest proved in the trial on a quieter machine).
-* CI took 25.1 minutes on eight cores, with layouts running beside it, and
-  was not measured on two CPUs, where its 6,876 CPU seconds can pass the
-  aim of 60 minutes.
+  proofs gave no answer within a budget of 3,600 s, as they gave none within
+  1,800 s on the layouts before.
+* A rehearsal of CI on a clean clone with an empty HOME took 37.6 minutes
+  on four of the eight cores, with proofs and other runs beside it (7,417
+  CPU seconds), and was not measured on two CPUs, where it can pass the aim
+  of 60 minutes.
 
 ## Features
 
@@ -208,7 +209,10 @@ synth-unit SYNTH_UNIT=name` synthesizes one unit, and `make model` checks the
 protocol model of the deinterleaver's DRAM traffic. `make pnr` lays out the
 large build unit by unit on ASAP7 under the stock OpenROAD-flow-scripts, from
 one flow configuration and one SDC in pnr/ (PNR_UNITS picks the units, all
-thirteen by default), and proves each routed unit equal to its own RTL,
+thirteen by default), each unit port with its budget from the timing of
+dld_top (make pnr-budgets), and proves each routed unit equal to its own
+RTL, `make pnr-top` times dld_top from the routed units and their extracted
+parasitics,
 `make synth-eq` proves the whole netlist against the RTL, `make gate-reset`
 runs the large build's netlist from X through reset, and `make gate-stream`
 runs one top-level stream on that netlist at its ports. tools/README.rst names the tools
@@ -261,7 +265,7 @@ are those of the requirements.
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +25.2 / +31.8 ps (no failing endpoint) | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 39.7 ps, ldpc) | 13 of 13 | make pnr |
 | dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +174.5 / +51.6 ps and +831.4 / +12.1 ps | 0 | make pnr-top |
-| Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 1,800 s) | 13 of 13 | make pnr |
+| Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
 | Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,071 core cycles per CPU second, 49 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
@@ -269,13 +273,12 @@ are those of the requirements.
 | Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.0% / 90.9% | at least 90% | make coverage |
 | Cover points of the test plan, unit suites and top-level streams | 34 of 34 hit | each hit or listed | make coverage |
 
-The synthesis, make lock and make mer figures come from the present
-design, and make threshold was run before the new lock rule. make soak and make throughput were
-last run on release 1.0, the five streams of make long-streams one at a time
-on the design before the merge, and make small-decode on an earlier design
-still. The layout and proof figures come from the netlist of the present
-design. make gate-stream ran on the netlist of release 1.0's RTL. The missed figures are listed in the known
-issues.
+The figures of make synth, make pnr, make pnr-top, make gate-reset, make
+gate-stream, make lock and make mer come from the present design and its
+netlist. make threshold was run before the new lock rule, make soak and make
+throughput on release 1.0, the five streams of make long-streams one at a
+time on an earlier design, and make small-decode on an earlier design still.
+The missed figures are listed in the known issues.
 
 ## Known issues
 
