@@ -503,12 +503,11 @@ testbench, synthesis or reasoning.
   after the flywheel's limit in flywheel_search_counts_lost_packets and 8
   after the slip of grid_slip_long_counted (make test-outer).
 * CI time: a clean-clone run of .ci/run with an empty HOME on the present
-  design took 37.6 minutes (7,417 CPU seconds) on four of the eight cores,
-  while proofs and other runs shared the machine. It was not run on two
-  CPUs. The release took 58.0 minutes there at 6,500 CPU seconds, within
-  the aim of 60 by 2 minutes, so the present design can exceed 60 minutes
-  on two CPUs, though not the 120-minute limit. make test took 4,962 CPU
-  seconds, with the packet ledger's restarted replays, the longer
+  design took 24.0 minutes (7,876 CPU seconds) on the eight-core machine
+  with nothing else running. It was not run on two CPUs. The release took
+  58.0 minutes there at 6,500 CPU seconds, within the aim of 60 by 2
+  minutes, so the present design can exceed 60 minutes on two CPUs, though
+  not the 120-minute limit. make test took 5,574 CPU seconds, with the packet ledger's restarted replays, the longer
   hung-DRAM stream and the streams of an enable before a header and of
   stops after relocks and in 4QAM-NR among the additions since the
   release. The

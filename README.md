@@ -139,10 +139,9 @@ doc/known_issues.rst lists:
 * The routed xform and chest are not proved equal to their RTL: their
   proofs gave no answer within a budget of 3,600 s, as they gave none within
   1,800 s on the layouts before.
-* A rehearsal of CI on a clean clone with an empty HOME took 37.6 minutes
-  on four of the eight cores, with proofs and other runs beside it (7,417
-  CPU seconds), and was not measured on two CPUs, where it can pass the aim
-  of 60 minutes.
+* CI on a clean clone with an empty HOME took 24.0 minutes on the
+  eight-core machine with nothing else running (7,876 CPU seconds), and
+  was not measured on two CPUs, where it can pass the aim of 60 minutes.
 
 ## Features
 
