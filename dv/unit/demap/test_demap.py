@@ -519,6 +519,24 @@ async def phase_search_skips_older_codewords(dut):
     assert assertion_failures(dut) == 0
 
 
+async def send_back_to_back(dut, syms):
+    """Offers the symbols one after another until each is taken, and returns
+    the number of beats offered to the decoder meanwhile."""
+    beats = 0
+    for sym in syms:
+        dut.tdi_demap_data.value = pack_symbol(sym)
+        dut.tdi_demap_valid.value = 1
+        while True:
+            await ReadOnly()
+            taken = int(dut.demap_tdi_ready.value)
+            beats += int(dut.demap_ldpc_valid.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+    dut.tdi_demap_valid.value = 0
+    return beats
+
+
 @cocotb.test()
 async def stop_empties_gearbox(dut):
     """Enable cleared with four LLRs in the gearbox: symbols offered while
@@ -532,18 +550,7 @@ async def stop_empties_gearbox(dut):
 
     # 1,259 16QAM symbols leave 629 beats and four LLRs behind
     head = make_symbols(rng, 1259, QAM_16, RATE_06, frame_start_every=3744)
-    beats = 0
-    for sym in head:
-        dut.tdi_demap_data.value = pack_symbol(sym)
-        dut.tdi_demap_valid.value = 1
-        while True:
-            await ReadOnly()
-            taken = int(dut.demap_tdi_ready.value)
-            beats += int(dut.demap_ldpc_valid.value)
-            await RisingEdge(dut.clk)
-            if taken:
-                break
-    dut.tdi_demap_valid.value = 0
+    beats = await send_back_to_back(dut, head)
     for _ in range(40):
         await ReadOnly()
         beats += int(dut.demap_ldpc_valid.value)
@@ -577,20 +584,6 @@ async def stop_empties_gearbox(dut):
     assert dropped == 0
     assert beats[0]["disc"] == 1, "first codeword after the stop carries disc"
     assert assertion_failures(dut) == 0
-
-
-async def send_back_to_back(dut, syms):
-    """Offers the symbols one after another until each is taken."""
-    for sym in syms:
-        dut.tdi_demap_data.value = pack_symbol(sym)
-        dut.tdi_demap_valid.value = 1
-        while True:
-            await ReadOnly()
-            taken = int(dut.demap_tdi_ready.value)
-            await RisingEdge(dut.clk)
-            if taken:
-                break
-    dut.tdi_demap_valid.value = 0
 
 
 @cocotb.test()

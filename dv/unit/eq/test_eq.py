@@ -215,6 +215,16 @@ async def load_engine(dut, values_by_carrier, exp):
     await RisingEdge(dut.clk)
 
 
+async def load_received(dut, y_real, noise_var, exp_shift=0):
+    """Quantize a received body in block floating point, load it into the
+    engine with its noise variance, and return the words and exponent."""
+    ey = block_exp(y_real) + exp_shift
+    y_int = to_int16(y_real, ey)
+    dut.noise_var.value = noise_var
+    await load_engine(dut, y_int, ey)
+    return y_int, ey
+
+
 async def run_step(dut, step, frame_num=0, lost=False, ready_prob=1.0, rng=None,
                    reads=None, abort_after=None):
     """Pulse one step and run until done. Returns outputs and event pulses."""
@@ -384,10 +394,7 @@ async def frames_auto_mode(dut):
         body, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
         if frame == 1:
             body, y_real = first_body, first_y
-        ey = block_exp(y_real) + exp_shift
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var, exp_shift)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         reads = []
         out, events, cycles = await run_step(dut, STEP_OUTPUT, frame_num=10 + frame,
@@ -430,10 +437,7 @@ async def float_reference(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     body, y_real, noise_var = sc.transmit(5, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1)
     h = np.array([complex(*v) for v in h_store]) * 2.0 ** h_exp
     y = np.array([complex(*v) for v in y_int]) * 2.0 ** ey
@@ -462,10 +466,7 @@ async def small_cfr_words(dut):
     for exp_offset in (0, 6):
         h_store, h_exp, _ = await load_channel(dut, sc, exp_offset=exp_offset)
         body, y_real, noise_var = sc.transmit(9, snr_db=25)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         out, _, _ = await run_step(dut, STEP_OUTPUT, frame_num=1 + exp_offset)
         check_frame(out, expected, 1 + exp_offset, MANUAL_MODE, disc=True)
@@ -498,10 +499,7 @@ async def si_fail_and_manual(dut):
         dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=MANUAL_MODE)
         _, y_real, noise_var = sc.transmit(pattern, snr_db=snr_db)
         noise_var = min(noise_var, 0xFFFF)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=100 + n)
         si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
@@ -522,10 +520,7 @@ async def lost_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(30, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     await run_step(dut, STEP_OUTPUT, frame_num=7)
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=8, lost=True, ready_prob=0.7)
     assert events == {"si_ok": 0, "si_fail": 0, "frame_done": 1}, events
@@ -545,10 +540,7 @@ async def reset_mid_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(44, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     await run_step(dut, STEP_OUTPUT, frame_num=3, ready_prob=0.5, abort_after=1500)
     dut.rst_n.value = 0
     await ReadOnly()
@@ -586,10 +578,7 @@ async def long_tdi_stall(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
 
     dut.frame.value = 50 << 1
@@ -638,10 +627,7 @@ async def si_invalid_entry_and_gap(dut):
     h_store, h_exp, _ = await load_channel(dut, sc)
     for n, (pattern, frame_num) in enumerate([(41, 200), (40, 201), (41, 205)]):
         _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, ready_prob=0.8)
         si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
@@ -703,10 +689,7 @@ async def si_tie_lowest_index(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(52, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
     out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=2)
     si_syms = [s[:2] for s in expected.syms[:SI_LEN]]
@@ -728,10 +711,7 @@ async def enable_cleared_mid_frame(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(33, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm)
 
     async def clear_enable():
@@ -868,10 +848,7 @@ async def slice_pass_auto_mode(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(tx_pattern, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=5)
     assert events["si_ok"] == 1
     words = by_address(y_int)
@@ -958,10 +935,7 @@ async def slice_pass_mode_change(dut):
     rng = random.Random(25)
     for number, (frame_num, pattern, qam) in enumerate(plan):
         _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num)
         assert events["si_ok"] == 1
         history.decide(frame_num, qam)
@@ -982,10 +956,7 @@ async def slice_pass_mode_change(dut):
     sc.mapping[8] = {"valid": 1, "qam": QAM_64, "rate": RATE_06, "tdi_m": 2}
     await write_tables(dut, sc)
     _, y_real, noise_var = sc.transmit(8, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=13)
     history.decide(13, QAM_64)
     words = by_address(y_int)
@@ -1007,10 +978,7 @@ async def reset_mid_pass(dut):
     await write_tables(dut, sc)
     h_store, h_exp, _ = await load_channel(dut, sc)
     _, y_real, noise_var = sc.transmit(4, snr_db=25)
-    ey = block_exp(y_real)
-    y_int = to_int16(y_real, ey)
-    dut.noise_var.value = noise_var
-    await load_engine(dut, y_int, ey)
+    y_int, ey = await load_received(dut, y_real, noise_var)
     _, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=30)
     assert events["si_ok"] == 1
     words = by_address(y_int)

@@ -9,8 +9,8 @@ import cocotb
 from test_eq import (BODY_LEN, DATA_LEN, MANUAL_MODE, QAM_4, QAM_4NR, QAM_16, QAM_32, QAM_64,
                      RATE_06, RATE_08, SI_LEN, STEP_MUL_H, STEP_OUTPUT, STEP_SLICE, Scenario,
                      block_exp, by_address, check_frame, check_rmw, checked, load_channel,
-                     load_engine, model, pack_cfg_rx, pack_mode, rmw_setup, run_rmw, run_step,
-                     start, to_int16, valid_bits, write_tables)
+                     load_received, model, pack_cfg_rx, pack_mode, rmw_setup,
+                     run_rmw, run_step, start, to_int16, valid_bits, write_tables)
 
 
 def sent_points(returned, body, perm, scale):
@@ -128,10 +128,7 @@ async def si_m_confirm(dut):
         rule.confirm = field
         frame_num = 70 + n
         _, y_real, noise_var = sc.transmit(pattern, snr_db=25)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm, lost=lost)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, lost=lost,
                                         ready_prob=0.8)
@@ -171,10 +168,7 @@ async def lost_frame_modes(dut):
         dut.cfg_rx.value = pack_cfg_rx(auto=auto, mode=pack_mode(0, *tag))
         frame_num = 90 + n
         _, y_real, noise_var = sc.transmit(9, snr_db=25)
-        ey = block_exp(y_real)
-        y_int = to_int16(y_real, ey)
-        dut.noise_var.value = noise_var
-        await load_engine(dut, y_int, ey)
+        y_int, ey = await load_received(dut, y_real, noise_var)
         expected = model.Frame(h_store, h_exp, y_int, ey, noise_var, sc.perm, lost=lost)
         out, events, _ = await run_step(dut, STEP_OUTPUT, frame_num=frame_num, lost=lost,
                                         ready_prob=0.8)
