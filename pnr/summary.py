@@ -23,7 +23,9 @@ COLUMNS = (
 )
 
 
-def read_figures(path):
+def read_figures(path, keys=KEYS):
+    """Name and value of each line of a figures file, which must give every
+    one of keys."""
     figures = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -33,10 +35,27 @@ def read_figures(path):
             if len(words) != 2:
                 raise ValueError(f"{path}:{number}: unparsed line {line.strip()!r}")
             figures[words[0]] = float(words[1])
-    missing = [key for key in KEYS if key not in figures]
+    missing = [key for key in keys if key not in figures]
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
     return figures
+
+
+def write_summary(out, text, failed, message):
+    """Writes the table to out, or, when a check failed, to its .failed twin
+    with out removed, and returns the exit code."""
+    if failed:
+        failed_out = os.path.splitext(out)[0] + ".failed"
+        if os.path.exists(out):
+            os.remove(out)
+        out = failed_out
+    with open(out, "w") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
+    if failed:
+        print(f"{message}, table left in {out}")
+        return 1
+    return 0
 
 
 def partial_figures(folder, unit):
@@ -173,18 +192,7 @@ def main():
             + ["FAIL: " + ", ".join(faults) if faults else "pass"]))
 
     text = "\n".join(lines) + "\n"
-    out = args.out
-    if failed:
-        out = os.path.splitext(args.out)[0] + ".failed"
-        if os.path.exists(args.out):
-            os.remove(args.out)
-    with open(out, "w") as handle:
-        handle.write(text)
-    sys.stdout.write(text)
-    if failed:
-        print(f"layout or proof checks failed, table left in {out}")
-        return 1
-    return 0
+    return write_summary(args.out, text, failed, "layout or proof checks failed")
 
 
 if __name__ == "__main__":

@@ -8,24 +8,13 @@ import os
 import re
 import sys
 
+from summary import read_figures, write_summary
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 KEYS = [f"{check}_{kind}_{corner}" for corner in CORNERS
         for check in CHECKS for kind in ("wns", "tns")]
 END_LINE = re.compile(r"^(\S+) \([^)]*\)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((?:VIOLATED|MET)\)$")
-
-
-def read_figures(path):
-    figures = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words:
-                continue
-            if len(words) != 2:
-                raise ValueError(f"{path}:{number}: unparsed line {line.strip()!r}")
-            figures[words[0]] = float(words[1])
-    return figures
 
 
 def read_boundary(path):
@@ -52,10 +41,9 @@ def main():
     try:
         figures = {}
         for corner in CORNERS:
-            figures.update(read_figures(os.path.join(args.dir, f"figures_{corner}.txt")))
-        missing = [key for key in KEYS if key not in figures]
-        if missing:
-            raise ValueError(f"missing figures {', '.join(missing)}")
+            figures.update(read_figures(
+                os.path.join(args.dir, f"figures_{corner}.txt"),
+                [key for key in KEYS if key.endswith(f"_{corner}")]))
         lines.append(f"{'corner':<8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}")
         for corner in CORNERS:
             lines.append(f"{corner:<8}" + "".join(
@@ -77,18 +65,7 @@ def main():
 
     lines.append("FAIL: " + ", ".join(faults) if faults else "pass")
     text = "\n".join(lines) + "\n"
-    out = args.out
-    if faults:
-        out = os.path.splitext(args.out)[0] + ".failed"
-        if os.path.exists(args.out):
-            os.remove(args.out)
-    with open(out, "w") as handle:
-        handle.write(text)
-    sys.stdout.write(text)
-    if faults:
-        print(f"timing of dld_top failed, summary left in {out}")
-        return 1
-    return 0
+    return write_summary(args.out, text, bool(faults), "timing of dld_top failed")
 
 
 if __name__ == "__main__":
