@@ -247,17 +247,17 @@ testbench, synthesis or reasoning.
   or more above the direct path keeps the timing on the echo. With
   CONFIRM_FRAMES = 1 a first path more than about 290 symbols before the
   search peak at PN945 is found after its header has left the delay line,
-  so the first frame after sync is not written. A kept path is dropped by a
-  later result above 8/5 of it, which keeps the timing off the next frame's
-  partial peaks when the search peak was taken while the AGC still raised
-  its gain (make test-top_acq). The floor of the search peak is kept, so a
-  gain that falls between the search and the first window (a strong input
-  pulled down from unity) can still put the direct path of a 0 dB echo
-  below the floor, and the timing then stays on the echo. No test plays
-  that case. The tests of an enable before a header play the tuner 6 dB
-  below the harness's usual level, because at that level the AGC settles
-  below unity and the first header is met at full size, and they reproduce
-  the loss of lock but not the reported carrier figures.
+  so the first frame after sync is not written. The floor is the search
+  peak taken to the AGC gain of the look-back, and a kept path is also
+  dropped by a later result above 8/5 of it (make test-top_acq, with the
+  AGC gain rising and falling between the search and the first window).
+  The gain is sampled up to 150 cycles before a result, and a result sums
+  the differences of the last 511 symbols, which met earlier gains, so
+  while the AGC still moves the floor is off by the gain's change over
+  about 40,000 cycles (not measured). The tests of an enable before a header play the tuner 6 dB
+  below the harness's usual level, or at a level where the AGC settles
+  about 3.5 dB below unity, and they reproduce the loss of lock and of the
+  data but not the reported carrier figures.
 * Acquisition, correlator word: the differences are kept in 11 bits at half
   the sample resolution, which keeps the range of 12 bits. In NumPy runs
   outside the make targets the coarse carrier error of one header stayed

@@ -47,6 +47,7 @@ fe_acq_valid         in     logic              front end sample
 fe_acq_data          in     dld_fe_acq_t       sample and on_time flag
 fe_acq_evt           in     dld_fe_evt_t       front end loss pulses (fifo_overflow,
                                                sample_gap)
+fe_acq_gain          in     logic [11:0]       present AGC gain, unsigned 4.8 (5.2)
 ctrl_acq_relock      in     logic              return to the search without lock,
                                                taken as a sample gap (5.5)
 acq_fe_ctl           out    dld_acq_fe_ctl_t   NCO frequency, resampler step and AGC hold,
@@ -210,14 +211,25 @@ of the mode. The earliest of them that is above threshold and at least
 
 ::
 
-   ceil(5 M / 8)            (M the magnitude of the search peak P)
+   ceil(5 M g^2 / (8 g0^2))
 
-is a candidate, and the largest of it and the next two results (the refine
-span) is kept and checked against the PN core as given below. A kept result
-that passes is the path. When the window also holds a result above
-threshold, the path replaces the window's own peak as P, and header positions, the carrier
+is a candidate, with M the magnitude of the search peak P, g0 the AGC gain
+(fe_acq_gain) in the cycle the search took P, and g the present gain. The
+largest of the candidate and the next two results (the refine span) is kept
+and checked against the PN core as given below. A kept result that passes is
+the path. When the window also holds a result above threshold, the path
+replaces the window's own peak as P, and header positions, the carrier
 stages and the ring writer follow it. The window's own result still confirms
 the frame period, so a look-back path never confirms on its own.
+
+Every result scales with the square of the gain, so the floor is 5/8 of the
+search peak taken to the gain of the look-back. After a start, a front end
+restart or a core reset the AGC starts at unity and moves to its settled
+gain over about a frame, up or down, and a header seen during the search and
+the next one can then differ by several decibels. The floor is formed
+serially in rounds of 75 cycles, so g is sampled at most 150 cycles before
+the result, and a new search peak restarts the round. A floor of 2^22 or
+more admits no candidate.
 
 A kept result of magnitude K_p is dropped, during its check or after it, by
 any later result of magnitude M_r up to the window's end with
@@ -228,14 +240,9 @@ any later result of magnitude M_r up to the window's end with
 
 and the scan goes on from that result, which is itself a candidate when it
 meets the rule above. P then stays on the window's own peak unless a later
-candidate passes. The search peak can come from a header received while the
-AGC still raises its gain from unity, after a start or a front end restart,
-and is then as little as half the next frame's peak. The next frame's
-partial peaks can then pass ceil(5 M / 8) and the coherent check, and the
-window's own peak drops them. The floor taken from the search peak is kept,
-so a gain that falls between the search and the first window can still put
-the direct path of a 0 dB echo below it, and the timing then stays on the
-echo.
+candidate passes. The drop covers a floor that lags the gain and a search
+peak that noise has lowered against the next header's, where a partial peak
+can pass the floor and the check.
 
 The look-back runs during SEARCH as well, measured from the largest result
 so far, because a direct path that passes before the search ends would

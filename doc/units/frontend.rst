@@ -74,6 +74,7 @@ fe_acq_valid       out    logic              one output sample
 fe_acq_data        out    dld_fe_acq_t       sample and on_time flag
 fe_ctrl_evt        out    dld_fe_evt_t       fifo_overflow and sample_gap pulses
 fe_acq_evt         out    dld_fe_evt_t       the same pulses, to acquisition
+fe_acq_gain        out    logic [11:0]       the AGC gain, to acquisition
 fe_ctrl_agc_gain   out    logic [11:0]       current AGC gain, unsigned 4.8
 fe_ctrl_idle       out    logic              stopped and empty
 ================== ====== ================== ================================================

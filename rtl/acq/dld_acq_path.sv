@@ -16,11 +16,11 @@ module dld_acq_path
     input dld_hdr_mode_e                mode,
     input logic          [HDR_BITS-1:0] hdr_bits,
 
-    // Search state and the peak the look-back is measured from
-    input logic               search,
+    // Search peak, the gain it was taken at and the present gain
+    input logic               peak_take,
+    input logic [       11:0] gain,
     input logic               path_clear,
     input logic [COUNT_W-1:0] path_ref,
-    input logic [  SUM_W-1:0] best_mag,
 
     // Correlation results
     input logic               corr_valid,
@@ -38,8 +38,6 @@ module dld_acq_path
     output logic [COUNT_W-1:0] path_index
 );
 
-  localparam int unsigned PATH_NUM = 20;
-  localparam int unsigned PATH_SHIFT = 5;
   localparam int unsigned PATH_REFINE = 2;
   localparam int unsigned CHECK_WAIT = 2;
   localparam int unsigned CORE_BITS = 511;
@@ -104,8 +102,8 @@ module dld_acq_path
   // ==========================================================================
   // Candidate scan
   // ==========================================================================
-  // The earliest result of 5/8 of the peak within one response span before
-  // the next header's peak is a candidate, and the largest of it and the next
+  // The earliest result of 5/8 of the peak, taken to the present gain, within
+  // one response span before the next header's peak is a candidate, and the largest of it and the next
   // two results is checked against the PN core. The verdict is taken at the
   // second result after that, so the outcome does not depend on how fast
   // results arrive.
@@ -113,8 +111,7 @@ module dld_acq_path
   count_t                  path_rel;
   logic                    path_early;
   logic                    path_take;
-  logic        [SUM_W-1:0] path_floor;
-  logic        [SUM_W+4:0] path_scaled;
+  logic        [  SUM_W:0] path_floor;
   logic        [SUM_W-1:0] path_mag;
   logic        [SUM_W+3:0] path_margin;
   logic                    path_weak;
@@ -131,13 +128,24 @@ module dld_acq_path
   ) + count_t'(1)) && (path_rel <= frame_length(
       mode
   ) - count_t'(3));
-  assign path_scaled = (SUM_W + 5)'(PATH_NUM) * (SUM_W + 5)'(best_mag) +
-      (SUM_W + 5)'((1 << PATH_SHIFT) - 1);
-  assign path_take = path_early && corr_above && (corr_mag >= path_floor);
+  assign path_take = path_early && corr_above && ((SUM_W + 1)'(corr_mag) >= path_floor);
 
-  // The search peak can come from a header taken while the AGC still raises
-  // its gain, so a kept path is also dropped by any later result above 8/5 of
-  // it. The sign of 8 path - 5 result is one three-input sum.
+  // The AGC moves while the search runs, so the floor follows its gain
+  dld_acq_floor #(
+      .SUM_W (SUM_W),
+      .GAIN_W(12)
+  ) u_floor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .peak_take(peak_take),
+      .peak_mag (corr_mag),
+      .gain     (gain),
+      .floor_mag(path_floor)
+  );
+
+  // A kept path is also dropped by any later result above 8/5 of it, which
+  // covers a floor that lags the gain. The sign of 8 path - 5 result is one
+  // three-input sum.
   assign path_margin = ((SUM_W + 4)'(path_mag) << 3) - ((SUM_W + 4)'(corr_mag) << 2) -
       (SUM_W + 4)'(corr_mag);
   assign path_weak = corr_valid && path_margin[SUM_W+3] &&
@@ -147,19 +155,12 @@ module dld_acq_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_state  <= PS_SCAN;
-      path_floor  <= '0;
       path_index  <= '0;
       path_mag    <= '0;
       path_count  <= '0;
       check_start <= 1'b0;
     end else begin
       check_start <= 1'b0;
-
-      // Floor of the search peak, one cycle after it and kept through the
-      // first window. Results are at least 68 cycles apart.
-      if (search) begin
-        path_floor <= SUM_W'(path_scaled >> PATH_SHIFT);
-      end
 
       if (path_clear) begin
         path_state <= PS_SCAN;

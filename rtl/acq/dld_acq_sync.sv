@@ -31,6 +31,7 @@ module dld_acq_sync
     input logic signed [SUM_W-1:0] corr_im,
     input logic        [SUM_W-1:0] corr_mag,
     input logic                    corr_above,
+    input logic        [     11:0] gain,
 
     // Frame ring
     output logic          acq_ring_valid,
@@ -201,10 +202,10 @@ module dld_acq_sync
       .rst_n       (rst_n),
       .mode        (mode),
       .hdr_bits    (hdr_bits),
-      .search      (state == SY_SEARCH),
+      .peak_take   (search_take),
+      .gain        (gain),
       .path_clear  (path_clear),
       .path_ref    ((state == SY_SEARCH) ? best_index : peak_index),
-      .best_mag    (best_mag),
       .corr_valid  (corr_valid),
       .corr_mag    (corr_mag),
       .corr_above  (corr_above),

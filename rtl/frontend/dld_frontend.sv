@@ -18,10 +18,11 @@ module dld_frontend
     input  dld_tbl_req_t                  tbl_req,
     output logic         [TBL_DATA_W-1:0] fe_ctrl_tbl_rdata,
 
-    input  dld_acq_fe_ctl_t acq_fe_ctl,
-    output logic            fe_acq_valid,
-    output dld_fe_acq_t     fe_acq_data,
-    output dld_fe_evt_t     fe_acq_evt,
+    input  dld_acq_fe_ctl_t        acq_fe_ctl,
+    output logic                   fe_acq_valid,
+    output dld_fe_acq_t            fe_acq_data,
+    output dld_fe_evt_t            fe_acq_evt,
+    output logic            [11:0] fe_acq_gain,
 
     output dld_fe_evt_t        fe_ctrl_evt,
     output logic        [11:0] fe_ctrl_agc_gain,
@@ -197,8 +198,9 @@ module dld_frontend
       .busy       (rrc_busy)
   );
 
-  // Acquisition sees the same loss events as control
-  assign fe_acq_evt = fe_ctrl_evt;
+  // Acquisition sees the same loss events and gain as control
+  assign fe_acq_evt  = fe_ctrl_evt;
+  assign fe_acq_gain = fe_ctrl_agc_gain;
 
   assign fe_ctrl_idle = !enable && !(agc_busy || halfband_busy || farrow_busy || nco_busy || rrc_busy);
 

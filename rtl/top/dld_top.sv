@@ -122,6 +122,7 @@ module dld_top
 
   dld_fe_evt_t       fe_ctrl_evt;
   dld_fe_evt_t       fe_acq_evt;
+  logic [11:0]       fe_acq_gain;
   logic [11:0]       fe_ctrl_agc_gain;
   dld_acq_evt_t      acq_ctrl_evt;
   logic              ctrl_acq_relock;
@@ -269,6 +270,7 @@ module dld_top
     .fe_acq_valid       (fe_acq_valid),
     .fe_acq_data        (fe_acq_data),
     .fe_acq_evt         (fe_acq_evt),
+    .fe_acq_gain        (fe_acq_gain),
     .fe_ctrl_evt        (fe_ctrl_evt),
     .fe_ctrl_agc_gain   (fe_ctrl_agc_gain),
     .fe_ctrl_idle       (all_ctrl_idle.frontend)
@@ -287,6 +289,7 @@ module dld_top
     .fe_acq_valid       (fe_acq_valid),
     .fe_acq_data        (fe_acq_data),
     .fe_acq_evt         (fe_acq_evt),
+    .fe_acq_gain        (fe_acq_gain),
     .ctrl_acq_relock    (ctrl_acq_relock),
     .acq_fe_ctl         (acq_fe_ctl),
     .acq_ring_valid     (acq_ring_valid),

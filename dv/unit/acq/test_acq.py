@@ -26,6 +26,7 @@ CYCLES_PER_SAMPLE = 35
 SYMBOL_PS = 2 * CYCLES_PER_SAMPLE * CLK_PS
 LEAD_PS = CLK_PS // 4
 THRESH = 0x4000              # reset value of SEARCH_THRESH
+UNITY_GAIN = 0x100           # AGC gain of the played symbols, unsigned 4.8
 PEAK_OFFSET = {0: 336, 1: 510, 2: 727}
 
 # Two-path runs whose search peak lies on the echo (seen by the model
@@ -113,6 +114,7 @@ class Bench:
         dut.player_strobe.value = self.strobe
         dut.player_sample.value = 0
         dut.fe_acq_evt.value = 0
+        dut.fe_acq_gain.value = UNITY_GAIN
         dut.ctrl_acq_relock.value = 0
         dut.fring_acq_overrun.value = 0
 

@@ -67,6 +67,7 @@ module dld_rx_tb
   logic               fe_acq_valid;
   dld_fe_acq_t        fe_acq_data;
   dld_fe_evt_t        fe_acq_evt;
+  logic        [11:0] fe_acq_gain;
   logic        [31:0] fe_tbl_rdata;
   logic        [31:0] acq_tbl_rdata;
   logic        [11:0] agc_gain;
@@ -89,6 +90,7 @@ module dld_rx_tb
       .fe_acq_valid     (fe_acq_valid),
       .fe_acq_data      (fe_acq_data),
       .fe_acq_evt       (fe_acq_evt),
+      .fe_acq_gain      (fe_acq_gain),
       .fe_ctrl_evt      (fe_ctrl_evt),
       .fe_ctrl_agc_gain (agc_gain),
       .fe_ctrl_idle     (fe_idle)
@@ -104,6 +106,7 @@ module dld_rx_tb
       .fe_acq_valid      (fe_acq_valid),
       .fe_acq_data       (fe_acq_data),
       .fe_acq_evt        (fe_acq_evt),
+      .fe_acq_gain       (fe_acq_gain),
       .ctrl_acq_relock   (1'b0),
       .acq_fe_ctl        (acq_fe_ctl),
       .acq_ring_valid    (acq_ring_valid),
