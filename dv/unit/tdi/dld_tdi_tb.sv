@@ -53,6 +53,8 @@ module dld_tdi_tb
     // DRAM model faults and delay
     input logic [15:0] latency,
     input logic        hold,
+    input logic        b_hold,
+    input logic        b_err_force,
     input logic        b_err_set,
     input logic        r_err_set,
     input logic [ 7:0] err_count,
@@ -306,6 +308,8 @@ module dld_tdi_tb
   // ==========================================================================
   // Write data, responses and forced errors
   // ==========================================================================
+  // b_hold keeps a write response from the master, and b_err_force turns the
+  // response taken in the same cycle into SLVERR.
   logic [7:0] b_err_left;
   logic [7:0] r_err_left;
 
@@ -315,9 +319,9 @@ module dld_tdi_tb
   assign s_axi_wvalid = wvalid;
   assign wready       = s_axi_wready;
 
-  assign bvalid       = s_axi_bvalid;
-  assign s_axi_bready = bready;
-  assign bresp        = (b_err_left != '0) ? 2'b10 : s_axi_bresp;
+  assign bvalid       = s_axi_bvalid && !b_hold;
+  assign s_axi_bready = bready && !b_hold;
+  assign bresp        = ((b_err_left != '0) || b_err_force) ? 2'b10 : s_axi_bresp;
   assign rvalid       = s_axi_rvalid;
   assign s_axi_rready = rready;
   assign rresp        = (r_err_left != '0) ? 2'b10 : s_axi_rresp;

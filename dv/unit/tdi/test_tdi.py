@@ -132,8 +132,8 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("in_valid", "in_sym", "in_frame_start", "in_mode", "in_disc", "hold",
-                     "b_err_set", "r_err_set", "err_count", "out_ready", "rx_enable",
-                     "timeout", "wr_retries", "rd_retries", "latency", "dram_base",
+                     "b_hold", "b_err_force", "b_err_set", "r_err_set", "err_count", "out_ready",
+                     "rx_enable", "timeout", "wr_retries", "rd_retries", "latency", "dram_base",
                      "gen_enable", "gen_m", "gen_total", "cfg_m"):
             getattr(dut, name).value = 0
 
@@ -616,6 +616,224 @@ async def m_change_restart(dut):
     assert len(segs[0]) == 3 * ref.FRAME_LEN - ref.delay(2)
     check_refill(3, segs[1], 3 * ref.FRAME_LEN, len(inputs))
     bench.checker_clean()
+
+
+# ============================================================================
+# Restart or stop in the cycle of an address load
+# ============================================================================
+ST_DRAIN = 4
+TRIES_W = 4                # the tries field ends each queued burst
+
+
+def load_ready(dut, side):
+    """The burst selected on this side is settled and its address channel is
+    free, so the address is loaded in this cycle unless the unit leaves."""
+    if side == "aw":
+        unit = dut.u_dut.u_wr
+        selected = int(unit.sel_held.value) and int(unit.sel_settled.value)
+        free = not int(dut.m_awvalid.value) or int(dut.m_awready.value)
+    else:
+        unit = dut.u_dut.u_rd
+        selected = int(unit.sel_valid.value) and int(unit.sel_settled.value)
+        free = not int(dut.m_arvalid.value) or int(dut.m_arready.value)
+    return bool(int(dut.u_dut.active.value) and selected and free)
+
+
+def take_now(dut, side):
+    """A burst is selected on this side in this cycle, so its address is
+    loaded two cycles later."""
+    unit = dut.u_dut.u_wr if side == "aw" else dut.u_dut.u_rd
+    return bool(int(unit.sel_take_new.value) or int(unit.sel_take_retry.value))
+
+
+def watch_drain(bench):
+    """Logs and keeps every address that the master raises while draining. An
+    address counts as new unless its valid was high and not taken in the
+    cycle before."""
+    dut = bench.dut
+    raised = []
+
+    async def run():
+        held = {"aw": False, "ar": False}
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            draining = int(dut.u_dut.state.value) == ST_DRAIN
+            for side in ("aw", "ar"):
+                valid = int(getattr(dut, f"m_{side}valid").value)
+                ready = int(getattr(dut, f"m_{side}ready").value)
+                if draining and valid and not held[side]:
+                    addr = int(getattr(dut, f"m_{side}addr").value)
+                    dut._log.error("cycle %d: %sVALID raised in the drain, address %#010x",
+                                   bench.cycle, side.upper(), addr)
+                    raised.append((bench.cycle, side, addr))
+                held[side] = bool(valid and not ready)
+
+    cocotb.start_soon(run())
+    return raised
+
+
+async def fail_last_write_at_load(bench, side, retries, limit=20_000):
+    """Fails every attempt of one write burst and holds the response of its
+    last attempt until a cycle in which the side's next address would be
+    loaded, then lets it through. Returns that cycle."""
+    dut = bench.dut
+    wr = dut.u_dut.u_wr
+    target = None
+    start = bench.cycle
+    while True:
+        await FallingEdge(dut.clk)
+        assert bench.cycle - start < limit, f"no {side} load beside the last write response"
+        head = int(wr.b_head.value) if int(wr.bq_valid.value) else None
+        offered = int(dut.s_axi_bvalid.value)
+        if target is None and head is not None and offered and head % (1 << TRIES_W) == 0:
+            target = head >> TRIES_W
+        if head is None or head >> TRIES_W != target:
+            dut.b_err_force.value = 0
+            dut.b_hold.value = 0
+            continue
+        dut.b_err_force.value = 1
+        last = head % (1 << TRIES_W) == retries
+        placed = last and offered and load_ready(dut, side)
+        dut.b_hold.value = int(last and not placed)
+        if placed:
+            cycle = bench.cycle
+            await RisingEdge(dut.clk)
+            dut.b_err_force.value = 0
+            return cycle
+
+
+async def time_out_at_load(bench, side, ticks=2, limit=20_000):
+    """Sets the timeout in the cycle in which a burst is selected, while the
+    oldest burst of a direction is older than the limit, so that the timeout
+    restarts the unit in the cycle of that burst's load. Returns that cycle."""
+    dut = bench.dut
+    ages = (dut.u_dut.u_watch.u_wr_age, dut.u_dut.u_watch.u_rd_age)
+    counts = (dut.u_dut.u_wr.outstanding, dut.u_dut.u_rd.outstanding)
+    start = bench.cycle
+    while True:
+        await FallingEdge(dut.clk)
+        assert bench.cycle - start < limit, f"no {side} selection beside an old burst"
+        # With the timeout off the head margin is the age of the oldest burst
+        old = any(int(count.value) and int(age.head_margin.value) >= ticks + 2
+                  for age, count in zip(ages, counts))
+        if int(dut.u_dut.active.value) and old and take_now(dut, side):
+            break
+    dut.timeout.value = ticks
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.u_dut.timeout_fire.value), "the timeout did not fire two cycles later"
+    assert load_ready(dut, side), f"no {side} load in the cycle of the timeout"
+    cycle = bench.cycle
+
+    # Off again, so that the refill through the slow DRAM does not time out
+    dut.timeout.value = 0
+    return cycle
+
+
+async def stop_at_load(bench, side, limit=20_000):
+    """Clears the enable in a cycle in which the side's next address would be
+    loaded. Returns that cycle."""
+    dut = bench.dut
+    start = bench.cycle
+    while True:
+        await FallingEdge(dut.clk)
+        assert bench.cycle - start < limit, f"no {side} load"
+        if load_ready(dut, side):
+            dut.rx_enable.value = 0
+            return bench.cycle
+
+
+async def run_restart_at_load(dut, seed, side, place, **cfg):
+    m = 2
+    found = {}
+
+    async def fault(bench):
+        found["raised"] = watch_drain(bench)
+        found["cycle"] = await place(bench, side)
+        dut._log.info("%s load beside the decision in cycle %d", side.upper(), found["cycle"])
+        return bench.sent
+
+    bench, inputs, mark = await run_fault(dut, seed, m, 8, fault, watch=True, **cfg)
+    assert not found["raised"], f"addresses raised in the drain: {found['raised']}"
+    assert bench.events["restart"] == 1, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+    return bench
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def write_error_last_at_aw_load(dut):
+    """The third failed attempt of a write burst restarts the unit in a cycle
+    in which the next write address is settled. No address is raised after
+    that response."""
+    bench = await run_restart_at_load(
+        dut, 71, "aw", lambda bench, side: fail_last_write_at_load(bench, side, 2),
+        wr_retries=2, latency=20)
+    assert bench.events["axi_wr_err"] == 3, dict(bench.events)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def write_error_last_at_ar_load(dut):
+    """As write_error_last_at_aw_load, in a cycle in which the next read
+    address is settled."""
+    bench = await run_restart_at_load(
+        dut, 72, "ar", lambda bench, side: fail_last_write_at_load(bench, side, 2),
+        wr_retries=2, latency=20)
+    assert bench.events["axi_wr_err"] == 3, dict(bench.events)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def timeout_at_aw_load(dut):
+    """A timeout restarts the unit in the cycle in which a write address is
+    settled. No address is raised after it."""
+    bench = await run_restart_at_load(dut, 73, "aw", time_out_at_load, latency=200)
+    assert bench.events["axi_timeout"] == 1, dict(bench.events)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def timeout_at_ar_load(dut):
+    """As timeout_at_aw_load, with a read address settled."""
+    bench = await run_restart_at_load(dut, 74, "ar", time_out_at_load, latency=200)
+    assert bench.events["axi_timeout"] == 1, dict(bench.events)
+
+
+async def run_stop_at_load(dut, seed, side):
+    m = 2
+    found = {}
+
+    async def fault(bench):
+        found["raised"] = watch_drain(bench)
+        found["cycle"] = await stop_at_load(bench, side)
+        dut._log.info("%s load beside the stop in cycle %d", side.upper(), found["cycle"])
+        await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle", each_cycle=True)
+        await RisingEdge(dut.clk)
+        mark = bench.sent
+        dut.rx_enable.value = 1
+        return mark
+
+    bench, inputs, mark = await run_fault(dut, seed, m, 8, fault, watch=True, latency=20)
+    assert not found["raised"], f"addresses raised in the drain: {found['raised']}"
+    assert bench.events["restart"] == 0, dict(bench.events)
+    segs = segments(bench.out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], mark, len(inputs))
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stop_at_aw_load(dut):
+    """The enable is cleared in a cycle in which a write address is settled.
+    No address is raised after it."""
+    await run_stop_at_load(dut, 75, "aw")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stop_at_ar_load(dut):
+    """As stop_at_aw_load, with a read address settled."""
+    await run_stop_at_load(dut, 76, "ar")
 
 
 # ============================================================================
