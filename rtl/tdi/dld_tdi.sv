@@ -185,6 +185,7 @@ module dld_tdi
   logic                           active;
   logic                           draining;
   logic                           restart;
+  logic                           leaving;
   logic                           timeout_fire;
   logic                           wr_fatal;
   logic                           wr_error;
@@ -261,6 +262,7 @@ module dld_tdi
       .active        (active),
       .draining      (draining),
       .restart       (restart),
+      .leaving       (leaving),
       .clear         (clear),
       .hung          (hung),
       .accept        (accept),
@@ -393,6 +395,7 @@ module dld_tdi
       .clk             (clk),
       .rst_n           (rst_n),
       .issue_enable    (active),
+      .leaving         (leaving),
       .drain           (draining || (state == ST_HUNG)),
       .cfg_dram_base   (cfg_tdi.dram_base),
       .cfg_wr_retries  (cfg_tdi.wr_retries),
@@ -445,6 +448,7 @@ module dld_tdi
       .clk             (clk),
       .rst_n           (rst_n),
       .issue_enable    (active),
+      .leaving         (leaving),
       .drain           (draining || (state == ST_HUNG)),
       .cfg_dram_base   (cfg_tdi.dram_base),
       .cfg_rd_retries  (cfg_tdi.rd_retries),

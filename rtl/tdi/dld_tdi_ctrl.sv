@@ -43,6 +43,7 @@ module dld_tdi_ctrl
     output logic                           active,
     output logic                           draining,
     output logic                           restart,
+    output logic                           leaving,
     output logic                           clear,
     output logic                           hung,
     output logic                           accept,
@@ -66,6 +67,7 @@ module dld_tdi_ctrl
   assign active     = (state == ST_SYNC) || (state == ST_ARM) || (state == ST_RUN);
   assign draining   = (state == ST_DRAIN);
   assign restart    = active && (run_fail || wr_fatal || timeout_fire);
+  assign leaving    = restart || (active && !rx_enable);
 
   assign drain_done = draining && wr_quiet && rd_quiet && !pipe_busy;
   assign clear      = drain_done;
@@ -82,7 +84,7 @@ module dld_tdi_ctrl
           end
         end
         ST_SYNC, ST_ARM, ST_RUN: begin
-          if (!rx_enable || restart) begin
+          if (leaving) begin
             state <= ST_DRAIN;
           end else if (state == ST_SYNC && sync_start) begin
             state <= ST_ARM;

@@ -22,6 +22,7 @@ module dld_tdi_rd
 
     // Control
     input logic        issue_enable,
+    input logic        leaving,
     input logic        drain,
     input logic [19:0] cfg_dram_base,
     input logic [ 3:0] cfg_rd_retries,
@@ -152,7 +153,8 @@ module dld_tdi_rd
   assign sel_take_retry = issue_enable && !sel_valid && retry_valid;
   assign sel_take_new   = issue_enable && !sel_valid && !retry_valid && found &&
                           ((outstanding + retry_count) < COUNT_W'(MAX_OUTSTANDING));
-  assign ar_load = issue_enable && sel_valid && sel_settled && (!m_axi_arvalid || m_axi_arready);
+  assign ar_load = issue_enable && !leaving && sel_valid && sel_settled &&
+                   (!m_axi_arvalid || m_axi_arready);
 
   assign rd_commit_valid = sel_take_new;
   assign rd_commit_branch = found_branch;

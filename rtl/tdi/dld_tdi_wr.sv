@@ -22,6 +22,7 @@ module dld_tdi_wr
 
     // Control
     input logic        issue_enable,
+    input logic        leaving,
     input logic        drain,
     input logic [19:0] cfg_dram_base,
     input logic [ 3:0] cfg_wr_retries,
@@ -200,7 +201,9 @@ module dld_tdi_wr
     end
   end
 
-  assign sel_valid  = sel_held && sel_settled;
+  // The load is held off in the cycle in which the control leaves for the
+  // drain, so that the drain raises no address.
+  assign sel_valid  = sel_held && sel_settled && !leaving;
   assign burst_addr = {cfg_dram_base, 12'b0} + (AXI_ADDR_W'(sel_offset) << BURST_SHIFT);
 
   // Write address channel
