@@ -442,6 +442,11 @@ Write response OKAY for the newer slot    The newer slot is held until the
 while the older one waits for a retry     older one returns OKAY, then both
                                           are released together.
 Restart and an input symbol in one cycle  The symbol is not accepted.
+Restart or stop decided in the cycle of   The address is not loaded. The
+an address load                           cycle of the decision is that of the
+                                          response handshake, timeout or input
+                                          symbol that restarts the unit, or the
+                                          first cycle with rx_enable low.
 Response error during a restart           Ignored, no event.
 ========================================  ====================================
 
@@ -454,9 +459,9 @@ Response error during a restart           Ignored, no event.
 The unit testbench (suite tdi, run by make test-tdi) drives the unit through a
 harness that delays the AXI address channels by a fixed latency in front of
 cocotbext-axi's AxiRam, can force SLVERR on chosen responses and can hold the
-address channels. The harness drives cfg_rx.mode.tdi_m from its cfg_m
-input, apart from the M of the symbols, so that a test can show that the
-unit ignores the register copy. It holds every frame start from cocotb back
+address channels or a write response. The harness drives cfg_rx.mode.tdi_m
+from its cfg_m input, apart from the M of the symbols, so that a test can
+show that the unit ignores the register copy. It holds every frame start from cocotb back
 for its first cycle. The input stream is the output of a reference convolutional
 interleaver fed with numbered symbols, so the output must be the numbered
 symbols in order with their tags. A reference deinterleaver written from
@@ -515,6 +520,20 @@ m_from_frame_mode                 Frames tagged M = 3 with the register at 5 com
                                   a new constellation restarts the deinterleaver
                                   and opens the new fill in M = 2 order.
 m_change_restart                  A frame start with a new M in its mode.
+write_error_last_at_aw_load       The last of three failed attempts of a write
+                                  burst is taken in a cycle in which a write
+                                  address would be loaded. No address is raised
+                                  in the drain, and the refill is in order.
+write_error_last_at_ar_load       As write_error_last_at_aw_load, beside a read
+                                  address load.
+timeout_at_aw_load                A timeout fires in a cycle in which a write
+                                  address would be loaded.
+timeout_at_ar_load                As timeout_at_aw_load, beside a read address
+                                  load.
+stop_at_aw_load                   rx_enable is cleared in a cycle in which a
+                                  write address would be loaded. No address is
+                                  raised in the drain, then a new fill.
+stop_at_ar_load                   As stop_at_aw_load, beside a read address load.
 enable_cleared_drains             Enable cleared under traffic. Idle is reported
                                   with no burst open while every symbol offered
                                   is taken and dropped, then a new fill.
