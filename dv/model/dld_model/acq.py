@@ -87,11 +87,19 @@ CHECK_WAIT = 2
 CHECK_BLOCK = 16
 DROP_NUM = 8
 DROP_DEN = 5
+UNITY_GAIN = 0x100
+FLOOR_LIMIT = 1 << 22
 
 
-def path_floor(peak_mag):
-    """Smallest magnitude that counts as a path next to a peak of peak_mag."""
-    return (PATH_NUM * peak_mag + PATH_DEN - 1) // PATH_DEN
+def path_floor(peak_mag, peak_gain=UNITY_GAIN, gain=UNITY_GAIN):
+    """Smallest magnitude that counts as a path next to a peak of peak_mag
+    taken at AGC gain peak_gain, for a result received at gain. A floor of
+    FLOOR_LIMIT or more admits no candidate."""
+    # A peak taken at zero gain would need an infinite floor
+    if not peak_gain:
+        return FLOOR_LIMIT
+    scaled = PATH_NUM * peak_mag * gain * gain
+    return min(FLOOR_LIMIT, -(-scaled // (PATH_DEN * peak_gain * peak_gain)))
 
 
 def coherent_check(symbols, index, bits, mode):
@@ -117,10 +125,10 @@ def coherent_check(symbols, index, bits, mode):
 
 
 class FirstPath:
-    """Earliest result of at least 5/8 of the peak in the span before the
-    next header's peak, the largest of it and the next two results, taken
-    when its coherent check passes. A later result above 8/5 of the kept
-    one drops it and is scanned in turn."""
+    """Earliest result of at least 5/8 of the peak, taken to the AGC gain of
+    the result, in the span before the next header's peak, the largest of it
+    and the next two results, taken when its coherent check passes. A later
+    result above 8/5 of the kept one drops it and is scanned in turn."""
 
     def __init__(self, symbols, bits):
         self.symbols = symbols
@@ -134,7 +142,7 @@ class FirstPath:
         self.refine = 0
         self.wait = 0
 
-    def step(self, index, mag, above, rel, ref_mag, mode):
+    def step(self, index, mag, above, rel, ref_mag, mode, ref_gain=UNITY_GAIN, gain=UNITY_GAIN):
         if self.refine:
             self.refine -= 1
             if mag > self.mag:
@@ -159,30 +167,35 @@ class FirstPath:
         # Scan
         frame = CORES[mode][2]
         early = frame - (HDR_SPAN[mode] - 1) <= rel <= frame - 3
-        if early and above and mag >= path_floor(ref_mag):
+        floor = path_floor(ref_mag, ref_gain, gain)
+        if early and above and floor < FLOOR_LIMIT and mag >= floor:
             self.index, self.mag = index, mag
             self.refine = PATH_REFINE
 
 
 def search_peaks(results, symbols, bits, mode):
     """Peak of the search and peak of the first confirmation window, from
-    the results (mag, above) since the reference load and the symbols of
-    the same count, for a forced mode. None where the results end first."""
+    the results since the reference load and the symbols of the same count,
+    for a forced mode. Each result is (mag, above) at unity AGC gain, or
+    (mag, above, gain). None where the results end first."""
     frame = CORES[mode][2]
     path = FirstPath(symbols, bits)
     best_found = False
     best_index = best_mag = span = 0
+    best_gain = UNITY_GAIN
     peak = None
-    for index, (mag, above) in enumerate(results):
+    for index, result in enumerate(results):
+        mag, above = result[:2]
+        gain = result[2] if len(result) > 2 else UNITY_GAIN
         if peak is None:
             if best_found:
-                path.step(index, mag, above, index - best_index, best_mag, mode)
+                path.step(index, mag, above, index - best_index, best_mag, mode, best_gain, gain)
             if best_found and span == frame - 4:
-                peak, ref_mag = best_index, best_mag
+                peak, ref_mag, ref_gain = best_index, best_mag, best_gain
                 best_found, best_mag = False, 0
                 continue
             if above and mag > best_mag:
-                best_mag, best_index = mag, index
+                best_mag, best_index, best_gain = mag, index, gain
                 path.clear()
             if best_found or above:
                 best_found = True
@@ -190,7 +203,7 @@ def search_peaks(results, symbols, bits, mode):
             continue
 
         rel = index - peak
-        path.step(index, mag, above, rel, ref_mag, mode)
+        path.step(index, mag, above, rel, ref_mag, mode, ref_gain, gain)
         if not frame - 2 <= rel <= frame + 2:
             continue
         if above and (not best_found or mag > best_mag):

@@ -907,6 +907,89 @@ def test_acq_equal_echo_keeps_direct_path():
     assert (search, first) == (FIRST_PEAK, direct), (search, first)
 
 
+def _with_gains(results, steps):
+    """Results with the AGC gain of each, unity until the first (index, gain)
+    step and each step's gain from its index on."""
+    gains = [acq.UNITY_GAIN] * len(results)
+    for index, gain in steps:
+        gains[index:] = [gain] * (len(results) - index)
+    return [(mag, above, gain) for (mag, above), gain in zip(results, gains)]
+
+
+def test_acq_floor_follows_falling_gain():
+    """The search peak on the echo is taken at unity gain and the next header
+    at 0x0A8, where both paths come in at about 0.43 of it. The direct path
+    lies below 5/8 of the search peak and above the floor taken to the
+    gain, so only the gain rule moves P to it."""
+    _, length, frame = acq.CORES[FIRST_MODE]
+    echo = FIRST_PEAK + frame
+    direct = echo - 302
+    gain = 0x0A8
+    paths = {FIRST_PEAK: 1000, direct: 430, echo: 450}
+    results, symbols, bits = _first_path_case(paths)
+    assert acq.path_floor(1000, acq.UNITY_GAIN, gain) == 270
+    assert acq.path_floor(1000) > paths[direct] >= acq.path_floor(1000, acq.UNITY_GAIN, gain)
+    assert 8 * paths[direct] >= 5 * paths[echo]
+
+    falling = _with_gains(results, [(FIRST_PEAK + 1000, gain)])
+    search, first = acq.search_peaks(falling, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, direct), (search, first)
+
+    # At one gain throughout, as the floor was before, P stays on the echo
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, echo), (search, first)
+    steady = _with_gains(results, [(0, gain)])
+    search, first = acq.search_peaks(steady, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, echo), (search, first)
+
+
+def test_acq_floor_follows_rising_gain():
+    """The search peak is taken at unity gain and the next header at 0x140,
+    where the floor rises to 977. A partial peak of 900 that passes the
+    coherent check, and which the window's own peak of 1,400 does not drop,
+    is a candidate against the unscaled floor only, so the gain rule keeps
+    P on the window's peak."""
+    _, length, frame = acq.CORES[FIRST_MODE]
+    true_peak = FIRST_PEAK + frame
+    partial = true_peak - length
+    gain = 0x140
+    paths = {FIRST_PEAK: 1000, partial: 900, true_peak: 1400}
+    results, symbols, bits = _first_path_case(paths)
+    assert acq.path_floor(1000, acq.UNITY_GAIN, gain) == 977
+    assert acq.path_floor(1000) <= paths[partial] < acq.path_floor(1000, acq.UNITY_GAIN, gain)
+    assert 8 * paths[partial] >= 5 * paths[true_peak]
+    assert acq.coherent_check(symbols, partial, bits, FIRST_MODE)[2]
+
+    rising = _with_gains(results, [(FIRST_PEAK + 1000, gain)])
+    search, first = acq.search_peaks(rising, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, true_peak), (search, first)
+
+    # At one gain the partial peak is kept
+    search, first = acq.search_peaks(results, symbols, bits, FIRST_MODE)
+    assert (search, first) == (FIRST_PEAK, partial), (search, first)
+
+
+def test_acq_floor_limits():
+    """The floor rounds up, scales with the square of the gain ratio, and
+    from 2^22 on admits no candidate."""
+    assert acq.path_floor(1000) == 625
+    assert acq.path_floor(1001) == 626
+    assert acq.path_floor(1000, 0x200, 0x100) == 157
+    assert acq.path_floor(1000, 0x080, 0x100) == 2500
+    assert acq.path_floor(1 << 21, 0x010, 0xFFF) == acq.FLOOR_LIMIT
+    assert acq.path_floor(1000, 0, 0x100) == acq.FLOOR_LIMIT
+
+    # A result of the largest magnitude is no candidate against a floor at
+    # the limit, and is one at unity gain
+    _, length, frame = acq.CORES[FIRST_MODE]
+    results, symbols, bits = _first_path_case({FIRST_PEAK: 1000})
+    largest = (1 << 21) - 1
+    for ref_gain, gain, candidate in ((0x010, 0xFFF, False), (0x100, 0x100, True)):
+        path = acq.FirstPath(symbols, bits)
+        path.step(FIRST_PEAK, largest, True, frame - 100, 1 << 21, FIRST_MODE, ref_gain, gain)
+        assert bool(path.refine) == candidate, (ref_gain, gain, path.refine)
+
+
 if __name__ == "__main__":
     failed = 0
     for name, func in sorted(globals().items()):
