@@ -51,7 +51,8 @@ TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_stop_nr top_st
   top_modechg_qam top_lock top_echo_two_iter top_counters top_si_wrong top_realtime \
   top_enable top_modechg_m top_core_reset top_stall top_tuner_reset top_rd_slverr \
   top_causes_dram top_phase_step top_causes_modeq rx top_acq_enable_pn945 \
-  top_acq_enable_relock_off top_acq_enable_pn420 top_stop_decoder eq demap \
+  top_acq_enable_strong_pn945 top_acq_enable_strong top_acq_enable_relock_off \
+  top_acq_enable_pn420 top_stop_decoder eq demap \
   top_slverr top_ts_stopped top_sc_pn420 top_doppler acq tdi_small top_two_iter \
   top_newuser top_small acq_events top acq_echo chest top_two_path chest_span fseq \
   acq_pn945 outer eq_sc acq_stop acq_pn595

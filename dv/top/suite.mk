@@ -62,6 +62,9 @@ TOP_ACQ :=
 $(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_pn420,enable_before_header_pn420,14))
 $(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_relock_off,enable_before_header_pn420_relock_off,14))
 $(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_pn945,enable_before_header_pn945,14))
+# Strong input with a 0 dB echo, the AGC falling from unity after the enable
+$(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_strong,enable_before_header_strong_echo,10))
+$(eval $(call top_suite,TOP_ACQ,test_top_acq_enable,top_acq_enable_strong_pn945,enable_before_header_strong_echo_pn945,10))
 
 .PHONY: test-top_acq
 test-top_acq: $(foreach s,$(TOP_ACQ),$(BUILD)/sim/$(s)/results.xml)
