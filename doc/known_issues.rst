@@ -250,7 +250,9 @@ testbench, synthesis or reasoning.
   so the first frame after sync is not written. The floor is the search
   peak taken to the AGC gain of the look-back, and a kept path is also
   dropped by a later result above 8/5 of it (make test-top_acq, with the
-  AGC gain rising and falling between the search and the first window).
+  AGC gain rising and falling between the search and the first window, the
+  falling case on a strong input with a 0 dB echo at PN420 and PN945, and
+  pn945_echo_gain_falls and pn945_echo_gain_rises in make test-acq_echo).
   The gain is sampled up to 150 cycles before a result, and a result sums
   the differences of the last 511 symbols, which met earlier gains, so
   while the AGC still moves the floor is off by the gain's change over

@@ -693,6 +693,14 @@ pn420_echo_first_path           PN420, an echo 302 symbols after the direct path
                                 differential peak the direct path reaches only
                                 at about 0.8, search peak on the echo and frame
                                 timing on the direct path
+pn945_echo_gain_falls           the channel of pn945_echo_first_path with the
+                                symbols scaled by g / 256 and fe_acq_gain at g,
+                                which steps from 0x100 to 0x0A8 between the search
+                                peak and the next header. Frame timing on the
+                                direct path, which the model at unity gain puts on
+                                the echo
+pn945_echo_gain_rises           the same with g stepping to 0x180 and the symbol
+                                level at 600
 stop_in_ring_sample_cycle       rx_enable cleared at the clock edge that begins the
                                 cycle of a ring sample, one cycle after it and one
                                 before it, each after sync was found again. No
@@ -719,7 +727,9 @@ rise only inside the burst and carrier lock at the end.
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and
 in the PN595 and PN945 tests at +150 kHz, where the single path must keep
-the first window one frame after the search peak. The rest of the state machine and
+the first window one frame after the search peak. fe_acq_gain is held at
+unity (0x100) except in the two gain tests, where the model takes each
+result at the gain of its symbol. The rest of the state machine and
 the ring writer are checked by their effects (events, status and ring tags)
 and have no model. A checker bound into the first-path module asserts that
 the coherent check has ended at every verdict, in every acquisition and

@@ -20,7 +20,7 @@ $(eval $(call acq_suite,acq_pn595,pn595_lock_plus_150khz|pn595_lock))
 $(eval $(call acq_suite,acq_pn945,pn945_lock_plus_150khz|pn945_auto_search))
 $(eval $(call acq_suite,acq_events,pn420_lock_input_levels|sync_loss|alias_with_echo|front_end_loss|sample_gap_restarts_search))
 $(eval $(call acq_suite,acq_stop,stop_in_ring_sample_cycle))
-$(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search|pn945_echo_ghost_rejected|pn945_ghost_before_direct|pn420_echo_first_path))
+$(eval $(call acq_suite,acq_echo,pn945_echo_first_path|pn945_echo_first_path_in_search|pn945_echo_ghost_rejected|pn945_ghost_before_direct|pn420_echo_first_path|pn945_echo_gain_falls|pn945_echo_gain_rises))
 
 # The concurrent form of the checker runs on an image of its own, in the
 # slower form, over the one test that raises every property's antecedent

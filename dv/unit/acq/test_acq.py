@@ -396,11 +396,15 @@ def check_carrier(bench, mode, kp=4, ki=8, avg=4):
     return choice, updates
 
 
-def check_first_window(bench, mode):
+def check_first_window(bench, mode, gains=None):
     """Peak of the search and of the first confirmation window against the
-    model, from the unit's own correlation results. Returns both."""
+    model, from the unit's own correlation results and the AGC gain of each
+    symbol (unity when none are given). Returns both."""
     assert bench.loads == 1, f"{bench.loads} reference loads"
     results = [(raw[2], raw[4]) for raw in bench.results]
+    if gains is not None:
+        assert len(gains) >= len(results), f"{len(gains)} gains for {len(results)} results"
+        results = [(mag, above, gain) for (mag, above), gain in zip(results, gains)]
     search, first = acq_model.search_peaks(results, bench.sent, dtmb_stim.header_bits(mode), mode)
     assert first is not None, "the model found no first window"
     windows = [r for r in bench.carrier if r["event"] == "window_done"]
@@ -590,6 +594,90 @@ async def pn420_echo_first_path(dut):
     peak then reaches about 0.8 of the echo's. The search peak lies on the
     echo, and the frame timing must still land on the direct path."""
     await echo_first_path(dut, START_AFTER_SEARCH, SEED_STRONG_ECHO, gain=-ECHO_1DB, mode=0)
+
+
+# ============================================================================
+# AGC gain stepped between the search peak and the next header
+# ============================================================================
+# The search peak of the echo run lies near symbol 2,754 and the look-back
+# span of the next header starts near 6,535
+GAIN_STEP_SYMBOL = 4500
+FALLING_GAIN = 0x0A8
+RISING_GAIN = 0x180
+
+
+class ScaledSource:
+    """Symbols of a FrameSource scaled by g / 256, as the front end's AGC
+    would leave them, with fe_acq_gain set to g from the symbol that first
+    carries it. steps are (symbol count, gain)."""
+
+    def __init__(self, dut, source, steps):
+        self.dut = dut
+        self.source = source
+        self.steps = dict(steps)
+        self.gain = UNITY_GAIN
+        self.gains = []
+        dut.fe_acq_gain.value = self.gain
+
+    def next(self):
+        if len(self.gains) in self.steps:
+            self.gain = self.steps[len(self.gains)]
+            self.dut.fe_acq_gain.value = self.gain
+        x, pos = self.source.next()
+        self.gains.append(self.gain)
+        return x * self.gain / UNITY_GAIN, pos
+
+
+async def echo_gain_step(dut, gain, amplitude):
+    """The two paths of pn945_echo_first_path with the gain stepped from
+    unity to gain between the search peak on the echo and the next header.
+    The first window must land on the direct path, bit for bit with the
+    model given the gain of every symbol. Returns the model's first window
+    at unity gain throughout."""
+    mode, start = 2, START_AFTER_SEARCH
+    bench = Bench(dut)
+    await bench.start(mode, False)
+    frames = dtmb_stim.FrameSource(mode, amplitude, 25, 0.0, SEED_AFTER_SEARCH, start=start,
+                                   echo=(302, -1.0))
+    source = ScaledSource(dut, frames, [(GAIN_STEP_SYMBOL, gain)])
+    await bench.drive(source, int(4.6 * dtmb_stim.FRAME_LEN[mode]))
+    await ClockCycles(dut.clk, 200)
+    found, st = report_lock(bench, mode, start, 0.0)
+    assert st["frame_sync"], st
+    assert not bench.events["sync_lost"], "sync lost"
+    check_correlator(bench, mode)
+    search, first = check_first_window(bench, mode, source.gains)
+    cocotb.log.info(f"gain {UNITY_GAIN:#05x} to {gain:#05x} at symbol {GAIN_STEP_SYMBOL}: "
+                    f"search peak at {path_offset(search, mode, start)}, first window at "
+                    f"{path_offset(first, mode, start)} from the direct path")
+    assert search < GAIN_STEP_SYMBOL, f"search peak {search} after the gain step"
+    assert path_offset(search, mode, start) == 302, "search peak not on the echo"
+    assert path_offset(first, mode, start) == 0, "frame timing not on the direct path"
+    check_ring(bench, mode, start)
+    checker_clean(dut)
+
+    results = [(raw[2], raw[4]) for raw in bench.results]
+    return acq_model.search_peaks(results, bench.sent, dtmb_stim.header_bits(mode), mode)[1]
+
+
+@cocotb.test()
+async def pn945_echo_gain_falls(dut):
+    """The gain falls to 0x0A8, so both paths of the next header come in at
+    about 0.43 of the search peak. Only a floor taken to the gain keeps the
+    direct path, which the model at unity gain confirms by staying on the
+    echo."""
+    unity = await echo_gain_step(dut, FALLING_GAIN, 700)
+    assert unity is not None, "the model at unity gain found no first window"
+    offset = path_offset(unity, 2, START_AFTER_SEARCH)
+    assert offset == 302, f"the model at unity gain puts the first window at {offset}"
+
+
+@cocotb.test()
+async def pn945_echo_gain_rises(dut):
+    """The gain rises to 0x180, so the next header comes in at 2.25 times
+    the search peak and the floor rises with it. The symbol level is 600,
+    so that the sum of both paths stays inside 12 bits."""
+    await echo_gain_step(dut, RISING_GAIN, 600)
 
 
 @cocotb.test()
