@@ -256,10 +256,21 @@ testbench, synthesis or reasoning.
   The gain is sampled up to 150 cycles before a result, and a result sums
   the differences of the last 511 symbols, which met earlier gains, so
   while the AGC still moves the floor is off by the gain's change over
-  about 40,000 cycles (not measured). The tests of an enable before a header play the tuner 6 dB
-  below the harness's usual level, or at a level where the AGC settles
-  about 3.5 dB below unity, and they reproduce the loss of lock and of the
-  data but not the reported carrier figures.
+  about 40,000 cycles (not measured). The tests of an enable before a
+  header play the tuner 6 dB below the harness's usual level, or at a level
+  where the AGC settles about 3.5 dB below unity, and they reproduce the
+  loss of lock and of the data but not the reported carrier figures. The
+  strong-input tests use seeds whose first frames after sync decode: with
+  other seeds and an early lock (about 4.7 frames) the codewords of the
+  first frames after sync, whose estimates held stray taps (lags 47, 255 and
+  511), fail after lock. Two probe streams of the same kind, not kept as
+  tests, did not lock within 10 frames before or after the floor followed
+  the gain: PN420 with another noise seed and the 28-symbol lead, and PN945
+  16QAM with RX_ENABLE 250 symbols into a header, where the direct path
+  falls on result 511, the first result that can cross the threshold. In
+  both, frame sync held on the direct path, every later tap list was empty
+  and the carrier ended far off (+89 kHz and -2.04 MHz). The cause was not
+  traced.
 * Acquisition, correlator word: the differences are kept in 11 bits at half
   the sample resolution, which keeps the range of 12 bits. In NumPy runs
   outside the make targets the coarse carrier error of one header stayed
