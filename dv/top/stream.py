@@ -39,15 +39,21 @@ SEARCH_THRESH = 0x4000
 RELOCK_FRAMES = 12
 
 
-async def configure(bench, regs, mode, two_iter=0):
+async def configure(bench, regs, mode, two_iter=0, forced_mode=None, enable=True):
     """Mode shadow, unit settings, then enable with the data mode from SI.
     One reconstruction iteration is the default, because the channel
     estimator and header removal ignore the steps of the second and the
-    frame sequencer then waits for them without end."""
+    frame sequencer then waits for them without end. forced_mode forces
+    that header mode instead of the automatic search, and without enable
+    CTRL is written with RX_ENABLE clear."""
     apb = bench.apb
+    if forced_mode is None:
+        header = 1 << regs["DLD_MODE_HDR_AUTO_SHIFT"]
+    else:
+        header = forced_mode << regs["DLD_MODE_HDR_FORCED_SHIFT"]
     await apb.write(regs["DLD_REG_MODE"],
                     mode.carrier << regs["DLD_MODE_CARRIER_SHIFT"]
-                    | 1 << regs["DLD_MODE_HDR_AUTO_SHIFT"]
+                    | header
                     | mode.qam << regs["DLD_MODE_QAM_SHIFT"]
                     | mode.rate << regs["DLD_MODE_RATE_SHIFT"]
                     | two_iter << regs["DLD_MODE_TWO_ITER_SHIFT"]
@@ -74,6 +80,9 @@ async def configure(bench, regs, mode, two_iter=0):
                     (1 if mode.bch_t == 1 else 2) << regs["DLD_OUTER_BCH_T_SHIFT"]
                     | TS_FLYWHEEL << regs["DLD_OUTER_SYNC_FLYWHEEL_SHIFT"]
                     | TS_CONFIRM << regs["DLD_OUTER_TS_CONFIRM_SHIFT"])
+    if not enable:
+        await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_AUTO_MODE_MASK"])
+        return
     await apb.write(regs["DLD_REG_CTRL"], regs["DLD_CTRL_RX_ENABLE_MASK"]
                     | regs["DLD_CTRL_AUTO_MODE_MASK"])
     enabled = bench.__dict__.setdefault("enabled_at", [])

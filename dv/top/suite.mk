@@ -277,6 +277,9 @@ endef
 MER_CASES :=
 $(foreach c,awgn two_path dense echo_pn420 echo_0db_40us long_pn945 doppler_20hz,\
   $(eval $(call top_mer_case,mer_$(c)))$(eval $(call top_mer_case,mer_$(c)_sc)))
+# PN945 64QAM with two iterations and the transmitter 100 ppm slow, 15 frames
+$(eval $(call top_mer_case,mer_awgn_pn945_100ppm))
+mer_awgn_pn945_100ppm_TIMEOUT := 5400
 $(foreach s,$(MER_CASES),$(eval $(call sim_compiled,$(s))))
 
 .PHONY: mer
@@ -300,6 +303,9 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_carrier,top_phase_step,phase_step_
 # Eight PN945 frames to lock, two counted and the tail
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_qam32_two_iter,echo_40us_qam32_two_iter,12))
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_nr_two_iter,echo_40us_nr_two_iter,12))
+# Equalized MER at PN945 with the transmitter 100 ppm slow, the 12-frame form
+# of the make mer case
+$(eval $(call top_suite,TOP_CHANNELS,test_top_mer,top_mer_ppm,mer_awgn_pn945_100ppm_short,12))
 
 .PHONY: test-top_channels
 test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)
