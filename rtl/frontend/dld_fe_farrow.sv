@@ -189,13 +189,14 @@ module dld_fe_farrow
             taps[1] <= taps[0];
             taps[2] <= taps[1];
             taps[3] <= taps[2];
-            // The step is taken at each on-time output and applied to the two
-            // spacings after it. Acquisition updates it within a few cycles
-            // of the next mid output, and a step read there would be applied
-            // once or three times whenever the input phase moves a sample.
+            // A mid output takes the step held at the on-time output before
+            // it. Acquisition updates the step within a few cycles of the
+            // mid output, and a step read there would be applied once or
+            // three times whenever the input phase moves a sample.
             if (emit) begin
               mul_factor <= offset_dec[23-:MU_W];
-              offset <= offset_dec + TWO_SAMPLES + OFFSET_W'(step_held);
+              offset <= offset_dec + TWO_SAMPLES +
+                  OFFSET_W'(on_time_next ? timing_step : step_held);
               if (on_time_next) begin
                 step_held <= timing_step;
               end

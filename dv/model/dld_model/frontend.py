@@ -96,7 +96,7 @@ class Farrow:
         if self.offset >= 1 << 24:
             return None
         mu = self.offset >> 12
-        self.offset += (1 << 25) + self.step_held
+        self.offset += (1 << 25) + (timing_step if self.on_time else self.step_held)
         if self.on_time:
             self.step_held = timing_step
         a, b, c, d = self.history
