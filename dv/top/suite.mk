@@ -305,7 +305,7 @@ $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_qam32_two_iter,e
 $(eval $(call top_suite,TOP_CHANNELS,test_top_channels,top_echo_nr_two_iter,echo_40us_nr_two_iter,12))
 # Equalized MER at PN945 with the transmitter 100 ppm slow, the 12-frame form
 # of the make mer case
-$(eval $(call top_suite,TOP_CHANNELS,test_top_mer,top_mer_ppm,mer_awgn_pn945_100ppm_short,12))
+$(eval $(call top_suite,TOP_CHANNELS,test_top_mer,top_mer_ppm,mer_awgn_100ppm_short,12))
 
 .PHONY: test-top_channels
 test-top_channels: $(foreach s,$(TOP_CHANNELS),$(BUILD)/sim/$(s)/results.xml)

@@ -231,8 +231,8 @@ async def mer_awgn_pn945_100ppm(dut):
 
 
 @cocotb.test()
-async def mer_awgn_pn945_100ppm_short(dut):
-    await mer_clock_case(dut, "mer_awgn_pn945_100ppm_short", played=12, min_frames=5)
+async def mer_awgn_100ppm_short(dut):
+    await mer_clock_case(dut, "mer_awgn_100ppm_short", played=12, min_frames=5)
 
 
 def add_cases():
