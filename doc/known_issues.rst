@@ -12,8 +12,34 @@ without failing CI.
 Failing tests
 =============
 
-No test of make test is known to fail on the current design, so
-dv/known_failures.txt, which make test reads, lists none. The three tests
+One test of make test fails on the current design and is listed in
+dv/known_failures.txt, which make test reads: mer_awgn_100ppm_short
+(make test-top_mer_ppm), the 12-frame form of the make mer case
+mer_awgn_pn945_100ppm. That case plays multi-carrier PN945 forced, 64QAM
+rate 0.6 with two iterations and M = 3 on AWGN at 27 dB with the
+transmitter 100 ppm slow, the enable 1,146 symbols before the first header,
+random DRAM stalls and a TS consumer ready nine cycles in ten. The design
+gives 25.07 dB against 25.97 of the floating-point chain (0.90 dB short,
+make mer), and the 12-frame form 25.16 against 25.98. The cause is in the
+resampler. It reads timing_step at every output, and acquisition updates
+the step within a few cycles of the next mid output, so whether that output
+takes the old or the new step follows the input sample phase. Whenever the
+phase moves by one input sample (every 2,500 symbols at 100 ppm, and often
+near 0 ppm) some steps are applied to one spacing and others to three
+instead of two, and the proportional part of the step, about 55,000 rms
+against 3,355 for 100 ppm, moves the sampling instant. A replay of the
+recorded steps through the front-end model reproduced the design's outputs
+and showed moves of -0.02 to -0.03 symbol at those slips, an rms timing
+error of 0.009 to 0.010 symbol at +100 ppm against 0.004 at -100 ppm,
+where a slip moves the output away from the update. Holding the step from
+each on-time output for the mid output after it brings the case within the
+bound (25.64 against 25.97, make mer, and every other case of make mer as
+before or better), but on that design resets_alone_mid_traffic (make
+test-top_resets) delivers no correct packet after its core reset, where
+the present design passes, so the change is not taken. Its timing error
+after that reset rings from -0.24 to +0.17 symbol over three frames, and
+whether the restart phase alone decides the result was not traced. The
+three tests
 that failed on the packet ledger (verification plan, section Packet ledger)
 pass since the outer decoder counts the packets lost at a loss of TS sync:
 codeword_fails_are_flagged (make test-top_codeword_fail), noise_burst_aborts
@@ -72,7 +98,8 @@ listed in the table below.
        mer_long_pn945_sc 17.24 against 17.44, mer_doppler_20hz 22.59
        against 22.70. Short by more: mer_echo_pn420 12.94 against 13.79,
        mer_long_pn945 15.64 against 16.61, mer_doppler_20hz_sc 22.02
-       against 22.65.
+       against 22.65, and mer_awgn_pn945_100ppm (27 dB, 64QAM) 25.07
+       against 25.97, run alone.
      - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -320,7 +347,10 @@ testbench, synthesis or reasoning.
   hdr_base + N + 3,780, so such a frame differs from the model in the replay
   (seen before the burst hold, make test-top_codeword_fail). The burst hold
   removed the timing slip that produced it there.
-* Acquisition, timing loop wander: with the tuner 100 ppm fast at +150 kHz
+* Acquisition, timing loop wander: the step counted once or three times at
+  input phase slips (Failing tests) adds a disturbance that the integrator
+  follows, which accounts for at least part of the figures below. With the
+  tuner 100 ppm fast at +150 kHz
   and the AGC target of 1,200 the integrator I / 2^12 went 3,517, 3,799,
   3,876, 5,340, 3,069 and 3,599 at successive window ends (3,355 for the
   offset), and at 0 ppm on the burst test's signal it wandered by up to
@@ -640,7 +670,10 @@ synth-eq was not run again. The protocol model of the deinterleaver's DRAM
 traffic (make model, outside CI) passes. Its cycle-by-cycle pipeline model
 is not written. make lock and make mer were run again on the present
 design. make lock passed all 14 cases, and make mer passed 11 of its 14
-cases, with the figures of the README and of the MER row above. make soak, make throughput,
+cases, with the figures of the README and of the MER row above. Its
+fifteenth case, mer_awgn_pn945_100ppm, was run alone and fails. make
+test was not run whole on the present design after the MER test was
+added. make soak, make throughput,
 make long-streams, make threshold and make small-decode were not run again
 after the first path's drop rule, the gated stop outputs and the
 demapper's and equalizer's stop and mode mends. make small-decode was last

@@ -129,10 +129,12 @@ added or taken out.
 The present design still misses these targets, among those that
 doc/known_issues.rst lists:
 
-* The equalized MER misses the 0.5 dB bound on three channels: the 0 dB
+* The equalized MER misses the 0.5 dB bound on four channels: the 0 dB
   echo at PN420 and the long PN945 echo in multi-carrier (0.85 and 0.97 dB
-  short), and single-carrier Doppler (0.63 dB short), which met the bound in
-  release 1.0 and loses it in the first frame counted.
+  short), single-carrier Doppler (0.63 dB short), which met the bound in
+  release 1.0 and loses it in the first frame counted, and multi-carrier
+  PN945 64QAM at 27 dB with the transmitter 100 ppm slow (0.90 dB short),
+  whose test fails in make test and is listed.
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
 * The small build takes 92.8% of the large build's area against 75%.
@@ -253,6 +255,7 @@ are those of the requirements.
 | Same, single carrier | 24.44 vs 24.61 / 21.64 vs 22.08 / 16.13 vs 15.03 / 13.18 vs 13.47 / 22.02 vs 22.65 dB | within 0.5 dB | make mer |
 | Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 12.94 vs 13.79 / 13.49 vs 13.89 dB | within 0.5 dB | make mer |
 | Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 15.64 vs 16.61 / 17.24 vs 17.44 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.07 vs 25.97 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
