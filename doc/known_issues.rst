@@ -37,9 +37,12 @@ bound (25.64 against 25.97, make mer, and every other case of make mer as
 before or better), but on that design resets_alone_mid_traffic (make
 test-top_resets) delivers no correct packet after its core reset, where
 the present design passes, so the change is not taken. Its timing error
-after that reset rings from -0.24 to +0.17 symbol over three frames, and
-whether the restart phase alone decides the result was not traced. The
-three tests
+after that reset rings from -0.24 to +0.17 symbol over three frames. With
+the core reset placed 400, 700 and 1,000 cycles after its AXI event
+instead of 200 (a copy of the test run outside the project), the change
+failed at 1,000 as well and passed at 400 and 700, while the present design
+passed at all four, so the change makes the restart pull-in worse. Why was
+not traced. The three tests
 that failed on the packet ledger (verification plan, section Packet ledger)
 pass since the outer decoder counts the packets lost at a loss of TS sync:
 codeword_fails_are_flagged (make test-top_codeword_fail), noise_burst_aborts
