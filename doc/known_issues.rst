@@ -35,14 +35,17 @@ where a slip moves the output away from the update. Holding the step from
 each on-time output for the mid output after it brings the case within the
 bound (25.64 against 25.97, make mer, and every other case of make mer as
 before or better), but on that design resets_alone_mid_traffic (make
-test-top_resets) delivers no correct packet after its core reset, where
-the present design passes, so the change is not taken. Its timing error
-after that reset rings from -0.24 to +0.17 symbol over three frames. With
-the core reset placed 400, 700 and 1,000 cycles after its AXI event
-instead of 200 (a copy of the test run outside the project), the change
-failed at 1,000 as well and passed at 400 and 700, while the present design
-passed at all four, so the change makes the restart pull-in worse. Why was
-not traced. The three tests
+test-top_resets) delivers no correct packet after its core reset, so the
+change is not taken. The cause is the restart phase of the timing loop
+(weaknesses, Acquisition, restart phase) and not the held step. The change
+moves the history of the stream, so the core reset, placed 200 cycles
+after an AXI event, restarts the front end one input sample earlier. At
+that sample phase the design as it stands fails as well. In a copy of the
+test run outside the project with the core reset 200, 220, 240 and 260
+cycles after its AXI event, the change failed at 200 and the present
+design at 260, and both restarted the front end at the same sample phase
+of the symbol in those two runs. At the three other phases both designs
+delivered 27 correct packets after the reset. The three tests
 that failed on the packet ledger (verification plan, section Packet ledger)
 pass since the outer decoder counts the packets lost at a loss of TS sync:
 codeword_fails_are_flagged (make test-top_codeword_fail), noise_burst_aborts
@@ -396,15 +399,28 @@ testbench, synthesis or reasoning.
   50,000 in lock), and the third window had no result above the threshold.
   With HDR_AUTO set the failed confirmation sent the search through PN595
   and PN945, so frame sync came 9.5 frames after the reset, against 3.5
-  frames in the present run (make test-top_dram_hung). How often a restart
-  meets such a phase was not measured. On the integrated design with the
-  new lock rule the same stream,
-  played for 26 frames, found frame sync only 11.0 frames after its core
-  reset and delivered no packet after it, where it had passed before, so it
-  now runs for 40 frames, about 25 past the reset and inside the 30 frames
-  that lock may take. Played for 40 frames, whose samples differ, frame sync
-  came 5.0 frames after the reset and 112 packets followed (make
-  test-top_dram_hung). The cause of the slow pull-in was not traced.
+  frames in the present run (make test-top_dram_hung). On the integrated
+  design with the new lock rule the same stream, played for 26 frames,
+  found frame sync only 11.0 frames after its core reset and delivered no
+  packet after it, where it had passed before, so it now runs for 40
+  frames, about 25 past the reset and inside the 30 frames that lock may
+  take. Played for 40 frames, whose samples differ, frame sync came 5.0
+  frames after the reset and 112 packets followed (make
+  test-top_dram_hung). The stream of resets_alone_mid_traffic was played
+  from a copy of the test outside the project with its core reset 200,
+  220, 240 and 260 cycles after its AXI event, which restarts the front end
+  at each of the four input sample phases of a symbol. At 260 the sum of
+  the timing errors over each 1,000 symbols stayed within 0.01 of the sum
+  of their magnitudes, and the sampling phase moved by only 0.03 symbol in
+  the first frame after the reset, so the loop started near the unstable
+  zero of the Gardner detector, half a symbol from its stable point. The
+  phase then moved by 0.69 symbol by the third frame and rang back to 0.40
+  before it settled near 0.5, and no correct packet followed in the 10
+  frames left of the stream. At the three other placements the loop pulled
+  in from the first frame and 27 correct packets followed. One restart
+  phase in four thus stalls the loop on this stream. The phase figures are
+  sums of the recorded timing_step over the front-end outputs, and no
+  internal signal of the loop was traced.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In
