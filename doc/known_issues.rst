@@ -45,7 +45,14 @@ test run outside the project with the core reset 200, 220, 240 and 260
 cycles after its AXI event, the change failed at 200 and the present
 design at 260, and both restarted the front end at the same sample phase
 of the symbol in those two runs. At the three other phases both designs
-delivered 27 correct packets after the reset. The three tests
+delivered 27 correct packets after the reset. The whole of make test on
+the change (the state of commit e48e110) passed 334 tests and failed three:
+resets_alone_mid_traffic and core_reset_mid_traffic (make
+test-top_core_reset), both without a correct packet after their core
+reset, and realtime_budget_64qam (make test-top_realtime), with 36 correct
+packets of 64QAM rate 0.8 at 18.5 dB against 48 required and two codewords
+that the floating-point decoder also could not decode. The core resets
+point to the same restart phase. The 64QAM loss was not traced. The three tests
 that failed on the packet ledger (verification plan, section Packet ledger)
 pass since the outer decoder counts the packets lost at a loss of TS sync:
 codeword_fails_are_flagged (make test-top_codeword_fail), noise_burst_aborts
