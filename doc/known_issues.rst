@@ -87,7 +87,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 92.8% (make synth)
+     - 93.3% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -96,12 +96,12 @@ listed in the table below.
        acquisition unit is a 12,288-bit correlator window in flops, which
        the on-chip SRAM limit leaves no room to move to a macro. Every
        small-build unit but the demapper is over its area budget, and so
-       is every large-build unit but the time deinterleaver, so make synth
-       fails on the budgets as well. Two attempts have been made and
+       is every large-build unit, so make synth fails on the budgets as
+       well. Two attempts have been made and
        the miss stands.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
-       in dB, over the frames that left the equalizer in lock, all fourteen
+       in dB, over the frames that left the equalizer in lock, all fifteen
        cases from one run on the present design. Within 0.5 dB: mer_awgn
        24.43 against 24.58, mer_awgn_sc 24.44 against 24.61, mer_two_path
        22.01 against 22.10, mer_two_path_sc 21.64 against 22.08, mer_dense
@@ -112,7 +112,7 @@ listed in the table below.
        against 22.70. Short by more: mer_echo_pn420 12.94 against 13.79,
        mer_long_pn945 15.64 against 16.61, mer_doppler_20hz_sc 22.02
        against 22.65, and mer_awgn_pn945_100ppm (27 dB, 64QAM) 25.07
-       against 25.97, run alone.
+       against 25.97.
      - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -176,20 +176,31 @@ listed in the table below.
        phase is removed. On mer_dense_sc the floating-point chain itself
        missed the weak path in one frame, so that bound is low.
 
+   * - Core clock met before layout in both builds (make synth, 0 ps of
+       slack with the 8% margin)
+     - Large +34.0 ps. Small -1.5 ps at one endpoint, the channel
+       estimator's noise stage (u_chest.u_noise.window[1] into
+       byte_part[2][0][12]).
+     - The failing path is a window bit with a fanout of 61 into the
+       reciprocal products, timed before any repair by the router. The
+       small build met in the run before (+31.8 ps) on RTL whose only
+       changes since lie in acquisition, the front end's port list and the
+       deinterleaver, so the path moved with the netlist around it. It was
+       not cut in this run, and the small build is not laid out.
    * - Each routed netlist proved equal to its RTL
      - 11 of 13 units proved equal to the RTL of their unit, laid out from
        the netlist of the present design with the port budgets (make pnr).
        xform gave no answer within its budget of 3,600 s (exit 2 after
-       2,899 s): the search found no relation between the registers of the
-       two sides. chest gave no answer either (exit 2 after 3,594 s), with
-       12 compare points undecided in the cycle after reset.
+       2,605 s): the search found no relation between the registers of the
+       two sides. chest gave no answer either (exit 2 after 3,593 s), with
+       9,930 compare points undecided.
      - Synthesis keeps every unit top with the ports of its RTL, so each
        routed unit is proved against the RTL of its unit alone, with the
        SRAM macros as boxes (synthesis document, section 6.7). Units whose
        RTL holds an x are proved with it as a don't-care, which is a weaker
-       claim than a proof with the x free. xform gave no answer in three
-       layouts and chest in two, the last with twice the earlier budget and
-       two threads each, beside other runs. The stages of synthesis as hints
+       claim than a proof with the x free. xform gave no answer in four
+       layouts and chest in three, the last two with twice the earlier
+       budget and two threads each, beside other runs. The stages of synthesis as hints
        and a split of xform and chest at their submodules were not tried.
        The whole netlist against the whole RTL (make synth-eq) was not run
        again.
@@ -708,13 +719,11 @@ gate-stream passes (verification plan, section Netlist simulation). make
 synth-eq was not run again. The protocol model of the deinterleaver's DRAM
 traffic (make model, outside CI) passes. Its cycle-by-cycle pipeline model
 is not written. make lock and make mer were run again on the present
-design. make lock passed all 14 cases, and make mer passed 11 of its 14
-cases, with the figures of the README and of the MER row above. Its
-fifteenth case, mer_awgn_pn945_100ppm, was run alone and fails. make
-test was not run whole on the present design after the MER test was
-added. make soak, make throughput,
-make long-streams, make threshold and make small-decode were not run again
-after the first path's drop rule, the gated stop outputs and the
-demapper's and equalizer's stop and mode mends. make small-decode was last
+design. make lock passed all 14 cases, and make mer passed 11 of its 15
+cases, with the figures of the README and of the MER row above. make soak,
+make throughput, make long-streams, make threshold and make small-decode
+were not run again after the first path's drop rule and its floor that
+follows the gain, the gated stop outputs, the demapper's and equalizer's
+stop and mode mends and the deinterleaver's held load. make small-decode was last
 run before the frame ring's banked writes, because it takes several hours
 of a shared machine.

@@ -156,7 +156,7 @@ The synthesis reports list every path between the two clocks, the worst
 first, and the summary of make synth fails on any constraint line that
 synthesis could not run, which it otherwise only warns on. In the run of the
 present RTL with these constraints, the crossings were 24 FIFO word bits
-into the AGC (worst slack 1,308.5 ps), the five write pointer bits and the
+into the AGC (worst slack 1,309.9 ps), the five write pointer bits and the
 overflow toggle into their synchronizers, the five read pointer bits into
 theirs and the joint reset into the two flops of the tuner-side reset
 synchronizer (worst slack 1,279.7 ps), and no other path.
@@ -182,28 +182,28 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 74,644
-     - 69,241
+     - 74,513
+     - 69,529
      -
      - make synth
    * - small / large area
      -
-     - 0.928
+     - 0.933
      - at most 0.75
      - make synth
    * - cells
-     - 503,794
-     - 464,616
+     - 502,896
+     - 466,139
      -
      - make synth
    * - flops
-     - 103,773
-     - 96,218
+     - 103,956
+     - 96,399
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - 25.2
-     - 31.8
+     - 34.0
+     - -1.5
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
@@ -213,17 +213,17 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - make synth
    * - total negative slack (ps)
      - 0
-     - 0
+     - -1.5
      - 0
      - make synth
    * - failing endpoints
      - 0
-     - 0
+     - 1
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 103.0
-     - 40.0
+     - 125.0
+     - 115.0
      -
      - make synth
 
@@ -233,8 +233,8 @@ boundaries kept (section 1) and the aim of 95% of the period. Release 1.0
 gave 73,708 and 68,896 um2, -2.1 and -164.9 ps, and 1 and 67 failing
 endpoints.
 
-The small build misses the area target by 13,258 um2, which is
-17.8% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,645 um2, which is
+18.3% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -252,62 +252,62 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,242
-     - 5,170
-     - 0.986
+     - 5,213
+     - 5,181
+     - 0.994
      - 7.0%
      - 7,083
      - 7,083
      - 0
      - 0
    * - u_acq
-     - 11,709
-     - 11,600
-     - 0.991
-     - 15.7%
-     - 18,084
-     - 18,084
+     - 11,813
+     - 11,740
+     - 0.994
+     - 15.9%
+     - 18,267
+     - 18,267
      - 4
      - 4
    * - u_fring
-     - 488
-     - 490
-     - 1.003
+     - 489
+     - 491
+     - 1.004
      - 0.7%
      - 415
      - 415
      - 36
      - 36
    * - u_chest
-     - 8,241
-     - 8,090
-     - 0.982
-     - 11.0%
+     - 8,144
+     - 8,123
+     - 0.997
+     - 10.9%
      - 9,432
      - 9,432
      - 22
      - 22
    * - u_hdrrm
-     - 6,448
-     - 6,392
-     - 0.991
+     - 6,395
+     - 6,385
+     - 0.998
      - 8.6%
      - 6,459
      - 6,459
      - 15
      - 15
    * - u_xform
-     - 11,314
-     - 11,154
-     - 0.986
-     - 15.2%
+     - 11,265
+     - 11,180
+     - 0.992
+     - 15.1%
      - 17,015
      - 17,015
      - 16
      - 16
    * - u_eq
-     - 8,049
-     - 7,823
+     - 8,044
+     - 7,819
      - 0.972
      - 10.8%
      - 12,588
@@ -315,75 +315,75 @@ wrappers of up to 4,096 bits.
      - 12
      - 12
    * - u_fdi
-     - 268
+     - 267
      - 257
-     - 0.957
+     - 0.964
      - 0.4%
      - 336
      - 323
      - 12
      - 12
    * - u_tdi
-     - 4,952
-     - 4,482
-     - 0.905
-     - 6.6%
+     - 4,972
+     - 4,556
+     - 0.916
+     - 6.7%
      - 6,526
-     - 5,993
+     - 5,991
      - 28
      - 28
    * - u_demap
-     - 4,717
-     - 585
-     - 0.124
+     - 4,709
+     - 588
+     - 0.125
      - 6.3%
      - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
+     - 10,179
      - 10,191
-     - 10,182
-     - 0.999
+     - 1.001
      - 13.7%
      - 13,176
      - 13,176
      - 66
      - 66
    * - u_outer
-     - 2,378
-     - 2,371
-     - 0.997
+     - 2,375
+     - 2,373
+     - 0.999
      - 3.2%
      - 4,076
      - 4,076
      - 5
      - 5
    * - u_ctrl
-     - 644
-     - 644
-     - 1.001
+     - 646
+     - 643
+     - 0.997
      - 0.9%
      - 842
      - 848
      - 0
      - 0
    * - dld_top (glue)
+     - 3
      - 2
-     - 2
-     - 0.647
+     - 0.660
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 74,644
-     - 69,241
-     - 0.928
+     - 74,513
+     - 69,530
+     - 0.933
      - 100%
-     - 103,773
-     - 96,218
+     - 103,956
+     - 96,399
      - 216
      - 216
 
@@ -464,8 +464,8 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 every large unit but u_tdi is over its budget,
-and every small unit but u_demap is over its budget, so make synth fails on
+In the run of section 4.1 every large unit and every small unit but
+u_demap is over its budget, so make synth fails on
 the budgets and leaves its figures in summary.failed. u_fring (488 against
 470 um2) is over for the first time, after its writes were split by bank.
 Acquisition, the channel estimator and header
@@ -924,7 +924,14 @@ the small build failed by 9.2 ps at the phasor's iteration. With the unit
 boundaries kept (section 1) and the aim at 95%, four runs on four states
 of the RTL gave -60.1 and +42.5 ps (large and small), then +55.7 and
 -45.5 ps, then +23.6 and +21.4 ps, then +25.2 and +31.8 ps, and each failing
-path was cut before the next run. A slack of some tens of picoseconds therefore still moves between runs.
+path was cut before the next run. The present RTL, whose changes since the
+last of those runs lie in acquisition, the front end's port list and the
+deinterleaver, gave +34.0 and -1.5 ps, the small build failing at one
+endpoint of the channel estimator's noise stage (a window bit with a
+fanout of 61 into the reciprocal products), which was not cut. An earlier
+merge of the same RTL without the deinterleaver change gave -54.6 ps in the
+large build at header removal's load rotation. A slack of some tens of
+picoseconds therefore still moves between runs.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same
@@ -1189,7 +1196,7 @@ Results
 The units laid out from the netlist of the present design, the one whose
 figures section 4 gives, with the port budgets and the bound on the
 crossings of section 6.1, are listed in the table below. One call of ``make
--j4 pnr`` with PNR_CORES=2 and PNR_EQ=0 laid out all thirteen, and one call
+-j3 pnr`` with PNR_CORES=2 and PNR_EQ=0 laid out all thirteen, and one call
 of ``make -j3 pnr-eq`` with EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=3600
 proved each against the RTL of its unit, beside other runs on the same
 machine. Every unit passed every layout check, with no unrouted net, no
@@ -1198,8 +1205,7 @@ corner. The proofs take the RTL's x as a don't-care in every unit whose RTL
 holds one (all but ctrl). Eleven units were proved equal. The proofs of
 xform and chest gave no answer within the budget of 3,600 s, so make pnr
 fails on those two. xform's search found no relation between the registers
-of the two sides, and chest left 12 compare points undecided in the cycle
-after reset. Each slack is the worst and total negative slack
+of the two sides, and chest left 9,930 compare points undecided. Each slack is the worst and total negative slack
 of one corner in ps, area is the standard-cell area without fillers and
 taps, and utilization counts the macros.
 
@@ -1221,184 +1227,184 @@ taps, and utilization counts the macros.
      - Layout (s)
      - Proof against the RTL
    * - acq
-     - 82,251
-     - 12,189
+     - 83,819
+     - 12,368
      - 4
-     - 0.468
-     - 45.2 / 0
-     - 45.0 / 0
-     - 88.4 / 0
-     - 21.7 / 0
+     - 0.470
+     - 63.0 / 0
+     - 58.1 / 0
+     - 103.5 / 0
+     - 26.7 / 0
      - 0
      - 0
-     - 289
-     - equivalent, 150 s
+     - 166
+     - equivalent, 186 s
    * - xform
-     - 78,771
-     - 11,698
+     - 78,725
+     - 11,658
      - 16
      - 0.461
-     - 68.1 / 0
-     - 51.6 / 0
-     - 284.0 / 0
-     - 18.3 / 0
+     - 77.5 / 0
+     - 48.6 / 0
+     - 292.6 / 0
+     - 15.5 / 0
      - 0
      - 0
-     - 246
-     - no answer after 2,899 s, no relation between the registers found
+     - 137
+     - no answer after 2,605 s, no relation between the registers found
    * - ldpc
-     - 80,004
-     - 11,021
+     - 82,807
+     - 11,236
      - 66
-     - 0.310
-     - 39.7 / 0
-     - 62.7 / 0
-     - 231.0 / 0
-     - 12.1 / 0
+     - 0.313
+     - 55.4 / 0
+     - 50.7 / 0
+     - 213.7 / 0
+     - 11.7 / 0
      - 0
      - 0
-     - 346
-     - equivalent, 29 s
+     - 228
+     - equivalent, 16 s
    * - frontend
-     - 31,890
-     - 5,449
+     - 31,963
+     - 5,433
      - 0
-     - 0.469
-     - 236.7 / 0
-     - 60.7 / 0
-     - 350.6 / 0
-     - 27.8 / 0
+     - 0.470
+     - 81.6 / 0
+     - 59.4 / 0
+     - 148.8 / 0
+     - 27.6 / 0
      - 0
      - 0
-     - 160
-     - equivalent, 139 s
+     - 95
+     - equivalent, 236 s
    * - demap
-     - 34,103
+     - 34,028
      - 4,871
      - 0
-     - 0.466
-     - 299.9 / 0
-     - 39.7 / 0
-     - 378.5 / 0
-     - 28.5 / 0
+     - 0.467
+     - 286.5 / 0
+     - 35.5 / 0
+     - 376.0 / 0
+     - 24.5 / 0
      - 0
      - 0
-     - 146
-     - equivalent, 57 s
+     - 82
+     - equivalent, 29 s
    * - chest
-     - 63,129
-     - 8,601
+     - 62,050
+     - 8,516
      - 22
-     - 0.359
-     - 65.8 / 0
-     - 59.5 / 0
-     - 126.2 / 0
-     - 15.1 / 0
+     - 0.360
+     - 128.1 / 0
+     - 59.6 / 0
+     - 193.3 / 0
+     - 12.5 / 0
      - 0
      - 0
-     - 254
-     - no answer after 3,594 s, 12 compare points undecided
+     - 130
+     - no answer after 3,593 s, 9,930 compare points undecided
    * - outer
-     - 16,978
-     - 2,488
+     - 17,013
+     - 2,484
      - 5
-     - 0.464
-     - 89.4 / 0
-     - 51.1 / 0
-     - 152.4 / 0
-     - 14.5 / 0
+     - 0.463
+     - 83.3 / 0
+     - 47.5 / 0
+     - 170.0 / 0
+     - 17.9 / 0
      - 0
      - 0
-     - 96
-     - equivalent, 8 s
+     - 55
+     - equivalent, 4 s
    * - eq
-     - 58,882
-     - 8,407
+     - 59,420
+     - 8,423
      - 12
-     - 0.465
-     - 145.1 / 0
-     - 40.6 / 0
-     - 207.2 / 0
-     - 21.3 / 0
+     - 0.466
+     - 181.1 / 0
+     - 49.6 / 0
+     - 244.6 / 0
+     - 22.7 / 0
      - 0
      - 0
-     - 239
-     - equivalent, 79 s
+     - 122
+     - equivalent, 38 s
    * - tdi
-     - 37,823
-     - 5,223
+     - 38,020
+     - 5,236
      - 28
      - 0.359
-     - 121.0 / 0
-     - 50.1 / 0
-     - 291.8 / 0
-     - 25.9 / 0
+     - 139.8 / 0
+     - 44.3 / 0
+     - 287.4 / 0
+     - 20.1 / 0
      - 0
      - 0
-     - 190
-     - equivalent, 537 s
+     - 95
+     - equivalent, 99 s
    * - hdrrm
-     - 52,195
-     - 6,884
+     - 51,743
+     - 6,855
      - 15
-     - 0.365
-     - 128.4 / 0
-     - 53.3 / 0
-     - 213.0 / 0
-     - 17.2 / 0
+     - 0.366
+     - 60.2 / 0
+     - 40.2 / 0
+     - 159.9 / 0
+     - 16.1 / 0
      - 0
      - 0
-     - 224
-     - equivalent, 28 s
+     - 107
+     - equivalent, 16 s
    * - ctrl
-     - 5,272
-     - 718
+     - 5,245
+     - 716
      - 0
-     - 0.507
-     - 107.5 / 0
-     - 23.5 / 0
-     - 243.8 / 0
-     - 25.3 / 0
+     - 0.505
+     - 90.6 / 0
+     - 31.2 / 0
+     - 217.7 / 0
+     - 29.9 / 0
      - 0
      - 0
-     - 63
-     - equivalent, 3 s
+     - 36
+     - equivalent, 2 s
    * - fring
-     - 5,023
-     - 683
+     - 5,028
+     - 685
      - 36
      - 0.306
-     - 55.8 / 0
-     - 43.2 / 0
-     - 77.2 / 0
-     - 13.9 / 0
+     - 66.6 / 0
+     - 43.9 / 0
+     - 88.5 / 0
+     - 15.0 / 0
      - 0
      - 0
-     - 108
-     - equivalent, 25 s
+     - 67
+     - equivalent, 11 s
    * - fdi
-     - 2,531
-     - 321
+     - 2,709
+     - 339
      - 12
-     - 0.305
-     - 89.7 / 0
-     - 24.8 / 0
-     - 260.7 / 0
-     - 24.7 / 0
+     - 0.307
+     - 78.9 / 0
+     - 31.0 / 0
+     - 268.8 / 0
+     - 25.2 / 0
      - 0
      - 0
-     - 61
+     - 37
      - equivalent, 1 s
 
 The timing of dld_top from these routed units (make pnr-top) is given in
 the table below, in ps. Every path that crosses a unit port is met at both
 corners, and the worst path across a boundary at the slow corner ends in
-acquisition's timing loop with 281.7 ps of setup slack. The crossings of
+acquisition's timing loop with 316.6 ps of setup slack. The crossings of
 the tuner FIFO are timed by their bound of section 3, the worst being the
-FIFO words into the AGC with 1,298.3 ps of slack at the slow corner. The
+FIFO words into the AGC with 1,308.9 ps of slack at the slow corner. The
 latencies added
 to balance the unit trees (section 6.2) lie between 0 (ldpc, whose mean
-insertion delay of 263.4 ps is the largest) and 150.8 ps (fdi) at the slow
+insertion delay of 262.7 ps is the largest) and 173.9 ps (ctrl) at the slow
 corner. Each corner's run took about a minute and 2.2 GB.
 
 .. list-table::
@@ -1411,14 +1417,14 @@ corner. Each corner's run took about a minute and 2.2 GB.
      - Hold WNS
      - Hold TNS
    * - WC
-     - 174.5
+     - 163.6
      - 0
-     - 51.6
+     - 50.8
      - 0
    * - BC
-     - 831.4
+     - 846.5
      - 0
-     - 12.1
+     - 11.7
      - 0
 
 Cause of the router violations

@@ -73,8 +73,9 @@ added or taken out.
   carrier integrator and timing-lock sum, the phasor iteration, and the
   channel estimator, engine, equalizer and front-end paths that failed in
   some runs) are pipelined or restructured with the same results, and
-  synthesis aims at 95% of the period. Both builds meet the core clock
-  before layout with the 8% margin (make synth).
+  synthesis aims at 95% of the period. The large build meets the core
+  clock before layout with the 8% margin (make synth), and the small build
+  misses it by 1.5 ps at one endpoint.
 * Layout and equivalence: synthesis keeps the unit tops with the ports of
   their RTL, make pnr lays out all thirteen units from that one netlist and
   proves each routed unit against its own RTL. Every unit routes clean and
@@ -107,10 +108,15 @@ added or taken out.
   and the unit replays restart after a core reset or a stop.
 * Low SNR: make threshold finds each tested mode's decoding threshold in the
   floating-point chain and plays the top level at 1 dB above it.
-* Frame timing after an enable: a look-back path is dropped by any later
-  result of the first window above 8/5 of it, so a search peak taken while
-  the AGC still raises its gain no longer lets the next frame's partial
-  peak move the frame timing one PN period early.
+* Frame timing after an enable: the look-back floor is the search peak
+  taken to the present AGC gain, and a look-back path is dropped by any
+  later result of the first window above 8/5 of it. A search peak taken
+  while the AGC still raises its gain no longer lets the next frame's
+  partial peak move the frame timing one PN period early, and a strong
+  input pulled down from unity no longer keeps the timing on the echo of a
+  0 dB echo, where every codeword failed while locked.
+* Deinterleaver restart: no AXI address is loaded in the cycle that decides
+  a restart or a stop, so the drain raises none.
 * Stop: acquisition's ring write and events and the matched filter's
   output are gated with the enable, so no word is offered in the first
   cycle of a stop. The demapper clears its NR group, input queue and LLR
@@ -137,10 +143,12 @@ doc/known_issues.rst lists:
   whose test fails in make test and is listed.
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
-* The small build takes 92.8% of the large build's area against 75%.
+* The small build takes 93.3% of the large build's area against 75%.
+* The small build misses the core clock before layout by 1.5 ps at one
+  endpoint of the channel estimator (make synth).
 * The routed xform and chest are not proved equal to their RTL: their
-  proofs gave no answer within a budget of 3,600 s, as they gave none within
-  1,800 s on the layouts before.
+  proofs gave no answer within a budget of 3,600 s, as on the layout
+  before, and none within 1,800 s on the layouts before that.
 * CI on a clean clone with an empty HOME took 24.0 minutes on the
   eight-core machine with nothing else running (7,876 CPU seconds), and
   was not measured on two CPUs, where it can pass the aim of 60 minutes.
@@ -261,14 +269,14 @@ are those of the requirements.
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 92.8% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 74,644 um2 in 103,773 flops | | make synth |
+| Small / large standard-cell area | 93.3% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 74,513 um2 in 103,956 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +25.2 / +31.8 ps (no failing endpoint) | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 39.7 ps, ldpc) | 13 of 13 | make pnr |
-| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +174.5 / +51.6 ps and +831.4 / +12.1 ps | 0 | make pnr-top |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +34.0 / -1.5 ps (one failing endpoint in the small build) | 0 | make synth |
+| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 55.4 ps, ldpc) | 13 of 13 | make pnr |
+| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +163.6 / +50.8 ps and +846.5 / +11.7 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
-| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,071 core cycles per CPU second, 49 minutes | passes one top-level test | make gate-stream |
+| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,464 core cycles per CPU second, 36 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
