@@ -583,12 +583,14 @@ testbench, synthesis or reasoning.
   after the flywheel's limit in flywheel_search_counts_lost_packets and 8
   after the slip of grid_slip_long_counted (make test-outer).
 * CI time: a clean-clone run of .ci/run with an empty HOME on the present
-  design took 24.0 minutes (7,876 CPU seconds) on the eight-core machine
-  with nothing else running. It was not run on two CPUs. The release took
-  58.0 minutes there at 6,500 CPU seconds, within the aim of 60 by 2
-  minutes, so the present design can exceed 60 minutes on two CPUs, though
-  not the 120-minute limit. make test took 5,574 CPU seconds, with the packet ledger's restarted replays, the longer
-  hung-DRAM stream and the streams of an enable before a header and of
+  design took 12.6 minutes (4,061 CPU seconds) on the eight-core machine
+  with nothing else running, make test 2,712 CPU seconds of it. It was not
+  run on two CPUs. The release took 58.0 minutes there at 6,500 CPU
+  seconds, within the aim of 60 by 2 minutes. The run before this one, with
+  eleven fewer tests, took 7,876 CPU seconds on an eight-core machine of
+  another session, so the CPU time varies between machines, and the time
+  on two CPUs cannot be read from these figures. make test holds the
+  packet ledger's restarted replays, the longer hung-DRAM stream and the streams of an enable before a header and of
   stops after relocks and in 4QAM-NR among the additions since the
   release. The
   simulator's evaluation of the design takes about three quarters of a

@@ -149,9 +149,9 @@ doc/known_issues.rst lists:
 * The routed xform and chest are not proved equal to their RTL: their
   proofs gave no answer within a budget of 3,600 s, as on the layout
   before, and none within 1,800 s on the layouts before that.
-* CI on a clean clone with an empty HOME took 24.0 minutes on the
-  eight-core machine with nothing else running (7,876 CPU seconds), and
-  was not measured on two CPUs, where it can pass the aim of 60 minutes.
+* CI on a clean clone with an empty HOME took 12.6 minutes on the
+  eight-core machine with nothing else running (4,061 CPU seconds), and
+  was not measured on two CPUs.
 
 ## Features
 
@@ -280,7 +280,7 @@ are those of the requirements.
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
-| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.0% / 90.9% | at least 90% | make coverage |
+| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.1% / 91.0% | at least 90% | make coverage |
 | Cover points of the test plan, unit suites and top-level streams | 34 of 34 hit | each hit or listed | make coverage |
 
 The figures of make synth, make pnr, make pnr-top, make gate-reset, make
