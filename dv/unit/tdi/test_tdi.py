@@ -467,6 +467,14 @@ def check_refill(m, seg, first_input, total_inputs, modes=None):
     assert len(seg) == want, f"refill gave {len(seg)} outputs, expected {want}"
 
 
+def check_two_fills(m, out, first_input, total_inputs):
+    """One fill in order from the start, then a refill after the restart."""
+    segs = segments(out)
+    assert len(segs) == 2, f"{len(segs)} fills"
+    expected_after(m, segs[0], 0)
+    check_refill(m, segs[1], first_input, total_inputs)
+
+
 async def run_fault(dut, seed, m, frames, fault, settle=2_000, watch=False, **cfg):
     bench = Bench(dut, seed)
     bench.watch_axi = watch
@@ -524,10 +532,7 @@ async def write_slverr_restart(dut):
     bench, inputs, mark = await run_fault(dut, 32, m, 8, fault, wr_retries=0)
     assert bench.events["axi_wr_err"] == 1, dict(bench.events)
     assert bench.events["restart"] == 1, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+    check_two_fills(m, bench.out, mark, len(inputs))
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -589,10 +594,7 @@ async def timeout_restart(dut):
     bench, inputs, mark = await run_fault(dut, 35, m, 9, fault, timeout=32, latency=100)
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
     assert bench.events["restart"] == 1, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+    check_two_fills(m, bench.out, mark, len(inputs))
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -744,7 +746,11 @@ async def stop_at_load(bench, side, limit=20_000):
             return bench.cycle
 
 
-async def run_restart_at_load(dut, seed, side, place, **cfg):
+async def run_at_load(dut, seed, side, place, restarts, resume=None, **cfg):
+    """Places a restart or a stop beside a load on one side with place, then
+    checks that no address was raised in the drain and that the unit refills.
+    resume, where given, brings the unit back after a stop and returns the
+    input count from which the refill may start."""
     m = 2
     found = {}
 
@@ -752,15 +758,12 @@ async def run_restart_at_load(dut, seed, side, place, **cfg):
         found["raised"] = watch_drain(bench)
         found["cycle"] = await place(bench, side)
         dut._log.info("%s load beside the decision in cycle %d", side.upper(), found["cycle"])
-        return bench.sent
+        return await resume(bench) if resume else bench.sent
 
     bench, inputs, mark = await run_fault(dut, seed, m, 8, fault, watch=True, **cfg)
     assert not found["raised"], f"addresses raised in the drain: {found['raised']}"
-    assert bench.events["restart"] == 1, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+    assert bench.events["restart"] == restarts, dict(bench.events)
+    check_two_fills(m, bench.out, mark, len(inputs))
     return bench
 
 
@@ -769,8 +772,8 @@ async def write_error_last_at_aw_load(dut):
     """The third failed attempt of a write burst restarts the unit in a cycle
     in which the next write address is settled. No address is raised after
     that response."""
-    bench = await run_restart_at_load(
-        dut, 71, "aw", lambda bench, side: fail_last_write_at_load(bench, side, 2),
+    bench = await run_at_load(
+        dut, 71, "aw", lambda bench, side: fail_last_write_at_load(bench, side, 2), 1,
         wr_retries=2, latency=20)
     assert bench.events["axi_wr_err"] == 3, dict(bench.events)
 
@@ -779,8 +782,8 @@ async def write_error_last_at_aw_load(dut):
 async def write_error_last_at_ar_load(dut):
     """As write_error_last_at_aw_load, in a cycle in which the next read
     address is settled."""
-    bench = await run_restart_at_load(
-        dut, 72, "ar", lambda bench, side: fail_last_write_at_load(bench, side, 2),
+    bench = await run_at_load(
+        dut, 72, "ar", lambda bench, side: fail_last_write_at_load(bench, side, 2), 1,
         wr_retries=2, latency=20)
     assert bench.events["axi_wr_err"] == 3, dict(bench.events)
 
@@ -789,51 +792,39 @@ async def write_error_last_at_ar_load(dut):
 async def timeout_at_aw_load(dut):
     """A timeout restarts the unit in the cycle in which a write address is
     settled. No address is raised after it."""
-    bench = await run_restart_at_load(dut, 73, "aw", time_out_at_load, latency=200)
+    bench = await run_at_load(dut, 73, "aw", time_out_at_load, 1, latency=200)
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def timeout_at_ar_load(dut):
     """As timeout_at_aw_load, with a read address settled."""
-    bench = await run_restart_at_load(dut, 74, "ar", time_out_at_load, latency=200)
+    bench = await run_at_load(dut, 74, "ar", time_out_at_load, 1, latency=200)
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
 
 
-async def run_stop_at_load(dut, seed, side):
-    m = 2
-    found = {}
-
-    async def fault(bench):
-        found["raised"] = watch_drain(bench)
-        found["cycle"] = await stop_at_load(bench, side)
-        dut._log.info("%s load beside the stop in cycle %d", side.upper(), found["cycle"])
-        await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle", each_cycle=True)
-        await RisingEdge(dut.clk)
-        mark = bench.sent
-        dut.rx_enable.value = 1
-        return mark
-
-    bench, inputs, mark = await run_fault(dut, seed, m, 8, fault, watch=True, latency=20)
-    assert not found["raised"], f"addresses raised in the drain: {found['raised']}"
-    assert bench.events["restart"] == 0, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+async def resume_after_stop(bench):
+    """Waits for idle after a stop and sets the enable again. Returns the
+    input count at the new enable."""
+    dut = bench.dut
+    await bench.wait_for(lambda: int(dut.idle.value) == 1, 20_000, "idle", each_cycle=True)
+    await RisingEdge(dut.clk)
+    mark = bench.sent
+    dut.rx_enable.value = 1
+    return mark
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def stop_at_aw_load(dut):
     """The enable is cleared in a cycle in which a write address is settled.
     No address is raised after it."""
-    await run_stop_at_load(dut, 75, "aw")
+    await run_at_load(dut, 75, "aw", stop_at_load, 0, resume_after_stop, latency=20)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def stop_at_ar_load(dut):
     """As stop_at_aw_load, with a read address settled."""
-    await run_stop_at_load(dut, 76, "ar")
+    await run_at_load(dut, 76, "ar", stop_at_load, 0, resume_after_stop, latency=20)
 
 
 # ============================================================================
@@ -865,10 +856,7 @@ async def enable_cleared_drains(dut):
 
     bench, inputs, mark = await run_fault(dut, 41, m, 8, fault, watch=True, latency=200)
     assert bench.events["restart"] == 0, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+    check_two_fills(m, bench.out, mark, len(inputs))
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -1153,10 +1141,7 @@ async def timeout_write_old_reads_return(dut):
     assert bench.events["axi_timeout"] == 1, dict(bench.events)
     assert bench.events["restart"] == 1, dict(bench.events)
     assert bench.events["axi_hung"] == 0, dict(bench.events)
-    segs = segments(bench.out)
-    assert len(segs) == 2, f"{len(segs)} fills"
-    expected_after(m, segs[0], 0)
-    check_refill(m, segs[1], mark, len(inputs))
+    check_two_fills(m, bench.out, mark, len(inputs))
     bench.checker_clean()
 
 
