@@ -95,13 +95,27 @@ async def mer_case(dut, name, carrier):
     sender, i_samples, q_samples = harness.make_stream(mode, played, seed, SNR_DB, profile,
                                                        doppler_hz=doppler_hz)
     harness.write_samples(seed, i_samples, q_samples)
+    locked = await start_stream(bench, regs, mode, seed, played, two_iter=two_iter)
+    await bench.wait_played()
+    await Cycles(dut, FRAME_CYCLES[hdr_mode])
+
+    reference = float_mers(mode, profile, seed, doppler_hz, played, 1 + two_iter)
+    log_carrier(dut, bench, hdr_mode, locked)
+    compare(dut, bench, name, sender, played, locked, reference, two_iter)
+
+
+async def start_stream(bench, regs, mode, seed, played, ts_stall=0, **config):
+    """Resets the harness, loads the tables, configures the registers (config
+    goes to configure) and starts playing the sample file of seed. Returns
+    the list that receives the core cycle of the first lock."""
+    dut = bench.dut
     bench.regs = regs
     bench.mode = mode
-
     await bench.reset()
     await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
-    await configure(bench, regs, mode, two_iter=two_iter)
-    bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[hdr_mode]) + 200_000)
+    await configure(bench, regs, mode, **config)
+    dut.ts_stall_level.value = ts_stall
+    bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[mode.hdr_mode]) + 200_000)
     await bench.play(seed)
     locked = []
 
@@ -110,12 +124,7 @@ async def mer_case(dut, name, carrier):
         locked.append(int(dut.core_cycles.value))
 
     cocotb.start_soon(watch_lock())
-    await bench.wait_played()
-    await Cycles(dut, FRAME_CYCLES[hdr_mode])
-
-    reference = float_mers(mode, profile, seed, doppler_hz, played, 1 + two_iter)
-    log_carrier(dut, bench, hdr_mode, locked)
-    compare(dut, bench, name, sender, played, locked, reference, two_iter)
+    return locked
 
 
 def log_carrier(dut, bench, hdr_mode, locked):
@@ -194,22 +203,8 @@ async def mer_clock_case(dut, name, played, min_frames):
     sender, i_samples, q_samples = harness.make_stream(mode, played, CLOCK_SEED, CLOCK_SNR_DB,
                                                        ppm=CLOCK_PPM)
     harness.write_samples(CLOCK_SEED, i_samples, q_samples)
-    bench.regs = regs
-    bench.mode = mode
-
-    await bench.reset()
-    await bench.load_tables(bch_t=mode.bch_t, test_m=mode.test_m)
-    await configure(bench, regs, mode, two_iter=1, forced_mode=mode.hdr_mode, enable=False)
-    dut.ts_stall_level.value = TS_STALL_LEVEL
-    bench.arm_watchdog(int(1.5 * played * FRAME_CYCLES[mode.hdr_mode]) + 200_000)
-    await bench.play(CLOCK_SEED)
-    locked = []
-
-    async def watch_lock():
-        await RisingEdge(dut.lock)
-        locked.append(int(dut.core_cycles.value))
-
-    cocotb.start_soon(watch_lock())
+    locked = await start_stream(bench, regs, mode, CLOCK_SEED, played, ts_stall=TS_STALL_LEVEL,
+                                two_iter=1, forced_mode=mode.hdr_mode, enable=False)
     header = header_sample(mode, 1, CLOCK_PPM)
     enabled, _ = await enable_at_sample(bench, regs, header - tx.SPS * CLOCK_LEAD_SYMBOLS)
     bench.enabled_at = [enabled]
