@@ -464,6 +464,50 @@ the on-time samples drift by 0.42 symbol per frame at 100 ppm, and headers
 then arrive one symbol early or late. The loop runs whenever rx_enable is high
 and starts from zero after a reset or a stop.
 
+Restart phase. The detector has a stable zero where the on-time samples fall
+on the symbol instants and an unstable zero half a symbol away, where the
+mid samples do. A loop that starts within a few hundredths of a symbol of
+the unstable zero leaves it slowly on a multi-carrier signal (about a frame
+at 0 ppm), overshoots and rings for several frames more, and frame timing
+found meanwhile moves by a symbol. After a core reset in mid-stream the
+loop starts at that phase at one input sample phase in four, and after a
+tuner reset or a lost sample the samples move against a running loop by an
+arbitrary phase. The unit therefore compares the level of the on-time and
+the mid samples once after each of these. A window is armed at every start
+of the loop (the first cycle of rx_enable high after a reset or a stop,
+which also clears the swap below) and at every sample_gap or
+ctrl_acq_relock pulse (section 5.5). With
+a(s) = max(abs(s.re), abs(s.im)) + floor(min(abs(s.re), abs(s.im)) / 2)
+for an fe_acq sample s, and its on_time flag as the unit uses it (after the
+swap),
+
+::
+
+   D = sum of a(s) over the on-time samples of the window
+       - sum of a(s) over the mid samples of the window
+
+exact in 24 signed bits. The window holds every sample that arrives after
+the 1,024th on-time sample since it was armed, up to and including the
+2,048th (1,024 samples of each kind), which leaves the matched filter and
+the AGC time to settle. A new arming restarts the count. At a roll-off of
+0.05 the on-time samples carry about 1.2% more level than the mid samples
+when they fall on the symbol instants, and as much less half a symbol away.
+NumPy runs of the front end and this loop outside the project, on PN420
+16QAM at 25 dB at 0 ppm, gave a normalized difference per frame between
++0.0117 and +0.0134 at the stable zero and -0.0125 at the unstable one. If
+D < 0 once the 2,048th on-time sample has entered it, the swap toggles:
+from the next fe_acq sample on, every sample's on_time flag is inverted
+before any part of the unit uses it (symbol queue, burst hold and timing
+loop), and the timing detector's pairs start afresh (the previous on-time
+and mid samples are dropped). The integrator keeps its value. The swap
+moves the symbol instants by half a symbol, from the unstable zero to the
+stable one, and the symbols after it by half a symbol against those before
+it. The search is not restarted. Each arming puts the unit in SEARCH or
+LOAD, and the search spans at least F - 5 results from its first crossing,
+so the swap falls before the first window, and a header found before it
+lies at most one result away in that window, inside its five results. With
+D >= 0 nothing changes.
+
 timing_lock is set at each window end in SYNC when, over the symbols since
 the previous window end,
 
