@@ -170,7 +170,14 @@ input sample:
 
 1. The sample is shifted in and R = R - 2^24.
 2. If R < 2^24, one output is made with mu = floor(R / 2^12) (12 bits), and
-   R = R + 2^25 + acq_fe_ctl.timing_step, with timing_step read in this step.
+   R = R + 2^25 + S. For an on-time output S is acq_fe_ctl.timing_step read
+   in this step, and it is held; a mid output takes the S held at the
+   on-time output before it.
+
+So every step counts for the two spacings after an on-time output, whatever
+the input sample phase. Acquisition updates timing_step once per symbol, a
+few cycles before a mid output; a step read at every output would count for
+one spacing or for three whenever the input phase moves by one sample.
 
 An output lies between b = x[n-2] and c = x[n-1], with a = x[n-3] and
 d = x[n], and is computed per rail as follows:

@@ -82,6 +82,7 @@ module dld_fe_farrow
   dld_cplx12_t                  taps         [4];
   logic signed   [OFFSET_W-1:0] offset;
   logic signed   [OFFSET_W-1:0] offset_dec;
+  logic signed   [        23:0] step_held;
   logic          [    MU_W-1:0] mul_factor;
   logic                         on_time_next;
   logic                         accept;
@@ -152,6 +153,7 @@ module dld_fe_farrow
       state        <= FR_IDLE;
       taps         <= '{default: '0};
       offset       <= ONE_SAMPLE;
+      step_held    <= '0;
       mul_factor   <= '0;
       on_time_next <= 1'b1;
       term1_re     <= '0;
@@ -171,6 +173,7 @@ module dld_fe_farrow
       state        <= FR_IDLE;
       taps         <= '{default: '0};
       offset       <= ONE_SAMPLE;
+      step_held    <= '0;
       on_time_next <= 1'b1;
       out_valid    <= 1'b0;
     end else begin
@@ -186,10 +189,18 @@ module dld_fe_farrow
             taps[1] <= taps[0];
             taps[2] <= taps[1];
             taps[3] <= taps[2];
+            // A mid output takes the step held at the on-time output before
+            // it. Acquisition updates the step within a few cycles of the
+            // mid output, and a step read there would be applied once or
+            // three times whenever the input phase moves a sample.
             if (emit) begin
               mul_factor <= offset_dec[23-:MU_W];
-              offset <= offset_dec + TWO_SAMPLES + OFFSET_W'(timing_step);
-              state  <= FR_TERMS;
+              offset <= offset_dec + TWO_SAMPLES +
+                  OFFSET_W'(on_time_next ? timing_step : step_held);
+              if (on_time_next) begin
+                step_held <= timing_step;
+              end
+              state <= FR_TERMS;
             end else begin
               offset <= offset_dec;
             end

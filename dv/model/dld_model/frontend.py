@@ -77,6 +77,7 @@ class Farrow:
         self.history = [(0, 0)] * 4          # a, b, c, d with d the newest
         self.offset = 1 << 24
         self.on_time = 1
+        self.step_held = 0
 
     @staticmethod
     def _rail(a, b, c, d, mu):
@@ -95,7 +96,9 @@ class Farrow:
         if self.offset >= 1 << 24:
             return None
         mu = self.offset >> 12
-        self.offset += (1 << 25) + timing_step
+        self.offset += (1 << 25) + (timing_step if self.on_time else self.step_held)
+        if self.on_time:
+            self.step_held = timing_step
         a, b, c, d = self.history
         out = (self._rail(a[0], b[0], c[0], d[0], mu),
                self._rail(a[1], b[1], c[1], d[1], mu), self.on_time)
