@@ -503,6 +503,148 @@ async def noise_band_folds_out(dut):
 
 
 # ============================================================================
+# Step changes around the resampler outputs
+# ============================================================================
+# Offsets in core cycles of each step change from the cycle in which the
+# resampler takes the input of a mid output, one change per symbol in turn.
+# A negative offset that would fall while the on-time input before it is
+# held is replaced by the next positive one.
+STEP_OFFSETS = (-12, -8, -5, -3, -2, -1, 2, 4, 6, 9)
+STEP_SAMPLES = 1600
+STEP_FREQ = -456789
+# Cycles around an on-time input in which the step is never changed: from two
+# before the resampler takes it to one after it takes the next input
+GUARD_BEFORE = 2
+GUARD_AFTER = 1
+
+
+class StepSchedule:
+    """Changes timing_step at chosen cycles around the resampler's mid
+    outputs, and records the cycles in which the resampler takes each input
+    and gives each output. A copy of the model resampler, fed the same steps,
+    says ahead of time which input gives the next mid output."""
+
+    def __init__(self, bench, rng, count):
+        self.bench = bench
+        self.rng = rng
+        self.count = count
+        self.taken = []          # cycle of every input taken
+        self.steps = []          # timing_step present in that cycle
+        self.outputs = []        # cycle of every resampler output
+        self.changes = []        # (cycle, offset from the mid input, spacing)
+        self.step = 0
+        self.turn = 0
+
+    def new_step(self):
+        return self.rng.randrange(-(1 << 23) + 1, 1 << 23)
+
+    async def run(self):
+        dut = self.bench.dut
+        predictor = frontend.Farrow()
+        held_from = None         # input index of the last on-time output
+        pending = None           # (cycle, offset, spacing) of the next change
+        cycle = 0
+        while len(self.taken) < self.count:
+            await FallingEdge(dut.clk)
+            cycle += 1
+            if int(dut.farrow_valid.value) and int(dut.nco_in_ready.value):
+                self.outputs.append(cycle)
+            if pending is not None and cycle == pending[0]:
+                self.step = self.new_step()
+                self.bench.set_control(step=self.step, freq=STEP_FREQ)
+                self.changes.append(pending)
+                pending = None
+            if not (int(dut.halfband_valid.value) and int(dut.farrow_in_ready.value)):
+                continue
+
+            index = len(self.taken)
+            self.taken.append(cycle)
+            self.steps.append(self.step)
+            made = predictor.step((0, 0), self.step)
+            if made is not None and made[2]:
+                held_from = index
+            period = cycle - self.taken[-2] if index else 20
+
+            # Input index + 1 gives a mid output when the offset left after
+            # this input falls below one input sample at the next
+            if predictor.offset - (1 << 24) >= 1 << 24 or predictor.on_time:
+                continue
+            spacing = index + 1 - held_from
+            offset = STEP_OFFSETS[self.turn % len(STEP_OFFSETS)]
+            self.turn += 1
+            if offset < 0 and spacing == 1:
+                offset = next(value for value in STEP_OFFSETS if value > GUARD_AFTER)
+            pending = (cycle + period + offset, offset, spacing)
+        self.bench.set_control(step=self.step, freq=STEP_FREQ)
+
+    def guard_violations(self, on_time_inputs):
+        """Step changes that fall in the guard of an on-time input."""
+        bad = []
+        for index in on_time_inputs:
+            if index + 1 >= len(self.taken):
+                continue
+            first = self.taken[index] - GUARD_BEFORE
+            last = self.taken[index + 1] + GUARD_AFTER
+            bad += [change for change in self.changes if first <= change[0] <= last]
+        return bad
+
+
+def chain_with_steps(samples, steps, coefs, taps, freq):
+    """Model outputs ((I, Q), on_time) with the timing step given per input
+    sample, and the indices of the inputs that gave on-time outputs."""
+    agc = frontend.Agc(TARGET, AGC_SHIFT)
+    half_band = frontend.HalfBand()
+    farrow = frontend.Farrow()
+    derotator = frontend.Derotator()
+    matched = frontend.MatchedFilter(coefs, taps)
+    out = []
+    on_time_inputs = []
+    for index, ((i, q), step) in enumerate(zip(samples, steps)):
+        made = farrow.step(half_band.step(*agc.step(i, q)), step)
+        if made is None:
+            continue
+        if made[2]:
+            on_time_inputs.append(index)
+        out.append((matched.step(*derotator.step(made[0], made[1], freq)), made[2]))
+    return out, on_time_inputs
+
+
+@cocotb.test()
+async def step_held_for_mid_output(dut):
+    """timing_step changes once per symbol, at 12 to 1 cycles before the
+    resampler takes the input of a mid output or 2 to 9 cycles after, with
+    steps drawn over the whole range so that the input spacing of outputs
+    often moves from 2 to 1 or 3. The outputs must match the model fed, at
+    every on-time output, the step present in its cycle, which the mid
+    output after it holds."""
+    bench = Bench(dut, 20 * CLK_PS)
+    coefs = rrc_coefs(RRC_TAPS)
+    await bench.start(freq=STEP_FREQ)
+    await bench.load_coefs(coefs)
+    bench.set_enable(1)
+    samples = qpsk_stream(random.Random(19), STEP_SAMPLES, 700)
+    schedule = StepSchedule(bench, random.Random(23), STEP_SAMPLES)
+    steering = cocotb.start_soon(schedule.run())
+    await bench.drive(samples)
+    await steering
+    await ClockCycles(dut.clk, 400)
+
+    expected, on_time_inputs = chain_with_steps(samples, schedule.steps, coefs, RRC_TAPS, STEP_FREQ)
+    assert not schedule.guard_violations(on_time_inputs), "a step change fell beside an on-time input"
+    before = [c for c in schedule.changes if c[1] < 0]
+    after = [c for c in schedule.changes if c[1] > 0]
+    slips = [c for c in schedule.changes if c[2] != 2]
+    dut._log.info(f"{len(schedule.changes)} step changes, {len(before)} before and {len(after)} "
+                  f"after the input of a mid output, {len(slips)} with that input 1 or 3 inputs "
+                  f"after the on-time one; {len(schedule.outputs)} resampler outputs, "
+                  f"{len(bench.outputs)} front end outputs")
+    compare(bench.outputs, expected, "steps around mid outputs")
+    assert len(before) >= 150 and len(after) >= 120 and len(slips) >= 60, \
+        "too few step changes of a kind"
+    checker_clean(dut)
+
+
+# ============================================================================
 # Stop in the cycle of an output
 # ============================================================================
 # At the nominal resampler step the outputs come exactly two tuner samples
