@@ -50,7 +50,7 @@ TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_stop_nr top_st
   top_events top_modes_qam32 top_codeword_fail top_modes_square top_modechg_carrier \
   top_modechg_qam top_lock top_echo_two_iter top_counters top_si_wrong top_realtime \
   top_enable top_modechg_m top_core_reset top_stall top_tuner_reset top_rd_slverr \
-  top_causes_dram top_phase_step top_causes_modeq rx top_acq_enable_pn945 \
+  top_causes_dram rx_restart_ppm top_phase_step top_causes_modeq rx rx_restart top_acq_enable_pn945 \
   top_acq_enable_strong_pn945 top_acq_enable_strong top_acq_enable_relock_off \
   top_acq_enable_pn420 top_stop_decoder eq demap \
   top_slverr top_ts_stopped top_sc_pn420 top_doppler acq tdi_small top_two_iter \

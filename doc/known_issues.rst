@@ -12,9 +12,10 @@ without failing CI.
 Failing tests
 =============
 
-One test of make test fails on the current design and is listed in
-dv/known_failures.txt, which make test reads: mer_awgn_100ppm_short
-(make test-top_mer_ppm), the 12-frame form of the make mer case
+Four tests of make test fail on the current design and are listed in
+dv/known_failures.txt, which make test reads. The first is
+mer_awgn_100ppm_short (make test-top_mer_ppm), the 12-frame form of the
+make mer case
 mer_awgn_pn945_100ppm. That case plays multi-carrier PN945 forced, 64QAM
 rate 0.6 with two iterations and M = 3 on AWGN at 27 dB with the
 transmitter 100 ppm slow, the enable 1,146 symbols before the first header,
@@ -61,6 +62,20 @@ make lock passes whole on the current design. make soak, make long-streams
 and make throughput were last run before lock began to wait for the fine
 carrier loop, and make small-decode on an earlier design still. The cases
 of make mer that miss their bound are listed under missed targets.
+
+The other three are restart_phase_3 (make test-rx_restart) and
+restart_phase_3_fast and restart_phase_3_slow (make test-rx_restart_ppm),
+which start the timing loop at the detector's unstable zero on a
+multi-carrier PN420 stream in the receiver testbench (verification plan,
+section Timing steering unit tests). At 0 ppm the integrator rang from
+about +119 ppm to -48 ppm over the first four window ends, frame timing
+was placed 99 symbols before the header and then moved by a symbol, and
+frame sync was lost 8.2 frames into the stream. At 100 ppm fast and slow
+frame sync held, but the on-time samples stood up to 0.17 and 0.13 symbol
+off the symbol instants in the second to fourth ring headers. The other
+three start phases pass at all three clock offsets. The restart-phase
+swap of the acquisition specification (section 5.4) is meant to mend
+this and is not yet in the design.
 
 make threshold fails in one of its four gating cases.
 threshold_mc_4qam_04_pn945_plus_1_00 (multi-carrier 4QAM rate 0.4 at PN945,
@@ -452,6 +467,19 @@ testbench, synthesis or reasoning.
   cycle model of the handshakes ahead of the resampler, checked at 17 steps
   of that model and 3 of the unit test, and not at the crossover near
   s = 2.17. It relies on the NCO taking each resampler output at once.
+* Front end, start phase: section 4.2 of the front end specification says
+  that an input that starts one sample after a symbol instant gives
+  on-time outputs on the symbol instants at a zero step. By section 4.3 the
+  first input gives the first output, which is on-time with mu = 0 and so
+  is the half-band output two before the newest. With the filter's delay
+  of 5 it lies 7 input samples before the first input, and at a zero step
+  the on-time outputs lie 1 + 4k samples after that input. They therefore
+  fall on the symbol instants when the input starts one sample before a
+  symbol instant, and half a symbol off when it starts one sample after. The
+  front end model gives this on the stream of the restart tests (on-time
+  level 4% above the mid level with the input starting one sample before
+  an instant, 4% below with it starting one sample after), and so do the
+  restart tests, whose unstable phase is the latter.
 * Acquisition: the timing loop's gain scales with the square of
   AGC_TARGET. On the long PN945 echo its integrator wanders up to about 0.1
   symbol per 8,400 outputs, and the medium carrier stage left a -1 kHz

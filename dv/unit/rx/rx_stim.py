@@ -77,3 +77,24 @@ def write_hex(path, i, q):
     with open(path, "w") as f:
         for a, b in zip(i, q):
             f.write(f"{((a & 0xFFF) << 12) | (b & 0xFFF):06x}\n")
+
+
+def multicarrier_symbols(frames, start, rng):
+    """PN420 frames whose body is the inverse DFT of 3,780 random 16QAM
+    carriers at unit power, beside headers of +-1+-j 3 dB above it."""
+    hdr = np.array(header_bits(0))
+    flen = FRAME_LEN[0]
+    body_len = flen - len(hdr)
+    levels = np.array([-3.0, -1.0, 1.0, 3.0]) / np.sqrt(10)
+    position = np.arange(frames * flen) + start
+    frame = position // flen
+    pos = position % flen
+    bodies = np.empty((frame[-1] + 1, body_len), dtype=complex)
+    for n in range(len(bodies)):
+        carriers = rng.choice(levels, body_len) + 1j * rng.choice(levels, body_len)
+        bodies[n] = np.fft.ifft(carriers) * np.sqrt(body_len)
+    head = pos < len(hdr)
+    sym = np.empty(frames * flen, dtype=complex)
+    sym[head] = (1 - 2 * hdr[pos[head]]) * (1 + 1j)
+    sym[~head] = bodies[frame[~head], pos[~head] - len(hdr)]
+    return sym
