@@ -447,12 +447,13 @@ r[n-1], the error is
 
    e = (r[n-1].re - r[n].re) m[n].re + (r[n-1].im - r[n].im) m[n].im
 
-exact in 27 bits. The 40-bit integrator I adds e and saturates at
+exact in 27 bits. With g = 2 when frame_sync is low as r[n] arrives and
+g = 0 when it is high, the 40-bit integrator I adds 2^g e and saturates at
 +-(2^38 - 1). Then
 
 ::
 
-   timing_step = clamp(floor(I / 2^(timing_ki_shift + 2)) + floor(16 e / 2^timing_kp_shift),
+   timing_step = clamp(floor(I / 2^(timing_ki_shift + 2)) + floor(2^(4+g) e / 2^timing_kp_shift),
                        -(2^23 - 1), 2^23 - 1)
 
 is updated five cycles after r[n]. The detector's gain grows with the square
@@ -464,49 +465,29 @@ the on-time samples drift by 0.42 symbol per frame at 100 ppm, and headers
 then arrive one symbol early or late. The loop runs whenever rx_enable is high
 and starts from zero after a reset or a stop.
 
-Restart phase. The detector has a stable zero where the on-time samples fall
-on the symbol instants and an unstable zero half a symbol away, where the
-mid samples do. A loop that starts within a few hundredths of a symbol of
-the unstable zero leaves it slowly on a multi-carrier signal (about a frame
-at 0 ppm), overshoots and rings for several frames more, and frame timing
-found meanwhile moves by a symbol. After a core reset in mid-stream the
-loop starts at that phase at one input sample phase in four, and after a
-tuner reset or a lost sample the samples move against a running loop by an
-arbitrary phase. The unit therefore compares the level of the on-time and
-the mid samples once after each of these. A window is armed at every start
-of the loop (the first cycle of rx_enable high after a reset or a stop,
-which also clears the swap below) and at every sample_gap or
-ctrl_acq_relock pulse (section 5.5). With
-a(s) = max(abs(s.re), abs(s.im)) + floor(min(abs(s.re), abs(s.im)) / 2)
-for an fe_acq sample s, and its on_time flag as the unit uses it (after the
-swap),
-
-::
-
-   D = sum of a(s) over the on-time samples of the window
-       - sum of a(s) over the mid samples of the window
-
-exact in 24 signed bits. The window holds every sample that arrives after
-the 1,024th on-time sample since it was armed, up to and including the
-2,048th (1,024 samples of each kind), which leaves the matched filter and
-the AGC time to settle. A new arming restarts the count. At a roll-off of
-0.05 the on-time samples carry about 1.2% more level than the mid samples
-when they fall on the symbol instants, and as much less half a symbol away.
-NumPy runs of the front end and this loop outside the project, on PN420
-16QAM at 25 dB at 0 ppm, gave a normalized difference per frame between
-+0.0117 and +0.0134 at the stable zero and -0.0125 at the unstable one. If
-D < 0 once the 2,048th on-time sample has entered it, the swap toggles:
-from the next fe_acq sample on, every sample's on_time flag is inverted
-before any part of the unit uses it (symbol queue, burst hold and timing
-loop), and the timing detector's pairs start afresh (the previous on-time
-and mid samples are dropped). The integrator keeps its value. The swap
-moves the symbol instants by half a symbol, from the unstable zero to the
-stable one, and the symbols after it by half a symbol against those before
-it. The search is not restarted. Each arming puts the unit in SEARCH or
-LOAD, and the search spans at least F - 5 results from its first crossing,
-so the swap falls before the first window, and a header found before it
-lies at most one result away in that window, inside its five results. With
-D >= 0 nothing changes.
+Pull-in. The detector has a stable zero where the on-time samples fall on
+the symbol instants and an unstable zero half a symbol away. At the gains
+of frame sync a loop that starts near the unstable zero leaves it only
+after about a frame at 0 ppm, overshoots and rings for several frames
+more, and at 100 ppm it slips cycles for two to four frames before it
+holds, so frame timing found meanwhile moves by a symbol. After a core
+reset in mid-stream the loop starts at that phase at one input sample
+phase in four, and a tuner reset or a lost sample moves the samples
+against a running loop by any number of input samples. Until frame sync
+the error therefore enters both terms four times larger (g = 2), which
+doubles the loop's natural frequency and its damping. NumPy runs of the
+front end and this loop outside the project (PN420 16QAM from each of the
+four input sample phases, at 0 and +-100 ppm, on AWGN at 25 and 5 dB, the
+0 dB echo at 40 us and the dense profile at 25 dB, the higher gains held
+for two frames) put the on-time samples at the symbol instants within
+about half a frame in every case. With the gains of frame sync alone the
+start at the unstable zero stayed there for one to one and a half frames,
+and at 5 dB the 100 ppm starts were still slipping after five frames. At
+5 dB one 100 ppm start drifted by about a quarter symbol in the frames
+after the gains fell back, and came back. The gains of frame sync keep the
+step's jitter low while frames are received. g follows frame_sync at each
+r[n], and the integrator keeps its value when g changes, so its frequency
+carries over.
 
 timing_lock is set at each window end in SYNC when, over the symbols since
 the previous window end,

@@ -25,13 +25,15 @@ module dld_acq_timing
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
   localparam int unsigned PROD_W = DIFF_W + SAMPLE_W;
   localparam int unsigned ERR_W = PROD_W + 1;
-  localparam int unsigned PROP_W = ERR_W + 4;
+  localparam int unsigned PROP_W = ERR_W + 6;
   localparam int unsigned INTEG_W = 40;
   localparam int unsigned FRAME_W = 40;
 
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {2'b00, {(INTEG_W - 2) {1'b1}}};
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
   localparam int unsigned LOCK_SHIFT = 7;
+  localparam int unsigned GEAR = 2;
+  localparam int unsigned GAIN_W = ERR_W + GEAR;
 
   typedef enum logic [2:0] {
     TL_IDLE,
@@ -61,12 +63,17 @@ module dld_acq_timing
   logic signed   [FRAME_W-1:0] frame_abs;
   logic          [FRAME_W-1:0] frame_magnitude;
   logic          [  ERR_W-1:0] error_ones;
+  logic signed   [ GAIN_W-1:0] error_gain;
+  logic                        gear_high;
+  logic          [        4:0] prop_shift;
 
-  assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error);
+  // Until frame sync both terms take the error four times larger
+  assign error_gain = gear_high ? (GAIN_W'(error) <<< GEAR) : GAIN_W'(error);
+  assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error_gain);
   // The shifts are offset so that their reset values follow a tuner 100 ppm
   // off at the reset AGC target, where the detector's gain is small.
   assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd2);
-  assign prop_part  = (PROP_W'(error) <<< 4) >>> kp_shift;
+  assign prop_part  = (PROP_W'(error) <<< (4 + GEAR)) >>> prop_shift;
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
   // Magnitude as the ones' complement plus the sign, which enters the
@@ -88,6 +95,8 @@ module dld_acq_timing
       frame_magnitude <= '0;
       have_previous   <= 1'b0;
       have_middle     <= 1'b0;
+      gear_high       <= 1'b1;
+      prop_shift      <= '0;
       timing_step     <= '0;
       timing_lock     <= 1'b0;
     end else if (!enable) begin
@@ -127,6 +136,8 @@ module dld_acq_timing
             diff_im       <= DIFF_W'(previous.im) - DIFF_W'(fe_acq_data.sample.im);
             previous      <= fe_acq_data.sample;
             have_previous <= 1'b1;
+            gear_high     <= !frame_sync;
+            prop_shift    <= {1'b0, kp_shift} + (frame_sync ? 5'd2 : 5'd0);
             if (have_middle) begin
               state <= TL_MUL_RE;
             end
