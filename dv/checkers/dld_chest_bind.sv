@@ -20,5 +20,8 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .chest_xf_load_valid      (chest_xf_load_valid),
     .xf_chest_load_ready      (xf_chest_load_ready),
     .chest_xf_load_data       (chest_xf_load_data),
-    .cand_count               (cand_count)
+    .cand_count               (cand_count),
+    .noise_scale              (u_noise.scale),
+    .noise_recip              (u_noise.window.recip),
+    .noise_recip_copy         (u_noise.recip_copy)
 );

@@ -4,25 +4,29 @@
 
 module dld_chest_checker
   import dld_pkg::*;
+  import dld_chest_pkg::NOISE_RECIP_W;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 rx_enable,
-    input logic                 fseq_chest_step_valid,
-    input logic                 chest_fseq_done,
-    input logic                 chest_ctrl_idle,
-    input logic                 chest_fring_rd_valid,
-    input logic                 fring_chest_rd_ready,
-    input dld_ring_addr_t       chest_fring_rd_addr,
-    input logic                 fring_chest_rd_data_valid,
-    input logic           [5:0] outstanding,
-    input logic                 chest_hdrrm_tap_valid,
-    input logic                 hdrrm_chest_tap_ready,
-    input dld_tap_t             chest_hdrrm_tap,
-    input logic                 chest_xf_load_valid,
-    input logic                 xf_chest_load_ready,
-    input dld_xf_load_t         chest_xf_load_data,
-    input logic           [7:0] cand_count
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               rx_enable,
+    input logic                               fseq_chest_step_valid,
+    input logic                               chest_fseq_done,
+    input logic                               chest_ctrl_idle,
+    input logic                               chest_fring_rd_valid,
+    input logic                               fring_chest_rd_ready,
+    input dld_ring_addr_t                     chest_fring_rd_addr,
+    input logic                               fring_chest_rd_data_valid,
+    input logic           [              5:0] outstanding,
+    input logic                               chest_hdrrm_tap_valid,
+    input logic                               hdrrm_chest_tap_ready,
+    input dld_tap_t                           chest_hdrrm_tap,
+    input logic                               chest_xf_load_valid,
+    input logic                               xf_chest_load_ready,
+    input dld_xf_load_t                       chest_xf_load_data,
+    input logic           [              7:0] cand_count,
+    input logic                               noise_scale,
+    input logic           [NOISE_RECIP_W-1:0] noise_recip,
+    input logic           [NOISE_RECIP_W-1:0] noise_recip_copy
 );
 
   logic [7:0] taps_in_list;
@@ -132,6 +136,16 @@ module dld_chest_checker
 
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) chest_fseq_done |=> !chest_fseq_done)
+  else failures++;
+
+  // ==========================================================================
+  // Noise scale
+  // ==========================================================================
+  // The upper scale products read a copy of the reciprocal that trails the
+  // noise window by one cycle, so the window must not change just before scale
+  noise_recip_copy_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    noise_scale |-> (noise_recip_copy == noise_recip))
   else failures++;
 
 endmodule

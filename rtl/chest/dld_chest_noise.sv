@@ -63,6 +63,9 @@ module dld_chest_noise
   logic        [NOISE_SUM_W-1:0] sum_final_q;
   logic        [ RECIP_HALF-1:0] recip_hi;
   logic        [ RECIP_HALF-1:0] recip_lo;
+  logic      [NOISE_RECIP_W-1:0] recip_copy;
+  logic        [ RECIP_HALF-1:0] copy_hi;
+  logic        [ RECIP_HALF-1:0] copy_lo;
   logic        [     PART_W-1:0] part_lo_hi;
   logic        [     PART_W-1:0] part_lo_lo;
   logic        [     PART_W-1:0] part_hi_hi;
@@ -163,6 +166,15 @@ module dld_chest_noise
 
   assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
   assign recip_lo = window.recip[RECIP_HALF-1:0];
+  assign copy_hi  = recip_copy[NOISE_RECIP_W-1:RECIP_HALF];
+  assign copy_lo  = recip_copy[RECIP_HALF-1:0];
+
+  // The upper bytes of the sum read a copy of the reciprocal, which halves
+  // the load on each window bit. The copy trails the window by one cycle,
+  // and scale comes at least two cycles after the start that loads it.
+  always_ff @(posedge clk) begin
+    recip_copy <= window.recip;
+  end
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_run_q ||
                      proj_product_valid ||
@@ -404,9 +416,11 @@ module dld_chest_noise
       scale_qq  <= scale_q;
       scale_qqq <= scale_qq;
       if (scale) begin
-        for (int part = 0; part < 4; part++) begin
-          byte_part[part][0] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
-          byte_part[part][1] <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
+        for (int part = 0; part < 2; part++) begin
+          byte_part[part][0]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
+          byte_part[part][1]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
+          byte_part[part+2][0] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_lo);
+          byte_part[part+2][1] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_hi);
         end
       end
       if (scale_q) begin
