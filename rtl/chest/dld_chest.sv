@@ -154,8 +154,15 @@ module dld_chest
   logic                                noise_start_load;
   logic            [   CAND_CNT_W-1:0] tap_count;
 
-  function automatic logic [CORR_W-1:0] abs_corr(input logic signed [CORR_W-1:0] value);
-    return value[CORR_W-1] ? CORR_W'(-value) : CORR_W'(value);
+  // |re| + |im| on one adder: a negative part enters as its ones' complement,
+  // and its sign bit adds the missing one, so no negation chain comes first
+  function automatic logic [CORR_W:0] mag_corr(input corr_t value);
+    logic [CORR_W-1:0] re_ones;
+    logic [CORR_W-1:0] im_ones;
+    re_ones = value.re ^ {CORR_W{value.re[CORR_W-1]}};
+    im_ones = value.im ^ {CORR_W{value.im[CORR_W-1]}};
+    return (CORR_W + 1)'(re_ones) + (CORR_W + 1)'(im_ones) +
+           (CORR_W + 1)'(value.re[CORR_W-1]) + (CORR_W + 1)'(value.im[CORR_W-1]);
   endfunction
 
   assign flush       = !cfg_rx.rx_enable && (state != CH_IDLE) && (state != CH_FLUSH);
@@ -388,11 +395,7 @@ module dld_chest
       mag_sum   <= '0;
     end else begin
       mag_valid <= (state == CH_CORR_WAIT) && corr_res_valid;
-      mag_value <= (CORR_W + 1)'(abs_corr(
-          corr_res_data.re
-      )) + (CORR_W + 1)'(abs_corr(
-          corr_res_data.im
-      ));
+      mag_value <= mag_corr(corr_res_data);
       if (mag_valid) begin
         mag_sum <= mag_sum + SUM_W'(mag_value);
       end
