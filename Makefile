@@ -50,6 +50,8 @@ TEST_ORDER := top_causes_ts tdi top_modechg_hdr top_dram_hung top_stop_nr top_st
   top_events top_modes_qam32 top_codeword_fail top_modes_square top_modechg_carrier \
   top_modechg_qam top_lock top_echo_two_iter top_counters top_si_wrong top_realtime \
   top_enable top_modechg_m top_core_reset top_stall top_tuner_reset top_rd_slverr \
+  top_tuner_shift0 top_tuner_shift1 top_core_phase3 top_core_phase0 top_tuner_shift2 \
+  top_tuner_shift3 top_core_phase2 top_core_phase1 \
   top_causes_dram top_phase_step top_causes_modeq rx top_acq_enable_pn945 \
   top_acq_enable_strong_pn945 top_acq_enable_strong top_acq_enable_relock_off \
   top_acq_enable_pn420 top_stop_decoder eq demap \

@@ -122,6 +122,22 @@ test-top_errors: $(foreach s,$(TOP_ERRORS),$(BUILD)/sim/$(s)/results.xml)
 	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_ERRORS)
 
 # ============================================================================
+# Timing loop restart at each input sample phase, one suite each
+# ============================================================================
+# A core reset alone restarts the front end at one of four sample phases of
+# a symbol, and a tuner reset alone moves the samples by one of four against
+# the running loop. Each stream holds one of them.
+TOP_RESTART :=
+$(foreach p,0 1 2 3,\
+  $(eval $(call top_suite,TOP_RESTART,test_top_restart,top_core_phase$(p),core_reset_phase_$(p),17)))
+$(foreach s,0 1 2 3,\
+  $(eval $(call top_suite,TOP_RESTART,test_top_restart,top_tuner_shift$(s),tuner_reset_shift_$(s),17)))
+
+.PHONY: test-top_restart
+test-top_restart: $(foreach s,$(TOP_RESTART),$(BUILD)/sim/$(s)/results.xml)
+	$(PYTHON) dv/report.py --build $(BUILD)/sim --known dv/known_failures.txt $(TOP_RESTART)
+
+# ============================================================================
 # Data and header modes, one suite per stream
 # ============================================================================
 
