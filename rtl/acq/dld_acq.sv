@@ -239,6 +239,8 @@ module dld_acq
   dld_cplx12_t             lag_old;
   logic                    carrier_lock;
   logic signed [     23:0] timing_step;
+  logic                    search_span;
+  logic                    timing_moved;
   logic                    window_tick;
   logic                    timing_lock;
   logic                    agc_freeze;
@@ -312,7 +314,9 @@ module dld_acq
       .carrier_lock     (carrier_lock),
       .nco_freq         (nco_freq),
       .window_tick      (window_tick),
+      .search_span      (search_span),
       .timing_lock      (timing_lock),
+      .timing_moved     (timing_moved),
       .evt              (acq_ctrl_evt),
       .status           (acq_ctrl_status)
   );
@@ -388,8 +392,10 @@ module dld_acq
       .frame_sync  (acq_ctrl_status.frame_sync),
       .frame_tick  (window_tick),
       .burst_hold  (burst_hold),
+      .move_run    (search_span),
       .timing_step (timing_step),
-      .timing_lock (timing_lock)
+      .timing_lock (timing_lock),
+      .timing_moved(timing_moved)
   );
 
   // The phase correction is not used

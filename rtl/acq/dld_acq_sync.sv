@@ -54,7 +54,9 @@ module dld_acq_sync
     input  logic signed [     23:0] nco_freq,
 
     output logic            window_tick,
+    output logic            search_span,
     input  logic            timing_lock,
+    input  logic            timing_moved,
     output dld_acq_evt_t    evt,
     output dld_acq_status_t status
 );
@@ -168,6 +170,7 @@ module dld_acq_sync
   assign window_tick = corr_valid && in_window && window_end && (state == SY_SYNC);
 
   assign search_done = best_found && (span == peak_span(mode));
+  assign search_span = (state == SY_SEARCH) && best_found;
   assign search_take = (state == SY_SEARCH) && corr_valid && !search_done && above &&
       (corr_mag > best_mag);
   assign window_take = above && (!best_found || corr_mag > best_mag);
@@ -189,7 +192,8 @@ module dld_acq_sync
 
   assign path_active = ((state == SY_SEARCH) && best_found) ||
       ((state == SY_CONFIRM) && first_window);
-  assign path_clear = !enable || !path_active || search_take || ((state == SY_SEARCH) && fe_loss);
+  assign path_clear = !enable || !path_active || search_take ||
+      ((state == SY_SEARCH) && (fe_loss || timing_moved));
 
   dld_acq_path #(
       .SUM_W   (SUM_W),
@@ -328,8 +332,9 @@ module dld_acq_sync
             end
           end
 
-          // Samples lost in the front end: positions so far no longer hold
-          if (fe_loss) begin
+          // Samples lost in the front end, or the symbol instants moved by a
+          // quarter symbol: positions so far no longer hold
+          if (fe_loss || timing_moved) begin
             dwell      <= '0;
             best_found <= 1'b0;
             best_mag   <= '0;

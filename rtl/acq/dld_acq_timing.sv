@@ -17,23 +17,28 @@ module dld_acq_timing
     input logic frame_sync,
     input logic frame_tick,
     input logic burst_hold,
+    input logic move_run,
 
     output logic signed [23:0] timing_step,
-    output logic               timing_lock
+    output logic               timing_lock,
+    output logic               timing_moved
 );
 
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
   localparam int unsigned PROD_W = DIFF_W + SAMPLE_W;
   localparam int unsigned ERR_W = PROD_W + 1;
-  localparam int unsigned PROP_W = ERR_W + 6;
+  localparam int unsigned PROP_W = ERR_W + 7;
   localparam int unsigned INTEG_W = 40;
   localparam int unsigned FRAME_W = 40;
 
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {2'b00, {(INTEG_W - 2) {1'b1}}};
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
   localparam int unsigned LOCK_SHIFT = 7;
-  localparam int unsigned GEAR = 2;
-  localparam int unsigned GAIN_W = ERR_W + GEAR;
+  localparam int unsigned GEAR_PROP = 3;
+  localparam int unsigned GEAR_INTEG = 2;
+  localparam int unsigned GAIN_W = ERR_W + GEAR_INTEG;
+  localparam int unsigned MOVE_W = 26;
+  localparam logic signed [MOVE_W-1:0] QUARTER = MOVE_W'(1 << 23);
 
   typedef enum logic [2:0] {
     TL_IDLE,
@@ -66,16 +71,27 @@ module dld_acq_timing
   logic signed   [ GAIN_W-1:0] error_gain;
   logic                        gear_high;
   logic          [        4:0] prop_shift;
+  logic signed   [       23:0] prop_step;
+  logic signed   [ MOVE_W-1:0] move_sum;
+  logic signed   [ MOVE_W-1:0] move_next;
 
-  // Until frame sync both terms take the error four times larger
-  assign error_gain = gear_high ? (GAIN_W'(error) <<< GEAR) : GAIN_W'(error);
+  // Until frame sync the proportional term takes the error eight times
+  // larger and the integrator four times
+  assign error_gain = gear_high ? (GAIN_W'(error) <<< GEAR_INTEG) : GAIN_W'(error);
   assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error_gain);
   // The shifts are offset so that their reset values follow a tuner 100 ppm
   // off at the reset AGC target, where the detector's gain is small.
   assign integ_part = integ >>> ({1'b0, ki_shift} + 5'd2);
-  assign prop_part  = (PROP_W'(error) <<< (4 + GEAR)) >>> prop_shift;
+  assign prop_part  = (PROP_W'(error) <<< (4 + GEAR_PROP)) >>> prop_shift;
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
+
+  // Proportional moves summed over a search span, a quarter symbol being
+  // 2^23 in units of the step applied to two spacings
+  assign prop_step = (prop_part > PROP_W'(24'sh7fffff)) ? 24'sh7fffff :
+      (prop_part < -PROP_W'(24'sh7fffff)) ? -24'sh7fffff : prop_part[23:0];
+  assign move_next = move_sum + MOVE_W'(prop_step);
+  assign timing_moved = (move_sum >= QUARTER) || (move_sum <= -QUARTER);
   // Magnitude as the ones' complement plus the sign, which enters the
   // frame sum as its carry, so no negation precedes the 40-bit add
   assign error_ones = error ^ {ERR_W{error[ERR_W-1]}};
@@ -97,9 +113,11 @@ module dld_acq_timing
       have_middle     <= 1'b0;
       gear_high       <= 1'b1;
       prop_shift      <= '0;
+      move_sum        <= '0;
       timing_step     <= '0;
       timing_lock     <= 1'b0;
     end else if (!enable) begin
+      move_sum        <= '0;
       state           <= TL_IDLE;
       integ           <= '0;
       frame_error     <= '0;
@@ -124,6 +142,9 @@ module dld_acq_timing
       if (!frame_sync) begin
         timing_lock <= 1'b0;
       end
+      if (!move_run) begin
+        move_sum <= '0;
+      end
 
       unique case (state)
         // e = Re{(r[n-1] - r[n]) conj(m[n])}
@@ -137,7 +158,7 @@ module dld_acq_timing
             previous      <= fe_acq_data.sample;
             have_previous <= 1'b1;
             gear_high     <= !frame_sync;
-            prop_shift    <= {1'b0, kp_shift} + (frame_sync ? 5'd2 : 5'd0);
+            prop_shift    <= {1'b0, kp_shift} + (frame_sync ? 5'(GEAR_PROP) : 5'd0);
             if (have_middle) begin
               state <= TL_MUL_RE;
             end
@@ -175,6 +196,9 @@ module dld_acq_timing
         end
 
         TL_STEP: begin
+          if (move_run && !burst_hold && !timing_moved) begin
+            move_sum <= move_next;
+          end
           if (step_sum > (INTEG_W + 1)'(24'sh7fffff)) begin
             timing_step <= 24'sh7fffff;
           end else if (step_sum < -(INTEG_W + 1)'(24'sh7fffff)) begin
