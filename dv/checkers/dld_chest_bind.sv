@@ -23,5 +23,8 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .cand_count               (cand_count),
     .noise_scale              (u_noise.scale),
     .noise_recip              (u_noise.window.recip),
-    .noise_recip_copy         (u_noise.recip_copy)
+    .noise_recip_copy         (u_noise.recip_copy),
+    .noise_acc_valid          (u_noise.acc_valid),
+    .noise_acc_bit            (u_noise.acc_bit),
+    .noise_acc_bit_im         (u_noise.acc_bit_im)
 );

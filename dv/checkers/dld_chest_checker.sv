@@ -26,7 +26,10 @@ module dld_chest_checker
     input logic           [              7:0] cand_count,
     input logic                               noise_scale,
     input logic           [NOISE_RECIP_W-1:0] noise_recip,
-    input logic           [NOISE_RECIP_W-1:0] noise_recip_copy
+    input logic           [NOISE_RECIP_W-1:0] noise_recip_copy,
+    input logic                               noise_acc_valid,
+    input logic                               noise_acc_bit,
+    input logic                               noise_acc_bit_im
 );
 
   logic [7:0] taps_in_list;
@@ -146,6 +149,13 @@ module dld_chest_checker
   noise_recip_copy_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     noise_scale |-> (noise_recip_copy == noise_recip))
+  else failures++;
+
+  // The imaginary rail's copy of the header bit loads in every cycle and
+  // must equal the real rail's wherever the echo adds
+  noise_acc_bit_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    noise_acc_valid |-> (noise_acc_bit_im == noise_acc_bit))
   else failures++;
 
 endmodule

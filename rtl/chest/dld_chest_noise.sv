@@ -82,6 +82,7 @@ module dld_chest_noise
   logic                          list_valid;
   logic                          acc_valid;
   logic                          acc_bit;
+  logic                          acc_bit_im;
   logic signed [        TAP_W:0] acc_diff;
   logic signed [        TAP_W:0] acc_sum;
   logic                          echo_done;
@@ -291,6 +292,7 @@ module dld_chest_noise
       list_valid <= 1'b0;
       acc_valid  <= 1'b0;
       acc_bit    <= 1'b0;
+      acc_bit_im <= 1'b0;
       acc_diff   <= '0;
       acc_sum    <= '0;
       echo_wait  <= 1'b0;
@@ -316,8 +318,11 @@ module dld_chest_noise
         proj_sign[list_idx[2:0]] <= hdr_bit;
       end
       // The tap and its header bit are registered before the add, because
-      // the RAM read and the bit lookup fill the cycle
-      acc_valid <= list_valid;
+      // the RAM read and the bit lookup fill the cycle. The imaginary rail
+      // takes its own copy of the bit, loaded in every cycle so that it is
+      // not merged with the other, which halves the fanout into the adds.
+      acc_valid  <= list_valid;
+      acc_bit_im <= hdr_bit;
       if (list_valid) begin
         acc_bit  <= hdr_bit;
         acc_diff <= tap_diff;
@@ -325,7 +330,7 @@ module dld_chest_noise
       end
       if (acc_valid) begin
         echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
-        echo_im <= acc_bit ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
+        echo_im <= acc_bit_im ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
       end
       if (read_allow && window.residual) begin
         echo_wait <= 1'b1;
