@@ -450,13 +450,13 @@ r[n-1], the error is
 
    e = (r[n-1].re - r[n].re) m[n].re + (r[n-1].im - r[n].im) m[n].im
 
-exact in 27 bits. With gi = 2 and gp = 3 when frame_sync is low as r[n]
-arrives, and gi = gp = 0 when it is high, the 40-bit integrator I adds
-2^gi e and saturates at +-(2^38 - 1). Then
+exact in 27 bits. With g = 2 when frame_sync is low as r[n] arrives and
+g = 0 when it is high, the 40-bit integrator I adds 2^g e and saturates at
++-(2^38 - 1). Then
 
 ::
 
-   timing_step = clamp(floor(I / 2^(timing_ki_shift + 2)) + floor(2^(4+gp) e / 2^timing_kp_shift),
+   timing_step = clamp(floor(I / 2^(timing_ki_shift + 2)) + floor(2^(4+g) e / 2^timing_kp_shift),
                        -(2^23 - 1), 2^23 - 1)
 
 is updated five cycles after r[n]. The detector's gain grows with the square
@@ -476,11 +476,10 @@ more, and at 100 ppm it slips cycles for two to four frames before it
 holds, so frame timing found meanwhile moves by a symbol. After a core
 reset in mid-stream the loop starts at that phase at one input sample
 phase in four, and a tuner reset moves the samples against a running loop
-by any number of input samples. Until frame sync the proportional term
-therefore takes the error eight times larger and the integrator four
-times (gp = 3, gi = 2), which doubles the loop's natural frequency and
-quadruples its damping. A header sampled near half a symbol off gives
-ghost peaks of the PN core at other lags, which the next window does not
+by any number of input samples. Until frame sync both terms therefore
+take the error four times larger (g = 2), which doubles the loop's
+natural frequency and its damping. A header sampled near half a symbol
+off gives ghost peaks of the PN core at other lags, which the next window does not
 confirm, and with hdr_auto set a failed confirmation sends the search
 through the other two modes. While the search spans its results, the
 proportional terms of timing_step, each limited to +-(2^23 - 1) and none
@@ -489,23 +488,24 @@ first crossing, and once the sum reaches 2^23 in magnitude (a quarter
 symbol, each step counting for two spacings) the span restarts. The sum
 is cleared whenever no span runs and stops at the quarter symbol. The
 proportional term carries the moves of a pull-in and the jitter, and the
-integrator carries a clock offset, so a loop that holds, at any clock
-offset, does not restart the search. The gains of frame sync keep the step's jitter low while
-frames are received. The gains follow frame_sync at each r[n], and the
-integrator keeps its value when they change, so its frequency carries
-over.
+integrator carries a clock offset, so a loop that holds at any clock
+offset does not restart the search. An integrator that still holds the
+frequency error of a pull-in can, because the proportional term then
+works against it, and that restart costs a frame. The gains of frame sync keep the
+step's jitter low while frames are received. The gains follow frame_sync
+at each r[n], and the integrator keeps its value when they change, so its
+frequency carries over.
 
 NumPy runs of the front end and this loop outside the project played
 PN420 16QAM from each of the four input sample phases at 0 and +-100 ppm,
-on AWGN at 25 and 5 dB, with the higher gains held for two frames. They
-put the on-time samples at the symbol instants within half a frame in
-every case, and the start at the unstable zero left it within 1,600
-symbols at 25 dB and 2,700 at 5 dB. With the gains of frame sync alone
+on AWGN at 25 and 5 dB, the 0 dB echo at 40 us and the dense profile at
+25 dB, with the higher gains held for two frames. They put the on-time
+samples at the symbol instants within about half a frame in every case
+but the start at the unstable zero, which left it within about 3,200
+symbols at 25 dB and 5,300 at 5 dB. With the gains of frame sync alone
 that start stayed near the unstable zero for one to one and a half
 frames, and at 5 dB the 100 ppm starts were still slipping after five
-frames. Runs with both terms four times larger (also on the 0 dB echo at
-40 us and the dense profile) pulled in as well, but took up to 1.25
-frames to leave the unstable zero at 5 dB.
+frames.
 
 timing_lock is set at each window end in SYNC when, over the symbols since
 the previous window end,

@@ -27,14 +27,14 @@ module dld_acq_timing
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
   localparam int unsigned PROD_W = DIFF_W + SAMPLE_W;
   localparam int unsigned ERR_W = PROD_W + 1;
-  localparam int unsigned PROP_W = ERR_W + 7;
+  localparam int unsigned PROP_W = ERR_W + 6;
   localparam int unsigned INTEG_W = 40;
   localparam int unsigned FRAME_W = 40;
 
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {2'b00, {(INTEG_W - 2) {1'b1}}};
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
   localparam int unsigned LOCK_SHIFT = 7;
-  localparam int unsigned GEAR_PROP = 3;
+  localparam int unsigned GEAR_PROP = 2;
   localparam int unsigned GEAR_INTEG = 2;
   localparam int unsigned GAIN_W = ERR_W + GEAR_INTEG;
   localparam int unsigned MOVE_W = 26;
@@ -75,8 +75,7 @@ module dld_acq_timing
   logic signed   [ MOVE_W-1:0] move_sum;
   logic signed   [ MOVE_W-1:0] move_next;
 
-  // Until frame sync the proportional term takes the error eight times
-  // larger and the integrator four times
+  // Until frame sync both terms take the error four times larger
   assign error_gain = gear_high ? (GAIN_W'(error) <<< GEAR_INTEG) : GAIN_W'(error);
   assign integ_sum  = (INTEG_W + 1)'(integ) + (INTEG_W + 1)'(error_gain);
   // The shifts are offset so that their reset values follow a tuner 100 ppm
