@@ -12,70 +12,51 @@ without failing CI.
 Failing tests
 =============
 
-Four tests of make test fail on the current design and are listed in
-dv/known_failures.txt, which make test reads. The first is
-mer_awgn_100ppm_short (make test-top_mer_ppm), the 12-frame form of the
-make mer case
-mer_awgn_pn945_100ppm. That case plays multi-carrier PN945 forced, 64QAM
-rate 0.6 with two iterations and M = 3 on AWGN at 27 dB with the
-transmitter 100 ppm slow, the enable 1,146 symbols before the first header,
-random DRAM stalls and a TS consumer ready nine cycles in ten. The design
-gives 25.07 dB against 25.97 of the floating-point chain (0.90 dB short,
-make mer), and the 12-frame form 25.16 against 25.98. The cause is in the
-resampler. It reads timing_step at every output, and acquisition updates
-the step within a few cycles of the next mid output, so whether that output
-takes the old or the new step follows the input sample phase. Whenever the
-phase moves by one input sample (every 2,500 symbols at 100 ppm, and often
-near 0 ppm) some steps are applied to one spacing and others to three
-instead of two, and the proportional part of the step, about 55,000 rms
-against 3,355 for 100 ppm, moves the sampling instant. A replay of the
-recorded steps through the front-end model reproduced the design's outputs
-and showed moves of -0.02 to -0.03 symbol at those slips, an rms timing
-error of 0.009 to 0.010 symbol at +100 ppm against 0.004 at -100 ppm,
-where a slip moves the output away from the update. Holding the step from
-each on-time output for the mid output after it brings the case within the
-bound (25.64 against 25.97, make mer, and every other case of make mer as
-before or better), but on that design resets_alone_mid_traffic (make
-test-top_resets) delivers no correct packet after its core reset, so the
-change is not taken. The cause is the restart phase of the timing loop
-(weaknesses, Acquisition, restart phase) and not the held step. The change
-moves the history of the stream, so the core reset, placed 200 cycles
-after an AXI event, restarts the front end one input sample earlier. At
-that sample phase the design as it stands fails as well. In a copy of the
-test run outside the project with the core reset 200, 220, 240 and 260
-cycles after its AXI event, the change failed at 200 and the present
-design at 260, and both restarted the front end at the same sample phase
-of the symbol in those two runs. At the three other phases both designs
-delivered 27 correct packets after the reset. The whole of make test on
-the change (the state of commit e48e110) passed 334 tests and failed three:
-resets_alone_mid_traffic and core_reset_mid_traffic (make
-test-top_core_reset), both without a correct packet after their core
-reset, and realtime_budget_64qam (make test-top_realtime), with 36 correct
-packets of 64QAM rate 0.8 at 18.5 dB against 48 required and two codewords
-that the floating-point decoder also could not decode. The core resets
-point to the same restart phase. The 64QAM loss was not traced. The three tests
-that failed on the packet ledger (verification plan, section Packet ledger)
-pass since the outer decoder counts the packets lost at a loss of TS sync:
-codeword_fails_are_flagged (make test-top_codeword_fail), noise_burst_aborts
-(make test-top_causes_ts) and ts_grid_slip (make test-top_ts_grid_slip).
-make lock passes whole on the current design. make soak, make long-streams
-and make throughput were last run before lock began to wait for the fine
-carrier loop, and make small-decode on an earlier design still. The cases
-of make mer that miss their bound are listed under missed targets.
+Three tests of make test fail on the current design and are listed in
+dv/known_failures.txt, which make test reads.
 
-The other three are restart_phase_3 (make test-rx_restart) and
-restart_phase_3_fast and restart_phase_3_slow (make test-rx_restart_ppm),
-which start the timing loop at the detector's unstable zero on a
-multi-carrier PN420 stream in the receiver testbench (verification plan,
-section Timing steering unit tests). At 0 ppm the integrator rang from
-about +119 ppm to -48 ppm over the first four window ends, frame timing
-was placed 99 symbols before the header and then moved by a symbol, and
-frame sync was lost 8.2 frames into the stream. At 100 ppm fast and slow
-frame sync held, but the on-time samples stood up to 0.17 and 0.13 symbol
-off the symbol instants in the second to fourth ring headers. The other
-three start phases pass at all three clock offsets. The restart-phase
-swap of the acquisition specification (section 5.4) is meant to mend
-this and is not yet in the design.
+realtime_budget_64qam (make test-top_realtime) plays PN420 with four
+frames of 64QAM rate 0.8 at 18.5 dB and needs every packet of them
+correct. The channel estimator takes a false tap at lag 370 in one frame
+(-20 dB against the path at lag 0), and the three codewords that the
+frame's data reaches fail, so 36 of 48 packets arrive correct. The
+frame's correlation at that lag comes from the body data in the header
+window (weaknesses, Tap threshold): it reads 44,180
+against a threshold of 36,393 on the current design and 33,031 against
+36,669 on the design before the resampler took the held step, the only
+change ahead of the estimator. The test passed on that design, and it
+fails since the resampler change, with and without the timing loop's
+pull-in changes. Every unit boundary of the stream matches its model.
+
+tuner_reset_shift_2 (make test-top_tuner_shift2) resets the tuner in
+mid-stream so that the samples move half a symbol against the running
+timing loop, which then stands at its detector's unstable zero. The
+search span starts while the loop leaves it. The integrator carries most
+of the move, so the span is not restarted (acquisition specification,
+section 5.4, Pull-in), its peak gives a coarse carrier of -1.4 kHz, the
+confirmation fails and the search goes through PN595 and PN945. Frame
+sync comes 7.6 frames after the reset, lock 8.6, and no correct packet
+follows in the stream, against 3.6 frames and 24 packets at the other
+three shifts (make test-top_tuner_shift0, 1 and 3). The test failed on
+the two designs before the pull-in changes as well (frame sync after 8.6
+frames with the held step, no lock before it).
+
+restart_phase_3 (make test-rx_restart) starts the receiver testbench at
+the input sample phase that puts the timing loop at its unstable zero.
+Its search span is restarted once, and frame sync comes after 4.09
+frames against the test's bound of 4.0 and 3.09 at the other phases.
+Every other check of the test passes (ring headers a frame apart and
+within 0.1 symbol of the symbol instants, timing lock, no loss of sync).
+
+The three tests that failed on the packet ledger (verification plan,
+section Packet ledger) pass since the outer decoder counts the packets
+lost at a loss of TS sync: codeword_fails_are_flagged (make
+test-top_codeword_fail), noise_burst_aborts (make test-top_causes_ts) and
+ts_grid_slip (make test-top_ts_grid_slip). make lock passes whole on the
+current design. make soak, make long-streams and make throughput were
+last run before lock began to wait for the fine carrier loop, and make
+small-decode on an earlier design still. The cases of make mer that miss
+their bound are listed under missed targets.
 
 make threshold fails in one of its four gating cases.
 threshold_mc_4qam_04_pn945_plus_1_00 (multi-carrier 4QAM rate 0.4 at PN945,
@@ -102,7 +83,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.3% (make synth)
+     - 93.1% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -111,23 +92,23 @@ listed in the table below.
        acquisition unit is a 12,288-bit correlator window in flops, which
        the on-chip SRAM limit leaves no room to move to a macro. Every
        small-build unit but the demapper is over its area budget, and so
-       is every large-build unit, so make synth fails on the budgets as
-       well. Two attempts have been made and
+       is every large-build unit but the deinterleaver and the demapper,
+       so make synth fails on the budgets as well. Two attempts have been made and
        the miss stands.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
        in dB, over the frames that left the equalizer in lock, all fifteen
        cases from one run on the present design. Within 0.5 dB: mer_awgn
-       24.43 against 24.58, mer_awgn_sc 24.44 against 24.61, mer_two_path
-       22.01 against 22.10, mer_two_path_sc 21.64 against 22.08, mer_dense
-       16.58 against 16.68, mer_dense_sc 16.13 against 15.03,
-       mer_echo_pn420_sc 13.49 against 13.89, mer_echo_0db_40us 13.12
-       against 13.44, mer_echo_0db_40us_sc 13.18 against 13.47,
-       mer_long_pn945_sc 17.24 against 17.44, mer_doppler_20hz 22.59
-       against 22.70. Short by more: mer_echo_pn420 12.94 against 13.79,
-       mer_long_pn945 15.64 against 16.61, mer_doppler_20hz_sc 22.02
-       against 22.65, and mer_awgn_pn945_100ppm (27 dB, 64QAM) 25.07
-       against 25.97.
+       24.40 against 24.58, mer_awgn_sc 24.40 against 24.61, mer_two_path
+       22.01 against 22.10, mer_two_path_sc 21.93 against 22.08, mer_dense
+       16.58 against 16.68, mer_dense_sc 16.07 against 15.03,
+       mer_echo_pn420_sc 13.50 against 13.89, mer_echo_0db_40us 13.32
+       against 13.44, mer_echo_0db_40us_sc 13.35 against 13.47,
+       mer_long_pn945_sc 17.29 against 17.44, mer_doppler_20hz 22.58
+       against 22.70, mer_doppler_20hz_sc 22.88 against 22.65 and
+       mer_awgn_pn945_100ppm (27 dB, 64QAM) 25.71 against 25.97. Short by
+       more: mer_echo_pn420 12.90 against 13.79 and mer_long_pn945 15.85
+       against 16.61.
      - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -135,73 +116,26 @@ listed in the table below.
        Accuracy bounds). From ideal samples the model chain stands within
        0.25 dB of the floating-point chain on every channel in both carrier
        modes (make mer-stages), so the top-level losses lie ahead of the
-       frame processing or in the first frames. Lock now waits for the fine
-       carrier loop and the loop starts one frame earlier where the alias
-       test keeps the NCO (design review, DR-50 and DR-51). The per-frame
-       figures below come from a run on the design before the noise start
-       value, the 11-bit correlator and the last timing changes were merged
-       (sent frame: top against float).
+       frame processing or in the first frames. Per frame (sent frame: top
+       against float) from the same run:
 
-       On the present design mer_doppler_20hz_sc, which passed in that run
-       (22.92 against 22.65) and in release 1.0, loses 4.4 dB in sent frame
-       4, the first counted (17.83 / 22.27), while frames 5 to 8 lie above
-       the floating-point chain. The cause was not traced. mer_long_pn945
-       now loses most in frame 6 (12.96 / 16.64) and frame 11 (15.90 /
-       17.39), and mer_long_pn945_sc passes.
+       mer_echo_pn420 (two iterations): frames 3 and 4, -2.59 and 0.80 dB,
+       ended before lock and are not counted. Frame 5 gives 11.93 / 14.03,
+       frame 6 12.71 / 13.80 and frame 9 12.96 / 13.79, and frames 7 and 8
+       lie within 0.3 dB. In earlier runs the alias test stepped and left
+       the NCO about 400 Hz off, so the fine loop started a frame later and
+       its first update lay outside the lock range. Frame 5 was received
+       after the first update, and the second iteration and the channel
+       tracking, which take frame 4's estimate, are the likely path of its
+       loss (not traced).
 
-       mer_echo_pn420 (two iterations): frames 3 and 4, -2.60 and 0.87 dB,
-       ended before lock and are not counted. The alias test stepped and
-       left the NCO 404 Hz off, so the loop started one frame later, and its
-       first update (-456 Hz) lay outside the lock range, so lock waited for
-       the second. Frame 5 gives 11.93 / 14.03, frame 6 12.70 / 13.80 and
-       frame 9 12.89 / 13.79, frames 7 and 8 lie within 0.25 dB. Frame 5 was
-       received after the first update, and the second iteration and the
-       channel tracking, which take frame 4's estimate, are the likely path
-       of its loss (not traced). The alias step could be folded into the
-       phase of the alias header, so that the loop starts as early as
-       without a step, but that needs the front end's latency in symbols
-       from an NCO change to the symbols it turns, which was not measured.
+       mer_long_pn945: frame 6, the first written, gives 12.89 / 16.64, and
+       frames 7 to 11 lie within 0.31 dB. Frame 6
+       was received with the medium stage's residual before the fine loop's
+       first update, as in earlier runs, where the NCO then stayed within a
+       few hertz and every header was written exactly 4,725 symbols after
+       the one before. Its loss was not traced further.
 
-       mer_long_pn945: frame 6, the first written, gives 12.91 / 16.64. It
-       was received with the medium stage's residual (NCO -64 Hz, the fine
-       loop then moved it to +10 Hz), ended in lock and is counted. Frame 7,
-       received before the first update in the release (13.07), now gives
-       16.78 / 16.76. Frame 10 gives 15.90 / 17.44 and frame 11 16.77 /
-       17.39. Their carrier is not the cause: the NCO stayed between -3 and
-       +6 Hz from frame 8 on, and every header was written exactly 4,725
-       symbols after the one before. In this stream without a clock offset
-       the timing loop's step, summed over the outputs, moved the sampling
-       instant by 0.07 to 0.12 symbol per frame from frame 6 on, to between
-       0.43 and 0.51 symbol while frame 10 was received, after which it
-       stayed near 0.45 (from the steering record). Whether that drift
-       costs frame 10, and why the loop settles there, was not traced.
-
-       mer_long_pn945_sc: frames 6 and 7 (-5.55 and 10.83 dB) ended before
-       lock, as in the PN420 echo (alias step, first update of +123 Hz
-       outside the lock range). Frames 8 to 10 lie within 0.35 dB and frame
-       11 gives 15.60 / 17.50. Its NCO was -1.8 Hz, and the timing loop's
-       sampling instant moved from 0.56 to 0.68 symbol during it, the
-       largest of the run. The loss is not traced further.
-
-       The multi-carrier Doppler case now passes. Its frame 5, which lost
-       about 2 dB in the release with the body received before the first
-       fine update, gives 22.83 / 22.49. Frame 4, the first written, gives
-       20.39 / 22.40 with the medium stage's residual of -25 Hz, because a
-       residual turns the body against its header and only the common
-       phase is removed. On mer_dense_sc the floating-point chain itself
-       missed the weak path in one frame, so that bound is low.
-
-   * - Core clock met before layout in both builds (make synth, 0 ps of
-       slack with the 8% margin)
-     - Large +34.0 ps. Small -1.5 ps at one endpoint, the channel
-       estimator's noise stage (u_chest.u_noise.window[1] into
-       byte_part[2][0][12]).
-     - The failing path is a window bit with a fanout of 61 into the
-       reciprocal products, timed before any repair by the router. The
-       small build met in the run before (+31.8 ps) on RTL whose only
-       changes since lie in acquisition, the front end's port list and the
-       deinterleaver, so the path moved with the netlist around it. It was
-       not cut in this run, and the small build is not laid out.
    * - Each routed netlist proved equal to its RTL
      - 11 of 13 units proved equal to the RTL of their unit, laid out from
        the netlist of the present design with the port budgets (make pnr).
@@ -399,18 +333,14 @@ testbench, synthesis or reasoning.
   hdr_base + N + 3,780, so such a frame differs from the model in the replay
   (seen before the burst hold, make test-top_codeword_fail). The burst hold
   removed the timing slip that produced it there.
-* Acquisition, timing loop wander: the step counted once or three times at
-  input phase slips (Failing tests) adds a disturbance that the integrator
-  follows, which accounts for at least part of the figures below. With the
-  tuner 100 ppm fast at +150 kHz
+* Acquisition, timing loop wander: with the tuner 100 ppm fast at +150 kHz
   and the AGC target of 1,200 the integrator I / 2^12 went 3,517, 3,799,
   3,876, 5,340, 3,069 and 3,599 at successive window ends (3,355 for the
   offset), and at 0 ppm on the burst test's signal it wandered by up to
   about 20 ppm (make test-rx). A NumPy model of the same chain (front-end
   model, timing loop and AGC hold, outside the project) stays within about
-  3% at 100 ppm. The difference was not explained, and the front-end replay
-  compares too few outputs to show whether the front end departs from its
-  model under steering.
+  3% at 100 ppm. These figures were taken while the resampler still
+  applied some steps to one or three spacings, and were not taken again.
 * Acquisition, burst hold: the ratio of 1.5 over 64 symbols was set from
   NumPy runs of the front end and timing loop outside the project. A burst
   is seen only as far as it stands above the body after the matched filter,
@@ -421,39 +351,26 @@ testbench, synthesis or reasoning.
   headers kept their spacing (make test-rx, before the change of the timing
   lock rule). Bursts shorter than about 30 symbols are not seen.
 * Acquisition, restart phase: the timing loop starts from zero at every
-  restart and pulls in from whatever symbol phase the samples then have.
-  The top-level streams begin at the phase their stimulus is built with,
-  and only a core or tuner reset in mid-stream starts elsewhere. In one run
-  of top_dram_hung, before the burst hold stopped rising after every header
-  and so moved its core reset by 21 cycles, the loop's step reached about
-  -150 ppm, averaged over a quarter frame, in the second frame after the
-  reset. The search peak and the
-  first two confirmation windows gave 24,264, 18,311 and 12,225 (about
-  50,000 in lock), and the third window had no result above the threshold.
-  With HDR_AUTO set the failed confirmation sent the search through PN595
-  and PN945, so frame sync came 9.5 frames after the reset, against 3.5
-  frames in the present run (make test-top_dram_hung). On the integrated
-  design with the new lock rule the same stream, played for 26 frames,
-  found frame sync only 11.0 frames after its core reset and delivered no
-  packet after it, where it had passed before, so it now runs for 40
-  frames, about 25 past the reset and inside the 30 frames that lock may
-  take. Played for 40 frames, whose samples differ, frame sync came 5.0
-  frames after the reset and 112 packets followed (make
-  test-top_dram_hung). The stream of resets_alone_mid_traffic was played
-  from a copy of the test outside the project with its core reset 200,
-  220, 240 and 260 cycles after its AXI event, which restarts the front end
-  at each of the four input sample phases of a symbol. At 260 the sum of
-  the timing errors over each 1,000 symbols stayed within 0.01 of the sum
-  of their magnitudes, and the sampling phase moved by only 0.03 symbol in
-  the first frame after the reset, so the loop started near the unstable
-  zero of the Gardner detector, half a symbol from its stable point. The
-  phase then moved by 0.69 symbol by the third frame and rang back to 0.40
-  before it settled near 0.5, and no correct packet followed in the 10
-  frames left of the stream. At the three other placements the loop pulled
-  in from the first frame and 27 correct packets followed. One restart
-  phase in four thus stalls the loop on this stream. The phase figures are
-  sums of the recorded timing_step over the front-end outputs, and no
-  internal signal of the loop was traced.
+  start and pulls in from whatever symbol phase the samples then have, at
+  four times its gain until frame sync, and the search span restarts when
+  the loop's proportional term moves the instants by a quarter symbol
+  (acquisition specification, section 5.4, Pull-in). A core reset in
+  mid-stream is followed by frame sync 4.04 frames and lock 5.61 frames
+  later and 36 correct packets at three of the four input sample phases,
+  and 5.04, 6.61 and 30 at the phase that starts the loop at its unstable
+  zero, where the span restarts once (make test-top_core_phase0 to 3). A
+  tuner reset is followed by frame sync 3.59 frames and lock 4.59 frames
+  later and 24 correct packets at three of the four sample shifts. The rule does not see a move that
+  the integrator carries: after a tuner reset that puts the loop at its
+  unstable zero the span started during the pull-in and frame sync came
+  7.6 frames after the reset (Failing tests). The rule fires on an
+  integrator that still holds the frequency error of a pull-in, which
+  costs a frame (Failing tests, restart_phase_3). A check of the on-time
+  against the mid level before a span starts would see both, but the
+  level estimate of section 4.2 varies by about 3% over 256 symbols
+  against a difference of 1.2%, and a power estimate over 1,024 symbols
+  (0.2%) needs a multiplier. The timing loop has no model at the unit
+  level, and these figures come from the top-level and receiver tests.
 * TS sync: the search follows one start at a time and rejects a false start
   only at the next grid position, 188 bytes later, so a hunt through
   decoded payload can pass over several true sync bytes. In

@@ -182,28 +182,28 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 74,513
-     - 69,529
+     - 74,666
+     - 69,514
      -
      - make synth
    * - small / large area
      -
-     - 0.933
+     - 0.931
      - at most 0.75
      - make synth
    * - cells
-     - 502,896
-     - 466,139
+     - 504,027
+     - 465,870
      -
      - make synth
    * - flops
-     - 103,956
-     - 96,399
+     - 104,021
+     - 96,464
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - 34.0
-     - -1.5
+     - 96.7
+     - 59.9
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
@@ -213,17 +213,17 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - make synth
    * - total negative slack (ps)
      - 0
-     - -1.5
+     - 0
      - 0
      - make synth
    * - failing endpoints
      - 0
-     - 1
+     - 0
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 125.0
-     - 115.0
+     - 124.0
+     - 93.0
      -
      - make synth
 
@@ -233,8 +233,8 @@ boundaries kept (section 1) and the aim of 95% of the period. Release 1.0
 gave 73,708 and 68,896 um2, -2.1 and -164.9 ps, and 1 and 67 failing
 endpoints.
 
-The small build misses the area target by 13,645 um2, which is
-18.3% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 13,514 um2, which is
+18.1% of the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -252,53 +252,53 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,213
-     - 5,181
-     - 0.994
+     - 5,241
+     - 5,195
+     - 0.991
      - 7.0%
-     - 7,083
-     - 7,083
+     - 7,107
+     - 7,107
      - 0
      - 0
    * - u_acq
-     - 11,813
-     - 11,740
+     - 11,875
+     - 11,803
      - 0.994
      - 15.9%
-     - 18,267
-     - 18,267
+     - 18,299
+     - 18,299
      - 4
      - 4
    * - u_fring
      - 489
-     - 491
-     - 1.004
+     - 489
+     - 1.000
      - 0.7%
      - 415
      - 415
      - 36
      - 36
    * - u_chest
-     - 8,144
-     - 8,123
-     - 0.997
+     - 8,175
+     - 8,120
+     - 0.993
      - 10.9%
-     - 9,432
-     - 9,432
+     - 9,441
+     - 9,441
      - 22
      - 22
    * - u_hdrrm
-     - 6,395
-     - 6,385
-     - 0.998
+     - 6,421
+     - 6,392
+     - 0.995
      - 8.6%
      - 6,459
      - 6,459
      - 15
      - 15
    * - u_xform
-     - 11,265
-     - 11,180
+     - 11,247
+     - 11,152
      - 0.992
      - 15.1%
      - 17,015
@@ -306,84 +306,84 @@ wrappers of up to 4,096 bits.
      - 16
      - 16
    * - u_eq
-     - 8,044
-     - 7,819
-     - 0.972
+     - 8,055
+     - 7,821
+     - 0.971
      - 10.8%
      - 12,588
      - 12,430
      - 12
      - 12
    * - u_fdi
-     - 267
-     - 257
-     - 0.964
+     - 264
+     - 254
+     - 0.962
      - 0.4%
      - 336
      - 323
      - 12
      - 12
    * - u_tdi
-     - 4,972
-     - 4,556
-     - 0.916
-     - 6.7%
+     - 4,957
+     - 4,514
+     - 0.911
+     - 6.6%
      - 6,526
      - 5,991
      - 28
      - 28
    * - u_demap
-     - 4,709
-     - 588
-     - 0.125
+     - 4,711
+     - 585
+     - 0.124
      - 6.3%
      - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
-     - 10,179
-     - 10,191
-     - 1.001
+     - 10,205
+     - 10,163
+     - 0.996
      - 13.7%
      - 13,176
      - 13,176
      - 66
      - 66
    * - u_outer
-     - 2,375
+     - 2,374
      - 2,373
-     - 0.999
+     - 1.000
      - 3.2%
      - 4,076
      - 4,076
      - 5
      - 5
    * - u_ctrl
-     - 646
-     - 643
-     - 0.997
+     - 647
+     - 649
+     - 1.003
      - 0.9%
      - 842
      - 848
      - 0
      - 0
    * - dld_top (glue)
-     - 3
+     - 4
      - 2
-     - 0.660
+     - 0.566
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 74,513
-     - 69,530
-     - 0.933
+     - 74,666
+     - 69,514
+     - 0.931
      - 100%
-     - 103,956
-     - 96,399
+     - 104,021
+     - 96,464
      - 216
      - 216
 
@@ -464,8 +464,8 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 every large unit and every small unit but
-u_demap is over its budget, so make synth fails on
+In the run of section 4.1 every large unit but u_tdi and u_demap and every
+small unit but u_demap is over its budget, so make synth fails on
 the budgets and leaves its figures in summary.failed. u_fring (488 against
 470 um2) is over for the first time, after its writes were split by bank.
 Acquisition, the channel estimator and header
@@ -898,9 +898,10 @@ Paths that miss timing
 ----------------------
 
 No path misses timing in the last run of make synth, in either build. The
-worst path of both builds runs inside the noise estimator of the channel
-estimator (u_chest/u_noise), from its window register to a byte product of
-the noise scale.
+worst path of the large build runs inside the transform engine's pass
+(twiddle register to a partial product, +96.7 ps), and that of the small
+build from the frequency deinterleaver's output FIFO into the
+deinterleaver's visit logic (+59.9 ps).
 
 The paths named at the release (the LDPC decoder's write path, header
 removal's iteration-2 echo input and acquisition's carrier loop integrator),
@@ -924,14 +925,18 @@ the small build failed by 9.2 ps at the phasor's iteration. With the unit
 boundaries kept (section 1) and the aim at 95%, four runs on four states
 of the RTL gave -60.1 and +42.5 ps (large and small), then +55.7 and
 -45.5 ps, then +23.6 and +21.4 ps, then +25.2 and +31.8 ps, and each failing
-path was cut before the next run. The present RTL, whose changes since the
-last of those runs lie in acquisition, the front end's port list and the
-deinterleaver, gave +34.0 and -1.5 ps, the small build failing at one
-endpoint of the channel estimator's noise stage (a window bit with a
-fanout of 61 into the reciprocal products), which was not cut. An earlier
-merge of the same RTL without the deinterleaver change gave -54.6 ps in the
-large build at header removal's load rotation. A slack of some tens of
-picoseconds therefore still moves between runs.
+path was cut before the next run. The RTL after the next changes (acquisition, the front end's port list and
+the deinterleaver) gave +34.0 and -1.5 ps, the small build failing at a
+window bit of the channel estimator's noise stage with a fanout of 61 into
+the reciprocal products, and with the resampler's held step the small
+build failed by 125.5 ps in the LDPC decoder's input slots, whose RTL had
+not changed. The upper noise products now read a trailing copy of the
+reciprocal and the correlation magnitude sum takes one adder. With the
+timing loop's higher pull-in gain the small build then failed by 26.4 ps
+from the noise stage's header bit into the imaginary echo add, and that
+rail now takes its own copy of the bit. The present RTL gives +96.7 and
++59.9 ps. A slack of some tens of picoseconds therefore still moves
+between runs.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same

@@ -73,9 +73,8 @@ added or taken out.
   carrier integrator and timing-lock sum, the phasor iteration, and the
   channel estimator, engine, equalizer and front-end paths that failed in
   some runs) are pipelined or restructured with the same results, and
-  synthesis aims at 95% of the period. The large build meets the core
-  clock before layout with the 8% margin (make synth), and the small build
-  misses it by 1.5 ps at one endpoint.
+  synthesis aims at 95% of the period. Both builds meet the core clock
+  before layout with the 8% margin (make synth).
 * Layout and equivalence: synthesis keeps the unit tops with the ports of
   their RTL, make pnr lays out all thirteen units from that one netlist and
   proves each routed unit against its own RTL. Every unit routes clean and
@@ -117,6 +116,13 @@ added or taken out.
   0 dB echo, where every codeword failed while locked.
 * Deinterleaver restart: no AXI address is loaded in the cycle that decides
   a restart or a stop, so the drain raises none.
+* Resampler and timing loop: the resampler applies each timing step to the
+  two spacings after an on-time output, so a step no longer counts for one
+  or three spacings at an input phase slip, which cost 0.9 dB of MER at
+  100 ppm. Until frame sync the timing loop runs at four times its gain,
+  and a search span is restarted when the loop moves the symbol instants
+  by a quarter symbol, so a core reset at any input sample phase is
+  followed by lock within about 6.6 frames.
 * Stop: acquisition's ring write and events and the matched filter's
   output are gated with the enable, so no word is offered in the first
   cycle of a stop. The demapper clears its NR group, input queue and LLR
@@ -135,17 +141,18 @@ added or taken out.
 The present design still misses these targets, among those that
 doc/known_issues.rst lists:
 
-* The equalized MER misses the 0.5 dB bound on four channels: the 0 dB
-  echo at PN420 and the long PN945 echo in multi-carrier (0.85 and 0.97 dB
-  short), single-carrier Doppler (0.63 dB short), which met the bound in
-  release 1.0 and loses it in the first frame counted, and multi-carrier
-  PN945 64QAM at 27 dB with the transmitter 100 ppm slow (0.90 dB short),
-  whose test fails in make test and is listed.
+* The equalized MER misses the 0.5 dB bound on two channels, the 0 dB echo
+  at PN420 and the long PN945 echo in multi-carrier (0.89 and 0.77 dB
+  short).
+* Three tests of make test fail and are listed: realtime_budget_64qam
+  (a false tap of the channel estimator in one 64QAM frame at 18.5 dB,
+  where it passed on the design before the resampler change), and two new
+  restart tests, a tuner reset that leaves the timing loop at its unstable
+  zero (frame sync 7.6 frames after it) and a receiver start at that zero
+  (frame sync a frame later than the test's bound).
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
-* The small build takes 93.3% of the large build's area against 75%.
-* The small build misses the core clock before layout by 1.5 ps at one
-  endpoint of the channel estimator (make synth).
+* The small build takes 93.1% of the large build's area against 75%.
 * The routed xform and chest are not proved equal to their RTL: their
   proofs gave no answer within a budget of 3,600 s, as on the layout
   before, and none within 1,800 s on the layouts before that.
@@ -249,30 +256,30 @@ are those of the requirements.
 | Transform, loaded input to readable result, forward / inverse | 19,787 / 19,569 cycles | at most 25,000 | make test-xform |
 | Transform SQNR, full-scale random, forward / inverse | 59.9 / 59.7 dB | at least 50 dB | make test-xform |
 | LDPC, three rate-0.8 codewords of 15 iterations at the table limits, 16 lanes | 176,874 cycles | at most 336,000 | make test-ldpc |
-| LDPC at the top level, 64QAM rate 0.8, PN420, reset values | 66 of 66 packets, no codeword aborted | | make test-top_realtime |
+| LDPC at the top level, 64QAM rate 0.8, PN420, reset values | no codeword aborted, 54 of 66 packets correct (the three codewords of one frame fail after a false tap of the channel estimator, listed) | | make test-top_realtime |
 | Front-end input rate, sustained | one sample per 16 cycles or faster | one per 16 | make test-frontend |
 | Frames to lock including SI at +150 kHz, PN420 | 5.7 | at most 30 | make test-top_lock |
 | Frames to lock including SI and the fine carrier loop, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo | 5.7 to 8.2 | at most 30 | make lock |
-| Residual carrier left to the fine loop at its first update, same cases | -25 to +12 Hz | | make lock |
+| Residual carrier left to the fine loop at its first update, same cases | -19 to +11 Hz | | make lock |
 | Lock again after a carrier step of one frame rate, which leaves frame sync with every SI failing | 18.7 frames after the step, one return to the search | at most 30 | make lock |
 | Decoding threshold, top level against the floating-point chain: multi-carrier 4QAM 0.4 PN945 / 16QAM 0.6 PN420 / 64QAM 0.8 PN420, single-carrier 4QAM 0.4 PN945 | 1.5 to 2.0 / 0 to 0.5 / 0 to 0.5 / 0 to 0.5 dB above 1.75 / 9.00 / 19.75 / 3.25 dB | | make threshold |
 | Lock from +150 kHz and decoding with no unflagged wrong packet at 1 dB above the floating-point threshold | 3 of 4 modes (multi-carrier 4QAM 0.4 locks and decodes no codeword) | 4 of 4 | make threshold |
 | Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make soak |
 | Small build end to end at M = 240, 192 frames (before the frame ring's banked writes) | 102 of 102 packets correct, lock after 5.7 frames | | make small-decode |
-| Equalized MER at the top level against the floating-point chain, 25 dB, frames in lock, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler | 24.43 vs 24.58 / 22.01 vs 22.10 / 16.58 vs 16.68 / 13.12 vs 13.44 / 22.59 vs 22.70 dB | within 0.5 dB | make mer |
-| Same, single carrier | 24.44 vs 24.61 / 21.64 vs 22.08 / 16.13 vs 15.03 / 13.18 vs 13.47 / 22.02 vs 22.65 dB | within 0.5 dB | make mer |
-| Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 12.94 vs 13.79 / 13.49 vs 13.89 dB | within 0.5 dB | make mer |
-| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 15.64 vs 16.61 / 17.24 vs 17.44 dB | within 0.5 dB | make mer |
-| Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.07 vs 25.97 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, 25 dB, frames in lock, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler | 24.40 vs 24.58 / 22.01 vs 22.10 / 16.58 vs 16.68 / 13.32 vs 13.44 / 22.58 vs 22.70 dB | within 0.5 dB | make mer |
+| Same, single carrier | 24.40 vs 24.61 / 21.93 vs 22.08 / 16.07 vs 15.03 / 13.35 vs 13.47 / 22.88 vs 22.65 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 12.90 vs 13.79 / 13.50 vs 13.89 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 15.85 vs 16.61 / 17.29 vs 17.44 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.71 vs 25.97 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
 | Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 93.3% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 74,513 um2 in 103,956 flops | | make synth |
+| Small / large standard-cell area | 93.1% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 74,666 um2 in 104,021 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +34.0 / -1.5 ps (one failing endpoint in the small build) | 0 | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +96.7 / +59.9 ps | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 55.4 ps, ldpc) | 13 of 13 | make pnr |
 | dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +163.6 / +50.8 ps and +846.5 / +11.7 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
