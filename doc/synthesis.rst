@@ -1204,13 +1204,19 @@ crossings of section 6.1, are listed in the table below. One call of ``make
 -j3 pnr`` with PNR_CORES=2 and PNR_EQ=0 laid out all thirteen, and one call
 of ``make -j3 pnr-eq`` with EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=3600
 proved each against the RTL of its unit, beside other runs on the same
-machine. Every unit passed every layout check, with no unrouted net, no
-violation left by the router and no negative setup or hold slack at either
-corner. The proofs take the RTL's x as a don't-care in every unit whose RTL
+machine. Every unit routed with no unrouted net and no violation left by
+the router, and every unit but ldpc met setup and hold at both corners.
+ldpc misses hold at the fast corner by 4.1 ps at its output port
+ldpc_ctrl_evt[0], whose check takes the slow corner's clock latency
+(known issues, missed targets). The layout of ldpc was run a second time
+with a hold margin of 20 ps, which left that port 4.8 ps short, and the
+table gives the first run, with the margin of 10 ps that pnr/config.mk
+sets. The proofs take the RTL's x as a don't-care in every unit whose RTL
 holds one (all but ctrl). Eleven units were proved equal. The proofs of
 xform and chest gave no answer within the budget of 3,600 s, so make pnr
-fails on those two. xform's search found no relation between the registers
-of the two sides, and chest left 9,930 compare points undecided. Each slack is the worst and total negative slack
+fails on those two as well. xform's search found no relation between the
+registers of the two sides, and chest left 9,661 compare points
+undecided. Each slack is the worst and total negative slack
 of one corner in ps, area is the standard-cell area without fillers and
 taps, and utilization counts the macros.
 
@@ -1232,185 +1238,183 @@ taps, and utilization counts the macros.
      - Layout (s)
      - Proof against the RTL
    * - acq
-     - 83,819
-     - 12,368
+     - 84,061
+     - 12,393
      - 4
-     - 0.470
-     - 63.0 / 0
-     - 58.1 / 0
-     - 103.5 / 0
-     - 26.7 / 0
+     - 0.469
+     - 51.8 / 0
+     - 40.5 / 0
+     - 105.6 / 0
+     - 20.7 / 0
      - 0
      - 0
-     - 166
-     - equivalent, 186 s
+     - 125
+     - equivalent, 108 s
    * - xform
-     - 78,725
-     - 11,658
+     - 78,306
+     - 11,635
      - 16
-     - 0.461
-     - 77.5 / 0
-     - 48.6 / 0
-     - 292.6 / 0
-     - 15.5 / 0
-     - 0
-     - 0
-     - 137
-     - no answer after 2,605 s, no relation between the registers found
-   * - ldpc
-     - 82,807
-     - 11,236
-     - 66
-     - 0.313
-     - 55.4 / 0
-     - 50.7 / 0
-     - 213.7 / 0
-     - 11.7 / 0
-     - 0
-     - 0
-     - 228
-     - equivalent, 16 s
-   * - frontend
-     - 31,963
-     - 5,433
-     - 0
-     - 0.470
-     - 81.6 / 0
-     - 59.4 / 0
-     - 148.8 / 0
-     - 27.6 / 0
-     - 0
-     - 0
-     - 95
-     - equivalent, 236 s
-   * - demap
-     - 34,028
-     - 4,871
-     - 0
-     - 0.467
-     - 286.5 / 0
-     - 35.5 / 0
-     - 376.0 / 0
-     - 24.5 / 0
-     - 0
-     - 0
-     - 82
-     - equivalent, 29 s
-   * - chest
-     - 62,050
-     - 8,516
-     - 22
-     - 0.360
-     - 128.1 / 0
-     - 59.6 / 0
-     - 193.3 / 0
-     - 12.5 / 0
-     - 0
-     - 0
-     - 130
-     - no answer after 3,593 s, 9,930 compare points undecided
-   * - outer
-     - 17,013
-     - 2,484
-     - 5
-     - 0.463
-     - 83.3 / 0
-     - 47.5 / 0
-     - 170.0 / 0
-     - 17.9 / 0
-     - 0
-     - 0
-     - 55
-     - equivalent, 4 s
-   * - eq
-     - 59,420
-     - 8,423
-     - 12
-     - 0.466
-     - 181.1 / 0
-     - 49.6 / 0
-     - 244.6 / 0
-     - 22.7 / 0
-     - 0
-     - 0
-     - 122
-     - equivalent, 38 s
-   * - tdi
-     - 38,020
-     - 5,236
-     - 28
-     - 0.359
-     - 139.8 / 0
-     - 44.3 / 0
-     - 287.4 / 0
-     - 20.1 / 0
-     - 0
-     - 0
-     - 95
-     - equivalent, 99 s
-   * - hdrrm
-     - 51,743
-     - 6,855
-     - 15
-     - 0.366
-     - 60.2 / 0
-     - 40.2 / 0
-     - 159.9 / 0
-     - 16.1 / 0
-     - 0
-     - 0
-     - 107
-     - equivalent, 16 s
-   * - ctrl
-     - 5,245
-     - 716
-     - 0
-     - 0.505
-     - 90.6 / 0
-     - 31.2 / 0
-     - 217.7 / 0
-     - 29.9 / 0
-     - 0
-     - 0
-     - 36
-     - equivalent, 2 s
-   * - fring
-     - 5,028
-     - 685
-     - 36
-     - 0.306
-     - 66.6 / 0
+     - 0.462
+     - 131.3 / 0
      - 43.9 / 0
-     - 88.5 / 0
-     - 15.0 / 0
+     - 303.0 / 0
+     - 21.6 / 0
+     - 0
+     - 0
+     - 119
+     - no answer after 2,901 s, no relation between the registers found
+   * - ldpc
+     - 82,536
+     - 11,158
+     - 66
+     - 0.312
+     - 29.3 / 0
+     - 39.0 / 0
+     - 222.8 / 0
+     - -4.1 / -4
+     - 0
+     - 0
+     - 235
+     - equivalent, 21 s
+   * - frontend
+     - 32,023
+     - 5,446
+     - 0
+     - 0.469
+     - 227.3 / 0
+     - 54.4 / 0
+     - 312.0 / 0
+     - 27.7 / 0
      - 0
      - 0
      - 67
-     - equivalent, 11 s
-   * - fdi
-     - 2,709
-     - 339
-     - 12
-     - 0.307
-     - 78.9 / 0
+     - equivalent, 166 s
+   * - demap
+     - 33,855
+     - 4,865
+     - 0
+     - 0.466
+     - 335.0 / 0
      - 31.0 / 0
-     - 268.8 / 0
-     - 25.2 / 0
+     - 422.8 / 0
+     - 27.7 / 0
      - 0
      - 0
-     - 37
+     - 62
+     - equivalent, 29 s
+   * - chest
+     - 61,646
+     - 8,514
+     - 22
+     - 0.359
+     - 112.8 / 0
+     - 55.1 / 0
+     - 193.1 / 0
+     - 13.0 / 0
+     - 0
+     - 0
+     - 115
+     - no answer after 3,593 s, 9,661 compare points undecided
+   * - outer
+     - 17,008
+     - 2,490
+     - 5
+     - 0.464
+     - 103.9 / 0
+     - 58.6 / 0
+     - 194.9 / 0
+     - 15.8 / 0
+     - 0
+     - 0
+     - 47
+     - equivalent, 3 s
+   * - eq
+     - 59,257
+     - 8,429
+     - 12
+     - 0.466
+     - 182.4 / 0
+     - 43.1 / 0
+     - 257.9 / 0
+     - 20.4 / 0
+     - 0
+     - 0
+     - 107
+     - equivalent, 50 s
+   * - tdi
+     - 38,685
+     - 5,292
+     - 28
+     - 0.361
+     - 215.4 / 0
+     - 46.7 / 0
+     - 358.1 / 0
+     - 12.4 / 0
+     - 0
+     - 0
+     - 83
+     - equivalent, 206 s
+   * - hdrrm
+     - 51,990
+     - 6,856
+     - 15
+     - 0.365
+     - 83.0 / 0
+     - 39.0 / 0
+     - 146.9 / 0
+     - 15.3 / 0
+     - 0
+     - 0
+     - 95
+     - equivalent, 18 s
+   * - ctrl
+     - 5,304
+     - 719
+     - 0
+     - 0.506
+     - 125.0 / 0
+     - 29.9 / 0
+     - 225.6 / 0
+     - 31.3 / 0
+     - 0
+     - 0
+     - 32
+     - equivalent, 2 s
+   * - fring
+     - 5,564
+     - 725
+     - 36
+     - 0.307
+     - 36.5 / 0
+     - 42.4 / 0
+     - 89.0 / 0
+     - 15.2 / 0
+     - 0
+     - 0
+     - 48
+     - equivalent, 14 s
+   * - fdi
+     - 2,496
+     - 319
+     - 12
+     - 0.305
+     - 74.0 / 0
+     - 25.3 / 0
+     - 248.2 / 0
+     - 23.3 / 0
+     - 0
+     - 0
+     - 30
      - equivalent, 1 s
 
 The timing of dld_top from these routed units (make pnr-top) is given in
 the table below, in ps. Every path that crosses a unit port is met at both
 corners, and the worst path across a boundary at the slow corner ends in
-acquisition's timing loop with 316.6 ps of setup slack. The crossings of
-the tuner FIFO are timed by their bound of section 3, the worst being the
-FIFO words into the AGC with 1,308.9 ps of slack at the slow corner. The
-latencies added
-to balance the unit trees (section 6.2) lie between 0 (ldpc, whose mean
-insertion delay of 262.7 ps is the largest) and 173.9 ps (ctrl) at the slow
-corner. Each corner's run took about a minute and 2.2 GB.
+acquisition's timing loop with 288.9 ps of setup slack. The latencies
+added to balance the unit trees (section 6.2) lie between 0 (ldpc, whose
+mean insertion delay of 319.9 ps is the largest) and 230.6 ps (ctrl) at
+the slow corner. The slack of the tuner FIFO's crossings was not read out
+in this run. Each corner's run took under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1422,14 +1426,14 @@ corner. Each corner's run took about a minute and 2.2 GB.
      - Hold WNS
      - Hold TNS
    * - WC
-     - 163.6
+     - 194.7
      - 0
-     - 50.8
+     - 48.8
      - 0
    * - BC
-     - 846.5
+     - 758.5
      - 0
-     - 11.7
+     - 10.2
      - 0
 
 Cause of the router violations

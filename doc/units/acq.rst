@@ -765,7 +765,15 @@ is reached. burst_keeps_frame_timing plays 10 frames at 0 Hz with the same
 AGC and a noise burst 20 dB above the signal over one body, and requires
 every ring header to lie exactly one frame after the one before, sync to
 hold, the timing integrator to end within 10 ppm of zero, the burst hold to
-rise only inside the burst and carrier lock at the end.
+rise only inside the burst and carrier lock at the end. make
+test-rx_restart and test-rx_restart_ppm play one multi-carrier PN420
+stream at 0 ppm and at 100 ppm fast and slow with its first 0 to 3 tuner
+samples left out, so that the loop starts at each input sample phase,
+one of them its detector's unstable zero (section 5.4, Pull-in). Each
+must reach frame sync within 4 frames and keep it, and write ring headers
+a frame apart that match the sent header within 0.1 symbol of its
+instants. The top-level restart streams are listed in the verification
+plan.
 
 The peaks of the search and of the first window are compared with the
 model of 5.1 and 5.2 (dld_model.acq.search_peaks) in the two-path tests and

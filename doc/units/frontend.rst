@@ -278,7 +278,11 @@ one cycle after it and one before it, and requires no output in any cycle
 with rx_enable low and none while fe_ctrl_idle is high.
 stop_in_output_cycle_slow_tuner repeats it with the tuner at half its
 nominal rate, where no other stage holds a sample when an output leaves, so
-idle is due in the first stopped cycle. The sustained rate of one input every 16
+idle is due in the first stopped cycle. step_held_for_mid_output changes
+timing_step once per symbol, from 12 cycles before a mid output's input to
+9 cycles after it, over steps that make the mid output come one or three
+inputs after its on-time output, and compares every output with the model
+fed the step of section 4.3. The sustained rate of one input every 16
 cycles is measured by its test sustained_rate_16_cycles over 2,500 samples,
 and the read rates of section 1 by fifo_read_rate, with the FIFO kept full
 by a tuner at 4 cycles per sample for 10,000 cycles at each step.
