@@ -189,6 +189,24 @@ def report_restart(dut, name, label, phase, marks, monitor, failures):
                      f"moves={','.join(f'{move:+.3f}' for move in moves)} {verdict}\n")
 
 
+PLACEMENTS = {"phase": ("core reset", "CORE_OFFSETS"), "shift": ("tuner reset", "TUNER_LENGTHS")}
+
+
+def finish_restart(dut, name, label, placed, marks, monitor, failures):
+    """Ends a restart test: the restart must have come inside the stream and
+    at the phase or shift it was placed for, and its figures are reported
+    and checked."""
+    event, table = PLACEMENTS[label]
+    if "phase" not in marks:
+        failures.append(f"the stream ended before the {event}")
+        assert not failures, failures
+    if marks["phase"] != placed:
+        failures.append(f"{label} {marks['phase']} after the {event}, placed for {placed}: "
+                        f"{table} no longer gives each {label}")
+    report_restart(dut, name, label, marks["phase"], marks, monitor, failures)
+    assert not failures, failures
+
+
 # ============================================================================
 # Core reset alone
 # ============================================================================
@@ -239,15 +257,7 @@ async def core_reset_at_phase(dut, phase):
         await watch_relock(bench, marks, written)
 
     failures_stream, monitor = await guarded(dut, name, CORE_FRAMES, CORE_SEED, disturb)
-    failures += failures_stream
-    if "phase" not in marks:
-        failures.append("the stream ended before the core reset")
-        assert not failures, failures
-    if marks["phase"] != phase:
-        failures.append(f"restart at sample phase {marks['phase']}, placed for {phase}: "
-                        f"CORE_OFFSETS no longer gives each phase")
-    report_restart(dut, name, "phase", marks["phase"], marks, monitor, failures)
-    assert not failures, failures
+    finish_restart(dut, name, "phase", phase, marks, monitor, failures + failures_stream)
 
 
 @cocotb.test()
@@ -309,15 +319,7 @@ async def tuner_reset_with_shift(dut, shift):
         await watch_relock(bench, marks, released)
 
     failures_stream, monitor = await guarded(dut, name, TUNER_FRAMES, TUNER_SEED, disturb)
-    failures += failures_stream
-    if "phase" not in marks:
-        failures.append("the stream ended before the tuner reset")
-        assert not failures, failures
-    if marks["phase"] != shift:
-        failures.append(f"shift of {marks['phase']} samples, placed for {shift}: "
-                        f"TUNER_LENGTHS no longer gives each shift")
-    report_restart(dut, name, "shift", marks["phase"], marks, monitor, failures)
-    assert not failures, failures
+    finish_restart(dut, name, "shift", shift, marks, monitor, failures + failures_stream)
 
 
 @cocotb.test()
