@@ -26,5 +26,7 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .noise_recip_copy         (u_noise.recip_copy),
     .noise_acc_valid          (u_noise.acc_valid),
     .noise_acc_bit            (u_noise.acc_bit),
-    .noise_acc_bit_im         (u_noise.acc_bit_im)
+    .noise_acc_bit_im         (u_noise.acc_bit_im),
+    .corr_res_valid           (corr_res_valid),
+    .gsum_wr                  (gsum_wr)
 );

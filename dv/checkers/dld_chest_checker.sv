@@ -29,7 +29,9 @@ module dld_chest_checker
     input logic           [NOISE_RECIP_W-1:0] noise_recip_copy,
     input logic                               noise_acc_valid,
     input logic                               noise_acc_bit,
-    input logic                               noise_acc_bit_im
+    input logic                               noise_acc_bit_im,
+    input logic                               corr_res_valid,
+    input logic                               gsum_wr
 );
 
   logic [7:0] taps_in_list;
@@ -149,6 +151,13 @@ module dld_chest_checker
   noise_recip_copy_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     noise_scale |-> (noise_recip_copy == noise_recip))
+  else failures++;
+
+  // A group sum is written to the correlation RAM in a cycle of its own; a
+  // correlation result in the same cycle would take the port
+  group_sum_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gsum_wr |-> !corr_res_valid)
   else failures++;
 
   // The imaginary rail's copy of the header bit loads in every cycle and

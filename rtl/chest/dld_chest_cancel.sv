@@ -30,7 +30,7 @@ module dld_chest_cancel
     output logic                           busy
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CN_IDLE,
     CN_MEAN,
     CN_MEAN_FOLD,
@@ -39,6 +39,12 @@ module dld_chest_cancel
     CN_THRESH_SUM,
     CN_LIMIT,
     CN_FLOOR,
+    CN_GRP_LOAD,
+    CN_GRP_NEXT,
+    CN_GRP_TAKE,
+    CN_GRP_PAIR,
+    CN_GRP_MEAN,
+    CN_GRP_SET,
     CN_SCAN,
     CN_SWEEP,
     CN_COEF,
@@ -69,8 +75,25 @@ module dld_chest_cancel
   logic          [     MEAN_W-1:0] mean;
   logic          [      THR_W-1:0] thresh_raised;
 
+  // Local threshold of the group being scanned: the sums of the group
+  // before it, of the group and of the group after it
+  logic          [  GRP_IDX_W-1:0] grp_idx;
+  logic          [  GRP_IDX_W-1:0] grp_last;
+  logic                            grp_pass;
+  logic                            grp_loading;
+  logic                            grp_has_next;
+  logic          [     GSUM_W-1:0] grp_before;
+  logic          [     GSUM_W-1:0] grp_mid;
+  logic          [     GSUM_W-1:0] grp_after;
+  logic          [       GSUM_W:0] grp_pair;
+  logic          [     GSUM_W-1:0] grp_rd_sum;
+  logic                            grp_rd_en;
+  logic          [      THR_W-1:0] scan_thresh;
+
   // Scan pipeline
   lag_t                            scan_addr;
+  logic                            scan_rd_en;
+  logic                            scan_hold;
   logic                            scan_issued;
   logic                            scan_valid_s1;
   lag_t                            scan_lag_s1;
@@ -211,6 +234,16 @@ module dld_chest_cancel
       mean_step   <= '0;
       thresh      <= '0;
       factor      <= '0;
+      grp_idx     <= '0;
+      grp_last    <= '0;
+      grp_pass    <= 1'b0;
+      grp_loading <= 1'b0;
+      grp_has_next <= 1'b0;
+      grp_before  <= '0;
+      grp_mid     <= '0;
+      grp_after   <= '0;
+      grp_pair    <= '0;
+      scan_thresh <= '0;
       scan_addr   <= '0;
       scan_issued <= 1'b0;
       cand_count  <= '0;
@@ -235,6 +268,8 @@ module dld_chest_cancel
               state       <= CN_MEAN;
               mean_step   <= '0;
               length      <= hdr_len(hdr_mode);
+              grp_last    <= GRP_IDX_W'(hdr_len(hdr_mode) >> GRP_LAGS_W) - 1'b1;
+              grp_pass    <= 1'b0;
               factor      <= thresh_factor;
               cand_count  <= '0;
               cand_picked <= '0;
@@ -264,16 +299,61 @@ module dld_chest_cancel
 
           CN_THRESH:     state <= CN_THRESH_SUM;
           CN_THRESH_SUM: state <= CN_LIMIT;
-          CN_LIMIT:      state <= CN_FLOOR;
+          CN_LIMIT:      state <= grp_pass ? CN_GRP_SET : CN_FLOOR;
 
           CN_FLOOR: begin
             thresh      <= (thresh_full == '0) ? THR_W'(1) : THR_W'(thresh_full);
             scan_addr   <= '0;
             scan_issued <= 1'b0;
+            state       <= CN_GRP_LOAD;
+          end
+
+          // Local threshold of a group, from the sums of the group and its
+          // neighbours read from the correlation RAM. A scan starts with
+          // group 0, whose sum also stands for the missing group before it;
+          // the last group's sum stands for the missing group after it.
+          CN_GRP_LOAD: begin
+            grp_idx     <= '0;
+            grp_loading <= 1'b1;
+            grp_pass    <= 1'b1;
+            state       <= CN_GRP_NEXT;
+          end
+
+          CN_GRP_NEXT: begin
+            if (grp_loading) begin
+              grp_before <= grp_rd_sum;
+              grp_mid    <= grp_rd_sum;
+            end
+            grp_loading  <= 1'b0;
+            grp_has_next <= (grp_idx != grp_last);
+            state        <= CN_GRP_TAKE;
+          end
+
+          CN_GRP_TAKE: begin
+            grp_after <= grp_has_next ? grp_rd_sum : grp_mid;
+            state     <= CN_GRP_PAIR;
+          end
+
+          CN_GRP_PAIR: begin
+            grp_pair <= (GSUM_W + 1)'(grp_before) + (GSUM_W + 1)'(grp_after);
+            state    <= CN_GRP_MEAN;
+          end
+
+          CN_GRP_MEAN: begin
+            mean  <= MEAN_W'(((GSUM_W + 2)'(grp_pair) + (GSUM_W + 2)'({grp_mid, 1'b0})) >> 7);
+            state <= CN_THRESH;
+          end
+
+          // The scan compares with the larger of the two thresholds
+          CN_GRP_SET: begin
+            scan_thresh <= (THR_W'(thresh_full) > thresh) ? THR_W'(thresh_full) : thresh;
             state       <= CN_SCAN;
           end
 
-          // Candidate scan, restarted with a doubled threshold on overflow
+          // Candidate scan, restarted with a doubled threshold on overflow.
+          // The scan holds at the first lag of each later group until the
+          // lags before it have left the pipeline and the group's threshold
+          // is formed.
           CN_SCAN: begin
             if (scan_over_s2) begin
               thresh      <= thresh_raised;
@@ -281,6 +361,7 @@ module dld_chest_cancel
               cand_count  <= '0;
               scan_addr   <= '0;
               scan_issued <= 1'b0;
+              state       <= CN_GRP_LOAD;
             end else begin
               if (scan_hit_s2) begin
                 cand_count <= cand_count + 1'b1;
@@ -288,6 +369,13 @@ module dld_chest_cancel
               if (scan_issued && !scan_valid_s1 && !scan_valid_s2) begin
                 state      <= CN_SWEEP;
                 sweep_addr <= '0;
+              end else if (scan_hold) begin
+                if (!scan_valid_s1 && !scan_valid_s2) begin
+                  grp_idx    <= grp_idx + 1'b1;
+                  grp_before <= grp_mid;
+                  grp_mid    <= grp_after;
+                  state      <= CN_GRP_NEXT;
+                end
               end else if (scan_addr == length - 1'b1) begin
                 scan_issued <= 1'b1;
               end else begin
@@ -439,8 +527,17 @@ module dld_chest_cancel
   // ==========================================================================
   // Scan pipeline
   // ==========================================================================
-  assign corr_rd_en   = (state == CN_SCAN) && !scan_issued && !scan_over_s2;
-  assign corr_rd_addr = scan_addr;
+  // A group sum is read for the first group of a scan and for the group
+  // after the one whose threshold is formed, when there is one
+  assign scan_hold    = (scan_addr[LAG_W-1:GRP_LAGS_W] != grp_idx) &&
+                        (scan_addr[LAG_W-1:GRP_LAGS_W] <= grp_last);
+  assign scan_rd_en   = (state == CN_SCAN) && !scan_issued && !scan_over_s2 && !scan_hold;
+  assign grp_rd_en    = (state == CN_GRP_LOAD) || ((state == CN_GRP_NEXT) && (grp_idx != grp_last));
+  assign corr_rd_en   = scan_rd_en || grp_rd_en;
+  assign corr_rd_addr = !grp_rd_en ? scan_addr :
+                        (state == CN_GRP_LOAD) ? lag_t'(GSUM_BASE) :
+                                                 lag_t'(GSUM_BASE) + lag_t'(grp_idx) + 1'b1;
+  assign grp_rd_sum   = GSUM_W'(corr_rd_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,7 +545,7 @@ module dld_chest_cancel
       scan_lag_s1   <= '0;
       scan_valid_s2 <= 1'b0;
     end else begin
-      scan_valid_s1 <= corr_rd_en && !flush;
+      scan_valid_s1 <= scan_rd_en && !flush;
       scan_lag_s1   <= scan_addr;
       scan_valid_s2 <= scan_valid_s1 && !flush && !scan_over_s2;
     end
@@ -464,7 +561,7 @@ module dld_chest_cancel
   end
 
   assign scan_mag_s1 = magnitude(RES_W'(corr_rd_data.re), RES_W'(corr_rd_data.im));
-  assign scan_hit_s2  = scan_valid_s2 && (MAG_W'(scan_mag_s2) >= MAG_W'(thresh)) &&
+  assign scan_hit_s2  = scan_valid_s2 && (THR_W'(scan_mag_s2) >= scan_thresh) &&
                         (state == CN_SCAN);
   assign scan_over_s2 = scan_hit_s2 && (cand_count == CAND_CNT_W'(CAND_MAX));
 

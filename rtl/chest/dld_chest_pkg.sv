@@ -33,6 +33,15 @@ package dld_chest_pkg;
   localparam int unsigned HDR_MODES = 3;
   localparam int unsigned CAND_MAX = MAX_TAPS;
 
+  // Local threshold groups of 32 lags. Their magnitude sums are kept in the
+  // correlation RAM past the last lag, one word a group.
+  localparam int unsigned GRP_LAGS_W = 5;
+  localparam int unsigned GRP_IDX_W = LAG_W - GRP_LAGS_W;
+  localparam int unsigned GRP_MAX = HDR_MAX_LEN >> GRP_LAGS_W;
+  localparam int unsigned GSUM_W = 28;
+  localparam int unsigned GSUM_BASE = HDR_MAX_LEN;
+  localparam int unsigned CORR_WORDS = HDR_MAX_LEN + GRP_MAX;
+
   // ==========================================================================
   // Types
   // ==========================================================================

@@ -19,6 +19,7 @@ CONSTANTS = {
     2: (945, 217, 511, 217, 1110, 555),
 }
 MAX_CANDIDATES = 128
+GROUP_LAGS = 32     # lags of a local threshold group
 PROJECT_TAPS = 8
 SAT24 = (1 << 23) - 1
 TRUSTED_RUN = 2     # window steps in the frames just before a trusted one
@@ -96,6 +97,28 @@ def _correlations(samples, b, length):
         im = sum(samples[n + lag][1] * b[n] for n in range(length))
         q.append((re, im))
     return q
+
+
+def group_of(lag, length):
+    """Threshold group of a lag: 32 lags a group, the lags past the last
+    whole group joined to it."""
+    return min(lag // GROUP_LAGS, length // GROUP_LAGS - 1)
+
+
+def group_thresholds(q, length, thresh_factor):
+    """Local threshold of every group: the mean magnitude over the group and
+    its two neighbours, weighted 1, 2, 1 over 128 lags, times the factor. A
+    group without a neighbour counts itself in its place."""
+    count = length // GROUP_LAGS
+    sums = [0] * count
+    for lag in range(length):
+        sums[group_of(lag, length)] += mag(q[lag])
+    local = []
+    for g in range(count):
+        before = sums[g - 1] if g > 0 else sums[g]
+        after = sums[g + 1] if g < count - 1 else sums[g]
+        local.append((((before + 2 * sums[g] + after) >> 7) * thresh_factor) >> 4)
+    return local
 
 
 def mag(value):
@@ -237,9 +260,11 @@ class ChannelEstimator:
         # Threshold and candidate scan
         level = (total * rm) >> 20
         threshold = max(1, (level * thresh_factor) >> 4)
+        local = group_thresholds(q, length, thresh_factor)
         overflows = 0
         while True:
-            candidates = [lag for lag in range(length) if mag(q[lag]) >= threshold]
+            candidates = [lag for lag in range(length)
+                          if mag(q[lag]) >= threshold and mag(q[lag]) >= local[group_of(lag, length)]]
             if len(candidates) <= MAX_CANDIDATES:
                 break
             overflows += 1

@@ -50,19 +50,33 @@ class FloatReceiver:
         window = received[start:start + size]
         return np.concatenate([window, np.zeros(size - window.size, dtype=complex)])
 
+    def group_thresholds(self, magnitude):
+        """Local threshold at every lag: the mean magnitude of its group of 32
+        lags and the two neighbouring groups, weighted 1, 2, 1, times the
+        factor. The lags past the last whole group join it, and a group
+        without a neighbour counts itself in its place."""
+        count = magnitude.size // 32
+        group = np.minimum(np.arange(magnitude.size) // 32, count - 1)
+        sums = np.bincount(group, weights=magnitude, minlength=count)
+        before = np.concatenate([sums[:1], sums[:-1]])
+        after = np.concatenate([sums[1:], sums[-1:]])
+        return ((before + 2 * sums + after) / 128 * self.thresh_factor / 16)[group]
+
     def estimate(self, window):
         """CIR of one header window: correlation with the header bits, a
-        threshold on the mean correlation magnitude, and successive
+        threshold on the mean correlation magnitude and on the local one
+        of each lag's group, and successive
         cancellation of the header's aperiodic autocorrelation among the
         candidates, strongest first."""
         length = self.hdr_len
         corr = np.correlate(window, self.bits, mode="valid")[:length]
         magnitude = np.abs(corr.real) + np.abs(corr.imag)
         threshold = np.mean(magnitude) * self.thresh_factor / 16
-        lags = np.flatnonzero(magnitude >= threshold)
+        local = self.group_thresholds(magnitude)
+        lags = np.flatnonzero((magnitude >= threshold) & (magnitude >= local))
         while lags.size > self.max_taps:
             threshold *= 2
-            lags = np.flatnonzero(magnitude >= threshold)
+            lags = np.flatnonzero((magnitude >= threshold) & (magnitude >= local))
 
         residual = corr[lags].astype(complex)
         picked = np.zeros(lags.size, dtype=bool)

@@ -288,6 +288,27 @@ async def pn595_two_path(dut):
 
 
 @cocotb.test()
+async def late_lags_local_threshold(dut):
+    """One path at lag 0 in each header mode at the reset threshold factor,
+    on frames whose body data in the late lags of the correlation window
+    rises above the mean-magnitude threshold: the local threshold of those
+    lags' groups keeps them out, so each step gives the one tap, exact with
+    the model."""
+    h = ChestHarness(dut, seed=31)
+    await h.start()
+    h.set_cfg(thresh_factor=56, track_enable=0)
+    model = ChannelEstimator()
+    for frame_num, (mode, seed) in enumerate(((0, 23), (1, 37), (2, 3)), start=1):
+        await h.load_header(mode)
+        frame = fr.Frame(mode, [(0, 1.0)], NOISE_STD, seed=seed)
+        h.load_ring(frame)
+        taps = await corr_frame(h, frame, frame_num, model=model)
+        check_taps(taps, frame)
+        assert [t["pos"] for t in taps] == [0], f"mode {mode}: taps {[t['pos'] for t in taps]}"
+    h.check_checker()
+
+
+@cocotb.test()
 async def no_signal_null_tap(dut):
     """An empty ring gives the null tap list and an all-zero CIR load."""
     h = ChestHarness(dut, seed=20)
