@@ -27,5 +27,9 @@ bind dld_hdrrm dld_hdrrm_checker u_hdrrm_checker (
     .hdrrm_chest_win_valid    (hdrrm_chest_win_valid),
     .chest_hdrrm_win_ready    (chest_hdrrm_win_ready),
     .hdrrm_chest_win_data     (hdrrm_chest_win_data),
-    .hdrrm_xf_rd_en           (hdrrm_xf_rd_en)
+    .hdrrm_xf_rd_en           (hdrrm_xf_rd_en),
+    .rot_form                 (u_rot.enable && u_rot.s3_valid),
+    .rot_turn_high            ({u_rot.turn_high_re, u_rot.turn_high_im}),
+    .rot_turn_same            ({u_rot.turn_same_re, u_rot.turn_same_im}),
+    .rot_turn_cross           ({u_rot.turn_cross_re, u_rot.turn_cross_im})
 );

@@ -29,7 +29,11 @@ module dld_hdrrm_checker
     input logic                 hdrrm_chest_win_valid,
     input logic                 chest_hdrrm_win_ready,
     input dld_cplx16_t          hdrrm_chest_win_data,
-    input logic                 hdrrm_xf_rd_en
+    input logic                 hdrrm_xf_rd_en,
+    input logic                 rot_form,
+    input logic          [11:0] rot_turn_high,
+    input logic          [11:0] rot_turn_same,
+    input logic          [11:0] rot_turn_cross
 );
 
   logic [12:0] load_words;
@@ -37,6 +41,15 @@ module dld_hdrrm_checker
   // The simulator logs a failed assertion without failing the cocotb test,
   // so the testbench reads this count at the end of every test.
   int unsigned failures = 0;
+
+  // ==========================================================================
+  // Load rotation: both copies of the turn's high bits equal the turn
+  // whenever a word's products are formed
+  // ==========================================================================
+  rot_turn_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_form |-> (rot_turn_same == rot_turn_high) && (rot_turn_cross == rot_turn_high))
+  else failures++;
 
   // ==========================================================================
   // Ring reads and the sample FIFO

@@ -73,6 +73,10 @@ module dld_hdrrm_rot
   logic signed [           TURN_LOW_W:0] turn_low_im;
   logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_high_re;
   logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_high_im;
+  logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_same_re;
+  logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_same_im;
+  logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_cross_re;
+  logic signed [SAMPLE_W-TURN_LOW_W-1:0] turn_cross_im;
   logic                                  s5_valid;
   logic                                  s5_last;
   logic signed [        WORD_PROD_W-1:0] q_rr;
@@ -179,8 +183,34 @@ module dld_hdrrm_rot
   // ==========================================================================
   // Each product is formed from the turn's high and low bits in one stage and
   // summed in the next, because a 16 x 12 product alone missed the clock.
+  // The high bits reach their products through two copies, one for the
+  // products of like components and one for the cross products, so that no
+  // turn bit drives more than one product. The copies load under different
+  // conditions so that synthesis keeps them apart. The turn changes only when
+  // a step is accepted, with the rotation empty, so each copy equals the turn
+  // whenever a word's products are formed (checked by the bound checker).
   assign turn_high_re = out_turn.re[SAMPLE_W-1:TURN_LOW_W];
   assign turn_high_im = out_turn.im[SAMPLE_W-1:TURN_LOW_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_same_re <= '0;
+      turn_same_im <= '0;
+    end else if (enable) begin
+      turn_same_re <= turn_high_re;
+      turn_same_im <= turn_high_im;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_cross_re <= '0;
+      turn_cross_im <= '0;
+    end else begin
+      turn_cross_re <= turn_high_re;
+      turn_cross_im <= turn_high_im;
+    end
+  end
   assign turn_low_re  = {1'b0, out_turn.re[TURN_LOW_W-1:0]};
   assign turn_low_im  = {1'b0, out_turn.im[TURN_LOW_W-1:0]};
 
@@ -211,10 +241,10 @@ module dld_hdrrm_rot
     end else if (enable) begin
       s4_valid         <= s3_valid;
       s4_last          <= s3_last;
-      h_rr             <= w_re * turn_high_re;
-      h_ii             <= w_im * turn_high_im;
-      h_ri             <= w_re * turn_high_im;
-      h_ir             <= w_im * turn_high_re;
+      h_rr             <= w_re * turn_same_re;
+      h_ii             <= w_im * turn_same_im;
+      h_ri             <= w_re * turn_cross_im;
+      h_ir             <= w_im * turn_cross_re;
       l_rr             <= w_re * turn_low_re;
       l_ii             <= w_im * turn_low_im;
       l_ri             <= w_re * turn_low_im;
