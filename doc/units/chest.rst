@@ -126,8 +126,8 @@ or past L, whose results are dropped. The ring must therefore hold offsets 0
 to 2L-2 of the frame (1,888 at PN945) when the step starts. The sum of
 magnitudes S = sum over l of mag(q[l]) is formed as the results are written,
 where mag(x) = abs(Re x) + abs(Im x). So is the sum S_j of each threshold
-group j of section 3.4, which is written to the correlation memory in the
-cycle after the group's last lag.
+group j of section 3.4, of which floor(S_j / 64) is written to the
+correlation memory in the cycle after the group's last result.
 
 3.3 Noise variance
 ------------------
@@ -297,7 +297,7 @@ the last group also the lags from 32 H to L-1, so it holds 36, 51 or 49
 lags. With S_j the sum of mag(q[l]) over group j, and S_-1 = S_0 and S_H =
 S_H-1, the local threshold of group j is
 
-    M_j = floor((S_j-1 + 2 S_j + S_j+1) / 128)
+    M_j = floor(S_j-1 / 128) + floor(S_j / 64) + floor(S_j+1 / 128)
     T_j = floor(M_j thresh_factor / 16)
 
 The window of a lag reaches L-1 samples into body k, so the body data in it

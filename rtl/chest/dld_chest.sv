@@ -102,13 +102,13 @@ module dld_chest
   dld_cplx12_t                         win_rdata;
   logic                                mag_valid;
   logic            [         CORR_W:0] mag_value;
-  lag_t                                mag_lag;
+  logic            [    GRP_IDX_W-1:0] res_group;
+  logic                                res_group_end;
   logic            [    GRP_IDX_W-1:0] mag_group;
   logic                                mag_group_end;
   logic            [    GRP_IDX_W-1:0] group_last;
   logic            [       GSUM_W-1:0] gsum_acc;
-  logic            [       GSUM_W-1:0] gsum_wr_data;
-  logic            [    GRP_IDX_W-1:0] gsum_wr_group;
+  logic            [       GSUM_W-1:0] gsum_total;
   logic                                gsum_wr;
 
   // Noise from the cyclic extensions
@@ -399,7 +399,6 @@ module dld_chest
     if (!rst_n) begin
       mag_valid <= 1'b0;
       mag_value <= '0;
-      mag_lag   <= '0;
       mag_sum   <= '0;
     end else if (state == CH_CORR) begin
       mag_valid <= 1'b0;
@@ -407,7 +406,6 @@ module dld_chest
     end else begin
       mag_valid <= (state == CH_CORR_WAIT) && corr_res_valid;
       mag_value <= mag_corr(corr_res_data);
-      mag_lag   <= corr_res_lag;
       if (mag_valid) begin
         mag_sum <= mag_sum + SUM_W'(mag_value);
       end
@@ -415,34 +413,33 @@ module dld_chest
   end
 
   // Magnitude sum of each local threshold group (section 3.4), written to
-  // the correlation RAM in the cycle after the group's last lag. The lags
-  // past the last whole group join it. The correlator reports the lags of a
-  // group in a row and the next lag a header length later, so the write
+  // the correlation RAM with the group's last magnitude, in units of 64. The
+  // lags past the last whole group join it. The correlator reports the lags
+  // of a group in a row and the next lag a header length later, so the write
   // port is free then.
   assign group_last    = GRP_IDX_W'(length >> GRP_LAGS_W) - 1'b1;
-  assign mag_group     = (mag_lag[LAG_W-1:GRP_LAGS_W] > group_last) ?
-                         group_last : mag_lag[LAG_W-1:GRP_LAGS_W];
-  assign mag_group_end = (mag_lag == length - 1'b1) ||
-                         ((mag_lag[GRP_LAGS_W-1:0] == '1) &&
-                          (mag_lag[LAG_W-1:GRP_LAGS_W] < group_last));
+  assign res_group     = (corr_res_lag[LAG_W-1:GRP_LAGS_W] > group_last) ?
+                         group_last : corr_res_lag[LAG_W-1:GRP_LAGS_W];
+  assign res_group_end = (corr_res_lag == length - 1'b1) ||
+                         ((corr_res_lag[GRP_LAGS_W-1:0] == '1) &&
+                          (corr_res_lag[LAG_W-1:GRP_LAGS_W] < group_last));
+  assign gsum_total    = gsum_acc + GSUM_W'(mag_value);
+  assign gsum_wr       = mag_valid && mag_group_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gsum_acc      <= '0;
-      gsum_wr       <= 1'b0;
-      gsum_wr_data  <= '0;
-      gsum_wr_group <= '0;
+      mag_group     <= '0;
+      mag_group_end <= 1'b0;
     end else if (state == CH_CORR) begin
       gsum_acc <= '0;
-      gsum_wr  <= 1'b0;
     end else begin
-      gsum_wr <= mag_valid && mag_group_end;
-      if (mag_valid) begin
-        gsum_acc <= mag_group_end ? '0 : gsum_acc + GSUM_W'(mag_value);
+      if (corr_res_valid) begin
+        mag_group     <= res_group;
+        mag_group_end <= res_group_end;
       end
-      if (mag_valid && mag_group_end) begin
-        gsum_wr_data  <= gsum_acc + GSUM_W'(mag_value);
-        gsum_wr_group <= mag_group;
+      if (mag_valid) begin
+        gsum_acc <= mag_group_end ? '0 : gsum_total;
       end
     end
   end
@@ -489,8 +486,9 @@ module dld_chest
   assign corr_ram_we   = ((state == CH_CORR_WAIT) && corr_res_valid) || gsum_wr;
   assign corr_ram_en   = corr_ram_we || cancel_corr_rd_en;
   assign corr_ram_addr = corr_ram_we ? corr_wr_addr : cancel_corr_rd_addr;
-  assign corr_wr_addr  = corr_res_valid ? corr_res_lag : lag_t'(GSUM_BASE) + lag_t'(gsum_wr_group);
-  assign corr_wr_data  = corr_res_valid ? corr_res_data : corr_t'($bits(corr_t)'(gsum_wr_data));
+  assign corr_wr_addr  = corr_res_valid ? corr_res_lag : lag_t'(GSUM_BASE) + lag_t'(mag_group);
+  assign corr_wr_data  = corr_res_valid ? corr_res_data :
+                         corr_t'($bits(corr_t)'(gsum_total[GSUM_W-1:GSUM_DROP]));
 
   // Both RAMs pack four lags per register-file row. A read in a write cycle
   // is dropped, as on the one-port RAM they replace. The correlation RAM

@@ -82,11 +82,10 @@ module dld_chest_cancel
   logic                            grp_pass;
   logic                            grp_loading;
   logic                            grp_has_next;
-  logic          [     GSUM_W-1:0] grp_before;
-  logic          [     GSUM_W-1:0] grp_mid;
-  logic          [     GSUM_W-1:0] grp_after;
-  logic          [       GSUM_W:0] grp_pair;
-  logic          [     GSUM_W-1:0] grp_rd_sum;
+  logic          [GSUM_KEEP_W-1:0] grp_before;
+  logic          [GSUM_KEEP_W-1:0] grp_mid;
+  logic          [GSUM_KEEP_W-1:0] grp_after;
+  logic          [GSUM_KEEP_W-1:0] grp_rd_sum;
   logic                            grp_rd_en;
   logic          [      THR_W-1:0] scan_thresh;
 
@@ -242,7 +241,6 @@ module dld_chest_cancel
       grp_before  <= '0;
       grp_mid     <= '0;
       grp_after   <= '0;
-      grp_pair    <= '0;
       scan_thresh <= '0;
       scan_addr   <= '0;
       scan_issued <= 1'b0;
@@ -334,13 +332,14 @@ module dld_chest_cancel
             state     <= CN_GRP_PAIR;
           end
 
+          // The sums are kept in units of 64, so the neighbours count half
           CN_GRP_PAIR: begin
-            grp_pair <= (GSUM_W + 1)'(grp_before) + (GSUM_W + 1)'(grp_after);
-            state    <= CN_GRP_MEAN;
+            mean  <= MEAN_W'(grp_before >> 1) + MEAN_W'(grp_after >> 1);
+            state <= CN_GRP_MEAN;
           end
 
           CN_GRP_MEAN: begin
-            mean  <= MEAN_W'(((GSUM_W + 2)'(grp_pair) + (GSUM_W + 2)'({grp_mid, 1'b0})) >> 7);
+            mean  <= mean + MEAN_W'(grp_mid);
             state <= CN_THRESH;
           end
 
@@ -537,7 +536,7 @@ module dld_chest_cancel
   assign corr_rd_addr = !grp_rd_en ? scan_addr :
                         (state == CN_GRP_LOAD) ? lag_t'(GSUM_BASE) :
                                                  lag_t'(GSUM_BASE) + lag_t'(grp_idx) + 1'b1;
-  assign grp_rd_sum   = GSUM_W'(corr_rd_data);
+  assign grp_rd_sum   = GSUM_KEEP_W'(corr_rd_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

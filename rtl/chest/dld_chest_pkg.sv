@@ -34,11 +34,13 @@ package dld_chest_pkg;
   localparam int unsigned CAND_MAX = MAX_TAPS;
 
   // Local threshold groups of 32 lags. Their magnitude sums are kept in the
-  // correlation RAM past the last lag, one word a group.
+  // correlation RAM past the last lag, one word a group, in units of 64.
   localparam int unsigned GRP_LAGS_W = 5;
   localparam int unsigned GRP_IDX_W = LAG_W - GRP_LAGS_W;
   localparam int unsigned GRP_MAX = HDR_MAX_LEN >> GRP_LAGS_W;
   localparam int unsigned GSUM_W = 28;
+  localparam int unsigned GSUM_DROP = 6;
+  localparam int unsigned GSUM_KEEP_W = GSUM_W - GSUM_DROP;
   localparam int unsigned GSUM_BASE = HDR_MAX_LEN;
   localparam int unsigned CORR_WORDS = HDR_MAX_LEN + GRP_MAX;
 

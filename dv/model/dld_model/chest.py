@@ -107,8 +107,9 @@ def group_of(lag, length):
 
 def group_thresholds(q, length, thresh_factor):
     """Local threshold of every group: the mean magnitude over the group and
-    its two neighbours, weighted 1, 2, 1 over 128 lags, times the factor. A
-    group without a neighbour counts itself in its place."""
+    its two neighbours, weighted 1, 2, 1 over 128 lags, times the factor. The
+    sums are kept in units of 64 and each is divided on its own. A group
+    without a neighbour counts itself in its place."""
     count = length // GROUP_LAGS
     sums = [0] * count
     for lag in range(length):
@@ -117,7 +118,8 @@ def group_thresholds(q, length, thresh_factor):
     for g in range(count):
         before = sums[g - 1] if g > 0 else sums[g]
         after = sums[g + 1] if g < count - 1 else sums[g]
-        local.append((((before + 2 * sums[g] + after) >> 7) * thresh_factor) >> 4)
+        level = ((before >> 6) >> 1) + (sums[g] >> 6) + ((after >> 6) >> 1)
+        local.append((level * thresh_factor) >> 4)
     return local
 
 
