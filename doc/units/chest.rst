@@ -125,9 +125,7 @@ from the copy, and offsets past 2L-2 enter as zero. They reach only lags at
 or past L, whose results are dropped. The ring must therefore hold offsets 0
 to 2L-2 of the frame (1,888 at PN945) when the step starts. The sum of
 magnitudes S = sum over l of mag(q[l]) is formed as the results are written,
-where mag(x) = abs(Re x) + abs(Im x). So is the sum S_j of each threshold
-group j of section 3.4, of which floor(S_j / 64) is written to the
-correlation memory in the cycle after the group's last result.
+where mag(x) = abs(Re x) + abs(Im x).
 
 3.3 Noise variance
 ------------------
@@ -294,8 +292,8 @@ of 3.5 (interface specification, section Registers).
 The lags are also split into H = floor(L / 32) threshold groups (13 at
 PN420, 18 at PN595, 29 at PN945). Group j holds lags 32 j to 32 j + 31, and
 the last group also the lags from 32 H to L-1, so it holds 36, 51 or 49
-lags. With S_j the sum of mag(q[l]) over group j, and S_-1 = S_0 and S_H =
-S_H-1, the local threshold of group j is
+lags. With S_j the sum of min(mag(q[l]), T) over group j, and S_-1 = S_0
+and S_H = S_H-1, the local threshold of group j is
 
     M_j = floor(S_j-1 / 128) + floor(S_j / 64) + floor(S_j+1 / 128)
     T_j = floor(M_j thresh_factor / 16)
@@ -304,6 +302,8 @@ The window of a lag reaches L-1 samples into body k, so the body data in it
 grows with the lag, and the mean magnitude M over every lag sets T below
 the level of the late lags. T_j follows the level around each group, and
 the scan takes the larger of the two, so no threshold is lowered by it.
+Each magnitude counts at most T in S_j, so that the paths of a dense group
+raise its threshold little over one another.
 
 The candidate scan reads q[l] for l = 0 .. L-1 and appends every lag with
 mag(q[l]) >= T and mag(q[l]) >= T_j of its group j to the candidate list, in
@@ -311,9 +311,11 @@ lag order, with its value widened to 24 bits. The list holds at most 128
 entries. When a 129th candidate is found, tap_overflow is pulsed, T is
 doubled (it stays as it is once bit 27 is set), the list is emptied and the
 scan restarts from lag 0 with the same T_j. This repeats until the scan
-completes. Each scan forms T_0 before its first lag and T_j before the first
-lag of each later group, from the group sums read back from the correlation
-memory, and holds while it does.
+completes. The sums S_j are formed with the first T by a pass over q[l]
+before the first scan, and floor(S_j / 64) is written to the correlation
+memory past the last lag. Each scan forms T_0 before its first lag and T_j
+before the first lag of each later group, from the sums read back, and
+holds while it does.
 
 3.5 Ghost cancellation
 ----------------------
@@ -520,8 +522,9 @@ correlation takes G (L + 31) cycles from the copy (29,280 at PN945), never
 waits on the ring and builds the table of section 3.1 in the same pass. The
 copy before it reads 2L-1 ring words. The noise pass reads at most 434 words
 from pairs, or W words and W K tap list words from the header residual,
-each threshold takes one scan of L cycles and about 10 cycles per threshold
-group (about 290 at PN945), the cancellation makes at most
+the group sums take one pass of L + H cycles, each threshold takes one scan
+of L cycles and about 10 cycles per threshold group (about 290 at PN945),
+the cancellation makes at most
 K + 1 sweeps of K + 9 cycles for K candidates, and tracking takes about 12
 cycles per tap. The cancellation alone takes 17,673 cycles at K = 128. The
 correlator has 32 lanes so that a PN945 step stays within the budget for
@@ -603,11 +606,11 @@ The limitations known at this stage are listed below.
   frame, which needs its fine carrier loop.
 - The threshold follows the mean correlation magnitude, which the body data
   in the window dominates at high SNR, and the local threshold of section
-  3.4 follows the level around each group of 32 lags. A group's own peak
-  raises its local threshold by 7/128 of the peak magnitude at the reset
-  factor, and its neighbours' by half that, so a path more than 25 dB below
-  another in its own group, or 31 dB below one in a neighbouring group, is
-  not taken. The cancellation
+  3.4 follows the level around each group of 32 lags. Each path in a
+  group raises the group's local threshold by at most 7/128 of T at the
+  reset factor, and its neighbours' by half that, so a group holding many
+  paths at or above T masks those among them that its sidelobes bring
+  below its local threshold. The cancellation
   of section 3.5 compares residuals with T alone. The reset factor of 3.5
   still misses the -15 dB path at lag 71 of the dense profile at 25 dB in
   about one frame in six. A factor of 4 misses that path in most frames.

@@ -28,5 +28,6 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .noise_acc_bit            (u_noise.acc_bit),
     .noise_acc_bit_im         (u_noise.acc_bit_im),
     .corr_res_valid           (corr_res_valid),
-    .gsum_wr                  (gsum_wr)
+    .gsum_wr                  (cancel_corr_wr_en),
+    .cancel_rd                (cancel_corr_rd_en)
 );

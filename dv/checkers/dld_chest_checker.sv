@@ -31,7 +31,8 @@ module dld_chest_checker
     input logic                               noise_acc_bit,
     input logic                               noise_acc_bit_im,
     input logic                               corr_res_valid,
-    input logic                               gsum_wr
+    input logic                               gsum_wr,
+    input logic                               cancel_rd
 );
 
   logic [7:0] taps_in_list;
@@ -153,11 +154,12 @@ module dld_chest_checker
     noise_scale |-> (noise_recip_copy == noise_recip))
   else failures++;
 
-  // A group sum is written to the correlation RAM in a cycle of its own; a
-  // correlation result in the same cycle would take the port
+  // A group sum is written to the correlation RAM in a cycle of its own: a
+  // correlation result in the same cycle would take the port, and a read
+  // in a write cycle is dropped
   group_sum_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gsum_wr |-> !corr_res_valid)
+    gsum_wr |-> !corr_res_valid && !cancel_rd)
   else failures++;
 
   // The imaginary rail's copy of the header bit loads in every cycle and

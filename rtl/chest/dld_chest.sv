@@ -102,14 +102,6 @@ module dld_chest
   dld_cplx12_t                         win_rdata;
   logic                                mag_valid;
   logic            [         CORR_W:0] mag_value;
-  logic            [    GRP_IDX_W-1:0] res_group;
-  logic                                res_group_end;
-  logic            [    GRP_IDX_W-1:0] mag_group;
-  logic                                mag_group_end;
-  logic            [    GRP_IDX_W-1:0] group_last;
-  logic            [       GSUM_W-1:0] gsum_acc;
-  logic            [       GSUM_W-1:0] gsum_total;
-  logic                                gsum_wr;
 
   // Noise from the cyclic extensions
   logic            [   NOISE_PAIR_W:0] noise_returned;
@@ -141,6 +133,9 @@ module dld_chest
   logic                                cancel_start;
   logic                                cancel_corr_rd_en;
   lag_t                                cancel_corr_rd_addr;
+  logic                                cancel_corr_wr_en;
+  lag_t                                cancel_corr_wr_addr;
+  corr_t                               cancel_corr_wr_data;
   logic                                cancel_acorr_rd_en;
   lag_t                                cancel_acorr_rd_addr;
   logic                                cand_ext_rd_en;
@@ -412,38 +407,6 @@ module dld_chest
     end
   end
 
-  // Magnitude sum of each local threshold group (section 3.4), written to
-  // the correlation RAM with the group's last magnitude, in units of 64. The
-  // lags past the last whole group join it. The correlator reports the lags
-  // of a group in a row and the next lag a header length later, so the write
-  // port is free then.
-  assign group_last    = GRP_IDX_W'(length >> GRP_LAGS_W) - 1'b1;
-  assign res_group     = (corr_res_lag[LAG_W-1:GRP_LAGS_W] > group_last) ?
-                         group_last : corr_res_lag[LAG_W-1:GRP_LAGS_W];
-  assign res_group_end = (corr_res_lag == length - 1'b1) ||
-                         ((corr_res_lag[GRP_LAGS_W-1:0] == '1) &&
-                          (corr_res_lag[LAG_W-1:GRP_LAGS_W] < group_last));
-  assign gsum_total    = gsum_acc + GSUM_W'(mag_value);
-  assign gsum_wr       = mag_valid && mag_group_end;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gsum_acc      <= '0;
-      mag_group     <= '0;
-      mag_group_end <= 1'b0;
-    end else if (state == CH_CORR) begin
-      gsum_acc <= '0;
-    end else begin
-      if (corr_res_valid) begin
-        mag_group     <= res_group;
-        mag_group_end <= res_group_end;
-      end
-      if (mag_valid) begin
-        gsum_acc <= mag_group_end ? '0 : gsum_total;
-      end
-    end
-  end
-
   // ==========================================================================
   // Noise from the periodic part of the header
   // ==========================================================================
@@ -483,16 +446,17 @@ module dld_chest
   // ==========================================================================
   // Correlation and autocorrelation RAMs
   // ==========================================================================
-  assign corr_ram_we   = ((state == CH_CORR_WAIT) && corr_res_valid) || gsum_wr;
+  // The correlator writes the lags, and the cancellation the group sums of
+  // its threshold past the last lag; the cancellation starts only once the
+  // correlator is done.
+  assign corr_ram_we   = ((state == CH_CORR_WAIT) && corr_res_valid) || cancel_corr_wr_en;
   assign corr_ram_en   = corr_ram_we || cancel_corr_rd_en;
   assign corr_ram_addr = corr_ram_we ? corr_wr_addr : cancel_corr_rd_addr;
-  assign corr_wr_addr  = corr_res_valid ? corr_res_lag : lag_t'(GSUM_BASE) + lag_t'(mag_group);
-  assign corr_wr_data  = corr_res_valid ? corr_res_data :
-                         corr_t'($bits(corr_t)'(gsum_total[GSUM_W-1:GSUM_DROP]));
+  assign corr_wr_addr  = cancel_corr_wr_en ? cancel_corr_wr_addr : corr_res_lag;
+  assign corr_wr_data  = cancel_corr_wr_en ? cancel_corr_wr_data : corr_res_data;
 
   // Both RAMs pack four lags per register-file row. A read in a write cycle
-  // is dropped, as on the one-port RAM they replace. The correlation RAM
-  // holds the group sums past the last lag.
+  // is dropped, as on the one-port RAM they replace.
   dld_ram_1r1w_pack #(
       .WORDS(CORR_WORDS),
       .WIDTH($bits(corr_t)),
@@ -528,7 +492,7 @@ module dld_chest
   // ==========================================================================
   // Ghost cancellation and tracking
   // ==========================================================================
-  assign corr_done = !corr_busy && !corr_res_valid && !mag_valid && !gsum_wr && !win_valid &&
+  assign corr_done = !corr_busy && !corr_res_valid && !mag_valid && !win_valid &&
                      !corr_sample_valid;
   assign cancel_start = (state == CH_CORR_WAIT) && corr_done;
 
@@ -543,6 +507,9 @@ module dld_chest
       .corr_rd_en   (cancel_corr_rd_en),
       .corr_rd_addr (cancel_corr_rd_addr),
       .corr_rd_data (corr_ram_rdata),
+      .corr_wr_en   (cancel_corr_wr_en),
+      .corr_wr_addr (cancel_corr_wr_addr),
+      .corr_wr_data (cancel_corr_wr_data),
       .acorr_rd_en  (cancel_acorr_rd_en),
       .acorr_rd_addr(cancel_acorr_rd_addr),
       .acorr_rd_data(acorr_ram_rdata),

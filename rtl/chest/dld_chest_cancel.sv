@@ -16,6 +16,9 @@ module dld_chest_cancel
     output logic                           corr_rd_en,
     output lag_t                           corr_rd_addr,
     input  corr_t                          corr_rd_data,
+    output logic                           corr_wr_en,
+    output lag_t                           corr_wr_addr,
+    output corr_t                          corr_wr_data,
     output logic                           acorr_rd_en,
     output lag_t                           acorr_rd_addr,
     input  logic signed   [   ACORR_W-1:0] acorr_rd_data,
@@ -39,6 +42,7 @@ module dld_chest_cancel
     CN_THRESH_SUM,
     CN_LIMIT,
     CN_FLOOR,
+    CN_SUMS,
     CN_GRP_LOAD,
     CN_GRP_NEXT,
     CN_GRP_TAKE,
@@ -88,6 +92,16 @@ module dld_chest_cancel
   logic          [GSUM_KEEP_W-1:0] grp_rd_sum;
   logic                            grp_rd_en;
   logic          [      THR_W-1:0] scan_thresh;
+
+  // Group sums, formed by a pass over the lags before the first scan
+  logic          [     GSUM_W-1:0] gsum_acc;
+  logic          [     GSUM_W-1:0] gsum_total;
+  logic          [      MAG_W-1:0] gsum_part;
+  logic                            gsum_wr;
+  logic          [GSUM_KEEP_W-1:0] gsum_wr_data;
+  logic          [  GRP_IDX_W-1:0] gsum_wr_group;
+  logic          [  GRP_IDX_W-1:0] scan_group_s2;
+  logic                            scan_group_end_s2;
 
   // Scan pipeline
   lag_t                            scan_addr;
@@ -303,7 +317,23 @@ module dld_chest_cancel
             thresh      <= (thresh_full == '0) ? THR_W'(1) : THR_W'(thresh_full);
             scan_addr   <= '0;
             scan_issued <= 1'b0;
-            state       <= CN_GRP_LOAD;
+            state       <= CN_SUMS;
+          end
+
+          // Group sums: one pass over the lags, which holds for a cycle at
+          // each group's write, since a read in a write cycle is dropped
+          CN_SUMS: begin
+            if (scan_issued && !scan_valid_s1 && !scan_valid_s2 && !gsum_wr) begin
+              scan_addr   <= '0;
+              scan_issued <= 1'b0;
+              state       <= CN_GRP_LOAD;
+            end else if (!scan_issued && !gsum_wr) begin
+              if (scan_addr == length - 1'b1) begin
+                scan_issued <= 1'b1;
+              end else begin
+                scan_addr <= scan_addr + 1'b1;
+              end
+            end
           end
 
           // Local threshold of a group, from the sums of the group and its
@@ -530,7 +560,8 @@ module dld_chest_cancel
   // after the one whose threshold is formed, when there is one
   assign scan_hold    = (scan_addr[LAG_W-1:GRP_LAGS_W] != grp_idx) &&
                         (scan_addr[LAG_W-1:GRP_LAGS_W] <= grp_last);
-  assign scan_rd_en   = (state == CN_SCAN) && !scan_issued && !scan_over_s2 && !scan_hold;
+  assign scan_rd_en   = ((state == CN_SCAN) && !scan_issued && !scan_over_s2 && !scan_hold) ||
+                        ((state == CN_SUMS) && !scan_issued && !gsum_wr);
   assign grp_rd_en    = (state == CN_GRP_LOAD) || ((state == CN_GRP_NEXT) && (grp_idx != grp_last));
   assign corr_rd_en   = scan_rd_en || grp_rd_en;
   assign corr_rd_addr = !grp_rd_en ? scan_addr :
@@ -558,6 +589,52 @@ module dld_chest_cancel
       scan_data_s2 <= corr_rd_data;
     end
   end
+
+  // Group of each lag in the sum pass: the lags past the last whole group
+  // join it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_group_s2     <= '0;
+      scan_group_end_s2 <= 1'b0;
+    end else if (scan_valid_s1) begin
+      scan_group_s2     <= (scan_lag_s1[LAG_W-1:GRP_LAGS_W] > grp_last) ?
+                           grp_last : scan_lag_s1[LAG_W-1:GRP_LAGS_W];
+      scan_group_end_s2 <= (scan_lag_s1 == length - 1'b1) ||
+                           ((scan_lag_s1[GRP_LAGS_W-1:0] == '1) &&
+                            (scan_lag_s1[LAG_W-1:GRP_LAGS_W] < grp_last));
+    end
+  end
+
+  // Each magnitude counts at most T, so that the paths of a dense group do
+  // not raise its threshold over one another. A sum is written in units of
+  // 64 in the cycle after the group's last lag.
+  assign gsum_part  = (THR_W'(scan_mag_s2) >= thresh) ? MAG_W'(thresh) : scan_mag_s2;
+  assign gsum_total = gsum_acc + GSUM_W'(gsum_part);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gsum_acc      <= '0;
+      gsum_wr       <= 1'b0;
+      gsum_wr_data  <= '0;
+      gsum_wr_group <= '0;
+    end else if (flush || (state != CN_SUMS)) begin
+      gsum_acc <= '0;
+      gsum_wr  <= 1'b0;
+    end else begin
+      gsum_wr <= scan_valid_s2 && scan_group_end_s2;
+      if (scan_valid_s2) begin
+        gsum_acc <= scan_group_end_s2 ? '0 : gsum_total;
+      end
+      if (scan_valid_s2 && scan_group_end_s2) begin
+        gsum_wr_data  <= gsum_total[GSUM_W-1:GSUM_DROP];
+        gsum_wr_group <= scan_group_s2;
+      end
+    end
+  end
+
+  assign corr_wr_en   = gsum_wr;
+  assign corr_wr_addr = lag_t'(GSUM_BASE) + lag_t'(gsum_wr_group);
+  assign corr_wr_data = corr_t'($bits(corr_t)'(gsum_wr_data));
 
   assign scan_mag_s1 = magnitude(RES_W'(corr_rd_data.re), RES_W'(corr_rd_data.im));
   assign scan_hit_s2  = scan_valid_s2 && (THR_W'(scan_mag_s2) >= scan_thresh) &&

@@ -105,15 +105,16 @@ def group_of(lag, length):
     return min(lag // GROUP_LAGS, length // GROUP_LAGS - 1)
 
 
-def group_thresholds(q, length, thresh_factor):
+def group_thresholds(q, length, thresh_factor, clip):
     """Local threshold of every group: the mean magnitude over the group and
-    its two neighbours, weighted 1, 2, 1 over 128 lags, times the factor. The
-    sums are kept in units of 64 and each is divided on its own. A group
-    without a neighbour counts itself in its place."""
+    its two neighbours, weighted 1, 2, 1 over 128 lags, times the factor,
+    each magnitude counting at most `clip`. The sums are kept in units of 64
+    and each is divided on its own. A group without a neighbour counts
+    itself in its place."""
     count = length // GROUP_LAGS
     sums = [0] * count
     for lag in range(length):
-        sums[group_of(lag, length)] += mag(q[lag])
+        sums[group_of(lag, length)] += min(mag(q[lag]), clip)
     local = []
     for g in range(count):
         before = sums[g - 1] if g > 0 else sums[g]
@@ -262,7 +263,7 @@ class ChannelEstimator:
         # Threshold and candidate scan
         level = (total * rm) >> 20
         threshold = max(1, (level * thresh_factor) >> 4)
-        local = group_thresholds(q, length, thresh_factor)
+        local = group_thresholds(q, length, thresh_factor, threshold)
         overflows = 0
         while True:
             candidates = [lag for lag in range(length)

@@ -50,14 +50,15 @@ class FloatReceiver:
         window = received[start:start + size]
         return np.concatenate([window, np.zeros(size - window.size, dtype=complex)])
 
-    def group_thresholds(self, magnitude):
+    def group_thresholds(self, magnitude, clip):
         """Local threshold at every lag: the mean magnitude of its group of 32
         lags and the two neighbouring groups, weighted 1, 2, 1, times the
-        factor. The lags past the last whole group join it, and a group
-        without a neighbour counts itself in its place."""
+        factor, each magnitude counting at most `clip`. The lags past the
+        last whole group join it, and a group without a neighbour counts
+        itself in its place."""
         count = magnitude.size // 32
         group = np.minimum(np.arange(magnitude.size) // 32, count - 1)
-        sums = np.bincount(group, weights=magnitude, minlength=count)
+        sums = np.bincount(group, weights=np.minimum(magnitude, clip), minlength=count)
         before = np.concatenate([sums[:1], sums[:-1]])
         after = np.concatenate([sums[1:], sums[-1:]])
         return ((before + 2 * sums + after) / 128 * self.thresh_factor / 16)[group]
@@ -72,7 +73,7 @@ class FloatReceiver:
         corr = np.correlate(window, self.bits, mode="valid")[:length]
         magnitude = np.abs(corr.real) + np.abs(corr.imag)
         threshold = np.mean(magnitude) * self.thresh_factor / 16
-        local = self.group_thresholds(magnitude)
+        local = self.group_thresholds(magnitude, threshold)
         lags = np.flatnonzero((magnitude >= threshold) & (magnitude >= local))
         while lags.size > self.max_taps:
             threshold *= 2
