@@ -46,7 +46,7 @@ module dld_chest_cancel
     CN_GRP_LOAD,
     CN_GRP_NEXT,
     CN_GRP_TAKE,
-    CN_GRP_PAIR,
+    CN_GRP_SUM,
     CN_GRP_MEAN,
     CN_GRP_SET,
     CN_SCAN,
@@ -90,6 +90,7 @@ module dld_chest_cancel
   logic          [GSUM_KEEP_W-1:0] grp_mid;
   logic          [GSUM_KEEP_W-1:0] grp_after;
   logic          [GSUM_KEEP_W-1:0] grp_rd_sum;
+  logic          [  GSUM_KEEP_W:0] grp_level;
   logic                            grp_rd_en;
   logic          [      THR_W-1:0] scan_thresh;
 
@@ -255,6 +256,7 @@ module dld_chest_cancel
       grp_before  <= '0;
       grp_mid     <= '0;
       grp_after   <= '0;
+      grp_level   <= '0;
       scan_thresh <= '0;
       scan_addr   <= '0;
       scan_issued <= 1'b0;
@@ -359,17 +361,14 @@ module dld_chest_cancel
 
           CN_GRP_TAKE: begin
             grp_after <= grp_has_next ? grp_rd_sum : grp_mid;
-            state     <= CN_GRP_PAIR;
+            state     <= CN_GRP_SUM;
           end
 
-          // The sums are kept in units of 64, so the neighbours count half
-          CN_GRP_PAIR: begin
-            mean  <= MEAN_W'(grp_before >> 1) + MEAN_W'(grp_after >> 1);
-            state <= CN_GRP_MEAN;
-          end
+          // grp_level takes the sum of the three in this cycle
+          CN_GRP_SUM: state <= CN_GRP_MEAN;
 
           CN_GRP_MEAN: begin
-            mean  <= mean + MEAN_W'(grp_mid);
+            mean  <= MEAN_W'(grp_level);
             state <= CN_THRESH;
           end
 
@@ -447,6 +446,11 @@ module dld_chest_cancel
           default: state <= CN_IDLE;
         endcase
       end
+      // Local mean of the group: the sums are kept in units of 64, so the
+      // neighbours count half. It is formed in every cycle from registers
+      // alone, so that no adder of the mean register is shared with it.
+      grp_level <= (GSUM_KEEP_W + 1)'(grp_before >> 1) + (GSUM_KEEP_W + 1)'(grp_after >> 1) +
+          (GSUM_KEEP_W + 1)'(grp_mid);
     end
   end
 

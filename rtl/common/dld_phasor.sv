@@ -47,6 +47,8 @@ module dld_phasor #(
   logic signed   [  VEC_W-1:0] shift_y;
   logic signed   [  OUT_W-1:0] shift_re;
   logic signed   [  OUT_W-1:0] shift_im;
+  logic                        turn_neg;
+  logic                        vec_neg;
   logic          [  SUM_W-1:0] magnitude;
   logic          [SHIFT_W-1:0] norm_shift;
   logic          [SHIFT_W-1:0] norm_shift_q;
@@ -73,6 +75,7 @@ module dld_phasor #(
   assign norm_re  = VEC_W'(held_re >>> norm_shift_q);
   assign norm_im  = VEC_W'(held_im >>> norm_shift_q);
 
+  assign vec_neg  = vec_y[VEC_W-1];
   assign round_re = 12'((out_re + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
   assign round_im = 12'((out_im + OUT_W'(1 << (GUARD - 1))) >>> GUARD);
 
@@ -93,6 +96,7 @@ module dld_phasor #(
       shift_y      <= '0;
       shift_re     <= '0;
       shift_im     <= '0;
+      turn_neg     <= 1'b0;
       norm_shift_q <= '0;
       phase_re     <= ONE;
       phase_im     <= '0;
@@ -144,27 +148,25 @@ module dld_phasor #(
         end
 
         // Each iteration shifts in one cycle and adds in the next, because
-        // the barrel shift and the add together miss the clock
+        // the barrel shift and the add together miss the clock. The shift
+        // cycle also inverts each term that the add subtracts, so the add
+        // takes a carry in instead of choosing its sign: with vec_y >= 0,
+        // vec_x + y, vec_y - x, out_re - im and out_im + re, and the other
+        // signs otherwise.
         PH_ITER: begin
-          shift_x  <= vec_x >>> step;
-          shift_y  <= vec_y >>> step;
-          shift_re <= out_re >>> step;
-          shift_im <= out_im >>> step;
+          shift_x  <= (vec_x >>> step) ^ $signed({VEC_W{!vec_neg}});
+          shift_y  <= (vec_y >>> step) ^ $signed({VEC_W{vec_neg}});
+          shift_re <= (out_re >>> step) ^ $signed({OUT_W{vec_neg}});
+          shift_im <= (out_im >>> step) ^ $signed({OUT_W{!vec_neg}});
+          turn_neg <= vec_neg;
           state    <= PH_ADD;
         end
 
         PH_ADD: begin
-          if (vec_y >= 0) begin
-            vec_x  <= vec_x + shift_y;
-            vec_y  <= vec_y - shift_x;
-            out_re <= out_re - shift_im;
-            out_im <= out_im + shift_re;
-          end else begin
-            vec_x  <= vec_x - shift_y;
-            vec_y  <= vec_y + shift_x;
-            out_re <= out_re + shift_im;
-            out_im <= out_im - shift_re;
-          end
+          vec_x  <= vec_x + shift_y + VEC_W'(turn_neg);
+          vec_y  <= vec_y + shift_x + VEC_W'(!turn_neg);
+          out_re <= out_re + shift_im + OUT_W'(!turn_neg);
+          out_im <= out_im + shift_re + OUT_W'(turn_neg);
           step <= step + 1'b1;
           if (step == 4'(ITERATIONS - 1)) begin
             state <= PH_ROUND;
