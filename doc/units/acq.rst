@@ -482,16 +482,26 @@ natural frequency and its damping. A header sampled near half a symbol
 off gives ghost peaks of the PN core at other lags, which the next window does not
 confirm, and with hdr_auto set a failed confirmation sends the search
 through the other two modes. While the search spans its results, the
-proportional terms of timing_step, each limited to +-(2^23 - 1) and none
-taken under a burst hold, are therefore summed from the update after the
-first crossing, and once the sum reaches 2^23 in magnitude (a quarter
-symbol, each step counting for two spacings) the span restarts. The sum
-is cleared whenever no span runs and stops at the quarter symbol. The
-proportional term carries the moves of a pull-in and the jitter, and the
-integrator carries a clock offset, so a loop that holds at any clock
-offset does not restart the search. An integrator that still holds the
-frequency error of a pull-in can, because the proportional term then
-works against it, and that restart costs a frame. The gains of frame sync keep the
+moves of the loop are therefore summed from the update after the first
+crossing, and once the sum reaches 2^23 in magnitude (a quarter symbol,
+each step counting for two spacings) the span restarts. The move of an
+update is its proportional term, plus, once the loop has held frame sync
+since its integrator was last cleared, the change of the integrator's
+term since the first summed update. Each move is limited to
++-(2^23 - 1), none is taken under a burst hold, and the sum is cleared
+whenever no span runs and stops at the quarter symbol. The integrator
+carries a clock offset, so a loop that holds at any clock offset does not
+restart the search. Before the first frame sync the integrator may still
+be taking up the clock offset, and its change then follows the signal, so
+only the proportional term counts. An integrator that still holds the
+frequency error of a pull-in can then restart the span, because the
+proportional term works against it, and that restart costs a frame. After
+frame sync the integrator holds the clock offset, so its change during a
+span moves the symbol instants against the signal: a tuner reset that
+moves the samples half a symbol against the loop leaves it at the
+unstable zero, and the integrator carries much of the pull-in. A span
+over a pull-in of a quarter symbol or more restarts once, which costs a
+frame. The gains of frame sync keep the
 step's jitter low while frames are received. The gains follow frame_sync
 at each r[n], and the integrator keeps its value when they change, so its
 frequency carries over.

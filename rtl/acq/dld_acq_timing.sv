@@ -73,7 +73,13 @@ module dld_acq_timing
   logic          [        4:0] prop_shift;
   logic signed   [       23:0] prop_step;
   logic signed   [ MOVE_W-1:0] move_sum;
-  logic signed   [ MOVE_W-1:0] move_next;
+  logic signed   [       23:0] integ_step;
+  logic signed   [       23:0] move_base;
+  logic                        move_started;
+  logic                        integ_held;
+  logic                        move_take;
+  logic signed   [       23:0] move_prop;
+  logic signed   [       24:0] move_integ;
 
   // Until frame sync both terms take the error four times larger
   assign error_gain = gear_high ? (GAIN_W'(error) <<< GEAR_INTEG) : GAIN_W'(error);
@@ -85,11 +91,15 @@ module dld_acq_timing
   assign step_sum   = (INTEG_W + 1)'(integ_part) + (burst_hold ? '0 : (INTEG_W + 1)'(prop_part));
   assign frame_abs  = frame_error[FRAME_W-1] ? -frame_error : frame_error;
 
-  // Proportional moves summed over a search span, a quarter symbol being
-  // 2^23 in units of the step applied to two spacings
+  // Moves summed over a search span, a quarter symbol being 2^23 in units of
+  // the step applied to two spacings: the proportional term and, once the
+  // loop has held frame sync since the integrator was cleared, the change of
+  // the integrator's term since the span's first update, each limited as the
+  // step is. Both are registered at the update and added in the next cycle.
   assign prop_step = (prop_part > PROP_W'(24'sh7fffff)) ? 24'sh7fffff :
       (prop_part < -PROP_W'(24'sh7fffff)) ? -24'sh7fffff : prop_part[23:0];
-  assign move_next = move_sum + MOVE_W'(prop_step);
+  assign integ_step = (integ_part > INTEG_W'(24'sh7fffff)) ? 24'sh7fffff :
+      (integ_part < -INTEG_W'(24'sh7fffff)) ? -24'sh7fffff : integ_part[23:0];
   assign timing_moved = (move_sum >= QUARTER) || (move_sum <= -QUARTER);
   // Magnitude as the ones' complement plus the sign, which enters the
   // frame sum as its carry, so no negation precedes the 40-bit add
@@ -113,10 +123,19 @@ module dld_acq_timing
       gear_high       <= 1'b1;
       prop_shift      <= '0;
       move_sum        <= '0;
+      move_base       <= '0;
+      move_started    <= 1'b0;
+      integ_held      <= 1'b0;
+      move_take       <= 1'b0;
+      move_prop       <= '0;
+      move_integ      <= '0;
       timing_step     <= '0;
       timing_lock     <= 1'b0;
     end else if (!enable) begin
       move_sum        <= '0;
+      move_started    <= 1'b0;
+      integ_held      <= 1'b0;
+      move_take       <= 1'b0;
       state           <= TL_IDLE;
       integ           <= '0;
       frame_error     <= '0;
@@ -141,8 +160,15 @@ module dld_acq_timing
       if (!frame_sync) begin
         timing_lock <= 1'b0;
       end
+      if (frame_sync) begin
+        integ_held <= 1'b1;
+      end
+      move_take <= 1'b0;
       if (!move_run) begin
-        move_sum <= '0;
+        move_sum     <= '0;
+        move_started <= 1'b0;
+      end else if (move_take) begin
+        move_sum <= move_sum + MOVE_W'(move_prop) + MOVE_W'(move_integ);
       end
 
       unique case (state)
@@ -196,7 +222,13 @@ module dld_acq_timing
 
         TL_STEP: begin
           if (move_run && !burst_hold && !timing_moved) begin
-            move_sum <= move_next;
+            move_take  <= 1'b1;
+            move_prop  <= prop_step;
+            move_integ <= (move_started && integ_held) ? 25'(integ_step) - 25'(move_base) : '0;
+            if (!move_started) begin
+              move_base    <= integ_step;
+              move_started <= 1'b1;
+            end
           end
           if (step_sum > (INTEG_W + 1)'(24'sh7fffff)) begin
             timing_step <= 24'sh7fffff;
