@@ -15,7 +15,9 @@ module dld_acq_checker
     input logic            sym_drop,
     input logic            corr_busy,
     input logic            ref_load,
-    input dld_fe_evt_t     fe_acq_evt
+    input dld_fe_evt_t     fe_acq_evt,
+    input logic            timing_sign_used,
+    input logic            timing_sign_match
 );
 
   // Failures are counted so that the testbench can fail the test on them
@@ -55,6 +57,13 @@ module dld_acq_checker
       else begin
         failures++;
         $error("no_symbol_drop");
+      end
+
+      timing_sign_copy :
+      assert (!timing_sign_used || timing_sign_match)
+      else begin
+        failures++;
+        $error("timing_sign_copy");
       end
 
       reference_load_idle :
@@ -109,6 +118,15 @@ module dld_acq_checker
   else begin
     failures++;
     $error("no_symbol_drop");
+  end
+
+  // The timing loop's copy of its error's sign equals the sign wherever the
+  // frame magnitude sum takes it
+  timing_sign_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_sign_used |-> timing_sign_match)
+  else begin
+    failures++;
+    $error("timing_sign_copy");
   end
 
   reference_load_idle :

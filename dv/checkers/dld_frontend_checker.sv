@@ -21,7 +21,9 @@ module dld_frontend_checker
     input logic        rrc_in_ready,
     input dld_cplx12_t nco_sample,
     input logic        fe_acq_valid,
-    input logic        fe_ctrl_idle
+    input logic        fe_ctrl_idle,
+    input logic        farrow_copy_used,
+    input logic        farrow_copy_match
 );
 
   // Failures are counted so that the testbench can fail the test on them
@@ -111,6 +113,13 @@ module dld_frontend_checker
         failures++;
         $error("idle_quiet");
       end
+
+      farrow_factor_copy :
+      assert (!farrow_copy_used || farrow_copy_match)
+      else begin
+        failures++;
+        $error("farrow_factor_copy");
+      end
     end
   end
 
@@ -173,6 +182,14 @@ module dld_frontend_checker
   else begin
     failures++;
     $error("idle_quiet");
+  end
+
+  // The resampler's copy of its factor equals the factor
+  farrow_factor_copy :
+  assert property (@(posedge clk) disable iff (!dsp_rst_n) farrow_copy_used |-> farrow_copy_match)
+  else begin
+    failures++;
+    $error("farrow_factor_copy");
   end
 
 `endif

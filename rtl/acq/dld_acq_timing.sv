@@ -68,6 +68,8 @@ module dld_acq_timing
   logic signed   [FRAME_W-1:0] frame_abs;
   logic          [FRAME_W-1:0] frame_magnitude;
   logic          [  ERR_W-1:0] error_ones;
+  logic                        error_sign;
+  logic signed   [  ERR_W-1:0] error_next;
   logic signed   [ GAIN_W-1:0] error_gain;
   logic                        gear_high;
   logic          [        4:0] prop_shift;
@@ -102,8 +104,20 @@ module dld_acq_timing
       (integ_part < -INTEG_W'(24'sh7fffff)) ? -24'sh7fffff : integ_part[23:0];
   assign timing_moved = (move_sum >= QUARTER) || (move_sum <= -QUARTER);
   // Magnitude as the ones' complement plus the sign, which enters the
-  // frame sum as its carry, so no negation precedes the 40-bit add
-  assign error_ones = error ^ {ERR_W{error[ERR_W-1]}};
+  // frame sum as its carry, so no negation precedes the 40-bit add. The
+  // sign comes from a copy of error's top bit that loads in every cycle, so
+  // that error's own sign bit does not also drive the 26 inversions; the
+  // products hold from TL_ERROR to TL_INTEG, so the copy equals it there
+  // (checked by the bound checker).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_sign <= 1'b0;
+    end else begin
+      error_sign <= error_next[ERR_W-1];
+    end
+  end
+  assign error_next = ERR_W'(product_re) + ERR_W'(product);
+  assign error_ones = error ^ {ERR_W{error_sign}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +169,7 @@ module dld_acq_timing
         frame_magnitude <= '0;
       end else if (state == TL_INTEG && !burst_hold) begin
         frame_error     <= frame_error + FRAME_W'(error);
-        frame_magnitude <= frame_magnitude + FRAME_W'(error_ones) + FRAME_W'(error[ERR_W-1]);
+        frame_magnitude <= frame_magnitude + FRAME_W'(error_ones) + FRAME_W'(error_sign);
       end
       if (!frame_sync) begin
         timing_lock <= 1'b0;
@@ -202,7 +216,7 @@ module dld_acq_timing
         end
 
         TL_ERROR: begin
-          error <= ERR_W'(product_re) + ERR_W'(product);
+          error <= error_next;
           state <= TL_INTEG;
         end
 

@@ -84,6 +84,7 @@ module dld_fe_farrow
   logic signed   [OFFSET_W-1:0] offset_dec;
   logic signed   [        23:0] step_held;
   logic          [    MU_W-1:0] mul_factor;
+  logic          [    MU_W-1:0] mul_factor_im;
   logic                         on_time_next;
   logic                         accept;
   logic                         emit;
@@ -123,11 +124,15 @@ module dld_fe_farrow
   // is split at bit 6 of the factor, and its halves are added inside the
   // Horner or final sum, so that the multiply stage holds the partial
   // products alone.
+  // The imaginary products read a copy of the factor, so that no factor bit
+  // drives both products. The copy loads with the factor and also, with the
+  // factor's own value, in FR_TERMS, so that synthesis keeps the two apart;
+  // it equals the factor in every cycle (checked by the bound checker).
   always_ff @(posedge clk) begin
-    part_high_re <= horner_re * $signed({1'b0, mul_factor[MU_W-1:6]});
-    part_high_im <= horner_im * $signed({1'b0, mul_factor[MU_W-1:6]});
-    part_low_re  <= horner_re * $signed({1'b0, mul_factor[5:0]});
-    part_low_im  <= horner_im * $signed({1'b0, mul_factor[5:0]});
+    part_high_re  <= horner_re * $signed({1'b0, mul_factor[MU_W-1:6]});
+    part_high_im  <= horner_im * $signed({1'b0, mul_factor_im[MU_W-1:6]});
+    part_low_re   <= horner_re * $signed({1'b0, mul_factor[5:0]});
+    part_low_im   <= horner_im * $signed({1'b0, mul_factor_im[5:0]});
   end
 
   // Horner step: addend + product / 2^12, with the halves in one sum
@@ -150,25 +155,26 @@ module dld_fe_farrow
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= FR_IDLE;
-      taps         <= '{default: '0};
-      offset       <= ONE_SAMPLE;
-      step_held    <= '0;
-      mul_factor   <= '0;
-      on_time_next <= 1'b1;
-      term1_re     <= '0;
-      term1_im     <= '0;
-      term2_re     <= '0;
-      term2_im     <= '0;
-      addend_re    <= '0;
-      addend_im    <= '0;
-      horner_re    <= '0;
-      horner_im    <= '0;
-      center_re    <= '0;
-      center_im    <= '0;
-      out_sample   <= '0;
-      out_on_time  <= 1'b0;
-      out_valid    <= 1'b0;
+      state         <= FR_IDLE;
+      taps          <= '{default: '0};
+      offset        <= ONE_SAMPLE;
+      step_held     <= '0;
+      mul_factor    <= '0;
+      mul_factor_im <= '0;
+      on_time_next  <= 1'b1;
+      term1_re      <= '0;
+      term1_im      <= '0;
+      term2_re      <= '0;
+      term2_im      <= '0;
+      addend_re     <= '0;
+      addend_im     <= '0;
+      horner_re     <= '0;
+      horner_im     <= '0;
+      center_re     <= '0;
+      center_im     <= '0;
+      out_sample    <= '0;
+      out_on_time   <= 1'b0;
+      out_valid     <= 1'b0;
     end else if (!enable) begin
       state        <= FR_IDLE;
       taps         <= '{default: '0};
@@ -194,7 +200,8 @@ module dld_fe_farrow
             // mid output, and a step read there would be applied once or
             // three times whenever the input phase moves a sample.
             if (emit) begin
-              mul_factor <= offset_dec[23-:MU_W];
+              mul_factor    <= offset_dec[23-:MU_W];
+              mul_factor_im <= offset_dec[23-:MU_W];
               offset <= offset_dec + TWO_SAMPLES +
                   OFFSET_W'(on_time_next ? timing_step : step_held);
               if (on_time_next) begin
@@ -210,15 +217,16 @@ module dld_fe_farrow
         // The third term also goes to the Horner register, so that every
         // multiply state takes its operands from registers alone
         FR_TERMS: begin
-          term1_re  <= next_terms_re.t1;
-          term1_im  <= next_terms_im.t1;
-          term2_re  <= next_terms_re.t2;
-          term2_im  <= next_terms_im.t2;
-          horner_re <= next_terms_re.t3;
-          horner_im <= next_terms_im.t3;
-          center_re <= taps[2].re;
-          center_im <= taps[2].im;
-          state     <= FR_MUL3;
+          mul_factor_im <= mul_factor;
+          term1_re      <= next_terms_re.t1;
+          term1_im      <= next_terms_im.t1;
+          term2_re      <= next_terms_re.t2;
+          term2_im      <= next_terms_im.t2;
+          horner_re     <= next_terms_re.t3;
+          horner_im     <= next_terms_im.t3;
+          center_re     <= taps[2].re;
+          center_im     <= taps[2].im;
+          state         <= FR_MUL3;
         end
 
         // Each multiply state loads the term of the next Horner step, so that
@@ -254,10 +262,11 @@ module dld_fe_farrow
         end
 
         FR_SCALE: begin
-          horner_re  <= horner_step(addend_re, part_high_re, part_low_re);
-          horner_im  <= horner_step(addend_im, part_high_im, part_low_im);
-          mul_factor <= SIXTH;
-          state      <= FR_MUL6;
+          horner_re     <= horner_step(addend_re, part_high_re, part_low_re);
+          horner_im     <= horner_step(addend_im, part_high_im, part_low_im);
+          mul_factor    <= SIXTH;
+          mul_factor_im <= SIXTH;
+          state         <= FR_MUL6;
         end
 
         // Divide by six as a multiply by 2731 / 2^14
