@@ -642,13 +642,25 @@ together. Each is settled as shown in the table below.
        path at lag 71 of the dense profile. A threshold weighted by the
        square root of the lag was proposed against this.
      - medium
-     - None. The weighted threshold was specified and modelled, and make
+     - The weighted threshold was specified and modelled, and make
        mer-stages showed it losing 0.1 to 1.7 dB on every 0 dB echo in both
        carrier modes, where a late path brings the previous body into the
-       early lags, so the fixed factor of 56 is kept (known issues, Tap
-       threshold).
-     - make mer-stages (the fixed stage of every channel in both carrier
-       modes).
+       early lags, so it was not taken. The candidate scan now also takes
+       the larger of the mean threshold and a local one, the factor times
+       the mean magnitude of each group of 32 lags and its neighbours, each
+       magnitude counting at most the mean threshold (channel estimator
+       specification, section 3.4), which follows the level that the data
+       of any path brings to each lag and never lowers the threshold. In a
+       NumPy trial of the estimator outside the make targets (60 seeds,
+       three frames each, nine channel cases at 18.5 to 25 dB) the false
+       taps fell from 40 to 7 and the missed paths stayed at 26, all of
+       them the -15 dB path of the dense profile. Without the limit on each
+       magnitude the local threshold also missed 2 of the 120 equal paths
+       of chest_span.paired_candidates_pn945.
+     - chest.late_lags_local_threshold (fails on the design before with a
+       false tap at lag 410), chest_span.paired_candidates_pn945,
+       top_realtime.realtime_budget_64qam, make mer-stages (the fixed stage
+       of every channel in both carrier modes).
    * - DR-49
      - The packet ledger found 5 and 6 sent packets missing in
        codeword_fails_are_flagged and noise_burst_aborts with CNT_TS_DROP and

@@ -12,34 +12,8 @@ without failing CI.
 Failing tests
 =============
 
-Three tests of make test fail on the current design and are listed in
+One test of make test fails on the current design and is listed in
 dv/known_failures.txt, which make test reads.
-
-realtime_budget_64qam (make test-top_realtime) plays PN420 with four
-frames of 64QAM rate 0.8 at 18.5 dB and needs every packet of them
-correct. The channel estimator takes a false tap at lag 370 in one frame
-(-20 dB against the path at lag 0), and the three codewords that the
-frame's data reaches fail, so 36 of 48 packets arrive correct. The
-frame's correlation at that lag comes from the body data in the header
-window (weaknesses, Tap threshold): it reads 44,180
-against a threshold of 36,393 on the current design and 33,031 against
-36,669 on the design before the resampler took the held step, the only
-change ahead of the estimator. The test passed on that design, and it
-fails since the resampler change, with and without the timing loop's
-pull-in changes. Every unit boundary of the stream matches its model.
-
-tuner_reset_shift_2 (make test-top_tuner_shift2) resets the tuner in
-mid-stream so that the samples move half a symbol against the running
-timing loop, which then stands at its detector's unstable zero. The
-search span starts while the loop leaves it. The integrator carries most
-of the move, so the span is not restarted (acquisition specification,
-section 5.4, Pull-in), its peak gives a coarse carrier of -1.4 kHz, the
-confirmation fails and the search goes through PN595 and PN945. Frame
-sync comes 7.6 frames after the reset, lock 8.6, and no correct packet
-follows in the stream, against 3.6 frames and 24 packets at the other
-three shifts (make test-top_tuner_shift0, 1 and 3). The test failed on
-the two designs before the pull-in changes as well (frame sync after 8.6
-frames with the held step, no lock before it).
 
 restart_phase_3 (make test-rx_restart) starts the receiver testbench at
 the input sample phase that puts the timing loop at its unstable zero.
@@ -83,7 +57,7 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.1% (make synth)
+     - 93.2% (make synth)
      - Everything the small build's definition removes is now taken out by
        generate or constant folding (the single-carrier path, NR, 32QAM,
        the phase search, the fdi bypass, two demapper gearbox slots and the
@@ -371,18 +345,22 @@ testbench, synthesis or reasoning.
 * Acquisition, restart phase: the timing loop starts from zero at every
   start and pulls in from whatever symbol phase the samples then have, at
   four times its gain until frame sync, and the search span restarts when
-  the loop's proportional term moves the instants by a quarter symbol
+  the loop moves the instants by a quarter symbol, counting the
+  integrator's change only once the loop has held frame sync
   (acquisition specification, section 5.4, Pull-in). A core reset in
-  mid-stream is followed by frame sync 4.04 frames and lock 5.61 frames
+  mid-stream is followed by frame sync 4.04 frames and lock 5.62 frames
   later and 36 correct packets at three of the four input sample phases,
-  and 5.04, 6.61 and 30 at the phase that starts the loop at its unstable
+  and 5.04, 6.62 and 30 at the phase that starts the loop at its unstable
   zero, where the span restarts once (make test-top_core_phase0 to 3). A
   tuner reset is followed by frame sync 3.59 frames and lock 4.59 frames
-  later and 24 correct packets at three of the four sample shifts. The rule does not see a move that
-  the integrator carries: after a tuner reset that puts the loop at its
-  unstable zero the span started during the pull-in and frame sync came
-  7.6 frames after the reset (Failing tests). The rule fires on an
-  integrator that still holds the frequency error of a pull-in, which
+  later and 24 correct packets at shift 0, and by 4.59 frames, 5.59 and 18
+  packets at the other three shifts, where the span restarts once: at
+  shift 2, which leaves the loop at its unstable zero, and at shifts 1 and
+  3, whose quarter-symbol pull-in also reaches the limit although the span
+  found the right peak without a restart before the integrator's change
+  was counted. Before the first frame sync the rule counts the
+  proportional term alone, and it fires on an integrator that still holds
+  the frequency error of a pull-in, which
   costs a frame (Failing tests, restart_phase_3). A check of the on-time
   against the mid level before a span starts would see both, but the
   level estimate of section 4.2 varies by about 3% over 256 symbols
@@ -565,30 +543,22 @@ testbench, synthesis or reasoning.
   and make mer-stages runs the model chain on every channel in both carrier
   modes. The top-level stream suites count one or two single-carrier frames
   each, all on AWGN.
-* Tap threshold: the threshold follows the mean correlation magnitude over
-  every lag, while the body data that the correlation window reaches grows
-  with the lag. No single factor keeps the late lags free of false taps and
-  still finds the -15 dB path of the dense profile (make mer-stages, tap
-  counts: 2 false taps in 72 AWGN frames and 12 missed paths in 72 dense
-  frames at the reset value of 56). A threshold weighted by the square
-  root of the lag (1.2 times the mean correlation magnitude over the first
-  lags, rising to 4.46 times over the last 32nd of the span at the reset
-  factor, from a 32-entry table) was specified, modelled and run in make
-  mer-stages, and was not taken. In the model chain (seed 7) it left awgn,
-  two_path, dense and long unchanged in both carrier modes, but lost on
-  every 0 dB echo, whose late
-  path brings the previous body's data into the early lags where the
-  weights are lowest: echo_pn420 11.72 dB against 13.38 with the fixed
-  factor, echo_pn420_sc 12.28 against 13.24, echo_40us 13.18 against
-  13.50, echo_40us_sc 13.45 against 13.56, and the carrier case without
-  offset 12.39 against 13.50. The tap counts of make mer-stages come from
-  the floating-point chain, which kept the fixed factor in that run. In a
-  floating-point trial with the same weights outside the make targets
-  (24 seeds), awgn, two_path and dense
-  took no false tap and missed no path at 56, while echo_pn420 took 155
-  false taps in 96 frames and echo_40us 34, against 0 and 2 with the fixed
-  factor. A threshold that follows the data reaching each lag from every
-  path, not only from the first, was not tried.
+* Tap threshold: the candidate scan takes the larger of the threshold on
+  the mean correlation magnitude over every lag and a local one on each
+  group of 32 lags and its neighbours (channel estimator specification,
+  section 3.4). At the reset factor the -15 dB path of the dense profile is
+  still missed in about one frame in six at 25 dB (make mer-stages, tap
+  counts: 12 missed paths in 72 dense frames), a group holding many paths
+  at or above the mean threshold masks those that the sidelobes bring
+  below its local threshold, and the cancellation compares residuals with
+  the mean threshold alone. A threshold weighted by the
+  square root of the lag (a fixed 32-entry table) was specified, modelled
+  and run in make mer-stages before the local one, and was not taken: in
+  the model chain (seed 7) it lost on every 0 dB echo, whose late path
+  brings the previous body's data into the early lags where the weights
+  are lowest (echo_pn420 11.72 dB against 13.38, echo_pn420_sc 12.28
+  against 13.24, echo_40us 13.18 against 13.50, echo_40us_sc 13.45 against
+  13.56).
 * Channel tests: at 100 Hz Doppler every codeword still converges in two
   iterations, and the Doppler at which decoding fails was not sought. The
   channel noise is set against the nominal power, so fading puts the

@@ -182,32 +182,32 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 74,666
-     - 69,514
+     - 74,805
+     - 69,694
      -
      - make synth
    * - small / large area
-     -
-     - 0.931
+     - 
+     - 0.932
      - at most 0.75
      - make synth
    * - cells
-     - 504,027
-     - 465,870
+     - 504,603
+     - 467,815
      -
      - make synth
    * - flops
-     - 104,021
-     - 96,464
+     - 104,323
+     - 96,764
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - 96.7
-     - 59.9
+     - 89.9
+     - 12.4
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 1,279.7
+     - 1,276.7
      - 1,279.8
      - 0
      - make synth
@@ -222,8 +222,8 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 124.0
-     - 93.0
+     - 121.0
+     - 102.0
      -
      - make synth
 
@@ -252,26 +252,26 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,241
-     - 5,195
-     - 0.991
+     - 5,259
+     - 5,190
+     - 0.987
      - 7.0%
-     - 7,107
-     - 7,107
+     - 7,119
+     - 7,119
      - 0
      - 0
    * - u_acq
-     - 11,875
-     - 11,803
-     - 0.994
+     - 11,918
+     - 11,830
+     - 0.993
      - 15.9%
-     - 18,299
-     - 18,299
+     - 18,376
+     - 18,376
      - 4
      - 4
    * - u_fring
-     - 489
-     - 489
+     - 492
+     - 492
      - 1.000
      - 0.7%
      - 415
@@ -279,111 +279,111 @@ wrappers of up to 4,096 bits.
      - 36
      - 36
    * - u_chest
-     - 8,175
-     - 8,120
-     - 0.993
-     - 10.9%
-     - 9,441
-     - 9,441
+     - 8,294
+     - 8,255
+     - 0.995
+     - 11.1%
+     - 9,628
+     - 9,628
      - 22
      - 22
    * - u_hdrrm
-     - 6,421
-     - 6,392
-     - 0.995
+     - 6,423
+     - 6,410
+     - 0.998
      - 8.6%
-     - 6,459
-     - 6,459
+     - 6,483
+     - 6,483
      - 15
      - 15
    * - u_xform
-     - 11,247
-     - 11,152
-     - 0.992
+     - 11,271
+     - 11,141
+     - 0.988
      - 15.1%
      - 17,015
      - 17,015
      - 16
      - 16
    * - u_eq
-     - 8,055
-     - 7,821
-     - 0.971
-     - 10.8%
+     - 8,020
+     - 7,826
+     - 0.976
+     - 10.7%
      - 12,588
      - 12,430
      - 12
      - 12
    * - u_fdi
-     - 264
-     - 254
-     - 0.962
+     - 263
+     - 255
+     - 0.969
      - 0.4%
      - 336
      - 323
      - 12
      - 12
    * - u_tdi
-     - 4,957
-     - 4,514
+     - 4,947
+     - 4,507
      - 0.911
      - 6.6%
-     - 6,526
+     - 6,528
      - 5,991
      - 28
      - 28
    * - u_demap
-     - 4,711
-     - 585
-     - 0.124
+     - 4,709
+     - 590
+     - 0.125
      - 6.3%
      - 7,739
      - 882
      - 0
      - 0
    * - u_ldpc
-     - 10,205
-     - 10,163
-     - 0.996
-     - 13.7%
+     - 10,187
+     - 10,178
+     - 0.999
+     - 13.6%
      - 13,176
      - 13,176
      - 66
      - 66
    * - u_outer
+     - 2,375
      - 2,374
-     - 2,373
-     - 1.000
+     - 0.999
      - 3.2%
      - 4,076
      - 4,076
      - 5
      - 5
    * - u_ctrl
-     - 647
-     - 649
-     - 1.003
+     - 643
+     - 644
+     - 1.001
      - 0.9%
      - 842
      - 848
      - 0
      - 0
    * - dld_top (glue)
-     - 4
+     - 3
      - 2
-     - 0.566
+     - 0.697
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 74,666
-     - 69,514
-     - 0.931
+     - 74,805
+     - 69,694
+     - 0.932
      - 100%
-     - 104,021
-     - 96,464
+     - 104,323
+     - 96,764
      - 216
      - 216
 
@@ -534,7 +534,7 @@ Memory                                  Content       Words per row  Before     
 ======================================  ============  =============  ==========  ==========
 u_acq.u_sync.u_delay                    1,024 x 24    8              65,536      24,576
 u_chest.u_win_ram                       1,889 x 24    8              122,880     49,152
-u_chest.u_corr_ram                      945 x 44      4              65,536      49,152
+u_chest.u_corr_ram                      974 x 44      4              65,536      49,152
 u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
 u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
 u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
@@ -567,7 +567,7 @@ u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32   
 u_acq.u_sync.u_delay                    1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
 u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
 u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
-u_chest.u_corr_ram.u_ram                1R1W   237 x 176      fakeregfile_128x64   2 x 3        49,152
+u_chest.u_corr_ram.u_ram                1R1W   244 x 176      fakeregfile_128x64   2 x 3        49,152
 u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1         8,192
 u_chest.u_track.u_track_ram.u_ram       1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
 u_chest.u_win.u_ram.u_ram               1R1W   237 x 192      fakeregfile_128x64   2 x 3        49,152
@@ -898,10 +898,10 @@ Paths that miss timing
 ----------------------
 
 No path misses timing in the last run of make synth, in either build. The
-worst path of the large build runs inside the transform engine's pass
-(twiddle register to a partial product, +96.7 ps), and that of the small
-build from the frequency deinterleaver's output FIFO into the
-deinterleaver's visit logic (+59.9 ps).
+worst path of the large build runs from the equalizer's MMSE output into
+its read-modify-write result (out_sym to result, +89.9 ps), and that of the
+small build inside the transform engine's pass (twiddle register to a
+partial product, +12.4 ps).
 
 The paths named at the release (the LDPC decoder's write path, header
 removal's iteration-2 echo input and acquisition's carrier loop integrator),
@@ -934,9 +934,23 @@ not changed. The upper noise products now read a trailing copy of the
 reciprocal and the correlation magnitude sum takes one adder. With the
 timing loop's higher pull-in gain the small build then failed by 26.4 ps
 from the noise stage's header bit into the imaginary echo add, and that
-rail now takes its own copy of the bit. The present RTL gives +96.7 and
-+59.9 ps. A slack of some tens of picoseconds therefore still moves
-between runs.
+rail now takes its own copy of the bit. That RTL gave +96.7 and +59.9 ps.
+With the channel estimator's local threshold the large build failed by
+53.8 ps at header removal's load turn products again, whose RTL had not
+changed: the turn bit drove both high products through an inverter with a
+fanout of 21. Each pair of high products now reads its own copy of the
+turn's high bits. That RTL gave +18.2 and +60.1 ps. The channel
+estimator's group sums, then formed by the cancellation, failed the large
+build by 13.6 ps in the tracking phasor (the sign of vec_y choosing add or
+subtract for four 18-bit adds) and by 23.0 ps into the cancellation's mean
+register, which had taken the group mean's adders; the phasor's shift
+cycle now inverts the terms that its add subtracts, and the group mean has
+a register of its own. The timing loop's move rule then failed by 21.7 ps
+from the timing error's sign into the frame magnitude sum, and the next run
+by 9.3 ps from the resampler's factor into its products, neither RTL having
+changed; each now reads a copy of its own. The present RTL gives +89.9 and
++12.4 ps. A slack of some tens of picoseconds therefore still moves between
+runs.
 
 Each unit top of the units in the table below was synthesized alone twice by
 make synth-unit, with the final RTL. Both runs of every unit gave the same

@@ -292,8 +292,9 @@ of 3.5 (interface specification, section Registers).
 The lags are also split into H = floor(L / 32) threshold groups (13 at
 PN420, 18 at PN595, 29 at PN945). Group j holds lags 32 j to 32 j + 31, and
 the last group also the lags from 32 H to L-1, so it holds 36, 51 or 49
-lags. With S_j the sum of min(mag(q[l]), T) over group j, and S_-1 = S_0
-and S_H = S_H-1, the local threshold of group j is
+lags. With S_j the sum of min(mag(q[l]), T) over group j, where a group
+without a neighbour takes its own sum in the neighbour's place, the local
+threshold of group j is
 
     M_j = floor(S_j-1 / 128) + floor(S_j / 64) + floor(S_j+1 / 128)
     T_j = floor(M_j thresh_factor / 16)
@@ -542,21 +543,21 @@ echo alone in the ring.
 =====================================  ================  ================
 Step                                   Table rebuilt     Table kept
 =====================================  ================  ================
-PN420 ring step                        8,204             8,226
-PN595 ring step                        14,278            14,257
-PN945 ring step                        33,460            33,520
-PN945 ring step, 120 candidates        49,818            49,827
-PN945 window steps, echo at lag 944    32,717 to 33,129
+PN420 ring step                        8,782             8,791
+PN595 ring step                        15,078            15,080
+PN945 ring step                        34,708            34,740
+PN945 ring step, 120 candidates        51,119            51,049
+PN945 window steps, echo at lag 944    34,012 to 34,411
 =====================================  ================  ================
 
 Other step lengths logged by make test-chest are given below.
 
-=====================================  =======
-Step                                   Cycles
-=====================================  =======
-PN420 window step, window held before  7,001
-CIR load, engine ready 40% of cycles   9,341
-=====================================  =======
+======================================  ================
+Step                                    Cycles
+======================================  ================
+PN420 window steps, window held before  7,576 to 8,885
+CIR load, engine ready 40% of cycles    9,348
+======================================  ================
 
 10. Limitations
 ===============

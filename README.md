@@ -99,8 +99,13 @@ added or taken out.
   its first update one frame earlier where the alias test keeps the NCO.
 * Channel estimator: the noise variance starts at 2^-12 of the tap power
   (a body SNR of about 18 dB) until the first estimate after reset or a
-  cleared enable, so no frame is equalized without a noise term. A tap
-  threshold weighted by the square root of the lag was tried and not taken.
+  cleared enable, so no frame is equalized without a noise term. A lag is
+  taken as a tap candidate only if it also reaches the threshold factor
+  times the mean magnitude around its group of 32 lags, so the body data
+  that the late lags of the header window reach no longer gives false taps
+  at high SNR, which cost three codewords of a 64QAM frame at 18.5 dB. A
+  tap threshold weighted by the square root of the lag was tried and not
+  taken.
 * Acquisition: the correlator keeps its differences in 11 bits, which saves
   575 um2 (make synth-unit SYNTH_UNIT=acq).
 * Lost packets: the outer decoder counts in CNT_TS_DROP the packets freed at
@@ -124,8 +129,10 @@ added or taken out.
   or three spacings at an input phase slip, which cost 0.9 dB of MER at
   100 ppm. Until frame sync the timing loop runs at four times its gain,
   and a search span is restarted when the loop moves the symbol instants
-  by a quarter symbol, so a core reset at any input sample phase is
-  followed by lock within about 6.6 frames.
+  by a quarter symbol, counting the integrator's change once the loop has
+  held frame sync, so a core reset at any input sample phase is followed
+  by lock within about 6.6 frames and a tuner reset at any sample shift
+  within about 5.6.
 * Stop: acquisition's ring write and events and the matched filter's
   output are gated with the enable, so no word is offered in the first
   cycle of a stop. The demapper clears its NR group, input queue and LLR
@@ -147,15 +154,12 @@ doc/known_issues.rst lists:
 * The equalized MER misses the 0.5 dB bound on two channels, the 0 dB echo
   at PN420 and the long PN945 echo in multi-carrier (0.89 and 0.77 dB
   short).
-* Three tests of make test fail and are listed: realtime_budget_64qam
-  (a false tap of the channel estimator in one 64QAM frame at 18.5 dB,
-  where it passed on the design before the resampler change), and two new
-  restart tests, a tuner reset that leaves the timing loop at its unstable
-  zero (frame sync 7.6 frames after it) and a receiver start at that zero
-  (frame sync a frame later than the test's bound).
+* One restart test of make test fails and is listed: a receiver start at
+  the timing loop's unstable zero (frame sync 0.09 frame later than the
+  test's bound).
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
-* The small build takes 93.1% of the large build's area against 75%.
+* The small build takes 93.2% of the large build's area against 75%.
 * The routed LDPC decoder misses hold at the fast corner by 4.1 ps at one
   output port (make pnr), where the unit's port timing takes the slow
   corner's clock latency. dld_top timed from the routed units meets hold
@@ -263,7 +267,7 @@ are those of the requirements.
 | Transform, loaded input to readable result, forward / inverse | 19,787 / 19,569 cycles | at most 25,000 | make test-xform |
 | Transform SQNR, full-scale random, forward / inverse | 59.9 / 59.7 dB | at least 50 dB | make test-xform |
 | LDPC, three rate-0.8 codewords of 15 iterations at the table limits, 16 lanes | 176,874 cycles | at most 336,000 | make test-ldpc |
-| LDPC at the top level, 64QAM rate 0.8, PN420, reset values | no codeword aborted, 54 of 66 packets correct (the three codewords of one frame fail after a false tap of the channel estimator, listed) | | make test-top_realtime |
+| LDPC at the top level, 64QAM rate 0.8, PN420, reset values | no codeword aborted, 66 of 66 packets correct | | make test-top_realtime |
 | Front-end input rate, sustained | one sample per 16 cycles or faster | one per 16 | make test-frontend |
 | Frames to lock including SI at +150 kHz, PN420 | 5.7 | at most 30 | make test-top_lock |
 | Frames to lock including SI and the fine carrier loop, ten cases over +-150 kHz, 100 ppm, the three header modes and the 0 dB echo | 5.7 to 8.2 | at most 30 | make lock |
@@ -280,13 +284,13 @@ are those of the requirements.
 | Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.71 vs 25.97 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
-| Channel estimator step at PN945, two paths / 120 candidates | 33,520 / 49,827 cycles | at most 72,000 | make test-chest_span |
+| Channel estimator step at PN945, two paths / 120 candidates | 34,740 / 51,049 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 93.1% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 74,666 um2 in 104,021 flops | | make synth |
+| Small / large standard-cell area | 93.2% | at most 75% | make synth |
+| Standard-cell area, large build, memories in flops included | 74,805 um2 in 104,323 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +96.7 / +59.9 ps | 0 | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +89.9 / +12.4 ps | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 12 of 13 (ldpc misses hold at the fast corner by 4.1 ps at one output port, timed against the slow corner's clock latency; worst setup slack at the slow corner 29.3 ps, ldpc) | 13 of 13 | make pnr |
 | dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +194.7 / +48.8 ps and +758.5 / +10.2 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
