@@ -76,13 +76,13 @@ listed in the table below.
        24.40 against 24.58, mer_awgn_sc 24.40 against 24.61, mer_two_path
        22.01 against 22.10, mer_two_path_sc 21.93 against 22.08, mer_dense
        16.58 against 16.68, mer_dense_sc 16.07 against 15.03,
-       mer_echo_pn420_sc 13.50 against 13.89, mer_echo_0db_40us 13.32
+       mer_echo_pn420_sc 13.50 against 13.89, mer_echo_0db_40us 13.31
        against 13.44, mer_echo_0db_40us_sc 13.35 against 13.47,
        mer_long_pn945_sc 17.29 against 17.44, mer_doppler_20hz 22.58
        against 22.70, mer_doppler_20hz_sc 22.88 against 22.65 and
        mer_awgn_pn945_100ppm (27 dB, 64QAM) 25.71 against 25.97. Short by
-       more: mer_echo_pn420 12.90 against 13.79 and mer_long_pn945 15.85
-       against 16.61.
+       more: mer_echo_pn420 12.90 against 13.79 and mer_long_pn945 16.37
+       against 17.20.
      - The floating-point chain is the design's frame processing in
        floating point, with the same threshold factor, tap limit and
        iterations, on the same sent frames of the same channel output, so
@@ -103,8 +103,9 @@ listed in the table below.
        tracking, which take frame 4's estimate, are the likely path of its
        loss (not traced).
 
-       mer_long_pn945: frame 6, the first written, gives 12.89 / 16.64, and
-       frames 7 to 11 lie within 0.31 dB. Frame 6
+       mer_long_pn945: frame 6, the first written, gives 12.89 / 16.64,
+       frame 8 16.71 / 17.38, and frames 7, 9, 10 and 11 lie within 0.26
+       dB. Frame 6
        was received with the medium stage's residual before the fine loop's
        first update, as in earlier runs, where the NCO then stayed within a
        few hertz and every header was written exactly 4,725 symbols after

@@ -152,7 +152,7 @@ The present design still misses these targets, among those that
 doc/known_issues.rst lists:
 
 * The equalized MER misses the 0.5 dB bound on two channels, the 0 dB echo
-  at PN420 and the long PN945 echo in multi-carrier (0.89 and 0.77 dB
+  at PN420 and the long PN945 echo in multi-carrier (0.89 and 0.83 dB
   short).
 * One restart test of make test fails and is listed: a receiver start at
   the timing loop's unstable zero (frame sync 0.09 frame later than the
@@ -277,10 +277,10 @@ are those of the requirements.
 | Lock from +150 kHz and decoding with no unflagged wrong packet at 1 dB above the floating-point threshold | 3 of 4 modes (multi-carrier 4QAM 0.4 locks and decodes no codeword) | 4 of 4 | make threshold |
 | Tuner clock 100 ppm fast and slow, 30 frames | 144 of 144 packets correct each | | make soak |
 | Small build end to end at M = 240, 192 frames (before the frame ring's banked writes) | 102 of 102 packets correct, lock after 5.7 frames | | make small-decode |
-| Equalized MER at the top level against the floating-point chain, 25 dB, frames in lock, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler | 24.40 vs 24.58 / 22.01 vs 22.10 / 16.58 vs 16.68 / 13.32 vs 13.44 / 22.58 vs 22.70 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, 25 dB, frames in lock, multi-carrier: AWGN / two-path / dense / 0 dB echo at 40 us PN945 / 20 Hz Doppler | 24.40 vs 24.58 / 22.01 vs 22.10 / 16.58 vs 16.68 / 13.31 vs 13.44 / 22.58 vs 22.70 dB | within 0.5 dB | make mer |
 | Same, single carrier | 24.40 vs 24.61 / 21.93 vs 22.08 / 16.07 vs 15.03 / 13.35 vs 13.47 / 22.88 vs 22.65 dB | within 0.5 dB | make mer |
 | Equalized MER at the top level against the floating-point chain, 0 dB echo at 40 us at PN420, multi-carrier / single carrier | 12.90 vs 13.79 / 13.50 vs 13.89 dB | within 0.5 dB | make mer |
-| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 15.85 vs 16.61 / 17.29 vs 17.44 dB | within 0.5 dB | make mer |
+| Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 16.37 vs 17.20 / 17.29 vs 17.44 dB | within 0.5 dB | make mer |
 | Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.71 vs 25.97 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
 | Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
