@@ -111,36 +111,19 @@ listed in the table below.
        few hertz and every header was written exactly 4,725 symbols after
        the one before. Its loss was not traced further.
 
-   * - Every unit laid out with no negative setup or hold slack at both
-       corners (make pnr)
-     - 12 of 13. ldpc misses hold at the fast corner by 4.1 ps at one
-       endpoint, the output port ldpc_ctrl_evt[0] (make pnr).
-     - The port delays of a unit are timed against a virtual clock whose
-       latency follows the unit's own clock tree, but the router gives it
-       one latency for both corners, that of the slow corner (329.5 ps),
-       while the register that drives the port is clocked 172.1 ps after
-       the edge at the fast corner. The fast corner's hold check at every
-       output port is therefore about 157 ps more pessimistic than the
-       tree, and the hold repair, which has to keep the same port's setup
-       at the slow corner, left this port 4.1 ps short. A wider hold
-       margin for ldpc (20 ps against 10) left it 4.8 ps short, and was
-       not kept. dld_top timed from the routed units with each corner's
-       own trees meets hold at the fast corner (+10.2 ps, make pnr-top),
-       and the ldpc to ctrl path through this port is among those it
-       times. Two attempts have been made and the miss stands.
    * - Each routed netlist proved equal to its RTL
      - 11 of 13 units proved equal to the RTL of their unit, laid out from
        the netlist of the present design with the port budgets (make pnr).
        xform gave no answer within its budget of 3,600 s (exit 2 after
-       2,901 s): the search found no relation between the registers of the
+       2,495 s): the search found no relation between the registers of the
        two sides. chest gave no answer either (exit 2 after 3,593 s), with
-       9,661 compare points undecided.
+       21 compare points undecided.
      - Synthesis keeps every unit top with the ports of its RTL, so each
        routed unit is proved against the RTL of its unit alone, with the
        SRAM macros as boxes (synthesis document, section 6.7). Units whose
        RTL holds an x are proved with it as a don't-care, which is a weaker
-       claim than a proof with the x free. xform gave no answer in five
-       layouts and chest in four, the last three with twice the earlier
+       claim than a proof with the x free. xform gave no answer in six
+       layouts and chest in five, the last four with twice the earlier
        budget and two threads each, beside other runs. The stages of
        synthesis as hints
        and a split of xform and chest at their submodules were not tried.
@@ -525,9 +508,9 @@ testbench, synthesis or reasoning.
   after the flywheel's limit in flywheel_search_counts_lost_packets and 8
   after the slip of grid_slip_long_counted (make test-outer).
 * CI time: a clean-clone run of .ci/run with an empty HOME on the present
-  design took 22.6 minutes (5,438 CPU seconds) on the eight-core machine,
-  beside two equivalence proofs and the netlist stream that took about
-  five of its cores, make test 3,889 CPU seconds of it. It was not
+  design took 14.4 minutes (4,171 CPU seconds) on the eight-core machine,
+  beside one equivalence proof on two of its cores, make test 2,889 CPU
+  seconds of it. It was not
   run on two CPUs. The release took 58.0 minutes there at 6,500 CPU
   seconds, within the aim of 60 by 2 minutes. The run before this one, with
   eleven fewer tests, took 7,876 CPU seconds on an eight-core machine of
@@ -586,6 +569,14 @@ testbench, synthesis or reasoning.
   to its first cell not joined to its driver, and with the unit trees
   balanced by source latencies in place of a top-level tree (synthesis
   document, section 6.2). dld_top was not laid out whole.
+* Port hold checks: a unit's port delays are timed against a virtual clock
+  whose latency the router takes from the slow corner at both corners, so
+  the fast corner's hold check at each output port is about 150 ps more
+  pessimistic than the unit's tree. On the layout before the present one
+  this left ldpc 4.1 ps short of hold at its output port ldpc_ctrl_evt[0]
+  (and 4.8 ps with a wider hold margin); on the present layout every unit
+  meets it (worst hold slack at the fast corner 12.0 ps, make pnr), but
+  the pessimism remains.
 * Stop outputs: acquisition's status levels (frame sync, signal and
   carrier lock, the carrier frequency) and its controls to the front end,
   and the front end's loss events, still change in the first cycle of a
@@ -656,11 +647,13 @@ gate-stream passes (verification plan, section Netlist simulation). make
 synth-eq was not run again. The protocol model of the deinterleaver's DRAM
 traffic (make model, outside CI) passes. Its cycle-by-cycle pipeline model
 is not written. make lock and make mer were run again on the present
-design. make lock passed all 14 cases, and make mer passed 11 of its 15
+design. make lock passed all 14 cases, and make mer passed 13 of its 15
 cases, with the figures of the README and of the MER row above. make soak,
 make throughput, make long-streams, make threshold and make small-decode
 were not run again after the first path's drop rule and its floor that
 follows the gain, the gated stop outputs, the demapper's and equalizer's
-stop and mode mends and the deinterleaver's held load. make small-decode was last
+stop and mode mends, the deinterleaver's held load, the resampler's held
+step, the timing loop's pull-in and move rules and the channel estimator's
+local threshold. make small-decode was last
 run before the frame ring's banked writes, because it takes several hours
 of a shared machine.

@@ -1219,18 +1219,16 @@ crossings of section 6.1, are listed in the table below. One call of ``make
 of ``make -j3 pnr-eq`` with EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=3600
 proved each against the RTL of its unit, beside other runs on the same
 machine. Every unit routed with no unrouted net and no violation left by
-the router, and every unit but ldpc met setup and hold at both corners.
-ldpc misses hold at the fast corner by 4.1 ps at its output port
-ldpc_ctrl_evt[0], whose check takes the slow corner's clock latency
-(known issues, missed targets). The layout of ldpc was run a second time
-with a hold margin of 20 ps, which left that port 4.8 ps short, and the
-table gives the first run, with the margin of 10 ps that pnr/config.mk
-sets. The proofs take the RTL's x as a don't-care in every unit whose RTL
-holds one (all but ctrl). Eleven units were proved equal. The proofs of
-xform and chest gave no answer within the budget of 3,600 s, so make pnr
-fails on those two as well. xform's search found no relation between the
-registers of the two sides, and chest left 9,661 compare points
-undecided. Each slack is the worst and total negative slack
+the router, and every unit met setup and hold at both corners, the worst
+setup slack at the slow corner being 15.4 ps (acq) and the worst hold
+slack at the fast corner 12.0 ps (fring). The output ports' hold checks
+still take the slow corner's clock latency at both corners (known issues,
+weaknesses). The proofs take the RTL's x as a don't-care in every unit
+whose RTL holds one (all but ctrl). Eleven units were proved equal. The
+proofs of xform and chest gave no answer within the budget of 3,600 s, so
+make pnr fails on those two. xform's search found no relation between the
+registers of the two sides (exit 2 after 2,495 s), and chest left 21
+compare points undecided (exit 2 after 3,593 s). Each slack is the worst and total negative slack
 of one corner in ps, area is the standard-cell area without fillers and
 taps, and utilization counts the macros.
 
@@ -1252,182 +1250,182 @@ taps, and utilization counts the macros.
      - Layout (s)
      - Proof against the RTL
    * - acq
-     - 84,061
-     - 12,393
+     - 84,454
+     - 12,435
      - 4
      - 0.469
-     - 51.8 / 0
-     - 40.5 / 0
-     - 105.6 / 0
-     - 20.7 / 0
+     - 15.4 / 0
+     - 46.2 / 0
+     - 73.7 / 0
+     - 16.7 / 0
      - 0
      - 0
-     - 125
-     - equivalent, 108 s
+     - 192
+     - equivalent, 87 s
    * - xform
-     - 78,306
-     - 11,635
+     - 78,867
+     - 11,660
      - 16
-     - 0.462
-     - 131.3 / 0
-     - 43.9 / 0
-     - 303.0 / 0
-     - 21.6 / 0
+     - 0.461
+     - 115.0 / 0
+     - 37.9 / 0
+     - 303.3 / 0
+     - 24.3 / 0
      - 0
      - 0
-     - 119
-     - no answer after 2,901 s, no relation between the registers found
+     - 152
+     - no answer within 3,600 s (exit 2 after 2,495 s, no register relation found)
    * - ldpc
-     - 82,536
-     - 11,158
+     - 81,324
+     - 11,155
      - 66
      - 0.312
-     - 29.3 / 0
-     - 39.0 / 0
-     - 222.8 / 0
-     - -4.1 / -4
+     - 41.2 / 0
+     - 49.2 / 0
+     - 209.6 / 0
+     - 14.9 / 0
      - 0
      - 0
-     - 235
-     - equivalent, 21 s
+     - 216
+     - equivalent, 12 s
    * - frontend
-     - 32,023
-     - 5,446
+     - 32,214
+     - 5,475
      - 0
-     - 0.469
-     - 227.3 / 0
-     - 54.4 / 0
-     - 312.0 / 0
-     - 27.7 / 0
+     - 0.471
+     - 226.5 / 0
+     - 59.2 / 0
+     - 294.0 / 0
+     - 24.8 / 0
      - 0
      - 0
-     - 67
-     - equivalent, 166 s
+     - 97
+     - equivalent, 108 s
    * - demap
-     - 33,855
-     - 4,865
+     - 34,152
+     - 4,859
      - 0
      - 0.466
-     - 335.0 / 0
-     - 31.0 / 0
-     - 422.8 / 0
-     - 27.7 / 0
+     - 240.6 / 0
+     - 36.3 / 0
+     - 350.0 / 0
+     - 28.6 / 0
      - 0
      - 0
-     - 62
+     - 87
      - equivalent, 29 s
    * - chest
-     - 61,646
-     - 8,514
+     - 63,438
+     - 8,707
      - 22
-     - 0.359
-     - 112.8 / 0
-     - 55.1 / 0
-     - 193.1 / 0
-     - 13.0 / 0
-     - 0
-     - 0
-     - 115
-     - no answer after 3,593 s, 9,661 compare points undecided
-   * - outer
-     - 17,008
-     - 2,490
-     - 5
-     - 0.464
-     - 103.9 / 0
-     - 58.6 / 0
-     - 194.9 / 0
-     - 15.8 / 0
-     - 0
-     - 0
-     - 47
-     - equivalent, 3 s
-   * - eq
-     - 59,257
-     - 8,429
-     - 12
-     - 0.466
-     - 182.4 / 0
-     - 43.1 / 0
-     - 257.9 / 0
-     - 20.4 / 0
-     - 0
-     - 0
-     - 107
-     - equivalent, 50 s
-   * - tdi
-     - 38,685
-     - 5,292
-     - 28
      - 0.361
-     - 215.4 / 0
-     - 46.7 / 0
-     - 358.1 / 0
-     - 12.4 / 0
+     - 57.1 / 0
+     - 65.7 / 0
+     - 152.4 / 0
+     - 16.0 / 0
      - 0
      - 0
-     - 83
-     - equivalent, 206 s
+     - 134
+     - no answer within 3,600 s (exit 2 after 3,593 s, 21 compare points undecided)
+   * - outer
+     - 16,837
+     - 2,481
+     - 5
+     - 0.463
+     - 95.8 / 0
+     - 49.6 / 0
+     - 155.0 / 0
+     - 18.5 / 0
+     - 0
+     - 0
+     - 54
+     - equivalent, 4 s
+   * - eq
+     - 58,990
+     - 8,411
+     - 12
+     - 0.467
+     - 127.9 / 0
+     - 44.1 / 0
+     - 207.8 / 0
+     - 17.6 / 0
+     - 0
+     - 0
+     - 128
+     - equivalent, 35 s
+   * - tdi
+     - 38,796
+     - 5,299
+     - 28
+     - 0.362
+     - 91.2 / 0
+     - 47.5 / 0
+     - 271.4 / 0
+     - 19.7 / 0
+     - 0
+     - 0
+     - 114
+     - equivalent, 107 s
    * - hdrrm
-     - 51,990
-     - 6,856
+     - 51,749
+     - 6,850
      - 15
      - 0.365
-     - 83.0 / 0
-     - 39.0 / 0
-     - 146.9 / 0
+     - 91.2 / 0
+     - 48.7 / 0
+     - 167.6 / 0
      - 15.3 / 0
      - 0
      - 0
-     - 95
-     - equivalent, 18 s
+     - 111
+     - equivalent, 15 s
    * - ctrl
-     - 5,304
-     - 719
+     - 5,213
+     - 715
      - 0
-     - 0.506
-     - 125.0 / 0
-     - 29.9 / 0
-     - 225.6 / 0
-     - 31.3 / 0
+     - 0.505
+     - 134.2 / 0
+     - 31.7 / 0
+     - 263.4 / 0
+     - 33.5 / 0
      - 0
      - 0
-     - 32
-     - equivalent, 2 s
-   * - fring
-     - 5,564
-     - 725
      - 36
-     - 0.307
-     - 36.5 / 0
-     - 42.4 / 0
-     - 89.0 / 0
-     - 15.2 / 0
+     - equivalent, 1 s
+   * - fring
+     - 5,188
+     - 674
+     - 36
+     - 0.306
+     - 82.9 / 0
+     - 42.6 / 0
+     - 97.9 / 0
+     - 12.0 / 0
      - 0
      - 0
-     - 48
-     - equivalent, 14 s
+     - 51
+     - equivalent, 12 s
    * - fdi
-     - 2,496
-     - 319
+     - 2,499
+     - 325
      - 12
-     - 0.305
-     - 74.0 / 0
-     - 25.3 / 0
-     - 248.2 / 0
-     - 23.3 / 0
+     - 0.306
+     - 75.4 / 0
+     - 29.8 / 0
+     - 267.8 / 0
+     - 30.7 / 0
      - 0
      - 0
-     - 30
+     - 31
      - equivalent, 1 s
 
 The timing of dld_top from these routed units (make pnr-top) is given in
 the table below, in ps. Every path that crosses a unit port is met at both
 corners, and the worst path across a boundary at the slow corner ends in
-acquisition's timing loop with 288.9 ps of setup slack. The latencies
-added to balance the unit trees (section 6.2) lie between 0 (ldpc, whose
-mean insertion delay of 319.9 ps is the largest) and 230.6 ps (ctrl) at
-the slow corner. The slack of the tuner FIFO's crossings was not read out
+the deinterleaver's visit logic with 294.1 ps of setup slack. The
+latencies added to balance the unit trees (section 6.2) lie between 0
+(ldpc, whose mean insertion delay of 268.0 ps is the largest) and 182.4 ps
+(ctrl) at the slow corner. The slack of the tuner FIFO's crossings was not read out
 in this run. Each corner's run took under a minute.
 
 .. list-table::
@@ -1440,14 +1438,14 @@ in this run. Each corner's run took under a minute.
      - Hold WNS
      - Hold TNS
    * - WC
-     - 194.7
+     - 158.5
      - 0
-     - 48.8
+     - 44.1
      - 0
    * - BC
-     - 758.5
+     - 844.7
      - 0
-     - 10.2
+     - 12.0
      - 0
 
 Cause of the router violations

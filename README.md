@@ -78,10 +78,8 @@ added or taken out.
 * Layout and equivalence: synthesis keeps the unit tops with the ports of
   their RTL, make pnr lays out all thirteen units from that one netlist and
   proves each routed unit against its own RTL. Every unit routes clean and
-  meets both corners but the LDPC decoder, which misses hold at the fast
-  corner at one output port by 4.1 ps against a port timing that takes
-  the slow corner's clock latency, and dld_top timed from the routed units
-  meets both corners. The fast corner's missing
+  meets setup and hold at both corners, and dld_top timed from the routed
+  units meets both corners. The fast corner's missing
   XOR2 and XNOR2 arc group leaves no hold path untimed (synthesis document,
   section Fast-corner arcs of XOR2 and XNOR2).
 * Netlist simulation: make gate-stream runs one top-level stream on the
@@ -160,16 +158,13 @@ doc/known_issues.rst lists:
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
 * The small build takes 93.2% of the large build's area against 75%.
-* The routed LDPC decoder misses hold at the fast corner by 4.1 ps at one
-  output port (make pnr), where the unit's port timing takes the slow
-  corner's clock latency. dld_top timed from the routed units meets hold
-  at that corner (make pnr-top).
 * The routed xform and chest are not proved equal to their RTL: their
-  proofs gave no answer within a budget of 3,600 s, as on the two layouts
-  before, and none within 1,800 s on the layouts before that.
-* CI on a clean clone with an empty HOME took 22.6 minutes on the
-  eight-core machine, beside two equivalence proofs and the netlist stream
-  (5,438 CPU seconds), and was not measured on two CPUs.
+  proofs gave no answer within a budget of 3,600 s (chest with 21 compare
+  points undecided), as on the three layouts before, and none within
+  1,800 s on the layouts before that.
+* CI on a clean clone with an empty HOME took 14.4 minutes on the
+  eight-core machine, beside one equivalence proof (4,171 CPU seconds),
+  and was not measured on two CPUs.
 
 ## Features
 
@@ -291,10 +286,10 @@ are those of the requirements.
 | Standard-cell area, large build, memories in flops included | 74,805 um2 in 104,323 flops | | make synth |
 | On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +89.9 / +12.4 ps | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 12 of 13 (ldpc misses hold at the fast corner by 4.1 ps at one output port, timed against the slow corner's clock latency; worst setup slack at the slow corner 29.3 ps, ldpc) | 13 of 13 | make pnr |
-| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +194.7 / +48.8 ps and +758.5 / +10.2 ps | 0 | make pnr-top |
+| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 15.4 ps, acq; worst hold slack at the fast corner 12.0 ps, fring) | 13 of 13 | make pnr |
+| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +158.5 / +44.1 ps and +844.7 / +12.0 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
-| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,267 core cycles per CPU second, 48 minutes | passes one top-level test | make gate-stream |
+| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,540 core cycles per CPU second, 35 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
