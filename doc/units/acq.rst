@@ -487,9 +487,10 @@ crossing, and once the sum reaches 2^23 in magnitude (a quarter symbol,
 each step counting for two spacings) the span restarts. The move of an
 update is its proportional term, plus, once the loop has held frame sync
 since its integrator was last cleared, the change of the integrator's
-term since the first summed update. Each move is limited to
-+-(2^23 - 1), none is taken under a burst hold, and the sum is cleared
-whenever no span runs and stops at the quarter symbol. The integrator
+term since the first summed update, both terms limited to +-(2^23 - 1)
+as in the step. No move is taken under a burst hold, each is added to the
+sum in the cycle after its update, and the sum is cleared whenever no span
+runs and stops at the quarter symbol. The integrator
 carries a clock offset, so a loop that holds at any clock offset does not
 restart the search. Before the first frame sync the integrator may still
 be taking up the clock offset, and its change then follows the signal, so
