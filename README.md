@@ -176,7 +176,7 @@ The top-level suites (doc/verification.rst) run them together.
 | frontend | 16-deep asynchronous FIFO with joint two-domain reset, read at one sample per 8.5 cycles at the nominal resampler step and at least one per 16 at every step, multiplier-free half-band filter ahead of the resampler, AGC, cubic Farrow resampler, NCO, 129-tap loaded RRC filter |
 | acq | Lag-1 differential header search on 11-bit differences in all three header modes with a threshold relative to the input energy, frame timing on the earliest strong path that passes a coherent check against the PN core, frame sync and loss (a missed header also loses the frame before it), coarse, medium and fine carrier stages with the alias test, timing loop with a level-independent lock rule, AGC held over each expected header, timing loop, AGC and fine carrier loop held through noise bursts, restart at a front-end loss or sample gap, return to the search after a register-set number of frames in frame sync without lock, ring writer with each frame's committed mode in its tag |
 | fring | 12,288-sample frame ring, write priority, two read ports, frame announcements, overrun |
-| chest | Header span copied from the ring, correlation on 32 lanes with the autocorrelation table built in the same pass, ghost cancellation, threshold, 128-tap list, IIR tracking refined by the second correlation, noise from header pairs clear of every path, from the header residual with the taps' error projected out, or from the cleaned window's pairs once window steps ran in both previous frames, with a start value from the tap power until the first estimate, common carrier phase between frames, SNR |
+| chest | Header span copied from the ring, correlation on 32 lanes with the autocorrelation table built in the same pass, ghost cancellation, threshold on the mean and on the local correlation level of each group of 32 lags, 128-tap list, IIR tracking refined by the second correlation, noise from header pairs clear of every path, from the header residual with the taps' error projected out, or from the cleaned window's pairs once window steps ran in both previous frames, with a start value from the tap power until the first estimate, common carrier phase between frames, SNR |
 | hdrrm | Header echo synthesis, head correction and tail restoration, iteration 2 (decision memory, decision window, data echo and cleaned header window), first body load and decision window turned by the common phase, phase of the next header region removed before the tail is restored |
 | xform | One in-place 3,780-point engine, forward and inverse, Winograd kernels of 3, 4, 5, 7 and 9, block floating point, read-modify-write passes, frame sequencer for both carrier modes that takes the next frame's correlation beside the final readout |
 | eq, fdi | MMSE with CSI and exponent folding, H store scaled to the CFR peak, slice, multiply-by-H and multiply-by-W passes with the pass exponent returned to the engine and saturated, slicing of every constellation (32QAM cross, 4QAM-NR as 4QAM) with the mode of the frame each symbol was mapped in, single-carrier output and time-domain slice with a per-frame CSI, SI decoding over 64 patterns with a new M confirmed over EQ.SI_M_CONFIRM frames, MER, loaded frequency deinterleaving and its inverse, time-order bypass for single carrier |
