@@ -1228,9 +1228,9 @@ whose RTL holds one (all but ctrl). Eleven units were proved equal. The
 proofs of xform and chest gave no answer within the budget of 3,600 s, so
 make pnr fails on those two. xform's search found no relation between the
 registers of the two sides (exit 2 after 2,495 s), and chest left 21
-compare points undecided (exit 2 after 3,593 s). Each slack is the worst and total negative slack
-of one corner in ps, area is the standard-cell area without fillers and
-taps, and utilization counts the macros.
+compare points undecided (exit 2 after 3,593 s). Each slack is the worst
+and total negative slack of one corner in ps, area is the standard-cell
+area without fillers and taps, and utilization counts the macros.
 
 .. list-table::
    :header-rows: 1
