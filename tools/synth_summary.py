@@ -544,20 +544,31 @@ def write_summary(builds, out, lef_dir, halo, budgets=None):
         lines.extend(budget_lines)
         add(f"units over budget            {len(over_budget):12d}")
 
+    # Every miss is named, so that one run tells all of them
+    misses = []
+    if "large" in builds and builds["large"]["macro_bits"] > SRAM_LIMIT_BITS:
+        misses.append(f"large build takes {builds['large']['macro_bits']} bits of SRAM, over the limit of "
+                      f"{SRAM_LIMIT_BITS}")
+    for name, build in builds.items():
+        negative = [slack for _, slack, _ in build["endpoints"] if slack < 0]
+        if build["results"]["worst_slack"] < 0 or negative:
+            misses.append(f"{name} build misses timing: worst setup slack "
+                          f"{build['results']['worst_slack']:.1f} ps at {len(negative)} endpoints")
+    if "large" in builds and "small" in builds:
+        ratio = builds["small"]["results"]["std_area"] / builds["large"]["results"]["std_area"]
+        if ratio > AREA_RATIO_LIMIT:
+            misses.append(f"small build is {ratio:.4f} of the large build's standard-cell area, "
+                          f"over {AREA_RATIO_LIMIT}")
+    if over_budget:
+        misses.append(f"units over their area budget: {', '.join(over_budget)}")
+
     part = out.with_suffix(".part")
     part.write_text("\n".join(lines) + "\n")
-    out.with_suffix(".failed").unlink(missing_ok=True)
-    if "large" in builds and builds["large"]["macro_bits"] > SRAM_LIMIT_BITS:
-        failed = out.with_suffix(".failed")
+    failed = out.with_suffix(".failed")
+    failed.unlink(missing_ok=True)
+    if misses:
         part.replace(failed)
-        raise SummaryError(
-            f"large build takes {builds['large']['macro_bits']} bits of SRAM, over the limit of "
-            f"{SRAM_LIMIT_BITS}; the summary is in {failed}"
-        )
-    if over_budget:
-        failed = out.with_suffix(".failed")
-        part.replace(failed)
-        raise SummaryError(f"units over their area budget: {', '.join(over_budget)}; the summary is in {failed}")
+        raise SummaryError(f"{'; '.join(misses)}; the summary is in {failed}")
     part.replace(out)
 
 
