@@ -1181,7 +1181,7 @@ of the routed layout. A proof that runs out of its budget (EQ_UNIT_TIMEOUT,
 1,800 s by default) or ends without an answer is a failure. The table is
 written to BUILD/pnr/summary.txt, or to summary.failed when a check fails,
 and gives the run time and peak memory of each layout and proof. PNR_EQ=0
-leaves the proofs out of the table, which then fails on nothing but layout.
+leaves the proofs out, and the table then fails every unit as not proved.
 
 ``make pnr-top``, run after make pnr, times dld_top from the routed units
 (pnr/top.tcl). The glue of dld_top comes from the large build's netlist and

@@ -161,6 +161,8 @@ def main():
             *proof, fault = read_proof(os.path.join(args.eq_build, unit))
             if fault:
                 faults.append(fault)
+        else:
+            faults.append("no proof run")
         runtime = "-"
         peak = read_gigabytes(os.path.join(folder, "peak_kb"))
         try:
