@@ -4,7 +4,9 @@
 
 module dld_acq
   import dld_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  dld_cfg_rx_t                   cfg_rx,
@@ -34,6 +36,10 @@ module dld_acq
   localparam int unsigned HDR_BITS = 32 * HDR_WORDS;
   localparam int unsigned TBL_WORDS = 192;
   localparam int unsigned TBL_AW = 8;
+
+  // The large build has SRAM left for four lanes of the correlator's window,
+  // so the other four stay in flops there
+  localparam int unsigned WINDOW_MACRO_LANES = SMALL ? 8 : 4;
 
   logic enable;
   logic restart;
@@ -249,8 +255,9 @@ module dld_acq
   logic                    burst_seen;
 
   dld_acq_corr #(
-      .WINDOW(WINDOW),
-      .SUM_W (SUM_W)
+      .WINDOW     (WINDOW),
+      .SUM_W      (SUM_W),
+      .MACRO_LANES(WINDOW_MACRO_LANES)
   ) u_corr (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -5,9 +5,10 @@
 module dld_acq_corr
   import dld_pkg::*;
 #(
-    parameter int unsigned WINDOW = 512,
-    parameter int unsigned LANES  = 8,
-    parameter int unsigned SUM_W  = 22
+    parameter int unsigned WINDOW      = 512,
+    parameter int unsigned LANES       = 8,
+    parameter int unsigned SUM_W       = 22,
+    parameter int unsigned MACRO_LANES = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -181,20 +182,55 @@ module dld_acq_corr
   end
 
   // ==========================================================================
-  // Differential buffer, one bank per lane
+  // Differential buffer
   // ==========================================================================
-  logic  first_row;
-  diff_t bank_data [LANES];
+  // Lanes below MACRO_LANES share one row-wide RAM, written one lane at a
+  // time under its mask, so that synthesis can place it on register-file
+  // macros. Every lane is read at the same row in the same cycle, and each
+  // remaining lane is a flop RAM of its own.
+  localparam int unsigned DIFF_BITS = $bits(diff_t);
+
+  logic             first_row;
+  logic [LANES-1:0] lane_write;
+  diff_t            bank_data [LANES];
 
   assign first_row = (state == CR_ROWS) && (row == '0);
 
-  for (genvar b = 0; b < LANES; b++) begin : g_bank
+  for (genvar b = 0; b < LANES; b++) begin : g_lane_write
+    assign lane_write[b] = (state == CR_DIFF) && (write_addr[BANK_W-1:0] == BANK_W'(b));
+  end
+
+  if (MACRO_LANES > 0) begin : g_wide
+    logic [MACRO_LANES*DIFF_BITS-1:0] wide_wr_mask;
+    logic [MACRO_LANES*DIFF_BITS-1:0] wide_rd_data;
+
+    for (genvar b = 0; b < MACRO_LANES; b++) begin : g_lane
+      assign wide_wr_mask[b*DIFF_BITS+:DIFF_BITS] = {DIFF_BITS{lane_write[b]}};
+      assign bank_data[b]                         = wide_rd_data[b*DIFF_BITS+:DIFF_BITS];
+    end
+
+    dld_ram_1r1w_mask #(
+        .WORDS(ROWS),
+        .WIDTH(MACRO_LANES * DIFF_BITS)
+    ) u_window (
+        .clk    (clk),
+        .wr_en  (|lane_write[MACRO_LANES-1:0]),
+        .wr_addr(write_addr[ROW_W+BANK_W-1:BANK_W]),
+        .wr_data({MACRO_LANES{diff_new}}),
+        .wr_mask(wide_wr_mask),
+        .rd_en  (state == CR_ROWS),
+        .rd_addr(row),
+        .rd_data(wide_rd_data)
+    );
+  end
+
+  for (genvar b = MACRO_LANES; b < LANES; b++) begin : g_bank
     dld_ram_1r1w #(
         .WORDS(ROWS),
-        .WIDTH($bits(diff_t))
+        .WIDTH(DIFF_BITS)
     ) u_bank (
         .clk    (clk),
-        .wr_en  ((state == CR_DIFF) && (write_addr[BANK_W-1:0] == BANK_W'(b))),
+        .wr_en  (lane_write[b]),
         .wr_addr(write_addr[ROW_W+BANK_W-1:BANK_W]),
         .wr_data(diff_new),
         .rd_en  (state == CR_ROWS),

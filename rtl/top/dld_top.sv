@@ -279,7 +279,9 @@ module dld_top
   // ==========================================================================
   // Unit 2: acquisition and tracking, frame ring
   // ==========================================================================
-  dld_acq u_acq (
+  dld_acq #(
+    .SMALL (SMALL)
+  ) u_acq (
     .clk                (clk),
     .rst_n              (core_rst_n),
     .cfg_rx             (ctrl_all_cfg.rx),
