@@ -54,18 +54,17 @@ module dld_acq
   // ==========================================================================
   // Sign of term k is header bit c+k xor bit c+k-1 of the core (offset c,
   // length L). Position j of the rotated reference holds term (j + L - 1)
-  // mod 512, so that the newest symbol meets term L - 1.
-  function automatic logic [2*WINDOW-1:0] reference(logic [HDR_BITS-1:0] bits, int unsigned core,
-                                                    int unsigned length);
+  // mod 512, so that the newest symbol meets term L - 1. The correlator
+  // finds which terms take part from L and its own turn count.
+  function automatic logic [WINDOW-1:0] reference(logic [HDR_BITS-1:0] bits, int unsigned core,
+                                                  int unsigned length);
     logic        [WINDOW-1:0] sign;
-    logic        [WINDOW-1:0] valid;
     int unsigned              k;
     for (int j = 0; j < WINDOW; j++) begin
-      k        = (j + length - 1) % WINDOW;
-      sign[j]  = (k >= 1 && k < length) ? bits[core+k] ^ bits[core+k-1] : 1'b0;
-      valid[j] = (k >= 1 && k < length);
+      k       = (j + length - 1) % WINDOW;
+      sign[j] = (k >= 1 && k < length) ? bits[core+k] ^ bits[core+k-1] : 1'b0;
     end
-    return {sign, valid};
+    return sign;
   endfunction
 
   // ==========================================================================
@@ -85,7 +84,7 @@ module dld_acq
   logic          [         4:0] load_word;
   logic                         load_data_valid;
   logic          [HDR_BITS-1:0] hdr_bits;
-  logic          [2*WINDOW-1:0] ref_bits;
+  logic          [  WINDOW-1:0] ref_bits;
   logic                         ref_load;
   logic                         corr_busy;
   logic                         tbl_hit;
@@ -264,8 +263,7 @@ module dld_acq
       .clear      (ref_load || !enable),
       .hold       (load_state != LD_IDLE),
       .ref_load   (ref_load),
-      .ref_sign   (ref_bits[2*WINDOW-1:WINDOW]),
-      .ref_valid  (ref_bits[WINDOW-1:0]),
+      .ref_sign   (ref_bits),
       .thresh     (cfg_acq.search_thresh),
       .long_core  (load_mode != HDR_PN420),
       .sym_valid  (queue_valid),

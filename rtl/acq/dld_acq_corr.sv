@@ -18,7 +18,6 @@ module dld_acq_corr
     // Reference, rotated by one position per symbol
     input logic              ref_load,
     input logic [WINDOW-1:0] ref_sign,
-    input logic [WINDOW-1:0] ref_valid,
 
     // Threshold as a fraction of the ideal peak, 2^16 = 1
     input logic [15:0] thresh,
@@ -48,6 +47,9 @@ module dld_acq_corr
   localparam int unsigned SCALED_W = ENERGY_W + THRESH_W;
   localparam int unsigned WORD_W = 11;
   localparam int unsigned ACC_W = WORD_W + 9;
+  localparam int unsigned TERM_W = ROW_W + BANK_W;
+  localparam int unsigned SHORT_LENGTH = 255;
+  localparam int unsigned LONG_LENGTH = WINDOW - 1;
 
   // Stored difference, narrower than a sample
   typedef struct packed {
@@ -97,11 +99,15 @@ module dld_acq_corr
   logic        [ROW_W+BANK_W-1:0] write_addr;
   logic        [       ROW_W-1:0] row;
   logic        [      WINDOW-1:0] sign_rot;
-  logic        [      WINDOW-1:0] valid_rot;
+  logic        [      TERM_W-1:0] ref_turns;
+  logic                           ref_loaded;
+  logic                           ref_long;
+  logic                           ref_turn;
 
   diff_t                          diff_new;
 
   assign sym_ready   = (state == CR_IDLE) && !clear && !hold;
+  assign ref_turn    = !clear && (state == CR_ROWS) && (row == ROW_W'(ROWS - 1));
   assign diff_new.re = round_sat(diff_re);
   assign diff_new.im = round_sat(DIFF_W'(prod_a) - DIFF_W'(prod_b));
 
@@ -119,15 +125,17 @@ module dld_acq_corr
       diff_re    <= '0;
       write_addr <= '0;
       row        <= '0;
-      sign_rot   <= '0;
-      valid_rot  <= '0;
+      ref_turns  <= '0;
+      ref_loaded <= 1'b0;
+      ref_long   <= 1'b0;
     end else if (clear) begin
       state      <= CR_IDLE;
       previous   <= '0;
       write_addr <= '0;
       if (ref_load) begin
-        sign_rot  <= ref_sign;
-        valid_rot <= ref_valid;
+        ref_turns  <= '0;
+        ref_loaded <= 1'b1;
+        ref_long   <= long_core;
       end
     end else begin
       unique case (state)
@@ -170,14 +178,23 @@ module dld_acq_corr
           row <= row + ROW_W'(1);
           if (row == ROW_W'(ROWS - 1)) begin
             write_addr <= write_addr + 1'b1;
-            sign_rot   <= {sign_rot[WINDOW-2:0], sign_rot[WINDOW-1]};
-            valid_rot  <= {valid_rot[WINDOW-2:0], valid_rot[WINDOW-1]};
+            ref_turns  <= ref_turns + 1'b1;
             state      <= CR_IDLE;
           end
         end
 
         default: state <= CR_IDLE;
       endcase
+    end
+  end
+
+  // The signs carry no reset, because no term is valid before the first
+  // reference load
+  always_ff @(posedge clk) begin
+    if (clear && ref_load) begin
+      sign_rot <= ref_sign;
+    end else if (ref_turn) begin
+      sign_rot <= {sign_rot[WINDOW-2:0], sign_rot[WINDOW-1]};
     end
   end
 
@@ -340,14 +357,27 @@ module dld_acq_corr
   logic signed [ACC_W-1:0] acc_im;
 
   always_comb begin
-    row_sign  = '0;
-    row_valid = '0;
+    row_sign = '0;
     for (int r = 0; r < ROWS; r++) begin
       if (row == ROW_W'(r)) begin
-        row_sign  = sign_rot[LANES*r+:LANES];
-        row_valid = valid_rot[LANES*r+:LANES];
+        row_sign = sign_rot[LANES*r+:LANES];
       end
     end
+  end
+
+  // Lane b of the row meets term (LANES row + b + L - 1 - turns) mod WINDOW,
+  // which takes part from 1 to L - 1
+  logic [TERM_W-1:0] row_term;
+  logic [TERM_W-1:0] term_limit;
+
+  assign term_limit = ref_long ? TERM_W'(LONG_LENGTH) : TERM_W'(SHORT_LENGTH);
+  assign row_term   = {row, BANK_W'(0)} + term_limit - TERM_W'(1) - ref_turns;
+
+  for (genvar b = 0; b < LANES; b++) begin : g_row_valid
+    logic [TERM_W-1:0] lane_term;
+
+    assign lane_term    = row_term + TERM_W'(b);
+    assign row_valid[b] = ref_loaded && (lane_term != '0) && (lane_term < term_limit);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
