@@ -121,10 +121,25 @@ q[k] = b[c+k] xor b[c+k-1] for k = 1 to L-1, and the correlation is
    C[n] = sum over k = 1..L-1 of (q[k] ? -d : d)[n - L + 1 + k]
 
 with exact sums, which fit 20 bits and leave on 22-bit outputs. The values d
-of the last 512 symbols are kept in 8 banks of 64 words of 22 bits
-(dld_ram_1r1w). A correlation reads 64 rows of 8 values, so
-one symbol takes 68 cycles. Values older than the last reference load still
-in the banks take part in the first L-1 correlations after it.
+of the last 512 symbols are kept in 8 lanes of 64 words of 22 bits, and
+successive values go to successive lanes. A correlation reads 64 rows of 8
+values, one row per cycle and every lane at the same row, so one symbol
+takes 68 cycles. Values older than the last reference load still in the
+lanes take part in the first L-1 correlations after it.
+
+The lanes are held as shown in the table below. The row-wide RAM is written
+one lane at a time under its write mask, and both kinds of RAM give the read
+data one cycle after the read.
+
+=========== ============================================ =====================================
+Build       Row-wide RAM (dld_ram_1r1w_mask)             Flop RAMs (dld_ram_1r1w)
+=========== ============================================ =====================================
+large       lanes 0 to 3, 64 x 88                        lanes 4 to 7, 64 x 22 each
+small       lanes 0 to 7, 64 x 176                       none
+=========== ============================================ =====================================
+
+The large build keeps four lanes in flops, because the specification's
+limit of 1.5 Mbit of on-chip SRAM leaves room for no more.
 
 The magnitude estimate is M = max(abs(Cr), abs(Ci)) + floor(min(abs(Cr),
 abs(Ci)) / 2).
