@@ -810,7 +810,9 @@ result at the gain of its symbol. The rest of the state machine and
 the ring writer are checked by their effects (events, status and ring tags)
 and have no model. A checker bound into the first-path module asserts that
 the coherent check has ended at every verdict, in every acquisition and
-receiver test.
+receiver test. A checker bound into the correlator asserts, at every
+row read, that the terms it takes as valid are those of a valid rotation
+loaded with the reference and turned with it.
 
 10. Measured results
 ====================

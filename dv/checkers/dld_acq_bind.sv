@@ -16,3 +16,17 @@ bind dld_acq_path dld_acq_path_checker u_path_checker (
     .path_count(path_count),
     .check_done(check_done)
 );
+bind dld_acq_corr dld_acq_corr_checker #(
+    .WINDOW(WINDOW),
+    .LANES (LANES)
+) u_corr_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .ref_load (ref_load),
+    .long_core(long_core),
+    .ref_turn (ref_turn),
+    .row_read (state == CR_ROWS),
+    .row      (row),
+    .row_valid(row_valid)
+);

@@ -2,5 +2,6 @@
 -f rtl/acq/acq.f
 dv/checkers/dld_acq_checker.sv
 dv/checkers/dld_acq_path_checker.sv
+dv/checkers/dld_acq_corr_checker.sv
 dv/checkers/dld_acq_bind.sv
 dv/unit/acq/dld_acq_tb.sv

@@ -423,7 +423,8 @@ def path_offset(index, mode, start):
 
 def checker_clean(dut):
     failures = (int(dut.u_acq.u_acq_checker.failures.value)
-                + int(dut.u_acq.u_sync.u_path.u_path_checker.failures.value))
+                + int(dut.u_acq.u_sync.u_path.u_path_checker.failures.value)
+                + int(dut.u_acq.u_corr.u_corr_checker.failures.value))
     assert failures == 0, f"{failures} bound assertion failures"
 
 

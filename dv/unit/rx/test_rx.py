@@ -168,7 +168,8 @@ def checker_clean(dut):
     failures = (int(dut.u_frontend.u_frontend_checker.failures.value)
                 + int(dut.u_frontend.u_cdc.u_cdc_checker.failures.value)
                 + int(dut.u_acq.u_acq_checker.failures.value)
-                + int(dut.u_acq.u_sync.u_path.u_path_checker.failures.value))
+                + int(dut.u_acq.u_sync.u_path.u_path_checker.failures.value)
+                + int(dut.u_acq.u_corr.u_corr_checker.failures.value))
     assert failures == 0, f"{failures} bound assertion failures"
 
 
