@@ -398,25 +398,33 @@ transform engine, the equalizer, the LDPC decoder, the acquisition unit and
 the channel estimator are sized by modes that both builds keep (PN945
 headers, 64QAM at rate 0.8, the 3,780-point transform).
 
-The flops of the three largest units are listed below from the large
-netlist of an earlier run of make synth, before the last changes to
-acquisition, the channel estimator and the equalizer. Registers were not searched one by one for a timing
-path that needs them, and none was removed. The savings that were studied
-are given with their cost.
+The flops of the three largest units are listed below. Those of u_xform and
+u_ldpc are from the large netlist of an earlier run of make synth, before
+the last changes to acquisition, the channel estimator and the equalizer,
+and those of u_acq from a run after its correlator window was moved to
+macros. Registers were not searched one by one for a timing path that needs
+them. The savings that were studied are given with their cost.
 
-* u_acq (17,525 flops): 12,480 hold the differential correlator's 512-sample
-  window of 24-bit differences, eight flop RAMs of 64 x 24 read in parallel,
-  which is about half the unit's area and why acquisition is as large as the
-  transform engine. The window now holds 22-bit words (acquisition
-  specification, section 4.2), and make synth-unit SYNTH_UNIT=acq gave
-  12,625 um2 and 17,996 registers against 13,200 um2 and 19,093 registers
-  with 24-bit words, a saving of 575 um2 (4.4%). A 20-bit word at the
-  samples' own scale saved 1,129 um2, but four tests of make test-acq_echo
+* u_acq (12,156 flops in the large build, 6,436 in the small): the
+  differential correlator's 512-sample window of 22-bit differences
+  (acquisition specification, section 4.2) is a row-wide RAM with a lane
+  write mask. In the small build it holds all eight lanes on three
+  fakeregfile_64x64 macros (12,288 bits). In the large build it holds four
+  lanes on four fakeregfile_32x46 (5,888 bits), and the other four lanes
+  stay in flop RAMs of 64 x 22 (5,632 flops), because the on-chip SRAM
+  limit leaves room for no more. The rotation of the correlator's valid
+  terms (512 flops) was replaced by a turn count compared with the core
+  length. With both changes make synth gave 8,631 um2 (large) and 5,561 um2
+  (small), against 11,918 and 11,830 um2 with eight flop RAMs of 64 x 22
+  and the rotation. A 20-bit word at the samples' own scale saved 1,129 um2
+  when the window was all in flops, but four tests of make test-acq_echo
   failed with it, whose input lies 1.6 times above the level of agc_target
-  512. A 64 x 192 register file with a lane write mask would
-  replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
-  SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
-  header bits and 1,024 the correlator's sign and valid rotations.
+  512. 960 more flops hold the loaded header bits, 520 the sign line of the
+  coherent path check and 512 the correlator's sign rotation. The sign
+  rotation has no reset, and 5,822 of the unit's flops in either build
+  have an asynchronous one, which takes 0.379 um2 a flop against 0.292 um2
+  without it. Which of them carry only data qualified by a valid was not
+  studied.
 * u_xform (about 16,700 flops): the 9-, 15- and 7-point kernels hold 5,912,
   4,944 and 2,487, as the operands, partial products and sums of their
   constant multiplies, each split over two stages for timing, and the
@@ -518,7 +526,7 @@ costs less than 1,024 bits per macro saved, which puts the header table of
 acquisition, the tap list of the channel tracker, the echo tap RAM and the
 engine's workspace on one macro each. The transform engine's buffer stays on
 fifteen 256x32 macros, because two 2048x39 would hold 36,864 more bits and
-the large build keeps only 6,304 bits below the limit.
+the large build keeps only 416 bits below the limit.
 
 Narrow words are packed several to a row of a two-port register file by
 dld_ram_1r1w_pack. A word is written alone under the macro's bit write mask,
@@ -558,11 +566,14 @@ make synth reads from the macro instances of the netlist and matches to the
 RAM wrappers of the elaborated RTL. The memories of the large build are given
 in the table below, with tiles as banks x slices and the words and bits of
 the wrapper, which for a packed memory are its rows. The small build holds
-the same memories on the same macros.
+the same memories on the same macros, except the correlator window of
+acquisition, which holds all eight lanes there (64 x 176 on three
+fakeregfile_64x64, 1 x 3, 12,288 bits).
 
 ======================================  =====  =============  ===================  =======  ==========
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
 ======================================  =====  =============  ===================  =======  ==========
+u_acq.u_corr.g_wide.u_window            1R1W   64 x 88        fakeregfile_32x46    2 x 2         5,888
 u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
 u_acq.u_sync.u_delay                    1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
 u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
@@ -617,54 +628,59 @@ The figures of both builds are summarized in the table below.
      - Target
      - Measured by
    * - memories on macros
-     - 40
-     - 40
+     - 41
+     - 41
      -
      - make synth
    * - macro instances
-     - 216
-     - 216
+     - 220
+     - 219
      -
      - make synth
    * - on-chip SRAM, macro bits
-     - 1,493,696
-     - 1,493,696
-     - at most 1,500,000
+     - 1,499,584
+     - 1,505,984
+     - at most 1,500,000 (large)
      - make synth
    * - macro area (um2)
-     - 57,751
-     - 57,751
+     - 58,160
+     - 58,453
      -
      - make synth
    * - macro area with a 2 um halo (um2)
-     - 96,129
-     - 96,129
+     - 96,968
+     - 97,316
      -
      - make synth
    * - memories in flops
-     - 14
-     - 13
+     - 10
+     - 5
      -
      - make synth
    * - bits of memories in flops
-     - 24,064
-     - 19,968
+     - 18,432
+     - 8,704
      -
      - make synth
 
-The large build holds 1,493,696 macro bits, 6,304 below the
+The large build holds 1,499,584 macro bits, 416 below the
 specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. It came
 within the limit when the Q buffer of the decoder was packed two words to a
 row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
-of the 52 branches (16,384 bits). The macro area is the sum of the macro
-sizes in the platform's LEF files, and the halo is the keep-out that
-placement leaves around each macro. The macro instances of each unit are
-given in the table below, for both builds.
+of the 52 branches (16,384 bits), and four lanes of the correlator window
+then took 5,888 of the 6,304 bits left. The limit applies to the large
+build alone, so the small build holds the whole window on macros and
+1,505,984 bits, although the summary of make synth prints its limit line as
+not met. The macro area is the sum of the macro sizes in the platform's LEF
+files, and the halo is the keep-out that placement leaves around each
+macro. The macro instances of each unit are
+given in the table below, for both builds, with the macro bits of the large
+build.
 
 ================  =======  =======  ==========
 Unit              Large    Small    Macro bits
 ================  =======  =======  ==========
-u_acq             4        4            32,768
+u_acq             8        7            38,656
 u_fring           36       36          294,912
 u_chest           22       22          180,224
 u_hdrrm           15       15          122,880
@@ -674,7 +690,7 @@ u_fdi             12       12           98,304
 u_tdi             28       28          114,688
 u_ldpc            66       66          379,584
 u_outer           5        5            40,960
-total             216      216       1,493,696
+total             220      219       1,499,584
 ================  =======  =======  ==========
 
 The macro instances of each type are given in the table below.
@@ -683,24 +699,25 @@ The macro instances of each type are given in the table below.
 Macro                 Large    Small
 ====================  =======  =======
 fakeregfile_128x64    135      135
-fakeregfile_64x64     46       46
+fakeregfile_64x64     46       49
 fakeram7_256x32       21       21
-fakeregfile_32x46     13       13
+fakeregfile_32x46     17       13
 fakeram7_128x64       1        1
 ====================  =======  =======
 
 Macro count
 -----------
 
-The 216 macros are still more than a floorplan of this block holds well,
-and the two cuts that brought the large build within the bit limit added 15
-of them. Two-port memories cannot take the one-port macros, and the largest
-register file holds 8,192 bits, so a two-port memory of n bits takes at
-least n / 8,192 macros. The sizes in the LEF files also favour the register
+The 220 macros of the large build are still more than a floorplan of this
+block holds well. The two cuts that brought the large build within the bit
+limit added 15 of them, and the correlator window added 4. Two-port
+memories cannot take the one-port macros, and the largest register file
+holds 8,192 bits, so a two-port memory of n bits takes at least n / 8,192
+macros. The sizes in the LEF files also favour the register
 files. fakeregfile_128x64 holds 29.2 bits per um2, the larger one-port macros
 about 23.5 and fakeram7_64x256 only 10.5, so fewer, larger macros often cost
 area. The memories with the most macros are given in the table below, with
-what fewer macros would need. The large build keeps 6,304 bits below the
+what fewer macros would need. The large build keeps 416 bits below the
 limit, which no change of shape in the table fits in.
 
 .. list-table::
@@ -1026,7 +1043,7 @@ The figures have the following limits, each of which stays open.
   unbuffered until the router builds their trees.
 * The macro timing is that of the platform's Liberty models, which give one
   clock-to-output time and one setup time for every pin and load.
-* 216 macro instances are more than a floorplan of this block can place
+* 220 macro instances are more than a floorplan of this block can place
   well. Section 4.4 gives what fewer macros would need.
 
 Layout
