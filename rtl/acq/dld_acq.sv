@@ -4,7 +4,9 @@
 
 module dld_acq
   import dld_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  dld_cfg_rx_t                   cfg_rx,
@@ -35,6 +37,10 @@ module dld_acq
   localparam int unsigned TBL_WORDS = 192;
   localparam int unsigned TBL_AW = 8;
 
+  // The large build has SRAM left for four lanes of the correlator's window,
+  // so the other four stay in flops there
+  localparam int unsigned WINDOW_MACRO_LANES = SMALL ? 8 : 4;
+
   logic enable;
   logic restart;
 
@@ -48,18 +54,17 @@ module dld_acq
   // ==========================================================================
   // Sign of term k is header bit c+k xor bit c+k-1 of the core (offset c,
   // length L). Position j of the rotated reference holds term (j + L - 1)
-  // mod 512, so that the newest symbol meets term L - 1.
-  function automatic logic [2*WINDOW-1:0] reference(logic [HDR_BITS-1:0] bits, int unsigned core,
-                                                    int unsigned length);
+  // mod 512, so that the newest symbol meets term L - 1. The correlator
+  // finds which terms take part from L and its own turn count.
+  function automatic logic [WINDOW-1:0] reference(logic [HDR_BITS-1:0] bits, int unsigned core,
+                                                  int unsigned length);
     logic        [WINDOW-1:0] sign;
-    logic        [WINDOW-1:0] valid;
     int unsigned              k;
     for (int j = 0; j < WINDOW; j++) begin
-      k        = (j + length - 1) % WINDOW;
-      sign[j]  = (k >= 1 && k < length) ? bits[core+k] ^ bits[core+k-1] : 1'b0;
-      valid[j] = (k >= 1 && k < length);
+      k       = (j + length - 1) % WINDOW;
+      sign[j] = (k >= 1 && k < length) ? bits[core+k] ^ bits[core+k-1] : 1'b0;
     end
-    return {sign, valid};
+    return sign;
   endfunction
 
   // ==========================================================================
@@ -79,7 +84,7 @@ module dld_acq
   logic          [         4:0] load_word;
   logic                         load_data_valid;
   logic          [HDR_BITS-1:0] hdr_bits;
-  logic          [2*WINDOW-1:0] ref_bits;
+  logic          [  WINDOW-1:0] ref_bits;
   logic                         ref_load;
   logic                         corr_busy;
   logic                         tbl_hit;
@@ -249,16 +254,16 @@ module dld_acq
   logic                    burst_seen;
 
   dld_acq_corr #(
-      .WINDOW(WINDOW),
-      .SUM_W (SUM_W)
+      .WINDOW     (WINDOW),
+      .SUM_W      (SUM_W),
+      .MACRO_LANES(WINDOW_MACRO_LANES)
   ) u_corr (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (ref_load || !enable),
       .hold       (load_state != LD_IDLE),
       .ref_load   (ref_load),
-      .ref_sign   (ref_bits[2*WINDOW-1:WINDOW]),
-      .ref_valid  (ref_bits[WINDOW-1:0]),
+      .ref_sign   (ref_bits),
       .thresh     (cfg_acq.search_thresh),
       .long_core  (load_mode != HDR_PN420),
       .sym_valid  (queue_valid),
