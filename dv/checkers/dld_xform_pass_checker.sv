@@ -16,6 +16,17 @@ module dld_xform_pass_checker
     input logic                       second_block,
     input logic                       second_busy,
     input logic                       second_last,
+    input logic                       first_write,
+    input logic         [        5:0] first_index,
+    input logic         [        5:0] first_size,
+    input logic                       second_write,
+    input logic         [        1:0] second_row,
+    input logic         [        5:0] second_index,
+    input logic         [        5:0] second_size,
+    input logic                       gather_write,
+    input logic         [        3:0] gather_slot,
+    input logic                       column_busy,
+    input logic         [        2:0] column_feed,
     input logic                       dry,
     input logic                       scale_valid,
     input dld_xf_wide_t               scale_in,
@@ -38,6 +49,32 @@ module dld_xform_pass_checker
     scaled = scaled >>> amount;
     return (scaled >= -(WIDE_W + 1)'(32768)) && (scaled <= (WIDE_W + 1)'(32767));
   endfunction
+
+  // Column feed that reads a gather slot: slot (5 c + 3 d) mod 15 belongs to
+  // column d, and the columns are fed in the order 0, 2, 4, 1, 3
+  function automatic logic [2:0] feed_of_slot(logic [3:0] slot);
+    case ((2 * int'(slot)) % 5)
+      0:       return 3'd0;
+      1:       return 3'd3;
+      2:       return 3'd1;
+      3:       return 3'd4;
+      default: return 3'd2;
+    endcase
+  endfunction
+
+  // A kernel output may be overwritten while the pass sends it only where
+  // the words still to come from it are the one taken early. For the first
+  // kernel that leaves the last word, and for row r of the second kernel
+  // its last word Q - 3 + r.
+  logic first_kept;
+  logic second_kept;
+  logic gather_kept;
+
+  assign first_kept = !first_write || (!first_block
+      && (!first_busy || (first_index + 6'd2 >= first_size)));
+  assign second_kept = !second_write || (!second_block
+      && (!second_busy || (second_index + 6'd4 >= second_size + 6'(second_row))));
+  assign gather_kept = !(gather_write && column_busy) || (feed_of_slot(gather_slot) <= column_feed);
 
 `ifdef DLD_IMMEDIATE_CHECKS
   // ==========================================================================
@@ -64,6 +101,28 @@ module dld_xform_pass_checker
 
       second_kernel_no_overrun :
       assert (!(second_block && second_busy) || second_last)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      // Kernel inputs and outputs kept until read
+      first_output_kept :
+      assert (first_kept)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      second_output_kept :
+      assert (second_kept)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      second_input_kept :
+      assert (gather_kept)
       else begin
         fail_count++;
         $error("%m failed");
@@ -107,6 +166,30 @@ module dld_xform_pass_checker
 
   second_kernel_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) second_block && second_busy |-> second_last)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // ==========================================================================
+  // Kernel inputs and outputs kept until read
+  // ==========================================================================
+  first_output_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) first_kept)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  second_output_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) second_kept)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  second_input_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_kept)
   else begin
     fail_count++;
     $error("%m failed");

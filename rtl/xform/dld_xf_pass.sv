@@ -220,16 +220,26 @@ module dld_xf_pass
   logic         [  INDEX_W-1:0] spread1_ka;
   logic         [  INDEX_W-1:0] spread1_b;
   logic         [  INDEX_W-1:0] spread1_row;
-  dld_xf_wide_t                 spread1      [MAX_P];
+  dld_xf_wide_t                 first_out    [MAX_P];
+  dld_xf_mid_t                  spread1_late;
   logic                         ws_we;
   logic         [WS_ADDR_W-1:0] ws_waddr;
   dld_xf_mid_t                  ws_wdata;
 
+  always_comb begin
+    first_out = dft7_out;
+    if (!pass_a) begin
+      first_out[0:3] = dft4_out;
+    end
+  end
+
+  // The words are sent from the kernel's output registers. The next block
+  // lands there at the earliest in the cycle before the last word is sent,
+  // so the last word is taken one cycle early.
   always_ff @(posedge clk) begin
-    if (dft7_valid) begin
-      spread1 <= dft7_out;
-    end else if (dft4_valid) begin
-      spread1[0:3] <= dft4_out;
+    if (spread1_busy && (spread1_ka == size_p - INDEX_W'(2))) begin
+      spread1_late.re <= pass_a ? dft7_out[6].re[MID_W-1:0] : dft4_out[3].re[MID_W-1:0];
+      spread1_late.im <= pass_a ? dft7_out[6].im[MID_W-1:0] : dft4_out[3].im[MID_W-1:0];
     end
   end
 
@@ -239,16 +249,18 @@ module dld_xf_pass
   dld_xf_wide_t spread1_word;
 
   always_comb begin
-    spread1_word = spread1[0];
-    for (int i = 1; i < MAX_P; i++) begin
+    spread1_word = first_out[0];
+    for (int i = 1; i < MAX_P - 1; i++) begin
       if (spread1_ka == INDEX_W'(i)) begin
-        spread1_word = spread1[i];
+        spread1_word = first_out[i];
       end
     end
   end
 
-  assign ws_wdata.re = spread1_word.re[MID_W-1:0];
-  assign ws_wdata.im = spread1_word.im[MID_W-1:0];
+  assign ws_wdata.re = (spread1_ka == size_p - 1'b1) ? spread1_late.re
+                                                      : spread1_word.re[MID_W-1:0];
+  assign ws_wdata.im = (spread1_ka == size_p - 1'b1) ? spread1_late.im
+                                                      : spread1_word.im[MID_W-1:0];
   assign fill_done = spread1_busy && (spread1_ka == size_p - 1'b1) && (spread1_b == size_q - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,9 +368,28 @@ module dld_xf_pass
     end
   end
 
+  // Pass A gathers its input 3 n1 + n2 into the slot that the second
+  // kernel's column feed n2 reads for point n1
+  function automatic logic [3:0] gather_slot(logic is_a, logic [3:0] b);
+    if (!is_a) begin
+      return b;
+    end
+    case (b)
+      4'd1:    return 4'd6;
+      4'd2:    return 4'd12;
+      4'd3:    return 4'd5;
+      4'd4:    return 4'd11;
+      4'd5:    return 4'd2;
+      4'd6:    return 4'd10;
+      4'd7:    return 4'd1;
+      4'd8:    return 4'd7;
+      default: return 4'd0;
+    endcase
+  endfunction
+
   always_ff @(posedge clk) begin
     if (s2_active) begin
-      s2_b_s1   <= s2_b[3:0];
+      s2_b_s1   <= gather_slot(pass_a, s2_b[3:0]);
       s2_end_s1 <= (s2_b == size_q - 1'b1);
     end
     if (s2_valid_s1) begin
@@ -367,30 +398,17 @@ module dld_xf_pass
     end
   end
 
-  logic         dft9_valid;
-  dld_xf_wide_t dft9_in     [ 9];
-  dld_xf_wide_t dft9_out    [ 9];
-  logic         dft15_valid;
-  dld_xf_wide_t dft15_out   [15];
+  logic         second_valid;
+  dld_xf_wide_t second_out   [MAX_Q];
 
-  assign dft9_in = gather2[0:8];
-
-  dld_xf_dft9 u_dft9 (
+  dld_xf_dft9_15 u_dft9_15 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fire2 && pass_a),
-      .in_data  (dft9_in),
-      .out_valid(dft9_valid),
-      .out_data (dft9_out)
-  );
-
-  dld_xf_dft15 u_dft15 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fire2 && !pass_a),
+      .in_valid (fire2),
+      .nine     (pass_a),
       .in_data  (gather2),
-      .out_valid(dft15_valid),
-      .out_data (dft15_out)
+      .out_valid(second_valid),
+      .out_data (second_out)
   );
 
   // ==========================================================================
@@ -404,17 +422,23 @@ module dld_xf_pass
   logic         [INDEX_W-1:0] spread2_count;
   logic         [INDEX_W-1:0] spread2_group;
   logic         [INDEX_W-1:0] kbase_next;
-  dld_xf_wide_t               spread2       [MAX_Q];
+  dld_xf_wide_t               spread2_late;
 
   assign kbase_next = (spread2_ka == size_p - 1'b1) ? '0 : add_mod(
       spread2_kbase, crt_alpha, size_g
   );
 
+  // The words are sent from the kernel's output registers, and the next
+  // group's row k lands there at the earliest one cycle before the row's
+  // last word Q - 3 + k is sent. The last word of each row is therefore
+  // taken one cycle early.
   always_ff @(posedge clk) begin
-    if (dft9_valid) begin
-      spread2[0:8] <= dft9_out;
-    end else if (dft15_valid) begin
-      spread2 <= dft15_out;
+    if (spread2_busy) begin
+      for (int i = 6; i < MAX_Q; i++) begin
+        if ((i < 9 || i >= MAX_Q - 3) && (spread2_kb == INDEX_W'(i - 1))) begin
+          spread2_late <= second_out[i];
+        end
+      end
     end
   end
 
@@ -448,7 +472,7 @@ module dld_xf_pass
         end
       end
 
-      if (dft9_valid || dft15_valid) begin
+      if (second_valid) begin
         spread2_busy <= 1'b1;
         spread2_kb   <= '0;
         spread2_k    <= (spread2_busy && spread2_kb == size_q - 1'b1) ? kbase_next
@@ -495,11 +519,14 @@ module dld_xf_pass
   dld_xf_wide_t spread2_word;
 
   always_comb begin
-    spread2_word = spread2[0];
-    for (int i = 1; i < MAX_Q; i++) begin
+    spread2_word = second_out[0];
+    for (int i = 1; i < MAX_Q - 1; i++) begin
       if (spread2_kb == INDEX_W'(i)) begin
-        spread2_word = spread2[i];
+        spread2_word = second_out[i];
       end
+    end
+    if (spread2_kb >= size_q - INDEX_W'(3)) begin
+      spread2_word = spread2_late;
     end
   end
 

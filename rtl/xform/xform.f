@@ -5,8 +5,7 @@ rtl/xform/dld_xf_dft_odd.sv
 rtl/xform/dld_xf_dft4.sv
 rtl/xform/dld_xf_dft5.sv
 rtl/xform/dld_xf_dft7.sv
-rtl/xform/dld_xf_dft9.sv
-rtl/xform/dld_xf_dft15.sv
+rtl/xform/dld_xf_dft9_15.sv
 rtl/xform/dld_xf_pass.sv
 rtl/xform/dld_xf_engine.sv
 rtl/xform/dld_xf_fseq.sv
