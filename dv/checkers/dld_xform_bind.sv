@@ -72,6 +72,8 @@ bind dld_xf_pass dld_xform_pass_checker u_pass_checker (
     .second_row  (u_dft9_15.row3_valid ? u_dft9_15.row3_take : u_dft9_15.row5_take),
     .second_index(spread2_kb),
     .second_size (size_q),
+    .first_start (fire1),
+    .second_start(fire2),
     .gather_write(s2_valid_s1),
     .gather_slot (s2_b_s1),
     .column_busy (u_dft9_15.col_go),

@@ -23,6 +23,8 @@ module dld_xform_pass_checker
     input logic         [        1:0] second_row,
     input logic         [        5:0] second_index,
     input logic         [        5:0] second_size,
+    input logic                       first_start,
+    input logic                       second_start,
     input logic                       gather_write,
     input logic         [        3:0] gather_slot,
     input logic                       column_busy,
@@ -74,6 +76,27 @@ module dld_xform_pass_checker
       && (!first_busy || (first_index + 6'd2 >= first_size)));
   assign second_kept = !second_write || (!second_block
       && (!second_busy || (second_index + 6'd4 >= second_size + 6'(second_row))));
+  // Cycles since the last input of each kernel, saturated at 15. The
+  // kernels read stage registers and middle values while they hold, which
+  // needs inputs at least one group size apart.
+  logic [3:0] first_since;
+  logic [3:0] second_since;
+  logic       first_spaced;
+  logic       second_spaced;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_since  <= 4'd15;
+      second_since <= 4'd15;
+    end else begin
+      first_since  <= first_start ? 4'd1 : (first_since == 4'd15) ? 4'd15 : first_since + 4'd1;
+      second_since <= second_start ? 4'd1 : (second_since == 4'd15) ? 4'd15 : second_since + 4'd1;
+    end
+  end
+
+  assign first_spaced  = !first_start || (6'(first_since) >= first_size);
+  assign second_spaced = !second_start || (6'(second_since) >= second_size);
+
   assign gather_kept = !(gather_write && column_busy) || (feed_of_slot(gather_slot) <= column_feed);
 
 `ifdef DLD_IMMEDIATE_CHECKS
@@ -123,6 +146,20 @@ module dld_xform_pass_checker
 
       second_input_kept :
       assert (gather_kept)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      first_kernel_spacing :
+      assert (first_spaced)
+      else begin
+        fail_count++;
+        $error("%m failed");
+      end
+
+      second_kernel_spacing :
+      assert (second_spaced)
       else begin
         fail_count++;
         $error("%m failed");
@@ -190,6 +227,20 @@ module dld_xform_pass_checker
 
   second_input_kept :
   assert property (@(posedge clk) disable iff (!rst_n) gather_kept)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  first_kernel_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) first_spaced)
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  second_kernel_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) second_spaced)
   else begin
     fail_count++;
     $error("%m failed");

@@ -31,10 +31,8 @@ module dld_xf_dft5
   dld_xf_wide_t first_s2;
   dld_xf_wide_t factor_s2[PRODUCTS];
 
-  dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
 
-  dld_xf_wide_t first_s4;
   dld_xf_wide_t dc_s4;
   dld_xf_wide_t rounded_s4[PRODUCTS];
 
@@ -91,9 +89,11 @@ module dld_xf_dft5
   // ==========================================================================
   // Stages 3 and 4: constant products, then rounding
   // ==========================================================================
+  // x0 + rc(v, W5_A) equals (x0 + v) + rc(v, W5_A - 1.0) exactly, so the
+  // DC sum takes the place of x0 and x0 needs no delay to stage 5
   function automatic logic signed [COEF_W-1:0] constant_of(int index);
     case (index)
-      PROD_A:  return dld_xf_const_pkg::W5_A;
+      PROD_A:  return COEF_W'(int'(dld_xf_const_pkg::W5_A) - (1 << COEF_FRAC));
       PROD_B:  return dld_xf_const_pkg::W5_B;
       PROD_SD: return dld_xf_const_pkg::W5_SD;
       PROD_S2: return dld_xf_const_pkg::W5_S2;
@@ -127,13 +127,11 @@ module dld_xf_dft5
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      first_s3 <= first_s2;
       dc_s3.re <= first_s2.re + factor_s2[PROD_A].re;
       dc_s3.im <= first_s2.im + factor_s2[PROD_A].im;
     end
     if (valid_pipe[2]) begin
-      first_s4 <= first_s3;
-      dc_s4    <= dc_s3;
+      dc_s4 <= dc_s3;
     end
   end
 
@@ -143,8 +141,8 @@ module dld_xf_dft5
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
       dc_s5        <= dc_s4;
-      common_s5.re <= first_s4.re + rounded_s4[PROD_A].re;
-      common_s5.im <= first_s4.im + rounded_s4[PROD_A].im;
+      common_s5.re <= dc_s4.re + rounded_s4[PROD_A].re;
+      common_s5.im <= dc_s4.im + rounded_s4[PROD_A].im;
       half_s5      <= rounded_s4[PROD_B];
       odd1_s5.re   <= rounded_s4[PROD_SD].re + rounded_s4[PROD_S2].re;
       odd1_s5.im   <= rounded_s4[PROD_SD].im + rounded_s4[PROD_S2].im;

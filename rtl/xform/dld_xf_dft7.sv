@@ -31,24 +31,22 @@ module dld_xf_dft7
   dld_xf_wide_t sum_s1[3];
   dld_xf_wide_t diff_s1[3];
 
-  dld_xf_wide_t first_s2;
   dld_xf_wide_t factor_s2[PRODUCTS];
 
-  dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
 
-  dld_xf_wide_t first_s4;
-  dld_xf_wide_t dc_s4;
   dld_xf_wide_t rounded_s4[PRODUCTS];
 
-  dld_xf_wide_t dc_s5;
   dld_xf_wide_t base_s5;
   dld_xf_wide_t even_part_s5[3];
   dld_xf_wide_t odd_s5[3];
 
-  dld_xf_wide_t dc_s6;
   dld_xf_wide_t even_s6[3];
-  dld_xf_wide_t odd_s6[3];
+
+  // The pass gathers the seven inputs one a cycle, so inputs come at least
+  // seven cycles apart and every stage register holds its value until the
+  // next input reaches that stage. Later stages therefore read x0, the DC
+  // term and the sine sums from the stage that formed them.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +75,6 @@ module dld_xf_dft7
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
-      first_s2              <= first_s1;
       factor_s2[COS_SUM].re <= sum_s1[0].re + sum_s1[1].re + sum_s1[2].re;
       factor_s2[COS_SUM].im <= sum_s1[0].im + sum_s1[1].im + sum_s1[2].im;
       factor_s2[COS_13].re  <= sum_s1[0].re - sum_s1[2].re;
@@ -139,13 +136,8 @@ module dld_xf_dft7
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      first_s3 <= first_s2;
-      dc_s3.re <= first_s2.re + factor_s2[COS_SUM].re;
-      dc_s3.im <= first_s2.im + factor_s2[COS_SUM].im;
-    end
-    if (valid_pipe[2]) begin
-      first_s4 <= first_s3;
-      dc_s4    <= dc_s3;
+      dc_s3.re <= first_s1.re + factor_s2[COS_SUM].re;
+      dc_s3.im <= first_s1.im + factor_s2[COS_SUM].im;
     end
   end
 
@@ -171,9 +163,8 @@ module dld_xf_dft7
   // Index 0, 1, 2 holds bins 1, 2, 3
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
-      dc_s5              <= dc_s4;
-      base_s5.re         <= first_s4.re + rounded_s4[COS_SUM].re;
-      base_s5.im         <= first_s4.im + rounded_s4[COS_SUM].im;
+      base_s5.re         <= first_s1.re + rounded_s4[COS_SUM].re;
+      base_s5.im         <= first_s1.im + rounded_s4[COS_SUM].im;
       even_part_s5[0].re <= c_b.re - c_d.re;
       even_part_s5[0].im <= c_b.im - c_d.im;
       even_part_s5[1].re <= c_c.re - c_d.re;
@@ -188,11 +179,9 @@ module dld_xf_dft7
       odd_s5[2].im       <= (s_d.im <<< 1) - s_a.im - s_b.im - s_c.im;
     end
     if (valid_pipe[4]) begin
-      dc_s6 <= dc_s5;
       for (int k = 0; k < 3; k++) begin
         even_s6[k].re <= base_s5.re + even_part_s5[k].re;
         even_s6[k].im <= base_s5.im + even_part_s5[k].im;
-        odd_s6[k]     <= odd_s5[k];
       end
     end
   end
@@ -202,12 +191,12 @@ module dld_xf_dft7
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_pipe[5]) begin
-      out_data[0] <= dc_s6;
+      out_data[0] <= dc_s3;
       for (int k = 0; k < 3; k++) begin
-        out_data[k+1].re <= even_s6[k].re + odd_s6[k].im;
-        out_data[k+1].im <= even_s6[k].im - odd_s6[k].re;
-        out_data[6-k].re <= even_s6[k].re - odd_s6[k].im;
-        out_data[6-k].im <= even_s6[k].im + odd_s6[k].re;
+        out_data[k+1].re <= even_s6[k].re + odd_s5[k].im;
+        out_data[k+1].im <= even_s6[k].im - odd_s5[k].re;
+        out_data[6-k].re <= even_s6[k].re - odd_s5[k].im;
+        out_data[6-k].im <= even_s6[k].im + odd_s5[k].re;
       end
     end
   end

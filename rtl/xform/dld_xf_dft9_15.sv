@@ -132,14 +132,51 @@ module dld_xf_dft9_15
   // ==========================================================================
   // Nine points: twiddles exp(-j 2 pi n2 k1 / 9), one rounding each
   // ==========================================================================
+  // One rotator turns the four values with n2 k1 > 0 on consecutive cycles,
+  // in the order (n2, k1) = (1, 1), (2, 1), (1, 2), (2, 2). Row k1 is fed
+  // after its two turned values are written, and every value is read
+  // before the next group's columns overwrite it.
+  localparam int unsigned TURNS = 4;
+
   logic         [TURN_STAGES-1:0] turn_valid;
-  dld_xf_wide_t                   outer_in   [1:SIDE-1] [SIDE];
+  logic                           turn_run;
+  logic         [            1:0] turn_count;
+  logic                           turn_issue;
+  logic         [            1:0] turn_now;
+  logic         [            2:0] rotate_valid;
+  logic         [            1:0] rotate_index [3];
+  dld_xf_wide_t                   outer_in     [1:SIDE-1] [SIDE];
+
+  assign turn_issue = turn_start || turn_run;
+  assign turn_now   = turn_start ? '0 : turn_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_valid <= '0;
+      turn_valid   <= '0;
+      turn_run     <= 1'b0;
+      turn_count   <= '0;
+      rotate_valid <= '0;
     end else begin
-      turn_valid <= {turn_valid[TURN_STAGES-2:0], turn_start};
+      turn_valid   <= {turn_valid[TURN_STAGES-2:0], turn_start};
+      rotate_valid <= {rotate_valid[1:0], turn_issue};
+      if (turn_start) begin
+        turn_run   <= 1'b1;
+        turn_count <= 2'd1;
+      end else if (turn_run) begin
+        turn_run   <= (turn_count != 2'(TURNS - 1));
+        turn_count <= turn_count + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (turn_issue) begin
+      rotate_index[0] <= turn_now;
+    end
+    for (int s = 1; s < 3; s++) begin
+      if (rotate_valid[s-1]) begin
+        rotate_index[s] <= rotate_index[s-1];
+      end
     end
   end
 
@@ -154,81 +191,139 @@ module dld_xf_dft9_15
     end
   end
 
-  for (genvar n2 = 1; n2 < SIDE; n2++) begin : g_turn
-    for (genvar k1 = 1; k1 < SIDE; k1++) begin : g_bin
-      localparam logic signed [COEF_W-1:0] Cos = dld_xf_const_pkg::kernel_cos(9, n2 * k1);
-      localparam logic signed [COEF_W-1:0] Sin = dld_xf_const_pkg::kernel_sin(9, n2 * k1);
+  // Value turned in this cycle, and the twiddle exponent n2 k1 of each of
+  // the three constant sets (1, 2 and 4)
+  dld_xf_wide_t turn_value;
+  logic   [1:0] turn_set;
 
-      // Halves of the constants, low half unsigned
-      localparam logic signed [COEF_LOW_W:0] CosHalf[2] = '{
-          $signed({1'b0, Cos[COEF_LOW_W-1:0]}),
-          (COEF_LOW_W + 1)'($signed(Cos[COEF_W-1:COEF_LOW_W]))
-      };
-      localparam logic signed [COEF_LOW_W:0] SinHalf[2] = '{
-          $signed({1'b0, Sin[COEF_LOW_W-1:0]}),
-          (COEF_LOW_W + 1)'($signed(Sin[COEF_W-1:COEF_LOW_W]))
-      };
+  always_comb begin
+    case (turn_now)
+      2'd0: begin
+        turn_value = mid[column_of_feed(1)][1];
+        turn_set   = 2'd0;
+      end
+      2'd1: begin
+        turn_value = mid[column_of_feed(2)][1];
+        turn_set   = 2'd1;
+      end
+      2'd2: begin
+        turn_value = mid[column_of_feed(1)][2];
+        turn_set   = 2'd1;
+      end
+      default: begin
+        turn_value = mid[column_of_feed(2)][2];
+        turn_set   = 2'd2;
+      end
+    endcase
+  end
 
-      dld_xf_wide_t              value;
-      logic signed [DATA_LOW_W:0] re_half [2];
-      logic signed [DATA_LOW_W:0] im_half [2];
-      logic signed [  PART_W-1:0] re_cos  [2] [2];
-      logic signed [  PART_W-1:0] im_sin  [2] [2];
-      logic signed [  PART_W-1:0] im_cos  [2] [2];
-      logic signed [  PART_W-1:0] re_sin  [2] [2];
-      logic signed [    PART_W:0] re_pair [2] [2];
-      logic signed [    PART_W:0] im_pair [2] [2];
-      logic signed [  SPAN_W-1:0] re_span [2];
-      logic signed [  SPAN_W-1:0] im_span [2];
-      logic signed [  PROD_W-1:0] re_part;
-      logic signed [  PROD_W-1:0] im_part;
+  // Halves of the data, low half unsigned
+  logic signed [DATA_LOW_W:0] re_half[2];
+  logic signed [DATA_LOW_W:0] im_half[2];
 
-      assign value = mid[column_of_feed(n2)][k1];
+  assign re_half[0] = $signed({1'b0, turn_value.re[DATA_LOW_W-1:0]});
+  assign re_half[1] = (DATA_LOW_W + 1)'($signed(turn_value.re[WIDE_W-1:DATA_LOW_W]));
+  assign im_half[0] = $signed({1'b0, turn_value.im[DATA_LOW_W-1:0]});
+  assign im_half[1] = (DATA_LOW_W + 1)'($signed(turn_value.im[WIDE_W-1:DATA_LOW_W]));
 
-      // Halves of the data, low half unsigned
-      assign re_half[0] = $signed({1'b0, value.re[DATA_LOW_W-1:0]});
-      assign re_half[1] = (DATA_LOW_W + 1)'($signed(value.re[WIDE_W-1:DATA_LOW_W]));
-      assign im_half[0] = $signed({1'b0, value.im[DATA_LOW_W-1:0]});
-      assign im_half[1] = (DATA_LOW_W + 1)'($signed(value.im[WIDE_W-1:DATA_LOW_W]));
+  // Products of data half d and constant half c for each constant set
+  logic signed [PART_W-1:0] set_re_cos[3][2][2];
+  logic signed [PART_W-1:0] set_im_sin[3][2][2];
+  logic signed [PART_W-1:0] set_im_cos[3][2][2];
+  logic signed [PART_W-1:0] set_re_sin[3][2][2];
 
-      // Stage 1: products of halves, data half d and constant half c
-      // Stage 2: sums of the two products of equal weight
-      always_ff @(posedge clk) begin
-        for (int d = 0; d < 2; d++) begin
-          for (int c = 0; c < 2; c++) begin
-            if (turn_start) begin
-              re_cos[d][c] <= PART_W'(re_half[d]) * PART_W'(CosHalf[c]);
-              im_sin[d][c] <= PART_W'(im_half[d]) * PART_W'(SinHalf[c]);
-              im_cos[d][c] <= PART_W'(im_half[d]) * PART_W'(CosHalf[c]);
-              re_sin[d][c] <= PART_W'(re_half[d]) * PART_W'(SinHalf[c]);
+  for (genvar t = 0; t < 3; t++) begin : g_set
+    localparam logic signed [COEF_W-1:0] Cos = dld_xf_const_pkg::kernel_cos(9, 1 << t);
+    localparam logic signed [COEF_W-1:0] Sin = dld_xf_const_pkg::kernel_sin(9, 1 << t);
+
+    // Halves of the constants, low half unsigned
+    localparam logic signed [COEF_LOW_W:0] CosHalf[2] = '{
+        $signed({1'b0, Cos[COEF_LOW_W-1:0]}),
+        (COEF_LOW_W + 1)'($signed(Cos[COEF_W-1:COEF_LOW_W]))
+    };
+    localparam logic signed [COEF_LOW_W:0] SinHalf[2] = '{
+        $signed({1'b0, Sin[COEF_LOW_W-1:0]}),
+        (COEF_LOW_W + 1)'($signed(Sin[COEF_W-1:COEF_LOW_W]))
+    };
+
+    for (genvar d = 0; d < 2; d++) begin : g_data
+      for (genvar c = 0; c < 2; c++) begin : g_coef
+        assign set_re_cos[t][d][c] = PART_W'(re_half[d]) * PART_W'(CosHalf[c]);
+        assign set_im_sin[t][d][c] = PART_W'(im_half[d]) * PART_W'(SinHalf[c]);
+        assign set_im_cos[t][d][c] = PART_W'(im_half[d]) * PART_W'(CosHalf[c]);
+        assign set_re_sin[t][d][c] = PART_W'(re_half[d]) * PART_W'(SinHalf[c]);
+      end
+    end
+  end
+
+  logic signed [PART_W-1:0] re_cos [2] [2];
+  logic signed [PART_W-1:0] im_sin [2] [2];
+  logic signed [PART_W-1:0] im_cos [2] [2];
+  logic signed [PART_W-1:0] re_sin [2] [2];
+  logic signed [  PART_W:0] re_pair[2] [2];
+  logic signed [  PART_W:0] im_pair[2] [2];
+  logic signed [SPAN_W-1:0] re_span[2];
+  logic signed [SPAN_W-1:0] im_span[2];
+  logic signed [PROD_W-1:0] re_part;
+  logic signed [PROD_W-1:0] im_part;
+
+  // Stage 1: products of the constant set of this value
+  // Stage 2: sums of the two products of equal weight
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (turn_issue) begin
+          case (turn_set)
+            2'd0: begin
+              re_cos[d][c] <= set_re_cos[0][d][c];
+              im_sin[d][c] <= set_im_sin[0][d][c];
+              im_cos[d][c] <= set_im_cos[0][d][c];
+              re_sin[d][c] <= set_re_sin[0][d][c];
             end
-            if (turn_valid[0]) begin
-              re_pair[d][c] <= (PART_W + 1)'(re_cos[d][c]) + (PART_W + 1)'(im_sin[d][c]);
-              im_pair[d][c] <= (PART_W + 1)'(im_cos[d][c]) - (PART_W + 1)'(re_sin[d][c]);
+            2'd1: begin
+              re_cos[d][c] <= set_re_cos[1][d][c];
+              im_sin[d][c] <= set_im_sin[1][d][c];
+              im_cos[d][c] <= set_im_cos[1][d][c];
+              re_sin[d][c] <= set_re_sin[1][d][c];
             end
-          end
+            default: begin
+              re_cos[d][c] <= set_re_cos[2][d][c];
+              im_sin[d][c] <= set_im_sin[2][d][c];
+              im_cos[d][c] <= set_im_cos[2][d][c];
+              re_sin[d][c] <= set_re_sin[2][d][c];
+            end
+          endcase
+        end
+        if (rotate_valid[0]) begin
+          re_pair[d][c] <= (PART_W + 1)'(re_cos[d][c]) + (PART_W + 1)'(im_sin[d][c]);
+          im_pair[d][c] <= (PART_W + 1)'(im_cos[d][c]) - (PART_W + 1)'(re_sin[d][c]);
         end
       end
+    end
+  end
 
-      // Stage 3: low data half with the rounding constant, and high data
-      // half at its own weight, so that no carry chain spans the product
+  // Stage 3: low data half with the rounding constant, and high data half
+  // at its own weight, so that no carry chain spans the product
+  always_ff @(posedge clk) begin
+    if (rotate_valid[1]) begin
+      re_span[0] <= SPAN_W'(re_pair[0][0]) + (SPAN_W'(re_pair[0][1]) <<< COEF_LOW_W) +
+          SPAN_W'(1 << (COEF_FRAC - 1));
+      im_span[0] <= SPAN_W'(im_pair[0][0]) + (SPAN_W'(im_pair[0][1]) <<< COEF_LOW_W) +
+          SPAN_W'(1 << (COEF_FRAC - 1));
+      re_span[1] <= SPAN_W'(re_pair[1][0]) + (SPAN_W'(re_pair[1][1]) <<< COEF_LOW_W);
+      im_span[1] <= SPAN_W'(im_pair[1][0]) + (SPAN_W'(im_pair[1][1]) <<< COEF_LOW_W);
+    end
+  end
+
+  // Stage 4: both halves together, then the coefficient point, into the
+  // row slot of this value
+  assign re_part = PROD_W'(re_span[0]) + (PROD_W'(re_span[1]) <<< DATA_LOW_W);
+  assign im_part = PROD_W'(im_span[0]) + (PROD_W'(im_span[1]) <<< DATA_LOW_W);
+
+  for (genvar k1 = 1; k1 < SIDE; k1++) begin : g_row
+    for (genvar n2 = 1; n2 < SIDE; n2++) begin : g_turned
       always_ff @(posedge clk) begin
-        if (turn_valid[1]) begin
-          re_span[0] <= SPAN_W'(re_pair[0][0]) + (SPAN_W'(re_pair[0][1]) <<< COEF_LOW_W) +
-              SPAN_W'(1 << (COEF_FRAC - 1));
-          im_span[0] <= SPAN_W'(im_pair[0][0]) + (SPAN_W'(im_pair[0][1]) <<< COEF_LOW_W) +
-              SPAN_W'(1 << (COEF_FRAC - 1));
-          re_span[1] <= SPAN_W'(re_pair[1][0]) + (SPAN_W'(re_pair[1][1]) <<< COEF_LOW_W);
-          im_span[1] <= SPAN_W'(im_pair[1][0]) + (SPAN_W'(im_pair[1][1]) <<< COEF_LOW_W);
-        end
-      end
-
-      // Stage 4: both halves together, then the coefficient point
-      assign re_part = PROD_W'(re_span[0]) + (PROD_W'(re_span[1]) <<< DATA_LOW_W);
-      assign im_part = PROD_W'(im_span[0]) + (PROD_W'(im_span[1]) <<< DATA_LOW_W);
-
-      always_ff @(posedge clk) begin
-        if (turn_valid[2]) begin
+        if (rotate_valid[2] && (rotate_index[2] == 2'(2 * (k1 - 1) + n2 - 1))) begin
           outer_in[k1][n2].re <= WIDE_W'(re_part >>> COEF_FRAC);
           outer_in[k1][n2].im <= WIDE_W'(im_part >>> COEF_FRAC);
         end

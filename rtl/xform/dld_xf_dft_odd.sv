@@ -23,10 +23,8 @@ module dld_xf_dft_odd
   dld_xf_wide_t sum_s1[HALF];
   dld_xf_wide_t diff_s1[HALF];
 
-  dld_xf_wide_t first_s2;
   dld_xf_wide_t dc_s2;
 
-  dld_xf_wide_t first_s3;
   dld_xf_wide_t dc_s3;
   dld_xf_wide_t cos_s3[HALF][HALF];
   dld_xf_wide_t sin_s3[HALF][HALF];
@@ -80,17 +78,19 @@ module dld_xf_dft_odd
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
-      first_s2 <= first_s1;
       dc_s2.re <= dc_re_s1;
       dc_s2.im <= dc_im_s1;
     end
   end
 
+  // x0 + sum of rc(s_i, C_i) equals the DC sum plus the sum of
+  // rc(s_i, C_i - 1.0) exactly, so the cosine sums start from the DC sum and
+  // x0 needs no delay to stage 4
   for (genvar k = 0; k < HALF; k++) begin : g_out
     for (genvar i = 0; i < HALF; i++) begin : g_term
-      localparam logic signed [COEF_W-1:0] Cos = dld_xf_const_pkg::kernel_cos(
+      localparam logic signed [COEF_W-1:0] Cos = COEF_W'(int'(dld_xf_const_pkg::kernel_cos(
           N, ((k + 1) * (i + 1)) % N
-      );
+      )) - (1 << COEF_FRAC));
       localparam logic signed [COEF_W-1:0] Sin = dld_xf_const_pkg::kernel_sin(
           N, ((k + 1) * (i + 1)) % N
       );
@@ -139,8 +139,7 @@ module dld_xf_dft_odd
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      first_s3 <= first_s2;
-      dc_s3    <= dc_s2;
+      dc_s3 <= dc_s2;
     end
   end
 
@@ -151,7 +150,7 @@ module dld_xf_dft_odd
     if (valid_pipe[2]) begin
       dc_s4 <= dc_s3;
       for (int k = 0; k < HALF; k++) begin
-        even_s4[k] <= sum_terms(first_s3, cos_s3[k]);
+        even_s4[k] <= sum_terms(dc_s3, cos_s3[k]);
         odd_s4[k]  <= sum_terms('0, sin_s3[k]);
       end
     end
