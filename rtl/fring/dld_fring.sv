@@ -143,9 +143,6 @@ module dld_fring
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int r = 0; r < RECORDS; r++) begin
-        records[r] <= '0;
-      end
       rec_push_ptr      <= '0;
       rec_announce_ptr  <= '0;
       rec_release_ptr   <= '0;
@@ -166,6 +163,44 @@ module dld_fring
     end else begin
       fring_acq_overrun <= push_drop || body_stop;
 
+      // Body samples and overrun inside a frame
+      if (body_write && (cur_count != CIR_SPAN)) begin
+        cur_count <= cur_count + SPAN_W'(1);
+      end
+      if (body_stop) begin
+        cur_stopped <= 1'b1;
+      end
+
+      // Open a new frame
+      if (push_ok) begin
+        rec_push_ptr <= rec_push_ptr + rec_ptr_t'(1);
+        cur_active   <= 1'b1;
+        cur_stopped  <= 1'b0;
+        cur_count    <= SPAN_W'(1);
+      end else if (push_drop) begin
+        cur_active <= 1'b0;
+      end
+
+      // Ring write address
+      if (ram_write) begin
+        wr_addr <= (wr_addr == RING_LAST) ? '0 : wr_addr + dld_ring_addr_t'(1);
+      end
+
+      if (announce_fire) begin
+        rec_announce_ptr <= rec_announce_ptr + rec_ptr_t'(1);
+      end
+      if (release_fire) begin
+        rec_release_ptr <= rec_release_ptr + rec_ptr_t'(1);
+      end
+    end
+  end
+
+  // A record is read only between the release and push pointers, and every
+  // field is written when the record is opened, so the records need no
+  // reset. next_base is announced only with done, which is always set
+  // together with it.
+  always_ff @(posedge clk) begin
+    if (cfg_rx.rx_enable) begin
       // Close the frame in progress at a header
       if (hdr_in && cur_active) begin
         if (!contiguous || push_drop) begin
@@ -188,46 +223,23 @@ module dld_fring
         records[prev_idx].next_base <= records[cur_idx].base;
       end
 
-      // Body samples and overrun inside a frame
+      // Lost tags and overrun inside a frame
       if (body_write) begin
         records[cur_idx].lost <= records[cur_idx].lost || acq_ring_data.tag.lost;
-        if (cur_count != CIR_SPAN) begin
-          cur_count <= cur_count + SPAN_W'(1);
-        end
       end
       if (body_stop) begin
         records[cur_idx].lost <= 1'b1;
-        cur_stopped           <= 1'b1;
       end
 
       // Open a new frame
       if (push_ok) begin
         records[push_idx].base      <= wr_addr;
-        records[push_idx].next_base <= '0;
         records[push_idx].two_iter  <= acq_ring_data.tag.two_iter;
         records[push_idx].data_mode <= acq_ring_data.tag.mode;
         records[push_idx].mode      <= acq_ring_data.tag.hdr_mode;
         records[push_idx].num       <= acq_ring_data.tag.frame_num;
         records[push_idx].lost      <= acq_ring_data.tag.lost;
         records[push_idx].done      <= 1'b0;
-        rec_push_ptr                <= rec_push_ptr + rec_ptr_t'(1);
-        cur_active                  <= 1'b1;
-        cur_stopped                 <= 1'b0;
-        cur_count                   <= SPAN_W'(1);
-      end else if (push_drop) begin
-        cur_active <= 1'b0;
-      end
-
-      // Ring write address
-      if (ram_write) begin
-        wr_addr <= (wr_addr == RING_LAST) ? '0 : wr_addr + dld_ring_addr_t'(1);
-      end
-
-      if (announce_fire) begin
-        rec_announce_ptr <= rec_announce_ptr + rec_ptr_t'(1);
-      end
-      if (release_fire) begin
-        rec_release_ptr <= rec_release_ptr + rec_ptr_t'(1);
       end
     end
   end
