@@ -90,8 +90,9 @@ never on their own port's valid.
 
 Up to four records are held, from the oldest unreleased one to the frame
 being written. Records are announced in order, and the announcement is a
-valid/ready stream whose payload is held while it waits. The payload fields
-are given below.
+valid/ready stream whose payload is held while it waits. The payload is
+undefined while the announcement valid is low. The payload fields are given
+below.
 
 =========== ====================================================================
 Field       Value
@@ -159,8 +160,8 @@ predecessor.
 
 While cfg_rx.rx_enable is low the ring takes no samples, the record queue is
 emptied, the announcement valid is low and the write address returns to 0.
-Reads are still served. The same state follows rst_n. RAM contents are not
-cleared by either.
+Reads are still served. The same state follows rst_n. RAM contents and
+frame records are not cleared by either.
 
 7. Sample memory
 ================

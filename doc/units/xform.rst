@@ -36,8 +36,7 @@ dld_xf_dft_odd     3-point kernel
 dld_xf_dft4        4-point kernel
 dld_xf_dft5        5-point Winograd kernel
 dld_xf_dft7        7-point Winograd kernel
-dld_xf_dft9        9-point kernel (3 x 3 with internal twiddles)
-dld_xf_dft15       15-point kernel (3 x 5)
+dld_xf_dft9_15     9-point (3 x 3, twiddled) and 15-point (3 x 5) kernels
 dld_xf_cmul        constant product with rounding, two stages
 dld_xf_const_pkg   kernel and twiddle constants, generated
 ================== =========================================================
@@ -171,7 +170,9 @@ The inverse negates s.
 
 rc(x, c) = (x c + 2^13) >> 14 is the constant product with rounding, where >>
 is an arithmetic shift (floor). The hardware forms x c from two partial
-products split at bit 8 of c over two stages, which gives the same value. Sums and differences are exact. swap(a + j b)
+products split at bit 8 of c over two stages, which gives the same value.
+The 3- and 5-point kernels form x0 + rc(v, c) as (x0 + v) + rc(v, c - 2^14),
+which is the same value. Sums and differences are exact. swap(a + j b)
 = b + j a. A complex value times a real constant is rc applied to I and Q
 alike.
 
@@ -676,9 +677,9 @@ inverse without load                         19,569
 The points below are known and not addressed in this build.
 
 * The 9-point kernel has 12 constant products and 4 internal twiddles, more
-  than Winograd's 9-point algorithm. Each kernel is fully parallel although
-  it is used once every N cycles, so the engine holds more constant
-  multipliers and pipeline registers than a folded kernel would.
+  than Winograd's 9-point algorithm. The 7-point kernel is fully parallel
+  although it is used once every 7 cycles, so the engine holds more
+  constant multipliers than a folded kernel would.
 * The dry run adds about 3,900 cycles to every transform job.
 * Sparse inputs lose precision in the second pass, whose shift assumes the
   worst-case growth. Small inputs are limited by integer quantization: an

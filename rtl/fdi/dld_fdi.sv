@@ -148,20 +148,15 @@ module dld_fdi
     if (!rst_n) begin
       active      <= 1'b0;
       issue_index <= '0;
+      frame_num   <= '0;
     end else if (step_start) begin
       active      <= 1'b1;
       issue_index <= '0;
+      frame_num   <= fseq_fdi_frame.frame_num;
     end else if (issue) begin
       issue_index <= issue_index + 1'b1;
     end else if (issue_index == BODY_ADDR_W'(BODY_LEN)) begin
       active <= 1'b0;
-    end
-  end
-
-  // Read only with the symbols of a step, so it needs no reset
-  always_ff @(posedge clk) begin
-    if (step_start) begin
-      frame_num <= fseq_fdi_frame.frame_num;
     end
   end
 
@@ -215,32 +210,35 @@ module dld_fdi
   // inverse in time order, so symbol j is read at location j.
   dld_body_addr_t index_s1;
 
-  // The map stages load in every cycle, because a read advances one stage a
-  // cycle and each stage is used only in the cycle its valid bit is set.
-  // Only the read address and the carrier tag at the ports hold.
   always_ff @(posedge clk) begin
-    index_s1 <= issue_index;
+    if (issue) begin
+      index_s1 <= issue_index;
+    end
   end
 
   assign quotient_prod = PROD_W'(perm_rdata) * PROD_W'(DIV63_MUL);
 
   always_ff @(posedge clk) begin
-    carrier_s2 <= single ? index_s1 : perm_rdata;
-    k2_s2      <= quotient_prod[DIV63_SHIFT+:6];
+    if (map_valid[0]) begin
+      carrier_s2 <= single ? index_s1 : perm_rdata;
+      k2_s2      <= quotient_prod[DIV63_SHIFT+:6];
+    end
   end
 
   assign remainder_full = carrier_s2 - ((BODY_ADDR_W'(k2_s2) << 6) - BODY_ADDR_W'(k2_s2));
   assign k1_wide        = remainder_full[5:0];
 
   always_ff @(posedge clk) begin
-    carrier_s3 <= carrier_s2;
-    k2_s3      <= k2_s2;
-    k1_s3      <= k1_wide;
-    carrier_s4 <= carrier_s3;
+    if (map_valid[1]) begin
+      carrier_s3 <= carrier_s2;
+      k2_s3      <= k2_s2;
+      k1_s3      <= k1_wide;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (map_valid[2]) begin
+      carrier_s4 <= carrier_s3;
       if (single) begin
         fdi_xf_rd_addr <= carrier_s3;
       end else begin
@@ -270,9 +268,11 @@ module dld_fdi
   end
 
   always_ff @(posedge clk) begin
-    tag_carrier[0] <= carrier_s4;
+    if (map_valid[3]) begin
+      tag_carrier[0] <= carrier_s4;
+    end
     for (int s = 1; s < XF_RD_LAT; s++) begin
-      if (tag_valid[s-1] || (s != XF_RD_LAT - 1)) begin
+      if (tag_valid[s-1]) begin
         tag_carrier[s] <= tag_carrier[s-1];
       end
     end
