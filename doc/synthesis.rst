@@ -417,12 +417,16 @@ are given with their cost.
   replace them with three 64 x 64 macros and 12,288 bits, which the on-chip
   SRAM limit does not leave (1,505,984 bits). 960 more hold the loaded
   header bits and 1,024 the correlator's sign and valid rotations.
-* u_xform (about 16,700 flops): the 9-, 15- and 7-point kernels hold 5,912,
-  4,944 and 2,487, as the operands, partial products and sums of their
-  constant multiplies, each split over two stages for timing, and the
-  reorder registers between their row and column passes. The gather and
-  spread registers of the pass hold about 1,800. Sharing one kernel set
-  between pass A (7 x 9) and pass B (4 x 15) was not studied.
+* u_xform (10,724 flops in the large netlist of make synth after the
+  kernels were shared): the 9- and 15-point kernels hold about 6,050 in one
+  module, whose 3-point column kernel, middle values and result array serve
+  both passes, and whose four 9-point twiddles go through one rotator. The
+  7-point kernel holds 2,151 and the gather registers of the pass 824. Both
+  kernels' results are sent from the kernels' own registers, with the last
+  word of each row taken a cycle early, so the pass keeps no spread copy.
+  These changes took the unit from 17,015 flops and 11,271 um2 to 8,117 um2
+  in the large build and from 11,141 to 8,067 um2 in the small one, with the
+  same results and cycles (make test-xform, make test-fseq).
 * u_ldpc (12,653 flops): the row state of two layer banks of 128 rows takes
   4,608, and three 1,016-bit words of 127 APP values (read rotation, write
   assembly and the APP write data) take 3,048, with 896 more in the write
