@@ -21,20 +21,25 @@ EQ_LIBS        = $(EQ_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                  $(EQ_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(EQ_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 EQ_MACRO_LIBS  = $(foreach m,$(EQ_MACROS),$(EQ_LIB_DIR)/$(m).lib)
+# The unit proofs read the macros from their Liberty models on both sides,
+# because the stages of synthesis name them as library cells
+EQ_UNIT_MACRO_LIBS = $(EQ_MACRO_LIBS)
 
 .PHONY: pnr-eq synth-eq
 
 # ============================================================================
 # Routed units against their RTL
 # ============================================================================
-# Synthesis keeps every unit top with the ports of its RTL, so each routed
-# unit (6_final.v) is proved against the RTL of its unit alone, elaborated
-# with the parameters that dld_top gives it in the large build. The SRAM
-# macros are boxes on both sides and flop RAMs stay in the proof. Registers
-# are matched freely (mode replace) after the unit's resets are held low for
-# EQ_RESET_CYCLES. The front end has two clocks, so its control rule is off
-# and its crossings are not checked. eqcheck wants its inputs one folder
-# below the folder it runs in, and only exit 0 passes.
+# Each unit is synthesized alone for its layout, so each routed unit
+# (6_final.v) is proved against the RTL of its unit alone, elaborated with
+# the parameters that dld_top gives it in the large build, with the inner
+# stages of its synthesis as hints. The SRAM macros are boxes compared at
+# their pins, read from their Liberty models on both sides, and flop RAMs
+# stay in the proof. Registers are matched freely (mode replace) after the
+# unit's resets are held low for EQ_RESET_CYCLES. The front end has two
+# clocks, so its control rule is off and its crossings are not checked.
+# eqcheck wants its inputs one folder below the folder it runs in, and only
+# exit 0 passes.
 # Where the findings on the reference name an x (a read past the end of an
 # array, an x default), the netlist may take any value there (golden_x
 # dont_care), since synthesis was free to choose one. The summary names the
@@ -62,15 +67,19 @@ $(EQ_BUILD)/%/status: $(PNR_BUILD)/%/status $(EQ_BUILD)/%/in/ref.v
 	@if [ ! -s $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v ]; then \
 	  echo "eq $*: no routed netlist"; echo none > $@; exit 0; fi; \
 	cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/net.v; \
+	rm -rf $(EQ_BUILD)/$*/in/stages; \
+	cp -r $(PNR_BUILD)/$*/synth/stages $(EQ_BUILD)/$*/in/stages || \
+	  { echo "eq $*: no stages of the unit's synthesis"; echo no-stages > $@; exit 0; }; \
 	xrule=free; \
 	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_BUILD)/$*/findings.txt; then xrule=dont_care; fi; \
 	echo $$xrule > $(EQ_BUILD)/$*/golden_x; \
 	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - 'in/ref.v'"; \
+	  echo "  - 'in/net.v'"; \
 	  echo "verilog_design1_top: 'dld_$*'"; \
 	  echo "verilog_design2_top: 'dld_$*'"; \
-	  echo "liberty_files: [$(subst $(eval) ,$(COMMA) ,$(foreach l,$(EQ_LIBS),'$(l)'))]"; \
+	  echo "liberty_files: [$(subst $(eval) ,$(COMMA) ,$(foreach l,$(EQ_LIBS) $(EQ_UNIT_MACRO_LIBS),'$(l)'))]"; \
+	  echo "hints: ['in/stages']"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$xrule"; \
 	  echo "coarse_cells: true"; \

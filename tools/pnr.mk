@@ -27,9 +27,8 @@ PNR_TARGETS    = $(PNR_RESULTS)/6_final.v $(PNR_LOGS)/6_report.log
 
 pnr: $(PNR_BUILD)/summary.txt
 
-# One unit: $(PNR_BUILD)/NAME/unit.v cut from the large build's netlist, then
-# the stock flow from floorplan to final report in $(PNR_BUILD)/NAME. The
-# flow's own synthesis stage is skipped by handing make the netlist and SDC
+# One unit: the stock flow from floorplan to final report in
+# $(PNR_BUILD)/NAME, on the unit's own netlist. The flow's own synthesis stage is skipped by handing make the netlist and SDC
 # as files that are up to date (-o). The exit code and the run time go into
 # status and runtime, and the peak memory of its largest process into peak_kb,
 # so that one unit's failure leaves the others running
@@ -80,10 +79,27 @@ $(PNR_BUDGETS)/stamp: $(SYNTH_DIR)/large/synth.log pnr/budgets.tcl $(SYNTH_SDC)
 	  { echo "no port budget of $$u"; exit 1; }; done
 	@touch $@
 
+# One unit synthesized alone from the large build's RTL, with its port
+# budgets (syn/dld_unit.sdc), into $(PNR_BUILD)/NAME/unit.v. Its inner stages
+# stay in synth/stages, where the unit's proof takes them as hints.
 define pnr_unit
-$(PNR_BUILD)/$(1)/unit.v: $(SYNTH_DIR)/large/synth.log pnr/unit_netlist.py
-	@mkdir -p $(PNR_BUILD)/$(1)
-	$(PYTHON) pnr/unit_netlist.py --netlist $(PNR_NETLIST) --top dld_$(1) --out $$@
+$(PNR_BUILD)/$(1)/unit.v: $(PNR_BUDGETS)/stamp $(SYNTH_INPUTS) syn/dld_unit.sdc
+	@rm -rf $(PNR_BUILD)/$(1)/synth $$@ && mkdir -p $(PNR_BUILD)/$(1)/synth
+	@echo "synth dld_$(1)"
+	@UNIT_BUDGET_SDC=$(abspath $(PNR_BUDGETS))/dld_$(1).sdc \
+	  SYNTH_STAGES=$(abspath $(PNR_BUILD))/$(1)/synth/stages \
+	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	  --run-record $(PNR_BUILD)/$(1)/synth/run.json \
+	  tools/synth.tcl $(LARGE_F) syn/dld_unit.sdc \
+	  $(PNR_BUILD)/$(1)/synth/dld_$(1).v $(SYNTH_THREADS) dld_$(1) \
+	  > $(PNR_BUILD)/$(1)/synth/synth.log 2>&1 || \
+	  { echo "synthesis of dld_$(1) failed, see $(PNR_BUILD)/$(1)/synth/synth.log"; \
+	    tail -20 $(PNR_BUILD)/$(1)/synth/synth.log; exit 1; }
+	@if grep '\[SDC-002\] [^ ]*\.sdc:' $(PNR_BUILD)/$(1)/synth/synth.log; then \
+	  echo "constraints of dld_$(1) not read whole"; exit 1; fi
+	@test -s $(PNR_BUILD)/$(1)/synth/stages/ladder.txt || \
+	  { echo "synthesis of dld_$(1) wrote no stages"; exit 1; }
+	@cp $(PNR_BUILD)/$(1)/synth/dld_$(1).v $$@
 
 $(PNR_BUILD)/$(1)/status: PNR_RESULTS = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 $(PNR_BUILD)/$(1)/status: PNR_LOGS = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base

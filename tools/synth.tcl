@@ -119,7 +119,14 @@ if {[info exists env(UNIT_BUDGET_SDC)]} {
 # either side of zero from run to run. It therefore aims at 95% of the
 # period, while the reports below still time the full period with the 8%.
 set_layout_estimate -figures {pin_trees 8 derate 0.08 aim 0.95}
-synthesize -effort medium
+
+# A unit built for layout also writes its inner stages, which guide the
+# proof of the routed unit against its RTL and leave the netlist as it is
+if {[info exists env(SYNTH_STAGES)]} {
+  synthesize -effort medium -stages $env(SYNTH_STAGES)
+} else {
+  synthesize -effort medium
+}
 
 # ============================================================================
 # Reports

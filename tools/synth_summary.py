@@ -526,7 +526,10 @@ def write_summary(builds, out, lef_dir, halo, budgets=None):
         add(f"on-chip SRAM (macro bits)    {macro_bits:12d}")
         add(f"memories in flops            {len(build['flop_memories']):12d}")
         add(f"bits of memories in flops    {flop_bits:12d}")
-        add(f"SRAM within the 1.5 Mbit limit: {'yes' if macro_bits <= SRAM_LIMIT_BITS else 'no'}")
+        if name == "large":
+            add(f"SRAM within the 1.5 Mbit limit: {'yes' if macro_bits <= SRAM_LIMIT_BITS else 'no'}")
+        else:
+            add("SRAM limit: none for this build")
         add("")
         build["macro_bits"] = macro_bits
 
