@@ -52,9 +52,11 @@ miss.
 
 A single unit top is synthesized alone by ``make synth-unit SYNTH_UNIT=name``
 (for example xform), with the constraints of syn/dld_unit.sdc, which give
-every unit port its budget from the timing of dld_top (section 6.1). Its report is a quick
-check of a timing change and is no sign-off figure, because the wire loads
-follow the unit's own area.
+every unit port its budget from the timing of dld_top (section 6.1). This is
+the run that make pnr makes for each unit's layout (section 6.1), without
+the stages that guide the unit's proof. Its timing report is a quick check
+of a timing change and is no sign-off figure, because the wire loads follow
+the unit's own area.
 
 Synthesis is run from the repository root by ``make synth``, with BUILD as the
 output folder (build by default). The synthesis script, its make include and
@@ -1057,11 +1059,15 @@ Flow
 ----
 
 The large build is far past 40,000 cells, so ``make pnr`` lays it out unit
-by unit. Each unit module is cut from the netlist of the large build that
-``make synth`` writes, in which the unit tops keep the ports of their RTL
-(section 1), and the stock OpenROAD-flow-scripts take it from floorplan to
-the final report on ASAP7. Every routed unit is then proved equal to the RTL
-of its unit (section 6.7). All units share one flow configuration
+by unit. Each unit top is synthesized alone from the RTL of the large build
+with syn/dld_unit.sdc, whose port budgets come from the timing of the
+netlist that ``make synth`` writes (see below), and the stock
+OpenROAD-flow-scripts take the unit's netlist from floorplan to the final
+report on ASAP7. The unit's synthesis also writes its inner stages, and
+every routed unit is proved equal to the RTL of its unit with these stages
+as hints (section 6.7). The figures of section 4 come from the whole
+design's netlist, in which the unit tops keep the ports of their RTL
+(section 1), and dld_top is timed from the routed units by make pnr-top. All units share one flow configuration
 (pnr/config.mk) and one SDC (pnr/unit.sdc). make gives each run the unit's
 name, from which the configuration picks the unit's module and its floorplan
 values. The flow's own synthesis stage is skipped, and the GDS merge is not
@@ -1076,8 +1082,9 @@ all five units meet timing (section 6.3). The build with the previous
 setting was run by hand with the previous synthesis script.
 
 One call takes the whole design from RTL to the table of section 6.3:
-``make -j2 pnr`` synthesizes the large build if its netlist is out of date,
-lays out all thirteen units, proves each one and writes the table. make -j
+``make pnr`` synthesizes the large build if its netlist is out of date,
+times it for the port budgets, synthesizes each unit alone, lays out all
+thirteen units, proves each one and writes the table. make -j
 bounds the jobs that run at once, layouts and proofs together, and each
 layout runs its stages on PNR_CORES threads (2 by default), so -j2 keeps the
 run within four cores. PNR_UNITS names a subset of units for a trial, and
@@ -1533,8 +1540,10 @@ Every routed unit netlist (6_final.v) is proved equal to the RTL of its
 unit, by ``make pnr`` or, for the proofs alone, by ``make pnr-eq``. The
 reference is the unit top elaborated alone from the file list of the large
 build, with the parameters that dld_top gives it (LANES of the LDPC decoder
-from DLD_LDPC_LANES). The SRAM macros are black boxes on both sides and are
-compared at their pins. The RAM wrappers of up to 4,096 bits, which
+from DLD_LDPC_LANES). The inner stages that the unit's own synthesis wrote
+guide the search. They are hints only, and the checker believes nothing in
+them. The SRAM macros are black boxes on both sides, read from their
+Liberty models, and are compared at their pins. The RAM wrappers of up to 4,096 bits, which
 synthesis builds as flops, stay in the proof. Registers need not pair one
 to one. Both sides start from the unit's resets held low for four clock
 cycles (EQ_RESET_CYCLES), and the proof then covers every input sequence.
