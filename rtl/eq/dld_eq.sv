@@ -60,6 +60,7 @@ module dld_eq
 
   localparam int unsigned H_W = 12;
   localparam int unsigned POW_W = 2 * H_W;
+  localparam int unsigned PROD_W = XF_W + H_W + 1;
   localparam int unsigned LEAD_W = $clog2(POW_W + 1);
   localparam int unsigned HEXP_W = EXP_W + 1;
   localparam int unsigned SHIFT_W = 8;
@@ -181,6 +182,9 @@ module dld_eq
   logic                       mmse_valid;
   dld_sym_t                   mmse_sym;
   dld_cplx16_t                mmse_wide;
+  logic signed [  PROD_W-1:0] mmse_cross_re;
+  logic signed [  PROD_W-1:0] mmse_cross_im;
+  logic                       mul_h_active;
   logic        [MMSE_LAT+1:0] last_pipe;
   logic        [  LEAD_W-1:0] mmse_denom_lead;
   logic                       mmse_recip_valid;
@@ -219,6 +223,7 @@ module dld_eq
       .noise_lead(noise_lead),
       .noise_zero(noise_zero),
       .exp_offset(exp_offset),
+      .mul_h     (mul_h_active),
       .in_valid  (carrier_valid_r2),
       .in_body   (body_r2),
       .in_h_re   (h_r2[2*H_W-1:H_W]),
@@ -226,6 +231,8 @@ module dld_eq
       .out_valid (mmse_valid),
       .out_sym   (mmse_sym),
       .out_wide  (mmse_wide),
+      .out_cross_re(mmse_cross_re),
+      .out_cross_im(mmse_cross_im),
       .out_denom_lead (mmse_denom_lead),
       .out_recip_valid(mmse_recip_valid),
       .out_recip      (mmse_recip)
@@ -488,8 +495,9 @@ module dld_eq
       .fdi_eq_pos           (fdi_eq_pos),
       .carrier_valid_r1     (carrier_valid_r1),
       .carrier_valid_r2     (carrier_valid_r2),
-      .body_r2              (body_r2),
-      .h_r2                 (h_r2),
+      .mul_h_active         (mul_h_active),
+      .cross_re             (mmse_cross_re),
+      .cross_im             (mmse_cross_im),
       .mmse_valid           (mmse_valid),
       .mmse_sym             (mmse_sym),
       .mmse_wide            (mmse_wide)

@@ -17,11 +17,12 @@ module dld_eq_mmse
     input logic clk,
     input logic rst_n,
 
-    // Frame constants
+    // Frame constants, and body times H in place of its conjugate
     input logic        [  POW_W-1:0] noise_mant,
     input logic        [ LEAD_W-1:0] noise_lead,
     input logic                      noise_zero,
     input logic signed [SHIFT_W-1:0] exp_offset,
+    input logic                      mul_h,
 
     // Carrier in
     input logic                  in_valid,
@@ -33,6 +34,10 @@ module dld_eq_mmse
     output logic        out_valid,
     output dld_sym_t    out_sym,
     output dld_cplx16_t out_wide,
+
+    // Exact product sums of the body and channel
+    output logic signed [PROD_W-1:0] out_cross_re,
+    output logic signed [PROD_W-1:0] out_cross_im,
 
     // Denominator's leading one and reciprocal, for the single-carrier CSI
     output logic [ LEAD_W-1:0] out_denom_lead,
@@ -145,15 +150,23 @@ module dld_eq_mmse
     end
   end
 
-  // Sums of equal weight, then the body halves at their own weights
+  // Sums of equal weight, then the body halves at their own weights. A
+  // multiply-by-H pass takes the same products with the signs of Y H.
   always_ff @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
       for (int g = 0; g < 2; g++) begin
         if (valid_r[1]) begin
-          pair_re_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[0][0][d][g]) +
-              (BODY_PART_W + 1)'(body_prod_r1[1][1][d][g]);
-          pair_im_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[1][0][d][g]) -
-              (BODY_PART_W + 1)'(body_prod_r1[0][1][d][g]);
+          if (mul_h) begin
+            pair_re_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[0][0][d][g]) -
+                (BODY_PART_W + 1)'(body_prod_r1[1][1][d][g]);
+            pair_im_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[1][0][d][g]) +
+                (BODY_PART_W + 1)'(body_prod_r1[0][1][d][g]);
+          end else begin
+            pair_re_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[0][0][d][g]) +
+                (BODY_PART_W + 1)'(body_prod_r1[1][1][d][g]);
+            pair_im_r2[d][g] <= (BODY_PART_W + 1)'(body_prod_r1[1][0][d][g]) -
+                (BODY_PART_W + 1)'(body_prod_r1[0][1][d][g]);
+          end
         end
       end
       if (valid_r[2]) begin
@@ -472,6 +485,8 @@ module dld_eq_mmse
     end
   end
 
+  assign out_cross_re    = cross_re_r6;
+  assign out_cross_im    = cross_im_r6;
   assign out_valid       = valid_r[LATENCY];
   assign out_denom_lead  = denom_lead;
   assign out_recip_valid = recip_valid;

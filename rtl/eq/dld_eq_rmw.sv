@@ -8,7 +8,8 @@ module dld_eq_rmw
     parameter bit SMALL = 1'b0,
     localparam int unsigned H_W      = 12,
     localparam int unsigned HEXP_W   = EXP_W + 1,
-    localparam int unsigned MMSE_LAT = 14
+    localparam int unsigned MMSE_LAT = 14,
+    localparam int unsigned SUM_W    = XF_W + H_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,13 +51,14 @@ module dld_eq_rmw
     input  dld_body_addr_t fdi_eq_pos,
 
     // Shared carrier pipeline
-    input logic                    carrier_valid_r1,
-    input logic                    carrier_valid_r2,
-    input dld_cplx16_t             body_r2,
-    input logic        [2*H_W-1:0] h_r2,
-    input logic                    mmse_valid,
-    input dld_sym_t                mmse_sym,
-    input dld_cplx16_t             mmse_wide
+    input  logic                    carrier_valid_r1,
+    input  logic                    carrier_valid_r2,
+    output logic                    mul_h_active,
+    input  logic signed [SUM_W-1:0] cross_re,
+    input  logic signed [SUM_W-1:0] cross_im,
+    input  logic                    mmse_valid,
+    input  dld_sym_t                mmse_sym,
+    input  dld_cplx16_t             mmse_wide
 );
 
   localparam int unsigned K1_MAX = 63;
@@ -67,8 +69,6 @@ module dld_eq_rmw
   localparam int unsigned RMW_DEPTH = 16;
   localparam int unsigned RMW_CNT_W = $clog2(RMW_DEPTH + 1);
   localparam int unsigned MUL_H_SHIFT = 12;
-  localparam int unsigned PROD_W = XF_W + H_W;
-  localparam int unsigned SUM_W = PROD_W + 1;
   localparam dld_exp_t SYMBOL_EXP = -EXP_W'(12);
   localparam dld_exp_t DECISION_EXP = -EXP_W'(8);
   localparam dld_body_addr_t LAST_ADDR = BODY_ADDR_W'(BODY_LEN - 1);
@@ -352,51 +352,19 @@ module dld_eq_rmw
   // ==========================================================================
   // Multiply by H
   // ==========================================================================
-  // The operands are registered here first, because the H word also feeds the
-  // MMSE products. H is split into four 3-bit digits, and each real product
-  // is summed from its digit products in two stages of two-operand adds,
-  // because one stage of 4-bit digits and one twelve-term sum both missed
-  // the clock. The rounding of a shift by t > 0 is taken as a shift by t - 1,
-  // an increment and a shift by one, so no stage adds three operands.
-  localparam int unsigned DIGIT_W = 3;
-  localparam int unsigned DIGITS = H_W / DIGIT_W;
-  localparam int unsigned PART_W = XF_W + DIGIT_W + 1;
-  localparam int unsigned PAIR_W = PART_W + DIGIT_W + 1;
+  // The carrier pipeline forms the products, with the signs of Y H during
+  // this pass, and its exact sums arrive with mul_valid[4]. The rounding of
+  // a shift by t > 0 is taken as a shift by t - 1, an increment and a shift
+  // by one, so no stage adds three operands.
   localparam int unsigned CLAMP_W = XF_W + 2;
-
-  typedef enum int unsigned {
-    RE_RE = 0,
-    IM_IM = 1,
-    RE_IM = 2,
-    IM_RE = 3
-  } product_e;
 
   logic                       mul_in;
   logic        [         5:0] mul_valid;
-  dld_cplx16_t                mul_body_r3;
-  logic signed [     H_W-1:0] mul_h_re_r3;
-  logic signed [     H_W-1:0] mul_h_im_r3;
-  logic signed [  PART_W-1:0] part_r4       [4][DIGITS];
-  logic signed [  PAIR_W-1:0] pair_r5       [4][2];
-  logic signed [   SUM_W-1:0] product_r6    [4];
-  logic signed [   SUM_W-1:0] sum_re_r7;
-  logic signed [   SUM_W-1:0] sum_im_r7;
   logic signed [ CLAMP_W-1:0] scaled_re_r8;
   logic signed [ CLAMP_W-1:0] scaled_im_r8;
 
-  assign mul_in = carrier_valid_r2 && pass_active && rmw_mul_h;
-
-  // Digit d of b times a. The top digit carries the sign of b.
-  function automatic logic signed [PART_W-1:0] partial(
-      input logic signed [XF_W-1:0] a, input logic signed [H_W-1:0] b, input int unsigned digit);
-    logic signed [DIGIT_W:0] value;
-    if (digit == DIGITS - 1) begin
-      value = (DIGIT_W + 1)'($signed(b[H_W-1-:DIGIT_W]));
-    end else begin
-      value = $signed({1'b0, b[digit*DIGIT_W+:DIGIT_W]});
-    end
-    return PART_W'(a) * PART_W'(value);
-  endfunction
+  assign mul_in       = carrier_valid_r2 && pass_active && rmw_mul_h;
+  assign mul_h_active = pass_active && rmw_mul_h;
 
   // Sum shifted right by t - 1 for t > 0, or left by -t, clamped to 18 bits.
   // Both shifts are one right shift of the sum placed LEFT_MAX bits up, so
@@ -432,38 +400,9 @@ module dld_eq_rmw
   endfunction
 
   always_ff @(posedge clk) begin
-    if (mul_in) begin
-      mul_body_r3 <= body_r2;
-      mul_h_re_r3 <= h_r2[2*H_W-1:H_W];
-      mul_h_im_r3 <= h_r2[H_W-1:0];
-    end
-    if (mul_valid[0]) begin
-      for (int d = 0; d < DIGITS; d++) begin
-        part_r4[RE_RE][d] <= partial(mul_body_r3.re, mul_h_re_r3, d);
-        part_r4[IM_IM][d] <= partial(mul_body_r3.im, mul_h_im_r3, d);
-        part_r4[RE_IM][d] <= partial(mul_body_r3.re, mul_h_im_r3, d);
-        part_r4[IM_RE][d] <= partial(mul_body_r3.im, mul_h_re_r3, d);
-      end
-    end
-    if (mul_valid[1]) begin
-      for (int p = 0; p < 4; p++) begin
-        for (int h = 0; h < 2; h++) begin
-          pair_r5[p][h] <= PAIR_W'(part_r4[p][2*h]) + (PAIR_W'(part_r4[p][2*h+1]) <<< DIGIT_W);
-        end
-      end
-    end
-    if (mul_valid[2]) begin
-      for (int p = 0; p < 4; p++) begin
-        product_r6[p] <= SUM_W'(pair_r5[p][0]) + (SUM_W'(pair_r5[p][1]) <<< (2 * DIGIT_W));
-      end
-    end
-    if (mul_valid[3]) begin
-      sum_re_r7 <= product_r6[RE_RE] - product_r6[IM_IM];
-      sum_im_r7 <= product_r6[RE_IM] + product_r6[IM_RE];
-    end
     if (mul_valid[4]) begin
-      scaled_re_r8 <= clamp_wide((SHIFTED_W'(sum_re_r7) <<< LEFT_MAX) >>> mul_h_shift);
-      scaled_im_r8 <= clamp_wide((SHIFTED_W'(sum_im_r7) <<< LEFT_MAX) >>> mul_h_shift);
+      scaled_re_r8 <= clamp_wide((SHIFTED_W'(cross_re) <<< LEFT_MAX) >>> mul_h_shift);
+      scaled_im_r8 <= clamp_wide((SHIFTED_W'(cross_im) <<< LEFT_MAX) >>> mul_h_shift);
     end
   end
 
