@@ -280,7 +280,9 @@ module dld_eq
   logic                          si_lock;
   logic                          mer_update;
 
-  dld_eq_si u_si (
+  dld_eq_si #(
+      .SMALL(SMALL)
+  ) u_si (
       .clk         (clk),
       .rst_n       (rst_n),
       .tbl_req     (tbl_req),

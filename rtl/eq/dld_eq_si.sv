@@ -5,6 +5,7 @@
 module dld_eq_si
   import dld_pkg::*;
 #(
+    parameter bit SMALL = 1'b0,
     localparam int unsigned PATTERNS  = 64,
     localparam int unsigned PAT_IDX_W = $clog2(PATTERNS),
     localparam int unsigned SYM_IDX_W = $clog2(SI_LEN),
@@ -46,8 +47,6 @@ module dld_eq_si
   // ==========================================================================
   // Table storage
   // ==========================================================================
-  // Pattern words 0, 1 and 2 sit in separate RAMs so that one access gives
-  // the whole 72-bit pattern.
   typedef struct packed {
     logic       valid;
     dld_tdi_m_t tdi_m;
@@ -55,21 +54,27 @@ module dld_eq_si
     dld_qam_e   qam;
   } map_entry_t;
 
-  logic                       tbl_hit;
-  logic                       tbl_pat;
-  logic                       tbl_map;
-  logic       [          1:0] tbl_word;
-  logic       [PAT_IDX_W-1:0] tbl_index;
-  logic                       corr_read;
-  logic       [PAT_IDX_W-1:0] corr_index;
-  logic       [PAT_IDX_W-1:0] ram_addr;
-  logic       [          2:0] pat_we;
-  logic                       map_we;
-  logic       [         31:0] pat_rdata0;
-  logic       [         31:0] pat_rdata1;
-  logic       [          7:0] pat_rdata2;
-  map_entry_t                 map_rdata;
-  map_entry_t                 map_wdata;
+  function automatic logic [TBL_DATA_W-1:0] map_word(input map_entry_t entry);
+    return {entry.valid, 5'd0, entry.tdi_m, 10'd0, entry.rate, 1'b0, entry.qam};
+  endfunction
+
+  logic                              tbl_hit;
+  logic                              tbl_pat;
+  logic                              tbl_map;
+  logic       [                 1:0] tbl_word;
+  logic       [       PAT_IDX_W-1:0] tbl_index;
+  logic                              running;
+  logic       [       PAT_IDX_W-1:0] run_pattern;
+  logic       [                 1:0] run_chunk;
+  logic                              a_valid;
+  logic       [                 1:0] a_chunk;
+  logic       [2*SYMS_PER_CHUNK-1:0] chunk_bits;
+  map_entry_t                        a_map;
+  logic       [      TBL_DATA_W-1:0] pat_word;
+  logic       [      TBL_DATA_W-1:0] map_word_read;
+  logic                              rd_pat_r1;
+  logic                              rd_map_r1;
+  logic       [                 1:0] rd_word_r1;
 
   assign tbl_hit = tbl_req.valid && (tbl_req.sel == TBL_SI);
   assign tbl_pat = tbl_hit && (tbl_req.addr < TBL_ADDR_W'(MAP_BASE));
@@ -77,76 +82,160 @@ module dld_eq_si
                   && (tbl_req.addr < TBL_ADDR_W'(MAP_BASE + PATTERNS));
   assign tbl_word = tbl_req.addr[1:0];
   assign tbl_index = tbl_pat ? tbl_req.addr[2+:PAT_IDX_W] : tbl_req.addr[PAT_IDX_W-1:0];
-  assign ram_addr = (tbl_pat || tbl_map) ? tbl_index : corr_index;
 
-  always_comb begin
-    pat_we = '0;
-    if (tbl_pat && tbl_req.write && (tbl_word != 2'd3)) begin
-      pat_we[tbl_word] = 1'b1;
+  if (SMALL) begin : g_table_macro
+    // One 256 x 32 RAM, on a macro, holds pattern p's words 0 to 2 in rows
+    // 4p to 4p + 2 and its map entry in row 4p + 3. The correlator reads one
+    // row per cycle, so the bits of a chunk that lie in an earlier word are
+    // kept from the cycle in which that word was read.
+    localparam int unsigned ROWS = 4 * PATTERNS;
+
+    logic [$clog2(ROWS)-1:0] ram_addr;
+    logic                    ram_we;
+    logic [  TBL_DATA_W-1:0] ram_rdata;
+    logic [            13:0] word0_high;
+    logic [            27:0] word1_high;
+    logic [             7:0] word2_low;
+
+    assign ram_addr = tbl_pat ? {tbl_index, tbl_word} :
+                      tbl_map ? {tbl_index, 2'd3} : {run_pattern, run_chunk};
+    assign ram_we = (tbl_pat && (tbl_word != 2'd3)) || tbl_map;
+
+    dld_ram_sp #(
+        .WORDS(ROWS),
+        .WIDTH(TBL_DATA_W)
+    ) u_table_ram (
+        .clk  (clk),
+        .en   (tbl_pat || tbl_map || running),
+        .we   (tbl_req.write && ram_we),
+        .addr (ram_addr),
+        .wdata(tbl_req.wdata),
+        .rdata(ram_rdata)
+    );
+
+    always_ff @(posedge clk) begin
+      if (a_valid && (a_chunk == 2'd0)) begin
+        word0_high <= ram_rdata[31:18];
+      end
+      if (a_valid && (a_chunk == 2'd1)) begin
+        word1_high <= ram_rdata[31:4];
+      end
+      if (a_valid && (a_chunk == 2'd2)) begin
+        word2_low <= ram_rdata[7:0];
+      end
     end
+
+    always_comb begin
+      case (a_chunk)
+        2'd0:    chunk_bits = ram_rdata[17:0];
+        2'd1:    chunk_bits = {ram_rdata[3:0], word0_high};
+        2'd2:    chunk_bits = word1_high[17:0];
+        default: chunk_bits = {word2_low, word1_high[27:18]};
+      endcase
+    end
+
+    assign a_map.valid   = ram_rdata[31];
+    assign a_map.tdi_m   = ram_rdata[16+:TDI_M_W];
+    assign a_map.rate    = dld_rate_e'(ram_rdata[5:4]);
+    assign a_map.qam     = dld_qam_e'(ram_rdata[2:0]);
+    assign pat_word      = ram_rdata;
+    assign map_word_read = map_word(a_map);
+  end else begin : g_table_flops
+    // Pattern words 0, 1 and 2 sit in separate RAMs so that one access gives
+    // the whole 72-bit pattern.
+    logic                       corr_read;
+    logic       [PAT_IDX_W-1:0] ram_addr;
+    logic       [          2:0] pat_we;
+    logic                       map_we;
+    logic       [         31:0] pat_rdata0;
+    logic       [         31:0] pat_rdata1;
+    logic       [          7:0] pat_rdata2;
+    logic       [    PAT_W-1:0] pattern_bits;
+    map_entry_t                 map_wdata;
+    map_entry_t                 map_rdata;
+
+    assign corr_read = running && (run_chunk == 2'd0);
+    assign ram_addr  = (tbl_pat || tbl_map) ? tbl_index : run_pattern;
+
+    always_comb begin
+      pat_we = '0;
+      if (tbl_pat && tbl_req.write && (tbl_word != 2'd3)) begin
+        pat_we[tbl_word] = 1'b1;
+      end
+    end
+
+    assign map_we          = tbl_map && tbl_req.write;
+    assign map_wdata.valid = tbl_req.wdata[31];
+    assign map_wdata.tdi_m = tbl_req.wdata[16+:TDI_M_W];
+    assign map_wdata.rate  = dld_rate_e'(tbl_req.wdata[5:4]);
+    assign map_wdata.qam   = dld_qam_e'(tbl_req.wdata[2:0]);
+
+    dld_ram_sp #(
+        .WORDS(PATTERNS),
+        .WIDTH(32)
+    ) u_pattern0_ram (
+        .clk  (clk),
+        .en   (pat_we[0] || tbl_pat || corr_read),
+        .we   (pat_we[0]),
+        .addr (ram_addr),
+        .wdata(tbl_req.wdata),
+        .rdata(pat_rdata0)
+    );
+
+    dld_ram_sp #(
+        .WORDS(PATTERNS),
+        .WIDTH(32)
+    ) u_pattern1_ram (
+        .clk  (clk),
+        .en   (pat_we[1] || tbl_pat || corr_read),
+        .we   (pat_we[1]),
+        .addr (ram_addr),
+        .wdata(tbl_req.wdata),
+        .rdata(pat_rdata1)
+    );
+
+    dld_ram_sp #(
+        .WORDS(PATTERNS),
+        .WIDTH(8)
+    ) u_pattern2_ram (
+        .clk  (clk),
+        .en   (pat_we[2] || tbl_pat || corr_read),
+        .we   (pat_we[2]),
+        .addr (ram_addr),
+        .wdata(tbl_req.wdata[7:0]),
+        .rdata(pat_rdata2)
+    );
+
+    dld_ram_sp #(
+        .WORDS(PATTERNS),
+        .WIDTH(MAP_W)
+    ) u_map_ram (
+        .clk  (clk),
+        .en   (tbl_map || corr_read),
+        .we   (map_we),
+        .addr (ram_addr),
+        .wdata(map_wdata),
+        .rdata(map_rdata)
+    );
+
+    assign pattern_bits = {pat_rdata2, pat_rdata1, pat_rdata0};
+    assign chunk_bits   = pattern_bits[a_chunk*2*SYMS_PER_CHUNK+:2*SYMS_PER_CHUNK];
+    assign a_map        = map_rdata;
+
+    always_comb begin
+      case (rd_word_r1)
+        2'd0:    pat_word = pat_rdata0;
+        2'd1:    pat_word = pat_rdata1;
+        default: pat_word = {24'd0, pat_rdata2};
+      endcase
+    end
+
+    assign map_word_read = map_word(map_rdata);
   end
-
-  assign map_we          = tbl_map && tbl_req.write;
-  assign map_wdata.valid = tbl_req.wdata[31];
-  assign map_wdata.tdi_m = tbl_req.wdata[16+:TDI_M_W];
-  assign map_wdata.rate  = dld_rate_e'(tbl_req.wdata[5:4]);
-  assign map_wdata.qam   = dld_qam_e'(tbl_req.wdata[2:0]);
-
-  dld_ram_sp #(
-      .WORDS(PATTERNS),
-      .WIDTH(32)
-  ) u_pattern0_ram (
-      .clk  (clk),
-      .en   (pat_we[0] || tbl_pat || corr_read),
-      .we   (pat_we[0]),
-      .addr (ram_addr),
-      .wdata(tbl_req.wdata),
-      .rdata(pat_rdata0)
-  );
-
-  dld_ram_sp #(
-      .WORDS(PATTERNS),
-      .WIDTH(32)
-  ) u_pattern1_ram (
-      .clk  (clk),
-      .en   (pat_we[1] || tbl_pat || corr_read),
-      .we   (pat_we[1]),
-      .addr (ram_addr),
-      .wdata(tbl_req.wdata),
-      .rdata(pat_rdata1)
-  );
-
-  dld_ram_sp #(
-      .WORDS(PATTERNS),
-      .WIDTH(8)
-  ) u_pattern2_ram (
-      .clk  (clk),
-      .en   (pat_we[2] || tbl_pat || corr_read),
-      .we   (pat_we[2]),
-      .addr (ram_addr),
-      .wdata(tbl_req.wdata[7:0]),
-      .rdata(pat_rdata2)
-  );
-
-  dld_ram_sp #(
-      .WORDS(PATTERNS),
-      .WIDTH(MAP_W)
-  ) u_map_ram (
-      .clk  (clk),
-      .en   (tbl_map || corr_read),
-      .we   (map_we),
-      .addr (ram_addr),
-      .wdata(map_wdata),
-      .rdata(map_rdata)
-  );
 
   // ==========================================================================
   // Table readback
   // ==========================================================================
-  logic       rd_pat_r1;
-  logic       rd_map_r1;
-  logic [1:0] rd_word_r1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_pat_r1  <= 1'b0;
@@ -160,15 +249,12 @@ module dld_eq_si
       tbl_rdata  <= '0;
       if (rd_pat_r1) begin
         case (rd_word_r1)
-          2'd0:    tbl_rdata <= pat_rdata0;
-          2'd1:    tbl_rdata <= pat_rdata1;
-          2'd2:    tbl_rdata <= {24'd0, pat_rdata2};
-          default: tbl_rdata <= '0;
+          2'd0, 2'd1: tbl_rdata <= pat_word;
+          2'd2:       tbl_rdata <= {24'd0, pat_word[7:0]};
+          default:    tbl_rdata <= '0;
         endcase
       end else if (rd_map_r1) begin
-        tbl_rdata <= {
-          map_rdata.valid, 5'd0, map_rdata.tdi_m, 10'd0, map_rdata.rate, 1'b0, map_rdata.qam
-        };
+        tbl_rdata <= map_word_read;
       end
     end
   end
@@ -192,14 +278,9 @@ module dld_eq_si
   // Correlation sequencer
   // ==========================================================================
   // One pattern every four cycles, nine symbols per cycle.
-  logic                 running;
-  logic [PAT_IDX_W-1:0] run_pattern;
-  logic [          1:0] run_chunk;
-  logic                 start;
+  logic start;
 
-  assign start      = sym_valid && (sym_index == SYM_IDX_W'(SI_LEN - 1));
-  assign corr_read  = running && (run_chunk == 2'd0);
-  assign corr_index = run_pattern;
+  assign start = sym_valid && (sym_index == SYM_IDX_W'(SI_LEN - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,11 +340,7 @@ module dld_eq_si
   end
 
   // Stage A: pattern signs applied to the nine symbols of a chunk
-  logic                               a_valid;
-  logic        [                 1:0] a_chunk;
   logic        [       PAT_IDX_W-1:0] a_pattern;
-  logic        [           PAT_W-1:0] pattern_bits;
-  logic        [2*SYMS_PER_CHUNK-1:0] chunk_bits;
   logic signed [          TERM_W-1:0] chunk_value   [2*SYMS_PER_CHUNK];
   logic signed [          TERM_W-1:0] term          [2*SYMS_PER_CHUNK];
   logic                               t_valid;
@@ -292,9 +369,6 @@ module dld_eq_si
     end
   end
 
-  assign pattern_bits = {pat_rdata2, pat_rdata1, pat_rdata0};
-  assign chunk_bits   = pattern_bits[a_chunk*2*SYMS_PER_CHUNK+:2*SYMS_PER_CHUNK];
-
   always_comb begin
     for (int s = 0; s < SYMS_PER_CHUNK; s++) begin
       chunk_value[2*s]   = TERM_W'(si_re[a_chunk*SYMS_PER_CHUNK+s]);
@@ -310,7 +384,7 @@ module dld_eq_si
       t_first_chunk <= (a_chunk == 2'd0);
       t_last_chunk  <= (a_chunk == 2'(CHUNKS - 1));
       t_pattern     <= a_pattern;
-      t_map         <= map_rdata;
+      t_map         <= a_map;
     end
   end
 
