@@ -21,6 +21,7 @@ bind dld_eq dld_eq_checker u_eq_checker (
     .eq_fdi_disc       (eq_fdi_disc),
     .mmse_valid        (mmse_valid),
     .fifo_in_ready     (fifo_in_ready),
+    .out_last_pushed   (last_pushed),
     .eq_xf_rmw_valid   (eq_xf_rmw_valid),
     .xf_eq_rmw_ready   (xf_eq_rmw_ready),
     .eq_xf_rmw_data    (eq_xf_rmw_data),

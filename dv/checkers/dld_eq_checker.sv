@@ -23,6 +23,7 @@ module dld_eq_checker
     input logic                eq_fdi_disc,
     input logic                mmse_valid,
     input logic                fifo_in_ready,
+    input logic                out_last_pushed,
     input logic                eq_xf_rmw_valid,
     input logic                xf_eq_rmw_ready,
     input dld_xf_rmw_t         eq_xf_rmw_data,
@@ -46,6 +47,15 @@ module dld_eq_checker
   assert property (mmse_valid |-> fifo_in_ready)
   else begin
     $error("%m: %s failed", "a_buffer_no_overflow");
+    failures++;
+  end
+
+  // The flags of a buffered symbol follow from its place in the step, so
+  // no symbol of a step may follow its last
+  a_buffer_last_final :
+  assert property (out_last_pushed |-> !(mmse_valid && output_active))
+  else begin
+    $error("%m: %s failed", "a_buffer_last_final");
     failures++;
   end
 

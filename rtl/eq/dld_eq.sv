@@ -238,27 +238,28 @@ module dld_eq
       .out_recip      (mmse_recip)
   );
 
-  // Symbol index at the pipeline output
-  logic       [BODY_ADDR_W-1:0] out_index;
-  out_entry_t                   push_entry;
+  // Symbol index at the pipeline output, held at SI_LEN past the SI symbols
+  logic     [SYM_IDX_W-1:0] out_index;
+  logic                     push_si;
+  logic                     push_last;
+  dld_sym_t                 push_sym;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_index <= '0;
     end else if (output_start && !output_active) begin
       out_index <= '0;
-    end else if (mmse_valid && output_active) begin
+    end else if (mmse_valid && output_active && push_si) begin
       out_index <= out_index + 1'b1;
     end
   end
 
   always_comb begin
-    push_entry.si         = (out_index < BODY_ADDR_W'(SI_LEN));
-    push_entry.first_data = (out_index == BODY_ADDR_W'(SI_LEN));
-    push_entry.last       = last_pipe[MMSE_LAT+1];
-    push_entry.sym        = frame_lost ? '0 : mmse_sym;
+    push_si   = (out_index < SYM_IDX_W'(SI_LEN));
+    push_last = last_pipe[MMSE_LAT+1];
+    push_sym  = frame_lost ? '0 : mmse_sym;
     if (single && !frame_lost) begin
-      push_entry.sym.csi = frame_csi;
+      push_sym.csi = frame_csi;
     end
   end
 
@@ -287,8 +288,8 @@ module dld_eq
       .rst_n       (rst_n),
       .tbl_req     (tbl_req),
       .tbl_rdata   (eq_ctrl_tbl_rdata),
-      .sym_valid   (mmse_valid && output_active && push_entry.si && !frame_lost),
-      .sym_index   (out_index[SYM_IDX_W-1:0]),
+      .sym_valid   (mmse_valid && output_active && push_si && !frame_lost),
+      .sym_index   (out_index),
       .sym_re      (mmse_sym.re),
       .sym_im      (mmse_sym.im),
       .thresh      (cfg_eq.si_thresh),
@@ -341,11 +342,18 @@ module dld_eq
     end
   end
 
+  // The candidate is read only while a run is counted, and every decision
+  // that starts or extends a run writes it
+  always_ff @(posedge clk) begin
+    if (si_done) begin
+      m_candidate <= si_mode.tdi_m;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_known     <= 1'b0;
-      m_candidate <= '0;
-      m_run       <= '0;
+      m_known <= 1'b0;
+      m_run   <= '0;
     end else if (!cfg_rx.rx_enable) begin
       m_known <= 1'b0;
       m_run   <= '0;
@@ -355,8 +363,7 @@ module dld_eq
       if (!auto_mode || !si_found || m_take) begin
         m_run <= '0;
       end else begin
-        m_candidate <= si_mode.tdi_m;
-        m_run       <= m_run_next;
+        m_run <= m_run_next;
       end
       if (!auto_mode) begin
         m_known <= 1'b0;
@@ -402,15 +409,18 @@ module dld_eq
   // between its read request and the transfer here, so the buffer cannot
   // overflow while data symbols wait for the SI decision.
   localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned POP_INDEX_W = $clog2(SI_LEN + 2);
 
-  logic                     fifo_in_ready;
-  logic                     fifo_out_valid;
-  out_entry_t               fifo_out;
-  logic       [COUNT_W-1:0] fifo_count;
-  logic                     pop;
+  logic                         fifo_in_ready;
+  logic                         fifo_out_valid;
+  out_entry_t                   fifo_out;
+  logic       [    COUNT_W-1:0] fifo_count;
+  logic                         pop;
+  logic       [POP_INDEX_W-1:0] pop_index;
+  logic                         last_pushed;
 
   dld_fifo #(
-      .WIDTH($bits(out_entry_t)),
+      .WIDTH($bits(dld_sym_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
@@ -418,12 +428,36 @@ module dld_eq
       .clear    (1'b0),
       .in_valid (mmse_valid && output_active),
       .in_ready (fifo_in_ready),
-      .in_data  (push_entry),
+      .in_data  (push_sym),
       .out_valid(fifo_out_valid),
       .out_ready(pop),
-      .out_data (fifo_out),
+      .out_data (fifo_out.sym),
       .count    (fifo_count)
   );
+
+  // The flags of a symbol follow from its place in the step, so the buffer
+  // holds the symbol alone. The last symbol is the one left once it has
+  // been pushed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_index   <= '0;
+      last_pushed <= 1'b0;
+    end else if (output_start && !output_active) begin
+      pop_index   <= '0;
+      last_pushed <= 1'b0;
+    end else begin
+      if (pop && (pop_index <= POP_INDEX_W'(SI_LEN))) begin
+        pop_index <= pop_index + 1'b1;
+      end
+      if (mmse_valid && output_active && push_last) begin
+        last_pushed <= 1'b1;
+      end
+    end
+  end
+
+  assign fifo_out.si         = (pop_index < POP_INDEX_W'(SI_LEN));
+  assign fifo_out.first_data = (pop_index == POP_INDEX_W'(SI_LEN));
+  assign fifo_out.last       = last_pushed && (fifo_count == COUNT_W'(1));
 
   assign eq_fdi_valid = fifo_out_valid && (fifo_out.si || mode_ready);
   assign eq_fdi_sym   = fifo_out.sym;
@@ -538,7 +572,7 @@ module dld_eq
                      && !h_read_busy && !fifo_out_valid && !mer_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{SMALL, fifo_in_ready, fifo_count, si_pattern, si_metric, si_mode.carrier,
+  assign unused_ok = ^{SMALL, fifo_in_ready, si_pattern, si_metric, si_mode.carrier,
                        mmse_denom_lead, mmse_recip_valid, mmse_recip,
                        cfg_rx.hdr_auto, cfg_rx.hdr_forced, cfg_rx.two_iter,
                        fseq_eq_frame.hdr_base, fseq_eq_frame.next_base, fseq_eq_frame.hdr_mode,
