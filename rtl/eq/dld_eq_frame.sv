@@ -94,41 +94,42 @@ module dld_eq_frame
   // ==========================================================================
   // Noise, exponent fold and frame tags
   // ==========================================================================
+  // The constants are read only in the step or pass that loaded them
+  always_ff @(posedge clk) begin
+    if (output_take || pass_take) begin
+      noise_var   <= chest_eq_noise_var;
+      noise_shift <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
+      exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
+    end
+
+    // A single-carrier output or slice pass runs the carrier arithmetic
+    // with H = 1, no noise and eH = 0
+    if (single_take) begin
+      noise_var   <= '0;
+      noise_shift <= '0;
+      exp_offset  <= SHIFT_W'(xf_eq_result_exp) + SHIFT_W'(EXP_BIAS);
+    end
+    if (output_take) begin
+      manual_mode    <= frame.mode;
+      last_frame_num <= frame.frame_num;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      noise_var      <= '0;
-      noise_shift    <= '0;
-      exp_offset     <= '0;
-      frame_lost     <= 1'b0;
-      frame_disc     <= 1'b0;
-      auto_mode      <= 1'b0;
-      manual_mode    <= '0;
-      last_frame_num <= '0;
-      have_frame     <= 1'b0;
+      frame_lost <= 1'b0;
+      frame_disc <= 1'b0;
+      auto_mode  <= 1'b0;
+      have_frame <= 1'b0;
     end else begin
       if (!cfg_rx.rx_enable) begin
         have_frame <= 1'b0;
       end
-      if (output_take || pass_take) begin
-        noise_var   <= chest_eq_noise_var;
-        noise_shift <= -(HEXP_W + 1)'(NOISE_FRAC) - ((HEXP_W + 1)'(h_exp) <<< 1);
-        exp_offset  <= SHIFT_W'(xf_eq_result_exp) - SHIFT_W'(h_exp) + SHIFT_W'(EXP_BIAS);
-      end
-
-      // A single-carrier output or slice pass runs the carrier arithmetic
-      // with H = 1, no noise and eH = 0
-      if (single_take) begin
-        noise_var   <= '0;
-        noise_shift <= '0;
-        exp_offset  <= SHIFT_W'(xf_eq_result_exp) + SHIFT_W'(EXP_BIAS);
-      end
       if (output_take) begin
-        frame_lost     <= frame.lost;
-        frame_disc     <= !have_frame || (frame.frame_num != last_frame_num + 1'b1);
-        auto_mode      <= cfg_rx.auto_mode;
-        manual_mode    <= frame.mode;
-        last_frame_num <= frame.frame_num;
-        have_frame     <= 1'b1;
+        frame_lost <= frame.lost;
+        frame_disc <= !have_frame || (frame.frame_num != last_frame_num + 1'b1);
+        auto_mode  <= cfg_rx.auto_mode;
+        have_frame <= 1'b1;
       end
     end
   end

@@ -91,26 +91,19 @@ module dld_eq_hstore
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h_phase      <= H_IDLE;
-      read_k1      <= '0;
-      read_k2      <= '0;
       read_addr    <= '0;
-      read_carrier <= '0;
       h_wait_count <= '0;
-      cfr_exp      <= '0;
-      h_shift      <= '0;
       h_exp        <= '0;
     end else begin
       case (h_phase)
         H_IDLE: begin
           if (h_read_start) begin
             h_phase <= H_SCAN;
-            cfr_exp <= xf_eq_result_exp;
           end
         end
         H_WAIT: begin
           if (h_wait_count == '0) begin
             h_phase <= H_WRITE;
-            h_shift <= store_shift(h_peak);
             h_exp   <= HEXP_W'(cfr_exp) + HEXP_W'(store_shift(h_peak));
           end else begin
             h_wait_count <= h_wait_count - 1'b1;
@@ -124,27 +117,39 @@ module dld_eq_hstore
         end
       endcase
 
-      // Address and carrier counters
-      if (!read_issue) begin
-        read_k1      <= '0;
-        read_k2      <= '0;
-        read_addr    <= '0;
-        read_carrier <= '0;
-      end else if (read_last) begin
-        read_k1      <= '0;
-        read_k2      <= '0;
-        read_addr    <= '0;
-        read_carrier <= '0;
-      end else if (read_k2 == 6'(K2_MAX - 1)) begin
-        read_addr    <= read_addr + 1'b1;
-        read_k2      <= '0;
-        read_k1      <= read_k1 + 1'b1;
-        read_carrier <= BODY_ADDR_W'(read_k1) + 1'b1;
+      // Engine address
+      if (!read_issue || read_last) begin
+        read_addr <= '0;
       end else begin
-        read_addr    <= read_addr + 1'b1;
-        read_k2      <= read_k2 + 1'b1;
-        read_carrier <= read_carrier + BODY_ADDR_W'(K1_MAX);
+        read_addr <= read_addr + 1'b1;
       end
+    end
+  end
+
+  // Carrier counters, cleared in every cycle without a read, so they need
+  // no reset
+  always_ff @(posedge clk) begin
+    if (!read_issue || read_last) begin
+      read_k1      <= '0;
+      read_k2      <= '0;
+      read_carrier <= '0;
+    end else if (read_k2 == 6'(K2_MAX - 1)) begin
+      read_k2      <= '0;
+      read_k1      <= read_k1 + 1'b1;
+      read_carrier <= BODY_ADDR_W'(read_k1) + 1'b1;
+    end else begin
+      read_k2      <= read_k2 + 1'b1;
+      read_carrier <= read_carrier + BODY_ADDR_W'(K1_MAX);
+    end
+  end
+
+  // Step constants
+  always_ff @(posedge clk) begin
+    if ((h_phase == H_IDLE) && h_read_start) begin
+      cfr_exp <= xf_eq_result_exp;
+    end
+    if ((h_phase == H_WAIT) && (h_wait_count == '0)) begin
+      h_shift <= store_shift(h_peak);
     end
   end
 
@@ -168,10 +173,8 @@ module dld_eq_hstore
   end
 
   // Peak of the scan sweep
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h_peak <= '0;
-    end else if (h_read_start && (h_phase == H_IDLE)) begin
+  always_ff @(posedge clk) begin
+    if (h_read_start && (h_phase == H_IDLE)) begin
       h_peak <= '0;
     end else if (h_rd_valid_pipe[XF_RD_LAT-1] && !h_rd_write_pipe[XF_RD_LAT-1]) begin
       h_peak <= h_peak | fold(xf_eq_rd_data.re) | fold(xf_eq_rd_data.im);

@@ -132,21 +132,14 @@ module dld_eq_rmw
   // Pass constants
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_active  <= 1'b0;
-      rmw_step     <= EQ_STEP_SLICE;
-      slice_qam    <= QAM_4;
-      rmw_exp      <= '0;
-      slice_time   <= 1'b0;
-      mul_h_right       <= 1'b1;
-      mul_h_shift       <= 6'(LEFT_MAX + MUL_H_SHIFT - 1);
+      pass_active <= 1'b0;
+      rmw_step    <= EQ_STEP_SLICE;
+      rmw_exp     <= '0;
+      slice_time  <= 1'b0;
     end else if (pass_start) begin
-      pass_active  <= 1'b1;
-      rmw_step     <= pass_step;
-      slice_qam    <= pass_qam;
-      slice_time   <= pass_single && (pass_step == EQ_STEP_SLICE);
-      mul_h_right       <= (amount_next > 0);
-      mul_h_shift       <= (amount_next > 0) ? 6'(amount_next + 7'(LEFT_MAX) - 7'sd1) :
-                                               6'(amount_next + 7'(LEFT_MAX));
+      pass_active <= 1'b1;
+      rmw_step    <= pass_step;
+      slice_time  <= pass_single && (pass_step == EQ_STEP_SLICE);
       if (pass_step == EQ_STEP_MUL_H) begin
         rmw_exp <= mul_h_exp;
       end else if (pass_single && (pass_step == EQ_STEP_SLICE)) begin
@@ -159,25 +152,39 @@ module dld_eq_rmw
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      slice_qam   <= pass_qam;
+      mul_h_right <= (amount_next > 0);
+      mul_h_shift <= (amount_next > 0) ? 6'(amount_next + 7'(LEFT_MAX) - 7'sd1) :
+                                         6'(amount_next + 7'(LEFT_MAX));
+    end
+  end
+
   // Physical address 60 k1 + k2 holds carrier k1 + 63 k2
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      rmw_k1 <= '0;
+      rmw_k2 <= '0;
+    end else if (word_take && (rmw_k2 == 6'(K2_MAX - 1))) begin
+      rmw_k2 <= '0;
+      rmw_k1 <= rmw_k1 + 1'b1;
+    end else if (word_take) begin
+      rmw_k2 <= rmw_k2 + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_k1       <= '0;
-      rmw_k2       <= '0;
       word_carrier <= '0;
       rmw_out_addr <= '0;
       rmw_used     <= '0;
     end else begin
       if (pass_start) begin
-        rmw_k1       <= '0;
-        rmw_k2       <= '0;
         word_carrier <= '0;
       end else if (word_take && (rmw_k2 == 6'(K2_MAX - 1))) begin
-        rmw_k2       <= '0;
-        rmw_k1       <= rmw_k1 + 1'b1;
         word_carrier <= BODY_ADDR_W'(rmw_k1) + 1'b1;
       end else if (word_take) begin
-        rmw_k2       <= rmw_k2 + 1'b1;
         word_carrier <= word_carrier + BODY_ADDR_W'(K1_MAX);
       end
 
@@ -231,8 +238,6 @@ module dld_eq_rmw
     if (!rst_n) begin
       for (int i = 0; i < HISTORY_DEPTH; i++) begin
         history_valid[i] <= 1'b0;
-        history_frame[i] <= '0;
-        history_qam[i]   <= QAM_4;
       end
     end else if (history_clear && !pass_active) begin
       for (int i = 0; i < HISTORY_DEPTH; i++) begin
@@ -240,10 +245,18 @@ module dld_eq_rmw
       end
     end else if (history_push) begin
       history_valid[0] <= 1'b1;
+      for (int i = 1; i < HISTORY_DEPTH; i++) begin
+        history_valid[i] <= history_valid[i-1];
+      end
+    end
+  end
+
+  // An entry is read only while it is valid
+  always_ff @(posedge clk) begin
+    if (history_push) begin
       history_frame[0] <= decide_frame;
       history_qam[0]   <= decide_qam;
       for (int i = 1; i < HISTORY_DEPTH; i++) begin
-        history_valid[i] <= history_valid[i-1];
         history_frame[i] <= history_frame[i-1];
         history_qam[i]   <= history_qam[i-1];
       end
@@ -292,11 +305,14 @@ module dld_eq_rmw
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      use_history     <= 1'b0;
-      frame_in_buffer <= '0;
-      tdi_m           <= '0;
+      use_history <= 1'b0;
     end else if (pass_start) begin
-      use_history     <= pass_auto && history_valid[0];
+      use_history <= pass_auto && history_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
       frame_in_buffer <= pass_frame;
       tdi_m           <= pass_tdi_m;
     end

@@ -113,10 +113,9 @@ module dld_eq_sc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      total <= '0;
-    end else if (pass_start) begin
+  // The CSI is taken only from a total cleared at its own pass start
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
       total <= '0;
     end else if (share_valid) begin
       total <= total + TOTAL_W'(share);

@@ -321,21 +321,23 @@ module dld_eq_si
     if (!rst_n) begin
       abs_valid <= 1'b0;
       abs_last  <= 1'b0;
-      abs_re    <= '0;
-      abs_im    <= '0;
       mag_sum   <= '0;
-      mag_total <= '0;
     end else begin
       abs_valid <= sym_valid;
       abs_last  <= start;
-      if (sym_valid) begin
-        abs_re <= wide_re[SYM_IQ_W] ? -wide_re : wide_re;
-        abs_im <= wide_im[SYM_IQ_W] ? -wide_im : wide_im;
-      end
       if (abs_valid) begin
-        mag_sum   <= abs_last ? '0 : mag_next;
-        mag_total <= abs_last ? mag_next : mag_total;
+        mag_sum <= abs_last ? '0 : mag_next;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid) begin
+      abs_re <= wide_re[SYM_IQ_W] ? -wide_re : wide_re;
+      abs_im <= wide_im[SYM_IQ_W] ? -wide_im : wide_im;
+    end
+    if (abs_valid && abs_last) begin
+      mag_total <= mag_next;
     end
   end
 
@@ -452,21 +454,28 @@ module dld_eq_si
 
   assign c_last = c_valid && (c_pattern == PAT_IDX_W'(PATTERNS - 1));
 
+  logic better;
+
+  assign better = c_valid && c_map.valid && (!best_valid || accum > best_metric);
+
+  always_ff @(posedge clk) begin
+    if (!start && better) begin
+      best_metric  <= accum;
+      best_pattern <= c_pattern;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      best_valid   <= 1'b0;
-      best_metric  <= '0;
-      best_pattern <= '0;
-      best_mode    <= '0;
-      decide       <= 1'b0;
+      best_valid <= 1'b0;
+      best_mode  <= '0;
+      decide     <= 1'b0;
     end else begin
       decide <= c_last;
       if (start) begin
         best_valid <= 1'b0;
-      end else if (c_valid && c_map.valid && (!best_valid || accum > best_metric)) begin
+      end else if (better) begin
         best_valid        <= 1'b1;
-        best_metric       <= accum;
-        best_pattern      <= c_pattern;
         best_mode.qam     <= c_map.qam;
         best_mode.rate    <= c_map.rate;
         best_mode.tdi_m   <= c_map.tdi_m;
