@@ -51,6 +51,18 @@ module dld_demap
     logic [3:0] bits;
   } tag_t;
 
+  // LLRs per symbol, zero for a constellation the build lacks
+  function automatic logic [3:0] qam_bits(input dld_qam_e qam);
+    case (qam)
+      QAM_4:   return 4'd2;
+      QAM_16:  return 4'd4;
+      QAM_64:  return 4'd6;
+      QAM_32:  return SMALL ? 4'd0 : 4'd5;
+      QAM_4NR: return SMALL ? 4'd0 : 4'd1;
+      default: return 4'd0;
+    endcase
+  endfunction
+
   // ==========================================================================
   // Input and pipeline advance
   // ==========================================================================
@@ -149,20 +161,11 @@ module dld_demap
 
   always_comb begin
     supported   = 1'b1;
-    symbol_bits = 4'd0;
+    symbol_bits = qam_bits(in_data.mode.qam);
     case (in_data.mode.qam)
-      QAM_4:   symbol_bits = 4'd2;
-      QAM_16:  symbol_bits = 4'd4;
-      QAM_64:  symbol_bits = 4'd6;
-      QAM_32: begin
-        supported   = !SMALL;
-        symbol_bits = SMALL ? 4'd0 : 4'd5;
-      end
-      QAM_4NR: begin
-        supported   = !SMALL;
-        symbol_bits = SMALL ? 4'd0 : 4'd1;
-      end
-      default: supported = 1'b0;
+      QAM_4, QAM_16, QAM_64: supported = 1'b1;
+      QAM_32, QAM_4NR:       supported = !SMALL;
+      default:               supported = 1'b0;
     endcase
   end
 
@@ -313,7 +316,17 @@ module dld_demap
   // ==========================================================================
   // LLR pipeline and tag delay
   // ==========================================================================
-  tag_t tag_pipe[LLR_LAT];
+  typedef struct packed {
+    logic flush;
+    logic first;
+    logic disc;
+  } tag_flags_t;
+
+  tag_flags_t       flags_pipe    [LLR_LAT];
+  logic       [2:0] first_idx_pipe[LLR_LAT];
+  dld_rate_e        rate_pipe     [LLR_LAT];
+  dld_qam_e         llr_qam;
+  tag_t             llr_tag;
 
   dld_demap_llr #(
       .SMALL(SMALL)
@@ -327,20 +340,43 @@ module dld_demap
       .in_sym   (in_data.sym),
       .in_qam   (in_data.mode.qam),
       .out_valid(llr_valid),
-      .out_llr  (llr_value)
+      .out_llr  (llr_value),
+      .out_qam  (llr_qam)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < LLR_LAT; s++) begin
-        tag_pipe[s] <= '0;
+        flags_pipe[s] <= '0;
       end
     end else if (advance) begin
-      tag_pipe[0] <= accept_llr ? in_tag : '0;
+      flags_pipe[0] <= accept_llr ? {in_tag.flush, in_tag.first, in_tag.disc} : '0;
       for (int s = 1; s < LLR_LAT; s++) begin
-        tag_pipe[s] <= tag_pipe[s-1];
+        flags_pipe[s] <= flags_pipe[s-1];
       end
     end
+  end
+
+  // The rest of a tag is read only with the LLRs of its own symbol, and
+  // the LLR count follows from the constellation that leaves with them
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      first_idx_pipe[0] <= in_tag.first_idx;
+      rate_pipe[0]      <= in_tag.rate;
+      for (int s = 1; s < LLR_LAT; s++) begin
+        first_idx_pipe[s] <= first_idx_pipe[s-1];
+        rate_pipe[s]      <= rate_pipe[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    llr_tag.flush     = flags_pipe[LLR_LAT-1].flush;
+    llr_tag.first     = flags_pipe[LLR_LAT-1].first;
+    llr_tag.first_idx = first_idx_pipe[LLR_LAT-1];
+    llr_tag.disc      = flags_pipe[LLR_LAT-1].disc;
+    llr_tag.rate      = rate_pipe[LLR_LAT-1];
+    llr_tag.bits      = qam_bits(llr_qam);
   end
 
   // ==========================================================================
@@ -357,7 +393,7 @@ module dld_demap
   if (SMALL) begin : g_no_nr
     logic unused_nr;
 
-    assign unused_nr            = ^nr_llr;
+    assign unused_nr            = ^{nr_llr, in_tag.bits};
     assign nr_in_ready          = 1'b0;
     assign nr_draining          = 1'b0;
     assign nr_busy              = 1'b0;
@@ -440,7 +476,7 @@ module dld_demap
 
   assign nr_append  = nr_out_valid && !llr_valid && out_of_reset
                    && (slot_count <= SLOT_IDX_W'(LLR_PER_BEAT));
-  assign out_tag = llr_valid ? tag_pipe[LLR_LAT-1] : nr_tag;
+  assign out_tag = llr_valid ? llr_tag : nr_tag;
   assign append_llr = llr_valid ? (APPEND_MAX * LLR_W)'(llr_value) : (APPEND_MAX * LLR_W)'(nr_llr);
   assign append = (llr_valid && advance) || nr_append;
   assign emit        = !stopped && (slot_count >= SLOT_IDX_W'(LLR_PER_BEAT))

@@ -20,7 +20,8 @@ module dld_demap_llr
 
     output logic                           busy,
     output logic                           out_valid,
-    output logic [MAX_BITS-1:0][LLR_W-1:0] out_llr
+    output logic [MAX_BITS-1:0][LLR_W-1:0] out_llr,
+    output dld_qam_e                       out_qam
 );
 
   localparam int unsigned METRIC_W = SYM_IQ_W + 2;
@@ -42,7 +43,7 @@ module dld_demap_llr
   typedef logic signed [METRIC_W-1:0] metric_t;
 
   logic     [ STAGES:1] valid_r;
-  dld_qam_e             qam_r   [1:STAGES-1];
+  dld_qam_e             qam_r   [1:STAGES];
   logic     [CSI_W-1:0] csi_r   [1:METRIC_STAGE];
 
   // ==========================================================================
@@ -62,7 +63,7 @@ module dld_demap_llr
     if (advance) begin
       qam_r[1] <= in_qam;
       csi_r[1] <= in_sym.csi;
-      for (int s = 2; s < STAGES; s++) begin
+      for (int s = 2; s <= STAGES; s++) begin
         qam_r[s] <= qam_r[s-1];
       end
       for (int s = 2; s <= METRIC_STAGE; s++) begin
@@ -270,6 +271,7 @@ module dld_demap_llr
   end
 
   assign out_valid = valid_r[STAGES];
+  assign out_qam   = qam_r[STAGES];
   assign busy      = (valid_r != '0);
 
 endmodule
