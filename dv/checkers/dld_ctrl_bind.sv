@@ -15,5 +15,7 @@ bind dld_ctrl dld_ctrl_checker u_ctrl_checker (
     .tbl_open        (regs_tbl_open),
     .irq             (irq),
     .irq_status_q    (u_stats.irq_status_q),
-    .irq_enable_q    (u_stats.irq_enable_q)
+    .irq_enable_q    (u_stats.irq_enable_q),
+    .clear_one_q     (u_stats.clear_one_q),
+    .clear_index_q   (u_stats.clear_index_q)
 );

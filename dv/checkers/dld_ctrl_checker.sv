@@ -17,7 +17,9 @@ module dld_ctrl_checker
     input logic                                     tbl_open,
     input logic                                     irq,
     input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_status_q,
-    input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_enable_q
+    input logic         [dld_ctrl_pkg::IRQ_NUM-1:0] irq_enable_q,
+    input logic                                     clear_one_q,
+    input logic         [                      4:0] clear_index_q
 );
 
   // The testbench reads this count, because the simulator reports a failed
@@ -98,6 +100,18 @@ module dld_ctrl_checker
   // ==========================================================================
   irq_follows_status :
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status_q & irq_enable_q)))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  // A registered clear of one counter names a counter that exists
+  clear_names_counter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_one_q |-> (clear_index_q < 5'(dld_ctrl_pkg::CNT_NUM)))
   else begin
     fail_count++;
     $error("%m failed");

@@ -183,7 +183,6 @@ module dld_ctrl_stats
   // Event counters
   // ==========================================================================
   logic [CNT_NUM-1:0] cnt_inc;
-  logic [CNT_NUM-1:0] cnt_clear;
   logic [       31:0] cnt_value [32];
 
   always_comb begin
@@ -210,20 +209,35 @@ module dld_ctrl_stats
     cnt_inc[CNT_RELOCK]      = ctrl_acq_relock;
   end
 
-  // The clear decoded from the address is registered and acts one cycle after
-  // the access, because the decode into the adders missed timing. Events of
-  // the access cycle and of the cycle after it are kept.
-  logic [CNT_NUM-1:0] cnt_clear_q;
-  logic [CNT_NUM-1:0] cnt_inc_q;
+  // The clear is registered as the written counter's index and acts one
+  // cycle after the access, because the decode into the adders missed
+  // timing. Events of the access cycle and of the cycle after it are kept.
+  localparam int unsigned CNT_IDX_W = $clog2(CNT_NUM);
+
+  logic [REG_WORD_W-1:0] cnt_index;
+  logic                  clear_all_q;
+  logic                  clear_one_q;
+  logic [ CNT_IDX_W-1:0] clear_index_q;
+  logic [   CNT_NUM-1:0] cnt_clear_q;
+  logic [   CNT_NUM-1:0] cnt_inc_q;
+
+  assign cnt_index = apb_reg_word - R_CNT_FIRST;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_clear_q <= '0;
-      cnt_inc_q   <= '0;
+      clear_all_q <= 1'b0;
+      clear_one_q <= 1'b0;
     end else begin
-      cnt_clear_q <= cnt_clear;
-      cnt_inc_q   <= cnt_inc;
+      clear_all_q <= regs_stats_cnt_clear;
+      clear_one_q <= reg_write && (apb_reg_word >= R_CNT_FIRST) &&
+                     (cnt_index < REG_WORD_W'(CNT_NUM));
     end
+  end
+
+  // Read only with a clear that was registered out of reset
+  always_ff @(posedge clk) begin
+    clear_index_q <= CNT_IDX_W'(cnt_index);
+    cnt_inc_q     <= cnt_inc;
   end
 
   for (genvar c = 0; c < CNT_NUM; c++) begin : g_cnt
@@ -232,8 +246,7 @@ module dld_ctrl_stats
     logic [W-1:0] count_q;
     logic [W-1:0] base;
 
-    assign cnt_clear[c] = regs_stats_cnt_clear ||
-                          (reg_write && (apb_reg_word == R_CNT_FIRST + REG_WORD_W'(c)));
+    assign cnt_clear_q[c] = clear_all_q || (clear_one_q && (clear_index_q == CNT_IDX_W'(c)));
     assign base = cnt_clear_q[c] ? W'(cnt_inc_q[c]) : count_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -268,11 +281,13 @@ module dld_ctrl_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iter_acc_clear_q <= 1'b0;
-      iter_done_q      <= 1'b0;
     end else begin
       iter_acc_clear_q <= iter_acc_clear;
-      iter_done_q      <= ldpc_ctrl_evt.cw_done;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    iter_done_q <= ldpc_ctrl_evt.cw_done;
   end
 
   assign iter_acc_base = !iter_acc_clear_q ? iter_acc_q : iter_done_q ? 32'(iter_last_q) : '0;
@@ -298,10 +313,6 @@ module dld_ctrl_stats
   // ==========================================================================
   // Read decode
   // ==========================================================================
-  logic [REG_WORD_W-1:0] cnt_index;
-
-  assign cnt_index = apb_reg_word - R_CNT_FIRST;
-
   always_comb begin
     stats_apb_hit   = 1'b1;
     stats_apb_rdata = '0;
