@@ -110,26 +110,27 @@ module dld_eq_frame
       exp_offset  <= SHIFT_W'(xf_eq_result_exp) + SHIFT_W'(EXP_BIAS);
     end
     if (output_take) begin
-      manual_mode    <= frame.mode;
       last_frame_num <= frame.frame_num;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_lost <= 1'b0;
-      frame_disc <= 1'b0;
-      auto_mode  <= 1'b0;
-      have_frame <= 1'b0;
+      frame_lost  <= 1'b0;
+      frame_disc  <= 1'b0;
+      auto_mode   <= 1'b0;
+      manual_mode <= '0;
+      have_frame  <= 1'b0;
     end else begin
       if (!cfg_rx.rx_enable) begin
         have_frame <= 1'b0;
       end
       if (output_take) begin
-        frame_lost <= frame.lost;
-        frame_disc <= !have_frame || (frame.frame_num != last_frame_num + 1'b1);
-        auto_mode  <= cfg_rx.auto_mode;
-        have_frame <= 1'b1;
+        frame_lost  <= frame.lost;
+        frame_disc  <= !have_frame || (frame.frame_num != last_frame_num + 1'b1);
+        auto_mode   <= cfg_rx.auto_mode;
+        manual_mode <= frame.mode;
+        have_frame  <= 1'b1;
       end
     end
   end
