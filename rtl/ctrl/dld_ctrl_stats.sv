@@ -244,16 +244,19 @@ module dld_ctrl_stats
     localparam int unsigned W = (c < CNT_WIDE_NUM) ? CNT_WIDE_W : CNT_NARROW_W;
 
     logic [W-1:0] count_q;
-    logic [W-1:0] base;
+    logic [  W:0] count_next;
 
+    // The carry out of the increment marks a full counter, which stops
     assign cnt_clear_q[c] = clear_all_q || (clear_one_q && (clear_index_q == CNT_IDX_W'(c)));
-    assign base = cnt_clear_q[c] ? W'(cnt_inc_q[c]) : count_q;
+    assign count_next     = {1'b0, count_q} + 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (cnt_clear_q[c] || (cnt_inc[c] && !(&count_q))) begin
-        count_q <= base + W'(cnt_inc[c]);
+      end else if (cnt_clear_q[c]) begin
+        count_q <= W'(cnt_inc_q[c]) + W'(cnt_inc[c]);
+      end else if (cnt_inc[c] && !count_next[W]) begin
+        count_q <= count_next[W-1:0];
       end
     end
 
