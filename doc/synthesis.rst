@@ -558,7 +558,11 @@ make synth reads from the macro instances of the netlist and matches to the
 RAM wrappers of the elaborated RTL. The memories of the large build are given
 in the table below, with tiles as banks x slices and the words and bits of
 the wrapper, which for a packed memory are its rows. The small build holds
-the same memories on the same macros.
+the same memories on the same macros, and one more. Its equalizer keeps the
+64 SI patterns and their mode map entries in one 256 x 32 one-port RAM
+(u_eq.u_si.g_table_macro.u_table_ram) on one fakeram7_256x32. The large
+build keeps them in four flop RAMs of 5,632 bits in all, because one more
+macro would take it over the SRAM limit.
 
 ======================================  =====  =============  ===================  =======  ==========
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
@@ -618,37 +622,37 @@ The figures of both builds are summarized in the table below.
      - Measured by
    * - memories on macros
      - 40
-     - 40
+     - 41
      -
      - make synth
    * - macro instances
      - 216
-     - 216
+     - 217
      -
      - make synth
    * - on-chip SRAM, macro bits
      - 1,493,696
-     - 1,493,696
+     - 1,501,888
      - at most 1,500,000
      - make synth
    * - macro area (um2)
      - 57,751
-     - 57,751
+     - 58,102
      -
      - make synth
    * - macro area with a 2 um halo (um2)
      - 96,129
-     - 96,129
+     - 96,698
      -
      - make synth
    * - memories in flops
      - 14
-     - 13
+     - 9
      -
      - make synth
    * - bits of memories in flops
      - 24,064
-     - 19,968
+     - 14,336
      -
      - make synth
 
@@ -656,10 +660,14 @@ The large build holds 1,493,696 macro bits, 6,304 below the
 specification's limit of 1.5 Mbit, which is taken as 1,500,000 bits. It came
 within the limit when the Q buffer of the decoder was packed two words to a
 row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
-of the 52 branches (16,384 bits). The macro area is the sum of the macro
+of the 52 branches (16,384 bits). The small build holds 1,501,888 macro
+bits. The limit of 1.5 Mbit is set for the large build alone, so the
+summary of make synth reports the small build as outside it without failing.
+The macro area is the sum of the macro
 sizes in the platform's LEF files, and the halo is the keep-out that
 placement leaves around each macro. The macro instances of each unit are
-given in the table below, for both builds.
+given in the table below, for both builds, with the macro bits of the
+large build. The small build's u_eq holds 106,496.
 
 ================  =======  =======  ==========
 Unit              Large    Small    Macro bits
@@ -669,12 +677,12 @@ u_fring           36       36          294,912
 u_chest           22       22          180,224
 u_hdrrm           15       15          122,880
 u_xform           16       16          131,072
-u_eq              12       12           98,304
+u_eq              12       13           98,304
 u_fdi             12       12           98,304
 u_tdi             28       28          114,688
 u_ldpc            66       66          379,584
 u_outer           5        5            40,960
-total             216      216       1,493,696
+total             216      217       1,493,696
 ================  =======  =======  ==========
 
 The macro instances of each type are given in the table below.
@@ -684,7 +692,7 @@ Macro                 Large    Small
 ====================  =======  =======
 fakeregfile_128x64    135      135
 fakeregfile_64x64     46       46
-fakeram7_256x32       21       21
+fakeram7_256x32       21       22
 fakeregfile_32x46     13       13
 fakeram7_128x64       1        1
 ====================  =======  =======

@@ -122,7 +122,8 @@ given cycle are driven by hand. A Python model of the units' table ports stores
 writes and answers reads exactly two cycles after the request. Expected values
 come from the register map as written in the ctrl module of the reference model,
 not from the RTL.
-Bound assertions check the APB slave, the table bus and the interrupt, and
+Bound assertions check the APB slave, the table bus, the interrupt and the
+registered counter clear, which must name an existing counter, and
 every test fails when one of them fires.
 
 The tests are listed below.

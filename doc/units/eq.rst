@@ -755,5 +755,8 @@ test-eq_rules and are listed below.
 
 Assertions in the bound checker cover the output buffer and the return
 buffer (no overflow), the stream rules toward fdi and the engine, the step
-rules, the separation of passes and output steps and the table return.
+rules, the separation of passes and output steps and the table return. The
+output buffer holds the symbols alone and takes their SI, first-data and
+last flags from their place in the step, so the checker also asserts that
+no symbol of an output step follows its last.
 A failed assertion fails the test.
