@@ -572,9 +572,13 @@ make synth reads from the macro instances of the netlist and matches to the
 RAM wrappers of the elaborated RTL. The memories of the large build are given
 in the table below, with tiles as banks x slices and the words and bits of
 the wrapper, which for a packed memory are its rows. The small build holds
-the same memories on the same macros, except the correlator window of
-acquisition, which holds all eight lanes there (64 x 176 on three
-fakeregfile_64x64, 1 x 3, 12,288 bits).
+the same memories on the same macros, except two. The correlator window of
+acquisition holds all eight lanes there (64 x 176 on three
+fakeregfile_64x64, 1 x 3, 12,288 bits), and the equalizer keeps the 64 SI
+patterns and their mode map entries in one 256 x 32 one-port RAM
+(u_eq.u_si.g_table_macro.u_table_ram) on one fakeram7_256x32. The large
+build keeps the SI tables in four flop RAMs of 5,632 bits in all, because
+one more macro would take it over the SRAM limit.
 
 ======================================  =====  =============  ===================  =======  ==========
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
@@ -691,7 +695,7 @@ u_fring           36       36          294,912
 u_chest           22       22          180,224
 u_hdrrm           15       15          122,880
 u_xform           16       16          131,072
-u_eq              12       12           98,304
+u_eq              12       13           98,304
 u_fdi             12       12           98,304
 u_tdi             28       28          114,688
 u_ldpc            66       66          379,584
