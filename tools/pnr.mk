@@ -79,6 +79,9 @@ $(PNR_BUDGETS)/stamp: $(SYNTH_DIR)/large/synth.log pnr/budgets.tcl $(SYNTH_SDC)
 	  { echo "no port budget of $$u"; exit 1; }; done
 	@touch $@
 
+# Parameters that dld_top gives a unit in the large build
+PNR_PARAMS_ldpc = LANES=$(EQ_LDPC_LANES)
+
 # One unit synthesized alone from the large build's RTL, with its port
 # budgets (syn/dld_unit.sdc), into $(PNR_BUILD)/NAME/unit.v. Its inner stages
 # stay in synth/stages, where the unit's proof takes them as hints.
@@ -87,6 +90,7 @@ $(PNR_BUILD)/$(1)/unit.v: $(PNR_BUDGETS)/stamp $(SYNTH_INPUTS) syn/dld_unit.sdc
 	@rm -rf $(PNR_BUILD)/$(1)/synth $$@ && mkdir -p $(PNR_BUILD)/$(1)/synth
 	@echo "synth dld_$(1)"
 	@UNIT_BUDGET_SDC=$(abspath $(PNR_BUDGETS))/dld_$(1).sdc \
+	  SYNTH_PARAMETERS="$$(PNR_PARAMS_$(1))" \
 	  SYNTH_STAGES=$(abspath $(PNR_BUILD))/$(1)/synth/stages \
 	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
 	  --run-record $(PNR_BUILD)/$(1)/synth/run.json \

@@ -66,6 +66,7 @@ synth-unit: $(BUILD)/pnr/budgets/stamp
 	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
 	@echo "synth dld_$(SYNTH_UNIT)"
 	@UNIT_BUDGET_SDC=$(abspath $(BUILD))/pnr/budgets/dld_$(SYNTH_UNIT).sdc \
+	  SYNTH_PARAMETERS="$(PNR_PARAMS_$(SYNTH_UNIT))" \
 	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
 	  --run-record $(SYNTH_UNIT_DIR)/run.json \
 	  tools/synth.tcl $(SYNTH_UNIT_F) syn/dld_unit.sdc \

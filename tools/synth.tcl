@@ -84,6 +84,13 @@ foreach name $macro_names {
 foreach name $rtl_defines {
   lappend read_options -define $name
 }
+
+# A unit built alone takes the parameters that dld_top gives it
+if {[info exists env(SYNTH_PARAMETERS)]} {
+  foreach setting $env(SYNTH_PARAMETERS) {
+    lappend read_options -parameter $setting
+  }
+}
 read_rtl {*}$read_options {*}$rtl_files
 
 set unit_modules {
