@@ -6,30 +6,34 @@ module dld_outer_checker
   import dld_pkg::*;
   import dld_outer_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           ldpc_outer_valid,
-    input logic                           outer_ldpc_ready,
-    input dld_ldpc_outer_t                ldpc_outer_data,
-    input logic            [         7:0] ts_data,
-    input logic                           ts_valid,
-    input logic                           ts_start,
-    input logic                           ts_error,
-    input logic                           ts_ready,
-    input logic                           syn_step,
-    input logic                           syn_cw_first_bit,
-    input logic                           syn_cut,
-    input logic                           syn_word_start,
-    input logic                           syn_word_end,
-    input logic            [  BANK_W-1:0] syn_bank_q,
-    input logic            [TS_CNT_W-1:0] alloc_q,
-    input logic            [         2:0] held_q,
-    input logic                           locked_q,
-    input logic                           suspect_q,
-    input logic            [         8:0] drop_due_q,
-    input logic                           search_q,
-    input logic            [        10:0] search_phase_q,
-    input logic            [TS_CNT_W-1:0] visible_q
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             ldpc_outer_valid,
+    input logic                             outer_ldpc_ready,
+    input dld_ldpc_outer_t                  ldpc_outer_data,
+    input logic            [           7:0] ts_data,
+    input logic                             ts_valid,
+    input logic                             ts_start,
+    input logic                             ts_error,
+    input logic                             ts_ready,
+    input logic                             syn_step,
+    input logic                             syn_cw_first_bit,
+    input logic                             syn_cut,
+    input logic                             syn_word_start,
+    input logic                             syn_word_end,
+    input logic            [    BANK_W-1:0] syn_bank_q,
+    input logic                             buf_wr_en,
+    input logic            [BUF_ADDR_W-1:0] buf_wr_addr,
+    input logic                             buf_rd_en,
+    input logic            [BUF_ADDR_W-1:0] buf_rd_addr,
+    input logic            [  TS_CNT_W-1:0] alloc_q,
+    input logic            [           2:0] held_q,
+    input logic                             locked_q,
+    input logic                             suspect_q,
+    input logic            [           8:0] drop_due_q,
+    input logic                             search_q,
+    input logic            [          10:0] search_phase_q,
+    input logic            [  TS_CNT_W-1:0] visible_q
 );
 
   // The testbench reads this count, because the simulator reports a failed
@@ -87,6 +91,25 @@ module dld_outer_checker
   // The bank counter wraps at the last bank
   syn_bank_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) syn_bank_q < BANK_W'(BANKS))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  // The buffer holds only the words of a BCH word in each bank
+  buf_write_in_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_wr_en |-> (buf_wr_addr[BUF_ADDR_W-1:5] < BANK_W'(BANKS)) &&
+                  (buf_wr_addr[4:0] < 5'(BANK_WORDS)))
+  else begin
+    fail_count++;
+    $error("%m failed");
+  end
+
+  buf_read_in_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_rd_en |-> (buf_rd_addr[BUF_ADDR_W-1:5] < BANK_W'(BANKS)) &&
+                  (buf_rd_addr[4:0] < 5'(BANK_WORDS)))
   else begin
     fail_count++;
     $error("%m failed");

@@ -121,20 +121,33 @@ module dld_outer
   // ==========================================================================
   // Three banks, because a word holds its bank through the syndromes and
   // both Chien passes, and two would halve the input rate.
+  localparam int unsigned BUF_WORDS = BANKS * BANK_WORDS;
+  localparam int unsigned BUF_LIN_W = $clog2(BUF_WORDS);
+
   logic                  chien_buf_rd_en;
   logic [BUF_ADDR_W-1:0] chien_buf_rd_addr;
   logic [          31:0] buf_chien_rd_data;
+  logic [ BUF_LIN_W-1:0] buf_wr_addr;
+  logic [ BUF_LIN_W-1:0] buf_rd_addr;
+
+  // A bank holds the 24 words of one BCH word, packed without a gap
+  function automatic logic [BUF_LIN_W-1:0] buf_addr(logic [BUF_ADDR_W-1:0] addr);
+    return BUF_LIN_W'(addr[BUF_ADDR_W-1:5]) * BUF_LIN_W'(BANK_WORDS) + BUF_LIN_W'(addr[4:0]);
+  endfunction
+
+  assign buf_wr_addr = buf_addr(syn_buf_wr_addr);
+  assign buf_rd_addr = buf_addr(chien_buf_rd_addr);
 
   dld_ram_1r1w #(
-      .WORDS(BANKS * BANK_WORDS),
+      .WORDS(BUF_WORDS),
       .WIDTH(32)
   ) u_buf (
       .clk    (clk),
       .wr_en  (syn_buf_wr_en),
-      .wr_addr(syn_buf_wr_addr),
+      .wr_addr(buf_wr_addr),
       .wr_data(syn_buf_wr_data),
       .rd_en  (chien_buf_rd_en),
-      .rd_addr(chien_buf_rd_addr),
+      .rd_addr(buf_rd_addr),
       .rd_data(buf_chien_rd_data)
   );
 

@@ -14,7 +14,7 @@ package dld_outer_pkg;
   localparam int unsigned BCH_K_T1 = 752;
   localparam int unsigned BCH_K_T2 = 742;
   localparam int unsigned BCH_POS_W = 10;
-  localparam int unsigned BANK_WORDS = 32;
+  localparam int unsigned BANK_WORDS = (BCH_N + 31) / 32;
   localparam int unsigned BANKS = 3;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BUF_ADDR_W = BANK_W + 5;
