@@ -5,29 +5,52 @@
 module dld_frontend_checker
   import dld_pkg::*;
 (
-    input logic        clk,
-    input logic        dsp_rst_n,
-    input logic        enable,
-    input logic        agc_valid,
-    input logic        halfband_in_ready,
-    input dld_cplx12_t agc_sample,
-    input logic        halfband_valid,
-    input logic        farrow_in_ready,
-    input dld_cplx12_t halfband_sample,
-    input logic        farrow_valid,
-    input logic        nco_in_ready,
-    input dld_cplx12_t farrow_sample,
-    input logic        nco_valid,
-    input logic        rrc_in_ready,
-    input dld_cplx12_t nco_sample,
-    input logic        fe_acq_valid,
-    input logic        fe_ctrl_idle,
-    input logic        farrow_copy_used,
-    input logic        farrow_copy_match
+    input logic              clk,
+    input logic              dsp_rst_n,
+    input logic              enable,
+    input logic              agc_valid,
+    input logic              halfband_in_ready,
+    input dld_cplx12_t       agc_sample,
+    input logic              halfband_valid,
+    input logic              farrow_in_ready,
+    input dld_cplx12_t       halfband_sample,
+    input logic              farrow_valid,
+    input logic              nco_in_ready,
+    input dld_cplx12_t       farrow_sample,
+    input logic              nco_valid,
+    input logic              rrc_in_ready,
+    input dld_cplx12_t       nco_sample,
+    input logic              fe_acq_valid,
+    input logic              fe_ctrl_idle,
+    input logic              farrow_copy_used,
+    input logic              farrow_copy_match,
+    input logic        [7:0] rrc_fill
 );
 
   // Failures are counted so that the testbench can fail the test on them
   int unsigned failures = 0;
+
+  // ==========================================================================
+  // Matched filter fill
+  // ==========================================================================
+  // The delay line has no reset, so the filter counts the samples it has taken
+  // since a reset or stop, up to the 129 of the line, and zeroes the rest
+  localparam logic [7:0] RRC_LINE = 8'd129;
+
+  logic [7:0] rrc_taken;
+  logic       rrc_fill_ok;
+
+  always @(posedge clk or negedge dsp_rst_n) begin
+    if (!dsp_rst_n) begin
+      rrc_taken <= '0;
+    end else if (!enable) begin
+      rrc_taken <= '0;
+    end else if (nco_valid && rrc_in_ready && (rrc_taken != RRC_LINE)) begin
+      rrc_taken <= rrc_taken + 8'd1;
+    end
+  end
+
+  assign rrc_fill_ok = (rrc_fill == rrc_taken);
 
 `ifdef DLD_IMMEDIATE_CHECKS
   // ==========================================================================
@@ -37,15 +60,15 @@ module dld_frontend_checker
   // so long runs build these checks of the same properties instead. A stalled
   // stage is held in *_pending with its payload for the next cycle, and
   // quiet_left counts the cycles after an output that must stay quiet.
-  logic        agc_pending;
-  logic        halfband_pending;
-  logic        farrow_pending;
-  logic        nco_pending;
-  dld_cplx12_t agc_last;
-  dld_cplx12_t halfband_last;
-  dld_cplx12_t farrow_last;
-  dld_cplx12_t nco_last;
-  logic  [4:0] quiet_left;
+  logic              agc_pending;
+  logic              halfband_pending;
+  logic              farrow_pending;
+  logic              nco_pending;
+  dld_cplx12_t       agc_last;
+  dld_cplx12_t       halfband_last;
+  dld_cplx12_t       farrow_last;
+  dld_cplx12_t       nco_last;
+  logic        [4:0] quiet_left;
 
   always @(posedge clk) begin
     agc_last      <= agc_sample;
@@ -120,6 +143,13 @@ module dld_frontend_checker
         failures++;
         $error("farrow_factor_copy");
       end
+
+      rrc_fill_count :
+      assert (rrc_fill_ok)
+      else begin
+        failures++;
+        $error("rrc_fill_count");
+      end
     end
   end
 
@@ -190,6 +220,13 @@ module dld_frontend_checker
   else begin
     failures++;
     $error("farrow_factor_copy");
+  end
+
+  rrc_fill_count :
+  assert property (@(posedge clk) disable iff (!dsp_rst_n) rrc_fill_ok)
+  else begin
+    failures++;
+    $error("rrc_fill_count");
   end
 
 `endif

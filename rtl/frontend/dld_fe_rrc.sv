@@ -54,6 +54,7 @@ module dld_fe_rrc
   // Delay line and issue control
   // ==========================================================================
   dld_cplx12_t               line         [LINE];
+  logic        [        7:0] fill;
   logic                      issuing;
   logic        [ISSUE_W-1:0] issue;
   logic        [ ISSUES-1:0] issue_hot;
@@ -71,23 +72,34 @@ module dld_fe_rrc
   assign accept      = in_valid && in_ready;
   assign half_taps   = (taps[7:1] > 7'(CENTER)) ? 7'(CENTER) : taps[7:1];
 
+  // The delay line has no reset and keeps its samples through a stop. The
+  // samples taken since the last reset or stop are counted instead, and an
+  // older position reads as zero at the pre-add, as a cleared line would.
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      line[0] <= in_sample;
+      for (int k = 1; k < LINE; k++) begin
+        line[k] <= line[k-1];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line         <= '{default: '0};
+      fill         <= '0;
       issuing      <= 1'b0;
       issue        <= '0;
       issue_hot    <= ISSUES'(1);
       on_time_line <= 1'b0;
     end else if (!enable) begin
-      line      <= '{default: '0};
+      fill      <= '0;
       issuing   <= 1'b0;
       issue     <= '0;
       issue_hot <= ISSUES'(1);
     end else begin
       if (accept) begin
-        line[0] <= in_sample;
-        for (int k = 1; k < LINE; k++) begin
-          line[k] <= line[k-1];
+        if (fill != 8'(LINE)) begin
+          fill <= fill + 8'd1;
         end
         on_time_line <= in_on_time;
         issuing      <= 1'b1;
@@ -105,13 +117,15 @@ module dld_fe_rrc
   // ==========================================================================
   // Pre-add of symmetric pairs, lane l takes tap n = 4 * issue + l
   // ==========================================================================
-  pair_t                    pair_re  [LANES];
-  pair_t                    pair_im  [LANES];
-  logic signed [COEF_W-1:0] coef_lane[LANES];
-  dld_cplx12_t              near     [LANES];
-  dld_cplx12_t              far      [LANES];
-  logic signed [COEF_W-1:0] coef_sel [LANES];
-  logic        [       7:0] tap_index[LANES];
+  pair_t                    pair_re     [LANES];
+  pair_t                    pair_im     [LANES];
+  logic signed [COEF_W-1:0] coef_lane   [LANES];
+  dld_cplx12_t              near        [LANES];
+  dld_cplx12_t              far         [LANES];
+  logic signed [COEF_W-1:0] coef_sel    [LANES];
+  logic        [       7:0] tap_index   [LANES];
+  logic        [ LANES-1:0] near_filled;
+  logic        [ LANES-1:0] far_filled;
   tag_t                     tag_p;
 
   // Operand select with constant indices, one input per issue. The issue is
@@ -132,29 +146,42 @@ module dld_fe_rrc
         end
         coef_sel[l] = coef_sel[l] | ({COEF_W{issue_hot[j]}} & coef[tap_limit(LANES*j+l)]);
       end
+
+      // Positions past the fill read as zero. Lanes past the center are
+      // dropped by the tap count, so the clamp of their index needs no care.
+      near_filled[l] = (9'(fill) + 9'(tap_index[l])) > 9'(CENTER);
+      far_filled[l]  = 9'(fill) > (9'(tap_index[l]) + 9'(CENTER));
+      if (!near_filled[l]) begin
+        near[l] = '0;
+      end
+      if (!far_filled[l]) begin
+        far[l] = '0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_re   <= '{default: '0};
-      pair_im   <= '{default: '0};
-      coef_lane <= '{default: '0};
-      tag_p     <= '0;
+      tag_p <= '0;
     end else begin
       tag_p.first   <= enable && issuing && (issue == '0);
       tag_p.last    <= enable && last_issue;
       tag_p.on_time <= on_time_line;
-      for (int l = 0; l < LANES; l++) begin
-        if (issuing && (tap_index[l] <= {1'b0, half_taps})) begin
-          pair_re[l]   <= PAIR_W'(near[l].re) + PAIR_W'(far[l].re);
-          pair_im[l]   <= PAIR_W'(near[l].im) + PAIR_W'(far[l].im);
-          coef_lane[l] <= coef_sel[l];
-        end else begin
-          pair_re[l]   <= '0;
-          pair_im[l]   <= '0;
-          coef_lane[l] <= '0;
-        end
+    end
+  end
+
+  // Operands and partial products carry no reset, because the accumulator
+  // takes its first sum only after they have been loaded
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (issuing && (tap_index[l] <= {1'b0, half_taps})) begin
+        pair_re[l]   <= PAIR_W'(near[l].re) + PAIR_W'(far[l].re);
+        pair_im[l]   <= PAIR_W'(near[l].im) + PAIR_W'(far[l].im);
+        coef_lane[l] <= coef_sel[l];
+      end else begin
+        pair_re[l]   <= '0;
+        pair_im[l]   <= '0;
+        coef_lane[l] <= '0;
       end
     end
   end
@@ -194,14 +221,20 @@ module dld_fe_rrc
     return shifted[SAMPLE_W-1:0];
   endfunction
 
+  // Partial products
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      low_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][4:0]});
+      low_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][4:0]});
+      mid_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][10:5]});
+      mid_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][10:5]});
+      high_re[l] <= pair_re[l] * $signed(coef_lane[l][COEF_W-1:11]);
+      high_im[l] <= pair_im[l] * $signed(coef_lane[l][COEF_W-1:11]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      low_re      <= '{default: '0};
-      low_im      <= '{default: '0};
-      mid_re      <= '{default: '0};
-      mid_im      <= '{default: '0};
-      high_re     <= '{default: '0};
-      high_im     <= '{default: '0};
       prod_re     <= '{default: '0};
       prod_im     <= '{default: '0};
       half_re     <= '{default: '0};
@@ -220,16 +253,6 @@ module dld_fe_rrc
       tag_pipe[0] <= enable ? tag_p : '0;
       for (int s = 1; s < STAGES; s++) begin
         tag_pipe[s] <= enable ? tag_pipe[s-1] : '0;
-      end
-
-      // Partial products
-      for (int l = 0; l < LANES; l++) begin
-        low_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][4:0]});
-        low_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][4:0]});
-        mid_re[l]  <= pair_re[l] * $signed({1'b0, coef_lane[l][10:5]});
-        mid_im[l]  <= pair_im[l] * $signed({1'b0, coef_lane[l][10:5]});
-        high_re[l] <= pair_re[l] * $signed(coef_lane[l][COEF_W-1:11]);
-        high_im[l] <= pair_im[l] * $signed(coef_lane[l][COEF_W-1:11]);
       end
 
       // Products
