@@ -2,7 +2,9 @@
 // dld_ldpc_bind.sv : binds the LDPC checkers
 // ============================================================================
 
-bind dld_ldpc dld_ldpc_checker u_ldpc_checker (
+bind dld_ldpc dld_ldpc_checker #(
+    .CHUNKS(CHUNKS)
+) u_ldpc_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .rx_enable          (cfg_rx.rx_enable),
@@ -26,7 +28,22 @@ bind dld_ldpc dld_ldpc_checker u_ldpc_checker (
     .q_wr_en            (q_wr_en),
     .q_wr_addr          (9'(q_wr_addr)),
     .q_rd_en            (q_rd_en),
-    .q_rd_addr          (9'(q_rd_addr))
+    .q_rd_addr          (9'(q_rd_addr)),
+    .upd_en             (upd_en),
+    .upd_bank           (upd_bank),
+    .upd_chunk          (4'(upd_chunk)),
+    .upd_first          (upd_first),
+    .rows_rd_en         (u_write.active),
+    .rows_rd_bank       (rows_bank),
+    .rows_rd_chunk      (4'(rows_chunk)),
+    .write_s1_valid     (u_write.tok_s1.valid),
+    .write_s1_first     (u_write.tok_s1.first),
+    .write_s1_chunk     (4'(u_write.tok_s1.chunk)),
+    .write_s1_bank      (u_write.tok_s1.bank),
+    .rows_release       (u_write.bank_release),
+    .app_rd_en          (app_rd_en),
+    .read_s1_valid      (u_read.tok_s1.valid),
+    .read_s1_chunk      (4'(u_read.tok_s1.chunk))
 );
 
 bind dld_ldpc_sched dld_ldpc_sched_checker u_sched_checker (

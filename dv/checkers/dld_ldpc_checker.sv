@@ -5,7 +5,9 @@
 module dld_ldpc_checker
   import dld_pkg::*;
   import dld_ldpc_pkg::*;
-(
+#(
+    parameter int unsigned CHUNKS = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic rx_enable,
@@ -31,7 +33,23 @@ module dld_ldpc_checker
     input logic                  q_wr_en,
     input logic [           8:0] q_wr_addr,
     input logic                  q_rd_en,
-    input logic [           8:0] q_rd_addr
+    input logic [           8:0] q_rd_addr,
+
+    input logic       upd_en,
+    input logic       upd_bank,
+    input logic [3:0] upd_chunk,
+    input logic       upd_first,
+    input logic       rows_rd_en,
+    input logic       rows_rd_bank,
+    input logic [3:0] rows_rd_chunk,
+    input logic       write_s1_valid,
+    input logic       write_s1_first,
+    input logic [3:0] write_s1_chunk,
+    input logic       write_s1_bank,
+    input logic       rows_release,
+    input logic       app_rd_en,
+    input logic       read_s1_valid,
+    input logic [3:0] read_s1_chunk
 );
 
   // Failures are counted as well as reported, because the simulator's cocotb
@@ -128,6 +146,66 @@ module dld_ldpc_checker
       q_unread <= next;
     end
   end
+
+  // ==========================================================================
+  // Row state written before it is read
+  // ==========================================================================
+  // The row state has no reset. A chunk counts as written one cycle after its
+  // first-flag update, when the row registers take it, and no longer once the
+  // write phase releases its bank or the decoder is flushed.
+  logic [1:0][15:0] rows_written;
+  logic             upd_set_q;
+  logic             upd_bank_q;
+  logic [3:0]       upd_chunk_q;
+  logic             rows_rd_ok;
+  logic             parity_rd_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_written <= '0;
+      upd_set_q    <= 1'b0;
+      upd_bank_q   <= 1'b0;
+      upd_chunk_q  <= '0;
+    end else begin
+      logic [1:0][15:0] next;
+
+      upd_set_q   <= upd_en && upd_first && !flush;
+      upd_bank_q  <= upd_bank;
+      upd_chunk_q <= upd_chunk;
+
+      next = rows_written;
+      if (rows_release) begin
+        next[write_s1_bank] = '0;
+      end
+      if (upd_set_q) begin
+        next[upd_bank_q][upd_chunk_q] = 1'b1;
+      end
+      if (flush) begin
+        next = '0;
+      end
+      rows_written <= next;
+    end
+  end
+
+  assign rows_rd_ok = !rows_rd_en || rows_written[rows_rd_bank][rows_rd_chunk];
+  // The parity of a bank is taken in S1 of its layer's first chunk
+  assign parity_rd_ok = !(write_s1_valid && write_s1_first && (write_s1_chunk == '0)) ||
+      ((rows_written[write_s1_bank] & 16'((1 << CHUNKS) - 1)) == 16'((1 << CHUNKS) - 1));
+
+  // The read phase rotates the APP read data again for every chunk of a
+  // circulant, so no APP read may come between its first and last chunk
+  logic app_rd_en_q;
+  logic app_word_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_rd_en_q <= 1'b0;
+    end else begin
+      app_rd_en_q <= app_rd_en;
+    end
+  end
+
+  assign app_word_ok = !(app_rd_en_q && read_s1_valid && (read_s1_chunk != '0));
 
 `ifdef DLD_IMMEDIATE_CHECKS
   // ==========================================================================
@@ -254,6 +332,28 @@ module dld_ldpc_checker
       else begin
         fail_count++;
         $error("a_converged_no_flip");
+      end
+
+      // Row state
+      a_rows_read_written :
+      assert (rows_rd_ok)
+      else begin
+        fail_count++;
+        $error("a_rows_read_written");
+      end
+
+      a_parity_read_written :
+      assert (parity_rd_ok)
+      else begin
+        fail_count++;
+        $error("a_parity_read_written");
+      end
+
+      a_app_word_held :
+      assert (app_word_ok)
+      else begin
+        fail_count++;
+        $error("a_app_word_held");
       end
 
       // Q buffer
@@ -385,6 +485,29 @@ module dld_ldpc_checker
   else begin
     fail_count++;
     $error("a_converged_no_flip");
+  end
+
+  // The write phase reads only rows that a first update has written, and
+  // takes the parity of a bank only once every chunk of it has been written
+  a_rows_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_rd_ok)
+  else begin
+    fail_count++;
+    $error("a_rows_read_written");
+  end
+
+  a_parity_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_rd_ok)
+  else begin
+    fail_count++;
+    $error("a_parity_read_written");
+  end
+
+  a_app_word_held :
+  assert property (@(posedge clk) disable iff (!rst_n) app_word_ok)
+  else begin
+    fail_count++;
+    $error("a_app_word_held");
   end
 
   // Every Q entry is read once by the write phase before the read phase

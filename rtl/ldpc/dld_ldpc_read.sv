@@ -108,7 +108,6 @@ module dld_ldpc_read
   logic                                                             fetch_slot_end;
   logic                                                             next_valid;
   dld_ldpc_circ_t                                                   next_circ;
-  logic           [   SHIFT_W-1:0]                                  cur_shift;
   logic                                                             cur_layer_end;
   logic                                                             cur_last_rate;
   logic                                                             in_circ;
@@ -126,7 +125,6 @@ module dld_ldpc_read
   logic                                                             take;
   logic                                                             issue;
   logic           [   CHUNK_W-1:0]                                  issue_chunk;
-  logic           [   SHIFT_W-1:0]                                  issue_shift;
   logic                                                             issue_last_rate;
   logic                                                             circ_end;
   logic                                                             layer_end;
@@ -151,7 +149,6 @@ module dld_ldpc_read
   assign take = sched_rd_req && sched_rd_grant;
   assign issue = take || in_circ;
   assign issue_chunk = take ? '0 : chunk;
-  assign issue_shift = take ? next_circ.shift : cur_shift;
   assign issue_last_rate = take ? next_circ.last_rate : cur_last_rate;
   assign circ_end = issue && (issue_chunk == CHUNK_W'(CHUNKS - 1));
   assign layer_end = take ? sched_rd_last : cur_layer_end;
@@ -207,7 +204,6 @@ module dld_ldpc_read
       run           <= 1'b0;
       in_circ       <= 1'b0;
       chunk         <= '0;
-      cur_shift     <= '0;
       cur_layer_end <= 1'b0;
       cur_last_rate <= 1'b0;
       edge_idx      <= '0;
@@ -228,7 +224,6 @@ module dld_ldpc_read
       iter      <= '0;
     end else begin
       if (take) begin
-        cur_shift     <= next_circ.shift;
         cur_layer_end <= sched_rd_last;
         cur_last_rate <= next_circ.last_rate;
       end
@@ -299,6 +294,16 @@ module dld_ldpc_read
   assign sgn_rd_en = issue;
   assign sgn_rd_addr = SGN_ADDR_W'(int'(edge_num) * SGN_PER_EDGE + (int'(issue_chunk) >> SGN_GROUP_W));
 
+  // The rotation of a chunk is the circulant's shift plus its first row,
+  // modulo 127. The chunks of a circulant issue back to back, so each one
+  // steps the rotation of the chunk before it in tok_s1.
+  logic [  SHIFT_W:0] chunk_shift_sum;
+  logic [SHIFT_W-1:0] chunk_shift;
+
+  assign chunk_shift_sum = (SHIFT_W + 1)'(tok_s1.shift) + (SHIFT_W + 1)'(LANES);
+  assign chunk_shift = (chunk_shift_sum >= (SHIFT_W + 1)'(CIRC)) ?
+      SHIFT_W'(chunk_shift_sum - (SHIFT_W + 1)'(CIRC)) : SHIFT_W'(chunk_shift_sum);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_s1 <= '0;
@@ -312,7 +317,7 @@ module dld_ldpc_read
       tok_s1.layer_last     <= circ_end && layer_end;
       tok_s1.bank           <= bank;
       tok_s1.iter0          <= (iter == '0);
-      tok_s1.shift          <= issue_shift;
+      tok_s1.shift          <= take ? next_circ.shift : chunk_shift;
       tok_s1.qaddr          <= Q_ADDR_W'(int'(edge_idx) * CHUNKS + int'(issue_chunk));
       tok_s1.info.count     <= edge_idx + 1'b1;
       tok_s1.info.edge_base <= edge_base;
@@ -323,11 +328,14 @@ module dld_ldpc_read
   end
 
   // ==========================================================================
-  // S1: rotate the APP word
+  // S1: rotate the APP word to the rows of the chunk
   // ==========================================================================
+  // The APP word is read once per circulant and rotated again for every
+  // chunk, so only the chunk's rows are registered. The read data hold until
+  // the next APP read, which comes no earlier than the last chunk's S1.
   logic          [ CIRC-1:0][APP_W-1:0] app_word;
   logic          [ CIRC-1:0][APP_W-1:0] app_rot;
-  logic          [ CIRC-1:0][APP_W-1:0] rot_s2;
+  logic signed   [LANES-1:0][APP_W-1:0] app_s2;
   dld_ldpc_cmp_t [LANES-1:0]            cmp_s2;
   logic          [LANES-1:0]            sgn_s2;
 
@@ -342,10 +350,10 @@ module dld_ldpc_read
   );
 
   always_ff @(posedge clk) begin
-    if (tok_s1.valid && (tok_s1.chunk == '0)) begin
-      rot_s2 <= app_rot;
-    end
     if (tok_s1.valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        app_s2[lane] <= ((int'(tok_s1.chunk) * LANES + lane) < CIRC) ? app_rot[lane] : '0;
+      end
       cmp_s2 <= cmp_rd_data;
       sgn_s2 <= sgn_rd_data[int'(tok_s1.chunk[SGN_GROUP_W-1:0])*LANES+:LANES];
     end
@@ -372,10 +380,8 @@ module dld_ldpc_read
       for (int lane = 0; lane < LANES; lane++) begin
         logic [MAG_W-1:0] mag;
         logic [MAG_W-1:0] mag_off;
-        int               row;
 
-        row = int'(tok_s2.chunk) * LANES + lane;
-        app_s3[lane] <= (row < CIRC) ? rot_s2[row] : '0;
+        app_s3[lane] <= app_s2[lane];
 
         mag     = (cmp_s2[lane].idx == tok_s2.edge_idx) ? cmp_s2[lane].min2 : cmp_s2[lane].min1;
         mag_off = (mag > MAG_W'(offset)) ? mag - MAG_W'(offset) : '0;

@@ -13,13 +13,17 @@ module dld_ldpc_rotate
 );
 
   // out_word[r] = in_word[(r + shift) mod 127]. A shift of 127 is identity.
+  // The largest step comes first, so that a user of only the low rows keeps
+  // few multiplexers in every stage.
   logic [SHIFT_W:0][CIRC-1:0][WIDTH-1:0] stage;
 
   assign stage[0] = in_word;
 
-  for (genvar b = 0; b < SHIFT_W; b++) begin : g_stage
+  for (genvar s = 0; s < SHIFT_W; s++) begin : g_stage
+    localparam int unsigned STEP = 1 << (SHIFT_W - 1 - s);
+
     for (genvar r = 0; r < CIRC; r++) begin : g_lane
-      assign stage[b+1][r] = shift[b] ? stage[b][(r+(1<<b))%CIRC] : stage[b][r];
+      assign stage[s+1][r] = shift[SHIFT_W-1-s] ? stage[s][(r+STEP)%CIRC] : stage[s][r];
     end
   end
 

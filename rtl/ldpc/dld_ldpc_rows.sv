@@ -5,9 +5,8 @@
 module dld_ldpc_rows
   import dld_ldpc_pkg::*;
 #(
-    parameter int unsigned LANES = 32,
-    localparam int unsigned CHUNKS = (CIRC + LANES - 1) / LANES,
-    localparam int unsigned ROWS = CHUNKS * LANES,
+    parameter  int unsigned LANES   = 32,
+    localparam int unsigned CHUNKS  = (CIRC + LANES - 1) / LANES,
     localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1
 ) (
     input logic clk,
@@ -39,7 +38,7 @@ module dld_ldpc_rows
     logic          parity;
   } row_state_t;
 
-  row_state_t [       1:0][  ROWS-1:0] rows;
+  row_state_t [       1:0][  CIRC-1:0] rows;
 
   // ==========================================================================
   // Update register
@@ -83,8 +82,11 @@ module dld_ldpc_rows
   // ==========================================================================
   // Min, second min and sign update
   // ==========================================================================
+  // The row state has no reset. The first circulant of every layer writes
+  // all rows of its bank with the first flag, and the write phase reads a
+  // bank only after that layer's last update, so no reset value is ever read.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar row = 0; row < CIRC; row++) begin : g_row
       localparam int unsigned CHUNK = row / LANES;
       localparam int unsigned LANE = row % LANES;
 
@@ -92,7 +94,7 @@ module dld_ldpc_rows
       logic       [MAG_W-1:0] mag;
       row_state_t             row_next;
 
-      assign row_en = group_en_q[bank][CHUNK] && (row < CIRC);
+      assign row_en = group_en_q[bank][CHUNK];
       assign mag = mag_q[LANE];
 
       always_comb begin
@@ -116,10 +118,8 @@ module dld_ldpc_rows
         end
       end
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rows[bank][row] <= '0;
-        end else if (row_en) begin
+      always_ff @(posedge clk) begin
+        if (row_en) begin
           rows[bank][row] <= row_next;
         end
       end
@@ -129,10 +129,18 @@ module dld_ldpc_rows
   // ==========================================================================
   // Read port and parity
   // ==========================================================================
+  // Rows past the circulant read as zero
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rd_cmp[lane]  = rows[rd_bank][int'(rd_chunk)*LANES+lane].cmp;
-      rd_sign[lane] = rows[rd_bank][int'(rd_chunk)*LANES+lane].sign;
+      int row;
+
+      row = int'(rd_chunk) * LANES + lane;
+      rd_cmp[lane] = '0;
+      rd_sign[lane] = 1'b0;
+      if (row < CIRC) begin
+        rd_cmp[lane]  = rows[rd_bank][row].cmp;
+        rd_sign[lane] = rows[rd_bank][row].sign;
+      end
     end
   end
 

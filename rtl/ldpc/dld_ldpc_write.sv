@@ -271,7 +271,6 @@ module dld_ldpc_write
   logic        [LANES-1:0]            lane_valid;
   logic        [ CIRC-1:0][APP_W-1:0] asm_word;
   logic        [ CIRC-1:0][APP_W-1:0] asm_next;
-  logic        [ CIRC-1:0][APP_W-1:0] full_s3;
   logic                               changed;
   logic                               zero;
 
@@ -308,9 +307,6 @@ module dld_ldpc_write
   always_ff @(posedge clk) begin
     if (tok_s2.valid) begin
       asm_word <= asm_next;
-      if (tok_s2.chunk == CHUNK_W'(CHUNKS - 1)) begin
-        full_s3 <= asm_next;
-      end
     end
   end
 
@@ -348,6 +344,9 @@ module dld_ldpc_write
   // ==========================================================================
   // S3: rotate back, S4: write the whole word
   // ==========================================================================
+  // The assembly register is rotated in place of a copy of it. It still holds
+  // the whole word in S3, because the next circulant's first chunk replaces
+  // its lanes only at the end of that cycle.
   logic [   CIRC-1:0][APP_W-1:0] back_word;
   logic [SHIFT_W-1:0]            back_shift;
 
@@ -356,7 +355,7 @@ module dld_ldpc_write
   dld_ldpc_rotate #(
       .WIDTH(APP_W)
   ) u_rotate (
-      .in_word (full_s3),
+      .in_word (asm_word),
       .shift   (back_shift),
       .out_word(back_word)
   );
