@@ -43,12 +43,11 @@ module dld_ldpc_rows
   // ==========================================================================
   // Update register
   // ==========================================================================
-  // The update is registered on entry, with its enable and first flag decoded
-  // per bank and chunk ahead of the register. Each group's flags then drive
-  // only that group's rows, which lie far apart after layout. The write phase
-  // reads a bank no earlier than two cycles after its last update.
+  // The update is registered on entry, with its enable decoded per bank and
+  // chunk ahead of the register. The write phase reads a bank no earlier than
+  // two cycles after its last update.
   logic       [       1:0][CHUNKS-1:0] group_en_q;
-  logic       [       1:0][CHUNKS-1:0] group_first_q;
+  logic                                first_q;
   logic       [EDGE_W-1:0]             edge_q;
   logic       [ LANES-1:0]             sign_q;
   logic       [ LANES-1:0]             hd_q;
@@ -56,14 +55,11 @@ module dld_ldpc_rows
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_en_q    <= '0;
-      group_first_q <= '0;
+      group_en_q <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         for (int chunk = 0; chunk < CHUNKS; chunk++) begin
           group_en_q[bank][chunk] <= upd_en && (upd_bank == 1'(bank)) &&
-              (upd_chunk == CHUNK_W'(chunk));
-          group_first_q[bank][chunk] <= upd_first && (upd_bank == 1'(bank)) &&
               (upd_chunk == CHUNK_W'(chunk));
         end
       end
@@ -72,55 +68,67 @@ module dld_ldpc_rows
 
   always_ff @(posedge clk) begin
     if (upd_en) begin
-      edge_q <= upd_edge;
-      sign_q <= upd_sign;
-      hd_q   <= upd_hd;
-      mag_q  <= upd_mag;
+      first_q <= upd_first;
+      edge_q  <= upd_edge;
+      sign_q  <= upd_sign;
+      hd_q    <= upd_hd;
+      mag_q   <= upd_mag;
     end
   end
 
   // ==========================================================================
   // Min, second min and sign update
   // ==========================================================================
+  // Each lane updates the row of the chunk selected by the one-hot group
+  // enable, and the new state is written back to that row alone.
+  row_state_t [LANES-1:0] lane_old;
+  row_state_t [LANES-1:0] lane_new;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_old[lane] = '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+          if (chunk * LANES + lane < CIRC) begin
+            lane_old[lane] = lane_old[lane] |
+                ({$bits(row_state_t) {group_en_q[bank][chunk]}} & rows[bank][chunk*LANES+lane]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_new[lane] = lane_old[lane];
+      if (first_q) begin
+        lane_new[lane].cmp.min1 = mag_q[lane];
+        lane_new[lane].cmp.min2 = MAG_MAX;
+        lane_new[lane].cmp.idx  = edge_q;
+        lane_new[lane].sign     = sign_q[lane];
+        lane_new[lane].parity   = hd_q[lane];
+      end else begin
+        if (mag_q[lane] < lane_old[lane].cmp.min1) begin
+          lane_new[lane].cmp.min1 = mag_q[lane];
+          lane_new[lane].cmp.min2 = lane_old[lane].cmp.min1;
+          lane_new[lane].cmp.idx  = edge_q;
+        end else if (mag_q[lane] < lane_old[lane].cmp.min2) begin
+          lane_new[lane].cmp.min2 = mag_q[lane];
+        end
+        lane_new[lane].sign   = lane_old[lane].sign ^ sign_q[lane];
+        lane_new[lane].parity = lane_old[lane].parity ^ hd_q[lane];
+      end
+    end
+  end
+
   // The row state has no reset. The first circulant of every layer writes
   // all rows of its bank with the first flag, and the write phase reads a
   // bank only after that layer's last update, so no reset value is ever read.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar row = 0; row < CIRC; row++) begin : g_row
-      localparam int unsigned CHUNK = row / LANES;
-      localparam int unsigned LANE = row % LANES;
-
-      logic                   row_en;
-      logic       [MAG_W-1:0] mag;
-      row_state_t             row_next;
-
-      assign row_en = group_en_q[bank][CHUNK];
-      assign mag = mag_q[LANE];
-
-      always_comb begin
-        row_next = rows[bank][row];
-        if (group_first_q[bank][CHUNK]) begin
-          row_next.cmp.min1 = mag;
-          row_next.cmp.min2 = MAG_MAX;
-          row_next.cmp.idx  = edge_q;
-          row_next.sign     = sign_q[LANE];
-          row_next.parity   = hd_q[LANE];
-        end else begin
-          if (mag < rows[bank][row].cmp.min1) begin
-            row_next.cmp.min1 = mag;
-            row_next.cmp.min2 = rows[bank][row].cmp.min1;
-            row_next.cmp.idx  = edge_q;
-          end else if (mag < rows[bank][row].cmp.min2) begin
-            row_next.cmp.min2 = mag;
-          end
-          row_next.sign   = rows[bank][row].sign ^ sign_q[LANE];
-          row_next.parity = rows[bank][row].parity ^ hd_q[LANE];
-        end
-      end
-
       always_ff @(posedge clk) begin
-        if (row_en) begin
-          rows[bank][row] <= row_next;
+        if (group_en_q[bank][row/LANES]) begin
+          rows[bank][row] <= lane_new[row%LANES];
         end
       end
     end
