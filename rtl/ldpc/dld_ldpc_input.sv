@@ -127,7 +127,6 @@ module dld_ldpc_input
     if (!rst_n) begin
       running   <= 1'b0;
       open_cw   <= 1'b0;
-      slot      <= '0;
       fill      <= '0;
       col       <= '0;
       open_rate <= RATE_04;
@@ -146,22 +145,27 @@ module dld_ldpc_input
         end
         if (cw_done) begin
           open_cw <= 1'b0;
-          slot    <= '0;
           fill    <= '0;
           col     <= '0;
           wr_bank <= !wr_bank;
         end else if (word_done) begin
           open_cw <= 1'b1;
-          slot    <= carried;
           fill    <= merged_fill - FILL_W'(CIRC) + carry_at;
           col     <= base_col + 1'b1;
         end else begin
           open_cw <= 1'b1;
-          slot    <= merged;
           fill    <= merged_fill;
           col     <= base_col;
         end
       end
+    end
+  end
+
+  // The slots have no reset and are left as they are at the end of a
+  // codeword, because a codeword's first beat places itself into zeros
+  always_ff @(posedge clk) begin
+    if (rx_enable && beat_used && !cw_done) begin
+      slot <= word_done ? carried : merged;
     end
   end
 
