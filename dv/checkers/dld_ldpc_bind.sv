@@ -43,7 +43,10 @@ bind dld_ldpc dld_ldpc_checker #(
     .rows_release       (u_write.bank_release),
     .app_rd_en          (app_rd_en),
     .read_s1_valid      (u_read.tok_s1.valid),
-    .read_s1_chunk      (4'(u_read.tok_s1.chunk))
+    .read_s1_chunk      (4'(u_read.tok_s1.chunk)),
+    .write_s2_valid     (u_write.tok_s2.valid),
+    .write_s2_chunk     (4'(u_write.tok_s2.chunk)),
+    .write_s3_valid     (u_write.tok_s3.valid)
 );
 
 bind dld_ldpc_sched dld_ldpc_sched_checker u_sched_checker (

@@ -49,7 +49,10 @@ module dld_ldpc_checker
     input logic       rows_release,
     input logic       app_rd_en,
     input logic       read_s1_valid,
-    input logic [3:0] read_s1_chunk
+    input logic [3:0] read_s1_chunk,
+    input logic       write_s2_valid,
+    input logic [3:0] write_s2_chunk,
+    input logic       write_s3_valid
 );
 
   // Failures are counted as well as reported, because the simulator's cocotb
@@ -207,6 +210,13 @@ module dld_ldpc_checker
 
   assign app_word_ok = !(app_rd_en_q && read_s1_valid && (read_s1_chunk != '0));
 
+  // The write phase writes its assembly register in S4 with only the first
+  // chunk's lanes held from S3, so nothing but a first chunk may enter it
+  // during S3
+  logic asm_word_ok;
+
+  assign asm_word_ok = !(write_s3_valid && write_s2_valid && (write_s2_chunk != '0));
+
 `ifdef DLD_IMMEDIATE_CHECKS
   // ==========================================================================
   // Clocked immediate form
@@ -354,6 +364,13 @@ module dld_ldpc_checker
       else begin
         fail_count++;
         $error("a_app_word_held");
+      end
+
+      a_asm_word_held :
+      assert (asm_word_ok)
+      else begin
+        fail_count++;
+        $error("a_asm_word_held");
       end
 
       // Q buffer
@@ -508,6 +525,13 @@ module dld_ldpc_checker
   else begin
     fail_count++;
     $error("a_app_word_held");
+  end
+
+  a_asm_word_held :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_word_ok)
+  else begin
+    fail_count++;
+    $error("a_asm_word_held");
   end
 
   // Every Q entry is read once by the write phase before the read phase

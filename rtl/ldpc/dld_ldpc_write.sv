@@ -342,27 +342,19 @@ module dld_ldpc_write
   end
 
   // ==========================================================================
-  // S3: rotate back, S4: write the whole word
+  // S3: hold the first chunk, S4: rotate back and write the whole word
   // ==========================================================================
-  // The assembly register is rotated in place of a copy of it. It still holds
-  // the whole word in S3, because the next circulant's first chunk replaces
-  // its lanes only at the end of that cycle.
-  logic [   CIRC-1:0][APP_W-1:0] back_word;
+  // The assembly register is written to the APP memory in S4 through the
+  // back rotation, in place of a registered copy. The next circulant's first
+  // chunk replaces its lanes at the end of S3, so those lanes are held from
+  // S3. Its second chunk replaces the next lanes only at the end of S4.
+  logic [  LANES-1:0][APP_W-1:0] head_s4;
+  logic [   CIRC-1:0][APP_W-1:0] full_s4;
   logic [SHIFT_W-1:0]            back_shift;
-
-  assign back_shift = SHIFT_W'(CIRC) - tok_s3.shift;
-
-  dld_ldpc_rotate #(
-      .WIDTH(APP_W)
-  ) u_rotate (
-      .in_word (asm_word),
-      .shift   (back_shift),
-      .out_word(back_word)
-  );
 
   always_ff @(posedge clk) begin
     if (tok_s3.valid) begin
-      app_wr_data <= back_word;
+      head_s4 <= asm_word[LANES-1:0];
     end
   end
 
@@ -375,6 +367,21 @@ module dld_ldpc_write
       tok_s4 <= tok_s3;
     end
   end
+
+  always_comb begin
+    full_s4 = asm_word;
+    full_s4[LANES-1:0] = head_s4;
+  end
+
+  assign back_shift = SHIFT_W'(CIRC) - tok_s4.shift;
+
+  dld_ldpc_rotate #(
+      .WIDTH(APP_W)
+  ) u_rotate (
+      .in_word (full_s4),
+      .shift   (back_shift),
+      .out_word(app_wr_data)
+  );
 
   assign app_wr_en  = tok_s4.valid;
   assign app_wr_col = tok_s4.col;
