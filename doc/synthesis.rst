@@ -423,11 +423,13 @@ are given with their cost.
   reorder registers between their row and column passes. The gather and
   spread registers of the pass hold about 1,800. Sharing one kernel set
   between pass A (7 x 9) and pass B (4 x 15) was not studied.
-* u_ldpc (12,653 flops): the row state of two layer banks of 128 rows takes
-  4,608, and three 1,016-bit words of 127 APP values (read rotation, write
-  assembly and the APP write data) take 3,048, with 896 more in the write
-  assembly. The channel input slots take 804 and the circulant records of
-  the two layers in flight 1,040.
+* u_ldpc (12,653 flops): the row state of two layer banks of 127 rows takes
+  4,572, and the write assembly holds one 1,016-bit word of 127 APP values
+  and the first chunk's 128 bits of it. The read phase registers only the
+  rotated rows of one chunk. The channel input slots take 804 and the
+  circulant records of the two layers in flight 1,040. The flop count is
+  that of the earlier run, and the register changes of section 4.2 cut the
+  unit to 10,453 flops.
 
 Area budget
 -----------
@@ -479,6 +481,38 @@ and 373 um2 to the small one in the last run of make synth, against the
 release design. They took the large u_ldpc over its budget (10,132 against
 10,120 um2), mostly with the registered row state of the write phase and the
 row update register, and added 91 um2 to the large u_xform.
+
+Three units were then reduced with the same values on the same cycles at
+their ports, and their unit tests pass unchanged. The figures of the table
+below come from one run of make synth on that design, whose worst setup
+slacks were 80.9 ps (large) and 51.2 ps (small) with no failing endpoint,
+and whose large build kept 1,493,696 macro bits.
+
+* u_ldpc: the read phase rotates the held APP read data for each chunk
+  instead of registering the whole rotated word, and the write phase writes
+  the APP memory from its assembly register through the back rotation
+  instead of from two registered copies. The row state is updated once per
+  lane rather than per row, and the row state and the channel input slots
+  lose their reset.
+* u_outer: each bank of the BCH buffer holds the 24 words of a BCH word
+  instead of 32, so the buffer in flops holds 72 words.
+* u_frontend: the matched filter's delay line, operands and partial
+  products lose their reset, and a count of the samples taken since a reset
+  or stop zeroes the older positions of the line.
+
+================  ===========  ===========  ===========  ===========
+Unit              Large (um2)  Small (um2)  Flops large  Flops small
+================  ===========  ===========  ===========  ===========
+u_frontend              4,941        4,906        7,127        7,127
+u_ldpc                  7,568        7,555       10,453       10,453
+u_outer                 1,941        1,932        3,308        3,308
+================  ===========  ===========  ===========  ===========
+
+All three large units and the small u_ldpc are then within their budgets.
+The small u_frontend and u_outer remain over theirs. A small-build macro
+for the matched filter's delay line was not built, because eight register
+files of 128 x 64 would be needed for its eight reads per cycle, and their
+area is larger than that of the flops they replace.
 
 Memories
 --------

@@ -240,7 +240,9 @@ floor(rrc_taps / 2)), the output for input k is, per rail:
 
 The accumulator is exact (36 bits). The filter delay is 64 samples whatever
 the tap count, so the first 64 outputs after a reset or a stop include the
-zeros that fill the delay line. The output on_time flag is that of input k,
+zeros that fill the delay line. The delay line itself is neither reset nor
+cleared. The filter counts the samples taken since the last reset or stop,
+up to 129, and takes every older position as zero. The output on_time flag is that of input k,
 which equals that of sample k-64 because the flag alternates.
 
 4.6 Coefficient table

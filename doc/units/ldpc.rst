@@ -479,8 +479,20 @@ of a circulant in consecutive cycles, so the first G - 1 chunks of a word are
 held and written together with the last one. The signs of a circulant are
 next read in the following iteration, well after that write.
 
-The row state takes 2 banks of 128 rows of 18 bits, and the circulant records
-of the two layers in flight take 2 x 40 x 13 bits.
+The row state takes 2 banks of 127 rows of 18 bits, and the circulant records
+of the two layers in flight take 2 x 40 x 13 bits. The row state has no
+reset, because the first circulant of every layer writes all rows of its
+bank before the write phase reads them. The P lanes update the rows of one
+bank and chunk per cycle and write the new state back to those rows.
+
+The APP word is read once per circulant and its read data hold until the
+next APP read, which comes no earlier than the last chunk of the circulant.
+The read phase therefore rotates the held word again for each chunk and
+registers only that chunk's P rows. The write phase assembles the new word
+chunk by chunk and writes it through the back rotation directly from the
+assembly register, holding only the first chunk's rows for one cycle,
+because the next circulant's first chunk may enter the assembly in that
+cycle.
 
 9. Reset and idle
 =================

@@ -12,8 +12,8 @@ packets on the TS port. It is a pipeline of four stages, each working on one
 bit per cycle:
 
 1. Syndromes. The input beats are taken apart bit by bit. Each bit is written
-   into a three-bank BCH buffer (one bank per BCH word) and added into the two
-   syndromes.
+   into a three-bank BCH buffer (one bank of 24 words of 32 bits per BCH word,
+   72 words in flops) and added into the two syndromes.
 2. Locator. The error locator of the finished word is formed in 21 cycles with
    a bit-serial GF(2^10) multiplier.
 3. Chien search. A count pass tests one position per cycle against the
