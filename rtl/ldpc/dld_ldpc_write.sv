@@ -271,7 +271,6 @@ module dld_ldpc_write
   logic        [LANES-1:0]            lane_valid;
   logic        [ CIRC-1:0][APP_W-1:0] asm_word;
   logic        [ CIRC-1:0][APP_W-1:0] asm_next;
-  logic        [ CIRC-1:0][APP_W-1:0] full_s3;
   logic                               changed;
   logic                               zero;
 
@@ -308,9 +307,6 @@ module dld_ldpc_write
   always_ff @(posedge clk) begin
     if (tok_s2.valid) begin
       asm_word <= asm_next;
-      if (tok_s2.chunk == CHUNK_W'(CHUNKS - 1)) begin
-        full_s3 <= asm_next;
-      end
     end
   end
 
@@ -346,24 +342,19 @@ module dld_ldpc_write
   end
 
   // ==========================================================================
-  // S3: rotate back, S4: write the whole word
+  // S3: hold the first chunk, S4: rotate back and write the whole word
   // ==========================================================================
-  logic [   CIRC-1:0][APP_W-1:0] back_word;
+  // The assembly register is written to the APP memory in S4 through the
+  // back rotation, in place of a registered copy. The next circulant's first
+  // chunk replaces its lanes at the end of S3, so those lanes are held from
+  // S3. Its second chunk replaces the next lanes only at the end of S4.
+  logic [  LANES-1:0][APP_W-1:0] head_s4;
+  logic [   CIRC-1:0][APP_W-1:0] full_s4;
   logic [SHIFT_W-1:0]            back_shift;
-
-  assign back_shift = SHIFT_W'(CIRC) - tok_s3.shift;
-
-  dld_ldpc_rotate #(
-      .WIDTH(APP_W)
-  ) u_rotate (
-      .in_word (full_s3),
-      .shift   (back_shift),
-      .out_word(back_word)
-  );
 
   always_ff @(posedge clk) begin
     if (tok_s3.valid) begin
-      app_wr_data <= back_word;
+      head_s4 <= asm_word[LANES-1:0];
     end
   end
 
@@ -376,6 +367,21 @@ module dld_ldpc_write
       tok_s4 <= tok_s3;
     end
   end
+
+  always_comb begin
+    full_s4 = asm_word;
+    full_s4[LANES-1:0] = head_s4;
+  end
+
+  assign back_shift = SHIFT_W'(CIRC) - tok_s4.shift;
+
+  dld_ldpc_rotate #(
+      .WIDTH(APP_W)
+  ) u_rotate (
+      .in_word (full_s4),
+      .shift   (back_shift),
+      .out_word(app_wr_data)
+  );
 
   assign app_wr_en  = tok_s4.valid;
   assign app_wr_col = tok_s4.col;
