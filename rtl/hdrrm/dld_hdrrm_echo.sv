@@ -156,7 +156,6 @@ module dld_hdrrm_echo
       .rst_n   (rst_n),
       .tbl_req (tbl_req),
       .mode    (hdr_mode),
-      .length  (length),
       .start_en(valid_s2),
       .start   (start_s2),
       .bits    (bits_s3)

@@ -19,7 +19,6 @@ package dld_hdrrm_pkg;
   localparam int unsigned GROUP_W = 7;
   localparam int unsigned TAP_IDX_W = 7;
   localparam int unsigned TAP_CNT_W = 8;
-  localparam int unsigned HDR_WORDS = 30;
   localparam int unsigned HDR_MODES = 3;
   localparam int unsigned Z_W = SAMPLE_W + 7;
   localparam int unsigned PHASE_ACC_W = 36;
