@@ -56,6 +56,7 @@ module dld_hdrrm_echo
   logic        [ECHO_LANES-1:0] bits_s4;
   logic signed [    TERM_W-1:0] plus_s4    [2];
   logic signed [    TERM_W-1:0] minus_s4   [2];
+  logic                         group_first;
   logic                         write_s5;
   logic        [   GROUP_W-1:0] group_s5;
   logic signed [     POS_W+1:0] start_raw;
@@ -193,9 +194,19 @@ module dld_hdrrm_echo
   // ==========================================================================
   // Each accumulator is kept as a low part, its carry out and a high part
   // that takes that carry one tap later, so no carry chain spans the whole
-  // width. The last tap of a group loads the total in the same form and
-  // clears the accumulator after the adders, away from the carry chains.
-  // The total's carry is added back before saturation.
+  // width. The first tap of a group loads the accumulator, which then holds
+  // the group's total for the write in the cycle after the last tap. The
+  // total's carry is added back before saturation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_first <= 1'b1;
+    end else if (start) begin
+      group_first <= 1'b1;
+    end else if (valid_s4) begin
+      group_first <= last_s4;
+    end
+  end
+
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
     logic signed [ACC_W-1:0] term [2];
     logic        [ACC_W-1:0] total[2];
@@ -207,33 +218,27 @@ module dld_hdrrm_echo
       logic [ LOW_W-1:0] acc_low;
       logic              acc_carry;
       logic [HIGH_W-1:0] acc_high;
+      logic [ LOW_W-1:0] base_low;
+      logic              base_carry;
+      logic [HIGH_W-1:0] base_high;
       logic [   LOW_W:0] low_sum;
       logic [HIGH_W-1:0] high_sum;
-      logic [ LOW_W-1:0] total_low;
-      logic              total_carry;
-      logic [HIGH_W-1:0] total_high;
 
-      assign low_sum  = {1'b0, acc_low} + {1'b0, term[part][LOW_W-1:0]};
-      assign high_sum = acc_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(acc_carry);
+      assign base_low   = group_first ? '0 : acc_low;
+      assign base_carry = !group_first && acc_carry;
+      assign base_high  = group_first ? '0 : acc_high;
+      assign low_sum    = {1'b0, base_low} + {1'b0, term[part][LOW_W-1:0]};
+      assign high_sum   = base_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(base_carry);
 
       always_ff @(posedge clk) begin
-        if (start) begin
-          acc_low   <= '0;
-          acc_carry <= 1'b0;
-          acc_high  <= '0;
-        end else if (valid_s4) begin
-          acc_low   <= last_s4 ? '0 : low_sum[LOW_W-1:0];
-          acc_carry <= last_s4 ? 1'b0 : low_sum[LOW_W];
-          acc_high  <= last_s4 ? '0 : high_sum;
-        end
-        if (valid_s4 && last_s4) begin
-          total_low   <= low_sum[LOW_W-1:0];
-          total_carry <= low_sum[LOW_W];
-          total_high  <= high_sum;
+        if (valid_s4) begin
+          acc_low   <= low_sum[LOW_W-1:0];
+          acc_carry <= low_sum[LOW_W];
+          acc_high  <= high_sum;
         end
       end
 
-      assign total[part] = {total_high + HIGH_W'(total_carry), total_low};
+      assign total[part] = {acc_high + HIGH_W'(acc_carry), acc_low};
     end
 
     assign echo_wr_data[lane].re = sat_echo(total[0]);
