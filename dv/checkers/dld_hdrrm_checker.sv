@@ -18,6 +18,12 @@ module dld_hdrrm_checker
     input logic           [3:0] outstanding,
     input logic                 fifo_push,
     input logic                 fifo_in_ready,
+    input logic           [4:0] fifo_credit,
+    input logic                 fifo_streaming,
+    input logic                 ring_fifo_push,
+    input logic                 ring_fifo_in_ready,
+    input logic           [4:0] ring_fifo_credit,
+    input logic                 ring_fifo_streaming,
     input logic                 chest_hdrrm_tap_valid,
     input logic                 hdrrm_chest_tap_ready,
     input dld_tap_t             chest_hdrrm_tap,
@@ -74,6 +80,21 @@ module dld_hdrrm_checker
 
   fifo_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
+  else failures++;
+
+  // The sample and ring FIFOs hold 7 words, which the read credit of 7
+  // never exceeds: open reads, held words and the request on offer
+  fifo_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_streaming |-> fifo_credit <= 5'd7)
+  else failures++;
+
+  ring_fifo_never_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_fifo_push |-> ring_fifo_in_ready)
+  else failures++;
+
+  ring_fifo_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_fifo_streaming |-> ring_fifo_credit <= 5'd7)
   else failures++;
 
   // ==========================================================================

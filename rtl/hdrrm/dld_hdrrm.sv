@@ -49,8 +49,8 @@ module dld_hdrrm
     HR_FLUSH
   } hdrrm_state_e;
 
-  localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned FIFO_CNT_W = 4;
+  localparam int unsigned FIFO_DEPTH = 7;
+  localparam int unsigned FIFO_CNT_W = 3;
   localparam int unsigned OUTSTANDING_W = 4;
   localparam dld_exp_t BODY_EXP = dld_exp_t'(-2);
   localparam dld_exp_t WIN_EXP = dld_exp_t'(DEC_EXP);
@@ -396,7 +396,7 @@ module dld_hdrrm
       end
       if (req_load) begin
         if (req_active && ((32'(outstanding) + 32'(fifo_count) +
-                            32'(body_rd_valid)) < FIFO_DEPTH - 1)) begin
+                            32'(body_rd_valid)) < FIFO_DEPTH)) begin
           body_rd_valid <= 1'b1;
           body_rd_addr  <= (req_sum >= RING_SIZE) ? RING_ADDR_W'(req_sum - RING_SIZE) :
                                                     RING_ADDR_W'(req_sum);

@@ -47,6 +47,8 @@ module dld_hdrrm_iter
 
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned FIFO_CNT_W = 4;
+  localparam int unsigned RING_DEPTH = 7;
+  localparam int unsigned RING_CNT_W = 3;
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned LOAD_CNT_W = 3;
   localparam logic [RING_ADDR_W:0] RING_SIZE = (RING_ADDR_W + 1)'(RING_WORDS);
@@ -106,7 +108,7 @@ module dld_hdrrm_iter
   dld_body_addr_t                  ring_idx;
   logic                            ring_active;
   logic           [ RING_ADDR_W:0] ring_sum;
-  logic           [FIFO_CNT_W-1:0] ring_count;
+  logic           [RING_CNT_W-1:0] ring_count;
   logic                            ring_out_valid;
   dld_cplx12_t                     ring_out;
   logic                            win_form;
@@ -486,7 +488,7 @@ module dld_hdrrm_iter
       end
       if (!ring_rd_valid || ring_rd_ready) begin
         if (ring_active && ((32'(ring_outstanding) + 32'(ring_count) + 32'(ring_rd_valid)) <
-                            FIFO_DEPTH - 1)) begin
+                            RING_DEPTH)) begin
           ring_rd_valid <= 1'b1;
           ring_rd_addr  <= (ring_sum >= RING_SIZE) ? RING_ADDR_W'(ring_sum - RING_SIZE) :
                                                      RING_ADDR_W'(ring_sum);
@@ -501,7 +503,7 @@ module dld_hdrrm_iter
 
   dld_fifo #(
       .WIDTH($bits(dld_cplx12_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(RING_DEPTH)
   ) u_ring_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
