@@ -23,7 +23,6 @@ module dld_hdrrm_echo
     output logic                          busy
 );
 
-  localparam int unsigned TERM_W = PAIR_W + 1;
   localparam int unsigned LOW_W = 13;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
 
@@ -54,8 +53,7 @@ module dld_hdrrm_echo
   logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
   logic        [ECHO_LANES-1:0] bits_s4;
-  logic signed [    TERM_W-1:0] plus_s4    [2];
-  logic signed [    TERM_W-1:0] minus_s4   [2];
+  logic signed [    PAIR_W-1:0] pair_s4    [2];
   logic                         group_first;
   logic                         write_s5;
   logic        [   GROUP_W-1:0] group_s5;
@@ -175,17 +173,15 @@ module dld_hdrrm_echo
   end
 
   // ==========================================================================
-  // Stage 4: header symbols, and the pair with its negation
+  // Stage 4: header symbols and the pair
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      last_s4     <= last_s3;
-      group_s4    <= group_s3;
-      bits_s4     <= bits_s3;
-      plus_s4[0]  <= TERM_W'(pair_re_s3);
-      plus_s4[1]  <= TERM_W'(pair_im_s3);
-      minus_s4[0] <= -TERM_W'(pair_re_s3);
-      minus_s4[1] <= -TERM_W'(pair_im_s3);
+      last_s4    <= last_s3;
+      group_s4   <= group_s3;
+      bits_s4    <= bits_s3;
+      pair_s4[0] <= pair_re_s3;
+      pair_s4[1] <= pair_im_s3;
     end
   end
 
@@ -211,8 +207,10 @@ module dld_hdrrm_echo
     logic signed [ACC_W-1:0] term [2];
     logic        [ACC_W-1:0] total[2];
 
-    assign term[0] = ACC_W'(bits_s4[lane] ? minus_s4[0] : plus_s4[0]);
-    assign term[1] = ACC_W'(bits_s4[lane] ? minus_s4[1] : plus_s4[1]);
+    // A set header bit subtracts the pair as its complement plus one, the
+    // one entering as the carry into the low part
+    assign term[0] = ACC_W'(pair_s4[0]) ^ {ACC_W{bits_s4[lane]}};
+    assign term[1] = ACC_W'(pair_s4[1]) ^ {ACC_W{bits_s4[lane]}};
 
     for (genvar part = 0; part < 2; part++) begin : g_part
       logic [ LOW_W-1:0] acc_low;
@@ -227,7 +225,8 @@ module dld_hdrrm_echo
       assign base_low   = group_first ? '0 : acc_low;
       assign base_carry = !group_first && acc_carry;
       assign base_high  = group_first ? '0 : acc_high;
-      assign low_sum    = {1'b0, base_low} + {1'b0, term[part][LOW_W-1:0]};
+      assign low_sum    = {1'b0, base_low} + {1'b0, term[part][LOW_W-1:0]} +
+                          (LOW_W + 1)'(bits_s4[lane]);
       assign high_sum   = base_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(base_carry);
 
       always_ff @(posedge clk) begin
