@@ -277,22 +277,24 @@ module dld_hdrrm_iter
         end
       end
     end
-  end  // Engine data and the shift amounts of the job's exponent are registered
+  end
+
+  // Engine data and the shift amounts of the job's exponent are registered
   // ahead of the arithmetic, because both come from the engine unregistered
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_valid  <= 1'b0;
-      data_q      <= '0;
-      dec_amount  <= '0;
-      echo_amount <= '0;
+      data_valid <= 1'b0;
     end else begin
       data_valid <= rd_pipe[XF_RD_LAT-1] && !flush;
-      if (rd_pipe[XF_RD_LAT-1]) begin
-        data_q <= xf_rd_data;
-      end
-      dec_amount  <= 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp}) - 8'(DEC_EXP);
-      echo_amount <= 8'(ECHO_SHIFT) - 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp});
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_pipe[XF_RD_LAT-1]) begin
+      data_q <= xf_rd_data;
+    end
+    dec_amount  <= 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp}) - 8'(DEC_EXP);
+    echo_amount <= 8'(ECHO_SHIFT) - 8'({{(8 - EXP_W) {xf_result_exp[EXP_W-1]}}, xf_result_exp});
   end
 
   // ==========================================================================
@@ -305,8 +307,6 @@ module dld_hdrrm_iter
       arrive_idx   <= '0;
       dec_wr_valid <= 1'b0;
       dec_wr_last  <= 1'b0;
-      dec_wr_addr  <= '0;
-      dec_wr_data  <= '0;
     end else begin
       dec_wr_valid <= (state == IT_DEC) && data_valid && !flush;
       if (start && (state == IT_IDLE)) begin
@@ -315,12 +315,17 @@ module dld_hdrrm_iter
         arrive_idx <= arrive_idx + 1'b1;
       end
       if (data_valid) begin
-        dec_wr_data.re <= decision(data_q.re, dec_amount);
-        dec_wr_data.im <= decision(data_q.im, dec_amount);
         dec_wr_last <= (arrive_idx == (span << 1) - 1'b1);
-        dec_wr_addr    <= (arrive_idx < span) ? DEC_ADDR_W'(arrive_idx) :
-                          DEC_ADDR_W'(arrive_idx - span) + bank_base;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      dec_wr_data.re <= decision(data_q.re, dec_amount);
+      dec_wr_data.im <= decision(data_q.im, dec_amount);
+      dec_wr_addr    <= (arrive_idx < span) ? DEC_ADDR_W'(arrive_idx) :
+                        DEC_ADDR_W'(arrive_idx - span) + bank_base;
     end
   end
 
@@ -415,37 +420,34 @@ module dld_hdrrm_iter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prod_valid    <= 1'b0;
-      prod_re       <= '0;
-      prod_im       <= '0;
       sum_valid     <= 1'b0;
-      sum_re        <= '0;
-      sum_im        <= '0;
-      sum_amount    <= '0;
       echo_push     <= 1'b0;
-      echo_in       <= '0;
       echo_inflight <= '0;
     end else begin
       prod_valid <= (state == IT_ECHO) && data_valid && !flush;
-      if (data_valid) begin
-        prod_re <= PROD_W'(data_q.re) * PROD_W'(ECHO_SCALE);
-        prod_im <= PROD_W'(data_q.im) * PROD_W'(ECHO_SCALE);
-      end
-      sum_valid <= prod_valid && (state == IT_ECHO) && !flush;
-      if (prod_valid) begin
-        sum_re     <= echo_round(prod_re, echo_amount[4:0]);
-        sum_im     <= echo_round(prod_im, echo_amount[4:0]);
-        sum_amount <= echo_amount;
-      end
-      echo_push <= sum_valid && (state == IT_ECHO) && !flush;
-      if (sum_valid) begin
-        echo_in.re <= echo_value(sum_re, sum_amount);
-        echo_in.im <= echo_value(sum_im, sum_amount);
-      end
+      sum_valid  <= prod_valid && (state == IT_ECHO) && !flush;
+      echo_push  <= sum_valid && (state == IT_ECHO) && !flush;
       if (state != IT_ECHO) begin
         echo_inflight <= '0;
       end else begin
         echo_inflight <= echo_inflight + FIFO_CNT_W'(xf_rd_en) - FIFO_CNT_W'(echo_push);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      prod_re <= PROD_W'(data_q.re) * PROD_W'(ECHO_SCALE);
+      prod_im <= PROD_W'(data_q.im) * PROD_W'(ECHO_SCALE);
+    end
+    if (prod_valid) begin
+      sum_re     <= echo_round(prod_re, echo_amount[4:0]);
+      sum_im     <= echo_round(prod_im, echo_amount[4:0]);
+      sum_amount <= echo_amount;
+    end
+    if (sum_valid) begin
+      echo_in.re <= echo_value(sum_re, sum_amount);
+      echo_in.im <= echo_value(sum_im, sum_amount);
     end
   end
 

@@ -139,18 +139,12 @@ module dld_hdrrm_rot
       s3_last  <= 1'b0;
       w_re     <= '0;
       w_im     <= '0;
-      sum_re   <= '0;
-      sum_im   <= '0;
     end else if (clear) begin
       s0.valid <= 1'b0;
       s1.valid <= 1'b0;
       s2.valid <= 1'b0;
       s3_valid <= 1'b0;
     end else begin
-      if (acc_clear) begin
-        sum_re <= '0;
-        sum_im <= '0;
-      end
       if (enable) begin
         s0       <= '{valid: in_valid, acc: in_acc, last: in_last, a_re: in_a_re, a_im: in_a_im};
         s0_tail  <= in_tail;
@@ -170,10 +164,19 @@ module dld_hdrrm_rot
         s3_last  <= s2.last;
         w_re     <= to_word(z_re);
         w_im     <= to_word(z_im);
-        if (s2.valid && s2.acc && !acc_clear) begin
-          sum_re <= sum_re + PHASE_ACC_W'(s_re);
-          sum_im <= sum_im + PHASE_ACC_W'(s_im);
-        end
+      end
+    end
+  end
+
+  // Phase sum of the header k+1 products, cleared after each echo synthesis
+  always_ff @(posedge clk) begin
+    if (!clear) begin
+      if (acc_clear) begin
+        sum_re <= '0;
+        sum_im <= '0;
+      end else if (enable && s2.valid && s2.acc) begin
+        sum_re <= sum_re + PHASE_ACC_W'(s_re);
+        sum_im <= sum_im + PHASE_ACC_W'(s_im);
       end
     end
   end
