@@ -26,6 +26,8 @@ bind dld_hdrrm dld_hdrrm_checker u_hdrrm_checker (
     .hdrrm_chest_tap_ready    (hdrrm_chest_tap_ready),
     .chest_hdrrm_tap          (chest_hdrrm_tap),
     .list_full                (list_full),
+    .hdr_write                (u_echo.u_hdr.wr_hit),
+    .hdr_read                 (u_echo.u_hdr.start_en),
     .tap_wr_idx               (tap_wr_idx),
     .hdrrm_xf_load_valid      (hdrrm_xf_load_valid),
     .xf_hdrrm_load_ready      (xf_hdrrm_load_ready),

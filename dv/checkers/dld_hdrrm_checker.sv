@@ -28,6 +28,8 @@ module dld_hdrrm_checker
     input logic                 hdrrm_chest_tap_ready,
     input dld_tap_t             chest_hdrrm_tap,
     input logic                 list_full,
+    input logic                 hdr_write,
+    input logic                 hdr_read,
     input logic           [7:0] tap_wr_idx,
     input logic                 hdrrm_xf_load_valid,
     input logic                 xf_hdrrm_load_ready,
@@ -108,6 +110,14 @@ module dld_hdrrm_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     chest_hdrrm_tap_valid && hdrrm_chest_tap_ready && !chest_hdrrm_tap.last |->
       tap_wr_idx < 8'(MAX_TAPS - 1))
+  else failures++;
+
+  // ==========================================================================
+  // Header table: the small build keeps it on a one-port RAM, so a table
+  // write never meets a window read
+  // ==========================================================================
+  hdr_write_apart_from_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hdr_write && hdr_read))
   else failures++;
 
   // ==========================================================================

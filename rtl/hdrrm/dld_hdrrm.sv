@@ -5,7 +5,9 @@
 module dld_hdrrm
   import dld_pkg::*;
   import dld_hdrrm_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input  logic            clk,
     input  logic            rst_n,
     input  dld_cfg_rx_t     cfg_rx,
@@ -330,7 +332,9 @@ module dld_hdrrm
   // ==========================================================================
   assign echo_start = (state == HR_WAIT_TAPS) && list_full && !flush;
 
-  dld_hdrrm_echo u_echo (
+  dld_hdrrm_echo #(
+      .SMALL(SMALL)
+  ) u_echo (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (echo_start),

@@ -5,7 +5,9 @@
 module dld_hdrrm_echo
   import dld_pkg::*;
   import dld_hdrrm_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          start,
@@ -150,7 +152,9 @@ module dld_hdrrm_echo
     end
   end
 
-  dld_hdrrm_hdr u_hdr (
+  dld_hdrrm_hdr #(
+      .SMALL(SMALL)
+  ) u_hdr (
       .clk     (clk),
       .rst_n   (rst_n),
       .tbl_req (tbl_req),

@@ -361,7 +361,9 @@ module dld_top
   // ==========================================================================
   // Unit 4: header removal and cyclic reconstruction
   // ==========================================================================
-  dld_hdrrm u_hdrrm (
+  dld_hdrrm #(
+    .SMALL (SMALL)
+  ) u_hdrrm (
     .clk                       (clk),
     .rst_n                     (core_rst_n),
     .cfg_rx                    (ctrl_all_cfg.rx),
