@@ -253,15 +253,22 @@ banks are dropped while rx_enable is low.
 ===========
 
 The memories of the unit are listed in the table below. All sit behind the
-RAM wrappers except the captured header, which is 2,880 bits of flops.
+RAM wrappers except the captured header of the large build, which keeps the
+420, 595 and 945 symbols of the three modes in 1,960 bits of flops. The
+small build keeps the first seven symbols of each of the 63 words that a
+header reaches in 441 bits of flops, and the other 25 symbols of every
+captured word in a one-port RAM. Table writes and echo synthesis never meet, because tables are
+written only while the receiver is stopped.
 
-==========  =====  =====  ===============================================
-Memory      Words  Bits   Contents
-==========  =====  =====  ===============================================
-Tap list    128    42     Lag and 16-bit I and Q (1R1W).
-Echo        119    288    e[n] for eight n per word, 18-bit I and Q (1R1W).
-Decisions   2,832  24     Head and two tail banks of 944 words (one port).
-==========  =====  =====  ===============================================
+==============  =====  =====  ===============================================
+Memory          Words  Bits   Contents
+==============  =====  =====  ===============================================
+Tap list        128    42     Lag and 16-bit I and Q (1R1W).
+Echo            119    288    e[n] for eight n per word, 18-bit I and Q (1R1W).
+Decisions       2,832  24     Head and two tail banks of 944 words (one port).
+Header (small)  192    25     TBL_HDR words less their first seven symbols
+                              (one port).
+==============  =====  =====  ===============================================
 
 8. Limitations
 ==============

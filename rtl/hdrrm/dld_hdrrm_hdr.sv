@@ -131,16 +131,20 @@ module dld_hdrrm_hdr
     localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
     localparam int unsigned WORD_W = POS_W - $clog2(TBL_DATA_W);
     localparam int unsigned BIT_W = $clog2(TBL_DATA_W);
+    localparam int unsigned TAIL_W = TBL_DATA_W - HEAD_W;
 
     logic                         ram_en;
     logic                         ram_we;
     logic [       ROW_ADDR_W-1:0] ram_addr;
-    logic [       TBL_DATA_W-1:0] row;
+    logic [           TAIL_W-1:0] row;
+    logic [             WORD_W:0] word_q;
     logic [             WORD_W:0] next_word_q;
     logic [            BIT_W-1:0] offset_q;
     logic [                  3:0] remain_q;
+    logic [           HEAD_W-1:0] word_head [HDR_MODES];
     logic [           HEAD_W-1:0] next_head [HDR_MODES];
     logic [           HEAD_W-1:0] first_head[HDR_MODES];
+    logic [           HEAD_W-1:0] word_sel;
     logic [           HEAD_W-1:0] next_sel;
     logic [           HEAD_W-1:0] wrap_sel;
     logic [TBL_DATA_W+HEAD_W-1:0] window;
@@ -149,35 +153,39 @@ module dld_hdrrm_hdr
     // ========================================================================
     // Header words in a RAM macro
     // ========================================================================
-    // Rows are the words of the table region. Writes come only while the
-    // receiver is stopped and reads only while it runs, so the one port is
-    // never asked for both (checked by the bound checker).
+    // Rows are the words of the table region less their first seven
+    // symbols, which are kept in flops. Writes come only while the receiver
+    // is stopped and reads only while it runs, so the one port is never
+    // asked for both (checked by the bound checker). One tile is asked for,
+    // because three 64x25 macros would be taken otherwise.
     assign ram_we   = wr_hit && (wr_mode < 2'(HDR_MODES));
     assign ram_en   = ram_we || start_en;
     assign ram_addr = ram_we ? tbl_q.addr[ROW_ADDR_W-1:0] : {rd_mode, 1'b0, start[POS_W-1:BIT_W]};
 
     dld_ram_sp #(
-        .WORDS(ROWS),
-        .WIDTH(TBL_DATA_W)
+        .WORDS    (ROWS),
+        .WIDTH    (TAIL_W),
+        .MAX_TILES(1)
     ) u_ram (
         .clk  (clk),
         .en   (ram_en),
         .we   (ram_we),
         .addr (ram_addr),
-        .wdata(tbl_q.wdata),
+        .wdata(tbl_q.wdata[TBL_DATA_W-1:HEAD_W]),
         .rdata(row)
     );
 
     // ========================================================================
     // Window position
     // ========================================================================
-    // A window may run into the first seven symbols of the next word, which
-    // are kept in flops, or past the end of the header, where it wraps to
-    // the first seven symbols of word 0. The bits follow start by one cycle.
+    // A window may run into the first seven symbols of the next word, or
+    // past the end of the header, where it wraps to the first seven symbols
+    // of word 0. The bits follow start by one cycle.
     assign remain = (POS_W + 1)'(hdr_len(mode)) - (POS_W + 1)'(start);
 
     always_ff @(posedge clk) begin
       if (start_en) begin
+        word_q      <= (WORD_W + 1)'(start[POS_W-1:BIT_W]);
         next_word_q <= (WORD_W + 1)'(start[POS_W-1:BIT_W]) + 1'b1;
         offset_q    <= start[BIT_W-1:0];
         remain_q    <= (remain < (POS_W + 1)'(ECHO_LANES)) ? 4'(remain) : 4'(ECHO_LANES);
@@ -202,6 +210,7 @@ module dld_hdrrm_hdr
         end
       end
 
+      assign word_head[m]  = (word_q < (WORD_W + 1)'(WORDS)) ? heads[word_q[INDEX_W-1:0]] : '0;
       assign next_head[m]  = (next_word_q < (WORD_W + 1)'(WORDS)) ?
                              heads[next_word_q[INDEX_W-1:0]] : '0;
       assign first_head[m] = heads[0];
@@ -210,11 +219,13 @@ module dld_hdrrm_hdr
     // ========================================================================
     // Window of symbols start .. start + 7
     // ========================================================================
+    assign word_sel = (rd_mode_q == 2'd2) ? word_head[2] :
+                      (rd_mode_q == 2'd1) ? word_head[1] : word_head[0];
     assign next_sel = (rd_mode_q == 2'd2) ? next_head[2] :
                       (rd_mode_q == 2'd1) ? next_head[1] : next_head[0];
     assign wrap_sel = (rd_mode_q == 2'd2) ? first_head[2] :
                       (rd_mode_q == 2'd1) ? first_head[1] : first_head[0];
-    assign window   = {next_sel, row};
+    assign window   = {next_sel, row, word_sel};
 
     for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
       assign bits[lane] = (4'(lane) < remain_q) ? window[6'(offset_q)+6'(lane)] :
