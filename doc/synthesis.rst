@@ -488,7 +488,7 @@ from a bank of odd chunks, in place of eight selects over the whole table.
 The small build keeps the header words on a RAM macro (section 4.3). Each
 echo lane writes its group total straight from its accumulator, and the
 sample and ring FIFOs hold the 7 words that their read credit allows. make
-synth gave 3,858 um2 in the large build and 3,082 um2 in the small one,
+synth gave 3,858 um2 in the large build and 3,085 um2 in the small one,
 against 6,423 and 6,410 um2 in the run of section 4.1.
 
 Memories
