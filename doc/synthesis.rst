@@ -514,7 +514,7 @@ and whose large build kept 1,493,696 macro bits.
   products lose their reset, and a count of the samples taken since a reset
   or stop zeroes the older positions of the line.
 
-================  ===========  ===========  ===========  ===========
+================  ===========  ===========  ===========  ====
 Unit              Large (um2)  Small (um2)  Flops large  Flops small
 ================  ===========  ===========  ===========  ===========
 u_frontend              4,941        4,906        7,127        7,127
@@ -527,6 +527,17 @@ The small u_frontend and u_outer remain over theirs. A small-build macro
 for the matched filter's delay line was not built, because eight register
 files of 128 x 64 would be needed for its eight reads per cycle, and their
 area is larger than that of the flops they replace.
+=======
+Header removal came within both of its budgets through changes that keep
+every value and cycle at its ports. The large build stores only the symbols
+of each header mode (1,960 bits of flops in place of 2,880) and reads the
+echo window as two 8-symbol chunks, one from a bank of even chunks and one
+from a bank of odd chunks, in place of eight selects over the whole table.
+The small build keeps the header words on a RAM macro (section 4.3). Each
+echo lane writes its group total straight from its accumulator, and the
+sample and ring FIFOs hold the 7 words that their read credit allows. make
+synth gave 3,858 um2 in the large build and 3,085 um2 in the small one,
+against 6,423 and 6,410 um2 in the run of section 4.1.
 
 Memories
 --------
@@ -606,13 +617,15 @@ make synth reads from the macro instances of the netlist and matches to the
 RAM wrappers of the elaborated RTL. The memories of the large build are given
 in the table below, with tiles as banks x slices and the words and bits of
 the wrapper, which for a packed memory are its rows. The small build holds
-the same memories on the same macros, except two. The correlator window of
-acquisition holds all eight lanes there (64 x 176 on three
-fakeregfile_64x64, 1 x 3, 12,288 bits), and the equalizer keeps the 64 SI
+the same memories on the same macros, except three. The correlator window
+of acquisition holds all eight lanes there (64 x 176 on three
+fakeregfile_64x64, 1 x 3, 12,288 bits), the equalizer keeps the 64 SI
 patterns and their mode map entries in one 256 x 32 one-port RAM
-(u_eq.u_si.g_table_macro.u_table_ram) on one fakeram7_256x32. The large
-build keeps the SI tables in four flop RAMs of 5,632 bits in all, because
-one more macro would take it over the SRAM limit.
+(u_eq.u_si.g_table_macro.u_table_ram) on one fakeram7_256x32, and header
+removal keeps its captured header table in a one-port RAM of 192 x 25
+(u_hdrrm.u_echo.u_hdr.g_macro.u_ram) on one fakeram7_256x32. The large
+build keeps the SI tables and the header table in flops, because more
+macros would take it over the SRAM limit.
 
 ======================================  =====  =============  ===================  =======  ==========
 Memory                                  Port   Words x bits   Macro                Tiles    Macro bits
@@ -727,7 +740,7 @@ Unit              Large    Small    Macro bits
 u_acq             8        7            38,656
 u_fring           36       36          294,912
 u_chest           22       22          180,224
-u_hdrrm           15       15          122,880
+u_hdrrm           15       16          122,880
 u_xform           16       16          131,072
 u_eq              12       13           98,304
 u_fdi             12       12           98,304

@@ -5,7 +5,9 @@
 module dld_hdrrm_echo
   import dld_pkg::*;
   import dld_hdrrm_pkg::*;
-(
+#(
+    parameter bit SMALL = 1'b0
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          start,
@@ -23,7 +25,6 @@ module dld_hdrrm_echo
     output logic                          busy
 );
 
-  localparam int unsigned TERM_W = PAIR_W + 1;
   localparam int unsigned LOW_W = 13;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
 
@@ -54,8 +55,8 @@ module dld_hdrrm_echo
   logic                         last_s4;
   logic        [   GROUP_W-1:0] group_s4;
   logic        [ECHO_LANES-1:0] bits_s4;
-  logic signed [    TERM_W-1:0] plus_s4    [2];
-  logic signed [    TERM_W-1:0] minus_s4   [2];
+  logic signed [    PAIR_W-1:0] pair_s4    [2];
+  logic                         group_first;
   logic                         write_s5;
   logic        [   GROUP_W-1:0] group_s5;
   logic signed [     POS_W+1:0] start_raw;
@@ -151,12 +152,13 @@ module dld_hdrrm_echo
     end
   end
 
-  dld_hdrrm_hdr u_hdr (
+  dld_hdrrm_hdr #(
+      .SMALL(SMALL)
+  ) u_hdr (
       .clk     (clk),
       .rst_n   (rst_n),
       .tbl_req (tbl_req),
       .mode    (hdr_mode),
-      .length  (length),
       .start_en(valid_s2),
       .start   (start_s2),
       .bits    (bits_s3)
@@ -175,17 +177,15 @@ module dld_hdrrm_echo
   end
 
   // ==========================================================================
-  // Stage 4: header symbols, and the pair with its negation
+  // Stage 4: header symbols and the pair
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      last_s4     <= last_s3;
-      group_s4    <= group_s3;
-      bits_s4     <= bits_s3;
-      plus_s4[0]  <= TERM_W'(pair_re_s3);
-      plus_s4[1]  <= TERM_W'(pair_im_s3);
-      minus_s4[0] <= -TERM_W'(pair_re_s3);
-      minus_s4[1] <= -TERM_W'(pair_im_s3);
+      last_s4    <= last_s3;
+      group_s4   <= group_s3;
+      bits_s4    <= bits_s3;
+      pair_s4[0] <= pair_re_s3;
+      pair_s4[1] <= pair_im_s3;
     end
   end
 
@@ -194,47 +194,54 @@ module dld_hdrrm_echo
   // ==========================================================================
   // Each accumulator is kept as a low part, its carry out and a high part
   // that takes that carry one tap later, so no carry chain spans the whole
-  // width. The last tap of a group loads the total in the same form and
-  // clears the accumulator after the adders, away from the carry chains.
-  // The total's carry is added back before saturation.
+  // width. The first tap of a group loads the accumulator, which then holds
+  // the group's total for the write in the cycle after the last tap. The
+  // total's carry is added back before saturation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_first <= 1'b1;
+    end else if (start) begin
+      group_first <= 1'b1;
+    end else if (valid_s4) begin
+      group_first <= last_s4;
+    end
+  end
+
   for (genvar lane = 0; lane < ECHO_LANES; lane++) begin : g_lane
     logic signed [ACC_W-1:0] term [2];
     logic        [ACC_W-1:0] total[2];
 
-    assign term[0] = ACC_W'(bits_s4[lane] ? minus_s4[0] : plus_s4[0]);
-    assign term[1] = ACC_W'(bits_s4[lane] ? minus_s4[1] : plus_s4[1]);
+    // A set header bit subtracts the pair as its complement plus one, the
+    // one entering as the carry into the low part
+    assign term[0] = ACC_W'(pair_s4[0]) ^ {ACC_W{bits_s4[lane]}};
+    assign term[1] = ACC_W'(pair_s4[1]) ^ {ACC_W{bits_s4[lane]}};
 
     for (genvar part = 0; part < 2; part++) begin : g_part
       logic [ LOW_W-1:0] acc_low;
       logic              acc_carry;
       logic [HIGH_W-1:0] acc_high;
+      logic [ LOW_W-1:0] base_low;
+      logic              base_carry;
+      logic [HIGH_W-1:0] base_high;
       logic [   LOW_W:0] low_sum;
       logic [HIGH_W-1:0] high_sum;
-      logic [ LOW_W-1:0] total_low;
-      logic              total_carry;
-      logic [HIGH_W-1:0] total_high;
 
-      assign low_sum  = {1'b0, acc_low} + {1'b0, term[part][LOW_W-1:0]};
-      assign high_sum = acc_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(acc_carry);
+      assign base_low   = group_first ? '0 : acc_low;
+      assign base_carry = !group_first && acc_carry;
+      assign base_high  = group_first ? '0 : acc_high;
+      assign low_sum    = {1'b0, base_low} + {1'b0, term[part][LOW_W-1:0]} +
+                          (LOW_W + 1)'(bits_s4[lane]);
+      assign high_sum   = base_high + term[part][ACC_W-1:LOW_W] + HIGH_W'(base_carry);
 
       always_ff @(posedge clk) begin
-        if (start) begin
-          acc_low   <= '0;
-          acc_carry <= 1'b0;
-          acc_high  <= '0;
-        end else if (valid_s4) begin
-          acc_low   <= last_s4 ? '0 : low_sum[LOW_W-1:0];
-          acc_carry <= last_s4 ? 1'b0 : low_sum[LOW_W];
-          acc_high  <= last_s4 ? '0 : high_sum;
-        end
-        if (valid_s4 && last_s4) begin
-          total_low   <= low_sum[LOW_W-1:0];
-          total_carry <= low_sum[LOW_W];
-          total_high  <= high_sum;
+        if (valid_s4) begin
+          acc_low   <= low_sum[LOW_W-1:0];
+          acc_carry <= low_sum[LOW_W];
+          acc_high  <= high_sum;
         end
       end
 
-      assign total[part] = {total_high + HIGH_W'(total_carry), total_low};
+      assign total[part] = {acc_high + HIGH_W'(acc_carry), acc_low};
     end
 
     assign echo_wr_data[lane].re = sat_echo(total[0]);
