@@ -17,12 +17,18 @@ module dld_chest_hdr
     output logic          hdr_written
 );
 
-  logic         [TBL_DATA_W-1:0] words   [HDR_MODES][32];
+  localparam int unsigned TABLE_BITS = 1 << LAG_W;
+
   dld_tbl_req_t                  tbl_q;
   logic                          wr_hit;
   logic         [           1:0] wr_mode;
   logic         [           5:0] wr_word;
-  logic         [           1:0] rd_mode;
+  logic         [HDR420_LEN-1:0] bits_420;
+  logic         [HDR595_LEN-1:0] bits_595;
+  logic         [HDR945_LEN-1:0] bits_945;
+  logic         [TABLE_BITS-1:0] table_420;
+  logic         [TABLE_BITS-1:0] table_595;
+  logic         [TABLE_BITS-1:0] table_945;
 
   // Table writes are registered once to keep them off the decode fanout
   always_ff @(posedge clk or negedge rst_n) begin
@@ -38,12 +44,33 @@ module dld_chest_hdr
   assign wr_hit  = tbl_q.valid && tbl_q.write && (tbl_q.sel == TBL_HDR) &&
                    (tbl_q.addr[9:8] == 2'd0) && (wr_mode < 2'(HDR_MODES)) &&
                    (wr_word < 6'(HDR_WORDS));
-  assign rd_mode = (mode == HDR_PN945) ? 2'd2 : (mode == HDR_PN595) ? 2'd1 : 2'd0;
 
-  // Table copy
-  always_ff @(posedge clk) begin
-    if (wr_hit) begin
-      words[wr_mode][wr_word[4:0]] <= tbl_q.wdata;
+  // Table copy, the symbols of each header only. Words past a header's
+  // length still count as header writes for the autocorrelation table.
+  for (genvar word = 0; word * 32 < HDR420_LEN; word++) begin : g_word_420
+    localparam int unsigned WIDTH = (HDR420_LEN - word * 32 < 32) ? HDR420_LEN - word * 32 : 32;
+    always_ff @(posedge clk) begin
+      if (wr_hit && (wr_mode == 2'(HDR_PN420)) && (wr_word == 6'(word))) begin
+        bits_420[word*32+:WIDTH] <= tbl_q.wdata[WIDTH-1:0];
+      end
+    end
+  end
+
+  for (genvar word = 0; word * 32 < HDR595_LEN; word++) begin : g_word_595
+    localparam int unsigned WIDTH = (HDR595_LEN - word * 32 < 32) ? HDR595_LEN - word * 32 : 32;
+    always_ff @(posedge clk) begin
+      if (wr_hit && (wr_mode == 2'(HDR_PN595)) && (wr_word == 6'(word))) begin
+        bits_595[word*32+:WIDTH] <= tbl_q.wdata[WIDTH-1:0];
+      end
+    end
+  end
+
+  for (genvar word = 0; word * 32 < HDR945_LEN; word++) begin : g_word_945
+    localparam int unsigned WIDTH = (HDR945_LEN - word * 32 < 32) ? HDR945_LEN - word * 32 : 32;
+    always_ff @(posedge clk) begin
+      if (wr_hit && (wr_mode == 2'(HDR_PN945)) && (wr_word == 6'(word))) begin
+        bits_945[word*32+:WIDTH] <= tbl_q.wdata[WIDTH-1:0];
+      end
     end
   end
 
@@ -55,13 +82,15 @@ module dld_chest_hdr
     end
   end
 
-  // Lookups
+  // Lookups. An index at or past the header length reads zero, and every
+  // user masks or never makes such a lookup.
+  assign table_420 = TABLE_BITS'(bits_420);
+  assign table_595 = TABLE_BITS'(bits_595);
+  assign table_945 = TABLE_BITS'(bits_945);
 
-  assign bit_a = (rd_mode == 2'd2) ? words[2][idx_a[9:5]][idx_a[4:0]] :
-                       (rd_mode == 2'd1) ? words[1][idx_a[9:5]][idx_a[4:0]] :
-                       words[0][idx_a[9:5]][idx_a[4:0]];
-  assign bit_b = (rd_mode == 2'd2) ? words[2][idx_b[9:5]][idx_b[4:0]] :
-                       (rd_mode == 2'd1) ? words[1][idx_b[9:5]][idx_b[4:0]] :
-                       words[0][idx_b[9:5]][idx_b[4:0]];
+  assign bit_a = (mode == HDR_PN945) ? table_945[idx_a] :
+                 (mode == HDR_PN595) ? table_595[idx_a] : table_420[idx_a];
+  assign bit_b = (mode == HDR_PN945) ? table_945[idx_b] :
+                 (mode == HDR_PN595) ? table_595[idx_b] : table_420[idx_b];
 
 endmodule
