@@ -29,5 +29,8 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .noise_acc_bit_im         (u_noise.acc_bit_im),
     .corr_res_valid           (corr_res_valid),
     .gsum_wr                  (cancel_corr_wr_en),
-    .cancel_rd                (cancel_corr_rd_en)
+    .cancel_rd                (cancel_corr_rd_en),
+    .corr_running             (u_corr.running),
+    .corr_sample_valid        (u_corr.sample_valid),
+    .corr_run_last            (u_corr.group_end && u_corr.group_last)
 );

@@ -32,7 +32,10 @@ module dld_chest_checker
     input logic                               noise_acc_bit_im,
     input logic                               corr_res_valid,
     input logic                               gsum_wr,
-    input logic                               cancel_rd
+    input logic                               cancel_rd,
+    input logic                               corr_running,
+    input logic                               corr_sample_valid,
+    input logic                               corr_run_last
 );
 
   logic [7:0] taps_in_list;
@@ -142,6 +145,16 @@ module dld_chest_checker
 
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) chest_fseq_done |=> !chest_fseq_done)
+  else failures++;
+
+  // ==========================================================================
+  // Correlator
+  // ==========================================================================
+  // The lane accumulators and the header bit shift have no enable, so once a
+  // run has its first sample every later step of the run must bring one
+  corr_samples_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    corr_running && corr_sample_valid && !corr_run_last |=> corr_sample_valid || !corr_running)
   else failures++;
 
   // ==========================================================================

@@ -38,16 +38,13 @@ module dld_chest_corr
   split_acc_t                acc_im         [LANES];
   logic signed [ACORR_W-1:0] acc_hdr        [LANES];
   logic        [  LANES-2:0] bit_history;
-  logic        [  LANES-2:0] valid_history;
   logic        [  LANES-1:0] lane_bit;
-  logic        [  LANES-1:0] lane_valid;
   step_t                     step;
   step_t                     step_next;
   logic                      hdr_bit_q;
   step_t                     step_last;
   logic        [GROUP_W-1:0] group;
   logic                      group_last;
-  logic                      step_in_hdr;
   logic                      group_end;
   logic        [ LANE_W-1:0] finish_lane;
   logic                      finish_hit;
@@ -77,7 +74,6 @@ module dld_chest_corr
   // Sequence position
   assign step_last   = step_t'(length) + step_t'(LANES - 2);
   assign group_last  = ({group, LANE_W'(LANES - 1)} >= (GROUP_W + LANE_W)'(length - 1'b1));
-  assign step_in_hdr = (step < step_t'(length));
   assign group_end   = (step == step_last);
   // Header bit of the next step looked up a cycle ahead. The index of the
   // step after the present one is itself held in a register, so that the
@@ -116,7 +112,6 @@ module dld_chest_corr
 
   // Header bit seen by each lane
   assign lane_bit = {bit_history, hdr_bit_q};
-  assign lane_valid    = {valid_history, step_in_hdr};
 
   // The lane whose last term arrives with this sample
   assign finish_lane   = LANE_W'(step - step_t'(length) + 1'b1);
@@ -128,34 +123,33 @@ module dld_chest_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running       <= 1'b0;
-      step          <= '0;
-      group         <= '0;
-      bit_history   <= '0;
-      valid_history <= '0;
+      running <= 1'b0;
+      step    <= '0;
+      group   <= '0;
     end else if (flush) begin
       running <= 1'b0;
     end else if (start) begin
-      running       <= 1'b1;
-      step          <= '0;
-      group         <= '0;
-      bit_history   <= '0;
-      valid_history <= '0;
+      running <= 1'b1;
+      step    <= '0;
+      group   <= '0;
     end else if (running && sample_valid) begin
       if (group_end) begin
-        step          <= '0;
-        group         <= group + 1'b1;
-        bit_history   <= '0;
-        valid_history <= '0;
+        step  <= '0;
+        group <= group + 1'b1;
         if (group_last) begin
           running <= 1'b0;
         end
       end else begin
-        step          <= step + 1'b1;
-        bit_history   <= lane_bit[LANES-2:0];
-        valid_history <= lane_valid[LANES-2:0];
+        step <= step + 1'b1;
       end
     end
+  end
+
+  // The header bits shift along the lanes in every cycle. A lane reads them
+  // only from its first term on, and its first term comes with the bit that
+  // entered at step 0 of the group.
+  always_ff @(posedge clk) begin
+    bit_history <= lane_bit[LANES-2:0];
   end
 
   // Carry-save step: the low half's carry is held and added into the high
@@ -194,12 +188,14 @@ module dld_chest_corr
     assign term_hdr   = (lane_bit[lane] ? -ACORR_W'(signed'(hdr_sample)) :
                                           ACORR_W'(signed'(hdr_sample)));
 
+    // The accumulators take a term in every cycle, because a lane is loaded
+    // with its first term and read out in the cycle after its last, and
+    // the samples of a run arrive in consecutive cycles. Terms outside a
+    // lag are never read.
     always_ff @(posedge clk) begin
-      if (running && sample_valid && lane_valid[lane]) begin
-        acc_re[lane]  <= accumulate(acc_re[lane], first_term, term_re, lane_bit[lane]);
-        acc_im[lane]  <= accumulate(acc_im[lane], first_term, term_im, lane_bit[lane]);
-        acc_hdr[lane] <= base_hdr + term_hdr;
-      end
+      acc_re[lane]  <= accumulate(acc_re[lane], first_term, term_re, lane_bit[lane]);
+      acc_im[lane]  <= accumulate(acc_im[lane], first_term, term_im, lane_bit[lane]);
+      acc_hdr[lane] <= base_hdr + term_hdr;
     end
   end
 
