@@ -59,6 +59,7 @@ module dld_chest_track
   localparam int unsigned PHASE_TAP_SHIFT = 4;
   localparam int unsigned PHASE_OP_W = TAP_W - PHASE_TAP_SHIFT;
   localparam int unsigned PHASE_SUM_W = 34;
+  localparam int unsigned HISTORY_GROUPS = (CIR_MAX_LEN + LANES - 1) / LANES;
 
   track_state_e                      state;
   logic           [  CAND_CNT_W-1:0] find_idx;
@@ -79,7 +80,9 @@ module dld_chest_track
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
   logic           [            10:0] tap_recip;
-  logic           [(1 << LAG_W)-1:0] history_valid;
+  logic           [  HISTORY_GROUPS-1:0] history_group;
+  logic           [     CIR_MAX_LEN-1:0] history_lag;
+  logic                              history_set;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
 
@@ -156,7 +159,8 @@ module dld_chest_track
 
   assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
-  assign history_hit = history_valid[tap_lag] && (trk_rdata.frame == frame_prev);
+  assign history_hit = history_group[tap_lag[LAG_W-1:LANE_W]] && history_lag[tap_lag] &&
+                       (trk_rdata.frame == frame_prev);
   assign continuous = cfg_chest.track_enable && history_hit;
 
   // Tap from the residual: (1 - j) * coef / 2
@@ -184,26 +188,12 @@ module dld_chest_track
       state          <= TR_IDLE;
       find_idx       <= '0;
       sent           <= '0;
-      tap_lag        <= '0;
-      tap_coef       <= '0;
-      out_re_q       <= '0;
-      tap_product_re <= '0;
-      tap_product_im <= '0;
-      tap_new_re     <= '0;
-      tap_new_im     <= '0;
-      iir_step_re    <= '0;
-      iir_step_im    <= '0;
-      out_im_q       <= '0;
       tap_valid      <= 1'b0;
       tap_data       <= '0;
       tap_count      <= '0;
-      history_valid  <= '0;
       done           <= 1'b0;
     end else begin
       done <= load_valid && load_ready && load_data.last && !flush && !load_dropped;
-      if (history_clear) begin
-        history_valid <= '0;
-      end
       // A tap on offer stays until it is taken, also after the enable falls
       if (flush) begin
         state     <= TR_IDLE;
@@ -237,44 +227,19 @@ module dld_chest_track
             state <= TR_NORM;
           end
 
-          TR_NORM: begin
-            tap_lag        <= cand_rd_data.lag;
-            tap_product_re <= product(cand_rd_data.res.re, tap_recip);
-            tap_product_im <= product(cand_rd_data.res.im, tap_recip);
-            state          <= TR_SCALE;
-          end
-
-          TR_SCALE: begin
-            tap_coef <= '{re: scale(tap_product_re), im: scale(tap_product_im)};
-            state    <= TR_PAIR;
-          end
-
-          TR_PAIR: begin
-            tap_new_re <= tap_re;
-            tap_new_im <= tap_im;
-            state      <= TR_TAP;
-          end
-
-          TR_TAP: begin
-            iir_step_re <= iir_step(trk_rdata.re, tap_new_re, cfg_chest.iir_shift);
-            iir_step_im <= iir_step(trk_rdata.im, tap_new_im, cfg_chest.iir_shift);
-            state       <= TR_IIR;
-          end
-
-          TR_IIR: begin
-            out_re_q <= out_re;
-            out_im_q <= out_im;
-            state    <= TR_UPDATE;
-          end
+          TR_NORM:  state <= TR_SCALE;
+          TR_SCALE: state <= TR_PAIR;
+          TR_PAIR:  state <= TR_TAP;
+          TR_TAP:   state <= TR_IIR;
+          TR_IIR:   state <= TR_UPDATE;
 
           TR_UPDATE: begin
-            history_valid[tap_lag] <= history_valid[tap_lag] || !provisional;
-            tap_valid              <= 1'b1;
-            tap_data.pos           <= tap_lag;
-            tap_data.re            <= out_re_q;
-            tap_data.im            <= out_im_q;
-            tap_data.last          <= (sent == pick_count - 1'b1);
-            state                  <= TR_SEND;
+            tap_valid     <= 1'b1;
+            tap_data.pos  <= tap_lag;
+            tap_data.re   <= out_re_q;
+            tap_data.im   <= out_im_q;
+            tap_data.last <= (sent == pick_count - 1'b1);
+            state         <= TR_SEND;
           end
 
           TR_SEND: begin
@@ -336,6 +301,67 @@ module dld_chest_track
     end
   end
 
+  // Tap value pipeline, one register per state
+  always_ff @(posedge clk) begin
+    case (state)
+      TR_NORM: begin
+        tap_lag        <= cand_rd_data.lag;
+        tap_product_re <= product(cand_rd_data.res.re, tap_recip);
+        tap_product_im <= product(cand_rd_data.res.im, tap_recip);
+      end
+
+      TR_SCALE: tap_coef <= '{re: scale(tap_product_re), im: scale(tap_product_im)};
+
+      TR_PAIR: begin
+        tap_new_re <= tap_re;
+        tap_new_im <= tap_im;
+      end
+
+      TR_TAP: begin
+        iir_step_re <= iir_step(trk_rdata.re, tap_new_re, cfg_chest.iir_shift);
+        iir_step_im <= iir_step(trk_rdata.im, tap_new_im, cfg_chest.iir_shift);
+      end
+
+      TR_IIR: begin
+        out_re_q <= out_re;
+        out_im_q <= out_im;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // ==========================================================================
+  // Tracked valid bits
+  // ==========================================================================
+  // Only the valid bit of each group of 32 lags is reset. The first lag
+  // stored in a group after a clear writes the whole group, its own bit set
+  // and the others clear, so the lag bits need no reset of their own.
+  assign history_set = (state == TR_UPDATE) && !provisional && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_group <= '0;
+    end else if (history_clear) begin
+      history_group <= '0;
+    end else if (history_set) begin
+      history_group[tap_lag[LAG_W-1:LANE_W]] <= 1'b1;
+    end
+  end
+
+  for (genvar group = 0; group < HISTORY_GROUPS; group++) begin : g_history
+    localparam int unsigned WIDTH = (CIR_MAX_LEN - group * LANES < LANES) ?
+        CIR_MAX_LEN - group * LANES : LANES;
+    always_ff @(posedge clk) begin
+      if (history_set && (tap_lag[LAG_W-1:LANE_W] == GRP_IDX_W'(group))) begin
+        for (int lag = 0; lag < WIDTH; lag++) begin
+          history_lag[group*LANES+lag] <= (tap_lag[LANE_W-1:0] == LANE_W'(lag)) ||
+              (history_group[group] && history_lag[group*LANES+lag]);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Common phase: four products per continued tap on one multiplier
   // ==========================================================================
@@ -352,32 +378,35 @@ module dld_chest_track
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mac_new_re   <= '0;
-      mac_new_im   <= '0;
-      mac_old_re   <= '0;
-      mac_old_im   <= '0;
-      mac_count    <= '0;
-      mac_product  <= '0;
-      mac_term     <= '0;
-      phase_sum_re <= '0;
-      phase_sum_im <= '0;
+      mac_count <= '0;
+      mac_term  <= '0;
     end else if (track_start || flush) begin
-      mac_count    <= '0;
-      mac_term     <= '0;
-      phase_sum_re <= '0;
-      phase_sum_im <= '0;
+      mac_count <= '0;
+      mac_term  <= '0;
     end else begin
       if ((state == TR_IIR) && provisional && history_hit) begin
-        mac_new_re <= PHASE_OP_W'(tap_new_re >>> PHASE_TAP_SHIFT);
-        mac_new_im <= PHASE_OP_W'(tap_new_im >>> PHASE_TAP_SHIFT);
-        mac_old_re <= PHASE_OP_W'(trk_rdata.re >>> PHASE_TAP_SHIFT);
-        mac_old_im <= PHASE_OP_W'(trk_rdata.im >>> PHASE_TAP_SHIFT);
-        mac_count  <= 3'd4;
+        mac_count <= 3'd4;
       end else if (mac_count != '0) begin
         mac_count <= mac_count - 1'b1;
       end
-      mac_term    <= mac_count;
-      mac_product <= mac_a * mac_b;
+      mac_term <= mac_count;
+    end
+  end
+
+  // The sums are cleared with every tracking pass, ahead of the phasor that
+  // reads them, so the operands and sums need no reset
+  always_ff @(posedge clk) begin
+    if ((state == TR_IIR) && provisional && history_hit) begin
+      mac_new_re <= PHASE_OP_W'(tap_new_re >>> PHASE_TAP_SHIFT);
+      mac_new_im <= PHASE_OP_W'(tap_new_im >>> PHASE_TAP_SHIFT);
+      mac_old_re <= PHASE_OP_W'(trk_rdata.re >>> PHASE_TAP_SHIFT);
+      mac_old_im <= PHASE_OP_W'(trk_rdata.im >>> PHASE_TAP_SHIFT);
+    end
+    mac_product <= mac_a * mac_b;
+    if (track_start || flush) begin
+      phase_sum_re <= '0;
+      phase_sum_im <= '0;
+    end else begin
       case (mac_term)
         3'd4, 3'd3: phase_sum_re <= phase_sum_re + PHASE_SUM_W'(mac_product);
         3'd2:       phase_sum_im <= phase_sum_im + PHASE_SUM_W'(mac_product);
