@@ -140,8 +140,10 @@ module dld_chest
   lag_t                                cancel_acorr_rd_addr;
   logic                                cand_ext_rd_en;
   logic            [   CAND_IDX_W-1:0] cand_ext_rd_addr;
-  cand_t                               cand_rd_data;
+  lag_t                                cand_rd_lag;
   logic            [   CAND_CNT_W-1:0] cand_count;
+  logic                                norm_load;
+  coef_t                               norm_coef;
   logic            [   CAND_CNT_W-1:0] pick_count;
   logic            [     CAND_MAX-1:0] cand_picked;
   logic                                cancel_overflow;
@@ -515,7 +517,9 @@ module dld_chest
       .acorr_rd_data(acorr_ram_rdata),
       .ext_rd_en    (cand_ext_rd_en),
       .ext_rd_addr  (cand_ext_rd_addr),
-      .cand_rd_data (cand_rd_data),
+      .ext_rd_lag   (cand_rd_lag),
+      .norm_load    (norm_load),
+      .norm_coef    (norm_coef),
       .cand_count   (cand_count),
       .pick_count   (pick_count),
       .cand_picked  (cand_picked),
@@ -535,7 +539,6 @@ module dld_chest
       .flush        (flush),
       .history_clear(!cfg_rx.rx_enable),
       .provisional  (provisional),
-      .hdr_mode     (frame.hdr_mode),
       .frame_num    (frame.frame_num),
       .cfg_chest    (cfg_chest),
       .cand_count   (cand_count),
@@ -543,7 +546,9 @@ module dld_chest
       .cand_picked  (cand_picked),
       .cand_rd_en   (cand_ext_rd_en),
       .cand_rd_addr (cand_ext_rd_addr),
-      .cand_rd_data (cand_rd_data),
+      .cand_rd_lag  (cand_rd_lag),
+      .norm_load    (norm_load),
+      .norm_coef    (norm_coef),
       .tap_valid    (chest_hdrrm_tap_valid),
       .tap_ready    (hdrrm_chest_tap_ready),
       .tap_data     (chest_hdrrm_tap),

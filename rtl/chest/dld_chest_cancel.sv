@@ -24,7 +24,9 @@ module dld_chest_cancel
     input  logic signed   [   ACORR_W-1:0] acorr_rd_data,
     input  logic                           ext_rd_en,
     input  logic          [CAND_IDX_W-1:0] ext_rd_addr,
-    output cand_t                          cand_rd_data,
+    output lag_t                           ext_rd_lag,
+    input  logic                           norm_load,
+    output coef_t                          norm_coef,
     output logic          [CAND_CNT_W-1:0] cand_count,
     output logic          [CAND_CNT_W-1:0] pick_count,
     output logic          [  CAND_MAX-1:0] cand_picked,
@@ -68,10 +70,7 @@ module dld_chest_cancel
   localparam int unsigned THR_PROD_W = MEAN_HALF + 4;
   localparam int unsigned THR_HALF_W = THR_PROD_W + 5;
   localparam int unsigned THR_FULL_W = THR_W + 2;
-  localparam int unsigned RES_HALF = RES_W / 2;
-  localparam int unsigned COEF_PROD_W = RES_HALF + 8;
-  localparam int unsigned COEF_HALF_W = COEF_PROD_W + 7;
-  localparam int unsigned COEF_TOP_W = COEF_HALF_W - 4;
+  localparam int unsigned NORM_PROD_W = RES_W + 13;
 
   cancel_state_e                   state;
   lag_t                            length;
@@ -148,11 +147,9 @@ module dld_chest_cancel
   logic          [ THR_PROD_W-1:0] thresh_prod    [2] [2];
   logic          [ THR_HALF_W-1:0] thresh_half    [2];
   logic          [ THR_FULL_W-1:0] thresh_full;
-  logic          [           11:0] tap_recip      [2];
-  logic signed   [COEF_PROD_W-1:0] coef_prod      [2] [2] [2];
-  logic signed   [COEF_HALF_W-1:0] coef_half      [2] [2];
-  logic          [     RES_HALF:0] coef_fold      [2];
-  logic signed   [ COEF_TOP_W-1:0] coef_top       [2];
+  logic          [           10:0] norm_recip;
+  logic signed   [NORM_PROD_W-1:0] norm_product_re;
+  logic signed   [NORM_PROD_W-1:0] norm_product_im;
   logic                            apply_s2;
   logic                            apply_s3;
   res_t                            sweep_res_s3;
@@ -176,6 +173,7 @@ module dld_chest_cancel
   coef_t                           pick_coef;
 
   // Candidate RAM ports
+  cand_t                           cand_rd_data;
   logic                            cand_wr_en;
   logic          [ CAND_IDX_W-1:0] cand_wr_addr;
   cand_t                           cand_wr_data;
@@ -200,32 +198,20 @@ module dld_chest_cancel
     return value[RES_W-1:0];
   endfunction
 
-  // Half h of a residual, low half unsigned
-  function automatic logic signed [RES_HALF:0] res_half(input logic signed [RES_W-1:0] res,
-                                                        input int h);
-    return (h == 0) ?
-        $signed({1'b0, res[RES_HALF-1:0]}) : (RES_HALF + 1)'($signed(res[RES_W-1:RES_HALF]));
-  endfunction
-
-  function automatic logic signed [COEF_W-1:0] clamp_coef(
-      input logic signed [COEF_TOP_W-1:0] scaled);
-    if (scaled > COEF_TOP_W'((1 << (COEF_W - 1)) - 1)) begin
+  // norm(x): x RT rounded at 2^16 and clamped
+  function automatic logic signed [COEF_W-1:0] norm_scale(
+      input logic signed [NORM_PROD_W-1:0] value);
+    logic signed [NORM_PROD_W-1:0] scaled;
+    scaled = (value + NORM_PROD_W'(32768)) >>> 16;
+    if (scaled > NORM_PROD_W'((1 << (COEF_W - 1)) - 1)) begin
       return COEF_W'((1 << (COEF_W - 1)) - 1);
-    end else if (scaled < -COEF_TOP_W'((1 << (COEF_W - 1)) - 1)) begin
+    end else if (scaled < -NORM_PROD_W'((1 << (COEF_W - 1)) - 1)) begin
       return -COEF_W'((1 << (COEF_W - 1)) - 1);
     end
     return scaled[COEF_W-1:0];
   endfunction
 
   assign thresh_raised = thresh[THR_W-1] ? thresh : {thresh[THR_W-2:0], 1'b0};
-
-  for (genvar c = 0; c < 2; c++) begin : g_coef_top
-    assign coef_top[c] = {
-      (COEF_HALF_W - RES_HALF)'(coef_half[c][1] >>> RES_HALF) +
-          (COEF_HALF_W - RES_HALF)'(coef_fold[c][RES_HALF]),
-      coef_fold[c][RES_HALF-1:4]
-    };
-  end
   assign busy = (state != CN_IDLE);
 
   // Partial sum of the serial mean product and the product itself
@@ -437,7 +423,7 @@ module dld_chest_cancel
 
           CN_COEF_SCALE: begin
             pick_valid <= 1'b1;
-            pick_coef  <= '{re: clamp_coef(coef_top[0]), im: clamp_coef(coef_top[1])};
+            pick_coef  <= norm_coef;
             pick_lag   <= best_lag;
             sweep_addr <= '0;
             state      <= CN_SWEEP;
@@ -472,13 +458,6 @@ module dld_chest_cancel
           mean_op[d] <= mag_sum[d*SUM_HALF+:SUM_HALF];
           mean_hi[d] <= '0;
           mean_lo[d] <= '0;
-        end
-      end
-
-      CN_SWEEP: begin
-        tap_recip[0] <= {1'b0, recip_tap(hdr_mode)};
-        if (sweep_drained) begin
-          tap_recip[1] <= {1'b0, recip_tap(hdr_mode)};
         end
       end
 
@@ -523,38 +502,22 @@ module dld_chest_cancel
         } >> 4);
       end
 
-      // Coefficient, halves of the residual and of the scale
-      CN_COEF: begin
-        for (int c = 0; c < 2; c++) begin
-          for (int d = 0; d < 2; d++) begin
-            for (int t = 0; t < 2; t++) begin
-              coef_prod[c][d][t] <= COEF_PROD_W'(res_half(c == 0 ? best_res.re : best_res.im, d)) *
-                  COEF_PROD_W'($signed({1'b0, tap_recip[c][t*6+:6]}));
-            end
-          end
-        end
-      end
-
-      CN_COEF_SUM: begin
-        for (int c = 0; c < 2; c++) begin
-          coef_half[c][0] <= COEF_HALF_W'(coef_prod[c][0][0]) +
-              (COEF_HALF_W'(coef_prod[c][0][1]) <<< 6) + COEF_HALF_W'(32768);
-          coef_half[c][1] <= COEF_HALF_W'(coef_prod[c][1][0]) +
-              (COEF_HALF_W'(coef_prod[c][1][1]) <<< 6);
-        end
-      end
-
-      // The product plus 2^15 is coef_half[c][0] + 2^12 coef_half[c][1],
-      // with coef_half[c][0] below 2^24
-      CN_COEF_FOLD: begin
-        for (int c = 0; c < 2; c++) begin
-          coef_fold[c] <= (RES_HALF + 1)'(coef_half[c][0][2*RES_HALF-1:RES_HALF]) +
-              (RES_HALF + 1)'(coef_half[c][1][RES_HALF-1:0]);
-        end
-      end
-
       default: ;
     endcase
+  end
+
+  // ==========================================================================
+  // Coefficient
+  // ==========================================================================
+  // norm() of the best residual in two stages, the product and then its
+  // rounding and limit. A pick reads it in CN_COEF_SCALE. Once the
+  // cancellation is done, the tracker loads each picked residual into
+  // best_res and reads the coefficient two cycles later.
+  always_ff @(posedge clk) begin
+    norm_recip      <= recip_tap(hdr_mode);
+    norm_product_re <= RES_W'(best_res.re) * $signed({1'b0, norm_recip});
+    norm_product_im <= RES_W'(best_res.im) * $signed({1'b0, norm_recip});
+    norm_coef       <= '{re: norm_scale(norm_product_re), im: norm_scale(norm_product_im)};
   end
 
   // ==========================================================================
@@ -732,6 +695,9 @@ module dld_chest_cancel
     end else if (state != CN_SWEEP) begin
       best_found <= 1'b0;
       best_mag   <= '0;
+      if (norm_load) begin
+        best_res <= cand_rd_data.res;
+      end
     end else if (sweep_valid_s4 && !cand_picked[sweep_idx_s4] &&
                  (sweep_mag_s4 >= MAG_W'(thresh)) &&
                  (!best_found || (sweep_mag_s4 > best_mag))) begin
@@ -763,6 +729,7 @@ module dld_chest_cancel
     end
   end
 
+  assign ext_rd_lag   = cand_rd_data.lag;
   assign cand_rd_en   = sweep_issue || ext_rd_en;
   assign cand_rd_addr = sweep_issue ? sweep_addr[CAND_IDX_W-1:0] : ext_rd_addr;
 

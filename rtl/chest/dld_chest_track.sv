@@ -13,7 +13,6 @@ module dld_chest_track
     input  logic                            flush,
     input  logic                            history_clear,
     input  logic                            provisional,
-    input  dld_hdr_mode_e                   hdr_mode,
     input  dld_frame_num_t                  frame_num,
     input  dld_cfg_chest_t                  cfg_chest,
     input  logic           [CAND_CNT_W-1:0] cand_count,
@@ -21,7 +20,9 @@ module dld_chest_track
     input  logic           [  CAND_MAX-1:0] cand_picked,
     output logic                            cand_rd_en,
     output logic           [CAND_IDX_W-1:0] cand_rd_addr,
-    input  cand_t                           cand_rd_data,
+    input  lag_t                            cand_rd_lag,
+    output logic                            norm_load,
+    input  coef_t                           norm_coef,
     output logic                            tap_valid,
     input  logic                            tap_ready,
     output dld_tap_t                        tap_data,
@@ -65,7 +66,6 @@ module dld_chest_track
   logic           [  CAND_CNT_W-1:0] find_idx;
   logic           [  CAND_CNT_W-1:0] sent;
   lag_t                              tap_lag;
-  coef_t                             tap_coef;
   logic signed    [       TAP_W-1:0] tap_re;
   logic signed    [       TAP_W-1:0] tap_im;
   logic signed    [       TAP_W-1:0] out_re;
@@ -73,13 +73,10 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] out_re_q;
   logic signed    [       TAP_W-1:0] out_im_q;
   logic                              continuous;
-  logic signed    [      RES_W+12:0] tap_product_re;
-  logic signed    [      RES_W+12:0] tap_product_im;
   logic signed    [       TAP_W-1:0] tap_new_re;
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
-  logic           [            10:0] tap_recip;
   logic           [  HISTORY_GROUPS-1:0] history_group;
   logic           [     CIR_MAX_LEN-1:0] history_lag;
   logic                              history_set;
@@ -129,22 +126,6 @@ module dld_chest_track
     return value[TAP_W-1:0];
   endfunction
 
-  function automatic logic signed [RES_W+12:0] product(input logic signed [RES_W-1:0] res,
-                                                       input logic [10:0] recip);
-    return RES_W'(res) * $signed({1'b0, recip});
-  endfunction
-
-  function automatic logic signed [COEF_W-1:0] scale(input logic signed [RES_W+12:0] value);
-    logic signed [RES_W+12:0] scaled;
-    scaled = (value + (RES_W + 13)'(32768)) >>> 16;
-    if (scaled > (RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
-      return COEF_W'((1 << (COEF_W - 1)) - 1);
-    end else if (scaled < -(RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
-      return -COEF_W'((1 << (COEF_W - 1)) - 1);
-    end
-    return scaled[COEF_W-1:0];
-  endfunction
-
   // Loop filter in two cycles: the step, then the old value plus the step
   function automatic logic signed [TAP_W:0] iir_step(input logic signed [TAP_W-1:0] old_value,
                                                      input logic signed [TAP_W-1:0] new_value,
@@ -164,21 +145,10 @@ module dld_chest_track
   assign continuous = cfg_chest.track_enable && history_hit;
 
   // Tap from the residual: (1 - j) * coef / 2
-  assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
-  assign tap_im = sat_tap(((COEF_W + 1)'(tap_coef.im) - (COEF_W + 1)'(tap_coef.re)) >>> 1);
+  assign tap_re = sat_tap(((COEF_W + 1)'(norm_coef.re) + (COEF_W + 1)'(norm_coef.im)) >>> 1);
+  assign tap_im = sat_tap(((COEF_W + 1)'(norm_coef.im) - (COEF_W + 1)'(norm_coef.re)) >>> 1);
   assign out_re = continuous ? iir(trk_rdata.re, iir_step_re) : tap_new_re;
   assign out_im = continuous ? iir(trk_rdata.im, iir_step_im) : tap_new_im;
-
-  // The tap scale is taken from a register of its own, off the frame
-  // register's fan-out. The frame changes only at a step request, long
-  // before a tap is normalized.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_recip <= '0;
-    end else begin
-      tap_recip <= recip_tap(hdr_mode);
-    end
-  end
 
   // ==========================================================================
   // Tracking and tap stream
@@ -301,16 +271,14 @@ module dld_chest_track
     end
   end
 
-  // Tap value pipeline, one register per state
+  // Tap value pipeline, one register per state. The candidate's residual
+  // is loaded for the coefficient of the cancellation in TR_READ, and its
+  // coefficient is ready in TR_PAIR.
+  assign norm_load = (state == TR_READ);
+
   always_ff @(posedge clk) begin
     case (state)
-      TR_NORM: begin
-        tap_lag        <= cand_rd_data.lag;
-        tap_product_re <= product(cand_rd_data.res.re, tap_recip);
-        tap_product_im <= product(cand_rd_data.res.im, tap_recip);
-      end
-
-      TR_SCALE: tap_coef <= '{re: scale(tap_product_re), im: scale(tap_product_im)};
+      TR_NORM: tap_lag <= cand_rd_lag;
 
       TR_PAIR: begin
         tap_new_re <= tap_re;
