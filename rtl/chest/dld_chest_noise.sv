@@ -287,50 +287,22 @@ module dld_chest_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_idx   <= '0;
-      proj_sign  <= '0;
       list_valid <= 1'b0;
       acc_valid  <= 1'b0;
-      acc_bit    <= 1'b0;
-      acc_bit_im <= 1'b0;
-      acc_diff   <= '0;
-      acc_sum    <= '0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
-      echo_re    <= '0;
-      echo_im    <= '0;
     end else if (!run) begin
       list_valid <= 1'b0;
       acc_valid  <= 1'b0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
-      echo_re    <= '0;
-      echo_im    <= '0;
     end else begin
       list_valid <= list_rd_en;
+      acc_valid  <= list_valid;
       if (list_rd_en) begin
         echo_tap <= echo_tap + 1'b1;
-        list_idx <= echo_tap[CAND_IDX_W-1:0];
-      end
-      if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
-        proj_sign[list_idx[2:0]] <= hdr_bit;
-      end
-      // The tap and its header bit are registered before the add, because
-      // the RAM read and the bit lookup fill the cycle. The imaginary rail
-      // takes its own copy of the bit, loaded in every cycle so that it is
-      // not merged with the other, which halves the fanout into the adds.
-      acc_valid  <= list_valid;
-      acc_bit_im <= hdr_bit;
-      if (list_valid) begin
-        acc_bit  <= hdr_bit;
-        acc_diff <= tap_diff;
-        acc_sum  <= tap_sum;
-      end
-      if (acc_valid) begin
-        echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
-        echo_im <= acc_bit_im ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
       end
       if (read_allow && window.residual) begin
         echo_wait <= 1'b1;
@@ -340,9 +312,35 @@ module dld_chest_noise
         echo_wait  <= 1'b0;
         echo_tap   <= '0;
         echo_count <= echo_count + 1'b1;
-        echo_re    <= '0;
-        echo_im    <= '0;
       end
+    end
+  end
+
+  // The tap and its header bit are registered before the add, because the
+  // RAM read and the bit lookup fill the cycle. The imaginary rail takes its
+  // own copy of the bit, loaded in every cycle so that it is not merged with
+  // the other, which halves the fanout into the adds.
+  always_ff @(posedge clk) begin
+    acc_bit_im <= hdr_bit;
+    if (run) begin
+      if (list_rd_en) begin
+        list_idx <= echo_tap[CAND_IDX_W-1:0];
+      end
+      if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
+        proj_sign[list_idx[2:0]] <= hdr_bit;
+      end
+      if (list_valid) begin
+        acc_bit  <= hdr_bit;
+        acc_diff <= tap_diff;
+        acc_sum  <= tap_sum;
+      end
+    end
+    if (!run || in_valid) begin
+      echo_re <= '0;
+      echo_im <= '0;
+    end else if (acc_valid) begin
+      echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
+      echo_im <= acc_bit_im ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
     end
   end
 
@@ -354,59 +352,61 @@ module dld_chest_noise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_seen <= 1'b0;
-      first      <= '0;
       diff_valid <= 1'b0;
-      diff_re    <= '0;
-      diff_im    <= '0;
       sq_valid   <= 1'b0;
-      sq         <= '0;
-      sq_re      <= '0;
-      sq_im      <= '0;
       pair_valid <= 1'b0;
-      sum        <= '0;
       returned   <= '0;
       noise_var  <= '0;
       scale_q    <= 1'b0;
       scale_qq   <= 1'b0;
       scale_qqq  <= 1'b0;
-      byte_part  <= '{default: '0};
-      part_lo_hi <= '0;
-      part_lo_lo <= '0;
-      part_hi_hi <= '0;
-      part_hi_lo <= '0;
-      prod_lo    <= '0;
-      prod_hi    <= '0;
     end else if (start) begin
       first_seen <= 1'b0;
       diff_valid <= 1'b0;
       sq_valid   <= 1'b0;
       pair_valid <= 1'b0;
-      sum        <= '0;
       returned   <= '0;
     end else begin
-      diff_valid <= 1'b0;
-      if (in_valid && window.residual) begin
-        returned   <= returned + 1'b1;
-        diff_valid <= 1'b1;
-        diff_re    <= sat_residual(in_data.re, echo_re);
-        diff_im    <= sat_residual(in_data.im, echo_im);
-      end else if (in_valid) begin
-        returned   <= returned + 1'b1;
+      diff_valid <= in_valid && (window.residual || first_seen);
+      if (in_valid) begin
+        returned <= returned + 1'b1;
+      end
+      if (in_valid && !window.residual) begin
         first_seen <= !first_seen;
+      end
+      sq_valid   <= diff_valid;
+      pair_valid <= sq_valid;
+      scale_q    <= scale;
+      scale_qq   <= scale_q;
+      scale_qqq  <= scale_qq;
+      if (scale_qqq) begin
+        noise_var <= sat_noise(prod_hi, prod_lo);
+      end else if (start_load && !noise_known) begin
+        noise_var <= start_value;
+      end
+    end
+  end
+
+  // Differences, squares and their sum, which start clears
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sum <= '0;
+    end else begin
+      if (in_valid && window.residual) begin
+        diff_re <= sat_residual(in_data.re, echo_re);
+        diff_im <= sat_residual(in_data.im, echo_im);
+      end else if (in_valid) begin
         if (!first_seen) begin
           first <= in_data;
         end else begin
-          diff_valid <= 1'b1;
-          diff_re    <= sat_diff(in_data.re, first.re);
-          diff_im    <= sat_diff(in_data.im, first.im);
+          diff_re <= sat_diff(in_data.re, first.re);
+          diff_im <= sat_diff(in_data.im, first.im);
         end
       end
-      sq_valid <= diff_valid;
       if (diff_valid) begin
         sq_re <= (2 * DIFF_W)'(diff_re * diff_re);
         sq_im <= (2 * DIFF_W)'(diff_im * diff_im);
       end
-      pair_valid <= sq_valid;
       if (sq_valid) begin
         sq <= (2 * DIFF_W + 1)'(sq_re) + (2 * DIFF_W + 1)'(sq_im);
       end
@@ -417,9 +417,6 @@ module dld_chest_noise
       // reciprocal, each half of the sum times each half of the reciprocal,
       // the two half products, then their sum. The fourth cycle still lies
       // inside the drain delay of the SNR unit.
-      scale_q   <= scale;
-      scale_qq  <= scale_q;
-      scale_qqq <= scale_qq;
       if (scale) begin
         for (int part = 0; part < 2; part++) begin
           byte_part[part][0]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
@@ -437,11 +434,6 @@ module dld_chest_noise
       if (scale_qq) begin
         prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
         prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
-      end
-      if (scale_qqq) begin
-        noise_var <= sat_noise(prod_hi, prod_lo);
-      end else if (start_load && !noise_known) begin
-        noise_var <= start_value;
       end
     end
   end
@@ -467,13 +459,8 @@ module dld_chest_noise
                    (tap_count <= CAND_CNT_W'(PROJ_TAPS));
   assign proj_last = 6'(2 * tap_count - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < PROJ_TAPS; t++) begin
-        proj_re[t] <= '0;
-        proj_im[t] <= '0;
-      end
-    end else if (start) begin
+  always_ff @(posedge clk) begin
+    if (start) begin
       for (int t = 0; t < PROJ_TAPS; t++) begin
         proj_re[t] <= '0;
         proj_im[t] <= '0;
@@ -515,12 +502,8 @@ module dld_chest_noise
 
   // The energy after the projection is registered once the pass is idle,
   // so the scale products start from a flop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_final_q <= '0;
-    end else begin
-      sum_final_q <= sum_final;
-    end
+  always_ff @(posedge clk) begin
+    sum_final_q <= sum_final;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -531,11 +514,8 @@ module dld_chest_noise
       proj_part          <= '0;
       proj_part_q        <= '0;
       proj_part_qq       <= '0;
-      proj_mag_q         <= '0;
       proj_run_q         <= 1'b0;
-      proj_product       <= '0;
       proj_product_valid <= 1'b0;
-      proj_power         <= '0;
     end else if (start) begin
       proj_run           <= 1'b0;
       proj_done          <= 1'b0;
@@ -543,7 +523,6 @@ module dld_chest_noise
       proj_part          <= '0;
       proj_run_q         <= 1'b0;
       proj_product_valid <= 1'b0;
-      proj_power         <= '0;
     end else begin
       if (proj_on && !proj_run && !proj_done && !diff_valid && !sq_valid && !pair_valid &&
           (returned == (NOISE_PAIR_W + 1)'(window.pairs))) begin
@@ -564,10 +543,18 @@ module dld_chest_noise
       end
       proj_run_q         <= proj_run;
       proj_part_q        <= proj_part;
-      proj_mag_q         <= proj_mag;
       proj_product_valid <= proj_run_q;
       proj_part_qq       <= proj_part_q;
-      proj_product       <= proj_a * proj_b;
+    end
+  end
+
+  // Squares and their sum, which start clears
+  always_ff @(posedge clk) begin
+    if (start) begin
+      proj_power <= '0;
+    end else begin
+      proj_mag_q   <= proj_mag;
+      proj_product <= proj_a * proj_b;
       if (proj_product_valid) begin
         case (proj_part_qq)
           2'd0:    proj_power <= proj_power + (POWER_W'(proj_product) << (2 * PROJ_HALF));
