@@ -36,7 +36,7 @@ module dld_chest_corr
 
   split_acc_t                acc_re         [LANES];
   split_acc_t                acc_im         [LANES];
-  logic signed [ACORR_W-1:0] acc_hdr        [LANES];
+  lag_t                      acc_differ     [LANES];
   logic        [  LANES-2:0] bit_history;
   logic        [  LANES-1:0] lane_bit;
   step_t                     step;
@@ -54,6 +54,7 @@ module dld_chest_corr
   logic                      finish_pending;
   logic        [ LANE_W-1:0] finish_lane_q;
   lag_t                      finish_lag_q;
+  lag_t                      finish_terms_q;
   lag_t                      length;
   step_t                     step_after;
   lag_t                      look_idx;
@@ -172,30 +173,29 @@ module dld_chest_corr
 
   // Lane accumulators, loaded on the first term of each lag. A subtracted
   // sample enters inverted with a carry in, so each lane is one adder. The
-  // third accumulator takes the header itself, as +1, -1 or 0, and gives the
-  // autocorrelation table in the same pass.
+  // third accumulator takes the header itself and gives the autocorrelation
+  // table in the same pass. It counts the terms whose two header bits
+  // differ, because a lag l has L - l terms and A[l] is L - l less twice
+  // that count.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic        [ CORR_W-1:0] term_re;
-    logic        [ CORR_W-1:0] term_im;
-    logic signed [ACORR_W-1:0] base_hdr;
-    logic signed [ACORR_W-1:0] term_hdr;
-    logic                      first_term;
+    logic [CORR_W-1:0] term_re;
+    logic [CORR_W-1:0] term_im;
+    logic              differ;
+    logic              first_term;
 
     assign first_term = (step == step_t'(lane));
-    assign base_hdr = first_term ? '0 : acc_hdr[lane];
-    assign term_re = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
-    assign term_im = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
-    assign term_hdr   = (lane_bit[lane] ? -ACORR_W'(signed'(hdr_sample)) :
-                                          ACORR_W'(signed'(hdr_sample)));
+    assign term_re    = lane_bit[lane] ? ~CORR_W'(sample.re) : CORR_W'(sample.re);
+    assign term_im    = lane_bit[lane] ? ~CORR_W'(sample.im) : CORR_W'(sample.im);
+    assign differ     = hdr_sample[0] && (hdr_sample[1] != lane_bit[lane]);
 
     // The accumulators take a term in every cycle, because a lane is loaded
     // with its first term and read out in the cycle after its last, and
     // the samples of a run arrive in consecutive cycles. Terms outside a
     // lag are never read.
     always_ff @(posedge clk) begin
-      acc_re[lane]  <= accumulate(acc_re[lane], first_term, term_re, lane_bit[lane]);
-      acc_im[lane]  <= accumulate(acc_im[lane], first_term, term_im, lane_bit[lane]);
-      acc_hdr[lane] <= base_hdr + term_hdr;
+      acc_re[lane]     <= accumulate(acc_re[lane], first_term, term_re, lane_bit[lane]);
+      acc_im[lane]     <= accumulate(acc_im[lane], first_term, term_im, lane_bit[lane]);
+      acc_differ[lane] <= (first_term ? '0 : acc_differ[lane]) + LAG_W'(differ);
     end
   end
 
@@ -218,10 +218,11 @@ module dld_chest_corr
   end
 
   always_ff @(posedge clk) begin
+    finish_terms_q <= length - finish_lag[LAG_W-1:0];
     if (finish_pending) begin
       res_data.re <= resolve(acc_re[finish_lane_q]);
       res_data.im <= resolve(acc_im[finish_lane_q]);
-      res_acorr   <= acc_hdr[finish_lane_q];
+      res_acorr   <= ACORR_W'(finish_terms_q) - ACORR_W'({acc_differ[finish_lane_q], 1'b0});
     end
   end
 
