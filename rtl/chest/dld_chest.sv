@@ -391,17 +391,21 @@ module dld_chest
       .busy        (corr_busy)
   );
 
-  // Magnitude sum of the correlation
+  // Magnitude sum of the correlation, cleared as each correlation starts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mag_valid <= 1'b0;
-      mag_value <= '0;
-      mag_sum   <= '0;
     end else if (state == CH_CORR) begin
       mag_valid <= 1'b0;
-      mag_sum   <= '0;
     end else begin
       mag_valid <= (state == CH_CORR_WAIT) && corr_res_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == CH_CORR) begin
+      mag_sum <= '0;
+    end else begin
       mag_value <= mag_corr(corr_res_data);
       if (mag_valid) begin
         mag_sum <= mag_sum + SUM_W'(mag_value);

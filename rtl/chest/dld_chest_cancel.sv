@@ -163,6 +163,7 @@ module dld_chest_cancel
 
   // Strongest unpicked candidate of a sweep
   logic                            best_found;
+  logic                            best_take;
   logic          [ CAND_IDX_W-1:0] best_idx;
   logic          [      MAG_W-1:0] best_mag;
   res_t                            best_res;
@@ -685,27 +686,31 @@ module dld_chest_cancel
 
   assign sweep_mag_s4 = magnitude(sweep_res_s4.re, sweep_res_s4.im);
 
+  assign best_take = sweep_valid_s4 && !cand_picked[sweep_idx_s4] &&
+                     (sweep_mag_s4 >= MAG_W'(thresh)) && (!best_found || (sweep_mag_s4 > best_mag));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_found <= 1'b0;
-      best_idx   <= '0;
-      best_mag   <= '0;
-      best_res   <= '0;
-      best_lag   <= '0;
     end else if (state != CN_SWEEP) begin
       best_found <= 1'b0;
-      best_mag   <= '0;
+    end else if (best_take) begin
+      best_found <= 1'b1;
+    end
+  end
+
+  // The best candidate's fields are read only once best_found is set
+  always_ff @(posedge clk) begin
+    if (state != CN_SWEEP) begin
+      best_mag <= '0;
       if (norm_load) begin
         best_res <= cand_rd_data.res;
       end
-    end else if (sweep_valid_s4 && !cand_picked[sweep_idx_s4] &&
-                 (sweep_mag_s4 >= MAG_W'(thresh)) &&
-                 (!best_found || (sweep_mag_s4 > best_mag))) begin
-      best_found <= 1'b1;
-      best_idx   <= sweep_idx_s4;
-      best_mag   <= sweep_mag_s4;
-      best_res   <= sweep_res_s4;
-      best_lag   <= sweep_lag_s4;
+    end else if (best_take) begin
+      best_idx <= sweep_idx_s4;
+      best_mag <= sweep_mag_s4;
+      best_res <= sweep_res_s4;
+      best_lag <= sweep_lag_s4;
     end
   end
 

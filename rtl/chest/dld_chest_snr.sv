@@ -77,57 +77,52 @@ module dld_chest_snr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abs_valid   <= 1'b0;
-      abs_re      <= '0;
-      abs_im      <= '0;
-      part_valid  <= 1'b0;
-      part_re_lo  <= '0;
-      part_re_hi  <= '0;
-      part_im_lo  <= '0;
-      part_im_hi  <= '0;
-      power       <= '0;
-      noise_start <= '0;
+      abs_valid  <= 1'b0;
+      part_valid <= 1'b0;
     end else begin
       abs_valid  <= tap_fire && !clear;
-      abs_re     <= magnitude(tap_re);
-      abs_im     <= magnitude(tap_im);
       part_valid <= abs_valid && !clear;
-      part_re_lo <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[7:0]);
-      part_re_hi <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[TAP_W-2:8]);
-      part_im_lo <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[7:0]);
-      part_im_hi <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[TAP_W-2:8]);
-      if (clear) begin
-        power <= '0;
-      end else if (part_valid) begin
-        power <= power + POWER_W'(part_re_lo) + (POWER_W'(part_re_hi) << 8) +
-                 POWER_W'(part_im_lo) + (POWER_W'(part_im_hi) << 8);
-      end
-      noise_start <= start_value(power[POWER_W-1:START_SHIFT]);
     end
   end
 
+  // The power is cleared with every tracking pass, ahead of the taps and of
+  // every read of the power or the start value
+  always_ff @(posedge clk) begin
+    abs_re     <= magnitude(tap_re);
+    abs_im     <= magnitude(tap_im);
+    part_re_lo <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[7:0]);
+    part_re_hi <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[TAP_W-2:8]);
+    part_im_lo <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[7:0]);
+    part_im_hi <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[TAP_W-2:8]);
+    if (clear) begin
+      power <= '0;
+    end else if (part_valid) begin
+      power <= power + POWER_W'(part_re_lo) + (POWER_W'(part_re_hi) << 8) +
+               POWER_W'(part_im_lo) + (POWER_W'(part_im_hi) << 8);
+    end
+    noise_start <= start_value(power[POWER_W-1:START_SHIFT]);
+  end
+
   // Logs once the last tap has passed the pipeline
+  always_ff @(posedge clk) begin
+    log_power  <= log2_q8(power);
+    log_noise  <= log2_q8(POWER_W'(noise_var));
+    power_zero <= (power == '0);
+    noise_zero <= (noise_var == '0);
+    log_diff   <= (LOG_W + 1)'(log_power) - (LOG_W + 1)'(TAP_SCALE) - (LOG_W + 1)'(log_noise);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain      <= '0;
       log_valid  <= 1'b0;
-      log_power  <= '0;
-      log_noise  <= '0;
-      power_zero <= 1'b0;
-      noise_zero <= 1'b0;
       diff_valid <= 1'b0;
-      log_diff   <= '0;
       done       <= 1'b0;
       snr_db_q8  <= '0;
     end else begin
       drain      <= clear ? '0 : {drain[DRAIN-2:0], finish};
       log_valid  <= drain[DRAIN-1] && !clear;
-      log_power  <= log2_q8(power);
-      log_noise  <= log2_q8(POWER_W'(noise_var));
-      power_zero <= (power == '0);
-      noise_zero <= (noise_var == '0);
       diff_valid <= log_valid && !clear;
-      log_diff   <= (LOG_W + 1)'(log_power) - (LOG_W + 1)'(TAP_SCALE) - (LOG_W + 1)'(log_noise);
       done       <= diff_valid && !clear;
       if (diff_valid && !clear) begin
         if (power_zero) begin
