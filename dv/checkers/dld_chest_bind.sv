@@ -32,5 +32,9 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .cancel_rd                (cancel_corr_rd_en),
     .corr_running             (u_corr.running),
     .corr_sample_valid        (u_corr.sample_valid),
-    .corr_run_last            (u_corr.group_end && u_corr.group_last)
+    .corr_run_last            (u_corr.group_end && u_corr.group_last),
+    .acorr_wr                 (acorr_ram_we),
+    .acorr_rd                 (cancel_acorr_rd_en),
+    .history_rd               (history_rd_en),
+    .history_wr               (history_wr_en)
 );

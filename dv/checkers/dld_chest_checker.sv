@@ -35,7 +35,11 @@ module dld_chest_checker
     input logic                               cancel_rd,
     input logic                               corr_running,
     input logic                               corr_sample_valid,
-    input logic                               corr_run_last
+    input logic                               corr_run_last,
+    input logic                               acorr_wr,
+    input logic                               acorr_rd,
+    input logic                               history_rd,
+    input logic                               history_wr
 );
 
   logic [7:0] taps_in_list;
@@ -155,6 +159,13 @@ module dld_chest_checker
   corr_samples_consecutive :
   assert property (@(posedge clk) disable iff (!rst_n)
     corr_running && corr_sample_valid && !corr_run_last |=> corr_sample_valid || !corr_running)
+  else failures++;
+
+  // The valid bits of the tracked taps share the autocorrelation table's
+  // rows, and their reads and writes must meet no access of the table
+  history_apart_from_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    history_rd || history_wr |-> !acorr_rd && !acorr_wr)
   else failures++;
 
   // ==========================================================================

@@ -55,6 +55,7 @@ module dld_chest
 
   localparam int unsigned OUTSTANDING_W = FEED_OUTSTANDING_W;
   localparam dld_exp_t CIR_EXP = dld_exp_t'(-3);
+  localparam int unsigned ACORR_ROW_W = LAG_W - HISTORY_SLOT_W;
 
   chest_state_e                        state;
   dld_ring_frame_t                     frame;
@@ -124,10 +125,20 @@ module dld_chest
   lag_t                                corr_wr_addr;
   corr_t                               corr_wr_data;
   corr_t                               corr_ram_rdata;
-  logic                                acorr_ram_en;
   logic                                acorr_ram_we;
-  lag_t                                acorr_ram_addr;
+  logic                                acorr_row_we;
+  logic                                acorr_row_re;
+  logic            [ ACORR_ROW_W-1:0] acorr_row_wr_addr;
+  logic            [ ACORR_ROW_W-1:0] acorr_row_rd_addr;
+  acorr_row_t                          acorr_row_wdata;
+  acorr_row_t                          acorr_row_wmask;
+  acorr_row_t                          acorr_row_rdata;
+  logic            [HISTORY_SLOT_W-1:0] acorr_rd_slot;
   logic signed     [      ACORR_W-1:0] acorr_ram_rdata;
+  logic                                history_rd_en;
+  logic                                history_wr_en;
+  logic                                history_fresh;
+  lag_t                                history_lag;
 
   // Cancellation and tracking
   logic                                cancel_start;
@@ -477,23 +488,55 @@ module dld_chest
       .rd_data(corr_ram_rdata)
   );
 
-  assign acorr_ram_we   = acorr_build && (state == CH_CORR_WAIT) && corr_res_valid;
-  assign acorr_ram_en   = acorr_ram_we || cancel_acorr_rd_en;
-  assign acorr_ram_addr = acorr_ram_we ? corr_res_lag : cancel_acorr_rd_addr;
+  assign acorr_ram_we = acorr_build && (state == CH_CORR_WAIT) && corr_res_valid;
 
-  dld_ram_1r1w_pack #(
-      .WORDS(HDR_MAX_LEN),
-      .WIDTH(ACORR_W),
-      .SLOTS(4)
+  // The autocorrelation table shares its rows with the valid bits of the
+  // tracked taps. Table writes come only from the correlation pass and
+  // valid bits are read and written only while the taps are tracked, so the
+  // two never meet. A read in a write cycle is dropped, as on the one-port
+  // RAM that the table replaced.
+  always_comb begin
+    acorr_row_wdata       = '0;
+    acorr_row_wmask       = '0;
+    acorr_row_wdata.value = {HISTORY_SLOTS{corr_res_acorr}};
+    for (int slot = 0; slot < HISTORY_SLOTS; slot++) begin
+      acorr_row_wdata.valid[slot] = (history_lag[HISTORY_SLOT_W-1:0] == HISTORY_SLOT_W'(slot));
+    end
+    if (acorr_ram_we) begin
+      acorr_row_wmask.value[corr_res_lag[HISTORY_SLOT_W-1:0]] = '1;
+    end else begin
+      acorr_row_wmask.valid = history_fresh ? '1 : acorr_row_wdata.valid;
+    end
+  end
+
+  assign acorr_row_we      = acorr_ram_we || history_wr_en;
+  assign acorr_row_wr_addr = acorr_ram_we ? corr_res_lag[LAG_W-1:HISTORY_SLOT_W] :
+                                            history_lag[LAG_W-1:HISTORY_SLOT_W];
+  assign acorr_row_re      = (cancel_acorr_rd_en || history_rd_en) && !acorr_row_we;
+  assign acorr_row_rd_addr = history_rd_en ? history_lag[LAG_W-1:HISTORY_SLOT_W] :
+                                             cancel_acorr_rd_addr[LAG_W-1:HISTORY_SLOT_W];
+
+  always_ff @(posedge clk) begin
+    if (acorr_row_re) begin
+      acorr_rd_slot <= cancel_acorr_rd_addr[HISTORY_SLOT_W-1:0];
+    end
+  end
+
+  dld_ram_1r1w_mask #(
+      .WORDS(ACORR_ROWS),
+      .WIDTH($bits(acorr_row_t))
   ) u_acorr_ram (
       .clk    (clk),
-      .wr_en  (acorr_ram_we),
-      .wr_addr(corr_res_lag),
-      .wr_data(corr_res_acorr),
-      .rd_en  (acorr_ram_en && !acorr_ram_we),
-      .rd_addr(acorr_ram_addr),
-      .rd_data(acorr_ram_rdata)
+      .wr_en  (acorr_row_we),
+      .wr_addr(acorr_row_wr_addr),
+      .wr_data(acorr_row_wdata),
+      .wr_mask(acorr_row_wmask),
+      .rd_en  (acorr_row_re),
+      .rd_addr(acorr_row_rd_addr),
+      .rd_data(acorr_row_rdata)
   );
+
+  assign acorr_ram_rdata = acorr_row_rdata.value[acorr_rd_slot];
 
   // ==========================================================================
   // Ghost cancellation and tracking
@@ -542,6 +585,11 @@ module dld_chest
       .cfr_start    (cfr_start),
       .flush        (flush),
       .history_clear(!cfg_rx.rx_enable),
+      .history_rd_en(history_rd_en),
+      .history_wr_en(history_wr_en),
+      .history_fresh(history_fresh),
+      .history_lag  (history_lag),
+      .history_slots(acorr_row_rdata.valid),
       .provisional  (provisional),
       .frame_num    (frame.frame_num),
       .cfg_chest    (cfg_chest),

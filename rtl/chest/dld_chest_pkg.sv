@@ -33,6 +33,12 @@ package dld_chest_pkg;
   localparam int unsigned HDR_MODES = 3;
   localparam int unsigned CAND_MAX = MAX_TAPS;
 
+  // Autocorrelation table rows of four lags, each lag with the valid bit of
+  // its tracked tap
+  localparam int unsigned HISTORY_SLOTS = 4;
+  localparam int unsigned HISTORY_SLOT_W = 2;
+  localparam int unsigned ACORR_ROWS = (HDR_MAX_LEN + HISTORY_SLOTS - 1) / HISTORY_SLOTS;
+
   // Local threshold groups of 32 lags. Their magnitude sums are kept in the
   // correlation RAM past the last lag, one word a group, in units of 64.
   localparam int unsigned GRP_LAGS_W = 5;
@@ -74,6 +80,11 @@ package dld_chest_pkg;
     logic signed [TAP_W-1:0] im;
     dld_frame_num_t          frame;
   } track_t;
+
+  typedef struct packed {
+    logic [HISTORY_SLOTS-1:0]              valid;
+    logic [HISTORY_SLOTS-1:0][ACORR_W-1:0] value;
+  } acorr_row_t;
 
   typedef struct packed {
     lag_t                    pos;

@@ -12,6 +12,11 @@ module dld_chest_track
     input  logic                            cfr_start,
     input  logic                            flush,
     input  logic                            history_clear,
+    output logic                            history_rd_en,
+    output logic                            history_wr_en,
+    output logic                            history_fresh,
+    output lag_t                            history_lag,
+    input  logic           [HISTORY_SLOTS-1:0] history_slots,
     input  logic                            provisional,
     input  dld_frame_num_t                  frame_num,
     input  dld_cfg_chest_t                  cfg_chest,
@@ -60,7 +65,7 @@ module dld_chest_track
   localparam int unsigned PHASE_TAP_SHIFT = 4;
   localparam int unsigned PHASE_OP_W = TAP_W - PHASE_TAP_SHIFT;
   localparam int unsigned PHASE_SUM_W = 34;
-  localparam int unsigned HISTORY_GROUPS = (CIR_MAX_LEN + LANES - 1) / LANES;
+  localparam int unsigned HISTORY_ROWS = (CIR_MAX_LEN + HISTORY_SLOTS - 1) / HISTORY_SLOTS;
 
   track_state_e                      state;
   logic           [  CAND_CNT_W-1:0] find_idx;
@@ -77,9 +82,7 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
-  logic           [  HISTORY_GROUPS-1:0] history_group;
-  logic           [     CIR_MAX_LEN-1:0] history_lag;
-  logic                              history_set;
+  logic           [  HISTORY_ROWS-1:0] history_row;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
 
@@ -140,7 +143,8 @@ module dld_chest_track
 
   assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
-  assign history_hit = history_group[tap_lag[LAG_W-1:LANE_W]] && history_lag[tap_lag] &&
+  assign history_hit = history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]] &&
+                       history_slots[tap_lag[HISTORY_SLOT_W-1:0]] &&
                        (trk_rdata.frame == frame_prev);
   assign continuous = cfg_chest.track_enable && history_hit;
 
@@ -302,31 +306,23 @@ module dld_chest_track
   // ==========================================================================
   // Tracked valid bits
   // ==========================================================================
-  // Only the valid bit of each group of 32 lags is reset. The first lag
-  // stored in a group after a clear writes the whole group, its own bit set
-  // and the others clear, so the lag bits need no reset of their own.
-  assign history_set = (state == TR_UPDATE) && !provisional && !flush;
+  // The valid bit of each lag is kept beside the autocorrelation table, four
+  // lags to a row, and only the valid bit of each row is a reset flop. The
+  // first lag stored in a row after a clear writes all four bits of the
+  // row, its own set and the others clear. The bits are read in TR_PAIR and
+  // held by the RAM until TR_IIR.
+  assign history_rd_en = (state == TR_PAIR);
+  assign history_wr_en = (state == TR_UPDATE) && !provisional && !flush;
+  assign history_fresh = !history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]];
+  assign history_lag   = tap_lag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_group <= '0;
+      history_row <= '0;
     end else if (history_clear) begin
-      history_group <= '0;
-    end else if (history_set) begin
-      history_group[tap_lag[LAG_W-1:LANE_W]] <= 1'b1;
-    end
-  end
-
-  for (genvar group = 0; group < HISTORY_GROUPS; group++) begin : g_history
-    localparam int unsigned WIDTH = (CIR_MAX_LEN - group * LANES < LANES) ?
-        CIR_MAX_LEN - group * LANES : LANES;
-    always_ff @(posedge clk) begin
-      if (history_set && (tap_lag[LAG_W-1:LANE_W] == GRP_IDX_W'(group))) begin
-        for (int lag = 0; lag < WIDTH; lag++) begin
-          history_lag[group*LANES+lag] <= (tap_lag[LANE_W-1:0] == LANE_W'(lag)) ||
-              (history_group[group] && history_lag[group*LANES+lag]);
-        end
-      end
+      history_row <= '0;
+    end else if (history_wr_en) begin
+      history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]] <= 1'b1;
     end
   end
 

@@ -449,6 +449,36 @@ async def noise_start_after_enable_cleared(dut):
     h.check_checker()
 
 
+@cocotb.test()
+async def tracked_lag_cleared_by_enable(dut):
+    """A cleared enable drops every tracked tap. Lag 42 is stored, the enable
+    is cleared, and the next frame first stores lag 40 of the same group of
+    four lags, so lag 42 must then restart from its new value although its
+    stored frame number is the previous one."""
+    h = ChestHarness(dut, seed=36)
+    await h.start()
+    await h.load_header(0)
+    h.set_cfg(iir_shift=2, track_enable=1)
+    model = ChannelEstimator()
+    first = fr.Frame(0, [(42, 1.0)], NOISE_STD, seed=20)
+    h.load_ring(first)
+    await corr_frame(h, first, frame_num=7, model=model)
+
+    h.enable = 0
+    await ClockCycles(dut.clk, 20)
+    model.stop()
+    h.enable = 1
+    await ClockCycles(dut.clk, 2)
+
+    second = fr.Frame(0, [(40, 0.7), (42, 0.6j)], NOISE_STD, seed=21)
+    h.load_ring(second)
+    taps = await corr_frame(h, second, frame_num=8, model=model)
+    found = check_taps(taps, second)
+    new = second.tap_words()[42]
+    assert abs(found[42] - new) <= 0.05 * abs(new), f"{found[42]} against {new}"
+    h.check_checker()
+
+
 class CleanWindow:
     """Header k echo alone (no body data) at offsets 0 .. 2 L - 2, with noise."""
 
