@@ -171,11 +171,18 @@ module dld_chest_checker
   // ==========================================================================
   // Noise scale
   // ==========================================================================
-  // The upper scale products read a copy of the reciprocal that trails the
-  // noise window by one cycle, so the window must not change just before scale
+  // The low scale terms read a copy of the reciprocal that trails the noise
+  // window by one cycle, so the window must not change just before scale
   noise_recip_copy_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     noise_scale |-> (noise_recip_copy == noise_recip))
+  else failures++;
+
+  // The scale is a sum of shifted terms for each reciprocal of the window
+  // tables and is zero for any other value
+  noise_recip_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    noise_scale |-> noise_recip inside {12'd151, 12'd256, 12'd395, 12'd512, 12'd1024, 12'd2048})
   else failures++;
 
   // A group sum is written to the correlation RAM in a cycle of its own: a

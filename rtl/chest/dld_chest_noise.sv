@@ -36,10 +36,9 @@ module dld_chest_noise
     output logic          [          15:0] noise_var
 );
 
-  localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
-  localparam int unsigned RECIP_HALF = NOISE_RECIP_W / 2;
-  localparam int unsigned PART_W = 16 + RECIP_HALF;
-  localparam int unsigned BYTE_PART_W = 8 + RECIP_HALF;
+  localparam int unsigned PROD_W = NOISE_SUM_W + NOISE_RECIP_W;
+  localparam int unsigned LOW_W = NOISE_SUM_W + 4;
+  localparam int unsigned SCALED_W = PROD_W - 16;
   localparam int unsigned PROJ_TAPS = 8;
   localparam int unsigned PROJ_W = DIFF_W + 8;
   localparam int unsigned PROJ_HALF = 10;
@@ -59,19 +58,13 @@ module dld_chest_noise
   logic                          scale_q;
   logic                          scale_qq;
   logic                          scale_qqq;
-  logic        [BYTE_PART_W-1:0] byte_part      [4][2];
+  logic        [     PROD_W-1:0] scale_high;
+  logic        [      LOW_W-1:0] scale_low;
+  logic        [     PROD_W-1:0] scale_upper;
+  logic        [      LOW_W-1:0] scale_lower;
+  logic        [   SCALED_W-1:0] scale_product;
   logic        [NOISE_SUM_W-1:0] sum_final_q;
-  logic        [ RECIP_HALF-1:0] recip_hi;
-  logic        [ RECIP_HALF-1:0] recip_lo;
   logic      [NOISE_RECIP_W-1:0] recip_copy;
-  logic        [ RECIP_HALF-1:0] copy_hi;
-  logic        [ RECIP_HALF-1:0] copy_lo;
-  logic        [     PART_W-1:0] part_lo_hi;
-  logic        [     PART_W-1:0] part_lo_lo;
-  logic        [     PART_W-1:0] part_hi_hi;
-  logic        [     PART_W-1:0] part_hi_lo;
-  logic        [     PROD_W-1:0] prod_lo;
-  logic        [     PROD_W-1:0] prod_hi;
   lag_t                          tap_last;
   lag_t                          tap_early;
   lag_t                          tap_late;
@@ -142,12 +135,9 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  // E RN / 2^16 = E_hi RN + (E_lo RN) / 2^16, with E_hi and E_lo the halves of E
-  function automatic logic [15:0] sat_noise(input logic [PROD_W-1:0] high,
-                                            input logic [PROD_W-1:0] low);
-    logic [PROD_W:0] scaled;
-    scaled = (PROD_W + 1)'(high) + (PROD_W + 1)'(low >> 16);
-    return (scaled > (PROD_W + 1)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  // E RN / 2^16, limited to 16 bits
+  function automatic logic [15:0] sat_noise(input logic [SCALED_W-1:0] scaled);
+    return (scaled[SCALED_W-1:16] != '0) ? 16'hFFFF : scaled[15:0];
   endfunction
 
   // (8 r - e + 4) >> 3, limited like a pair difference
@@ -165,16 +155,34 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
-  assign recip_lo = window.recip[RECIP_HALF-1:0];
-  assign copy_hi  = recip_copy[NOISE_RECIP_W-1:RECIP_HALF];
-  assign copy_lo  = recip_copy[RECIP_HALF-1:0];
-
-  // The upper bytes of the sum read a copy of the reciprocal, which halves
-  // the load on each window bit. The copy trails the window by one cycle,
-  // and scale comes at least two cycles after the start that loads it.
+  // The three low terms of the scale decode a copy of the reciprocal, which
+  // halves the load on each window bit. The copy trails the window by one
+  // cycle, and scale comes at least two cycles after the start that loads it.
   always_ff @(posedge clk) begin
     recip_copy <= window.recip;
+  end
+
+  // RN is one of the six values of the window tables, so E RN is the sum of
+  // at most five shifted copies of E: 151 is 128 + 16 + 8 - 1 and 395 is
+  // 256 + 128 + 8 + 2 + 1.
+  always_comb begin
+    scale_high = '0;
+    case (window.recip)
+      12'd2048: scale_high = PROD_W'(sum_final_q) << 11;
+      12'd1024: scale_high = PROD_W'(sum_final_q) << 10;
+      12'd512:  scale_high = PROD_W'(sum_final_q) << 9;
+      12'd256:  scale_high = PROD_W'(sum_final_q) << 8;
+      12'd395:  scale_high = (PROD_W'(sum_final_q) << 8) + (PROD_W'(sum_final_q) << 7);
+      12'd151:  scale_high = (PROD_W'(sum_final_q) << 7) + (PROD_W'(sum_final_q) << 4);
+      default:  ;
+    endcase
+    scale_low = '0;
+    case (recip_copy)
+      12'd395: scale_low = (LOW_W'(sum_final_q) << 3) + (LOW_W'(sum_final_q) << 1) +
+                           LOW_W'(sum_final_q);
+      12'd151: scale_low = (LOW_W'(sum_final_q) << 3) - LOW_W'(sum_final_q);
+      default: ;
+    endcase
   end
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_run_q ||
@@ -380,7 +388,7 @@ module dld_chest_noise
       scale_qq   <= scale_q;
       scale_qqq  <= scale_qq;
       if (scale_qqq) begin
-        noise_var <= sat_noise(prod_hi, prod_lo);
+        noise_var <= sat_noise(scale_product);
       end else if (start_load && !noise_known) begin
         noise_var <= start_value;
       end
@@ -413,27 +421,15 @@ module dld_chest_noise
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
-      // Scale over four cycles: each byte of the sum times each half of the
-      // reciprocal, each half of the sum times each half of the reciprocal,
-      // the two half products, then their sum. The fourth cycle still lies
-      // inside the drain delay of the SNR unit.
+      // Scale over four cycles: the shifted terms, their sum, a cycle that
+      // keeps the noise variance inside the drain delay of the SNR unit, and
+      // the limit
       if (scale) begin
-        for (int part = 0; part < 2; part++) begin
-          byte_part[part][0]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
-          byte_part[part][1]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
-          byte_part[part+2][0] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_lo);
-          byte_part[part+2][1] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_hi);
-        end
+        scale_upper <= scale_high;
+        scale_lower <= scale_low;
       end
       if (scale_q) begin
-        part_lo_hi <= (PART_W'(byte_part[1][1]) << 8) + PART_W'(byte_part[0][1]);
-        part_lo_lo <= (PART_W'(byte_part[1][0]) << 8) + PART_W'(byte_part[0][0]);
-        part_hi_hi <= (PART_W'(byte_part[3][1]) << 8) + PART_W'(byte_part[2][1]);
-        part_hi_lo <= (PART_W'(byte_part[3][0]) << 8) + PART_W'(byte_part[2][0]);
-      end
-      if (scale_qq) begin
-        prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
-        prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
+        scale_product <= SCALED_W'((scale_upper + PROD_W'(scale_lower)) >> 16);
       end
     end
   end
