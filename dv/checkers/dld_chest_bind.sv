@@ -36,5 +36,9 @@ bind dld_chest dld_chest_checker u_chest_checker (
     .acorr_wr                 (acorr_ram_we),
     .acorr_rd                 (cancel_acorr_rd_en),
     .history_rd               (history_rd_en),
-    .history_wr               (history_wr_en)
+    .history_wr               (history_wr_en),
+    .snr_abs_valid            (u_snr.abs_valid),
+    .snr_part_valid           (u_snr.part_valid),
+    .snr_abs_re               (u_snr.abs_re),
+    .snr_abs_im               (u_snr.abs_im)
 );

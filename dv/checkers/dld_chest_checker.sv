@@ -39,7 +39,11 @@ module dld_chest_checker
     input logic                               acorr_wr,
     input logic                               acorr_rd,
     input logic                               history_rd,
-    input logic                               history_wr
+    input logic                               history_wr,
+    input logic                               snr_abs_valid,
+    input logic                               snr_part_valid,
+    input logic                   [TAP_W-2:0] snr_abs_re,
+    input logic                   [TAP_W-2:0] snr_abs_im
 );
 
   logic [7:0] taps_in_list;
@@ -166,6 +170,18 @@ module dld_chest_checker
   history_apart_from_table :
   assert property (@(posedge clk) disable iff (!rst_n)
     history_rd || history_wr |-> !acorr_rd && !acorr_wr)
+  else failures++;
+
+  // Each tap power takes two cycles on the SNR unit's multipliers, which
+  // read the tap's magnitude in both
+  snr_taps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snr_abs_valid |=> !snr_abs_valid)
+  else failures++;
+
+  snr_magnitude_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snr_part_valid |-> $stable(snr_abs_re) && $stable(snr_abs_im))
   else failures++;
 
   // ==========================================================================

@@ -30,10 +30,12 @@ module dld_chest_snr
   logic        [  TAP_W-2:0] abs_re;
   logic        [  TAP_W-2:0] abs_im;
   logic                      part_valid;
-  logic        [2*TAP_W-1:0] part_re_lo;
-  logic        [2*TAP_W-1:0] part_re_hi;
-  logic        [2*TAP_W-1:0] part_im_lo;
-  logic        [2*TAP_W-1:0] part_im_hi;
+  logic                      part_high;
+  logic        [        7:0] byte_re;
+  logic        [        7:0] byte_im;
+  logic        [2*TAP_W-1:0] part_re;
+  logic        [2*TAP_W-1:0] part_im;
+  logic        [POWER_W-1:0] part_sum;
   logic        [POWER_W-1:0] power;
 
   // Log stages
@@ -79,26 +81,36 @@ module dld_chest_snr
     if (!rst_n) begin
       abs_valid  <= 1'b0;
       part_valid <= 1'b0;
+      part_high  <= 1'b0;
     end else begin
       abs_valid  <= tap_fire && !clear;
       part_valid <= abs_valid && !clear;
+      part_high  <= part_valid && !clear;
     end
   end
+
+  // Each square takes two cycles on one multiplier, the low byte of the
+  // magnitude and then its high bits. Taps are sent at least eight cycles
+  // apart and held until the next, so the magnitude is the same in both
+  // cycles, and the power is complete two cycles before the earliest read
+  // of the start value.
+  assign byte_re  = abs_valid ? abs_re[7:0] : 8'(abs_re[TAP_W-2:8]);
+  assign byte_im  = abs_valid ? abs_im[7:0] : 8'(abs_im[TAP_W-2:8]);
+  assign part_sum = POWER_W'(part_re) + POWER_W'(part_im);
 
   // The power is cleared with every tracking pass, ahead of the taps and of
   // every read of the power or the start value
   always_ff @(posedge clk) begin
-    abs_re     <= magnitude(tap_re);
-    abs_im     <= magnitude(tap_im);
-    part_re_lo <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[7:0]);
-    part_re_hi <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(abs_re[TAP_W-2:8]);
-    part_im_lo <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[7:0]);
-    part_im_hi <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(abs_im[TAP_W-2:8]);
+    abs_re  <= magnitude(tap_re);
+    abs_im  <= magnitude(tap_im);
+    part_re <= (2 * TAP_W)'(abs_re) * (2 * TAP_W)'(byte_re);
+    part_im <= (2 * TAP_W)'(abs_im) * (2 * TAP_W)'(byte_im);
     if (clear) begin
       power <= '0;
     end else if (part_valid) begin
-      power <= power + POWER_W'(part_re_lo) + (POWER_W'(part_re_hi) << 8) +
-               POWER_W'(part_im_lo) + (POWER_W'(part_im_hi) << 8);
+      power <= power + part_sum;
+    end else if (part_high) begin
+      power <= power + (part_sum << 8);
     end
     noise_start <= start_value(power[POWER_W-1:START_SHIFT]);
   end
