@@ -248,7 +248,6 @@ module dld_chest_cancel
       scan_addr   <= '0;
       scan_issued <= 1'b0;
       cand_count  <= '0;
-      cand_picked <= '0;
       pick_count  <= '0;
       sweep_addr  <= '0;
       pick_valid  <= 1'b0;
@@ -273,7 +272,6 @@ module dld_chest_cancel
               grp_pass    <= 1'b0;
               factor      <= thresh_factor;
               cand_count  <= '0;
-              cand_picked <= '0;
               pick_count  <= '0;
               pick_valid  <= 1'b0;
             end
@@ -406,10 +404,9 @@ module dld_chest_cancel
             end
             if (sweep_drained) begin
               if (best_found) begin
-                cand_picked[best_idx] <= 1'b1;
-                pick_count            <= pick_count + 1'b1;
-                pick_idx              <= best_idx;
-                state                 <= CN_COEF;
+                pick_count <= pick_count + 1'b1;
+                pick_idx   <= best_idx;
+                state      <= CN_COEF;
               end else begin
                 state <= CN_IDLE;
                 done  <= 1'b1;
@@ -505,6 +502,15 @@ module dld_chest_cancel
 
       default: ;
     endcase
+  end
+
+  // Picked flags, cleared by every start ahead of any read
+  always_ff @(posedge clk) begin
+    if (!flush && (state == CN_IDLE) && start) begin
+      cand_picked <= '0;
+    end else if (!flush && sweep_drained && best_found) begin
+      cand_picked[best_idx] <= 1'b1;
+    end
   end
 
   // ==========================================================================

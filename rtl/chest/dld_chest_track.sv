@@ -66,6 +66,12 @@ module dld_chest_track
   localparam int unsigned PHASE_OP_W = TAP_W - PHASE_TAP_SHIFT;
   localparam int unsigned PHASE_SUM_W = 34;
   localparam int unsigned HISTORY_ROWS = (CIR_MAX_LEN + HISTORY_SLOTS - 1) / HISTORY_SLOTS;
+  localparam int unsigned HISTORY_ROW_W = LAG_W - HISTORY_SLOT_W;
+  localparam int unsigned HISTORY_GROUP_ROWS = 32;
+  localparam int unsigned HISTORY_GROUP_SHIFT = 5;
+  localparam int unsigned HISTORY_GROUP_W = HISTORY_ROW_W - HISTORY_GROUP_SHIFT;
+  localparam int unsigned HISTORY_GROUPS =
+      (HISTORY_ROWS + HISTORY_GROUP_ROWS - 1) / HISTORY_GROUP_ROWS;
 
   track_state_e                      state;
   logic           [  CAND_CNT_W-1:0] find_idx;
@@ -82,7 +88,11 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
+  logic           [HISTORY_GROUPS-1:0] history_group;
   logic           [  HISTORY_ROWS-1:0] history_row;
+  logic           [HISTORY_ROW_W-1:0] history_row_idx;
+  logic           [HISTORY_GROUP_W-1:0] history_group_idx;
+  logic                              history_row_valid;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
 
@@ -143,7 +153,7 @@ module dld_chest_track
 
   assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
-  assign history_hit = history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]] &&
+  assign history_hit = history_row_valid &&
                        history_slots[tap_lag[HISTORY_SLOT_W-1:0]] &&
                        (trk_rdata.frame == frame_prev);
   assign continuous = cfg_chest.track_enable && history_hit;
@@ -313,16 +323,37 @@ module dld_chest_track
   // held by the RAM until TR_IIR.
   assign history_rd_en = (state == TR_PAIR);
   assign history_wr_en = (state == TR_UPDATE) && !provisional && !flush;
-  assign history_fresh = !history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]];
+  assign history_fresh = !history_row_valid;
   assign history_lag   = tap_lag;
+
+  // The row flops are reset in the same way, by groups of 32 rows: the
+  // first row written in a group after a clear writes the whole group.
+  assign history_row_idx   = tap_lag[LAG_W-1:HISTORY_SLOT_W];
+  assign history_group_idx = history_row_idx[HISTORY_ROW_W-1:HISTORY_GROUP_SHIFT];
+  assign history_row_valid = history_group[history_group_idx] && history_row[history_row_idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_row <= '0;
+      history_group <= '0;
     end else if (history_clear) begin
-      history_row <= '0;
+      history_group <= '0;
     end else if (history_wr_en) begin
-      history_row[tap_lag[LAG_W-1:HISTORY_SLOT_W]] <= 1'b1;
+      history_group[history_group_idx] <= 1'b1;
+    end
+  end
+
+  for (genvar group = 0; group < HISTORY_GROUPS; group++) begin : g_history
+    localparam int unsigned FIRST = group * HISTORY_GROUP_ROWS;
+    localparam int unsigned ROWS = (HISTORY_ROWS - FIRST < HISTORY_GROUP_ROWS) ?
+        HISTORY_ROWS - FIRST : HISTORY_GROUP_ROWS;
+    always_ff @(posedge clk) begin
+      if (history_wr_en && (history_group_idx == HISTORY_GROUP_W'(group))) begin
+        for (int row = 0; row < ROWS; row++) begin
+          history_row[FIRST+row] <=
+              (history_row_idx[HISTORY_GROUP_SHIFT-1:0] == HISTORY_GROUP_SHIFT'(row)) ||
+              (history_group[group] && history_row[FIRST+row]);
+        end
+      end
     end
   end
 
