@@ -536,7 +536,7 @@ u_acq.u_sync.u_delay                    1,024 x 24    8              65,536     
 u_chest.u_win_ram                       1,889 x 24    8              122,880     49,152
 u_chest.u_corr_ram                      974 x 44      4              65,536      49,152
 u_chest.u_track.u_track_ram             945 x 48      4              65,536      49,152
-u_chest.u_acorr_ram                     945 x 12      4              20,160      16,384
+u_chest.u_acorr_ram                     945 x 13      4              20,160      16,384
 u_fdi.u_perm_ram                        3,780 x 12    16             122,880     49,152
 u_fdi.u_pos_ram                         3,780 x 12    16             122,880     49,152
 u_eq.u_h_ram                            3,780 x 24    8              122,880     98,304
@@ -549,7 +549,9 @@ u_ldpc.g_q_packed.u_qbuf_tail           64 x 144      2              12,288     
 The correlation, tracking, autocorrelation, permutation, inverse
 permutation, H store, decision and shift-table memories were one-port RAMs on
 fakeram7 macros before. The Q buffer takes two 144-bit words of 16 lanes to a
-row, which keeps the shape it had at 32 lanes. The unit testbenches of the
+row, which keeps the shape it had at 32 lanes. The autocorrelation memory
+packs its own rows with dld_ram_1r1w_mask, and each 13-bit word holds A[d]
+and the valid bit of the tracked CIR at lag d. The unit testbenches of the
 units concerned pass unchanged (make test-acq, make test-chest, make test-eq,
 which also covers dld_fdi, make test-hdrrm and make test-ldpc).
 
@@ -565,7 +567,7 @@ Memory                                  Port   Words x bits   Macro             
 ======================================  =====  =============  ===================  =======  ==========
 u_acq.u_hdr_table                       1RW    192 x 32       fakeram7_256x32      1 x 1         8,192
 u_acq.u_sync.u_delay                    1R1W   128 x 192      fakeregfile_128x64   1 x 3        24,576
-u_chest.u_acorr_ram.u_ram               1R1W   237 x 48       fakeregfile_128x64   2 x 1        16,384
+u_chest.u_acorr_ram                     1R1W   237 x 52       fakeregfile_128x64   2 x 1        16,384
 u_chest.u_cancel.u_cand_ram             1R1W   128 x 58       fakeregfile_128x64   1 x 1         8,192
 u_chest.u_corr_ram.u_ram                1R1W   244 x 176      fakeregfile_128x64   2 x 3        49,152
 u_chest.u_track.u_list_ram              1RW    128 x 42       fakeram7_128x64      1 x 1         8,192
@@ -797,8 +799,9 @@ as before, bit for bit, and its unit testbench passes unchanged.
      - none (make test-ldpc)
    * - u_chest
      - ghost cancellation
-     - mean, threshold and coefficient products formed from operand halves
-       over more states
+     - mean and threshold products formed from operand halves over more
+       states, coefficient from one product of the registered best residual,
+       shared with the tracker
      - 4 per threshold, 2 per pick
    * - u_eq
      - MMSE products
@@ -807,9 +810,9 @@ as before, bit for bit, and its unit testbench passes unchanged.
      - none
    * - u_chest
      - noise scale and header residual
-     - energy registered after the projection, its scale taken from the
-       halves of the reciprocal over one more stage, and each tap and its
-       header bit registered before the residual echo sum
+     - energy registered after the projection, its scale summed from
+       shifted terms over one more stage, and each tap and its header bit
+       registered before the residual echo sum
      - 1 per noise estimate, 1 per residual sample
    * - u_hdrrm
      - load rotation
@@ -867,12 +870,14 @@ as before, bit for bit, and its unit testbench passes unchanged.
    * - u_chest
      - tracker
      - tracked tap read a state earlier and its loop step registered, tap
-       scale from a register of its own
+       coefficient from the cancellation's product of the residual
+       registered a state earlier
      - none
    * - u_chest
      - noise projection, placement and scale
      - projection magnitude registered ahead of its multiplier, header mode
-       register of its own for the placement, noise scale from byte products
+       register of its own for the placement, noise scale from shifted
+       terms of the reciprocal
      - 1 per projection, 1 per noise scale
    * - u_hdrrm, u_chest
      - phasor

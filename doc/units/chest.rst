@@ -105,9 +105,11 @@ The table holds, for d = 0 .. L-1,
     A[d] = sum over n = 0 .. L-1-d of b[n] b[n+d]
 
 as a 12-bit signed integer. Each lane of the correlator holds a third
-accumulator, which takes b[m] (and zero for m >= L) in the same pass as the
-window sample r[m], so the table is built alongside the correlation of
-section 3.2 and costs no cycle of its own. The table is rebuilt in the first
+accumulator, which takes b[m] (nothing for m >= L) in the same pass as the
+window sample r[m] and counts the terms whose two header bits differ. The
+lag d has L - d terms, so A[d] is L - d less twice the count. The table is
+therefore built alongside the correlation of section 3.2 and costs no cycle
+of its own. The table is rebuilt in the first
 correlation or window step after any TBL_HDR write and whenever the header
 mode differs from the mode of the table. It then stays valid across steps and
 survives a cleared enable. Reset invalidates it.
@@ -498,14 +500,17 @@ chest_ctrl_idle rises once no ring read is open and no word is on offer.
 ===========
 
 The memories of the unit are listed in the table below. All sit behind the
-RAM wrappers except the captured header, which is 2,880 bits of flops.
+RAM wrappers except the captured header, which is 1,960 bits of flops
+holding the 420, 595 and 945 symbols of the three headers. The words and bits
+past a header's length are not kept.
 
 =================  =========  ============  ======================================
 Memory             Words      Bits          Contents
 =================  =========  ============  ======================================
 Correlation        974        44            q[l], 22-bit I and Q, then the
                                             29 group sums of section 3.4.
-Autocorrelation    945        12            A[d].
+Autocorrelation    945        13            A[d] and the valid bit of the
+                                            tracked CIR at lag d.
 Candidate list     128        58            Lag and 24-bit residuals (1R1W).
 Tracked CIR        945        48            Tap value and frame number.
 Tap list           128        42            Last tap list for the CIR load and
@@ -513,6 +518,11 @@ Tap list           128        42            Last tap list for the CIR load and
 Window             1,889      24            Cleaned window or ring copy, 12-bit
                                             I and Q (1R1W).
 =================  =========  ============  ======================================
+
+The autocorrelation memory holds four lags to a row. A flop per row marks
+whether the row's valid bits were written since the last reset or cleared
+enable, and the first tracked tap written to a row after that writes all
+four valid bits, so only the 237 row flops are reset.
 
 9. Cycle budget
 ===============
