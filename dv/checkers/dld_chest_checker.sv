@@ -32,7 +32,18 @@ module dld_chest_checker
     input logic                               noise_acc_bit_im,
     input logic                               corr_res_valid,
     input logic                               gsum_wr,
-    input logic                               cancel_rd
+    input logic                               cancel_rd,
+    input logic                               corr_running,
+    input logic                               corr_sample_valid,
+    input logic                               corr_run_last,
+    input logic                               acorr_wr,
+    input logic                               acorr_rd,
+    input logic                               history_rd,
+    input logic                               history_wr,
+    input logic                               snr_abs_valid,
+    input logic                               snr_part_valid,
+    input logic                   [TAP_W-2:0] snr_abs_re,
+    input logic                   [TAP_W-2:0] snr_abs_im
 );
 
   logic [7:0] taps_in_list;
@@ -145,13 +156,49 @@ module dld_chest_checker
   else failures++;
 
   // ==========================================================================
+  // Correlator
+  // ==========================================================================
+  // The lane accumulators and the header bit shift have no enable, so once a
+  // run has its first sample every later step of the run must bring one
+  corr_samples_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    corr_running && corr_sample_valid && !corr_run_last |=> corr_sample_valid || !corr_running)
+  else failures++;
+
+  // The valid bits of the tracked taps share the autocorrelation table's
+  // rows, and their reads and writes must meet no access of the table
+  history_apart_from_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    history_rd || history_wr |-> !acorr_rd && !acorr_wr)
+  else failures++;
+
+  // Each tap power takes two cycles on the SNR unit's multipliers, which
+  // read the tap's magnitude in both
+  snr_taps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snr_abs_valid |=> !snr_abs_valid)
+  else failures++;
+
+  snr_magnitude_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snr_part_valid |-> $stable(snr_abs_re) && $stable(snr_abs_im))
+  else failures++;
+
+  // ==========================================================================
   // Noise scale
   // ==========================================================================
-  // The upper scale products read a copy of the reciprocal that trails the
-  // noise window by one cycle, so the window must not change just before scale
+  // The low scale terms read a copy of the reciprocal that trails the noise
+  // window by one cycle, so the window must not change just before scale
   noise_recip_copy_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     noise_scale |-> (noise_recip_copy == noise_recip))
+  else failures++;
+
+  // The scale is a sum of shifted terms for each reciprocal of the window
+  // tables and is zero for any other value
+  noise_recip_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    noise_scale |-> noise_recip inside {12'd151, 12'd256, 12'd395, 12'd512, 12'd1024, 12'd2048})
   else failures++;
 
   // A group sum is written to the correlation RAM in a cycle of its own: a

@@ -36,10 +36,9 @@ module dld_chest_noise
     output logic          [          15:0] noise_var
 );
 
-  localparam int unsigned PROD_W = 16 + NOISE_RECIP_W;
-  localparam int unsigned RECIP_HALF = NOISE_RECIP_W / 2;
-  localparam int unsigned PART_W = 16 + RECIP_HALF;
-  localparam int unsigned BYTE_PART_W = 8 + RECIP_HALF;
+  localparam int unsigned PROD_W = NOISE_SUM_W + NOISE_RECIP_W;
+  localparam int unsigned LOW_W = NOISE_SUM_W + 4;
+  localparam int unsigned SCALED_W = PROD_W - 16;
   localparam int unsigned PROJ_TAPS = 8;
   localparam int unsigned PROJ_W = DIFF_W + 8;
   localparam int unsigned PROJ_HALF = 10;
@@ -59,19 +58,13 @@ module dld_chest_noise
   logic                          scale_q;
   logic                          scale_qq;
   logic                          scale_qqq;
-  logic        [BYTE_PART_W-1:0] byte_part      [4][2];
+  logic        [     PROD_W-1:0] scale_high;
+  logic        [      LOW_W-1:0] scale_low;
+  logic        [     PROD_W-1:0] scale_upper;
+  logic        [      LOW_W-1:0] scale_lower;
+  logic        [   SCALED_W-1:0] scale_product;
   logic        [NOISE_SUM_W-1:0] sum_final_q;
-  logic        [ RECIP_HALF-1:0] recip_hi;
-  logic        [ RECIP_HALF-1:0] recip_lo;
   logic      [NOISE_RECIP_W-1:0] recip_copy;
-  logic        [ RECIP_HALF-1:0] copy_hi;
-  logic        [ RECIP_HALF-1:0] copy_lo;
-  logic        [     PART_W-1:0] part_lo_hi;
-  logic        [     PART_W-1:0] part_lo_lo;
-  logic        [     PART_W-1:0] part_hi_hi;
-  logic        [     PART_W-1:0] part_hi_lo;
-  logic        [     PROD_W-1:0] prod_lo;
-  logic        [     PROD_W-1:0] prod_hi;
   lag_t                          tap_last;
   lag_t                          tap_early;
   lag_t                          tap_late;
@@ -142,12 +135,9 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  // E RN / 2^16 = E_hi RN + (E_lo RN) / 2^16, with E_hi and E_lo the halves of E
-  function automatic logic [15:0] sat_noise(input logic [PROD_W-1:0] high,
-                                            input logic [PROD_W-1:0] low);
-    logic [PROD_W:0] scaled;
-    scaled = (PROD_W + 1)'(high) + (PROD_W + 1)'(low >> 16);
-    return (scaled > (PROD_W + 1)'(16'hFFFF)) ? 16'hFFFF : scaled[15:0];
+  // E RN / 2^16, limited to 16 bits
+  function automatic logic [15:0] sat_noise(input logic [SCALED_W-1:0] scaled);
+    return (scaled[SCALED_W-1:16] != '0) ? 16'hFFFF : scaled[15:0];
   endfunction
 
   // (8 r - e + 4) >> 3, limited like a pair difference
@@ -165,16 +155,34 @@ module dld_chest_noise
     return diff[DIFF_W-1:0];
   endfunction
 
-  assign recip_hi = window.recip[NOISE_RECIP_W-1:RECIP_HALF];
-  assign recip_lo = window.recip[RECIP_HALF-1:0];
-  assign copy_hi  = recip_copy[NOISE_RECIP_W-1:RECIP_HALF];
-  assign copy_lo  = recip_copy[RECIP_HALF-1:0];
-
-  // The upper bytes of the sum read a copy of the reciprocal, which halves
-  // the load on each window bit. The copy trails the window by one cycle,
-  // and scale comes at least two cycles after the start that loads it.
+  // The three low terms of the scale decode a copy of the reciprocal, which
+  // halves the load on each window bit. The copy trails the window by one
+  // cycle, and scale comes at least two cycles after the start that loads it.
   always_ff @(posedge clk) begin
     recip_copy <= window.recip;
+  end
+
+  // RN is one of the six values of the window tables, so E RN is the sum of
+  // at most five shifted copies of E: 151 is 128 + 16 + 8 - 1 and 395 is
+  // 256 + 128 + 8 + 2 + 1.
+  always_comb begin
+    scale_high = '0;
+    case (window.recip)
+      12'd2048: scale_high = PROD_W'(sum_final_q) << 11;
+      12'd1024: scale_high = PROD_W'(sum_final_q) << 10;
+      12'd512:  scale_high = PROD_W'(sum_final_q) << 9;
+      12'd256:  scale_high = PROD_W'(sum_final_q) << 8;
+      12'd395:  scale_high = (PROD_W'(sum_final_q) << 8) + (PROD_W'(sum_final_q) << 7);
+      12'd151:  scale_high = (PROD_W'(sum_final_q) << 7) + (PROD_W'(sum_final_q) << 4);
+      default:  ;
+    endcase
+    scale_low = '0;
+    case (recip_copy)
+      12'd395: scale_low = (LOW_W'(sum_final_q) << 3) + (LOW_W'(sum_final_q) << 1) +
+                           LOW_W'(sum_final_q);
+      12'd151: scale_low = (LOW_W'(sum_final_q) << 3) - LOW_W'(sum_final_q);
+      default: ;
+    endcase
   end
 
   assign pipe_busy = diff_valid || sq_valid || pair_valid || proj_run || proj_run_q ||
@@ -287,50 +295,22 @@ module dld_chest_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_idx   <= '0;
-      proj_sign  <= '0;
       list_valid <= 1'b0;
       acc_valid  <= 1'b0;
-      acc_bit    <= 1'b0;
-      acc_bit_im <= 1'b0;
-      acc_diff   <= '0;
-      acc_sum    <= '0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
-      echo_re    <= '0;
-      echo_im    <= '0;
     end else if (!run) begin
       list_valid <= 1'b0;
       acc_valid  <= 1'b0;
       echo_wait  <= 1'b0;
       echo_tap   <= '0;
       echo_count <= '0;
-      echo_re    <= '0;
-      echo_im    <= '0;
     end else begin
       list_valid <= list_rd_en;
+      acc_valid  <= list_valid;
       if (list_rd_en) begin
         echo_tap <= echo_tap + 1'b1;
-        list_idx <= echo_tap[CAND_IDX_W-1:0];
-      end
-      if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
-        proj_sign[list_idx[2:0]] <= hdr_bit;
-      end
-      // The tap and its header bit are registered before the add, because
-      // the RAM read and the bit lookup fill the cycle. The imaginary rail
-      // takes its own copy of the bit, loaded in every cycle so that it is
-      // not merged with the other, which halves the fanout into the adds.
-      acc_valid  <= list_valid;
-      acc_bit_im <= hdr_bit;
-      if (list_valid) begin
-        acc_bit  <= hdr_bit;
-        acc_diff <= tap_diff;
-        acc_sum  <= tap_sum;
-      end
-      if (acc_valid) begin
-        echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
-        echo_im <= acc_bit_im ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
       end
       if (read_allow && window.residual) begin
         echo_wait <= 1'b1;
@@ -340,9 +320,35 @@ module dld_chest_noise
         echo_wait  <= 1'b0;
         echo_tap   <= '0;
         echo_count <= echo_count + 1'b1;
-        echo_re    <= '0;
-        echo_im    <= '0;
       end
+    end
+  end
+
+  // The tap and its header bit are registered before the add, because the
+  // RAM read and the bit lookup fill the cycle. The imaginary rail takes its
+  // own copy of the bit, loaded in every cycle so that it is not merged with
+  // the other, which halves the fanout into the adds.
+  always_ff @(posedge clk) begin
+    acc_bit_im <= hdr_bit;
+    if (run) begin
+      if (list_rd_en) begin
+        list_idx <= echo_tap[CAND_IDX_W-1:0];
+      end
+      if (list_valid && (list_idx < CAND_IDX_W'(PROJ_TAPS))) begin
+        proj_sign[list_idx[2:0]] <= hdr_bit;
+      end
+      if (list_valid) begin
+        acc_bit  <= hdr_bit;
+        acc_diff <= tap_diff;
+        acc_sum  <= tap_sum;
+      end
+    end
+    if (!run || in_valid) begin
+      echo_re <= '0;
+      echo_im <= '0;
+    end else if (acc_valid) begin
+      echo_re <= acc_bit ? echo_re - ECHO_W'(acc_diff) : echo_re + ECHO_W'(acc_diff);
+      echo_im <= acc_bit_im ? echo_im - ECHO_W'(acc_sum) : echo_im + ECHO_W'(acc_sum);
     end
   end
 
@@ -354,94 +360,76 @@ module dld_chest_noise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_seen <= 1'b0;
-      first      <= '0;
       diff_valid <= 1'b0;
-      diff_re    <= '0;
-      diff_im    <= '0;
       sq_valid   <= 1'b0;
-      sq         <= '0;
-      sq_re      <= '0;
-      sq_im      <= '0;
       pair_valid <= 1'b0;
-      sum        <= '0;
       returned   <= '0;
       noise_var  <= '0;
       scale_q    <= 1'b0;
       scale_qq   <= 1'b0;
       scale_qqq  <= 1'b0;
-      byte_part  <= '{default: '0};
-      part_lo_hi <= '0;
-      part_lo_lo <= '0;
-      part_hi_hi <= '0;
-      part_hi_lo <= '0;
-      prod_lo    <= '0;
-      prod_hi    <= '0;
     end else if (start) begin
       first_seen <= 1'b0;
       diff_valid <= 1'b0;
       sq_valid   <= 1'b0;
       pair_valid <= 1'b0;
-      sum        <= '0;
       returned   <= '0;
     end else begin
-      diff_valid <= 1'b0;
-      if (in_valid && window.residual) begin
-        returned   <= returned + 1'b1;
-        diff_valid <= 1'b1;
-        diff_re    <= sat_residual(in_data.re, echo_re);
-        diff_im    <= sat_residual(in_data.im, echo_im);
-      end else if (in_valid) begin
-        returned   <= returned + 1'b1;
+      diff_valid <= in_valid && (window.residual || first_seen);
+      if (in_valid) begin
+        returned <= returned + 1'b1;
+      end
+      if (in_valid && !window.residual) begin
         first_seen <= !first_seen;
+      end
+      sq_valid   <= diff_valid;
+      pair_valid <= sq_valid;
+      scale_q    <= scale;
+      scale_qq   <= scale_q;
+      scale_qqq  <= scale_qq;
+      if (scale_qqq) begin
+        noise_var <= sat_noise(scale_product);
+      end else if (start_load && !noise_known) begin
+        noise_var <= start_value;
+      end
+    end
+  end
+
+  // Differences, squares and their sum, which start clears
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sum <= '0;
+    end else begin
+      if (in_valid && window.residual) begin
+        diff_re <= sat_residual(in_data.re, echo_re);
+        diff_im <= sat_residual(in_data.im, echo_im);
+      end else if (in_valid) begin
         if (!first_seen) begin
           first <= in_data;
         end else begin
-          diff_valid <= 1'b1;
-          diff_re    <= sat_diff(in_data.re, first.re);
-          diff_im    <= sat_diff(in_data.im, first.im);
+          diff_re <= sat_diff(in_data.re, first.re);
+          diff_im <= sat_diff(in_data.im, first.im);
         end
       end
-      sq_valid <= diff_valid;
       if (diff_valid) begin
         sq_re <= (2 * DIFF_W)'(diff_re * diff_re);
         sq_im <= (2 * DIFF_W)'(diff_im * diff_im);
       end
-      pair_valid <= sq_valid;
       if (sq_valid) begin
         sq <= (2 * DIFF_W + 1)'(sq_re) + (2 * DIFF_W + 1)'(sq_im);
       end
       if (pair_valid) begin
         sum <= sum + NOISE_SUM_W'(sq);
       end
-      // Scale over four cycles: each byte of the sum times each half of the
-      // reciprocal, each half of the sum times each half of the reciprocal,
-      // the two half products, then their sum. The fourth cycle still lies
-      // inside the drain delay of the SNR unit.
-      scale_q   <= scale;
-      scale_qq  <= scale_q;
-      scale_qqq <= scale_qq;
+      // Scale over four cycles: the shifted terms, their sum, a cycle that
+      // keeps the noise variance inside the drain delay of the SNR unit, and
+      // the limit
       if (scale) begin
-        for (int part = 0; part < 2; part++) begin
-          byte_part[part][0]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_lo);
-          byte_part[part][1]   <= BYTE_PART_W'(sum_final_q[8*part+:8]) * BYTE_PART_W'(recip_hi);
-          byte_part[part+2][0] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_lo);
-          byte_part[part+2][1] <= BYTE_PART_W'(sum_final_q[8*(part+2)+:8]) * BYTE_PART_W'(copy_hi);
-        end
+        scale_upper <= scale_high;
+        scale_lower <= scale_low;
       end
       if (scale_q) begin
-        part_lo_hi <= (PART_W'(byte_part[1][1]) << 8) + PART_W'(byte_part[0][1]);
-        part_lo_lo <= (PART_W'(byte_part[1][0]) << 8) + PART_W'(byte_part[0][0]);
-        part_hi_hi <= (PART_W'(byte_part[3][1]) << 8) + PART_W'(byte_part[2][1]);
-        part_hi_lo <= (PART_W'(byte_part[3][0]) << 8) + PART_W'(byte_part[2][0]);
-      end
-      if (scale_qq) begin
-        prod_lo <= (PROD_W'(part_lo_hi) << RECIP_HALF) + PROD_W'(part_lo_lo);
-        prod_hi <= (PROD_W'(part_hi_hi) << RECIP_HALF) + PROD_W'(part_hi_lo);
-      end
-      if (scale_qqq) begin
-        noise_var <= sat_noise(prod_hi, prod_lo);
-      end else if (start_load && !noise_known) begin
-        noise_var <= start_value;
+        scale_product <= SCALED_W'((scale_upper + PROD_W'(scale_lower)) >> 16);
       end
     end
   end
@@ -467,13 +455,8 @@ module dld_chest_noise
                    (tap_count <= CAND_CNT_W'(PROJ_TAPS));
   assign proj_last = 6'(2 * tap_count - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < PROJ_TAPS; t++) begin
-        proj_re[t] <= '0;
-        proj_im[t] <= '0;
-      end
-    end else if (start) begin
+  always_ff @(posedge clk) begin
+    if (start) begin
       for (int t = 0; t < PROJ_TAPS; t++) begin
         proj_re[t] <= '0;
         proj_im[t] <= '0;
@@ -515,12 +498,8 @@ module dld_chest_noise
 
   // The energy after the projection is registered once the pass is idle,
   // so the scale products start from a flop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_final_q <= '0;
-    end else begin
-      sum_final_q <= sum_final;
-    end
+  always_ff @(posedge clk) begin
+    sum_final_q <= sum_final;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -531,11 +510,8 @@ module dld_chest_noise
       proj_part          <= '0;
       proj_part_q        <= '0;
       proj_part_qq       <= '0;
-      proj_mag_q         <= '0;
       proj_run_q         <= 1'b0;
-      proj_product       <= '0;
       proj_product_valid <= 1'b0;
-      proj_power         <= '0;
     end else if (start) begin
       proj_run           <= 1'b0;
       proj_done          <= 1'b0;
@@ -543,7 +519,6 @@ module dld_chest_noise
       proj_part          <= '0;
       proj_run_q         <= 1'b0;
       proj_product_valid <= 1'b0;
-      proj_power         <= '0;
     end else begin
       if (proj_on && !proj_run && !proj_done && !diff_valid && !sq_valid && !pair_valid &&
           (returned == (NOISE_PAIR_W + 1)'(window.pairs))) begin
@@ -564,10 +539,18 @@ module dld_chest_noise
       end
       proj_run_q         <= proj_run;
       proj_part_q        <= proj_part;
-      proj_mag_q         <= proj_mag;
       proj_product_valid <= proj_run_q;
       proj_part_qq       <= proj_part_q;
-      proj_product       <= proj_a * proj_b;
+    end
+  end
+
+  // Squares and their sum, which start clears
+  always_ff @(posedge clk) begin
+    if (start) begin
+      proj_power <= '0;
+    end else begin
+      proj_mag_q   <= proj_mag;
+      proj_product <= proj_a * proj_b;
       if (proj_product_valid) begin
         case (proj_part_qq)
           2'd0:    proj_power <= proj_power + (POWER_W'(proj_product) << (2 * PROJ_HALF));

@@ -12,8 +12,12 @@ module dld_chest_track
     input  logic                            cfr_start,
     input  logic                            flush,
     input  logic                            history_clear,
+    output logic                            history_rd_en,
+    output logic                            history_wr_en,
+    output logic                            history_fresh,
+    output lag_t                            history_lag,
+    input  logic           [HISTORY_SLOTS-1:0] history_slots,
     input  logic                            provisional,
-    input  dld_hdr_mode_e                   hdr_mode,
     input  dld_frame_num_t                  frame_num,
     input  dld_cfg_chest_t                  cfg_chest,
     input  logic           [CAND_CNT_W-1:0] cand_count,
@@ -21,7 +25,9 @@ module dld_chest_track
     input  logic           [  CAND_MAX-1:0] cand_picked,
     output logic                            cand_rd_en,
     output logic           [CAND_IDX_W-1:0] cand_rd_addr,
-    input  cand_t                           cand_rd_data,
+    input  lag_t                            cand_rd_lag,
+    output logic                            norm_load,
+    input  coef_t                           norm_coef,
     output logic                            tap_valid,
     input  logic                            tap_ready,
     output dld_tap_t                        tap_data,
@@ -59,12 +65,18 @@ module dld_chest_track
   localparam int unsigned PHASE_TAP_SHIFT = 4;
   localparam int unsigned PHASE_OP_W = TAP_W - PHASE_TAP_SHIFT;
   localparam int unsigned PHASE_SUM_W = 34;
+  localparam int unsigned HISTORY_ROWS = (CIR_MAX_LEN + HISTORY_SLOTS - 1) / HISTORY_SLOTS;
+  localparam int unsigned HISTORY_ROW_W = LAG_W - HISTORY_SLOT_W;
+  localparam int unsigned HISTORY_GROUP_ROWS = 32;
+  localparam int unsigned HISTORY_GROUP_SHIFT = 5;
+  localparam int unsigned HISTORY_GROUP_W = HISTORY_ROW_W - HISTORY_GROUP_SHIFT;
+  localparam int unsigned HISTORY_GROUPS =
+      (HISTORY_ROWS + HISTORY_GROUP_ROWS - 1) / HISTORY_GROUP_ROWS;
 
   track_state_e                      state;
   logic           [  CAND_CNT_W-1:0] find_idx;
   logic           [  CAND_CNT_W-1:0] sent;
   lag_t                              tap_lag;
-  coef_t                             tap_coef;
   logic signed    [       TAP_W-1:0] tap_re;
   logic signed    [       TAP_W-1:0] tap_im;
   logic signed    [       TAP_W-1:0] out_re;
@@ -72,14 +84,15 @@ module dld_chest_track
   logic signed    [       TAP_W-1:0] out_re_q;
   logic signed    [       TAP_W-1:0] out_im_q;
   logic                              continuous;
-  logic signed    [      RES_W+12:0] tap_product_re;
-  logic signed    [      RES_W+12:0] tap_product_im;
   logic signed    [       TAP_W-1:0] tap_new_re;
   logic signed    [       TAP_W-1:0] tap_new_im;
   logic signed    [         TAP_W:0] iir_step_re;
   logic signed    [         TAP_W:0] iir_step_im;
-  logic           [            10:0] tap_recip;
-  logic           [(1 << LAG_W)-1:0] history_valid;
+  logic           [HISTORY_GROUPS-1:0] history_group;
+  logic           [  HISTORY_ROWS-1:0] history_row;
+  logic           [HISTORY_ROW_W-1:0] history_row_idx;
+  logic           [HISTORY_GROUP_W-1:0] history_group_idx;
+  logic                              history_row_valid;
   dld_frame_num_t                    frame_prev;
   logic                              history_hit;
 
@@ -126,22 +139,6 @@ module dld_chest_track
     return value[TAP_W-1:0];
   endfunction
 
-  function automatic logic signed [RES_W+12:0] product(input logic signed [RES_W-1:0] res,
-                                                       input logic [10:0] recip);
-    return RES_W'(res) * $signed({1'b0, recip});
-  endfunction
-
-  function automatic logic signed [COEF_W-1:0] scale(input logic signed [RES_W+12:0] value);
-    logic signed [RES_W+12:0] scaled;
-    scaled = (value + (RES_W + 13)'(32768)) >>> 16;
-    if (scaled > (RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
-      return COEF_W'((1 << (COEF_W - 1)) - 1);
-    end else if (scaled < -(RES_W + 13)'((1 << (COEF_W - 1)) - 1)) begin
-      return -COEF_W'((1 << (COEF_W - 1)) - 1);
-    end
-    return scaled[COEF_W-1:0];
-  endfunction
-
   // Loop filter in two cycles: the step, then the old value plus the step
   function automatic logic signed [TAP_W:0] iir_step(input logic signed [TAP_W-1:0] old_value,
                                                      input logic signed [TAP_W-1:0] new_value,
@@ -156,25 +153,16 @@ module dld_chest_track
 
   assign busy = (state != TR_IDLE) || tap_valid || load_valid;
   assign frame_prev = frame_num - 1'b1;
-  assign history_hit = history_valid[tap_lag] && (trk_rdata.frame == frame_prev);
+  assign history_hit = history_row_valid &&
+                       history_slots[tap_lag[HISTORY_SLOT_W-1:0]] &&
+                       (trk_rdata.frame == frame_prev);
   assign continuous = cfg_chest.track_enable && history_hit;
 
   // Tap from the residual: (1 - j) * coef / 2
-  assign tap_re = sat_tap(((COEF_W + 1)'(tap_coef.re) + (COEF_W + 1)'(tap_coef.im)) >>> 1);
-  assign tap_im = sat_tap(((COEF_W + 1)'(tap_coef.im) - (COEF_W + 1)'(tap_coef.re)) >>> 1);
+  assign tap_re = sat_tap(((COEF_W + 1)'(norm_coef.re) + (COEF_W + 1)'(norm_coef.im)) >>> 1);
+  assign tap_im = sat_tap(((COEF_W + 1)'(norm_coef.im) - (COEF_W + 1)'(norm_coef.re)) >>> 1);
   assign out_re = continuous ? iir(trk_rdata.re, iir_step_re) : tap_new_re;
   assign out_im = continuous ? iir(trk_rdata.im, iir_step_im) : tap_new_im;
-
-  // The tap scale is taken from a register of its own, off the frame
-  // register's fan-out. The frame changes only at a step request, long
-  // before a tap is normalized.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_recip <= '0;
-    end else begin
-      tap_recip <= recip_tap(hdr_mode);
-    end
-  end
 
   // ==========================================================================
   // Tracking and tap stream
@@ -184,26 +172,12 @@ module dld_chest_track
       state          <= TR_IDLE;
       find_idx       <= '0;
       sent           <= '0;
-      tap_lag        <= '0;
-      tap_coef       <= '0;
-      out_re_q       <= '0;
-      tap_product_re <= '0;
-      tap_product_im <= '0;
-      tap_new_re     <= '0;
-      tap_new_im     <= '0;
-      iir_step_re    <= '0;
-      iir_step_im    <= '0;
-      out_im_q       <= '0;
       tap_valid      <= 1'b0;
       tap_data       <= '0;
       tap_count      <= '0;
-      history_valid  <= '0;
       done           <= 1'b0;
     end else begin
       done <= load_valid && load_ready && load_data.last && !flush && !load_dropped;
-      if (history_clear) begin
-        history_valid <= '0;
-      end
       // A tap on offer stays until it is taken, also after the enable falls
       if (flush) begin
         state     <= TR_IDLE;
@@ -237,44 +211,19 @@ module dld_chest_track
             state <= TR_NORM;
           end
 
-          TR_NORM: begin
-            tap_lag        <= cand_rd_data.lag;
-            tap_product_re <= product(cand_rd_data.res.re, tap_recip);
-            tap_product_im <= product(cand_rd_data.res.im, tap_recip);
-            state          <= TR_SCALE;
-          end
-
-          TR_SCALE: begin
-            tap_coef <= '{re: scale(tap_product_re), im: scale(tap_product_im)};
-            state    <= TR_PAIR;
-          end
-
-          TR_PAIR: begin
-            tap_new_re <= tap_re;
-            tap_new_im <= tap_im;
-            state      <= TR_TAP;
-          end
-
-          TR_TAP: begin
-            iir_step_re <= iir_step(trk_rdata.re, tap_new_re, cfg_chest.iir_shift);
-            iir_step_im <= iir_step(trk_rdata.im, tap_new_im, cfg_chest.iir_shift);
-            state       <= TR_IIR;
-          end
-
-          TR_IIR: begin
-            out_re_q <= out_re;
-            out_im_q <= out_im;
-            state    <= TR_UPDATE;
-          end
+          TR_NORM:  state <= TR_SCALE;
+          TR_SCALE: state <= TR_PAIR;
+          TR_PAIR:  state <= TR_TAP;
+          TR_TAP:   state <= TR_IIR;
+          TR_IIR:   state <= TR_UPDATE;
 
           TR_UPDATE: begin
-            history_valid[tap_lag] <= history_valid[tap_lag] || !provisional;
-            tap_valid              <= 1'b1;
-            tap_data.pos           <= tap_lag;
-            tap_data.re            <= out_re_q;
-            tap_data.im            <= out_im_q;
-            tap_data.last          <= (sent == pick_count - 1'b1);
-            state                  <= TR_SEND;
+            tap_valid     <= 1'b1;
+            tap_data.pos  <= tap_lag;
+            tap_data.re   <= out_re_q;
+            tap_data.im   <= out_im_q;
+            tap_data.last <= (sent == pick_count - 1'b1);
+            state         <= TR_SEND;
           end
 
           TR_SEND: begin
@@ -336,6 +285,78 @@ module dld_chest_track
     end
   end
 
+  // Tap value pipeline, one register per state. The candidate's residual
+  // is loaded for the coefficient of the cancellation in TR_READ, and its
+  // coefficient is ready in TR_PAIR.
+  assign norm_load = (state == TR_READ);
+
+  always_ff @(posedge clk) begin
+    case (state)
+      TR_NORM: tap_lag <= cand_rd_lag;
+
+      TR_PAIR: begin
+        tap_new_re <= tap_re;
+        tap_new_im <= tap_im;
+      end
+
+      TR_TAP: begin
+        iir_step_re <= iir_step(trk_rdata.re, tap_new_re, cfg_chest.iir_shift);
+        iir_step_im <= iir_step(trk_rdata.im, tap_new_im, cfg_chest.iir_shift);
+      end
+
+      TR_IIR: begin
+        out_re_q <= out_re;
+        out_im_q <= out_im;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // ==========================================================================
+  // Tracked valid bits
+  // ==========================================================================
+  // The valid bit of each lag is kept beside the autocorrelation table, four
+  // lags to a row, and only the valid bit of each row is a reset flop. The
+  // first lag stored in a row after a clear writes all four bits of the
+  // row, its own set and the others clear. The bits are read in TR_PAIR and
+  // held by the RAM until TR_IIR.
+  assign history_rd_en = (state == TR_PAIR);
+  assign history_wr_en = (state == TR_UPDATE) && !provisional && !flush;
+  assign history_fresh = !history_row_valid;
+  assign history_lag   = tap_lag;
+
+  // The row flops are reset in the same way, by groups of 32 rows: the
+  // first row written in a group after a clear writes the whole group.
+  assign history_row_idx   = tap_lag[LAG_W-1:HISTORY_SLOT_W];
+  assign history_group_idx = history_row_idx[HISTORY_ROW_W-1:HISTORY_GROUP_SHIFT];
+  assign history_row_valid = history_group[history_group_idx] && history_row[history_row_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_group <= '0;
+    end else if (history_clear) begin
+      history_group <= '0;
+    end else if (history_wr_en) begin
+      history_group[history_group_idx] <= 1'b1;
+    end
+  end
+
+  for (genvar group = 0; group < HISTORY_GROUPS; group++) begin : g_history
+    localparam int unsigned FIRST = group * HISTORY_GROUP_ROWS;
+    localparam int unsigned ROWS = (HISTORY_ROWS - FIRST < HISTORY_GROUP_ROWS) ?
+        HISTORY_ROWS - FIRST : HISTORY_GROUP_ROWS;
+    always_ff @(posedge clk) begin
+      if (history_wr_en && (history_group_idx == HISTORY_GROUP_W'(group))) begin
+        for (int row = 0; row < ROWS; row++) begin
+          history_row[FIRST+row] <=
+              (history_row_idx[HISTORY_GROUP_SHIFT-1:0] == HISTORY_GROUP_SHIFT'(row)) ||
+              (history_group[group] && history_row[FIRST+row]);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Common phase: four products per continued tap on one multiplier
   // ==========================================================================
@@ -352,32 +373,35 @@ module dld_chest_track
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mac_new_re   <= '0;
-      mac_new_im   <= '0;
-      mac_old_re   <= '0;
-      mac_old_im   <= '0;
-      mac_count    <= '0;
-      mac_product  <= '0;
-      mac_term     <= '0;
-      phase_sum_re <= '0;
-      phase_sum_im <= '0;
+      mac_count <= '0;
+      mac_term  <= '0;
     end else if (track_start || flush) begin
-      mac_count    <= '0;
-      mac_term     <= '0;
-      phase_sum_re <= '0;
-      phase_sum_im <= '0;
+      mac_count <= '0;
+      mac_term  <= '0;
     end else begin
       if ((state == TR_IIR) && provisional && history_hit) begin
-        mac_new_re <= PHASE_OP_W'(tap_new_re >>> PHASE_TAP_SHIFT);
-        mac_new_im <= PHASE_OP_W'(tap_new_im >>> PHASE_TAP_SHIFT);
-        mac_old_re <= PHASE_OP_W'(trk_rdata.re >>> PHASE_TAP_SHIFT);
-        mac_old_im <= PHASE_OP_W'(trk_rdata.im >>> PHASE_TAP_SHIFT);
-        mac_count  <= 3'd4;
+        mac_count <= 3'd4;
       end else if (mac_count != '0) begin
         mac_count <= mac_count - 1'b1;
       end
-      mac_term    <= mac_count;
-      mac_product <= mac_a * mac_b;
+      mac_term <= mac_count;
+    end
+  end
+
+  // The sums are cleared with every tracking pass, ahead of the phasor that
+  // reads them, so the operands and sums need no reset
+  always_ff @(posedge clk) begin
+    if ((state == TR_IIR) && provisional && history_hit) begin
+      mac_new_re <= PHASE_OP_W'(tap_new_re >>> PHASE_TAP_SHIFT);
+      mac_new_im <= PHASE_OP_W'(tap_new_im >>> PHASE_TAP_SHIFT);
+      mac_old_re <= PHASE_OP_W'(trk_rdata.re >>> PHASE_TAP_SHIFT);
+      mac_old_im <= PHASE_OP_W'(trk_rdata.im >>> PHASE_TAP_SHIFT);
+    end
+    mac_product <= mac_a * mac_b;
+    if (track_start || flush) begin
+      phase_sum_re <= '0;
+      phase_sum_im <= '0;
+    end else begin
       case (mac_term)
         3'd4, 3'd3: phase_sum_re <= phase_sum_re + PHASE_SUM_W'(mac_product);
         3'd2:       phase_sum_im <= phase_sum_im + PHASE_SUM_W'(mac_product);
