@@ -184,33 +184,33 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - Target
      - Measured by
    * - standard-cell area (um2)
-     - 74,805
-     - 69,694
+     - 59,481
+     - 47,895
      -
      - make synth
    * - small / large area
      - 
-     - 0.932
+     - 0.805
      - at most 0.75
      - make synth
    * - cells
-     - 504,603
-     - 467,815
+     - 405,411
+     - 325,335
      -
      - make synth
    * - flops
-     - 104,323
-     - 96,764
+     - 83,839
+     - 63,396
      -
      - make synth
    * - worst setup slack, core_clk (ps)
-     - 89.9
-     - 12.4
+     - 99.0
+     - 84.9
      - 0
      - make synth
    * - worst setup slack, adc_clk (ps)
-     - 1,276.7
-     - 1,279.8
+     - 1,270.2
+     - 1,274.2
      - 0
      - make synth
    * - total negative slack (ps)
@@ -224,8 +224,8 @@ area is that of the standard cells. The macros are counted in section 4.3.
      - 0
      - make synth
    * - slack by the layout estimate (ps)
-     - 121.0
-     - 102.0
+     - 104.0
+     - 140.0
      -
      - make synth
 
@@ -235,8 +235,8 @@ boundaries kept (section 1) and the aim of 95% of the period. Release 1.0
 gave 73,708 and 68,896 um2, -2.1 and -164.9 ps, and 1 and 67 failing
 endpoints.
 
-The small build misses the area target by 13,514 um2, which is
-18.1% of the large build. The area, flops and macros of each unit
+The small build misses the area target by 3,284 um2, which is 5.5% of
+the large build. The area, flops and macros of each unit
 instance are given in the table below. The flops include those of the RAM
 wrappers of up to 4,096 bits.
 
@@ -254,140 +254,140 @@ wrappers of up to 4,096 bits.
      - Macros large
      - Macros small
    * - u_frontend
-     - 5,259
-     - 5,190
-     - 0.987
-     - 7.0%
-     - 7,119
-     - 7,119
+     - 4,931
+     - 4,918
+     - 0.998
+     - 8.3%
+     - 7,127
+     - 7,127
      - 0
      - 0
    * - u_acq
-     - 11,918
-     - 11,830
-     - 0.993
-     - 15.9%
-     - 18,376
-     - 18,376
-     - 4
-     - 4
+     - 8,562
+     - 5,586
+     - 0.652
+     - 14.4%
+     - 12,156
+     - 6,436
+     - 8
+     - 7
    * - u_fring
-     - 492
-     - 492
-     - 1.000
-     - 0.7%
+     - 471
+     - 469
+     - 0.995
+     - 0.8%
      - 415
      - 415
      - 36
      - 36
    * - u_chest
-     - 8,294
-     - 8,255
-     - 0.995
-     - 11.1%
-     - 9,628
-     - 9,628
+     - 6,186
+     - 6,145
+     - 0.993
+     - 10.4%
+     - 7,462
+     - 7,462
      - 22
      - 22
    * - u_hdrrm
-     - 6,423
-     - 6,410
-     - 0.998
-     - 8.6%
-     - 6,483
-     - 6,483
+     - 3,843
+     - 3,085
+     - 0.803
+     - 6.5%
+     - 4,998
+     - 3,483
      - 15
-     - 15
+     - 16
    * - u_xform
-     - 11,271
-     - 11,141
-     - 0.988
-     - 15.1%
-     - 17,015
-     - 17,015
+     - 8,105
+     - 8,064
+     - 0.995
+     - 13.6%
+     - 10,724
+     - 10,724
      - 16
      - 16
    * - u_eq
-     - 8,020
-     - 7,826
-     - 0.976
-     - 10.7%
-     - 12,588
-     - 12,430
+     - 7,367
+     - 4,165
+     - 0.565
+     - 12.4%
+     - 11,789
+     - 5,962
      - 12
-     - 12
+     - 13
    * - u_fdi
-     - 263
-     - 255
-     - 0.969
+     - 265
+     - 254
+     - 0.957
      - 0.4%
      - 336
      - 323
      - 12
      - 12
    * - u_tdi
-     - 4,947
-     - 4,507
-     - 0.911
-     - 6.6%
-     - 6,528
-     - 5,991
+     - 4,952
+     - 4,492
+     - 0.907
+     - 8.3%
+     - 6,529
+     - 5,994
      - 28
      - 28
    * - u_demap
-     - 4,709
-     - 590
-     - 0.125
-     - 6.3%
-     - 7,739
-     - 882
+     - 4,668
+     - 581
+     - 0.124
+     - 7.8%
+     - 7,712
+     - 873
      - 0
      - 0
    * - u_ldpc
-     - 10,187
-     - 10,178
-     - 0.999
-     - 13.6%
-     - 13,176
-     - 13,176
+     - 7,562
+     - 7,575
+     - 1.002
+     - 12.7%
+     - 10,453
+     - 10,453
      - 66
      - 66
    * - u_outer
-     - 2,375
-     - 2,374
-     - 0.999
-     - 3.2%
-     - 4,076
-     - 4,076
+     - 1,936
+     - 1,932
+     - 0.998
+     - 3.3%
+     - 3,308
+     - 3,308
      - 5
      - 5
    * - u_ctrl
-     - 643
-     - 644
-     - 1.001
-     - 0.9%
-     - 842
-     - 848
+     - 632
+     - 628
+     - 0.994
+     - 1.1%
+     - 828
+     - 834
      - 0
      - 0
    * - dld_top (glue)
      - 3
-     - 2
-     - 0.697
+     - 1
+     - 0.533
      - 0.0%
      - 2
      - 2
      - 0
      - 0
    * - total
-     - 74,805
-     - 69,694
-     - 0.932
+     - 59,481
+     - 47,895
+     - 0.805
      - 100%
-     - 104,323
-     - 96,764
-     - 216
-     - 216
+     - 83,839
+     - 63,396
+     - 220
+     - 221
 
 The small build removes by generate the equalizer's single-carrier path,
 the single-carrier bypass of the frequency deinterleaver, the NR decoder,
@@ -480,64 +480,48 @@ dld_top (glue)             20           10
 total                  69,730       52,270
 ================  ===========  ===========
 
-In the run of section 4.1 every large unit but u_tdi and u_demap and every
-small unit but u_demap is over its budget, so make synth fails on
-the budgets and leaves its figures in summary.failed. u_fring (488 against
-470 um2) is over for the first time, after its writes were split by bank.
-Acquisition, the channel estimator and header
-removal grew by 11% to 32% since the budgets were set, over changes to their
-own RTL and the synthesis margin of section 1, whose share in them was not
-measured. The margin cost 0.3% of u_eq and 0.8% of u_xform in single-unit
-runs of unchanged RTL. The budgets were not changed.
+In the run of section 4.1 the large u_fring, u_chest, u_fdi and u_ctrl are
+over their budgets (471, 6,186, 265 and 632 um2), and so are the small
+u_frontend, u_fring, u_chest, u_fdi, u_tdi, u_outer and u_ctrl, so make
+synth fails on the budgets and leaves its figures in summary.failed. The
+budgets were not changed.
 
-The timing changes of section Carry chains added 254 um2 to the large build
-and 373 um2 to the small one in the last run of make synth, against the
-release design. They took the large u_ldpc over its budget (10,132 against
-10,120 um2), mostly with the registered row state of the write phase and the
-row update register, and added 91 um2 to the large u_xform.
+Against the run before (74,805 um2 large and 69,694 um2 small), the units
+were reduced by the changes listed below, each of which keeps the values
+and cycles at the unit's ports. Their unit tests and the top-level tests
+pass unchanged (verification plan).
 
-Three units were then reduced with the same values on the same cycles at
-their ports, and their unit tests pass unchanged. The figures of the table
-below come from one run of make synth on that design, whose worst setup
-slacks were 80.9 ps (large) and 51.2 ps (small) with no failing endpoint,
-and whose large build kept 1,493,696 macro bits.
+* u_acq: the correlator window is a row-wide RAM with a lane write mask, on
+  macros for four lanes in the large build and all eight in the small one,
+  and the valid rotation is replaced by a turn count.
+* u_xform: the 9- and 15-point kernels are one module with one 3-point
+  column kernel and one rotator, and the kernels send their results from
+  their own registers.
+* u_chest: the header copy holds only each mode's symbols, the tracked
+  valid bits lie beside the autocorrelation table, the cancellation and the
+  tracker share one coefficient product, the SNR forms each tap power on two
+  multipliers over two cycles, and data registers lose their reset.
+* u_hdrrm: the header copy holds only each mode's symbols and is read as two
+  8-symbol chunks, on a RAM macro in the small build, each echo lane writes
+  its group total from its accumulator, and the sample and ring FIFOs hold
+  the 7 words that their read credit allows.
+* u_eq: the multiply-by-H pass takes the MMSE pipeline's products, the
+  output buffer holds only the symbol, and the small build keeps the SI
+  patterns and mode map in one RAM on a macro.
+* u_ldpc: the read phase rotates the held APP word for each chunk, the
+  write phase writes the APP memory through the back rotation from its
+  assembly register, and the row state is updated per lane.
+* u_outer: each bank of the BCH buffer holds the 24 words of a BCH word.
+* u_frontend: the matched filter's delay line loses its reset, and a count
+  of the samples taken since a reset or stop zeroes its older positions.
+* u_fring, u_demap and u_ctrl: records, tags and counter clears lose
+  registers or resets that no reader sees.
 
-* u_ldpc: the read phase rotates the held APP read data for each chunk
-  instead of registering the whole rotated word, and the write phase writes
-  the APP memory from its assembly register through the back rotation
-  instead of from two registered copies. The row state is updated once per
-  lane rather than per row, and the row state and the channel input slots
-  lose their reset.
-* u_outer: each bank of the BCH buffer holds the 24 words of a BCH word
-  instead of 32, so the buffer in flops holds 72 words.
-* u_frontend: the matched filter's delay line, operands and partial
-  products lose their reset, and a count of the samples taken since a reset
-  or stop zeroes the older positions of the line.
-
-================  ===========  ===========  ===========  ====
-Unit              Large (um2)  Small (um2)  Flops large  Flops small
-================  ===========  ===========  ===========  ===========
-u_frontend              4,941        4,906        7,127        7,127
-u_ldpc                  7,568        7,555       10,453       10,453
-u_outer                 1,941        1,932        3,308        3,308
-================  ===========  ===========  ===========  ===========
-
-All three large units and the small u_ldpc are then within their budgets.
-The small u_frontend and u_outer remain over theirs. A small-build macro
-for the matched filter's delay line was not built, because eight register
-files of 128 x 64 would be needed for its eight reads per cycle, and their
-area is larger than that of the flops they replace.
-=======
-Header removal came within both of its budgets through changes that keep
-every value and cycle at its ports. The large build stores only the symbols
-of each header mode (1,960 bits of flops in place of 2,880) and reads the
-echo window as two 8-symbol chunks, one from a bank of even chunks and one
-from a bank of odd chunks, in place of eight selects over the whole table.
-The small build keeps the header words on a RAM macro (section 4.3). Each
-echo lane writes its group total straight from its accumulator, and the
-sample and ring FIFOs hold the 7 words that their read credit allows. make
-synth gave 3,858 um2 in the large build and 3,085 um2 in the small one,
-against 6,423 and 6,410 um2 in the run of section 4.1.
+A small-build macro for the matched filter's delay line was not built,
+because its eight reads per cycle would need eight register files of 128 x
+64, whose area is larger than that of the flops they replace. The small
+u_chest keeps its header copy in flops, because the noise stage reads it
+in the cycle in which it forms the index.
 
 Memories
 --------
@@ -688,37 +672,37 @@ The figures of both builds are summarized in the table below.
      - Measured by
    * - memories on macros
      - 41
-     - 41
+     - 43
      -
      - make synth
    * - macro instances
      - 220
-     - 219
+     - 221
      -
      - make synth
    * - on-chip SRAM, macro bits
      - 1,499,584
-     - 1,505,984
+     - 1,522,368
      - at most 1,500,000 (large)
      - make synth
    * - macro area (um2)
      - 58,160
-     - 58,453
+     - 59,156
      -
      - make synth
    * - macro area with a 2 um halo (um2)
      - 96,968
-     - 97,316
+     - 98,453
      -
      - make synth
    * - memories in flops
      - 10
-     - 5
+     - 1
      -
      - make synth
    * - bits of memories in flops
-     - 18,432
-     - 8,704
+     - 17,664
+     - 2,304
      -
      - make synth
 
@@ -728,9 +712,8 @@ within the limit when the Q buffer of the decoder was packed two words to a
 row (10,176 bits) and the deinterleaver's buffers were cut to the 416 rows
 of the 52 branches (16,384 bits), and four lanes of the correlator window
 then took 5,888 of the 6,304 bits left. The limit applies to the large
-build alone, so the small build holds the whole window on macros and
-1,505,984 bits, although the summary of make synth prints its limit line as
-not met. The macro area is the sum of the macro sizes in the platform's LEF
+build alone, so the small build holds the whole window, the SI tables and
+the header copy of header removal on macros, 1,522,368 bits in all. The macro area is the sum of the macro sizes in the platform's LEF
 files, and the halo is the keep-out that placement leaves around each
 macro. The macro instances of each unit are
 given in the table below, for both builds, with the macro bits of the large
@@ -749,7 +732,7 @@ u_fdi             12       12           98,304
 u_tdi             28       28          114,688
 u_ldpc            66       66          379,584
 u_outer           5        5            40,960
-total             220      219       1,499,584
+total             220      221       1,499,584
 ================  =======  =======  ==========
 
 The macro instances of each type are given in the table below.
@@ -759,7 +742,7 @@ Macro                 Large    Small
 ====================  =======  =======
 fakeregfile_128x64    135      135
 fakeregfile_64x64     46       49
-fakeram7_256x32       21       21
+fakeram7_256x32       21       23
 fakeregfile_32x46     17       13
 fakeram7_128x64       1        1
 ====================  =======  =======
