@@ -57,18 +57,20 @@ listed in the table below.
      - Best figure
      - Reason
    * - Small build at most 75% of the large build's standard-cell area
-     - 93.2% (make synth)
-     - Everything the small build's definition removes is now taken out by
-       generate or constant folding (the single-carrier path, NR, 32QAM,
-       the phase search, the fdi bypass, two demapper gearbox slots and the
-       variable-M arithmetic), and both builds take 16 LDPC lanes. The rest
-       of each unit is sized by modes both builds keep. Half of the
-       acquisition unit is a 12,288-bit correlator window in flops, which
-       the on-chip SRAM limit leaves no room to move to a macro. Every
-       small-build unit but the demapper is over its area budget, and so
-       is every large-build unit but the deinterleaver and the demapper,
-       so make synth fails on the budgets as well. Two attempts have been made and
-       the miss stands.
+     - 80.5% (make synth): 47,895 um2 against 59,481 um2, 3,284 um2 over
+     - Everything the small build's definition removes is taken out by
+       generate or constant folding, and both builds take 16 LDPC lanes.
+       The small build also holds on macros the memories that the large
+       build keeps in flops for its SRAM limit (the correlator window, the
+       SI tables and header removal's header copy), and every unit was
+       reduced with the same values and cycles at its ports (synthesis
+       document, section Area budget). The rest of each unit is sized by
+       modes both builds keep. The large u_fring, u_chest, u_fdi and u_ctrl
+       are over their area budgets (471, 6,186, 265 and 632 um2 against
+       470, 6,100, 240 and 630), and so are the small u_frontend, u_fring,
+       u_chest, u_fdi, u_tdi, u_outer and u_ctrl, whose budgets are 75% of
+       the large ones, so make synth fails on the ratio and the budgets.
+       Three attempts have been made and the miss stands.
    * - Equalized MER within 0.5 dB of the floating-point chain at 25 dB
      - make mer at 25 dB, top level against the floating-point chain
        in dB, over the frames that left the equalizer in lock, all fifteen
@@ -111,24 +113,6 @@ listed in the table below.
        few hertz and every header was written exactly 4,725 symbols after
        the one before. Its loss was not traced further.
 
-   * - Each routed netlist proved equal to its RTL
-     - 11 of 13 units proved equal to the RTL of their unit, laid out from
-       the netlist of the present design with the port budgets (make pnr).
-       xform gave no answer within its budget of 3,600 s (exit 2 after
-       2,495 s): the search found no relation between the registers of the
-       two sides. chest gave no answer either (exit 2 after 3,593 s), with
-       21 compare points undecided.
-     - Synthesis keeps every unit top with the ports of its RTL, so each
-       routed unit is proved against the RTL of its unit alone, with the
-       SRAM macros as boxes (synthesis document, section 6.7). Units whose
-       RTL holds an x are proved with it as a don't-care, which is a weaker
-       claim than a proof with the x free. xform gave no answer in six
-       layouts and chest in five, the last four with twice the earlier
-       budget and two threads each, beside other runs. The stages of
-       synthesis as hints
-       and a split of xform and chest at their submodules were not tried.
-       The whole netlist against the whole RTL (make synth-eq) was not run
-       again.
 
 Features not built
 ==================
@@ -572,11 +556,31 @@ testbench, synthesis or reasoning.
 * Port hold checks: a unit's port delays are timed against a virtual clock
   whose latency the router takes from the slow corner at both corners, so
   the fast corner's hold check at each output port is about 150 ps more
-  pessimistic than the unit's tree. On the layout before the present one
-  this left ldpc 4.1 ps short of hold at its output port ldpc_ctrl_evt[0]
-  (and 4.8 ps with a wider hold margin); on the present layout every unit
-  meets it (worst hold slack at the fast corner 12.0 ps, make pnr), but
-  the pessimism remains.
+  pessimistic than the unit's tree. On earlier layouts this left ldpc 4.1 ps
+  short of hold at its output port ldpc_ctrl_evt[0], and fring 11.3 ps short at
+  fring_hdrrm_rd_ready, a port fed straight from an input, on a layout of
+  the present fring RTL with the port budgets of an earlier whole netlist. On the present layout every unit meets it (worst
+  hold slack at the fast corner 13.3 ps, fring, make pnr), but the
+  pessimism remains.
+* Layout netlists: make pnr lays out each unit from its own synthesis with
+  its port budgets, not from the whole netlist of make synth, so the area
+  and slack of section 4 of the synthesis document and the routed units
+  come from different netlists of the same RTL. make gate-reset and make
+  gate-stream run the whole netlist of make synth, not the routed units.
+* Synthesis variation: the area and slack of a unit move between runs of
+  make synth in which its RTL is unchanged, by up to about 120 um2 and
+  80 ps. During the area work u_tdi came out over and under its budget in
+  runs of the same RTL, and runs failed by up to 82.1 ps at paths of u_acq,
+  u_eq, u_xform and u_ldpc whose RTL had not changed. The run of the
+  present design meets timing in both builds.
+* Small-build memories: the correlator window, the SI tables and header
+  removal's header copy sit on macros in the small build only. The acq, eq
+  and hdrrm unit suites build the large form. They were run once on the
+  small forms outside CI, and in CI these forms are run by make
+  test-top_small only.
+* Frame ring: the frame records have no reset, so the payload of the frame
+  announcement is undefined while its valid is low (frame ring
+  specification).
 * Stop outputs: acquisition's status levels (frame sync, signal and
   carrier lock, the carrier frequency) and its controls to the front end,
   and the front end's loss events, still change in the first cycle of a

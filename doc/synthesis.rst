@@ -1279,25 +1279,21 @@ are written to insertion_WC.txt and insertion_BC.txt.
 Results
 -------
 
-The units laid out from the netlist of the present design, the one whose
-figures section 4 gives, with the port budgets and the bound on the
-crossings of section 6.1, are listed in the table below. One call of ``make
--j3 pnr`` with PNR_CORES=2 and PNR_EQ=0 laid out all thirteen, and one call
-of ``make -j3 pnr-eq`` with EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=3600
-proved each against the RTL of its unit, beside other runs on the same
-machine. Every unit routed with no unrouted net and no violation left by
-the router, and every unit met setup and hold at both corners, the worst
-setup slack at the slow corner being 15.4 ps (acq) and the worst hold
-slack at the fast corner 12.0 ps (fring). The output ports' hold checks
-still take the slow corner's clock latency at both corners (known issues,
-weaknesses). The proofs take the RTL's x as a don't-care in every unit
-whose RTL holds one (all but ctrl). Eleven units were proved equal. The
-proofs of xform and chest gave no answer within the budget of 3,600 s, so
-make pnr fails on those two. xform's search found no relation between the
-registers of the two sides (exit 2 after 2,495 s), and chest left 21
-compare points undecided (exit 2 after 3,593 s). Each slack is the worst
-and total negative slack of one corner in ps, area is the standard-cell
-area without fillers and taps, and utilization counts the macros.
+The units of the present design, each synthesized alone from its RTL with
+the port budgets and the bound on the crossings of section 6.1, are listed
+in the table below. One call of ``make -j3 pnr`` with PNR_CORES=2,
+SYNTH_THREADS=3, EQ_UNIT_THREADS=2 and EQ_UNIT_TIMEOUT=1800 synthesized,
+laid out and proved all thirteen, beside make test on the same machine.
+Every unit routed with no unrouted net and no violation left by the router,
+and every unit met setup and hold at both corners, the worst setup slack
+at the slow corner being 70.1 ps (fdi) and the worst hold slack at the
+fast corner 13.3 ps (fring). The output ports' hold checks still take the
+slow corner's clock latency at both corners (known issues, weaknesses).
+Every unit was proved equal to the RTL of its unit, the longest proof
+taking 102 s (xform). The proofs take the RTL's x as a don't-care in every
+unit whose RTL holds one (all but ctrl). Each slack is the worst and total
+negative slack of one corner in ps, area is the standard-cell area without
+fillers and taps, and utilization counts the macros.
 
 .. list-table::
    :header-rows: 1
@@ -1317,174 +1313,174 @@ area without fillers and taps, and utilization counts the macros.
      - Layout (s)
      - Proof against the RTL
    * - acq
-     - 84,454
-     - 12,435
-     - 4
-     - 0.469
-     - 15.4 / 0
-     - 46.2 / 0
-     - 73.7 / 0
-     - 16.7 / 0
-     - 0
-     - 0
-     - 192
-     - equivalent, 87 s
-   * - xform
-     - 78,867
-     - 11,660
-     - 16
-     - 0.461
-     - 115.0 / 0
-     - 37.9 / 0
-     - 303.3 / 0
-     - 24.3 / 0
-     - 0
-     - 0
-     - 152
-     - no answer within 3,600 s (exit 2 after 2,495 s, no register relation found)
-   * - ldpc
-     - 81,324
-     - 11,155
-     - 66
-     - 0.312
+     - 59,882
+     - 8,822
+     - 8
+     - 0.468
+     - 94.6 / 0
      - 41.2 / 0
-     - 49.2 / 0
-     - 209.6 / 0
-     - 14.9 / 0
+     - 135.1 / 0
+     - 21.6 / 0
      - 0
      - 0
-     - 216
-     - equivalent, 12 s
+     - 276
+     - equivalent, 55 s
+   * - xform
+     - 57,016
+     - 8,135
+     - 16
+     - 0.460
+     - 157.8 / 0
+     - 63.6 / 0
+     - 327.9 / 0
+     - 19.0 / 0
+     - 0
+     - 0
+     - 235
+     - equivalent, 102 s
+   * - ldpc
+     - 60,996
+     - 8,181
+     - 66
+     - 0.309
+     - 98.9 / 0
+     - 36.6 / 0
+     - 259.0 / 0
+     - 15.1 / 0
+     - 0
+     - 0
+     - 342
+     - equivalent, 48 s
    * - frontend
-     - 32,214
-     - 5,475
+     - 29,853
+     - 5,029
      - 0
      - 0.471
-     - 226.5 / 0
-     - 59.2 / 0
-     - 294.0 / 0
-     - 24.8 / 0
+     - 176.1 / 0
+     - 57.5 / 0
+     - 228.1 / 0
+     - 27.3 / 0
      - 0
      - 0
-     - 97
-     - equivalent, 108 s
+     - 172
+     - equivalent, 37 s
    * - demap
-     - 34,152
-     - 4,859
+     - 33,310
+     - 4,800
      - 0
-     - 0.466
-     - 240.6 / 0
-     - 36.3 / 0
-     - 350.0 / 0
-     - 28.6 / 0
+     - 0.469
+     - 279.5 / 0
+     - 35.7 / 0
+     - 367.4 / 0
+     - 31.6 / 0
      - 0
      - 0
-     - 87
-     - equivalent, 29 s
+     - 160
+     - equivalent, 36 s
    * - chest
-     - 63,438
-     - 8,707
+     - 44,587
+     - 6,308
      - 22
-     - 0.361
-     - 57.1 / 0
-     - 65.7 / 0
-     - 152.4 / 0
-     - 16.0 / 0
+     - 0.359
+     - 180.3 / 0
+     - 54.7 / 0
+     - 218.4 / 0
+     - 15.5 / 0
      - 0
      - 0
-     - 134
-     - no answer within 3,600 s (exit 2 after 3,593 s, 21 compare points undecided)
+     - 222
+     - equivalent, 48 s
    * - outer
-     - 16,837
-     - 2,481
+     - 13,832
+     - 2,027
      - 5
-     - 0.463
-     - 95.8 / 0
-     - 49.6 / 0
-     - 155.0 / 0
-     - 18.5 / 0
+     - 0.464
+     - 271.9 / 0
+     - 50.9 / 0
+     - 367.2 / 0
+     - 17.4 / 0
      - 0
      - 0
-     - 54
-     - equivalent, 4 s
+     - 109
+     - equivalent, 10 s
    * - eq
-     - 58,990
-     - 8,411
+     - 54,056
+     - 7,680
      - 12
      - 0.467
-     - 127.9 / 0
-     - 44.1 / 0
-     - 207.8 / 0
-     - 17.6 / 0
+     - 223.4 / 0
+     - 26.8 / 0
+     - 280.8 / 0
+     - 24.0 / 0
      - 0
      - 0
-     - 128
-     - equivalent, 35 s
+     - 236
+     - equivalent, 38 s
    * - tdi
-     - 38,796
-     - 5,299
+     - 36,291
+     - 5,193
      - 28
-     - 0.362
-     - 91.2 / 0
-     - 47.5 / 0
-     - 271.4 / 0
-     - 19.7 / 0
+     - 0.361
+     - 129.2 / 0
+     - 58.1 / 0
+     - 293.7 / 0
+     - 15.4 / 0
      - 0
      - 0
-     - 114
-     - equivalent, 107 s
+     - 213
+     - equivalent, 23 s
    * - hdrrm
-     - 51,749
-     - 6,850
+     - 29,021
+     - 4,020
      - 15
-     - 0.365
-     - 91.2 / 0
-     - 48.7 / 0
-     - 167.6 / 0
-     - 15.3 / 0
+     - 0.362
+     - 149.9 / 0
+     - 38.5 / 0
+     - 219.2 / 0
+     - 14.5 / 0
      - 0
      - 0
-     - 111
-     - equivalent, 15 s
+     - 166
+     - equivalent, 21 s
    * - ctrl
-     - 5,213
-     - 715
+     - 5,042
+     - 681
      - 0
-     - 0.505
-     - 134.2 / 0
-     - 31.7 / 0
-     - 263.4 / 0
-     - 33.5 / 0
+     - 0.508
+     - 122.1 / 0
+     - 30.8 / 0
+     - 231.3 / 0
+     - 28.8 / 0
      - 0
      - 0
-     - 36
-     - equivalent, 1 s
+     - 66
+     - equivalent, 4 s
    * - fring
-     - 5,188
-     - 674
+     - 5,107
+     - 673
      - 36
-     - 0.306
-     - 82.9 / 0
-     - 42.6 / 0
-     - 97.9 / 0
-     - 12.0 / 0
+     - 0.307
+     - 91.0 / 0
+     - 33.3 / 0
+     - 108.7 / 0
+     - 13.3 / 0
      - 0
      - 0
-     - 51
-     - equivalent, 12 s
+     - 105
+     - equivalent, 5 s
    * - fdi
-     - 2,499
-     - 325
+     - 2,542
+     - 329
      - 12
-     - 0.306
-     - 75.4 / 0
-     - 29.8 / 0
-     - 267.8 / 0
-     - 30.7 / 0
+     - 0.307
+     - 70.1 / 0
+     - 39.5 / 0
+     - 255.0 / 0
+     - 28.2 / 0
      - 0
      - 0
-     - 31
-     - equivalent, 1 s
+     - 71
+     - equivalent, 2 s
 
 The timing of dld_top from these routed units (make pnr-top) is given in
 the table below, in ps. Every path that crosses a unit port is met at both
@@ -1598,13 +1594,11 @@ select can index past its twelve banks, found no answer within 600 s when
 the netlist had to agree with every value of the x, and was proved in 131 s
 with it as a don't-care.
 
-The proofs of xform and chest give no answer within their budget, which
-fails the target, as section 6.3 gives. With 3,600 s and two threads each on
-a machine shared with other runs, xform found no relation between the
-registers of the two sides, and chest left 12 compare points of one
-internal net undecided in the cycle after reset. The flow has no fall-back
-that splits a unit at its submodules. The stages of synthesis as hints and
-a split at the submodules, kept as modules in synthesis, are left to try.
+Without the stages as hints, the proofs of xform and chest gave no answer
+within 3,600 s on the layouts of the whole design's netlist. There the
+search found no partner for 3,438 registers of xform and 508 of chest,
+whose form synthesis had changed (an enable added, low bits dropped,
+registers merged or found constant), and the stages name these changes.
 
 For the front end, whose two resets are asynchronous, the checker applies
 both resets at once and counts no clock tick of EQ_RESET_CYCLES, as its

@@ -75,9 +75,10 @@ added or taken out.
   some runs) are pipelined or restructured with the same results, and
   synthesis aims at 95% of the period. Both builds meet the core clock
   before layout with the 8% margin (make synth).
-* Layout and equivalence: synthesis keeps the unit tops with the ports of
-  their RTL, make pnr lays out all thirteen units from that one netlist and
-  proves each routed unit against its own RTL. Every unit routes clean and
+* Layout and equivalence: make pnr synthesizes each unit alone with its
+  port budgets, lays out all thirteen units and proves each routed unit
+  against its own RTL, with the inner stages of the unit's synthesis as
+  hints to the proof. Every unit routes clean and
   meets setup and hold at both corners, and dld_top timed from the routed
   units meets both corners. The fast corner's missing
   XOR2 and XNOR2 arc group leaves no hold path untimed (synthesis document,
@@ -104,8 +105,18 @@ added or taken out.
   at high SNR, which cost three codewords of a 64QAM frame at 18.5 dB. A
   tap threshold weighted by the square root of the lag was tried and not
   taken.
-* Acquisition: the correlator keeps its differences in 11 bits, which saves
-  575 um2 (make synth-unit SYNTH_UNIT=acq).
+* Area: the large build takes 59,481 um2 and the small build 47,895 um2 of
+  standard cells (make synth), against 73,708 and 68,896 in release 1.0.
+  Every unit but the deinterleaver was reduced with the same values and
+  cycles at its ports: the engine shares its 9- and 15-point kernels, the
+  channel estimator and header removal hold only each mode's header
+  symbols, the decoder rotates its APP words per chunk, the multiply-by-H
+  pass takes the MMSE products, and registers that only carry
+  valid-qualified data lose their reset. The correlator window sits on
+  macros for half its lanes in the large build, and the small build holds
+  the whole window, the SI tables and header removal's header copy on
+  macros, because only the large build has an SRAM limit. The correlator
+  keeps its differences in 11 bits.
 * Lost packets: the outer decoder counts in CNT_TS_DROP the packets freed at
   a loss of TS sync and those passed over until the next lock, exact while
   the packet grid does not move. Every stream with a disturbance checks the
@@ -157,11 +168,9 @@ doc/known_issues.rst lists:
   test's bound).
 * Multi-carrier 4QAM rate 0.4 locks but decodes no codeword 1 dB above the
   floating-point threshold, and decodes from 1.5 to 2.0 dB above it.
-* The small build takes 93.2% of the large build's area against 75%.
-* The routed xform and chest are not proved equal to their RTL: their
-  proofs gave no answer within a budget of 3,600 s (chest with 21 compare
-  points undecided), as on the three layouts before, and none within
-  1,800 s on the layouts before that.
+* The small build takes 80.5% of the large build's area against 75%, and
+  four large and seven small units are over their area budgets, so make
+  synth fails.
 * CI on a clean clone with an empty HOME took 14.4 minutes on the
   eight-core machine, beside one equivalence proof (4,171 CPU seconds),
   and was not measured on two CPUs.
@@ -229,11 +238,12 @@ the small build through the whole deinterleaver delay, `make synth`
 synthesizes both builds and tabulates area, flops and memories, `make
 synth-unit SYNTH_UNIT=name` synthesizes one unit, and `make model` checks the
 protocol model of the deinterleaver's DRAM traffic. `make pnr` lays out the
-large build unit by unit on ASAP7 under the stock OpenROAD-flow-scripts, from
-one flow configuration and one SDC in pnr/ (PNR_UNITS picks the units, all
-thirteen by default), each unit port with its budget from the timing of
-dld_top (make pnr-budgets), and proves each routed unit equal to its own
-RTL, `make pnr-top` times dld_top from the routed units and their extracted
+large build unit by unit on ASAP7, because it is far past 40,000 cells: each
+unit is synthesized alone, with each unit port given its budget from the
+timing of dld_top (make pnr-budgets), taken from floorplan to the final
+report under the stock OpenROAD-flow-scripts, from one flow configuration
+and one SDC in pnr/ (PNR_UNITS picks the units, all thirteen by default),
+and proved equal to its own RTL with the stages of its synthesis as hints, `make pnr-top` times dld_top from the routed units and their extracted
 parasitics,
 `make synth-eq` proves the whole netlist against the RTL, `make gate-reset`
 runs the large build's netlist from X through reset, and `make gate-stream`
@@ -282,13 +292,13 @@ are those of the requirements.
 | Channel estimator step at PN945, two paths / 120 candidates | 34,740 / 51,049 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
-| Small / large standard-cell area | 93.2% | at most 75% | make synth |
-| Standard-cell area, large build, memories in flops included | 74,805 um2 in 104,323 flops | | make synth |
-| On-chip SRAM, large build, counted as macro bits | 1.49 Mbit in 216 macros | at most 1.5 Mbit | make synth |
-| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +89.9 / +12.4 ps | 0 | make synth |
-| Units laid out with every net routed, no router violation and no negative slack at both corners, from the netlist of make synth, each port with its budget from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 15.4 ps, acq; worst hold slack at the fast corner 12.0 ps, fring) | 13 of 13 | make pnr |
+| Small / large standard-cell area | 80.5% | at most 75% | make synth |
+| Standard-cell area, large / small build, memories in flops included | 59,481 um2 in 83,839 flops / 47,895 um2 in 63,396 flops | | make synth |
+| On-chip SRAM, large build, counted as macro bits | 1,499,584 bits in 220 macros | at most 1.5 Mbit | make synth |
+| Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +99.0 / +84.9 ps | 0 | make synth |
+| Units laid out with every net routed, no router violation and no negative slack at both corners, each unit synthesized alone with its port budgets from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 70.1 ps, fdi; worst hold slack at the fast corner 13.3 ps, fring) | 13 of 13 | make pnr |
 | dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +158.5 / +44.1 ps and +844.7 / +12.0 ps | 0 | make pnr-top |
-| Routed units proved equal to their own RTL, SRAM macros as black boxes | 11 of 13 (xform and chest without an answer in their budget of 3,600 s) | 13 of 13 | make pnr |
+| Routed units proved equal to their own RTL, SRAM macros as black boxes, the stages of each unit's synthesis as hints | 13 of 13 (the longest 102 s, xform) | 13 of 13 | make pnr |
 | Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,540 core cycles per CPU second, 35 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
