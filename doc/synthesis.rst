@@ -1485,11 +1485,11 @@ fillers and taps, and utilization counts the macros.
 The timing of dld_top from these routed units (make pnr-top) is given in
 the table below, in ps. Every path that crosses a unit port is met at both
 corners, and the worst path across a boundary at the slow corner ends in
-the deinterleaver's visit logic with 294.1 ps of setup slack. The
-latencies added to balance the unit trees (section 6.2) lie between 0
-(ldpc, whose mean insertion delay of 268.0 ps is the largest) and 182.4 ps
-(ctrl) at the slow corner. The slack of the tuner FIFO's crossings was not read out
-in this run. Each corner's run took under a minute.
+acquisition's timing loop with 310.0 ps of setup slack. The latencies added
+to balance the unit trees (section 6.2) lie between 0 (ldpc, whose mean
+insertion delay of 250.9 ps is the largest) and 168.2 ps (ctrl) at the slow
+corner. The slack of the tuner FIFO's crossings was not read out in this
+run. Each corner's run took under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1501,14 +1501,14 @@ in this run. Each corner's run took under a minute.
      - Hold WNS
      - Hold TNS
    * - WC
-     - 158.5
+     - 139.4
      - 0
-     - 44.1
+     - 48.7
      - 0
    * - BC
-     - 844.7
+     - 882.4
      - 0
-     - 12.0
+     - 13.3
      - 0
 
 Cause of the router violations

@@ -297,7 +297,7 @@ are those of the requirements.
 | On-chip SRAM, large build, counted as macro bits | 1,499,584 bits in 220 macros | at most 1.5 Mbit | make synth |
 | Worst setup slack at the slow corner before layout, macro pins timed, 8% margin on paths between registers, large / small | +99.0 / +84.9 ps | 0 | make synth |
 | Units laid out with every net routed, no router violation and no negative slack at both corners, each unit synthesized alone with its port budgets from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 70.1 ps, fdi; worst hold slack at the fast corner 13.3 ps, fring) | 13 of 13 | make pnr |
-| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +158.5 / +44.1 ps and +844.7 / +12.0 ps | 0 | make pnr-top |
+| dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +139.4 / +48.7 ps and +882.4 / +13.3 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes, the stages of each unit's synthesis as hints | 13 of 13 (the longest 102 s, xform) | 13 of 13 | make pnr |
 | Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,540 core cycles per CPU second, 35 minutes | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
