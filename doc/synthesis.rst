@@ -489,7 +489,9 @@ budgets were not changed.
 Against the run before (74,805 um2 large and 69,694 um2 small), the units
 were reduced by the changes listed below, each of which keeps the values
 and cycles at the unit's ports. Their unit tests and the top-level tests
-pass unchanged (verification plan).
+pass unchanged (verification plan), and the records of every unit boundary
+of one top-level stream (make test-top_counters), each word with its cycle,
+are the same as on the design before the changes.
 
 * u_acq: the correlator window is a row-wide RAM with a lane write mask, on
   macros for four lanes in the large build and all eight in the small one,

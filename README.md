@@ -288,7 +288,7 @@ are those of the requirements.
 | Equalized MER at the top level against the floating-point chain, long PN945 echo, multi-carrier / single carrier | 16.37 vs 17.20 / 17.29 vs 17.44 dB | within 0.5 dB | make mer |
 | Equalized MER at the top level against the floating-point chain, multi-carrier PN945 64QAM rate 0.6, two iterations, 27 dB, transmitter 100 ppm slow, frames in lock | 25.71 vs 25.97 dB | within 0.5 dB | make mer |
 | Equalized MER, model chain against the floating-point chain from ideal samples, every channel in both carrier modes | within 0.25 dB | within 0.5 dB | make mer-stages |
-| Serial path of one PN420 frame, one iteration, worst of 11 frames | 67,730 cycles | at most 336,000 | make test-top_counters |
+| Serial path of one PN420 frame, one iteration, worst of 11 frames | 68,327 cycles | at most 336,000 | make test-top_counters |
 | Channel estimator step at PN945, two paths / 120 candidates | 34,740 / 51,049 cycles | at most 72,000 | make test-chest_span |
 | Frame time with frames back to back, worst list at PN945: multi-carrier one / two iterations, single carrier one / two | 129,873 / 258,365 / 147,047 / 295,598 cycles | at most 378,000 | make throughput |
 | Cleared enable to STATUS.IDLE, stops in an equalizer readout, with a codeword in the decoder and between readouts, against the interface specification's bound of 40,000 | 4,111 / 3,084 / 8,219 cycles | | make long-streams, make test-top_stop_decoder |
