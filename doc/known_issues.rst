@@ -492,9 +492,8 @@ testbench, synthesis or reasoning.
   after the flywheel's limit in flywheel_search_counts_lost_packets and 8
   after the slip of grid_slip_long_counted (make test-outer).
 * CI time: a clean-clone run of .ci/run with an empty HOME on the present
-  design took 14.4 minutes (4,171 CPU seconds) on the eight-core machine,
-  beside one equivalence proof on two of its cores, make test 2,889 CPU
-  seconds of it. It was not
+  design took 35.1 minutes (5,642 CPU seconds) on the eight-core machine,
+  beside make mer and the netlist stream. It was not
   run on two CPUs. The release took 58.0 minutes there at 6,500 CPU
   seconds, within the aim of 60 by 2 minutes. The run before this one, with
   eleven fewer tests, took 7,876 CPU seconds on an eight-core machine of
@@ -644,7 +643,7 @@ Checks not yet run
 
 make coverage and make formal run in CI. make pnr (with the proofs of the
 routed units), make pnr-top, make gate-reset and make gate-stream were run
-outside CI on the netlist of the present design, with the results given in
+outside CI on the present design, with the results given in
 the rows above and in the synthesis document (section 6.3). make gate-reset
 passes, with every control output known in every checked cycle, and make
 gate-stream passes (verification plan, section Netlist simulation). make
@@ -657,7 +656,8 @@ make throughput, make long-streams, make threshold and make small-decode
 were not run again after the first path's drop rule and its floor that
 follows the gain, the gated stop outputs, the demapper's and equalizer's
 stop and mode mends, the deinterleaver's held load, the resampler's held
-step, the timing loop's pull-in and move rules and the channel estimator's
-local threshold. make small-decode was last
+step, the timing loop's pull-in and move rules, the channel estimator's
+local threshold and the area changes of every unit but the deinterleaver.
+make small-decode was last
 run before the frame ring's banked writes, because it takes several hours
 of a shared machine.

@@ -171,9 +171,9 @@ doc/known_issues.rst lists:
 * The small build takes 80.5% of the large build's area against 75%, and
   four large and seven small units are over their area budgets, so make
   synth fails.
-* CI on a clean clone with an empty HOME took 14.4 minutes on the
-  eight-core machine, beside one equivalence proof (4,171 CPU seconds),
-  and was not measured on two CPUs.
+* CI on a clean clone with an empty HOME took 35.1 minutes on the
+  eight-core machine (5,642 CPU seconds), beside make mer and the netlist
+  stream, and was not measured on two CPUs.
 
 ## Features
 
@@ -299,11 +299,11 @@ are those of the requirements.
 | Units laid out with every net routed, no router violation and no negative slack at both corners, each unit synthesized alone with its port budgets from the timing of dld_top | 13 of 13 (worst setup slack at the slow corner 70.1 ps, fdi; worst hold slack at the fast corner 13.3 ps, fring) | 13 of 13 | make pnr |
 | dld_top timed from the routed units and their parasitics, unit trees balanced, setup / hold worst slack at the slow and at the fast corner | +139.4 / +48.7 ps and +882.4 / +13.3 ps | 0 | make pnr-top |
 | Routed units proved equal to their own RTL, SRAM macros as black boxes, the stages of each unit's synthesis as hints | 13 of 13 (the longest 102 s, xform) | 13 of 13 | make pnr |
-| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,540 core cycles per CPU second, 35 minutes | passes one top-level test | make gate-stream |
+| Top-level stream on the large build's netlist, two states from a random start, 16QAM 0.6 PN420 | 12 of 12 packets correct, end-of-run registers as expected, 1,264 core cycles per CPU second, 44 minutes beside other runs | passes one top-level test | make gate-stream |
 | Whole synthesized netlist proved equal to the whole RTL | no answer within 3,000 s on release 1.0, not run again | | make synth-eq |
 | Control outputs of the netlist known after reset from X | 13 of 13 | 13 of 13 | make gate-reset |
 | Formal proofs, the deinterleaver's visit and pointer arithmetic unbounded at 52 branches for every M from 1 to 720 | 11 of 11 tasks pass | | make formal |
-| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 92.1% / 91.0% | at least 90% | make coverage |
+| Line / branch coverage over the RTL, 13 unit suites, the longer ones on test lists | 91.8% / 90.6% | at least 90% | make coverage |
 | Cover points of the test plan, unit suites and top-level streams | 34 of 34 hit | each hit or listed | make coverage |
 
 The figures of make synth, make pnr, make pnr-top, make gate-reset, make
