@@ -21,9 +21,6 @@ EQ_LIBS        = $(EQ_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                  $(EQ_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(EQ_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 EQ_MACRO_LIBS  = $(foreach m,$(EQ_MACROS),$(EQ_LIB_DIR)/$(m).lib)
-# The unit proofs read the macros from their Liberty models on both sides,
-# because the stages of synthesis name them as library cells
-EQ_UNIT_MACRO_LIBS = $(EQ_MACRO_LIBS)
 
 .PHONY: pnr-eq synth-eq
 
@@ -45,8 +42,6 @@ EQ_UNIT_MACRO_LIBS = $(EQ_MACRO_LIBS)
 # dont_care), since synthesis was free to choose one. The summary names the
 # units proved so. Under golden_x free the frame ring found no answer in
 # 600 s.
-EQ_LDPC_LANES  := $(patsubst +define+DLD_LDPC_LANES=%,%,$(filter +define+DLD_LDPC_LANES=%,$(file < $(LARGE_F))))
-EQ_PARAMS_ldpc  = -G LANES=$(EQ_LDPC_LANES)
 EQ_CLOCKS       = $(if $(filter frontend,$(1)),'clk'$(COMMA) 'adc_clk','clk')
 EQ_RESETS       = $(if $(filter frontend,$(1)),rst_n: 0$(COMMA) adc_rst_n: 0,rst_n: 0)
 EQ_UNIT_TIMEOUT ?= 1800
@@ -56,7 +51,7 @@ EQ_UNIT_THREADS ?= 2
 .PRECIOUS: $(EQ_BUILD)/%/in/ref.v
 $(EQ_BUILD)/%/in/ref.v: $(SYNTH_DIR)/large/synth.log
 	@rm -rf $(EQ_BUILD)/$* && mkdir -p $(EQ_BUILD)/$*/in
-	@$(GATESYN) ref --top dld_$* $(EQ_PARAMS_$*) $(foreach m,$(EQ_MACROS),--blackbox $(m)) \
+	@$(GATESYN) ref --top dld_$* $(addprefix -G ,$(PNR_PARAMS_$*)) $(foreach m,$(EQ_MACROS),--blackbox $(m)) \
 	  -o $@ --findings $(EQ_BUILD)/$*/findings.txt -f $(LARGE_F) \
 	  > $(EQ_BUILD)/$*/ref.log 2>&1 || { echo "eq $*: reference failed"; tail -20 $(EQ_BUILD)/$*/ref.log; exit 1; }
 
@@ -78,7 +73,7 @@ $(EQ_BUILD)/%/status: $(PNR_BUILD)/%/status $(EQ_BUILD)/%/in/ref.v
 	  echo "  - 'in/net.v'"; \
 	  echo "verilog_design1_top: 'dld_$*'"; \
 	  echo "verilog_design2_top: 'dld_$*'"; \
-	  echo "liberty_files: [$(subst $(eval) ,$(COMMA) ,$(foreach l,$(EQ_LIBS) $(EQ_UNIT_MACRO_LIBS),'$(l)'))]"; \
+	  echo "liberty_files: [$(subst $(eval) ,$(COMMA) ,$(foreach l,$(EQ_LIBS) $(EQ_MACRO_LIBS),'$(l)'))]"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$xrule"; \

@@ -28,8 +28,9 @@ PNR_TARGETS    = $(PNR_RESULTS)/6_final.v $(PNR_LOGS)/6_report.log
 pnr: $(PNR_BUILD)/summary.txt
 
 # One unit: the stock flow from floorplan to final report in
-# $(PNR_BUILD)/NAME, on the unit's own netlist. The flow's own synthesis stage is skipped by handing make the netlist and SDC
-# as files that are up to date (-o). The exit code and the run time go into
+# $(PNR_BUILD)/NAME, on the unit's own netlist. The flow's own synthesis
+# stage is skipped by handing make the netlist and SDC as files that are up
+# to date (-o). The exit code and the run time go into
 # status and runtime, and the peak memory of its largest process into peak_kb,
 # so that one unit's failure leaves the others running
 # and the summary reports it. The stock flow's stages are not safe to run in
@@ -79,28 +80,18 @@ $(PNR_BUDGETS)/stamp: $(SYNTH_DIR)/large/synth.log pnr/budgets.tcl $(SYNTH_SDC)
 	  { echo "no port budget of $$u"; exit 1; }; done
 	@touch $@
 
-# Parameters that dld_top gives a unit in the large build
-PNR_PARAMS_ldpc = LANES=$(EQ_LDPC_LANES)
+# Parameters that dld_top gives a unit in the large build, for its own
+# synthesis and the reference of its proof
+UNIT_LDPC_LANES := $(patsubst +define+DLD_LDPC_LANES=%,%,$(filter +define+DLD_LDPC_LANES=%,$(file < $(LARGE_F))))
+PNR_PARAMS_ldpc := LANES=$(UNIT_LDPC_LANES)
 
-# One unit synthesized alone from the large build's RTL, with its port
-# budgets (syn/dld_unit.sdc), into $(PNR_BUILD)/NAME/unit.v. Its inner stages
-# stay in synth/stages, where the unit's proof takes them as hints.
+# One unit synthesized alone into $(PNR_BUILD)/NAME/unit.v (unit_synth in
+# tools/synth.mk). Its inner stages stay in synth/stages, where the unit's
+# proof takes them as hints.
 define pnr_unit
 $(PNR_BUILD)/$(1)/unit.v: $(PNR_BUDGETS)/stamp $(SYNTH_INPUTS) syn/dld_unit.sdc
-	@rm -rf $(PNR_BUILD)/$(1)/synth $$@ && mkdir -p $(PNR_BUILD)/$(1)/synth
-	@echo "synth dld_$(1)"
-	@UNIT_BUDGET_SDC=$(abspath $(PNR_BUDGETS))/dld_$(1).sdc \
-	  SYNTH_PARAMETERS="$$(PNR_PARAMS_$(1))" \
-	  SYNTH_STAGES=$(abspath $(PNR_BUILD))/$(1)/synth/stages \
-	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
-	  --run-record $(PNR_BUILD)/$(1)/synth/run.json \
-	  tools/synth.tcl $(LARGE_F) syn/dld_unit.sdc \
-	  $(PNR_BUILD)/$(1)/synth/dld_$(1).v $(SYNTH_THREADS) dld_$(1) \
-	  > $(PNR_BUILD)/$(1)/synth/synth.log 2>&1 || \
-	  { echo "synthesis of dld_$(1) failed, see $(PNR_BUILD)/$(1)/synth/synth.log"; \
-	    tail -20 $(PNR_BUILD)/$(1)/synth/synth.log; exit 1; }
-	@if grep '\[SDC-002\] [^ ]*\.sdc:' $(PNR_BUILD)/$(1)/synth/synth.log; then \
-	  echo "constraints of dld_$(1) not read whole"; exit 1; fi
+	@rm -f $$@
+$(call unit_synth,$(1),$(PNR_BUILD)/$(1)/synth,1)
 	@test -s $(PNR_BUILD)/$(1)/synth/stages/ladder.txt || \
 	  { echo "synthesis of dld_$(1) wrote no stages"; exit 1; }
 	@cp $(PNR_BUILD)/$(1)/synth/dld_$(1).v $$@

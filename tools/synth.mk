@@ -52,30 +52,35 @@ $(SYNTH_DIR)/summary.txt: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/synth.lo
 	  --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo 2 \
 	  --budget $(SYNTH_BUDGET) --out $@ $(SYNTH_BUILDS)
 
+# One unit synthesized alone from the large build's RTL, with the port
+# budgets of make pnr-budgets (tools/pnr.mk) and the parameters that dld_top
+# gives it: $(call unit_synth,NAME,DIR,STAGES) writes DIR/dld_NAME.v and
+# DIR/synth.log, and with STAGES set the inner stages into DIR/stages. A
+# constraint that gatesyn could not run (SDC-002) fails the recipe.
+define unit_synth
+	@rm -rf $(2) && mkdir -p $(2)
+	@echo "synth dld_$(1)"
+	@UNIT_BUDGET_SDC=$(abspath $(BUILD))/pnr/budgets/dld_$(1).sdc \
+	  SYNTH_PARAMETERS="$(PNR_PARAMS_$(1))" \
+	  $(if $(3),SYNTH_STAGES=$(abspath $(2))/stages) \
+	  timeout $(SYNTH_TIMEOUT) $(GATESYN) --run-record $(2)/run.json \
+	  tools/synth.tcl $(LARGE_F) syn/dld_unit.sdc \
+	  $(2)/dld_$(1).v $(SYNTH_THREADS) dld_$(1) > $(2)/synth.log 2>&1 || \
+	  { echo "synthesis of dld_$(1) failed, see $(2)/synth.log"; \
+	    tail -20 $(2)/synth.log; exit 1; }
+	@if grep '\[SDC-002\] [^ ]*\.sdc:' $(2)/synth.log; then \
+	  echo "constraints of dld_$(1) not read whole"; exit 1; fi
+endef
+
 # One unit of the large build, for a quick look at its timing:
 # make synth-unit SYNTH_UNIT=xform (top dld_xform, BUILD/synth/unit_xform)
 SYNTH_UNIT      ?= xform
-SYNTH_UNIT_F     = rtl/dld_large.f
 SYNTH_UNIT_DIR   = $(SYNTH_DIR)/unit_$(SYNTH_UNIT)
 
 .PHONY: synth-unit
 
-# The unit's port budgets come from make pnr-budgets (tools/pnr.mk), and a
-# constraint that gatesyn could not run (SDC-002) fails the target.
 synth-unit: $(BUILD)/pnr/budgets/stamp
-	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
-	@echo "synth dld_$(SYNTH_UNIT)"
-	@UNIT_BUDGET_SDC=$(abspath $(BUILD))/pnr/budgets/dld_$(SYNTH_UNIT).sdc \
-	  SYNTH_PARAMETERS="$(PNR_PARAMS_$(SYNTH_UNIT))" \
-	  timeout $(SYNTH_TIMEOUT) $(GATESYN) \
-	  --run-record $(SYNTH_UNIT_DIR)/run.json \
-	  tools/synth.tcl $(SYNTH_UNIT_F) syn/dld_unit.sdc \
-	  $(SYNTH_UNIT_DIR)/dld_$(SYNTH_UNIT).v $(SYNTH_THREADS) dld_$(SYNTH_UNIT) \
-	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || \
-	  { echo "synthesis of dld_$(SYNTH_UNIT) failed, see $(SYNTH_UNIT_DIR)/synth.log"; \
-	    tail -20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
-	@if grep '\[SDC-002\] [^ ]*\.sdc:' $(SYNTH_UNIT_DIR)/synth.log; then \
-	  echo "constraints of dld_$(SYNTH_UNIT) not read whole"; exit 1; fi
+	$(call unit_synth,$(SYNTH_UNIT),$(SYNTH_UNIT_DIR),)
 	@sed -n '/^#### section results/,/^#### section area/p' $(SYNTH_UNIT_DIR)/synth.log
 	@sed -n '/^#### section endpoints/,/^#### section end$$/p' $(SYNTH_UNIT_DIR)/synth.log | head -40
 
